@@ -1,0 +1,252 @@
+Architecture
+============
+
+Shadbush-CC is five instances of one cache engine (``sb_cache``), one per
+context type, sharing an AXI4 host port (``sb_axi_master``) and an APB
+register block (``sb_csr``). The translation unit, prefetcher and maintenance
+engine attach to the engines as internal requesters. Everything runs on one
+clock with one active-low asynchronous reset, released through
+``sb_reset_sync``.
+
+Naming
+------
+
+Modules carry the ``sb_`` prefix and live one per file. Ports end in ``_i``
+or ``_o``, the clock is ``clk_i`` and the reset ``rst_ni``. Every engine
+module takes ``parameter sb_pkg::cfg_t CFG`` and derives its widths from it
+with the functions below.
+
+=================  =======================================================
+Name               Definition
+=================  =======================================================
+``LineBits``       ``CFG.line_bytes * 8``
+``LineBytes``      ``CFG.line_bytes``
+``EntriesPerLine`` ``CFG.line_bytes / CFG.entry_bytes`` (8 for MTT, else 1)
+``OffsetBits``     ``$clog2(EntriesPerLine)`` (3 for MTT, else 0)
+``LineIdxBits``    ``IndexWidth - OffsetBits``, the line index
+``SetBits``        ``$clog2(CFG.sets)``
+``TagBits``        ``LineIdxBits - SetBits``
+``WayBits``        ``$clog2(CFG.ways)``
+``PidBits``        ``PidWidth`` (7) everywhere, only ``CFG.pids`` are used
+``SlotBits``       ``$clog2(CFG.wb_slots)``
+``LineBeats``      ``CFG.line_bytes / 64`` (4 for QPC, else 1)
+=================  =======================================================
+
+The line index is ``index >> OffsetBits``. Its low ``SetBits`` bits select
+the set and the rest is the tag.
+
+Units and files
+---------------
+
+=============================  ==========================  =========================================
+Unit                           Files                       Contents
+=============================  ==========================  =========================================
+Shared definitions             rtl/common/sb_pkg.sv        types, opcodes, status codes, configs
+Primitives                     rtl/common/                 sb_fifo, sb_ram_1rw, sb_ram_1r1w,
+                                                           sb_reset_sync
+Engine                         rtl/cache/sb_cache.sv       wiring of the units below
+Client front end               sb_frontend, sb_wrr_arbiter grant, checks, parse
+Tag and state pipeline         sb_tag_pipe, sb_dwq         S1 to S5, S3 resolution, data write queue
+Replacement                    sb_replace                  PLRU and victim choice
+Array wrapper                  sb_array                    tag RAM, data banks
+Outstanding manager            sb_mshr                     table, CAM, chains, release engine,
+                                                           payload RAM, line RAM, wait queue
+Retry queue                    sb_retry_queue              whole requests, head-only replay
+PID pool                       sb_pid_pool                 free bitmap and reserve
+Response router                sb_rsp_router               FIFOs, credits, spill, port booking
+Write-back buffer              sb_wb_buffer                victims until B, read hits, poisoning
+Context adapter                sb_ctx_adapter, sb_ctx_rsp, request parse, response build,
+                               sb_ctx_addr                 host address
+AXI master                     rtl/top/sb_axi_master.sv    AR/AW/W arbitration, split, routing
+CSR block                      rtl/top/sb_csr.sv           APB registers, error record, interrupt
+Top level                      rtl/top/sb_top.sv           five engines, master, CSR
+=============================  ==========================  =========================================
+
+Pipeline
+--------
+
+Every request takes the same five stages after its grant, and nothing past
+the grant stalls. A request granted in cycle ``t`` is in S1 in ``t+1`` and its
+response register (S5) drives the client port in ``t+5``.
+
+=====  ======  ================================================================
+Cycle  Stage   Work
+=====  ======  ================================================================
+t      grant   arbitration, parse, credit, write-queue and retry-slot checks
+t+1    S1      tag RAM read issued for the set
+t+2    S2      tag words out, way compare against the RAM tags
+t+3    S3      tag forwarding from S4 and S5, resolution, state and PLRU update,
+               data bank read of the hit or victim way, PID and slot allocation
+t+4    S4      bank data out, forwarding from S5 and the data write queue,
+               byte-masked merge, victim data into the write-back buffer
+t+5    S5      response register at the port, merged line into the write queue
+=====  ======  ================================================================
+
+Tags live in a one-read one-write RAM. Tag writes made at S3 by the two
+requests ahead of a request are not in the word it read at S1, so S3 takes
+those from the S4 and S5 stage registers. The per-way line state (invalid,
+clean, dirty, fill-pending, locked) and the PLRU bits are flops, read at S3
+as they stand, because S3, the release engine and the unlock path may all
+write them in one cycle. The MSHR CAM, write-back buffer CAM, retry queue and
+lock table are compared at S3 against their current contents. Tags and line
+data are therefore the only structures with forwarding.
+
+S3 outcome order
+~~~~~~~~~~~~~~~~
+
+1. Early status (index beyond the table size, opcode the cache does not
+   support): answered at S5 with no lookup.
+2. Lock owner (later): applied to the line.
+3. Retry-queue match (new requests only; a replay is always the queue's head
+   and so never matches): pushed to the retry queue.
+4. CAM match. A woken wait-queue head that matches its own entry proceeds as
+   a miss (6). Anything else is a merge: it takes a PID and is appended to
+   the chain, or goes to the retry queue when no PID is free.
+5. Tag hit on a clean or dirty way: a hit. Reads are answered with the line,
+   writes are merged at S4 and the way becomes dirty at S3.
+6. Write-back buffer match. Poisoned slot: answered with the poisoned status.
+   A read with no chain open: served from the buffer at S4. Anything else is a
+   miss whose fetch waits for that slot's B response.
+7. Miss: takes a PID and a victim (PLRU, skipping fill-pending and locked
+   ways). The way becomes fill-pending with the new tag. A dirty victim is
+   read from its bank at S3 and moves to a write-back slot at S4. With no
+   evictable way the miss parks in its set's wait queue with its PID. With
+   no PID, or a dirty victim and no free write-back slot, it goes to the
+   retry queue.
+
+A write response carries the entry as it is after the write.
+
+Ports between units
+-------------------
+
+The engine's units are connected in ``sb_cache`` by these signals. ``ctl_t``
+is defined in ``sb_pkg``. Data and masks are whole lines, with the entry
+already placed at its offset by the adapter.
+
+Front end to pipeline (``sb_frontend`` to ``sb_tag_pipe``)
+   ``grant_valid_o``, ``grant_ctl_o`` (ctl_t), ``grant_data_o``
+   [LineBits], ``grant_mask_o`` [LineBytes]. Combinational in the grant
+   cycle, registered into S1 by the pipeline. ``grant_requester_o`` and
+   ``grant_valid_o`` also go to the router, which takes a credit.
+
+Front end inputs
+   Requesters ``req_valid_i`` / ``req_ready_o`` / ``req_i`` (9, req_t),
+   unlock lanes ``unlock_valid_i`` / ``unlock_ready_o`` / ``unlock_i`` (6,
+   req_t), retry replay ``replay_valid_i`` / ``replay_ready_o`` /
+   ``replay_ctl_i`` / ``replay_data_i`` / ``replay_mask_i``, wake
+   ``wake_valid_i`` / ``wake_ready_o`` / ``wake_ctl_i`` (the pid field holds
+   the parked PID), ``weight_i`` [9][WeightWidth], ``table_size_i`` [32],
+   ``credit_ok_i`` [9], ``skip_grant_i`` [9], ``retry_free_i`` (free retry
+   slots), ``dwq_free_i`` (free write-queue entries), ``wb_free_i`` (a
+   write-back slot is free). Priority: replay, wake, unlock lanes, then WRR
+   over the nine requesters. The front end keeps its own four-deep record of
+   granted requests that may push the retry queue and its own five-deep
+   record of granted writes, and grants a new request only if
+   ``retry_free_i`` exceeds the first count and ``dwq_free_i`` exceeds the
+   second. A replay or wake needs no retry slot. A wake is granted only while
+   ``wb_free_i`` is high.
+
+S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
+   Lookup, combinational: ``lookup_line_i`` [LineIdxBits] gives
+   ``lookup_hit_o``, ``lookup_pid_o`` (the head) and ``lookup_parked_o``.
+   Command, taking effect at the clock edge: ``cmd_valid_i``, ``cmd_i``
+   (``mshr_cmd_e``: ``CMD_MISS`` new head with a way, ``CMD_PARK`` new head
+   with no way, ``CMD_APPEND``, ``CMD_UNPARK`` woken head gets a way,
+   ``CMD_REPARK`` woken head parks again), ``cmd_pid_i`` (new PID, or the
+   woken head's), ``cmd_head_i`` (for appends), ``cmd_line_i``,
+   ``cmd_way_i``, ``cmd_ctl_i``, ``cmd_wb_wait_i`` / ``cmd_wb_slot_i`` (the
+   fetch waits for that slot), ``cmd_keep_wake_i`` (a repark for want of a
+   write-back slot keeps its wake pending), ``cmd_data_i`` / ``cmd_mask_i``
+   (write payload, stored in the payload RAM).
+
+MSHR to pipeline
+   Install ``inst_valid_o`` / ``inst_ready_i`` with ``inst_line_o``,
+   ``inst_way_o``, ``inst_dirty_o``, ``inst_fail_o`` (way returns to
+   invalid, no data), ``inst_data_o`` [LineBits]. The pipeline accepts a
+   good install only when the data write queue has room beyond the writes
+   already granted, and a failed one at once. The state change and the queue
+   push happen at the same edge as the CAM entry is cleared.
+
+MSHR and the write-back buffer
+   ``wb_busy_i`` [slots] (slot holds a line whose B has not returned),
+   ``wb_poisoned_i`` [slots], ``wb_line_i`` [slots][LineIdxBits]. A head
+   waiting on slot ``s`` issues its fetch once ``!(wb_busy_i[s] &&
+   wb_line_i[s] == line)``, and fails its chain with the poisoned status when
+   ``wb_poisoned_i[s] && wb_line_i[s] == line``. The check is a level each
+   cycle, so a B that arrives between S1 and S3 of the request is never
+   missed.
+
+MSHR fetch and fill
+   ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
+   ``fetch_line_o``. Fill beats ``rbeat_valid_i``, ``rbeat_pid_i``,
+   ``rbeat_data_i`` [512], ``rbeat_err_i``; never refused. Beats of one PID
+   arrive in line order. A fill is complete after ``LineBeats`` beats.
+
+MSHR to router (released responses)
+   ``rel_valid_o``, ``rel_requester_o``, ``rel_pid_o``, ``rel_ctl_o``,
+   ``rel_status_o``, ``rel_line_o``; the router answers in the same cycle
+   with ``rel_accept_i``. Accepted responses enter the client FIFO.
+   Otherwise the MSHR writes the line to the PID's line RAM slot in that
+   cycle and the router queues the PID. The MSHR raises ``rel_valid_o`` only
+   in a cycle where that write is possible. The router drains a spilled PID
+   with ``spill_rd_valid_o`` / ``spill_rd_ready_i`` / ``spill_rd_pid_o``,
+   the line and ctl returning one cycle after the handshake on
+   ``spill_rd_line_i`` / ``spill_rd_ctl_i``, and reports
+   ``spill_done_o`` / ``spill_done_pid_o`` once the response is in the FIFO.
+
+MSHR wait queue
+   ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
+   Every install or failed install of set S marks every parked head of S
+   wake-pending, including a head in flight after its wake or parking in
+   that same cycle. A pending head not in flight is offered.
+
+PID pool
+   ``alloc_i`` (S3 takes ``pid_o`` this cycle), ``pid_o`` (registered),
+   ``avail_o``, ``free_count_o``, ``free_mask_i`` [pids] (any number freed
+   in one cycle, all from the MSHR). The bitmap resets to all free. A head's
+   PID is freed only when its chain has closed and its own response has left
+   for the client FIFO. A chained PID is freed when its response has entered
+   the FIFO, or at release for an entry with no response.
+
+Retry queue
+   ``push_valid_i`` / ``push_ctl_i`` / ``push_data_i`` / ``push_mask_i``
+   from S3, ``lookup_line_i`` / ``lookup_hit_o`` at S3, ``replay_*`` to the
+   front end, ``resolve_valid_i`` / ``resolve_keep_i`` at the replay's S3
+   (keep: back to the queue, the entry stays at the head), ``free_o``. One
+   replay is in flight at a time. The head is offered when a PID is free and
+   a write-back slot is free.
+
+Router
+   S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
+   credit return at S3 for requests that leave no S5 response
+   ``credit_ret_valid_i`` / ``credit_ret_requester_i``, grant
+   ``grant_valid_i`` / ``grant_requester_i``, ports ``rsp_valid_o`` /
+   ``rsp_ready_i`` / ``rsp_o`` (9), ``credit_ok_o``, ``skip_grant_o``. The
+   S5 response of client c owns c's port in its cycle and falls into the
+   FIFO when ready is low. ``skip_grant_o[c]`` is high when c's FIFO is not
+   empty and an S5 response took c's port this cycle.
+
+Write-back buffer
+   Allocation at S3 ``alloc_valid_i`` / ``alloc_slot_o`` / ``alloc_line_i``,
+   victim data at S4 ``vdata_valid_i`` / ``vdata_i``, lookup at S3
+   ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
+   ``lookup_poisoned_o``, read at S4 ``rd_slot_i`` / ``rd_data_o``, host side
+   ``aw_valid_o`` / ``aw_ready_i`` / ``aw_slot_o`` / ``aw_line_o``,
+   ``w_valid_o`` / ``w_ready_i`` / ``w_data_o`` / ``w_last_o``,
+   ``b_valid_i`` / ``b_slot_i`` / ``b_err_i``, and ``wb_busy_o``,
+   ``wb_poisoned_o``, ``wb_line_o``, ``free_o``.
+
+Engine to AXI master (one set per cache)
+   Fetch ``ar_valid`` / ``ar_ready`` / ``ar_addr`` [64] / ``ar_pid``; fill
+   beats ``r_valid`` / ``r_pid`` / ``r_data`` / ``r_err`` (never refused);
+   write-back ``aw_valid`` / ``aw_ready`` / ``aw_addr`` / ``aw_slot``,
+   ``w_valid`` / ``w_ready`` / ``w_data`` / ``w_last``, ``b_valid`` /
+   ``b_slot`` / ``b_err``. The engine gives whole lines (``LineBeats``
+   beats at the line's host address). The master splits at 4 KB, keeps every
+   piece under one ID, counts the beats of a read across its pieces and
+   reports one B per write-back, with the error of any piece.
+
+Engine to CSR
+   ``table_base_i`` [64], ``table_size_i`` [32], ``weight_i``,
+   ``pid_reserve_i`` [8], and the event outputs ``err_valid_o``,
+   ``err_kind_o`` (``err_kind_e``), ``err_index_o``.
