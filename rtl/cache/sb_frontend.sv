@@ -1,0 +1,304 @@
+// Client front end of one cache engine. Each cycle it grants at most one of
+// the retry replay, a wake-up, an unlock lane or one of the nine requesters
+// (in that priority, the requesters by weighted round-robin), and only when
+// every resource the request might need later is sure to be there. The
+// granted client request is parsed into the engine's control word with its
+// entry placed in the line.
+module sb_frontend
+  import sb_pkg::*;
+#(
+    parameter cfg_t CFG   = CfgQpc,
+    parameter type  req_t = qpc_req_t
+) (
+    input logic clk_i,
+    // Assertions are disabled by the raw reset, and no grant is made in reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Requesters
+    input  logic [NumRequesters-1:0] req_valid_i,
+    output logic [NumRequesters-1:0] req_ready_o,
+    input  req_t [NumRequesters-1:0] req_i,
+
+    // Unlock lanes
+    input  logic [NumClients-1:0] unlock_valid_i,
+    output logic [NumClients-1:0] unlock_ready_o,
+    input  req_t [NumClients-1:0] unlock_i,
+
+    // Retry replay
+    input  logic                        replay_valid_i,
+    output logic                        replay_ready_o,
+    input  ctl_t                        replay_ctl_i,
+    input  logic [CFG.line_bytes*8-1:0] replay_data_i,
+    input  logic [  CFG.line_bytes-1:0] replay_mask_i,
+
+    // Wake-up of a parked miss
+    input  logic wake_valid_i,
+    output logic wake_ready_o,
+    input  ctl_t wake_ctl_i,
+
+    // Settings and resources
+    input logic [            NumRequesters-1:0][WeightWidth-1:0] weight_i,
+    input logic [                         31:0]                  table_size_i,
+    input logic [            NumRequesters-1:0]                  credit_ok_i,
+    input logic [            NumRequesters-1:0]                  skip_grant_i,
+    input logic [$clog2(CFG.retry_depth+1)-1:0]                  retry_free_i,
+    input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
+    input logic                                                  wb_free_i,
+
+    // Lock owner exemption from the retry-slot check
+    input logic [NumRequesters-1:0] lock_owner_req_i,
+    input logic [   NumClients-1:0] lock_owner_unlock_i,
+
+    // Grant into S1
+    output logic                        grant_valid_o,
+    output ctl_t                        grant_ctl_o,
+    output logic [CFG.line_bytes*8-1:0] grant_data_o,
+    output logic [  CFG.line_bytes-1:0] grant_mask_o,
+    output logic [  RequesterWidth-1:0] grant_requester_o
+);
+
+  localparam int unsigned LineBits = CFG.line_bytes * 8;
+  localparam int unsigned LineBytes = CFG.line_bytes;
+  localparam int unsigned PushStages = 4;
+  localparam int unsigned WriteStages = 5;
+  localparam int unsigned CountBits = 3;
+  localparam int unsigned ReqBits = $bits(req_t);
+  localparam int unsigned RequesterIndexBits = $clog2(NumRequesters);
+  localparam int unsigned ClientIndexBits = $clog2(NumClients);
+
+  function automatic logic is_write(op_e op);
+    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  endfunction
+
+  function automatic logic [RequesterIndexBits-1:0] requester_index(
+      logic [RequesterWidth-1:0] requester);
+    return RequesterIndexBits'(requester);
+  endfunction
+
+  // Requests in flight that may still need a resource
+  logic [ PushStages-1:0] push_stages_q;
+  logic [WriteStages-1:0] write_stages_q;
+  logic [  CountBits-1:0] push_count;
+  logic [  CountBits-1:0] write_count;
+  logic                   retry_room;
+  logic                   dwq_room;
+
+  always_comb begin
+    push_count  = '0;
+    write_count = '0;
+    for (int i = 0; i < PushStages; i++) push_count += CountBits'(push_stages_q[i]);
+    for (int i = 0; i < WriteStages; i++) write_count += CountBits'(write_stages_q[i]);
+  end
+
+  // One free slot for each request that may still push, plus this one
+  assign retry_room = 32'(retry_free_i) > 32'(push_count);
+  assign dwq_room   = 32'(dwq_free_i) > 32'(write_count);
+
+  // Eligibility
+  logic [     NumRequesters-1:0] req_ok;
+  logic [        NumClients-1:0] unlock_ok;
+  logic                          replay_ok;
+  logic                          wake_ok;
+  logic                          replay_credit;
+  logic [RequesterIndexBits-1:0] replay_requester;
+
+  always_comb begin
+    for (int r = 0; r < NumRequesters; r++) begin
+      req_ok[r] = req_valid_i[r] && credit_ok_i[r] && !skip_grant_i[r]
+          && (lock_owner_req_i[r] || retry_room) && (!is_write(req_i[r].op) || dwq_room);
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      unlock_ok[c] = CFG.lock_en && unlock_valid_i[c] && credit_ok_i[c] && !skip_grant_i[c]
+          && (lock_owner_unlock_i[c] || retry_room) && (!is_write(unlock_i[c].op) || dwq_room);
+    end
+  end
+
+  // A request pushed to the retry queue gave its credit back at S3
+  assign replay_requester = requester_index(replay_ctl_i.requester);
+  assign replay_credit = credit_ok_i[replay_requester] && !skip_grant_i[replay_requester];
+  assign replay_ok = replay_valid_i && replay_credit && (!is_write(replay_ctl_i.op) || dwq_room);
+
+  // A woken head still owns its line in the outstanding manager, so it resolves
+  // as a miss or parks again and never writes the data write queue
+  assign wake_ok = wake_valid_i && wb_free_i;
+
+  // Priority: replay, wake, unlock lanes, then the requesters
+  logic                          take_replay;
+  logic                          take_wake;
+  logic                          take_unlock;
+  logic [   ClientIndexBits-1:0] unlock_index;
+  logic                          arb_enable;
+  logic                          arb_valid;
+  logic [RequesterIndexBits-1:0] arb_index;
+  logic [     NumRequesters-1:0] arb_grant;
+
+  assign take_replay = rst_ni && replay_ok;
+  assign take_wake   = rst_ni && wake_ok && !replay_ok;
+  assign take_unlock = rst_ni && (|unlock_ok) && !replay_ok && !wake_ok;
+  assign arb_enable  = rst_ni && !replay_ok && !wake_ok && !(|unlock_ok);
+
+  always_comb begin
+    unlock_index = '0;
+    for (int c = NumClients - 1; c >= 0; c--) begin
+      if (unlock_ok[c]) unlock_index = ClientIndexBits'(c);
+    end
+  end
+
+  sb_wrr_arbiter #(
+      .NUM_INPUTS (NumRequesters),
+      .WEIGHT_BITS(WeightWidth)
+  ) u_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (req_ok),
+      .weight_i     (weight_i),
+      .enable_i     (arb_enable),
+      .grant_o      (arb_grant),
+      .grant_index_o(arb_index),
+      .grant_valid_o(arb_valid)
+  );
+
+  // Handshakes
+  always_comb begin
+    unlock_ready_o = '0;
+    if (take_unlock) unlock_ready_o[unlock_index] = 1'b1;
+  end
+
+  assign req_ready_o    = arb_grant;
+  assign replay_ready_o = take_replay;
+  assign wake_ready_o   = take_wake;
+
+  // Selected client request
+  logic [       ReqBits-1:0] selected_bits;
+  req_t                      selected_req;
+  logic [RequesterWidth-1:0] selected_requester;
+  logic                      selected_owner;
+
+  always_comb begin
+    selected_bits = '0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      selected_bits |= req_i[r] & {ReqBits{arb_grant[r]}};
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      selected_bits |= unlock_i[c] & {ReqBits{unlock_ready_o[c]}};
+    end
+  end
+
+  assign selected_req = req_t'(selected_bits);
+  assign selected_requester = take_unlock ? RequesterWidth'(unlock_index)
+                                          : RequesterWidth'(arb_index);
+  assign selected_owner = take_unlock ? lock_owner_unlock_i[unlock_index]
+                                      : lock_owner_req_i[arb_index];
+
+  // Parse
+  ctl_t                 parsed_ctl;
+  logic [ LineBits-1:0] parsed_data;
+  logic [LineBytes-1:0] parsed_mask;
+
+  sb_ctx_adapter #(
+      .CFG  (CFG),
+      .req_t(req_t)
+  ) u_adapter (
+      .req_i        (selected_req),
+      .requester_i  (selected_requester),
+      .unlock_lane_i(take_unlock),
+      .table_size_i (table_size_i),
+      .ctl_o        (parsed_ctl),
+      .data_o       (parsed_data),
+      .mask_o       (parsed_mask)
+  );
+
+  // Grant
+  always_comb begin
+    grant_ctl_o  = parsed_ctl;
+    grant_data_o = parsed_data;
+    grant_mask_o = parsed_mask;
+    if (take_replay) begin
+      grant_ctl_o        = replay_ctl_i;
+      grant_ctl_o.replay = 1'b1;
+      grant_data_o       = replay_data_i;
+      grant_mask_o       = replay_mask_i;
+    end else if (take_wake) begin
+      grant_ctl_o      = wake_ctl_i;
+      grant_ctl_o.wake = 1'b1;
+      grant_data_o     = '0;
+      grant_mask_o     = '0;
+    end
+  end
+
+  assign grant_valid_o     = take_replay || take_wake || take_unlock || arb_valid;
+  assign grant_requester_o = grant_ctl_o.requester;
+
+  // Stage records
+  logic new_grant;
+  logic grant_may_push;
+  logic grant_writes;
+
+  assign new_grant = take_unlock || arb_valid;
+  assign grant_may_push = new_grant && !selected_owner && !parsed_ctl.early_valid;
+  assign grant_writes = grant_valid_o && !take_wake && is_write(
+      grant_ctl_o.op
+  ) && !grant_ctl_o.early_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_stages_q  <= '0;
+      write_stages_q <= '0;
+    end else begin
+      push_stages_q  <= {push_stages_q[PushStages-2:0], grant_may_push};
+      write_stages_q <= {write_stages_q[WriteStages-2:0], grant_writes};
+    end
+  end
+
+  // Grant checks
+`ifndef SYNTHESIS
+  a_no_grant_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o);
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_replay, take_wake, take_unlock, arb_valid}
+  ));
+  a_unlock_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(unlock_ready_o));
+  a_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_ready_o & ~req_valid_i) == '0 && (unlock_ready_o & ~unlock_valid_i) == '0
+      && (!replay_ready_o || replay_valid_i) && (!wake_ready_o || wake_valid_i));
+  a_credit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && !take_wake |-> credit_ok_i[requester_index(
+      grant_requester_o
+  )]);
+  a_retry_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      new_grant && !selected_owner |-> 32'(retry_free_i) >= 32'(push_count) + 1);
+  a_dwq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_writes |-> 32'(dwq_free_i) >= 32'(write_count) + 1);
+  a_wake_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wake_ready_o |-> wb_free_i);
+  if (!CFG.lock_en) begin : g_no_unlock_lanes
+    a_never_ready :
+    assert property (@(posedge clk_i) unlock_ready_o == '0);
+  end
+
+  for (genvar r = 0; r < NumRequesters; r++) begin : g_req_protocol
+    a_valid_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[r] && !req_ready_o[r] |=> req_valid_i[r] && $stable(
+        req_i[r]
+    ));
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_unlock_protocol
+    a_valid_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlock_valid_i[c] && !unlock_ready_o[c] |=> unlock_valid_i[c] && $stable(
+        unlock_i[c]
+    ));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,102 @@
+// Weighted round-robin arbiter. The requester holding the turn keeps the
+// grant for up to its weight in consecutive grants while it keeps asking, and
+// then the turn passes to the next asking requester above it, wrapping around.
+// A weight of zero counts as one, so every asking requester is granted within
+// the sum of the other requesters' weights.
+module sb_wrr_arbiter #(
+    parameter int unsigned NUM_INPUTS  = 9,
+    parameter int unsigned WEIGHT_BITS = 4
+) (
+    input  logic                                           clk_i,
+    // Assertions are disabled by the raw reset
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                           rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [        NUM_INPUTS-1:0]                  req_i,
+    input  logic [        NUM_INPUTS-1:0][WEIGHT_BITS-1:0] weight_i,
+    input  logic                                           enable_i,
+    output logic [        NUM_INPUTS-1:0]                  grant_o,
+    output logic [$clog2(NUM_INPUTS)-1:0]                  grant_index_o,
+    output logic                                           grant_valid_o
+);
+
+  localparam int unsigned IndexBits = $clog2(NUM_INPUTS);
+
+  logic [  IndexBits-1:0] turn_q;
+  logic [WEIGHT_BITS-1:0] used_q;
+
+  logic [WEIGHT_BITS-1:0] turn_weight;
+  logic                   keep_turn;
+  logic [ NUM_INPUTS-1:0] above_turn;
+  logic [ NUM_INPUTS-1:0] req_above;
+  logic [  IndexBits-1:0] next_index;
+  logic                   any_req;
+
+  // Turn holder's budget
+  assign turn_weight = (weight_i[turn_q] == '0) ? WEIGHT_BITS'(1) : weight_i[turn_q];
+  assign keep_turn   = req_i[turn_q] && (used_q < turn_weight);
+
+  // Next requester above the turn, else the lowest one
+  always_comb begin
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      above_turn[i] = (IndexBits'(i) > turn_q);
+    end
+  end
+
+  assign req_above = req_i & above_turn;
+  assign any_req   = |req_i;
+
+  always_comb begin
+    next_index = '0;
+    if (|req_above) begin
+      for (int i = NUM_INPUTS - 1; i >= 0; i--) begin
+        if (req_above[i]) next_index = IndexBits'(i);
+      end
+    end else begin
+      for (int i = NUM_INPUTS - 1; i >= 0; i--) begin
+        if (req_i[i]) next_index = IndexBits'(i);
+      end
+    end
+  end
+
+  // Grant
+  assign grant_valid_o = enable_i && any_req;
+  assign grant_index_o = keep_turn ? turn_q : next_index;
+
+  always_comb begin
+    grant_o = '0;
+    if (grant_valid_o) grant_o[grant_index_o] = 1'b1;
+  end
+
+  // Turn state moves only on a grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+      used_q <= '0;
+    end else if (grant_valid_o) begin
+      if (keep_turn) begin
+        used_q <= used_q + 1'b1;
+      end else begin
+        turn_q <= next_index;
+        used_q <= WEIGHT_BITS'(1);
+      end
+    end
+  end
+
+  // Grant checks
+`ifndef SYNTHESIS
+  a_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_grant_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
+  a_grant_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> grant_o == '0);
+  a_work_conserving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i && any_req |-> grant_valid_o);
+  a_turn_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) turn_q < IndexBits'(NUM_INPUTS));
+  a_budget_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= turn_weight || !req_i[turn_q]);
+`endif
+
+endmodule
