@@ -1,0 +1,168 @@
+// Requests that found no PID or write-back slot, replayed from the head in order.
+// Control words stay in flops for the line compare at S3, and the line data and
+// mask sit in a RAM that is always reading the head slot. Only the head is
+// replayed, one at a time, and it leaves only when its replay resolves without
+// being sent back, so two requests to one line never swap.
+module sb_retry_queue
+  import sb_pkg::*;
+#(
+    parameter cfg_t CFG = CfgQpc,
+    localparam int unsigned LineBits = CFG.line_bytes * 8,
+    localparam int unsigned LineBytes = CFG.line_bytes,
+    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes)
+) (
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Push from S3 or S4
+    input logic                 push_valid_i,
+    input ctl_t                 push_ctl_i,
+    input logic [ LineBits-1:0] push_data_i,
+    input logic [LineBytes-1:0] push_mask_i,
+
+    // Line compare at S3
+    input  logic [LineIdxBits-1:0] lookup_line_i,
+    output logic                   lookup_hit_o,
+
+    // Replay of the head
+    output logic                 replay_valid_o,
+    input  logic                 replay_ready_i,
+    output ctl_t                 replay_ctl_o,
+    output logic [ LineBits-1:0] replay_data_o,
+    output logic [LineBytes-1:0] replay_mask_o,
+
+    // Outcome of the replay at its S3
+    input logic resolve_valid_i,
+    input logic resolve_keep_i,
+
+    // Resources the replay may need
+    input logic pid_avail_i,
+    input logic wb_free_i,
+
+    output logic [$clog2(CFG.retry_depth+1)-1:0] free_o
+);
+
+  localparam int unsigned Depth = CFG.retry_depth;
+  localparam int unsigned OffsetBits = $clog2(CFG.line_bytes / CFG.entry_bytes);
+  localparam int unsigned SlotBits = $clog2(Depth);
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam int unsigned PayloadBits = LineBits + LineBytes;
+
+  typedef struct packed {
+    logic [LineBytes-1:0] mask;
+    logic [LineBits-1:0]  data;
+  } payload_t;
+
+  ctl_t                     ctl_q        [Depth];
+  logic     [    Depth-1:0] valid_q;
+  logic     [ SlotBits-1:0] head_q;
+  logic     [ SlotBits-1:0] head_d;
+  logic     [ SlotBits-1:0] tail_q;
+  logic     [CountBits-1:0] count_q;
+  logic                     in_flight_q;
+  logic                     head_ready_q;
+  logic                     pop;
+  logic                     full;
+  payload_t                 push_payload;
+  payload_t                 head_payload;
+
+  function automatic logic [SlotBits-1:0] next_slot(logic [SlotBits-1:0] slot);
+    return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  assign full = (count_q == CountBits'(Depth));
+  assign pop = resolve_valid_i && !resolve_keep_i;
+  assign head_d = pop ? next_slot(head_q) : head_q;
+
+  // Pointers, valid bits and replay state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      in_flight_q  <= 1'b0;
+      head_ready_q <= 1'b0;
+    end else begin
+      if (push_valid_i) tail_q <= next_slot(tail_q);
+      head_q  <= head_d;
+      count_q <= count_q + CountBits'(push_valid_i) - CountBits'(pop);
+
+      if (pop) valid_q[head_q] <= 1'b0;
+      if (push_valid_i) valid_q[tail_q] <= 1'b1;
+
+      if (resolve_valid_i) begin
+        in_flight_q <= 1'b0;
+      end else if (replay_valid_o && replay_ready_i) begin
+        in_flight_q <= 1'b1;
+      end
+
+      // The RAM returns undefined data when its read meets a write to the same
+      // slot, so the head is offered only after a read that saw no write.
+      head_ready_q <= (count_q + CountBits'(push_valid_i) - CountBits'(pop)) != '0 &&
+          !(push_valid_i && tail_q == head_d);
+    end
+  end
+
+  // Control words
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) ctl_q[tail_q] <= push_ctl_i;
+  end
+
+  // Line data and mask
+  assign push_payload.mask = push_mask_i;
+  assign push_payload.data = push_data_i;
+
+  sb_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(PayloadBits)
+  ) u_payload_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(tail_q),
+      .wr_data_i(push_payload),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(head_d),
+      .rd_data_o(head_payload)
+  );
+
+  // Line compare for new requests
+  always_comb begin
+    lookup_hit_o = 1'b0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (valid_q[slot] && ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i)
+        lookup_hit_o = 1'b1;
+    end
+  end
+
+  // Head replay
+  always_comb begin
+    replay_ctl_o        = ctl_q[head_q];
+    replay_ctl_o.replay = 1'b1;
+  end
+
+  assign replay_valid_o = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i && wb_free_i;
+  assign replay_data_o = head_payload.data;
+  assign replay_mask_o = head_payload.mask;
+  assign free_o = CountBits'(Depth) - count_q;
+
+  // Queue checks
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !full || pop);
+  a_resolve_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_valid_i |-> in_flight_q);
+  a_one_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q |-> !replay_valid_o);
+  a_replay_has_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> valid_q[head_q]);
+  a_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(count_q));
+  a_replay_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i);
+`endif
+
+endmodule
