@@ -1,0 +1,739 @@
+Interface
+=========
+
+Shadbush-CC (``sb_top``) caches five host tables for the packet pipelines of
+an RDMA NIC: queue-pair contexts (QPC), completion-queue contexts (CQC),
+shared-receive-queue contexts (SRQC), memory protection entries (MPT) and
+memory translation entries (MTT). Six clients reach each cache through their
+own request and response ports. A hit is answered exactly five cycles after
+its grant. A miss is fetched once over the AXI4 host port, however many
+requests wait on the line, and the waiters are answered from that one fill.
+Registers sit on APB.
+
+This page is what the testbench and its reference model are written from.
+It says what is seen at the ports of ``sb_top``, and where the design is
+free to choose it says so. The internal structure is in
+``doc/architecture.rst`` and the register map in ``doc/registers.rst``.
+
+Build status
+------------
+
+Every feature below belongs to the first release. The features marked "not
+yet built in this release" are specified in full here so the model can be
+written now, but the testbench must skip their tests until they land.
+
+=============================================  ====================================
+Feature                                        Status
+=============================================  ====================================
+Client read and write, hits, misses, chains    in this release
+Write-back, host errors, poisoned write-backs  in this release
+AXI host port, APB registers, reset            in this release
+Locks (QPC read-lock and write-unlock)         not yet built in this release
+Translation unit                               not yet built in this release
+Prefetcher and doorbell port                   not yet built in this release
+Maintenance engine                             not yet built in this release
+ECC and scrubber                               not yet built in this release
+Event counters                                 not yet built in this release
+=============================================  ====================================
+
+Until the translation unit and prefetcher land, ``xl_req_ready_o`` and
+``db_ready_o`` behave as specified below except that nothing is fetched for
+them. The status of each feature is kept current in the known-issues list.
+
+Ports
+-----
+
+The block has one clock and one reset. Client ``n`` of a cache is bit or
+element ``n`` of that cache's vectors, ``n`` from 0 to 5. Every port below is
+synchronous to ``clk_i``.
+
+Clock, reset and interrupt
+
+==============  =====  =========  ==============================================
+Port            Dir    Width      Meaning
+==============  =====  =========  ==============================================
+``clk_i``       in     1          the only clock
+``rst_ni``      in     1          asynchronous reset, active low
+``irq_o``       out    1          level interrupt, high while any enabled source
+                                  is pending
+==============  =====  =========  ==============================================
+
+Client ports, for each cache ``X`` in ``qpc``, ``cqc``, ``srqc``, ``mpt`` and
+``mtt``
+
+=====================  =====  ==================  ==================================
+Port                   Dir    Type                Meaning
+=====================  =====  ==================  ==================================
+``X_req_valid_i``      in     ``[5:0]``           request valid, per client
+``X_req_ready_o``      out    ``[5:0]``           request grant, per client
+``X_req_i``            in     ``X_req_t [5:0]``   request
+``X_rsp_valid_o``      out    ``[5:0]``           response valid, per client
+``X_rsp_ready_i``      in     ``[5:0]``           response ready, per client
+``X_rsp_o``            out    ``X_rsp_t [5:0]``   response
+=====================  =====  ==================  ==================================
+
+QPC unlock lanes
+
+========================  =====  ====================  ===============================
+Port                      Dir    Type                  Meaning
+========================  =====  ====================  ===============================
+``qpc_unlock_valid_i``    in     ``[5:0]``             write-unlock valid, per client
+``qpc_unlock_ready_o``    out    ``[5:0]``             write-unlock grant, per client
+``qpc_unlock_i``          in     ``qpc_req_t [5:0]``   write-unlock request
+========================  =====  ====================  ===============================
+
+The response to a write-unlock comes back on the client's ``qpc_rsp`` port
+like any other QPC response.
+
+Translation ports
+
+==================  =====  ==================  =================================
+Port                Dir    Type                Meaning
+==================  =====  ==================  =================================
+``xl_req_valid_i``  in     ``[5:0]``           translation request valid
+``xl_req_ready_o``  out    ``[5:0]``           translation request accepted
+``xl_req_i``        in     ``xl_req_t [5:0]``  translation request
+``xl_rsp_valid_o``  out    ``[5:0]``           translation response valid
+``xl_rsp_ready_i``  in     ``[5:0]``           translation response ready
+``xl_rsp_o``        out    ``xl_rsp_t [5:0]``  translation response
+==================  =====  ==================  =================================
+
+Doorbell hint
+
+==============  =====  ========  ============================================
+Port            Dir    Width     Meaning
+==============  =====  ========  ============================================
+``db_valid_i``  in     1         doorbell hint valid
+``db_ready_o``  out    1         hint accepted (it may still be dropped)
+``db_qpn_i``    in     24        QP number, used as the QPC index
+==============  =====  ========  ============================================
+
+AXI4 host master (ID 10 bits, address 64 bits, data 512 bits)
+
+=================  =====  =====  =====================================
+Port               Dir    Width  Value driven by the block
+=================  =====  =====  =====================================
+``m_axi_awid``     out    10     ``{cache, write-back slot}``
+``m_axi_awaddr``   out    64     host address of the piece
+``m_axi_awlen``    out    8      beats in the piece minus one
+``m_axi_awsize``   out    3      6 (64 bytes)
+``m_axi_awburst``  out    2      1 (INCR)
+``m_axi_awvalid``  out    1
+``m_axi_awready``  in     1
+``m_axi_wdata``    out    512
+``m_axi_wstrb``    out    64     all ones
+``m_axi_wlast``    out    1      last beat of a piece
+``m_axi_wvalid``   out    1
+``m_axi_wready``   in     1
+``m_axi_bid``      in     10
+``m_axi_bresp``    in     2
+``m_axi_bvalid``   in     1
+``m_axi_bready``   out    1      high whenever out of reset
+``m_axi_arid``     out    10     ``{cache, PID}``
+``m_axi_araddr``   out    64     host address of the piece
+``m_axi_arlen``    out    8      beats in the piece minus one
+``m_axi_arsize``   out    3      6 (64 bytes)
+``m_axi_arburst``  out    2      1 (INCR)
+``m_axi_arvalid``  out    1
+``m_axi_arready``  in     1
+``m_axi_rid``      in     10
+``m_axi_rdata``    in     512
+``m_axi_rresp``    in     2
+``m_axi_rlast``    in     1
+``m_axi_rvalid``   in     1
+``m_axi_rready``   out    1      high whenever out of reset
+=================  =====  =====  =====================================
+
+APB register slave
+
+=================  =====  =====  ===========================================
+Port               Dir    Width  Meaning
+=================  =====  =====  ===========================================
+``s_apb_psel``     in     1
+``s_apb_penable``  in     1
+``s_apb_pwrite``   in     1
+``s_apb_paddr``    in     12     byte address, 32-bit aligned
+``s_apb_pwdata``   in     32
+``s_apb_prdata``   out    32
+``s_apb_pready``   out    1      low in reset, so a transfer waits it out
+``s_apb_pslverr``  out    1      see the register map
+=================  =====  =====  ===========================================
+
+Request and response types
+--------------------------
+
+The types are defined in ``rtl/common/sb_pkg.sv``. Every struct is packed
+with its first field at the most significant end. The tables give the bits
+with ``E`` standing for the entry width of the cache (2048 for QPC, 512 for
+CQC, SRQC and MPT, 64 for MTT).
+
+Client request ``X_req_t``
+
+==========  ==========================  =============================================
+Field       Bits                        Meaning
+==========  ==========================  =============================================
+``op``      ``[E+E/8+35:E+E/8+32]``     opcode, ``op_e``
+``index``   ``[E+E/8+31:E+E/8+8]``      entry index in the table
+``tag``     ``[E+E/8+7:E+E/8]``         returned unchanged in the response
+``mask``    ``[E+E/8-1:E]``             byte enable of a write, bit ``i`` for byte ``i``
+``data``    ``[E-1:0]``                 entry written, ignored unless the op writes
+==========  ==========================  =============================================
+
+Client response ``X_rsp_t``
+
+==========  ====================  ===========================================
+Field       Bits                  Meaning
+==========  ====================  ===========================================
+``tag``     ``[E+11:E+4]``        the request's tag
+``status``  ``[E+3:E]``           ``status_e``
+``data``    ``[E-1:0]``           the entry, zero unless ``status`` is ST_OK
+==========  ====================  ===========================================
+
+Byte ``i`` of an entry is bits ``[8i+7:8i]`` of its struct, and the host
+holds the entry in the same little-endian order, so entry byte 0 is the
+lowest host address of the entry. Tags need not be unique, since the block
+never looks at them.
+
+Opcodes (``op_e``)
+
+===================  =====  ==========================  =====================================
+Opcode               Value  Accepted from               Effect
+===================  =====  ==========================  =====================================
+OP_READ              0      client request ports        returns the entry
+OP_WRITE             1      client request ports        merges ``data`` under ``mask``, returns
+                                                        the entry after the write
+OP_READ_LOCK         2      QPC client request ports    returns the entry and locks its line
+OP_WRITE_UNLOCK      3      QPC unlock lanes            writes like OP_WRITE, then unlocks
+OP_PREFETCH          4      prefetcher only             fetches the line, no response
+OP_INVALIDATE        5      maintenance engine only     see Maintenance
+OP_WRITEBACK         6      maintenance engine only     see Maintenance
+OP_FLUSH             7      maintenance engine only     see Maintenance
+OP_FORCE_UNLOCK      8      maintenance engine, QPC     see Maintenance
+9 to 15              \      nowhere                     \
+===================  =====  ==========================  =====================================
+
+Any opcode that a port does not accept is answered with ST_UNSUPPORTED and
+has no effect. This includes OP_WRITE_UNLOCK on a request port, anything but
+OP_WRITE_UNLOCK on an unlock lane, and the lock opcodes on CQC, SRQC, MPT
+and MTT. A write with an all-zero mask is still a write, so the line becomes
+dirty and is written back when evicted.
+
+Status codes (``status_e``)
+
+==================  =====  ===========================================================
+Status              Value  Returned when
+==================  =====  ===========================================================
+ST_OK               0      the request completed
+ST_HOST_ERR         1      the line's fill returned SLVERR or DECERR on any beat
+ST_RANGE_ERR        2      ``index`` is not below the cache's table size register
+ST_LOCK_ERR         3      a lock rule was broken (see Locks)
+ST_POISONED         4      the line's only up-to-date copy was lost (failed write-back
+                           or an uncorrectable error on a dirty line)
+ST_UNSUPPORTED      5      the opcode is not accepted on that port
+==================  =====  ===========================================================
+
+When more than one applies, the first in this order is returned:
+ST_UNSUPPORTED, ST_RANGE_ERR, ST_LOCK_ERR, then whatever the lookup finds.
+A request answered with any status other than ST_OK has changed nothing.
+
+Entry layouts
+~~~~~~~~~~~~~
+
+The engine never looks inside an entry. The translation unit reads MPT and
+MTT fields, and the model needs their positions for that.
+
+======  ============================================================================
+Entry   Fields, least significant first
+======  ============================================================================
+QPC     qp_state [3:0], qp_type [7:4], pd [31:8], dest_qpn [55:32],
+        send_psn [79:56], recv_psn [103:80], send_cqn [127:104],
+        recv_cqn [151:128], srqn [175:152], reserved [2047:176]
+CQC     pd_and_flags [31:0], cq_state [34:32], log_size [39:35], eqn [63:40],
+        producer_index [95:64], consumer_index [127:96], ring_base [191:128],
+        reserved [511:192]
+SRQC    srq_state [2:0], log_size [7:3], pd [31:8], producer_index [63:32],
+        consumer_index [95:64], ring_base [159:96], reserved [511:160]
+MPT     valid [0], key [32:1], pd [56:33], access [60:57], levels [62:61],
+        page_shift [67:63], virt_base [131:68], length [195:132],
+        mtt_index [219:196], phys_base [283:220], reserved [511:284]
+MTT     present [0], reserved [11:1], address [63:12]
+======  ============================================================================
+
+Caches and tables
+-----------------
+
+============  ========  ==========  ============  =========  =====  ================
+Cache         ID        Entry       Line          Sets x     PIDs   Entries cached
+                                                  ways
+============  ========  ==========  ============  =========  =====  ================
+QPC           0         256 B       256 B         512 x 4    64     2,048
+CQC           1         64 B        64 B          256 x 4    32     1,024
+SRQC          2         64 B        64 B          128 x 4    32     512
+MPT           3         64 B        64 B          512 x 4    64     2,048
+MTT           4         8 B         64 B          1,024 x 4  128    32,768
+============  ========  ==========  ============  =========  =====  ================
+
+An MTT line holds entries ``8k`` to ``8k+7``, entry ``j`` of the line at
+bytes ``8j`` to ``8j+7``. For the other caches the line is the entry. The
+line index is ``index >> 3`` for MTT and ``index`` otherwise. Its low bits
+select the set (9 bits for QPC and MPT, 8 for CQC, 7 for SRQC, 10 for MTT)
+and the rest is the tag.
+
+Each cache has a table base and a table size in the register map. The base
+is a byte address and must be 64-byte aligned. The size counts entries (MTT
+entries for MTT), and any request with ``index`` at or above it is a range
+error. The driver must keep the five tables apart in host memory.
+
+Handshakes
+----------
+
+Request ports follow valid/ready. Once a client raises valid it must hold the
+request stable until ready is high in the same cycle. Ready is the grant of
+the cache's arbiter and may depend on valid in the same cycle, so a client
+must not wait for ready before raising valid, and a ready seen without valid
+means nothing. A cache grants at most one request per cycle over all its
+requesters, so the grants of one cache have a total order, and that order is
+visible at the ports except for the internal requesters.
+
+A response is transferred in a cycle where ``X_rsp_valid_o`` and
+``X_rsp_ready_i`` are both high. Unlike an AXI channel, the response on the
+port may change while valid stays high and ready is low, because a hit owns
+its client's port in the fifth cycle after its grant (below). The client must
+take the response that is on the port in the cycle of the handshake and
+nothing else. A client must not make ``X_rsp_ready_i`` depend on any of its
+requests being granted, and must take every response in finite time.
+
+Responses to one client leave in any order and are matched by tag. The model
+must not expect any order between responses, except for the timing rules
+given next and the order within one chain.
+
+Latency
+-------
+
+A request granted in cycle ``t`` is resolved three cycles later. The
+following are answered at the client port in cycle ``t+5`` exactly, provided
+the client's response ready is high in that cycle:
+
+* a hit (the line is present, clean or dirty, and nothing older waits for it),
+* a hit in the write-back buffer by a read,
+* a request of the lock owner to its locked line,
+* ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR,
+* ST_POISONED for a line that is already poisoned.
+
+This holds whatever else the cache is doing, including while every PID is in
+use and while other clients' chains are being released. If ready is low in
+``t+5`` the response joins the client's response FIFO and leaves from there.
+
+Everything else is a miss, a merge onto a line that is already being
+fetched, a request that waits behind a lock, or a request sent to the retry
+queue. Their latency is not fixed. It depends on the host and on what is
+ahead of them, and the model must accept any latency for them.
+
+Chain release
+~~~~~~~~~~~~~
+
+All requests that wait on one line form a chain, the miss that opened it
+(the head) first and the rest in grant order. When the fill completes, the
+chain is released one entry per cycle. Take ``f`` as the cycle of the last
+R beat of the fill. If the release engine is idle in ``f`` and no other
+response uses the ports of the chain's clients, the ``n``\ th entry of the
+chain (the head is the first) has its response valid at its client's port
+no later than cycle ``f+n+3``. Every cycle in which one of those ports
+carries a hit or another chain's response delays that client's later
+responses of the chain by one cycle. A prefetch in a chain takes its cycle of
+the walk but has no response. Responses of one chain to one client leave in
+chain order.
+
+A request behind a lock is released in the same way when the lock is
+dropped. For a write-unlock granted in cycle ``t`` the role of ``f`` is
+taken by ``t+4``.
+
+A chain is released even when some of its clients do not take responses.
+A response that finds its client's FIFO full is held in the line RAM and
+queued for that client, so it never holds up other clients.
+
+Response credits
+~~~~~~~~~~~~~~~~
+
+Each client has a response FIFO of ``CFG.rsp_fifo_depth`` entries (4) in
+every cache, and the same number of credits. A request is granted only if
+its client has a credit in that cache. The credit is held from the grant
+until the response leaves the port, except that a request that turns out to
+need no fixed-latency response (miss, merge, wait behind a lock, retry)
+gives it back three cycles after its grant. A released response takes a
+credit when it enters the FIFO, and otherwise waits in the line RAM as
+above. A credit freed by a handshake in cycle ``c`` can be used by a grant
+in ``c+1`` at the earliest.
+
+In practice a client that stops taking responses can leave four responses
+waiting. While four are waiting, or four of its requests are in the pipeline
+holding credits, its request ready stays low. For example, a client that
+holds ``qpc_rsp_ready_i`` low and issues hits gets four grants, and the
+fifth request is not granted until one response has been taken. Misses
+granted in that time are not limited by credits but by the PID pool, and
+their responses are queued until the FIFO has room.
+
+The unlock lane shares the client's QPC credits, since its response comes
+back on the same port.
+
+Arbitration
+~~~~~~~~~~~
+
+Each cache arbitrates every cycle over its six clients and its internal
+requesters (translation unit for MPT and MTT, prefetcher for QPC and MTT,
+maintenance engine for all five). Replays from the retry queue go first,
+then wake-ups from the set wait queues, then the QPC unlock lanes, then a
+weighted round-robin over the requesters. A requester with weight ``W``
+(from the weight registers, 1 to 15, where 0 acts as 1) can take up to
+``W`` grants in a row before the next one is served.
+
+A request is granted only if all of the following hold in that cycle:
+
+* its client has a response credit,
+* the data write queue has room for every write in the pipeline and this one,
+* the retry queue has a free slot for every request in S1 to S4 that might
+  enter it and for this one (write-unlocks on the unlock lane, replays and
+  wake-ups are exempt),
+* the client's previous released response is not waiting for a port cycle.
+
+The last rule keeps released responses from starving behind hits. When a
+client's port was taken by a hit while a released response was waiting, the
+arbiter skips that client's next grant, so the port is free five cycles
+later.
+
+Which of the requesters that pass these checks is granted is not fixed by
+this page, and the model follows the grants it observes. A requester that
+keeps a grantable request valid is granted within the sum of the other
+requesters' weights in WRR grants. Replays take grant slots from the WRR
+(see the known weakness in Throughput).
+
+Per-line order
+--------------
+
+Order is defined per line by grant order at its cache. The model keeps one
+image of every entry. Requests change it in grant order, and every response
+reflects the image at its own place in that order:
+
+* a read returns the entry with every write granted before it applied,
+* a write response carries the entry as it is after that write,
+* requests that end with a status other than ST_OK change nothing.
+
+This holds across hits, misses, merges, the retry queue and the write-back
+buffer, and for the eight entries of an MTT line, which share one line. It
+holds only within one cache. Between lines, and between caches, there is no
+order. A response can leave before the response of a request granted
+earlier, even to the same line (a hit can leave while an earlier read of the
+line is still in a chain). Its data is still that of its place in grant
+order.
+
+A locked line is the one exception, described under Locks.
+
+Example. Client 0 reads QPC index 7 in cycle 10 and misses. Client 1 writes
+index 7 in cycle 11 and client 2 reads it in cycle 12. Both merge onto the
+chain. When the fill arrives the release engine answers client 0 with the
+host data, client 1 with host data merged with its write, and client 2 with
+the same as client 1. The line is installed dirty.
+
+Replacement
+-----------
+
+A miss takes a way of its set at S3. The victim is the lowest-numbered
+invalid way if there is one. Otherwise it is chosen by a 3-bit tree PLRU
+among the evictable ways, which are the clean and dirty ways whose line has
+no write-back awaiting B. Bit 0 picks the pair (0 for ways 0 and 1, 1 for
+ways 2 and 3), bit 1 picks within ways 0 and 1, and bit 2 within ways 2 and
+3. The walk follows each bit unless the side it points to has no evictable
+way. Every hit, owner request and miss allocation sets the bits on the path
+to its way to point away from it. The bits reset to zero. Prefetch hits and
+releases do not touch them. Fill-pending and locked ways are never victims,
+and a miss that finds no evictable way parks until a way of its set is
+installed, unlocked or invalidated.
+
+A clean victim is dropped. A dirty victim is written back, and its line is
+read from the write-back buffer until the B response returns.
+
+Where requests meet
+-------------------
+
+==================================================  ===================================================
+Case                                                Outcome
+==================================================  ===================================================
+Two misses to one line, any clients                 one host read, the second merges onto the chain
+Requests to a line whose fill is pending            merged in grant order, answered from the fill
+Write to a line whose fill is pending               merged, applied in grant order at release, the
+                                                    line is installed dirty
+Read of a line in the write-back buffer, no chain   answered from the buffer at ``t+5``
+Write or second miss to a line in the write-back    opens a chain whose read is issued only after
+buffer                                              the write-back's B response
+Miss when every PID is taken                        waits in the retry queue, replayed in order when
+                                                    a PID frees
+Two requests to one line both in the retry queue    stay in grant order
+Miss to a set with no evictable way                 parks with its PID until a way frees, later misses
+                                                    to the same line merge behind it
+Hit and released response due on one client port    the hit takes the port, the released response
+in one cycle                                        waits (and the client's next grant is skipped)
+Two chains complete in the same cycle               released one after the other, order free
+Fills from several caches                           R beats interleave freely, no cache refuses R
+Write-backs from several caches                     AW order free between caches
+Requests of one client to two caches                independent, no order
+==================================================  ===================================================
+
+Resource exhaustion never refuses a request once it has been granted, and
+never loses one. A full resource shows up as request ready low (credits,
+retry slots, write queue) or as added latency (PIDs, write-back slots, ways).
+
+Locks
+-----
+
+*Not yet built in this release.*
+
+QPC clients can lock a line so that a read-modify-write sequence on a QP
+(for example a PSN update by the TX engine) is not interleaved with another
+client's. A client locks with OP_READ_LOCK on its request port and unlocks
+with OP_WRITE_UNLOCK on its unlock lane. The line is index ``i`` of QPC, and
+the QP number is that index.
+
+Taking and holding a lock
+
+* A read-lock takes effect at its place in grant order like a read. It
+  returns the entry with ST_OK and its client becomes the line's owner. A
+  locked line is never evicted.
+* Requests of the owner to its locked line (read, write) take effect at
+  once and are answered at ``t+5``, whatever waits behind the lock or in the
+  retry queue.
+* Requests of other clients to the line, and maintenance requests, that are
+  granted while the lock is held wait behind the lock. Each takes a PID.
+  They take effect after the unlock, in grant order. A prefetch of a locked
+  line is dropped.
+* The write-unlock merges its data under its mask like a write, leaves the
+  line dirty and unlocked, and answers ST_OK with the entry after the write
+  at ``t+5``. The requests waiting behind the lock are then released as a
+  chain, timed from ``t+4`` as for a fill.
+
+A read-lock can itself wait, behind a fill or behind another client's lock.
+When the release reaches it, it takes the lock and the release goes on
+through the chain, serving the new owner's own later entries in order. The
+other clients' entries stay linked behind the new lock. A read-lock whose
+fill fails gets ST_HOST_ERR and takes no lock. A read-lock of a poisoned line
+gets ST_POISONED and takes no lock.
+
+Lock rules
+
+Each client may hold one lock in QPC, counted from the grant of its
+read-lock. The record is cleared when the lock is released by its
+write-unlock or a forced unlock, or when the read-lock is answered with an
+error.
+
+==================================================  ==============================
+Request                                             Outcome
+==================================================  ==============================
+OP_READ_LOCK while the client's record is set       ST_LOCK_ERR at ``t+5``
+OP_WRITE_UNLOCK of a line the client does not own   ST_LOCK_ERR at ``t+5``
+OP_WRITE_UNLOCK with a different index              ST_LOCK_ERR at ``t+5``
+==================================================  ==============================
+
+Ownership is judged at the request's S3, in grant order. A client must send
+its write-unlock only after it has taken the read-lock's ST_OK response. An
+unlock sent earlier gets ST_OK or ST_LOCK_ERR depending on internal timing,
+and tests must not do it.
+
+The model can follow a locked line with an owner and a queue of deferred
+requests. A request is applied at once when the line has no owner or comes
+from the owner, and is appended to the queue otherwise. A write-unlock
+clears the owner and then replays the queue in order under the same rule,
+so a read-lock met in the queue makes its client the owner and the entries
+of other clients behind it stay queued.
+
+Example. Client 0 read-locks QPC index 5 (hit, granted in cycle 10, ST_OK at
+15). Client 1 writes index 5 in cycle 12 and waits. Client 0 writes index 5
+in cycle 14, which takes effect at once, and write-unlocks in cycle 20 with
+a third value. Client 1's write is applied after that, and its response
+(no later than cycle 28 on an idle engine) carries client 0's unlock data
+merged with client 1's bytes.
+
+Client obligations
+
+A client that uses locks must:
+
+1. take every response in finite time, without waiting for any request to be
+   granted,
+2. send the write-unlock of every lock in finite time after the read-lock's
+   response, without waiting for any other response from any cache.
+
+Freedom from deadlock
+~~~~~~~~~~~~~~~~~~~~~
+
+We show that with these obligations and a host that answers every
+transaction, every lock is released and every granted request is answered.
+The argument rests on four facts of the design.
+
+F1. A client waiting for a lock holds none in that cache. A client with a
+read-lock waiting has its lock record set from the grant, so it cannot have
+taken another lock in QPC, and any further read-lock from it is refused.
+
+F2. The owner's write-unlock needs no PID, no retry slot and no fill. It
+comes on its own lane, is exempt from the retry-slot check, and is resolved
+at S3 as an owner request before the retry-queue and CAM matches.
+
+F3. A chained request never blocks its client's request port. A request
+that merges or waits behind a lock gives back its credit at S3, so the
+client can go on issuing, its write-unlock included.
+
+F4. The arbiter grants every requester within a bounded time. The unlock
+lanes are served ahead of the round-robin, which gives every requester a
+grant within the sum of the other weights. Replays take at most one grant in
+three cycles, since only one replay is in flight, and wake-ups are bounded
+by the PIDs parked.
+
+Proof. Take a lock on line L held by client A. A has received its
+read-lock's response, so by obligation 2 its write-unlock becomes valid in
+finite time. The unlock needs a grant, a response credit and nothing else
+(F2). Credits are held only by requests with fixed-latency responses, which
+reach A's port within five cycles and are taken by obligation 1, so a credit
+frees in finite time. The unlock lane is served ahead of every client
+request, so the freed credit goes to it, and it is granted in bounded time
+(F4). It resolves at S3 without looking at the chain or the retry queue, so
+the lock is released. Hence every lock is released in finite time.
+
+Now take any granted request R that waits. It waits for one of four things.
+A fill arrives because the host answers and the fill holds its PID. The
+release engine walks one entry per cycle and never waits for a client,
+since responses that find a full FIFO are parked in the line RAM. A lock is
+released by the paragraph above. A PID or a retry slot is freed when some
+chain closes, and every chain closes once its fill or unlock has come. The
+only way to build a cycle of waits would be through locks, with an owner
+waiting for a lock that someone else holds. By F1 a client that waits for a
+lock holds none, and by obligation 2 and F3 the owner's unlock depends on no
+other response or grant of its own. So the wait-for relation has no cycle,
+and every chain of waits ends in a fill or an unlock, each of which comes in
+finite time. Every granted request is therefore answered, and by F4 every
+valid request is granted.
+
+Note that the same holds with every PID of QPC chained behind one lock,
+which is the case F2 exists for. Without the separate lane the unlock would
+sit in the retry queue behind requests that wait for it.
+
+Errors
+------
+
+==============================================  ===========================  =================================
+Case                                            Status                       Side effects
+==============================================  ===========================  =================================
+Opcode not accepted on that port                ST_UNSUPPORTED at ``t+5``    none
+``index`` at or above the table size            ST_RANGE_ERR at ``t+5``      none
+Lock rule broken                                ST_LOCK_ERR at ``t+5``       none
+SLVERR or DECERR on any beat of a fill          ST_HOST_ERR to every entry   chained writes dropped, way back
+                                                of the chain                 to invalid, error record, irq
+SLVERR or DECERR on a write-back's B            ST_POISONED to the chain     line kept poisoned until a driver
+                                                waiting on it and to every   invalidate, error record, irq
+                                                later request to the line
+Double-bit ECC error on a clean line            none, the line is refetched  counted
+Double-bit ECC error on a dirty line            ST_POISONED from then on     error record, irq
+Single-bit ECC error                            none, data corrected         counted
+==============================================  ===========================  =================================
+
+A failed fill is judged only when every beat of every piece has arrived, so
+the status is given once, at release, and the PID is not reused before. If
+the beats carry different errors the record keeps the first. The chain's
+writes are answered ST_HOST_ERR and never reach the line, and a later
+request to the line opens a new chain with a new host read.
+
+A failed write-back means the host does not hold the line's latest data. The
+block keeps that data in its write-back slot, never returns it, and never
+fetches stale host data in its place. Every request to the line, from a
+chain that was waiting for the B response or granted later, is answered
+ST_POISONED at ``t+5`` or at release. Only a driver invalidate of that index
+clears it. After that the line is fetched from the host again as it is,
+without the lost write.
+
+Host port
+---------
+
+Each cache has an ID in the top three bits of every AXI ID: QPC 0, CQC 1,
+SRQC 2, MPT 3, MTT 4. A read carries ``{cache, PID}`` with the 7-bit PID of
+the chain head. A write carries ``{cache, slot}`` with the write-back slot
+(0 to 7) in the low seven bits.
+
+The host address of a line is the table base plus the line index times the
+line size (256 B for QPC, 64 B otherwise), modulo 2\ :sup:`64`. A QPC line
+is four beats, the others one. Every burst is INCR with 64-byte beats and
+whole-line transfers, so write strobes are all ones. A burst that would cross
+a 4 KB boundary is split there into pieces issued in address order under the
+same ID. Only QPC lines can be split, and only when the QPC base is not
+256-byte aligned. For example, with the QPC base at ``0x1000_0040`` line 15
+sits at ``0x1000_0F40`` and is read as three beats at ``0x1000_0F40``
+(ARLEN 2) and one at ``0x1000_1000`` (ARLEN 0), both with ARID 0x00p where
+``p`` is the PID. A split write-back gets one B per piece and fails if any of
+them fails.
+
+The host model must respect these rules of the block:
+
+* RREADY and BREADY are high in every cycle out of reset, and the block never
+  refuses a beat.
+* R beats of different IDs may interleave, and reads of different IDs may
+  return in any order. Beats of one ID return in order, as AXI requires.
+* At most one read of a line is in flight at a time, counted from the first
+  AR handshake to the last R beat.
+* No read of a line is issued while a write-back of that line awaits its B
+  response.
+* At most one write-back of a line is in flight. A line whose write-back
+  awaits B is neither evicted nor written back again until B returns.
+* An ID is reused only after every beat (or B) of its previous use has
+  returned. In particular a PID is reused only after its fill is complete
+  and, for a chain head, after the chain has closed and the head's response
+  has left.
+* AR and AW order between caches is free. W beats follow AW order, and may
+  be driven before their AW handshake.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_ni`` asserts
+asynchronously. Inside, it is released through a two-stage synchronizer, so
+the logic leaves reset at the second rising edge of ``clk_i`` after
+``rst_ni`` rises. Call the cycle that starts at that edge ``r``.
+
+* While in reset, and until cycle ``r``, every ready output
+  (``X_req_ready_o``, ``qpc_unlock_ready_o``, ``xl_req_ready_o``,
+  ``db_ready_o``, ``s_apb_pready``, ``m_axi_rready``, ``m_axi_bready``) is
+  low and every valid output and ``irq_o`` is low. No port accepts a
+  transfer while the logic behind it is in reset.
+* From cycle ``r`` the PID pool, every queue and every line state is
+  usable. A request valid in cycle ``r`` is granted in ``r`` (if it wins
+  arbitration) and answered like any other. Registers hold their reset
+  values from the register map, so with a table size of zero that first
+  request is answered ST_RANGE_ERR at ``r+5``.
+* Every line is invalid after reset and every counter is zero. Dirty data
+  held at reset is lost.
+* A reset in mid-traffic abandons everything. Requests granted before it get
+  no response, and AXI transactions outstanding at reset are abandoned. The
+  host interconnect and host model must therefore be reset with the block,
+  and the model must drop all its expectations at reset.
+
+Throughput
+----------
+
+With a fixed host latency of 333 cycles and client traffic only, each cache
+must accept every offered request at these loads, measured one cache at a
+time: one request per cycle for QPC, MPT and MTT and one per two cycles for
+CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
+is the number of cycles in which an offered request was refused.
+
+Known weakness. Replays from the retry queue take grant slots from new
+requests, and at the target loads the retry queue is used whenever the PID
+pool runs dry (``doc/architecture.rst``, Budgets). A cache offered one
+request per cycle then refuses one request for every replay. This is not
+fixed in this release, so the throughput target can be missed at those
+loads, and the test reports the refused cycles rather than passing.
+
+Registers
+---------
+
+The register map, with addresses, fields, reset values and access types, is
+in ``doc/registers.rst`` and the C header ``sw/include/sb_regs.h``. Tests
+need these groups from it: the table base and table size of each cache, the
+arbiter weights of each requester, the PID reserve, the error record
+(cache, index, kind, overflow), the interrupt status and enable, and, for
+later features, the maintenance command queue, the scrubber rate and the
+counters. Tables must be configured before traffic. Changing a table base or
+size while requests to that cache are in flight gives no defined result.
