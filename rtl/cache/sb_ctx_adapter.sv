@@ -74,7 +74,7 @@ module sb_ctx_adapter
     unique case (req_i.op)
       OP_READ, OP_WRITE: supported = !unlock_lane_i;
       OP_READ_LOCK: supported = lock_ops && from_client && !unlock_lane_i;
-      OP_WRITE_UNLOCK: supported = lock_ops && from_client;
+      OP_WRITE_UNLOCK: supported = lock_ops && from_client && unlock_lane_i;
       OP_PREFETCH: supported = requester_i == RequesterWidth'(ReqPrefetch);
       OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH: supported = requester_i == RequesterWidth'(ReqMaint);
       OP_FORCE_UNLOCK: supported = lock_ops && requester_i == RequesterWidth'(ReqMaint);
