@@ -1,0 +1,273 @@
+// Data write queue between the pipeline and the single-port data banks
+//
+// Merged write lines from S5 and installs from the release engine wait here
+// until their bank is idle, one entry per set and way, so a later write to a
+// queued line overwrites its entry. The pipeline probes the queue at S3 and
+// reads the entry back at S4 instead of its bank, and the entry it probed
+// does not drain in that cycle. room_o counts the queued entries plus one for
+// each distinct line written in S1 to S5 that has no live entry yet, and
+// keeps two entries spare for a grant and an install in the same cycle.
+module sb_dwq #(
+    parameter  sb_pkg::cfg_t CFG          = sb_pkg::CfgQpc,
+    localparam int unsigned  Ways         = CFG.ways,
+    localparam int unsigned  WayBits      = $clog2(CFG.ways),
+    localparam int unsigned  SetBits      = $clog2(CFG.sets),
+    localparam int unsigned  LineBits     = CFG.line_bytes * 8,
+    localparam int unsigned  OffsetBits   = $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned  LineIdxBits  = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  Depth        = CFG.dwq_depth,
+    localparam int unsigned  CountBits    = $clog2(CFG.dwq_depth + 1),
+    localparam int unsigned  FlightStages = 5
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Merged write line from S5
+    input  logic                                     push_valid_i,
+    input  logic [     SetBits-1:0]                  push_set_i,
+    input  logic [     WayBits-1:0]                  push_way_i,
+    input  logic [ LineIdxBits-1:0]                  push_line_i,
+    input  logic [    LineBits-1:0]                  push_data_i,
+    // Install from the release engine
+    input  logic                                     inst_valid_i,
+    input  logic [     SetBits-1:0]                  inst_set_i,
+    input  logic [     WayBits-1:0]                  inst_way_i,
+    input  logic [ LineIdxBits-1:0]                  inst_line_i,
+    input  logic [    LineBits-1:0]                  inst_data_i,
+    // S3 probe of the way being read
+    input  logic                                     probe_valid_i,
+    input  logic [     SetBits-1:0]                  probe_set_i,
+    input  logic [     WayBits-1:0]                  probe_way_i,
+    output logic                                     probe_hit_o,
+    // S3 reuse of a way for another line
+    input  logic                                     evict_valid_i,
+    input  logic [     SetBits-1:0]                  evict_set_i,
+    input  logic [     WayBits-1:0]                  evict_way_i,
+    // S4 read back
+    input  logic [     SetBits-1:0]                  fwd_set_i,
+    input  logic [     WayBits-1:0]                  fwd_way_i,
+    output logic                                     fwd_hit_o,
+    output logic [    LineBits-1:0]                  fwd_data_o,
+    // Banks read by S3 this cycle
+    input  logic [        Ways-1:0]                  bank_read_i,
+    // Drains
+    output logic [        Ways-1:0]                  drain_valid_o,
+    output logic [        Ways-1:0][    SetBits-1:0] drain_set_o,
+    output logic [        Ways-1:0][   LineBits-1:0] drain_data_o,
+    // Writes granted and in S1 to S5, S1 first
+    input  logic [FlightStages-1:0]                  flight_valid_i,
+    input  logic [FlightStages-1:0][LineIdxBits-1:0] flight_line_i,
+    output logic                                     room_o,
+    output logic [   CountBits-1:0]                  count_o
+);
+
+  localparam int unsigned FlightCountBits = $clog2(FlightStages + 1);
+  localparam int unsigned RoomBits = CountBits + FlightCountBits + 1;
+
+  // Entries
+  logic [   Depth-1:0]                  valid_q;
+  logic [   Depth-1:0]                  live_q;
+  logic [   Depth-1:0][    SetBits-1:0] set_q;
+  logic [   Depth-1:0][    WayBits-1:0] way_q;
+  logic [   Depth-1:0][LineIdxBits-1:0] line_q;
+  logic [LineBits-1:0]                  data_q      [Depth];
+
+  // Key matches
+  logic [   Depth-1:0]                  push_match;
+  logic [   Depth-1:0]                  inst_match;
+  logic [   Depth-1:0]                  probe_match;
+  logic [   Depth-1:0]                  fwd_match;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_match
+    assign push_match[e]  = valid_q[e] && set_q[e] == push_set_i && way_q[e] == push_way_i;
+    assign inst_match[e]  = valid_q[e] && set_q[e] == inst_set_i && way_q[e] == inst_way_i;
+    assign probe_match[e] = valid_q[e] && set_q[e] == probe_set_i && way_q[e] == probe_way_i;
+    assign fwd_match[e]   = valid_q[e] && set_q[e] == fwd_set_i && way_q[e] == fwd_way_i;
+  end
+
+  assign probe_hit_o = probe_valid_i && |probe_match;
+  assign fwd_hit_o   = |fwd_match;
+
+  always_comb begin
+    fwd_data_o = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (fwd_match[e]) fwd_data_o = data_q[e];
+    end
+  end
+
+  // Allocation of free entries
+  logic             push_alloc;
+  logic             inst_alloc;
+  logic [Depth-1:0] push_sel;
+  logic [Depth-1:0] inst_sel;
+
+  assign push_alloc = push_valid_i && !(|push_match);
+  assign inst_alloc = inst_valid_i && !(|inst_match);
+
+  always_comb begin
+    logic push_done;
+    logic inst_done;
+
+    push_done = !push_alloc;
+    inst_done = !inst_alloc;
+    push_sel  = push_valid_i ? push_match : '0;
+    inst_sel  = inst_valid_i ? inst_match : '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (!valid_q[e]) begin
+        if (!push_done) begin
+          push_sel[e] = 1'b1;
+          push_done   = 1'b1;
+        end else if (!inst_done) begin
+          inst_sel[e] = 1'b1;
+          inst_done   = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drains, one per idle bank
+  logic [Depth-1:0] drain_ok;
+  logic [Depth-1:0] drain_sel;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_drain_ok
+    assign drain_ok[e] = valid_q[e] && !bank_read_i[way_q[e]] && !(probe_valid_i && probe_match[e])
+        && !push_sel[e] && !inst_sel[e];
+  end
+
+  always_comb begin
+    drain_sel     = '0;
+    drain_valid_o = '0;
+    drain_set_o   = '0;
+    drain_data_o  = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (drain_ok[e] && !drain_valid_o[way_q[e]]) begin
+        drain_sel[e]            = 1'b1;
+        drain_valid_o[way_q[e]] = 1'b1;
+        drain_set_o[way_q[e]]   = set_q[e];
+        drain_data_o[way_q[e]]  = data_q[e];
+      end
+    end
+  end
+
+  // Entry update
+  logic [Depth-1:0] evict_match;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_evict
+    assign evict_match[e] = evict_valid_i &&
+        ((valid_q[e] && set_q[e] == evict_set_i && way_q[e] == evict_way_i) ||
+         (push_sel[e] && push_set_i == evict_set_i && push_way_i == evict_way_i));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      live_q  <= '0;
+      set_q   <= '0;
+      way_q   <= '0;
+      line_q  <= '0;
+    end else begin
+      for (int e = 0; e < Depth; e++) begin
+        if (drain_sel[e]) begin
+          valid_q[e] <= 1'b0;
+        end
+        if (push_sel[e]) begin
+          valid_q[e] <= 1'b1;
+          live_q[e]  <= 1'b1;
+          set_q[e]   <= push_set_i;
+          way_q[e]   <= push_way_i;
+          line_q[e]  <= push_line_i;
+        end
+        if (inst_sel[e]) begin
+          valid_q[e] <= 1'b1;
+          live_q[e]  <= 1'b1;
+          set_q[e]   <= inst_set_i;
+          way_q[e]   <= inst_way_i;
+          line_q[e]  <= inst_line_i;
+        end
+        if (evict_match[e]) begin
+          live_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Line data needs no reset because only valid entries are read
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Depth; e++) begin
+      if (push_sel[e]) begin
+        data_q[e] <= push_data_i;
+      end else if (inst_sel[e]) begin
+        data_q[e] <= inst_data_i;
+      end
+    end
+  end
+
+  // Room for a grant and an install
+  logic [FlightStages-1:0] flight_new;
+  logic [   RoomBits-1:0]  needed;
+
+  always_comb begin
+    for (int k = 0; k < FlightStages; k++) begin
+      flight_new[k] = flight_valid_i[k];
+      for (int j = k + 1; j < FlightStages; j++) begin
+        if (flight_valid_i[j] && flight_line_i[j] == flight_line_i[k]) flight_new[k] = 1'b0;
+      end
+      for (int e = 0; e < Depth; e++) begin
+        if (valid_q[e] && live_q[e] && line_q[e] == flight_line_i[k]) flight_new[k] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    needed = RoomBits'(2);
+    for (int e = 0; e < Depth; e++) begin
+      needed = needed + RoomBits'(valid_q[e]);
+    end
+    for (int k = 0; k < FlightStages; k++) begin
+      needed = needed + RoomBits'(flight_new[k]);
+    end
+  end
+
+  assign room_o = (needed <= RoomBits'(Depth));
+
+  always_comb begin
+    count_o = '0;
+    for (int e = 0; e < Depth; e++) begin
+      count_o = count_o + CountBits'(valid_q[e]);
+    end
+  end
+
+  // Queue checks
+`ifndef SYNTHESIS
+  logic [Depth-1:0] same_key;
+
+  always_comb begin
+    same_key = '0;
+    for (int e = 0; e < Depth; e++) begin
+      for (int f = e + 1; f < Depth; f++) begin
+        if (valid_q[e] && valid_q[f] && set_q[e] == set_q[f] && way_q[e] == way_q[f]) begin
+          same_key[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions read the reset through disable iff, which is no synchronous use
+  // verilator lint_off SYNCASYNCNET
+  a_no_overflow_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> |push_sel);
+  a_no_overflow_inst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_i |-> |inst_sel);
+  a_one_entry_per_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_key == '0);
+  a_push_inst_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i && inst_valid_i |-> !(push_set_i == inst_set_i && push_way_i == inst_way_i));
+  a_inst_not_evicted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inst_valid_i && evict_valid_i |-> !(inst_set_i == evict_set_i && inst_way_i == evict_way_i));
+  a_drain_idle_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o & bank_read_i) == '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

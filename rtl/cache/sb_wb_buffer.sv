@@ -1,0 +1,235 @@
+// Write-back buffer for dirty victims
+//
+// A dirty victim takes a slot at S3 of its miss and its line is written at
+// S4, after which the slot queues for AW and then sends its beats on W. The
+// slot holds the line until the B response, so reads to it are served from
+// here and a refetch waits for the B through wb_busy_o. A B error keeps the
+// line in its slot, marked poisoned, until a driver invalidate frees it.
+module sb_wb_buffer #(
+    parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
+    localparam int unsigned  Slots       = CFG.wb_slots,
+    localparam int unsigned  SlotBits    = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
+    localparam int unsigned  LineBits    = CFG.line_bytes * 8,
+    localparam int unsigned  LineBeats   = CFG.line_bytes / sb_pkg::AxiBeatBytes,
+    localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // Allocation at S3
+    input  logic                                             alloc_valid_i,
+    input  logic [         LineIdxBits-1:0]                  alloc_line_i,
+    output logic [            SlotBits-1:0]                  alloc_slot_o,
+    // Victim line at S4
+    input  logic                                             vdata_valid_i,
+    input  logic [            LineBits-1:0]                  vdata_i,
+    // Lookup at S3
+    input  logic [         LineIdxBits-1:0]                  lookup_line_i,
+    output logic                                             lookup_hit_o,
+    output logic [            SlotBits-1:0]                  lookup_slot_o,
+    output logic                                             lookup_poisoned_o,
+    // Read at S4
+    input  logic [            SlotBits-1:0]                  rd_slot_i,
+    output logic [            LineBits-1:0]                  rd_data_o,
+    // Host write
+    output logic                                             aw_valid_o,
+    input  logic                                             aw_ready_i,
+    output logic [            SlotBits-1:0]                  aw_slot_o,
+    output logic [         LineIdxBits-1:0]                  aw_line_o,
+    output logic                                             w_valid_o,
+    input  logic                                             w_ready_i,
+    output logic [sb_pkg::AxiDataWidth-1:0]                  w_data_o,
+    output logic                                             w_last_o,
+    input  logic                                             b_valid_i,
+    input  logic [            SlotBits-1:0]                  b_slot_i,
+    input  logic                                             b_err_i,
+    // Slot status
+    output logic [               Slots-1:0]                  wb_busy_o,
+    output logic [               Slots-1:0]                  wb_poisoned_o,
+    output logic [               Slots-1:0][LineIdxBits-1:0] wb_line_o,
+    output logic                                             free_o
+);
+
+  localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE     = 2'd0,
+    SLOT_BUSY     = 2'd1,
+    SLOT_POISONED = 2'd2
+  } slot_state_e;
+
+  slot_state_e [   Slots-1:0]                  state_q;
+  logic        [   Slots-1:0][LineIdxBits-1:0] line_q;
+  logic        [LineBits-1:0]                  data_q       [Slots];
+  logic                                        vdata_due_q;
+  logic        [SlotBits-1:0]                  vdata_slot_q;
+
+  // Free slot
+  logic        [   Slots-1:0]                  slot_free;
+
+  always_comb begin
+    alloc_slot_o = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      slot_free[s] = (state_q[s] == SLOT_FREE);
+      if (slot_free[s]) alloc_slot_o = SlotBits'(s);
+    end
+  end
+
+  assign free_o = |slot_free;
+
+  // Lookup
+  logic [Slots-1:0] lookup_match;
+
+  always_comb begin
+    lookup_slot_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      lookup_match[s] = (state_q[s] != SLOT_FREE) && (line_q[s] == lookup_line_i);
+      if (lookup_match[s]) lookup_slot_o = SlotBits'(s);
+    end
+  end
+
+  assign lookup_hit_o      = |lookup_match;
+  assign lookup_poisoned_o = lookup_hit_o && (state_q[lookup_slot_o] == SLOT_POISONED);
+  assign rd_data_o         = data_q[rd_slot_i];
+
+  // Slot states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= {Slots{SLOT_FREE}};
+      line_q       <= '0;
+      vdata_due_q  <= 1'b0;
+      vdata_slot_q <= '0;
+    end else begin
+      if (b_valid_i) begin
+        state_q[b_slot_i] <= b_err_i ? SLOT_POISONED : SLOT_FREE;
+      end
+      if (alloc_valid_i) begin
+        state_q[alloc_slot_o] <= SLOT_BUSY;
+        line_q[alloc_slot_o]  <= alloc_line_i;
+      end
+      vdata_due_q <= alloc_valid_i;
+      if (alloc_valid_i) begin
+        vdata_slot_q <= alloc_slot_o;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vdata_valid_i) begin
+      data_q[vdata_slot_q] <= vdata_i;
+    end
+  end
+
+  // AW queue, then W queue in AW order
+  localparam int unsigned QueueCountBits = $clog2(Slots + 1);
+
+  logic                      aw_empty;
+  logic                      aw_full;
+  logic [QueueCountBits-1:0] aw_count;
+  logic                      w_empty;
+  logic                      w_full;
+  logic [QueueCountBits-1:0] w_count;
+  logic [      SlotBits-1:0] w_slot;
+  logic [      BeatBits-1:0] beat_q;
+  logic                      aw_done;
+  logic                      w_done;
+
+  assign aw_done = aw_valid_o && aw_ready_i;
+  assign w_done  = w_valid_o && w_ready_i && w_last_o;
+
+  sb_fifo #(
+      .DEPTH (Slots),
+      .data_t(logic [SlotBits-1:0])
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (vdata_valid_i),
+      .push_data_i(vdata_slot_q),
+      .pop_i      (aw_done),
+      .pop_data_o (aw_slot_o),
+      .empty_o    (aw_empty),
+      .full_o     (aw_full),
+      .count_o    (aw_count)
+  );
+
+  sb_fifo #(
+      .DEPTH (Slots),
+      .data_t(logic [SlotBits-1:0])
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (aw_done),
+      .push_data_i(aw_slot_o),
+      .pop_i      (w_done),
+      .pop_data_o (w_slot),
+      .empty_o    (w_empty),
+      .full_o     (w_full),
+      .count_o    (w_count)
+  );
+
+  assign aw_valid_o = !aw_empty;
+  assign aw_line_o  = line_q[aw_slot_o];
+  assign w_valid_o  = !w_empty;
+  assign w_last_o   = (32'(beat_q) == LineBeats - 1);
+
+  always_comb begin
+    logic [LineBits-1:0] w_line;
+    w_line   = data_q[w_slot];
+    w_data_o = w_line[32'(beat_q)*sb_pkg::AxiDataWidth+:sb_pkg::AxiDataWidth];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (w_valid_o && w_ready_i) begin
+      beat_q <= w_last_o ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  // Slot status
+  for (genvar s = 0; s < Slots; s++) begin : g_status
+    assign wb_busy_o[s]     = (state_q[s] == SLOT_BUSY);
+    assign wb_poisoned_o[s] = (state_q[s] == SLOT_POISONED);
+    assign wb_line_o[s]     = line_q[s];
+  end
+
+  // Slot checks
+`ifndef SYNTHESIS
+  // Assertions read the reset through disable iff, which is no synchronous use
+  // verilator lint_off SYNCASYNCNET
+  a_alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_o);
+  a_vdata_follows_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vdata_valid_i == vdata_due_q);
+  a_one_slot_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
+  a_b_for_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_i |-> state_q[b_slot_i] == SLOT_BUSY);
+  a_no_alloc_on_b_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && b_valid_i |-> alloc_slot_o != b_slot_i);
+  a_queues_hold_busy_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(aw_count) + 32'(w_count) <= 32'($countones(
+      wb_busy_o
+  )));
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(vdata_valid_i && aw_full) && !(aw_done && w_full));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_slot_o
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_data_o
+  ) && $stable(
+      w_last_o
+  ));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
