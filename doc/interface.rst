@@ -392,14 +392,14 @@ A request is granted only if all of the following hold in that cycle:
 * its client has a response credit,
 * the data write queue has room for every write in the pipeline and this one,
 * the retry queue has a free slot for every request in S1 to S4 that might
-  enter it and for this one (write-unlocks on the unlock lane, replays and
-  wake-ups are exempt),
-* the client's previous released response is not waiting for a port cycle.
+  enter it and for this one (a lock owner's requests to its locked line,
+  replays and wake-ups are exempt),
+* in this cycle the client's port does not carry a fixed-latency response
+  while other responses to that client wait in its FIFO or the line RAM.
 
-The last rule keeps released responses from starving behind hits. When a
-client's port was taken by a hit while a released response was waiting, the
-arbiter skips that client's next grant, so the port is free five cycles
-later.
+The last rule keeps queued responses from starving behind hits. The skipped
+grant leaves the client's port free five cycles later for the oldest waiting
+response. Among the unlock lanes the lowest-numbered client goes first.
 
 Which of the requesters that pass these checks is granted is not fixed by
 this page, and the model follows the grants it observes. A requester that
@@ -709,6 +709,272 @@ the logic leaves reset at the second rising edge of ``clk_i`` after
   no response, and AXI transactions outstanding at reset are abandoned. The
   host interconnect and host model must therefore be reset with the block,
   and the model must drop all its expectations at reset.
+
+Translation
+-----------
+
+*Not yet built in this release.*
+
+The translation unit turns a memory key and virtual address into a physical
+address. It reads the MPT entry of the key through the MPT cache, checks the
+request against it, and walks zero to two levels of MTT through the MTT
+cache. It is requester 6 of those two caches and holds up to 16 walks.
+
+Request ``xl_req_t`` and response ``xl_rsp_t``
+
+===============  =============  =================================================
+Field            Bits           Meaning
+===============  =============  =================================================
+``tag``          ``[163:156]``  returned unchanged
+``key``          ``[155:124]``  memory key, ``key[31:8]`` is the MPT index
+``pd``           ``[123:100]``  protection domain of the requester
+``access``       ``[99:96]``    rights needed, bit 0 local read, 1 local write,
+                                2 remote read, 3 remote write
+``virt_addr``    ``[95:32]``    first byte
+``length``       ``[31:0]``     bytes, 0 is taken as 1
+===============  =============  =================================================
+
+===============  =============  =================================================
+Field            Bits           Meaning
+===============  =============  =================================================
+``tag``          ``[75:68]``    the request's tag
+``status``       ``[67:64]``    ``xl_status_e``
+``phys_addr``    ``[63:0]``     physical address of ``virt_addr``, zero unless
+                                XL_OK
+===============  =============  =================================================
+
+A port accepts a request when a walk slot is free and its client has fewer
+than four translations accepted whose responses it has not yet taken. The
+six ports are served round-robin, one request a cycle. Responses leave in any
+order and their latency is not fixed. The port behaves otherwise like a
+client response port, except that no response owns it at a fixed cycle, so
+a response on it stays until taken.
+
+Walk
+~~~~
+
+Write ``m`` for the MPT entry, ``L`` for ``max(length, 1)``, ``off`` for
+``virt_addr - m.virt_base``, ``ps`` for ``m.page_shift``, the page number
+``p = off >> ps`` and the page offset ``o = off & (2^ps - 1)``. All sums are
+exact, without wrap, except the final physical address, which is taken
+modulo 2\ :sup:`64`.
+
+1. Read MPT index ``key[31:8]``.
+2. Check, in this order, and return the first failure:
+
+   ==============================================  =================
+   Check                                           Failure
+   ==============================================  =================
+   ``m.valid`` is 1 and ``m.key`` equals ``key``   XL_INVALID_KEY
+   ``m.levels`` is 0, 1 or 2                       XL_INVALID_KEY
+   ``m.pd`` equals ``pd``                          XL_PD_MISMATCH
+   ``access & ~m.access`` is zero                  XL_ACCESS_DENIED
+   ``virt_addr >= m.virt_base``                    XL_OUT_OF_BOUNDS
+   ``virt_addr + L <= m.virt_base + m.length``     XL_OUT_OF_BOUNDS
+   ``off >> ps`` equals ``(off + L - 1) >> ps``    XL_OUT_OF_BOUNDS
+   ==============================================  =================
+
+3. Find the address by level count:
+
+   ======  ======================================================================
+   Levels  Physical address
+   ======  ======================================================================
+   0       ``m.phys_base + off``, with no MTT access
+   1       read MTT entry ``e = m.mtt_index + p``, then ``(e.address << 12) + o``
+   2       read the directory entry ``d = m.mtt_index + (p >> 3)``, then the leaf
+           entry whose index has bits [23:3] from ``d.address[23:3]`` and bits
+           [2:0] from ``p[2:0]``, then ``(leaf.address << 12) + o``
+   ======  ======================================================================
+
+A directory entry names an MTT line of eight leaf entries, so the leaf read
+stays within one line, and directory lines are cached in MTT like any other
+line. Bits of ``d.address`` above bit 23 are ignored. An MTT entry read with
+``present`` clear, or an MTT index that does not fit in 24 bits, gives
+XL_NOT_PRESENT.
+
+The status of each cache read maps as follows, and ends the walk:
+
+=====================  ===================  ===================
+Cache status           From MPT             From MTT
+=====================  ===================  ===================
+ST_RANGE_ERR           XL_INVALID_KEY       XL_NOT_PRESENT
+ST_HOST_ERR            XL_HOST_ERR          XL_HOST_ERR
+ST_POISONED            XL_POISONED          XL_POISONED
+=====================  ===================  ===================
+
+Example. An MPT entry with ``virt_base`` 0x7000_0000, ``length`` 0x10_0000,
+``page_shift`` 12, ``levels`` 2 and ``mtt_index`` 64. A read of 256 bytes at
+0x7001_2340 gives ``off`` 0x1_2340, ``p`` 0x12 and ``o`` 0x340. The
+directory entry is 64 + 2 = 66. If it holds ``address`` 800 (0x320) the leaf
+is 0x320 | 2 = 802, and if that holds ``address`` 0x12345 the result is
+0x1234_5340.
+
+Each cache read of a walk is an ordinary read of requester 6 and sees the
+entry as of its own grant. A walk is not atomic: a client write to the MPT
+entry or to an MTT entry between the walk's reads is seen by the later reads
+only. Status values 8 to 15 are never returned.
+
+Prefetcher
+----------
+
+*Not yet built in this release.*
+
+The prefetcher fetches lines the pipelines are about to use. It never
+produces a response and never changes an entry, so the only things a test
+can see are extra host reads, the hits they cause and the drop counter.
+
+* A doorbell hint is a QP number. ``db_ready_o`` is high in every cycle out
+  of reset. The hint enters an eight-entry queue and is dropped if the queue
+  is full. Each queued hint becomes an OP_PREFETCH of that QPC index from
+  requester 7.
+* For MTT the prefetcher watches the line of every read granted at the MTT
+  cache, from clients and from the translation unit, and keeps the last four
+  lines seen. An access to line ``k`` while line ``k-1`` is among them queues
+  a prefetch of line ``k+1``.
+
+A prefetch is resolved at S3 like a request. It does nothing if its index is
+out of range, or the line is present, locked, being fetched or in the
+write-back buffer. Otherwise it is a miss that needs a PID outside the
+reserve (more free PIDs than the PID reserve register), an evictable way and,
+for a dirty victim, a free write-back slot. If any of these is missing it is
+dropped and counted, and it never enters the retry queue or a wait queue. A
+fetched line is installed clean, and client requests to it that arrive
+meanwhile merge onto its chain as usual. A host error on a prefetch fill is
+recorded like any other.
+
+Whether and when a prefetch is issued is free. The model must accept extra
+reads of lines, within the host port rules above.
+
+Maintenance
+-----------
+
+*Not yet built in this release.*
+
+The driver queues maintenance commands through registers. The engine runs
+them one at a time in queue order and issues their work into the caches as
+requester 8, at its own weight. A command completes when every line it
+touched is resolved and every write-back it caused has its B response. It
+then sets the completion status in its register and raises the maintenance
+interrupt if enabled.
+
+=====================  ==============================================================
+Command                Effect
+=====================  ==============================================================
+Invalidate index       Drops the line of that index in one cache. A dirty line is
+                       written back first. A poisoned line or write-back slot is
+                       dropped without a write-back.
+Invalidate range       Invalidate of every line from a first to a last index, in
+                       increasing order. Indices beyond the table size are skipped.
+Write back all         Writes back every dirty line of one cache, which stays valid
+                       and clean. Locked lines are written back as they stand and
+                       stay locked.
+Flush all              Write back all, then invalidate every line of one cache.
+Force unlock           Releases the QPC lock on the line of a QP number (below).
+=====================  ==============================================================
+
+Completion status is OK, or host error when a write-back caused by the
+command failed. In that case the line is left poisoned as for any failed
+write-back, and a second invalidate drops it.
+
+Invalidate meeting other requests
+
+* An invalidate that meets a pending fill marks the chain, so its waiters
+  are served from the fill but the line is not installed. If writes in the
+  chain dirtied the line it is written back instead of installed.
+* Requests granted after an invalidate see host memory as of the
+  invalidate. They form a new chain whose read is issued only after the old
+  chain has closed and, if it wrote the line back, after that B response.
+* An invalidate of a locked line waits behind the lock like another
+  client's request, so the driver should force-unlock first.
+* An invalidate of an index whose write-back slot is poisoned, and a forced
+  unlock, are resolved at S3 ahead of the retry-queue and CAM matches and are
+  exempt from the retry-slot check, so they cannot wait behind the requests
+  they are meant to clear.
+
+Because the maintenance grant is internal, the model places a command
+after every request granted before the command was queued and before every
+request granted after it completed. For requests in between, either place
+is correct. Data is never changed by an invalidate, write-back or flush,
+except that dropping a poisoned line makes the host copy current again.
+
+Forced unlock
+
+The command carries a QP number ``q``. If QPC line ``q`` is locked, the lock
+is released as by a write-unlock with an empty mask: the line stays dirty,
+the owner's lock record is cleared, and the requests waiting behind the lock
+are released. The owner's later write-unlock gets ST_LOCK_ERR. If the line
+is not locked the command does nothing. A read-lock of ``q`` still waiting in
+a chain is not affected and can take the lock later.
+
+ECC and scrubber
+----------------
+
+*Not yet built in this release.*
+
+Tags are protected by SECDED per way and data by SECDED per 64-bit granule.
+Errors are found when a request or the scrubber reads the array.
+
+=====================================  ==========================================================
+Error                                  Outcome
+=====================================  ==========================================================
+Single-bit, tag or data                Corrected on the fly and in the array, the response is
+                                       correct and on time, counted, error record ERR_ECC_SINGLE
+Double-bit data, clean line            Line invalidated, the request goes to the retry queue and
+                                       is answered ST_OK after a refetch, counted, error record
+                                       ERR_ECC_DOUBLE
+Double-bit data, dirty line            Line poisoned: every request to it gets ST_POISONED at
+                                       ``t+5`` until a driver invalidate drops it, counted, error
+                                       record ERR_ECC_DOUBLE, interrupt
+Double-bit tag                         Way invalidated, counted, error record ERR_ECC_DOUBLE with
+                                       the set number, interrupt if the way was dirty
+=====================================  ==========================================================
+
+A poisoned line is never evicted and never written back, so its data is not
+lost silently, and it stays in its way until invalidated. A double-bit tag
+error on a dirty way loses that line's data, because the line it belonged to
+is no longer known. The interrupt tells the driver.
+
+The scrubber reads one set, tags and data of all four ways, in a cycle with
+no grant, at the rate set in its register (zero stops it). It handles errors
+as above with no request involved. It changes no entry and so is invisible
+to the model except through counters, records and dropped clean lines.
+
+Tests inject errors through the simulation models of the RAM wrappers, which
+can flip stored bits.
+
+Counters, error records and interrupts
+--------------------------------------
+
+Event counters are not yet built in this release. Error records and
+interrupts are built with the host error handling.
+
+Each cache counts these events in 32-bit counters that wrap:
+
+===============  ==========================================================
+Counter          Counts
+===============  ==========================================================
+hit              requests resolved at S3 as a hit, an owner request or a
+                 write-back-buffer read
+miss             requests that open a chain (a parked miss counts once)
+merge            requests appended to a chain, behind a fill or a lock
+eviction         valid lines replaced by a miss
+ECC corrected    single-bit errors corrected
+ECC uncorrected  double-bit errors
+prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
+===============  ==========================================================
+
+A request sent to the retry queue is counted when its replay resolves.
+Early statuses and maintenance requests count in none of them.
+
+The error record keeps the cache, index and kind (``err_kind_e``) of the
+first error after it was last cleared. The index is the entry index of the
+line's first entry, or the set number for a tag error. Later errors only set
+its overflow bit.
+
+``irq_o`` is high while any interrupt status bit is set together with its
+enable bit. The sources are a fill error, a write-back error, a poisoned
+line, an ECC error and a completed maintenance command. Status bits are set
+by the event and cleared by the driver, as described in the register map.
 
 Throughput
 ----------
