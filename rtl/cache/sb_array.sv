@@ -17,7 +17,10 @@ module sb_array #(
     localparam int unsigned  TagBits     = LineIdxBits - SetBits
 ) (
     input  logic                              clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
     input  logic                              rst_ni,
+    // verilator lint_on SYNCASYNCNET
     // Tag read at S1, word out at S2
     input  logic                              tag_rd_en_i,
     input  logic [ SetBits-1:0]               tag_rd_set_i,
@@ -60,13 +63,13 @@ module sb_array #(
       .DEPTH(CFG.sets),
       .WIDTH(TagWordBits)
   ) u_tag_ram (
-      .clk_i  (clk_i),
-      .re_i   (tag_rd_en_i),
-      .raddr_i(tag_rd_set_i),
-      .rdata_o(tag_stored_rd),
-      .we_i   (tag_wr_en_i),
-      .waddr_i(tag_wr_set_i),
-      .wdata_i(tag_stored_wr)
+      .clk_i(clk_i),
+      .rd_en_i(tag_rd_en_i),
+      .rd_addr_i(tag_rd_set_i),
+      .rd_data_o(tag_stored_rd),
+      .wr_en_i(tag_wr_en_i),
+      .wr_addr_i(tag_wr_set_i),
+      .wr_data_i(tag_stored_wr)
   );
 
   // Data banks

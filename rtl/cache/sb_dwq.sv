@@ -20,7 +20,10 @@ module sb_dwq #(
     localparam int unsigned  FlightStages = 5
 ) (
     input  logic                                     clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
     input  logic                                     rst_ni,
+    // verilator lint_on SYNCASYNCNET
     // Merged write line from S5
     input  logic                                     push_valid_i,
     input  logic [     SetBits-1:0]                  push_set_i,
@@ -250,9 +253,6 @@ module sb_dwq #(
       end
     end
   end
-
-  // Assertions read the reset through disable iff, which is no synchronous use
-  // verilator lint_off SYNCASYNCNET
   a_no_overflow_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> |push_sel);
   a_no_overflow_inst :
@@ -267,7 +267,6 @@ module sb_dwq #(
     inst_valid_i && evict_valid_i |-> !(inst_set_i == evict_set_i && inst_way_i == evict_way_i));
   a_drain_idle_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o & bank_read_i) == '0);
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

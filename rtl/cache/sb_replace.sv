@@ -12,7 +12,10 @@ module sb_replace #(
     localparam int unsigned  SetBits = $clog2(CFG.sets)
 ) (
     input  logic               clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
     input  logic               rst_ni,
+    // verilator lint_on SYNCASYNCNET
     // Victim choice at S3
     input  logic [SetBits-1:0] query_set_i,
     input  logic [   Ways-1:0] invalid_i,
@@ -101,14 +104,11 @@ module sb_replace #(
 
   // Victim checks
 `ifndef SYNTHESIS
-  // Assertions read the reset through disable iff, which is no synchronous use
-  // verilator lint_off SYNCASYNCNET
   a_victim_evictable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     victim_valid_o |-> evictable_i[victim_way_o]);
   a_ways_power_of_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (Ways & (Ways - 1)) == 0);
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

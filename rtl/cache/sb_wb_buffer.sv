@@ -15,7 +15,10 @@ module sb_wb_buffer #(
     localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits
 ) (
     input  logic                                             clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
     input  logic                                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
     // Allocation at S3
     input  logic                                             alloc_valid_i,
     input  logic [         LineIdxBits-1:0]                  alloc_line_i,
@@ -195,8 +198,6 @@ module sb_wb_buffer #(
 
   // Slot checks
 `ifndef SYNTHESIS
-  // Assertions read the reset through disable iff, which is no synchronous use
-  // verilator lint_off SYNCASYNCNET
   a_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_o);
   a_vdata_follows_alloc :
@@ -229,7 +230,6 @@ module sb_wb_buffer #(
   ) && $stable(
       w_last_o
   ));
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
