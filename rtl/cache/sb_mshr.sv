@@ -1,0 +1,635 @@
+// Outstanding manager of one cache engine. Every PID has an entry in flops.
+// A miss becomes a chain head that holds its line in the target CAM, and later
+// requests to that line are linked behind the head's tail, so one fetch serves
+// them all. Fills are staged beat by beat in the PID-indexed line RAM, and a
+// completed head goes to the release engine, which answers the chain in order
+// and installs the line. Heads with no evictable way wait here until an install
+// in their set wakes them.
+module sb_mshr
+  import sb_pkg::*;
+#(
+    parameter cfg_t CFG = CfgQpc,
+    localparam int unsigned NumPids = CFG.pids,
+    localparam int unsigned LineBits = CFG.line_bytes * 8,
+    localparam int unsigned LineBytes = CFG.line_bytes,
+    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned WayBits = $clog2(CFG.ways),
+    localparam int unsigned SlotBits = $clog2(CFG.wb_slots)
+) (
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Lookup at S3
+    input  logic [LineIdxBits-1:0] lookup_line_i,
+    output logic                   lookup_hit_o,
+    output logic [   PidWidth-1:0] lookup_pid_o,
+    output logic                   lookup_parked_o,
+
+    // Command from S3
+    input logic                        cmd_valid_i,
+    input mshr_cmd_e                   cmd_i,
+    input logic      [   PidWidth-1:0] cmd_pid_i,
+    input logic      [   PidWidth-1:0] cmd_head_i,
+    input logic      [LineIdxBits-1:0] cmd_line_i,
+    input logic      [    WayBits-1:0] cmd_way_i,
+    input ctl_t                        cmd_ctl_i,
+    input logic                        cmd_wb_wait_i,
+    input logic      [   SlotBits-1:0] cmd_wb_slot_i,
+    input logic                        cmd_keep_wake_i,
+    input logic      [   LineBits-1:0] cmd_data_i,
+    input logic      [  LineBytes-1:0] cmd_mask_i,
+
+    // Install
+    output logic                   inst_valid_o,
+    input  logic                   inst_ready_i,
+    output logic [LineIdxBits-1:0] inst_line_o,
+    output logic [    WayBits-1:0] inst_way_o,
+    output logic                   inst_dirty_o,
+    output logic                   inst_fail_o,
+    output logic [   LineBits-1:0] inst_data_o,
+
+    // Write-back buffer state
+    input logic [CFG.wb_slots-1:0]                  wb_busy_i,
+    input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
+    input logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line_i,
+
+    // Fetch and fill
+    output logic                    fetch_valid_o,
+    input  logic                    fetch_ready_i,
+    output logic [    PidWidth-1:0] fetch_pid_o,
+    output logic [ LineIdxBits-1:0] fetch_line_o,
+    input  logic                    rbeat_valid_i,
+    input  logic [    PidWidth-1:0] rbeat_pid_i,
+    input  logic [AxiDataWidth-1:0] rbeat_data_i,
+    input  logic                    rbeat_err_i,
+
+    // Released responses
+    output logic                         rel_valid_o,
+    output logic    [RequesterWidth-1:0] rel_requester_o,
+    output logic    [      PidWidth-1:0] rel_pid_o,
+    output ctl_t                         rel_ctl_o,
+    output status_e                      rel_status_o,
+    output logic    [      LineBits-1:0] rel_line_o,
+    input  logic                         rel_accept_i,
+
+    // Spill drain, line, ctl and status one cycle after the handshake
+    input  logic                   spill_rd_valid_i,
+    output logic                   spill_rd_ready_o,
+    input  logic    [PidWidth-1:0] spill_rd_pid_i,
+    output logic    [LineBits-1:0] spill_rd_line_o,
+    output ctl_t                   spill_rd_ctl_o,
+    output status_e                spill_rd_status_o,
+    input  logic                   spill_done_i,
+    input  logic    [PidWidth-1:0] spill_done_pid_i,
+
+    // Wait queue
+    output logic                   wake_valid_o,
+    input  logic                   wake_ready_i,
+    output ctl_t                   wake_ctl_o,
+    output logic [LineIdxBits-1:0] wake_line_o,
+
+    // PIDs returned to the pool
+    output logic [NumPids-1:0] free_mask_o
+);
+
+  localparam int unsigned PidIndexBits = $clog2(NumPids);
+  localparam int unsigned SetBits = $clog2(CFG.sets);
+  localparam int unsigned LineBeats = CFG.line_bytes / AxiBeatBytes;
+  localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1;
+  localparam int unsigned PayloadBits = LineBits + LineBytes;
+
+  // PID values at or above CFG.pids never occur
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
+    return PidIndexBits'(pid);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic is_write(op_e op);
+    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  endfunction
+
+  // Lowest set bit at or above a start index, wrapping around
+  function automatic logic [PidIndexBits:0] pick_from(logic [NumPids-1:0] candidates,
+                                                      logic [PidIndexBits-1:0] start);
+    logic [PidIndexBits:0] pick;
+    pick = '0;
+    for (int pid = NumPids - 1; pid >= 0; pid--) begin
+      if (candidates[pid]) pick = {1'b1, PidIndexBits'(pid)};
+    end
+    for (int pid = NumPids - 1; pid >= 0; pid--) begin
+      if (candidates[pid] && PidIndexBits'(pid) >= start) pick = {1'b1, PidIndexBits'(pid)};
+    end
+    return pick;
+  endfunction
+
+  typedef struct packed {
+    logic [LineBytes-1:0] mask;
+    logic [LineBits-1:0]  data;
+  } payload_t;
+
+  // Entry state
+  logic    [     NumPids-1:0]                  busy_q;
+  logic    [     NumPids-1:0]                  cam_q;
+  logic    [     NumPids-1:0]                  parked_q;
+  logic    [     NumPids-1:0]                  wake_pend_q;
+  logic    [     NumPids-1:0]                  wake_flight_q;
+  logic    [     NumPids-1:0]                  fetch_pend_q;
+  logic    [     NumPids-1:0]                  fetched_q;
+  logic    [     NumPids-1:0]                  wb_wait_q;
+  logic    [     NumPids-1:0]                  fill_err_q;
+  logic    [     NumPids-1:0]                  apply_pend_q;
+  logic    [     NumPids-1:0]                  rsp_pend_q;
+  logic    [     NumPids-1:0]                  has_next_q;
+  logic    [     NumPids-1:0][   PidWidth-1:0] next_q;
+  logic    [     NumPids-1:0][   PidWidth-1:0] tail_q;
+  logic    [     NumPids-1:0][LineIdxBits-1:0] line_q;
+  logic    [     NumPids-1:0][    WayBits-1:0] way_q;
+  logic    [     NumPids-1:0][   SlotBits-1:0] wb_slot_q;
+  logic    [     NumPids-1:0][   BeatBits-1:0] beat_q;
+  ctl_t    [     NumPids-1:0]                  ctl_q;
+  status_e [     NumPids-1:0]                  head_status_q;
+  status_e [     NumPids-1:0]                  rsp_status_q;
+
+  // Command decode
+  logic                                        cmd_new_head;
+  logic                                        cmd_new_entry;
+  logic                                        cmd_append;
+  logic                                        cmd_unpark;
+  logic                                        cmd_repark;
+  logic    [PidIndexBits-1:0]                  cmd_index;
+  logic    [PidIndexBits-1:0]                  cmd_head_index;
+  logic    [PidIndexBits-1:0]                  cmd_tail_index;
+
+  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK);
+  assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
+  assign cmd_new_entry = cmd_new_head || cmd_append;
+  assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
+  assign cmd_repark = cmd_valid_i && cmd_i == CMD_REPARK;
+  assign cmd_index = pid_index(cmd_pid_i);
+  assign cmd_head_index = pid_index(cmd_head_i);
+  assign cmd_tail_index = pid_index(tail_q[cmd_head_index]);
+
+  // Target CAM, heads only
+  logic [NumPids-1:0] lookup_match;
+
+  always_comb begin
+    lookup_match = '0;
+    lookup_pid_o = '0;
+    for (int pid = 0; pid < NumPids; pid++) begin
+      lookup_match[pid] = cam_q[pid] && line_q[pid] == lookup_line_i;
+      if (lookup_match[pid]) lookup_pid_o = PidWidth'(pid);
+    end
+  end
+
+  assign lookup_hit_o    = |lookup_match;
+  assign lookup_parked_o = |(lookup_match & parked_q);
+
+  // Write-back level check
+  logic [NumPids-1:0] wb_blocked;
+  logic [NumPids-1:0] wb_poison;
+
+  always_comb begin
+    for (int pid = 0; pid < NumPids; pid++) begin
+      wb_blocked[pid] = wb_wait_q[pid] && wb_busy_i[wb_slot_q[pid]]
+          && wb_line_i[wb_slot_q[pid]] == line_q[pid];
+      wb_poison[pid] = wb_wait_q[pid] && wb_poisoned_i[wb_slot_q[pid]]
+          && wb_line_i[wb_slot_q[pid]] == line_q[pid];
+    end
+  end
+
+  // Fetch issue, registered so the request holds still until taken
+  logic                    fetch_valid_q;
+  logic [    PidWidth-1:0] fetch_pid_q;
+  logic [PidIndexBits-1:0] fetch_pointer_q;
+  logic [  PidIndexBits:0] fetch_pick;
+  logic                    fetch_load;
+
+  assign fetch_pick = pick_from(fetch_pend_q & ~wb_blocked & ~wb_poison, fetch_pointer_q);
+  assign fetch_load = fetch_pick[PidIndexBits] && (!fetch_valid_q || fetch_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q   <= 1'b0;
+      fetch_pid_q     <= '0;
+      fetch_pointer_q <= '0;
+    end else begin
+      if (fetch_load) begin
+        fetch_valid_q   <= 1'b1;
+        fetch_pid_q     <= PidWidth'(fetch_pick[PidIndexBits-1:0]);
+        fetch_pointer_q <= fetch_pick[PidIndexBits-1:0] + 1'b1;
+      end else if (fetch_ready_i) begin
+        fetch_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fetch_valid_o = fetch_valid_q;
+  assign fetch_pid_o   = fetch_pid_q;
+  assign fetch_line_o  = line_q[pid_index(fetch_pid_q)];
+
+  // Fill beats
+  logic [PidIndexBits-1:0] beat_index;
+  logic                    beat_last;
+  logic                    fill_done;
+  logic                    fill_failed;
+
+  assign beat_index  = pid_index(rbeat_pid_i);
+  assign beat_last   = (LineBeats == 1) || beat_q[beat_index] == BeatBits'(LineBeats - 1);
+  assign fill_done   = rbeat_valid_i && beat_last;
+  assign fill_failed = fill_err_q[beat_index] || rbeat_err_i;
+
+  // Poisoned write-back ends a waiting head, one a cycle, when no fill
+  // completes in that cycle.
+  logic [PidIndexBits:0] poison_pick;
+  logic                  poison_take;
+
+  assign poison_pick = pick_from(fetch_pend_q & wb_poison, '0);
+  assign poison_take = poison_pick[PidIndexBits] && !fill_done;
+
+  // Completed heads
+  logic                         ready_push;
+  logic [         PidWidth-1:0] ready_push_pid;
+  logic                         ready_pop;
+  logic [         PidWidth-1:0] ready_pid;
+  logic                         ready_empty;
+  logic                         ready_full;
+  logic [$clog2(NumPids+1)-1:0] ready_count;
+
+  assign ready_push = fill_done || poison_take;
+  assign ready_push_pid = fill_done ? rbeat_pid_i : PidWidth'(poison_pick[PidIndexBits-1:0]);
+
+  sb_fifo #(
+      .DEPTH (NumPids),
+      .data_t(logic [PidWidth-1:0])
+  ) u_ready_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (ready_push),
+      .push_data_i(ready_push_pid),
+      .pop_i      (ready_pop),
+      .pop_data_o (ready_pid),
+      .empty_o    (ready_empty),
+      .full_o     (ready_full),
+      .count_o    (ready_count)
+  );
+
+  // Wake offer, registered and counted as in flight until S3 decides
+  logic                    wake_valid_q;
+  logic [    PidWidth-1:0] wake_pid_q;
+  logic [PidIndexBits-1:0] wake_pointer_q;
+  logic [  PidIndexBits:0] wake_pick;
+  logic                    wake_load;
+
+  assign wake_pick = pick_from(parked_q & wake_pend_q & ~wake_flight_q, wake_pointer_q);
+  assign wake_load = wake_pick[PidIndexBits] && (!wake_valid_q || wake_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_valid_q   <= 1'b0;
+      wake_pid_q     <= '0;
+      wake_pointer_q <= '0;
+    end else begin
+      if (wake_load) begin
+        wake_valid_q   <= 1'b1;
+        wake_pid_q     <= PidWidth'(wake_pick[PidIndexBits-1:0]);
+        wake_pointer_q <= wake_pick[PidIndexBits-1:0] + 1'b1;
+      end else if (wake_ready_i) begin
+        wake_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    wake_ctl_o      = ctl_q[pid_index(wake_pid_q)];
+    wake_ctl_o.pid  = wake_pid_q;
+    wake_ctl_o.wake = 1'b1;
+  end
+
+  assign wake_valid_o = wake_valid_q;
+  assign wake_line_o  = line_q[pid_index(wake_pid_q)];
+
+  // Release engine
+  logic                    applied_valid;
+  logic     [PidWidth-1:0] applied_pid;
+  logic                    applied_done;
+  status_e                 applied_status;
+  logic                    close_valid;
+  logic     [PidWidth-1:0] close_head;
+  logic                    engine_line_rd;
+  logic     [PidWidth-1:0] engine_line_pid;
+  logic     [LineBits-1:0] line_rd_data;
+  logic                    spill_wr_valid;
+  logic     [PidWidth-1:0] spill_wr_pid;
+  logic     [LineBits-1:0] spill_wr_data;
+  logic                    payload_rd_valid;
+  logic     [PidWidth-1:0] payload_rd_pid;
+  payload_t                payload_rd_data;
+
+  sb_release #(
+      .CFG(CFG)
+  ) u_release (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_valid_i     (!ready_empty),
+      .ready_pid_i       (ready_pid),
+      .ready_pop_o       (ready_pop),
+      .has_next_i        (has_next_q),
+      .next_pid_i        (next_q),
+      .ctl_i             (ctl_q),
+      .head_status_i     (head_status_q),
+      .head_line_i       (line_q),
+      .head_way_i        (way_q),
+      .append_valid_i    (cmd_append),
+      .append_head_i     (cmd_head_i),
+      .beat_busy_i       (rbeat_valid_i),
+      .line_rd_valid_o   (engine_line_rd),
+      .line_rd_pid_o     (engine_line_pid),
+      .line_rd_data_i    (line_rd_data),
+      .line_wr_valid_o   (spill_wr_valid),
+      .line_wr_pid_o     (spill_wr_pid),
+      .line_wr_data_o    (spill_wr_data),
+      .payload_rd_valid_o(payload_rd_valid),
+      .payload_rd_pid_o  (payload_rd_pid),
+      .payload_data_i    (payload_rd_data.data),
+      .payload_mask_i    (payload_rd_data.mask),
+      .rel_valid_o       (rel_valid_o),
+      .rel_requester_o   (rel_requester_o),
+      .rel_pid_o         (rel_pid_o),
+      .rel_ctl_o         (rel_ctl_o),
+      .rel_status_o      (rel_status_o),
+      .rel_line_o        (rel_line_o),
+      .rel_accept_i      (rel_accept_i),
+      .applied_valid_o   (applied_valid),
+      .applied_pid_o     (applied_pid),
+      .applied_done_o    (applied_done),
+      .applied_status_o  (applied_status),
+      .inst_valid_o      (inst_valid_o),
+      .inst_ready_i      (inst_ready_i),
+      .inst_line_o       (inst_line_o),
+      .inst_way_o        (inst_way_o),
+      .inst_dirty_o      (inst_dirty_o),
+      .inst_fail_o       (inst_fail_o),
+      .inst_data_o       (inst_data_o),
+      .close_valid_o     (close_valid),
+      .close_head_o      (close_head)
+  );
+
+  // Line RAM: fill beats, spilled responses, engine and drain reads
+  logic                spill_rd_take;
+  logic [PidWidth-1:0] spill_pid_q;
+
+  assign spill_rd_ready_o = !engine_line_rd;
+  assign spill_rd_take    = spill_rd_valid_i && spill_rd_ready_o;
+
+  sb_line_ram #(
+      .CFG(CFG)
+  ) u_line_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(rbeat_valid_i),
+      .beat_pid_i  (rbeat_pid_i),
+      .beat_index_i(beat_q[beat_index]),
+      .beat_data_i (rbeat_data_i),
+      .line_valid_i(spill_wr_valid),
+      .line_pid_i  (spill_wr_pid),
+      .line_data_i (spill_wr_data),
+      .rd_valid_i  (engine_line_rd || spill_rd_take),
+      .rd_pid_i    (engine_line_rd ? engine_line_pid : spill_rd_pid_i),
+      .rd_data_o   (line_rd_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_pid_q <= '0;
+    end else if (spill_rd_take) begin
+      spill_pid_q <= spill_rd_pid_i;
+    end
+  end
+
+  assign spill_rd_line_o   = line_rd_data;
+  assign spill_rd_ctl_o    = ctl_q[pid_index(spill_pid_q)];
+  assign spill_rd_status_o = rsp_status_q[pid_index(spill_pid_q)];
+
+  // Payload RAM
+  payload_t payload_wr_data;
+
+  assign payload_wr_data.mask = cmd_mask_i;
+  assign payload_wr_data.data = cmd_data_i;
+
+  sb_ram_1r1w #(
+      .DEPTH(NumPids),
+      .WIDTH(PayloadBits)
+  ) u_payload_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (cmd_new_entry && is_write(cmd_ctl_i.op)),
+      .wr_addr_i(cmd_index),
+      .wr_data_i(payload_wr_data),
+      .rd_en_i  (payload_rd_valid),
+      .rd_addr_i(pid_index(payload_rd_pid)),
+      .rd_data_o(payload_rd_data)
+  );
+
+  // Installs of a set wake every head parked on it, including one parking
+  // or in flight at that edge.
+  logic [NumPids-1:0] set_wake;
+
+  always_comb begin
+    for (int pid = 0; pid < NumPids; pid++) begin
+      set_wake[pid] = close_valid && line_q[pid][SetBits-1:0] == inst_line_o[SetBits-1:0];
+    end
+  end
+
+  logic park_wake;
+
+  assign park_wake = close_valid && cmd_line_i[SetBits-1:0] == inst_line_o[SetBits-1:0];
+
+  // PID return
+  logic [NumPids-1:0] apply_clear;
+  logic [NumPids-1:0] rsp_clear;
+  logic [NumPids-1:0] close_clear;
+
+  always_comb begin
+    apply_clear = '0;
+    rsp_clear   = '0;
+    close_clear = '0;
+    if (applied_valid) begin
+      apply_clear[pid_index(applied_pid)] = 1'b1;
+      if (applied_done) rsp_clear[pid_index(applied_pid)] = 1'b1;
+    end
+    if (spill_done_i) rsp_clear[pid_index(spill_done_pid_i)] = 1'b1;
+    if (close_valid) close_clear[pid_index(close_head)] = 1'b1;
+  end
+
+  assign free_mask_o = busy_q & ~(apply_pend_q & ~apply_clear) & ~(rsp_pend_q & ~rsp_clear)
+      & ~(cam_q & ~close_clear);
+
+  // Entry updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= '0;
+      cam_q         <= '0;
+      parked_q      <= '0;
+      wake_pend_q   <= '0;
+      wake_flight_q <= '0;
+      fetch_pend_q  <= '0;
+      fetched_q     <= '0;
+      wb_wait_q     <= '0;
+      fill_err_q    <= '0;
+      apply_pend_q  <= '0;
+      rsp_pend_q    <= '0;
+      has_next_q    <= '0;
+      beat_q        <= '0;
+    end else begin
+      busy_q       <= busy_q & ~free_mask_o;
+      apply_pend_q <= apply_pend_q & ~apply_clear;
+      rsp_pend_q   <= rsp_pend_q & ~rsp_clear;
+      cam_q        <= cam_q & ~close_clear;
+      wake_pend_q  <= wake_pend_q | (parked_q & set_wake);
+
+      // Fill beats and completion
+      if (rbeat_valid_i) begin
+        if (beat_last) begin
+          beat_q[beat_index]     <= '0;
+          fill_err_q[beat_index] <= 1'b0;
+          fetched_q[beat_index]  <= 1'b0;
+        end else begin
+          beat_q[beat_index]     <= beat_q[beat_index] + 1'b1;
+          fill_err_q[beat_index] <= fill_failed;
+        end
+      end
+
+      // Fetch taken into the issue register
+      if (fetch_load) begin
+        fetch_pend_q[fetch_pick[PidIndexBits-1:0]] <= 1'b0;
+        fetched_q[fetch_pick[PidIndexBits-1:0]]    <= 1'b1;
+      end
+      if (poison_take) fetch_pend_q[poison_pick[PidIndexBits-1:0]] <= 1'b0;
+
+      // Wake offer taken
+      if (wake_load) begin
+        wake_flight_q[wake_pick[PidIndexBits-1:0]] <= 1'b1;
+        wake_pend_q[wake_pick[PidIndexBits-1:0]]   <= set_wake[wake_pick[PidIndexBits-1:0]];
+      end
+
+      // Commands from S3
+      if (cmd_new_entry) begin
+        busy_q[cmd_index] <= 1'b1;
+        apply_pend_q[cmd_index] <= 1'b1;
+        rsp_pend_q[cmd_index] <= cmd_ctl_i.op != OP_PREFETCH;
+        has_next_q[cmd_index] <= 1'b0;
+        cam_q[cmd_index] <= cmd_new_head;
+        parked_q[cmd_index] <= cmd_i == CMD_PARK;
+        wake_flight_q[cmd_index] <= 1'b0;
+        wake_pend_q[cmd_index] <= cmd_i == CMD_PARK && park_wake;
+        fetch_pend_q[cmd_index] <= cmd_i == CMD_MISS;
+        wb_wait_q[cmd_index] <= cmd_i == CMD_MISS && cmd_wb_wait_i;
+        fill_err_q[cmd_index] <= 1'b0;
+        beat_q[cmd_index] <= '0;
+      end
+      if (cmd_append) has_next_q[cmd_tail_index] <= 1'b1;
+      if (cmd_unpark) begin
+        parked_q[cmd_index]      <= 1'b0;
+        wake_flight_q[cmd_index] <= 1'b0;
+        wake_pend_q[cmd_index]   <= 1'b0;
+        fetch_pend_q[cmd_index]  <= 1'b1;
+        wb_wait_q[cmd_index]     <= cmd_wb_wait_i;
+      end
+      if (cmd_repark) begin
+        wake_flight_q[cmd_index] <= 1'b0;
+        wake_pend_q[cmd_index] <= wake_pend_q[cmd_index] || cmd_keep_wake_i || set_wake[cmd_index];
+      end
+    end
+  end
+
+  // Entry payloads need no reset because each is written when its PID is taken
+  always_ff @(posedge clk_i) begin
+    if (cmd_new_entry) begin
+      ctl_q[cmd_index]         <= cmd_ctl_i;
+      line_q[cmd_index]        <= cmd_line_i;
+      tail_q[cmd_index]        <= cmd_pid_i;
+      head_status_q[cmd_index] <= ST_OK;
+    end
+    if (cmd_i == CMD_MISS && cmd_new_head) way_q[cmd_index] <= cmd_way_i;
+    if (cmd_new_head || cmd_unpark) wb_slot_q[cmd_index] <= cmd_wb_slot_i;
+    if (cmd_unpark) way_q[cmd_index] <= cmd_way_i;
+    if (cmd_append) begin
+      next_q[cmd_tail_index] <= cmd_pid_i;
+      tail_q[cmd_head_index] <= cmd_pid_i;
+    end
+    if (fill_done) head_status_q[beat_index] <= fill_failed ? ST_HOST_ERR : ST_OK;
+    if (poison_take) head_status_q[poison_pick[PidIndexBits-1:0]] <= ST_POISONED;
+    if (applied_valid) rsp_status_q[pid_index(applied_pid)] <= applied_status;
+  end
+
+  // Table invariants
+`ifndef SYNTHESIS
+  function automatic logic [NumPids-1:0] line_match(logic [LineIdxBits-1:0] line);
+    logic [NumPids-1:0] match;
+    for (int pid = 0; pid < NumPids; pid++) match[pid] = line_q[pid] == line;
+    return match;
+  endfunction
+
+  a_new_pid_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_entry |-> !busy_q[cmd_index]);
+  a_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_push |-> !ready_full && 32'(ready_count) < NumPids);
+  a_one_head_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
+  a_new_head_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_head |-> (cam_q & line_match(
+      cmd_line_i
+  )) == '0);
+  a_append_open_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_append |-> cam_q[cmd_head_index] && !has_next_q[cmd_tail_index]);
+  a_wake_cmd_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_unpark || cmd_repark |-> parked_q[cmd_index] && wake_flight_q[cmd_index]);
+  a_beat_on_fetched_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rbeat_valid_i |-> cam_q[beat_index] && fetched_q[beat_index] && !fetch_pend_q[beat_index]);
+  a_fetch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
+      fetch_pid_o
+  ));
+  a_free_only_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_mask_o & ~busy_q) == '0);
+  a_close_open_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid |-> cam_q[pid_index(
+      close_head
+  )] && !parked_q[pid_index(
+      close_head
+  )]);
+  a_apply_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) applied_valid |-> apply_pend_q[pid_index(
+      applied_pid
+  )]);
+  a_spill_done_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_done_i |-> rsp_pend_q[pid_index(
+      spill_done_pid_i
+  )] && !apply_pend_q[pid_index(
+      spill_done_pid_i
+  )]);
+
+  for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_checks
+    a_chained_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        busy_q[pid] && has_next_q[pid] |-> busy_q[pid_index(
+        next_q[pid]
+    )]);
+    a_head_has_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cam_q[pid] |-> busy_q[pid] && busy_q[pid_index(
+        tail_q[pid]
+    )]);
+  end
+
+`endif
+
+endmodule

@@ -1,0 +1,300 @@
+// Release engine of the outstanding manager. A completed head is taken from
+// the ready queue, its line is read from the line RAM into a working register,
+// and the chain is walked one entry per cycle: the select stage reads the
+// entry's payload (and the line for a head), and the apply stage answers it
+// and merges a write. When the apply stage finds no next entry the chain is
+// installed and closed at that edge, unless an append lands in that very cycle,
+// in which case we hold the working line and go on walking.
+module sb_release
+  import sb_pkg::*;
+#(
+    parameter cfg_t CFG = CfgQpc,
+    localparam int unsigned NumPids = CFG.pids,
+    localparam int unsigned LineBits = CFG.line_bytes * 8,
+    localparam int unsigned LineBytes = CFG.line_bytes,
+    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned WayBits = $clog2(CFG.ways)
+) (
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Completed heads
+    input  logic                ready_valid_i,
+    input  logic [PidWidth-1:0] ready_pid_i,
+    output logic                ready_pop_o,
+
+    // Table
+    input logic    [NumPids-1:0]                  has_next_i,
+    input logic    [NumPids-1:0][   PidWidth-1:0] next_pid_i,
+    input ctl_t    [NumPids-1:0]                  ctl_i,
+    input status_e [NumPids-1:0]                  head_status_i,
+    input logic    [NumPids-1:0][LineIdxBits-1:0] head_line_i,
+    input logic    [NumPids-1:0][    WayBits-1:0] head_way_i,
+
+    // Append from S3 in this cycle
+    input logic                append_valid_i,
+    input logic [PidWidth-1:0] append_head_i,
+
+    // Line RAM, shared write port with the fill beats
+    input  logic                beat_busy_i,
+    output logic                line_rd_valid_o,
+    output logic [PidWidth-1:0] line_rd_pid_o,
+    input  logic [LineBits-1:0] line_rd_data_i,
+    output logic                line_wr_valid_o,
+    output logic [PidWidth-1:0] line_wr_pid_o,
+    output logic [LineBits-1:0] line_wr_data_o,
+
+    // Payload RAM
+    output logic                 payload_rd_valid_o,
+    output logic [ PidWidth-1:0] payload_rd_pid_o,
+    input  logic [ LineBits-1:0] payload_data_i,
+    input  logic [LineBytes-1:0] payload_mask_i,
+
+    // Released responses
+    output logic                         rel_valid_o,
+    output logic    [RequesterWidth-1:0] rel_requester_o,
+    output logic    [      PidWidth-1:0] rel_pid_o,
+    output ctl_t                         rel_ctl_o,
+    output status_e                      rel_status_o,
+    output logic    [      LineBits-1:0] rel_line_o,
+    input  logic                         rel_accept_i,
+
+    // Entry applied this cycle
+    output logic                   applied_valid_o,
+    output logic    [PidWidth-1:0] applied_pid_o,
+    output logic                   applied_done_o,
+    output status_e                applied_status_o,
+
+    // Install and close
+    output logic                   inst_valid_o,
+    input  logic                   inst_ready_i,
+    output logic [LineIdxBits-1:0] inst_line_o,
+    output logic [    WayBits-1:0] inst_way_o,
+    output logic                   inst_dirty_o,
+    output logic                   inst_fail_o,
+    output logic [   LineBits-1:0] inst_data_o,
+    output logic                   close_valid_o,
+    output logic [   PidWidth-1:0] close_head_o
+);
+
+  localparam int unsigned PidIndexBits = $clog2(NumPids);
+
+  // PID values at or above CFG.pids never occur
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
+    return PidIndexBits'(pid);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic is_write(op_e op);
+    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  endfunction
+
+  // Apply stage
+  logic                   w1_valid_q;
+  logic    [PidWidth-1:0] w1_pid_q;
+  logic                   w1_first_q;
+
+  // Chain being walked
+  logic                   hold_q;
+  logic    [PidWidth-1:0] chain_head_q;
+  status_e                chain_status_q;
+  logic                   chain_dirty_q;
+  logic    [PidWidth-1:0] last_q;
+  logic    [LineBits-1:0] work_q;
+
+  // A new head whose start was cancelled by a failed close
+  logic                   squash_valid_q;
+  logic    [PidWidth-1:0] squash_pid_q;
+
+  // Apply
+  ctl_t                   w1_ctl;
+  logic    [PidWidth-1:0] w1_head;
+  status_e                w1_status;
+  logic                   w1_ok;
+  logic                   w1_write;
+  logic                   w1_response;
+  logic    [LineBits-1:0] base_line;
+  logic    [LineBits-1:0] merged_line;
+  logic                   apply;
+  logic                   stall;
+
+  assign w1_ctl      = ctl_i[pid_index(w1_pid_q)];
+  assign w1_head     = w1_first_q ? w1_pid_q : chain_head_q;
+  assign w1_status   = w1_first_q ? head_status_i[pid_index(w1_pid_q)] : chain_status_q;
+  assign w1_ok       = (w1_status == ST_OK);
+  assign w1_write    = is_write(w1_ctl.op);
+  assign w1_response = (w1_ctl.op != OP_PREFETCH);
+  assign base_line   = w1_first_q ? line_rd_data_i : work_q;
+
+  always_comb begin
+    merged_line = base_line;
+    if (w1_write && w1_ok) begin
+      for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+        if (payload_mask_i[byte_index]) begin
+          merged_line[byte_index*8+:8] = payload_data_i[byte_index*8+:8];
+        end
+      end
+    end
+  end
+
+  // A response that the router refuses is written to the line RAM, whose
+  // write port a fill beat owns, so the entry waits a cycle in that case.
+  assign apply            = w1_valid_q && (!w1_response || !beat_busy_i || rel_accept_i);
+  assign stall            = w1_valid_q && !apply;
+
+  assign rel_valid_o      = w1_valid_q && w1_response && (!beat_busy_i || rel_accept_i);
+  assign rel_requester_o  = w1_ctl.requester;
+  assign rel_pid_o        = w1_pid_q;
+  assign rel_ctl_o        = w1_ctl;
+  assign rel_status_o     = w1_status;
+  assign rel_line_o       = merged_line;
+
+  assign line_wr_valid_o  = rel_valid_o && !rel_accept_i;
+  assign line_wr_pid_o    = w1_pid_q;
+  assign line_wr_data_o   = merged_line;
+
+  assign applied_valid_o  = apply;
+  assign applied_pid_o    = w1_pid_q;
+  assign applied_done_o   = !w1_response || rel_accept_i;
+  assign applied_status_o = w1_status;
+
+  // Close
+  logic                at_chain;
+  logic [PidWidth-1:0] current_head;
+  logic [PidWidth-1:0] after_pid;
+  logic                tail_now;
+  logic                append_now;
+  logic                dirty_now;
+
+  assign current_head = apply ? w1_head : chain_head_q;
+  assign after_pid = apply ? w1_pid_q : last_q;
+  assign at_chain = apply || hold_q;
+  assign tail_now = at_chain && !has_next_i[pid_index(after_pid)];
+  assign append_now = append_valid_i && append_head_i == current_head;
+  assign dirty_now = apply ? ((!w1_first_q && chain_dirty_q) || (w1_write && w1_ok)) : chain_dirty_q;
+
+  assign inst_valid_o = tail_now && !append_now;
+  assign inst_line_o = head_line_i[pid_index(current_head)];
+  assign inst_way_o = head_way_i[pid_index(current_head)];
+  assign inst_dirty_o = dirty_now;
+  assign inst_fail_o = apply ? !w1_ok : (chain_status_q != ST_OK);
+  assign inst_data_o = apply ? merged_line : work_q;
+  assign close_valid_o = inst_valid_o && inst_ready_i;
+  assign close_head_o = current_head;
+
+  // Select
+  logic                continue_valid;
+  logic [PidWidth-1:0] continue_pid;
+  logic                start_ok;
+  logic                sel_valid;
+  logic [PidWidth-1:0] sel_pid;
+  logic                sel_first;
+  logic                sel_from_queue;
+  logic                close_failed;
+
+  assign continue_valid = at_chain && has_next_i[pid_index(after_pid)];
+  assign continue_pid = next_pid_i[pid_index(after_pid)];
+  assign start_ok = tail_now || (!w1_valid_q && !hold_q);
+  assign close_failed = tail_now && !close_valid_o;
+
+  always_comb begin
+    sel_valid      = 1'b0;
+    sel_pid        = w1_pid_q;
+    sel_first      = 1'b0;
+    sel_from_queue = 1'b0;
+    if (stall) begin
+      // Read the same entry again because the RAM outputs are not held.
+      sel_valid = 1'b1;
+      sel_first = w1_first_q;
+    end else if (continue_valid) begin
+      sel_valid = 1'b1;
+      sel_pid   = continue_pid;
+    end else if (start_ok && squash_valid_q) begin
+      sel_valid = 1'b1;
+      sel_pid   = squash_pid_q;
+      sel_first = 1'b1;
+    end else if (start_ok && ready_valid_i) begin
+      sel_valid      = 1'b1;
+      sel_pid        = ready_pid_i;
+      sel_first      = 1'b1;
+      sel_from_queue = 1'b1;
+    end
+  end
+
+  assign ready_pop_o        = sel_from_queue;
+  assign line_rd_valid_o    = sel_valid && sel_first;
+  assign line_rd_pid_o      = sel_pid;
+  assign payload_rd_valid_o = sel_valid;
+  assign payload_rd_pid_o   = sel_pid;
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w1_valid_q     <= 1'b0;
+      w1_pid_q       <= '0;
+      w1_first_q     <= 1'b0;
+      hold_q         <= 1'b0;
+      chain_head_q   <= '0;
+      chain_status_q <= ST_OK;
+      chain_dirty_q  <= 1'b0;
+      last_q         <= '0;
+      squash_valid_q <= 1'b0;
+      squash_pid_q   <= '0;
+    end else if (!stall) begin
+      // A head selected in the cycle of a failed close is parked in the
+      // squash register and started again once the chain closes.
+      w1_valid_q <= sel_valid && !(close_failed && sel_first);
+      w1_pid_q   <= sel_pid;
+      w1_first_q <= sel_first;
+
+      if (apply) begin
+        chain_head_q   <= w1_head;
+        chain_status_q <= w1_status;
+        chain_dirty_q  <= dirty_now;
+        last_q         <= w1_pid_q;
+      end
+
+      if (close_failed) begin
+        hold_q <= 1'b1;
+      end else if (continue_valid || close_valid_o) begin
+        hold_q <= 1'b0;
+      end
+
+      if (close_failed && sel_first) begin
+        squash_valid_q <= 1'b1;
+        squash_pid_q   <= sel_pid;
+      end else if (sel_first) begin
+        squash_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Working line
+  always_ff @(posedge clk_i) begin
+    if (apply) work_q <= merged_line;
+  end
+
+  // Walk checks
+`ifndef SYNTHESIS
+  a_no_apply_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !w1_valid_q);
+  a_rel_only_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply);
+  a_spill_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_o |-> !beat_busy_i);
+  a_pop_only_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_o |-> ready_valid_i);
+  a_squash_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_from_queue |-> !squash_valid_q);
+  a_inst_data_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_o && !inst_fail_o |-> !$isunknown(
+      inst_data_o
+  ));
+`endif
+
+endmodule
