@@ -1,0 +1,116 @@
+# Shadbush-CC build and checks
+
+SB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SHELL   := /bin/bash
+
+include $(SB_ROOT)/tools/sim.mk
+include $(SB_ROOT)/tools/elab.mk
+
+.DEFAULT_GOAL := ci
+.PHONY: ci lint test elab model mutants clean
+
+# Shipped builds
+TOP_FILELIST   := rtl/sb_top.f
+TOP_MODULE     := sb_top
+CACHE_FILELIST := rtl/sb_cache.f
+CACHE_MODULE   := sb_cache
+
+# Test suites
+TOP_SUITE   := dv/tests
+UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
+
+# Units whose mutants run in CI
+MUTANT_UNITS :=
+
+LINT_DIR    := $(SB_BUILD)/lint
+ELAB_DIR    := $(SB_BUILD)/elab
+TEST_DIR    := $(SB_BUILD)/test
+MUTANT_DIR  := $(SB_BUILD)/mutants
+TEST_STATUS := $(TEST_DIR)/status.txt
+
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS     := rtl/lint/slang.f
+
+# Fail unless a file exists
+need = @test -f $(1) || { echo "$@: $(1) is missing, $(2)"; exit 1; }
+
+ci: lint test elab
+ifneq ($(strip $(MUTANT_UNITS)),)
+ci: mutants
+endif
+
+# Lint
+# Every waiver line needs a comment line right above it that gives the reason.
+define lint_waivers
+@awk -v file=$(1) '/^[[:space:]]*\/\// { reason = 1; next } \
+  /^[[:space:]]*$$/ { reason = 0; next } \
+  $$0 ~ /$(2)/ && !reason { print file ":" NR ": waiver without a reason"; bad = 1 } \
+  { reason = 0 } END { exit bad }' $(1)
+endef
+
+# $(call lint_build,NAME,FILELIST,TOP,OPTIONS)
+define lint_build
+@echo "lint: $(1) with Verilator"
+@verilator --lint-only -Wall --top-module $(3) $(4) $(VERILATOR_WAIVERS) -f $(2) \
+  > $(LINT_DIR)/$(1).verilator.log 2>&1 || { cat $(LINT_DIR)/$(1).verilator.log; echo "lint: $(1) failed Verilator"; exit 1; }
+@echo "lint: $(1) with slang"
+@slang --top $(3) $(4) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(2) \
+  > $(LINT_DIR)/$(1).slang.log 2>&1 || { cat $(LINT_DIR)/$(1).slang.log; echo "lint: $(1) failed slang"; exit 1; }
+endef
+
+lint:
+	$(call need,$(VERILATOR_WAIVERS),the Verilator waiver file is needed)
+	$(call need,$(SLANG_WAIVERS),the slang waiver file is needed)
+	$(call lint_waivers,$(VERILATOR_WAIVERS),lint_off)
+	$(call lint_waivers,$(SLANG_WAIVERS),^[[:space:]]*-W)
+	$(call need,$(TOP_FILELIST),the top-level file list has not landed)
+	$(call need,$(CACHE_FILELIST),the engine file list has not landed)
+	@mkdir -p $(LINT_DIR)
+	$(call lint_build,$(TOP_MODULE),$(TOP_FILELIST),$(TOP_MODULE),)
+	$(call lint_build,$(CACHE_MODULE),$(CACHE_FILELIST),$(CACHE_MODULE),)
+	@echo "lint: passed"
+
+# Tests
+# Every suite has a 'test' target. A missing suite fails the run, and so does
+# a run in which no simulation took place.
+test:
+	@test -f $(TOP_SUITE)/Makefile || { echo "test: $(TOP_SUITE)/Makefile is missing, the top-level suite has not landed"; exit 1; }
+	@for suite in $(UNIT_SUITES); do test -f $$suite/Makefile || { echo "test: $$suite has no Makefile"; exit 1; }; done
+	@$(SB_PYTHON) -c 'import cocotb' 2> /dev/null || { echo "test: cocotb is not installed for $(SB_PYTHON), run .ci/run or see README.rst"; exit 1; }
+	@mkdir -p $(TEST_DIR); rm -f $(TEST_STATUS); failed=""; \
+	for suite in $(TOP_SUITE) $(UNIT_SUITES); do \
+	  echo "test: $$suite"; \
+	  $(MAKE) --no-print-directory -C $$suite test SIM_STATUS_LOG=$(TEST_STATUS) || failed="$$failed $$suite"; \
+	done; \
+	test -s $(TEST_STATUS) || { echo "test: no simulation ran"; exit 1; }; \
+	$(SB_PYTHON) $(SB_CHECK_RESULTS) $(if $(SIM_SKIP_LIST),--skip-list $(abspath $(SIM_SKIP_LIST))) \
+	  $$(awk '{ print $$3 "/results.xml" }' $(TEST_STATUS)) > $(TEST_DIR)/summary.txt; \
+	grep -v ' passed, ' $(TEST_DIR)/summary.txt; \
+	awk '$$2 != "passed" { print "test: " $$1 " " $$2 " in " $$3 }' $(TEST_STATUS); \
+	if [ -n "$$failed" ]; then echo "test: failed in$$failed"; fi; \
+	echo "total: $$(grep -o '[0-9]* passed, [0-9]* failed.*' $(TEST_DIR)/summary.txt)"; \
+	test -z "$$failed"
+
+# Whole-design checks with the synthesis reader
+elab:
+	$(call need,$(TOP_FILELIST),the top-level file list has not landed)
+	$(call elab_check,$(TOP_MODULE),$(TOP_FILELIST),$(ELAB_DIR)/$(TOP_MODULE).log)
+
+# Protocol models, outside CI
+model:
+	$(call need,dv/murphi/Makefile,the protocol models have no Makefile yet)
+	$(MAKE) -C dv/murphi
+
+# Planted faults
+mutants:
+	$(call need,dv/mutants/mutants.csv,the mutant table has not been drawn)
+	$(call need,dv/mutants/run.py,the mutant runner is missing)
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: no unit is enabled yet, no mutant runs"; \
+	else \
+	  $(SB_PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --work $(MUTANT_DIR) \
+	    --units "$(MUTANT_UNITS)"; \
+	fi
+
+clean:
+	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(MUTANT_DIR) $(SB_BUILD)/sim

@@ -1,0 +1,1 @@
+// slang waivers, each under the line that gives its reason

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Lint waivers, each under the line that gives its reason
