@@ -16,21 +16,21 @@ or ``_o``, the clock is ``clk_i`` and the reset ``rst_ni``. Every engine
 module takes ``parameter sb_pkg::cfg_t CFG`` and derives its widths from it
 with the functions below.
 
-=================  =======================================================
-Name               Definition
-=================  =======================================================
-``LineBits``       ``CFG.line_bytes * 8``
-``LineBytes``      ``CFG.line_bytes``
-``EntriesPerLine`` ``CFG.line_bytes / CFG.entry_bytes`` (8 for MTT, else 1)
-``OffsetBits``     ``$clog2(EntriesPerLine)`` (3 for MTT, else 0)
-``LineIdxBits``    ``IndexWidth - OffsetBits``, the line index
-``SetBits``        ``$clog2(CFG.sets)``
-``TagBits``        ``LineIdxBits - SetBits``
-``WayBits``        ``$clog2(CFG.ways)``
-``PidBits``        ``PidWidth`` (7) everywhere, only ``CFG.pids`` are used
-``SlotBits``       ``$clog2(CFG.wb_slots)``
-``LineBeats``      ``CFG.line_bytes / 64`` (4 for QPC, else 1)
-=================  =======================================================
+==================  =======================================================
+Name                Definition
+==================  =======================================================
+``LineBits``        ``CFG.line_bytes * 8``
+``LineBytes``       ``CFG.line_bytes``
+``EntriesPerLine``  ``CFG.line_bytes / CFG.entry_bytes`` (8 for MTT, else 1)
+``OffsetBits``      ``$clog2(EntriesPerLine)`` (3 for MTT, else 0)
+``LineIdxBits``     ``IndexWidth - OffsetBits``, the line index
+``SetBits``         ``$clog2(CFG.sets)``
+``TagBits``         ``LineIdxBits - SetBits``
+``WayBits``         ``$clog2(CFG.ways)``
+``PidBits``         ``PidWidth`` (7) everywhere, only ``CFG.pids`` are used
+``SlotBits``        ``$clog2(CFG.wb_slots)``
+``LineBeats``       ``CFG.line_bytes / 64`` (4 for QPC, else 1)
+==================  =======================================================
 
 The line index is ``index >> OffsetBits``. Its low ``SetBits`` bits select
 the set and the rest is the tag.
@@ -38,29 +38,39 @@ the set and the rest is the tag.
 Units and files
 ---------------
 
-=============================  ==========================  =========================================
-Unit                           Files                       Contents
-=============================  ==========================  =========================================
-Shared definitions             rtl/common/sb_pkg.sv        types, opcodes, status codes, configs
-Primitives                     rtl/common/                 sb_fifo, sb_ram_1rw, sb_ram_1r1w,
-                                                           sb_reset_sync
-Engine                         rtl/cache/sb_cache.sv       wiring of the units below
-Client front end               sb_frontend, sb_wrr_arbiter grant, checks, parse
-Tag and state pipeline         sb_tag_pipe, sb_dwq         S1 to S5, S3 resolution, data write queue
-Replacement                    sb_replace                  PLRU and victim choice
-Array wrapper                  sb_array                    tag RAM, data banks
-Outstanding manager            sb_mshr                     table, CAM, chains, release engine,
-                                                           payload RAM, line RAM, wait queue
-Retry queue                    sb_retry_queue              whole requests, head-only replay
-PID pool                       sb_pid_pool                 free bitmap and reserve
-Response router                sb_rsp_router               FIFOs, credits, spill, port booking
-Write-back buffer              sb_wb_buffer                victims until B, read hits, poisoning
-Context adapter                sb_ctx_adapter, sb_ctx_rsp, request parse, response build,
-                               sb_ctx_addr                 host address
-AXI master                     rtl/top/sb_axi_master.sv    AR/AW/W arbitration, split, routing
-CSR block                      rtl/top/sb_csr.sv           APB registers, error record, interrupt
-Top level                      rtl/top/sb_top.sv           five engines, master, CSR
-=============================  ==========================  =========================================
+=============================  ==============================  =========================================
+Unit                           Files                           Contents
+=============================  ==============================  =========================================
+Shared definitions             rtl/common/sb_pkg.sv            types, opcodes, status codes, configs
+Primitives                     rtl/common/                     sb_fifo, sb_ram_1rw, sb_ram_1r1w,
+                                                               sb_reset_sync
+Engine                         rtl/cache/sb_cache.sv           wiring of the units below
+Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
+Tag and state pipeline         sb_tag_pipe, sb_dwq             S1 to S5, S3 resolution, data write queue
+Replacement                    sb_replace                      PLRU and victim choice
+Array wrapper                  sb_array                        tag RAM, data banks
+Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
+                                                               payload RAM, line RAM, wait queue
+Retry queue                    sb_retry_queue                  whole requests, head-only replay
+PID pool                       sb_pid_pool                     free bitmap and reserve
+Response router                sb_rsp_router                   FIFOs, credits, spill, port booking
+Write-back buffer              sb_wb_buffer                    victims until B, read hits, poisoning
+Context adapter                sb_ctx_adapter, sb_ctx_rsp,     request parse, response build,
+                               sb_ctx_addr                     host address
+AXI master                     rtl/top/sb_axi_master.sv        AR/AW/W arbitration, split, routing
+CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt
+Top level                      rtl/top/sb_top.sv               five engines, master, CSR
+=============================  ==============================  =========================================
+
+Three shared units come later and are not in the table yet. The translation
+unit (``sb_xlate``) is requester 6 of MPT and MTT, the prefetcher
+(``sb_prefetch``) requester 7 of QPC and MTT, and the maintenance engine
+(``sb_maint``) requester 8 of all five caches. Each reaches an engine only
+through its requester port, like a client, so the engine needs no change for
+them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
+inside ``sb_array`` and a scrubber (``sb_scrubber``) per engine. The array
+already stores a field per tag and per 64-bit granule, so the check bits go
+in without changing its ports.
 
 Pipeline
 --------
@@ -115,6 +125,198 @@ S3 outcome order
    retry queue.
 
 A write response carries the entry as it is after the write.
+
+Hazard rules
+~~~~~~~~~~~~
+
+These rules close cases where two operations meet on one PID, line or lock.
+They are binding on every unit.
+
+a. A chain head's PID goes back to the pool only when its own response has
+   left and its chain has closed, with the CAM entry cleared. A head that is
+   answered early (its response in the FIFO while later entries are still
+   being walked) would otherwise be reallocated while the CAM still names it.
+b. A line whose write-back awaits its B response is neither evicted nor
+   written back again until that B returns, so its way is not evictable. Two
+   write-backs of one line are then never in flight together, since AXI does
+   not order them.
+c. When a read-lock in a chain takes the lock, the release goes on through
+   the chain and serves the new owner's own entries in order. Other clients'
+   entries stay linked behind the lock. Stopping the walk at the read-lock
+   would leave the owner's own later requests stuck behind it.
+d. Each QPC client has a separate request lane for write-unlock, exempt from
+   the retry-slot check. A client must not delay an unlock for another
+   request's response. With every PID chained behind a lock, an unlock on the
+   ordinary port would wait behind the very requests that wait for it.
+e. Forced unlock, and an invalidate of an index whose write-back slot is
+   poisoned, are exempt from the retry-slot check and are resolved at S3
+   with the lock owner's requests (step 2), ahead of the retry-queue and CAM
+   matches. Both exist to clear requests that would otherwise block them.
+f. Replays from the retry queue take grant slots that the throughput target
+   needs. This is an open weakness and is not fixed. At the target loads it
+   costs about one refused request in 75 cycles for QPC and MPT (see
+   Budgets).
+
+RAMs
+----
+
+Every array sits behind ``sb_ram_1rw`` (single port, no write mask) or
+``sb_ram_1r1w`` (one read and one write port). Arrays over 4,096 bits map to
+the reference PDK's macros in the layout flow: single-port SRAM macros for
+``sb_ram_1rw`` and register-file macros, at most 128 words of 64 bits each,
+tiled for ``sb_ram_1r1w``. Smaller arrays, queues and tables stay in flops.
+The sizes below include SECDED check bits where ECC applies (tags 6 check
+bits per way, 5 for MTT, data 8 per 64-bit granule). Until ECC lands the
+arrays are built without the check bits.
+
+==================  ======  =========  =================  ==============  =============================
+Array               Cache   Kind       Words x bits       Bits            Use
+==================  ======  =========  =================  ==============  =============================
+Tag RAM             QPC     1R1W       512 x 84           43,008          read at S1, whole word
+                    CQC                256 x 88           22,528          written at S3, one word
+                    SRQC               128 x 92           11,776          per set holding all four
+                    MPT                512 x 84           43,008          ways
+                    MTT                1,024 x 64         65,536
+Data bank, x4       QPC     1RW        512 x 2,304        1,179,648       one bank per way
+(one per way)       CQC                256 x 576          147,456
+                    SRQC               128 x 576          73,728
+                    MPT                512 x 576          294,912
+                    MTT                1,024 x 576        589,824
+Line RAM            QPC     1R1W x4    64 x 512 per bank  131,072         PID-indexed, one bank per
+                    CQC     1R1W       32 x 512           16,384          host beat
+                    SRQC    1R1W       32 x 512           16,384
+                    MPT     1R1W       64 x 512           32,768
+                    MTT     1R1W       128 x 512          65,536
+Payload RAM         QPC     1R1W       64 x 2,304         147,456         PID-indexed write data and
+                    CQC                32 x 576           18,432          mask
+                    SRQC               32 x 576           18,432
+                    MPT                64 x 576           36,864
+                    MTT                128 x 576          73,728
+Retry queue data    QPC     1R1W       16 x 2,304         36,864          always reading the head
+                    others             16 x 576           9,216
+Write-back data     QPC     flops      8 x 2,048          16,384          victims until B
+                    others             8 x 512            4,096
+==================  ======  =========  =================  ==============  =============================
+
+The data banks are the only single-port arrays. The pipeline's read at S3
+always wins its bank, and every write (hit merges, installs, later scrub
+corrections) waits in the four-entry data write queue until its bank is
+idle. The queue keeps one entry per set and way, so a second write to a
+queued line merges into it, and a read that finds its line in S4, S5 or the
+queue takes it from there and leaves the bank free. A stream of writes to
+one hot line therefore drains, because its reads never use the bank.
+
+The line RAM is split into one bank per host beat, so a whole QPC line can
+be read in one cycle for the release engine while fill beats land one per
+cycle. Its write port is shared by fill beats and by whole-line writes of
+released responses that found their client's FIFO full. A fill beat always
+wins, because R is never refused, and the release engine offers such a
+response only in a cycle with no fill beat for that cache. Its read port is
+shared by the release engine, which wins, and the router's spill drain.
+
+The payload RAM is written once per chained write, at S3 of the request,
+and read once, by the release engine's select stage one cycle ahead of the
+merge. The retry queue writes at a push and keeps its read port on the head
+slot. The write-back data stays in flops, although the QPC copy is over the
+macro threshold, because one cycle can bring a victim write at S4, a
+whole-line read hit at S4 and a beat read for W.
+
+The PID-indexed RAMs total 262,144 bits of line RAM and 294,912 bits of
+payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
+with one entry placed in it, and storing only the 8-byte entry would save
+8 KB. None of the PID-indexed arrays, the retry queue or the write-back data
+carry ECC.
+
+Budgets
+-------
+
+The figures below are targets and planning estimates from arithmetic. None
+of them is a measurement. Measured figures will name the make target that
+produced them.
+
+Clock
+   3.0 ns (333 MHz) at the ASAP7 slow corner. A 32-bit add takes about
+   1.1 ns there, so the 64-bit host address add has an adapter stage to
+   itself, and the S3 resolution (CAM compare over up to 128 PIDs, the
+   outcome order and PID allocation from a registered candidate) is the
+   stage to watch.
+
+Hit latency
+   Exactly five cycles from grant to response valid, one per stage (grant in
+   ``t``, S1 to S5 in ``t+1`` to ``t+5``). No stage stalls, so the figure
+   holds under any load.
+
+Chain release
+   With ``f`` the cycle of the last R beat, the head is marked complete and
+   queued in ``f+1``, the release engine selects it and reads its line and
+   payload in ``f+2``, answers it into the client FIFO in ``f+3``, and the
+   response is at the port in ``f+4``. Each later entry follows one cycle
+   behind, so the ``n``\ th entry is at its port by ``f+n+3``. This assumes
+   the engine idle in ``f`` and the clients' ports free. Each cycle one of
+   those ports carries a hit or another chain's response delays that
+   client's later entries by one.
+
+PID hold time
+   A head holds its PID from S3 (``t+3``) to the departure of its response.
+   That is about 3 cycles to the AR handshake, 333 cycles of host latency,
+   3 more beats for QPC, 4 cycles from the last beat to the port, and a
+   cycle or two for the tail and the PID return, about 347 cycles for QPC.
+   We plan with 353 cycles (host latency plus 20), which also covers AR
+   arbitration between the caches and chains of a few entries. A merged
+   request holds its PID for less, from its S3 to its release.
+
+Offered load
+   One request per cycle for QPC, MPT and MTT and one per two cycles for
+   CQC and SRQC, at miss rates of 15% (30% for MTT). These are the rates the
+   PID counts were sized for. A miss here is any request that needs a PID,
+   merges included.
+
+Misses in flight
+   By Little's law the mean number of PIDs in use is ``N = q T`` with ``q``
+   the misses per cycle and ``T`` = 353. Taking one Bernoulli trial per
+   cycle, the standard deviation is ``sqrt(T q (1-q))``, and the Poisson
+   approximation gives the slightly larger ``sqrt(N)``.
+
+   =========  =====  =====  ====================  ==============  ============  ===========
+   Cache      q      PIDs   Mean N                SD (Bernoulli)  SD (Poisson)  P(N > PIDs)
+   =========  =====  =====  ====================  ==============  ============  ===========
+   QPC, MPT   0.15   64     0.15 x 353 = 53.0     6.7             7.3           6.0%
+   CQC, SRQC  0.075  32     0.075 x 353 = 26.5    4.9             5.1           12%
+   MTT        0.30   128    0.30 x 353 = 105.9    8.6             10.3          1.6%
+   =========  =====  =====  ====================  ==============  ============  ===========
+
+   The last column is the Poisson tail.
+
+   So the pool is empty a few percent of the time at these loads, and the
+   misses that arrive then wait in the retry queue.
+
+Retry queue
+   16 entries per cache. The grant keeps a slot free for each of up to four
+   requests in S1 to S4, so 12 entries absorb misses beyond the pool before
+   request ready drops. Request ready then drops when ``N`` passes
+   ``PIDs + 12``, which is 3.2 standard deviations (Poisson) above the mean
+   for QPC and MPT (76 against 53.0), 3.4 for CQC and SRQC (44 against 26.5)
+   and 3.3 for MTT (140 against 105.9). The Poisson tails put that at
+   about 1.1e-3, 6.5e-4 and 6.5e-4 of the time. An M/M/c/K estimate with
+   ``c`` the PIDs and ``K`` = 12, which ignores that service times are
+   nearly fixed and so overstates the spread, gives 1.7e-3, 4.0e-3 and
+   4.2e-4.
+
+   Each miss that waits also costs a grant slot when it is replayed (rule
+   f). In the same estimate a miss finds the pool empty with probability
+   0.089 (QPC, MPT), 0.21 (CQC, SRQC) and 0.022 (MTT), so replays take about
+   0.013, 0.016 and 0.0064 grant slots per cycle. At one request per cycle a
+   replay slot is a refused request, so QPC and MPT lose about one request
+   in 75 cycles. CQC and SRQC, offered one request per two cycles, mostly
+   find the slot idle. The throughput target is therefore at risk for QPC,
+   MPT and MTT until rule f is fixed.
+
+AXI read bandwidth
+   One 64-byte beat per cycle at 333 MHz is 21.3 GB/s. At the offered loads
+   QPC needs 0.15 x 4 = 0.60 beats per cycle, MPT 0.15, MTT 0.30, CQC and
+   SRQC 0.075 each. One cache at a time fits, and all five together need 1.20
+   beats per cycle, more than the port carries. That mix is reported but is
+   not the target. Write-backs use AW and W, which are separate channels.
 
 Ports between units
 -------------------
