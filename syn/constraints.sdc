@@ -1,0 +1,29 @@
+# Shadbush-CC timing constraints (ASAP7 units, ps)
+
+current_design sb_top
+
+set clock_period 3000
+set clock_port [get_ports clk_i]
+set reset_port [get_ports rst_ni]
+
+# Clock
+create_clock -name core_clock -period $clock_period $clock_port
+
+# Inputs
+# The neighbouring blocks launch from flops on the same clock. The maximum
+# leaves them 30% of the period, and the minimum is their fastest clock to Q.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max 900 -clock core_clock $data_inputs
+set_input_delay -min 50 -clock core_clock $data_inputs
+
+# Outputs
+# The receiving flops get 30% of the period. The negative minimum is their
+# 20 ps hold time.
+set_output_delay -max 900 -clock core_clock [all_outputs]
+set_output_delay -min -20 -clock core_clock [all_outputs]
+
+# Reset
+# rst_ni is asynchronous and reaches the logic only through the reset
+# synchronizer, whose output is timed as an ordinary register path, so the
+# path from the port itself is not timed.
+set_false_path -from $reset_port
