@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and kept only the faults they could
+show. Rows 1 to 13 are that review. Rows a to f come from a second review of
+the contract, and each of them is now a design rule (``doc/architecture.rst``,
+Hazard rules). Row f is still open.
+
+The last column names the test that must cover the case, by its name in the
+test plan. None of these tests exists yet, so every one is marked planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or why none
+     - Covering test or run
+   * - 1
+     - Client A locks QPC line L and client B's read chains behind the lock.
+       A's write-unlock matches L in the CAM, is appended behind B and waits
+       for itself. The same happens through the retry queue, and with every
+       PID chained behind the lock.
+     - hang
+     - The lock owner is checked first at S3. Its requests to the locked line
+       are applied at once, need no PID or retry slot, and the unlock comes on
+       its own lane exempt from the retry-slot check.
+     - test_lock_unlock_with_waiters, test_lock_pid_exhaustion, protocol
+       model (planned)
+   * - 2
+     - A client stops taking CQC responses. The release engine waits on its
+       waiter, every other CQC chain waits behind it, fills back up, RREADY
+       drops and all five caches stop.
+     - hang
+     - Fills are staged in a PID-indexed line RAM, so R is never refused. A
+       released response that finds its FIFO full is parked in the line RAM
+       and queued for its client, so the engine never waits for a client.
+     - test_rsp_backpressure_isolation (planned)
+   * - 3
+     - A client's hit granted at ``f-1`` and the first waiter of a chain filled
+       at ``f`` both need its port at ``f+4``. A client that hits every cycle
+       can starve its released responses.
+     - requirement missed
+     - Hits own the port five cycles after grant. A waiting response makes the
+       arbiter skip that client's next grant. The ``n+3`` bound is stated for
+       free ports, and each cycle taken by another response adds one.
+     - test_hit_latency_under_misses, test_chain_release_bound,
+       test_release_no_starvation (planned)
+   * - 4
+     - MTT fill P with five waiters ends at ``f`` and fill Q with one waiter at
+       ``f+1``. Q's waiter is answered at ``f+9``, and without staging R
+       stalls meanwhile.
+     - requirement missed
+     - Fills are staged and consecutive chains start without a bubble. The
+       bound is stated for a release that finds the engine idle, and queueing
+       behind another chain is measured by the throughput test.
+     - test_chain_release_bound, test_throughput_per_cache (planned)
+   * - 5
+     - A split QPC fill gets SLVERR on its first piece. The PID is freed and
+       reused for line M while beats of the old fill still arrive under the
+       same ID, and M is installed with L's bytes.
+     - data corruption
+     - A fill is complete only when every beat of every piece is in, with the
+       error kept until then. Only then is the PID freed.
+     - test_fill_error_split_burst (planned)
+   * - 6
+     - Dirty line L is written back and a write to L waits for the B. B
+       returns SLVERR, the slot is freed and the chain fetches stale host
+       data, losing data that earlier reads had seen.
+     - data corruption
+     - After a B error the slot keeps the line, poisoned. Waiting and later
+       requests get ST_POISONED until a driver invalidate frees it.
+     - test_writeback_error_poisons (planned)
+   * - 7
+     - An invalidate meets a pending MPT fill with a chained write. A read
+       granted after the invalidate fetches when the old fill returns, before
+       the old chain's dirty line is written back, and misses the write.
+     - data corruption
+     - The chain of requests granted after an invalidate fetches only after
+       the old chain has closed and, if it wrote back, after that B.
+     - test_invalidate_five_deep_chain (planned)
+   * - 8
+     - A holds L with B's write chained behind it and the set's other ways
+       pending. The unlock makes L evictable while B's write is being merged,
+       a miss takes L's way and B's write is lost.
+     - data corruption
+     - The line stays fill-pending, and so no victim, until the walk started
+       by the unlock or fill has closed.
+     - test_unlock_chained_write_set_full (planned)
+   * - 9
+     - Miss M evicts dirty V at S3. Read R of V, granted a cycle later,
+       compared the write-back buffer at S1 before V was there, misses and
+       fetches V ahead of its write-back. A B that frees a slot between a
+       request's S1 and S3 leaves a chain waiting for a B already gone.
+     - data corruption, hang
+     - Every structure S3 consults is compared at S3 or has its changes
+       forwarded. A slot is not reused while a request in S1 to S4 matched
+       it, and a head checks its slot's B as a level every cycle.
+     - test_evict_then_read_back_to_back, test_b_between_s1_and_s3, pipeline
+       model (planned)
+   * - 10
+     - With no PIDs, a write and a read of L sit in the retry queue. The write
+       replays, matches the read behind it and goes back, forever. A woken
+       wait-queue head matches its own CAM entry and appends to itself.
+     - hang
+     - Only the retry queue's head replays and it compares against nothing
+       older. A woken head that matches its own entry proceeds as its own
+       miss.
+     - test_retry_same_line_pair, test_wait_queue_wake (planned)
+   * - 11
+     - The grant counted free retry slots against S1 to S3 only. With three
+       free slots a fourth push (the new grant, or a double-bit error found at
+       S4) overflows the queue and a request is lost.
+     - lost response
+     - The grant needs a free slot for every request in S1 to S4 plus the one
+       granted.
+     - test_pid_exhaustion_full_rate, test_ecc_double_clean_full_pipe
+       (planned)
+   * - 12
+     - QPC at one request per cycle and 15% misses holds 53 PIDs on average,
+       standard deviation 6.7 to 7.3, so the pool is empty a few percent of
+       the time and an eight-entry retry queue fills in tens of cycles.
+     - requirement at risk
+     - The loads stay those the PID sizing assumed, the retry queue has 16
+       entries sized in the budgets, and the target is measured with client
+       traffic only as a count of refused cycles. A miss is listed.
+     - test_throughput_per_cache (planned)
+   * - 13
+     - Back-to-back writes to one QP keep reading the same single-port bank,
+       the write queue never drains and throughput halves at 0% misses.
+     - requirement missed
+     - A read whose line is in S4, S5 or the write queue takes it from there
+       and leaves the bank free, and writes to a queued line merge into it.
+     - test_hot_line_write_stream (planned)
+   * - a
+     - A chain head's response leaves while later entries are still being
+       walked. Its PID returns to the pool and is taken by a new miss while
+       the CAM still names it as head of the old line.
+     - data corruption
+     - The head's PID returns only when its response has left and its chain
+       has closed with the CAM entry cleared.
+     - test_chain_head_pid_reuse (planned)
+   * - b
+     - Write-back-all writes back dirty L. L is written again and evicted
+       before the B returns, so two write-backs of L are in flight, which AXI
+       does not order, and the host can end with the older data.
+     - data corruption
+     - A line whose write-back awaits B is not evictable and is not written
+       back again until the B returns.
+     - test_writeback_all_then_evict (planned)
+   * - c
+     - A read-lock in a chain takes the lock and the walk stops there. The
+       owner's own later entries in that chain stay behind its own lock, and
+       an owner that waits for them before unlocking hangs.
+     - hang
+     - The release goes on through the chain serving the new owner's entries
+       in order, and leaves other clients' entries linked behind the lock.
+     - test_lock_in_chain_owner_entries (planned)
+   * - d
+     - With the retry queue full of requests waiting behind a lock, a
+       write-unlock on the ordinary port fails the retry-slot check forever.
+       A client that waits for another response before unlocking hangs the
+       same way.
+     - hang
+     - Each QPC client has a separate unlock lane exempt from the retry-slot
+       check, and a client must not delay an unlock for another response.
+     - test_lock_pid_exhaustion (planned)
+   * - e
+     - A forced unlock, or an invalidate of an index whose write-back slot is
+       poisoned, matches the CAM or the retry queue and waits behind the
+       requests it exists to clear.
+     - hang
+     - Both are exempt from the retry-slot check and are resolved at S3 ahead
+       of the retry-queue and CAM matches.
+     - test_force_unlock_with_waiters, test_invalidate_poisoned_slot
+       (planned)
+   * - f
+     - Replays from the retry queue take grant slots. At one request per cycle
+       with the PID pool empty each replay refuses a new request, about one
+       in 75 cycles for QPC and MPT at the target load.
+     - requirement at risk
+     - Open, not fixed in this release. The loss is measured and listed as a
+       known issue.
+     - test_throughput_per_cache (planned)
