@@ -1,0 +1,304 @@
+// APB register block: table bases and sizes, arbiter weights, PID reserve,
+// the error record and the interrupt. Transfers complete with no wait states,
+// and an access to an address outside the map answers PSLVERR.
+module sb_csr
+  import sb_pkg::*;
+(
+    input logic clk_i,
+    // Assertions are disabled by the raw reset, and PREADY follows it
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // APB
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+
+    // Settings for the engines
+    output logic [    NumCaches-1:0][AxiAddrWidth-1:0] table_base_o,
+    output logic [    NumCaches-1:0][            31:0] table_size_o,
+    output logic [NumRequesters-1:0][ WeightWidth-1:0] weight_o,
+    output logic [              7:0]                   pid_reserve_o,
+
+    // Error events from the engines
+    input logic      [NumCaches-1:0]                 err_valid_i,
+    input err_kind_e [NumCaches-1:0]                 err_kind_i,
+    input logic      [NumCaches-1:0][IndexWidth-1:0] err_index_i,
+
+    output logic irq_o
+);
+
+  // Register offsets
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrErrEnable = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrErrRecord = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrErrIndex = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrWeight0 = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrWeight1 = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrPidReserve = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrTableFirst = 12'h100;
+  localparam int unsigned TableStride = 16;
+  localparam int unsigned TableBaseLo = 0;
+  localparam int unsigned TableBaseHi = 4;
+  localparam int unsigned TableSize = 8;
+
+  // ID register: "SB", version 1.0
+  localparam logic [ApbDataWidth-1:0] IdValue = 32'h5342_0100;
+
+  // Error classes, the bit positions of IRQ_STATUS, IRQ_ENABLE and ERR_ENABLE
+  localparam int unsigned NumClasses = 4;
+  localparam int unsigned ClassFill = 0;
+  localparam int unsigned ClassWriteBack = 1;
+  localparam int unsigned ClassEccSingle = 2;
+  localparam int unsigned ClassEccDouble = 3;
+
+  localparam int unsigned WeightsPerWord = ApbDataWidth / WeightWidth;
+  localparam logic [WeightWidth-1:0] WeightReset = WeightWidth'(1);
+  localparam logic [7:0] PidReserveReset = 8'd8;
+  localparam int unsigned BaseAlignBits = 6;
+  localparam int unsigned CacheIndexBits = $clog2(NumCaches);
+
+  function automatic int unsigned error_class(err_kind_e kind);
+    case (kind)
+      ERR_FILL_SLVERR, ERR_FILL_DECERR: return ClassFill;
+      ERR_WB_SLVERR, ERR_WB_DECERR: return ClassWriteBack;
+      ERR_ECC_SINGLE: return ClassEccSingle;
+      default: return ClassEccDouble;
+    endcase
+  endfunction
+
+  // Access decode
+  logic access;
+  logic write;
+  logic read;
+  logic mapped;
+  logic table_hit;
+  logic [CacheIndexBits-1:0] table_cache;
+  logic [3:0] table_offset;
+  logic [ApbAddrWidth-1:0] table_rel;
+
+  assign access = psel_i && penable_i && pready_o;
+  assign write = access && pwrite_i && mapped;
+  assign read = access && !pwrite_i;
+
+  assign table_rel = paddr_i - AddrTableFirst;
+  assign table_cache = CacheIndexBits'(table_rel >> $clog2(TableStride));
+  assign table_offset = table_rel[3:0];
+  assign table_hit    = paddr_i >= AddrTableFirst
+      && paddr_i < AddrTableFirst + ApbAddrWidth'(NumCaches * TableStride)
+      && table_offset inside {4'(TableBaseLo), 4'(TableBaseHi), 4'(TableSize)};
+
+  always_comb begin
+    case (paddr_i)
+      AddrId, AddrIrqStatus, AddrIrqEnable, AddrErrEnable, AddrErrRecord, AddrErrIndex,
+      AddrWeight0, AddrWeight1, AddrPidReserve:
+      mapped = 1'b1;
+      default: mapped = table_hit;
+    endcase
+  end
+
+  // Settings
+  logic [    NumCaches-1:0][AxiAddrWidth-1:0] table_base_q;
+  logic [    NumCaches-1:0][            31:0] table_size_q;
+  logic [NumRequesters-1:0][ WeightWidth-1:0] weight_q;
+  logic [              7:0]                   pid_reserve_q;
+  logic [   NumClasses-1:0]                   irq_enable_q;
+  logic [   NumClasses-1:0]                   err_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_base_q  <= '0;
+      table_size_q  <= '0;
+      weight_q      <= {NumRequesters{WeightReset}};
+      pid_reserve_q <= PidReserveReset;
+      irq_enable_q  <= '0;
+      err_enable_q  <= '1;
+    end else if (write) begin
+      case (paddr_i)
+        AddrIrqEnable: irq_enable_q <= pwdata_i[NumClasses-1:0];
+        AddrErrEnable: err_enable_q <= pwdata_i[NumClasses-1:0];
+        AddrWeight0: begin
+          for (int r = 0; r < WeightsPerWord; r++) begin
+            weight_q[r] <= pwdata_i[r*WeightWidth+:WeightWidth];
+          end
+        end
+        AddrWeight1: weight_q[WeightsPerWord] <= pwdata_i[WeightWidth-1:0];
+        AddrPidReserve: pid_reserve_q <= pwdata_i[7:0];
+        default: begin
+          if (table_hit) begin
+            case (table_offset)
+              4'(TableBaseLo): begin
+                table_base_q[table_cache][31:BaseAlignBits] <= pwdata_i[31:BaseAlignBits];
+              end
+              4'(TableBaseHi): table_base_q[table_cache][63:32] <= pwdata_i;
+              4'(TableSize): table_size_q[table_cache] <= pwdata_i;
+              default: ;
+            endcase
+          end
+        end
+      endcase
+    end
+  end
+
+  // Error events
+  logic [     NumCaches-1:0] event_valid;
+  logic [    NumClasses-1:0] event_classes;
+  logic [CacheIndexBits-1:0] first_cache;
+  logic                      several_events;
+
+  always_comb begin
+    event_classes = '0;
+    for (int c = 0; c < NumCaches; c++) begin
+      event_valid[c] = err_valid_i[c] && err_enable_q[error_class(err_kind_i[c])];
+      if (event_valid[c]) event_classes[error_class(err_kind_i[c])] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    first_cache = '0;
+    for (int c = NumCaches - 1; c >= 0; c--) begin
+      if (event_valid[c]) first_cache = CacheIndexBits'(c);
+    end
+  end
+
+  assign several_events = !$onehot0(event_valid);
+
+  // Error record keeps the first error until software clears it
+  logic                           record_valid_q;
+  logic                           record_overflow_q;
+  logic      [CacheIndexBits-1:0] record_cache_q;
+  err_kind_e                      record_kind_q;
+  logic      [    IndexWidth-1:0] record_index_q;
+  logic                           record_clear;
+  logic                           record_held;
+
+  assign record_clear = write && paddr_i == AddrErrRecord && pwdata_i[0];
+  assign record_held  = record_valid_q && !record_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q    <= 1'b0;
+      record_overflow_q <= 1'b0;
+      record_cache_q    <= '0;
+      record_kind_q     <= ERR_FILL_SLVERR;
+      record_index_q    <= '0;
+    end else begin
+      if (record_clear) begin
+        record_valid_q    <= 1'b0;
+        record_overflow_q <= 1'b0;
+      end
+      if (|event_valid) begin
+        if (record_held) begin
+          record_overflow_q <= 1'b1;
+        end else begin
+          record_valid_q    <= 1'b1;
+          record_overflow_q <= several_events;
+          record_cache_q    <= first_cache;
+          record_kind_q     <= err_kind_i[first_cache];
+          record_index_q    <= err_index_i[first_cache];
+        end
+      end
+    end
+  end
+
+  // Interrupt status, write one to clear. A new event wins over the clear.
+  logic [NumClasses-1:0] irq_status_q;
+  logic [NumClasses-1:0] irq_clear;
+
+  assign irq_clear = (write && paddr_i == AddrIrqStatus) ? pwdata_i[NumClasses-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | event_classes;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // Read data
+  always_comb begin
+    prdata_o = '0;
+    if (read) begin
+      case (paddr_i)
+        AddrId:         prdata_o = IdValue;
+        AddrIrqStatus:  prdata_o = ApbDataWidth'(irq_status_q);
+        AddrIrqEnable:  prdata_o = ApbDataWidth'(irq_enable_q);
+        AddrErrEnable:  prdata_o = ApbDataWidth'(err_enable_q);
+        AddrErrRecord: begin
+          prdata_o[0]    = record_valid_q;
+          prdata_o[1]    = record_overflow_q;
+          prdata_o[6:4]  = record_kind_q;
+          prdata_o[10:8] = record_cache_q;
+        end
+        AddrErrIndex:   prdata_o = ApbDataWidth'(record_index_q);
+        AddrWeight0: begin
+          for (int r = 0; r < WeightsPerWord; r++) begin
+            prdata_o[r*WeightWidth+:WeightWidth] = weight_q[r];
+          end
+        end
+        AddrWeight1:    prdata_o = ApbDataWidth'(weight_q[WeightsPerWord]);
+        AddrPidReserve: prdata_o = ApbDataWidth'(pid_reserve_q);
+        default: begin
+          if (table_hit) begin
+            case (table_offset)
+              4'(TableBaseLo): prdata_o = table_base_q[table_cache][31:0];
+              4'(TableBaseHi): prdata_o = table_base_q[table_cache][63:32];
+              4'(TableSize): prdata_o = table_size_q[table_cache];
+              default: ;
+            endcase
+          end
+        end
+      endcase
+    end
+  end
+
+  assign pready_o      = rst_ni;
+  assign pslverr_o     = access && !mapped;
+
+  assign table_base_o  = table_base_q;
+  assign table_size_o  = table_size_q;
+  assign weight_o      = weight_q;
+  assign pid_reserve_o = pid_reserve_q;
+
+  // APB and register checks
+`ifndef SYNTHESIS
+  a_setup_before_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(psel_i));
+  a_stable_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && (!pwrite_i || $stable(
+      pwdata_i
+  )));
+  a_slverr_only_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> psel_i && penable_i);
+  a_base_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_base_q[0][BaseAlignBits-1:0] == '0 && table_base_q[NumCaches-1][BaseAlignBits-1:0] == '0);
+  a_record_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_q && !record_clear |=> record_valid_q && $stable(
+      record_index_q
+  ) && $stable(
+      record_cache_q
+  ) && $stable(
+      record_kind_q
+  ));
+  a_event_sets_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |event_valid |=> irq_status_q != '0);
+`endif
+
+endmodule
