@@ -71,7 +71,7 @@ module sb_ctx_adapter
 
   always_comb begin
     supported = 1'b0;
-    unique case (req_i.op)
+    case (req_i.op)
       OP_READ, OP_WRITE: supported = !unlock_lane_i;
       OP_READ_LOCK: supported = lock_ops && from_client && !unlock_lane_i;
       OP_WRITE_UNLOCK: supported = lock_ops && from_client && unlock_lane_i;

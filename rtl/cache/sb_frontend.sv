@@ -72,11 +72,6 @@ module sb_frontend
     return op inside {OP_WRITE, OP_WRITE_UNLOCK};
   endfunction
 
-  function automatic logic [RequesterIndexBits-1:0] requester_index(
-      logic [RequesterWidth-1:0] requester);
-    return RequesterIndexBits'(requester);
-  endfunction
-
   // Requests in flight that may still need a resource
   logic [ PushStages-1:0] push_stages_q;
   logic [WriteStages-1:0] write_stages_q;
@@ -97,12 +92,12 @@ module sb_frontend
   assign dwq_room   = 32'(dwq_free_i) > 32'(write_count);
 
   // Eligibility
-  logic [     NumRequesters-1:0] req_ok;
-  logic [        NumClients-1:0] unlock_ok;
-  logic                          replay_ok;
-  logic                          wake_ok;
-  logic                          replay_credit;
-  logic [RequesterIndexBits-1:0] replay_requester;
+  logic [ NumRequesters-1:0] req_ok;
+  logic [    NumClients-1:0] unlock_ok;
+  logic                      replay_ok;
+  logic                      wake_ok;
+  logic                      replay_credit;
+  logic [RequesterWidth-1:0] replay_requester;
 
   always_comb begin
     for (int r = 0; r < NumRequesters; r++) begin
@@ -116,7 +111,7 @@ module sb_frontend
   end
 
   // A request pushed to the retry queue gave its credit back at S3
-  assign replay_requester = requester_index(replay_ctl_i.requester);
+  assign replay_requester = replay_ctl_i.requester;
   assign replay_credit = credit_ok_i[replay_requester] && !skip_grant_i[replay_requester];
   assign replay_ok = replay_valid_i && replay_credit && (!is_write(replay_ctl_i.op) || dwq_room);
 
@@ -187,8 +182,7 @@ module sb_frontend
   end
 
   assign selected_req = req_t'(selected_bits);
-  assign selected_requester = take_unlock ? RequesterWidth'(unlock_index)
-                                          : RequesterWidth'(arb_index);
+  assign selected_requester = take_unlock ? RequesterWidth'(unlock_index) : arb_index;
   assign selected_owner = take_unlock ? lock_owner_unlock_i[unlock_index]
                                       : lock_owner_req_i[arb_index];
 
@@ -268,9 +262,7 @@ module sb_frontend
       && (!replay_ready_o || replay_valid_i) && (!wake_ready_o || wake_valid_i));
   a_credit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o && !take_wake |-> credit_ok_i[requester_index(
-      grant_requester_o
-  )]);
+      grant_valid_o && !take_wake |-> credit_ok_i[grant_requester_o]);
   a_retry_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_grant && !selected_owner |-> 32'(retry_free_i) >= 32'(push_count) + 1);
