@@ -1,0 +1,168 @@
+// Outcome of a request at S3
+//
+// Every request in S3 ends in exactly one outcome, taken in priority order:
+// early status, lock owner, retry-queue match, CAM match, tag hit,
+// write-back buffer match, then miss. A woken wait-queue head matches its
+// own CAM entry and goes on as a miss with the PID it already holds. A
+// prefetch never answers and never waits, so every outcome that would answer
+// it or hold it somewhere drops it instead.
+module sb_s3_resolve
+  import sb_pkg::*;
+#(
+    parameter  cfg_t        CFG     = CfgQpc,
+    localparam int unsigned Ways    = CFG.ways,
+    localparam int unsigned WayBits = $clog2(CFG.ways)
+) (
+    input  logic                       valid_i,
+    // Only the opcode, flags and PID are needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input  ctl_t                       ctl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Tag compare with forwarding and the line states
+    input  logic        [    Ways-1:0] way_match_i,
+    input  line_state_e [    Ways-1:0] way_state_i,
+    // Structures compared at S3
+    input  logic                       cam_hit_i,
+    input  logic        [PidWidth-1:0] cam_pid_i,
+    input  logic                       retry_hit_i,
+    input  logic                       wb_hit_i,
+    input  logic                       wb_poisoned_i,
+    // Resources
+    input  logic                       pid_avail_i,
+    input  logic                       pid_above_reserve_i,
+    input  logic                       victim_valid_i,
+    input  logic                       victim_dirty_i,
+    input  logic                       wb_free_i,
+    // Outcome, one-hot while valid_i
+    output logic                       early_o,
+    output logic                       hit_o,
+    output logic                       wb_read_o,
+    output logic                       poisoned_o,
+    output logic                       retry_o,
+    output logic                       merge_o,
+    output logic                       miss_o,
+    output logic                       park_o,
+    output logic                       drop_o,
+    output status_e                    early_status_o,
+    output logic        [ WayBits-1:0] hit_way_o
+);
+
+  // Request kind
+  logic is_read;
+  logic is_write;
+  logic is_prefetch;
+  logic supported;
+  logic own_entry;
+
+  assign is_read        = (ctl_i.op == OP_READ);
+  assign is_write       = (ctl_i.op == OP_WRITE);
+  assign is_prefetch    = (ctl_i.op == OP_PREFETCH);
+  assign supported      = is_read || is_write || is_prefetch;
+  assign own_entry      = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
+
+  assign early_status_o = ctl_i.early_valid ? ctl_i.early_status : ST_UNSUPPORTED;
+
+  // Lock owner, held low until the lock table exists
+  logic lock_owner;
+
+  assign lock_owner = 1'b0;
+
+  // Way match by state
+  logic [Ways-1:0] usable_match;
+  logic [Ways-1:0] blocked_match;
+
+  always_comb begin
+    hit_way_o = '0;
+    for (int w = 0; w < Ways; w++) begin
+      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
+      blocked_match[w] = way_match_i[w] && way_state_i[w] inside {LINE_PENDING, LINE_LOCKED};
+      if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
+    end
+  end
+
+  // Priority chain
+  logic pid_ok;
+
+  assign pid_ok = is_prefetch ? pid_above_reserve_i : pid_avail_i;
+
+  always_comb begin
+    early_o    = 1'b0;
+    hit_o      = 1'b0;
+    wb_read_o  = 1'b0;
+    poisoned_o = 1'b0;
+    retry_o    = 1'b0;
+    merge_o    = 1'b0;
+    miss_o     = 1'b0;
+    park_o     = 1'b0;
+    drop_o     = 1'b0;
+
+    if (!valid_i) begin
+      drop_o = 1'b0;
+    end else if (ctl_i.early_valid || !supported) begin
+      early_o = !is_prefetch;
+      drop_o  = is_prefetch;
+    end else if (lock_owner) begin
+      hit_o = 1'b1;
+    end else if (retry_hit_i && !ctl_i.replay && !ctl_i.wake) begin
+      retry_o = !is_prefetch;
+      drop_o  = is_prefetch;
+    end else if (cam_hit_i && !own_entry) begin
+      merge_o = !is_prefetch && pid_ok;
+      retry_o = !is_prefetch && !pid_ok;
+      drop_o  = is_prefetch;
+    end else if (ctl_i.wake) begin
+      miss_o = victim_valid_i && !(victim_dirty_i && !wb_free_i);
+      park_o = !miss_o;
+    end else if (|usable_match) begin
+      hit_o  = !is_prefetch;
+      drop_o = is_prefetch;
+    end else if (|blocked_match) begin
+      // A pending way without a CAM entry cannot occur, and a way locked by
+      // another client waits in the retry queue until the lock table exists.
+      retry_o = !is_prefetch;
+      drop_o  = is_prefetch;
+    end else if (wb_hit_i && (wb_poisoned_i || !is_write)) begin
+      poisoned_o = wb_poisoned_i && !is_prefetch;
+      wb_read_o  = !wb_poisoned_i && is_read;
+      drop_o     = is_prefetch;
+    end else if (!pid_ok) begin
+      retry_o = !is_prefetch;
+      drop_o  = is_prefetch;
+    end else if (!victim_valid_i) begin
+      park_o = !is_prefetch;
+      drop_o = is_prefetch;
+    end else if (victim_dirty_i && !wb_free_i) begin
+      retry_o = !is_prefetch;
+      drop_o  = is_prefetch;
+    end else begin
+      miss_o = 1'b1;
+    end
+  end
+
+  // Outcome checks
+`ifndef SYNTHESIS
+  logic [Ways-1:0] live_match;
+  logic [Ways-1:0] pending_match;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      live_match[w]    = way_match_i[w] && way_state_i[w] != LINE_INVALID;
+      pending_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
+    end
+  end
+
+  a_one_outcome :
+  assert final (!valid_i || $onehot(
+      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, merge_o, miss_o, park_o, drop_o}
+  ));
+  a_one_way_matches :
+  assert final (!valid_i || $onehot0(live_match));
+  a_pending_has_entry :
+  assert final (!valid_i || ctl_i.wake || ctl_i.early_valid || pending_match == '0 || cam_hit_i);
+  a_wake_owns_entry :
+  assert final (!valid_i || !ctl_i.wake || own_entry);
+  a_wake_not_cached :
+  assert final (!valid_i || !ctl_i.wake || live_match == '0);
+`endif
+
+endmodule

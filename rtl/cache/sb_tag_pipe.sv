@@ -1,0 +1,702 @@
+// Tag and state pipeline of one cache engine
+//
+// Every granted request runs S1 to S5 in five cycles and nothing stalls. S1
+// reads the tag word of its set and S2 compares the tags. S3 takes the tag
+// words written by the two requests ahead from the S4 and S5 registers,
+// reads the way states from flops, resolves the request and issues its
+// command and its state, tag and PLRU updates. S4 takes the line from its
+// bank, from S5, from the data write queue or from the write-back buffer and
+// merges a write into it. S5 is the response register and hands a merged
+// write line to the data write queue.
+module sb_tag_pipe
+  import sb_pkg::*;
+#(
+    parameter  cfg_t        CFG          = CfgQpc,
+    localparam int unsigned Ways         = CFG.ways,
+    localparam int unsigned WayBits      = $clog2(CFG.ways),
+    localparam int unsigned SetBits      = $clog2(CFG.sets),
+    localparam int unsigned LineBits     = CFG.line_bytes * 8,
+    localparam int unsigned LineBytes    = CFG.line_bytes,
+    localparam int unsigned OffsetBits   = $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits  = IndexWidth - OffsetBits,
+    localparam int unsigned TagBits      = LineIdxBits - SetBits,
+    localparam int unsigned SlotBits     = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
+    localparam int unsigned FlightStages = 5
+) (
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Grant
+    input logic                 grant_valid_i,
+    input ctl_t                 grant_ctl_i,
+    input logic [ LineBits-1:0] grant_data_i,
+    input logic [LineBytes-1:0] grant_mask_i,
+
+    // Tag RAM
+    output logic                            tag_rd_en_o,
+    output logic [SetBits-1:0]              tag_rd_set_o,
+    input  logic [   Ways-1:0][TagBits-1:0] tag_rd_word_i,
+    output logic                            tag_wr_en_o,
+    output logic [SetBits-1:0]              tag_wr_set_o,
+    output logic [   Ways-1:0][TagBits-1:0] tag_wr_word_o,
+
+    // Data banks
+    output logic                data_rd_valid_o,
+    output logic [ SetBits-1:0] data_rd_set_o,
+    output logic [ WayBits-1:0] data_rd_way_o,
+    input  logic [LineBits-1:0] data_rd_line_i,
+
+    // Data write queue
+    output logic                                     dwq_push_valid_o,
+    output logic [     SetBits-1:0]                  dwq_push_set_o,
+    output logic [     WayBits-1:0]                  dwq_push_way_o,
+    output logic [ LineIdxBits-1:0]                  dwq_push_line_o,
+    output logic [    LineBits-1:0]                  dwq_push_data_o,
+    output logic                                     dwq_inst_valid_o,
+    output logic [     SetBits-1:0]                  dwq_inst_set_o,
+    output logic [     WayBits-1:0]                  dwq_inst_way_o,
+    output logic [ LineIdxBits-1:0]                  dwq_inst_line_o,
+    output logic [    LineBits-1:0]                  dwq_inst_data_o,
+    output logic                                     dwq_probe_valid_o,
+    output logic [     SetBits-1:0]                  dwq_probe_set_o,
+    output logic [     WayBits-1:0]                  dwq_probe_way_o,
+    input  logic                                     dwq_probe_hit_i,
+    output logic                                     dwq_evict_valid_o,
+    output logic [     SetBits-1:0]                  dwq_evict_set_o,
+    output logic [     WayBits-1:0]                  dwq_evict_way_o,
+    output logic [     SetBits-1:0]                  dwq_fwd_set_o,
+    output logic [     WayBits-1:0]                  dwq_fwd_way_o,
+    input  logic                                     dwq_fwd_hit_i,
+    input  logic [    LineBits-1:0]                  dwq_fwd_data_i,
+    output logic [        Ways-1:0]                  dwq_bank_read_o,
+    output logic [FlightStages-1:0]                  dwq_flight_valid_o,
+    output logic [FlightStages-1:0][LineIdxBits-1:0] dwq_flight_line_o,
+    input  logic                                     dwq_room_i,
+
+    // Replacement
+    output logic [SetBits-1:0] repl_set_o,
+    output logic [   Ways-1:0] repl_invalid_o,
+    output logic [   Ways-1:0] repl_evictable_o,
+    input  logic               repl_victim_valid_i,
+    input  logic [WayBits-1:0] repl_victim_way_i,
+    output logic               repl_touch_valid_o,
+    output logic [SetBits-1:0] repl_touch_set_o,
+    output logic [WayBits-1:0] repl_touch_way_o,
+
+    // Line compared at S3 by the CAM, the retry queue and the write-back buffer
+    output logic [LineIdxBits-1:0] s3_line_o,
+
+    // Outstanding manager
+    input  logic                        mshr_hit_i,
+    input  logic      [   PidWidth-1:0] mshr_pid_i,
+    output logic                        cmd_valid_o,
+    output mshr_cmd_e                   cmd_o,
+    output logic      [   PidWidth-1:0] cmd_pid_o,
+    output logic      [   PidWidth-1:0] cmd_head_o,
+    output logic      [LineIdxBits-1:0] cmd_line_o,
+    output logic      [    WayBits-1:0] cmd_way_o,
+    output ctl_t                        cmd_ctl_o,
+    output logic                        cmd_wb_wait_o,
+    output logic      [   SlotBits-1:0] cmd_wb_slot_o,
+    output logic                        cmd_keep_wake_o,
+    output logic      [   LineBits-1:0] cmd_data_o,
+    output logic      [  LineBytes-1:0] cmd_mask_o,
+
+    // Install
+    input  logic                   inst_valid_i,
+    output logic                   inst_ready_o,
+    input  logic [LineIdxBits-1:0] inst_line_i,
+    input  logic [    WayBits-1:0] inst_way_i,
+    input  logic                   inst_dirty_i,
+    input  logic                   inst_fail_i,
+    input  logic [   LineBits-1:0] inst_data_i,
+
+    // Retry queue
+    input  logic                 retry_hit_i,
+    output logic                 retry_push_valid_o,
+    output ctl_t                 retry_push_ctl_o,
+    output logic [ LineBits-1:0] retry_push_data_o,
+    output logic [LineBytes-1:0] retry_push_mask_o,
+    output logic                 retry_resolve_valid_o,
+    output logic                 retry_resolve_keep_o,
+
+    // PID pool
+    output logic                pid_alloc_o,
+    input  logic [PidWidth-1:0] pid_i,
+    input  logic                pid_avail_i,
+    input  logic                pid_above_reserve_i,
+
+    // Write-back buffer
+    output logic                   wb_alloc_valid_o,
+    output logic [LineIdxBits-1:0] wb_alloc_line_o,
+    input  logic                   wb_free_i,
+    output logic                   wb_vdata_valid_o,
+    output logic [   LineBits-1:0] wb_vdata_o,
+    input  logic                   wb_hit_i,
+    input  logic [   SlotBits-1:0] wb_slot_i,
+    input  logic                   wb_poisoned_i,
+    output logic [   SlotBits-1:0] wb_rd_slot_o,
+    input  logic [   LineBits-1:0] wb_rd_data_i,
+
+    // Response register and credit return
+    output logic                         s5_valid_o,
+    output ctl_t                         s5_ctl_o,
+    output status_e                      s5_status_o,
+    output logic    [      LineBits-1:0] s5_line_o,
+    output logic                         credit_ret_valid_o,
+    output logic    [RequesterWidth-1:0] credit_ret_requester_o
+);
+
+  typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
+
+  // Where S4 takes its line from
+  typedef enum logic [2:0] {
+    SRC_NONE = 3'd0,
+    SRC_BANK = 3'd1,
+    SRC_S5   = 3'd2,
+    SRC_DWQ  = 3'd3,
+    SRC_WB   = 3'd4
+  } line_src_e;
+
+  function automatic logic is_write(op_e op);
+    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  endfunction
+
+  // Each helper takes a field out of a wider word
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LineIdxBits-1:0] line_of(ctl_t ctl);
+    return ctl.index[IndexWidth-1:OffsetBits];
+  endfunction
+
+  function automatic logic [SetBits-1:0] set_of(logic [LineIdxBits-1:0] line);
+    return line[SetBits-1:0];
+  endfunction
+
+  function automatic logic [TagBits-1:0] tag_of(logic [LineIdxBits-1:0] line);
+    return line[LineIdxBits-1:SetBits];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // S1 and S2 registers
+  logic                          s1_valid_q;
+  ctl_t                          s1_ctl_q;
+  logic        [   LineBits-1:0] s1_data_q;
+  logic        [  LineBytes-1:0] s1_mask_q;
+  logic                          s2_valid_q;
+  ctl_t                          s2_ctl_q;
+  logic        [   LineBits-1:0] s2_data_q;
+  logic        [  LineBytes-1:0] s2_mask_q;
+
+  // S3 registers
+  logic                          s3_valid_q;
+  ctl_t                          s3_ctl_q;
+  logic        [   LineBits-1:0] s3_data_q;
+  logic        [  LineBytes-1:0] s3_mask_q;
+  tag_word_t                     s3_ram_word_q;
+  logic        [       Ways-1:0] s3_ram_match_q;
+
+  // S4 registers
+  logic                          s4_valid_q;
+  ctl_t                          s4_ctl_q;
+  logic        [   LineBits-1:0] s4_data_q;
+  logic        [  LineBytes-1:0] s4_mask_q;
+  logic        [    SetBits-1:0] s4_set_q;
+  logic        [    WayBits-1:0] s4_way_q;
+  logic        [LineIdxBits-1:0] s4_line_q;
+  logic                          s4_hit_q;
+  logic                          s4_write_q;
+  logic                          s4_rsp_q;
+  status_e                       s4_status_q;
+  line_src_e                     s4_src_q;
+  logic                          s4_victim_q;
+  logic        [   SlotBits-1:0] s4_wb_slot_q;
+  logic                          s4_tag_valid_q;
+  logic        [    SetBits-1:0] s4_tag_set_q;
+  tag_word_t                     s4_tag_word_q;
+
+  // S5 registers
+  logic                          s5_rsp_q;
+  ctl_t                          s5_ctl_q;
+  status_e                       s5_status_q;
+  logic        [   LineBits-1:0] s5_line_q;
+  logic                          s5_write_q;
+  logic        [    SetBits-1:0] s5_set_q;
+  logic        [    WayBits-1:0] s5_way_q;
+  logic        [LineIdxBits-1:0] s5_line_idx_q;
+  logic                          s5_tag_valid_q;
+  logic        [    SetBits-1:0] s5_tag_set_q;
+  tag_word_t                     s5_tag_word_q;
+
+  // Way states
+  line_state_e [       Ways-1:0] state_q        [CFG.sets];
+
+  // S1: tag read
+  assign tag_rd_en_o  = s1_valid_q;
+  assign tag_rd_set_o = set_of(line_of(s1_ctl_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_ctl_q   <= '0;
+      s2_valid_q <= 1'b0;
+      s2_ctl_q   <= '0;
+    end else begin
+      s1_valid_q <= grant_valid_i;
+      s1_ctl_q   <= grant_ctl_i;
+      s2_valid_q <= s1_valid_q;
+      s2_ctl_q   <= s1_ctl_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_data_q <= grant_data_i;
+    s1_mask_q <= grant_mask_i;
+    s2_data_q <= s1_data_q;
+    s2_mask_q <= s1_mask_q;
+  end
+
+  // S2: tag compare against the RAM word
+  logic [Ways-1:0] s2_match;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s2_match[w] = (tag_rd_word_i[w] == tag_of(line_of(s2_ctl_q)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q     <= 1'b0;
+      s3_ctl_q       <= '0;
+      s3_ram_match_q <= '0;
+    end else begin
+      s3_valid_q     <= s2_valid_q;
+      s3_ctl_q       <= s2_ctl_q;
+      s3_ram_match_q <= s2_match;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_data_q     <= s2_data_q;
+    s3_mask_q     <= s2_mask_q;
+    s3_ram_word_q <= tag_rd_word_i;
+  end
+
+  // S3: tag forwarding from S4 and S5
+  logic      [LineIdxBits-1:0] s3_line;
+  logic      [    SetBits-1:0] s3_set;
+  logic      [    TagBits-1:0] s3_tag;
+  logic                        s3_tag_from_s4;
+  logic                        s3_tag_from_s5;
+  tag_word_t                   s3_word;
+  logic      [       Ways-1:0] s3_match;
+
+  assign s3_line        = line_of(s3_ctl_q);
+  assign s3_set         = set_of(s3_line);
+  assign s3_tag         = tag_of(s3_line);
+  assign s3_tag_from_s4 = s4_tag_valid_q && (s4_tag_set_q == s3_set);
+  assign s3_tag_from_s5 = s5_tag_valid_q && (s5_tag_set_q == s3_set);
+  assign s3_line_o      = s3_line;
+
+  always_comb begin
+    if (s3_tag_from_s4) begin
+      s3_word = s4_tag_word_q;
+    end else if (s3_tag_from_s5) begin
+      s3_word = s5_tag_word_q;
+    end else begin
+      s3_word = s3_ram_word_q;
+    end
+    for (int w = 0; w < Ways; w++) begin
+      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) ? (s3_word[w] == s3_tag) : s3_ram_match_q[w];
+    end
+  end
+
+  // S3: way states and victim
+  line_state_e [Ways-1:0] s3_state;
+  logic        [Ways-1:0] s3_invalid;
+  logic        [Ways-1:0] s3_evictable;
+  logic                   s3_victim_dirty;
+
+  assign s3_state = state_q[s3_set];
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_invalid[w]   = (s3_state[w] == LINE_INVALID);
+      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY};
+    end
+  end
+
+  assign repl_set_o       = s3_set;
+  assign repl_invalid_o   = s3_invalid;
+  assign repl_evictable_o = s3_evictable;
+  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY);
+
+  // S3: outcome
+  logic                  out_early;
+  logic                  out_hit;
+  logic                  out_wb_read;
+  logic                  out_poisoned;
+  logic                  out_retry;
+  logic                  out_merge;
+  logic                  out_miss;
+  logic                  out_park;
+  logic                  out_drop;
+  status_e               early_status;
+  logic    [WayBits-1:0] hit_way;
+
+  sb_s3_resolve #(
+      .CFG(CFG)
+  ) u_resolve (
+      .valid_i            (s3_valid_q),
+      .ctl_i              (s3_ctl_q),
+      .way_match_i        (s3_match),
+      .way_state_i        (s3_state),
+      .cam_hit_i          (mshr_hit_i),
+      .cam_pid_i          (mshr_pid_i),
+      .retry_hit_i        (retry_hit_i),
+      .wb_hit_i           (wb_hit_i),
+      .wb_poisoned_i      (wb_poisoned_i),
+      .pid_avail_i        (pid_avail_i),
+      .pid_above_reserve_i(pid_above_reserve_i),
+      .victim_valid_i     (repl_victim_valid_i),
+      .victim_dirty_i     (s3_victim_dirty),
+      .wb_free_i          (wb_free_i),
+      .early_o            (out_early),
+      .hit_o              (out_hit),
+      .wb_read_o          (out_wb_read),
+      .poisoned_o         (out_poisoned),
+      .retry_o            (out_retry),
+      .merge_o            (out_merge),
+      .miss_o             (out_miss),
+      .park_o             (out_park),
+      .drop_o             (out_drop),
+      .early_status_o     (early_status),
+      .hit_way_o          (hit_way)
+  );
+
+  // S3: line source for hits and dirty victims
+  logic                    s3_write_hit;
+  logic                    s3_victim;
+  logic                    s3_needs_line;
+  logic      [WayBits-1:0] s3_way;
+  logic                    s3_from_s4;
+  logic                    s3_from_s5;
+  line_src_e               s3_src;
+
+  assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
+  assign s3_victim     = out_miss && s3_victim_dirty;
+  assign s3_needs_line = out_hit || s3_victim;
+  assign s3_way        = out_hit ? hit_way : repl_victim_way_i;
+
+  // A line still in S4 will be in S5 next cycle, and one written by S5 will
+  // be in the data write queue, so neither needs its bank.
+  assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
+  assign s3_from_s5    = s5_write_q && (s5_set_q == s3_set) && (s5_way_q == s3_way);
+
+  always_comb begin
+    if (out_wb_read) begin
+      s3_src = SRC_WB;
+    end else if (!s3_needs_line) begin
+      s3_src = SRC_NONE;
+    end else if (s3_from_s4) begin
+      s3_src = SRC_S5;
+    end else if (s3_from_s5 || dwq_probe_hit_i) begin
+      s3_src = SRC_DWQ;
+    end else begin
+      s3_src = SRC_BANK;
+    end
+  end
+
+  assign dwq_probe_valid_o = s3_needs_line;
+  assign dwq_probe_set_o   = s3_set;
+  assign dwq_probe_way_o   = s3_way;
+  assign data_rd_valid_o   = (s3_src == SRC_BANK);
+  assign data_rd_set_o     = s3_set;
+  assign data_rd_way_o     = s3_way;
+
+  always_comb begin
+    dwq_bank_read_o = '0;
+    if (data_rd_valid_o) dwq_bank_read_o[s3_way] = 1'b1;
+  end
+
+  // S3: tag, state and PLRU updates
+  tag_word_t   s3_new_word;
+  logic        s3_state_we;
+  line_state_e s3_new_state;
+
+  always_comb begin
+    s3_new_word                    = s3_word;
+    s3_new_word[repl_victim_way_i] = s3_tag;
+  end
+
+  assign tag_wr_en_o        = out_miss;
+  assign tag_wr_set_o       = s3_set;
+  assign tag_wr_word_o      = s3_new_word;
+  assign dwq_evict_valid_o  = out_miss;
+  assign dwq_evict_set_o    = s3_set;
+  assign dwq_evict_way_o    = repl_victim_way_i;
+  assign repl_touch_valid_o = out_hit || out_miss;
+  assign repl_touch_set_o   = s3_set;
+  assign repl_touch_way_o   = s3_way;
+
+  // The lock owner's writes keep the line locked
+  assign s3_state_we        = out_miss || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
+  assign s3_new_state       = out_miss ? LINE_PENDING : LINE_DIRTY;
+
+  // S3: outstanding manager
+  logic [PidWidth-1:0] s3_pid;
+
+  assign s3_pid = s3_ctl_q.wake ? s3_ctl_q.pid : pid_i;
+
+  always_comb begin
+    cmd_ctl_o     = s3_ctl_q;
+    cmd_ctl_o.pid = s3_pid;
+    if (out_merge) begin
+      cmd_o = CMD_APPEND;
+    end else if (out_miss) begin
+      cmd_o = s3_ctl_q.wake ? CMD_UNPARK : CMD_MISS;
+    end else begin
+      cmd_o = s3_ctl_q.wake ? CMD_REPARK : CMD_PARK;
+    end
+  end
+
+  assign cmd_valid_o            = out_merge || out_miss || out_park;
+  assign cmd_pid_o              = s3_pid;
+  assign cmd_head_o             = mshr_pid_i;
+  assign cmd_line_o             = s3_line;
+  assign cmd_way_o              = repl_victim_way_i;
+  assign cmd_wb_wait_o          = wb_hit_i && (out_miss || out_park);
+  assign cmd_wb_slot_o          = wb_slot_i;
+  assign cmd_keep_wake_o        = out_park && s3_ctl_q.wake && repl_victim_valid_i;
+  assign cmd_data_o             = s3_data_q;
+  assign cmd_mask_o             = s3_mask_q;
+  assign pid_alloc_o            = !s3_ctl_q.wake && (out_merge || out_miss || out_park);
+
+  // S3: retry queue, write-back slot and credit
+  assign retry_push_valid_o     = out_retry && !s3_ctl_q.replay;
+  assign retry_push_ctl_o       = s3_ctl_q;
+  assign retry_push_data_o      = s3_data_q;
+  assign retry_push_mask_o      = s3_mask_q;
+  assign retry_resolve_valid_o  = s3_valid_q && s3_ctl_q.replay;
+  assign retry_resolve_keep_o   = out_retry;
+  assign wb_alloc_valid_o       = s3_victim;
+  assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
+  assign credit_ret_valid_o     = out_retry || out_merge || out_miss || out_park || out_drop;
+  assign credit_ret_requester_o = s3_ctl_q.requester;
+
+  // S3 to S4
+  logic    s3_rsp;
+  status_e s3_status;
+
+  assign s3_rsp = out_early || out_hit || out_wb_read || out_poisoned;
+
+  always_comb begin
+    if (out_early) begin
+      s3_status = early_status;
+    end else if (out_poisoned) begin
+      s3_status = ST_POISONED;
+    end else begin
+      s3_status = ST_OK;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q     <= 1'b0;
+      s4_ctl_q       <= '0;
+      s4_set_q       <= '0;
+      s4_way_q       <= '0;
+      s4_line_q      <= '0;
+      s4_hit_q       <= 1'b0;
+      s4_write_q     <= 1'b0;
+      s4_rsp_q       <= 1'b0;
+      s4_status_q    <= ST_OK;
+      s4_src_q       <= SRC_NONE;
+      s4_victim_q    <= 1'b0;
+      s4_wb_slot_q   <= '0;
+      s4_tag_valid_q <= 1'b0;
+      s4_tag_set_q   <= '0;
+    end else begin
+      s4_valid_q     <= s3_valid_q;
+      s4_ctl_q       <= s3_ctl_q;
+      s4_set_q       <= s3_set;
+      s4_way_q       <= s3_way;
+      s4_line_q      <= s3_line;
+      s4_hit_q       <= out_hit;
+      s4_write_q     <= s3_write_hit;
+      s4_rsp_q       <= s3_rsp;
+      s4_status_q    <= s3_status;
+      s4_src_q       <= s3_src;
+      s4_victim_q    <= s3_victim;
+      s4_wb_slot_q   <= wb_slot_i;
+      s4_tag_valid_q <= tag_wr_en_o;
+      s4_tag_set_q   <= s3_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_data_q     <= s3_data_q;
+    s4_mask_q     <= s3_mask_q;
+    s4_tag_word_q <= s3_new_word;
+  end
+
+  // S4: line select and byte merge
+  logic [LineBits-1:0] s4_base;
+  logic [LineBits-1:0] s4_line;
+
+  always_comb begin
+    unique case (s4_src_q)
+      SRC_BANK: s4_base = data_rd_line_i;
+      SRC_S5:   s4_base = s5_line_q;
+      SRC_DWQ:  s4_base = dwq_fwd_data_i;
+      SRC_WB:   s4_base = wb_rd_data_i;
+      default:  s4_base = '0;
+    endcase
+  end
+
+  always_comb begin
+    s4_line = s4_base;
+    for (int b = 0; b < LineBytes; b++) begin
+      if (s4_write_q && s4_mask_q[b]) s4_line[b*8+:8] = s4_data_q[b*8+:8];
+    end
+  end
+
+  assign dwq_fwd_set_o    = s4_set_q;
+  assign dwq_fwd_way_o    = s4_way_q;
+  assign wb_rd_slot_o     = s4_wb_slot_q;
+  assign wb_vdata_valid_o = s4_victim_q;
+  assign wb_vdata_o       = s4_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_rsp_q       <= 1'b0;
+      s5_ctl_q       <= '0;
+      s5_status_q    <= ST_OK;
+      s5_write_q     <= 1'b0;
+      s5_set_q       <= '0;
+      s5_way_q       <= '0;
+      s5_line_idx_q  <= '0;
+      s5_tag_valid_q <= 1'b0;
+      s5_tag_set_q   <= '0;
+    end else begin
+      s5_rsp_q       <= s4_valid_q && s4_rsp_q;
+      s5_ctl_q       <= s4_ctl_q;
+      s5_status_q    <= s4_status_q;
+      s5_write_q     <= s4_valid_q && s4_write_q;
+      s5_set_q       <= s4_set_q;
+      s5_way_q       <= s4_way_q;
+      s5_line_idx_q  <= s4_line_q;
+      s5_tag_valid_q <= s4_tag_valid_q;
+      s5_tag_set_q   <= s4_tag_set_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_line_q     <= s4_line;
+    s5_tag_word_q <= s4_tag_word_q;
+  end
+
+  // S5: response and write into the queue
+  assign s5_valid_o       = s5_rsp_q;
+  assign s5_ctl_o         = s5_ctl_q;
+  assign s5_status_o      = s5_status_q;
+  assign s5_line_o        = s5_line_q;
+  assign dwq_push_valid_o = s5_write_q;
+  assign dwq_push_set_o   = s5_set_q;
+  assign dwq_push_way_o   = s5_way_q;
+  assign dwq_push_line_o  = s5_line_idx_q;
+  assign dwq_push_data_o  = s5_line_q;
+
+  // Writes in flight for the queue's room
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic may_write(logic valid, ctl_t ctl);
+    return valid && is_write(ctl.op) && !ctl.early_valid && !ctl.wake;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dwq_flight_valid_o = {
+    s5_write_q,
+    s4_valid_q && s4_write_q,
+    may_write(s3_valid_q, s3_ctl_q),
+    may_write(s2_valid_q, s2_ctl_q),
+    may_write(s1_valid_q, s1_ctl_q)
+  };
+  assign dwq_flight_line_o = {
+    s5_line_idx_q, s4_line_q, s3_line, line_of(s2_ctl_q), line_of(s1_ctl_q)
+  };
+
+  // Install from the release engine
+  logic                      inst_take;
+  logic        [SetBits-1:0] inst_set;
+  line_state_e               inst_state;
+
+  assign inst_ready_o     = inst_fail_i || dwq_room_i;
+  assign inst_take        = inst_valid_i && inst_ready_o;
+  assign inst_set         = set_of(inst_line_i);
+  assign inst_state       = inst_fail_i ? LINE_INVALID : (inst_dirty_i ? LINE_DIRTY : LINE_CLEAN);
+  assign dwq_inst_valid_o = inst_take && !inst_fail_i;
+  assign dwq_inst_set_o   = inst_set;
+  assign dwq_inst_way_o   = inst_way_i;
+  assign dwq_inst_line_o  = inst_line_i;
+  assign dwq_inst_data_o  = inst_data_i;
+
+  // Way state flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < CFG.sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          state_q[s][w] <= LINE_INVALID;
+        end
+      end
+    end else begin
+      if (s3_state_we) begin
+        state_q[s3_set][s3_way] <= s3_new_state;
+      end
+      if (inst_take) begin
+        state_q[inst_set][inst_way_i] <= inst_state;
+      end
+    end
+  end
+
+  // Pipeline checks
+`ifndef SYNTHESIS
+  a_answer_five_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_valid_o |-> $past(
+      grant_valid_i, 5
+  ) && s5_ctl_o == $past(
+      grant_ctl_i, 5
+  ));
+  a_answered_at_s5 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_rsp |-> ##2 s5_valid_o);
+  a_hit_reads_live_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
+  a_miss_takes_evictable_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_miss |-> repl_victim_valid_i && s3_evictable[repl_victim_way_i]);
+  a_pid_available :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pid_alloc_o |-> pid_avail_i);
+  a_wb_slot_available :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o |-> wb_free_i);
+  a_queue_holds_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && s4_src_q == SRC_DWQ |-> dwq_fwd_hit_i);
+  a_install_pending_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take |-> state_q[inst_set][inst_way_i] == LINE_PENDING);
+  a_install_apart_from_s3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_no_retry_push_for_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retry_push_valid_o |-> !s3_ctl_q.wake && !s3_ctl_q.early_valid);
+  a_grant_index_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
+      grant_ctl_i.index
+  )));
+`endif
+
+endmodule
