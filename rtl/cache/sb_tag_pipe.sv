@@ -548,7 +548,7 @@ module sb_tag_pipe
   logic [LineBits-1:0] s4_line;
 
   always_comb begin
-    unique case (s4_src_q)
+    case (s4_src_q)
       SRC_BANK: s4_base = data_rd_line_i;
       SRC_S5:   s4_base = s5_line_q;
       SRC_DWQ:  s4_base = dwq_fwd_data_i;

@@ -212,7 +212,7 @@ module sb_wb_buffer #(
     alloc_valid_i && b_valid_i |-> alloc_slot_o != b_slot_i);
   a_queues_hold_busy_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(aw_count) + 32'(w_count) <= 32'($countones(
+    32'(aw_count) + 32'(w_count) <= ($countones(
       wb_busy_o
   )));
   a_queue_room :
