@@ -627,9 +627,9 @@ SLVERR or DECERR on any beat of a fill          ST_HOST_ERR to every entry   cha
 SLVERR or DECERR on a write-back's B            ST_POISONED to the chain     line kept poisoned until a driver
                                                 waiting on it and to every   invalidate, error record, irq
                                                 later request to the line
-Double-bit ECC error on a clean line            none, the line is refetched  counted
-Double-bit ECC error on a dirty line            ST_POISONED from then on     error record, irq
-Single-bit ECC error                            none, data corrected         counted
+Double-bit ECC error on a clean line            none, the line is refetched  counted, error record, irq
+Double-bit ECC error on a dirty line            ST_POISONED from then on     counted, error record, irq
+Single-bit ECC error                            none, data corrected         counted, error record, irq
 ==============================================  ===========================  =================================
 
 A failed fill is judged only when every beat of every piece has arrived, so
@@ -924,15 +924,15 @@ Double-bit data, clean line            Line invalidated, the request goes to the
                                        ERR_ECC_DOUBLE
 Double-bit data, dirty line            Line poisoned: every request to it gets ST_POISONED at
                                        ``t+5`` until a driver invalidate drops it, counted, error
-                                       record ERR_ECC_DOUBLE, interrupt
+                                       record ERR_ECC_DOUBLE
 Double-bit tag                         Way invalidated, counted, error record ERR_ECC_DOUBLE with
-                                       the set number, interrupt if the way was dirty
+                                       the set number
 =====================================  ==========================================================
 
 A poisoned line is never evicted and never written back, so its data is not
 lost silently, and it stays in its way until invalidated. A double-bit tag
 error on a dirty way loses that line's data, because the line it belonged to
-is no longer known. The interrupt tells the driver.
+is no longer known, and the error record tells the driver.
 
 The scrubber reads one set, tags and data of all four ways, in a cycle with
 no grant, at the rate set in its register (zero stops it). It handles errors
@@ -971,10 +971,15 @@ first error after it was last cleared. The index is the entry index of the
 line's first entry, or the set number for a tag error. Later errors only set
 its overflow bit.
 
-``irq_o`` is high while any interrupt status bit is set together with its
-enable bit. The sources are a fill error, a write-back error, a poisoned
-line, an ECC error and a completed maintenance command. Status bits are set
-by the event and cleared by the driver, as described in the register map.
+Errors fall in four classes, each with a bit in the error enable, interrupt
+status and interrupt enable registers: fill error, write-back error,
+single-bit ECC error and double-bit ECC error (poisoned lines included). An
+error whose class is disabled in the error enable register is neither
+recorded nor flagged. Any other error sets its class's status bit, which
+stays set until the driver writes one to it, and a new error in the same
+cycle wins over the clear. ``irq_o`` is high while a status bit and its
+enable bit are both set. The maintenance engine adds a fifth class for a
+completed command.
 
 Throughput
 ----------
@@ -996,10 +1001,26 @@ Registers
 ---------
 
 The register map, with addresses, fields, reset values and access types, is
-in ``doc/registers.rst`` and the C header ``sw/include/sb_regs.h``. Tests
-need these groups from it: the table base and table size of each cache, the
-arbiter weights of each requester, the PID reserve, the error record
-(cache, index, kind, overflow), the interrupt status and enable, and, for
-later features, the maintenance command queue, the scrubber rate and the
-counters. Tables must be configured before traffic. Changing a table base or
-size while requests to that cache are in flight gives no defined result.
+in ``doc/registers.rst`` and the C header ``sw/include/sb_regs.h``. APB
+transfers complete with no wait states out of reset, and an access to an
+unmapped address answers PSLVERR. Tests need these registers:
+
+=================================  =============================================  ==============
+Register                           Use                                            Reset
+=================================  =============================================  ==============
+Table base (low and high), x5      byte address of each table, 64-byte aligned    0
+Table size, x5                     entries in each table                          0
+WEIGHT0, WEIGHT1                   arbiter weight of each of the nine requesters  1 each
+PID_RESERVE                        PIDs that prefetches cannot take               8
+ERR_RECORD, ERR_INDEX              error record: valid, overflow, kind, cache,    empty
+                                   index
+ERR_ENABLE                         error classes recorded                         all enabled
+IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and      0
+                                   enable per class
+=================================  =============================================  ==============
+
+The maintenance command queue, the scrubber rate and the counters come with
+their features. Tables must be configured before traffic. Changing a table
+base or size while requests to that cache are in flight gives no defined
+result. Because table sizes reset to zero, every request before the driver
+configures a table is answered ST_RANGE_ERR.
