@@ -360,10 +360,12 @@ every cache, and the same number of credits. A request is granted only if
 its client has a credit in that cache. The credit is held from the grant
 until the response leaves the port, except that a request that turns out to
 need no fixed-latency response (miss, merge, wait behind a lock, retry)
-gives it back three cycles after its grant. A released response takes a
-credit when it enters the FIFO, and otherwise waits in the line RAM as
-above. A credit freed by a handshake in cycle ``c`` can be used by a grant
-in ``c+1`` at the earliest.
+gives it back at S3, in time for a grant in ``t+4``. A released response
+takes a credit when it enters the FIFO. It enters only while at least two of
+the client's credits are free and nothing of the client waits in the line
+RAM, so one credit is always left for a new request. Otherwise it waits in
+the line RAM as above and enters later, oldest first. A credit freed by a
+handshake in cycle ``c`` can be used by a grant in ``c+1`` at the earliest.
 
 In practice a client that stops taking responses can leave four responses
 waiting. While four are waiting, or four of its requests are in the pipeline
@@ -385,7 +387,12 @@ maintenance engine for all five). Replays from the retry queue go first,
 then wake-ups from the set wait queues, then the QPC unlock lanes, then a
 weighted round-robin over the requesters. A requester with weight ``W``
 (from the weight registers, 1 to 15, where 0 acts as 1) can take up to
-``W`` grants in a row before the next one is served.
+``W`` grants in a row before the next one is served. Precisely, the
+round-robin works on the requesters that pass the checks below in that
+cycle. The requester holding the turn keeps it while it asks and has had
+fewer than ``W`` grants in this turn. Otherwise the turn passes to the next
+asking requester above it in number, wrapping to the lowest. The turn
+starts at requester 0 after reset and moves only on a round-robin grant.
 
 A request is granted only if all of the following hold in that cycle:
 
@@ -401,10 +408,10 @@ The last rule keeps queued responses from starving behind hits. The skipped
 grant leaves the client's port free five cycles later for the oldest waiting
 response. Among the unlock lanes the lowest-numbered client goes first.
 
-Which of the requesters that pass these checks is granted is not fixed by
-this page, and the model follows the grants it observes. A requester that
-keeps a grantable request valid is granted within the sum of the other
-requesters' weights in WRR grants. Replays take grant slots from the WRR
+The resource counts behind these checks are internal, so the model follows
+the grants it observes rather than predicting them. A requester that keeps
+a grantable request valid is granted within the sum of the other
+requesters' weights in round-robin grants. Replays take grant slots from the WRR
 (see the known weakness in Throughput).
 
 Per-line order
@@ -422,9 +429,9 @@ This holds across hits, misses, merges, the retry queue and the write-back
 buffer, and for the eight entries of an MTT line, which share one line. It
 holds only within one cache. Between lines, and between caches, there is no
 order. A response can leave before the response of a request granted
-earlier, even to the same line (a hit can leave while an earlier read of the
-line is still in a chain). Its data is still that of its place in grant
-order.
+earlier, even to the same line (a hit can leave while the released response
+of an earlier read of the line still waits for the client's port). Its data
+is still that of its place in grant order.
 
 A locked line is the one exception, described under Locks.
 
@@ -585,23 +592,29 @@ grant within the sum of the other weights. Replays take at most one grant in
 three cycles, since only one replay is in flight, and wake-ups are bounded
 by the PIDs parked.
 
-Proof. Take a lock on line L held by client A. A has received its
-read-lock's response, so by obligation 2 its write-unlock becomes valid in
-finite time. The unlock needs a grant, a response credit and nothing else
-(F2). Credits are held only by requests with fixed-latency responses, which
-reach A's port within five cycles and are taken by obligation 1, so a credit
-frees in finite time. The unlock lane is served ahead of every client
-request, so the freed credit goes to it, and it is granted in bounded time
-(F4). It resolves at S3 without looking at the chain or the retry queue, so
-the lock is released. Hence every lock is released in finite time.
+Proof. Take a lock on line L held by client A. The read-lock's response
+reaches A in finite time, because the release engine never waits, a parked
+response is drained into A's FIFO as credits free, and A takes responses by
+obligation 1. By obligation 2 the write-unlock then becomes valid in finite
+time. It needs a grant, a response credit and nothing else (F2). A's credits
+are held by responses on their way to A's port, or already in its FIFO, and
+A takes them by obligation 1, so a credit frees in finite time. The unlock
+lane is served ahead of A's request port, so while the unlock waits none of
+A's new requests is granted, and the only other users of A's freed credits
+are replays of A's requests already in the retry queue. Those are at most
+the queue depth, and each gives its credit back at S3 or when its response
+is taken. So the unlock gets a credit and, by F4, a grant in finite time. It
+resolves at S3 without looking at the chain or the retry queue, so the lock
+is released. Hence every lock is released in finite time.
 
-Now take any granted request R that waits. It waits for one of four things.
-A fill arrives because the host answers and the fill holds its PID. The
-release engine walks one entry per cycle and never waits for a client,
-since responses that find a full FIFO are parked in the line RAM. A lock is
-released by the paragraph above. A PID or a retry slot is freed when some
-chain closes, and every chain closes once its fill or unlock has come. The
-only way to build a cycle of waits would be through locks, with an owner
+Now take any granted request R that waits. It waits for one of five things.
+A fill arrives because the host answers every read and every write-back
+that the read may wait for. The release engine walks one entry per cycle
+and never waits for a client. A lock is released by the paragraph above. A
+way of a full set becomes evictable when a fill there completes or a lock
+there is released. A PID or a retry slot is freed when a chain closes or a
+response is taken, and both happen once fills and unlocks have come. The
+only way to close a cycle of waits would be through locks, with an owner
 waiting for a lock that someone else holds. By F1 a client that waits for a
 lock holds none, and by obligation 2 and F3 the owner's unlock depends on no
 other response or grant of its own. So the wait-for relation has no cycle,
