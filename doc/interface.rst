@@ -36,9 +36,12 @@ ECC and scrubber                               not yet built in this release
 Event counters                                 not yet built in this release
 =============================================  ====================================
 
-Until the translation unit and prefetcher land, ``xl_req_ready_o`` and
-``db_ready_o`` behave as specified below except that nothing is fetched for
-them. The status of each feature is kept current in the known-issues list.
+Until a feature lands, its ports behave as follows. OP_READ_LOCK and
+OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. ``xl_req_ready_o``
+and ``xl_rsp_valid_o`` stay low. ``db_ready_o`` is high and every hint is
+dropped. The maintenance, ECC and counter registers are absent and answer
+PSLVERR. The status of each feature is kept current in the known-issues
+list.
 
 Ports
 -----
