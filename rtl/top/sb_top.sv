@@ -1,0 +1,582 @@
+// Top level of Shadbush-CC: five cache engines, the shared AXI master and the
+// register block on one clock and one synchronized reset
+module sb_top
+  import sb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // QPC clients
+    input logic [NumClients-1:0] qpc_req_valid_i,
+    output logic [NumClients-1:0] qpc_req_ready_o,
+    input qpc_req_t [NumClients-1:0] qpc_req_i,
+    input logic [NumClients-1:0] qpc_unlock_valid_i,
+    output logic [NumClients-1:0] qpc_unlock_ready_o,
+    input qpc_req_t [NumClients-1:0] qpc_unlock_i,
+    output logic [NumClients-1:0] qpc_rsp_valid_o,
+    input logic [NumClients-1:0] qpc_rsp_ready_i,
+    output qpc_rsp_t [NumClients-1:0] qpc_rsp_o,
+
+    // CQC clients
+    input logic [NumClients-1:0] cqc_req_valid_i,
+    output logic [NumClients-1:0] cqc_req_ready_o,
+    input cqc_req_t [NumClients-1:0] cqc_req_i,
+    output logic [NumClients-1:0] cqc_rsp_valid_o,
+    input logic [NumClients-1:0] cqc_rsp_ready_i,
+    output cqc_rsp_t [NumClients-1:0] cqc_rsp_o,
+
+    // SRQC clients
+    input logic [NumClients-1:0] srqc_req_valid_i,
+    output logic [NumClients-1:0] srqc_req_ready_o,
+    input srqc_req_t [NumClients-1:0] srqc_req_i,
+    output logic [NumClients-1:0] srqc_rsp_valid_o,
+    input logic [NumClients-1:0] srqc_rsp_ready_i,
+    output srqc_rsp_t [NumClients-1:0] srqc_rsp_o,
+
+    // MPT clients
+    input logic [NumClients-1:0] mpt_req_valid_i,
+    output logic [NumClients-1:0] mpt_req_ready_o,
+    input mpt_req_t [NumClients-1:0] mpt_req_i,
+    output logic [NumClients-1:0] mpt_rsp_valid_o,
+    input logic [NumClients-1:0] mpt_rsp_ready_i,
+    output mpt_rsp_t [NumClients-1:0] mpt_rsp_o,
+
+    // MTT clients
+    input logic [NumClients-1:0] mtt_req_valid_i,
+    output logic [NumClients-1:0] mtt_req_ready_o,
+    input mtt_req_t [NumClients-1:0] mtt_req_i,
+    output logic [NumClients-1:0] mtt_rsp_valid_o,
+    input logic [NumClients-1:0] mtt_rsp_ready_i,
+    output mtt_rsp_t [NumClients-1:0] mtt_rsp_o,
+
+    // Translation
+    // The translation unit and prefetcher have not landed, so their inputs are unused
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [NumClients-1:0] xl_req_valid_i,
+    output logic [NumClients-1:0] xl_req_ready_o,
+    input xl_req_t [NumClients-1:0] xl_req_i,
+    output logic [NumClients-1:0] xl_rsp_valid_o,
+    input logic [NumClients-1:0] xl_rsp_ready_i,
+    output xl_rsp_t [NumClients-1:0] xl_rsp_o,
+
+    // Doorbell hint
+    input logic db_valid_i,
+    output logic db_ready_o,
+    input logic [IndexWidth-1:0] db_qpn_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // AXI4 master
+    output logic [AxiIdWidth-1:0] m_axi_awid,
+    output logic [AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic [7:0] m_axi_awlen,
+    output logic [2:0] m_axi_awsize,
+    output logic [1:0] m_axi_awburst,
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
+    output logic [AxiDataWidth-1:0] m_axi_wdata,
+    output logic [AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [AxiIdWidth-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    // Driven by the synchronized reset itself
+    // verilator lint_off SYNCASYNCNET
+    output logic m_axi_bready,
+    // verilator lint_on SYNCASYNCNET
+    output logic [AxiIdWidth-1:0] m_axi_arid,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic [2:0] m_axi_arsize,
+    output logic [1:0] m_axi_arburst,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [AxiIdWidth-1:0] m_axi_rid,
+    input logic [AxiDataWidth-1:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    // Driven by the synchronized reset itself
+    // verilator lint_off SYNCASYNCNET
+    output logic m_axi_rready,
+    // verilator lint_on SYNCASYNCNET
+
+    // APB
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pwrite,
+    input logic [ApbAddrWidth-1:0] s_apb_paddr,
+    input logic [ApbDataWidth-1:0] s_apb_pwdata,
+    output logic [ApbDataWidth-1:0] s_apb_prdata,
+    // Driven by the synchronized reset itself
+    // verilator lint_off SYNCASYNCNET
+    output logic s_apb_pready,
+    // verilator lint_on SYNCASYNCNET
+    output logic s_apb_pslverr,
+
+    // Interrupt
+    output logic irq_o
+);
+
+  localparam int unsigned NumInternal = NumRequesters - NumClients;
+
+  // Reset
+  logic rst_sync_n;
+
+  sb_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // Engine to AXI master
+  logic      [    NumCaches-1:0]                   ar_valid;
+  logic      [    NumCaches-1:0]                   ar_ready;
+  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] ar_addr;
+  logic      [    NumCaches-1:0][    PidWidth-1:0] ar_pid;
+  logic      [    NumCaches-1:0]                   r_valid;
+  logic      [     PidWidth-1:0]                   r_pid;
+  logic      [ AxiDataWidth-1:0]                   r_data;
+  logic                                            r_err;
+  logic      [    NumCaches-1:0]                   aw_valid;
+  logic      [    NumCaches-1:0]                   aw_ready;
+  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] aw_addr;
+  logic      [    NumCaches-1:0][    PidWidth-1:0] aw_slot;
+  logic      [    NumCaches-1:0]                   w_valid;
+  logic      [    NumCaches-1:0]                   w_ready;
+  logic      [    NumCaches-1:0][AxiDataWidth-1:0] w_data;
+  logic      [    NumCaches-1:0]                   w_last;
+  logic      [    NumCaches-1:0]                   b_valid;
+  // Each engine takes the low bits of the slot field
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [     PidWidth-1:0]                   b_slot;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            b_err;
+
+  // Engine to CSR
+  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] table_base;
+  logic      [    NumCaches-1:0][            31:0] table_size;
+  logic      [NumRequesters-1:0][ WeightWidth-1:0] weight;
+  logic      [              7:0]                   pid_reserve;
+  logic      [    NumCaches-1:0]                   err_valid;
+  err_kind_e [    NumCaches-1:0]                   err_kind;
+  logic      [    NumCaches-1:0][  IndexWidth-1:0] err_index;
+
+  // QPC engine
+  localparam int unsigned QpcSlotBits = $clog2(CfgQpc.wb_slots);
+
+  // Internal requesters have no ports of their own yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumRequesters-1:0] qpc_req_valid;
+  logic [NumRequesters-1:0] qpc_req_ready;
+  qpc_req_t [NumRequesters-1:0] qpc_req;
+  logic [NumRequesters-1:0] qpc_rsp_valid;
+  logic [NumRequesters-1:0] qpc_rsp_ready;
+  qpc_rsp_t [NumRequesters-1:0] qpc_rsp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The translation unit, prefetcher and maintenance engine are not built yet
+  assign qpc_req_valid = {NumInternal'(0), qpc_req_valid_i};
+  assign qpc_req = {{NumInternal{qpc_req_t'(0)}}, qpc_req_i};
+  assign qpc_rsp_ready = {{NumInternal{1'b1}}, qpc_rsp_ready_i};
+  assign qpc_req_ready_o = qpc_req_ready[NumClients-1:0];
+  assign qpc_rsp_valid_o = qpc_rsp_valid[NumClients-1:0];
+  assign qpc_rsp_o = qpc_rsp[NumClients-1:0];
+  assign aw_slot[CTX_QPC][PidWidth-1:QpcSlotBits] = '0;
+
+  sb_cache #(
+      .CFG  (CfgQpc),
+      .req_t(qpc_req_t),
+      .rsp_t(qpc_rsp_t)
+  ) u_qpc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .req_valid_i   (qpc_req_valid),
+      .req_ready_o   (qpc_req_ready),
+      .req_i         (qpc_req),
+      .rsp_valid_o   (qpc_rsp_valid),
+      .rsp_ready_i   (qpc_rsp_ready),
+      .rsp_o         (qpc_rsp),
+      .unlock_valid_i(qpc_unlock_valid_i),
+      .unlock_ready_o(qpc_unlock_ready_o),
+      .unlock_i      (qpc_unlock_i),
+      .ar_valid_o    (ar_valid[CTX_QPC]),
+      .ar_ready_i    (ar_ready[CTX_QPC]),
+      .ar_addr_o     (ar_addr[CTX_QPC]),
+      .ar_pid_o      (ar_pid[CTX_QPC]),
+      .r_valid_i     (r_valid[CTX_QPC]),
+      .r_pid_i       (r_pid),
+      .r_data_i      (r_data),
+      .r_err_i       (r_err),
+      .aw_valid_o    (aw_valid[CTX_QPC]),
+      .aw_ready_i    (aw_ready[CTX_QPC]),
+      .aw_addr_o     (aw_addr[CTX_QPC]),
+      .aw_slot_o     (aw_slot[CTX_QPC][QpcSlotBits-1:0]),
+      .w_valid_o     (w_valid[CTX_QPC]),
+      .w_ready_i     (w_ready[CTX_QPC]),
+      .w_data_o      (w_data[CTX_QPC]),
+      .w_last_o      (w_last[CTX_QPC]),
+      .b_valid_i     (b_valid[CTX_QPC]),
+      .b_slot_i      (b_slot[QpcSlotBits-1:0]),
+      .b_err_i       (b_err),
+      .table_base_i  (table_base[CTX_QPC]),
+      .table_size_i  (table_size[CTX_QPC]),
+      .weight_i      (weight),
+      .pid_reserve_i (pid_reserve),
+      .err_valid_o   (err_valid[CTX_QPC]),
+      .err_kind_o    (err_kind[CTX_QPC]),
+      .err_index_o   (err_index[CTX_QPC])
+  );
+
+  // CQC engine
+  localparam int unsigned CqcSlotBits = $clog2(CfgCqc.wb_slots);
+
+  // Internal requesters have no ports of their own yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [NumRequesters-1:0] cqc_req_valid;
+  logic     [NumRequesters-1:0] cqc_req_ready;
+  cqc_req_t [NumRequesters-1:0] cqc_req;
+  logic     [NumRequesters-1:0] cqc_rsp_valid;
+  logic     [NumRequesters-1:0] cqc_rsp_ready;
+  cqc_rsp_t [NumRequesters-1:0] cqc_rsp;
+  logic     [   NumClients-1:0] cqc_unlock_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The translation unit, prefetcher and maintenance engine are not built yet
+  assign cqc_req_valid = {NumInternal'(0), cqc_req_valid_i};
+  assign cqc_req = {{NumInternal{cqc_req_t'(0)}}, cqc_req_i};
+  assign cqc_rsp_ready = {{NumInternal{1'b1}}, cqc_rsp_ready_i};
+  assign cqc_req_ready_o = cqc_req_ready[NumClients-1:0];
+  assign cqc_rsp_valid_o = cqc_rsp_valid[NumClients-1:0];
+  assign cqc_rsp_o = cqc_rsp[NumClients-1:0];
+  assign aw_slot[CTX_CQC][PidWidth-1:CqcSlotBits] = '0;
+
+  sb_cache #(
+      .CFG  (CfgCqc),
+      .req_t(cqc_req_t),
+      .rsp_t(cqc_rsp_t)
+  ) u_cqc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .req_valid_i   (cqc_req_valid),
+      .req_ready_o   (cqc_req_ready),
+      .req_i         (cqc_req),
+      .rsp_valid_o   (cqc_rsp_valid),
+      .rsp_ready_i   (cqc_rsp_ready),
+      .rsp_o         (cqc_rsp),
+      .unlock_valid_i('0),
+      .unlock_ready_o(cqc_unlock_ready),
+      .unlock_i      ('0),
+      .ar_valid_o    (ar_valid[CTX_CQC]),
+      .ar_ready_i    (ar_ready[CTX_CQC]),
+      .ar_addr_o     (ar_addr[CTX_CQC]),
+      .ar_pid_o      (ar_pid[CTX_CQC]),
+      .r_valid_i     (r_valid[CTX_CQC]),
+      .r_pid_i       (r_pid),
+      .r_data_i      (r_data),
+      .r_err_i       (r_err),
+      .aw_valid_o    (aw_valid[CTX_CQC]),
+      .aw_ready_i    (aw_ready[CTX_CQC]),
+      .aw_addr_o     (aw_addr[CTX_CQC]),
+      .aw_slot_o     (aw_slot[CTX_CQC][CqcSlotBits-1:0]),
+      .w_valid_o     (w_valid[CTX_CQC]),
+      .w_ready_i     (w_ready[CTX_CQC]),
+      .w_data_o      (w_data[CTX_CQC]),
+      .w_last_o      (w_last[CTX_CQC]),
+      .b_valid_i     (b_valid[CTX_CQC]),
+      .b_slot_i      (b_slot[CqcSlotBits-1:0]),
+      .b_err_i       (b_err),
+      .table_base_i  (table_base[CTX_CQC]),
+      .table_size_i  (table_size[CTX_CQC]),
+      .weight_i      (weight),
+      .pid_reserve_i (pid_reserve),
+      .err_valid_o   (err_valid[CTX_CQC]),
+      .err_kind_o    (err_kind[CTX_CQC]),
+      .err_index_o   (err_index[CTX_CQC])
+  );
+
+  // SRQC engine
+  localparam int unsigned SrqcSlotBits = $clog2(CfgSrqc.wb_slots);
+
+  // Internal requesters have no ports of their own yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [NumRequesters-1:0] srqc_req_valid;
+  logic      [NumRequesters-1:0] srqc_req_ready;
+  srqc_req_t [NumRequesters-1:0] srqc_req;
+  logic      [NumRequesters-1:0] srqc_rsp_valid;
+  logic      [NumRequesters-1:0] srqc_rsp_ready;
+  srqc_rsp_t [NumRequesters-1:0] srqc_rsp;
+  logic      [   NumClients-1:0] srqc_unlock_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The translation unit, prefetcher and maintenance engine are not built yet
+  assign srqc_req_valid = {NumInternal'(0), srqc_req_valid_i};
+  assign srqc_req = {{NumInternal{srqc_req_t'(0)}}, srqc_req_i};
+  assign srqc_rsp_ready = {{NumInternal{1'b1}}, srqc_rsp_ready_i};
+  assign srqc_req_ready_o = srqc_req_ready[NumClients-1:0];
+  assign srqc_rsp_valid_o = srqc_rsp_valid[NumClients-1:0];
+  assign srqc_rsp_o = srqc_rsp[NumClients-1:0];
+  assign aw_slot[CTX_SRQC][PidWidth-1:SrqcSlotBits] = '0;
+
+  sb_cache #(
+      .CFG  (CfgSrqc),
+      .req_t(srqc_req_t),
+      .rsp_t(srqc_rsp_t)
+  ) u_srqc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .req_valid_i   (srqc_req_valid),
+      .req_ready_o   (srqc_req_ready),
+      .req_i         (srqc_req),
+      .rsp_valid_o   (srqc_rsp_valid),
+      .rsp_ready_i   (srqc_rsp_ready),
+      .rsp_o         (srqc_rsp),
+      .unlock_valid_i('0),
+      .unlock_ready_o(srqc_unlock_ready),
+      .unlock_i      ('0),
+      .ar_valid_o    (ar_valid[CTX_SRQC]),
+      .ar_ready_i    (ar_ready[CTX_SRQC]),
+      .ar_addr_o     (ar_addr[CTX_SRQC]),
+      .ar_pid_o      (ar_pid[CTX_SRQC]),
+      .r_valid_i     (r_valid[CTX_SRQC]),
+      .r_pid_i       (r_pid),
+      .r_data_i      (r_data),
+      .r_err_i       (r_err),
+      .aw_valid_o    (aw_valid[CTX_SRQC]),
+      .aw_ready_i    (aw_ready[CTX_SRQC]),
+      .aw_addr_o     (aw_addr[CTX_SRQC]),
+      .aw_slot_o     (aw_slot[CTX_SRQC][SrqcSlotBits-1:0]),
+      .w_valid_o     (w_valid[CTX_SRQC]),
+      .w_ready_i     (w_ready[CTX_SRQC]),
+      .w_data_o      (w_data[CTX_SRQC]),
+      .w_last_o      (w_last[CTX_SRQC]),
+      .b_valid_i     (b_valid[CTX_SRQC]),
+      .b_slot_i      (b_slot[SrqcSlotBits-1:0]),
+      .b_err_i       (b_err),
+      .table_base_i  (table_base[CTX_SRQC]),
+      .table_size_i  (table_size[CTX_SRQC]),
+      .weight_i      (weight),
+      .pid_reserve_i (pid_reserve),
+      .err_valid_o   (err_valid[CTX_SRQC]),
+      .err_kind_o    (err_kind[CTX_SRQC]),
+      .err_index_o   (err_index[CTX_SRQC])
+  );
+
+  // MPT engine
+  localparam int unsigned MptSlotBits = $clog2(CfgMpt.wb_slots);
+
+  // Internal requesters have no ports of their own yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [NumRequesters-1:0] mpt_req_valid;
+  logic     [NumRequesters-1:0] mpt_req_ready;
+  mpt_req_t [NumRequesters-1:0] mpt_req;
+  logic     [NumRequesters-1:0] mpt_rsp_valid;
+  logic     [NumRequesters-1:0] mpt_rsp_ready;
+  mpt_rsp_t [NumRequesters-1:0] mpt_rsp;
+  logic     [   NumClients-1:0] mpt_unlock_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The translation unit, prefetcher and maintenance engine are not built yet
+  assign mpt_req_valid = {NumInternal'(0), mpt_req_valid_i};
+  assign mpt_req = {{NumInternal{mpt_req_t'(0)}}, mpt_req_i};
+  assign mpt_rsp_ready = {{NumInternal{1'b1}}, mpt_rsp_ready_i};
+  assign mpt_req_ready_o = mpt_req_ready[NumClients-1:0];
+  assign mpt_rsp_valid_o = mpt_rsp_valid[NumClients-1:0];
+  assign mpt_rsp_o = mpt_rsp[NumClients-1:0];
+  assign aw_slot[CTX_MPT][PidWidth-1:MptSlotBits] = '0;
+
+  sb_cache #(
+      .CFG  (CfgMpt),
+      .req_t(mpt_req_t),
+      .rsp_t(mpt_rsp_t)
+  ) u_mpt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .req_valid_i   (mpt_req_valid),
+      .req_ready_o   (mpt_req_ready),
+      .req_i         (mpt_req),
+      .rsp_valid_o   (mpt_rsp_valid),
+      .rsp_ready_i   (mpt_rsp_ready),
+      .rsp_o         (mpt_rsp),
+      .unlock_valid_i('0),
+      .unlock_ready_o(mpt_unlock_ready),
+      .unlock_i      ('0),
+      .ar_valid_o    (ar_valid[CTX_MPT]),
+      .ar_ready_i    (ar_ready[CTX_MPT]),
+      .ar_addr_o     (ar_addr[CTX_MPT]),
+      .ar_pid_o      (ar_pid[CTX_MPT]),
+      .r_valid_i     (r_valid[CTX_MPT]),
+      .r_pid_i       (r_pid),
+      .r_data_i      (r_data),
+      .r_err_i       (r_err),
+      .aw_valid_o    (aw_valid[CTX_MPT]),
+      .aw_ready_i    (aw_ready[CTX_MPT]),
+      .aw_addr_o     (aw_addr[CTX_MPT]),
+      .aw_slot_o     (aw_slot[CTX_MPT][MptSlotBits-1:0]),
+      .w_valid_o     (w_valid[CTX_MPT]),
+      .w_ready_i     (w_ready[CTX_MPT]),
+      .w_data_o      (w_data[CTX_MPT]),
+      .w_last_o      (w_last[CTX_MPT]),
+      .b_valid_i     (b_valid[CTX_MPT]),
+      .b_slot_i      (b_slot[MptSlotBits-1:0]),
+      .b_err_i       (b_err),
+      .table_base_i  (table_base[CTX_MPT]),
+      .table_size_i  (table_size[CTX_MPT]),
+      .weight_i      (weight),
+      .pid_reserve_i (pid_reserve),
+      .err_valid_o   (err_valid[CTX_MPT]),
+      .err_kind_o    (err_kind[CTX_MPT]),
+      .err_index_o   (err_index[CTX_MPT])
+  );
+
+  // MTT engine
+  localparam int unsigned MttSlotBits = $clog2(CfgMtt.wb_slots);
+
+  // Internal requesters have no ports of their own yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [NumRequesters-1:0] mtt_req_valid;
+  logic     [NumRequesters-1:0] mtt_req_ready;
+  mtt_req_t [NumRequesters-1:0] mtt_req;
+  logic     [NumRequesters-1:0] mtt_rsp_valid;
+  logic     [NumRequesters-1:0] mtt_rsp_ready;
+  mtt_rsp_t [NumRequesters-1:0] mtt_rsp;
+  logic     [   NumClients-1:0] mtt_unlock_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The translation unit, prefetcher and maintenance engine are not built yet
+  assign mtt_req_valid = {NumInternal'(0), mtt_req_valid_i};
+  assign mtt_req = {{NumInternal{mtt_req_t'(0)}}, mtt_req_i};
+  assign mtt_rsp_ready = {{NumInternal{1'b1}}, mtt_rsp_ready_i};
+  assign mtt_req_ready_o = mtt_req_ready[NumClients-1:0];
+  assign mtt_rsp_valid_o = mtt_rsp_valid[NumClients-1:0];
+  assign mtt_rsp_o = mtt_rsp[NumClients-1:0];
+  assign aw_slot[CTX_MTT][PidWidth-1:MttSlotBits] = '0;
+
+  sb_cache #(
+      .CFG  (CfgMtt),
+      .req_t(mtt_req_t),
+      .rsp_t(mtt_rsp_t)
+  ) u_mtt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .req_valid_i   (mtt_req_valid),
+      .req_ready_o   (mtt_req_ready),
+      .req_i         (mtt_req),
+      .rsp_valid_o   (mtt_rsp_valid),
+      .rsp_ready_i   (mtt_rsp_ready),
+      .rsp_o         (mtt_rsp),
+      .unlock_valid_i('0),
+      .unlock_ready_o(mtt_unlock_ready),
+      .unlock_i      ('0),
+      .ar_valid_o    (ar_valid[CTX_MTT]),
+      .ar_ready_i    (ar_ready[CTX_MTT]),
+      .ar_addr_o     (ar_addr[CTX_MTT]),
+      .ar_pid_o      (ar_pid[CTX_MTT]),
+      .r_valid_i     (r_valid[CTX_MTT]),
+      .r_pid_i       (r_pid),
+      .r_data_i      (r_data),
+      .r_err_i       (r_err),
+      .aw_valid_o    (aw_valid[CTX_MTT]),
+      .aw_ready_i    (aw_ready[CTX_MTT]),
+      .aw_addr_o     (aw_addr[CTX_MTT]),
+      .aw_slot_o     (aw_slot[CTX_MTT][MttSlotBits-1:0]),
+      .w_valid_o     (w_valid[CTX_MTT]),
+      .w_ready_i     (w_ready[CTX_MTT]),
+      .w_data_o      (w_data[CTX_MTT]),
+      .w_last_o      (w_last[CTX_MTT]),
+      .b_valid_i     (b_valid[CTX_MTT]),
+      .b_slot_i      (b_slot[MttSlotBits-1:0]),
+      .b_err_i       (b_err),
+      .table_base_i  (table_base[CTX_MTT]),
+      .table_size_i  (table_size[CTX_MTT]),
+      .weight_i      (weight),
+      .pid_reserve_i (pid_reserve),
+      .err_valid_o   (err_valid[CTX_MTT]),
+      .err_kind_o    (err_kind[CTX_MTT]),
+      .err_index_o   (err_index[CTX_MTT])
+  );
+
+  // Host port
+  sb_axi_master u_axi_master (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .ar_valid_i   (ar_valid),
+      .ar_ready_o   (ar_ready),
+      .ar_addr_i    (ar_addr),
+      .ar_pid_i     (ar_pid),
+      .r_valid_o    (r_valid),
+      .r_pid_o      (r_pid),
+      .r_data_o     (r_data),
+      .r_err_o      (r_err),
+      .aw_valid_i   (aw_valid),
+      .aw_ready_o   (aw_ready),
+      .aw_addr_i    (aw_addr),
+      .aw_slot_i    (aw_slot),
+      .w_valid_i    (w_valid),
+      .w_ready_o    (w_ready),
+      .w_data_i     (w_data),
+      .w_last_i     (w_last),
+      .b_valid_o    (b_valid),
+      .b_slot_o     (b_slot),
+      .b_err_o      (b_err),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // Registers
+  sb_csr u_csr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .psel_i       (s_apb_psel),
+      .penable_i    (s_apb_penable),
+      .pwrite_i     (s_apb_pwrite),
+      .paddr_i      (s_apb_paddr),
+      .pwdata_i     (s_apb_pwdata),
+      .prdata_o     (s_apb_prdata),
+      .pready_o     (s_apb_pready),
+      .pslverr_o    (s_apb_pslverr),
+      .table_base_o (table_base),
+      .table_size_o (table_size),
+      .weight_o     (weight),
+      .pid_reserve_o(pid_reserve),
+      .err_valid_i  (err_valid),
+      .err_kind_i   (err_kind),
+      .err_index_i  (err_index),
+      .irq_o        (irq_o)
+  );
+
+  // Translation and doorbell ports until their units land
+  assign xl_req_ready_o = '0;
+  assign xl_rsp_valid_o = '0;
+  assign xl_rsp_o       = '0;
+  assign db_ready_o     = 1'b0;
+
+endmodule
