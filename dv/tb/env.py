@@ -1,0 +1,668 @@
+"""Top-level testbench environment of sb_top."""
+
+import json
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_channels import (
+    AxiARSink, AxiAWSink, AxiBSource, AxiBTransaction, AxiRSource, AxiRTransaction, AxiWSink,
+)
+
+import sb_coverage as coverage
+from axi_monitor import AxiRules
+from hostmem import HostMemoryCore
+from registers import Registers
+from sb_model import ModelError, SubsystemModel
+from sb_types import (
+    AXI_DATA_BYTES, CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE, STATUS_NAMES,
+    pack_array, pack_request, unpack_response,
+)
+
+CLOCK_NS = 3
+
+
+def unsigned(value):
+    try:
+        return value.to_unsigned()
+    except AttributeError:
+        return int(value)
+
+
+class Pending:
+    """A request handed to a client driver, and what became of it."""
+
+    def __init__(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, port="req"):
+        self.cache = cache
+        self.client = client
+        self.op = op
+        self.index = index
+        self.mask = mask
+        self.data = data
+        self.not_before = not_before
+        self.expect_fixed = expect_fixed
+        self.port = port
+        self.tag = None
+        self.txn = None
+        self.grant = None
+        self.rsp_cycle = None
+        self.status = None
+        self.rsp_data = None
+        self.presented = None
+        self.abandoned = False
+
+    @property
+    def done(self):
+        return self.status is not None
+
+    @property
+    def latency(self):
+        return None if self.rsp_cycle is None else self.rsp_cycle - self.grant
+
+
+class CachePort:
+    """Six client drivers and response monitors of one cache."""
+
+    def __init__(self, env, name, lane="req"):
+        self.env = env
+        self.name = name
+        self.lane = lane
+        self.cfg = CONFIGS[name]
+        dut = env.dut
+        prefix = f"{name}_unlock" if lane == "unlock" else f"{name}_req"
+        self.h_valid = getattr(dut, f"{prefix}_valid_i")
+        self.h_ready = getattr(dut, f"{prefix}_ready_o")
+        self.h_req = getattr(dut, f"{prefix}_i")
+        self.queues = [deque() for _ in range(NUM_CLIENTS)]
+        self.current = [None] * NUM_CLIENTS
+        self.words = [0] * NUM_CLIENTS
+        self.valid_bits = 0
+        self.refused = [0] * NUM_CLIENTS
+        self.grants = 0
+        self.h_valid.value = 0
+        self.h_req.value = 0
+
+    def submit(self, pending):
+        self.queues[pending.client].append(pending)
+        return pending
+
+    def busy(self):
+        return self.valid_bits != 0 or any(self.queues)
+
+    def sample(self, cycle):
+        if not self.valid_bits:
+            return False
+        ready = unsigned(self.h_ready.value)
+        granted = self.valid_bits & ready
+        refused = self.valid_bits & ~ready
+        for client in range(NUM_CLIENTS):
+            if (refused >> client) & 1:
+                self.refused[client] += 1
+        if not granted:
+            return False
+        for client in range(NUM_CLIENTS):
+            if (granted >> client) & 1:
+                self.env.granted(self.name, self.current[client], cycle)
+                self.current[client] = None
+                self.grants += 1
+        self.valid_bits &= ~granted
+        return True
+
+    def drive(self, cycle):
+        changed = False
+        for client in range(NUM_CLIENTS):
+            if self.current[client] is not None or not self.queues[client]:
+                continue
+            head = self.queues[client][0]
+            if head.not_before > cycle + 1:
+                continue
+            tag = self.env.responses[self.name].take_tag(client)
+            if tag is None:
+                continue
+            self.queues[client].popleft()
+            head.tag = tag
+            head.presented = cycle + 1
+            self.current[client] = head
+            self.words[client] = pack_request(self.cfg, head)
+            self.valid_bits |= 1 << client
+            changed = True
+        if changed:
+            self.h_req.value = pack_array(self.words, self.cfg.req_bits)
+            self.h_valid.value = self.valid_bits
+        elif self._last_valid != self.valid_bits:
+            self.h_valid.value = self.valid_bits
+        self._last_valid = self.valid_bits
+
+    _last_valid = 0
+
+    def clear(self, keep_presented=True):
+        for queue in self.queues:
+            queue.clear()
+        if not keep_presented:
+            self.current = [None] * NUM_CLIENTS
+            self.valid_bits = 0
+            self.h_valid.value = 0
+            self._last_valid = 0
+
+
+class ResponsePort:
+    """Response ready, handshakes and fixed-latency checks of one cache."""
+
+    def __init__(self, env, name):
+        self.env = env
+        self.name = name
+        self.cfg = CONFIGS[name]
+        dut = env.dut
+        self.h_valid = getattr(dut, f"{name}_rsp_valid_o")
+        self.h_ready = getattr(dut, f"{name}_rsp_ready_i")
+        self.h_rsp = getattr(dut, f"{name}_rsp_o")
+        self.ready_probability = [1.0] * NUM_CLIENTS
+        self.ready_bits = (1 << NUM_CLIENTS) - 1
+        self.ready_log = {}
+        self.outstanding = [dict() for _ in range(NUM_CLIENTS)]
+        self.free_tags = [list(range(256)) for _ in range(NUM_CLIENTS)]
+        self.due = {}
+        self.h_ready.value = self.ready_bits
+        self.held_low = 0
+
+    def take_tag(self, client):
+        tags = self.free_tags[client]
+        if not tags:
+            return None
+        position = self.env.rng.randrange(len(tags))
+        tags[position], tags[-1] = tags[-1], tags[position]
+        return tags.pop()
+
+    def expect(self, pending):
+        self.outstanding[pending.client][pending.tag] = pending
+        if pending.expect_fixed or (pending.txn is not None and pending.txn.fixed_latency):
+            self.due.setdefault(pending.grant + 5, []).append(pending)
+
+    def sample(self, cycle):
+        progress = False
+        valid = unsigned(self.h_valid.value)
+        handshake = valid & self.ready_bits
+        if handshake:
+            word = unsigned(self.h_rsp.value)
+            for client in range(NUM_CLIENTS):
+                if not (handshake >> client) & 1:
+                    continue
+                element = (word >> (client * self.cfg.rsp_bits)) & ((1 << self.cfg.rsp_bits) - 1)
+                rsp = unpack_response(self.cfg, element)
+                pending = self.outstanding[client].pop(rsp.tag, None)
+                self.env.responded(self.name, client, rsp, pending, cycle)
+                if pending is not None:
+                    self.free_tags[client].append(rsp.tag)
+            progress = True
+        for pending in self.due.pop(cycle, ()):
+            if pending.abandoned:
+                continue
+            if (self.ready_log.get(cycle, 0) >> pending.client) & 1 and pending.rsp_cycle != cycle:
+                seen = "no response" if pending.rsp_cycle is None else f"response in cycle {pending.rsp_cycle}"
+                self.env.fail(f"{self.name} client {pending.client} tag {pending.tag:#04x} index "
+                              f"{pending.index:#x} granted in cycle {pending.grant}: expected its response "
+                              f"in cycle {pending.grant + 5} with ready high, saw {seen}")
+        return progress
+
+    def drive(self, cycle):
+        bits = 0
+        for client in range(NUM_CLIENTS):
+            probability = self.ready_probability[client]
+            if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
+                bits |= 1 << client
+        if bits != self.ready_bits:
+            self.h_ready.value = bits
+            self.ready_bits = bits
+        if bits != (1 << NUM_CLIENTS) - 1:
+            self.held_low += 1
+        self.ready_log[cycle + 1] = bits
+        self.ready_log.pop(cycle - 64, None)
+
+    def abandon_all(self):
+        for client in range(NUM_CLIENTS):
+            for tag, pending in self.outstanding[client].items():
+                pending.abandoned = True
+                self.free_tags[client].append(tag)
+            self.outstanding[client].clear()
+        self.due.clear()
+
+
+class HostPort:
+    """Host memory on the cocotbext-axi channel sinks and sources."""
+
+    def __init__(self, env, core):
+        self.env = env
+        self.core = core
+        dut = env.dut
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        clock, reset = dut.clk_i, dut.rst_ni
+        self.ar = AxiARSink(bus.read.ar, clock, reset, reset_active_level=False)
+        self.r = AxiRSource(bus.read.r, clock, reset, reset_active_level=False)
+        self.aw = AxiAWSink(bus.write.aw, clock, reset, reset_active_level=False)
+        self.w = AxiWSink(bus.write.w, clock, reset, reset_active_level=False)
+        self.b = AxiBSource(bus.write.b, clock, reset, reset_active_level=False)
+        self.sinks = (self.ar, self.aw, self.w)
+        self.backpressure = 0.0
+        self._task = cocotb.start_soon(self._run())
+
+    def set_backpressure(self, probability):
+        """Drop AR, AW and W ready, and R and B valid, at random with this probability."""
+        self.backpressure = probability
+        rng = random.Random(self.env.rng.random())
+
+        def pauses():
+            while True:
+                yield rng.random() < probability
+
+        for channel in self.sinks + (self.r, self.b):
+            if probability > 0:
+                channel.set_pause_generator(pauses())
+            else:
+                channel.clear_pause_generator()
+
+    def reset(self):
+        self.core.reset()
+        for channel in self.sinks + (self.r, self.b):
+            channel.clear()
+
+    async def _run(self):
+        edge = RisingEdge(self.env.dut.clk_i)
+        core = self.core
+        while True:
+            await edge
+            if self.env.in_reset:
+                continue
+            cycle = self.env.cycle
+            while not self.ar.empty():
+                beat = self.ar.recv_nowait()
+                core.accept_ar(cycle, unsigned(beat.arid), unsigned(beat.araddr), unsigned(beat.arlen),
+                               unsigned(beat.arsize), unsigned(beat.arburst))
+            while not self.aw.empty():
+                beat = self.aw.recv_nowait()
+                core.accept_aw(cycle, unsigned(beat.awid), unsigned(beat.awaddr), unsigned(beat.awlen),
+                               unsigned(beat.awsize), unsigned(beat.awburst))
+            while not self.w.empty():
+                beat = self.w.recv_nowait()
+                core.accept_w(cycle, unsigned(beat.wdata).to_bytes(AXI_DATA_BYTES, "little"),
+                              unsigned(beat.wstrb), unsigned(beat.wlast))
+            if self.r.count() == 0:
+                beat = core.next_r(cycle)
+                if beat is not None:
+                    axi_id, data, resp, last = beat
+                    self.r.send_nowait(AxiRTransaction(rid=axi_id, rdata=int.from_bytes(data, "little"),
+                                                       rresp=resp, rlast=int(last)))
+            if self.b.count() == 0:
+                response = core.next_b(cycle)
+                if response is not None:
+                    self.b.send_nowait(AxiBTransaction(bid=response[0], bresp=response[1]))
+
+
+class Env:
+    """Clock, reset, clients, host memory, registers, model and checkers."""
+
+    def __init__(self, dut, seed=1, read_latency=(100, 600), write_latency=(100, 600),
+                 interleave=True, strict_chains=False, watchdog=2000, name="test"):
+        self.dut = dut
+        self.name = name
+        self.rng = random.Random(seed)
+        self.edge = 0
+        self.cycle = -1
+        self.in_reset = True
+        self.ready_from = None
+        self.errors = []
+        self.watchdog_bound = watchdog
+        self.last_progress = 0
+        self.core = HostMemoryCore(rng=random.Random(seed + 7), read_latency=read_latency,
+                                   write_latency=write_latency, interleave=interleave)
+        self.model = SubsystemModel(self.core.memory.read, strict_chains=strict_chains)
+        self.axi = AxiRules(self.model)
+        self.axi.fill_listeners.append(self._fill_done)
+        self.axi.writeback_listeners.append(self._writeback_done)
+        self.requests = {name: CachePort(self, name) for name in CONFIGS}
+        self.unlocks = CachePort(self, "qpc", lane="unlock")
+        self.responses = {name: ResponsePort(self, name) for name in CONFIGS}
+        self.fill_log = []
+        self.writeback_log = []
+        self.grant_listeners = []
+        self.response_listeners = []
+        self.figures = []
+        self._idle_inputs()
+        self.host = HostPort(self, self.core)
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk_i)
+        self.registers = Registers(self.apb)
+        self._axi_handles()
+
+    # set-up
+    def _idle_inputs(self):
+        dut = self.dut
+        for name in ("xl_req_valid_i", "xl_rsp_ready_i", "db_valid_i", "db_qpn_i", "xl_req_i"):
+            handle = getattr(dut, name, None)
+            if handle is not None:
+                handle.value = (1 << NUM_CLIENTS) - 1 if name == "xl_rsp_ready_i" else 0
+
+    def _axi_handles(self):
+        dut = self.dut
+        names = ["arvalid", "arready", "arid", "araddr", "arlen", "rvalid", "rready", "rid", "rresp",
+                 "rlast", "awvalid", "awready", "awid", "awaddr", "awlen", "wvalid", "wready", "wdata",
+                 "wstrb", "wlast", "bvalid", "bready", "bid", "bresp"]
+        self.h_axi = {name: getattr(dut, f"m_axi_{name}") for name in names}
+        self.quiet_outputs = [getattr(dut, f"{name}_req_ready_o") for name in CONFIGS]
+        self.quiet_outputs += [getattr(dut, f"{name}_rsp_valid_o") for name in CONFIGS]
+        self.quiet_outputs += [dut.qpc_unlock_ready_o, dut.xl_req_ready_o, dut.xl_rsp_valid_o,
+                               dut.db_ready_o, dut.s_apb_pready, dut.irq_o]
+        self.quiet_outputs += [self.h_axi[name] for name in ("arvalid", "awvalid", "wvalid", "rready", "bready")]
+
+    async def start(self, reset_cycles=10):
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
+        self.dut.rst_ni.value = 0
+        self._tick_task = cocotb.start_soon(self._tick())
+        await self.reset(reset_cycles, initial=True)
+
+    async def reset(self, cycles=10, initial=False, keep_presented=False):
+        """Assert rst_ni in the middle of a cycle and release it in the middle of a later one."""
+        if not initial:
+            await Timer(CLOCK_NS * 1000 // 3, unit="ps")
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        self.ready_from = None
+        problems = self.model.reset()
+        if not initial:
+            for problem in problems:
+                self.fail(problem)
+            coverage.reset_event(self.axi.busy())
+        self.axi.reset()
+        self.host.reset()
+        for port in self.requests.values():
+            port.clear(keep_presented=keep_presented)
+        self.unlocks.clear(keep_presented=keep_presented)
+        for port in self.responses.values():
+            port.abandon_all()
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.ready_from = self.edge + 2
+        while self.cycle < self.ready_from:
+            await RisingEdge(self.dut.clk_i)
+        self.last_progress = self.cycle
+
+    async def configure(self, bases=None, sizes=None):
+        """Program every table base and size over APB, then tell the model."""
+        bases = bases or default_bases()
+        sizes = sizes or default_sizes()
+        for name in CONFIGS:
+            await self.registers.set_table(name, bases[name], sizes[name])
+            self.model[name].configure(bases[name], sizes[name])
+
+    # per-cycle work
+    async def _tick(self):
+        edge = RisingEdge(self.dut.clk_i)
+        dut = self.dut
+        while True:
+            await edge
+            self.edge += 1
+            self.cycle = self.edge - 1
+            cycle = self.cycle
+            reset_low = not unsigned(dut.rst_ni.value)
+            if reset_low or self.ready_from is None or cycle < self.ready_from:
+                self.in_reset = True
+                self._check_quiet(cycle)
+                if not reset_low and self.ready_from is not None and cycle + 1 == self.ready_from:
+                    # Present waiting requests in cycle r, the first one out of reset
+                    for port in self.requests.values():
+                        port.drive(cycle)
+                    self.unlocks.drive(cycle)
+                    for port in self.responses.values():
+                        port.drive(cycle)
+                continue
+            self.in_reset = False
+
+            progress = False
+            for port in self.requests.values():
+                progress |= port.sample(cycle)
+            progress |= self.unlocks.sample(cycle)
+            for port in self.responses.values():
+                progress |= port.sample(cycle)
+            progress |= self._sample_axi(cycle)
+
+            for port in self.requests.values():
+                port.drive(cycle)
+            self.unlocks.drive(cycle)
+            for port in self.responses.values():
+                port.drive(cycle)
+
+            if progress:
+                self.last_progress = cycle
+            elif cycle - self.last_progress > self.watchdog_bound and self.busy():
+                self.fail(f"watchdog: no grant, response or host transfer for {self.watchdog_bound} "
+                          f"cycles with work outstanding (cycle {cycle})")
+
+    def _check_quiet(self, cycle):
+        for handle in self.quiet_outputs:
+            value = handle.value
+            if value.is_resolvable and unsigned(value) == 0:
+                continue
+            self.fail(f"cycle {cycle}: {handle._name} is {value} before the block is out of reset")
+
+    def _sample_axi(self, cycle):
+        h = self.h_axi
+        progress = False
+        if unsigned(h["arvalid"].value) and unsigned(h["arready"].value):
+            self.axi.ar(cycle, unsigned(h["arid"].value), unsigned(h["araddr"].value), unsigned(h["arlen"].value))
+            progress = True
+        if unsigned(h["rvalid"].value) and unsigned(h["rready"].value):
+            interleaved = self.axi.stats["interleaved_beats"]
+            self.axi.r(cycle, unsigned(h["rid"].value), unsigned(h["rresp"].value), unsigned(h["rlast"].value))
+            if self.axi.stats["interleaved_beats"] != interleaved:
+                coverage.interleave_event()
+            progress = True
+        if unsigned(h["awvalid"].value) and unsigned(h["awready"].value):
+            self.axi.aw(cycle, unsigned(h["awid"].value), unsigned(h["awaddr"].value), unsigned(h["awlen"].value))
+            progress = True
+        if unsigned(h["wvalid"].value) and unsigned(h["wready"].value):
+            data = unsigned(h["wdata"].value).to_bytes(AXI_DATA_BYTES, "little")
+            self.axi.w(cycle, data, unsigned(h["wstrb"].value), unsigned(h["wlast"].value))
+            progress = True
+        if unsigned(h["bvalid"].value) and unsigned(h["bready"].value):
+            self.axi.b(cycle, unsigned(h["bid"].value), unsigned(h["bresp"].value))
+            progress = True
+        if self.axi.errors:
+            errors, self.axi.errors = self.axi.errors, []
+            for error in errors:
+                self.fail(f"host port: {error}")
+        if self.core.protocol_errors:
+            errors, self.core.protocol_errors = self.core.protocol_errors, []
+            for error in errors:
+                self.fail(f"host port: {error}")
+        return progress
+
+    # events
+    def granted(self, cache, pending, cycle):
+        pending.grant = cycle
+        model = self.model[cache]
+        try:
+            pending.txn = model.grant(pending.client, pending.op, pending.index, pending.tag,
+                                      pending.mask, pending.data, cycle, port=pending.port)
+        except ModelError as error:
+            self.fail(str(error))
+        coverage.grant_event(self, cache, pending)
+        self.responses[cache].expect(pending)
+        for listener in self.grant_listeners:
+            listener(cache, pending)
+
+    def responded(self, cache, client, rsp, pending, cycle):
+        if pending is None:
+            self.fail(f"{cache} client {client}: response with tag {rsp.tag:#04x} in cycle {cycle} "
+                      f"matches no outstanding request")
+            return
+        pending.rsp_cycle = cycle
+        pending.status = rsp.status
+        pending.rsp_data = rsp.data
+        try:
+            self.model[cache].response(client, rsp.tag, rsp.status, rsp.data, cycle)
+        except ModelError as error:
+            self.fail(str(error))
+        coverage.response_event(cache, pending)
+        for listener in self.response_listeners:
+            listener(cache, pending)
+
+    def _fill_done(self, read):
+        self.fill_log.append(read)
+        model = self.model[read.cache]
+        coverage.fill_event(read, model)
+        model.fill_done(read.line, read.first_cycle, read.last_cycle, read.error != 0)
+
+    def _writeback_done(self, write):
+        self.writeback_log.append(write)
+        coverage.writeback_event(write)
+        try:
+            self.model[write.cache].writeback_done(write.line, b"".join(write.data), write.last_cycle,
+                                                   write.error != 0)
+        except ModelError as error:
+            self.fail(str(error))
+
+    def fail(self, text):
+        self.errors.append(text)
+        self.dut._log.error(text)
+        raise AssertionError(text)
+
+    # client requests
+    def submit(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, lane="req"):
+        pending = Pending(cache, client, op, index, mask, data, not_before, expect_fixed, port=lane)
+        port = self.unlocks if lane == "unlock" else self.requests[cache]
+        return port.submit(pending)
+
+    def read(self, cache, client, index, **options):
+        return self.submit(cache, client, OP_READ, index, **options)
+
+    def write(self, cache, client, index, data, mask=None, **options):
+        if mask is None:
+            mask = (1 << CONFIGS[cache].entry_bytes) - 1
+        return self.submit(cache, client, OP_WRITE, index, mask, data, **options)
+
+    def set_response_ready(self, cache, client, probability):
+        self.responses[cache].ready_probability[client] = probability
+
+    def set_all_response_ready(self, probability):
+        for port in self.responses.values():
+            port.ready_probability = [probability] * NUM_CLIENTS
+
+    def busy(self):
+        if any(port.busy() for port in self.requests.values()) or self.unlocks.busy():
+            return True
+        if any(self.model[name].pending() for name in CONFIGS):
+            return True
+        return self.axi.busy()
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    async def wait_for(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            await RisingEdge(self.dut.clk_i)
+            if self.cycle - start > limit:
+                self.fail(f"{what} did not happen within {limit} cycles")
+
+    async def drain(self, limit=20000):
+        """Wait until every request is answered and the host port is idle."""
+        await self.wait_for(lambda: not self.busy() and not self.core.reads_in_flight()
+                            and not self.core.writes_in_flight(), limit, "draining every request")
+        await self.cycles(4)
+
+    # end of test
+    async def final_check(self, evict=True, limit=60000):
+        """Read back every touched entry, evict every touched set and compare host memory."""
+        await self.drain(limit)
+        reads = []
+        for name in CONFIGS:
+            model = self.model[name]
+            for number, index in enumerate(sorted(model.touched)):
+                if index < model.table_size:
+                    reads.append(self.read(name, number % NUM_CLIENTS, index))
+        await self.drain(limit)
+        if evict:
+            for name in CONFIGS:
+                self._evict_touched_sets(name)
+            await self.drain(limit)
+        for name in CONFIGS:
+            model = self.model[name]
+            lines = {model.cfg.line_of(index) for index in model.touched if index < model.table_size}
+            for line in sorted(lines):
+                expected = model.expected_host(line)
+                if expected is None or not evict:
+                    continue
+                held = bytes(self.core.memory.read(model.line_address(line), model.cfg.line_bytes))
+                if held != expected:
+                    self.fail(f"{name} line {line:#x}: host memory holds {held.hex()[:32]}..., "
+                              f"the model expects {expected.hex()[:32]}... after every set was evicted")
+        problems = self.model.check_idle()
+        for problem in problems:
+            self.fail(problem)
+        if self.errors:
+            raise AssertionError(self.errors[0])
+
+    def _evict_touched_sets(self, name):
+        model = self.model[name]
+        cfg = model.cfg
+        touched_lines = {cfg.line_of(index) for index in model.touched}
+        sets = sorted({cfg.set_of_line(line) for line in touched_lines})
+        max_tag = (model.table_size >> cfg.offset_bits) // cfg.sets
+        spare = [tag for tag in range(max_tag - 1, -1, -1)
+                 if all(cfg.line_from(s, tag) not in touched_lines for s in sets)][:cfg.ways]
+        if len(spare) < cfg.ways:
+            self.fail(f"{name}: table size {model.table_size} leaves no spare lines to evict with")
+        for number, set_index in enumerate(sets):
+            client = number % NUM_CLIENTS
+            for tag in spare:
+                index = cfg.line_from(set_index, tag) << cfg.offset_bits
+                self.read(name, client, index)
+
+    # helpers for directed tests
+    def index_of(self, cache, set_index, tag, offset=0):
+        cfg = CONFIGS[cache]
+        return (cfg.line_from(set_index, tag) << cfg.offset_bits) | offset
+
+    def line_matcher(self, cache, line):
+        """Predicate on host bursts that touch one line of one cache."""
+        cfg = CONFIGS[cache]
+        start = self.model[cache].line_address(line)
+        end = start + cfg.line_bytes
+
+        def match(burst):
+            return burst.axi_id >> 7 == cfg.ctx and start <= burst.address < end
+
+        return match
+
+    async def wait_done(self, pendings, limit, what="the responses"):
+        await self.wait_for(lambda: all(p.done for p in pendings), limit, what)
+
+    async def warm(self, cache, indices, client=0, limit=5000):
+        """Read each index once and wait, so the lines are resident."""
+        pendings = [self.read(cache, client, index) for index in indices]
+        await self.wait_done(pendings, limit, f"warming {cache}")
+        return pendings
+
+    def record_figure(self, name, measured, target, unit, passed, note=""):
+        figure = {"test": self.name, "figure": name, "measured": measured, "target": target,
+                  "unit": unit, "result": "pass" if passed else "miss", "note": note}
+        self.figures.append(figure)
+        with open("figures.jsonl", "a") as handle:
+            handle.write(json.dumps(figure) + "\n")
+        self.dut._log.info(f"figure {name}: {measured} {unit}, target {target}, "
+                           f"{'pass' if passed else 'miss'}")
+
+
+def default_bases():
+    # Tables 1 GiB apart, each on a 4 KB boundary
+    return {name: 0x1_0000_0000 + cfg.ctx * 0x4000_0000 for name, cfg in CONFIGS.items()}
+
+
+def default_sizes():
+    return {"qpc": 1 << 16, "cqc": 1 << 14, "srqc": 1 << 13, "mpt": 1 << 16, "mtt": 1 << 20}

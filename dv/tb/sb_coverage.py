@@ -1,0 +1,140 @@
+"""Cover points of the top-level test plan."""
+
+import os
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+
+from sb_types import (
+    CACHE_NAMES, CONFIGS, OP_READ, OP_WRITE, ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED,
+    ST_UNSUPPORTED, ST_LOCK_ERR, AXI_OKAY, AXI_SLVERR, AXI_DECERR,
+)
+
+OPS = [OP_READ, OP_WRITE, "other"]
+STATUSES = [ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED, ST_UNSUPPORTED]
+LATENCY_BINS = ["t+5", "queued", "host"]
+DEPTH_BINS = ["1", "2-4", "5-8", "9+"]
+CONTEXT_BINS = ["plain", "fill pending", "write-back in flight"]
+
+
+def _op(op):
+    return op if op in (OP_READ, OP_WRITE) else "other"
+
+
+def _latency(latency):
+    if latency == 5:
+        return "t+5"
+    if latency < 100:
+        return "queued"
+    return "host"
+
+
+def _depth(depth):
+    if depth <= 1:
+        return "1"
+    if depth <= 4:
+        return "2-4"
+    if depth <= 8:
+        return "5-8"
+    return "9+"
+
+
+@CoverPoint("top.request.cache", xf=lambda cache, op, context: cache, bins=CACHE_NAMES)
+@CoverPoint("top.request.op", xf=lambda cache, op, context: _op(op), bins=OPS)
+@CoverPoint("top.request.context", xf=lambda cache, op, context: context, bins=CONTEXT_BINS)
+@CoverCross("top.request.cache_x_op", items=["top.request.cache", "top.request.op"])
+@CoverCross("top.request.op_x_context", items=["top.request.op", "top.request.context"])
+def _sample_request(cache, op, context):
+    pass
+
+
+@CoverPoint("top.response.status", xf=lambda cache, op, status, latency: status, bins=STATUSES)
+@CoverPoint("top.response.op", xf=lambda cache, op, status, latency: _op(op), bins=OPS)
+@CoverPoint("top.response.latency", xf=lambda cache, op, status, latency: _latency(latency),
+            bins=LATENCY_BINS)
+@CoverPoint("top.response.cache", xf=lambda cache, op, status, latency: cache, bins=CACHE_NAMES)
+@CoverCross("top.response.op_x_status", items=["top.response.op", "top.response.status"])
+@CoverCross("top.response.cache_x_latency", items=["top.response.cache", "top.response.latency"])
+def _sample_response(cache, op, status, latency):
+    pass
+
+
+@CoverPoint("top.mtt.offset", xf=lambda op, offset: offset, bins=list(range(8)))
+@CoverPoint("top.mtt.op", xf=lambda op, offset: _op(op), bins=[OP_READ, OP_WRITE])
+@CoverCross("top.mtt.op_x_offset", items=["top.mtt.op", "top.mtt.offset"])
+def _sample_mtt(op, offset):
+    pass
+
+
+@CoverPoint("top.fill.cache", xf=lambda cache, resp, depth, split: cache, bins=CACHE_NAMES)
+@CoverPoint("top.fill.resp", xf=lambda cache, resp, depth, split: resp, bins=[AXI_OKAY, AXI_SLVERR, AXI_DECERR],
+            bins_labels=["OKAY", "SLVERR", "DECERR"])
+@CoverPoint("top.fill.depth", xf=lambda cache, resp, depth, split: _depth(depth), bins=DEPTH_BINS)
+@CoverPoint("top.fill.split", xf=lambda cache, resp, depth, split: split, bins=[False, True])
+@CoverCross("top.fill.resp_x_depth", items=["top.fill.resp", "top.fill.depth"])
+def _sample_fill(cache, resp, depth, split):
+    pass
+
+
+@CoverPoint("top.writeback.cache", xf=lambda cache, resp, split: cache, bins=CACHE_NAMES)
+@CoverPoint("top.writeback.resp", xf=lambda cache, resp, split: resp, bins=[AXI_OKAY, AXI_SLVERR, AXI_DECERR],
+            bins_labels=["OKAY", "SLVERR", "DECERR"])
+@CoverPoint("top.writeback.split", xf=lambda cache, resp, split: split, bins=[False, True])
+def _sample_writeback(cache, resp, split):
+    pass
+
+
+@CoverPoint("top.host.interleaved_beats", xf=lambda seen: seen, bins=[True])
+def _sample_interleave(seen):
+    pass
+
+
+@CoverPoint("top.reset.mid_traffic", xf=lambda busy: busy, bins=[False, True])
+def _sample_reset(busy):
+    pass
+
+
+@CoverPoint("top.request.refused", xf=lambda cache: cache, bins=CACHE_NAMES)
+def _sample_refused(cache):
+    pass
+
+
+def grant_event(env, cache, pending):
+    context = "plain"
+    if pending.txn is not None and pending.txn.early is None:
+        line = CONFIGS[cache].line_of(pending.index)
+        if (cache, line) in env.axi.writes_by_line:
+            context = "write-back in flight"
+        elif (cache, line) in env.axi.reads_by_line:
+            context = "fill pending"
+    _sample_request(cache, pending.op, context)
+    if cache == "mtt" and pending.op in (OP_READ, OP_WRITE):
+        _sample_mtt(pending.op, pending.index & 7)
+    if pending.presented is not None and pending.grant > pending.presented:
+        _sample_refused(cache)
+
+
+def response_event(cache, pending):
+    _sample_response(cache, pending.op, pending.status, pending.latency)
+
+
+def fill_event(read, model):
+    state = model.lines.get(read.line)
+    depth = len(state.effect) + len(state.deferred) if state is not None else 0
+    _sample_fill(read.cache, read.error, depth, len(read.pieces) > 1)
+
+
+def writeback_event(write):
+    _sample_writeback(write.cache, write.error, len(write.pieces) > 1)
+
+
+def interleave_event():
+    _sample_interleave(True)
+
+
+def reset_event(busy):
+    _sample_reset(busy)
+
+
+def export(path):
+    """Write the cover points hit so far, merged over every test of the run."""
+    coverage_db.export_to_yaml(filename=path)

@@ -1,0 +1,384 @@
+"""Transaction-level reference model of Shadbush-CC as seen at its ports."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+from sb_types import (
+    CONFIGS, NUM_CLIENTS, STATUS_NAMES,
+    OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK,
+    ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_LOCK_ERR, ST_POISONED, ST_UNSUPPORTED,
+)
+
+HIT_LATENCY = 5
+
+# A request granted up to this many cycles after the last beat of a failed
+# fill may still have merged onto its chain. The chain closes at the end of
+# its release walk, and the walk is one entry per cycle over at most one
+# entry per PID.
+FAILED_CHAIN_GRACE = 160
+
+# A B error is seen at S3 of requests granted two cycles after it
+POISON_SETTLE = 2
+
+
+class ModelError(Exception):
+    pass
+
+
+@dataclass
+class Txn:
+    cache: str
+    client: int
+    port: str
+    op: int
+    index: int
+    tag: int
+    mask: int
+    data: int
+    grant: int
+    line: int = 0
+    offset: int = 0
+    early: int = None
+    fixed_latency: bool = False
+    status: int = None
+    rsp_data: int = None
+    rsp_cycle: int = None
+    expected: int = None
+
+    def describe(self):
+        return (f"{self.cache} client {self.client} tag {self.tag:#04x} op {self.op} "
+                f"index {self.index:#x} granted in cycle {self.grant}")
+
+
+@dataclass
+class WriteBack:
+    data: bytes
+    cycle: int
+    error: bool
+
+
+@dataclass
+class LineState:
+    versions: list
+    effect: deque = field(default_factory=deque)
+    deferred: list = field(default_factory=list)
+    owner: int = None
+    poisoned: bool = False
+    wb_error_cycle: int = None
+    fill_failures: list = field(default_factory=list)
+    writebacks: deque = field(default_factory=deque)
+    last_wb_version: int = 0
+    host_version: int = 0
+
+    @property
+    def value(self):
+        return self.versions[-1]
+
+
+class CacheModel:
+    """One cache engine: an image per line, changed in grant order."""
+
+    def __init__(self, name, read_host, strict_chains=False):
+        self.cfg = CONFIGS[name]
+        self.name = name
+        self.read_host = read_host
+        self.strict_chains = strict_chains
+        self.table_base = 0
+        self.table_size = 0
+        self.reset()
+
+    def reset(self):
+        self.lines = {}
+        self.outstanding = [dict() for _ in range(NUM_CLIENTS)]
+        self.lock_record = [None] * NUM_CLIENTS
+        self.touched = set()
+        self.completed = []
+        self.table_base = 0
+        self.table_size = 0
+
+    def configure(self, base, size):
+        self.table_base = base
+        self.table_size = size
+
+    # addresses
+    def line_address(self, line):
+        return (self.table_base + line * self.cfg.line_bytes) % (1 << 64)
+
+    def line_of_address(self, address):
+        offset = (address - self.table_base) % (1 << 64)
+        if offset % self.cfg.line_bytes:
+            return None
+        return offset // self.cfg.line_bytes
+
+    def line_state(self, line):
+        state = self.lines.get(line)
+        if state is None:
+            data = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+            state = LineState(versions=[data])
+            self.lines[line] = state
+        return state
+
+    def entry(self, line_bytes, offset):
+        start = offset * self.cfg.entry_bytes
+        return int.from_bytes(line_bytes[start:start + self.cfg.entry_bytes], "little")
+
+    def merged(self, line_bytes, offset, data, mask):
+        start = offset * self.cfg.entry_bytes
+        merged = bytearray(line_bytes)
+        fresh = data.to_bytes(self.cfg.entry_bytes, "little")
+        for position in range(self.cfg.entry_bytes):
+            if (mask >> position) & 1:
+                merged[start + position] = fresh[position]
+        return bytes(merged)
+
+    # requests
+    def early_status(self, port, client, op, index):
+        if port == "unlock":
+            if self.name != "qpc" or op != OP_WRITE_UNLOCK:
+                return ST_UNSUPPORTED
+        elif op not in (OP_READ, OP_WRITE) and not (op == OP_READ_LOCK and self.name == "qpc"):
+            return ST_UNSUPPORTED
+        if index >= self.table_size:
+            return ST_RANGE_ERR
+        if op == OP_READ_LOCK and self.lock_record[client] is not None:
+            return ST_LOCK_ERR
+        if op == OP_WRITE_UNLOCK:
+            line = self.cfg.line_of(index)
+            if self.lock_record[client] != line:
+                return ST_LOCK_ERR
+            if self.lines.get(line) is None or self.lines[line].owner != client:
+                return ST_LOCK_ERR
+        return None
+
+    def grant(self, client, op, index, tag, mask, data, cycle, port="req"):
+        if tag in self.outstanding[client]:
+            raise ModelError(f"{self.name} client {client} reused tag {tag:#04x} while outstanding")
+        txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle)
+        self.outstanding[client][tag] = txn
+        txn.early = self.early_status(port, client, op, index)
+        if txn.early is not None:
+            txn.fixed_latency = True
+            return txn
+
+        txn.line = self.cfg.line_of(index)
+        txn.offset = self.cfg.offset_of(index)
+        self.touched.add(index)
+        state = self.line_state(txn.line)
+        if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE:
+            txn.fixed_latency = True
+
+        if op == OP_READ_LOCK:
+            self.lock_record[client] = txn.line
+        if state.owner is not None and client != state.owner:
+            state.deferred.append(txn)
+            return txn
+        self._take_effect(state, txn)
+        return txn
+
+    def _take_effect(self, state, txn):
+        state.effect.append(txn)
+        if txn.op == OP_READ_LOCK:
+            state.owner = txn.client
+        elif txn.op == OP_WRITE_UNLOCK:
+            state.owner = None
+            self.lock_record[txn.client] = None
+            self._replay_deferred(state)
+
+    def _replay_deferred(self, state):
+        waiting = state.deferred
+        state.deferred = []
+        for txn in waiting:
+            if state.owner is None or txn.client == state.owner:
+                self._take_effect_no_replay(state, txn)
+            else:
+                state.deferred.append(txn)
+
+    def _take_effect_no_replay(self, state, txn):
+        state.effect.append(txn)
+        if txn.op == OP_READ_LOCK:
+            state.owner = txn.client
+
+    # responses
+    def response(self, client, tag, status, data, cycle):
+        txn = self.outstanding[client].pop(tag, None)
+        if txn is None:
+            raise ModelError(f"{self.name} client {client} got a response with tag {tag:#04x} "
+                             f"in cycle {cycle} and has no such request outstanding")
+        txn.status = status
+        txn.rsp_data = data
+        txn.rsp_cycle = cycle
+        self.completed.append(txn)
+        if cycle < txn.grant + HIT_LATENCY:
+            raise ModelError(f"{txn.describe()}: response in cycle {cycle}, earlier than t+{HIT_LATENCY}")
+        if status != ST_OK and data != 0:
+            raise ModelError(f"{txn.describe()}: status {STATUS_NAMES.get(status, status)} with non-zero data")
+        if txn.early is not None:
+            if status != txn.early:
+                raise ModelError(f"{txn.describe()}: status {STATUS_NAMES.get(status, status)}, "
+                                 f"expected {STATUS_NAMES[txn.early]}")
+            if txn.early != ST_LOCK_ERR and txn.op == OP_READ_LOCK:
+                self.lock_record[client] = None if self.lock_record[client] is None else self.lock_record[client]
+            return txn
+        self._resolve(txn.line)
+        return txn
+
+    def _resolve(self, line):
+        state = self.lines[line]
+        while state.effect and state.effect[0].status is not None:
+            txn = state.effect.popleft()
+            self._judge(state, txn)
+        self._match_writebacks(state, final=False)
+
+    def _judge(self, state, txn):
+        status = txn.status
+        name = STATUS_NAMES.get(status, str(status))
+        if status == ST_OK:
+            if state.poisoned:
+                raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
+            if state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE:
+                raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
+                                 f"cycle {state.wb_error_cycle}")
+            if self.strict_chains:
+                for failure in state.fill_failures:
+                    if failure[0] <= txn.grant <= failure[1] - 4:
+                        raise ModelError(f"{txn.describe()}: ST_OK, but it was granted while the failed "
+                                         f"fill read in cycle {failure[0]} was outstanding")
+            if txn.op in (OP_WRITE, OP_WRITE_UNLOCK):
+                state.versions.append(self.merged(state.value, txn.offset, txn.data, txn.mask))
+            txn.expected = self.entry(state.value, txn.offset)
+            if txn.rsp_data != txn.expected:
+                raise ModelError(f"{txn.describe()}: data {txn.rsp_data:#x}, expected {txn.expected:#x}")
+            return
+        if status == ST_HOST_ERR:
+            if state.poisoned:
+                raise ModelError(f"{txn.describe()}: ST_HOST_ERR on a poisoned line")
+            legal = any(txn.grant <= end + FAILED_CHAIN_GRACE and txn.rsp_cycle >= end
+                        for _, end in state.fill_failures)
+            if not legal:
+                raise ModelError(f"{txn.describe()}: ST_HOST_ERR with no failed fill of the line to explain it")
+            self._drop_lock(state, txn)
+            return
+        if status == ST_POISONED:
+            if state.wb_error_cycle is None or txn.rsp_cycle < state.wb_error_cycle:
+                raise ModelError(f"{txn.describe()}: ST_POISONED with no failed write-back of the line")
+            state.poisoned = True
+            self._drop_lock(state, txn)
+            return
+        raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _drop_lock(self, state, txn):
+        if txn.op != OP_READ_LOCK:
+            return
+        if self.lock_record[txn.client] == txn.line:
+            self.lock_record[txn.client] = None
+        if state.owner == txn.client:
+            if any(other.client != txn.client for other in state.deferred):
+                raise ModelError(f"{txn.describe()}: read-lock failed with other clients queued behind it, "
+                                 f"which the model does not follow")
+            state.owner = None
+            self._replay_deferred(state)
+
+    # host events
+    def fill_done(self, line, first_cycle, last_cycle, error):
+        if error:
+            self.line_state(line).fill_failures.append((first_cycle, last_cycle))
+
+    def writeback_done(self, line, data, cycle, error):
+        state = self.lines.get(line)
+        if state is None:
+            raise ModelError(f"{self.name}: write-back of line {line:#x}, which no client has touched")
+        state.writebacks.append(WriteBack(bytes(data), cycle, error))
+        if error and state.wb_error_cycle is None:
+            state.wb_error_cycle = cycle
+        self._match_writebacks(state, final=False)
+
+    def _match_writebacks(self, state, final, extra_versions=()):
+        versions = list(state.versions) + list(extra_versions)
+        while state.writebacks:
+            record = state.writebacks[0]
+            match = None
+            for number in range(state.last_wb_version + 1, len(versions)):
+                if versions[number] == record.data:
+                    match = number
+                    break
+            if match is None:
+                if final:
+                    raise ModelError(f"{self.name}: write-back in cycle {record.cycle} carries data that is "
+                                     f"no newer version of the line the clients wrote")
+                return
+            state.writebacks.popleft()
+            state.last_wb_version = match
+            if not record.error:
+                state.host_version = match
+
+    def has_waiters(self, line):
+        state = self.lines.get(line)
+        return state is not None and (bool(state.effect) or bool(state.deferred))
+
+    def pending(self):
+        return sum(len(tags) for tags in self.outstanding)
+
+    def expected_host(self, line):
+        """Bytes the host must hold for a line once every dirty line is written back."""
+        state = self.lines.get(line)
+        if state is None or state.poisoned or state.wb_error_cycle is not None:
+            return None
+        return state.value
+
+    def check_idle(self):
+        problems = []
+        for client, tags in enumerate(self.outstanding):
+            for txn in tags.values():
+                problems.append(f"{txn.describe()}: no response")
+        for line, state in self.lines.items():
+            if state.effect or state.deferred:
+                problems.append(f"{self.name} line {line:#x}: requests left unresolved")
+            try:
+                self._match_writebacks(state, final=True)
+            except ModelError as error:
+                problems.append(str(error))
+        return problems
+
+    def abandon(self):
+        """Check write-backs against every version that could have been reached, then forget all."""
+        problems = []
+        for state in self.lines.values():
+            extra = []
+            value = state.value
+            for txn in state.effect:
+                if txn.op in (OP_WRITE, OP_WRITE_UNLOCK):
+                    value = self.merged(value, txn.offset, txn.data, txn.mask)
+                    extra.append(value)
+            try:
+                self._match_writebacks(state, final=True, extra_versions=extra)
+            except ModelError as error:
+                problems.append(str(error))
+        base, size = self.table_base, self.table_size
+        touched = self.touched
+        self.reset()
+        self.touched = touched
+        self.table_base, self.table_size = base, size
+        return problems
+
+
+class SubsystemModel:
+    """The five caches, each with its own order. Between caches nothing is ordered."""
+
+    def __init__(self, read_host, strict_chains=False):
+        self.caches = {name: CacheModel(name, read_host, strict_chains) for name in CONFIGS}
+
+    def __getitem__(self, name):
+        return self.caches[name]
+
+    def reset(self):
+        problems = []
+        for cache in self.caches.values():
+            problems += cache.abandon()
+            cache.table_base, cache.table_size = 0, 0
+        return problems
+
+    def check_idle(self):
+        problems = []
+        for cache in self.caches.values():
+            problems += cache.check_idle()
+        return problems

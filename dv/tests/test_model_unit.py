@@ -1,0 +1,429 @@
+"""Plain-Python checks of the reference model, the host memory and the host port rules."""
+
+import os
+import random
+import sys
+import unittest
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+
+from axi_monitor import AxiRules  # noqa: E402
+from hostmem import HostMemoryCore, PatternMemory  # noqa: E402
+from sb_model import CacheModel, ModelError, SubsystemModel  # noqa: E402
+from sb_types import (  # noqa: E402
+    CONFIGS, OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, Request, Response,
+    ST_OK, ST_HOST_ERR, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED, ST_LOCK_ERR, AXI_SLVERR, AXI_OKAY,
+    pack_array, pack_request, pack_response, unpack_array, unpack_request, unpack_response,
+)
+
+ALL_ONES = {name: (1 << cfg.entry_bytes) - 1 for name, cfg in CONFIGS.items()}
+
+
+def make_model(name="cqc", size=1 << 12, base=0x1000_0000):
+    core = HostMemoryCore(rng=random.Random(3))
+    model = CacheModel(name, core.memory.read)
+    model.configure(base, size)
+    return core, model
+
+
+class PackingTest(unittest.TestCase):
+    def test_request_round_trip(self):
+        for name, cfg in CONFIGS.items():
+            rng = random.Random(cfg.ctx)
+            request = Request(rng.randrange(16), rng.randrange(1 << 24), rng.randrange(256),
+                              rng.getrandbits(cfg.entry_bytes), rng.getrandbits(cfg.entry_bits))
+            word = pack_request(cfg, request)
+            self.assertLess(word.bit_length(), cfg.req_bits + 1)
+            self.assertEqual(unpack_request(cfg, word), request)
+
+    def test_field_positions_follow_the_interface_table(self):
+        cfg = CONFIGS["cqc"]
+        width = cfg.entry_bits
+        word = pack_request(cfg, Request(0xF, 0, 0, 0, 0))
+        self.assertEqual(word >> (width + width // 8 + 32), 0xF)
+        word = pack_request(cfg, Request(0, 0, 0xA5, 0, 0))
+        self.assertEqual((word >> (width + width // 8)) & 0xFF, 0xA5)
+        rsp = pack_response(cfg, Response(0x5A, 4, 0))
+        self.assertEqual(rsp >> (width + 4), 0x5A)
+        self.assertEqual((rsp >> width) & 0xF, 4)
+
+    def test_array_element_zero_is_lowest(self):
+        cfg = CONFIGS["mtt"]
+        words = [pack_response(cfg, Response(tag, 0, tag * 3)) for tag in range(6)]
+        vector = pack_array(words, cfg.rsp_bits)
+        self.assertEqual(vector & ((1 << cfg.rsp_bits) - 1), words[0])
+        self.assertEqual([unpack_response(cfg, w).tag for w in unpack_array(vector, cfg.rsp_bits)],
+                         list(range(6)))
+
+
+class ModelOrderTest(unittest.TestCase):
+    def test_interface_example_write_merges_into_pending_fill(self):
+        core, model = make_model("qpc", size=64)
+        host = core.memory.read(model.line_address(7), 256)
+        data = int.from_bytes(bytes(range(256)), "little")
+        model.grant(0, OP_READ, 7, 1, 0, 0, 10)
+        model.grant(1, OP_WRITE, 7, 2, 0xF, data, 11)
+        model.grant(2, OP_READ, 7, 3, 0, 0, 12)
+        merged = bytes(range(4)) + host[4:]
+        model.response(2, 3, ST_OK, int.from_bytes(merged, "little"), 400)
+        model.response(1, 2, ST_OK, int.from_bytes(merged, "little"), 399)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 398)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_read_sees_write_granted_before_it(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 5, 1, ALL_ONES["cqc"], 123, 10)
+        model.grant(1, OP_READ, 5, 1, 0, 0, 11)
+        with self.assertRaises(ModelError):
+            old = int.from_bytes(core.memory.read(model.line_address(5), 64), "little")
+            model.response(1, 1, ST_OK, old, 20)
+            model.response(0, 1, ST_OK, 123, 21)
+
+    def test_mtt_entries_share_a_line(self):
+        core, model = make_model("mtt")
+        model.grant(0, OP_WRITE, 8 * 3 + 2, 1, 0xFF, 0x1122334455667788, 10)
+        model.grant(1, OP_READ, 8 * 3 + 2, 2, 0, 0, 11)
+        model.grant(2, OP_READ, 8 * 3 + 3, 3, 0, 0, 12)
+        neighbour = int.from_bytes(core.memory.read(model.line_address(3) + 24, 8), "little")
+        model.response(2, 3, ST_OK, neighbour, 30)
+        model.response(1, 2, ST_OK, 0x1122334455667788, 30)
+        model.response(0, 1, ST_OK, 0x1122334455667788, 30)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_byte_mask(self):
+        core, model = make_model("mtt")
+        host = int.from_bytes(core.memory.read(model.line_address(0), 8), "little")
+        model.grant(0, OP_WRITE, 0, 1, 0b00000101, 0xAAAAAAAAAAAAAAAA, 10)
+        expected = (host & ~0xFF00FF) | 0xAA00AA
+        model.response(0, 1, ST_OK, expected, 20)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_early_statuses(self):
+        core, model = make_model("cqc", size=16)
+        model.grant(0, OP_READ, 16, 1, 0, 0, 10)
+        model.grant(0, 9, 3, 2, 0, 0, 10)
+        model.grant(0, OP_READ_LOCK, 3, 3, 0, 0, 10)
+        model.grant(0, 9, 99, 4, 0, 0, 10)
+        model.response(0, 1, ST_RANGE_ERR, 0, 15)
+        model.response(0, 2, ST_UNSUPPORTED, 0, 15)
+        model.response(0, 3, ST_UNSUPPORTED, 0, 15)
+        model.response(0, 4, ST_UNSUPPORTED, 0, 15)
+        with self.assertRaises(ModelError):
+            model.grant(0, OP_READ, 17, 5, 0, 0, 11)
+            model.response(0, 5, ST_OK, 0, 16)
+
+    def test_response_before_five_cycles_fails(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 1, 1, 0, 0, 10)
+        with self.assertRaises(ModelError):
+            model.response(0, 1, ST_OK, 0, 14)
+
+    def test_duplicate_and_unknown_responses_fail(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 1, 1, 0, 0, 10)
+        with self.assertRaises(ModelError):
+            model.grant(0, OP_READ, 2, 1, 0, 0, 11)
+        with self.assertRaises(ModelError):
+            model.response(3, 1, ST_OK, 0, 20)
+
+    def test_unanswered_request_is_reported(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 1, 1, 0, 0, 10)
+        self.assertEqual(len(model.check_idle()), 2)
+
+
+class ModelErrorTest(unittest.TestCase):
+    def test_failed_fill_drops_chained_write(self):
+        core, model = make_model()
+        host = int.from_bytes(core.memory.read(model.line_address(4), 64), "little")
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.grant(1, OP_WRITE, 4, 2, ALL_ONES["cqc"], 77, 12)
+        model.fill_done(4, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 305)
+        model.response(1, 2, ST_HOST_ERR, 0, 306)
+        model.grant(2, OP_READ, 4, 3, 0, 0, 400)
+        model.response(2, 3, ST_OK, host, 800)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_host_error_needs_a_failed_fill(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        with self.assertRaises(ModelError):
+            model.response(0, 1, ST_HOST_ERR, 0, 305)
+
+    def test_strict_chains_catch_an_escaped_waiter(self):
+        core, model = make_model()
+        model.strict_chains = True
+        host = int.from_bytes(core.memory.read(model.line_address(4), 64), "little")
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 50)
+        model.fill_done(4, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 305)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_OK, host, 306)
+
+    def test_failed_writeback_poisons_later_requests(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        line = (5).to_bytes(64, "little")
+        model.writeback_done(4, line, 900, error=True)
+        txn = model.grant(1, OP_READ, 4, 2, 0, 0, 905)
+        self.assertTrue(txn.fixed_latency)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_OK, 5, 910)
+
+    def test_poisoned_is_monotonic_in_grant_order(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        model.grant(1, OP_WRITE, 4, 2, ALL_ONES["cqc"], 6, 800)
+        model.grant(2, OP_READ, 4, 3, 0, 0, 801)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 850, error=True)
+        model.response(1, 2, ST_POISONED, 0, 851)
+        with self.assertRaises(ModelError):
+            model.response(2, 3, ST_OK, 5, 852)
+
+    def test_writeback_must_carry_a_written_version(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 4, 1, 0x1, 5, 10)
+        host = core.memory.read(model.line_address(4), 64)
+        written = bytes([5]) + host[1:]
+        model.response(0, 1, ST_OK, int.from_bytes(written, "little"), 300)
+        model.writeback_done(4, written, 900, error=False)
+        self.assertEqual(model.check_idle(), [])
+        model.writeback_done(4, written, 1900, error=False)
+        self.assertEqual(len(model.check_idle()), 1)
+
+    def test_clean_writeback_is_reported(self):
+        core, model = make_model()
+        host = core.memory.read(model.line_address(4), 64)
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 300)
+        model.writeback_done(4, host, 900, error=False)
+        self.assertEqual(len(model.check_idle()), 1)
+
+    def test_zero_mask_write_still_dirties(self):
+        core, model = make_model()
+        host = core.memory.read(model.line_address(4), 64)
+        model.grant(0, OP_WRITE, 4, 1, 0, 99, 10)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 300)
+        model.writeback_done(4, host, 900, error=False)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_reset_forgets_dirty_data(self):
+        core, model = make_model()
+        host = core.memory.read(model.line_address(4), 64)
+        model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 310)
+        self.assertEqual(model.abandon(), [])
+        model.configure(model.table_base, 1 << 12)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 400)
+        model.response(1, 2, ST_OK, int.from_bytes(host, "little"), 800)
+        self.assertEqual(model.check_idle(), [])
+
+
+class ModelLockTest(unittest.TestCase):
+    def test_interface_lock_example(self):
+        core, model = make_model("qpc", size=64)
+        host = core.memory.read(model.line_address(5), 256)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.grant(1, OP_WRITE, 5, 2, 0x0F, 0xAAAAAAAA, 12)
+        model.grant(0, OP_WRITE, 5, 3, full, 1, 14)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 20, port="unlock")
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 15)
+        model.response(0, 3, ST_OK, 1, 19)
+        model.response(0, 4, ST_OK, 3, 25)
+        expected = (3 & ~0xFFFFFFFF) | 0xAAAAAAAA
+        model.response(1, 2, ST_OK, expected, 28)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_lock_rules(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        self.assertEqual(model.grant(0, OP_READ_LOCK, 6, 2, 0, 0, 11).early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 5, 3, 0, 0, 12, port="unlock").early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 6, 4, 0, 0, 12, port="unlock").early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 5, 5, 0, 0, 12).early, ST_UNSUPPORTED)
+        self.assertEqual(model.grant(0, OP_READ, 5, 6, 0, 0, 12, port="unlock").early, ST_UNSUPPORTED)
+
+    def test_lock_unsupported_outside_qpc(self):
+        core, model = make_model("mpt", size=64)
+        self.assertEqual(model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10).early, ST_UNSUPPORTED)
+
+
+class HostMemoryTest(unittest.TestCase):
+    def test_pattern_is_stable_and_distinct(self):
+        first = PatternMemory(seed=5)
+        second = PatternMemory(seed=5)
+        self.assertEqual(first.read(0x1234_5000, 64), second.read(0x1234_5000, 64))
+        self.assertNotEqual(first.read(0x1234_5000, 64), first.read(0x1234_5040, 64))
+
+    def test_read_latency_bounds_and_out_of_order(self):
+        core = HostMemoryCore(rng=random.Random(9))
+        for number in range(40):
+            core.accept_ar(0, number, 0x1000 + number * 64, 0)
+        returned = []
+        for cycle in range(700):
+            beat = core.next_r(cycle)
+            if beat is not None:
+                returned.append((cycle, beat[0]))
+        self.assertEqual(len(returned), 40)
+        self.assertTrue(all(100 <= cycle <= 640 for cycle, _ in returned))
+        self.assertNotEqual([axi_id for _, axi_id in returned], sorted(axi_id for _, axi_id in returned))
+
+    def test_fixed_latency(self):
+        core = HostMemoryCore(rng=random.Random(9), interleave=False)
+        core.set_fixed_latency(333)
+        core.accept_ar(10, 1, 0x1000, 3)
+        cycles = [cycle for cycle in range(800) if core.next_r(cycle) is not None]
+        self.assertEqual(cycles, [343, 344, 345, 346])
+
+    def test_beats_interleave_across_ids_and_stay_in_order_within_one(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(100)
+        core.memory.write(0x2000, bytes(range(256)))
+        core.accept_ar(0, 1, 0x2000, 3)
+        core.accept_ar(0, 2, 0x3000, 3)
+        core.accept_ar(0, 1, 0x4000, 0)
+        beats = []
+        for cycle in range(200):
+            beat = core.next_r(cycle)
+            if beat is not None:
+                beats.append(beat)
+        ids = [beat[0] for beat in beats]
+        switches = sum(1 for a, b in zip(ids, ids[1:]) if a != b)
+        self.assertGreater(switches, 1)
+        first = [beat for beat in beats if beat[0] == 1]
+        self.assertEqual(b"".join(beat[1] for beat in first[:4]), bytes(range(256)))
+        self.assertEqual([beat[3] for beat in first], [False, False, False, True, True])
+
+    def test_error_injection(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.inject("read", AXI_SLVERR, match=lambda burst: burst.address == 0x40)
+        core.set_fixed_latency(100)
+        core.accept_ar(0, 1, 0x0, 0)
+        core.accept_ar(0, 2, 0x40, 0)
+        core.accept_ar(0, 3, 0x40, 0)
+        resps = {}
+        for cycle in range(200):
+            beat = core.next_r(cycle)
+            if beat is not None:
+                resps.setdefault(beat[0], beat[2])
+        self.assertEqual(resps, {1: AXI_OKAY, 2: AXI_SLVERR, 3: AXI_OKAY})
+
+    def test_write_applies_at_b_and_errors_do_not(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(100)
+        core.inject("write", AXI_SLVERR, match=lambda burst: burst.address == 0x80)
+        old = core.memory.read(0x80, 64)
+        core.accept_w(0, bytes([1] * 64), (1 << 64) - 1, True)
+        core.accept_aw(1, 4, 0x40, 0)
+        core.accept_aw(2, 5, 0x80, 0)
+        core.accept_w(2, bytes([2] * 64), (1 << 64) - 1, True)
+        self.assertNotEqual(core.memory.read(0x40, 64), bytes([1] * 64))
+        results = []
+        for cycle in range(300):
+            b = core.next_b(cycle)
+            if b is not None:
+                results.append((cycle, b))
+        self.assertEqual([r[1] for r in results], [(4, AXI_OKAY), (5, AXI_SLVERR)])
+        self.assertEqual(results[0][0], 101)
+        self.assertEqual(core.memory.read(0x40, 64), bytes([1] * 64))
+        self.assertEqual(core.memory.read(0x80, 64), old)
+
+    def test_read_issued_before_a_write_completes_returns_old_data(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(100)
+        old = core.memory.read(0x40, 64)
+        core.accept_aw(0, 4, 0x40, 0)
+        core.accept_w(0, bytes([7] * 64), (1 << 64) - 1, True)
+        core.accept_ar(1, 9, 0x40, 0)
+        beats = [core.next_r(cycle) for cycle in range(200)]
+        data = [beat[1] for beat in beats if beat is not None]
+        self.assertEqual(data, [old])
+
+    def test_held_b(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(10)
+        hold = core.hold_writes(lambda write: True)
+        core.accept_aw(0, 4, 0x40, 0)
+        core.accept_w(0, bytes(64), (1 << 64) - 1, True)
+        self.assertIsNone(core.next_b(50))
+        core.release(hold)
+        self.assertEqual(core.next_b(51), (4, AXI_OKAY))
+
+    def test_reset_drops_everything_in_flight(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(10)
+        old = core.memory.read(0x40, 64)
+        core.accept_ar(0, 1, 0x0, 0)
+        core.accept_aw(0, 4, 0x40, 0)
+        core.accept_w(0, bytes([3] * 64), (1 << 64) - 1, True)
+        core.reset()
+        self.assertTrue(all(core.next_r(cycle) is None for cycle in range(50)))
+        self.assertTrue(all(core.next_b(cycle) is None for cycle in range(50)))
+        self.assertEqual(core.memory.read(0x40, 64), old)
+
+    def test_protocol_errors(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.accept_ar(0, 1, 0xFC0, 1)
+        core.accept_ar(0, 1, 0x20, 0)
+        core.accept_ar(0, 1, 0x40, 0, size=5)
+        self.assertEqual(len(core.protocol_errors), 3)
+
+
+class HostRulesTest(unittest.TestCase):
+    def setUp(self):
+        self.core = HostMemoryCore(rng=random.Random(2))
+        self.model = SubsystemModel(self.core.memory.read)
+        for name in CONFIGS:
+            self.model[name].configure(0x1000_0040 if name == "qpc" else 0x2000_0000 * (1 + CONFIGS[name].ctx),
+                                       1 << 12)
+        self.rules = AxiRules(self.model)
+        self.fills = []
+        self.rules.fill_listeners.append(self.fills.append)
+
+    def test_split_read_is_one_fill(self):
+        self.model["qpc"].grant(0, OP_READ, 15, 1, 0, 0, 0)
+        self.rules.ar(5, 0x005, 0x1000_0F40, 2)
+        self.rules.ar(6, 0x005, 0x1000_1000, 0)
+        for cycle in range(4):
+            self.rules.r(100 + cycle, 0x005, AXI_SLVERR if cycle == 0 else 0, cycle in (2, 3))
+        self.assertEqual(self.rules.errors, [])
+        self.assertEqual(len(self.fills), 1)
+        self.assertEqual(self.fills[0].error, AXI_SLVERR)
+
+    def test_pid_reuse_before_last_piece_is_caught(self):
+        self.model["qpc"].grant(0, OP_READ, 15, 1, 0, 0, 0)
+        self.model["qpc"].grant(0, OP_READ, 16, 2, 0, 0, 0)
+        self.rules.ar(5, 0x005, 0x1000_0F40, 2)
+        for cycle in range(3):
+            self.rules.r(100 + cycle, 0x005, AXI_SLVERR, cycle == 2)
+        self.rules.ar(110, 0x005, 0x1000_1040, 3)
+        self.assertTrue(self.rules.errors)
+
+    def test_second_read_of_a_line_is_caught(self):
+        self.model["cqc"].grant(0, OP_READ, 3, 1, 0, 0, 0)
+        base = self.model["cqc"].table_base
+        self.rules.ar(5, 0x081, base + 3 * 64, 0)
+        self.rules.ar(6, 0x082, base + 3 * 64, 0)
+        self.assertTrue(any("second read" in error for error in self.rules.errors))
+
+    def test_read_during_writeback_is_caught(self):
+        model = self.model["cqc"]
+        model.grant(0, OP_READ, 3, 1, 0, 0, 0)
+        base = model.table_base
+        self.rules.aw(5, 0x080, base + 3 * 64, 0)
+        self.rules.ar(6, 0x081, base + 3 * 64, 0)
+        self.assertTrue(any("awaits B" in error for error in self.rules.errors))
+
+    def test_unrequested_read_is_caught(self):
+        self.rules.ar(5, 0x081, self.model["cqc"].table_base + 64, 0)
+        self.assertTrue(any("no request waits" in error for error in self.rules.errors))
+
+
+if __name__ == "__main__":
+    unittest.main()
