@@ -1,0 +1,704 @@
+// Generic cache engine, instanced once per context type
+//
+// The front end grants one request a cycle into the five-stage tag pipeline,
+// which answers hits at S5 and hands misses and merges to the outstanding
+// manager. Fills come back through the line RAM and the release engine, and
+// dirty victims leave through the write-back buffer. Only the adapter
+// modules know the entry format, so this module is the same for every cache.
+module sb_cache
+  import sb_pkg::*;
+#(
+    parameter  cfg_t        CFG         = CfgQpc,
+    parameter  type         req_t       = qpc_req_t,
+    parameter  type         rsp_t       = qpc_rsp_t,
+    localparam int unsigned OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = IndexWidth - OffsetBits
+) (
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Requesters
+    input  logic [NumRequesters-1:0] req_valid_i,
+    output logic [NumRequesters-1:0] req_ready_o,
+    input  req_t [NumRequesters-1:0] req_i,
+    output logic [NumRequesters-1:0] rsp_valid_o,
+    input  logic [NumRequesters-1:0] rsp_ready_i,
+    output rsp_t [NumRequesters-1:0] rsp_o,
+
+    // Unlock lanes
+    input  logic [NumClients-1:0] unlock_valid_i,
+    output logic [NumClients-1:0] unlock_ready_o,
+    input  req_t [NumClients-1:0] unlock_i,
+
+    // Fetch and fill
+    output logic                    ar_valid_o,
+    input  logic                    ar_ready_i,
+    output logic [AxiAddrWidth-1:0] ar_addr_o,
+    output logic [    PidWidth-1:0] ar_pid_o,
+    input  logic                    r_valid_i,
+    input  logic [    PidWidth-1:0] r_pid_i,
+    input  logic [AxiDataWidth-1:0] r_data_i,
+    input  logic                    r_err_i,
+
+    // Write-back
+    output logic                    aw_valid_o,
+    input  logic                    aw_ready_i,
+    output logic [AxiAddrWidth-1:0] aw_addr_o,
+    output logic [    PidWidth-1:0] aw_slot_o,
+    output logic                    w_valid_o,
+    input  logic                    w_ready_i,
+    output logic [AxiDataWidth-1:0] w_data_o,
+    output logic                    w_last_o,
+    input  logic                    b_valid_i,
+    // Write-back IDs use only the low bits for the slot
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [    PidWidth-1:0] b_slot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    b_err_i,
+
+    // Settings and error events
+    input  logic      [ AxiAddrWidth-1:0]                  table_base_i,
+    input  logic      [             31:0]                  table_size_i,
+    input  logic      [NumRequesters-1:0][WeightWidth-1:0] weight_i,
+    input  logic      [              7:0]                  pid_reserve_i,
+    output logic                                           err_valid_o,
+    output err_kind_e                                      err_kind_o,
+    output logic      [   IndexWidth-1:0]                  err_index_o
+);
+
+  localparam int unsigned Ways = CFG.ways;
+  localparam int unsigned WayBits = $clog2(CFG.ways);
+  localparam int unsigned SetBits = $clog2(CFG.sets);
+  localparam int unsigned LineBits = CFG.line_bytes * 8;
+  localparam int unsigned LineBytes = CFG.line_bytes;
+  localparam int unsigned TagBits = LineIdxBits - SetBits;
+  localparam int unsigned Slots = CFG.wb_slots;
+  localparam int unsigned SlotBits = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1;
+  localparam int unsigned NumPids = CFG.pids;
+  localparam int unsigned FlightStages = 5;
+  localparam int unsigned RetryFreeBits = $clog2(CFG.retry_depth + 1);
+  localparam int unsigned DwqFreeBits = $clog2(CFG.dwq_depth + 1);
+  localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
+  localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
+
+  // Lock owner flags, held low until the lock table exists
+  logic [NumRequesters-1:0] lock_owner_req;
+  logic [   NumClients-1:0] lock_owner_unlock;
+
+  assign lock_owner_req    = '0;
+  assign lock_owner_unlock = '0;
+
+  // Front end
+  logic                      grant_valid;
+  ctl_t                      grant_ctl;
+  logic [      LineBits-1:0] grant_data;
+  logic [     LineBytes-1:0] grant_mask;
+  logic [RequesterWidth-1:0] grant_requester;
+  logic                      replay_valid;
+  logic                      replay_ready;
+  ctl_t                      replay_ctl;
+  logic [      LineBits-1:0] replay_data;
+  logic [     LineBytes-1:0] replay_mask;
+  logic                      wake_valid;
+  logic                      wake_ready;
+  ctl_t                      wake_ctl;
+  logic [ NumRequesters-1:0] credit_ok;
+  logic [ NumRequesters-1:0] skip_grant;
+  logic [ RetryFreeBits-1:0] retry_free;
+  logic [   DwqFreeBits-1:0] dwq_free;
+  logic                      wb_free;
+
+  sb_frontend #(
+      .CFG  (CFG),
+      .req_t(req_t)
+  ) u_frontend (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (req_valid_i),
+      .req_ready_o        (req_ready_o),
+      .req_i              (req_i),
+      .unlock_valid_i     (unlock_valid_i),
+      .unlock_ready_o     (unlock_ready_o),
+      .unlock_i           (unlock_i),
+      .replay_valid_i     (replay_valid),
+      .replay_ready_o     (replay_ready),
+      .replay_ctl_i       (replay_ctl),
+      .replay_data_i      (replay_data),
+      .replay_mask_i      (replay_mask),
+      .wake_valid_i       (wake_valid),
+      .wake_ready_o       (wake_ready),
+      .wake_ctl_i         (wake_ctl),
+      .weight_i           (weight_i),
+      .table_size_i       (table_size_i),
+      .credit_ok_i        (credit_ok),
+      .skip_grant_i       (skip_grant),
+      .retry_free_i       (retry_free),
+      .dwq_free_i         (dwq_free),
+      .wb_free_i          (wb_free),
+      .lock_owner_req_i   (lock_owner_req),
+      .lock_owner_unlock_i(lock_owner_unlock),
+      .grant_valid_o      (grant_valid),
+      .grant_ctl_o        (grant_ctl),
+      .grant_data_o       (grant_data),
+      .grant_mask_o       (grant_mask),
+      .grant_requester_o  (grant_requester)
+  );
+
+  // Tag pipeline
+  logic                                            tag_rd_en;
+  logic      [       SetBits-1:0]                  tag_rd_set;
+  logic      [          Ways-1:0][    TagBits-1:0] tag_rd_word;
+  logic                                            tag_wr_en;
+  logic      [       SetBits-1:0]                  tag_wr_set;
+  logic      [          Ways-1:0][    TagBits-1:0] tag_wr_word;
+  logic                                            data_rd_valid;
+  logic      [       SetBits-1:0]                  data_rd_set;
+  logic      [       WayBits-1:0]                  data_rd_way;
+  logic      [      LineBits-1:0]                  data_rd_line;
+  logic                                            dwq_push_valid;
+  logic      [       SetBits-1:0]                  dwq_push_set;
+  logic      [       WayBits-1:0]                  dwq_push_way;
+  logic      [   LineIdxBits-1:0]                  dwq_push_line;
+  logic      [      LineBits-1:0]                  dwq_push_data;
+  logic                                            dwq_inst_valid;
+  logic      [       SetBits-1:0]                  dwq_inst_set;
+  logic      [       WayBits-1:0]                  dwq_inst_way;
+  logic      [   LineIdxBits-1:0]                  dwq_inst_line;
+  logic      [      LineBits-1:0]                  dwq_inst_data;
+  logic                                            dwq_probe_valid;
+  logic      [       SetBits-1:0]                  dwq_probe_set;
+  logic      [       WayBits-1:0]                  dwq_probe_way;
+  logic                                            dwq_probe_hit;
+  logic                                            dwq_evict_valid;
+  logic      [       SetBits-1:0]                  dwq_evict_set;
+  logic      [       WayBits-1:0]                  dwq_evict_way;
+  logic      [       SetBits-1:0]                  dwq_fwd_set;
+  logic      [       WayBits-1:0]                  dwq_fwd_way;
+  logic                                            dwq_fwd_hit;
+  logic      [      LineBits-1:0]                  dwq_fwd_data;
+  logic      [          Ways-1:0]                  dwq_bank_read;
+  logic      [  FlightStages-1:0]                  dwq_flight_valid;
+  logic      [  FlightStages-1:0][LineIdxBits-1:0] dwq_flight_line;
+  logic                                            dwq_room;
+  logic      [  DwqCountBits-1:0]                  dwq_count;
+  logic      [          Ways-1:0]                  dwq_drain_valid;
+  logic      [          Ways-1:0][    SetBits-1:0] dwq_drain_set;
+  logic      [          Ways-1:0][   LineBits-1:0] dwq_drain_data;
+  logic      [       SetBits-1:0]                  repl_set;
+  logic      [          Ways-1:0]                  repl_invalid;
+  logic      [          Ways-1:0]                  repl_evictable;
+  logic                                            repl_victim_valid;
+  logic      [       WayBits-1:0]                  repl_victim_way;
+  logic                                            repl_touch_valid;
+  logic      [       SetBits-1:0]                  repl_touch_set;
+  logic      [       WayBits-1:0]                  repl_touch_way;
+  logic      [   LineIdxBits-1:0]                  s3_line;
+  logic                                            mshr_hit;
+  logic      [      PidWidth-1:0]                  mshr_pid;
+  logic                                            mshr_parked;
+  logic                                            cmd_valid;
+  mshr_cmd_e                                       cmd;
+  logic      [      PidWidth-1:0]                  cmd_pid;
+  logic      [      PidWidth-1:0]                  cmd_head;
+  logic      [   LineIdxBits-1:0]                  cmd_line;
+  logic      [       WayBits-1:0]                  cmd_way;
+  ctl_t                                            cmd_ctl;
+  logic                                            cmd_wb_wait;
+  logic      [      SlotBits-1:0]                  cmd_wb_slot;
+  logic                                            cmd_keep_wake;
+  logic      [      LineBits-1:0]                  cmd_data;
+  logic      [     LineBytes-1:0]                  cmd_mask;
+  logic                                            inst_valid;
+  logic                                            inst_ready;
+  logic      [   LineIdxBits-1:0]                  inst_line;
+  logic      [       WayBits-1:0]                  inst_way;
+  logic                                            inst_dirty;
+  logic                                            inst_fail;
+  logic      [      LineBits-1:0]                  inst_data;
+  logic                                            retry_hit;
+  logic                                            retry_push_valid;
+  ctl_t                                            retry_push_ctl;
+  logic      [      LineBits-1:0]                  retry_push_data;
+  logic      [     LineBytes-1:0]                  retry_push_mask;
+  logic                                            retry_resolve_valid;
+  logic                                            retry_resolve_keep;
+  logic                                            pid_alloc;
+  logic      [      PidWidth-1:0]                  pid_next;
+  logic                                            pid_avail;
+  logic                                            pid_above_reserve;
+  logic      [  PidCountBits-1:0]                  pid_free_count;
+  logic      [       NumPids-1:0]                  pid_free_mask;
+  logic                                            wb_alloc_valid;
+  logic      [   LineIdxBits-1:0]                  wb_alloc_line;
+  logic      [      SlotBits-1:0]                  wb_alloc_slot;
+  logic                                            wb_vdata_valid;
+  logic      [      LineBits-1:0]                  wb_vdata;
+  logic                                            wb_hit;
+  logic      [      SlotBits-1:0]                  wb_slot;
+  logic                                            wb_poisoned;
+  logic      [      SlotBits-1:0]                  wb_rd_slot;
+  logic      [      LineBits-1:0]                  wb_rd_data;
+  logic      [         Slots-1:0]                  wb_busy;
+  logic      [         Slots-1:0]                  wb_poisoned_slots;
+  logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
+  logic                                            s5_valid;
+  ctl_t                                            s5_ctl;
+  status_e                                         s5_status;
+  logic      [      LineBits-1:0]                  s5_line;
+  logic                                            credit_ret_valid;
+  logic      [RequesterWidth-1:0]                  credit_ret_requester;
+
+  sb_tag_pipe #(
+      .CFG(CFG)
+  ) u_tag_pipe (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .grant_valid_i         (grant_valid),
+      .grant_ctl_i           (grant_ctl),
+      .grant_data_i          (grant_data),
+      .grant_mask_i          (grant_mask),
+      .tag_rd_en_o           (tag_rd_en),
+      .tag_rd_set_o          (tag_rd_set),
+      .tag_rd_word_i         (tag_rd_word),
+      .tag_wr_en_o           (tag_wr_en),
+      .tag_wr_set_o          (tag_wr_set),
+      .tag_wr_word_o         (tag_wr_word),
+      .data_rd_valid_o       (data_rd_valid),
+      .data_rd_set_o         (data_rd_set),
+      .data_rd_way_o         (data_rd_way),
+      .data_rd_line_i        (data_rd_line),
+      .dwq_push_valid_o      (dwq_push_valid),
+      .dwq_push_set_o        (dwq_push_set),
+      .dwq_push_way_o        (dwq_push_way),
+      .dwq_push_line_o       (dwq_push_line),
+      .dwq_push_data_o       (dwq_push_data),
+      .dwq_inst_valid_o      (dwq_inst_valid),
+      .dwq_inst_set_o        (dwq_inst_set),
+      .dwq_inst_way_o        (dwq_inst_way),
+      .dwq_inst_line_o       (dwq_inst_line),
+      .dwq_inst_data_o       (dwq_inst_data),
+      .dwq_probe_valid_o     (dwq_probe_valid),
+      .dwq_probe_set_o       (dwq_probe_set),
+      .dwq_probe_way_o       (dwq_probe_way),
+      .dwq_probe_hit_i       (dwq_probe_hit),
+      .dwq_evict_valid_o     (dwq_evict_valid),
+      .dwq_evict_set_o       (dwq_evict_set),
+      .dwq_evict_way_o       (dwq_evict_way),
+      .dwq_fwd_set_o         (dwq_fwd_set),
+      .dwq_fwd_way_o         (dwq_fwd_way),
+      .dwq_fwd_hit_i         (dwq_fwd_hit),
+      .dwq_fwd_data_i        (dwq_fwd_data),
+      .dwq_bank_read_o       (dwq_bank_read),
+      .dwq_flight_valid_o    (dwq_flight_valid),
+      .dwq_flight_line_o     (dwq_flight_line),
+      .dwq_room_i            (dwq_room),
+      .repl_set_o            (repl_set),
+      .repl_invalid_o        (repl_invalid),
+      .repl_evictable_o      (repl_evictable),
+      .repl_victim_valid_i   (repl_victim_valid),
+      .repl_victim_way_i     (repl_victim_way),
+      .repl_touch_valid_o    (repl_touch_valid),
+      .repl_touch_set_o      (repl_touch_set),
+      .repl_touch_way_o      (repl_touch_way),
+      .s3_line_o             (s3_line),
+      .mshr_hit_i            (mshr_hit),
+      .mshr_pid_i            (mshr_pid),
+      .cmd_valid_o           (cmd_valid),
+      .cmd_o                 (cmd),
+      .cmd_pid_o             (cmd_pid),
+      .cmd_head_o            (cmd_head),
+      .cmd_line_o            (cmd_line),
+      .cmd_way_o             (cmd_way),
+      .cmd_ctl_o             (cmd_ctl),
+      .cmd_wb_wait_o         (cmd_wb_wait),
+      .cmd_wb_slot_o         (cmd_wb_slot),
+      .cmd_keep_wake_o       (cmd_keep_wake),
+      .cmd_data_o            (cmd_data),
+      .cmd_mask_o            (cmd_mask),
+      .inst_valid_i          (inst_valid),
+      .inst_ready_o          (inst_ready),
+      .inst_line_i           (inst_line),
+      .inst_way_i            (inst_way),
+      .inst_dirty_i          (inst_dirty),
+      .inst_fail_i           (inst_fail),
+      .inst_data_i           (inst_data),
+      .retry_hit_i           (retry_hit),
+      .retry_push_valid_o    (retry_push_valid),
+      .retry_push_ctl_o      (retry_push_ctl),
+      .retry_push_data_o     (retry_push_data),
+      .retry_push_mask_o     (retry_push_mask),
+      .retry_resolve_valid_o (retry_resolve_valid),
+      .retry_resolve_keep_o  (retry_resolve_keep),
+      .pid_alloc_o           (pid_alloc),
+      .pid_i                 (pid_next),
+      .pid_avail_i           (pid_avail),
+      .pid_above_reserve_i   (pid_above_reserve),
+      .wb_alloc_valid_o      (wb_alloc_valid),
+      .wb_alloc_line_o       (wb_alloc_line),
+      .wb_free_i             (wb_free),
+      .wb_vdata_valid_o      (wb_vdata_valid),
+      .wb_vdata_o            (wb_vdata),
+      .wb_hit_i              (wb_hit),
+      .wb_slot_i             (wb_slot),
+      .wb_poisoned_i         (wb_poisoned),
+      .wb_rd_slot_o          (wb_rd_slot),
+      .wb_rd_data_i          (wb_rd_data),
+      .s5_valid_o            (s5_valid),
+      .s5_ctl_o              (s5_ctl),
+      .s5_status_o           (s5_status),
+      .s5_line_o             (s5_line),
+      .credit_ret_valid_o    (credit_ret_valid),
+      .credit_ret_requester_o(credit_ret_requester)
+  );
+
+  // The front end compares this with its own count of writes in flight, so
+  // we give it all ones when a write fits and zero when it does not, because
+  // writes to a line already queued need no entry of their own.
+  assign dwq_free = dwq_room ? '1 : '0;
+
+  // Data write queue
+  sb_dwq #(
+      .CFG(CFG)
+  ) u_dwq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_valid_i  (dwq_push_valid),
+      .push_set_i    (dwq_push_set),
+      .push_way_i    (dwq_push_way),
+      .push_line_i   (dwq_push_line),
+      .push_data_i   (dwq_push_data),
+      .inst_valid_i  (dwq_inst_valid),
+      .inst_set_i    (dwq_inst_set),
+      .inst_way_i    (dwq_inst_way),
+      .inst_line_i   (dwq_inst_line),
+      .inst_data_i   (dwq_inst_data),
+      .probe_valid_i (dwq_probe_valid),
+      .probe_set_i   (dwq_probe_set),
+      .probe_way_i   (dwq_probe_way),
+      .probe_hit_o   (dwq_probe_hit),
+      .evict_valid_i (dwq_evict_valid),
+      .evict_set_i   (dwq_evict_set),
+      .evict_way_i   (dwq_evict_way),
+      .fwd_set_i     (dwq_fwd_set),
+      .fwd_way_i     (dwq_fwd_way),
+      .fwd_hit_o     (dwq_fwd_hit),
+      .fwd_data_o    (dwq_fwd_data),
+      .bank_read_i   (dwq_bank_read),
+      .drain_valid_o (dwq_drain_valid),
+      .drain_set_o   (dwq_drain_set),
+      .drain_data_o  (dwq_drain_data),
+      .flight_valid_i(dwq_flight_valid),
+      .flight_line_i (dwq_flight_line),
+      .room_o        (dwq_room),
+      .count_o       (dwq_count)
+  );
+
+  // Replacement
+  sb_replace #(
+      .CFG(CFG)
+  ) u_replace (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .query_set_i   (repl_set),
+      .invalid_i     (repl_invalid),
+      .evictable_i   (repl_evictable),
+      .victim_valid_o(repl_victim_valid),
+      .victim_way_o  (repl_victim_way),
+      .touch_valid_i (repl_touch_valid),
+      .touch_set_i   (repl_touch_set),
+      .touch_way_i   (repl_touch_way)
+  );
+
+  // Arrays
+  sb_array #(
+      .CFG(CFG)
+  ) u_array (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tag_rd_en_i    (tag_rd_en),
+      .tag_rd_set_i   (tag_rd_set),
+      .tag_rd_word_o  (tag_rd_word),
+      .tag_wr_en_i    (tag_wr_en),
+      .tag_wr_set_i   (tag_wr_set),
+      .tag_wr_word_i  (tag_wr_word),
+      .data_rd_valid_i(data_rd_valid),
+      .data_rd_set_i  (data_rd_set),
+      .data_rd_way_i  (data_rd_way),
+      .data_rd_line_o (data_rd_line),
+      .data_wr_valid_i(dwq_drain_valid),
+      .data_wr_set_i  (dwq_drain_set),
+      .data_wr_line_i (dwq_drain_data)
+  );
+
+  // Write-back buffer
+  logic [SlotBits-1:0] wb_aw_slot;
+  logic [LineIdxBits-1:0] wb_aw_line;
+
+  sb_wb_buffer #(
+      .CFG(CFG)
+  ) u_wb_buffer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (wb_alloc_valid),
+      .alloc_line_i     (wb_alloc_line),
+      .alloc_slot_o     (wb_alloc_slot),
+      .vdata_valid_i    (wb_vdata_valid),
+      .vdata_i          (wb_vdata),
+      .lookup_line_i    (s3_line),
+      .lookup_hit_o     (wb_hit),
+      .lookup_slot_o    (wb_slot),
+      .lookup_poisoned_o(wb_poisoned),
+      .rd_slot_i        (wb_rd_slot),
+      .rd_data_o        (wb_rd_data),
+      .aw_valid_o       (aw_valid_o),
+      .aw_ready_i       (aw_ready_i),
+      .aw_slot_o        (wb_aw_slot),
+      .aw_line_o        (wb_aw_line),
+      .w_valid_o        (w_valid_o),
+      .w_ready_i        (w_ready_i),
+      .w_data_o         (w_data_o),
+      .w_last_o         (w_last_o),
+      .b_valid_i        (b_valid_i),
+      .b_slot_i         (SlotBits'(b_slot_i)),
+      .b_err_i          (b_err_i),
+      .wb_busy_o        (wb_busy),
+      .wb_poisoned_o    (wb_poisoned_slots),
+      .wb_line_o        (wb_lines),
+      .free_o           (wb_free)
+  );
+
+  assign aw_slot_o = PidWidth'(wb_aw_slot);
+
+  sb_ctx_addr #(
+      .CFG(CFG)
+  ) u_aw_addr (
+      .table_base_i(table_base_i),
+      .line_i      (wb_aw_line),
+      .addr_o      (aw_addr_o)
+  );
+
+  // Outstanding manager
+  logic    [   LineIdxBits-1:0] fetch_line;
+  logic                         rel_valid;
+  logic    [RequesterWidth-1:0] rel_requester;
+  logic    [      PidWidth-1:0] rel_pid;
+  ctl_t                         rel_ctl;
+  status_e                      rel_status;
+  logic    [      LineBits-1:0] rel_line;
+  logic                         rel_accept;
+  rsp_t                         rel_rsp;
+  logic                         spill_rd_valid;
+  logic                         spill_rd_ready;
+  logic    [      PidWidth-1:0] spill_rd_pid;
+  logic    [      LineBits-1:0] spill_rd_line;
+  ctl_t                         spill_rd_ctl;
+  status_e                      spill_rd_status;
+  rsp_t                         spill_rd_rsp;
+  logic                         spill_done;
+  logic    [      PidWidth-1:0] spill_done_pid;
+  logic    [   LineIdxBits-1:0] wake_line;
+
+  sb_mshr #(
+      .CFG(CFG)
+  ) u_mshr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lookup_line_i    (s3_line),
+      .lookup_hit_o     (mshr_hit),
+      .lookup_pid_o     (mshr_pid),
+      .lookup_parked_o  (mshr_parked),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .cmd_pid_i        (cmd_pid),
+      .cmd_head_i       (cmd_head),
+      .cmd_line_i       (cmd_line),
+      .cmd_way_i        (cmd_way),
+      .cmd_ctl_i        (cmd_ctl),
+      .cmd_wb_wait_i    (cmd_wb_wait),
+      .cmd_wb_slot_i    (cmd_wb_slot),
+      .cmd_keep_wake_i  (cmd_keep_wake),
+      .cmd_data_i       (cmd_data),
+      .cmd_mask_i       (cmd_mask),
+      .inst_valid_o     (inst_valid),
+      .inst_ready_i     (inst_ready),
+      .inst_line_o      (inst_line),
+      .inst_way_o       (inst_way),
+      .inst_dirty_o     (inst_dirty),
+      .inst_fail_o      (inst_fail),
+      .inst_data_o      (inst_data),
+      .wb_busy_i        (wb_busy),
+      .wb_poisoned_i    (wb_poisoned_slots),
+      .wb_line_i        (wb_lines),
+      .fetch_valid_o    (ar_valid_o),
+      .fetch_ready_i    (ar_ready_i),
+      .fetch_pid_o      (ar_pid_o),
+      .fetch_line_o     (fetch_line),
+      .rbeat_valid_i    (r_valid_i),
+      .rbeat_pid_i      (r_pid_i),
+      .rbeat_data_i     (r_data_i),
+      .rbeat_err_i      (r_err_i),
+      .rel_valid_o      (rel_valid),
+      .rel_requester_o  (rel_requester),
+      .rel_pid_o        (rel_pid),
+      .rel_ctl_o        (rel_ctl),
+      .rel_status_o     (rel_status),
+      .rel_line_o       (rel_line),
+      .rel_accept_i     (rel_accept),
+      .spill_rd_valid_i (spill_rd_valid),
+      .spill_rd_ready_o (spill_rd_ready),
+      .spill_rd_pid_i   (spill_rd_pid),
+      .spill_rd_line_o  (spill_rd_line),
+      .spill_rd_ctl_o   (spill_rd_ctl),
+      .spill_rd_status_o(spill_rd_status),
+      .spill_done_i     (spill_done),
+      .spill_done_pid_i (spill_done_pid),
+      .wake_valid_o     (wake_valid),
+      .wake_ready_i     (wake_ready),
+      .wake_ctl_o       (wake_ctl),
+      .wake_line_o      (wake_line),
+      .free_mask_o      (pid_free_mask)
+  );
+
+  sb_ctx_addr #(
+      .CFG(CFG)
+  ) u_ar_addr (
+      .table_base_i(table_base_i),
+      .line_i      (fetch_line),
+      .addr_o      (ar_addr_o)
+  );
+
+  // Retry queue
+  sb_retry_queue #(
+      .CFG(CFG)
+  ) u_retry_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (retry_push_valid),
+      .push_ctl_i     (retry_push_ctl),
+      .push_data_i    (retry_push_data),
+      .push_mask_i    (retry_push_mask),
+      .lookup_line_i  (s3_line),
+      .lookup_hit_o   (retry_hit),
+      .replay_valid_o (replay_valid),
+      .replay_ready_i (replay_ready),
+      .replay_ctl_o   (replay_ctl),
+      .replay_data_o  (replay_data),
+      .replay_mask_o  (replay_mask),
+      .resolve_valid_i(retry_resolve_valid),
+      .resolve_keep_i (retry_resolve_keep),
+      .pid_avail_i    (pid_avail),
+      .wb_free_i      (wb_free),
+      .free_o         (retry_free)
+  );
+
+  // PID pool
+  sb_pid_pool #(
+      .CFG(CFG)
+  ) u_pid_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (pid_alloc),
+      .pid_o          (pid_next),
+      .avail_o        (pid_avail),
+      .free_count_o   (pid_free_count),
+      .pid_reserve_i  (pid_reserve_i),
+      .above_reserve_o(pid_above_reserve),
+      .free_mask_i    (pid_free_mask)
+  );
+
+  // Responses
+  rsp_t s5_rsp;
+
+  sb_ctx_rsp #(
+      .CFG  (CFG),
+      .rsp_t(rsp_t)
+  ) u_s5_rsp (
+      .ctl_i   (s5_ctl),
+      .status_i(s5_status),
+      .line_i  (s5_line),
+      .rsp_o   (s5_rsp)
+  );
+
+  sb_ctx_rsp #(
+      .CFG  (CFG),
+      .rsp_t(rsp_t)
+  ) u_rel_rsp (
+      .ctl_i   (rel_ctl),
+      .status_i(rel_status),
+      .line_i  (rel_line),
+      .rsp_o   (rel_rsp)
+  );
+
+  sb_ctx_rsp #(
+      .CFG  (CFG),
+      .rsp_t(rsp_t)
+  ) u_spill_rsp (
+      .ctl_i   (spill_rd_ctl),
+      .status_i(spill_rd_status),
+      .line_i  (spill_rd_line),
+      .rsp_o   (spill_rd_rsp)
+  );
+
+  sb_rsp_router #(
+      .CFG  (CFG),
+      .rsp_t(rsp_t)
+  ) u_rsp_router (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .grant_valid_i         (grant_valid),
+      .grant_requester_i     (grant_requester),
+      .credit_ret_valid_i    (credit_ret_valid),
+      .credit_ret_requester_i(credit_ret_requester),
+      .s5_valid_i            (s5_valid),
+      .s5_requester_i        (s5_ctl.requester),
+      .s5_rsp_i              (s5_rsp),
+      .rel_valid_i           (rel_valid),
+      .rel_requester_i       (rel_requester),
+      .rel_pid_i             (rel_pid),
+      .rel_rsp_i             (rel_rsp),
+      .rel_accept_o          (rel_accept),
+      .spill_rd_valid_o      (spill_rd_valid),
+      .spill_rd_ready_i      (spill_rd_ready),
+      .spill_rd_pid_o        (spill_rd_pid),
+      .spill_rd_rsp_i        (spill_rd_rsp),
+      .spill_done_o          (spill_done),
+      .spill_done_pid_o      (spill_done_pid),
+      .rsp_valid_o           (rsp_valid_o),
+      .rsp_ready_i           (rsp_ready_i),
+      .rsp_o                 (rsp_o),
+      .credit_ok_o           (credit_ok),
+      .skip_grant_o          (skip_grant)
+  );
+
+  // Error events, from write-back B responses for now
+  logic                  b_event;
+  logic [IndexWidth-1:0] b_event_index;
+
+  assign b_event       = b_valid_i && b_err_i;
+  assign b_event_index = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
+  assign err_valid_o   = b_event;
+  assign err_kind_o    = ERR_WB_SLVERR;
+  assign err_index_o   = b_event_index;
+
+  // Engine checks
+`ifndef SYNTHESIS
+  a_install_taken_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid && !inst_ready |=> inst_valid);
+  a_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(dwq_count) <= CFG.dwq_depth);
+  a_wake_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_valid |-> (wake_line == wake_ctl.index[IndexWidth-1:OffsetBits]));
+  a_pid_count_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pid_free_count) <= NumPids);
+  a_wb_alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_alloc_valid |-> !wb_busy[wb_alloc_slot] && !wb_poisoned_slots[wb_alloc_slot]);
+  a_lookup_parked_is_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_parked |-> mshr_hit);
+`endif
+
+endmodule
