@@ -277,12 +277,21 @@ module sb_mshr
       .count_o    (ready_count)
   );
 
-  // Wake offer, registered and counted as in flight until S3 decides
+  // Wake offer, registered. A head counts as in flight from its grant until
+  // S3 decides, and an install while it waits in the offer register needs no
+  // mark because its S3 comes later.
   logic                    wake_valid_q;
   logic [    PidWidth-1:0] wake_pid_q;
   logic [PidIndexBits-1:0] wake_pointer_q;
   logic [  PidIndexBits:0] wake_pick;
   logic                    wake_load;
+
+  logic [     NumPids-1:0] wake_offered;
+
+  always_comb begin
+    wake_offered = '0;
+    if (wake_valid_q) wake_offered[pid_index(wake_pid_q)] = 1'b1;
+  end
 
   assign wake_pick = pick_from(parked_q & wake_pend_q & ~wake_flight_q, wake_pointer_q);
   assign wake_load = wake_pick[PidIndexBits] && (!wake_valid_q || wake_ready_i);
@@ -318,6 +327,8 @@ module sb_mshr
   logic                    applied_done;
   status_e                 applied_status;
   logic                    close_valid;
+  logic                    keep_valid;
+  logic     [PidWidth-1:0] keep_pid;
   logic     [PidWidth-1:0] close_head;
   logic                    engine_line_rd;
   logic     [PidWidth-1:0] engine_line_pid;
@@ -375,7 +386,9 @@ module sb_mshr
       .inst_fail_o       (inst_fail_o),
       .inst_data_o       (inst_data_o),
       .close_valid_o     (close_valid),
-      .close_head_o      (close_head)
+      .close_head_o      (close_head),
+      .keep_valid_o      (keep_valid),
+      .keep_pid_o        (keep_pid)
   );
 
   // Line RAM: fill beats, spilled responses, engine and drain reads
@@ -451,6 +464,12 @@ module sb_mshr
   logic [NumPids-1:0] apply_clear;
   logic [NumPids-1:0] rsp_clear;
   logic [NumPids-1:0] close_clear;
+  logic [NumPids-1:0] walk_keep;
+
+  always_comb begin
+    walk_keep = '0;
+    if (keep_valid) walk_keep[pid_index(keep_pid)] = 1'b1;
+  end
 
   always_comb begin
     apply_clear = '0;
@@ -465,7 +484,7 @@ module sb_mshr
   end
 
   assign free_mask_o = busy_q & ~(apply_pend_q & ~apply_clear) & ~(rsp_pend_q & ~rsp_clear)
-      & ~(cam_q & ~close_clear);
+      & ~(cam_q & ~close_clear) & ~walk_keep;
 
   // Entry updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,7 +507,7 @@ module sb_mshr
       apply_pend_q <= apply_pend_q & ~apply_clear;
       rsp_pend_q   <= rsp_pend_q & ~rsp_clear;
       cam_q        <= cam_q & ~close_clear;
-      wake_pend_q  <= wake_pend_q | (parked_q & set_wake);
+      wake_pend_q  <= wake_pend_q | (parked_q & ~wake_offered & set_wake);
 
       // Fill beats and completion
       if (rbeat_valid_i) begin
@@ -510,10 +529,8 @@ module sb_mshr
       if (poison_take) fetch_pend_q[poison_pick[PidIndexBits-1:0]] <= 1'b0;
 
       // Wake offer taken
-      if (wake_load) begin
-        wake_flight_q[wake_pick[PidIndexBits-1:0]] <= 1'b1;
-        wake_pend_q[wake_pick[PidIndexBits-1:0]]   <= set_wake[wake_pick[PidIndexBits-1:0]];
-      end
+      if (wake_load) wake_pend_q[wake_pick[PidIndexBits-1:0]] <= 1'b0;
+      if (wake_valid_q && wake_ready_i) wake_flight_q[pid_index(wake_pid_q)] <= 1'b1;
 
       // Commands from S3
       if (cmd_new_entry) begin
@@ -620,7 +637,9 @@ module sb_mshr
   for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_checks
     a_chained_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        busy_q[pid] && has_next_q[pid] |-> busy_q[pid_index(
+        apply_pend_q[pid] && has_next_q[pid] |-> busy_q[pid_index(
+        next_q[pid]
+    )] && apply_pend_q[pid_index(
         next_q[pid]
     )]);
     a_head_has_tail :

@@ -77,7 +77,11 @@ module sb_release
     output logic                   inst_fail_o,
     output logic [   LineBits-1:0] inst_data_o,
     output logic                   close_valid_o,
-    output logic [   PidWidth-1:0] close_head_o
+    output logic [   PidWidth-1:0] close_head_o,
+
+    // Applied tail the walk still reads while the close waits
+    output logic                keep_valid_o,
+    output logic [PidWidth-1:0] keep_pid_o
 );
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
@@ -200,6 +204,11 @@ module sb_release
   assign continue_pid = next_pid_i[pid_index(after_pid)];
   assign start_ok = tail_now || (!w1_valid_q && !hold_q);
   assign close_failed = tail_now && !close_valid_o;
+
+  // The tail's next link is read again next cycle, so its PID must not go
+  // back to the pool yet even if its response is done.
+  assign keep_valid_o = close_failed;
+  assign keep_pid_o = after_pid;
 
   always_comb begin
     sel_valid      = 1'b0;
