@@ -61,7 +61,10 @@ module sb_top
 
     // Doorbell hint
     input logic db_valid_i,
+    // Driven by the synchronized reset itself
+    // verilator lint_off SYNCASYNCNET
     output logic db_ready_o,
+    // verilator lint_on SYNCASYNCNET
     input logic [IndexWidth-1:0] db_qpn_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -573,10 +576,12 @@ module sb_top
       .irq_o        (irq_o)
   );
 
-  // Translation and doorbell ports until their units land
+  // Translation port until its unit lands
   assign xl_req_ready_o = '0;
   assign xl_rsp_valid_o = '0;
   assign xl_rsp_o       = '0;
-  assign db_ready_o     = 1'b0;
+
+  // Hints are accepted and dropped until the prefetcher lands
+  assign db_ready_o     = rst_sync_n;
 
 endmodule
