@@ -98,7 +98,7 @@ echo "sim: $(4) on $(3) with Poppy, seed $(SIM_SEED), in $$build"; \
 $(POPPY) sim --lint-only $(call _sim_poppy_args,$(3),$(6)) > $$build/build.log 2>&1 || { \
   tail -n 30 $$build/build.log; $(call _sim_outcome,build_error,build failed$(_sim_comma) see $$build/build.log); }; \
 cd $$build && env -u COVERAGE $(call _sim_env,$$build,$(3),$(4),$(5)) \
-  timeout --kill-after=30 $(SIM_TIMEOUT) $(POPPY) sim $(call _sim_poppy_args,$(3),$(6)) \
+  timeout --foreground --kill-after=30 $(SIM_TIMEOUT) $(POPPY) sim $(call _sim_poppy_args,$(3),$(6)) \
   -vpi $$($(SB_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
   --seed $(SIM_SEED) $(_sim_poppy_random) > $$build/sim.log 2>&1; status=$$?; \
 $(call _sim_check,$(4))
@@ -125,7 +125,7 @@ $(VERILATOR) -cc --exe --build -j 0 -Mdir $$build/obj --top-module $(3) \
   -f $$build/files.f $(6) $$share/lib/verilator/verilator.cpp > $$build/build.log 2>&1 || { \
   tail -n 30 $$build/build.log; $(call _sim_outcome,build_error,Verilator build failed$(_sim_comma) see $$build/build.log); }; \
 cd $$build && env -u COVERAGE $(call _sim_env,$$build,$(3),$(4),$(5)) \
-  timeout --kill-after=30 $(SIM_TIMEOUT) $$build/obj/Vtop $(_sim_vlt_random_run) \
+  timeout --foreground --kill-after=30 $(SIM_TIMEOUT) $$build/obj/Vtop $(_sim_vlt_random_run) \
   +verilator+coverage+file+$$build/coverage.dat > $$build/sim.log 2>&1; status=$$?; \
 $(call _sim_check,$(4))
 endef
