@@ -21,6 +21,7 @@ UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
 # Units whose mutants run in CI
 MUTANT_UNITS :=
+MUTANT_JOBS  := 2
 
 LINT_DIR    := $(SB_BUILD)/lint
 ELAB_DIR    := $(SB_BUILD)/elab
@@ -109,7 +110,7 @@ mutants:
 	  echo "mutants: no unit is enabled yet, no mutant runs"; \
 	else \
 	  $(SB_PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --work $(MUTANT_DIR) \
-	    --units "$(MUTANT_UNITS)"; \
+	    --units "$(MUTANT_UNITS)" --venv $(SB_VENV) --jobs $(MUTANT_JOBS); \
 	fi
 
 clean:

@@ -1,0 +1,359 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for planted faults and add them to the mutant table."""
+
+import argparse
+import csv
+import hashlib
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.csv"
+SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv"]
+
+TABLE_NOTE = (
+    "# These are deliberate test bugs. Each row is planted in a copy of the tree "
+    "under build/mutants/<id>/ by dv/mutants/run.py and never in the design itself."
+)
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+# Files of one unit
+UNIT_OF_MODULE = {
+    "sb_wrr_arbiter": "frontend",
+    "sb_dwq": "tag_pipe",
+    "sb_s3_resolve": "tag_pipe",
+    "sb_release": "mshr",
+    "sb_line_ram": "mshr",
+    "sb_ctx_addr": "ctx_adapter",
+    "sb_ctx_rsp": "ctx_adapter",
+}
+
+DECLARATION = re.compile(
+    r"^(?:(?:module|endmodule|package|endpackage|import|input|output|inout|parameter|localparam|"
+    r"logic|wire|reg|bit|byte|int|integer|genvar|typedef|struct|union|enum|function|endfunction|"
+    r"task|endtask|generate|endgenerate|always_ff|always_comb|always_latch|always|initial|final|"
+    r"automatic)\b|[()#.`}]|[A-Za-z_]\w*_[et]\s)"
+)
+CHECKS = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence|\$error|\$fatal)\b")
+CONDITION = re.compile(r"\b(if|case|unique|priority)\b|\?")
+CONTROL_NAME = re.compile(
+    r"(^|_)(valid|ready|state|busy|pend|pending|full|empty|grant|credit|count|ptr|pointer|head|"
+    r"tail|lock|locked|wake|park|parked|alloc|free|ack|req|en|sel|hit|stall|pop|push|done|last|"
+    r"take|load|accept|flight|wait|next|has|avail|skip|replay|keep|kill|first|busy)(_|$)"
+)
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def candidate_lines(path):
+    """Yield (line number, text, class) for lines that a fault can be planted in."""
+    in_header = False
+    in_checks = 0
+    in_statement_check = False
+    depth_block_comment = False
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
+        if depth_block_comment:
+            if "*/" in text:
+                depth_block_comment = False
+            continue
+        if text.startswith("/*"):
+            depth_block_comment = "*/" not in text
+            continue
+
+        # Simulation-only checks
+        if re.match(r"`ifndef\s+SYNTHESIS", text) or re.match(r"`ifdef\s+\w*ASSERT", text):
+            in_checks += 1
+            continue
+        if in_checks:
+            if text.startswith("`if"):
+                in_checks += 1
+            elif text.startswith("`endif"):
+                in_checks -= 1
+            continue
+
+        code = strip_comment(text)
+        if not code:
+            continue
+
+        # Module header with its ports
+        if re.match(r"module\b", code):
+            in_header = not code.endswith(");")
+            continue
+        if in_header:
+            if code.endswith(");"):
+                in_header = False
+            continue
+
+        # Assertions outside the guarded block, up to their semicolon
+        if in_statement_check:
+            in_statement_check = not code.endswith(";")
+            continue
+        if CHECKS.search(code):
+            in_statement_check = not code.endswith(";")
+            continue
+
+        if DECLARATION.match(code):
+            continue
+        if re.match(r"[A-Za-z_][\w:]*\s+(#\s*\(|[A-Za-z_]\w*\s*\()", code) and "<=" not in code:
+            continue  # instance
+        if re.match(r"[\w\s,'\[\]:]+:\s*$", code):
+            continue  # case label alone
+        if re.match(r"(end\s+else\s+)?if\s*\(\s*!\s*rst_ni\s*\)", code):
+            continue  # reset branch
+
+        yield number, raw, classify(code)
+
+
+def classify(code):
+    if CONDITION.search(code) or re.search(r"&&|\|\||==|!=|!(?!=)", code):
+        return "control"
+    target = re.match(r"(?:assign\s+)?([A-Za-z_]\w*)", code)
+    if target and CONTROL_NAME.search(target.group(1)):
+        return "control"
+    return "other"
+
+
+def matching_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+# Fault operators, in a fixed order
+def invert_condition(code):
+    match = re.search(r"\b(if)\s*\(", code)
+    if not match:
+        return None
+    open_index = match.end() - 1
+    close_index = matching_paren(code, open_index)
+    if close_index < 0:
+        return None
+    inner = code[open_index + 1 : close_index]
+    return code[: open_index + 1] + "!(" + inner + ")" + code[close_index:]
+
+
+def swap_and_or(code):
+    match = re.search(r"&&|\|\|", code)
+    if not match:
+        return None
+    swapped = "||" if match.group(0) == "&&" else "&&"
+    return code[: match.start()] + swapped + code[match.end() :]
+
+
+def swap_equality(code):
+    match = re.search(r"(?<![=!<>])(==|!=)(?!=)", code)
+    if not match:
+        return None
+    swapped = "!=" if match.group(0) == "==" else "=="
+    return code[: match.start()] + swapped + code[match.end() :]
+
+
+def off_by_one(code):
+    # A literal on the right of an assignment or in a comparison, never a width
+    body_start = max(code.find("<="), code.find("="), code.find("("))
+    pattern = re.compile(r"(?<![\w'$\[:])(\d+)?'([dhb])([0-9a-fA-F_]+)|(?<![\w'$\[:.])(\d+)(?![\w'\]:.])")
+    for match in pattern.finditer(code):
+        if match.start() <= body_start:
+            continue
+        if match.group(2):
+            width, base, digits = match.group(1), match.group(2), match.group(3).replace("_", "")
+            radix = {"d": 10, "h": 16, "b": 2}[base]
+            value = int(digits, radix)
+            limit = (1 << int(width)) - 1 if width else None
+            new_value = value - 1 if limit is not None and value >= limit else value + 1
+            digits_new = {"d": str, "h": lambda v: format(v, "x"), "b": lambda v: format(v, "b")}[base](
+                new_value
+            )
+            literal = f"{width or ''}'{base}{digits_new}"
+        else:
+            literal = str(int(match.group(4)) + 1)
+        return code[: match.start()] + literal + code[match.end() :]
+    return None
+
+
+def drop_or_term(code):
+    operand = r"(?:~|!)?(?:\([^()]*\)|[A-Za-z_][\w.]*(?:\[[^\]]*\])*|\d*'[dhb][0-9a-fA-F_]+)"
+    match = re.search(r"(?<=[\w)\]])\s*(\|\||\|)(?![|=>-])\s*" + operand, code)
+    if not match:
+        return None
+    return code[: match.start()] + code[match.end() :]
+
+
+def hold_register(code):
+    target = r"([A-Za-z_][\w.]*(?:\[(?:[^\[\]]|\[[^\]]*\])*\])*)"
+    match = re.match(r"(\s*)" + target + r"(\s*<=\s*)(.+);\s*$", code)
+    if not match:
+        match = re.match(r"(.*\)\s*)" + target + r"(\s*<=\s*)(.+);\s*$", code)
+    if not match or match.group(4).strip() == match.group(2):
+        return None
+    return code[: match.start(4)] + match.group(2) + ";"
+
+
+OPERATORS = [
+    ("invert_condition", invert_condition),
+    ("swap_and_or", swap_and_or),
+    ("swap_equality", swap_equality),
+    ("off_by_one", off_by_one),
+    ("drop_or_term", drop_or_term),
+    ("hold_register", hold_register),
+]
+
+
+def choose_fault(raw, key, seed):
+    """Pick one applicable operator for a line, the same one on every run."""
+    code = strip_comment(raw)
+    comment = raw[len(code) :]
+    applicable = []
+    for name, operator in OPERATORS:
+        new = operator(code)
+        if new is not None and new != code:
+            applicable.append((name, new + comment))
+    if not applicable:
+        return None
+    digest = hashlib.sha256(f"{seed}:{key}".encode()).digest()
+    return applicable[int.from_bytes(digest[:4], "big") % len(applicable)]
+
+
+def random_source(seed, size=1 << 20):
+    """Bytes for shuf --random-source, fixed by the seed."""
+    out = bytearray()
+    counter = 0
+    while len(out) < size:
+        out += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+        counter += 1
+    handle = tempfile.NamedTemporaryFile(prefix="mutant-draw-", delete=False)
+    handle.write(bytes(out))
+    handle.close()
+    return handle.name
+
+
+def shuffle(items, count, source):
+    if not items:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.splitlines()
+
+
+def unit_of(path):
+    module = path.stem
+    return UNIT_OF_MODULE.get(module, module.removeprefix("sb_"))
+
+
+def suite_for(unit):
+    """The suite and test module that should catch a fault in a unit."""
+    unit_dir = ROOT / "dv" / "unit" / unit
+    if unit_dir.is_dir() and (unit_dir / "Makefile").is_file():
+        modules = sorted(p.stem for p in unit_dir.glob("test_*.py"))
+        if modules:
+            preferred = [m for m in modules if unit in m]
+            return f"dv/unit/{unit}:{(preferred or modules)[0]}"
+    top_dir = ROOT / "dv" / "tests"
+    modules = sorted(p.stem for p in top_dir.glob("test_*.py"))
+    if not modules:
+        return None
+    preferred = [m for m in modules if "top" in m]
+    return f"dv/tests:{(preferred or modules)[0]}"
+
+
+def read_table():
+    if not TABLE.is_file():
+        return []
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
+    parser.add_argument("--seed", default="shadbush-cc-mutants-1", help="seed of the draw")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
+    args = parser.parse_args()
+
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+
+    pools = {"control": [], "other": []}
+    lines = {}
+    for pattern in SOURCES:
+        for path in sorted(ROOT.glob(pattern)):
+            if path.stem.endswith("_pkg"):
+                continue
+            relative = path.relative_to(ROOT).as_posix()
+            for number, raw, kind in candidate_lines(path):
+                if (relative, number) in taken:
+                    continue
+                key = f"{relative}:{number}"
+                fault = choose_fault(raw, key, args.seed)
+                if fault is None:
+                    continue
+                pools[kind].append(key)
+                lines[key] = (path, relative, number, raw, kind, fault)
+
+    source = random_source(args.seed)
+    try:
+        half = args.count // 2
+        drawn = shuffle(pools["control"], half, source) + shuffle(pools["other"], args.count - half, source)
+    finally:
+        Path(source).unlink()
+
+    next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    added = []
+    for key in drawn:
+        path, relative, number, raw, kind, (operator, new) = lines[key]
+        unit = unit_of(path)
+        test = suite_for(unit)
+        if test is None and args.dry_run:
+            test = "(no suite yet)"
+        elif test is None:
+            print(f"draw: no suite can test {unit}, the draw needs dv/tests or dv/unit/{unit}")
+            return 1
+        added.append(
+            {
+                "id": f"M{next_id:03d}",
+                "unit": unit,
+                "file": relative,
+                "line": number,
+                "class": kind,
+                "operator": operator,
+                "old": raw.strip(),
+                "new": new.strip(),
+                "test": test,
+            }
+        )
+        next_id += 1
+
+    print(f"draw: {len(pools['control'])} control and {len(pools['other'])} other lines eligible")
+    for row in added:
+        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['old']}  ->  {row['new']}")
+    if args.dry_run:
+        return 0
+
+    with TABLE.open("w", newline="") as handle:
+        handle.write(TABLE_NOTE + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows + added)
+    print(f"draw: {len(added)} rows added to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Plant each mutant of the table in a copy of the tree and run its test there."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
+
+
+def read_table(path):
+    lines = [line for line in Path(path).read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def make_copy(target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, ignore=COPY_IGNORE, symlinks=True)
+
+
+def plant(copy, row):
+    """Replace the row's line in the copy. Returns None, or why it cannot be planted."""
+    path = copy / row["file"]
+    if not path.is_file():
+        return "file gone"
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return None
+
+
+def run_test(copy, test, venv, timeout):
+    """Run one test module of a suite in a copy. Returns the outcome word."""
+    suite, _, module = test.partition(":")
+    status_log = copy / "mutant-status.txt"
+    status_log.unlink(missing_ok=True)
+    command = [
+        "make",
+        "--no-print-directory",
+        "-C",
+        str(copy / suite),
+        "test",
+        f"SIM_ONLY={module}",
+        f"SIM_STATUS_LOG={status_log}",
+        f"SB_VENV={venv}",
+    ]
+    with open(copy / "mutant-run.log", "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
+    words = []
+    if status_log.is_file():
+        for line in status_log.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and module in fields[0].split(","):
+                words.append(fields[1])
+    if not words:
+        return "no_run"
+    for word in ("failed", "timeout", "build_error", "no_results"):
+        if word in words:
+            return word
+    return "passed"
+
+
+# Outcome of a mutant from the outcome of its test
+VERDICT = {
+    "failed": "killed",
+    "passed": "survived",
+    "timeout": "timeout",
+    "build_error": "build_error",
+    "no_results": "no_results",
+    "no_run": "no_run",
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.csv"))
+    parser.add_argument("--work", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--units", default="", help="units to run, separated by spaces")
+    parser.add_argument("--ids", default="", help="mutant ids to run, separated by commas")
+    parser.add_argument("--venv", default=str(ROOT / "build/venv"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a test")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    units = set(args.units.split())
+    ids = {name for name in args.ids.split(",") if name}
+    selected = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if not selected:
+        print("mutants: no row selected")
+        return 1
+
+    work = Path(args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+
+    # The unplanted tree must pass every test used, or no kill means anything
+    tests = sorted({row["test"] for row in selected})
+    baseline = {}
+    for number, test in enumerate(tests):
+        copy = work / f"baseline{number}"
+        make_copy(copy)
+        baseline[test] = run_test(copy, test, args.venv, args.timeout)
+        print(f"mutants: baseline {test}: {baseline[test]}")
+
+    def one(row):
+        if baseline[row["test"]] != "passed":
+            return row, "baseline_failed"
+        copy = work / row["id"]
+        make_copy(copy)
+        problem = plant(copy, row)
+        if problem:
+            return row, problem.replace(" ", "_")
+        return row, VERDICT[run_test(copy, row["test"], args.venv, args.timeout)]
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(one, selected))
+
+    with open(work / "results.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "file", "line", "test", "result"])
+        for row, result in results:
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["test"], result])
+
+    counts = {}
+    for row, result in results:
+        counts[result] = counts.get(result, 0) + 1
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {result}")
+    killed = counts.get("killed", 0)
+    others = len(results) - killed
+    print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    print(f"mutants: {killed} passed, {others} failed")
+    return 0 if others == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
