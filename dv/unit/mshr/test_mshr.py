@@ -98,6 +98,7 @@ class Env:
         self.actions = {}
         self.fills = {}
         self.released = {}
+        self.chain_order = {}
         self.first_valid = {}
         self.port_cycle = {}
         self.last_beat = {}
@@ -282,10 +283,12 @@ class Env:
             status = value(dut.rel_status_o)
             line = to_bytes(value(dut.rel_line_o), self.line_bytes)
             model.release(pid, status, line)
-            requester = model.entries[pid].requester
+            entry = model.entries[pid]
+            position = entry.chain.entries.index(entry)
             # A PID can be reused once its response is in the FIFO, so more than
             # one response may wait under one PID.
-            self.released.setdefault((requester, pid), deque()).append((status, line))
+            self.released.setdefault((entry.requester, pid), deque()).append(
+                (status, line, entry.chain, position))
             if value(dut.rel_accept_o):
                 model.response_done(pid)
             else:
@@ -312,10 +315,16 @@ class Env:
                 expected = waiting.popleft()
                 if not waiting:
                     del self.released[(requester, pid)]
-                if expected != (status, line):
+                if expected[:2] != (status, line):
                     raise ModelError(
                         f"port {requester} response for PID {pid} differs from its release: "
                         f"status {status}, expected {expected[0]}")
+                # Responses of one chain to one client leave in chain order
+                chain, position = expected[2:]
+                previous = self.chain_order.get((id(chain), requester), -1)
+                if position < previous:
+                    raise ModelError(f"port {requester} answered PID {pid} out of chain order")
+                self.chain_order[(id(chain), requester)] = position
                 self.port_cycle[pid] = self.cycle
                 self.first_valid.pop(pid, None)
                 self.responses += 1
