@@ -19,3 +19,4 @@ rtl/cache/sb_mshr.sv
 rtl/cache/sb_wb_buffer.sv
 rtl/cache/sb_s3_resolve.sv
 rtl/cache/sb_tag_pipe.sv
+rtl/cache/sb_cache.sv

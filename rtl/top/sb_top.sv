@@ -151,10 +151,7 @@ module sb_top
   logic      [    NumCaches-1:0][AxiDataWidth-1:0] w_data;
   logic      [    NumCaches-1:0]                   w_last;
   logic      [    NumCaches-1:0]                   b_valid;
-  // Each engine takes the low bits of the slot field
-  // verilator lint_off UNUSEDSIGNAL
   logic      [     PidWidth-1:0]                   b_slot;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                            b_err;
 
   // Engine to CSR
@@ -167,16 +164,15 @@ module sb_top
   logic      [    NumCaches-1:0][  IndexWidth-1:0] err_index;
 
   // QPC engine
-  localparam int unsigned QpcSlotBits = $clog2(CfgQpc.wb_slots);
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
-  logic [NumRequesters-1:0] qpc_req_valid;
-  logic [NumRequesters-1:0] qpc_req_ready;
-  qpc_req_t [NumRequesters-1:0] qpc_req;
-  logic [NumRequesters-1:0] qpc_rsp_valid;
-  logic [NumRequesters-1:0] qpc_rsp_ready;
-  qpc_rsp_t [NumRequesters-1:0] qpc_rsp;
+  logic      [NumRequesters-1:0]                   qpc_req_valid;
+  logic      [NumRequesters-1:0]                   qpc_req_ready;
+  qpc_req_t  [NumRequesters-1:0]                   qpc_req;
+  logic      [NumRequesters-1:0]                   qpc_rsp_valid;
+  logic      [NumRequesters-1:0]                   qpc_rsp_ready;
+  qpc_rsp_t  [NumRequesters-1:0]                   qpc_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
   // The translation unit, prefetcher and maintenance engine are not built yet
@@ -186,7 +182,6 @@ module sb_top
   assign qpc_req_ready_o = qpc_req_ready[NumClients-1:0];
   assign qpc_rsp_valid_o = qpc_rsp_valid[NumClients-1:0];
   assign qpc_rsp_o = qpc_rsp[NumClients-1:0];
-  assign aw_slot[CTX_QPC][PidWidth-1:QpcSlotBits] = '0;
 
   sb_cache #(
       .CFG  (CfgQpc),
@@ -215,13 +210,13 @@ module sb_top
       .aw_valid_o    (aw_valid[CTX_QPC]),
       .aw_ready_i    (aw_ready[CTX_QPC]),
       .aw_addr_o     (aw_addr[CTX_QPC]),
-      .aw_slot_o     (aw_slot[CTX_QPC][QpcSlotBits-1:0]),
+      .aw_slot_o     (aw_slot[CTX_QPC]),
       .w_valid_o     (w_valid[CTX_QPC]),
       .w_ready_i     (w_ready[CTX_QPC]),
       .w_data_o      (w_data[CTX_QPC]),
       .w_last_o      (w_last[CTX_QPC]),
       .b_valid_i     (b_valid[CTX_QPC]),
-      .b_slot_i      (b_slot[QpcSlotBits-1:0]),
+      .b_slot_i      (b_slot),
       .b_err_i       (b_err),
       .table_base_i  (table_base[CTX_QPC]),
       .table_size_i  (table_size[CTX_QPC]),
@@ -233,7 +228,6 @@ module sb_top
   );
 
   // CQC engine
-  localparam int unsigned CqcSlotBits = $clog2(CfgCqc.wb_slots);
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
@@ -253,7 +247,6 @@ module sb_top
   assign cqc_req_ready_o = cqc_req_ready[NumClients-1:0];
   assign cqc_rsp_valid_o = cqc_rsp_valid[NumClients-1:0];
   assign cqc_rsp_o = cqc_rsp[NumClients-1:0];
-  assign aw_slot[CTX_CQC][PidWidth-1:CqcSlotBits] = '0;
 
   sb_cache #(
       .CFG  (CfgCqc),
@@ -282,13 +275,13 @@ module sb_top
       .aw_valid_o    (aw_valid[CTX_CQC]),
       .aw_ready_i    (aw_ready[CTX_CQC]),
       .aw_addr_o     (aw_addr[CTX_CQC]),
-      .aw_slot_o     (aw_slot[CTX_CQC][CqcSlotBits-1:0]),
+      .aw_slot_o     (aw_slot[CTX_CQC]),
       .w_valid_o     (w_valid[CTX_CQC]),
       .w_ready_i     (w_ready[CTX_CQC]),
       .w_data_o      (w_data[CTX_CQC]),
       .w_last_o      (w_last[CTX_CQC]),
       .b_valid_i     (b_valid[CTX_CQC]),
-      .b_slot_i      (b_slot[CqcSlotBits-1:0]),
+      .b_slot_i      (b_slot),
       .b_err_i       (b_err),
       .table_base_i  (table_base[CTX_CQC]),
       .table_size_i  (table_size[CTX_CQC]),
@@ -300,7 +293,6 @@ module sb_top
   );
 
   // SRQC engine
-  localparam int unsigned SrqcSlotBits = $clog2(CfgSrqc.wb_slots);
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
@@ -320,7 +312,6 @@ module sb_top
   assign srqc_req_ready_o = srqc_req_ready[NumClients-1:0];
   assign srqc_rsp_valid_o = srqc_rsp_valid[NumClients-1:0];
   assign srqc_rsp_o = srqc_rsp[NumClients-1:0];
-  assign aw_slot[CTX_SRQC][PidWidth-1:SrqcSlotBits] = '0;
 
   sb_cache #(
       .CFG  (CfgSrqc),
@@ -349,13 +340,13 @@ module sb_top
       .aw_valid_o    (aw_valid[CTX_SRQC]),
       .aw_ready_i    (aw_ready[CTX_SRQC]),
       .aw_addr_o     (aw_addr[CTX_SRQC]),
-      .aw_slot_o     (aw_slot[CTX_SRQC][SrqcSlotBits-1:0]),
+      .aw_slot_o     (aw_slot[CTX_SRQC]),
       .w_valid_o     (w_valid[CTX_SRQC]),
       .w_ready_i     (w_ready[CTX_SRQC]),
       .w_data_o      (w_data[CTX_SRQC]),
       .w_last_o      (w_last[CTX_SRQC]),
       .b_valid_i     (b_valid[CTX_SRQC]),
-      .b_slot_i      (b_slot[SrqcSlotBits-1:0]),
+      .b_slot_i      (b_slot),
       .b_err_i       (b_err),
       .table_base_i  (table_base[CTX_SRQC]),
       .table_size_i  (table_size[CTX_SRQC]),
@@ -367,7 +358,6 @@ module sb_top
   );
 
   // MPT engine
-  localparam int unsigned MptSlotBits = $clog2(CfgMpt.wb_slots);
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
@@ -387,7 +377,6 @@ module sb_top
   assign mpt_req_ready_o = mpt_req_ready[NumClients-1:0];
   assign mpt_rsp_valid_o = mpt_rsp_valid[NumClients-1:0];
   assign mpt_rsp_o = mpt_rsp[NumClients-1:0];
-  assign aw_slot[CTX_MPT][PidWidth-1:MptSlotBits] = '0;
 
   sb_cache #(
       .CFG  (CfgMpt),
@@ -416,13 +405,13 @@ module sb_top
       .aw_valid_o    (aw_valid[CTX_MPT]),
       .aw_ready_i    (aw_ready[CTX_MPT]),
       .aw_addr_o     (aw_addr[CTX_MPT]),
-      .aw_slot_o     (aw_slot[CTX_MPT][MptSlotBits-1:0]),
+      .aw_slot_o     (aw_slot[CTX_MPT]),
       .w_valid_o     (w_valid[CTX_MPT]),
       .w_ready_i     (w_ready[CTX_MPT]),
       .w_data_o      (w_data[CTX_MPT]),
       .w_last_o      (w_last[CTX_MPT]),
       .b_valid_i     (b_valid[CTX_MPT]),
-      .b_slot_i      (b_slot[MptSlotBits-1:0]),
+      .b_slot_i      (b_slot),
       .b_err_i       (b_err),
       .table_base_i  (table_base[CTX_MPT]),
       .table_size_i  (table_size[CTX_MPT]),
@@ -434,7 +423,6 @@ module sb_top
   );
 
   // MTT engine
-  localparam int unsigned MttSlotBits = $clog2(CfgMtt.wb_slots);
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
@@ -454,7 +442,6 @@ module sb_top
   assign mtt_req_ready_o = mtt_req_ready[NumClients-1:0];
   assign mtt_rsp_valid_o = mtt_rsp_valid[NumClients-1:0];
   assign mtt_rsp_o = mtt_rsp[NumClients-1:0];
-  assign aw_slot[CTX_MTT][PidWidth-1:MttSlotBits] = '0;
 
   sb_cache #(
       .CFG  (CfgMtt),
@@ -483,13 +470,13 @@ module sb_top
       .aw_valid_o    (aw_valid[CTX_MTT]),
       .aw_ready_i    (aw_ready[CTX_MTT]),
       .aw_addr_o     (aw_addr[CTX_MTT]),
-      .aw_slot_o     (aw_slot[CTX_MTT][MttSlotBits-1:0]),
+      .aw_slot_o     (aw_slot[CTX_MTT]),
       .w_valid_o     (w_valid[CTX_MTT]),
       .w_ready_i     (w_ready[CTX_MTT]),
       .w_data_o      (w_data[CTX_MTT]),
       .w_last_o      (w_last[CTX_MTT]),
       .b_valid_i     (b_valid[CTX_MTT]),
-      .b_slot_i      (b_slot[MttSlotBits-1:0]),
+      .b_slot_i      (b_slot),
       .b_err_i       (b_err),
       .table_base_i  (table_base[CTX_MTT]),
       .table_size_i  (table_size[CTX_MTT]),
