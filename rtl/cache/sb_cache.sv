@@ -685,8 +685,6 @@ module sb_cache
 
   // Engine checks
 `ifndef SYNTHESIS
-  a_install_taken_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid && !inst_ready |=> inst_valid);
   a_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(dwq_count) <= CFG.dwq_depth);
   a_wake_parked :

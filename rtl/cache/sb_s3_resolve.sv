@@ -151,18 +151,23 @@ module sb_s3_resolve
     end
   end
 
+  // Inputs are unknown before the first reset edge, so only a known valid counts
+  logic checked;
+
+  assign checked = (valid_i === 1'b1);
+
   a_one_outcome :
-  assert final (!valid_i || $onehot(
+  assert final (!checked || $onehot(
       {early_o, hit_o, wb_read_o, poisoned_o, retry_o, merge_o, miss_o, park_o, drop_o}
   ));
   a_one_way_matches :
-  assert final (!valid_i || $onehot0(live_match));
+  assert final (!checked || $onehot0(live_match));
   a_pending_has_entry :
-  assert final (!valid_i || ctl_i.wake || ctl_i.early_valid || pending_match == '0 || cam_hit_i);
+  assert final (!checked || ctl_i.wake || ctl_i.early_valid || pending_match == '0 || cam_hit_i);
   a_wake_owns_entry :
-  assert final (!valid_i || !ctl_i.wake || own_entry);
+  assert final (!checked || !ctl_i.wake || own_entry);
   a_wake_not_cached :
-  assert final (!valid_i || !ctl_i.wake || live_match == '0);
+  assert final (!checked || !ctl_i.wake || live_match == '0);
 `endif
 
 endmodule

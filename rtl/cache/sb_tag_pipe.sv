@@ -452,8 +452,12 @@ module sb_tag_pipe
   assign s3_pid = s3_ctl_q.wake ? s3_ctl_q.pid : pid_i;
 
   always_comb begin
-    cmd_ctl_o     = s3_ctl_q;
-    cmd_ctl_o.pid = s3_pid;
+    // The entry keeps the request as granted, so a later wake of it is not
+    // taken for a replay
+    cmd_ctl_o        = s3_ctl_q;
+    cmd_ctl_o.pid    = s3_pid;
+    cmd_ctl_o.replay = 1'b0;
+    cmd_ctl_o.wake   = 1'b0;
     if (out_merge) begin
       cmd_o = CMD_APPEND;
     end else if (out_miss) begin
@@ -480,7 +484,7 @@ module sb_tag_pipe
   assign retry_push_ctl_o       = s3_ctl_q;
   assign retry_push_data_o      = s3_data_q;
   assign retry_push_mask_o      = s3_mask_q;
-  assign retry_resolve_valid_o  = s3_valid_q && s3_ctl_q.replay;
+  assign retry_resolve_valid_o  = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
   assign retry_resolve_keep_o   = out_retry;
   assign wb_alloc_valid_o       = s3_victim;
   assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};

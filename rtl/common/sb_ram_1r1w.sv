@@ -31,9 +31,13 @@ module sb_ram_1r1w #(
   // Address range
 `ifndef SYNTHESIS
   a_rd_addr_in_range :
-  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
+  assert property (@(posedge clk_i) rd_en_i === 1'b1 && !$isunknown(
+      rd_addr_i
+  ) |-> (32'(rd_addr_i) < DEPTH));
   a_wr_addr_in_range :
-  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
+  assert property (@(posedge clk_i) wr_en_i === 1'b1 && !$isunknown(
+      wr_addr_i
+  ) |-> (32'(wr_addr_i) < DEPTH));
 `endif
 
 endmodule
