@@ -443,6 +443,9 @@ class Env:
                           f"cycles with work outstanding (cycle {cycle})")
 
     def _check_quiet(self, cycle):
+        # The first edge comes before the reset has reached the outputs
+        if self.edge < 2:
+            return
         for handle in self.quiet_outputs:
             value = handle.value
             if value.is_resolvable and unsigned(value) == 0:

@@ -78,11 +78,12 @@ class LineState:
 class CacheModel:
     """One cache engine: an image per line, changed in grant order."""
 
-    def __init__(self, name, read_host, strict_chains=False):
+    def __init__(self, name, read_host, strict_chains=False, locks_built=False):
         self.cfg = CONFIGS[name]
         self.name = name
         self.read_host = read_host
         self.strict_chains = strict_chains
+        self.locks_built = locks_built
         self.table_base = 0
         self.table_size = 0
         self.reset()
@@ -133,6 +134,9 @@ class CacheModel:
 
     # requests
     def early_status(self, port, client, op, index):
+        # Until locks are built both lock opcodes are unsupported on every port
+        if not self.locks_built and op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
+            return ST_UNSUPPORTED
         if port == "unlock":
             if self.name != "qpc" or op != OP_WRITE_UNLOCK:
                 return ST_UNSUPPORTED
@@ -216,8 +220,6 @@ class CacheModel:
             if status != txn.early:
                 raise ModelError(f"{txn.describe()}: status {STATUS_NAMES.get(status, status)}, "
                                  f"expected {STATUS_NAMES[txn.early]}")
-            if txn.early != ST_LOCK_ERR and txn.op == OP_READ_LOCK:
-                self.lock_record[client] = None if self.lock_record[client] is None else self.lock_record[client]
             return txn
         self._resolve(txn.line)
         return txn
@@ -364,8 +366,8 @@ class CacheModel:
 class SubsystemModel:
     """The five caches, each with its own order. Between caches nothing is ordered."""
 
-    def __init__(self, read_host, strict_chains=False):
-        self.caches = {name: CacheModel(name, read_host, strict_chains) for name in CONFIGS}
+    def __init__(self, read_host, strict_chains=False, locks_built=False):
+        self.caches = {name: CacheModel(name, read_host, strict_chains, locks_built) for name in CONFIGS}
 
     def __getitem__(self, name):
         return self.caches[name]

@@ -1,0 +1,72 @@
+# Top-level tests of sb_top
+
+SB_ROOT := $(abspath ../..)
+SHELL   := /bin/bash
+include $(SB_ROOT)/tools/sim.mk
+
+.PHONY: test model-check suite-a suite-b known-issues figures coverage clean
+
+DV_BUILD  := $(SB_BUILD)/dv
+FILELIST  := $(SB_ROOT)/rtl/sb_top.f
+TOPLEVEL  := sb_top
+PY_DIRS   := . ../tb
+
+# Every run starts from random register and memory contents
+SIM_RANDOM_START := sb_top
+
+# Two runs share the suite so that it fits two cores
+SUITE_A := test_basic,test_hazards,test_reset
+SUITE_B := test_host_port,test_random,test_targets
+
+# Tests that fail for a known reason run on their own and do not fail the suite
+KNOWN_LIST  := known_issues.txt
+KNOWN_TESTS := $(shell sed -n 's/^\([A-Za-z0-9_.]*\):.*/\1/p' $(KNOWN_LIST) 2> /dev/null)
+_empty :=
+_space := $(_empty) $(_empty)
+KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
+
+ifneq ($(KNOWN_REGEX),)
+suite-a suite-b: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
+known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
+endif
+
+test: model-check
+	@$(MAKE) --no-print-directory -j2 suite-a suite-b; status=$$?; \
+	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
+	$(MAKE) --no-print-directory figures; \
+	exit $$status
+
+model-check:
+	@mkdir -p $(DV_BUILD)
+	@echo "model: unit checks of the reference model and host memory"
+	@$(SB_PYTHON) -m unittest test_model_unit 2>&1 | tee $(DV_BUILD)/model_unit.log | tail -n 3; \
+	  test $${PIPESTATUS[0]} -eq 0
+
+suite-a:
+	@rm -f $(DV_BUILD)/suite_a/figures.jsonl
+	$(call sim_cocotb,$(DV_BUILD)/suite_a,$(FILELIST),$(TOPLEVEL),$(SUITE_A),$(PY_DIRS),)
+
+suite-b:
+	@rm -f $(DV_BUILD)/suite_b/figures.jsonl
+	$(call sim_cocotb,$(DV_BUILD)/suite_b,$(FILELIST),$(TOPLEVEL),$(SUITE_B),$(PY_DIRS),)
+
+# Known issues: run, report each outcome, never fail the suite
+known-issues:
+ifeq ($(KNOWN_REGEX),)
+	@echo "known issues: none listed"
+else
+	@rm -f $(DV_BUILD)/known/figures.jsonl
+	-$(call sim_cocotb,$(DV_BUILD)/known,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
+	@$(SB_PYTHON) report.py known $(KNOWN_LIST) $(DV_BUILD)/known/results.xml
+endif
+
+# Target figures of the last run, for the README
+figures:
+	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets.rst $(wildcard $(DV_BUILD)/*/figures.jsonl)
+
+# Line and branch coverage on Verilator, outside the test target
+coverage:
+	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
+
+clean:
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/known $(DV_BUILD)/coverage

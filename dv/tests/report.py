@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Known-issue outcomes and the target figures of a run."""
+
+import json
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+
+def read_known(path):
+    reasons = {}
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(":")
+            reasons[name.strip()] = reason.strip()
+    return reasons
+
+
+def known(list_path, results_path):
+    reasons = read_known(list_path)
+    outcomes = {}
+    path = Path(results_path)
+    if path.is_file():
+        try:
+            for case in ET.parse(path).getroot().iter("testcase"):
+                name = f"{case.get('classname')}.{case.get('name')}"
+                tags = {child.tag for child in case}
+                outcomes[name] = "failed" if tags & {"failure", "error"} else (
+                    "skipped" if "skipped" in tags else "passed")
+        except ET.ParseError:
+            pass
+    for name, reason in reasons.items():
+        outcome = outcomes.get(name, "did not run to completion")
+        note = "  (now passes, take it off the known-issue list)" if outcome == "passed" else ""
+        print(f"known issue: {name}: {outcome}; {reason}{note}")
+    return 0
+
+
+def figures(out_path, inputs):
+    rows = []
+    for source in inputs:
+        for line in Path(source).read_text().splitlines():
+            if line.strip():
+                rows.append(json.loads(line))
+    out = Path(out_path)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    if not rows:
+        out.write_text("Target figures\n==============\n\nNo target test ran to completion.\n")
+        print(f"figures: none recorded, see {out}")
+        return 1
+    header = ("Figure", "Measured", "Target", "Result", "Test")
+    body = [(row["figure"], f"{row['measured']} {row['unit']}".strip(), str(row["target"]), row["result"],
+             row["test"] + (f" ({row['note']})" if row.get("note") else "")) for row in rows]
+    widths = [max(len(header[i]), *(len(r[i]) for r in body)) for i in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = ["Target figures", "==============", "",
+             "Measured by ``make test`` in dv/tests (the target tests of test_targets).", "",
+             rule, "  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
+    lines += ["  ".join(c.ljust(w) for c, w in zip(r, widths)).rstrip() for r in body]
+    lines += [rule, ""]
+    out.write_text("\n".join(lines))
+    for row in body:
+        print("figure: " + ", ".join(row))
+    return 0
+
+
+def main():
+    if len(sys.argv) >= 4 and sys.argv[1] == "known":
+        return known(sys.argv[2], sys.argv[3])
+    if len(sys.argv) >= 3 and sys.argv[1] == "figures":
+        return figures(sys.argv[2], sys.argv[3:])
+    print("usage: report.py known LIST RESULTS | figures OUT FIGURES...")
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
