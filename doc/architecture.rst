@@ -452,3 +452,56 @@ Engine to CSR
    ``table_base_i`` [64], ``table_size_i`` [32], ``weight_i``,
    ``pid_reserve_i`` [8], and the event outputs ``err_valid_o``,
    ``err_kind_o`` (``err_kind_e``), ``err_index_o``.
+
+Engine ports
+------------
+
+==========  ==========  ====================
+Parameter   Kind        Default
+==========  ==========  ====================
+``CFG``     ``cfg_t``   ``CfgQpc``
+``req_t``   type        ``qpc_req_t``
+``rsp_t``   type        ``qpc_rsp_t``
+==========  ==========  ====================
+
+==================  =====  ==========================================
+Port                Dir    Type
+==================  =====  ==========================================
+``clk_i``           in     ``logic``
+``rst_ni``          in     ``logic``
+``req_valid_i``     in     ``logic [NumRequesters-1:0]``
+``req_ready_o``     out    ``logic [NumRequesters-1:0]``
+``req_i``           in     ``req_t [NumRequesters-1:0]``
+``rsp_valid_o``     out    ``logic [NumRequesters-1:0]``
+``rsp_ready_i``     in     ``logic [NumRequesters-1:0]``
+``rsp_o``           out    ``rsp_t [NumRequesters-1:0]``
+``unlock_valid_i``  in     ``logic [NumClients-1:0]``
+``unlock_ready_o``  out    ``logic [NumClients-1:0]``
+``unlock_i``        in     ``req_t [NumClients-1:0]``
+``ar_valid_o``      out    ``logic``
+``ar_ready_i``      in     ``logic``
+``ar_addr_o``       out    ``logic [AxiAddrWidth-1:0]``
+``ar_pid_o``        out    ``logic [PidWidth-1:0]``
+``r_valid_i``       in     ``logic``
+``r_pid_i``         in     ``logic [PidWidth-1:0]``
+``r_data_i``        in     ``logic [AxiDataWidth-1:0]``
+``r_err_i``         in     ``logic``
+``aw_valid_o``      out    ``logic``
+``aw_ready_i``      in     ``logic``
+``aw_addr_o``       out    ``logic [AxiAddrWidth-1:0]``
+``aw_slot_o``       out    ``logic [PidWidth-1:0]``
+``w_valid_o``       out    ``logic``
+``w_ready_i``       in     ``logic``
+``w_data_o``        out    ``logic [AxiDataWidth-1:0]``
+``w_last_o``        out    ``logic``
+``b_valid_i``       in     ``logic``
+``b_slot_i``        in     ``logic [PidWidth-1:0]``
+``b_err_i``         in     ``logic``
+``table_base_i``    in     ``logic [AxiAddrWidth-1:0]``
+``table_size_i``    in     ``logic [31:0]``
+``weight_i``        in     ``logic [NumRequesters-1:0][WeightWidth-1:0]``
+``pid_reserve_i``   in     ``logic [7:0]``
+``err_valid_o``     out    ``logic``
+``err_kind_o``      out    ``err_kind_e``
+``err_index_o``     out    ``logic [IndexWidth-1:0]``
+==================  =====  ==========================================
