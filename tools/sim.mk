@@ -85,12 +85,13 @@ endef
 _sim_poppy_random = $(foreach m,$(SIM_RANDOM_START),--two-state=random:$(SIM_SEED) --two-state-module $(m))
 _sim_poppy_args = --timescale 1ns/1ps -f $$build/files.f --top $(1) $(2)
 
-# Selection by SIM_ONLY
+# Selection by SIM_ONLY, down to the named modules of a list
 _sim_selected = $(if $(SIM_ONLY),$(filter $(SIM_ONLY),$(subst $(_sim_comma),$(_sim_space),$(1))),yes)
+_sim_modules = $(if $(SIM_ONLY),$(subst $(_sim_space),$(_sim_comma),$(strip $(call _sim_selected,$(1)))),$(1))
 
 # cocotb on Poppy
 # $(call sim_cocotb,BUILD_DIR,FILELIST,TOPLEVEL,TEST_MODULE,PYTHONPATH_DIRS,EXTRA_ARGS)
-sim_cocotb = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_poppy,$(1),$(2),$(3),$(4),$(5),$(6)),@echo "sim: $(4) not selected")
+sim_cocotb = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_poppy,$(1),$(2),$(3),$(call _sim_modules,$(4)),$(5),$(6)),@echo "sim: $(4) not selected")
 
 define _sim_cocotb_poppy
 @set -u; $(call _sim_prepare,$(1),$(2),$(4)); \
@@ -111,7 +112,7 @@ _sim_vlt_random_run = $(if $(SIM_RANDOM_START),+verilator+rand+reset+2 +verilato
 
 # cocotb on Verilator
 # $(call sim_cocotb_verilator,BUILD_DIR,FILELIST,TOPLEVEL,TEST_MODULE,PYTHONPATH_DIRS,EXTRA_ARGS)
-sim_cocotb_verilator = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_vlt,$(1),$(2),$(3),$(4),$(5),$(6)),@echo "sim: $(4) not selected")
+sim_cocotb_verilator = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_vlt,$(1),$(2),$(3),$(call _sim_modules,$(4)),$(5),$(6)),@echo "sim: $(4) not selected")
 
 define _sim_cocotb_vlt
 @set -u; $(call _sim_prepare,$(1),$(2),$(4)); \
