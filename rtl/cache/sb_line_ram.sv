@@ -50,8 +50,14 @@ module sb_line_ram
 
     assign write_beat   = beat_valid_i && (LineBeats == 1 || 32'(beat_index_i) == bank);
     assign write_enable = write_beat || line_valid_i;
-    assign write_addr   = AddrBits'(write_beat ? beat_pid_i : line_pid_i);
-    assign write_data   = write_beat ? beat_data_i : line_beats[bank];
+    // PID values at or above CFG.pids never occur
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PidWidth-1:0] write_pid;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign write_pid  = write_beat ? beat_pid_i : line_pid_i;
+    assign write_addr = write_pid[AddrBits-1:0];
+    assign write_data = write_beat ? beat_data_i : line_beats[bank];
 
     sb_ram_1r1w #(
         .DEPTH(NumPids),
@@ -62,7 +68,7 @@ module sb_line_ram
         .wr_addr_i(write_addr),
         .wr_data_i(write_data),
         .rd_en_i  (rd_valid_i),
-        .rd_addr_i(AddrBits'(rd_pid_i)),
+        .rd_addr_i(rd_pid_i[AddrBits-1:0]),
         .rd_data_o(read_beats[bank])
     );
   end

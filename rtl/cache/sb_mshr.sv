@@ -104,7 +104,7 @@ module sb_mshr
   // PID values at or above CFG.pids never occur
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return PidIndexBits'(pid);
+    return pid[PidIndexBits-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -113,15 +113,15 @@ module sb_mshr
   endfunction
 
   // Lowest set bit at or above a start index, wrapping around
-  function automatic logic [PidIndexBits:0] pick_from(logic [NumPids-1:0] candidates,
-                                                      logic [PidIndexBits-1:0] start);
-    logic [PidIndexBits:0] pick;
+  function automatic logic [PidWidth:0] pick_from(logic [NumPids-1:0] candidates,
+                                                  logic [PidIndexBits-1:0] start);
+    logic [PidWidth:0] pick;
     pick = '0;
     for (int pid = NumPids - 1; pid >= 0; pid--) begin
-      if (candidates[pid]) pick = {1'b1, PidIndexBits'(pid)};
+      if (candidates[pid]) pick = {1'b1, PidWidth'(pid)};
     end
     for (int pid = NumPids - 1; pid >= 0; pid--) begin
-      if (candidates[pid] && PidIndexBits'(pid) >= start) pick = {1'b1, PidIndexBits'(pid)};
+      if (candidates[pid] && 32'(pid) >= 32'(start)) pick = {1'b1, PidWidth'(pid)};
     end
     return pick;
   endfunction
@@ -205,11 +205,11 @@ module sb_mshr
   logic                    fetch_valid_q;
   logic [    PidWidth-1:0] fetch_pid_q;
   logic [PidIndexBits-1:0] fetch_pointer_q;
-  logic [  PidIndexBits:0] fetch_pick;
+  logic [      PidWidth:0] fetch_pick;
   logic                    fetch_load;
 
   assign fetch_pick = pick_from(fetch_pend_q & ~wb_blocked & ~wb_poison, fetch_pointer_q);
-  assign fetch_load = fetch_pick[PidIndexBits] && (!fetch_valid_q || fetch_ready_i);
+  assign fetch_load = fetch_pick[PidWidth] && (!fetch_valid_q || fetch_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,8 +219,8 @@ module sb_mshr
     end else begin
       if (fetch_load) begin
         fetch_valid_q   <= 1'b1;
-        fetch_pid_q     <= PidWidth'(fetch_pick[PidIndexBits-1:0]);
-        fetch_pointer_q <= fetch_pick[PidIndexBits-1:0] + 1'b1;
+        fetch_pid_q     <= fetch_pick[PidWidth-1:0];
+        fetch_pointer_q <= pid_index(fetch_pick[PidWidth-1:0]) + 1'b1;
       end else if (fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
@@ -244,11 +244,11 @@ module sb_mshr
 
   // Poisoned write-back ends a waiting head, one a cycle, when no fill
   // completes in that cycle.
-  logic [PidIndexBits:0] poison_pick;
-  logic                  poison_take;
+  logic [PidWidth:0] poison_pick;
+  logic              poison_take;
 
   assign poison_pick = pick_from(fetch_pend_q & wb_poison, '0);
-  assign poison_take = poison_pick[PidIndexBits] && !fill_done;
+  assign poison_take = poison_pick[PidWidth] && !fill_done;
 
   // Completed heads
   logic                         ready_push;
@@ -260,7 +260,7 @@ module sb_mshr
   logic [$clog2(NumPids+1)-1:0] ready_count;
 
   assign ready_push = fill_done || poison_take;
-  assign ready_push_pid = fill_done ? rbeat_pid_i : PidWidth'(poison_pick[PidIndexBits-1:0]);
+  assign ready_push_pid = fill_done ? rbeat_pid_i : poison_pick[PidWidth-1:0];
 
   sb_fifo #(
       .DEPTH (NumPids),
@@ -283,7 +283,7 @@ module sb_mshr
   logic                    wake_valid_q;
   logic [    PidWidth-1:0] wake_pid_q;
   logic [PidIndexBits-1:0] wake_pointer_q;
-  logic [  PidIndexBits:0] wake_pick;
+  logic [      PidWidth:0] wake_pick;
   logic                    wake_load;
 
   logic [     NumPids-1:0] wake_offered;
@@ -294,7 +294,7 @@ module sb_mshr
   end
 
   assign wake_pick = pick_from(parked_q & wake_pend_q & ~wake_flight_q, wake_pointer_q);
-  assign wake_load = wake_pick[PidIndexBits] && (!wake_valid_q || wake_ready_i);
+  assign wake_load = wake_pick[PidWidth] && (!wake_valid_q || wake_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,8 +304,8 @@ module sb_mshr
     end else begin
       if (wake_load) begin
         wake_valid_q   <= 1'b1;
-        wake_pid_q     <= PidWidth'(wake_pick[PidIndexBits-1:0]);
-        wake_pointer_q <= wake_pick[PidIndexBits-1:0] + 1'b1;
+        wake_pid_q     <= wake_pick[PidWidth-1:0];
+        wake_pointer_q <= pid_index(wake_pick[PidWidth-1:0]) + 1'b1;
       end else if (wake_ready_i) begin
         wake_valid_q <= 1'b0;
       end
@@ -523,13 +523,13 @@ module sb_mshr
 
       // Fetch taken into the issue register
       if (fetch_load) begin
-        fetch_pend_q[fetch_pick[PidIndexBits-1:0]] <= 1'b0;
-        fetched_q[fetch_pick[PidIndexBits-1:0]]    <= 1'b1;
+        fetch_pend_q[pid_index(fetch_pick[PidWidth-1:0])] <= 1'b0;
+        fetched_q[pid_index(fetch_pick[PidWidth-1:0])]    <= 1'b1;
       end
-      if (poison_take) fetch_pend_q[poison_pick[PidIndexBits-1:0]] <= 1'b0;
+      if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0])] <= 1'b0;
 
       // Wake offer taken
-      if (wake_load) wake_pend_q[wake_pick[PidIndexBits-1:0]] <= 1'b0;
+      if (wake_load) wake_pend_q[pid_index(wake_pick[PidWidth-1:0])] <= 1'b0;
       if (wake_valid_q && wake_ready_i) wake_flight_q[pid_index(wake_pid_q)] <= 1'b1;
 
       // Commands from S3
@@ -578,7 +578,7 @@ module sb_mshr
       tail_q[cmd_head_index] <= cmd_pid_i;
     end
     if (fill_done) head_status_q[beat_index] <= fill_failed ? ST_HOST_ERR : ST_OK;
-    if (poison_take) head_status_q[poison_pick[PidIndexBits-1:0]] <= ST_POISONED;
+    if (poison_take) head_status_q[pid_index(poison_pick[PidWidth-1:0])] <= ST_POISONED;
     if (applied_valid) rsp_status_q[pid_index(applied_pid)] <= applied_status;
   end
 

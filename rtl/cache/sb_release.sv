@@ -89,7 +89,7 @@ module sb_release
   // PID values at or above CFG.pids never occur
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return PidIndexBits'(pid);
+    return pid[PidIndexBits-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -61,7 +61,6 @@ module sb_rsp_router
   localparam int unsigned CreditBits = $clog2(Depth + 8);
   localparam int unsigned SpillCountBits = $clog2(NumPids + 1);
   localparam int unsigned PidIndexBits = $clog2(NumPids);
-  localparam int unsigned RequesterIndexBits = $clog2(NumRequesters);
 
   function automatic logic [SlotBits-1:0] next_slot(logic [SlotBits-1:0] slot);
     return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
@@ -70,7 +69,7 @@ module sb_rsp_router
   // PID values at or above CFG.pids never occur
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return PidIndexBits'(pid);
+    return pid[PidIndexBits-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -106,11 +105,11 @@ module sb_rsp_router
   assign rel_here       = decode(rel_valid_i, rel_requester_i);
 
   // Drain in flight
-  logic                          drain_valid_q;
-  logic [RequesterIndexBits-1:0] drain_requester_q;
-  logic [          PidWidth-1:0] drain_pid_q;
+  logic                      drain_valid_q;
+  logic [RequesterWidth-1:0] drain_requester_q;
+  logic [      PidWidth-1:0] drain_pid_q;
 
-  assign drain_arrive = decode(drain_valid_q, RequesterWidth'(drain_requester_q));
+  assign drain_arrive = decode(drain_valid_q, drain_requester_q);
 
   // Credit counters
   logic [CreditBits-1:0] used_q[NumRequesters];
@@ -131,9 +130,9 @@ module sb_rsp_router
   end
 
   // Releases
-  logic [RequesterIndexBits-1:0] rel_index;
+  logic [RequesterWidth-1:0] rel_index;
 
-  assign rel_index    = RequesterIndexBits'(rel_requester_i);
+  assign rel_index    = rel_requester_i;
   assign rel_accept_o = rel_room[rel_index];
   assign rel_take     = rel_here & rel_room;
   assign rel_spill    = rel_here & ~rel_room;
@@ -238,10 +237,10 @@ module sb_rsp_router
   end
 
   // Drain pick, round-robin over requesters with room
-  logic [     NumRequesters-1:0] drain_ready;
-  logic [RequesterIndexBits-1:0] drain_pointer_q;
-  logic [RequesterIndexBits-1:0] drain_pick;
-  logic                          drain_any;
+  logic [ NumRequesters-1:0] drain_ready;
+  logic [RequesterWidth-1:0] drain_pointer_q;
+  logic [RequesterWidth-1:0] drain_pick;
+  logic                      drain_any;
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_drain_ready
     assign drain_ready[r] = !spill_empty[r] && used_q[r] < CreditBits'(Depth - 1);
@@ -252,18 +251,18 @@ module sb_rsp_router
     drain_pick = '0;
     for (int offset = NumRequesters - 1; offset >= 0; offset--) begin
       int unsigned candidate;
-      candidate = 32'(drain_pointer_q) + 32'(offset);
+      candidate = 32'(drain_pointer_q) + offset;
       if (candidate >= NumRequesters) candidate = candidate - NumRequesters;
       if (drain_ready[candidate]) begin
         drain_any  = 1'b1;
-        drain_pick = RequesterIndexBits'(candidate);
+        drain_pick = RequesterWidth'(candidate);
       end
     end
   end
 
   assign spill_rd_valid_o = drain_any;
   assign spill_rd_pid_o   = spill_head_q[drain_pick];
-  assign drain_here       = decode(drain_any, RequesterWidth'(drain_pick));
+  assign drain_here       = decode(drain_any, drain_pick);
   assign drain_take       = drain_here & {NumRequesters{spill_rd_ready_i}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,7 +276,7 @@ module sb_rsp_router
       if (spill_rd_valid_o && spill_rd_ready_i) begin
         drain_requester_q <= drain_pick;
         drain_pid_q <= spill_rd_pid_o;
-        drain_pointer_q   <= (drain_pick == RequesterIndexBits'(NumRequesters - 1))
+        drain_pointer_q   <= (drain_pick == RequesterWidth'(NumRequesters - 1))
             ? '0 : drain_pick + 1'b1;
       end
     end
