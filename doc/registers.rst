@@ -1,0 +1,209 @@
+Registers
+=========
+
+The register block sits on an APB3 slave port with a 12-bit byte address and
+32-bit data. Every register is one aligned 32-bit word. Transfers complete
+with no wait states once the block is out of reset, and ``s_apb_pready`` is
+low while it is in reset, so a transfer started then waits. An access to an
+address that holds no register answers PSLVERR, reads as zero and writes
+nothing. That includes unaligned addresses and the ranges kept for later
+features.
+
+Writes to read-only registers and to read-only fields are ignored without an
+error. Reserved bits read as zero.
+
+Map
+---
+
+=======================  ===================  ======  ===============  ==========================================
+Offset                   Name                 Access  Reset            Contents
+=======================  ===================  ======  ===============  ==========================================
+0x000                    ID                   RO      0x5342_0100      block identifier and version
+0x010                    IRQ_STATUS           W1C     0x0              pending interrupt per error class
+0x014                    IRQ_ENABLE           RW      0x0              interrupt enable per error class
+0x020                    ERR_ENABLE           RW      0xF              error classes that are recorded
+0x024                    ERR_RECORD           mixed   0x0              first error: valid, overflow, kind, cache
+0x028                    ERR_INDEX            RO      0x0              index of the recorded error
+0x040                    WEIGHT0              RW      0x1111_1111      arbiter weights of requesters 0 to 7
+0x044                    WEIGHT1              RW      0x1              arbiter weight of requester 8
+0x048                    PID_RESERVE          RW      0x8              PIDs that prefetches cannot take
+0x100 + 0x10 * c         TABLE_BASE_LO        RW      0x0              table base of cache ``c``, bits 31:6
+0x104 + 0x10 * c         TABLE_BASE_HI        RW      0x0              table base of cache ``c``, bits 63:32
+0x108 + 0x10 * c         TABLE_SIZE           RW      0x0              table size of cache ``c`` in entries
+0x200 to 0x2FC           (maintenance)        \       \                kept for the maintenance command queue
+0x300 to 0x3FC           (ECC)                \       \                kept for the scrubber and ECC settings
+0x400 to 0x5FC           (counters)           \       \                kept for the event counters
+=======================  ===================  ======  ===============  ==========================================
+
+The cache number ``c`` is the cache ID of the AXI port: QPC 0, CQC 1, SRQC 2,
+MPT 3 and MTT 4. So the MPT table size is at 0x138. The word at
+``0x10C + 0x10 * c`` is not mapped.
+
+The five caches share the weights and the PID reserve.
+
+Identifier
+----------
+
+ID (0x000)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+31:16    MAGIC      RO      0x5342   the letters "SB"
+15:8     MAJOR      RO      1        major version
+7:0      MINOR      RO      0        minor version
+=======  =========  ======  =======  ==========================================
+
+Tables
+------
+
+Each cache reads its entries from a table in host memory. The host address
+of line ``n`` is the table base plus ``n`` times the line size (256 bytes for
+QPC, 64 bytes for the others). The base must be 64-byte aligned, so bits 5:0
+of TABLE_BASE_LO are not stored and read as zero. For example, a QPC table at
+0x0000_0012_3400_0040 is set by writing 0x3400_0040 to 0x100 and 0x12 to
+0x104.
+
+TABLE_SIZE counts entries, and for MTT that means 8-byte MTT entries, not
+lines. A request whose index is not below the size is answered ST_RANGE_ERR.
+The sizes reset to zero, so every request is a range error until the driver
+has set up the tables. Tables must be set up before traffic, since changing
+a base or size while requests to that cache are in flight gives no defined
+result.
+
+TABLE_BASE_LO (0x100 + 0x10 * c)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+31:6     BASE_LO    RW      0        table base, bits 31:6
+5:0      \          RO      0        reserved, the base is 64-byte aligned
+=======  =========  ======  =======  ==========================================
+
+TABLE_BASE_HI (0x104 + 0x10 * c)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+31:0     BASE_HI    RW      0        table base, bits 63:32
+=======  =========  ======  =======  ==========================================
+
+TABLE_SIZE (0x108 + 0x10 * c)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+31:0     SIZE       RW      0        entries in the table
+=======  =========  ======  =======  ==========================================
+
+Arbitration
+-----------
+
+Each cache arbitrates over nine requesters: clients 0 to 5, then the
+translation unit (6), the prefetcher (7) and the maintenance engine (8). A
+requester with weight ``W`` can take up to ``W`` grants in a row while it
+keeps asking, after which the next asking requester is served. A weight of
+0 acts as 1, so no requester can be shut out. With every weight at its reset
+value of 1 the arbiter is a plain round-robin.
+
+WEIGHT0 (0x040)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+31:28    W7         RW      1        prefetcher
+27:24    W6         RW      1        translation unit
+23:20    W5         RW      1        client 5
+19:16    W4         RW      1        client 4
+15:12    W3         RW      1        client 3
+11:8     W2         RW      1        client 2
+7:4      W1         RW      1        client 1
+3:0      W0         RW      1        client 0
+=======  =========  ======  =======  ==========================================
+
+WEIGHT1 (0x044)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+3:0      W8         RW      1        maintenance engine
+=======  =========  ======  =======  ==========================================
+
+PID_RESERVE (0x048)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+7:0      RESERVE    RW      8        free PIDs that a prefetch must leave
+=======  =========  ======  =======  ==========================================
+
+Errors and interrupts
+---------------------
+
+Errors fall into four classes, and the same bit stands for a class in
+ERR_ENABLE, IRQ_STATUS and IRQ_ENABLE.
+
+=====  ==============  ==========================================================
+Bit    Class           Error kinds (``err_kind_e``)
+=====  ==============  ==========================================================
+0      FILL            ERR_FILL_SLVERR (0), ERR_FILL_DECERR (1)
+1      WRITE_BACK      ERR_WB_SLVERR (2), ERR_WB_DECERR (3)
+2      ECC_SINGLE      ERR_ECC_SINGLE (4)
+3      ECC_DOUBLE      ERR_ECC_DOUBLE (5)
+=====  ==============  ==========================================================
+
+An error whose class is disabled in ERR_ENABLE is neither recorded nor
+flagged. Any other error sets its class bit in IRQ_STATUS and, if the record
+is empty, fills the record. ``irq_o`` is a level, high while any IRQ_STATUS
+bit is set together with its IRQ_ENABLE bit.
+
+The record keeps the first error after it was last cleared. A later error
+only sets OVERFLOW. When errors from several caches arrive in one cycle and
+the record is empty, the lowest-numbered cache is recorded and OVERFLOW is
+set as well. Writing 1 to VALID empties the record and clears OVERFLOW, and
+an error in the same cycle as that write is recorded. KIND, CACHE and
+ERR_INDEX keep their last values after the clear, so software should read
+them only while VALID is set.
+
+IRQ_STATUS bits are cleared by writing 1 to them. An error in the same cycle
+as the clear leaves its bit set.
+
+ERR_ENABLE (0x020), IRQ_STATUS (0x010), IRQ_ENABLE (0x014)
+
+=======  ===========  ============  =====================================================
+Bits     Field        Reset         Meaning
+=======  ===========  ============  =====================================================
+3        ECC_DOUBLE   see the map   double-bit ECC errors, poisoned lines included
+2        ECC_SINGLE   see the map   corrected single-bit ECC errors
+1        WRITE_BACK   see the map   SLVERR or DECERR on a write-back
+0        FILL         see the map   SLVERR or DECERR on a fill
+=======  ===========  ============  =====================================================
+
+ERR_RECORD (0x024)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+10:8     CACHE      RO      0        cache of the recorded error
+6:4      KIND       RO      0        ``err_kind_e`` of the recorded error
+1        OVERFLOW   RO      0        another error came after the recorded one
+0        VALID      W1C     0        the record holds an error
+=======  =========  ======  =======  ==========================================
+
+ERR_INDEX (0x028)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+23:0     INDEX      RO      0        entry index of the line's first entry, or
+                                     the set number for a tag error
+=======  =========  ======  =======  ==========================================
+
+Later registers
+---------------
+
+The maintenance command queue, the scrubber rate with the ECC settings and
+the event counters will be placed in the ranges kept for them in the map.
+Until their features are built those ranges answer PSLVERR. The counters
+take 0x20 bytes per cache from 0x400 (seven 32-bit counters and a spare
+word), and the maintenance engine adds a fifth interrupt class at bit 4.

@@ -1,0 +1,87 @@
+/* Shadbush-CC register map, byte offsets on the APB port */
+#ifndef SB_REGS_H
+#define SB_REGS_H
+
+/* Cache numbers, also the cache field of every AXI ID */
+#define SB_CACHE_QPC  0u
+#define SB_CACHE_CQC  1u
+#define SB_CACHE_SRQC 2u
+#define SB_CACHE_MPT  3u
+#define SB_CACHE_MTT  4u
+#define SB_NUM_CACHES 5u
+
+/* Requesters of each cache */
+#define SB_REQ_CLIENT(n)   (n)
+#define SB_REQ_XLATE       6u
+#define SB_REQ_PREFETCH    7u
+#define SB_REQ_MAINT       8u
+#define SB_NUM_REQUESTERS  9u
+
+/* Identifier */
+#define SB_ID                   0x000u
+#define SB_ID_MAGIC_SHIFT       16u
+#define SB_ID_MAGIC_MASK        0xffff0000u
+#define SB_ID_MAJOR_SHIFT       8u
+#define SB_ID_MAJOR_MASK        0x0000ff00u
+#define SB_ID_MINOR_SHIFT       0u
+#define SB_ID_MINOR_MASK        0x000000ffu
+#define SB_ID_MAGIC_VALUE       0x5342u
+
+/* Error classes, one bit each in ERR_ENABLE, IRQ_STATUS and IRQ_ENABLE */
+#define SB_CLASS_FILL           (1u << 0)
+#define SB_CLASS_WRITE_BACK     (1u << 1)
+#define SB_CLASS_ECC_SINGLE     (1u << 2)
+#define SB_CLASS_ECC_DOUBLE     (1u << 3)
+#define SB_CLASS_ALL            0x0000000fu
+
+/* Interrupts and error recording */
+#define SB_IRQ_STATUS           0x010u
+#define SB_IRQ_ENABLE           0x014u
+#define SB_ERR_ENABLE           0x020u
+
+/* Error record */
+#define SB_ERR_RECORD                 0x024u
+#define SB_ERR_RECORD_VALID           (1u << 0)
+#define SB_ERR_RECORD_OVERFLOW        (1u << 1)
+#define SB_ERR_RECORD_KIND_SHIFT      4u
+#define SB_ERR_RECORD_KIND_MASK       0x00000070u
+#define SB_ERR_RECORD_CACHE_SHIFT     8u
+#define SB_ERR_RECORD_CACHE_MASK      0x00000700u
+#define SB_ERR_INDEX                  0x028u
+#define SB_ERR_INDEX_MASK             0x00ffffffu
+
+/* Error kinds in ERR_RECORD.KIND */
+#define SB_ERR_FILL_SLVERR      0u
+#define SB_ERR_FILL_DECERR      1u
+#define SB_ERR_WB_SLVERR        2u
+#define SB_ERR_WB_DECERR        3u
+#define SB_ERR_ECC_SINGLE       4u
+#define SB_ERR_ECC_DOUBLE       5u
+
+/* Arbiter weights, four bits per requester, 0 acts as 1 */
+#define SB_WEIGHT0              0x040u
+#define SB_WEIGHT1              0x044u
+#define SB_WEIGHT_BITS          4u
+#define SB_WEIGHT_MASK          0xfu
+#define SB_WEIGHT_REG(r)        ((r) < 8u ? SB_WEIGHT0 : SB_WEIGHT1)
+#define SB_WEIGHT_SHIFT(r)      (((r) & 7u) * SB_WEIGHT_BITS)
+
+/* PID reserve */
+#define SB_PID_RESERVE          0x048u
+#define SB_PID_RESERVE_MASK     0x000000ffu
+
+/* Tables, one block of four words per cache */
+#define SB_TABLE_FIRST          0x100u
+#define SB_TABLE_STRIDE         0x010u
+#define SB_TABLE_BASE_LO(c)     (SB_TABLE_FIRST + (c) * SB_TABLE_STRIDE + 0x0u)
+#define SB_TABLE_BASE_HI(c)     (SB_TABLE_FIRST + (c) * SB_TABLE_STRIDE + 0x4u)
+#define SB_TABLE_SIZE(c)        (SB_TABLE_FIRST + (c) * SB_TABLE_STRIDE + 0x8u)
+#define SB_TABLE_BASE_LO_MASK   0xffffffc0u
+#define SB_TABLE_BASE_ALIGN     64u
+
+/* Ranges kept for later registers, which answer PSLVERR until built */
+#define SB_MAINT_FIRST          0x200u
+#define SB_ECC_FIRST            0x300u
+#define SB_COUNTERS_FIRST       0x400u
+
+#endif
