@@ -15,8 +15,8 @@ TABLE = Path(__file__).resolve().parent / "mutants.csv"
 SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv"]
 
 TABLE_NOTE = (
-    "# These are deliberate test bugs. Each row is planted in a copy of the tree "
-    "under build/mutants/<id>/ by dv/mutants/run.py and never in the design itself."
+    "# These are deliberate test bugs. Rows are added by dv/mutants/draw.py, and each row is planted "
+    "only in a copy of the tree under build/mutants/<id>/ by dv/mutants/run.py, never in the design."
 )
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
@@ -37,7 +37,9 @@ DECLARATION = re.compile(
     r"task|endtask|generate|endgenerate|always_ff|always_comb|always_latch|always|initial|final|"
     r"automatic)\b|[()#.`}]|[A-Za-z_]\w*_[et]\s)"
 )
-CHECKS = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence|\$error|\$fatal)\b")
+CHECKS = re.compile(
+    r"\b(assert|assume|cover|property|endproperty|sequence|endsequence)\b|\$(error|fatal|warning|info|display)\b|\""
+)
 CONDITION = re.compile(r"\b(if|case|unique|priority)\b|\?")
 CONTROL_NAME = re.compile(
     r"(^|_)(valid|ready|state|busy|pend|pending|full|empty|grant|credit|count|ptr|pointer|head|"
@@ -257,16 +259,19 @@ def unit_of(path):
     return UNIT_OF_MODULE.get(module, module.removeprefix("sb_"))
 
 
+def cocotb_modules(folder):
+    if not (folder / "Makefile").is_file():
+        return []
+    return sorted(p.stem for p in folder.glob("test_*.py") if "import cocotb" in p.read_text())
+
+
 def suite_for(unit):
     """The suite and test module that should catch a fault in a unit."""
-    unit_dir = ROOT / "dv" / "unit" / unit
-    if unit_dir.is_dir() and (unit_dir / "Makefile").is_file():
-        modules = sorted(p.stem for p in unit_dir.glob("test_*.py"))
-        if modules:
-            preferred = [m for m in modules if unit in m]
-            return f"dv/unit/{unit}:{(preferred or modules)[0]}"
-    top_dir = ROOT / "dv" / "tests"
-    modules = sorted(p.stem for p in top_dir.glob("test_*.py"))
+    modules = cocotb_modules(ROOT / "dv" / "unit" / unit)
+    if modules:
+        preferred = [m for m in modules if unit in m]
+        return f"dv/unit/{unit}:{(preferred or modules)[0]}"
+    modules = cocotb_modules(ROOT / "dv" / "tests")
     if not modules:
         return None
     preferred = [m for m in modules if "top" in m]
