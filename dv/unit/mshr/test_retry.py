@@ -1,0 +1,130 @@
+"""Unit tests of the retry queue against a plain list of waiting requests."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from test_mshr import CONFIGS, pack_ctl, unpack_ctl, value
+
+DEPTH = 16
+
+
+class RetryEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cfg = CONFIGS[int(os.environ.get("MSHR_CFG_SEL", "0"))]
+        self.line_bytes = self.cfg["line_bytes"]
+        self.queue = []
+        self.in_flight = None
+        self.resolve_at = None
+        self.replays = 0
+        self.pushes = 0
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        for name in ("push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
+                     "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "pid_avail_i",
+                     "wb_free_i"):
+            getattr(dut, name).value = 0
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    async def step(self, push_p, ready_p, keep_p, lines):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        push = None
+        if len(self.queue) < DEPTH and self.rng.random() < push_p:
+            line = self.rng.choice(lines)
+            push = dict(
+                ctl=pack_ctl(op=self.rng.randrange(5), requester=self.rng.randrange(9),
+                             tag=self.rng.getrandbits(8), index=line << self.cfg["offset_bits"],
+                             pid=self.rng.getrandbits(7)),
+                data=self.rng.getrandbits(self.line_bytes * 8),
+                mask=self.rng.getrandbits(self.line_bytes),
+                line=line)
+        dut.push_valid_i.value = int(push is not None)
+        if push is not None:
+            dut.push_ctl_i.value = push["ctl"]
+            dut.push_data_i.value = push["data"]
+            dut.push_mask_i.value = push["mask"]
+        lookup = self.rng.choice(lines)
+        dut.lookup_line_i.value = lookup
+        dut.pid_avail_i.value = int(self.rng.random() < 0.8)
+        dut.wb_free_i.value = int(self.rng.random() < 0.9)
+        dut.replay_ready_i.value = int(self.rng.random() < ready_p)
+        resolve = self.resolve_at == self.cycle
+        keep = resolve and self.rng.random() < keep_p
+        dut.resolve_valid_i.value = int(resolve)
+        dut.resolve_keep_i.value = int(keep)
+
+        await ReadOnly()
+        expected_hit = any(entry["line"] == lookup for entry in self.queue)
+        assert value(dut.lookup_hit_o) == int(expected_hit), f"lookup of line {lookup:#x}"
+        assert value(dut.free_o) == DEPTH - len(self.queue), "free slot count"
+        offered = value(dut.replay_valid_o)
+        if offered:
+            assert self.queue and self.in_flight is None, "replay offered with nothing to replay"
+            assert value(dut.pid_avail_i) and value(dut.wb_free_i), "replay offered without resources"
+            head = self.queue[0]
+            ctl = unpack_ctl(value(dut.replay_ctl_o))
+            want = unpack_ctl(head["ctl"])
+            want["replay"] = 1
+            assert ctl == want, "replayed control word differs from the head"
+            assert value(dut.replay_data_o) == head["data"], "replayed data differs from the head"
+            assert value(dut.replay_mask_o) == head["mask"], "replayed mask differs from the head"
+            if value(dut.replay_ready_i):
+                self.in_flight = head
+                self.resolve_at = self.cycle + 3
+                self.replays += 1
+        if resolve:
+            self.in_flight = None
+            if not keep:
+                self.queue.pop(0)
+        if push is not None:
+            self.queue.append(push)
+            self.pushes += 1
+        await RisingEdge(dut.clk_i)
+        self.cycle += 1
+
+
+@cocotb.test()
+async def test_retry_order(dut):
+    """Head-only replay in order, one at a time, with lookups and sent-back replays."""
+    env = RetryEnv(dut, seed=11)
+    await env.start()
+    lines = [0x10 + 7 * n for n in range(6)]
+    for phase in range(4):
+        for _ in range(500):
+            await env.step(push_p=0.5 if phase % 2 == 0 else 0.1, ready_p=0.6, keep_p=0.3, lines=lines)
+    for _ in range(2000):
+        if not env.queue and env.in_flight is None:
+            break
+        await env.step(push_p=0.0, ready_p=1.0, keep_p=0.0, lines=lines)
+    assert not env.queue, "queue did not drain"
+    assert env.pushes > 200 and env.replays > 200
+    dut._log.info("pushes %d, replays %d", env.pushes, env.replays)
+
+
+@cocotb.test()
+async def test_retry_full(dut):
+    """The queue fills to its depth and drains in order."""
+    env = RetryEnv(dut, seed=12)
+    await env.start()
+    lines = [0x40, 0x41]
+    while len(env.queue) < DEPTH:
+        await env.step(push_p=1.0, ready_p=0.0, keep_p=0.0, lines=lines)
+    # Every step checks free_o against the reference, here at zero
+    for _ in range(5):
+        await env.step(push_p=0.0, ready_p=0.0, keep_p=0.0, lines=lines)
+    for _ in range(300):
+        await env.step(push_p=0.0, ready_p=1.0, keep_p=0.2, lines=lines)
+    assert not env.queue
