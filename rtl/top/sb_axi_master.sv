@@ -401,7 +401,23 @@ module sb_axi_master
   logic [LenBits-1:0] write_beat_q;
   logic               ar_first_piece;
 
+  logic               r_beat;
+  logic               b_beat;
+  logic               ar_piece;
+  logic               aw_piece;
+  logic [        1:0] r_pieces_next;
+  logic [        1:0] ar_pieces_now;
+
   assign ar_first_piece = !chan_second_q[ChannelRead];
+  assign r_beat = m_axi_rvalid && m_axi_rready;
+  assign b_beat = m_axi_bvalid && m_axi_bready;
+  assign ar_piece = m_axi_arvalid && m_axi_arready;
+  assign aw_piece = m_axi_awvalid && m_axi_awready;
+
+  // A piece that ends in this cycle frees its place before a new one of the same ID
+  assign r_pieces_next = read_pieces_q[m_axi_rid] - 2'(m_axi_rlast);
+  assign ar_pieces_now = (r_beat && m_axi_rid == m_axi_arid) ? r_pieces_next
+                                                              : read_pieces_q[m_axi_arid];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,31 +430,26 @@ module sb_axi_master
       write_len_tail_q <= '0;
       write_beat_q     <= '0;
     end else begin
-      automatic logic [1:0] pieces = read_pieces_q[m_axi_arid];
-      automatic logic [1:0] r_pieces = read_pieces_q[m_axi_rid];
-      if (m_axi_rvalid && m_axi_rready) begin
+      if (r_beat) begin
         if (m_axi_rlast) begin
-          r_pieces = r_pieces - 1'b1;
-          read_pieces_q[m_axi_rid] <= r_pieces;
+          read_pieces_q[m_axi_rid] <= r_pieces_next;
           read_beat_q[m_axi_rid]   <= '0;
           read_len_q[m_axi_rid][0] <= read_len_q[m_axi_rid][1];
         end else begin
           read_beat_q[m_axi_rid] <= read_beat_q[m_axi_rid] + 1'b1;
         end
       end
-      if (m_axi_arvalid && m_axi_arready) begin
-        if (m_axi_rvalid && m_axi_rready && m_axi_rid == m_axi_arid) pieces = r_pieces;
-        read_pieces_q[m_axi_arid] <= pieces + 1'b1;
-        read_len_q[m_axi_arid][(pieces=='0)?0 : 1] <= m_axi_arlen;
+      if (ar_piece) begin
+        read_pieces_q[m_axi_arid] <= ar_pieces_now + 1'b1;
+        read_len_q[m_axi_arid][(ar_pieces_now=='0)?0 : 1] <= m_axi_arlen;
       end
-      if (m_axi_awvalid && m_axi_awready) begin
+      if (aw_piece) begin
         write_pieces_q[m_axi_awid] <= write_pieces_q[m_axi_awid] + 1'b1
-            - 2'(m_axi_bvalid && m_axi_bready && m_axi_bid == m_axi_awid);
+            - 2'(b_beat && m_axi_bid == m_axi_awid);
         write_len_q[write_len_tail_q] <= m_axi_awlen;
         write_len_tail_q <= write_len_tail_q + 1'b1;
       end
-      if (m_axi_bvalid && m_axi_bready && !(m_axi_awvalid && m_axi_awready && m_axi_bid == m_axi_awid))
-      begin
+      if (b_beat && !(aw_piece && m_axi_bid == m_axi_awid)) begin
         write_pieces_q[m_axi_bid] <= write_pieces_q[m_axi_bid] - 1'b1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
@@ -510,7 +521,8 @@ module sb_axi_master
       |-> m_axi_wlast == (write_beat_q == write_len_q[write_len_head_q]));
   a_engine_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_wvalid |-> w_last_i[write_order_head.cache] == (w_beat_q == write_order_head.last_beat));
+      m_axi_wvalid
+      |-> w_last_i[write_order_head.cache] == (w_beat_q == write_order_head.last_beat));
 
   // Engine side
   for (genvar c = 0; c < NumCaches; c++) begin : g_engine_checks
