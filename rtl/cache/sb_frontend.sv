@@ -91,6 +91,26 @@ module sb_frontend
   assign retry_room = 32'(retry_free_i) > 32'(push_count);
   assign dwq_room   = 32'(dwq_free_i) > 32'(write_count);
 
+  // Per-requester flags padded to a power of two for lookups by index
+  localparam int unsigned RequesterSlots = 1 << RequesterWidth;
+  localparam int unsigned ClientSlots = 1 << ClientIndexBits;
+
+  logic [RequesterSlots-1:0] credit_padded;
+  logic [RequesterSlots-1:0] skip_padded;
+  logic [RequesterSlots-1:0] owner_req_padded;
+  logic [   ClientSlots-1:0] owner_unlock_padded;
+
+  always_comb begin
+    credit_padded                       = '0;
+    skip_padded                         = '0;
+    owner_req_padded                    = '0;
+    owner_unlock_padded                 = '0;
+    credit_padded[NumRequesters-1:0]    = credit_ok_i;
+    skip_padded[NumRequesters-1:0]      = skip_grant_i;
+    owner_req_padded[NumRequesters-1:0] = lock_owner_req_i;
+    owner_unlock_padded[NumClients-1:0] = lock_owner_unlock_i;
+  end
+
   // Eligibility
   logic [ NumRequesters-1:0] req_ok;
   logic [    NumClients-1:0] unlock_ok;
@@ -112,7 +132,7 @@ module sb_frontend
 
   // A request pushed to the retry queue gave its credit back at S3
   assign replay_requester = replay_ctl_i.requester;
-  assign replay_credit = credit_ok_i[replay_requester] && !skip_grant_i[replay_requester];
+  assign replay_credit = credit_padded[replay_requester] && !skip_padded[replay_requester];
   assign replay_ok = replay_valid_i && replay_credit && (!is_write(replay_ctl_i.op) || dwq_room);
 
   // A woken head still owns its line in the outstanding manager, so it resolves
@@ -183,8 +203,8 @@ module sb_frontend
 
   assign selected_req = req_t'(selected_bits);
   assign selected_requester = take_unlock ? RequesterWidth'(unlock_index) : arb_index;
-  assign selected_owner = take_unlock ? lock_owner_unlock_i[unlock_index]
-                                      : lock_owner_req_i[arb_index];
+  assign selected_owner = take_unlock ? owner_unlock_padded[unlock_index]
+                                      : owner_req_padded[arb_index];
 
   // Parse
   ctl_t                 parsed_ctl;
@@ -262,7 +282,7 @@ module sb_frontend
       && (!replay_ready_o || replay_valid_i) && (!wake_ready_o || wake_valid_i));
   a_credit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o && !take_wake |-> credit_ok_i[grant_requester_o]);
+      grant_valid_o && !take_wake |-> credit_padded[grant_requester_o]);
   a_retry_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_grant && !selected_owner |-> 32'(retry_free_i) >= 32'(push_count) + 1);

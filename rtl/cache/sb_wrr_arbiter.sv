@@ -33,8 +33,21 @@ module sb_wrr_arbiter #(
   logic                   any_req;
 
   // Turn holder's budget
-  assign turn_weight = (weight_i[turn_q] == '0) ? WEIGHT_BITS'(1) : weight_i[turn_q];
-  assign keep_turn   = req_i[turn_q] && (used_q < turn_weight);
+  // Inputs padded to a power of two, so the turn never indexes past the end
+  localparam int unsigned Slots = 1 << IndexBits;
+
+  logic [Slots-1:0]                  req_padded;
+  logic [Slots-1:0][WEIGHT_BITS-1:0] weight_padded;
+
+  always_comb begin
+    req_padded                    = '0;
+    weight_padded                 = '0;
+    req_padded[NUM_INPUTS-1:0]    = req_i;
+    weight_padded[NUM_INPUTS-1:0] = weight_i;
+  end
+
+  assign turn_weight = (weight_padded[turn_q] == '0) ? WEIGHT_BITS'(1) : weight_padded[turn_q];
+  assign keep_turn   = req_padded[turn_q] && (used_q < turn_weight);
 
   // Next requester above the turn, else the lowest one
   always_comb begin
@@ -96,7 +109,7 @@ module sb_wrr_arbiter #(
   a_turn_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) turn_q < IndexBits'(NUM_INPUTS));
   a_budget_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= turn_weight || !req_i[turn_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= turn_weight || !req_padded[turn_q]);
 `endif
 
 endmodule

@@ -116,7 +116,7 @@ module sb_axi_master
 
   // Pieces of a line. A piece ends at the line's last beat or at the page end.
   function automatic burst_t make_burst(logic [AxiIdWidth-1:0] id, logic [AxiAddrWidth-1:0] addr,
-                                        int unsigned beats);
+                                        logic [LenBits-1:0] beats);
     logic [LenBits-1:0] page_beat;
     logic [LenBits-1:0] beats_to_page;
     burst_t burst;
@@ -125,9 +125,9 @@ module sb_axi_master
     burst.id = id;
     burst.addr = addr;
     burst.next_page = addr[AxiAddrWidth-1:PageShift] + 1'b1;
-    burst.split = LenBits'(beats) > beats_to_page;
-    burst.first_len = burst.split ? beats_to_page - 1'b1 : LenBits'(beats - 1);
-    burst.last_beat = LenBits'(beats - 1);
+    burst.split = beats > beats_to_page;
+    burst.first_len = burst.split ? beats_to_page - 1'b1 : beats - 1'b1;
+    burst.last_beat = beats - 1'b1;
     return burst;
   endfunction
 
@@ -191,13 +191,25 @@ module sb_axi_master
     assign chan_ready[ch] = grant;
     assign push = grant_valid;
 
-    assign pushed = make_burst(
-        {
-          grant_index, chan_low_id[ch][grant_index]
-        },
-        chan_addr[ch][grant_index],
-        LineBeats[grant_index]
-    );
+    // Selected request, one-hot so that no index reads past the five caches
+    logic [AxiAddrWidth-1:0] selected_addr;
+    logic [    PidWidth-1:0] selected_low_id;
+    logic [     LenBits-1:0] selected_beats;
+
+    always_comb begin
+      selected_addr   = '0;
+      selected_low_id = '0;
+      selected_beats  = '0;
+      for (int c = 0; c < NumCaches; c++) begin
+        if (grant[c]) begin
+          selected_addr |= chan_addr[ch][c];
+          selected_low_id |= chan_low_id[ch][c];
+          selected_beats |= LenBits'(LineBeats[c]);
+        end
+      end
+    end
+
+    assign pushed = make_burst({grant_index, selected_low_id}, selected_addr, selected_beats);
 
     sb_fifo #(
         .DEPTH (IssueDepth),
@@ -288,10 +300,15 @@ module sb_axi_master
   always_comb begin
     w_ready_o    = '0;
     m_axi_wvalid = 1'b0;
-    m_axi_wdata  = w_data_i[write_order_head.cache];
-    if (!write_order_empty) begin
-      m_axi_wvalid = w_valid_i[write_order_head.cache];
-      w_ready_o[write_order_head.cache] = m_axi_wready;
+    m_axi_wdata  = '0;
+    for (int c = 0; c < NumCaches; c++) begin
+      if (write_order_head.cache == CacheIndexBits'(c)) begin
+        m_axi_wdata = w_data_i[c];
+        if (!write_order_empty) begin
+          m_axi_wvalid = w_valid_i[c];
+          w_ready_o[c] = m_axi_wready;
+        end
+      end
     end
   end
 
@@ -327,8 +344,11 @@ module sb_axi_master
   // error, and the second one reports for the line.
   localparam int unsigned MaxSlots = 1 << PidWidth;
 
-  logic [     NumCaches-1:0][MaxSlots-1:0] split_wait_q;
-  logic [     NumCaches-1:0][MaxSlots-1:0] split_err_q;
+  // One row per value of the ID's cache field, so a B with a bad ID reads zero
+  localparam int unsigned CacheSlots = 1 << CacheIndexBits;
+
+  logic [    CacheSlots-1:0][MaxSlots-1:0] split_wait_q;
+  logic [    CacheSlots-1:0][MaxSlots-1:0] split_err_q;
   logic [CacheIndexBits-1:0]               b_cache;
   logic [CacheIndexBits-1:0]               aw_cache;
   logic [      PidWidth-1:0]               aw_slot;
@@ -349,9 +369,9 @@ module sb_axi_master
     if (b_accept && !b_absorb) b_valid_o[b_cache] = 1'b1;
   end
 
-  for (genvar c = 0; c < NumCaches; c++) begin : g_split_b
-    if (LineBeats[c] > 1) begin : g_tracked
-      localparam int unsigned Slots = CacheCfg[c].wb_slots;
+  for (genvar c = 0; c < CacheSlots; c++) begin : g_split_b
+    if (c < NumCaches && LineBeats[c%NumCaches] > 1) begin : g_tracked
+      localparam int unsigned Slots = CacheCfg[c%NumCaches].wb_slots;
 
       for (genvar s = 0; s < MaxSlots; s++) begin : g_slot
         if (s < Slots) begin : g_used
@@ -380,7 +400,7 @@ module sb_axi_master
         end
       end
     end else begin : g_whole
-      // 64-byte lines never cross a page
+      // 64-byte lines never cross a page, and the other rows are not caches
       assign split_wait_q[c] = '0;
       assign split_err_q[c]  = '0;
     end

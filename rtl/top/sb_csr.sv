@@ -149,10 +149,12 @@ module sb_csr
   end
 
   // Error events
-  logic [     NumCaches-1:0] event_valid;
-  logic [    NumClasses-1:0] event_classes;
-  logic [CacheIndexBits-1:0] first_cache;
-  logic                      several_events;
+  logic      [     NumCaches-1:0] event_valid;
+  logic      [    NumClasses-1:0] event_classes;
+  err_kind_e                      first_kind;
+  logic      [    IndexWidth-1:0] first_index;
+  logic      [CacheIndexBits-1:0] first_cache;
+  logic                           several_events;
 
   always_comb begin
     event_classes = '0;
@@ -164,8 +166,14 @@ module sb_csr
 
   always_comb begin
     first_cache = '0;
+    first_kind  = ERR_FILL_SLVERR;
+    first_index = '0;
     for (int c = NumCaches - 1; c >= 0; c--) begin
-      if (event_valid[c]) first_cache = CacheIndexBits'(c);
+      if (event_valid[c]) begin
+        first_cache = CacheIndexBits'(c);
+        first_kind  = err_kind_i[c];
+        first_index = err_index_i[c];
+      end
     end
   end
 
@@ -202,8 +210,8 @@ module sb_csr
           record_valid_q    <= 1'b1;
           record_overflow_q <= several_events;
           record_cache_q    <= first_cache;
-          record_kind_q     <= err_kind_i[first_cache];
-          record_index_q    <= err_index_i[first_cache];
+          record_kind_q     <= first_kind;
+          record_index_q    <= first_index;
         end
       end
     end
@@ -226,6 +234,20 @@ module sb_csr
   assign irq_o = |(irq_status_q & irq_enable_q);
 
   // Read data
+  logic [AxiAddrWidth-1:0] selected_base;
+  logic [            31:0] selected_size;
+
+  always_comb begin
+    selected_base = '0;
+    selected_size = '0;
+    for (int c = 0; c < NumCaches; c++) begin
+      if (table_cache == CacheIndexBits'(c)) begin
+        selected_base = table_base_q[c];
+        selected_size = table_size_q[c];
+      end
+    end
+  end
+
   always_comb begin
     prdata_o = '0;
     if (read) begin
@@ -251,9 +273,9 @@ module sb_csr
         default: begin
           if (table_hit) begin
             case (table_offset)
-              4'(TableBaseLo): prdata_o = table_base_q[table_cache][31:0];
-              4'(TableBaseHi): prdata_o = table_base_q[table_cache][63:32];
-              4'(TableSize): prdata_o = table_size_q[table_cache];
+              4'(TableBaseLo): prdata_o = selected_base[31:0];
+              4'(TableBaseHi): prdata_o = selected_base[63:32];
+              4'(TableSize): prdata_o = selected_size;
               default: ;
             endcase
           end
