@@ -3,7 +3,7 @@ module sb_reset_sync #(
     parameter int unsigned STAGES = 2
 ) (
     input  logic clk_i,
-    // The check below samples the raw reset, which is harmless in simulation
+    // Assertions are disabled by the raw reset, and the output is gated by it
     // verilator lint_off SYNCASYNCNET
     input  logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -20,12 +20,14 @@ module sb_reset_sync #(
     end
   end
 
-  assign rst_no = sync_q[STAGES-1];
+  // The raw reset also gates the output, so the output is low from the first
+  // instant of reset even in a simulation that starts with reset already low
+  assign rst_no = sync_q[STAGES-1] && rst_ni;
 
   // Release timing
 `ifndef SYNTHESIS
   a_release_after_stages :
-  assert property (@(posedge clk_i) rst_no |-> $past(rst_ni, STAGES));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_no |-> $past(rst_ni, STAGES));
 `endif
 
 endmodule
