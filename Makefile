@@ -114,4 +114,7 @@ mutants:
 	fi
 
 clean:
+	@for suite in $(TOP_SUITE) $(UNIT_SUITES); do \
+	  if grep -q '^clean:' $$suite/Makefile 2> /dev/null; then $(MAKE) --no-print-directory -C $$suite clean || exit 1; fi; \
+	done
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(MUTANT_DIR) $(SB_BUILD)/sim
