@@ -4,8 +4,9 @@
 // early status, lock owner, retry-queue match, CAM match, tag hit,
 // write-back buffer match, then miss. A woken wait-queue head matches its
 // own CAM entry and goes on as a miss with the PID it already holds. A
-// prefetch never answers and never waits, so every outcome that would answer
-// it or hold it somewhere drops it instead.
+// prefetch from the prefetcher never answers and never waits, so every outcome
+// that would answer it or hold it somewhere drops it instead. A client that
+// sends a prefetch gets its early status like any other refused opcode.
 module sb_s3_resolve
   import sb_pkg::*;
 #(
@@ -51,16 +52,20 @@ module sb_s3_resolve
   logic is_read;
   logic is_write;
   logic is_prefetch;
+  logic from_prefetcher;
+  logic silent;
   logic supported;
   logic own_entry;
 
-  assign is_read        = (ctl_i.op == OP_READ);
-  assign is_write       = (ctl_i.op == OP_WRITE);
-  assign is_prefetch    = (ctl_i.op == OP_PREFETCH);
-  assign supported      = is_read || is_write || is_prefetch;
-  assign own_entry      = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
+  assign is_read         = (ctl_i.op == OP_READ);
+  assign is_write        = (ctl_i.op == OP_WRITE);
+  assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
+  assign from_prefetcher = (ctl_i.requester == RequesterWidth'(ReqPrefetch));
+  assign silent          = is_prefetch && from_prefetcher;
+  assign supported       = is_read || is_write || is_prefetch;
+  assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
 
-  assign early_status_o = ctl_i.early_valid ? ctl_i.early_status : ST_UNSUPPORTED;
+  assign early_status_o  = ctl_i.early_valid ? ctl_i.early_status : ST_UNSUPPORTED;
 
   // Lock owner, held low until the lock table exists
   logic lock_owner;
@@ -99,8 +104,8 @@ module sb_s3_resolve
     if (!valid_i) begin
       drop_o = 1'b0;
     end else if (ctl_i.early_valid || !supported) begin
-      early_o = !is_prefetch;
-      drop_o  = is_prefetch;
+      early_o = !silent;
+      drop_o  = silent;
     end else if (lock_owner) begin
       hit_o = 1'b1;
     end else if (retry_hit_i && !ctl_i.replay && !ctl_i.wake) begin
