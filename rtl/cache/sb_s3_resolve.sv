@@ -14,6 +14,11 @@ module sb_s3_resolve
     localparam int unsigned Ways    = CFG.ways,
     localparam int unsigned WayBits = $clog2(CFG.ways)
 ) (
+    // Only the assertions use the clock and reset
+    input  logic                       clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic                       rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  logic                       valid_i,
     // Only the opcode, flags and PID are needed here
     // verilator lint_off UNUSEDSIGNAL
@@ -156,23 +161,27 @@ module sb_s3_resolve
     end
   end
 
-  // Inputs are unknown before the first reset edge, so only a known valid counts
-  logic checked;
-
-  assign checked = (valid_i === 1'b1);
-
   a_one_outcome :
-  assert final (!checked || $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(
       {early_o, hit_o, wb_read_o, poisoned_o, retry_o, merge_o, miss_o, park_o, drop_o}
   ));
+  a_no_outcome_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
+      early_o || hit_o || wb_read_o || poisoned_o || retry_o || merge_o || miss_o || park_o || drop_o
+  ));
   a_one_way_matches :
-  assert final (!checked || $onehot0(live_match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(live_match));
   a_pending_has_entry :
-  assert final (!checked || ctl_i.wake || ctl_i.early_valid || pending_match == '0 || cam_hit_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !ctl_i.wake && !ctl_i.early_valid && pending_match != '0 |-> cam_hit_i);
   a_wake_owns_entry :
-  assert final (!checked || !ctl_i.wake || own_entry);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && ctl_i.wake |-> own_entry);
   a_wake_not_cached :
-  assert final (!checked || !ctl_i.wake || live_match == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && ctl_i.wake |-> live_match == '0);
+  a_prefetch_from_prefetcher :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && is_prefetch && !ctl_i.early_valid |-> from_prefetcher);
 `endif
 
 endmodule

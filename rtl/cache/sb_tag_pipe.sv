@@ -350,6 +350,8 @@ module sb_tag_pipe
   sb_s3_resolve #(
       .CFG(CFG)
   ) u_resolve (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
       .valid_i            (s3_valid_q),
       .ctl_i              (s3_ctl_q),
       .way_match_i        (s3_match),
