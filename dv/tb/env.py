@@ -83,6 +83,8 @@ class CachePort:
         self.words = [0] * NUM_CLIENTS
         self.valid_bits = 0
         self.refused = [0] * NUM_CLIENTS
+        self.refused_cycles = 0
+        self.idle_cycles = 0
         self.grants = 0
         self.h_valid.value = 0
         self.h_req.value = 0
@@ -100,10 +102,13 @@ class CachePort:
         ready = unsigned(self.h_ready.value)
         granted = self.valid_bits & ready
         refused = self.valid_bits & ~ready
-        for client in range(NUM_CLIENTS):
-            if (refused >> client) & 1:
-                self.refused[client] += 1
+        if refused:
+            self.refused_cycles += 1
+            for client in range(NUM_CLIENTS):
+                if (refused >> client) & 1:
+                    self.refused[client] += 1
         if not granted:
+            self.idle_cycles += 1
             return False
         for client in range(NUM_CLIENTS):
             if (granted >> client) & 1:
@@ -306,8 +311,9 @@ class Env:
     """Clock, reset, clients, host memory, registers, model and checkers."""
 
     def __init__(self, dut, seed=1, read_latency=(100, 600), write_latency=(100, 600),
-                 interleave=True, strict_chains=False, watchdog=2000, name="test"):
+                 interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True):
         self.dut = dut
+        self.stop_on_error = stop_on_error
         self.name = name
         self.rng = random.Random(seed)
         self.edge = 0
@@ -532,7 +538,8 @@ class Env:
     def fail(self, text):
         self.errors.append(text)
         self.dut._log.error(text)
-        raise AssertionError(text)
+        if self.stop_on_error or text.startswith("watchdog"):
+            raise AssertionError(text)
 
     # client requests
     def submit(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, lane="req"):
@@ -580,52 +587,72 @@ class Env:
         await self.cycles(4)
 
     # end of test
-    async def final_check(self, evict=True, limit=60000):
-        """Read back every touched entry, evict every touched set and compare host memory."""
+    async def final_check(self, evict=True, limit=60000, rounds=4):
+        """Read back every touched entry, then evict until host memory holds what the model holds."""
         await self.drain(limit)
-        reads = []
         for name in CONFIGS:
             model = self.model[name]
             for number, index in enumerate(sorted(model.touched)):
                 if index < model.table_size:
-                    reads.append(self.read(name, number % NUM_CLIENTS, index))
+                    self.read(name, number % NUM_CLIENTS, index)
         await self.drain(limit)
+
+        # Four misses to a set replace all four ways only while all four are pending
+        # together, and misses that wait for a PID or a write-back slot may not be,
+        # so sets whose lines still differ from the host are evicted again with new lines.
         if evict:
-            for name in CONFIGS:
-                self._evict_touched_sets(name)
-            await self.drain(limit)
-        for name in CONFIGS:
-            model = self.model[name]
-            lines = {model.cfg.line_of(index) for index in model.touched if index < model.table_size}
-            for line in sorted(lines):
-                expected = model.expected_host(line)
-                if expected is None or not evict:
-                    continue
-                held = bytes(self.core.memory.read(model.line_address(line), model.cfg.line_bytes))
-                if held != expected:
-                    self.fail(f"{name} line {line:#x}: host memory holds {held.hex()[:32]}..., "
-                              f"the model expects {expected.hex()[:32]}... after every set was evicted")
+            for round_number in range(rounds):
+                stale = self._stale_lines()
+                if not any(stale.values()):
+                    break
+                for name, lines in stale.items():
+                    self._evict_sets(name, lines, round_number)
+                await self.drain(limit)
+            for name, lines in self._stale_lines().items():
+                model = self.model[name]
+                for line in lines:
+                    held = bytes(self.core.memory.read(model.line_address(line), model.cfg.line_bytes))
+                    state = model.lines[line]
+                    versions = [number for number, value in enumerate(state.versions) if value == held]
+                    written = sum(1 for w in self.writeback_log if w.cache == name and w.line == line)
+                    self.fail(f"{name} line {line:#x}: after {rounds} rounds of evicting its set the host holds "
+                              f"version {versions or 'none'} of the {len(state.versions) - 1} writes the "
+                              f"model applied, not the last; the line was written back {written} times")
         problems = self.model.check_idle()
         for problem in problems:
             self.fail(problem)
+        coverage.export("coverage.yml")
         if self.errors:
             raise AssertionError(self.errors[0])
 
-    def _evict_touched_sets(self, name):
+    def _stale_lines(self):
+        stale = {}
+        for name in CONFIGS:
+            model = self.model[name]
+            stale[name] = []
+            for line in sorted({model.cfg.line_of(index) for index in model.touched if index < model.table_size}):
+                expected = model.expected_host(line)
+                if expected is None:
+                    continue
+                if bytes(self.core.memory.read(model.line_address(line), model.cfg.line_bytes)) != expected:
+                    stale[name].append(line)
+        return stale
+
+    def _evict_sets(self, name, lines, round_number):
         model = self.model[name]
         cfg = model.cfg
         touched_lines = {cfg.line_of(index) for index in model.touched}
-        sets = sorted({cfg.set_of_line(line) for line in touched_lines})
+        sets = sorted({cfg.set_of_line(line) for line in lines})
         max_tag = (model.table_size >> cfg.offset_bits) // cfg.sets
         spare = [tag for tag in range(max_tag - 1, -1, -1)
-                 if all(cfg.line_from(s, tag) not in touched_lines for s in sets)][:cfg.ways]
+                 if all(cfg.line_from(s, tag) not in touched_lines for s in sets)]
+        spare = spare[round_number * cfg.ways:(round_number + 1) * cfg.ways]
         if len(spare) < cfg.ways:
             self.fail(f"{name}: table size {model.table_size} leaves no spare lines to evict with")
         for number, set_index in enumerate(sets):
-            client = number % NUM_CLIENTS
-            for tag in spare:
+            for way, tag in enumerate(spare):
                 index = cfg.line_from(set_index, tag) << cfg.offset_bits
-                self.read(name, client, index)
+                self.read(name, (number + way) % NUM_CLIENTS, index)
 
     # helpers for directed tests
     def index_of(self, cache, set_index, tag, offset=0):

@@ -122,6 +122,12 @@ class HostMemoryCore:
         self.rules.append(rule)
         return rule
 
+    def delay_reads(self, match, cycles, count=1):
+        """Give the next count matching reads this latency instead of a drawn one."""
+        rule = ErrorRule("latency", match, cycles, count)
+        self.rules.append(rule)
+        return rule
+
     def hold_writes(self, match):
         """Keep the B of matching writes back until release() is called with the same match."""
         self.holds.append(match)
@@ -169,6 +175,11 @@ class HostMemoryCore:
         beats = self._check_burst("AR", address, length, size, burst)
         read = ReadBurst(axi_id, address, beats, cycle, cycle + self._latency(self.read_latency), AXI_OKAY)
         read.resp = self._error_for("read", read)
+        for rule in self.rules:
+            if rule.kind == "latency" and rule.count > 0 and rule.match(read):
+                rule.count -= 1
+                read.ready_at = cycle + rule.resp
+                break
 
         # Data is taken when the read is accepted, so a read issued ahead of
         # the write it depends on returns the old bytes.

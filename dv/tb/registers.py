@@ -7,13 +7,17 @@ HEADER = Path(__file__).resolve().parents[2] / "sw" / "include" / "sb_regs.h"
 
 
 def read_header(path=HEADER):
-    """Every object-like #define of the header whose value is a plain integer."""
+    """Every object-like #define of the header whose value is an integer expression of literals."""
     values = {}
-    pattern = re.compile(r"^\s*#define\s+(\w+)\s+\(?\s*(0[xX][0-9a-fA-F]+|\d+)[uUlL]*\s*\)?\s*$")
+    define = re.compile(r"^\s*#define\s+(\w+)\s+(.+?)\s*(/\*.*)?$")
+    literal = re.compile(r"(0[xX][0-9a-fA-F]+|\d+)[uUlL]*")
     for line in Path(path).read_text().splitlines():
-        match = pattern.match(line)
-        if match:
-            values[match.group(1)] = int(match.group(2), 0)
+        match = define.match(line)
+        if not match:
+            continue
+        expression = literal.sub(lambda m: str(int(m.group(1), 0)), match.group(2))
+        if re.fullmatch(r"[\d\s()<>|&+*-]+", expression):
+            values[match.group(1)] = int(eval(expression, {"__builtins__": {}}))
     return values
 
 
@@ -44,8 +48,22 @@ class Registers:
         data = await self.apb.read(self.address(name))
         return int.from_bytes(data, "little")
 
+    def table(self, cache, word):
+        """Address of word 0 (base low), 1 (base high) or 2 (size) of a cache's table block."""
+        number = self.address(f"SB_CACHE_{cache.upper()}")
+        return self.address("SB_TABLE_FIRST") + number * self.address("SB_TABLE_STRIDE") + 4 * word
+
+    async def write_at(self, address, value, error_expected=False):
+        await self.apb.write(address, value & 0xFFFF_FFFF, error_expected=error_expected)
+
+    async def read_at(self, address, error_expected=False):
+        data = await self.apb.read(address, error_expected=error_expected)
+        return int.from_bytes(data, "little")
+
     async def set_table(self, cache, base, size):
-        prefix = f"SB_{cache.upper()}"
-        await self.write(f"{prefix}_BASE_LO", base & 0xFFFF_FFFF)
-        await self.write(f"{prefix}_BASE_HI", base >> 32)
-        await self.write(f"{prefix}_SIZE", size)
+        await self.write_at(self.table(cache, 0), base & 0xFFFF_FFFF)
+        await self.write_at(self.table(cache, 1), base >> 32)
+        await self.write_at(self.table(cache, 2), size)
+
+    async def table_size(self, cache):
+        return await self.read_at(self.table(cache, 2))

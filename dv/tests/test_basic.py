@@ -1,11 +1,25 @@
 """Client reads and writes on all five caches: hits, misses, merges, chains and evictions."""
 
+import random
+
 import cocotb
 
 from env import Env
-from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK, ST_OK
+from scenarios import bring_up, fill_set_dirty, full_mask, random_entry
+from sb_types import (
+    CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_PREFETCH, OP_READ_LOCK,
+    OP_WRITE_UNLOCK, OP_WRITEBACK, ST_OK, ST_RANGE_ERR, ST_UNSUPPORTED,
+)
 
 CACHES = list(CONFIGS)
+
+
+def fills_of(env, cache, line):
+    return [read for read in env.fill_log if read.cache == cache and read.line == line]
+
+
+def writebacks_of(env, cache, line):
+    return [write for write in env.writeback_log if write.cache == cache and write.line == line]
 
 
 @cocotb.test()
@@ -19,4 +33,166 @@ async def test_unconfigured_range_error(dut):
             pendings.append(env.read(cache, client, client * 3, expect_fixed=True))
             pendings.append(env.write(cache, client, client * 5 + 1, 0x55, expect_fixed=True))
     await env.wait_done(pendings, 200)
+    assert all(p.status == ST_RANGE_ERR for p in pendings)
     await env.final_check(evict=False)
+
+
+@cocotb.test()
+async def test_early_status(dut):
+    """Index at the table size and opcodes a port does not take are answered at t+5 and change nothing."""
+    env = await bring_up(dut, "test_early_status", seed=12, watchdog=400)
+    sizes = {name: env.model[name].table_size for name in CACHES}
+    pendings = []
+    unsupported = [OP_READ_LOCK, OP_WRITE_UNLOCK, OP_PREFETCH, OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH,
+                   OP_FORCE_UNLOCK, 9, 12, 15]
+    for cache in CACHES:
+        size = sizes[cache]
+        for client in range(NUM_CLIENTS):
+            pendings.append(env.read(cache, client, size + client, expect_fixed=True))
+            pendings.append(env.write(cache, client, (1 << 24) - 1 - client, 0xAA, expect_fixed=True))
+            op = unsupported[(client + CACHES.index(cache)) % len(unsupported)]
+            pendings.append(env.submit(cache, client, op, client, expect_fixed=True))
+            pendings.append(env.submit(cache, client, unsupported[-1 - client], size + 7, expect_fixed=True))
+    for client in range(NUM_CLIENTS):
+        pendings.append(env.submit("qpc", client, OP_READ_LOCK if client % 2 else 0, client, lane="unlock",
+                                   expect_fixed=True))
+    await env.wait_done(pendings, 400)
+    assert not env.fill_log and not env.writeback_log, "an early status reached the host port"
+    await env.final_check(evict=False)
+
+
+@cocotb.test()
+async def test_hit_and_miss(dut):
+    """Read and write misses fetch once, later reads and writes hit at t+5, on every cache."""
+    env = await bring_up(dut, "test_hit_and_miss", seed=13, watchdog=2000)
+    rng = random.Random(13)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        read_line, write_line = cfg.line_from(3, 1), cfg.line_from(4, 2)
+        read_index = read_line << cfg.offset_bits | 5 % cfg.entries_per_line
+        write_index = write_line << cfg.offset_bits | 2 % cfg.entries_per_line
+
+        first = [env.read(cache, 0, read_index),
+                 env.write(cache, 1, write_index, random_entry(rng, cache), full_mask(cache) >> 1)]
+        await env.wait_done(first, 2000, f"{cache} misses")
+        assert all(p.latency > 5 for p in first), f"{cache}: a first access was answered as a hit"
+
+        hits = [env.read(cache, 2, read_index, expect_fixed=True),
+                env.write(cache, 3, read_index, random_entry(rng, cache), full_mask(cache), expect_fixed=True),
+                env.read(cache, 4, read_index, expect_fixed=True),
+                env.read(cache, 5, write_index, expect_fixed=True),
+                env.write(cache, 0, write_index, random_entry(rng, cache), 0b101, expect_fixed=True)]
+        if cfg.entries_per_line > 1:
+            hits.append(env.read(cache, 1, read_index ^ 1, expect_fixed=True))
+        await env.wait_done(hits, 200, f"{cache} hits")
+        assert len(fills_of(env, cache, read_line)) == 1 and len(fills_of(env, cache, write_line)) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_hit_under_miss(dut):
+    """Hits to resident lines keep their five cycles while a miss waits for the host."""
+    env = await bring_up(dut, "test_hit_under_miss", seed=14, watchdog=2000)
+    env.core.set_fixed_latency(500)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        resident = [cfg.line_from(8 + n, 0) << cfg.offset_bits for n in range(4)]
+        await env.warm(cache, resident, client=1)
+        start = env.cycle + 4
+        miss = env.read(cache, 0, cfg.line_from(40, 3) << cfg.offset_bits, not_before=start)
+        hits = []
+        for number in range(60):
+            client = 1 + number % (NUM_CLIENTS - 1)
+            hits.append(env.read(cache, client, resident[number % 4], not_before=start + 1 + number,
+                                 expect_fixed=True))
+        await env.wait_done(hits + [miss], 2000, f"{cache} hit under miss")
+        assert max(p.rsp_cycle for p in hits) < miss.rsp_cycle, f"{cache}: the hits did not all pass the miss"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_merge_into_pending_fill(dut):
+    """Six clients miss on one line within a few cycles: one host read answers all of them."""
+    env = await bring_up(dut, "test_merge_into_pending_fill", seed=15, watchdog=2000)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(17, 5)
+        start = env.cycle + 4
+        pendings = [env.read(cache, client, line << cfg.offset_bits | client % cfg.entries_per_line,
+                             not_before=start + client) for client in range(NUM_CLIENTS)]
+        await env.wait_done(pendings, 2000, f"{cache} merged misses")
+        assert len(fills_of(env, cache, line)) == 1, f"{cache}: {len(fills_of(env, cache, line))} host reads"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_write_chain_order(dut):
+    """Writes and reads chained behind a fill are applied in grant order and the line is installed dirty."""
+    env = await bring_up(dut, "test_write_chain_order", seed=16, watchdog=2000)
+    rng = random.Random(16)
+    env.core.set_fixed_latency(300)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(21, 3)
+        index = line << cfg.offset_bits
+        start = env.cycle + 4
+        pendings = [env.read(cache, 0, index, not_before=start)]
+        for number in range(10):
+            client = 1 + number % (NUM_CLIENTS - 1)
+            when = start + 2 + 2 * number
+            if number % 3 == 2:
+                pendings.append(env.read(cache, client, index, not_before=when))
+            else:
+                pendings.append(env.write(cache, client, index, random_entry(rng, cache),
+                                          rng.getrandbits(cfg.entry_bytes), not_before=when))
+        await env.wait_done(pendings, 2000, f"{cache} chain")
+        assert len(fills_of(env, cache, line)) == 1
+        assert all(p.latency > 5 for p in pendings), f"{cache}: a chained request was answered as a hit"
+    await env.final_check()
+    for cache in CACHES:
+        line = CONFIGS[cache].line_from(21, 3)
+        assert writebacks_of(env, cache, line), f"{cache}: the chained writes left the line clean"
+
+
+@cocotb.test()
+async def test_dirty_eviction(dut):
+    """A fifth line in a full set evicts way 0 and writes its dirty data back, then refetches it."""
+    env = await bring_up(dut, "test_dirty_eviction", seed=17, watchdog=2000)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        set_index = 30
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = cfg.line_from(set_index, 1)
+        miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
+        await env.wait_done([miss], 2000)
+        await env.wait_for(lambda: writebacks_of(env, cache, victim), 1500,
+                           f"{cache}: write-back of way 0 (line {victim:#x}), the victim the replacement rule picks")
+        again = env.read(cache, 4, env.index_of(cache, set_index, 1))
+        await env.wait_done([again], 2000)
+        assert len(fills_of(env, cache, victim)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_read_from_writeback_buffer(dut):
+    """A read of a line whose write-back awaits B is answered from the buffer at t+5."""
+    env = await bring_up(dut, "test_read_from_writeback_buffer", seed=18, watchdog=3000)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        set_index = 33
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = cfg.line_from(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher(cache, victim))
+        miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
+        await env.wait_for(lambda: (cache, victim) in env.axi.writes_by_line, 1500,
+                           f"{cache}: write-back of way 0 (line {victim:#x}) starting")
+        await env.wait_for(lambda: all(len(w.data) == cfg.line_beats for w in env.axi.writes_by_id.values()),
+                           200, "write data")
+        reads = [env.read(cache, client, env.index_of(cache, set_index, 1, client % cfg.entries_per_line),
+                          expect_fixed=True) for client in range(3)]
+        await env.wait_done(reads, 100, f"{cache} reads from the write-back buffer")
+        assert (cache, victim) in env.axi.writes_by_line, "the B came back early"
+        env.core.release(hold)
+        await env.wait_done([miss], 2000)
+        await env.wait_for(lambda: (cache, victim) not in env.axi.writes_by_line, 1500, "the held B")
+    await env.final_check()

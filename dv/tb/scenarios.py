@@ -1,0 +1,103 @@
+"""Stimulus shared by the top-level tests."""
+
+import random
+
+from env import Env
+from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE
+
+
+async def bring_up(dut, name, seed=1, bases=None, sizes=None, **options):
+    env = Env(dut, seed=seed, name=name, **options)
+    await env.start()
+    await env.configure(bases, sizes)
+    return env
+
+
+def full_mask(cache):
+    return (1 << CONFIGS[cache].entry_bytes) - 1
+
+
+def random_entry(rng, cache):
+    return rng.getrandbits(CONFIGS[cache].entry_bits)
+
+
+def random_mask(rng, cache, zero_mask=0.05):
+    width = CONFIGS[cache].entry_bytes
+    draw = rng.random()
+    if draw < zero_mask:
+        return 0
+    if draw < 0.4:
+        return (1 << width) - 1
+    return rng.getrandbits(width)
+
+
+def conflict_lines(cache, sets, tags_per_set, first_set=0, first_tag=0):
+    """Lines that share a few sets, so that misses evict each other."""
+    cfg = CONFIGS[cache]
+    return [cfg.line_from(first_set + s, first_tag + t) for s in range(sets) for t in range(tags_per_set)]
+
+
+def random_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), start=None,
+                   clients=range(NUM_CLIENTS), zero_mask=0.05):
+    """Queue count random reads and writes over the given lines, spread over the clients."""
+    cfg = CONFIGS[cache]
+    start = env.cycle + 2 if start is None else start
+    next_time = {client: start + rng.randrange(4) for client in clients}
+    pendings = []
+    for _ in range(count):
+        client = rng.choice(list(clients))
+        line = rng.choice(lines)
+        index = (line << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        not_before = next_time[client]
+        next_time[client] += rng.randint(*gap) + 1
+        if rng.random() < write_ratio:
+            pendings.append(env.write(cache, client, index, random_entry(rng, cache),
+                                      random_mask(rng, cache, zero_mask), not_before=not_before))
+        else:
+            pendings.append(env.read(cache, client, index, not_before=not_before))
+    return pendings
+
+
+async def fill_set_dirty(env, cache, set_index, tags, client=0, limit=4000):
+    """Write one line per tag into a set, one after the other, so that way w holds tags[w].
+
+    After reset every way is invalid and each miss takes the lowest invalid
+    way, so four misses in turn fill ways 0 to 3, and the tree PLRU then
+    points at way 0.
+    """
+    rng = random.Random(set_index * 131 + len(tags))
+    for tag in tags:
+        pending = env.write(cache, client, env.index_of(cache, set_index, tag),
+                            random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([pending], limit, f"filling {cache} set {set_index}")
+
+
+def fresh_lines(cache, first_set, first_tag=1):
+    """Lines never touched before, in the sets from first_set up, tag by tag."""
+    cfg = CONFIGS[cache]
+    tag = first_tag
+    while True:
+        for set_index in range(first_set, cfg.sets):
+            yield cfg.line_from(set_index, tag)
+        tag += 1
+
+
+def offered_stream(env, cache, rng, count, period, miss_rate, hot_lines, fresh, start, write_ratio=0.3):
+    """One request every period cycles from the clients in turn; misses go to fresh lines."""
+    cfg = CONFIGS[cache]
+    pendings = []
+    for number in range(count):
+        client = number % NUM_CLIENTS
+        miss = rng.random() < miss_rate
+        line = next(fresh) if miss else rng.choice(hot_lines)
+        index = (line << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        not_before = start + number * period
+        if rng.random() < write_ratio:
+            pending = env.write(cache, client, index, random_entry(rng, cache), random_mask(rng, cache, 0),
+                                not_before=not_before)
+        else:
+            pending = env.read(cache, client, index, not_before=not_before)
+        pending.offered = not_before
+        pending.hot = not miss
+        pendings.append(pending)
+    return pendings

@@ -1,0 +1,329 @@
+"""Requests that meet on one line or resource, and the cases of the design review."""
+
+import random
+
+import cocotb
+
+from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
+
+CACHES = list(CONFIGS)
+
+
+def fills_of(env, cache, line):
+    return [read for read in env.fill_log if read.cache == cache and read.line == line]
+
+
+def reads_in_flight(env, cache):
+    return sum(1 for read in env.axi.reads_by_id.values() if read.cache == cache)
+
+
+@cocotb.test()
+async def test_write_to_pending_fill(dut):
+    """Writes granted from just after the miss to just after the fill merge or hit, and land in order."""
+    env = await bring_up(dut, "test_write_to_pending_fill", seed=21, watchdog=2000)
+    rng = random.Random(21)
+    env.core.set_fixed_latency(150)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        for offset in range(0, 24, 3):
+            line = cfg.line_from(50 + offset, 2)
+            index = line << cfg.offset_bits
+            miss = env.read(cache, 0, index, not_before=env.cycle + 3)
+            await env.wait_for(lambda: fills_of(env, cache, line) or (cache, line) in env.axi.reads_by_line,
+                               400, "the fill to start")
+            read = env.axi.reads_by_line.get((cache, line))
+            expected_end = (read.first_cycle if read else env.cycle) + 150 + cfg.line_beats
+            pendings = [miss]
+            for number in range(4):
+                when = expected_end - 12 + offset + number
+                pendings.append(env.write(cache, 1 + number, index, random_entry(rng, cache),
+                                          random_mask(rng, cache), not_before=when))
+            pendings.append(env.read(cache, 5, index, not_before=expected_end - 8 + offset))
+            await env.wait_done(pendings, 1000, f"{cache} writes around the fill")
+            assert len(fills_of(env, cache, line)) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_miss_to_writeback_line(dut):
+    """A write and a read to a line in the write-back buffer wait for its B, then fetch it once."""
+    env = await bring_up(dut, "test_miss_to_writeback_line", seed=22, watchdog=3000)
+    rng = random.Random(22)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        set_index = 60
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = cfg.line_from(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher(cache, victim))
+        miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
+        await env.wait_for(lambda: (cache, victim) in env.axi.writes_by_line, 1500, "the write-back")
+        index = env.index_of(cache, set_index, 1)
+        waiting = [env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache)),
+                   env.read(cache, 2, index),
+                   env.write(cache, 3, index, random_entry(rng, cache), 0x3)]
+        await env.cycles(200)
+        assert not any(p.done for p in waiting), "a request to the line finished before its write-back's B"
+        assert not fills_of(env, cache, victim)[1:], "the line was fetched while its write-back awaited B"
+        env.core.release(hold)
+        await env.wait_done(waiting + [miss], 2000, f"{cache} chain behind the write-back")
+        assert len(fills_of(env, cache, victim)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_pid_exhaustion_one_target(dut):
+    """More requests to one line than the cache has PIDs: the extra ones wait in the retry queue, in order."""
+    env = await bring_up(dut, "test_pid_exhaustion_one_target", seed=23, watchdog=3000)
+    rng = random.Random(23)
+    env.core.set_fixed_latency(600)
+    everything = []
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(70, 4)
+        start = env.cycle + 4
+        for number in range(cfg.pids + 24):
+            client = number % NUM_CLIENTS
+            index = line << cfg.offset_bits | rng.randrange(cfg.entries_per_line)
+            if number % 4 == 1:
+                everything.append(env.write(cache, client, index, random_entry(rng, cache),
+                                            random_mask(rng, cache), not_before=start + number))
+            else:
+                everything.append(env.read(cache, client, index, not_before=start + number))
+    await env.wait_done(everything, 6000, "every chained request")
+    for cache in CACHES:
+        assert len(fills_of(env, cache, CONFIGS[cache].line_from(70, 4))) == 1, f"{cache}: more than one read"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_fill_error_with_waiters(dut):
+    """SLVERR on a fill answers the whole chain ST_HOST_ERR and drops its writes; the next read refetches."""
+    env = await bring_up(dut, "test_fill_error_with_waiters", seed=24, watchdog=2000, strict_chains=True)
+    rng = random.Random(24)
+    env.core.set_fixed_latency(300)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(80, 6)
+        index = line << cfg.offset_bits
+        env.core.inject("read", AXI_SLVERR, env.line_matcher(cache, line))
+        start = env.cycle + 4
+        chain = [env.read(cache, 0, index, not_before=start)]
+        for number in range(5):
+            if number % 2:
+                chain.append(env.write(cache, 1 + number, index, random_entry(rng, cache), full_mask(cache),
+                                       not_before=start + 3 + number))
+            else:
+                chain.append(env.read(cache, 1 + number, index, not_before=start + 3 + number))
+        await env.wait_done(chain, 1500, f"{cache} failed chain")
+        assert [p.status for p in chain] == [ST_HOST_ERR] * 6, f"{cache}: {[p.status for p in chain]}"
+        again = env.read(cache, 2, index)
+        await env.wait_done([again], 1500)
+        assert again.status == ST_OK and len(fills_of(env, cache, line)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_rsp_backpressure_isolation(dut):
+    """One client stops taking responses; other clients' chains and other caches' fills still complete."""
+    env = await bring_up(dut, "test_rsp_backpressure_isolation", seed=25, watchdog=3000)
+    rng = random.Random(25)
+    env.set_response_ready("cqc", 0, 0.0)
+    stalled, others = [], []
+    for number in range(12):
+        line = CONFIGS["cqc"].line_from(90 + number % 3, number // 3)
+        stalled.append(env.read("cqc", 0, line, not_before=env.cycle + 2 + number))
+        others.append(env.read("cqc", 1 + number % 5, line, not_before=env.cycle + 4 + number))
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        for number in range(20):
+            line = cfg.line_from(100 + number, 1)
+            others.append(env.write(cache, 1 + number % 5, line << cfg.offset_bits, random_entry(rng, cache),
+                                    full_mask(cache), not_before=env.cycle + 10 + number))
+    await env.wait_done(others, 3000, "the other clients' responses while CQC client 0 is stalled")
+    assert not all(p.done for p in stalled)
+    env.set_response_ready("cqc", 0, 1.0)
+    await env.wait_done(stalled, 2000, "the stalled client's responses")
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_release_no_starvation(dut):
+    """A client that issues a hit every cycle still gets its released responses."""
+    env = await bring_up(dut, "test_release_no_starvation", seed=26, watchdog=3000)
+    env.core.set_fixed_latency(200)
+    for cache in ("qpc", "mtt"):
+        cfg = CONFIGS[cache]
+        resident = cfg.line_from(5, 0) << cfg.offset_bits
+        await env.warm(cache, [resident])
+        start = env.cycle + 4
+        misses = [env.read(cache, 0, cfg.line_from(110 + n, 1) << cfg.offset_bits, not_before=start + n)
+                  for n in range(8)]
+        hits = [env.read(cache, 0, resident, not_before=start + 8 + n, expect_fixed=True) for n in range(500)]
+        await env.wait_done(misses, 1200, f"{cache} released responses of a client that hits every cycle")
+        await env.wait_done(hits, 1200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_evict_then_read_back_to_back(dut):
+    """Miss M evicts dirty V, and a read of V follows 0 to 3 cycles later: V is never fetched ahead of its B."""
+    env = await bring_up(dut, "test_evict_then_read_back_to_back", seed=27, watchdog=3000)
+    deltas = {}
+    for cache in ("qpc", "mpt", "mtt"):
+        cfg = CONFIGS[cache]
+        for delta in range(4):
+            set_index = 120 + delta
+            await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+            start = env.cycle + 5
+            miss = env.read(cache, 0, env.index_of(cache, set_index, 9), not_before=start)
+            read = env.read(cache, 1, env.index_of(cache, set_index, 1), not_before=start + delta)
+            await env.wait_done([miss, read], 3000, f"{cache} evict and read back, delta {delta}")
+            deltas.setdefault(cache, []).append(read.grant - miss.grant)
+    dut._log.info(f"read-after-miss grant distances: {deltas}")
+    assert all(1 in seen for seen in deltas.values()), f"the one-cycle case was not produced: {deltas}"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_b_between_s1_and_s3(dut):
+    """A write-back's B lands at every cycle around a chained write's S1 to S3; nothing hangs or reads early."""
+    env = await bring_up(dut, "test_b_between_s1_and_s3", seed=28, watchdog=2000)
+    rng = random.Random(28)
+    env.core.set_fixed_latency(80)
+    seen = []
+    cache = "mpt"
+    cfg = CONFIGS[cache]
+    for number, release_at in enumerate(range(-4, 7)):
+        set_index = 140 + number
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = cfg.line_from(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher(cache, victim))
+        miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
+        await env.wait_for(lambda: (cache, victim) in env.axi.writes_by_line, 1000, "the write-back")
+        await env.cycles(120)
+        start = env.cycle + 10
+        write = env.write(cache, 1, env.index_of(cache, set_index, 1), random_entry(rng, cache),
+                          full_mask(cache), not_before=start)
+        await env.wait_for(lambda: env.cycle >= start + release_at, 100, "the release cycle")
+        env.core.release(hold)
+        await env.wait_done([write, miss], 2000, f"write with the B released at {release_at}")
+        b_cycle = [w.last_cycle for w in env.writeback_log if w.cache == cache and w.line == victim][-1]
+        seen.append(b_cycle - write.grant)
+    dut._log.info(f"B handshake minus write grant: {seen}")
+    assert {1, 2, 3} <= set(seen), f"the B did not land in S1 to S3 of the write: {seen}"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_retry_same_line_pair(dut):
+    """With no PID free, a write and a read of one line both wait in the retry queue and replay in order."""
+    env = await bring_up(dut, "test_retry_same_line_pair", seed=29, watchdog=3000)
+    rng = random.Random(29)
+    env.core.set_fixed_latency(500)
+    for cache in ("cqc", "mpt"):
+        cfg = CONFIGS[cache]
+        start = env.cycle + 4
+        blockers = [env.read(cache, n % 4, cfg.line_from(150 + n % 40, 1 + n // 40) << cfg.offset_bits,
+                             not_before=start + n) for n in range(cfg.pids)]
+        await env.wait_for(lambda: reads_in_flight(env, cache) == cfg.pids, 400, f"every {cache} PID in use")
+        index = cfg.line_from(200, 7) << cfg.offset_bits
+        pair = [env.write(cache, 4, index, random_entry(rng, cache), full_mask(cache)),
+                env.read(cache, 5, index),
+                env.write(cache, 4, index, random_entry(rng, cache), 0x1),
+                env.read(cache, 5, index)]
+        await env.wait_done(blockers + pair, 4000, f"{cache} retried pair")
+        assert all(p.status == ST_OK for p in pair)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_wait_queue_wake(dut):
+    """A miss to a set whose four ways are all pending parks, takes later requests to its line, then wakes."""
+    env = await bring_up(dut, "test_wait_queue_wake", seed=30, watchdog=3000)
+    rng = random.Random(30)
+    env.core.set_fixed_latency(400)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        set_index = 101
+        start = env.cycle + 4
+        pending_ways = [env.read(cache, n, env.index_of(cache, set_index, 1 + n), not_before=start + n)
+                        for n in range(4)]
+        parked = env.index_of(cache, set_index, 9)
+        later = [env.write(cache, 4, parked, random_entry(rng, cache), full_mask(cache), not_before=start + 8),
+                 env.read(cache, 5, parked, not_before=start + 9),
+                 env.read(cache, 4, parked, not_before=start + 12)]
+        await env.wait_done(pending_ways + later, 3000, f"{cache} parked miss")
+        assert len(fills_of(env, cache, cfg.line_from(set_index, 9))) == 1
+        assert min(p.rsp_cycle for p in later) > min(p.rsp_cycle for p in pending_ways)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_pid_exhaustion_full_rate(dut):
+    """Misses at one request per cycle on every cache run the PID pool and retry queue dry; none is lost."""
+    env = await bring_up(dut, "test_pid_exhaustion_full_rate", seed=31, watchdog=3000)
+    rng = random.Random(31)
+    env.core.set_fixed_latency(400)
+    pendings = []
+    start = env.cycle + 4
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        count = cfg.pids + 60
+        for number in range(count):
+            line = cfg.line_from(number % cfg.sets, 2 + number // cfg.sets)
+            index = line << cfg.offset_bits
+            if number % 5 == 0:
+                pendings.append(env.write(cache, number % NUM_CLIENTS, index, random_entry(rng, cache),
+                                          full_mask(cache), not_before=start + number))
+            else:
+                pendings.append(env.read(cache, number % NUM_CLIENTS, index, not_before=start + number))
+    await env.wait_done(pendings, 8000, "every request of the full-rate miss burst")
+    refused = {cache: sum(env.requests[cache].refused) for cache in CACHES}
+    dut._log.info(f"refused request cycles: {refused}")
+    assert any(refused.values()), "request ready never dropped, so the retry queue never filled"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_hot_line_write_stream(dut):
+    """Writes to one resident QPC line at one per cycle are all accepted and answered at t+5."""
+    env = await bring_up(dut, "test_hot_line_write_stream", seed=32, watchdog=1000)
+    rng = random.Random(32)
+    cache = "qpc"
+    index = CONFIGS[cache].line_from(12, 0)
+    await env.warm(cache, [index])
+    start = env.cycle + 4
+    before = sum(env.requests[cache].refused)
+    writes = []
+    for number in range(300):
+        if number % 7 == 6:
+            writes.append(env.read(cache, number % NUM_CLIENTS, index, not_before=start + number,
+                                   expect_fixed=True))
+        else:
+            writes.append(env.write(cache, number % NUM_CLIENTS, index, random_entry(rng, cache),
+                                    random_mask(rng, cache, 0), not_before=start + number, expect_fixed=True))
+    await env.wait_done(writes, 1000, "the write stream")
+    refused = sum(env.requests[cache].refused) - before
+    late = [p.grant - p.presented for p in writes if p.grant != p.presented]
+    assert refused == 0, f"{refused} refused request cycles in the write stream (first waits {late[:8]})"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_chain_head_pid_reuse(dut):
+    """A chain head answered before its chain has closed keeps its PID until the walk ends."""
+    env = await bring_up(dut, "test_chain_head_pid_reuse", seed=33, watchdog=3000)
+    rng = random.Random(33)
+    cache = "cqc"
+    cfg = CONFIGS[cache]
+    env.core.set_fixed_latency(300)
+    line = cfg.line_from(210, 1)
+    start = env.cycle + 4
+    chain = [env.read(cache, n % NUM_CLIENTS, line, not_before=start + n) for n in range(12)]
+    blockers = [env.read(cache, 1 + n % 5, cfg.line_from(220 + n % 30, 2 + n // 30), not_before=start + 20 + n)
+                for n in range(cfg.pids - 1)]
+    followers = [env.write(cache, 0, cfg.line_from(230 + n, 3), random_entry(rng, cache), full_mask(cache),
+                           not_before=start + 60 + n) for n in range(8)]
+    await env.wait_done(chain + blockers + followers, 4000, "chain, blockers and followers")
+    await env.final_check()

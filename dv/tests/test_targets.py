@@ -1,0 +1,126 @@
+"""The specification's targets, measured: hit latency, throughput and chain release."""
+
+import random
+from statistics import mean
+
+import cocotb
+
+from scenarios import bring_up, fresh_lines, offered_stream
+from sb_types import CONFIGS, NUM_CLIENTS
+
+CACHES = list(CONFIGS)
+HOST_LATENCY = 333
+
+# Loads and miss rates of the throughput target
+LOADS = {"qpc": (1, 0.15), "cqc": (2, 0.15), "srqc": (2, 0.15), "mpt": (1, 0.15), "mtt": (1, 0.30)}
+
+
+def hot_lines(cache, sets=8):
+    """Four lines in each of the first sets, which no miss of the test touches."""
+    cfg = CONFIGS[cache]
+    return [cfg.line_from(s, t) for s in range(sets) for t in range(cfg.ways)]
+
+
+@cocotb.test()
+async def test_hit_latency_under_misses(dut):
+    """Every hit answers at t+5 over a random mix with 50% misses, with every PID in use."""
+    env = await bring_up(dut, "test_hit_latency_under_misses", seed=61, watchdog=3000)
+    rng = random.Random(61)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    streams = {}
+    for cache in CACHES:
+        hot = hot_lines(cache)
+        await env.warm(cache, [line << CONFIGS[cache].offset_bits for line in hot])
+    peak = {cache: 0 for cache in CACHES}
+
+    def track(*_):
+        for cache in CACHES:
+            peak[cache] = max(peak[cache], sum(1 for r in env.axi.reads_by_id.values() if r.cache == cache))
+
+    env.grant_listeners.append(track)
+    start = env.cycle + 4
+    for cache in CACHES:
+        hot = hot_lines(cache)
+        streams[cache] = offered_stream(env, cache, rng, 500, 1, 0.5, hot, fresh_lines(cache, 8), start)
+        for pending in streams[cache]:
+            pending.expect_fixed = pending.hot
+    await env.final_check()
+
+    for cache in CACHES:
+        hits = [p for p in streams[cache] if p.hot]
+        on_time = sum(1 for p in hits if p.latency == 5)
+        full = peak[cache] >= CONFIGS[cache].pids
+        env.record_figure(f"{cache} hits answered at t+5", f"{on_time} of {len(hits)}", "all", "",
+                          on_time == len(hits),
+                          note=f"peak misses in flight {peak[cache]} of {CONFIGS[cache].pids} PIDs")
+        assert full, f"{cache}: only {peak[cache]} of {CONFIGS[cache].pids} PIDs were ever in use"
+    assert all(f["result"] == "pass" for f in env.figures)
+
+
+@cocotb.test()
+async def test_throughput_per_cache(dut):
+    """At the target loads and miss rates with 333-cycle host latency, no offered request is refused.
+
+    The specification does not fix the mix of reads and writes, so each cache
+    is measured twice, with reads only and with 30% writes.
+    """
+    env = await bring_up(dut, "test_throughput_per_cache", seed=62, watchdog=3000)
+    rng = random.Random(62)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    for cache in CACHES:
+        period, miss_rate = LOADS[cache]
+        hot = hot_lines(cache, sets=4)
+        await env.warm(cache, [line << CONFIGS[cache].offset_bits for line in hot])
+        fresh = fresh_lines(cache, 4)
+        for write_ratio in (0.0, 0.3):
+            port = env.requests[cache]
+            refused_before, idle_before = port.refused_cycles, port.idle_cycles
+            start = env.cycle + 4
+            count = 1500 // period
+            stream = offered_stream(env, cache, rng, count, period, miss_rate, hot, fresh, start,
+                                    write_ratio=write_ratio)
+            await env.wait_done(stream, count * period + 3000, f"{cache} throughput stream")
+            refused = port.refused_cycles - refused_before
+            lost = port.idle_cycles - idle_before
+            mix = f"{int(write_ratio * 100)}% writes"
+            note = f"{count} requests, 1 per {period} cycles, {int(miss_rate * 100)}% misses, {mix}"
+            env.record_figure(f"{cache} refused request cycles, {mix}", refused, 0, "cycles", refused == 0,
+                              note=note)
+            env.record_figure(f"{cache} cycles offered but no grant, {mix}", lost, "reported", "cycles", True)
+
+            fills = {read.line: read.last_cycle for read in env.fill_log
+                     if read.cache == cache and read.first_cycle >= start}
+            delays = [p.rsp_cycle - fills[CONFIGS[cache].line_of(p.index)] for p in stream
+                      if not p.hot and CONFIGS[cache].line_of(p.index) in fills]
+            if delays:
+                env.record_figure(f"{cache} response after last fill beat, {mix}",
+                                  f"mean {mean(delays):.1f} max {max(delays)}", "reported", "cycles", True)
+            await env.cycles(20)
+    await env.final_check()
+    misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
+    assert not misses, f"targets missed: {misses}"
+
+
+@cocotb.test()
+async def test_chain_release_bound(dut):
+    """With the release engine idle, the nth request of a chain is at its port by f+n+3, n from 1 to 9."""
+    env = await bring_up(dut, "test_chain_release_bound", seed=63, watchdog=3000)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(40, 2)
+        start = env.cycle + 4
+        chain = [env.read(cache, n % NUM_CLIENTS, (line << cfg.offset_bits) | n % cfg.entries_per_line,
+                          not_before=start + n) for n in range(9)]
+        await env.wait_done(chain, 2000, f"{cache} chain of nine")
+        fill = [read for read in env.fill_log if read.cache == cache and read.line == line][-1]
+        ordered = sorted(chain, key=lambda p: p.grant)
+        slack = [p.rsp_cycle - (fill.last_cycle + n + 3) for n, p in enumerate(ordered, 1)]
+        worst = max(slack)
+        env.record_figure(f"{cache} chain of 9, worst (response - (f+n+3))", worst, "<= 0", "cycles", worst <= 0,
+                          note="per n: " + " ".join(str(s) for s in slack))
+        await env.cycles(50)
+    await env.final_check()
+    misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
+    assert not misses, f"targets missed: {misses}"
