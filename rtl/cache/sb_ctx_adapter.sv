@@ -62,6 +62,12 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
+  // Lock and maintenance opcodes are refused until the lock table and the
+  // maintenance engine exist. They must be refused here, ahead of the range
+  // check, because ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
+  localparam bit LocksBuilt = 1'b0;
+  localparam bit MaintBuilt = 1'b0;
+
   // Opcode support
   logic from_client;
   logic supported;
@@ -73,11 +79,15 @@ module sb_ctx_adapter
     supported = 1'b0;
     case (req_i.op)
       OP_READ, OP_WRITE: supported = !unlock_lane_i;
-      OP_READ_LOCK: supported = lock_ops && from_client && !unlock_lane_i;
-      OP_WRITE_UNLOCK: supported = lock_ops && from_client && unlock_lane_i;
+      OP_READ_LOCK: supported = LocksBuilt && lock_ops && from_client && !unlock_lane_i;
+      OP_WRITE_UNLOCK: supported = LocksBuilt && lock_ops && from_client && unlock_lane_i;
       OP_PREFETCH: supported = requester_i == RequesterWidth'(ReqPrefetch);
-      OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH: supported = requester_i == RequesterWidth'(ReqMaint);
-      OP_FORCE_UNLOCK: supported = lock_ops && requester_i == RequesterWidth'(ReqMaint);
+      OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH: begin
+        supported = MaintBuilt && requester_i == RequesterWidth'(ReqMaint);
+      end
+      OP_FORCE_UNLOCK: begin
+        supported = MaintBuilt && LocksBuilt && lock_ops && requester_i == RequesterWidth'(ReqMaint);
+      end
       default: supported = 1'b0;
     endcase
   end

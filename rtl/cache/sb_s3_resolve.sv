@@ -179,6 +179,8 @@ module sb_s3_resolve
   a_wake_not_cached :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && ctl_i.wake |-> live_match == '0);
+  a_parsed_supported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ctl_i.early_valid |-> supported);
   a_prefetch_from_prefetcher :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && is_prefetch && !ctl_i.early_valid |-> from_prefetcher);
