@@ -47,11 +47,12 @@ module sb_ctx_rsp
     $error("unknown context type");
   end
 
+  // Only an ST_OK response carries the entry
   always_comb begin
     rsp_o        = '0;
     rsp_o.tag    = ctl_i.tag;
     rsp_o.status = status_i;
-    rsp_o.data   = entry;
+    if (status_i == ST_OK) rsp_o.data = entry;
   end
 
 endmodule
