@@ -49,6 +49,9 @@ define lint_waivers
   { reason = 0 } END { exit bad }' $(1)
 endef
 
+# The engine takes its configuration as a struct parameter, which neither
+# linter can set from the command line. It is linted alone at its default
+# (QPC), and all five configurations are linted inside sb_top.
 # $(call lint_build,NAME,FILELIST,TOP,OPTIONS)
 define lint_build
 @echo "lint: $(1) with Verilator"
