@@ -381,8 +381,10 @@ MSHR and the write-back buffer
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
    ``fetch_line_o``. Fill beats ``rbeat_valid_i``, ``rbeat_pid_i``,
-   ``rbeat_data_i`` [512], ``rbeat_err_i``; never refused. Beats of one PID
-   arrive in line order. A fill is complete after ``LineBeats`` beats.
+   ``rbeat_data_i`` [512], ``rbeat_resp_i`` (the beat's AXI RRESP); never
+   refused. Beats of one PID arrive in line order. A fill is complete after
+   ``LineBeats`` beats. It fails if any beat is SLVERR or DECERR, and it
+   keeps the response of its first failed beat.
 
 MSHR to router (released responses)
    ``rel_valid_o``, ``rel_requester_o``, ``rel_pid_o``, ``rel_ctl_o``,
@@ -440,13 +442,15 @@ Write-back buffer
 
 Engine to AXI master (one set per cache)
    Fetch ``ar_valid`` / ``ar_ready`` / ``ar_addr`` [64] / ``ar_pid``; fill
-   beats ``r_valid`` / ``r_pid`` / ``r_data`` / ``r_err`` (never refused);
+   beats ``r_valid`` / ``r_pid`` / ``r_data`` / ``r_resp`` (never refused);
    write-back ``aw_valid`` / ``aw_ready`` / ``aw_addr`` / ``aw_slot``,
    ``w_valid`` / ``w_ready`` / ``w_data`` / ``w_last``, ``b_valid`` /
-   ``b_slot`` / ``b_err``. The engine gives whole lines (``LineBeats``
-   beats at the line's host address). The master splits at 4 KB, keeps every
-   piece under one ID, counts the beats of a read across its pieces and
-   reports one B per write-back, with the error of any piece.
+   ``b_slot`` / ``b_resp``. The responses are the 2-bit AXI codes, so the
+   engine can tell SLVERR from DECERR. The engine gives whole lines
+   (``LineBeats`` beats at the line's host address). The master splits at
+   4 KB, keeps every piece under one ID, counts the beats of a read across
+   its pieces and reports one B per write-back. A split write-back reports
+   the first failed response of its pieces, or OKAY if none failed.
 
 Engine to CSR
    ``table_base_i`` [64], ``table_size_i`` [32], ``weight_i``,
@@ -485,7 +489,7 @@ Port                Dir    Type
 ``r_valid_i``       in     ``logic``
 ``r_pid_i``         in     ``logic [PidWidth-1:0]``
 ``r_data_i``        in     ``logic [AxiDataWidth-1:0]``
-``r_err_i``         in     ``logic``
+``r_resp_i``        in     ``logic [AxiRespWidth-1:0]``
 ``aw_valid_o``      out    ``logic``
 ``aw_ready_i``      in     ``logic``
 ``aw_addr_o``       out    ``logic [AxiAddrWidth-1:0]``
@@ -496,7 +500,7 @@ Port                Dir    Type
 ``w_last_o``        out    ``logic``
 ``b_valid_i``       in     ``logic``
 ``b_slot_i``        in     ``logic [PidWidth-1:0]``
-``b_err_i``         in     ``logic``
+``b_resp_i``        in     ``logic [AxiRespWidth-1:0]``
 ``table_base_i``    in     ``logic [AxiAddrWidth-1:0]``
 ``table_size_i``    in     ``logic [31:0]``
 ``weight_i``        in     ``logic [NumRequesters-1:0][WeightWidth-1:0]``

@@ -41,7 +41,7 @@ module sb_cache
     input  logic                    r_valid_i,
     input  logic [    PidWidth-1:0] r_pid_i,
     input  logic [AxiDataWidth-1:0] r_data_i,
-    input  logic                    r_err_i,
+    input  logic [AxiRespWidth-1:0] r_resp_i,
 
     // Write-back
     output logic                    aw_valid_o,
@@ -57,7 +57,7 @@ module sb_cache
     // verilator lint_off UNUSEDSIGNAL
     input  logic [    PidWidth-1:0] b_slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    b_err_i,
+    input  logic [AxiRespWidth-1:0] b_resp_i,
 
     // Settings and error events
     input  logic      [ AxiAddrWidth-1:0]                  table_base_i,
@@ -434,8 +434,11 @@ module sb_cache
   );
 
   // Write-back buffer
-  logic [SlotBits-1:0] wb_aw_slot;
+  logic                   b_error;
+  logic [   SlotBits-1:0] wb_aw_slot;
   logic [LineIdxBits-1:0] wb_aw_line;
+
+  assign b_error = axi_resp_error(b_resp_i);
 
   sb_wb_buffer #(
       .CFG(CFG)
@@ -463,7 +466,7 @@ module sb_cache
       .w_last_o         (w_last_o),
       .b_valid_i        (b_valid_i),
       .b_slot_i         (SlotBits'(b_slot_i)),
-      .b_err_i          (b_err_i),
+      .b_err_i          (b_error),
       .wb_busy_o        (wb_busy),
       .wb_poisoned_o    (wb_poisoned_slots),
       .wb_line_o        (wb_lines),
@@ -539,7 +542,7 @@ module sb_cache
       .rbeat_valid_i    (r_valid_i),
       .rbeat_pid_i      (r_pid_i),
       .rbeat_data_i     (r_data_i),
-      .rbeat_err_i      (r_err_i),
+      .rbeat_resp_i     (r_resp_i),
       .rel_valid_o      (rel_valid),
       .rel_requester_o  (rel_requester),
       .rel_pid_o        (rel_pid),
@@ -677,10 +680,10 @@ module sb_cache
   logic                  b_event;
   logic [IndexWidth-1:0] b_event_index;
 
-  assign b_event       = b_valid_i && b_err_i;
+  assign b_event       = b_valid_i && b_error;
   assign b_event_index = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
   assign err_valid_o   = b_event;
-  assign err_kind_o    = ERR_WB_SLVERR;
+  assign err_kind_o    = (b_resp_i == AxiRespDecErr) ? ERR_WB_DECERR : ERR_WB_SLVERR;
   assign err_index_o   = b_event_index;
 
   // Engine checks

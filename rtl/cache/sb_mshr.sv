@@ -64,7 +64,7 @@ module sb_mshr
     input  logic                    rbeat_valid_i,
     input  logic [    PidWidth-1:0] rbeat_pid_i,
     input  logic [AxiDataWidth-1:0] rbeat_data_i,
-    input  logic                    rbeat_err_i,
+    input  logic [AxiRespWidth-1:0] rbeat_resp_i,
 
     // Released responses
     output logic                         rel_valid_o,
@@ -132,37 +132,37 @@ module sb_mshr
   } payload_t;
 
   // Entry state
-  logic    [     NumPids-1:0]                  busy_q;
-  logic    [     NumPids-1:0]                  cam_q;
-  logic    [     NumPids-1:0]                  parked_q;
-  logic    [     NumPids-1:0]                  wake_pend_q;
-  logic    [     NumPids-1:0]                  wake_flight_q;
-  logic    [     NumPids-1:0]                  fetch_pend_q;
-  logic    [     NumPids-1:0]                  fetched_q;
-  logic    [     NumPids-1:0]                  wb_wait_q;
-  logic    [     NumPids-1:0]                  fill_err_q;
-  logic    [     NumPids-1:0]                  apply_pend_q;
-  logic    [     NumPids-1:0]                  rsp_pend_q;
-  logic    [     NumPids-1:0]                  has_next_q;
-  logic    [     NumPids-1:0][   PidWidth-1:0] next_q;
-  logic    [     NumPids-1:0][   PidWidth-1:0] tail_q;
-  logic    [     NumPids-1:0][LineIdxBits-1:0] line_q;
-  logic    [     NumPids-1:0][    WayBits-1:0] way_q;
-  logic    [     NumPids-1:0][   SlotBits-1:0] wb_slot_q;
-  logic    [     NumPids-1:0][   BeatBits-1:0] beat_q;
-  ctl_t    [     NumPids-1:0]                  ctl_q;
-  status_e [     NumPids-1:0]                  head_status_q;
-  status_e [     NumPids-1:0]                  rsp_status_q;
+  logic    [     NumPids-1:0]                   busy_q;
+  logic    [     NumPids-1:0]                   cam_q;
+  logic    [     NumPids-1:0]                   parked_q;
+  logic    [     NumPids-1:0]                   wake_pend_q;
+  logic    [     NumPids-1:0]                   wake_flight_q;
+  logic    [     NumPids-1:0]                   fetch_pend_q;
+  logic    [     NumPids-1:0]                   fetched_q;
+  logic    [     NumPids-1:0]                   wb_wait_q;
+  logic    [     NumPids-1:0][AxiRespWidth-1:0] fill_resp_q;
+  logic    [     NumPids-1:0]                   apply_pend_q;
+  logic    [     NumPids-1:0]                   rsp_pend_q;
+  logic    [     NumPids-1:0]                   has_next_q;
+  logic    [     NumPids-1:0][    PidWidth-1:0] next_q;
+  logic    [     NumPids-1:0][    PidWidth-1:0] tail_q;
+  logic    [     NumPids-1:0][ LineIdxBits-1:0] line_q;
+  logic    [     NumPids-1:0][     WayBits-1:0] way_q;
+  logic    [     NumPids-1:0][    SlotBits-1:0] wb_slot_q;
+  logic    [     NumPids-1:0][    BeatBits-1:0] beat_q;
+  ctl_t    [     NumPids-1:0]                   ctl_q;
+  status_e [     NumPids-1:0]                   head_status_q;
+  status_e [     NumPids-1:0]                   rsp_status_q;
 
   // Command decode
-  logic                                        cmd_new_head;
-  logic                                        cmd_new_entry;
-  logic                                        cmd_append;
-  logic                                        cmd_unpark;
-  logic                                        cmd_repark;
-  logic    [PidIndexBits-1:0]                  cmd_index;
-  logic    [PidIndexBits-1:0]                  cmd_head_index;
-  logic    [PidIndexBits-1:0]                  cmd_tail_index;
+  logic                                         cmd_new_head;
+  logic                                         cmd_new_entry;
+  logic                                         cmd_append;
+  logic                                         cmd_unpark;
+  logic                                         cmd_repark;
+  logic    [PidIndexBits-1:0]                   cmd_index;
+  logic    [PidIndexBits-1:0]                   cmd_head_index;
+  logic    [PidIndexBits-1:0]                   cmd_tail_index;
 
   assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK);
   assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
@@ -235,12 +235,17 @@ module sb_mshr
   logic [PidIndexBits-1:0] beat_index;
   logic                    beat_last;
   logic                    fill_done;
+  logic [AxiRespWidth-1:0] held_resp;
+  logic [AxiRespWidth-1:0] fill_resp;
   logic                    fill_failed;
 
+  // A fill keeps the response of its first failed beat
   assign beat_index  = pid_index(rbeat_pid_i);
   assign beat_last   = (LineBeats == 1) || beat_q[beat_index] == BeatBits'(LineBeats - 1);
   assign fill_done   = rbeat_valid_i && beat_last;
-  assign fill_failed = fill_err_q[beat_index] || rbeat_err_i;
+  assign held_resp   = fill_resp_q[beat_index];
+  assign fill_resp   = axi_resp_error(held_resp) ? held_resp : rbeat_resp_i;
+  assign fill_failed = axi_resp_error(fill_resp);
 
   // Poisoned write-back ends a waiting head, one a cycle, when no fill
   // completes in that cycle.
@@ -497,7 +502,7 @@ module sb_mshr
       fetch_pend_q  <= '0;
       fetched_q     <= '0;
       wb_wait_q     <= '0;
-      fill_err_q    <= '0;
+      fill_resp_q   <= '0;
       apply_pend_q  <= '0;
       rsp_pend_q    <= '0;
       has_next_q    <= '0;
@@ -512,12 +517,12 @@ module sb_mshr
       // Fill beats and completion
       if (rbeat_valid_i) begin
         if (beat_last) begin
-          beat_q[beat_index]     <= '0;
-          fill_err_q[beat_index] <= 1'b0;
-          fetched_q[beat_index]  <= 1'b0;
+          beat_q[beat_index]      <= '0;
+          fill_resp_q[beat_index] <= AxiRespOkay;
+          fetched_q[beat_index]   <= 1'b0;
         end else begin
-          beat_q[beat_index]     <= beat_q[beat_index] + 1'b1;
-          fill_err_q[beat_index] <= fill_failed;
+          beat_q[beat_index]      <= beat_q[beat_index] + 1'b1;
+          fill_resp_q[beat_index] <= fill_resp;
         end
       end
 
@@ -544,7 +549,7 @@ module sb_mshr
         wake_pend_q[cmd_index] <= cmd_i == CMD_PARK && park_wake;
         fetch_pend_q[cmd_index] <= cmd_i == CMD_MISS;
         wb_wait_q[cmd_index] <= cmd_i == CMD_MISS && cmd_wb_wait_i;
-        fill_err_q[cmd_index] <= 1'b0;
+        fill_resp_q[cmd_index] <= AxiRespOkay;
         beat_q[cmd_index] <= '0;
       end
       if (cmd_append) has_next_q[cmd_tail_index] <= 1'b1;

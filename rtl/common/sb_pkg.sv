@@ -350,8 +350,13 @@ package sb_pkg;
   } err_kind_e;
 
   // AXI response codes
-  localparam logic [1:0] AxiRespOkay = 2'b00;
-  localparam logic [1:0] AxiRespSlvErr = 2'b10;
-  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam int unsigned AxiRespWidth = 2;
+  localparam logic [AxiRespWidth-1:0] AxiRespOkay = 2'b00;
+  localparam logic [AxiRespWidth-1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [AxiRespWidth-1:0] AxiRespDecErr = 2'b11;
+
+  function automatic logic axi_resp_error(logic [AxiRespWidth-1:0] resp);
+    return resp == AxiRespSlvErr || resp == AxiRespDecErr;
+  endfunction
 
 endpackage

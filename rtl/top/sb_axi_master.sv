@@ -22,20 +22,20 @@ module sb_axi_master
     output logic [   NumCaches-1:0] r_valid_o,
     output logic [    PidWidth-1:0] r_pid_o,
     output logic [AxiDataWidth-1:0] r_data_o,
-    output logic                    r_err_o,
+    output logic [AxiRespWidth-1:0] r_resp_o,
 
     // Write-backs from the engines
-    input  logic [NumCaches-1:0]                   aw_valid_i,
-    output logic [NumCaches-1:0]                   aw_ready_o,
-    input  logic [NumCaches-1:0][AxiAddrWidth-1:0] aw_addr_i,
-    input  logic [NumCaches-1:0][    PidWidth-1:0] aw_slot_i,
-    input  logic [NumCaches-1:0]                   w_valid_i,
-    output logic [NumCaches-1:0]                   w_ready_o,
-    input  logic [NumCaches-1:0][AxiDataWidth-1:0] w_data_i,
-    input  logic [NumCaches-1:0]                   w_last_i,
-    output logic [NumCaches-1:0]                   b_valid_o,
-    output logic [ PidWidth-1:0]                   b_slot_o,
-    output logic                                   b_err_o,
+    input  logic [   NumCaches-1:0]                   aw_valid_i,
+    output logic [   NumCaches-1:0]                   aw_ready_o,
+    input  logic [   NumCaches-1:0][AxiAddrWidth-1:0] aw_addr_i,
+    input  logic [   NumCaches-1:0][    PidWidth-1:0] aw_slot_i,
+    input  logic [   NumCaches-1:0]                   w_valid_i,
+    output logic [   NumCaches-1:0]                   w_ready_o,
+    input  logic [   NumCaches-1:0][AxiDataWidth-1:0] w_data_i,
+    input  logic [   NumCaches-1:0]                   w_last_i,
+    output logic [   NumCaches-1:0]                   b_valid_o,
+    output logic [    PidWidth-1:0]                   b_slot_o,
+    output logic [AxiRespWidth-1:0]                   b_resp_o,
 
     // AXI4 master
     output logic [  AxiIdWidth-1:0] m_axi_awid,
@@ -51,10 +51,7 @@ module sb_axi_master
     output logic                    m_axi_wvalid,
     input  logic                    m_axi_wready,
     input  logic [  AxiIdWidth-1:0] m_axi_bid,
-    // SLVERR and DECERR both count as an error
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [             1:0] m_axi_bresp,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic [AxiRespWidth-1:0] m_axi_bresp,
     input  logic                    m_axi_bvalid,
     output logic                    m_axi_bready,
     output logic [  AxiIdWidth-1:0] m_axi_arid,
@@ -66,10 +63,7 @@ module sb_axi_master
     input  logic                    m_axi_arready,
     input  logic [  AxiIdWidth-1:0] m_axi_rid,
     input  logic [AxiDataWidth-1:0] m_axi_rdata,
-    // SLVERR and DECERR both count as an error
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [             1:0] m_axi_rresp,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic [AxiRespWidth-1:0] m_axi_rresp,
     input  logic                    m_axi_rlast,
     input  logic                    m_axi_rvalid,
     output logic                    m_axi_rready
@@ -333,7 +327,7 @@ module sb_axi_master
   assign r_cache      = m_axi_rid[AxiIdWidth-1-:CacheIndexBits];
   assign r_pid_o      = m_axi_rid[PidWidth-1:0];
   assign r_data_o     = m_axi_rdata;
-  assign r_err_o      = m_axi_rresp[1];
+  assign r_resp_o     = m_axi_rresp;
 
   always_comb begin
     r_valid_o = '0;
@@ -341,19 +335,21 @@ module sb_axi_master
   end
 
   // B routed by cache. The first B of a split write-back is held back with its
-  // error, and the second one reports for the line.
+  // response, and the second one reports for the line with the first error of
+  // the two.
   localparam int unsigned MaxSlots = 1 << PidWidth;
 
   // One row per value of the ID's cache field, so a B with a bad ID reads zero
   localparam int unsigned CacheSlots = 1 << CacheIndexBits;
 
-  logic [    CacheSlots-1:0][MaxSlots-1:0] split_wait_q;
-  logic [    CacheSlots-1:0][MaxSlots-1:0] split_err_q;
-  logic [CacheIndexBits-1:0]               b_cache;
-  logic [CacheIndexBits-1:0]               aw_cache;
-  logic [      PidWidth-1:0]               aw_slot;
-  logic                                    b_accept;
-  logic                                    b_absorb;
+  logic [    CacheSlots-1:0][MaxSlots-1:0]                   split_wait_q;
+  logic [    CacheSlots-1:0][MaxSlots-1:0][AxiRespWidth-1:0] split_resp_q;
+  logic [  AxiRespWidth-1:0]                                 held_resp;
+  logic [CacheIndexBits-1:0]                                 b_cache;
+  logic [CacheIndexBits-1:0]                                 aw_cache;
+  logic [      PidWidth-1:0]                                 aw_slot;
+  logic                                                      b_accept;
+  logic                                                      b_absorb;
 
   assign m_axi_bready = rst_ni;
   assign b_cache      = m_axi_bid[AxiIdWidth-1-:CacheIndexBits];
@@ -362,7 +358,8 @@ module sb_axi_master
   assign aw_slot      = m_axi_awid[PidWidth-1:0];
   assign b_accept     = m_axi_bvalid && m_axi_bready;
   assign b_absorb     = split_wait_q[b_cache][b_slot_o];
-  assign b_err_o      = m_axi_bresp[1] || split_err_q[b_cache][b_slot_o];
+  assign held_resp    = split_resp_q[b_cache][b_slot_o];
+  assign b_resp_o     = axi_resp_error(held_resp) ? held_resp : m_axi_bresp;
 
   always_comb begin
     b_valid_o = '0;
@@ -385,24 +382,24 @@ module sb_axi_master
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
               split_wait_q[c][s] <= 1'b0;
-              split_err_q[c][s]  <= 1'b0;
+              split_resp_q[c][s] <= AxiRespOkay;
             end else if (start) begin
               split_wait_q[c][s] <= 1'b1;
-              split_err_q[c][s]  <= 1'b0;
+              split_resp_q[c][s] <= AxiRespOkay;
             end else if (answer) begin
               split_wait_q[c][s] <= 1'b0;
-              split_err_q[c][s]  <= split_wait_q[c][s] && m_axi_bresp[1];
+              split_resp_q[c][s] <= split_wait_q[c][s] ? m_axi_bresp : AxiRespOkay;
             end
           end
         end else begin : g_unused
           assign split_wait_q[c][s] = 1'b0;
-          assign split_err_q[c][s]  = 1'b0;
+          assign split_resp_q[c][s] = AxiRespOkay;
         end
       end
     end else begin : g_whole
       // 64-byte lines never cross a page, and the other rows are not caches
       assign split_wait_q[c] = '0;
-      assign split_err_q[c]  = '0;
+      assign split_resp_q[c] = '0;
     end
   end
 

@@ -141,7 +141,7 @@ module sb_top
   logic      [    NumCaches-1:0]                   r_valid;
   logic      [     PidWidth-1:0]                   r_pid;
   logic      [ AxiDataWidth-1:0]                   r_data;
-  logic                                            r_err;
+  logic      [ AxiRespWidth-1:0]                   r_resp;
   logic      [    NumCaches-1:0]                   aw_valid;
   logic      [    NumCaches-1:0]                   aw_ready;
   logic      [    NumCaches-1:0][AxiAddrWidth-1:0] aw_addr;
@@ -152,7 +152,7 @@ module sb_top
   logic      [    NumCaches-1:0]                   w_last;
   logic      [    NumCaches-1:0]                   b_valid;
   logic      [     PidWidth-1:0]                   b_slot;
-  logic                                            b_err;
+  logic      [ AxiRespWidth-1:0]                   b_resp;
 
   // Engine to CSR
   logic      [    NumCaches-1:0][AxiAddrWidth-1:0] table_base;
@@ -206,7 +206,7 @@ module sb_top
       .r_valid_i     (r_valid[CTX_QPC]),
       .r_pid_i       (r_pid),
       .r_data_i      (r_data),
-      .r_err_i       (r_err),
+      .r_resp_i      (r_resp),
       .aw_valid_o    (aw_valid[CTX_QPC]),
       .aw_ready_i    (aw_ready[CTX_QPC]),
       .aw_addr_o     (aw_addr[CTX_QPC]),
@@ -217,7 +217,7 @@ module sb_top
       .w_last_o      (w_last[CTX_QPC]),
       .b_valid_i     (b_valid[CTX_QPC]),
       .b_slot_i      (b_slot),
-      .b_err_i       (b_err),
+      .b_resp_i      (b_resp),
       .table_base_i  (table_base[CTX_QPC]),
       .table_size_i  (table_size[CTX_QPC]),
       .weight_i      (weight),
@@ -271,7 +271,7 @@ module sb_top
       .r_valid_i     (r_valid[CTX_CQC]),
       .r_pid_i       (r_pid),
       .r_data_i      (r_data),
-      .r_err_i       (r_err),
+      .r_resp_i      (r_resp),
       .aw_valid_o    (aw_valid[CTX_CQC]),
       .aw_ready_i    (aw_ready[CTX_CQC]),
       .aw_addr_o     (aw_addr[CTX_CQC]),
@@ -282,7 +282,7 @@ module sb_top
       .w_last_o      (w_last[CTX_CQC]),
       .b_valid_i     (b_valid[CTX_CQC]),
       .b_slot_i      (b_slot),
-      .b_err_i       (b_err),
+      .b_resp_i      (b_resp),
       .table_base_i  (table_base[CTX_CQC]),
       .table_size_i  (table_size[CTX_CQC]),
       .weight_i      (weight),
@@ -336,7 +336,7 @@ module sb_top
       .r_valid_i     (r_valid[CTX_SRQC]),
       .r_pid_i       (r_pid),
       .r_data_i      (r_data),
-      .r_err_i       (r_err),
+      .r_resp_i      (r_resp),
       .aw_valid_o    (aw_valid[CTX_SRQC]),
       .aw_ready_i    (aw_ready[CTX_SRQC]),
       .aw_addr_o     (aw_addr[CTX_SRQC]),
@@ -347,7 +347,7 @@ module sb_top
       .w_last_o      (w_last[CTX_SRQC]),
       .b_valid_i     (b_valid[CTX_SRQC]),
       .b_slot_i      (b_slot),
-      .b_err_i       (b_err),
+      .b_resp_i      (b_resp),
       .table_base_i  (table_base[CTX_SRQC]),
       .table_size_i  (table_size[CTX_SRQC]),
       .weight_i      (weight),
@@ -401,7 +401,7 @@ module sb_top
       .r_valid_i     (r_valid[CTX_MPT]),
       .r_pid_i       (r_pid),
       .r_data_i      (r_data),
-      .r_err_i       (r_err),
+      .r_resp_i      (r_resp),
       .aw_valid_o    (aw_valid[CTX_MPT]),
       .aw_ready_i    (aw_ready[CTX_MPT]),
       .aw_addr_o     (aw_addr[CTX_MPT]),
@@ -412,7 +412,7 @@ module sb_top
       .w_last_o      (w_last[CTX_MPT]),
       .b_valid_i     (b_valid[CTX_MPT]),
       .b_slot_i      (b_slot),
-      .b_err_i       (b_err),
+      .b_resp_i      (b_resp),
       .table_base_i  (table_base[CTX_MPT]),
       .table_size_i  (table_size[CTX_MPT]),
       .weight_i      (weight),
@@ -466,7 +466,7 @@ module sb_top
       .r_valid_i     (r_valid[CTX_MTT]),
       .r_pid_i       (r_pid),
       .r_data_i      (r_data),
-      .r_err_i       (r_err),
+      .r_resp_i      (r_resp),
       .aw_valid_o    (aw_valid[CTX_MTT]),
       .aw_ready_i    (aw_ready[CTX_MTT]),
       .aw_addr_o     (aw_addr[CTX_MTT]),
@@ -477,7 +477,7 @@ module sb_top
       .w_last_o      (w_last[CTX_MTT]),
       .b_valid_i     (b_valid[CTX_MTT]),
       .b_slot_i      (b_slot),
-      .b_err_i       (b_err),
+      .b_resp_i      (b_resp),
       .table_base_i  (table_base[CTX_MTT]),
       .table_size_i  (table_size[CTX_MTT]),
       .weight_i      (weight),
@@ -498,7 +498,7 @@ module sb_top
       .r_valid_o    (r_valid),
       .r_pid_o      (r_pid),
       .r_data_o     (r_data),
-      .r_err_o      (r_err),
+      .r_resp_o     (r_resp),
       .aw_valid_i   (aw_valid),
       .aw_ready_o   (aw_ready),
       .aw_addr_i    (aw_addr),
@@ -509,7 +509,7 @@ module sb_top
       .w_last_i     (w_last),
       .b_valid_o    (b_valid),
       .b_slot_o     (b_slot),
-      .b_err_o      (b_err),
+      .b_resp_o     (b_resp),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

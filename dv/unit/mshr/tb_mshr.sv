@@ -168,7 +168,7 @@ module tb_mshr
       .rbeat_valid_i    (rbeat_valid_i),
       .rbeat_pid_i      (rbeat_pid_i),
       .rbeat_data_i     (rbeat_data_i),
-      .rbeat_err_i      (rbeat_err_i),
+      .rbeat_resp_i     (rbeat_err_i ? AxiRespSlvErr : AxiRespOkay),
       .rel_valid_o      (rel_valid_o),
       .rel_requester_o  (rel_requester),
       .rel_pid_o        (rel_pid_o),
