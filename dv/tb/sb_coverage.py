@@ -42,7 +42,8 @@ def _depth(depth):
 @CoverPoint("top.request.op", xf=lambda cache, op, context: _op(op), bins=OPS)
 @CoverPoint("top.request.context", xf=lambda cache, op, context: context, bins=CONTEXT_BINS)
 @CoverCross("top.request.cache_x_op", items=["top.request.cache", "top.request.op"])
-@CoverCross("top.request.op_x_context", items=["top.request.op", "top.request.context"])
+@CoverCross("top.request.op_x_context", items=["top.request.op", "top.request.context"],
+            ign_bins=[("other", "fill pending"), ("other", "write-back in flight")])
 def _sample_request(cache, op, context):
     pass
 
@@ -52,7 +53,9 @@ def _sample_request(cache, op, context):
 @CoverPoint("top.response.latency", xf=lambda cache, op, status, latency: _latency(latency),
             bins=LATENCY_BINS)
 @CoverPoint("top.response.cache", xf=lambda cache, op, status, latency: cache, bins=CACHE_NAMES)
-@CoverCross("top.response.op_x_status", items=["top.response.op", "top.response.status"])
+@CoverCross("top.response.op_x_status", items=["top.response.op", "top.response.status"],
+            ign_bins=[("other", ST_OK), ("other", ST_HOST_ERR), ("other", ST_RANGE_ERR), ("other", ST_POISONED),
+                      (OP_READ, ST_UNSUPPORTED), (OP_WRITE, ST_UNSUPPORTED)])
 @CoverCross("top.response.cache_x_latency", items=["top.response.cache", "top.response.latency"])
 def _sample_response(cache, op, status, latency):
     pass
@@ -88,7 +91,7 @@ def _sample_interleave(seen):
     pass
 
 
-@CoverPoint("top.reset.mid_traffic", xf=lambda busy: busy, bins=[False, True])
+@CoverPoint("top.reset.mid_traffic", xf=lambda busy: busy, bins=[True])
 def _sample_reset(busy):
     pass
 

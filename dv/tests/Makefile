@@ -43,11 +43,11 @@ model-check:
 	  test $${PIPESTATUS[0]} -eq 0
 
 suite-a:
-	@rm -f $(DV_BUILD)/suite_a/figures.jsonl
+	@rm -f $(DV_BUILD)/suite_a/figures.jsonl $(DV_BUILD)/suite_a/coverage.yml
 	$(call sim_cocotb,$(DV_BUILD)/suite_a,$(FILELIST),$(TOPLEVEL),$(SUITE_A),$(PY_DIRS),)
 
 suite-b:
-	@rm -f $(DV_BUILD)/suite_b/figures.jsonl
+	@rm -f $(DV_BUILD)/suite_b/figures.jsonl $(DV_BUILD)/suite_b/coverage.yml
 	$(call sim_cocotb,$(DV_BUILD)/suite_b,$(FILELIST),$(TOPLEVEL),$(SUITE_B),$(PY_DIRS),)
 
 # Known issues: run, report each outcome, never fail the suite
@@ -55,14 +55,15 @@ known-issues:
 ifeq ($(KNOWN_REGEX),)
 	@echo "known issues: none listed"
 else
-	@rm -f $(DV_BUILD)/known/figures.jsonl
+	@rm -f $(DV_BUILD)/known/figures.jsonl $(DV_BUILD)/known/coverage.yml
 	-$(call sim_cocotb,$(DV_BUILD)/known,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
 	@$(SB_PYTHON) report.py known $(KNOWN_LIST) $(DV_BUILD)/known/results.xml
 endif
 
-# Target figures of the last run, for the README
+# Target figures and cover points of the last run
 figures:
-	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets.rst $(wildcard $(DV_BUILD)/*/figures.jsonl)
+	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets.rst $(wildcard $(DV_BUILD)/suite_*/figures.jsonl $(DV_BUILD)/known/figures.jsonl)
+	@$(SB_PYTHON) report.py cover $(DV_BUILD)/cover_points.txt $(wildcard $(DV_BUILD)/suite_*/coverage.yml $(DV_BUILD)/known/coverage.yml)
 
 # Line and branch coverage on Verilator, outside the test target
 coverage:

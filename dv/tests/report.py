@@ -65,12 +65,39 @@ def figures(out_path, inputs):
     return 0
 
 
+def cover(out_path, inputs):
+    """Merge the cover points of every run and list the bins never hit."""
+    import yaml
+    from cocotb_coverage.coverage import merge_coverage
+
+    present = [path for path in inputs if Path(path).is_file()]
+    if not present:
+        print("cover: no coverage file was written")
+        return 1
+    merged = Path(out_path).with_suffix(".yml")
+    merge_coverage(lambda text: None, str(merged), *present)
+    data = yaml.safe_load(merged.read_text())
+    lines = []
+    for name, item in sorted(data.items()):
+        if "bins:_hits" not in item:
+            continue
+        missing = [str(b) for b, hits in item["bins:_hits"].items() if hits == 0]
+        lines.append(f"{name}: {item['cover_percentage']}%" + (f", never hit: {', '.join(missing)}" if missing else ""))
+    total = data.get("top", {}).get("cover_percentage")
+    lines.append(f"all cover points: {total}%")
+    Path(out_path).write_text("\n".join(lines) + "\n")
+    print(f"cover: {total}% of the test plan's bins, see {out_path}")
+    return 0
+
+
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "known":
         return known(sys.argv[2], sys.argv[3])
+    if len(sys.argv) >= 3 and sys.argv[1] == "cover":
+        return cover(sys.argv[2], sys.argv[3:])
     if len(sys.argv) >= 3 and sys.argv[1] == "figures":
         return figures(sys.argv[2], sys.argv[3:])
-    print("usage: report.py known LIST RESULTS | figures OUT FIGURES...")
+    print("usage: report.py known LIST RESULTS | figures OUT FIGURES... | cover OUT COVERAGE...")
     return 2
 
 

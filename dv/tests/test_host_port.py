@@ -182,12 +182,15 @@ async def test_error_record_and_irq(dut):
     await env.wait_done([failed], 1500)
     await env.cycles(4)
     record = await regs.read("SB_ERR_RECORD")
-    assert record & regs.address("SB_ERR_RECORD_VALID") and not record & regs.address("SB_ERR_RECORD_OVERFLOW")
-    assert (record >> regs.address("SB_ERR_RECORD_KIND_SHIFT")) & 7 == regs.address("SB_ERR_FILL_SLVERR")
-    assert (record >> regs.address("SB_ERR_RECORD_CACHE_SHIFT")) & 7 == regs.address("SB_CACHE_MTT")
-    assert await regs.read("SB_ERR_INDEX") == line << cfg.offset_bits
-    assert await regs.read("SB_IRQ_STATUS") == regs.address("SB_CLASS_FILL")
-    assert int(dut.irq_o.value) == 1
+    status = await regs.read("SB_IRQ_STATUS")
+    index = await regs.read("SB_ERR_INDEX")
+    seen = f"ERR_RECORD {record:#x}, ERR_INDEX {index:#x}, IRQ_STATUS {status:#x}, irq_o {dut.irq_o.value}"
+    expected = (regs.address("SB_CACHE_MTT") << regs.address("SB_ERR_RECORD_CACHE_SHIFT")) | (
+        regs.address("SB_ERR_FILL_SLVERR") << regs.address("SB_ERR_RECORD_KIND_SHIFT")) | regs.address(
+        "SB_ERR_RECORD_VALID")
+    assert record == expected, f"after a failed MTT fill expected ERR_RECORD {expected:#x}, saw {seen}"
+    assert index == line << cfg.offset_bits, f"expected ERR_INDEX {line << cfg.offset_bits:#x}, saw {seen}"
+    assert status == regs.address("SB_CLASS_FILL") and int(dut.irq_o.value) == 1, seen
 
     # A second error only sets overflow, and a write-back error sets its own class
     cache, cfg = "cqc", CONFIGS["cqc"]

@@ -118,6 +118,9 @@ async def test_chain_release_bound(dut):
         ordered = sorted(chain, key=lambda p: p.grant)
         slack = [p.rsp_cycle - (fill.last_cycle + n + 3) for n, p in enumerate(ordered, 1)]
         worst = max(slack)
+        for client in range(NUM_CLIENTS):
+            own = [p.rsp_cycle for p in ordered if p.client == client]
+            assert own == sorted(own), f"{cache} client {client}: chain responses left out of chain order"
         env.record_figure(f"{cache} chain of 9, worst (response - (f+n+3))", worst, "<= 0", "cycles", worst <= 0,
                           note="per n: " + " ".join(str(s) for s in slack))
         await env.cycles(50)
