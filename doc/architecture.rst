@@ -384,7 +384,10 @@ MSHR fetch and fill
    ``rbeat_data_i`` [512], ``rbeat_resp_i`` (the beat's AXI RRESP); never
    refused. Beats of one PID arrive in line order. A fill is complete after
    ``LineBeats`` beats. It fails if any beat is SLVERR or DECERR, and it
-   keeps the response of its first failed beat.
+   keeps the response of its first failed beat. One cycle after the last
+   beat of a failed fill the MSHR raises ``fill_err_valid_o`` for a cycle
+   with ``fill_err_resp_o`` (that first failed response) and
+   ``fill_err_line_o`` (the line index).
 
 MSHR to router (released responses)
    ``rel_valid_o``, ``rel_requester_o``, ``rel_pid_o``, ``rel_ctl_o``,
@@ -455,7 +458,15 @@ Engine to AXI master (one set per cache)
 Engine to CSR
    ``table_base_i`` [64], ``table_size_i`` [32], ``weight_i``,
    ``pid_reserve_i`` [8], and the event outputs ``err_valid_o``,
-   ``err_kind_o`` (``err_kind_e``), ``err_index_o``.
+   ``err_kind_o`` (``err_kind_e``) and ``err_index_o``, one of each per
+   error source (``NumErrSources``). Source ``ErrSourceFill`` carries the
+   MSHR's failed fills and source ``ErrSourceWriteBack`` the failed B
+   responses, in the cycle of the B. The index is that of the line's first
+   entry (the line index shifted left by ``OffsetBits``). Both sources can
+   fire in one cycle, and the CSR block takes every source of every engine
+   in that cycle. It records the lowest-numbered cache and, within it, the
+   fill before the write-back, and sets OVERFLOW when more than one enabled
+   error arrives.
 
 Engine ports
 ------------
@@ -468,9 +479,9 @@ Parameter   Kind        Default
 ``rsp_t``   type        ``qpc_rsp_t``
 ==========  ==========  ====================
 
-==================  =====  ==========================================
+==================  =====  ================================================
 Port                Dir    Type
-==================  =====  ==========================================
+==================  =====  ================================================
 ``clk_i``           in     ``logic``
 ``rst_ni``          in     ``logic``
 ``req_valid_i``     in     ``logic [NumRequesters-1:0]``
@@ -505,7 +516,7 @@ Port                Dir    Type
 ``table_size_i``    in     ``logic [31:0]``
 ``weight_i``        in     ``logic [NumRequesters-1:0][WeightWidth-1:0]``
 ``pid_reserve_i``   in     ``logic [7:0]``
-``err_valid_o``     out    ``logic``
-``err_kind_o``      out    ``err_kind_e``
-``err_index_o``     out    ``logic [IndexWidth-1:0]``
-==================  =====  ==========================================
+``err_valid_o``     out    ``logic [NumErrSources-1:0]``
+``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
+``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
+==================  =====  ================================================

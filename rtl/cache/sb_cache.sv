@@ -64,9 +64,9 @@ module sb_cache
     input  logic      [             31:0]                  table_size_i,
     input  logic      [NumRequesters-1:0][WeightWidth-1:0] weight_i,
     input  logic      [              7:0]                  pid_reserve_i,
-    output logic                                           err_valid_o,
-    output err_kind_e                                      err_kind_o,
-    output logic      [   IndexWidth-1:0]                  err_index_o
+    output logic      [NumErrSources-1:0]                  err_valid_o,
+    output err_kind_e [NumErrSources-1:0]                  err_kind_o,
+    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o
 );
 
   localparam int unsigned Ways = CFG.ways;
@@ -503,6 +503,9 @@ module sb_cache
   logic                         spill_done;
   logic    [      PidWidth-1:0] spill_done_pid;
   logic    [   LineIdxBits-1:0] wake_line;
+  logic                         fill_err_valid;
+  logic    [  AxiRespWidth-1:0] fill_err_resp;
+  logic    [   LineIdxBits-1:0] fill_err_line;
 
   sb_mshr #(
       .CFG(CFG)
@@ -543,6 +546,9 @@ module sb_cache
       .rbeat_pid_i      (r_pid_i),
       .rbeat_data_i     (r_data_i),
       .rbeat_resp_i     (r_resp_i),
+      .fill_err_valid_o (fill_err_valid),
+      .fill_err_resp_o  (fill_err_resp),
+      .fill_err_line_o  (fill_err_line),
       .rel_valid_o      (rel_valid),
       .rel_requester_o  (rel_requester),
       .rel_pid_o        (rel_pid),
@@ -676,15 +682,17 @@ module sb_cache
       .skip_grant_o          (skip_grant)
   );
 
-  // Error events, from write-back B responses for now
-  logic                  b_event;
-  logic [IndexWidth-1:0] b_event_index;
+  // Error events. A failed fill and a failed B of the same cycle leave on
+  // separate ports, so the register block sees both.
+  assign err_valid_o[ErrSourceFill] = fill_err_valid;
+  assign err_kind_o[ErrSourceFill] = (fill_err_resp == AxiRespDecErr) ? ERR_FILL_DECERR
+                                                                      : ERR_FILL_SLVERR;
+  assign err_index_o[ErrSourceFill] = {fill_err_line, {OffsetBits{1'b0}}};
 
-  assign b_event       = b_valid_i && b_error;
-  assign b_event_index = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
-  assign err_valid_o   = b_event;
-  assign err_kind_o    = (b_resp_i == AxiRespDecErr) ? ERR_WB_DECERR : ERR_WB_SLVERR;
-  assign err_index_o   = b_event_index;
+  assign err_valid_o[ErrSourceWriteBack] = b_valid_i && b_error;
+  assign err_kind_o[ErrSourceWriteBack] = (b_resp_i == AxiRespDecErr) ? ERR_WB_DECERR
+                                                                      : ERR_WB_SLVERR;
+  assign err_index_o[ErrSourceWriteBack] = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
 
   // Engine checks
 `ifndef SYNTHESIS

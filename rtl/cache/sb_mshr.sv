@@ -66,6 +66,11 @@ module sb_mshr
     input  logic [AxiDataWidth-1:0] rbeat_data_i,
     input  logic [AxiRespWidth-1:0] rbeat_resp_i,
 
+    // Failed fill, one cycle after its last beat
+    output logic                    fill_err_valid_o,
+    output logic [AxiRespWidth-1:0] fill_err_resp_o,
+    output logic [ LineIdxBits-1:0] fill_err_line_o,
+
     // Released responses
     output logic                         rel_valid_o,
     output logic    [RequesterWidth-1:0] rel_requester_o,
@@ -246,6 +251,29 @@ module sb_mshr
   assign held_resp   = fill_resp_q[beat_index];
   assign fill_resp   = axi_resp_error(held_resp) ? held_resp : rbeat_resp_i;
   assign fill_failed = axi_resp_error(fill_resp);
+
+  // Failed fill event for the error record
+  logic                    fill_err_valid_q;
+  logic [AxiRespWidth-1:0] fill_err_resp_q;
+  logic [ LineIdxBits-1:0] fill_err_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_err_valid_q <= 1'b0;
+      fill_err_resp_q  <= AxiRespOkay;
+      fill_err_line_q  <= '0;
+    end else begin
+      fill_err_valid_q <= fill_done && fill_failed;
+      if (fill_done && fill_failed) begin
+        fill_err_resp_q <= fill_resp;
+        fill_err_line_q <= line_q[beat_index];
+      end
+    end
+  end
+
+  assign fill_err_valid_o = fill_err_valid_q;
+  assign fill_err_resp_o  = fill_err_resp_q;
+  assign fill_err_line_o  = fill_err_line_q;
 
   // Poisoned write-back ends a waiting head, one a cycle, when no fill
   // completes in that cycle.
@@ -632,6 +660,10 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) applied_valid |-> apply_pend_q[pid_index(
       applied_pid
   )]);
+  a_fill_err_is_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_valid_o |-> axi_resp_error(
+      fill_err_resp_o
+  ));
   a_spill_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_done_i |-> rsp_pend_q[pid_index(
       spill_done_pid_i

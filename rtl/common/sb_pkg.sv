@@ -349,6 +349,11 @@ package sb_pkg;
     ERR_ECC_DOUBLE  = 3'd5
   } err_kind_e;
 
+  // Error event sources of one engine, the fill first
+  localparam int unsigned NumErrSources = 2;
+  localparam int unsigned ErrSourceFill = 0;
+  localparam int unsigned ErrSourceWriteBack = 1;
+
   // AXI response codes
   localparam int unsigned AxiRespWidth = 2;
   localparam logic [AxiRespWidth-1:0] AxiRespOkay = 2'b00;

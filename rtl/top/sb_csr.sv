@@ -27,9 +27,9 @@ module sb_csr
     output logic [              7:0]                   pid_reserve_o,
 
     // Error events from the engines
-    input logic      [NumCaches-1:0]                 err_valid_i,
-    input err_kind_e [NumCaches-1:0]                 err_kind_i,
-    input logic      [NumCaches-1:0][IndexWidth-1:0] err_index_i,
+    input logic      [NumCaches-1:0][NumErrSources-1:0]                 err_valid_i,
+    input err_kind_e [NumCaches-1:0][NumErrSources-1:0]                 err_kind_i,
+    input logic      [NumCaches-1:0][NumErrSources-1:0][IndexWidth-1:0] err_index_i,
 
     output logic irq_o
 );
@@ -148,19 +148,22 @@ module sb_csr
     end
   end
 
-  // Error events
-  logic      [     NumCaches-1:0] event_valid;
-  logic      [    NumClasses-1:0] event_classes;
-  err_kind_e                      first_kind;
-  logic      [    IndexWidth-1:0] first_index;
-  logic      [CacheIndexBits-1:0] first_cache;
-  logic                           several_events;
+  // Error events. Several in one cycle are recorded in the order of cache and
+  // then source, and set OVERFLOW.
+  logic      [     NumCaches-1:0][NumErrSources-1:0] event_valid;
+  logic      [    NumClasses-1:0]                    event_classes;
+  err_kind_e                                         first_kind;
+  logic      [    IndexWidth-1:0]                    first_index;
+  logic      [CacheIndexBits-1:0]                    first_cache;
+  logic                                              several_events;
 
   always_comb begin
     event_classes = '0;
     for (int c = 0; c < NumCaches; c++) begin
-      event_valid[c] = err_valid_i[c] && err_enable_q[error_class(err_kind_i[c])];
-      if (event_valid[c]) event_classes[error_class(err_kind_i[c])] = 1'b1;
+      for (int s = 0; s < NumErrSources; s++) begin
+        event_valid[c][s] = err_valid_i[c][s] && err_enable_q[error_class(err_kind_i[c][s])];
+        if (event_valid[c][s]) event_classes[error_class(err_kind_i[c][s])] = 1'b1;
+      end
     end
   end
 
@@ -169,10 +172,12 @@ module sb_csr
     first_kind  = ERR_FILL_SLVERR;
     first_index = '0;
     for (int c = NumCaches - 1; c >= 0; c--) begin
-      if (event_valid[c]) begin
-        first_cache = CacheIndexBits'(c);
-        first_kind  = err_kind_i[c];
-        first_index = err_index_i[c];
+      for (int s = NumErrSources - 1; s >= 0; s--) begin
+        if (event_valid[c][s]) begin
+          first_cache = CacheIndexBits'(c);
+          first_kind  = err_kind_i[c][s];
+          first_index = err_index_i[c][s];
+        end
       end
     end
   end

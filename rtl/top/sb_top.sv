@@ -134,45 +134,45 @@ module sb_top
   );
 
   // Engine to AXI master
-  logic      [    NumCaches-1:0]                   ar_valid;
-  logic      [    NumCaches-1:0]                   ar_ready;
-  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] ar_addr;
-  logic      [    NumCaches-1:0][    PidWidth-1:0] ar_pid;
-  logic      [    NumCaches-1:0]                   r_valid;
-  logic      [     PidWidth-1:0]                   r_pid;
-  logic      [ AxiDataWidth-1:0]                   r_data;
-  logic      [ AxiRespWidth-1:0]                   r_resp;
-  logic      [    NumCaches-1:0]                   aw_valid;
-  logic      [    NumCaches-1:0]                   aw_ready;
-  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] aw_addr;
-  logic      [    NumCaches-1:0][    PidWidth-1:0] aw_slot;
-  logic      [    NumCaches-1:0]                   w_valid;
-  logic      [    NumCaches-1:0]                   w_ready;
-  logic      [    NumCaches-1:0][AxiDataWidth-1:0] w_data;
-  logic      [    NumCaches-1:0]                   w_last;
-  logic      [    NumCaches-1:0]                   b_valid;
-  logic      [     PidWidth-1:0]                   b_slot;
-  logic      [ AxiRespWidth-1:0]                   b_resp;
+  logic      [    NumCaches-1:0]                                    ar_valid;
+  logic      [    NumCaches-1:0]                                    ar_ready;
+  logic      [    NumCaches-1:0][ AxiAddrWidth-1:0]                 ar_addr;
+  logic      [    NumCaches-1:0][     PidWidth-1:0]                 ar_pid;
+  logic      [    NumCaches-1:0]                                    r_valid;
+  logic      [     PidWidth-1:0]                                    r_pid;
+  logic      [ AxiDataWidth-1:0]                                    r_data;
+  logic      [ AxiRespWidth-1:0]                                    r_resp;
+  logic      [    NumCaches-1:0]                                    aw_valid;
+  logic      [    NumCaches-1:0]                                    aw_ready;
+  logic      [    NumCaches-1:0][ AxiAddrWidth-1:0]                 aw_addr;
+  logic      [    NumCaches-1:0][     PidWidth-1:0]                 aw_slot;
+  logic      [    NumCaches-1:0]                                    w_valid;
+  logic      [    NumCaches-1:0]                                    w_ready;
+  logic      [    NumCaches-1:0][ AxiDataWidth-1:0]                 w_data;
+  logic      [    NumCaches-1:0]                                    w_last;
+  logic      [    NumCaches-1:0]                                    b_valid;
+  logic      [     PidWidth-1:0]                                    b_slot;
+  logic      [ AxiRespWidth-1:0]                                    b_resp;
 
   // Engine to CSR
-  logic      [    NumCaches-1:0][AxiAddrWidth-1:0] table_base;
-  logic      [    NumCaches-1:0][            31:0] table_size;
-  logic      [NumRequesters-1:0][ WeightWidth-1:0] weight;
-  logic      [              7:0]                   pid_reserve;
-  logic      [    NumCaches-1:0]                   err_valid;
-  err_kind_e [    NumCaches-1:0]                   err_kind;
-  logic      [    NumCaches-1:0][  IndexWidth-1:0] err_index;
+  logic      [    NumCaches-1:0][ AxiAddrWidth-1:0]                 table_base;
+  logic      [    NumCaches-1:0][             31:0]                 table_size;
+  logic      [NumRequesters-1:0][  WeightWidth-1:0]                 weight;
+  logic      [              7:0]                                    pid_reserve;
+  logic      [    NumCaches-1:0][NumErrSources-1:0]                 err_valid;
+  err_kind_e [    NumCaches-1:0][NumErrSources-1:0]                 err_kind;
+  logic      [    NumCaches-1:0][NumErrSources-1:0][IndexWidth-1:0] err_index;
 
   // QPC engine
 
   // Internal requesters have no ports of their own yet
   // verilator lint_off UNUSEDSIGNAL
-  logic      [NumRequesters-1:0]                   qpc_req_valid;
-  logic      [NumRequesters-1:0]                   qpc_req_ready;
-  qpc_req_t  [NumRequesters-1:0]                   qpc_req;
-  logic      [NumRequesters-1:0]                   qpc_rsp_valid;
-  logic      [NumRequesters-1:0]                   qpc_rsp_ready;
-  qpc_rsp_t  [NumRequesters-1:0]                   qpc_rsp;
+  logic      [NumRequesters-1:0]                                    qpc_req_valid;
+  logic      [NumRequesters-1:0]                                    qpc_req_ready;
+  qpc_req_t  [NumRequesters-1:0]                                    qpc_req;
+  logic      [NumRequesters-1:0]                                    qpc_rsp_valid;
+  logic      [NumRequesters-1:0]                                    qpc_rsp_ready;
+  qpc_rsp_t  [NumRequesters-1:0]                                    qpc_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
   // The translation unit, prefetcher and maintenance engine are not built yet

@@ -63,6 +63,9 @@ module tb_mshr
     input  logic [    PidWidth-1:0] rbeat_pid_i,
     input  logic [AxiDataWidth-1:0] rbeat_data_i,
     input  logic                    rbeat_err_i,
+    output logic                    fill_err_valid_o,
+    output logic [AxiRespWidth-1:0] fill_err_resp_o,
+    output logic [ LineIdxBits-1:0] fill_err_line_o,
 
     // Wait queue
     output logic                    wake_valid_o,
@@ -169,6 +172,9 @@ module tb_mshr
       .rbeat_pid_i      (rbeat_pid_i),
       .rbeat_data_i     (rbeat_data_i),
       .rbeat_resp_i     (rbeat_err_i ? AxiRespSlvErr : AxiRespOkay),
+      .fill_err_valid_o (fill_err_valid_o),
+      .fill_err_resp_o  (fill_err_resp_o),
+      .fill_err_line_o  (fill_err_line_o),
       .rel_valid_o      (rel_valid_o),
       .rel_requester_o  (rel_requester),
       .rel_pid_o        (rel_pid_o),
