@@ -1,0 +1,58 @@
+# Synthesis and timing at the ASAP7 slow corner with gatesyn
+#
+#   make synth                     whole design, top sb_top
+#   make synth-engine ENGINE=mtt   one engine alone (qpc, cqc, srqc, mpt, mtt)
+#   make synth-engines             the five engines one after another
+#
+# Each run takes the sources of SYNTH_REV (a commit, HEAD by default) from git
+# into its own folder, so the figures belong to one commit. SYNTH_REV= (empty)
+# takes the working tree instead.
+
+GATESYN       ?= gatesyn
+SYNTH_DIR     ?= $(SB_BUILD)/synth
+SYNTH_REV     ?= HEAD
+SYNTH_THREADS ?= 2
+SYNTH_SDC     := syn/constraints.sdc
+SYNTH_ENGINES := qpc cqc srqc mpt mtt
+ENGINE        ?= mpt
+
+.PHONY: synth synth-engine synth-engines
+
+# $(call synth_run,NAME,TOP,FILELIST,EXTRA_SOURCES)
+# The file list is the shipped one with the two RAM models swapped for the
+# macro wrappers in syn/ram/. A list in which either swap did not happen fails.
+define synth_run
+@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+@run=$(SYNTH_DIR)/$(1); rm -rf $$run; mkdir -p $$run/src; \
+if [ -n "$(SYNTH_REV)" ]; then \
+  git -C $(SB_ROOT) archive $(SYNTH_REV) rtl syn | tar -x -C $$run/src || exit 1; \
+  echo "$$(git -C $(SB_ROOT) rev-parse $(SYNTH_REV))" > $$run/commit; \
+else \
+  cp -r $(SB_ROOT)/rtl $(SB_ROOT)/syn $$run/src; \
+  echo "$$(git -C $(SB_ROOT) rev-parse HEAD) with local changes" > $$run/commit; \
+fi; \
+sed -e 's@^rtl/common/sb_ram_1rw\.sv$$@syn/ram/sb_ram_1rw.sv@' \
+    -e 's@^rtl/common/sb_ram_1r1w\.sv$$@syn/ram/sb_ram_1r1w.sv@' $$run/src/$(3) > $$run/files.f; \
+for extra in $(4); do echo $$extra >> $$run/files.f; done; \
+for ram in sb_ram_1rw sb_ram_1r1w; do \
+  grep -qx "syn/ram/$$ram.sv" $$run/files.f || { echo "synth: $(3) does not list rtl/common/$$ram.sv"; exit 1; }; \
+done; \
+echo "synth: $(2) from $$(cat $$run/commit)"; \
+start=$$(date +%s); \
+( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
+    $(2) ../files.f $(SYNTH_SDC) .. ) > $$run/synth.log 2>&1; status=$$?; \
+echo "$$(( $$(date +%s) - start ))" > $$run/seconds; \
+if [ $$status -ne 0 ]; then tail -n 20 $$run/synth.log; echo "synth: $(2) failed (status $$status), see $$run/synth.log"; exit 1; fi; \
+python3 $(SB_ROOT)/tools/synth_summary.py $$run $(2) > $$run/summary.rpt || { echo "synth: no summary for $(2)"; exit 1; }; \
+cat $$run/summary.rpt
+endef
+
+synth:
+	$(call synth_run,sb_top,sb_top,rtl/sb_top.f,)
+
+synth-engine:
+	@case " $(SYNTH_ENGINES) " in *" $(ENGINE) "*) ;; *) echo "synth: ENGINE must be one of $(SYNTH_ENGINES)"; exit 1;; esac
+	$(call synth_run,$(ENGINE),sb_syn_$(ENGINE),rtl/sb_cache.f,syn/tops/sb_syn_$(ENGINE).sv)
+
+synth-engines:
+	@for engine in $(SYNTH_ENGINES); do $(MAKE) --no-print-directory synth-engine ENGINE=$$engine || exit 1; done
