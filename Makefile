@@ -29,6 +29,8 @@ TEST_DIR    := $(SB_BUILD)/test
 MUTANT_DIR  := $(SB_BUILD)/mutants
 TEST_STATUS := $(TEST_DIR)/status.txt
 
+LINT_TIMEOUT := 600
+
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.f
 
@@ -55,10 +57,10 @@ endef
 # $(call lint_build,NAME,FILELIST,TOP,OPTIONS)
 define lint_build
 @echo "lint: $(1) with Verilator"
-@verilator --lint-only -Wall --top-module $(3) $(4) $(VERILATOR_WAIVERS) -f $(2) \
+@timeout $(LINT_TIMEOUT) verilator --lint-only -Wall --top-module $(3) $(4) $(VERILATOR_WAIVERS) -f $(2) \
   > $(LINT_DIR)/$(1).verilator.log 2>&1 || { cat $(LINT_DIR)/$(1).verilator.log; echo "lint: $(1) failed Verilator"; exit 1; }
 @echo "lint: $(1) with slang"
-@slang --top $(3) $(4) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(2) \
+@timeout $(LINT_TIMEOUT) slang --top $(3) $(4) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(2) \
   > $(LINT_DIR)/$(1).slang.log 2>&1 || { cat $(LINT_DIR)/$(1).slang.log; echo "lint: $(1) failed slang"; exit 1; }
 endef
 
