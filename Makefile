@@ -5,6 +5,7 @@ SHELL   := /bin/bash
 
 include $(SB_ROOT)/tools/sim.mk
 include $(SB_ROOT)/tools/elab.mk
+include $(SB_ROOT)/tools/synth.mk
 
 .DEFAULT_GOAL := ci
 .PHONY: ci lint test elab model mutants clean
