@@ -384,3 +384,63 @@ class SubsystemModel:
         for cache in self.caches.values():
             problems += cache.check_idle()
         return problems
+
+
+# Translation walk, as the translation unit must do it
+XL_OK = 0
+XL_INVALID_KEY = 1
+XL_PD_MISMATCH = 2
+XL_ACCESS_DENIED = 3
+XL_OUT_OF_BOUNDS = 4
+XL_NOT_PRESENT = 5
+XL_HOST_ERR = 6
+XL_POISONED = 7
+
+MPT_FIELDS = {"valid": (0, 1), "key": (1, 32), "pd": (33, 24), "access": (57, 4), "levels": (61, 2),
+              "page_shift": (63, 5), "virt_base": (68, 64), "length": (132, 64), "mtt_index": (196, 24),
+              "phys_base": (220, 64)}
+
+
+def field(value, position, width):
+    return (value >> position) & ((1 << width) - 1)
+
+
+def translate(read_mpt, read_mtt, key, pd, access, virt_addr, length):
+    """Walk one translation over entry images. read_mpt and read_mtt return an entry or None if out of range."""
+    mpt = read_mpt(key >> 8)
+    if mpt is None:
+        return XL_INVALID_KEY, 0
+    entry = {name: field(mpt, *place) for name, place in MPT_FIELDS.items()}
+    span = max(length, 1)
+    if not entry["valid"] or entry["key"] != key or entry["levels"] > 2:
+        return XL_INVALID_KEY, 0
+    if entry["pd"] != pd:
+        return XL_PD_MISMATCH, 0
+    if access & ~entry["access"]:
+        return XL_ACCESS_DENIED, 0
+    if virt_addr < entry["virt_base"] or virt_addr + span > entry["virt_base"] + entry["length"]:
+        return XL_OUT_OF_BOUNDS, 0
+    offset = virt_addr - entry["virt_base"]
+    shift = entry["page_shift"]
+    if offset >> shift != (offset + span - 1) >> shift:
+        return XL_OUT_OF_BOUNDS, 0
+    page, within = offset >> shift, offset & ((1 << shift) - 1)
+    if entry["levels"] == 0:
+        return XL_OK, (entry["phys_base"] + offset) % (1 << 64)
+
+    def leaf_read(index):
+        if index >= 1 << 24:
+            return None
+        value = read_mtt(index)
+        if value is None or not value & 1:
+            return None
+        return value >> 12
+
+    if entry["levels"] == 1:
+        frame = leaf_read(entry["mtt_index"] + page)
+    else:
+        directory = leaf_read(entry["mtt_index"] + (page >> 3))
+        frame = None if directory is None else leaf_read((directory & 0xFFFFF8) | (page & 7))
+    if frame is None:
+        return XL_NOT_PRESENT, 0
+    return XL_OK, ((frame << 12) + within) % (1 << 64)

@@ -9,7 +9,10 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from axi_monitor import AxiRules  # noqa: E402
 from hostmem import HostMemoryCore, PatternMemory  # noqa: E402
-from sb_model import CacheModel, ModelError, SubsystemModel  # noqa: E402
+from sb_model import (  # noqa: E402
+    MPT_FIELDS, XL_ACCESS_DENIED, XL_INVALID_KEY, XL_NOT_PRESENT, XL_OK, XL_OUT_OF_BOUNDS, XL_PD_MISMATCH,
+    CacheModel, ModelError, SubsystemModel, translate,
+)
 from sb_types import (  # noqa: E402
     CONFIGS, OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, Request, Response,
     ST_OK, ST_HOST_ERR, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED, ST_LOCK_ERR, AXI_SLVERR, AXI_OKAY,
@@ -257,6 +260,43 @@ class ModelLockTest(unittest.TestCase):
     def test_lock_unsupported_outside_qpc(self):
         core, model = make_model("mpt", size=64)
         self.assertEqual(model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10).early, ST_UNSUPPORTED)
+
+
+class TranslationTest(unittest.TestCase):
+    def mpt(self, **values):
+        entry = 0
+        for name, (position, width) in MPT_FIELDS.items():
+            entry |= (values.get(name, 0) & ((1 << width) - 1)) << position
+        return entry
+
+    def test_interface_example(self):
+        key = (5 << 8) | 0x42
+        mpt = self.mpt(valid=1, key=key, pd=9, access=0b1111, levels=2, page_shift=12,
+                       virt_base=0x7000_0000, length=0x10_0000, mtt_index=64)
+        mtt = {66: (800 << 12) | 1, 802: (0x12345 << 12) | 1}
+        status, address = translate(lambda index: mpt if index == 5 else None, mtt.get,
+                                    key, 9, 0b0001, 0x7001_2340, 256)
+        self.assertEqual((status, address), (XL_OK, 0x1234_5340))
+
+    def test_checks_in_order(self):
+        key = (5 << 8) | 1
+        mpt = self.mpt(valid=1, key=key, pd=9, access=0b0001, levels=0, page_shift=12,
+                       virt_base=0x1000, length=0x2000, phys_base=0x9_0000)
+        walk = lambda **r: translate(lambda index: mpt, lambda index: None, r.get("key", key), r.get("pd", 9),
+                                     r.get("access", 1), r.get("va", 0x1100), r.get("length", 16))
+        self.assertEqual(walk(), (XL_OK, 0x9_0100))
+        self.assertEqual(walk(key=key + 1)[0], XL_INVALID_KEY)
+        self.assertEqual(walk(pd=8)[0], XL_PD_MISMATCH)
+        self.assertEqual(walk(access=2)[0], XL_ACCESS_DENIED)
+        self.assertEqual(walk(va=0xFFF)[0], XL_OUT_OF_BOUNDS)
+        self.assertEqual(walk(va=0x2FF8, length=16)[0], XL_OUT_OF_BOUNDS)
+        self.assertEqual(walk(va=0x1FF8, length=16)[0], XL_OUT_OF_BOUNDS)
+
+    def test_not_present_leaf(self):
+        key = 7 << 8
+        mpt = self.mpt(valid=1, key=key, levels=1, page_shift=12, virt_base=0, length=1 << 20, mtt_index=3)
+        status, _ = translate(lambda index: mpt, {4: 0x5000}.get, key, 0, 0, 0x1000, 1)
+        self.assertEqual(status, XL_NOT_PRESENT)
 
 
 class HostMemoryTest(unittest.TestCase):
