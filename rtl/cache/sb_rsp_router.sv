@@ -298,12 +298,48 @@ module sb_rsp_router
     end
   end
 
+  // Credits held in the pipeline. A grant holds its credit through S1 to S3,
+  // and past S3 only if it did not give it back, in which case it must be
+  // answered at S5.
+  logic [NumRequesters-1:0] in_s1_q;
+  logic [NumRequesters-1:0] in_s2_q;
+  logic [NumRequesters-1:0] in_s3_q;
+  logic [NumRequesters-1:0] answer_s4_q;
+  logic [NumRequesters-1:0] answer_s5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_s1_q     <= '0;
+      in_s2_q     <= '0;
+      in_s3_q     <= '0;
+      answer_s4_q <= '0;
+      answer_s5_q <= '0;
+    end else begin
+      in_s1_q     <= grant_hit;
+      in_s2_q     <= in_s1_q;
+      in_s3_q     <= in_s2_q;
+      answer_s4_q <= in_s3_q & ~credit_ret_hit;
+      answer_s5_q <= answer_s4_q;
+    end
+  end
+
+  a_credit_return_at_s3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (credit_ret_hit & ~in_s3_q) == '0);
+  a_answer_at_s5 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_here == answer_s5_q);
+
   for (genvar r = 0; r < NumRequesters; r++) begin : g_checks
     a_credit_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(leave[r]) + 32'(credit_ret_hit[r]) <= 32'(used_q[r]) + 32'(grant_hit[r]));
     a_spill_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(spill_count_q[r]) <= NumPids);
+    // Every credit in use belongs to a request in the pipeline, a response in
+    // the FIFO or a drained response on its way in, so none can leak.
+    a_credits_accounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(used_q[r]) == 32'(g_fifo[r].count_q) + 32'(in_s1_q[r]) + 32'(in_s2_q[r])
+        + 32'(in_s3_q[r]) + 32'(answer_s4_q[r]) + 32'(answer_s5_q[r]) + 32'(drain_arrive[r]));
   end
 
   a_spill_once :
