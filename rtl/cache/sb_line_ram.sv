@@ -5,7 +5,8 @@ module sb_line_ram
     parameter cfg_t CFG = CfgQpc,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBeats = CFG.line_bytes / AxiBeatBytes,
-    localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1
+    localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1,
+    localparam int unsigned AddrBits = $clog2(CFG.pids)
 ) (
     input logic clk_i,
     // Only the assertions use the reset
@@ -15,26 +16,20 @@ module sb_line_ram
 
     // Fill beat
     input logic                    beat_valid_i,
-    input logic [    PidWidth-1:0] beat_pid_i,
+    input logic [    AddrBits-1:0] beat_pid_i,
     input logic [    BeatBits-1:0] beat_index_i,
     input logic [AxiDataWidth-1:0] beat_data_i,
 
     // Whole line
     input logic                line_valid_i,
-    input logic [PidWidth-1:0] line_pid_i,
+    input logic [AddrBits-1:0] line_pid_i,
     input logic [LineBits-1:0] line_data_i,
 
     // Read, data one cycle later
     input  logic                rd_valid_i,
-    // PID values at or above CFG.pids never occur
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [PidWidth-1:0] rd_pid_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic [AddrBits-1:0] rd_pid_i,
     output logic [LineBits-1:0] rd_data_o
 );
-
-  localparam int unsigned NumPids = CFG.pids;
-  localparam int unsigned AddrBits = $clog2(NumPids);
 
   logic [LineBeats-1:0][AxiDataWidth-1:0] line_beats;
   logic [LineBeats-1:0][AxiDataWidth-1:0] read_beats;
@@ -50,17 +45,11 @@ module sb_line_ram
 
     assign write_beat   = beat_valid_i && (LineBeats == 1 || 32'(beat_index_i) == bank);
     assign write_enable = write_beat || line_valid_i;
-    // PID values at or above CFG.pids never occur
-    // verilator lint_off UNUSEDSIGNAL
-    logic [PidWidth-1:0] write_pid;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign write_pid  = write_beat ? beat_pid_i : line_pid_i;
-    assign write_addr = write_pid[AddrBits-1:0];
-    assign write_data = write_beat ? beat_data_i : line_beats[bank];
+    assign write_addr   = write_beat ? beat_pid_i : line_pid_i;
+    assign write_data   = write_beat ? beat_data_i : line_beats[bank];
 
     sb_ram_1r1w #(
-        .DEPTH(NumPids),
+        .DEPTH(CFG.pids),
         .WIDTH(AxiDataWidth)
     ) u_ram (
         .clk_i    (clk_i),
@@ -68,7 +57,7 @@ module sb_line_ram
         .wr_addr_i(write_addr),
         .wr_data_i(write_data),
         .rd_en_i  (rd_valid_i),
-        .rd_addr_i(rd_pid_i[AddrBits-1:0]),
+        .rd_addr_i(rd_pid_i),
         .rd_data_o(read_beats[bank])
     );
   end
@@ -77,10 +66,6 @@ module sb_line_ram
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_valid_i && line_valid_i));
-  a_beat_pid_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> 32'(beat_pid_i) < NumPids);
-  a_line_pid_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid_i |-> 32'(line_pid_i) < NumPids);
 `endif
 
 endmodule

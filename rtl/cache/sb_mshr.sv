@@ -437,14 +437,14 @@ module sb_mshr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .beat_valid_i(rbeat_valid_i),
-      .beat_pid_i  (rbeat_pid_i),
+      .beat_pid_i  (beat_index),
       .beat_index_i(beat_q[beat_index]),
       .beat_data_i (rbeat_data_i),
       .line_valid_i(spill_wr_valid),
-      .line_pid_i  (spill_wr_pid),
+      .line_pid_i  (pid_index(spill_wr_pid)),
       .line_data_i (spill_wr_data),
       .rd_valid_i  (engine_line_rd || spill_rd_take),
-      .rd_pid_i    (engine_line_rd ? engine_line_pid : spill_rd_pid_i),
+      .rd_pid_i    (pid_index(engine_line_rd ? engine_line_pid : spill_rd_pid_i)),
       .rd_data_o   (line_rd_data)
   );
 
@@ -660,6 +660,11 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) applied_valid |-> apply_pend_q[pid_index(
       applied_pid
   )]);
+  a_beat_pid_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rbeat_valid_i |-> 32'(rbeat_pid_i) < NumPids);
+  a_spill_pid_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spill_wr_valid || spill_rd_take |-> 32'(spill_wr_valid ? spill_wr_pid : spill_rd_pid_i) < NumPids);
   a_fill_err_is_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_valid_o |-> axi_resp_error(
       fill_err_resp_o
