@@ -12,6 +12,11 @@ GATESYN       ?= gatesyn
 SYNTH_DIR     ?= $(SB_BUILD)/synth
 SYNTH_REV     ?= HEAD
 SYNTH_THREADS ?= 2
+
+# Largest array that synthesis may build from flops. The RAM wrappers keep
+# to 4096 bits. A larger array elsewhere stops the run, unless this is raised
+# to look at timing while the RTL is being fixed.
+SYNTH_MEMORY_LIMIT ?= 4096
 SYNTH_SDC     := syn/constraints.sdc
 SYNTH_ENGINES := qpc cqc srqc mpt mtt
 ENGINE        ?= mpt
@@ -37,9 +42,10 @@ for extra in $(4); do echo $$extra >> $$run/files.f; done; \
 for ram in sb_ram_1rw sb_ram_1r1w; do \
   grep -qx "syn/ram/$$ram.sv" $$run/files.f || { echo "synth: $(3) does not list rtl/common/$$ram.sv"; exit 1; }; \
 done; \
-echo "synth: $(2) from $$(cat $$run/commit)"; \
+echo "synth: $(2) from $$(cat $$run/commit), memory limit $(SYNTH_MEMORY_LIMIT) bits"; \
+echo "$(SYNTH_MEMORY_LIMIT)" > $$run/memory_limit; \
 start=$$(date +%s); \
-( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
+( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
     $(2) ../files.f $(SYNTH_SDC) .. ) > $$run/synth.log 2>&1; status=$$?; \
 echo "$$(( $$(date +%s) - start ))" > $$run/seconds; \
 if [ $$status -ne 0 ]; then tail -n 20 $$run/synth.log; echo "synth: $(2) failed (status $$status), see $$run/synth.log"; exit 1; fi; \

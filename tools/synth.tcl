@@ -9,6 +9,7 @@ if {![info exists ::env(FLOW_HOME)]} {
   error "FLOW_HOME is not set"
 }
 set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
+set memory_limit [expr {[info exists ::env(SYNTH_MEMORY_LIMIT)] ? $::env(SYNTH_MEMORY_LIMIT) : 4096}]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -63,6 +64,7 @@ set_thread_count $threads
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
+set_memory_limit $memory_limit
 
 link_design $top
 read_sdc $sdc

@@ -80,6 +80,7 @@ def main():
     print(f"Top              {top}")
     print(f"Sources          {commit}")
     print(f"Run time         {seconds} s")
+    print(f"Memory limit     {read(run, 'memory_limit').strip()} bits")
     print(f"WNS              {wns:.1f} ps (netlist, ideal clocks, before repair)")
     print(f"TNS              {tns:.1f} ps")
     print(f"Cells            {cells} ({registers} registers)")
