@@ -2,6 +2,8 @@ rtl/common/sb_pkg.sv
 rtl/common/sb_fifo.sv
 rtl/common/sb_ram_1rw.sv
 rtl/common/sb_ram_1r1w.sv
+rtl/common/sb_first_one.sv
+rtl/common/sb_rr_pick.sv
 rtl/common/sb_reset_sync.sv
 rtl/cache/sb_ctx_adapter.sv
 rtl/cache/sb_ctx_rsp.sv

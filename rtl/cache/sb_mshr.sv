@@ -117,20 +117,6 @@ module sb_mshr
     return op inside {OP_WRITE, OP_WRITE_UNLOCK};
   endfunction
 
-  // Lowest set bit at or above a start index, wrapping around
-  function automatic logic [PidWidth:0] pick_from(logic [NumPids-1:0] candidates,
-                                                  logic [PidIndexBits-1:0] start);
-    logic [PidWidth:0] pick;
-    pick = '0;
-    for (int pid = NumPids - 1; pid >= 0; pid--) begin
-      if (candidates[pid]) pick = {1'b1, PidWidth'(pid)};
-    end
-    for (int pid = NumPids - 1; pid >= 0; pid--) begin
-      if (candidates[pid] && 32'(pid) >= 32'(start)) pick = {1'b1, PidWidth'(pid)};
-    end
-    return pick;
-  endfunction
-
   typedef struct packed {
     logic [LineBytes-1:0] mask;
     logic [LineBits-1:0]  data;
@@ -181,12 +167,13 @@ module sb_mshr
   // Target CAM, heads only
   logic [NumPids-1:0] lookup_match;
 
+  // At most one head matches, so the PID is an OR of the matching indices
   always_comb begin
     lookup_match = '0;
     lookup_pid_o = '0;
     for (int pid = 0; pid < NumPids; pid++) begin
       lookup_match[pid] = cam_q[pid] && line_q[pid] == lookup_line_i;
-      if (lookup_match[pid]) lookup_pid_o = PidWidth'(pid);
+      lookup_pid_o |= PidWidth'(pid) & {PidWidth{lookup_match[pid]}};
     end
   end
 
@@ -210,10 +197,21 @@ module sb_mshr
   logic                    fetch_valid_q;
   logic [    PidWidth-1:0] fetch_pid_q;
   logic [PidIndexBits-1:0] fetch_pointer_q;
+  logic                    fetch_pick_valid;
+  logic [PidIndexBits-1:0] fetch_pick_index;
   logic [      PidWidth:0] fetch_pick;
   logic                    fetch_load;
 
-  assign fetch_pick = pick_from(fetch_pend_q & ~wb_blocked & ~wb_poison, fetch_pointer_q);
+  sb_rr_pick #(
+      .WIDTH(NumPids)
+  ) u_fetch_pick (
+      .bits_i (fetch_pend_q & ~wb_blocked & ~wb_poison),
+      .start_i(fetch_pointer_q),
+      .valid_o(fetch_pick_valid),
+      .index_o(fetch_pick_index)
+  );
+
+  assign fetch_pick = {fetch_pick_valid, PidWidth'(fetch_pick_index)};
   assign fetch_load = fetch_pick[PidWidth] && (!fetch_valid_q || fetch_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,10 +275,20 @@ module sb_mshr
 
   // Poisoned write-back ends a waiting head, one a cycle, when no fill
   // completes in that cycle.
-  logic [PidWidth:0] poison_pick;
-  logic              poison_take;
+  logic                    poison_pick_valid;
+  logic [PidIndexBits-1:0] poison_pick_index;
+  logic [      PidWidth:0] poison_pick;
+  logic                    poison_take;
 
-  assign poison_pick = pick_from(fetch_pend_q & wb_poison, '0);
+  sb_first_one #(
+      .WIDTH(NumPids)
+  ) u_poison_pick (
+      .bits_i (fetch_pend_q & wb_poison),
+      .valid_o(poison_pick_valid),
+      .index_o(poison_pick_index)
+  );
+
+  assign poison_pick = {poison_pick_valid, PidWidth'(poison_pick_index)};
   assign poison_take = poison_pick[PidWidth] && !fill_done;
 
   // Completed heads
@@ -316,6 +324,8 @@ module sb_mshr
   logic                    wake_valid_q;
   logic [    PidWidth-1:0] wake_pid_q;
   logic [PidIndexBits-1:0] wake_pointer_q;
+  logic                    wake_pick_valid;
+  logic [PidIndexBits-1:0] wake_pick_index;
   logic [      PidWidth:0] wake_pick;
   logic                    wake_load;
 
@@ -326,7 +336,16 @@ module sb_mshr
     if (wake_valid_q) wake_offered[pid_index(wake_pid_q)] = 1'b1;
   end
 
-  assign wake_pick = pick_from(parked_q & wake_pend_q & ~wake_flight_q, wake_pointer_q);
+  sb_rr_pick #(
+      .WIDTH(NumPids)
+  ) u_wake_pick (
+      .bits_i (parked_q & wake_pend_q & ~wake_flight_q),
+      .start_i(wake_pointer_q),
+      .valid_o(wake_pick_valid),
+      .index_o(wake_pick_index)
+  );
+
+  assign wake_pick = {wake_pick_valid, PidWidth'(wake_pick_index)};
   assign wake_load = wake_pick[PidWidth] && (!wake_valid_q || wake_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

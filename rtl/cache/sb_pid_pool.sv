@@ -41,12 +41,18 @@ module sb_pid_pool
   end
 
   // First free PID and count of the next bitmap
-  always_comb begin
-    candidate_d = '0;
-    for (int pid = NumPids - 1; pid >= 0; pid--) begin
-      if (free_d[pid]) candidate_d = PidWidth'(pid);
-    end
-  end
+  logic                 candidate_valid;
+  logic [IndexBits-1:0] candidate_index;
+
+  sb_first_one #(
+      .WIDTH(NumPids)
+  ) u_candidate (
+      .bits_i (free_d),
+      .valid_o(candidate_valid),
+      .index_o(candidate_index)
+  );
+
+  assign candidate_d = PidWidth'(candidate_index);
 
   // Count in groups of eight so the sum is a shallow tree
   always_comb begin
@@ -72,7 +78,7 @@ module sb_pid_pool
     end else begin
       free_q      <= free_d;
       candidate_q <= candidate_d;
-      avail_q     <= |free_d;
+      avail_q     <= candidate_valid;
       count_q     <= count_d;
     end
   end

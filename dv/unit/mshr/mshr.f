@@ -1,6 +1,8 @@
 rtl/common/sb_pkg.sv
 rtl/common/sb_fifo.sv
 rtl/common/sb_ram_1r1w.sv
+rtl/common/sb_first_one.sv
+rtl/common/sb_rr_pick.sv
 rtl/cache/sb_pid_pool.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
