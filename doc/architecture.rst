@@ -345,7 +345,9 @@ Front end inputs
    granted requests that may push the retry queue and its own five-deep
    record of granted writes, and grants a new request only if
    ``retry_free_i`` exceeds the first count and ``dwq_free_i`` exceeds the
-   second. A replay or wake needs no retry slot. A wake is granted only while
+   second. A replay or wake needs no retry slot. A replay also needs no
+   credit and ignores ``skip_grant_i``, because the request kept the credit
+   of its first grant while it waited. A wake is granted only while
    ``wb_free_i`` is high.
 
 S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
@@ -427,11 +429,16 @@ Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
    credit return at S3 for requests that leave no S5 response
    ``credit_ret_valid_i`` / ``credit_ret_requester_i``, grant
-   ``grant_valid_i`` / ``grant_requester_i``, ports ``rsp_valid_o`` /
+   ``grant_valid_i`` / ``grant_requester_i`` / ``grant_held_i``, ports ``rsp_valid_o`` /
    ``rsp_ready_i`` / ``rsp_o`` (9), ``credit_ok_o``, ``skip_grant_o``. The
    S5 response of client c owns c's port in its cycle and falls into the
    FIFO when ready is low. ``skip_grant_o[c]`` is high when c's FIFO is not
-   empty and an S5 response took c's port this cycle.
+   empty and an S5 response took c's port this cycle. A request that S3
+   sends to the retry queue keeps its credit (``credit_hold_valid_i``), and
+   its replay is granted with ``grant_held_i`` high and takes no new one.
+   The credit comes back when its response leaves the port, or at the S3 of
+   the replay that leaves no S5 response. A client that holds its response
+   ready low therefore never delays another client's replay.
 
 Write-back buffer
    Allocation at S3 ``alloc_valid_i`` / ``alloc_slot_o`` / ``alloc_line_i``,

@@ -250,6 +250,7 @@ module sb_cache
   logic      [      LineBits-1:0]                  s5_line;
   logic                                            credit_ret_valid;
   logic      [RequesterWidth-1:0]                  credit_ret_requester;
+  logic                                            credit_hold_valid;
 
   sb_tag_pipe #(
       .CFG(CFG)
@@ -351,7 +352,8 @@ module sb_cache
       .s5_status_o           (s5_status),
       .s5_line_o             (s5_line),
       .credit_ret_valid_o    (credit_ret_valid),
-      .credit_ret_requester_o(credit_ret_requester)
+      .credit_ret_requester_o(credit_ret_requester),
+      .credit_hold_valid_o   (credit_hold_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -659,8 +661,10 @@ module sb_cache
       .rst_ni                (rst_ni),
       .grant_valid_i         (grant_valid),
       .grant_requester_i     (grant_requester),
+      .grant_held_i          (grant_ctl.replay),
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
+      .credit_hold_valid_i   (credit_hold_valid),
       .s5_valid_i            (s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),

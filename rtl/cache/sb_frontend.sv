@@ -96,28 +96,23 @@ module sb_frontend
   localparam int unsigned ClientSlots = 1 << ClientIndexBits;
 
   logic [RequesterSlots-1:0] credit_padded;
-  logic [RequesterSlots-1:0] skip_padded;
   logic [RequesterSlots-1:0] owner_req_padded;
   logic [   ClientSlots-1:0] owner_unlock_padded;
 
   always_comb begin
     credit_padded                       = '0;
-    skip_padded                         = '0;
     owner_req_padded                    = '0;
     owner_unlock_padded                 = '0;
     credit_padded[NumRequesters-1:0]    = credit_ok_i;
-    skip_padded[NumRequesters-1:0]      = skip_grant_i;
     owner_req_padded[NumRequesters-1:0] = lock_owner_req_i;
     owner_unlock_padded[NumClients-1:0] = lock_owner_unlock_i;
   end
 
   // Eligibility
-  logic [ NumRequesters-1:0] req_ok;
-  logic [    NumClients-1:0] unlock_ok;
-  logic                      replay_ok;
-  logic                      wake_ok;
-  logic                      replay_credit;
-  logic [RequesterWidth-1:0] replay_requester;
+  logic [NumRequesters-1:0] req_ok;
+  logic [   NumClients-1:0] unlock_ok;
+  logic                     replay_ok;
+  logic                     wake_ok;
 
   always_comb begin
     for (int r = 0; r < NumRequesters; r++) begin
@@ -130,14 +125,13 @@ module sb_frontend
     end
   end
 
-  // A request pushed to the retry queue gave its credit back at S3
-  assign replay_requester = replay_ctl_i.requester;
-  assign replay_credit = credit_padded[replay_requester] && !skip_padded[replay_requester];
-  assign replay_ok = replay_valid_i && replay_credit && (!is_write(replay_ctl_i.op) || dwq_room);
+  // A request in the retry queue still holds the credit of its first grant, so
+  // its replay waits for no client
+  assign replay_ok = replay_valid_i && (!is_write(replay_ctl_i.op) || dwq_room);
 
   // A woken head still owns its line in the outstanding manager, so it resolves
   // as a miss or parks again and never writes the data write queue
-  assign wake_ok = wake_valid_i && wb_free_i;
+  assign wake_ok   = wake_valid_i && wb_free_i;
 
   // Priority: replay, wake, unlock lanes, then the requesters
   logic                          take_replay;
@@ -282,7 +276,7 @@ module sb_frontend
       && (!replay_ready_o || replay_valid_i) && (!wake_ready_o || wake_valid_i));
   a_credit_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o && !take_wake |-> credit_padded[grant_requester_o]);
+      grant_valid_o && !take_wake && !take_replay |-> credit_padded[grant_requester_o]);
   a_retry_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_grant && !selected_owner |-> 32'(retry_free_i) >= 32'(push_count) + 1);

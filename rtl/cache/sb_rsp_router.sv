@@ -2,7 +2,8 @@
 // its port, and a credit counter that covers every response that may still
 // land in it: a grant takes a credit, and the credit comes back when the
 // response leaves the port or when S3 finds that the request makes no S5
-// response. The S5 response always owns its port and falls into the FIFO when
+// response. A request sent to the retry queue keeps its credit, and its replay
+// takes none. The S5 response always owns its port and falls into the FIFO when
 // ready is low. Released responses from the outstanding manager take a free
 // slot that no credit holds, or else their PID is queued per requester while
 // the data waits in the line RAM, and the queue is drained as slots free up.
@@ -21,8 +22,13 @@ module sb_rsp_router
     // Credits
     input logic                      grant_valid_i,
     input logic [RequesterWidth-1:0] grant_requester_i,
+    input logic                      grant_held_i,
     input logic                      credit_ret_valid_i,
     input logic [RequesterWidth-1:0] credit_ret_requester_i,
+    // Only the checks use the credits kept for the retry queue
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                      credit_hold_valid_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // S5 response
     input logic                      s5_valid_i,
@@ -99,7 +105,7 @@ module sb_rsp_router
   logic [NumRequesters-1:0] fifo_empty;
   logic [NumRequesters-1:0] spill_empty;
 
-  assign grant_hit      = decode(grant_valid_i, grant_requester_i);
+  assign grant_hit      = decode(grant_valid_i && !grant_held_i, grant_requester_i);
   assign credit_ret_hit = decode(credit_ret_valid_i, credit_ret_requester_i);
   assign s5_here        = decode(s5_valid_i, s5_requester_i);
   assign rel_here       = decode(rel_valid_i, rel_requester_i);
@@ -299,13 +305,21 @@ module sb_rsp_router
   end
 
   // Credits held in the pipeline. A grant holds its credit through S1 to S3,
-  // and past S3 only if it did not give it back, in which case it must be
-  // answered at S5.
+  // and past S3 only if it did not give it back, in which case it is either
+  // kept for the retry queue or answered at S5.
+  logic [NumRequesters-1:0] any_grant;
+  logic [NumRequesters-1:0] held_grant;
+  logic [NumRequesters-1:0] hold_hit;
   logic [NumRequesters-1:0] in_s1_q;
   logic [NumRequesters-1:0] in_s2_q;
   logic [NumRequesters-1:0] in_s3_q;
   logic [NumRequesters-1:0] answer_s4_q;
   logic [NumRequesters-1:0] answer_s5_q;
+  logic [   CreditBits-1:0] retry_held_q[NumRequesters];
+
+  assign any_grant  = decode(grant_valid_i, grant_requester_i);
+  assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
+  assign hold_hit   = decode(credit_hold_valid_i, credit_ret_requester_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,16 +329,29 @@ module sb_rsp_router
       answer_s4_q <= '0;
       answer_s5_q <= '0;
     end else begin
-      in_s1_q     <= grant_hit;
+      in_s1_q     <= any_grant;
       in_s2_q     <= in_s1_q;
       in_s3_q     <= in_s2_q;
-      answer_s4_q <= in_s3_q & ~credit_ret_hit;
+      answer_s4_q <= in_s3_q & ~credit_ret_hit & ~hold_hit;
       answer_s5_q <= answer_s4_q;
     end
   end
 
+  for (genvar r = 0; r < NumRequesters; r++) begin : g_retry_held
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retry_held_q[r] <= '0;
+      end else begin
+        retry_held_q[r] <= retry_held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r]);
+      end
+    end
+  end
+
   a_credit_return_at_s3 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (credit_ret_hit & ~in_s3_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((credit_ret_hit | hold_hit) & ~in_s3_q) == '0);
+  a_return_or_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(credit_ret_valid_i && credit_hold_valid_i));
   a_answer_at_s5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s5_here == answer_s5_q);
 
@@ -332,6 +359,8 @@ module sb_rsp_router
     a_credit_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(leave[r]) + 32'(credit_ret_hit[r]) <= 32'(used_q[r]) + 32'(grant_hit[r]));
+    a_replay_holds_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_grant[r] |-> retry_held_q[r] != '0);
     a_spill_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(spill_count_q[r]) <= NumPids);
     // Every credit in use belongs to a request in the pipeline, a response in
@@ -339,7 +368,8 @@ module sb_rsp_router
     a_credits_accounted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(used_q[r]) == 32'(g_fifo[r].count_q) + 32'(in_s1_q[r]) + 32'(in_s2_q[r])
-        + 32'(in_s3_q[r]) + 32'(answer_s4_q[r]) + 32'(answer_s5_q[r]) + 32'(drain_arrive[r]));
+        + 32'(in_s3_q[r]) + 32'(answer_s4_q[r]) + 32'(answer_s5_q[r]) + 32'(drain_arrive[r])
+        + 32'(retry_held_q[r]));
   end
 
   a_spill_once :

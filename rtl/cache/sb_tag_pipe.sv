@@ -147,7 +147,8 @@ module sb_tag_pipe
     output status_e                      s5_status_o,
     output logic    [      LineBits-1:0] s5_line_o,
     output logic                         credit_ret_valid_o,
-    output logic    [RequesterWidth-1:0] credit_ret_requester_o
+    output logic    [RequesterWidth-1:0] credit_ret_requester_o,
+    output logic                         credit_hold_valid_o
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
@@ -490,8 +491,9 @@ module sb_tag_pipe
   assign retry_resolve_keep_o   = out_retry;
   assign wb_alloc_valid_o       = s3_victim;
   assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
-  assign credit_ret_valid_o     = out_retry || out_merge || out_miss || out_park || out_drop;
+  assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop;
   assign credit_ret_requester_o = s3_ctl_q.requester;
+  assign credit_hold_valid_o    = out_retry;
 
   // S3 to S4
   logic    s3_rsp;
