@@ -108,6 +108,8 @@ def candidate_lines(path):
             continue  # case label alone
         if re.match(r"(end\s+else\s+)?if\s*\(\s*!\s*rst_ni\s*\)", code):
             continue  # reset branch
+        if re.search(r"\bbegin\s*:\s*g_", code) and re.match(r"(end\s+else\s+)?(if|for)\b", code):
+            continue  # generate block chosen by parameters
 
         yield number, raw, classify(code)
 
@@ -289,6 +291,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
     parser.add_argument("--seed", default="shadbush-cc-mutants-1", help="seed of the draw")
+    parser.add_argument(
+        "--kind",
+        choices=["both", "control", "other"],
+        default="both",
+        help="draw half and half, or every row from one class (to replace removed rows)",
+    )
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
@@ -314,8 +322,8 @@ def main():
 
     source = random_source(args.seed)
     try:
-        half = args.count // 2
-        drawn = shuffle(pools["control"], half, source) + shuffle(pools["other"], args.count - half, source)
+        control = {"both": args.count // 2, "control": args.count, "other": 0}[args.kind]
+        drawn = shuffle(pools["control"], control, source) + shuffle(pools["other"], args.count - control, source)
     finally:
         Path(source).unlink()
 

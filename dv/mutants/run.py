@@ -27,20 +27,24 @@ def make_copy(target):
 
 
 def plant(copy, row):
-    """Replace the row's line in the copy. Returns None, or why it cannot be planted."""
+    """Replace the row's line in the copy. Returns the line planted, or why it cannot be."""
     path = copy / row["file"]
     if not path.is_file():
         return "file gone"
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+
+    # Edits above a line move it, so the old text is sought nearest its number
+    wanted = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
         return "line gone"
+    index = min(found, key=lambda candidate: abs(candidate - wanted))
     text = lines[index]
     indent = text[: len(text) - len(text.lstrip())]
     ending = "\n" if text.endswith("\n") else ""
     lines[index] = indent + row["new"] + ending
     path.write_text("".join(lines))
-    return None
+    return index + 1
 
 
 def run_test(copy, test, venv, timeout):
@@ -128,9 +132,10 @@ def main():
             return row, "baseline_failed"
         copy = work / row["id"]
         make_copy(copy)
-        problem = plant(copy, row)
-        if problem:
-            return row, problem.replace(" ", "_")
+        planted = plant(copy, row)
+        if isinstance(planted, str):
+            return row, planted.replace(" ", "_")
+        row["planted"] = planted
         return row, VERDICT[run_test(copy, row["test"], args.venv, args.timeout)]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -138,14 +143,17 @@ def main():
 
     with open(work / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "test", "result"])
+        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "result"])
         for row, result in results:
-            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["test"], result])
+            writer.writerow(
+                [row["id"], row["unit"], row["file"], row["line"], row.get("planted", ""), row["test"], result]
+            )
 
     counts = {}
     for row, result in results:
         counts[result] = counts.get(result, 0) + 1
-        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {result}")
+        line = row.get("planted", row["line"])
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}")
     killed = counts.get("killed", 0)
     others = len(results) - killed
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
