@@ -106,6 +106,7 @@ module sb_cache
   logic                      wake_ready;
   ctl_t                      wake_ctl;
   logic [ NumRequesters-1:0] credit_ok;
+  logic [ NumRequesters-1:0] replay_room;
   logic [ NumRequesters-1:0] skip_grant;
   logic [ RetryFreeBits-1:0] retry_free;
   logic [   DwqFreeBits-1:0] dwq_free;
@@ -134,6 +135,7 @@ module sb_cache
       .weight_i           (weight_i),
       .table_size_i       (table_size_i),
       .credit_ok_i        (credit_ok),
+      .replay_room_i      (replay_room),
       .skip_grant_i       (skip_grant),
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
@@ -683,6 +685,7 @@ module sb_cache
       .rsp_ready_i           (rsp_ready_i),
       .rsp_o                 (rsp_o),
       .credit_ok_o           (credit_ok),
+      .replay_room_o         (replay_room),
       .skip_grant_o          (skip_grant)
   );
 

@@ -42,6 +42,7 @@ module sb_frontend
     input logic [            NumRequesters-1:0][WeightWidth-1:0] weight_i,
     input logic [                         31:0]                  table_size_i,
     input logic [            NumRequesters-1:0]                  credit_ok_i,
+    input logic [            NumRequesters-1:0]                  replay_room_i,
     input logic [            NumRequesters-1:0]                  skip_grant_i,
     input logic [$clog2(CFG.retry_depth+1)-1:0]                  retry_free_i,
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
@@ -125,13 +126,23 @@ module sb_frontend
     end
   end
 
-  // A request in the retry queue still holds the credit of its first grant, so
-  // its replay waits for no client
-  assign replay_ok = replay_valid_i && (!is_write(replay_ctl_i.op) || dwq_room);
+  // A request in the retry queue still holds the credit of its first grant.
+  // Its replay waits only while its own client's FIFO and pipeline are full,
+  // since released responses may have used the slot it kept.
+  logic [RequesterSlots-1:0] replay_room_padded;
+
+  always_comb begin
+    replay_room_padded                    = '0;
+    replay_room_padded[NumRequesters-1:0] = replay_room_i;
+  end
+
+  assign replay_ok = replay_valid_i && replay_room_padded[replay_ctl_i.requester] && (!is_write(
+      replay_ctl_i.op
+  ) || dwq_room);
 
   // A woken head still owns its line in the outstanding manager, so it resolves
   // as a miss or parks again and never writes the data write queue
-  assign wake_ok   = wake_valid_i && wb_free_i;
+  assign wake_ok = wake_valid_i && wb_free_i;
 
   // Priority: replay, wake, unlock lanes, then the requesters
   logic                          take_replay;

@@ -3,7 +3,9 @@
 // land in it: a grant takes a credit, and the credit comes back when the
 // response leaves the port or when S3 finds that the request makes no S5
 // response. A request sent to the retry queue keeps its credit, and its replay
-// takes none. The S5 response always owns its port and falls into the FIFO when
+// takes none. Released responses and spill drains look only at the credits
+// outside the retry queue, because a client whose credits all wait there
+// would otherwise hold the PIDs that those requests need. The S5 response always owns its port and falls into the FIFO when
 // ready is low. Released responses from the outstanding manager take a free
 // slot that no credit holds, or else their PID is queued per requester while
 // the data waits in the line RAM, and the queue is drained as slots free up.
@@ -25,10 +27,7 @@ module sb_rsp_router
     input logic                      grant_held_i,
     input logic                      credit_ret_valid_i,
     input logic [RequesterWidth-1:0] credit_ret_requester_i,
-    // Only the checks use the credits kept for the retry queue
-    // verilator lint_off UNUSEDSIGNAL
     input logic                      credit_hold_valid_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // S5 response
     input logic                      s5_valid_i,
@@ -55,6 +54,7 @@ module sb_rsp_router
     input  logic [NumRequesters-1:0] rsp_ready_i,
     output rsp_t [NumRequesters-1:0] rsp_o,
     output logic [NumRequesters-1:0] credit_ok_o,
+    output logic [NumRequesters-1:0] replay_room_o,
     output logic [NumRequesters-1:0] skip_grant_o
 );
 
@@ -62,9 +62,9 @@ module sb_rsp_router
   localparam int unsigned NumPids = CFG.pids;
   localparam int unsigned SlotBits = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned FillBits = $clog2(Depth + 1);
-  // Wake-ups are granted without a credit check, so the count can briefly
-  // pass the FIFO depth by the few of them in flight.
-  localparam int unsigned CreditBits = $clog2(Depth + 8);
+  // Wake-ups are granted without a credit check, and releases may use slots
+  // kept for the retry queue, so the count can pass the FIFO depth.
+  localparam int unsigned CreditBits = $clog2(2 * Depth + 8 + 1);
   localparam int unsigned SpillCountBits = $clog2(NumPids + 1);
   localparam int unsigned PidIndexBits = $clog2(NumPids);
 
@@ -117,20 +117,32 @@ module sb_rsp_router
 
   assign drain_arrive = decode(drain_valid_q, drain_requester_q);
 
-  // Credit counters
-  logic [CreditBits-1:0] used_q[NumRequesters];
+  // Credit counters, with the credits kept by requests in the retry queue
+  logic [NumRequesters-1:0] held_grant;
+  logic [NumRequesters-1:0] hold_hit;
+  logic [   CreditBits-1:0] used_q     [NumRequesters];
+  logic [   CreditBits-1:0] held_q     [NumRequesters];
+  logic [   CreditBits-1:0] active     [NumRequesters];
+
+  assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
+  assign hold_hit   = decode(credit_hold_valid_i, credit_ret_requester_i);
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_credit
+    assign active[r] = used_q[r] - held_q[r];
+
     // One slot stays free for a grant in the same cycle.
-    assign rel_room[r] = spill_empty[r] && !drain_arrive[r] && used_q[r] < CreditBits'(Depth - 1);
+    assign rel_room[r] = spill_empty[r] && !drain_arrive[r] && active[r] < CreditBits'(Depth - 1);
     assign credit_ok_o[r] = used_q[r] < CreditBits'(Depth);
+    assign replay_room_o[r] = active[r] < CreditBits'(Depth);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         used_q[r] <= '0;
+        held_q[r] <= '0;
       end else begin
         used_q[r] <= used_q[r] + CreditBits'(grant_hit[r]) + CreditBits'(rel_take[r])
             + CreditBits'(drain_take[r]) - CreditBits'(leave[r]) - CreditBits'(credit_ret_hit[r]);
+        held_q[r] <= held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r]);
       end
     end
   end
@@ -249,7 +261,7 @@ module sb_rsp_router
   logic                      drain_any;
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_drain_ready
-    assign drain_ready[r] = !spill_empty[r] && used_q[r] < CreditBits'(Depth - 1);
+    assign drain_ready[r] = !spill_empty[r] && active[r] < CreditBits'(Depth - 1);
   end
 
   always_comb begin
@@ -308,18 +320,13 @@ module sb_rsp_router
   // and past S3 only if it did not give it back, in which case it is either
   // kept for the retry queue or answered at S5.
   logic [NumRequesters-1:0] any_grant;
-  logic [NumRequesters-1:0] held_grant;
-  logic [NumRequesters-1:0] hold_hit;
   logic [NumRequesters-1:0] in_s1_q;
   logic [NumRequesters-1:0] in_s2_q;
   logic [NumRequesters-1:0] in_s3_q;
   logic [NumRequesters-1:0] answer_s4_q;
   logic [NumRequesters-1:0] answer_s5_q;
-  logic [   CreditBits-1:0] retry_held_q[NumRequesters];
 
-  assign any_grant  = decode(grant_valid_i, grant_requester_i);
-  assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
-  assign hold_hit   = decode(credit_hold_valid_i, credit_ret_requester_i);
+  assign any_grant = decode(grant_valid_i, grant_requester_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,16 +344,6 @@ module sb_rsp_router
     end
   end
 
-  for (genvar r = 0; r < NumRequesters; r++) begin : g_retry_held
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        retry_held_q[r] <= '0;
-      end else begin
-        retry_held_q[r] <= retry_held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r]);
-      end
-    end
-  end
-
   a_credit_return_at_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((credit_ret_hit | hold_hit) & ~in_s3_q) == '0);
@@ -360,7 +357,10 @@ module sb_rsp_router
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(leave[r]) + 32'(credit_ret_hit[r]) <= 32'(used_q[r]) + 32'(grant_hit[r]));
     a_replay_holds_credit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held_grant[r] |-> retry_held_q[r] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_grant[r] |-> held_q[r] != '0);
+    a_fifo_within_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(g_fifo[r].count_q) <= 32'(active[r]) && 32'(active[r]) <= Depth + 8);
     a_spill_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(spill_count_q[r]) <= NumPids);
     // Every credit in use belongs to a request in the pipeline, a response in
@@ -369,7 +369,7 @@ module sb_rsp_router
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(used_q[r]) == 32'(g_fifo[r].count_q) + 32'(in_s1_q[r]) + 32'(in_s2_q[r])
         + 32'(in_s3_q[r]) + 32'(answer_s4_q[r]) + 32'(answer_s5_q[r]) + 32'(drain_arrive[r])
-        + 32'(retry_held_q[r]));
+        + 32'(held_q[r]));
   end
 
   a_spill_once :
