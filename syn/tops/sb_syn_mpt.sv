@@ -23,7 +23,7 @@ module sb_syn_mpt
     input  logic                    r_valid_i,
     input  logic [    PidWidth-1:0] r_pid_i,
     input  logic [AxiDataWidth-1:0] r_data_i,
-    input  logic                    r_err_i,
+    input  logic [AxiRespWidth-1:0] r_resp_i,
 
     output logic                    aw_valid_o,
     input  logic                    aw_ready_i,
@@ -35,15 +35,15 @@ module sb_syn_mpt
     output logic                    w_last_o,
     input  logic                    b_valid_i,
     input  logic [    PidWidth-1:0] b_slot_i,
-    input  logic                    b_err_i,
+    input  logic [AxiRespWidth-1:0] b_resp_i,
 
     input  logic      [ AxiAddrWidth-1:0]                  table_base_i,
     input  logic      [             31:0]                  table_size_i,
     input  logic      [NumRequesters-1:0][WeightWidth-1:0] weight_i,
     input  logic      [              7:0]                  pid_reserve_i,
-    output logic                                           err_valid_o,
-    output err_kind_e                                      err_kind_o,
-    output logic      [   IndexWidth-1:0]                  err_index_o
+    output logic      [NumErrSources-1:0]                  err_valid_o,
+    output err_kind_e [NumErrSources-1:0]                  err_kind_o,
+    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o
 );
 
   sb_cache #(
@@ -69,7 +69,7 @@ module sb_syn_mpt
       .r_valid_i     (r_valid_i),
       .r_pid_i       (r_pid_i),
       .r_data_i      (r_data_i),
-      .r_err_i       (r_err_i),
+      .r_resp_i      (r_resp_i),
       .aw_valid_o    (aw_valid_o),
       .aw_ready_i    (aw_ready_i),
       .aw_addr_o     (aw_addr_o),
@@ -80,7 +80,7 @@ module sb_syn_mpt
       .w_last_o      (w_last_o),
       .b_valid_i     (b_valid_i),
       .b_slot_i      (b_slot_i),
-      .b_err_i       (b_err_i),
+      .b_resp_i      (b_resp_i),
       .table_base_i  (table_base_i),
       .table_size_i  (table_size_i),
       .weight_i      (weight_i),
