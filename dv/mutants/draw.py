@@ -10,6 +10,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+from run import locate
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv"]
@@ -52,13 +54,21 @@ def strip_comment(text):
     return text.split("//", 1)[0].rstrip()
 
 
-def candidate_lines(path):
+def committed_text(relative):
+    """A file as committed at HEAD, so that every row refers to a known version."""
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "show", f"HEAD:{relative}"], capture_output=True, text=True, check=True
+    )
+    return result.stdout
+
+
+def candidate_lines(text):
     """Yield (line number, text, class) for lines that a fault can be planted in."""
     in_header = False
     in_checks = 0
     in_statement_check = False
     depth_block_comment = False
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
+    for number, raw in enumerate(text.splitlines(), 1):
         text = raw.strip()
         if depth_block_comment:
             if "*/" in text:
@@ -300,17 +310,32 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
+    # Lines already in the table, where they stand now
     rows = read_table()
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    taken = set()
+    for row in rows:
+        try:
+            current = committed_text(row["file"]).splitlines()
+        except subprocess.CalledProcessError:
+            continue
+        index = locate(current, row)
+        if index is not None:
+            taken.add((row["file"], index + 1))
 
     pools = {"control": [], "other": []}
     lines = {}
+    tracked = subprocess.run(
+        ["git", "-C", str(ROOT), "ls-tree", "-r", "--name-only", "HEAD", "rtl"],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
     for pattern in SOURCES:
-        for path in sorted(ROOT.glob(pattern)):
+        for path in sorted(ROOT / name for name in tracked if Path(name).match(pattern)):
             if path.stem.endswith("_pkg"):
                 continue
             relative = path.relative_to(ROOT).as_posix()
-            for number, raw, kind in candidate_lines(path):
+            for number, raw, kind in candidate_lines(committed_text(relative)):
                 if (relative, number) in taken:
                     continue
                 key = f"{relative}:{number}"

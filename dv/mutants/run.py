@@ -26,6 +26,46 @@ def make_copy(target):
     shutil.copytree(ROOT, target, ignore=COPY_IGNORE, symlinks=True)
 
 
+def git_text(commit, relative):
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "show", f"{commit}:{relative}"], capture_output=True, text=True
+    )
+    return result.stdout if result.returncode == 0 else None
+
+
+def drawn_lines(row):
+    """The row's file as committed with the table that first held the row, or None."""
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "log", "--reverse", "--format=%H", "--", "dv/mutants/mutants.csv"],
+        capture_output=True,
+        text=True,
+    )
+    for commit in result.stdout.split():
+        table = git_text(commit, "dv/mutants/mutants.csv") or ""
+        if any(line.startswith(row["id"] + ",") for line in table.splitlines()):
+            text = git_text(commit, row["file"])
+            return text.splitlines() if text is not None else None
+    return None
+
+
+def locate(lines, row):
+    """Index of the row's line in the current file, or None when it is gone."""
+    wanted = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None
+
+    # Where the old text occurs more than once, keep its rank among the copies
+    # it had when the row was drawn, because edits above it move the numbers.
+    if len(found) > 1:
+        drawn = drawn_lines(row)
+        if drawn is not None:
+            before = [index for index, text in enumerate(drawn) if text.strip() == row["old"]]
+            if wanted in before and len(before) == len(found):
+                return found[before.index(wanted)]
+    return min(found, key=lambda candidate: abs(candidate - wanted))
+
+
 def plant(copy, row):
     """Replace the row's line in the copy. Returns the line planted, or why it cannot be."""
     path = copy / row["file"]
@@ -33,12 +73,9 @@ def plant(copy, row):
         return "file gone"
     lines = path.read_text().splitlines(keepends=True)
 
-    # Edits above a line move it, so the old text is sought nearest its number
-    wanted = int(row["line"]) - 1
-    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not found:
+    index = locate([text.rstrip("\n") for text in lines], row)
+    if index is None:
         return "line gone"
-    index = min(found, key=lambda candidate: abs(candidate - wanted))
     text = lines[index]
     indent = text[: len(text) - len(text.lstrip())]
     ending = "\n" if text.endswith("\n") else ""
