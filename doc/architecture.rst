@@ -338,17 +338,20 @@ Front end inputs
    ``replay_ctl_i`` / ``replay_data_i`` / ``replay_mask_i``, wake
    ``wake_valid_i`` / ``wake_ready_o`` / ``wake_ctl_i`` (the pid field holds
    the parked PID), ``weight_i`` [9][WeightWidth], ``table_size_i`` [32],
-   ``credit_ok_i`` [9], ``skip_grant_i`` [9], ``retry_free_i`` (free retry
-   slots), ``dwq_free_i`` (free write-queue entries), ``wb_free_i`` (a
-   write-back slot is free). Priority: replay, wake, unlock lanes, then WRR
+   ``credit_ok_i`` [9], ``replay_room_i`` [9] (the requester's FIFO and
+   pipeline have a slot outside the retry queue's credits), ``skip_grant_i``
+   [9], ``retry_free_i`` (free retry slots), ``dwq_free_i`` (free
+   write-queue entries). Priority: replay, wake, unlock lanes, then WRR
    over the nine requesters. The front end keeps its own four-deep record of
    granted requests that may push the retry queue and its own five-deep
    record of granted writes, and grants a new request only if
    ``retry_free_i`` exceeds the first count and ``dwq_free_i`` exceeds the
    second. A replay or wake needs no retry slot. A replay also needs no
    credit and ignores ``skip_grant_i``, because the request kept the credit
-   of its first grant while it waited. A wake is granted only while
-   ``wb_free_i`` is high.
+   of its first grant while it waited. It waits only for ``replay_room_i``
+   of its own requester. The outstanding manager offers a
+   wake that parked again for want of a write-back slot only while one is
+   free. The front end checks no slot for a wake.
 
 S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
    Lookup, combinational: ``lookup_line_i`` [LineIdxBits] gives
@@ -407,7 +410,10 @@ MSHR wait queue
    ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
    Every install or failed install of set S marks every parked head of S
    wake-pending, including a head in flight after its wake or parking in
-   that same cycle. A pending head not in flight is offered.
+   that same cycle. A pending head not in flight is offered. A head that
+   parked again for want of a write-back slot (``cmd_keep_wake_i``) is
+   offered only while ``wb_free_i`` is high, and an install in its set clears
+   that condition.
 
 PID pool
    ``alloc_i`` (S3 takes ``pid_o`` this cycle), ``pid_o`` (registered),
@@ -421,9 +427,11 @@ Retry queue
    ``push_valid_i`` / ``push_ctl_i`` / ``push_data_i`` / ``push_mask_i``
    from S3, ``lookup_line_i`` / ``lookup_hit_o`` at S3, ``replay_*`` to the
    front end, ``resolve_valid_i`` / ``resolve_keep_i`` at the replay's S3
-   (keep: back to the queue, the entry stays at the head), ``free_o``. One
-   replay is in flight at a time. The head is offered when a PID is free and
-   a write-back slot is free.
+   (keep: back to the queue, the entry stays at the head), ``resolve_wb_i``
+   (sent back for want of a write-back slot), ``free_o``. One replay is in
+   flight at a time. The head is offered when a PID is free. A head that was
+   sent back for want of a write-back slot also waits for ``wb_free_i``, so
+   slots that stay poisoned hold up only the requests that need one.
 
 Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
@@ -437,8 +445,10 @@ Router
    sends to the retry queue keeps its credit (``credit_hold_valid_i``), and
    its replay is granted with ``grant_held_i`` high and takes no new one.
    The credit comes back when its response leaves the port, or at the S3 of
-   the replay that leaves no S5 response. A client that holds its response
-   ready low therefore never delays another client's replay.
+   the replay that leaves no S5 response. Released responses and spill
+   drains count only the credits outside the retry queue, because a client
+   whose credits all wait there would otherwise keep the released responses,
+   and so the PIDs, that those requests need.
 
 Write-back buffer
    Allocation at S3 ``alloc_valid_i`` / ``alloc_slot_o`` / ``alloc_line_i``,

@@ -43,6 +43,13 @@ dropped. The maintenance, ECC and counter registers are absent and answer
 PSLVERR. The status of each feature is kept current in the known-issues
 list.
 
+A poisoned write-back slot is freed only by a driver invalidate, which comes
+with the maintenance engine, so in this release a poisoned slot is never
+freed. Once all eight slots of a cache are poisoned, a miss whose victim is
+dirty waits in the retry queue or in its set's wait queue for good, and the
+requests behind it in the retry queue wait with it. Misses that need no
+write-back slot still complete.
+
 Ports
 -----
 

@@ -139,7 +139,6 @@ module sb_cache
       .skip_grant_i       (skip_grant),
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
-      .wb_free_i          (wb_free),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
       .grant_valid_o      (grant_valid),
@@ -227,6 +226,7 @@ module sb_cache
   logic      [     LineBytes-1:0]                  retry_push_mask;
   logic                                            retry_resolve_valid;
   logic                                            retry_resolve_keep;
+  logic                                            retry_resolve_wb;
   logic                                            pid_alloc;
   logic      [      PidWidth-1:0]                  pid_next;
   logic                                            pid_avail;
@@ -335,6 +335,7 @@ module sb_cache
       .retry_push_mask_o     (retry_push_mask),
       .retry_resolve_valid_o (retry_resolve_valid),
       .retry_resolve_keep_o  (retry_resolve_keep),
+      .retry_resolve_wb_o    (retry_resolve_wb),
       .pid_alloc_o           (pid_alloc),
       .pid_i                 (pid_next),
       .pid_avail_i           (pid_avail),
@@ -542,6 +543,7 @@ module sb_cache
       .wb_busy_i        (wb_busy),
       .wb_poisoned_i    (wb_poisoned_slots),
       .wb_line_i        (wb_lines),
+      .wb_free_i        (wb_free),
       .fetch_valid_o    (ar_valid_o),
       .fetch_ready_i    (ar_ready_i),
       .fetch_pid_o      (ar_pid_o),
@@ -602,6 +604,7 @@ module sb_cache
       .replay_mask_o  (replay_mask),
       .resolve_valid_i(retry_resolve_valid),
       .resolve_keep_i (retry_resolve_keep),
+      .resolve_wb_i   (retry_resolve_wb),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),
       .free_o         (retry_free)

@@ -46,7 +46,6 @@ module sb_frontend
     input logic [            NumRequesters-1:0]                  skip_grant_i,
     input logic [$clog2(CFG.retry_depth+1)-1:0]                  retry_free_i,
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
-    input logic                                                  wb_free_i,
 
     // Lock owner exemption from the retry-slot check
     input logic [NumRequesters-1:0] lock_owner_req_i,
@@ -142,7 +141,7 @@ module sb_frontend
 
   // A woken head still owns its line in the outstanding manager, so it resolves
   // as a miss or parks again and never writes the data write queue
-  assign wake_ok = wake_valid_i && wb_free_i;
+  assign wake_ok = wake_valid_i;
 
   // Priority: replay, wake, unlock lanes, then the requesters
   logic                          take_replay;
@@ -294,8 +293,6 @@ module sb_frontend
   a_dwq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_writes |-> 32'(dwq_free_i) >= 32'(write_count) + 1);
-  a_wake_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wake_ready_o |-> wb_free_i);
   if (!CFG.lock_en) begin : g_no_unlock_lanes
     a_never_ready :
     assert property (@(posedge clk_i) unlock_ready_o == '0);

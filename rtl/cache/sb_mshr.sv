@@ -55,6 +55,7 @@ module sb_mshr
     input logic [CFG.wb_slots-1:0]                  wb_busy_i,
     input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
     input logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line_i,
+    input logic                                     wb_free_i,
 
     // Fetch and fill
     output logic                    fetch_valid_o,
@@ -128,6 +129,7 @@ module sb_mshr
   logic    [     NumPids-1:0]                   parked_q;
   logic    [     NumPids-1:0]                   wake_pend_q;
   logic    [     NumPids-1:0]                   wake_flight_q;
+  logic    [     NumPids-1:0]                   wake_wb_q;
   logic    [     NumPids-1:0]                   fetch_pend_q;
   logic    [     NumPids-1:0]                   fetched_q;
   logic    [     NumPids-1:0]                   wb_wait_q;
@@ -324,6 +326,7 @@ module sb_mshr
   logic                    wake_valid_q;
   logic [    PidWidth-1:0] wake_pid_q;
   logic [PidIndexBits-1:0] wake_pointer_q;
+  logic                    wake_blocked;
   logic                    wake_pick_valid;
   logic [PidIndexBits-1:0] wake_pick_index;
   logic [      PidWidth:0] wake_pick;
@@ -336,17 +339,22 @@ module sb_mshr
     if (wake_valid_q) wake_offered[pid_index(wake_pid_q)] = 1'b1;
   end
 
+  // A head that parked again for want of a write-back slot is offered only
+  // while one is free. When it waits in the offer register it is put back
+  // as pending, so it never holds up heads that need no slot.
+  assign wake_blocked = wake_valid_q && wake_wb_q[pid_index(wake_pid_q)] && !wb_free_i;
+
   sb_rr_pick #(
       .WIDTH(NumPids)
   ) u_wake_pick (
-      .bits_i (parked_q & wake_pend_q & ~wake_flight_q),
+      .bits_i (parked_q & wake_pend_q & ~wake_flight_q & ~(wake_wb_q &{NumPids{!wb_free_i}})),
       .start_i(wake_pointer_q),
       .valid_o(wake_pick_valid),
       .index_o(wake_pick_index)
   );
 
   assign wake_pick = {wake_pick_valid, PidWidth'(wake_pick_index)};
-  assign wake_load = wake_pick[PidWidth] && (!wake_valid_q || wake_ready_i);
+  assign wake_load = wake_pick[PidWidth] && (!wake_valid_q || wake_ready_i || wake_blocked);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,7 +378,7 @@ module sb_mshr
     wake_ctl_o.wake = 1'b1;
   end
 
-  assign wake_valid_o = wake_valid_q;
+  assign wake_valid_o = wake_valid_q && !wake_blocked;
   assign wake_line_o  = line_q[pid_index(wake_pid_q)];
 
   // Release engine
@@ -546,6 +554,7 @@ module sb_mshr
       parked_q      <= '0;
       wake_pend_q   <= '0;
       wake_flight_q <= '0;
+      wake_wb_q     <= '0;
       fetch_pend_q  <= '0;
       fetched_q     <= '0;
       wb_wait_q     <= '0;
@@ -560,6 +569,7 @@ module sb_mshr
       rsp_pend_q   <= rsp_pend_q & ~rsp_clear;
       cam_q        <= cam_q & ~close_clear;
       wake_pend_q  <= wake_pend_q | (parked_q & ~wake_offered & set_wake);
+      wake_wb_q    <= wake_wb_q & ~set_wake;
 
       // Fill beats and completion
       if (rbeat_valid_i) begin
@@ -581,8 +591,9 @@ module sb_mshr
       if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0])] <= 1'b0;
 
       // Wake offer taken
+      if (wake_load && wake_blocked) wake_pend_q[pid_index(wake_pid_q)] <= 1'b1;
       if (wake_load) wake_pend_q[pid_index(wake_pick[PidWidth-1:0])] <= 1'b0;
-      if (wake_valid_q && wake_ready_i) wake_flight_q[pid_index(wake_pid_q)] <= 1'b1;
+      if (wake_valid_o && wake_ready_i) wake_flight_q[pid_index(wake_pid_q)] <= 1'b1;
 
       // Commands from S3
       if (cmd_new_entry) begin
@@ -593,6 +604,7 @@ module sb_mshr
         cam_q[cmd_index] <= cmd_new_head;
         parked_q[cmd_index] <= cmd_i == CMD_PARK;
         wake_flight_q[cmd_index] <= 1'b0;
+        wake_wb_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index] <= cmd_i == CMD_PARK && park_wake;
         fetch_pend_q[cmd_index] <= cmd_i == CMD_MISS;
         wb_wait_q[cmd_index] <= cmd_i == CMD_MISS && cmd_wb_wait_i;
@@ -604,12 +616,14 @@ module sb_mshr
         parked_q[cmd_index]      <= 1'b0;
         wake_flight_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index]   <= 1'b0;
+        wake_wb_q[cmd_index]     <= 1'b0;
         fetch_pend_q[cmd_index]  <= 1'b1;
         wb_wait_q[cmd_index]     <= cmd_wb_wait_i;
       end
       if (cmd_repark) begin
         wake_flight_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index] <= wake_pend_q[cmd_index] || cmd_keep_wake_i || set_wake[cmd_index];
+        wake_wb_q[cmd_index] <= cmd_keep_wake_i && !set_wake[cmd_index];
       end
     end
   end

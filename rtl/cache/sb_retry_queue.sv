@@ -37,6 +37,7 @@ module sb_retry_queue
     // Outcome of the replay at its S3
     input logic resolve_valid_i,
     input logic resolve_keep_i,
+    input logic resolve_wb_i,
 
     // Resources the replay may need
     input logic pid_avail_i,
@@ -64,6 +65,7 @@ module sb_retry_queue
   logic     [CountBits-1:0] count_q;
   logic                     in_flight_q;
   logic                     head_ready_q;
+  logic                     head_wb_q;
   logic                     pop;
   logic                     full;
   payload_t                 push_payload;
@@ -86,6 +88,7 @@ module sb_retry_queue
       count_q      <= '0;
       in_flight_q  <= 1'b0;
       head_ready_q <= 1'b0;
+      head_wb_q    <= 1'b0;
     end else begin
       if (push_valid_i) tail_q <= next_slot(tail_q);
       head_q  <= head_d;
@@ -99,6 +102,10 @@ module sb_retry_queue
       end else if (replay_valid_o && replay_ready_i) begin
         in_flight_q <= 1'b1;
       end
+
+      // A head sent back for want of a write-back slot waits for one. Other
+      // heads need only a PID, so slots that never free stop only them.
+      if (resolve_valid_i) head_wb_q <= resolve_keep_i && resolve_wb_i;
 
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write.
@@ -144,7 +151,8 @@ module sb_retry_queue
     replay_ctl_o.replay = 1'b1;
   end
 
-  assign replay_valid_o = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i && wb_free_i;
+  assign replay_valid_o = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i
+      && (!head_wb_q || wb_free_i);
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
   assign free_o = CountBits'(Depth) - count_q;
@@ -162,7 +170,10 @@ module sb_retry_queue
   a_count_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(count_q));
   a_replay_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i);
+  a_wb_only_when_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
 `endif
 
 endmodule

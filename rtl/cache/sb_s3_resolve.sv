@@ -45,6 +45,7 @@ module sb_s3_resolve
     output logic                       wb_read_o,
     output logic                       poisoned_o,
     output logic                       retry_o,
+    output logic                       retry_wb_o,
     output logic                       merge_o,
     output logic                       miss_o,
     output logic                       park_o,
@@ -101,6 +102,7 @@ module sb_s3_resolve
     wb_read_o  = 1'b0;
     poisoned_o = 1'b0;
     retry_o    = 1'b0;
+    retry_wb_o = 1'b0;
     merge_o    = 1'b0;
     miss_o     = 1'b0;
     park_o     = 1'b0;
@@ -142,8 +144,9 @@ module sb_s3_resolve
       park_o = !is_prefetch;
       drop_o = is_prefetch;
     end else if (victim_dirty_i && !wb_free_i) begin
-      retry_o = !is_prefetch;
-      drop_o  = is_prefetch;
+      retry_o    = !is_prefetch;
+      retry_wb_o = !is_prefetch;
+      drop_o     = is_prefetch;
     end else begin
       miss_o = 1'b1;
     end
@@ -165,6 +168,8 @@ module sb_s3_resolve
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(
       {early_o, hit_o, wb_read_o, poisoned_o, retry_o, merge_o, miss_o, park_o, drop_o}
   ));
+  a_retry_wb_is_retry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retry_wb_o |-> retry_o);
   a_no_outcome_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
       early_o || hit_o || wb_read_o || poisoned_o || retry_o || merge_o || miss_o || park_o || drop_o

@@ -122,6 +122,7 @@ module sb_tag_pipe
     output logic [LineBytes-1:0] retry_push_mask_o,
     output logic                 retry_resolve_valid_o,
     output logic                 retry_resolve_keep_o,
+    output logic                 retry_resolve_wb_o,
 
     // PID pool
     output logic                pid_alloc_o,
@@ -341,6 +342,7 @@ module sb_tag_pipe
   logic                  out_wb_read;
   logic                  out_poisoned;
   logic                  out_retry;
+  logic                  out_retry_wb;
   logic                  out_merge;
   logic                  out_miss;
   logic                  out_park;
@@ -372,6 +374,7 @@ module sb_tag_pipe
       .wb_read_o          (out_wb_read),
       .poisoned_o         (out_poisoned),
       .retry_o            (out_retry),
+      .retry_wb_o         (out_retry_wb),
       .merge_o            (out_merge),
       .miss_o             (out_miss),
       .park_o             (out_park),
@@ -489,6 +492,7 @@ module sb_tag_pipe
   assign retry_push_mask_o      = s3_mask_q;
   assign retry_resolve_valid_o  = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
   assign retry_resolve_keep_o   = out_retry;
+  assign retry_resolve_wb_o     = out_retry_wb;
   assign wb_alloc_valid_o       = s3_victim;
   assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
   assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop;

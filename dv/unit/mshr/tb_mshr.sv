@@ -164,6 +164,7 @@ module tb_mshr
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
       .wb_line_i        (wb_line_i),
+      .wb_free_i        (1'b1),
       .fetch_valid_o    (fetch_valid_o),
       .fetch_ready_i    (fetch_ready_i),
       .fetch_pid_o      (fetch_pid_o),

@@ -21,6 +21,7 @@ class RetryEnv:
         self.queue = []
         self.in_flight = None
         self.resolve_at = None
+        self.head_wb = False
         self.replays = 0
         self.pushes = 0
         self.cycle = 0
@@ -29,8 +30,8 @@ class RetryEnv:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
-                     "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "pid_avail_i",
-                     "wb_free_i"):
+                     "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
+                     "pid_avail_i", "wb_free_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         for _ in range(3):
@@ -65,6 +66,8 @@ class RetryEnv:
         keep = resolve and self.rng.random() < keep_p
         dut.resolve_valid_i.value = int(resolve)
         dut.resolve_keep_i.value = int(keep)
+        wb = keep and self.rng.random() < 0.5
+        dut.resolve_wb_i.value = int(wb)
 
         await ReadOnly()
         expected_hit = any(entry["line"] == lookup for entry in self.queue)
@@ -73,7 +76,8 @@ class RetryEnv:
         offered = value(dut.replay_valid_o)
         if offered:
             assert self.queue and self.in_flight is None, "replay offered with nothing to replay"
-            assert value(dut.pid_avail_i) and value(dut.wb_free_i), "replay offered without resources"
+            assert value(dut.pid_avail_i), "replay offered without a PID"
+            assert value(dut.wb_free_i) or not self.head_wb, "replay sent back for a slot offered without one"
             head = self.queue[0]
             ctl = unpack_ctl(value(dut.replay_ctl_o))
             want = unpack_ctl(head["ctl"])
@@ -87,6 +91,7 @@ class RetryEnv:
                 self.replays += 1
         if resolve:
             self.in_flight = None
+            self.head_wb = keep and wb
             if not keep:
                 self.queue.pop(0)
         if push is not None:
