@@ -20,8 +20,8 @@ CACHE_MODULE   := sb_cache
 TOP_SUITE   := dv/tests
 UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
-# Units whose mutants run in CI
-MUTANT_UNITS :=
+# Units whose mutants run in CI (see dv/mutants/README.rst)
+MUTANT_UNITS := frontend wb_buffer rsp_router
 MUTANT_JOBS  := 2
 
 LINT_DIR    := $(SB_BUILD)/lint
