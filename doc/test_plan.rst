@@ -287,9 +287,17 @@ top.request.refused            a request refused at least once, per cache
 =============================  ==============================================================
 
 Combinations that cannot happen (an unsupported opcode with any status but
-ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. Line
-and branch coverage run on Verilator with ``make coverage`` in dv/tests, which
-is not part of ``make test`` and has not been run yet.
+ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
+last run hit 97.9% of the bins. The bins never hit are DECERR fills with five
+or more waiters and SLVERR fills with nine or more.
+
+Line and branch coverage come from the same tests on Verilator, with ``make
+coverage`` in dv/tests, which is not part of ``make test``. Its build takes
+about six minutes. One run over every test, the known issues included, gave
+the same outcome as the simulator (two failures, the known issues) and
+reached 1,138 of 1,165 line points and 5,581 of 6,025 branch points, as
+counted in the output of ``verilator_coverage -write-info``. No exclusions
+are applied yet.
 
 Planned
 -------

@@ -26,7 +26,7 @@ _space := $(_empty) $(_empty)
 KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
 
 ifneq ($(KNOWN_REGEX),)
-suite-a suite-b: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
+suite-a suite-b coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
 known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
 endif
 
@@ -65,7 +65,7 @@ figures:
 	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets.rst $(wildcard $(DV_BUILD)/suite_*/figures.jsonl $(DV_BUILD)/known/figures.jsonl)
 	@$(SB_PYTHON) report.py cover $(DV_BUILD)/cover_points.txt $(wildcard $(DV_BUILD)/suite_*/coverage.yml $(DV_BUILD)/known/coverage.yml)
 
-# Line and branch coverage on Verilator, outside the test target
+# Line and branch coverage on Verilator, outside the test target (its build takes minutes)
 coverage:
 	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
 
