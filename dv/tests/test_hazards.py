@@ -294,7 +294,8 @@ async def test_hot_line_write_stream(dut):
     index = CONFIGS[cache].line_from(12, 0)
     await env.warm(cache, [index])
     start = env.cycle + 4
-    before = sum(env.requests[cache].refused)
+    port = env.requests[cache]
+    refused_before, idle_before = port.refused_cycles, port.idle_cycles
     writes = []
     for number in range(300):
         if number % 7 == 6:
@@ -304,9 +305,13 @@ async def test_hot_line_write_stream(dut):
             writes.append(env.write(cache, number % NUM_CLIENTS, index, random_entry(rng, cache),
                                     random_mask(rng, cache, 0), not_before=start + number, expect_fixed=True))
     await env.wait_done(writes, 1000, "the write stream")
-    refused = sum(env.requests[cache].refused) - before
-    late = [p.grant - p.presented for p in writes if p.grant != p.presented]
-    assert refused == 0, f"{refused} refused request cycles in the write stream (first waits {late[:8]})"
+    refused = port.refused_cycles - refused_before
+    lost = port.idle_cycles - idle_before
+    first = next((p for p in writes if p.grant != p.presented), None)
+    assert refused == 0, (f"{refused} cycles with a request refused and {lost} with no grant in the stream of "
+                          f"{len(writes)}, the first refused request presented in cycle "
+                          f"{first.presented if first else None}, {writes.index(first) if first else None} "
+                          f"cycles into the stream")
     await env.final_check()
 
 
