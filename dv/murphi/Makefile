@@ -9,7 +9,7 @@ MODELS := cache_msg cache_pipe
 # fixes that the fault runs switch off one at a time, each must then fail
 MSG_FIXES := FIX_LOCK_FIRST FIX_NEW_CHAIN_WAITS FIX_PEND_UNTIL_CLOSE FIX_REPLAY_OLDER \
              FIX_WAKE_OWN_ENTRY FIX_HEAD_PID FIX_WB_NOT_EVICTABLE FIX_OWNER_WALK \
-             FIX_MAINT_EXEMPT FIX_WB_READ_SEES_OLD_CHAIN
+             FIX_MAINT_EXEMPT FIX_WB_READ_SEES_OLD_CHAIN FIX_POISON_WAITERS_AT_B
 PIPE_FIXES := FIX_S3_COMPARE FIX_RETRY_S4 FIX_REPLAY_OLDER FIX_DBE_HOLDS_S3 FIX_RETRY_LEAVES_AT_S4
 
 .PHONY: model faults clean

@@ -32,6 +32,7 @@ const
   FIX_OWNER_WALK: true;
   FIX_MAINT_EXEMPT: true;
   FIX_WB_READ_SEES_OLD_CHAIN: true;
+  FIX_POISON_WAITERS_AT_B: true;
 
 type
   Client: scalarset(NCLIENT);
@@ -1439,6 +1440,15 @@ ruleset s: Slot do
     berrBudget := berrBudget - 1;
     if !isundefined(wb[s].cmd) then DrvDone(wb[s].cmd); endif;
     gErr[wb[s].line] := true;
+    -- chains waiting on the slot are answered now, before an invalidate can free it
+    if FIX_POISON_WAITERS_AT_B then
+      for h: Pid do
+        if mshr[h].cam & mshr[h].hs = H_WAITWB & mshr[h].line = wb[s].line then
+          mshr[h].hs := H_READY;
+          mshr[h].mode := M_POISON;
+        endif;
+      endfor;
+    endif;
     wb[s].st := WB_POISON;
     undefine wb[s].cmd;
     wb[s].byWball := false;

@@ -1,0 +1,299 @@
+Protocol models
+===============
+
+The ordering and ownership rules of the cache engine are checked on two small
+Murphi models before their RTL is written. The message model follows requests,
+chains, locks, write-backs and AXI messages one step at a time. The pipeline
+model follows grant and S1 to S5 cycle by cycle, with the tables that S3
+consults. Both are checked exhaustively by Rumur at the smallest sizes at which
+requests collide. ``make model`` builds and runs them (``dv/murphi``). It is
+not part of CI.
+
+Each model carries a reference order next to the design tables. A request
+takes its place in the reference order at its grant, except that a request
+from another client to a locked line waits in a per-line deferred list until
+the unlock, as the interface specification defines. Reads record their
+expected value when they take effect there, and the client checks each
+response against it.
+
+Message model
+-------------
+
+``cache_msg.m`` has two clients, two lines in one set of two ways, three PIDs
+(one of them reserved from prefetches), two write-back slots, one retry slot,
+and two tags per client. Clients issue read, write, read-lock, write-unlock
+(on its own lane) and prefetch. The driver issues one invalidate or one
+write-back-all, and also frees a poisoned slot and forces the unlock of an
+abandoned lock whenever those arise. A miss to a line outside the model may
+take an evictable way once, so that dirty lines are evicted.
+
+Each grant is resolved at once, in the S3 order of the specification. The
+tables are the way states, the MSHR entries (CAM fields, head, tail, next),
+the release engine, the retry queue, the set wait queue, the write-back slots
+and the lock table. A fetch is a message in flight for its PID. Its R response
+samples host memory when it arrives, and a write-back is applied to host memory
+at any time before its B response, so a read can overtake a write to the same
+line. R and B may each carry SLVERR once. A message that its receiver does not
+expect (an R for a PID that is not fetching, a second response for a tag, an
+install into a way held by another line) is an assertion failure.
+
+Pipeline model
+--------------
+
+``cache_pipe.m`` has two clients with two tags each, two lines in one set of
+two ways, two PIDs, two retry slots, one write-back slot and a two-entry data
+write queue. One rule is one clock. Per-way state lives in flops and is read at
+S3 as it stands. Tags are read from RAM at S1 and the tag writes of S4 and S5
+are forwarded at S3. Data is read at S3, and S4 takes S5's write or the newest
+queued write for its way. Writes drain into a bank that S3 does not read that
+cycle. The MSHR CAM, write-back slot and retry queue are compared at S3 against
+their current contents. Grant order is wake-up, replay, then a client, and a
+grant needs a free retry slot for each request in S1 to S4 plus one. The
+release engine serves one entry per cycle and installs at the tail, and an
+append that lands on the tail in that cycle keeps the walk going. A double-bit
+error on a clean line may be found at S4 once.
+
+What the models leave out
+-------------------------
+
+The message model leaves out the pipeline timing, credits and response FIFOs,
+byte masks (a write replaces the line), flush-all (it is write-back-all
+followed by invalidates), range invalidates and the translation unit. Data
+values are 0 and 1, which catches a stale or lost write because a write may
+always choose the value that differs. The request budget is three client
+requests per run (write-unlocks and driver recovery commands are extra),
+because four requests ran past five minutes. Cases that need four requests,
+such as a lock with two waiters and an unlock, were checked with a budget of
+four up to the time limit without an error (see Run results).
+
+The pipeline model has reads and writes only. Locks, invalidates, prefetches
+and host errors are in the message model, and the lock table is not compared
+in this model. With two lines and two ways a miss always finds a victim, so the
+set wait queue is present but never used here, and wake-ups are checked in the
+message model. Response-port conflicts and credits are left out, so a released
+response is taken by its client at once.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12 12
+
+   * - Property
+     - Check
+     - Message
+     - Pipeline
+   * - Ownership
+     - At most one locked way per line, the lock table and the locked ways
+       agree, a lock held in the cache is held in the reference order, and no
+       response to another client's request leaves before the reference order
+       lets it
+     - yes
+     - no locks
+   * - Data
+     - Every read answered OK returns the reference value. When all work is
+       done, each line's value (cache, else host) equals the reference, and a
+       clean line always equals host memory unless a write-back of it is open
+     - yes
+     - yes
+   * - Order
+     - At most one host read in flight per line, and no fetch is in flight
+       while a write-back of its line is open
+     - yes
+     - yes
+   * - Deadlock
+     - A response only for an outstanding tag and never two, work can always
+       drain (Rumur ``liveness``), and no state is stuck with work pending
+     - yes
+     - yes
+
+Every reviewed case has a ``cover`` in the model that reached it, and Rumur
+fails a run whose cover is never hit. Each fix is a constant in the model.
+``make faults`` switches the fixes off one at a time and expects each run to
+fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Model and constant
+     - Failure with the fix off
+   * - Review row 1, unlock behind its own waiter
+     - message, ``FIX_LOCK_FIRST``
+     - the waiters never drain
+   * - Review row 7, new chain after an invalidate
+     - message, ``FIX_NEW_CHAIN_WAITS``
+     - a read returns host data older than the invalidated chain's write
+   * - Review row 8, unlock walk and an eviction
+     - message, ``FIX_PEND_UNTIL_CLOSE``
+     - the walk installs into a way another line has taken
+   * - Review row 9, S1 compares
+     - pipeline, ``FIX_S3_COMPARE``
+     - a fetch is issued while the line's write-back is open
+   * - Review row 10, replay matches a younger entry
+     - message and pipeline, ``FIX_REPLAY_OLDER``
+     - the head never leaves the retry queue
+   * - Review row 10, woken head meets its own entry
+     - message, ``FIX_WAKE_OWN_ENTRY``
+     - the head links to itself and is never woken again
+   * - Review row 11, retry slots for S4
+     - pipeline, ``FIX_RETRY_S4``
+     - retry queue overflow
+   * - Second review 1, head PID returned early
+     - message, ``FIX_HEAD_PID``
+     - the walk meets an entry that a new miss overwrote
+   * - Second review 2, two write-backs of one line
+     - message, ``FIX_WB_NOT_EVICTABLE``
+     - the older write-back lands last and a later read is stale
+   * - Second review 3, owner's write behind its read-lock
+     - message, ``FIX_OWNER_WALK``
+     - the owner's write is applied after its unlock
+   * - Second review 5, forced unlock and poisoned-slot invalidate
+     - message, ``FIX_MAINT_EXEMPT``
+     - the forced unlock waits behind the lock or for a retry slot
+   * - Second review 4, unlock lane
+     - message, always on
+     - argued, not switched (see below)
+
+The fixes for the model's own findings (rules 3, 4 and 13 below) are
+switched the same way: ``FIX_WB_READ_SEES_OLD_CHAIN`` and
+``FIX_POISON_WAITERS_AT_B`` in the message model, ``FIX_DBE_HOLDS_S3`` and
+``FIX_RETRY_LEAVES_AT_S4`` in the pipeline model.
+
+Second review case 4 is part of the deadlock argument rather than a switch.
+The model gives each client a separate unlock lane with no retry-slot check,
+and a client never holds its unlock back for another response. With that, a
+lock owner's unlock is always granted within a bounded time, needs no PID, no
+retry slot and no fill, and the liveness check passes with every lock held by
+a client that may stop issuing. A client that abandons its lock is recovered
+by the forced unlock, which is likewise exempt.
+
+Rules the models needed
+-----------------------
+
+Writing the models forced the following choices. Each one is a rule the
+specification must carry, and the RTL must follow it.
+
+#. A read-lock that takes the lock during a chain walk sends its response when
+   that walk closes, not when the walk reaches it. The lock table is written at
+   once, the line is installed locked at the close, and until then the owner's
+   requests match the chain and are served in order by the walk.
+#. A write-unlock from a client that holds no lock on the line is answered
+   with the not-held status at the top of S3, with no PID and no change.
+#. A read is served from the write-back buffer only when no chain for its line
+   is open, counting a chain that an invalidate has hidden from the CAM. A
+   write-back whose line also has such a chain open is older than that
+   chain's data.
+#. A B error answers every chain that is waiting on that line's write-back
+   with the poisoned status in the same cycle. The per-cycle level check alone
+   is not enough, because the driver's invalidate can free the poisoned slot
+   before the waiting chain looks again, and the chain would then fetch stale
+   host data and return it as good.
+#. A chain that an invalidate marked and that dirtied the line keeps its way,
+   unmatched and not evictable, until a write-back slot is free. The release
+   engine never waits for a slot.
+#. The invalidate completes when its chain closes clean, or when the B
+   response of the write-back that the close caused returns.
+#. The driver must not invalidate a QPC line while its QP can still lock it
+   (force the unlock and quiesce the QP first). An invalidate that meets a
+   pending chain holding a read-lock would leave the line locked in one way
+   while the requests granted after the invalidate fetch it into another.
+#. A forced unlock is for a lock that was granted. One that finds no lock
+   does nothing, and a read-lock granted later is not affected.
+#. Write-back-all skips locked and fill-pending lines, and waits on a dirty
+   line whose earlier write-back has not had its B response.
+#. A B error on a write-back of a line that is still cached (after
+   write-back-all) poisons the slot and leaves the cached copy valid. Hits are
+   served from that copy until it is evicted or invalidated.
+#. A set is woken by each of: a chain close, an unlock, an invalidate or
+   double-bit error that empties a way, and a B response. A woken head that
+   still finds no victim, or a dirty victim and no free write-back slot, parks
+   again at the tail of the wait queue. It never goes to the retry queue,
+   because it holds a PID.
+#. The retry head replays only when a PID and a write-back slot are free.
+#. A replayed request leaves the retry queue after S4 has checked its data,
+   and the next replay waits until then. A request that finds a double-bit
+   error at S4 is sent back to the retry queue, and the request in S3 in that
+   cycle, if it is to the same line, goes to the retry queue behind it.
+#. Write-back buffer data for a read hit is read at S3, so a B response in the
+   next cycle may free the slot.
+#. The grant counts the data write queue's entries, every write in S1 to S5
+   and a pending install against the queue depth. The release engine waits at
+   the tail of a walk while the queue is full, and the queue drains in every
+   cycle that S3 does not read the bank of its oldest entry.
+#. A prefetch is dropped whenever it would merge, wait behind a lock, go to
+   the retry queue, park, or take a reserved PID.
+
+Counterexamples and their tests
+-------------------------------
+
+Each counterexample below was found while the models were written, with the
+rule that fixes it. Each is a directed top-level test for the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - model_lock_resp
+     - QPC line L not cached. Client B read-locks L, then client A writes L
+       before the fill returns. B issues its write-unlock on the cycle after
+       its lock response.
+     - B's lock response leaves only after A's write has been answered (rule
+       1). The unlock is accepted OK, and a later read returns B's unlock data.
+   * - model_wb_read_inv
+     - Line L dirty in cache is evicted (write-back held open by the host
+       model). A write to L opens a chain waiting for that B. A driver
+       invalidate of L, then a read of L from another client.
+     - The read is not served from the write-back buffer (rule 3). It returns
+       the chained write's data after the old chain's write-back and its B.
+   * - model_inv_locked
+     - Client A read-locks L while L misses. The driver invalidates L before
+       the fill returns.
+     - Not supported (rule 7). The test checks that the driver sequence
+       (forced unlock, then invalidate) leaves L invalid and returns later
+       reads from host memory.
+   * - model_wb_read_b
+     - Evict dirty line L, then read L so that its S3 falls in the cycle
+       before the write-back's B response.
+     - The read returns the evicted data (rule 14).
+   * - model_dwq_full
+     - A chain of two writes to L completes while two write hits to another
+       line of the set are in S3 and S4 and S3 reads the same bank every
+       cycle.
+     - No write is lost, every response has the written data on a later
+       read, and the grant pauses instead (rule 15).
+   * - model_dbe_replay
+     - No PID free. A read and then a write of L wait in the retry queue. A
+       double-bit error is injected on L's clean copy when the read replays.
+     - The read returns the value before the write, the write is applied
+       after it (rule 13).
+   * - model_dbe_s3
+     - A read of clean line L and a write of L one cycle behind it. A
+       double-bit error is injected at the read's S4.
+     - The read returns the old value, the write's value is seen by later
+       reads (rule 13).
+   * - model_poison_waiter
+     - A write of L misses and a driver invalidate of L marks its chain. A
+       read of L follows, so a new chain waits for the old one. The old
+       chain's write-back gets SLVERR on B, and the driver invalidates L to
+       free the poisoned slot.
+     - The read is answered with the poisoned status (rule 4). It is never
+       answered OK with host data.
+   * - model_fill_err_lock
+     - Client A read-locks L and client B read-locks L behind it. The fill
+       returns SLVERR.
+     - Both read-locks get the host-error status, neither client holds the
+       lock, and a later read-lock of L by B succeeds.
+
+Run results
+-----------
+
+Both models were run with ``make model`` on an 8-thread machine. Times grow on
+a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
+
+RESULTS_TABLE
