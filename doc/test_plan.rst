@@ -231,9 +231,26 @@ a      test_chain_head_pid_reuse                                                
 Protocol-model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The findings of the protocol models are not documented yet, so no
-counterexample has a directed test. Each one will get a test when its
-finding is written down.
+Each counterexample of the Protocol models document (Counterexamples and
+their tests) is a directed test in test_protocol_cases, once its features are
+built.
+
+=====================  ==============================================================  ==================
+Counterexample         Test                                                            Status
+=====================  ==============================================================  ==================
+model_wb_read_b        test_model_wb_read_b: B released from three cycles before to    pass
+                       eight after the read's grant, on CQC and QPC
+model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
+                       and read hits to two other lines of the set pass, QPC, MPT, MTT
+model_lock_resp        test_model_lock_resp                                            planned (locks)
+model_fill_err_lock    test_model_fill_err_lock                                        planned (locks)
+model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)
+model_inv_locked       test_model_inv_locked                                           planned (locks,
+                                                                                       maintenance)
+model_poison_waiter    test_model_poison_waiter                                        planned (maintenance)
+model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
+model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
+=====================  ==============================================================  ==================
 
 Targets
 -------
