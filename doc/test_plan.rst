@@ -235,9 +235,9 @@ Each counterexample of the Protocol models document (Counterexamples and
 their tests) is a directed test in test_protocol_cases, once its features are
 built.
 
-=====================  ==============================================================  ==================
+=====================  ==============================================================  ======================
 Counterexample         Test                                                            Status
-=====================  ==============================================================  ==================
+=====================  ==============================================================  ======================
 model_wb_read_b        test_model_wb_read_b: B released from three cycles before to    pass
                        eight after the read's grant, on CQC and QPC
 model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
@@ -250,7 +250,7 @@ model_inv_locked       test_model_inv_locked                                    
 model_poison_waiter    test_model_poison_waiter                                        planned (maintenance)
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
 model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
-=====================  ==============================================================  ==================
+=====================  ==============================================================  ======================
 
 Targets
 -------
