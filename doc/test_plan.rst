@@ -142,62 +142,72 @@ Checks in every test
 Tests
 -----
 
-==============  =================================  ================================================================
-Module          Test                               What it checks
-==============  =================================  ================================================================
-test_basic      test_unconfigured_range_error      requests before configuration get ST_RANGE_ERR at ``t+5``
-test_basic      test_early_status                  index at the table size, every opcode a port does not take, both
-                                                   on the unlock lane, and their precedence
-test_basic      test_hit_and_miss                  read and write misses fetch once, later reads and writes hit at
-                                                   ``t+5``, on every cache and across the entries of an MTT line
-test_basic      test_hit_under_miss                60 hits at ``t+5`` while a miss waits for the host
-test_basic      test_merge_into_pending_fill       six clients miss on one line, one host read
-test_basic      test_write_chain_order             ten writes and reads chained on a fill, applied in grant order,
-                                                   line installed dirty
-test_basic      test_dirty_eviction                fifth line of a full set evicts way 0, which is written back and
-                                                   refetched
-test_basic      test_read_from_writeback_buffer    reads of a line awaiting B answered at ``t+5``
-test_hazards    test_write_to_pending_fill         writes granted from 12 cycles before to 12 after the fill ends
-test_hazards    test_miss_to_writeback_line        writes and reads to a line awaiting B wait for B, then one fetch
-test_hazards    test_pid_exhaustion_one_target     PIDs plus 24 requests to one line, every cache
-test_hazards    test_fill_error_with_waiters       SLVERR on a fill with five waiters, chain answered ST_HOST_ERR
-test_hazards    test_rsp_backpressure_isolation    one client stops taking responses, the others complete
-test_hazards    test_release_no_starvation         a client with a hit every cycle still gets its released
-                                                   responses
-test_hazards    test_evict_then_read_back_to_back  read of dirty victim V granted 0 to 3 cycles after the miss that
-                                                   evicts it
-test_hazards    test_b_between_s1_and_s3           write-back B released at every cycle from four before to six
-                                                   after a chained write's grant
-test_hazards    test_retry_same_line_pair          with every PID in use, a write and a read to one line retried in
-                                                   order
-test_hazards    test_wait_queue_wake               fifth miss to a set with four pending ways parks, takes merges,
-                                                   wakes
-test_hazards    test_pid_exhaustion_full_rate      misses at one per cycle on every cache until ready drops
-test_hazards    test_hot_line_write_stream         300 writes and reads to one QPC line, one per cycle, none
-                                                   refused
-test_hazards    test_chain_head_pid_reuse          twelve-entry chain with every other PID taken and followers
-                                                   retried
-test_reset      test_reset_mid_traffic             reset with fills and write-backs in flight, then traffic again
-test_reset      test_request_in_first_cycle        requests and an APB read held through reset, granted in ``r``
-test_host_port  test_split_line_4k                 QPC table 64 bytes past a 4 KB boundary, split reads and writes
-test_host_port  test_fill_error_split_burst        SLVERR on the first piece, second piece 300 cycles later, a miss
-                                                   waiting for the PID
-test_host_port  test_interleaved_beats             120 requests per cache, interleaved beats, every channel stalled
-                                                   at random
-test_host_port  test_decerr_one_beat_fill          DECERR on a one-beat fill with three chained writes
-test_host_port  test_writeback_error_poisons       SLVERR on a B with a chained write and read, and later requests
-test_host_port  test_writeback_split_b_error       DECERR on the second piece of a split write-back, with a chained
-                                                   write
-test_host_port  test_error_record_and_irq          ID, PSLVERR on unmapped words, error record, overflow, interrupt
-                                                   status and ``irq_o``, and their clearing
-test_random     test_random_mix_seed1, _seed2      250 requests per cache over crowded sets, backpressure
-                                                   everywhere
-test_random     test_random_mix_errors             the same with fill and write-back errors at random
-test_targets    (three tests)                      the targets, below
-test_checkers   (four tests)                       faults planted in the testbench's own host memory and monitor
-                                                   (flipped fill data, lost write data, a B that never comes, a
-                                                   forgotten request), each test marked as expected to fail
-==============  =================================  ================================================================
+===================  =================================  ============================================================
+Module               Test                               What it checks
+===================  =================================  ============================================================
+test_basic           test_unconfigured_range_error      requests before configuration get ST_RANGE_ERR at ``t+5``
+test_basic           test_early_status                  index at the table size, every opcode a port does not take,
+                                                        both on the unlock lane, and their precedence
+test_basic           test_hit_and_miss                  read and write misses fetch once, later reads and writes hit
+                                                        at ``t+5``, on every cache and across the entries of an MTT
+                                                        line
+test_basic           test_hit_under_miss                60 hits at ``t+5`` while a miss waits for the host
+test_basic           test_merge_into_pending_fill       six clients miss on one line, one host read
+test_basic           test_write_chain_order             ten writes and reads chained on a fill, applied in grant
+                                                        order, line installed dirty
+test_basic           test_dirty_eviction                fifth line of a full set evicts way 0, which is written back
+                                                        and refetched
+test_basic           test_read_from_writeback_buffer    reads of a line awaiting B answered at ``t+5``
+test_hazards         test_write_to_pending_fill         writes granted from 12 cycles before to 12 after the fill
+                                                        ends
+test_hazards         test_miss_to_writeback_line        writes and reads to a line awaiting B wait for B, then one
+                                                        fetch
+test_hazards         test_pid_exhaustion_one_target     PIDs plus 24 requests to one line, every cache
+test_hazards         test_fill_error_with_waiters       SLVERR on a fill with five waiters, chain answered
+                                                        ST_HOST_ERR
+test_hazards         test_rsp_backpressure_isolation    one client stops taking responses, the others complete
+test_hazards         test_release_no_starvation         a client with a hit every cycle still gets its released
+                                                        responses
+test_hazards         test_evict_then_read_back_to_back  read of dirty victim V granted 0 to 3 cycles after the miss
+                                                        that evicts it
+test_hazards         test_b_between_s1_and_s3           write-back B released at every cycle from four before to six
+                                                        after a chained write's grant
+test_hazards         test_retry_same_line_pair          with every PID in use, a write and a read to one line
+                                                        retried in order
+test_hazards         test_wait_queue_wake               fifth miss to a set with four pending ways parks, takes
+                                                        merges, wakes
+test_hazards         test_pid_exhaustion_full_rate      misses at one per cycle on every cache until ready drops
+test_hazards         test_hot_line_write_stream         300 writes and reads to one QPC line, one per cycle, none
+                                                        refused
+test_hazards         test_chain_head_pid_reuse          twelve-entry chain with every other PID taken and followers
+                                                        retried
+test_reset           test_reset_mid_traffic             reset with fills and write-backs in flight, then traffic
+                                                        again
+test_reset           test_request_in_first_cycle        requests and an APB read held through reset, granted in
+                                                        ``r``
+test_host_port       test_split_line_4k                 QPC table 64 bytes past a 4 KB boundary, split reads and
+                                                        writes
+test_host_port       test_fill_error_split_burst        SLVERR on the first piece, second piece 300 cycles later, a
+                                                        miss waiting for the PID
+test_host_port       test_interleaved_beats             120 requests per cache, interleaved beats, every channel
+                                                        stalled at random
+test_host_port       test_decerr_one_beat_fill          DECERR on a one-beat fill with three chained writes
+test_host_port       test_writeback_error_poisons       SLVERR on a B with a chained write and read, and later
+                                                        requests
+test_host_port       test_writeback_split_b_error       DECERR on the second piece of a split write-back, with a
+                                                        chained write
+test_host_port       test_error_record_and_irq          ID, PSLVERR on unmapped words, error record, overflow,
+                                                        interrupt status and ``irq_o``, and their clearing
+test_random          test_random_mix_seed1, _seed2      250 requests per cache over crowded sets, backpressure
+                                                        everywhere
+test_random          test_random_mix_errors             the same with fill and write-back errors at random
+test_targets         (three tests)                      the targets, below
+test_protocol_cases  (two tests)                        the protocol models' counterexamples, below
+test_checkers        (four tests)                       faults planted in the testbench's own host memory and
+                                                        monitor (flipped fill data, lost write data, a B that never
+                                                        comes, a forgotten request), each test marked as expected to
+                                                        fail
+===================  =================================  ============================================================
 
 The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
