@@ -222,7 +222,7 @@ Design review
 =====  =========================================================================  =========================
 Row    Test                                                                       Status
 =====  =========================================================================  =========================
-2      test_rsp_backpressure_isolation                                            pass
+2      test_rsp_backpressure_isolation                                            fails, see Known issues
 3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
        test_release_no_starvation
 4      test_chain_release_bound, test_throughput_per_cache (release after the     chain bound passes,
@@ -234,7 +234,7 @@ Row    Test                                                                     
 11     test_pid_exhaustion_full_rate                                              pass
 11     test_ecc_double_clean_full_pipe                                            planned (ECC)
 12     test_throughput_per_cache                                                  see Targets
-13     test_hot_line_write_stream                                                 fails, see Known issues
+13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
 =====  =========================================================================  =========================
 
@@ -277,8 +277,9 @@ Chain of nine, response by ``f+n+3``             ``f+n+2`` for every n,   ``f+n+
 (test_chain_release_bound)                       every cache
 Refused request cycles at the target load,       0 on every cache         0           pass
 reads only (test_throughput_per_cache)
-Refused request cycles at the target load,       QPC 892, MPT 1,150,      0           miss
-30% writes (test_throughput_per_cache)           0 on CQC, SRQC, MTT
+Refused request cycles at the target load,       QPC 1,496, CQC 16,       0           miss
+30% writes (test_throughput_per_cache)           SRQC 5, MPT 1,514,
+                                                 MTT 1,450
 ===============================================  =======================  ==========  ======
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
@@ -289,8 +290,8 @@ writes, so each cache is measured with reads only and with 30% writes. At a
 load of one request per cycle a single lost grant leaves a request waiting in
 every later cycle, so the refused-cycle figure grows to the length of the
 stream. The run also reports the cycles in which a request was offered and
-none was granted (QPC 16 and MPT 17 with 30% writes) and the response time
-after the last fill beat, which is 3 to 9 cycles.
+none was granted (QPC 44, CQC 14, SRQC 5, MPT 27 and MTT 19 with 30% writes)
+and the response time after the last fill beat, which is 3 to 9 cycles.
 
 Cover points
 ------------
@@ -359,13 +360,13 @@ Known issues
 ==========================================  =============================================================
 Test                                        Reason
 ==========================================  =============================================================
-test_hot_line_write_stream                  A regression. 300 writes to one resident QPC line, one per
-                                            cycle, now leave 58 cycles with no grant (reads alone leave
-                                            none). The test passed on earlier RTL and is not on the
-                                            known-issue list, so it fails ``make test``.
-test_throughput_per_cache                   With 30% writes at the target load QPC and MPT lose grant
-                                            slots (16 and 17 cycles with no grant in 1,500), so the
-                                            target is missed. With reads only no request is refused.
+test_rsp_backpressure_isolation             While CQC client 0 holds its response ready low with twelve
+                                            reads outstanding, client 5's write to index 0x177 (granted in
+                                            cycle 86) gets no host read and no response until client 0
+                                            takes its responses again, about 3,400 cycles later.
+test_throughput_per_cache                   With 30% writes at the target load every cache loses grant
+                                            slots (QPC 44 cycles with no grant in 1,500), so the target
+                                            is missed. With reads only no request is refused.
 ==========================================  =============================================================
 
 Known weaknesses of the testbench:
