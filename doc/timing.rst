@@ -1,0 +1,181 @@
+Timing
+======
+
+The design is synthesized at full size for ASAP7 at the slow corner (RVT
+cells, SS NLDM libraries) against ``syn/constraints.sdc``, which sets one
+3.0 ns clock and port delays of 900 ps (maximum) on every data port. Arrays
+over 4,096 bits are mapped onto the ASAP7 fakeram and fakeregfile macros by
+the synthesis versions of the RAM wrappers in ``syn/ram/``. The rest is built
+from standard cells.
+
+``make synth`` synthesizes ``sb_top``. ``make synth-engines`` synthesizes each
+engine alone, through the wrapper tops in ``syn/tops/`` that fix the engine's
+configuration and types. Each run takes its sources from one commit (HEAD by
+default) and leaves its reports in ``build/synth/NAME/``, with a summary in
+``summary.rpt``. The commands are listed in ``tools/``.
+
+How to read the figures
+-----------------------
+
+Two slacks are given for every run.
+
+* The netlist slack (WNS and TNS) times the netlist as synthesis writes it,
+  with ideal clocks and wire loads by fan-out. Large nets are not yet buffered
+  at that point, so a net that drives the address pins of 32 macros adds over
+  a nanosecond. Layout will buffer those nets.
+* The estimate slack also counts the wires, clock tree, port buffers and the
+  buffering of large nets, as synthesis expects layout to build them. This is
+  the figure closest to what place and route will see.
+
+A path that fails the netlist slack but passes the estimate is still worth a
+look, because its margin rests on buffering that has not been done yet.
+
+Results
+-------
+
+Both targets were run with ``SYNTH_MEMORY_LIMIT=16384``. At the default of
+4,096 bits the run stops on the QPC response FIFOs (see below). Other designers
+were committing to the RTL during the runs, so each row names its own commit.
+
+=======  ========  =========  =========  ==========  ========  ==========  ========  ========
+Run      Commit    Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)    Estimate  Time (s)
+=======  ========  =========  =========  ==========  ========  ==========  ========  ========
+sb_top   01d153d   1,152,987  243,781    566,535     -1,816    -2,739,592  +25 ps    286
+QPC      41f9ffa   556,561    128,011    282,682     -1,800    -2,222,583  +83 ps    123
+CQC      35884a6   168,491    37,259     51,023      -115      -7,433      +87 ps    37
+SRQC     35884a6   162,205    35,862     49,971      -46       -576        +19 ps    34
+MPT      35884a6   211,393    44,101     81,307      -456      -342,832    +60 ps    46
+MTT      dbf805d   218,711    40,348     127,232     -661      -2,834,111  +34 ps    76
+=======  ========  =========  =========  ==========  ========  ==========  ========  ========
+
+The first row was measured by ``make synth`` and the others by
+``make synth-engines``, on two threads. The whole design peaked at 6.5 GB.
+Area includes the macros. The engines are timed with the top-level port
+delays on their own ports, which is pessimistic for ports that sit between
+registers inside ``sb_top`` (the AXI R channel, the table base).
+
+An earlier run of ``make synth`` at commit 055c370 missed the estimate by
+244 ps, on a path from the MTT S3 control word to the PID pool's candidate
+register through a 99-cell search. Commit ed109a9 replaced that search with
+first-one trees, and the path has left the list.
+
+Macros
+------
+
+The whole design uses 403 macros: 128 fakeram7_256x256, 37
+fakeregfile_128x64, 153 fakeregfile_32x46 and 85 fakeregfile_64x64.
+
+=======================  ==========  =====================================================
+Array                    Size        Tiling (rows x columns, per instance)
+=======================  ==========  =====================================================
+Data bank, QPC           512 x 2048  2 x 8 fakeram7_256x256, 4 banks
+Data bank, CQC           256 x 512   1 x 2 fakeram7_256x256, 4 banks
+Data bank, SRQC          128 x 512   1 x 2 fakeram7_256x256, 4 banks, half the rows unused
+Data bank, MPT           512 x 512   2 x 2 fakeram7_256x256, 4 banks
+Data bank, MTT           1024 x 512  4 x 2 fakeram7_256x256, 4 banks
+Tag RAM, QPC, MPT        512 x 60    4 x 1 fakeregfile_128x64
+Tag RAM, CQC             256 x 64    2 x 1 fakeregfile_128x64
+Tag RAM, SRQC            128 x 68    1 x 2 fakeregfile_128x64
+Tag RAM, MTT             1024 x 44   8 x 1 fakeregfile_128x64
+Line RAM, QPC            64 x 512    1 x 8 fakeregfile_64x64, 4 beat banks
+Line RAM, CQC, SRQC      32 x 512    1 x 12 fakeregfile_32x46
+Line RAM, MPT            64 x 512    1 x 8 fakeregfile_64x64
+Line RAM, MTT            128 x 512   1 x 8 fakeregfile_128x64
+MSHR payload, QPC        64 x 2304   1 x 36 fakeregfile_64x64
+MSHR payload, CQC, SRQC  32 x 576    1 x 13 fakeregfile_32x46
+MSHR payload, MPT        64 x 576    1 x 9 fakeregfile_64x64
+MSHR payload, MTT        128 x 576   1 x 9 fakeregfile_128x64
+Retry payload, QPC       16 x 2304   1 x 51 fakeregfile_32x46
+Retry payload, others    16 x 576    1 x 13 fakeregfile_32x46
+=======================  ==========  =====================================================
+
+The single-port banks go on fakeram, which has no write mask. That is fine
+because the wrapper only writes whole words. Every one-read one-write array
+goes on the register files, the only macros with two ports, with the bit mask
+tied high. The register file models do not say what a read of the word
+written at the same edge returns, while the simulation model returns the old
+word. Also, a macro's output after a cycle without a read is not held as the
+simulation model holds it. No caller should depend on either.
+
+Failing paths by cause
+----------------------
+
+Slacks are from ``make synth`` at 01d153d. Depth counts the cells between the
+launching register (or port) and the end point, buffers included. The netlist
+report lists the 1,000 worst end points, down to -528 ps. A cause that is not
+among them shows "over -528". The Alone column gives the worst netlist slack
+of the same cause in ps with one engine synthesized alone (``make
+synth-engines``), and is empty where no engine run listed it. Depth and the
+example are from the sb_top run where it lists the cause, else from the
+engine run or the estimate.
+
+=================================  =========  ============  =====  ========  ===================================================
+Cause                              Netlist    Alone         Depth  Estimate  Example path
+=================================  =========  ============  =====  ========  ===================================================
+AXI R input to line RAM            -1,816 ps  -1,800 (QPC)  26     passes    m_axi_rid to QPC line RAM read address
+AXI R input to data bank           -843 ps    -711 (QPC)    40     passes    m_axi_rid to QPC data bank ce_in and addr_in
+AXI R input to release start       -681 ps    -512 (QPC)    24     passes    m_axi_rid to QPC release w1_valid_q and w1_pid_q
+AXI R input to PID pool            over -528  -456 (MPT)    41     passes    r_valid_i to MPT pid_pool count_q
+S3 resolution to retry queue       -1,431 ps  -128 (MPT)    36     passes    QPC s3_ctl_q to retry_queue head_ready_q and head_q
+S3 resolution to retry payload     -885 ps                  33     passes    QPC s3_ctl_q to the retry payload read address
+Release close to data bank enable  over -528  -661 (MTT)    50     +25 ps    MPT release w1_pid_q to data bank ce_in
+Release close to PID pool          over -528                47     +28 ps    MTT release w1_pid_q to pid_pool count_q
+S3 resolution to request ready     over -528                29     +42 ps    MPT s3_ctl_q to mpt_req_ready_o
+Host address add                                            23     +67 ps    table_base_i to ar_addr_o, engine alone only
+=================================  =========  ============  =====  ========  ===================================================
+
+What each cause is:
+
+* AXI R input to line RAM. The R channel crosses the AXI master's ID decode
+  with no register, and the last beat of a fill starts the release engine,
+  which reads the line RAM in the same cycle. The port delay already takes
+  900 ps, and two unbuffered nets on the read address (38 and 32 loads) add
+  2.8 ns of the 4.8 ns arrival, so the path passes once the estimate's
+  buffering is counted. A register on R ahead of the ID decode would take
+  this whole group off the list.
+* AXI R input to data bank, release start and PID pool. The same beat also
+  decides the install into the data bank, loads the release engine's first
+  stage and, in the engines alone, reaches the PID pool's free count.
+* S3 resolution to retry queue. A miss that finds no victim is parked at S3,
+  and the retry queue's push, its 16-entry line compare and the head replay
+  choice all hang off the S3 control word in one cycle.
+* Release close to data bank enable. The release apply stage reads the MSHR
+  control word by PID (a 64 or 128-way mux), decides whether the chain closes,
+  and drives the install's bank enable and address from that.
+* Release close to PID pool. The same close decision frees the PID and updates
+  the pool's free count.
+* S3 resolution to request ready. The S3 outcome reaches ``req_ready_o``
+  through the front end with no register, and the last inverter drives 431
+  loads.
+* Host address add. Table base plus index times entry size goes straight to
+  ``ar_addr_o`` and ``aw_addr_o``. It shows only when the engine is alone,
+  because inside ``sb_top`` the table base comes from a register.
+
+What synthesis flagged in the RTL
+---------------------------------
+
+* Inferred memories over 4,096 bits built from flops. In QPC these are the
+  response FIFOs of ``sb_rsp_router`` (4 x 2060 bits each, nine in the engine
+  and six left in ``sb_top``) and the write-back buffer's ``data_q``
+  (8 x 2048 bits). They are why ``make synth`` needs
+  ``SYNTH_MEMORY_LIMIT=16384``. They should go behind a RAM wrapper or be
+  made smaller.
+* Indexes that can run past the end of an array, where simulation gives x and
+  the netlist any value. These are ``rel_room``, ``spill_remaining``,
+  ``spill_tail_q``, ``drain_ready`` and ``spill_head_q`` in
+  ``sb_rsp_router.sv`` (arrays of nine requesters indexed by four bits) and
+  ``w_line`` in ``sb_wb_buffer.sv``.
+* 1,307 register bits turned out constant and were removed in the whole
+  design. Most are unused control fields.
+* No latch, combinational loop or multiply driven net was reported.
+
+What was not run
+----------------
+
+* No place and route, so no routed timing, clock tree or hold figures.
+* Hold is not timed by synthesis, and the fast corner was not run.
+* The netlists were not checked for equivalence, beyond the synthesis run's
+  own self-check.
+* When an engine is synthesized alone, the constraints file's
+  ``current_design sb_top`` line does not match the top, and that line is
+  skipped with a warning. The rest of the file applies.
