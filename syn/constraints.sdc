@@ -1,6 +1,5 @@
 # Shadbush-CC timing constraints (ASAP7 units, ps)
 
-current_design sb_top
 
 set clock_period 3000
 set clock_port [get_ports clk_i]
