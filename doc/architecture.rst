@@ -177,8 +177,8 @@ Tag RAM             QPC     1R1W       512 x 84           43,008          read a
                     SRQC               128 x 92           11,776          per set holding all four
                     MPT                512 x 84           43,008          ways
                     MTT                1,024 x 64         65,536
-Data bank, x4       QPC     1RW        512 x 2,304        1,179,648       one bank per way
-(one per way)       CQC                256 x 576          147,456
+Data bank, x4       QPC     1RW        512 x 2,304        1,179,648       way w of set s in
+(rotated)           CQC                256 x 576          147,456
                     SRQC               128 x 576          73,728
                     MPT                512 x 576          294,912
                     MTT                1,024 x 576        589,824
@@ -198,13 +198,25 @@ Write-back data     QPC     flops      8 x 2,048          16,384          victim
                     others             8 x 512            4,096
 ==================  ======  =========  =================  ==============  =============================
 
-The data banks are the only single-port arrays. The pipeline's read at S3
-always wins its bank, and every write (hit merges, installs, later scrub
-corrections) waits in the four-entry data write queue until its bank is
-idle. The queue keeps one entry per set and way, so a second write to a
+The data banks are the only single-port arrays. Way ``w`` of set ``s`` is
+stored in bank ``(w + s) mod 4`` at address ``s``, so the four ways of a set
+still sit in four banks, and lines that all filled way 0 (the lowest
+invalid way) of different sets spread over every bank. The pipeline's read
+at S3 always wins its bank, and every write (hit merges, installs, later
+scrub corrections) waits in the eight-entry data write queue until its bank
+is idle. The queue keeps one entry per set and way, so a second write to a
 queued line merges into it, and a read that finds its line in S4, S5 or the
-queue takes it from there and leaves the bank free. A stream of writes to
-one hot line therefore drains, because its reads never use the bank.
+queue takes it from there and leaves the bank free.
+
+A grant of a write needs room for itself and one entry more, and that entry
+is kept for an install, so client writes never hold an install back. When
+an entry has waited eight cycles for its bank without being rewritten or
+read back, or the queue is full, the
+queue asks the front end for one cycle with no grant (``dwq_drain_i``).
+Every bank is then idle at S3 three cycles later, and the queue asks again
+at most once in five cycles. For example, hits every cycle to lines that
+all sit in one bank cannot keep a write to that bank queued for more than
+about a dozen cycles.
 
 The line RAM is split into one bank per host beat, so a whole QPC line can
 be read in one cycle for the release engine while fill beats land one per
@@ -341,7 +353,7 @@ Front end inputs
    ``credit_ok_i`` [9], ``replay_room_i`` [9] (the requester's FIFO and
    pipeline have a slot outside the retry queue's credits), ``skip_grant_i``
    [9], ``retry_free_i`` (free retry slots), ``dwq_free_i`` (free
-   write-queue entries). Priority: replay, wake, unlock lanes, then WRR
+   write-queue entries), ``dwq_drain_i`` (grant nothing this cycle). Priority: replay, wake, unlock lanes, then WRR
    over the nine requesters. The front end keeps its own four-deep record of
    granted requests that may push the retry queue and its own five-deep
    record of granted writes, and grants a new request only if
@@ -370,8 +382,9 @@ MSHR to pipeline
    Install ``inst_valid_o`` / ``inst_ready_i`` with ``inst_line_o``,
    ``inst_way_o``, ``inst_dirty_o``, ``inst_fail_o`` (way returns to
    invalid, no data), ``inst_data_o`` [LineBits]. The pipeline accepts a
-   good install only when the data write queue has room beyond the writes
-   already granted, and a failed one at once. The state change and the queue
+   good install only when the data write queue has room for it beyond the
+   writes already granted, and a failed one at once. Grants always leave
+   that entry free. The state change and the queue
    push happen at the same edge as the CAM entry is cleared.
 
 MSHR and the write-back buffer

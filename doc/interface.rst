@@ -418,6 +418,10 @@ The last rule keeps queued responses from starving behind hits. The skipped
 grant leaves the client's port free five cycles later for the oldest waiting
 response. Among the unlock lanes the lowest-numbered client goes first.
 
+The block also grants nothing in a cycle where the data write queue asks
+for an idle cycle. It does so only when a queued write has waited eight
+cycles for its bank or the queue is full, and at most once in five cycles.
+
 The resource counts behind these checks are internal, so the model follows
 the grants it observes rather than predicting them. A requester that keeps
 a grantable request valid is granted within the sum of the other

@@ -1,9 +1,11 @@
 // Tag RAM and per-way data banks of one cache engine
 //
 // The tag RAM holds one word per set with the tags of every way, read at S1
-// and rewritten whole at S3. Each way has its own single-port data bank,
+// and rewritten whole at S3. The data sits in one single-port bank per way,
 // read by the pipeline and written by the data write queue, which only
-// drains into a bank that the pipeline leaves idle. Stored words keep a
+// drains into a bank that the pipeline leaves idle. Way w of set s lives in
+// bank (w + s) mod Ways at address s, so lines that fill the same way of
+// neighbouring sets land in different banks. Stored words keep a
 // field per tag and per 64-bit data granule, so check bits can be added
 // inside this module without touching its ports.
 module sb_array #(
@@ -34,7 +36,7 @@ module sb_array #(
     input  logic [ SetBits-1:0]               data_rd_set_i,
     input  logic [ WayBits-1:0]               data_rd_way_i,
     output logic [LineBits-1:0]               data_rd_line_o,
-    // Writes from the data write queue
+    // Writes from the data write queue, one per bank
     input  logic [    Ways-1:0]               data_wr_valid_i,
     input  logic [    Ways-1:0][ SetBits-1:0] data_wr_set_i,
     input  logic [    Ways-1:0][LineBits-1:0] data_wr_line_i
@@ -75,14 +77,17 @@ module sb_array #(
   // Data banks
   logic [   Ways-1:0][DataWordBits-1:0] bank_rdata;
   logic [   Ways-1:0][    LineBits-1:0] bank_line;
-  logic [WayBits-1:0]                   rd_way_q;
+  logic [WayBits-1:0]                   rd_bank;
+  logic [WayBits-1:0]                   rd_bank_q;
+
+  assign rd_bank = data_rd_way_i + data_rd_set_i[WayBits-1:0];
 
   for (genvar w = 0; w < Ways; w++) begin : g_bank
     logic                    read;
     logic [     SetBits-1:0] addr;
     logic [DataWordBits-1:0] wdata;
 
-    assign read = data_rd_valid_i && (data_rd_way_i == WayBits'(w));
+    assign read = data_rd_valid_i && (rd_bank == WayBits'(w));
     assign addr = read ? data_rd_set_i : data_wr_set_i[w];
 
     for (genvar g = 0; g < Granules; g++) begin : g_granule
@@ -107,19 +112,19 @@ module sb_array #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_way_q <= '0;
+      rd_bank_q <= '0;
     end else if (data_rd_valid_i) begin
-      rd_way_q <= data_rd_way_i;
+      rd_bank_q <= rd_bank;
     end
   end
 
-  assign data_rd_line_o = bank_line[rd_way_q];
+  assign data_rd_line_o = bank_line[rd_bank_q];
 
   // Bank conflicts
 `ifndef SYNTHESIS
   a_read_wins_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_rd_valid_i |-> !data_wr_valid_i[data_rd_way_i]);
+    data_rd_valid_i |-> !data_wr_valid_i[rd_bank]);
 `endif
 
 endmodule

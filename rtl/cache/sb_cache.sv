@@ -110,6 +110,7 @@ module sb_cache
   logic [ NumRequesters-1:0] skip_grant;
   logic [ RetryFreeBits-1:0] retry_free;
   logic [   DwqFreeBits-1:0] dwq_free;
+  logic                      dwq_drain;
   logic                      wb_free;
 
   sb_frontend #(
@@ -139,6 +140,7 @@ module sb_cache
       .skip_grant_i       (skip_grant),
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
+      .dwq_drain_i        (dwq_drain),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
       .grant_valid_o      (grant_valid),
@@ -184,6 +186,7 @@ module sb_cache
   logic      [  FlightStages-1:0]                  dwq_flight_valid;
   logic      [  FlightStages-1:0][LineIdxBits-1:0] dwq_flight_line;
   logic                                            dwq_room;
+  logic                                            dwq_inst_room;
   logic      [  DwqCountBits-1:0]                  dwq_count;
   logic      [          Ways-1:0]                  dwq_drain_valid;
   logic      [          Ways-1:0][    SetBits-1:0] dwq_drain_set;
@@ -297,7 +300,7 @@ module sb_cache
       .dwq_bank_read_o       (dwq_bank_read),
       .dwq_flight_valid_o    (dwq_flight_valid),
       .dwq_flight_line_o     (dwq_flight_line),
-      .dwq_room_i            (dwq_room),
+      .dwq_inst_room_i       (dwq_inst_room),
       .repl_set_o            (repl_set),
       .repl_invalid_o        (repl_invalid),
       .repl_evictable_o      (repl_evictable),
@@ -398,6 +401,8 @@ module sb_cache
       .flight_valid_i(dwq_flight_valid),
       .flight_line_i (dwq_flight_line),
       .room_o        (dwq_room),
+      .inst_room_o   (dwq_inst_room),
+      .drain_req_o   (dwq_drain),
       .count_o       (dwq_count)
   );
 

@@ -4,9 +4,12 @@
 // until their bank is idle, one entry per set and way, so a later write to a
 // queued line overwrites its entry. The pipeline probes the queue at S3 and
 // reads the entry back at S4 instead of its bank, and the entry it probed
-// does not drain in that cycle. room_o counts the queued entries plus one for
-// each distinct line written in S1 to S5 that has no live entry yet, and
-// keeps two entries spare for a grant and an install in the same cycle.
+// does not drain in that cycle. We count the queued entries plus one for each
+// distinct line written in S1 to S5 that has no live entry yet. A grant
+// leaves one entry spare beyond its own, and that spare is the install's, so
+// client writes never hold an install back. When an entry has sat unused
+// for AgeLimit cycles, or the queue is full, we ask the front end for one
+// cycle with no grant, which leaves every bank idle at S3 three cycles later.
 module sb_dwq #(
     parameter  sb_pkg::cfg_t CFG          = sb_pkg::CfgQpc,
     localparam int unsigned  Ways         = CFG.ways,
@@ -60,11 +63,17 @@ module sb_dwq #(
     input  logic [FlightStages-1:0]                  flight_valid_i,
     input  logic [FlightStages-1:0][LineIdxBits-1:0] flight_line_i,
     output logic                                     room_o,
+    output logic                                     inst_room_o,
+    output logic                                     drain_req_o,
     output logic [   CountBits-1:0]                  count_o
 );
 
   localparam int unsigned FlightCountBits = $clog2(FlightStages + 1);
   localparam int unsigned RoomBits = CountBits + FlightCountBits + 1;
+  localparam int unsigned AgeLimit = 8;
+  localparam int unsigned AgeBits = $clog2(AgeLimit + 1);
+  localparam int unsigned HoldCycles = 5;
+  localparam int unsigned HoldBits = $clog2(HoldCycles + 1);
 
   // Entries
   logic [   Depth-1:0]                  valid_q;
@@ -72,13 +81,20 @@ module sb_dwq #(
   logic [   Depth-1:0][    SetBits-1:0] set_q;
   logic [   Depth-1:0][    WayBits-1:0] way_q;
   logic [   Depth-1:0][LineIdxBits-1:0] line_q;
-  logic [LineBits-1:0]                  data_q      [Depth];
+  logic [LineBits-1:0]                  data_q  [Depth];
+  logic [   Depth-1:0][    WayBits-1:0] bank;
+  logic [   Depth-1:0][    AgeBits-1:0] age_q;
+
+  // Way w of set s sits in bank (w + s) mod Ways
+  for (genvar e = 0; e < Depth; e++) begin : g_bank
+    assign bank[e] = way_q[e] + set_q[e][WayBits-1:0];
+  end
 
   // Key matches
-  logic [   Depth-1:0]                  push_match;
-  logic [   Depth-1:0]                  inst_match;
-  logic [   Depth-1:0]                  probe_match;
-  logic [   Depth-1:0]                  fwd_match;
+  logic [Depth-1:0] push_match;
+  logic [Depth-1:0] inst_match;
+  logic [Depth-1:0] probe_match;
+  logic [Depth-1:0] fwd_match;
 
   for (genvar e = 0; e < Depth; e++) begin : g_match
     assign push_match[e]  = valid_q[e] && set_q[e] == push_set_i && way_q[e] == push_way_i;
@@ -90,10 +106,11 @@ module sb_dwq #(
   assign probe_hit_o = probe_valid_i && |probe_match;
   assign fwd_hit_o   = |fwd_match;
 
+  // One entry per set and way, so at most one matches
   always_comb begin
     fwd_data_o = '0;
     for (int e = 0; e < Depth; e++) begin
-      if (fwd_match[e]) fwd_data_o = data_q[e];
+      fwd_data_o |= data_q[e] & {LineBits{fwd_match[e]}};
     end
   end
 
@@ -132,7 +149,7 @@ module sb_dwq #(
   logic [Depth-1:0] drain_sel;
 
   for (genvar e = 0; e < Depth; e++) begin : g_drain_ok
-    assign drain_ok[e] = valid_q[e] && !bank_read_i[way_q[e]] && !(probe_valid_i && probe_match[e])
+    assign drain_ok[e] = valid_q[e] && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
         && !push_sel[e] && !inst_sel[e];
   end
 
@@ -142,11 +159,11 @@ module sb_dwq #(
     drain_set_o   = '0;
     drain_data_o  = '0;
     for (int e = 0; e < Depth; e++) begin
-      if (drain_ok[e] && !drain_valid_o[way_q[e]]) begin
-        drain_sel[e]            = 1'b1;
-        drain_valid_o[way_q[e]] = 1'b1;
-        drain_set_o[way_q[e]]   = set_q[e];
-        drain_data_o[way_q[e]]  = data_q[e];
+      if (drain_ok[e] && !drain_valid_o[bank[e]]) begin
+        drain_sel[e]           = 1'b1;
+        drain_valid_o[bank[e]] = 1'b1;
+        drain_set_o[bank[e]]   = set_q[e];
+        drain_data_o[bank[e]]  = data_q[e];
       end
     end
   end
@@ -167,10 +184,18 @@ module sb_dwq #(
       set_q   <= '0;
       way_q   <= '0;
       line_q  <= '0;
+      age_q   <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
+        if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
+          age_q[e] <= age_q[e] + 1'b1;
+        end
         if (drain_sel[e]) begin
           valid_q[e] <= 1'b0;
+        end
+        // An entry that is rewritten or read back is in use, not starved
+        if (push_sel[e] || inst_sel[e] || (probe_valid_i && probe_match[e])) begin
+          age_q[e] <= '0;
         end
         if (push_sel[e]) begin
           valid_q[e] <= 1'b1;
@@ -230,7 +255,28 @@ module sb_dwq #(
     end
   end
 
-  assign room_o = (needed <= RoomBits'(Depth));
+  assign room_o      = (needed <= RoomBits'(Depth));
+  assign inst_room_o = (needed <= RoomBits'(Depth + 1));
+
+  // Idle cycle for a starved or full queue, then a wait until it reaches S3
+  logic [Depth-1:0] aged;
+  logic [HoldBits-1:0] hold_q;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_aged
+    assign aged[e] = valid_q[e] && age_q[e] == AgeBits'(AgeLimit);
+  end
+
+  assign drain_req_o = hold_q == '0 && ((|aged) || (&valid_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (drain_req_o) begin
+      hold_q <= HoldBits'(HoldCycles);
+    end else if (hold_q != '0) begin
+      hold_q <= hold_q - 1'b1;
+    end
+  end
 
   always_comb begin
     count_o = '0;
@@ -267,6 +313,8 @@ module sb_dwq #(
     inst_valid_i && evict_valid_i |-> !(inst_set_i == evict_set_i && inst_way_i == evict_way_i));
   a_drain_idle_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o & bank_read_i) == '0);
+  a_grant_leaves_install_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_o |-> inst_room_o);
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module sb_frontend
     input logic [            NumRequesters-1:0]                  skip_grant_i,
     input logic [$clog2(CFG.retry_depth+1)-1:0]                  retry_free_i,
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
+    input logic                                                  dwq_drain_i,
 
     // Lock owner exemption from the retry-slot check
     input logic [NumRequesters-1:0] lock_owner_req_i,
@@ -153,10 +154,15 @@ module sb_frontend
   logic [RequesterIndexBits-1:0] arb_index;
   logic [     NumRequesters-1:0] arb_grant;
 
-  assign take_replay = rst_ni && replay_ok;
-  assign take_wake   = rst_ni && wake_ok && !replay_ok;
-  assign take_unlock = rst_ni && (|unlock_ok) && !replay_ok && !wake_ok;
-  assign arb_enable  = rst_ni && !replay_ok && !wake_ok && !(|unlock_ok);
+  // The data write queue asks for an idle cycle when an entry has waited too
+  // long for its bank, so we grant nothing in that cycle.
+  logic                          open;
+
+  assign open        = rst_ni && !dwq_drain_i;
+  assign take_replay = open && replay_ok;
+  assign take_wake   = open && wake_ok && !replay_ok;
+  assign take_unlock = open && (|unlock_ok) && !replay_ok && !wake_ok;
+  assign arb_enable  = open && !replay_ok && !wake_ok && !(|unlock_ok);
 
   always_comb begin
     unlock_index = '0;
@@ -274,6 +280,8 @@ module sb_frontend
 `ifndef SYNTHESIS
   a_no_grant_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o);
+  a_no_grant_in_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dwq_drain_i |-> !grant_valid_o);
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_replay, take_wake, take_unlock, arb_valid}

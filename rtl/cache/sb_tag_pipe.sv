@@ -74,7 +74,7 @@ module sb_tag_pipe
     output logic [        Ways-1:0]                  dwq_bank_read_o,
     output logic [FlightStages-1:0]                  dwq_flight_valid_o,
     output logic [FlightStages-1:0][LineIdxBits-1:0] dwq_flight_line_o,
-    input  logic                                     dwq_room_i,
+    input  logic                                     dwq_inst_room_i,
 
     // Replacement
     output logic [SetBits-1:0] repl_set_o,
@@ -423,9 +423,10 @@ module sb_tag_pipe
   assign data_rd_set_o     = s3_set;
   assign data_rd_way_o     = s3_way;
 
+  // Way w of set s sits in bank (w + s) mod Ways
   always_comb begin
     dwq_bank_read_o = '0;
-    if (data_rd_valid_o) dwq_bank_read_o[s3_way] = 1'b1;
+    if (data_rd_valid_o) dwq_bank_read_o[s3_way+s3_set[WayBits-1:0]] = 1'b1;
   end
 
   // S3: tag, state and PLRU updates
@@ -645,7 +646,7 @@ module sb_tag_pipe
   logic        [SetBits-1:0] inst_set;
   line_state_e               inst_state;
 
-  assign inst_ready_o     = inst_fail_i || dwq_room_i;
+  assign inst_ready_o     = inst_fail_i || dwq_inst_room_i;
   assign inst_take        = inst_valid_i && inst_ready_o;
   assign inst_set         = set_of(inst_line_i);
   assign inst_state       = inst_fail_i ? LINE_INVALID : (inst_dirty_i ? LINE_DIRTY : LINE_CLEAN);

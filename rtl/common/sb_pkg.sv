@@ -93,7 +93,7 @@ package sb_pkg;
     retry_depth: 16,
     wb_slots: 8,
     rsp_fifo_depth: 4,
-    dwq_depth: 4,
+    dwq_depth: 8,
     lock_en: 1'b1
   };
 
@@ -107,7 +107,7 @@ package sb_pkg;
     retry_depth: 16,
     wb_slots: 8,
     rsp_fifo_depth: 4,
-    dwq_depth: 4,
+    dwq_depth: 8,
     lock_en: 1'b0
   };
 
@@ -121,7 +121,7 @@ package sb_pkg;
     retry_depth: 16,
     wb_slots: 8,
     rsp_fifo_depth: 4,
-    dwq_depth: 4,
+    dwq_depth: 8,
     lock_en: 1'b0
   };
 
@@ -135,7 +135,7 @@ package sb_pkg;
     retry_depth: 16,
     wb_slots: 8,
     rsp_fifo_depth: 4,
-    dwq_depth: 4,
+    dwq_depth: 8,
     lock_en: 1'b0
   };
 
@@ -149,7 +149,7 @@ package sb_pkg;
     retry_depth: 16,
     wb_slots: 8,
     rsp_fifo_depth: 4,
-    dwq_depth: 4,
+    dwq_depth: 8,
     lock_en: 1'b0
   };
 
