@@ -136,9 +136,11 @@ module sb_tag_pipe
     input  logic                   wb_free_i,
     output logic                   wb_vdata_valid_o,
     output logic [   LineBits-1:0] wb_vdata_o,
+    input  logic [   SlotBits-1:0] wb_vdata_slot_i,
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
+    output logic                   wb_rd_valid_o,
     output logic [   SlotBits-1:0] wb_rd_slot_o,
     input  logic [   LineBits-1:0] wb_rd_data_i,
 
@@ -214,7 +216,6 @@ module sb_tag_pipe
   status_e                       s4_status_q;
   line_src_e                     s4_src_q;
   logic                          s4_victim_q;
-  logic        [   SlotBits-1:0] s4_wb_slot_q;
   logic                          s4_tag_valid_q;
   logic        [    SetBits-1:0] s4_tag_set_q;
   tag_word_t                     s4_tag_word_q;
@@ -402,8 +403,17 @@ module sb_tag_pipe
   assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
   assign s3_from_s5    = s5_write_q && (s5_set_q == s3_set) && (s5_way_q == s3_way);
 
+  // The buffer's RAM is read at S3. A victim that S4 writes into the slot in
+  // this cycle is not in the RAM yet, so we take it from S5 instead, where it
+  // will be next cycle.
+  logic s3_wb_from_s4;
+
+  assign s3_wb_from_s4 = s4_victim_q && (wb_vdata_slot_i == wb_slot_i);
+
   always_comb begin
-    if (out_wb_read) begin
+    if (out_wb_read && s3_wb_from_s4) begin
+      s3_src = SRC_S5;
+    end else if (out_wb_read) begin
       s3_src = SRC_WB;
     end else if (!s3_needs_line) begin
       s3_src = SRC_NONE;
@@ -420,6 +430,8 @@ module sb_tag_pipe
   assign dwq_probe_set_o   = s3_set;
   assign dwq_probe_way_o   = s3_way;
   assign data_rd_valid_o   = (s3_src == SRC_BANK);
+  assign wb_rd_valid_o     = (s3_src == SRC_WB);
+  assign wb_rd_slot_o      = wb_slot_i;
   assign data_rd_set_o     = s3_set;
   assign data_rd_way_o     = s3_way;
 
@@ -529,7 +541,6 @@ module sb_tag_pipe
       s4_status_q    <= ST_OK;
       s4_src_q       <= SRC_NONE;
       s4_victim_q    <= 1'b0;
-      s4_wb_slot_q   <= '0;
       s4_tag_valid_q <= 1'b0;
       s4_tag_set_q   <= '0;
     end else begin
@@ -544,7 +555,6 @@ module sb_tag_pipe
       s4_status_q    <= s3_status;
       s4_src_q       <= s3_src;
       s4_victim_q    <= s3_victim;
-      s4_wb_slot_q   <= wb_slot_i;
       s4_tag_valid_q <= tag_wr_en_o;
       s4_tag_set_q   <= s3_set;
     end
@@ -579,7 +589,6 @@ module sb_tag_pipe
 
   assign dwq_fwd_set_o    = s4_set_q;
   assign dwq_fwd_way_o    = s4_way_q;
-  assign wb_rd_slot_o     = s4_wb_slot_q;
   assign wb_vdata_valid_o = s4_victim_q;
   assign wb_vdata_o       = s4_base;
 

@@ -4,7 +4,10 @@
 // S4, after which the slot queues for AW and then sends its beats on W. The
 // slot holds the line until the B response, so reads to it are served from
 // here and a refetch waits for the B through wb_busy_o. A B error keeps the
-// line in its slot, marked poisoned, until a driver invalidate frees it.
+// line in its slot, marked poisoned, until a driver invalidate frees it. The
+// lines sit in a one-read one-write RAM. A read hit reads it at S3 for S4,
+// and the W stream reads one beat at a time into a two-entry beat FIFO in
+// the cycles that S3 leaves free.
 module sb_wb_buffer #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Slots       = CFG.wb_slots,
@@ -26,12 +29,14 @@ module sb_wb_buffer #(
     // Victim line at S4
     input  logic                                             vdata_valid_i,
     input  logic [            LineBits-1:0]                  vdata_i,
+    output logic [            SlotBits-1:0]                  vdata_slot_o,
     // Lookup at S3
     input  logic [         LineIdxBits-1:0]                  lookup_line_i,
     output logic                                             lookup_hit_o,
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
-    // Read at S4
+    // Read at S3, line at S4
+    input  logic                                             rd_valid_i,
     input  logic [            SlotBits-1:0]                  rd_slot_i,
     output logic [            LineBits-1:0]                  rd_data_o,
     // Host write
@@ -63,7 +68,6 @@ module sb_wb_buffer #(
 
   slot_state_e [   Slots-1:0]                  state_q;
   logic        [   Slots-1:0][LineIdxBits-1:0] line_q;
-  logic        [LineBits-1:0]                  data_q       [Slots];
   logic                                        vdata_due_q;
   logic        [SlotBits-1:0]                  vdata_slot_q;
 
@@ -93,7 +97,6 @@ module sb_wb_buffer #(
 
   assign lookup_hit_o      = |lookup_match;
   assign lookup_poisoned_o = lookup_hit_o && (state_q[lookup_slot_o] == SLOT_POISONED);
-  assign rd_data_o         = data_q[rd_slot_i];
 
   // Slot states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,11 +120,8 @@ module sb_wb_buffer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (vdata_valid_i) begin
-      data_q[vdata_slot_q] <= vdata_i;
-    end
-  end
+  assign vdata_slot_o = vdata_slot_q;
+
 
   // AW queue, then W queue in AW order
   localparam int unsigned QueueCountBits = $clog2(Slots + 1);
@@ -133,12 +133,10 @@ module sb_wb_buffer #(
   logic                      w_full;
   logic [QueueCountBits-1:0] w_count;
   logic [      SlotBits-1:0] w_slot;
-  logic [      BeatBits-1:0] beat_q;
   logic                      aw_done;
-  logic                      w_done;
+  logic                      w_slot_done;
 
   assign aw_done = aw_valid_o && aw_ready_i;
-  assign w_done  = w_valid_o && w_ready_i && w_last_o;
 
   sb_fifo #(
       .DEPTH (Slots),
@@ -163,7 +161,7 @@ module sb_wb_buffer #(
       .rst_ni     (rst_ni),
       .push_i     (aw_done),
       .push_data_i(aw_slot_o),
-      .pop_i      (w_done),
+      .pop_i      (w_slot_done),
       .pop_data_o (w_slot),
       .empty_o    (w_empty),
       .full_o     (w_full),
@@ -172,22 +170,103 @@ module sb_wb_buffer #(
 
   assign aw_valid_o = !aw_empty;
   assign aw_line_o  = line_q[aw_slot_o];
-  assign w_valid_o  = !w_empty;
-  assign w_last_o   = (32'(beat_q) == LineBeats - 1);
 
-  always_comb begin
-    logic [LineBits-1:0] w_line;
-    w_line   = data_q[w_slot];
-    w_data_o = w_line[32'(beat_q)*sb_pkg::AxiDataWidth+:sb_pkg::AxiDataWidth];
-  end
+  // Line RAM, read by S3 first and by the W stream otherwise
+  logic                w_fetch;
+  logic [SlotBits-1:0] ram_rd_slot;
+  logic [LineBits-1:0] ram_rd_line;
+
+  assign ram_rd_slot = rd_valid_i ? rd_slot_i : w_slot;
+
+  sb_ram_1r1w #(
+      .DEPTH(Slots),
+      .WIDTH(LineBits)
+  ) u_data (
+      .clk_i    (clk_i),
+      .rd_en_i  (rd_valid_i || w_fetch),
+      .rd_addr_i(ram_rd_slot),
+      .rd_data_o(ram_rd_line),
+      .wr_en_i  (vdata_valid_i),
+      .wr_addr_i(vdata_slot_q),
+      .wr_data_i(vdata_i)
+  );
+
+  assign rd_data_o = ram_rd_line;
+
+  // Beat fetch
+  localparam int unsigned BeatFifoDepth = 2;
+  localparam int unsigned BeatCountBits = $clog2(BeatFifoDepth + 1);
+
+  typedef struct packed {
+    logic                            last;
+    logic [sb_pkg::AxiDataWidth-1:0] data;
+  } beat_t;
+
+  logic [     BeatBits-1:0] fetch_beat_q;
+  logic                     fetch_last;
+  logic                     fetch_due_q;
+  logic [     BeatBits-1:0] fetch_due_beat_q;
+  logic                     fetch_due_last_q;
+  logic                     beat_pop;
+  logic                     beat_empty;
+  logic                     beat_full;
+  logic [BeatCountBits-1:0] beat_count;
+  beat_t                    beat_in;
+  beat_t                    beat_out;
+
+  // A beat is fetched only when the FIFO is sure to have room a cycle later
+  assign fetch_last = (32'(fetch_beat_q) == LineBeats - 1);
+  assign w_fetch = !w_empty && !rd_valid_i
+      && (32'(beat_count) + 32'(fetch_due_q) < BeatFifoDepth + 32'(beat_pop));
+  assign w_slot_done = w_fetch && fetch_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (w_valid_o && w_ready_i) begin
-      beat_q <= w_last_o ? '0 : beat_q + 1'b1;
+      fetch_beat_q     <= '0;
+      fetch_due_q      <= 1'b0;
+      fetch_due_beat_q <= '0;
+      fetch_due_last_q <= 1'b0;
+    end else begin
+      fetch_due_q <= w_fetch;
+      if (w_fetch) begin
+        fetch_beat_q     <= fetch_last ? '0 : fetch_beat_q + 1'b1;
+        fetch_due_beat_q <= fetch_beat_q;
+        fetch_due_last_q <= fetch_last;
+      end
     end
   end
+
+  if (LineBeats > 1) begin : g_beat_select
+    assign beat_in.data = ram_rd_line[fetch_due_beat_q*sb_pkg::AxiDataWidth+:sb_pkg::AxiDataWidth];
+  end else begin : g_one_beat
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_beat;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_beat  = ^fetch_due_beat_q;
+    assign beat_in.data = ram_rd_line;
+  end
+
+  assign beat_in.last = fetch_due_last_q;
+  assign beat_pop     = w_valid_o && w_ready_i;
+
+  sb_fifo #(
+      .DEPTH (BeatFifoDepth),
+      .data_t(beat_t)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fetch_due_q),
+      .push_data_i(beat_in),
+      .pop_i      (beat_pop),
+      .pop_data_o (beat_out),
+      .empty_o    (beat_empty),
+      .full_o     (beat_full),
+      .count_o    (beat_count)
+  );
+
+  assign w_valid_o = !beat_empty;
+  assign w_data_o  = beat_out.data;
+  assign w_last_o  = beat_out.last;
 
   // Slot status
   for (genvar s = 0; s < Slots; s++) begin : g_status
@@ -217,7 +296,10 @@ module sb_wb_buffer #(
   )));
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(vdata_valid_i && aw_full) && !(aw_done && w_full));
+    !(vdata_valid_i && aw_full) && !(aw_done && w_full) && !(fetch_due_q && beat_full && !beat_pop));
+  a_ram_write_apart_from_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i && vdata_valid_i |-> rd_slot_i != vdata_slot_q);
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
