@@ -320,19 +320,44 @@ module sb_axi_master
     end
   end
 
-  // R routed by cache
+  // R routed by cache. The beat is registered here so that the engines see
+  // it from a flop, because its decode drives their line RAM, data banks,
+  // release engine and PID pool in the same cycle.
   logic [CacheIndexBits-1:0] r_cache;
+  logic [     NumCaches-1:0] r_route;
+  logic [     NumCaches-1:0] r_valid_q;
+  logic [      PidWidth-1:0] r_pid_q;
+  logic [  AxiDataWidth-1:0] r_data_q;
+  logic [  AxiRespWidth-1:0] r_resp_q;
 
   assign m_axi_rready = rst_ni;
   assign r_cache      = m_axi_rid[AxiIdWidth-1-:CacheIndexBits];
-  assign r_pid_o      = m_axi_rid[PidWidth-1:0];
-  assign r_data_o     = m_axi_rdata;
-  assign r_resp_o     = m_axi_rresp;
 
   always_comb begin
-    r_valid_o = '0;
-    if (m_axi_rvalid && m_axi_rready) r_valid_o[r_cache] = 1'b1;
+    r_route = '0;
+    if (m_axi_rvalid && m_axi_rready) r_route[r_cache] = 1'b1;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= '0;
+    end else begin
+      r_valid_q <= r_route;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid) begin
+      r_pid_q  <= m_axi_rid[PidWidth-1:0];
+      r_data_q <= m_axi_rdata;
+      r_resp_q <= m_axi_rresp;
+    end
+  end
+
+  assign r_valid_o = r_valid_q;
+  assign r_pid_o   = r_pid_q;
+  assign r_data_o  = r_data_q;
+  assign r_resp_o  = r_resp_q;
 
   // B routed by cache. The first B of a split write-back is held back with its
   // response, and the second one reports for the line with the first error of
@@ -351,20 +376,45 @@ module sb_axi_master
   logic                                                      b_accept;
   logic                                                      b_absorb;
 
+  logic [      PidWidth-1:0]                                 b_slot;
+  logic [     NumCaches-1:0]                                 b_route;
+  logic [     NumCaches-1:0]                                 b_valid_q;
+  logic [      PidWidth-1:0]                                 b_slot_q;
+  logic [  AxiRespWidth-1:0]                                 b_resp_q;
+
   assign m_axi_bready = rst_ni;
   assign b_cache      = m_axi_bid[AxiIdWidth-1-:CacheIndexBits];
-  assign b_slot_o     = m_axi_bid[PidWidth-1:0];
+  assign b_slot       = m_axi_bid[PidWidth-1:0];
   assign aw_cache     = m_axi_awid[AxiIdWidth-1-:CacheIndexBits];
   assign aw_slot      = m_axi_awid[PidWidth-1:0];
   assign b_accept     = m_axi_bvalid && m_axi_bready;
-  assign b_absorb     = split_wait_q[b_cache][b_slot_o];
-  assign held_resp    = split_resp_q[b_cache][b_slot_o];
-  assign b_resp_o     = axi_resp_error(held_resp) ? held_resp : m_axi_bresp;
+  assign b_absorb     = split_wait_q[b_cache][b_slot];
+  assign held_resp    = split_resp_q[b_cache][b_slot];
 
   always_comb begin
-    b_valid_o = '0;
-    if (b_accept && !b_absorb) b_valid_o[b_cache] = 1'b1;
+    b_route = '0;
+    if (b_accept && !b_absorb) b_route[b_cache] = 1'b1;
   end
+
+  // B registered on its way to the engines, like R
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= '0;
+    end else begin
+      b_valid_q <= b_route;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_accept) begin
+      b_slot_q <= b_slot;
+      b_resp_q <= axi_resp_error(held_resp) ? held_resp : m_axi_bresp;
+    end
+  end
+
+  assign b_valid_o = b_valid_q;
+  assign b_slot_o  = b_slot_q;
+  assign b_resp_o  = b_resp_q;
 
   for (genvar c = 0; c < CacheSlots; c++) begin : g_split_b
     if (c < NumCaches && LineBeats[c%NumCaches] > 1) begin : g_tracked
@@ -377,7 +427,7 @@ module sb_axi_master
 
           assign start  = aw_first_piece && chan_head[ChannelWrite].split
               && aw_cache == CacheIndexBits'(c) && aw_slot == PidWidth'(s);
-          assign answer = b_accept && b_cache == CacheIndexBits'(c) && b_slot_o == PidWidth'(s);
+          assign answer = b_accept && b_cache == CacheIndexBits'(c) && b_slot == PidWidth'(s);
 
           always_ff @(posedge clk_i or negedge rst_ni) begin
             if (!rst_ni) begin
