@@ -68,10 +68,7 @@ class AxiRules:
         beats = length + 1
         open_read = self.reads_by_id.get(axi_id)
         if open_read is not None and open_read.beats_expected > sum(p[1] for p in open_read.pieces):
-            expected = open_read.pieces[-1][0] + open_read.pieces[-1][1] * AXI_DATA_BYTES
-            if address != expected or address % PAGE_BYTES:
-                self._fail(f"cycle {cycle}: AR piece of ID {axi_id:#x} at {address:#x}, expected the "
-                           f"continuation at {expected:#x} on a 4 KB boundary")
+            self._check_continuation(cycle, "AR", open_read, address)
             open_read.pieces.append((address, beats))
             self._check_piece(cycle, "AR", open_read, address, beats)
             return
@@ -95,6 +92,15 @@ class AxiRules:
         self.reads_by_id[axi_id] = read
         self.reads_by_line[key] = read
         self.stats["reads"] += 1
+
+    def _check_continuation(self, cycle, channel, transfer, address):
+        # A later piece starts where the beats issued so far end, counted from the line address
+        issued = sum(p[1] for p in transfer.pieces)
+        expected = (transfer.address + issued * AXI_DATA_BYTES) % (1 << 64)
+        if address != expected or address % PAGE_BYTES:
+            self._fail(f"cycle {cycle}: {channel} piece of ID {transfer.axi_id:#x} at {address:#x}, expected "
+                       f"{expected:#x} on a 4 KB boundary ({transfer.cache} line {transfer.line:#x} at "
+                       f"{transfer.address:#x})")
 
     def _check_piece(self, cycle, channel, transfer, address, beats):
         if (address % PAGE_BYTES) + beats * AXI_DATA_BYTES > PAGE_BYTES:
@@ -150,6 +156,7 @@ class AxiRules:
         beats = length + 1
         open_write = self.writes_by_id.get(axi_id)
         if open_write is not None and open_write.beats_expected > sum(p[1] for p in open_write.pieces):
+            self._check_continuation(cycle, "AW", open_write, address)
             open_write.pieces.append((address, beats))
             self._check_piece(cycle, "AW", open_write, address, beats)
             self.write_order.append((open_write, beats))

@@ -193,11 +193,17 @@ class ResponsePort:
         valid = unsigned(self.h_valid.value)
         handshake = valid & self.ready_bits
         if handshake:
-            word = unsigned(self.h_rsp.value)
+            bits = str(self.h_rsp.value)
+            width = self.cfg.rsp_bits
             for client in range(NUM_CLIENTS):
                 if not (handshake >> client) & 1:
                     continue
-                element = (word >> (client * self.cfg.rsp_bits)) & ((1 << self.cfg.rsp_bits) - 1)
+                # Only the lanes of valid clients need be known
+                lane = bits[len(bits) - (client + 1) * width:len(bits) - client * width]
+                if not set(lane) <= {"0", "1"}:
+                    self.env.fail(f"{self.name} client {client}: response in cycle {cycle} holds unknown bits")
+                    continue
+                element = int(lane, 2)
                 rsp = unpack_response(self.cfg, element)
                 pending = self.outstanding[client].pop(rsp.tag, None)
                 self.env.responded(self.name, client, rsp, pending, cycle)
@@ -311,8 +317,10 @@ class Env:
     """Clock, reset, clients, host memory, registers, model and checkers."""
 
     def __init__(self, dut, seed=1, read_latency=(100, 600), write_latency=(100, 600),
-                 interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True):
+                 interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True,
+                 check_known=False):
         self.dut = dut
+        self.check_known = check_known
         self.stop_on_error = stop_on_error
         self.name = name
         self.rng = random.Random(seed)
@@ -363,9 +371,25 @@ class Env:
                                dut.db_ready_o, dut.s_apb_pready, dut.irq_o]
         self.quiet_outputs += [self.h_axi[name] for name in ("arvalid", "awvalid", "wvalid", "rready", "bready")]
 
+        # Outputs that must be known in every cycle out of reset, and payloads known while valid
+        self.control_outputs = [h for h in self.quiet_outputs if h is not dut.s_apb_pready]
+        self.control_outputs += [dut.s_apb_pready]
+        self.qualified_outputs = [
+            (self.h_axi["arvalid"], [dut.m_axi_arid, dut.m_axi_araddr, dut.m_axi_arlen, dut.m_axi_arsize,
+                                     dut.m_axi_arburst]),
+            (self.h_axi["awvalid"], [dut.m_axi_awid, dut.m_axi_awaddr, dut.m_axi_awlen, dut.m_axi_awsize,
+                                     dut.m_axi_awburst]),
+            (self.h_axi["wvalid"], [dut.m_axi_wdata, dut.m_axi_wstrb, dut.m_axi_wlast]),
+        ]
+        self.response_outputs = [(getattr(dut, f"{name}_rsp_valid_o"), getattr(dut, f"{name}_rsp_o"),
+                                  cfg.rsp_bits) for name, cfg in CONFIGS.items()]
+
     async def start(self, reset_cycles=10):
-        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
+        # Reset goes low before the first clock edge, so that no edge finds it unknown
         self.dut.rst_ni.value = 0
+        self.dut.clk_i.value = 0
+        await Timer(CLOCK_NS, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
         self._tick_task = cocotb.start_soon(self._tick())
         await self.reset(reset_cycles, initial=True)
 
@@ -427,6 +451,8 @@ class Env:
                         port.drive(cycle)
                 continue
             self.in_reset = False
+            if self.check_known:
+                self._check_known(cycle)
 
             progress = False
             for port in self.requests.values():
@@ -457,6 +483,28 @@ class Env:
             if value.is_resolvable and unsigned(value) == 0:
                 continue
             self.fail(f"cycle {cycle}: {handle._name} is {value} before the block is out of reset")
+
+    def _check_known(self, cycle):
+        dut = self.dut
+        unknown = [handle._name for handle in self.control_outputs if not handle.value.is_resolvable]
+        for valid, payload in self.qualified_outputs:
+            if valid.value.is_resolvable and unsigned(valid.value):
+                unknown += [handle._name for handle in payload if not handle.value.is_resolvable]
+        for valid, handle, width in self.response_outputs:
+            if not valid.value.is_resolvable or not unsigned(valid.value):
+                continue
+            bits = str(handle.value)
+            for client in range(NUM_CLIENTS):
+                end = len(bits) - client * width
+                if (unsigned(valid.value) >> client) & 1 and not set(bits[end - width:end]) <= {"0", "1"}:
+                    unknown.append(f"{handle._name}[{client}]")
+        apb_read = all(h.value.is_resolvable and unsigned(h.value) for h in
+                       (dut.s_apb_psel, dut.s_apb_penable, dut.s_apb_pready))
+        if apb_read and dut.s_apb_pwrite.value.is_resolvable and not unsigned(dut.s_apb_pwrite.value):
+            unknown += [h._name for h in (dut.s_apb_pslverr, dut.s_apb_prdata) if not h.value.is_resolvable]
+        if unknown:
+            self.fail(f"cycle {cycle} (reset ended in cycle {self.ready_from}): unknown value on "
+                      f"{', '.join(unknown)}")
 
     def _sample_axi(self, cycle):
         h = self.h_axi

@@ -67,3 +67,29 @@ class Registers:
 
     async def table_size(self, cache):
         return await self.read_at(self.table(cache, 2))
+
+
+# Reset values and stored bits of the register map
+REGISTER_MAP = [
+    # name, reset, bits that read back what was written
+    ("SB_ID", 0x5342_0100, 0),
+    ("SB_IRQ_STATUS", 0x0, 0),
+    ("SB_IRQ_ENABLE", 0x0, 0xF),
+    ("SB_ERR_ENABLE", 0xF, 0xF),
+    ("SB_ERR_RECORD", 0x0, 0),
+    ("SB_ERR_INDEX", 0x0, 0),
+    ("SB_WEIGHT0", 0x1111_1111, 0xFFFF_FFFF),
+    ("SB_WEIGHT1", 0x1, 0xF),
+    ("SB_PID_RESERVE", 0x8, 0xFF),
+]
+
+TABLE_WORDS = [("TABLE_BASE_LO", 0, 0xFFFF_FFC0), ("TABLE_BASE_HI", 1, 0xFFFF_FFFF), ("TABLE_SIZE", 2, 0xFFFF_FFFF)]
+
+
+def register_list(registers, caches):
+    """Every mapped register as (name, address, reset, stored bits)."""
+    entries = [(name, registers.address(name), reset, stored) for name, reset, stored in REGISTER_MAP]
+    for cache in caches:
+        for name, word, stored in TABLE_WORDS:
+            entries.append((f"{name}({cache})", registers.table(cache, word), 0, stored))
+    return entries

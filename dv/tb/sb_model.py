@@ -11,14 +11,14 @@ from sb_types import (
 
 HIT_LATENCY = 5
 
-# A request granted up to this many cycles after the last beat of a failed
-# fill may still have merged onto its chain. The chain closes at the end of
-# its release walk, and the walk is one entry per cycle over at most one
-# entry per PID.
-FAILED_CHAIN_GRACE = 160
+# A failed chain takes new requests until its release walk passes its tail.
+# The walk reaches an entry no later than that entry's response, and a request
+# joins at S3, so a request granted more than this many cycles after the
+# response of the chain's previous entry cannot have joined it.
+CHAIN_JOIN_SLACK = 2
 
-# A B error is seen at S3 of requests granted two cycles after it
-POISON_SETTLE = 2
+# A request granted in any cycle after a failed B finds the line poisoned
+POISON_SETTLE = 1
 
 
 class ModelError(Exception):
@@ -69,6 +69,8 @@ class LineState:
     writebacks: deque = field(default_factory=deque)
     last_wb_version: int = 0
     host_version: int = 0
+    last_judged: tuple = None
+    claimed_failures: set = field(default_factory=set)
 
     @property
     def value(self):
@@ -229,6 +231,7 @@ class CacheModel:
         while state.effect and state.effect[0].status is not None:
             txn = state.effect.popleft()
             self._judge(state, txn)
+            state.last_judged = (txn.status, txn.rsp_cycle)
         self._match_writebacks(state, final=False)
 
     def _judge(self, state, txn):
@@ -254,10 +257,9 @@ class CacheModel:
         if status == ST_HOST_ERR:
             if state.poisoned:
                 raise ModelError(f"{txn.describe()}: ST_HOST_ERR on a poisoned line")
-            legal = any(txn.grant <= end + FAILED_CHAIN_GRACE and txn.rsp_cycle >= end
-                        for _, end in state.fill_failures)
-            if not legal:
-                raise ModelError(f"{txn.describe()}: ST_HOST_ERR with no failed fill of the line to explain it")
+            if not self._joins_failed_chain(state, txn):
+                raise ModelError(f"{txn.describe()}: ST_HOST_ERR, but it neither opened a chain whose read "
+                                 f"failed nor followed the previous entry of such a chain in time")
             self._drop_lock(state, txn)
             return
         if status == ST_POISONED:
@@ -267,6 +269,20 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _joins_failed_chain(self, state, txn):
+        # Later entry: the previous request of the line in grant order failed, and its
+        # chain was still open when this one reached S3
+        previous = state.last_judged
+        if previous is not None and previous[0] == ST_HOST_ERR and txn.grant <= previous[1] + CHAIN_JOIN_SLACK:
+            return True
+
+        # Head: granted before the failed read was issued, answered after its last beat
+        for number, (first, last) in enumerate(state.fill_failures):
+            if number not in state.claimed_failures and txn.grant <= first and txn.rsp_cycle >= last:
+                state.claimed_failures.add(number)
+                return True
+        return False
 
     def _drop_lock(self, state, txn):
         if txn.op != OP_READ_LOCK:

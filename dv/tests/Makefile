@@ -4,7 +4,7 @@ SB_ROOT := $(abspath ../..)
 SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 
-.PHONY: test model-check suite-a suite-b known-issues figures coverage clean
+.PHONY: test model-check suite-a suite-b suite-x known-issues figures coverage clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -18,6 +18,9 @@ SIM_RANDOM_START := sb_top
 SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases
 SUITE_B := test_host_port,test_random,test_targets
 
+# A third run starts from X instead, to see every output known out of reset
+SUITE_X := test_x_start
+
 # Tests that fail for a known reason run on their own and do not fail the suite
 KNOWN_LIST  := known_issues.txt
 KNOWN_TESTS := $(shell sed -n 's/^\([A-Za-z0-9_.]*\):.*/\1/p' $(KNOWN_LIST) 2> /dev/null)
@@ -26,12 +29,12 @@ _space := $(_empty) $(_empty)
 KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
 
 ifneq ($(KNOWN_REGEX),)
-suite-a suite-b coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
+suite-a suite-b suite-x coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
 known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
 endif
 
 test: model-check
-	@$(MAKE) --no-print-directory -j2 suite-a suite-b; status=$$?; \
+	@$(MAKE) --no-print-directory -j2 suite-a suite-b suite-x; status=$$?; \
 	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
 	$(MAKE) --no-print-directory figures; \
 	exit $$status
@@ -49,6 +52,11 @@ suite-a:
 suite-b:
 	@rm -f $(DV_BUILD)/suite_b/figures.jsonl $(DV_BUILD)/suite_b/coverage.yml
 	$(call sim_cocotb,$(DV_BUILD)/suite_b,$(FILELIST),$(TOPLEVEL),$(SUITE_B),$(PY_DIRS),)
+
+suite-x: SIM_RANDOM_START :=
+suite-x:
+	@rm -f $(DV_BUILD)/suite_x/figures.jsonl $(DV_BUILD)/suite_x/coverage.yml
+	$(call sim_cocotb,$(DV_BUILD)/suite_x,$(FILELIST),$(TOPLEVEL),$(SUITE_X),$(PY_DIRS),)
 
 # Known issues: run, report each outcome, never fail the suite
 known-issues:
@@ -70,4 +78,4 @@ coverage:
 	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
 
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/known $(DV_BUILD)/coverage
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage

@@ -196,3 +196,92 @@ async def test_read_from_writeback_buffer(dut):
         await env.wait_done([miss], 2000)
         await env.wait_for(lambda: (cache, victim) not in env.axi.writes_by_line, 1500, "the held B")
     await env.final_check()
+
+
+def plru_victim(tree):
+    if tree[0] == 0:
+        return 0 if tree[1] == 0 else 1
+    return 2 if tree[2] == 0 else 3
+
+
+def plru_touch(tree, way):
+    if way < 2:
+        tree[0], tree[1] = 1, int(way == 0)
+    else:
+        tree[0], tree[2] = 0, int(way == 2)
+
+
+@cocotb.test()
+async def test_plru_victim_order(dut):
+    """With every way dirty, the tree PLRU picks the victim after hits in a known order."""
+    env = await bring_up(dut, "test_plru_victim_order", seed=19, watchdog=2000)
+    rng = random.Random(19)
+    env.core.set_fixed_latency(60)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        for set_index in (60, 61, 62):
+            # Misses after reset take ways 0 to 3 in turn, each allocation a touch
+            tags = [1, 2, 3, 4]
+            await fill_set_dirty(env, cache, set_index, tags)
+            ways = [cfg.line_from(set_index, tag) for tag in tags]
+            tree = [0, 0, 0]
+            for way in range(cfg.ways):
+                plru_touch(tree, way)
+
+            next_tag = 5
+            for round_number in range(4):
+                order = [rng.randrange(cfg.ways) for _ in range(rng.randint(1, 4))]
+                for way in order:
+                    hit = env.read(cache, rng.randrange(NUM_CLIENTS), ways[way] << cfg.offset_bits,
+                                   expect_fixed=True)
+                    await env.wait_done([hit], 100, f"{cache} hit on way {way}")
+                    plru_touch(tree, way)
+
+                victim = plru_victim(tree)
+                before = {line: len(writebacks_of(env, cache, line)) for line in ways}
+                miss = env.write(cache, rng.randrange(NUM_CLIENTS), env.index_of(cache, set_index, next_tag),
+                                 random_entry(rng, cache), full_mask(cache))
+                await env.wait_for(lambda: len(writebacks_of(env, cache, ways[victim])) > before[ways[victim]],
+                                   1500, f"{cache} set {set_index}: write-back of way {victim} (line "
+                                   f"{ways[victim]:#x}) after hits on ways {order}")
+                await env.wait_done([miss], 1500)
+                moved = [way for way, line in enumerate(ways)
+                         if way != victim and len(writebacks_of(env, cache, line)) != before[line]]
+                assert not moved, (f"{cache} set {set_index}: after hits on ways {order} way {victim} was "
+                                   f"the victim, but ways {moved} were written back too")
+                ways[victim] = cfg.line_from(set_index, next_tag)
+                plru_touch(tree, victim)
+                next_tag += 1
+
+            # The three lines that stayed still hit
+            stay = [env.read(cache, 0, line << cfg.offset_bits, expect_fixed=True) for line in ways]
+            await env.wait_done(stay, 200, f"{cache} set {set_index}: reads of the resident lines")
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_opcodes_unsupported(dut):
+    """Read-lock and write-unlock are unsupported in this release on every cache and lane, in range or not."""
+    env = await bring_up(dut, "test_lock_opcodes_unsupported", seed=20, watchdog=600)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        resident = cfg.line_from(70, 1) << cfg.offset_bits
+        await env.warm(cache, [resident])
+        fresh = [cfg.line_from(71 + client, 2) << cfg.offset_bits for client in range(NUM_CLIENTS)]
+        pendings = []
+        for client in range(NUM_CLIENTS):
+            for op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
+                pendings.append(env.submit(cache, client, op, resident | client % cfg.entries_per_line,
+                                           mask=full_mask(cache), data=client + 1, expect_fixed=True))
+                pendings.append(env.submit(cache, client, op, fresh[client], mask=full_mask(cache),
+                                           data=client + 1, expect_fixed=True))
+            if cache == "qpc":
+                pendings.append(env.submit(cache, client, OP_WRITE_UNLOCK, resident, mask=full_mask(cache),
+                                           data=client + 1, lane="unlock", expect_fixed=True))
+        await env.wait_done(pendings, 400, f"{cache} lock opcodes")
+        statuses = sorted({p.status for p in pendings})
+        assert statuses == [ST_UNSUPPORTED], f"{cache}: lock opcodes answered {statuses}"
+        touched = [read for read in env.fill_log if read.cache == cache
+                   and read.line in {cfg.line_of(index) for index in fresh}]
+        assert not touched, f"{cache}: a lock opcode fetched line {touched[0].line:#x}"
+    await env.final_check()

@@ -165,6 +165,55 @@ class ModelErrorTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.response(1, 2, ST_OK, host, 306)
 
+    def test_late_request_cannot_join_a_failed_chain(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 290)
+        model.grant(2, OP_READ, 4, 3, 0, 0, 321)
+        model.fill_done(4, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 305)
+        model.response(1, 2, ST_HOST_ERR, 0, 318)
+        with self.assertRaises(ModelError):
+            model.response(2, 3, ST_HOST_ERR, 0, 330)
+
+    def test_request_granted_while_the_walk_runs_may_join(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.grant(1, OP_WRITE, 4, 2, ALL_ONES["cqc"], 9, 298)
+        model.grant(2, OP_READ, 4, 3, 0, 0, 306)
+        model.fill_done(4, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 304)
+        model.response(1, 2, ST_HOST_ERR, 0, 305)
+        model.response(2, 3, ST_HOST_ERR, 0, 311)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_host_error_head_needs_its_own_failed_read(self):
+        core, model = make_model()
+        model.grant(0, OP_READ, 4, 1, 0, 0, 10)
+        model.fill_done(4, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 305)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 400)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_HOST_ERR, 0, 800)
+
+    def test_request_granted_after_a_failed_b_is_poisoned_at_once(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 900, error=True)
+        txn = model.grant(1, OP_READ, 4, 2, 0, 0, 901)
+        self.assertTrue(txn.fixed_latency)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_OK, 5, 906)
+
+    def test_poisoned_never_before_the_failed_b(self):
+        core, model = make_model()
+        model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 880)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_POISONED, 0, 885)
+
     def test_failed_writeback_poisons_later_requests(self):
         core, model = make_model()
         model.grant(0, OP_WRITE, 4, 1, ALL_ONES["cqc"], 5, 10)

@@ -5,10 +5,67 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from scenarios import bring_up, conflict_lines, random_traffic
-from sb_types import CONFIGS, NUM_CLIENTS, ST_RANGE_ERR
+from env import Env
+from registers import register_list
+from scenarios import bring_up, conflict_lines, full_mask, random_entry, random_traffic
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_RANGE_ERR
 
 CACHES = list(CONFIGS)
+
+
+async def reset_mismatches(env):
+    """Read every mapped register and list those that do not hold their reset value."""
+    wrong = []
+    for name, address, reset, _ in register_list(env.registers, CACHES):
+        seen = await env.registers.read_at(address)
+        if seen != reset:
+            wrong.append(f"{name} at {address:#05x} reads {seen:#x}, reset value {reset:#x}")
+    return wrong
+
+
+@cocotb.test()
+async def test_register_reset_values(dut):
+    """Every register holds its reset value after reset, from the random start and after being written."""
+    env = Env(dut, seed=50, watchdog=2000, name="test_register_reset_values")
+    await env.start()
+    wrong = await reset_mismatches(env)
+    assert not wrong, "after the first reset: " + "; ".join(wrong)
+
+    # Move every register off its reset value, the error record and status included
+    await env.configure()
+    regs = env.registers
+    rng = random.Random(50)
+    written = {}
+    for name, address, reset, stored in register_list(regs, CACHES):
+        if not stored or name.startswith("TABLE"):
+            continue
+        value = rng.getrandbits(32) & stored
+        while value == reset:
+            value = rng.getrandbits(32) & stored
+        if name == "SB_ERR_ENABLE":
+            value = 0x5
+        await regs.write_at(address, value)
+        written[name] = (address, value)
+    cfg = CONFIGS["mtt"]
+    line = cfg.line_from(5, 3)
+    env.core.inject("read", AXI_SLVERR, env.line_matcher("mtt", line))
+    failed = env.read("mtt", 2, (line << cfg.offset_bits) | 6)
+    dirty = env.write("qpc", 1, 77, random_entry(rng, "qpc"), full_mask("qpc"))
+    await env.wait_done([failed, dirty], 2000)
+    assert failed.status == ST_HOST_ERR and dirty.status == ST_OK
+    await env.cycles(4)
+    for name, (address, value) in written.items():
+        seen = await regs.read_at(address)
+        assert seen == value, f"{name} reads {seen:#x} after writing {value:#x}"
+    for name in ("SB_ERR_RECORD", "SB_ERR_INDEX", "SB_IRQ_STATUS"):
+        assert await regs.read(name) != 0, f"{name} is still zero after a failed fill"
+    for cache in CACHES:
+        assert await regs.table_size(cache) == env.model[cache].table_size
+
+    await env.reset(cycles=4)
+    wrong = await reset_mismatches(env)
+    assert not wrong, "after a reset from written values: " + "; ".join(wrong)
+    await env.final_check(evict=False)
 
 
 @cocotb.test()
@@ -60,4 +117,81 @@ async def test_request_in_first_cycle(dut):
     await env.configure()
     for cache in CACHES:
         random_traffic(env, cache, rng, 40, conflict_lines(cache, 2, 6), gap=(0, 1))
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_first_requests_after_reset(dut):
+    """After a reset under full traffic, the first request to every line used before it misses and reads the host."""
+    env = await bring_up(dut, "test_first_requests_after_reset", seed=53, watchdog=3000)
+    rng = random.Random(53)
+    env.core.set_fixed_latency(40)
+    for round_number in range(4):
+        # Hits and writes at one grant a cycle on resident lines, with misses among them
+        lines = {}
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            resident = [cfg.line_from(s, t) for s in range(8 * round_number, 8 * round_number + 4) for t in range(3)]
+            await env.warm(cache, [line << cfg.offset_bits for line in resident])
+            misses = [cfg.line_from(200 + s, 5 + round_number) for s in range(6)]
+            lines[cache] = resident + misses
+            random_traffic(env, cache, rng, 120, lines[cache], write_ratio=0.5, gap=(0, 0))
+        await env.cycles(rng.randrange(20, 60))
+        await env.reset(cycles=3 + round_number)
+
+        # Every line is invalid after reset, so each first request needs a host read
+        await env.configure()
+        fills_before = len(env.fill_log)
+        first = {}
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            for number, line in enumerate(lines[cache]):
+                first[(cache, line)] = env.read(cache, number % NUM_CLIENTS,
+                                                line << cfg.offset_bits | number % cfg.entries_per_line)
+        await env.wait_done(list(first.values()), 6000, "the first requests after reset")
+        fetched = {(read.cache, read.line) for read in env.fill_log[fills_before:]}
+        hits = [f"{cache} line {line:#x}" for (cache, line) in first if (cache, line) not in fetched]
+        assert not hits, f"round {round_number}: answered with no host read after reset: {', '.join(hits[:8])}"
+        early = [f"{p.cache} index {p.index:#x}" for p in first.values() if p.latency <= 5]
+        assert not early, f"round {round_number}: answered as hits after reset: {', '.join(early[:8])}"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_sets_usable_after_reset(dut):
+    """Reset during a stream of misses leaves every way of every set free for new lines."""
+    env = await bring_up(dut, "test_sets_usable_after_reset", seed=54, watchdog=3000)
+    rng = random.Random(54)
+    env.core.set_fixed_latency(30)
+    for round_number in range(5):
+        # One miss a cycle to fresh lines, each in its own set, on every cache
+        used = {}
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            first_set = 40 * round_number
+            used[cache] = [first_set + number for number in range(40)]
+            start = env.cycle + 3
+            for number, set_index in enumerate(used[cache]):
+                line = cfg.line_from(set_index, 1 + round_number)
+                if number % 3:
+                    env.write(cache, number % NUM_CLIENTS, line << cfg.offset_bits, random_entry(rng, cache),
+                              full_mask(cache), not_before=start + number)
+                else:
+                    env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, not_before=start + number)
+        await env.cycles(rng.randrange(8, 40))
+        await env.reset(cycles=2 + round_number % 3)
+        await env.configure()
+
+        # Four new lines fit in each of those sets, and all four then hit
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            lines = [cfg.line_from(s, 20 + 4 * round_number + way) for s in used[cache] for way in range(cfg.ways)]
+            misses = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits)
+                      for number, line in enumerate(lines)]
+            await env.wait_done(misses, 4000, f"{cache}: four misses into each set")
+            hits = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, expect_fixed=True)
+                    for number, line in enumerate(lines)]
+            await env.wait_done(hits, 1000, f"{cache}: reads of the lines just filled")
+            evicted = [w for w in env.writeback_log if w.cache == cache and w.first_cycle > env.ready_from]
+            assert not evicted, f"{cache}: line {evicted[0].line:#x} was written back after reset"
     await env.final_check()

@@ -30,8 +30,8 @@ BEAT_BYTES = 64
 
 # Engine sizes of the two harness builds (CFG_SEL 0 is QPC, 4 is MTT)
 CONFIGS = {
-    0: dict(pids=64, line_bytes=256, offset_bits=0, sets=512, ways=4, wb_slots=8),
-    4: dict(pids=128, line_bytes=64, offset_bits=3, sets=1024, ways=4, wb_slots=8),
+    0: dict(pids=64, line_bytes=256, offset_bits=0, sets=512, ways=4, wb_slots=32),
+    4: dict(pids=128, line_bytes=64, offset_bits=3, sets=1024, ways=4, wb_slots=64),
 }
 
 # ctl_t fields, most significant first
@@ -260,9 +260,31 @@ class Env:
         await RisingEdge(dut.clk_i)
         self.cycle += 1
 
+    def _check_known(self):
+        # Flags and pool state are known in every cycle out of reset, payloads while valid
+        dut = self.dut
+        flags = ["avail_o", "free_count_o", "free_mask_o", "lookup_hit_o", "lookup_parked_o", "inst_valid_o",
+                 "fetch_valid_o", "fill_err_valid_o", "wake_valid_o", "rel_valid_o", "spill_done_o",
+                 "rsp_valid_o", "credit_ok_o", "skip_grant_o"]
+        payloads = {"avail_o": ["pid_o"], "lookup_hit_o": ["lookup_pid_o"],
+                    "inst_valid_o": ["inst_line_o", "inst_way_o", "inst_dirty_o", "inst_fail_o", "inst_data_o"],
+                    "fetch_valid_o": ["fetch_pid_o", "fetch_line_o"],
+                    "fill_err_valid_o": ["fill_err_resp_o", "fill_err_line_o"],
+                    "wake_valid_o": ["wake_ctl_o", "wake_line_o"],
+                    "rel_valid_o": ["rel_accept_o", "rel_pid_o", "rel_status_o", "rel_line_o"],
+                    "spill_done_o": ["spill_done_pid_o"]}
+        unknown = [name for name in flags if not getattr(dut, name).value.is_resolvable]
+        for flag, names in payloads.items():
+            handle = getattr(dut, flag)
+            if handle.value.is_resolvable and int(handle.value):
+                unknown += [name for name in names if not getattr(dut, name).value.is_resolvable]
+        if unknown:
+            raise ModelError(f"cycle {self.cycle} after reset: unknown value on {', '.join(unknown)}")
+
     def _sample(self, cmd, beat):
         dut = self.dut
         model = self.model
+        self._check_known()
 
         # Lookup against the reference CAM before this edge's command
         if cmd is not None:
