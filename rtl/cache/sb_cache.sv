@@ -244,7 +244,7 @@ module sb_cache
   logic                                            wb_hit;
   logic      [      SlotBits-1:0]                  wb_slot;
   logic                                            wb_poisoned;
-  logic      [      SlotBits-1:0]                  wb_vdata_slot;
+  logic                                            wb_fresh;
   logic                                            wb_rd_valid;
   logic      [      SlotBits-1:0]                  wb_rd_slot;
   logic      [      LineBits-1:0]                  wb_rd_data;
@@ -353,7 +353,7 @@ module sb_cache
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
-      .wb_vdata_slot_i       (wb_vdata_slot),
+      .wb_fresh_i            (wb_fresh),
       .wb_rd_valid_o         (wb_rd_valid),
       .wb_rd_slot_o          (wb_rd_slot),
       .wb_rd_data_i          (wb_rd_data),
@@ -464,11 +464,11 @@ module sb_cache
       .alloc_slot_o     (wb_alloc_slot),
       .vdata_valid_i    (wb_vdata_valid),
       .vdata_i          (wb_vdata),
-      .vdata_slot_o     (wb_vdata_slot),
       .lookup_line_i    (s3_line),
       .lookup_hit_o     (wb_hit),
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
+      .lookup_fresh_o   (wb_fresh),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
       .rd_data_o        (wb_rd_data),

@@ -136,7 +136,7 @@ module sb_tag_pipe
     input  logic                   wb_free_i,
     output logic                   wb_vdata_valid_o,
     output logic [   LineBits-1:0] wb_vdata_o,
-    input  logic [   SlotBits-1:0] wb_vdata_slot_i,
+    input  logic                   wb_fresh_i,
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
@@ -403,34 +403,33 @@ module sb_tag_pipe
   assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
   assign s3_from_s5    = s5_write_q && (s5_set_q == s3_set) && (s5_way_q == s3_way);
 
-  // The buffer's RAM is read at S3. A victim that S4 writes into the slot in
-  // this cycle is not in the RAM yet, so we take it from S5 instead, where it
-  // will be next cycle.
-  logic s3_wb_from_s4;
-
-  assign s3_wb_from_s4 = s4_victim_q && (wb_vdata_slot_i == wb_slot_i);
+  line_src_e s3_src_base;
 
   always_comb begin
-    if (out_wb_read && s3_wb_from_s4) begin
-      s3_src = SRC_S5;
-    end else if (out_wb_read) begin
-      s3_src = SRC_WB;
+    if (out_wb_read) begin
+      s3_src_base = SRC_WB;
     end else if (!s3_needs_line) begin
-      s3_src = SRC_NONE;
+      s3_src_base = SRC_NONE;
     end else if (s3_from_s4) begin
-      s3_src = SRC_S5;
+      s3_src_base = SRC_S5;
     end else if (s3_from_s5 || dwq_probe_hit_i) begin
-      s3_src = SRC_DWQ;
+      s3_src_base = SRC_DWQ;
     end else begin
-      s3_src = SRC_BANK;
+      s3_src_base = SRC_BANK;
     end
   end
+
+  // The buffer's RAM is read at S3. A victim that S4 writes into the slot in
+  // this cycle is not in the RAM yet, so we take it from S5 instead, where it
+  // will be next cycle. The RAM read still goes ahead and is ignored, which
+  // keeps this compare off the RAM and bank enables.
+  assign s3_src = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
 
   assign dwq_probe_valid_o = s3_needs_line;
   assign dwq_probe_set_o   = s3_set;
   assign dwq_probe_way_o   = s3_way;
-  assign data_rd_valid_o   = (s3_src == SRC_BANK);
-  assign wb_rd_valid_o     = (s3_src == SRC_WB);
+  assign data_rd_valid_o   = (s3_src_base == SRC_BANK);
+  assign wb_rd_valid_o     = (s3_src_base == SRC_WB);
   assign wb_rd_slot_o      = wb_slot_i;
   assign data_rd_set_o     = s3_set;
   assign data_rd_way_o     = s3_way;

@@ -29,12 +29,12 @@ module sb_wb_buffer #(
     // Victim line at S4
     input  logic                                             vdata_valid_i,
     input  logic [            LineBits-1:0]                  vdata_i,
-    output logic [            SlotBits-1:0]                  vdata_slot_o,
     // Lookup at S3
     input  logic [         LineIdxBits-1:0]                  lookup_line_i,
     output logic                                             lookup_hit_o,
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
+    output logic                                             lookup_fresh_o,
     // Read at S3, line at S4
     input  logic                                             rd_valid_i,
     input  logic [            SlotBits-1:0]                  rd_slot_i,
@@ -120,7 +120,18 @@ module sb_wb_buffer #(
     end
   end
 
-  assign vdata_slot_o = vdata_slot_q;
+  // Slot that S4 writes in this cycle, one-hot beside the lookup match
+  logic [Slots-1:0] fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= alloc_valid_i ? Slots'(1) << alloc_slot_o : '0;
+    end
+  end
+
+  assign lookup_fresh_o = |(lookup_match & fresh_q);
 
 
   // AW queue, then W queue in AW order
@@ -297,9 +308,9 @@ module sb_wb_buffer #(
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(vdata_valid_i && aw_full) && !(aw_done && w_full) && !(fetch_due_q && beat_full && !beat_pop));
-  a_ram_write_apart_from_read :
+  a_fresh_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_i && vdata_valid_i |-> rd_slot_i != vdata_slot_q);
+    lookup_fresh_o == (vdata_valid_i && lookup_hit_o && lookup_slot_o == vdata_slot_q));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
