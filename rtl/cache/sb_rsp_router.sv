@@ -147,11 +147,9 @@ module sb_rsp_router
     end
   end
 
-  // Releases
-  logic [RequesterWidth-1:0] rel_index;
-
-  assign rel_index    = rel_requester_i;
-  assign rel_accept_o = rel_room[rel_index];
+  // Releases, selected by the one-hot requester so no index runs past the ninth
+  // Accept does not look at rel_valid_i, which the release engine derives from it
+  assign rel_accept_o = |(decode(1'b1, rel_requester_i) & rel_room);
   assign rel_take     = rel_here & rel_room;
   assign rel_spill    = rel_here & ~rel_room;
 
@@ -247,10 +245,25 @@ module sb_rsp_router
     end
   end
 
+  // Tail of the released requester's queue
+  logic                      rel_link;
+  logic [      PidWidth-1:0] rel_tail;
+
+  always_comb begin
+    rel_link = 1'b0;
+    rel_tail = '0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      if (rel_spill[r] && spill_remaining[r] != '0) begin
+        rel_link = 1'b1;
+        rel_tail = spill_tail_q[r];
+      end
+    end
+  end
+
   // Links need no reset because a link is read only behind a counted entry
   always_ff @(posedge clk_i) begin
-    if (rel_valid_i && !rel_accept_o && spill_remaining[rel_index] != '0) begin
-      spill_next_q[pid_index(spill_tail_q[rel_index])] <= rel_pid_i;
+    if (rel_link) begin
+      spill_next_q[pid_index(rel_tail)] <= rel_pid_i;
     end
   end
 
@@ -264,23 +277,43 @@ module sb_rsp_router
     assign drain_ready[r] = !spill_empty[r] && active[r] < CreditBits'(Depth - 1);
   end
 
+  // The pointer never passes NumRequesters - 1, and the search runs over
+  // requester numbers so that no index can pass the last requester.
   always_comb begin
-    drain_any  = 1'b0;
-    drain_pick = '0;
-    for (int offset = NumRequesters - 1; offset >= 0; offset--) begin
-      int unsigned candidate;
-      candidate = 32'(drain_pointer_q) + offset;
-      if (candidate >= NumRequesters) candidate = candidate - NumRequesters;
-      if (drain_ready[candidate]) begin
-        drain_any  = 1'b1;
-        drain_pick = RequesterWidth'(candidate);
+    logic found_at_pointer;
+    logic found_below;
+
+    drain_any        = 1'b0;
+    drain_pick       = '0;
+    found_at_pointer = 1'b0;
+    found_below      = 1'b0;
+    for (int r = NumRequesters - 1; r >= 0; r--) begin
+      if (drain_ready[r] && RequesterWidth'(r) >= drain_pointer_q) begin
+        found_at_pointer = 1'b1;
+        drain_pick       = RequesterWidth'(r);
       end
+    end
+    if (!found_at_pointer) begin
+      for (int r = NumRequesters - 1; r >= 0; r--) begin
+        if (drain_ready[r]) begin
+          found_below = 1'b1;
+          drain_pick  = RequesterWidth'(r);
+        end
+      end
+    end
+    drain_any = found_at_pointer || found_below;
+  end
+
+  assign drain_here = decode(drain_any, drain_pick);
+
+  always_comb begin
+    spill_rd_pid_o = '0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      if (drain_here[r]) spill_rd_pid_o = spill_head_q[r];
     end
   end
 
   assign spill_rd_valid_o = drain_any;
-  assign spill_rd_pid_o   = spill_head_q[drain_pick];
-  assign drain_here       = decode(drain_any, drain_pick);
   assign drain_take       = drain_here & {NumRequesters{spill_rd_ready_i}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
