@@ -323,6 +323,28 @@ Retry queue
    find the slot idle. The throughput target is therefore at risk for QPC,
    MPT and MTT until rule f is fixed.
 
+Write-back slots
+   A dirty victim holds its slot from S3 of its miss to the B response. That
+   is about 333 cycles of host write latency plus the AW and W handshakes
+   (one beat, or four for QPC), the B register and a few cycles of
+   arbitration, and we plan with 353 cycles as for PIDs. With 30% of the
+   requests writes, about 0.4 of the victims are dirty, so the slots are
+   taken at ``0.4 q`` per cycle and Little's law gives the mean in use.
+
+   =========  ======  =====  =====================  ============  ===========
+   Cache      0.4 q   Slots  Mean                   SD (Poisson)  P(N > slots)
+   =========  ======  =====  =====================  ============  ===========
+   QPC, MPT   0.06    32     0.06 x 353 = 21.2      4.6           1.0%
+   CQC, SRQC  0.03    16     0.03 x 353 = 10.6      3.3           4.2%
+   MTT        0.12    64     0.12 x 353 = 42.4      6.5           0.07%
+   =========  ======  =====  =====================  ============  ===========
+
+   A miss that finds no free slot goes to the retry queue and costs a grant
+   slot when it is replayed (rule f), so the slots are sized near two
+   standard deviations above the mean or better. Eight slots, the earlier
+   size, are well under the mean for QPC and MPT. Slot numbers go out in the
+   PID field of the AXI ID, so at most 128 slots fit.
+
 AXI read bandwidth
    One 64-byte beat per cycle at 333 MHz is 21.3 GB/s. At the offered loads
    QPC needs 0.15 x 4 = 0.60 beats per cycle, MPT 0.15, MTT 0.30, CQC and
@@ -465,13 +487,19 @@ Router
 
 Write-back buffer
    Allocation at S3 ``alloc_valid_i`` / ``alloc_slot_o`` / ``alloc_line_i``,
-   victim data at S4 ``vdata_valid_i`` / ``vdata_i``, lookup at S3
-   ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
-   ``lookup_poisoned_o``, read at S4 ``rd_slot_i`` / ``rd_data_o``, host side
+   victim data at S4 ``vdata_valid_i`` / ``vdata_i`` / ``vdata_slot_o``,
+   lookup at S3 ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
+   ``lookup_poisoned_o``, read issued at S3 ``rd_valid_i`` / ``rd_slot_i``
+   with the line at S4 on ``rd_data_o``, host side
    ``aw_valid_o`` / ``aw_ready_i`` / ``aw_slot_o`` / ``aw_line_o``,
    ``w_valid_o`` / ``w_ready_i`` / ``w_data_o`` / ``w_last_o``,
    ``b_valid_i`` / ``b_slot_i`` / ``b_err_i``, and ``wb_busy_o``,
-   ``wb_poisoned_o``, ``wb_line_o``, ``free_o``.
+   ``wb_poisoned_o``, ``wb_line_o``, ``free_o``. The lines are kept in a
+   one-read one-write RAM. A read hit takes its read port at S3, and the W
+   stream reads one beat at a time in the other cycles into a two-entry beat
+   FIFO, so W waits a cycle whenever S3 reads. A read hit on the slot that
+   S4 is filling in the same cycle is not in the RAM yet, so the pipeline
+   takes that line from S5 instead.
 
 Engine to AXI master (one set per cache)
    Fetch ``ar_valid`` / ``ar_ready`` / ``ar_addr`` [64] / ``ar_pid``; fill

@@ -91,7 +91,7 @@ package sb_pkg;
     entry_bytes: 256,
     pids: 64,
     retry_depth: 16,
-    wb_slots: 8,
+    wb_slots: 32,
     rsp_fifo_depth: 4,
     dwq_depth: 8,
     lock_en: 1'b1
@@ -105,7 +105,7 @@ package sb_pkg;
     entry_bytes: 64,
     pids: 32,
     retry_depth: 16,
-    wb_slots: 8,
+    wb_slots: 16,
     rsp_fifo_depth: 4,
     dwq_depth: 8,
     lock_en: 1'b0
@@ -119,7 +119,7 @@ package sb_pkg;
     entry_bytes: 64,
     pids: 32,
     retry_depth: 16,
-    wb_slots: 8,
+    wb_slots: 16,
     rsp_fifo_depth: 4,
     dwq_depth: 8,
     lock_en: 1'b0
@@ -133,7 +133,7 @@ package sb_pkg;
     entry_bytes: 64,
     pids: 64,
     retry_depth: 16,
-    wb_slots: 8,
+    wb_slots: 32,
     rsp_fifo_depth: 4,
     dwq_depth: 8,
     lock_en: 1'b0
@@ -147,7 +147,7 @@ package sb_pkg;
     entry_bytes: 8,
     pids: 128,
     retry_depth: 16,
-    wb_slots: 8,
+    wb_slots: 64,
     rsp_fifo_depth: 4,
     dwq_depth: 8,
     lock_en: 1'b0
