@@ -46,10 +46,19 @@ CQC      35884a6   168,491    37,259     51,023      -115      -7,433      +87 p
 SRQC     35884a6   162,205    35,862     49,971      -46       -576        +19 ps    34
 MPT      35884a6   211,393    44,101     81,307      -456      -342,832    +60 ps    46
 MTT      dbf805d   218,711    40,348     127,232     -661      -2,834,111  +34 ps    76
+QPC      068c130   572,357    121,062    286,033     -1,801    -17,127,762 +76 ps    142
+QPC      7fb32da   600,030    122,132    289,872     -1,824    -7,272,573  +93 ps    166
 =======  ========  =========  =========  ==========  ========  ==========  ========  ========
 
 The first row was measured by ``make synth`` and the others by
-``make synth-engines``, on two threads. The whole design peaked at 6.5 GB.
+``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
+The last two QPC rows are from after the write-back buffer moved to a RAM
+(068c130) and after the slot counts grew to 32 for QPC (7fb32da). The R and B
+registers of commit 2625105 sit in ``sb_axi_master``, which the engine runs
+do not contain, so those runs still time ``r_valid_i`` as a port with 900 ps
+of input delay and still list it first. ``make synth`` has not been run
+since, so the effect of those registers on the whole design is not yet
+measured. The whole design peaked at 6.5 GB.
 Area includes the macros. The engines are timed with the top-level port
 delays on their own ports, which is pessimistic for ports that sit between
 registers inside ``sb_top`` (the AXI R channel, the table base).
@@ -151,6 +160,29 @@ What each cause is:
   ``ar_addr_o`` and ``aw_addr_o``. It shows only when the engine is alone,
   because inside ``sb_top`` the table base comes from a register.
 
+Worst paths at 7fb32da
+----------------------
+
+From ``make synth-engine ENGINE=qpc SYNTH_MEMORY_LIMIT=16384`` at 7fb32da.
+All of them still miss the 3.0 ns target in the netlist and pass the
+estimate.
+
+===============================  =========  =====  ==================================================
+Cause                            Netlist    Depth  Example path
+===============================  =========  =====  ==================================================
+AXI R input to line RAM          -1,824 ps  24     r_valid_i to the MSHR line RAM read address
+S3 resolution to retry queue     -1,397 ps  39     s3_ctl_q to retry_queue head_ready_q
+S3 resolution to data bank       -1,052 ps  46     s3_ctl_q to the data bank address
+S3 resolution to retry payload   -852 ps    36     s3_ctl_q to the retry payload read address
+===============================  =========  =====  ==================================================
+
+The S3 path to the data bank address was -711 ps (as an R input path) in the
+first QPC run. It now starts at S3, and the 32-entry write-back lookup is on
+it. An intermediate run at 068c130 showed a new path from the write-back
+buffer's victim slot register through the S3 source choice to the data bank
+address (-1,425 ps). Commit 83808b8 moved that compare onto a one-hot flag
+beside the lookup, and it has left the list.
+
 What synthesis flagged in the RTL
 ---------------------------------
 
@@ -158,13 +190,17 @@ What synthesis flagged in the RTL
   response FIFOs of ``sb_rsp_router`` (4 x 2060 bits each, nine in the engine
   and six left in ``sb_top``) and the write-back buffer's ``data_q``
   (8 x 2048 bits). They are why ``make synth`` needs
-  ``SYNTH_MEMORY_LIMIT=16384``. They should go behind a RAM wrapper or be
-  made smaller.
+  ``SYNTH_MEMORY_LIMIT=16384``. Since 068c130 the write-back lines are in a
+  RAM, and the response FIFOs are the only inferred memories over 4,096 bits
+  left in the QPC run at 7fb32da, so that limit is still needed. The data
+  write queue (8 x 2048 bits) is not reported as a memory, because each entry
+  is written and read on its own, but it is 16 Kbit of flops.
 * Indexes that can run past the end of an array, where simulation gives x and
-  the netlist any value. These are ``rel_room``, ``spill_remaining``,
+  the netlist any value. These were ``rel_room``, ``spill_remaining``,
   ``spill_tail_q``, ``drain_ready`` and ``spill_head_q`` in
   ``sb_rsp_router.sv`` (arrays of nine requesters indexed by four bits) and
-  ``w_line`` in ``sb_wb_buffer.sv``.
+  ``w_line`` in ``sb_wb_buffer.sv``. Commits 068c130 and c6a288b removed
+  them, and the QPC run at 7fb32da reports no such warning.
 * 1,307 register bits turned out constant and were removed in the whole
   design. Most are unused control fields.
 * No latch, combinational loop or multiply driven net was reported.
