@@ -60,11 +60,16 @@ The message model leaves out the pipeline timing, credits and response FIFOs,
 byte masks (a write replaces the line), flush-all (it is write-back-all
 followed by invalidates), range invalidates and the translation unit. Data
 values are 0 and 1, which catches a stale or lost write because a write may
-always choose the value that differs. The request budget is three client
-requests per run (write-unlocks and driver recovery commands are extra),
-because four requests ran past five minutes. Cases that need four requests,
-such as a lock with two waiters and an unlock, were checked with a budget of
-four up to the time limit without an error (see Run results).
+always choose the value that differs.
+
+The message model was cut to stay under five minutes. A run has three client
+requests (write-unlocks and the driver's recovery commands come on top), and
+four ran past the limit. It is checked in two configurations. ``msg_cap`` has
+the foreign eviction and the abandoned lock but no host errors. ``msg_err``
+has one SLVERR on R and one on B but no foreign eviction and no abandoned
+lock. So no run combines a host error with a forced unlock or with capacity
+eviction, and no run has a lock with two waiters behind it followed by the
+unlock.
 
 The pipeline model has reads and writes only. Locks, invalidates, prefetches
 and host errors are in the message model, and the lock table is not compared

@@ -2,29 +2,50 @@
 RUMUR ?= rumur
 CC = gcc
 CFLAGS ?= -O2 -mcx16
+RUMURFLAGS := --deadlock-detection stuck --pack-state off
 TIME_LIMIT ?= 300
 BUILD := build
-MODELS := cache_msg cache_pipe
 
-# fixes that the fault runs switch off one at a time, each must then fail
-MSG_FIXES := FIX_LOCK_FIRST FIX_NEW_CHAIN_WAITS FIX_PEND_UNTIL_CLOSE FIX_REPLAY_OLDER \
-             FIX_WAKE_OWN_ENTRY FIX_HEAD_PID FIX_WB_NOT_EVICTABLE FIX_OWNER_WALK \
-             FIX_MAINT_EXEMPT FIX_WB_READ_SEES_OLD_CHAIN FIX_POISON_WAITERS_AT_B
-PIPE_FIXES := FIX_S3_COMPARE FIX_RETRY_S4 FIX_REPLAY_OLDER FIX_DBE_HOLDS_S3 FIX_RETRY_LEAVES_AT_S4
+# the message model runs in two configurations to stay under the time limit
+CONFIG_msg_cap := -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/'
+CONFIG_msg_err := -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
+SOURCE_msg_cap := cache_msg.m
+SOURCE_msg_err := cache_msg.m
+SOURCE_pipe := cache_pipe.m
+RUNS := msg_cap msg_err pipe
+
+# each fix off must make its run fail: run-FIX
+FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UNTIL_CLOSE \
+          msg_cap-FIX_REPLAY_OLDER msg_cap-FIX_WAKE_OWN_ENTRY msg_cap-FIX_HEAD_PID \
+          msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
+          msg_cap-FIX_WB_READ_SEES_OLD_CHAIN msg_err-FIX_MAINT_EXEMPT \
+          msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe-FIX_RETRY_S4 \
+          pipe-FIX_REPLAY_OLDER pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
 
 .PHONY: model faults clean
-model: $(MODELS:%=$(BUILD)/%.pass)
+.SECONDARY:
 
-faults: $(MSG_FIXES:%=$(BUILD)/cache_msg-%.fail) $(PIPE_FIXES:%=$(BUILD)/cache_pipe-%.fail)
+model: $(RUNS:%=$(BUILD)/%.pass)
 
-$(BUILD)/%.c: %.m | $(BUILD)
-	$(RUMUR) --deadlock-detection stuck --output $@ $<
+faults: $(FAULTS:%=$(BUILD)/%.fail)
 
-$(BUILD)/%: $(BUILD)/%.c
+$(BUILD):
+	mkdir -p $@
+
+# build/RUN.m, or build/RUN-FIX.m with that fix switched off
+.SECONDEXPANSION:
+$(BUILD)/%.m: $$(SOURCE_$$(firstword $$(subst -, ,$$*))) | $(BUILD)
+	sed $(CONFIG_$(firstword $(subst -, ,$*))) \
+	    -e 's/^  $(word 2,$(subst -, ,$*)): true;/  $(word 2,$(subst -, ,$*)): false;/' $< > $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) $(RUMURFLAGS) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
-# the verifier exits non-zero on any error; a time-out fails too
-$(BUILD)/%.pass: $(BUILD)/%
+# the verifier exits non-zero on any error, and a time-out fails too
+$(BUILD)/%.pass: $(BUILD)/%.bin
 	@echo "model $*"
 	@start=$$(date +%s); \
 	if timeout $(TIME_LIMIT) ./$< > $(BUILD)/$*.log 2>&1 && grep -q "No error found" $(BUILD)/$*.log; then \
@@ -32,32 +53,15 @@ $(BUILD)/%.pass: $(BUILD)/%
 	  echo "$* passed in $$(( $$(date +%s) - start )) s"; touch $@; \
 	else \
 	  sh ./trace.sh $(BUILD)/$*.log; tail -3 $(BUILD)/$*.log; \
-	  echo "$* FAILED (log in $(BUILD)/$*.log)"; exit 1; \
+	  echo "$* FAILED or timed out (log in $(BUILD)/$*.log)"; exit 1; \
 	fi
 
-# one fix off: the model must report an error within the time limit
-$(BUILD)/cache_msg-%.fail: cache_msg.m | $(BUILD)
-	sed 's/^\(  $*\): true;/\1: false;/' $< > $(BUILD)/cache_msg-$*.m
-	$(RUMUR) --deadlock-detection stuck --output $(BUILD)/cache_msg-$*.c $(BUILD)/cache_msg-$*.m
-	$(CC) $(CFLAGS) -o $(BUILD)/cache_msg-$* $(BUILD)/cache_msg-$*.c -lpthread
-	@if timeout $(TIME_LIMIT) ./$(BUILD)/cache_msg-$* > $(BUILD)/cache_msg-$*.log 2>&1; then \
-	  echo "cache_msg without $* passed, so the fault is not reached"; exit 1; \
-	elif grep -q "error(s) found" $(BUILD)/cache_msg-$*.log; then \
-	  sh ./trace.sh $(BUILD)/cache_msg-$*.log > $@; head -1 $@; \
-	else echo "cache_msg without $* timed out"; exit 1; fi
-
-$(BUILD)/cache_pipe-%.fail: cache_pipe.m | $(BUILD)
-	sed 's/^\(  $*\): true;/\1: false;/' $< > $(BUILD)/cache_pipe-$*.m
-	$(RUMUR) --deadlock-detection stuck --output $(BUILD)/cache_pipe-$*.c $(BUILD)/cache_pipe-$*.m
-	$(CC) $(CFLAGS) -o $(BUILD)/cache_pipe-$* $(BUILD)/cache_pipe-$*.c -lpthread
-	@if timeout $(TIME_LIMIT) ./$(BUILD)/cache_pipe-$* > $(BUILD)/cache_pipe-$*.log 2>&1; then \
-	  echo "cache_pipe without $* passed, so the fault is not reached"; exit 1; \
-	elif grep -q "error(s) found" $(BUILD)/cache_pipe-$*.log; then \
-	  sh ./trace.sh $(BUILD)/cache_pipe-$*.log > $@; head -1 $@; \
-	else echo "cache_pipe without $* timed out"; exit 1; fi
-
-$(BUILD):
-	mkdir -p $@
+$(BUILD)/%.fail: $(BUILD)/%.bin
+	@if timeout $(TIME_LIMIT) ./$< > $(BUILD)/$*.log 2>&1; then \
+	  echo "$* passed, so the fault is not reached"; exit 1; \
+	elif grep -q "error(s) found" $(BUILD)/$*.log; then \
+	  sh ./trace.sh $(BUILD)/$*.log > $@; echo "$*: $$(head -1 $@)"; \
+	else echo "$* timed out"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)

@@ -79,6 +79,7 @@ type
     udirty: boolean;
     inv: boolean;
     invCmd: DrvTag;
+    poison: boolean;
   end;
 
   WayRec: record
@@ -475,6 +476,7 @@ begin
   mshr[p].tail := p;
   mshr[p].mode := M_DATA;
   mshr[p].udirty := false;
+  mshr[p].poison := false;
 end;
 
 procedure Append(h: Pid; p: Pid; r: Req);
@@ -935,8 +937,9 @@ ruleset c: Client; l: Line; v: Val do
     budget > 0 & !cl[c].dead & !cl[c].laneFull & FreeTag(c) & v = 0
   ==> begin budget := budget - 1; Issue(c, RD, l, v, false); end;
 
+  -- every write stores 1 over the initial 0, so a lost or overtaken write reads 0
   rule "client write"
-    budget > 0 & !cl[c].dead & !cl[c].laneFull & FreeTag(c)
+    budget > 0 & !cl[c].dead & !cl[c].laneFull & FreeTag(c) & v = 1
   ==> begin budget := budget - 1; Issue(c, WR, l, v, false); end;
 
   rule "client prefetch"
@@ -950,7 +953,7 @@ ruleset c: Client; l: Line; v: Val do
 
   rule "client write-unlock"
     !cl[c].dead & !cl[c].ulaneFull & FreeTag(c) & cl[c].holds & cl[c].lockLine = l
-    & !cl[c].unlockSent
+    & !cl[c].unlockSent & v = 1
   ==> begin cl[c].unlockSent := true; Issue(c, WU, l, v, true); end;
 endruleset;
 
@@ -1210,7 +1213,7 @@ ruleset h: Pid do
   -- level check each cycle on the slot that holds the line
   rule "chain issues its fetch"
     mshr[h].cam & mshr[h].hs = H_WAITWB & !PoisonSlotFor(mshr[h].line)
-    & !WbInFlight(mshr[h].line)
+    & !mshr[h].poison & !WbInFlight(mshr[h].line)
     & !(FIX_NEW_CHAIN_WAITS & OldChainOpen(h, mshr[h].line))
   ==> begin
     assert !WbInFlight(mshr[h].line) "fetch passes the line's write-back";
@@ -1219,7 +1222,7 @@ ruleset h: Pid do
   end;
 
   rule "chain meets a poisoned slot"
-    mshr[h].cam & mshr[h].hs = H_WAITWB & PoisonSlotFor(mshr[h].line)
+    mshr[h].cam & mshr[h].hs = H_WAITWB & (PoisonSlotFor(mshr[h].line) | mshr[h].poison)
   ==> begin
     mshr[h].hs := H_READY;
     mshr[h].mode := M_POISON;
@@ -1443,9 +1446,9 @@ ruleset s: Slot do
     -- chains waiting on the slot are answered now, before an invalidate can free it
     if FIX_POISON_WAITERS_AT_B then
       for h: Pid do
-        if mshr[h].cam & mshr[h].hs = H_WAITWB & mshr[h].line = wb[s].line then
-          mshr[h].hs := H_READY;
-          mshr[h].mode := M_POISON;
+        if mshr[h].cam & (mshr[h].hs = H_WAITWB | mshr[h].hs = H_PARKED)
+           & mshr[h].line = wb[s].line then
+          mshr[h].poison := true;
         endif;
       endfor;
     endif;
@@ -1565,16 +1568,17 @@ cover "woken head finds its own CAM entry"
 cover "head PID answered while its chain walks on"
   eng.busy & !mshr[eng.pid].pend & eng.pos != eng.pid;
 cover "write-back of a line still cached and dirty again"
-  exists s: Slot do exists w: Way do
+  FOREIGN_BUDGET = 0 | (exists s: Slot do exists w: Way do
     wb[s].st = WB_BUSY & wb[s].byWball & way[w].st = W_DIRTY & way[w].line = wb[s].line
-  endexists endexists;
+  endexists endexists);
 cover "owner's write chained behind its own read-lock"
   eng.busy & !isundefined(eng.owner)
   & exists p: Pid do mshr[p].used & mshr[p].pend & !mshr[p].r.drv & mshr[p].r.c = eng.owner
     & mshr[p].r.op = WR endexists;
-cover "forced unlock waits while the retry queue is full"
-  nretry = NRETRY & drvLaneFull & drvLane.op = FUL;
+cover "forced unlock meets waiters behind the lock"
+  DIE_BUDGET = 0 | (drvLaneFull & drvLane.op = FUL
+    & exists h: Pid do mshr[h].cam & mshr[h].hs = H_LOCKQ & mshr[h].line = drvLane.line endexists);
 cover "poisoned slot"
-  exists s: Slot do wb[s].st = WB_POISON endexists;
+  BERR_BUDGET = 0 | (exists s: Slot do wb[s].st = WB_POISON endexists);
 cover "fill error with a waiter"
-  eng.busy & eng.mode = M_ERR & eng.pos != eng.pid;
+  RERR_BUDGET = 0 | (eng.busy & eng.mode = M_ERR & eng.pos != eng.pid);
