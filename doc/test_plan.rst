@@ -10,7 +10,9 @@ from figures worked out by hand from the specification.
 
 Tests start from random register and memory contents (the simulator's
 two-state random mode, seed 1), with every RTL assertion on, and reset the
-block before traffic. Each test states its own watchdog bound in cycles. A
+block before traffic. One module, test_x_start, runs in a four-state
+simulation that starts from X instead, so that an output left unknown by
+reset shows up. Each test states its own watchdog bound in cycles. A
 test fails when no grant, response or host transfer happens within that bound
 while work is outstanding.
 
@@ -18,14 +20,15 @@ Running
 -------
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
-calls it. The tests are split over two simulations that run in parallel. The
-whole suite, with the known-issue run, took about a minute and a half here.
+calls it. The tests are split over two two-state simulations and a short
+four-state one, two at a time.
 
 ==========================  ====================================================================
 Output (under build/dv)     Contents
 ==========================  ====================================================================
 model_unit.log              plain-Python checks of the model, the host memory and the port rules
-suite_a, suite_b            the two simulations, each with sim.log and results.xml
+suite_a, suite_b            the two two-state simulations, each with sim.log and results.xml
+suite_x                     the four-state simulation of test_x_start
 known                       the known-issue tests, run on their own
 targets.rst                 the target figures of the last run, as a table
 cover_points.txt            the cover points of the last run, with every bin never hit
@@ -96,18 +99,42 @@ each line in grant order, and a request is judged once every earlier request
 to the line has been answered. The rules are these:
 
 * ST_OK must carry the image at the request's place in grant order.
-* ST_HOST_ERR is accepted only for a line whose fill failed no earlier than
-  the grant (with a grace of 160 cycles for the chain walk), and the request
-  changes nothing. Tests of single chains turn on a strict rule as well: a
-  request granted while the failed read was in flight must get ST_HOST_ERR.
-* ST_POISONED is accepted only after a failed write-back of the line. From the
-  first poisoned response in grant order, every later request must be
-  poisoned, and a request granted two cycles after the failed B must be
-  answered at ``t+5``.
+* ST_HOST_ERR is accepted for the request that opened a failed chain and for
+  the requests that joined it, and the request changes nothing. The head must
+  be granted no later than the failed read's first AR and answered after its
+  last R beat, and each failed read explains one head. A later request joins
+  only if the request before it in the line's grant order got ST_HOST_ERR
+  and it was granted no later than two cycles after that response (see
+  Failed chains below). Tests of single chains turn on a strict rule as well:
+  a request granted while the failed read was in flight must get
+  ST_HOST_ERR.
+* ST_POISONED is accepted only after a failed write-back of the line, never
+  in a cycle before its B. From the first poisoned response in grant order,
+  every later request must be poisoned, and a request granted in any cycle
+  after the failed B must get ST_POISONED at ``t+5``, because the line is
+  then already poisoned. Requests granted up to the cycle of the B may get
+  ST_OK (a hit, or a read from the write-back buffer) or ST_POISONED (a chain
+  that waited for the B, answered at release).
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR are worked out at the grant,
   in the Interface document's order, and must come at ``t+5``.
 * Every status other than ST_OK carries zero data, and no response comes
   before ``t+5``.
+
+Failed chains
+~~~~~~~~~~~~~
+
+The Interface document (Errors) answers every entry of a failed chain with
+ST_HOST_ERR and lets a later request open a new chain, but the cycle in
+which a chain stops taking requests is not visible at the ports. It closes
+when the release walk passes its tail, and the walk can start late, behind
+other chains, and can be kept going by requests that keep joining. So no
+fixed window is right. What the ports do show is that the walk reaches an
+entry no later than that entry's response, and a request joins at S3, three
+cycles after its grant. A request granted more than two cycles after the
+response of the previous entry therefore cannot have joined, and the model
+rejects ST_HOST_ERR for it. The bound is loose when the previous response
+waited for its client's ready, and the directed tests add the strict rule
+for requests granted while the read was in flight.
 
 Locks follow the Interface document (Locks): a line has an owner and a queue
 of deferred requests, the owner's requests take effect at once, and a
@@ -122,6 +149,8 @@ Checks in every test
 * Every request gets exactly one response, matched by tag per client and
   cache, and no response comes without a request.
 * The response status and data agree with the model.
+* Every piece of a split read or write-back starts where the previous
+  pieces end, counted from the line address, on a 4 KB boundary.
 * At most one host read of a line is in flight, from its first AR to its
   last R beat, and no read of a line is issued while its write-back awaits B.
 * An ID is reused only after every beat or B of its previous use, a read is
@@ -133,6 +162,10 @@ Checks in every test
   written is an error.
 * While in reset and until cycle ``r``, every ready and valid output and
   ``irq_o`` are low.
+* In test_x_start, from cycle ``r`` on, every ready, valid and interrupt
+  output is 0 or 1 in every cycle, and so are the AXI address, ID, length,
+  size, burst and write data while their valid is high, each response lane
+  while its valid is high, and PRDATA and PSLVERR of an APB read.
 * At the end, every touched entry is read back through the client ports and
   compared with the model. Then the sets of every line whose host copy still
   differs from the model are evicted with reads of untouched lines, up to
@@ -158,6 +191,12 @@ test_basic           test_write_chain_order             ten writes and reads cha
 test_basic           test_dirty_eviction                fifth line of a full set evicts way 0, which is written back
                                                         and refetched
 test_basic           test_read_from_writeback_buffer    reads of a line awaiting B answered at ``t+5``
+test_basic           test_plru_victim_order             every way dirty, hits in random orders, the next miss writes
+                                                        back the way the tree PLRU names and no other, three sets
+                                                        per cache, four rounds each
+test_basic           test_lock_opcodes_unsupported      both lock opcodes on every client of every cache, resident
+                                                        and absent lines, and write-unlock on the QPC lanes, all
+                                                        ST_UNSUPPORTED at ``t+5`` with no host read
 test_hazards         test_write_to_pending_fill         writes granted from 12 cycles before to 12 after the fill
                                                         ends
 test_hazards         test_miss_to_writeback_line        writes and reads to a line awaiting B wait for B, then one
@@ -181,10 +220,18 @@ test_hazards         test_hot_line_write_stream         300 writes and reads to 
                                                         refused
 test_hazards         test_chain_head_pid_reuse          twelve-entry chain with every other PID taken and followers
                                                         retried
+test_reset           test_register_reset_values         every register reads its reset value after the first reset
+                                                        and after being written (error record and status included)
 test_reset           test_reset_mid_traffic             reset with fills and write-backs in flight, then traffic
                                                         again
 test_reset           test_request_in_first_cycle        requests and an APB read held through reset, granted in
                                                         ``r``
+test_reset           test_first_requests_after_reset    reset under one grant a cycle, four times, then the first
+                                                        request to every line used before must read the host
+test_reset           test_sets_usable_after_reset       reset during a stream of misses, then four new lines fit in
+                                                        every set used and all four hit, five times
+test_x_start         test_outputs_known_after_reset     four-state start, registers, traffic with host errors and a
+                                                        reset, outputs known throughout
 test_host_port       test_split_line_4k                 QPC table 64 bytes past a 4 KB boundary, split reads and
                                                         writes
 test_host_port       test_fill_error_split_burst        SLVERR on the first piece, second piece 300 cycles later, a
@@ -266,7 +313,8 @@ Targets
 -------
 
 The figures are written to build/dv/targets.rst by ``make test``. These are
-from the run of the suite at the time of writing.
+from the last run of ``make test`` on the RTL at the time of writing, which
+was still changing the write queue.
 
 ===============================================  =======================  ==========  ======
 Target (the Interface document)                  Measured                 Target      Result
@@ -275,11 +323,11 @@ Hits at ``t+5`` over a 50% miss mix, every PID   all hits, every cache    all   
 in use (test_hit_latency_under_misses)           (245 to 260 per cache)
 Chain of nine, response by ``f+n+3``             ``f+n+2`` for every n,   ``f+n+3``   pass
 (test_chain_release_bound)                       every cache
-Refused request cycles at the target load,       0 on every cache         0           pass
-reads only (test_throughput_per_cache)
-Refused request cycles at the target load,       QPC 1,496, CQC 16,       0           miss
-30% writes (test_throughput_per_cache)           SRQC 5, MPT 1,514,
-                                                 MTT 1,450
+Refused request cycles at the target load,       CQC 5, SRQC 20,          0           miss
+reads only (test_throughput_per_cache)           0 on QPC, MPT, MTT
+Refused request cycles at the target load,       QPC 892, SRQC 5,         0           miss
+30% writes (test_throughput_per_cache)           MPT 1,149, 0 on CQC
+                                                 and MTT
 ===============================================  =======================  ==========  ======
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
@@ -290,8 +338,8 @@ writes, so each cache is measured with reads only and with 30% writes. At a
 load of one request per cycle a single lost grant leaves a request waiting in
 every later cycle, so the refused-cycle figure grows to the length of the
 stream. The run also reports the cycles in which a request was offered and
-none was granted (QPC 44, CQC 14, SRQC 5, MPT 27 and MTT 19 with 30% writes)
-and the response time after the last fill beat, which is 3 to 9 cycles.
+none was granted (QPC 17, SRQC 5, MPT 17, none on CQC and MTT with 30% writes)
+and the response time after the last fill beat.
 
 Cover points
 ------------
@@ -315,7 +363,7 @@ top.request.refused            a request refused at least once, per cache
 
 Combinations that cannot happen (an unsupported opcode with any status but
 ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
-last run hit 97.9% of the bins. The bins never hit are DECERR fills with five
+last run hit 98.6% of the bins. The bins never hit are DECERR fills with five
 or more waiters and SLVERR fills with nine or more.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
@@ -364,17 +412,15 @@ test_rsp_backpressure_isolation             While CQC client 0 holds its respons
                                             reads outstanding, client 5's write to index 0x177 (granted in
                                             cycle 86) gets no host read and no response until client 0
                                             takes its responses again, about 3,400 cycles later.
-test_throughput_per_cache                   With 30% writes at the target load every cache loses grant
-                                            slots (QPC 44 cycles with no grant in 1,500), so the target
-                                            is missed. With reads only no request is refused.
+test_throughput_per_cache                   The target load is refused with 30% writes on QPC, MPT and
+                                            SRQC and with reads only on CQC and SRQC (Targets).
 ==========================================  =============================================================
 
 Known weaknesses of the testbench:
 
-* In random tests the model accepts ST_HOST_ERR for any request granted up to
-  160 cycles after a failed fill of its line, so a request that wrongly joins
-  a failed chain in that window is not caught there. The directed error tests
-  use the strict rule.
+* In random tests a request that wrongly joins a failed chain is caught only
+  when it was granted more than two cycles after the previous entry's
+  response (Failed chains). The directed error tests use the strict rule.
 * The order of one chain's responses to one client is checked only in
   test_chain_release_bound.
 * Hit latency is checked exactly where the test knows a request hits (lines

@@ -34,7 +34,7 @@ known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
 endif
 
 test: model-check
-	@$(MAKE) --no-print-directory -j2 suite-a suite-b suite-x; status=$$?; \
+	@$(MAKE) --no-print-directory -k -j2 suite-a suite-b suite-x; status=$$?; \
 	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
 	$(MAKE) --no-print-directory figures; \
 	exit $$status
