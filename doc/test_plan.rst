@@ -363,8 +363,8 @@ top.request.refused            a request refused at least once, per cache
 
 Combinations that cannot happen (an unsupported opcode with any status but
 ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
-last run hit 98.6% of the bins. The bins never hit are DECERR fills with five
-or more waiters and SLVERR fills with nine or more.
+last run hit 98.6% of the bins. The bins never hit are DECERR and SLVERR
+fills with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
