@@ -45,7 +45,7 @@ list.
 
 A poisoned write-back slot is freed only by a driver invalidate, which comes
 with the maintenance engine, so in this release a poisoned slot is never
-freed. Once all eight slots of a cache are poisoned, a miss whose victim is
+freed. Once all write-back slots of a cache are poisoned, a miss whose victim is
 dirty waits in the retry queue or in its set's wait queue for good, and the
 requests behind it in the retry queue wait with it. Misses that need no
 write-back slot still complete.
@@ -678,8 +678,9 @@ Host port
 
 Each cache has an ID in the top three bits of every AXI ID: QPC 0, CQC 1,
 SRQC 2, MPT 3, MTT 4. A read carries ``{cache, PID}`` with the 7-bit PID of
-the chain head. A write carries ``{cache, slot}`` with the write-back slot
-(0 to 7) in the low seven bits.
+the chain head. A write carries ``{cache, slot}`` with the write-back slot in the low seven
+bits. QPC and MPT have 32 slots, CQC and SRQC 16 and MTT 64, so the slot
+field runs from 0 to one less than that count.
 
 The host address of a line is the table base plus the line index times the
 line size (256 B for QPC, 64 B otherwise), modulo 2\ :sup:`64`. A QPC line
