@@ -223,6 +223,7 @@ module sb_cache
   logic                                            inst_fail;
   logic      [      LineBits-1:0]                  inst_data;
   logic                                            retry_hit;
+  logic                                            retry_stage_valid;
   logic                                            retry_push_valid;
   ctl_t                                            retry_push_ctl;
   logic      [      LineBits-1:0]                  retry_push_data;
@@ -334,6 +335,7 @@ module sb_cache
       .inst_fail_i           (inst_fail),
       .inst_data_i           (inst_data),
       .retry_hit_i           (retry_hit),
+      .retry_stage_valid_o   (retry_stage_valid),
       .retry_push_valid_o    (retry_push_valid),
       .retry_push_ctl_o      (retry_push_ctl),
       .retry_push_data_o     (retry_push_data),
@@ -602,6 +604,7 @@ module sb_cache
   ) u_retry_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .stage_valid_i  (retry_stage_valid),
       .push_valid_i   (retry_push_valid),
       .push_ctl_i     (retry_push_ctl),
       .push_data_i    (retry_push_data),

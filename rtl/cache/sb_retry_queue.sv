@@ -2,7 +2,9 @@
 // Control words stay in flops for the line compare at S3, and the line data and
 // mask sit in a RAM that is always reading the head slot. Only the head is
 // replayed, one at a time, and it leaves only when its replay resolves without
-// being sent back, so two requests to one line never swap.
+// being sent back, so two requests to one line never swap. The S3 push and
+// resolve are registered here and take effect a cycle later, and the lookup
+// counts a registered push so that the request right behind it sees it.
 module sb_retry_queue
   import sb_pkg::*;
 #(
@@ -17,7 +19,8 @@ module sb_retry_queue
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // Push from S3 or S4
+    // Request at S3 that may be pushed, written to the free slot
+    input logic                 stage_valid_i,
     input logic                 push_valid_i,
     input ctl_t                 push_ctl_i,
     input logic [ LineBits-1:0] push_data_i,
@@ -57,17 +60,26 @@ module sb_retry_queue
     logic [LineBits-1:0]  data;
   } payload_t;
 
-  ctl_t                     ctl_q        [Depth];
+  ctl_t                     ctl_q          [Depth];
   logic     [    Depth-1:0] valid_q;
   logic     [ SlotBits-1:0] head_q;
   logic     [ SlotBits-1:0] head_d;
   logic     [ SlotBits-1:0] tail_q;
+  logic     [ SlotBits-1:0] write_slot;
   logic     [CountBits-1:0] count_q;
+  logic     [CountBits-1:0] count_d;
   logic                     in_flight_q;
   logic                     head_ready_q;
   logic                     head_wb_q;
+  logic                     push_q;
+  logic                     resolve_q;
+  logic                     resolve_keep_q;
+  logic                     resolve_wb_q;
   logic                     pop;
-  logic                     full;
+  logic                     room;
+  logic                     stage_write;
+  logic     [    Depth-1:0] pending;
+  logic     [    Depth-1:0] leaving;
   payload_t                 push_payload;
   payload_t                 head_payload;
 
@@ -75,9 +87,32 @@ module sb_retry_queue
     return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
   endfunction
 
-  assign full = (count_q == CountBits'(Depth));
-  assign pop = resolve_valid_i && !resolve_keep_i;
-  assign head_d = pop ? next_slot(head_q) : head_q;
+  // Registered push and resolve
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q         <= 1'b0;
+      resolve_q      <= 1'b0;
+      resolve_keep_q <= 1'b0;
+      resolve_wb_q   <= 1'b0;
+    end else begin
+      push_q         <= push_valid_i;
+      resolve_q      <= resolve_valid_i;
+      resolve_keep_q <= resolve_keep_i;
+      resolve_wb_q   <= resolve_wb_i;
+    end
+  end
+
+  assign pop         = resolve_q && !resolve_keep_q;
+  assign head_d      = pop ? next_slot(head_q) : head_q;
+  assign count_d     = count_q + CountBits'(push_q) - CountBits'(pop);
+
+  // The request at S3 is written to the slot behind the registered push
+  // before its outcome is known. That slot is free, or is the head leaving at
+  // this edge, unless the queue is full, and the front end grants nothing that
+  // could push into a full queue.
+  assign write_slot  = push_q ? next_slot(tail_q) : tail_q;
+  assign room        = count_d != CountBits'(Depth);
+  assign stage_write = stage_valid_i && room;
 
   // Pointers, valid bits and replay state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,14 +125,14 @@ module sb_retry_queue
       head_ready_q <= 1'b0;
       head_wb_q    <= 1'b0;
     end else begin
-      if (push_valid_i) tail_q <= next_slot(tail_q);
+      if (push_q) tail_q <= next_slot(tail_q);
       head_q  <= head_d;
-      count_q <= count_q + CountBits'(push_valid_i) - CountBits'(pop);
+      count_q <= count_d;
 
       if (pop) valid_q[head_q] <= 1'b0;
-      if (push_valid_i) valid_q[tail_q] <= 1'b1;
+      if (push_q) valid_q[tail_q] <= 1'b1;
 
-      if (resolve_valid_i) begin
+      if (resolve_q) begin
         in_flight_q <= 1'b0;
       end else if (replay_valid_o && replay_ready_i) begin
         in_flight_q <= 1'b1;
@@ -105,18 +140,17 @@ module sb_retry_queue
 
       // A head sent back for want of a write-back slot waits for one. Other
       // heads need only a PID, so slots that never free stop only them.
-      if (resolve_valid_i) head_wb_q <= resolve_keep_i && resolve_wb_i;
+      if (resolve_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
 
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write.
-      head_ready_q <= (count_q + CountBits'(push_valid_i) - CountBits'(pop)) != '0 &&
-          !(push_valid_i && tail_q == head_d);
+      head_ready_q <= count_d != '0 && !(stage_write && write_slot == head_d);
     end
   end
 
   // Control words
   always_ff @(posedge clk_i) begin
-    if (push_valid_i) ctl_q[tail_q] <= push_ctl_i;
+    if (stage_write) ctl_q[write_slot] <= push_ctl_i;
   end
 
   // Line data and mask
@@ -128,19 +162,28 @@ module sb_retry_queue
       .WIDTH(PayloadBits)
   ) u_payload_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(tail_q),
+      .wr_en_i  (stage_write),
+      .wr_addr_i(write_slot),
       .wr_data_i(push_payload),
       .rd_en_i  (1'b1),
       .rd_addr_i(head_d),
       .rd_data_o(head_payload)
   );
 
-  // Line compare for new requests
+  // Line compare for new requests, with the registered push counted and a
+  // head that has just left not
+  always_comb begin
+    pending = '0;
+    leaving = '0;
+    if (push_q) pending[tail_q] = 1'b1;
+    if (pop) leaving[head_q] = 1'b1;
+  end
+
   always_comb begin
     lookup_hit_o = 1'b0;
     for (int slot = 0; slot < Depth; slot++) begin
-      if (valid_q[slot] && ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i)
+      if ((valid_q[slot] || pending[slot]) && !leaving[slot] &&
+          ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i)
         lookup_hit_o = 1'b1;
     end
   end
@@ -155,12 +198,14 @@ module sb_retry_queue
       && (!head_wb_q || wb_free_i);
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
-  assign free_o = CountBits'(Depth) - count_q;
+
+  // The free count already counts the registered push and resolve
+  assign free_o = CountBits'(Depth) - count_d;
 
   // Queue checks
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !full || pop);
+  a_push_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
   a_resolve_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_valid_i |-> in_flight_q);
   a_one_replay :

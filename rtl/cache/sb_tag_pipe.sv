@@ -116,6 +116,7 @@ module sb_tag_pipe
 
     // Retry queue
     input  logic                 retry_hit_i,
+    output logic                 retry_stage_valid_o,
     output logic                 retry_push_valid_o,
     output ctl_t                 retry_push_ctl_o,
     output logic [ LineBits-1:0] retry_push_data_o,
@@ -423,7 +424,7 @@ module sb_tag_pipe
   // this cycle is not in the RAM yet, so we take it from S5 instead, where it
   // will be next cycle. The RAM read still goes ahead and is ignored, which
   // keeps this compare off the RAM and bank enables.
-  assign s3_src = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
+  assign s3_src            = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
 
   assign dwq_probe_valid_o = s3_needs_line;
   assign dwq_probe_set_o   = s3_set;
@@ -498,6 +499,7 @@ module sb_tag_pipe
   assign pid_alloc_o            = !s3_ctl_q.wake && (out_merge || out_miss || out_park);
 
   // S3: retry queue, write-back slot and credit
+  assign retry_stage_valid_o    = s3_valid_q && !s3_ctl_q.replay;
   assign retry_push_valid_o     = out_retry && !s3_ctl_q.replay;
   assign retry_push_ctl_o       = s3_ctl_q;
   assign retry_push_data_o      = s3_data_q;

@@ -29,7 +29,7 @@ class RetryEnv:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        for name in ("push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
+        for name in ("stage_valid_i", "push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
                      "pid_avail_i", "wb_free_i"):
             getattr(dut, name).value = 0
@@ -52,11 +52,20 @@ class RetryEnv:
                 data=self.rng.getrandbits(self.line_bytes * 8),
                 mask=self.rng.getrandbits(self.line_bytes),
                 line=line)
+        # The queue writes every staged request to its free slot, so staged
+        # requests that are not pushed must leave the queue as it was
+        stage = push is not None or self.rng.random() < 0.5
+        dut.stage_valid_i.value = int(stage)
         dut.push_valid_i.value = int(push is not None)
         if push is not None:
             dut.push_ctl_i.value = push["ctl"]
             dut.push_data_i.value = push["data"]
             dut.push_mask_i.value = push["mask"]
+        elif stage:
+            index = self.rng.choice(lines) << self.cfg["offset_bits"]
+            dut.push_ctl_i.value = pack_ctl(index=index, tag=self.rng.getrandbits(8))
+            dut.push_data_i.value = self.rng.getrandbits(self.line_bytes * 8)
+            dut.push_mask_i.value = self.rng.getrandbits(self.line_bytes)
         lookup = self.rng.choice(lines)
         dut.lookup_line_i.value = lookup
         dut.pid_avail_i.value = int(self.rng.random() < 0.8)
