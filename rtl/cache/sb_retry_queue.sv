@@ -65,7 +65,7 @@ module sb_retry_queue
   logic     [ SlotBits-1:0] head_q;
   logic     [ SlotBits-1:0] head_d;
   logic     [ SlotBits-1:0] tail_q;
-  logic     [ SlotBits-1:0] write_slot;
+  logic     [ SlotBits-1:0] write_slot_q;
   logic     [CountBits-1:0] count_q;
   logic     [CountBits-1:0] count_d;
   logic                     in_flight_q;
@@ -102,16 +102,29 @@ module sb_retry_queue
     end
   end
 
-  assign pop         = resolve_q && !resolve_keep_q;
-  assign head_d      = pop ? next_slot(head_q) : head_q;
-  assign count_d     = count_q + CountBits'(push_q) - CountBits'(pop);
+  assign pop     = resolve_q && !resolve_keep_q;
+  assign head_d  = pop ? next_slot(head_q) : head_q;
+  assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
 
   // The request at S3 is written to the slot behind the registered push
   // before its outcome is known. That slot is free, or is the head leaving at
   // this edge, unless the queue is full, and the front end grants nothing that
-  // could push into a full queue.
-  assign write_slot  = push_q ? next_slot(tail_q) : tail_q;
-  assign room        = count_d != CountBits'(Depth);
+  // could push into a full queue. The slot and the full flag are kept in
+  // registers so that the write enables hang off flops alone.
+  logic write_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_slot_q <= '0;
+      write_full_q <= 1'b0;
+    end else begin
+      if (push_valid_i) write_slot_q <= next_slot(write_slot_q);
+      write_full_q <= (count_d == CountBits'(Depth)) ||
+          (push_valid_i && count_d == CountBits'(Depth - 1));
+    end
+  end
+
+  assign room        = !write_full_q || pop;
   assign stage_write = stage_valid_i && room;
 
   // Pointers, valid bits and replay state
@@ -144,13 +157,13 @@ module sb_retry_queue
 
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write.
-      head_ready_q <= count_d != '0 && !(stage_write && write_slot == head_d);
+      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d);
     end
   end
 
   // Control words
   always_ff @(posedge clk_i) begin
-    if (stage_write) ctl_q[write_slot] <= push_ctl_i;
+    if (stage_write) ctl_q[write_slot_q] <= push_ctl_i;
   end
 
   // Line data and mask
@@ -163,7 +176,7 @@ module sb_retry_queue
   ) u_payload_ram (
       .clk_i    (clk_i),
       .wr_en_i  (stage_write),
-      .wr_addr_i(write_slot),
+      .wr_addr_i(write_slot_q),
       .wr_data_i(push_payload),
       .rd_en_i  (1'b1),
       .rd_addr_i(head_d),
@@ -206,6 +219,10 @@ module sb_retry_queue
 `ifndef SYNTHESIS
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
+  a_write_slot_behind_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot_q == (push_q ? next_slot(
+      tail_q
+  ) : tail_q));
   a_resolve_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_valid_i |-> in_flight_q);
   a_one_replay :
