@@ -148,9 +148,11 @@ module sb_dwq #(
   logic [Depth-1:0] drain_ok;
   logic [Depth-1:0] drain_sel;
 
+  // An entry rewritten at this edge may still drain its old line, because the
+  // new line stays queued in it. That keeps the install and the S5 write off
+  // the bank enables.
   for (genvar e = 0; e < Depth; e++) begin : g_drain_ok
-    assign drain_ok[e] = valid_q[e] && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
-        && !push_sel[e] && !inst_sel[e];
+    assign drain_ok[e] = valid_q[e] && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e]);
   end
 
   always_comb begin

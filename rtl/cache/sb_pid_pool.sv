@@ -32,12 +32,23 @@ module sb_pid_pool
   logic                 avail_q;
   logic [CountBits-1:0] count_q;
   logic [CountBits-1:0] count_d;
+  logic [  NumPids-1:0] returned_q;
+
+  // Freed PIDs return a cycle later, which keeps the release engine's close
+  // decision off the first-one tree and the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else begin
+      returned_q <= free_mask_i;
+    end
+  end
 
   // Next bitmap
   always_comb begin
     taken = '0;
     if (alloc_i) taken[IndexBits'(candidate_q)] = 1'b1;
-    free_d = (free_q & ~taken) | free_mask_i;
+    free_d = (free_q & ~taken) | returned_q;
   end
 
   // First free PID and count of the next bitmap
@@ -95,9 +106,9 @@ module sb_pid_pool
   a_alloc_free_pid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_q[IndexBits'(candidate_q)]);
   a_free_only_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_mask_i & free_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((free_mask_i | returned_q) & free_q) == '0);
   a_alloc_not_freed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !free_mask_i[IndexBits'(candidate_q)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !returned_q[IndexBits'(candidate_q)]);
   a_avail_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o == (free_q != '0));
   a_candidate_free :

@@ -397,7 +397,23 @@ module sb_tag_pipe
   assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
   assign s3_victim     = out_miss && s3_victim_dirty;
   assign s3_needs_line = out_hit || s3_victim;
-  assign s3_way        = out_hit ? hit_way : repl_victim_way_i;
+
+  // The bank read and the queue probe go ahead on the tag match and the
+  // victim alone, before the CAM, retry queue and write-back buffer have had
+  // their say. A read that the outcome does not use only keeps one bank from
+  // draining for a cycle. A hit needs a usable match and a miss has none, so
+  // the way picked here is the one the outcome uses.
+  logic [Ways-1:0] s3_usable;
+  logic            s3_read_ahead;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_usable[w] = s3_match[w] && s3_state[w] inside {LINE_CLEAN, LINE_DIRTY};
+    end
+  end
+
+  assign s3_read_ahead = s3_valid_q && (|s3_usable || (repl_victim_valid_i && s3_victim_dirty));
+  assign s3_way        = (|s3_usable) ? hit_way : repl_victim_way_i;
 
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
@@ -420,17 +436,18 @@ module sb_tag_pipe
     end
   end
 
-  // The buffer's RAM is read at S3. A victim that S4 writes into the slot in
+  // The buffer's RAM is read at S3 for every read that finds its line there,
+  // ahead of the outcome like the bank read. A victim that S4 writes into the slot in
   // this cycle is not in the RAM yet, so we take it from S5 instead, where it
   // will be next cycle. The RAM read still goes ahead and is ignored, which
   // keeps this compare off the RAM and bank enables.
   assign s3_src            = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
 
-  assign dwq_probe_valid_o = s3_needs_line;
+  assign dwq_probe_valid_o = s3_read_ahead;
   assign dwq_probe_set_o   = s3_set;
   assign dwq_probe_way_o   = s3_way;
-  assign data_rd_valid_o   = (s3_src_base == SRC_BANK);
-  assign wb_rd_valid_o     = (s3_src_base == SRC_WB);
+  assign data_rd_valid_o   = s3_read_ahead && !s3_from_s4 && !s3_from_s5 && !dwq_probe_hit_i;
+  assign wb_rd_valid_o     = s3_valid_q && wb_hit_i && !wb_poisoned_i && s3_ctl_q.op == OP_READ;
   assign wb_rd_slot_o      = wb_slot_i;
   assign data_rd_set_o     = s3_set;
   assign data_rd_way_o     = s3_way;
@@ -704,6 +721,14 @@ module sb_tag_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) pid_alloc_o |-> pid_avail_i);
   a_wb_slot_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o |-> wb_free_i);
+  a_bank_read_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_src_base == SRC_BANK |-> data_rd_valid_o);
+  a_buffer_read_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_src_base == SRC_WB |-> wb_rd_valid_o);
+  a_miss_has_no_usable_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_miss |-> s3_usable == '0);
   a_queue_holds_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_src_q == SRC_DWQ |-> dwq_fwd_hit_i);
