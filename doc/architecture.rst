@@ -98,8 +98,10 @@ those from the S4 and S5 stage registers. The per-way line state (invalid,
 clean, dirty, fill-pending, locked) and the PLRU bits are flops, read at S3
 as they stand, because S3, the release engine and the unlock path may all
 write them in one cycle. The MSHR CAM, write-back buffer CAM, retry queue and
-lock table are compared at S3 against their current contents. Tags and line
-data are therefore the only structures with forwarding.
+lock table are compared at S3 against their current contents. The retry queue
+applies a push or a replay's outcome one cycle after S3, so its compare also
+counts the push still in its register and leaves out a head that has just
+left. Tags and line data are the only other structures with forwarding.
 
 S3 outcome order
 ~~~~~~~~~~~~~~~~
@@ -194,7 +196,13 @@ Payload RAM         QPC     1R1W       64 x 2,304         147,456         PID-in
                     MTT                128 x 576          73,728
 Retry queue data    QPC     1R1W       16 x 2,304         36,864          always reading the head
                     others             16 x 576           9,216
-Write-back data     QPC     flops      8 x 2,048          16,384          victims until B
+Write-back data     QPC     1R1W       32 x 2,048         65,536          slot-indexed, victims
+                    CQC                16 x 512           8,192           until B
+                    SRQC               16 x 512           8,192
+                    MPT                32 x 512           16,384
+                    MTT                64 x 512           32,768
+Response FIFOs      QPC     flops      4 x 2,060 each     8,240 each      one per requester
+Data write queue    QPC     flops      8 x 2,048          16,384          writes waiting for a bank
                     others             8 x 512            4,096
 ==================  ======  =========  =================  ==============  =============================
 
@@ -207,6 +215,16 @@ scrub corrections) waits in the eight-entry data write queue until its bank
 is idle. The queue keeps one entry per set and way, so a second write to a
 queued line merges into it, and a read that finds its line in S4, S5 or the
 queue takes it from there and leaves the bank free.
+
+The bank read and the queue probe at S3 do not wait for the outcome. They go
+ahead whenever the tag compare finds a clean or dirty way, or the victim is
+dirty, so the CAM, retry queue and write-back buffer compares stay off the
+bank enables and addresses. A read that the outcome then does not use (a
+request that merges or goes to the retry queue, for example) only keeps one
+bank from draining for a cycle. The write-back buffer's RAM is likewise read
+for every read request that finds its line there, at the cost of a W beat
+fetch. An entry of the data write queue that is rewritten in a cycle may
+still drain its old line in that cycle, because the new line stays queued.
 
 A grant of a write needs room for itself and one entry more, and that entry
 is kept for an install, so client writes never hold an install back. When
@@ -228,10 +246,21 @@ shared by the release engine, which wins, and the router's spill drain.
 
 The payload RAM is written once per chained write, at S3 of the request,
 and read once, by the release engine's select stage one cycle ahead of the
-merge. The retry queue writes at a push and keeps its read port on the head
-slot. The write-back data stays in flops, although the QPC copy is over the
-macro threshold, because one cycle can bring a victim write at S4, a
-whole-line read hit at S4 and a beat read for W.
+merge. The retry queue writes every new request at S3 into its next free
+slot before the outcome is known, so a push needs no write of its own, and
+keeps its read port on the head slot. The write-back lines are in a
+one-read one-write RAM. A read hit takes the read port at S3 and the W
+stream fetches beats in the other cycles.
+
+Two QPC arrays over the macro threshold are still built from flops, which is
+an open item. Each of the nine response FIFOs of ``sb_rsp_router`` is
+written by an S5 response and by a released or spilled response in the same
+cycle and read at the port, and the data write queue is written at S5 and
+by an install, read back at S4 and drained to up to four banks in one
+cycle. Neither fits a one-read one-write macro without a new arbitration
+rule, so we keep them in flops for now. In the QPC engine that costs
+74,160 flops for the nine FIFOs (9 x 4 x 2,060) and 16,384 for the queue,
+and it is why synthesis needs a memory limit of 16,384 bits.
 
 The PID-indexed RAMs total 262,144 bits of line RAM and 294,912 bits of
 payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
@@ -456,15 +485,21 @@ PID pool
    in one cycle, all from the MSHR). The bitmap resets to all free. A head's
    PID is freed only when its chain has closed and its own response has left
    for the client FIFO. A chained PID is freed when its response has entered
-   the FIFO, or at release for an entry with no response.
+   the FIFO, or at release for an entry with no response. A freed PID is
+   registered in the pool and can be taken again from the second cycle
+   after the MSHR frees it.
 
 Retry queue
-   ``push_valid_i`` / ``push_ctl_i`` / ``push_data_i`` / ``push_mask_i``
-   from S3, ``lookup_line_i`` / ``lookup_hit_o`` at S3, ``replay_*`` to the
+   ``stage_valid_i`` (a new request is at S3; its control word and line
+   are written into the next free slot), ``push_valid_i`` / ``push_ctl_i``
+   / ``push_data_i`` / ``push_mask_i`` from S3, ``lookup_line_i`` /
+   ``lookup_hit_o`` at S3, ``replay_*`` to the
    front end, ``resolve_valid_i`` / ``resolve_keep_i`` at the replay's S3
    (keep: back to the queue, the entry stays at the head), ``resolve_wb_i``
-   (sent back for want of a write-back slot), ``free_o``. One replay is in
-   flight at a time. The head is offered when a PID is free. A head that was
+   (sent back for want of a write-back slot), ``free_o``. The push and the
+   resolve are registered and take effect one cycle later, and ``free_o``
+   already counts them. One replay is in flight at a time, and the next is
+   offered at the earliest two cycles after the S3 of the last. The head is offered when a PID is free. A head that was
    sent back for want of a write-back slot also waits for ``wb_free_i``, so
    slots that stay poisoned hold up only the requests that need one.
 
