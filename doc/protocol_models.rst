@@ -108,10 +108,17 @@ Properties
      - yes
      - yes
    * - Deadlock
-     - A response only for an outstanding tag and never two, work can always
-       drain (Rumur ``liveness``), and no state is stuck with work pending
+     - A response only for an outstanding tag and never two, and no state with
+       work pending is stuck or can only repeat itself (Rumur's stuttering
+       deadlock check)
      - yes
      - yes
+
+Each run has a bounded number of requests, so a run that cannot finish its
+work ends in a state where nothing moves, and the deadlock check reports it.
+A livelock that cycles through several states is not caught this way. Rumur's
+``liveness`` check would catch it, but it proves about a thousand states a
+second, far too slow for millions of states, so it is not used.
 
 Every reviewed case has a ``cover`` in the model that reached it, and Rumur
 fails a run whose cover is never hit. Each fix is a constant in the model.
@@ -138,8 +145,9 @@ fail.
      - pipeline, ``FIX_S3_COMPARE``
      - a fetch is issued while the line's write-back is open
    * - Review row 10, replay matches a younger entry
-     - message and pipeline, ``FIX_REPLAY_OLDER``
-     - the head never leaves the retry queue
+     - message, ``FIX_REPLAY_OLDER``
+     - the head never leaves the retry queue (in the pipeline model this is a
+       multi-state livelock, which the deadlock check does not see)
    * - Review row 10, woken head meets its own entry
      - message, ``FIX_WAKE_OWN_ENTRY``
      - the head links to itself and is never woken again

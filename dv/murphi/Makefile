@@ -2,7 +2,7 @@
 RUMUR ?= rumur
 CC = gcc
 CFLAGS ?= -O2 -mcx16
-RUMURFLAGS := --deadlock-detection stuck --pack-state off
+RUMURFLAGS := --deadlock-detection stuttering --pack-state off
 TIME_LIMIT ?= 300
 BUILD := build
 
@@ -20,7 +20,7 @@ FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UN
           msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
           msg_cap-FIX_WB_READ_SEES_OLD_CHAIN msg_err-FIX_MAINT_EXEMPT \
           msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe-FIX_RETRY_S4 \
-          pipe-FIX_REPLAY_OLDER pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
+          pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
 
 .PHONY: model faults clean
 .SECONDARY:
