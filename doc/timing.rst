@@ -37,23 +37,29 @@ Both targets were run with ``SYNTH_MEMORY_LIMIT=16384``. At the default of
 4,096 bits the run stops on the QPC response FIFOs (see below). Other designers
 were committing to the RTL during the runs, so each row names its own commit.
 
-=======  ========  =========  =========  ==========  ========  ==========  ========  ========
-Run      Commit    Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)    Estimate  Time (s)
-=======  ========  =========  =========  ==========  ========  ==========  ========  ========
-sb_top   01d153d   1,152,987  243,781    566,535     -1,816    -2,739,592  +25 ps    286
-QPC      41f9ffa   556,561    128,011    282,682     -1,800    -2,222,583  +83 ps    123
-CQC      35884a6   168,491    37,259     51,023      -115      -7,433      +87 ps    37
-SRQC     35884a6   162,205    35,862     49,971      -46       -576        +19 ps    34
-MPT      35884a6   211,393    44,101     81,307      -456      -342,832    +60 ps    46
-MTT      dbf805d   218,711    40,348     127,232     -661      -2,834,111  +34 ps    76
-QPC      068c130   572,357    121,062    286,033     -1,801    -17,127,762 +76 ps    142
-QPC      7fb32da   600,030    122,132    289,872     -1,824    -7,272,573  +93 ps    166
-=======  ========  =========  =========  ==========  ========  ==========  ========  ========
+======  =======  =========  =========  ==========  ========  ===========  ========  ========
+Run     Commit   Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)     Estimate  Time (s)
+======  =======  =========  =========  ==========  ========  ===========  ========  ========
+sb_top  01d153d  1,152,987  243,781    566,535     -1,816    -2,739,592   +25 ps    286
+QPC     41f9ffa  556,561    128,011    282,682     -1,800    -2,222,583   +83 ps    123
+CQC     35884a6  168,491    37,259     51,023      -115      -7,433       +87 ps    37
+SRQC    35884a6  162,205    35,862     49,971      -46       -576         +19 ps    34
+MPT     35884a6  211,393    44,101     81,307      -456      -342,832     +60 ps    46
+MTT     dbf805d  218,711    40,348     127,232     -661      -2,834,111   +34 ps    76
+QPC     068c130  572,357    121,062    286,033     -1,801    -17,127,762  +76 ps    142
+QPC     7fb32da  600,030    122,132    289,872     -1,824    -7,272,573   +93 ps    166
+QPC     f7667f9  602,824    122,136    290,093     -1,872    -2,766,402   +135 ps   150
+QPC     eb685fb  603,444    122,205    290,498     -1,793    -8,524,144   +51 ps    146
+sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps    363
+======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
-The first row was measured by ``make synth`` and the others by
+The first and last rows were measured by ``make synth`` and the others by
 ``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
-The last two QPC rows are from after the write-back buffer moved to a RAM
-(068c130) and after the slot counts grew to 32 for QPC (7fb32da). The R and B
+The QPC rows at 068c130 and 7fb32da are from after the write-back buffer
+moved to a RAM and after the slot counts grew to 32 for QPC. A rerun at
+fc78cbe, which has the same RTL as 7fb32da, gave the same figures. The last
+two QPC rows are from after the retry queue registered its push and resolve
+(f7667f9) and after the S3 bank read went ahead of the outcome (eb685fb). The R and B
 registers of commit 2625105 sit in ``sb_axi_master``, which the engine runs
 do not contain, so those runs still time ``r_valid_i`` as a port with 900 ps
 of input delay and still list it first. ``make synth`` has not been run
@@ -183,6 +189,64 @@ buffer's victim slot register through the S3 source choice to the data bank
 address (-1,425 ps). Commit 83808b8 moved that compare onto a one-hot flag
 beside the lookup, and it has left the list.
 
+Worst paths at eb685fb
+----------------------
+
+From ``make synth-engine ENGINE=qpc SYNTH_MEMORY_LIMIT=16384`` at eb685fb.
+
+===============================  =========  =====  ==================================================
+Cause                            Netlist    Depth  Example path
+===============================  =========  =====  ==================================================
+AXI R input to line RAM          -1,793 ps  20     r_valid_i to the MSHR line RAM read address
+S3 tag and victim to data bank   -874 ps    49     s3_ctl_q to the data bank address
+S3 tag and victim to data bank   -696 ps    50     s3_ctl_q to the data bank enable
+S3 tag and victim to data bank   -590 ps    52     s3_ctl_q to the data bank write data
+===============================  =========  =====  ==================================================
+
+The three retry queue causes have left the list. The queue now registers
+the push and the resolve from S3 and applies them a cycle later, its lookup
+compares the registered push as well, and the S3 request is written into
+the next free slot ahead of its outcome. The read address of the payload RAM
+and every write enable of the queue come from registers. In the run at
+f7667f9, before the write slot and the full flag were registered, the
+queue's resolve register still reached the control words at -1,380 ps,
+through one unbuffered net of 56 loads.
+
+The bank read and the write queue probe no longer wait for the S3 outcome,
+and an install or S5 write no longer holds back a drain of the same entry.
+This took the CAM, retry queue, write-back lookup and install off the bank
+address, which went from -1,052 ps to -874 ps. The cone that is left
+starts at the S3 set, runs through the tag forwarding compare, the way
+state and PLRU reads of the set, the victim choice, the probe of the eight
+queue entries and the drain choice, and ends on the bank address mux. About
+1.5 ns of it is logic and the rest three unbuffered nets. Moving the state
+and PLRU reads and the queue probe to S2 would be the next step. It is not
+done. The estimate still passes, with 51 ps to spare, on the path from S3
+to ``req_ready_o``.
+
+Whole design at eb685fb
+-----------------------
+
+From ``make synth SYNTH_MEMORY_LIMIT=16384`` at eb685fb, the first run of
+the whole design since the R and B registers of 2625105. The AXI R input
+causes have left the list. The estimate passes with 59 ps to spare, on the
+path from the QPC S3 control word to ``qpc_req_ready_o``.
+
+=================================  =========  =====  ==================================================
+Cause                              Netlist    Depth  Example path
+=================================  =========  =====  ==================================================
+Release select to line RAM         -2,004 ps  37     QPC release w1_pid_q to the line RAM read address
+Release select to its own stage    -908 ps    37     QPC release w1_pid_q to w1_valid_q and w1_pid_q
+S3 tag and victim to data bank     -884 ps    39     QPC s3_ctl_q to the data bank address
+S3 tag and victim to data bank     -483 ps    60     MTT s3_ctl_q to the data bank address
+Release select to payload RAM      -471 ps    36     QPC release w1_pid_q to the payload RAM read address
+=================================  =========  =====  ==================================================
+
+With the R register in place, the release engine's choice of the next PID
+now starts at its own first-stage register, and that loop (select, line RAM
+and payload RAM read, first stage) is the worst path of the design. It is
+not yet looked at. The memory the run peaked at was not recorded.
+
 What synthesis flagged in the RTL
 ---------------------------------
 
@@ -194,7 +258,11 @@ What synthesis flagged in the RTL
   RAM, and the response FIFOs are the only inferred memories over 4,096 bits
   left in the QPC run at 7fb32da, so that limit is still needed. The data
   write queue (8 x 2048 bits) is not reported as a memory, because each entry
-  is written and read on its own, but it is 16 Kbit of flops.
+  is written and read on its own, but it is 16 Kbit of flops. Both are
+  still open. The FIFOs take two writes a cycle (an S5 response and a
+  released or spilled one) and the queue takes two writes, a read back and
+  up to four drains, so neither maps onto a one-read one-write macro without
+  a new arbitration rule. In QPC they cost 74,160 and 16,384 flops.
 * Indexes that can run past the end of an array, where simulation gives x and
   the netlist any value. These were ``rel_room``, ``spill_remaining``,
   ``spill_tail_q``, ``drain_ready`` and ``spill_head_q`` in
