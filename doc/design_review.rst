@@ -7,8 +7,10 @@ show. Rows 1 to 13 are that review. Rows a to f come from a second review of
 the contract, and each of them is now a design rule (``doc/architecture.rst``,
 Hazard rules). Row f is still open.
 
-The last column names the test that must cover the case, by its name in the
-test plan. None of these tests exists yet, so every one is marked planned.
+The last column names the test or run that covers the case. A name marked
+"planned" belongs to a feature that is not yet built, and its test is listed
+in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
+the protocol models and the top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +30,8 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - The lock owner is checked first at S3. Its requests to the locked line
        are applied at once, need no PID or retry slot, and the unlock comes on
        its own lane exempt from the retry-slot check.
-     - test_lock_unlock_with_waiters, test_lock_pid_exhaustion, protocol
-       model (planned)
+     - message model (``make model``); test_lock_unlock_with_waiters and
+       test_lock_pid_exhaustion planned
    * - 2
      - A client stops taking CQC responses. The release engine waits on its
        waiter, every other CQC chain waits behind it, fills back up, RREADY
@@ -38,7 +40,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - Fills are staged in a PID-indexed line RAM, so R is never refused. A
        released response that finds its FIFO full is parked in the line RAM
        and queued for its client, so the engine never waits for a client.
-     - test_rsp_backpressure_isolation (planned)
+     - test_rsp_backpressure_isolation
    * - 3
      - A client's hit granted at ``f-1`` and the first waiter of a chain filled
        at ``f`` both need its port at ``f+4``. A client that hits every cycle
@@ -48,7 +50,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
        arbiter skip that client's next grant. The ``n+3`` bound is stated for
        free ports, and each cycle taken by another response adds one.
      - test_hit_latency_under_misses, test_chain_release_bound,
-       test_release_no_starvation (planned)
+       test_release_no_starvation
    * - 4
      - MTT fill P with five waiters ends at ``f`` and fill Q with one waiter at
        ``f+1``. Q's waiter is answered at ``f+9``, and without staging R
@@ -57,7 +59,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - Fills are staged and consecutive chains start without a bubble. The
        bound is stated for a release that finds the engine idle, and queueing
        behind another chain is measured by the throughput test.
-     - test_chain_release_bound, test_throughput_per_cache (planned)
+     - test_chain_release_bound, test_throughput_per_cache
    * - 5
      - A split QPC fill gets SLVERR on its first piece. The PID is freed and
        reused for line M while beats of the old fill still arrive under the
@@ -65,7 +67,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - A fill is complete only when every beat of every piece is in, with the
        error kept until then. Only then is the PID freed.
-     - test_fill_error_split_burst (planned)
+     - test_fill_error_split_burst
    * - 6
      - Dirty line L is written back and a write to L waits for the B. B
        returns SLVERR, the slot is freed and the chain fetches stale host
@@ -73,7 +75,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - After a B error the slot keeps the line, poisoned. Waiting and later
        requests get ST_POISONED until a driver invalidate frees it.
-     - test_writeback_error_poisons (planned)
+     - test_writeback_error_poisons
    * - 7
      - An invalidate meets a pending MPT fill with a chained write. A read
        granted after the invalidate fetches when the old fill returns, before
@@ -81,7 +83,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - The chain of requests granted after an invalidate fetches only after
        the old chain has closed and, if it wrote back, after that B.
-     - test_invalidate_five_deep_chain (planned)
+     - message model; test_invalidate_five_deep_chain planned
    * - 8
      - A holds L with B's write chained behind it and the set's other ways
        pending. The unlock makes L evictable while B's write is being merged,
@@ -89,7 +91,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - The line stays fill-pending, and so no victim, until the walk started
        by the unlock or fill has closed.
-     - test_unlock_chained_write_set_full (planned)
+     - message model; test_unlock_chained_write_set_full planned
    * - 9
      - Miss M evicts dirty V at S3. Read R of V, granted a cycle later,
        compared the write-back buffer at S1 before V was there, misses and
@@ -100,7 +102,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
        forwarded. A slot is not reused while a request in S1 to S4 matched
        it, and a head checks its slot's B as a level every cycle.
      - test_evict_then_read_back_to_back, test_b_between_s1_and_s3, pipeline
-       model (planned)
+       model
    * - 10
      - With no PIDs, a write and a read of L sit in the retry queue. The write
        replays, matches the read behind it and goes back, forever. A woken
@@ -109,7 +111,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - Only the retry queue's head replays and it compares against nothing
        older. A woken head that matches its own entry proceeds as its own
        miss.
-     - test_retry_same_line_pair, test_wait_queue_wake (planned)
+     - test_retry_same_line_pair, test_wait_queue_wake
    * - 11
      - The grant counted free retry slots against S1 to S3 only. With three
        free slots a fourth push (the new grant, or a double-bit error found at
@@ -117,8 +119,8 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - lost response
      - The grant needs a free slot for every request in S1 to S4 plus the one
        granted.
-     - test_pid_exhaustion_full_rate, test_ecc_double_clean_full_pipe
-       (planned)
+     - test_pid_exhaustion_full_rate; test_ecc_double_clean_full_pipe
+       planned
    * - 12
      - QPC at one request per cycle and 15% misses holds 53 PIDs on average,
        standard deviation 6.7 to 7.3, so the pool is empty a few percent of
@@ -127,14 +129,14 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - The loads stay those the PID sizing assumed, the retry queue has 16
        entries sized in the budgets, and the target is measured with client
        traffic only as a count of refused cycles. A miss is listed.
-     - test_throughput_per_cache (planned)
+     - test_throughput_per_cache (known issue)
    * - 13
      - Back-to-back writes to one QP keep reading the same single-port bank,
        the write queue never drains and throughput halves at 0% misses.
      - requirement missed
      - A read whose line is in S4, S5 or the write queue takes it from there
        and leaves the bank free, and writes to a queued line merge into it.
-     - test_hot_line_write_stream (planned)
+     - test_hot_line_write_stream
    * - a
      - A chain head's response leaves while later entries are still being
        walked. Its PID returns to the pool and is taken by a new miss while
@@ -142,7 +144,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - The head's PID returns only when its response has left and its chain
        has closed with the CAM entry cleared.
-     - test_chain_head_pid_reuse (planned)
+     - test_chain_head_pid_reuse, dv/unit/mshr test_append_races_close
    * - b
      - Write-back-all writes back dirty L. L is written again and evicted
        before the B returns, so two write-backs of L are in flight, which AXI
@@ -150,7 +152,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - data corruption
      - A line whose write-back awaits B is not evictable and is not written
        back again until the B returns.
-     - test_writeback_all_then_evict (planned)
+     - message model; test_writeback_all_then_evict planned
    * - c
      - A read-lock in a chain takes the lock and the walk stops there. The
        owner's own later entries in that chain stay behind its own lock, and
@@ -158,7 +160,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - hang
      - The release goes on through the chain serving the new owner's entries
        in order, and leaves other clients' entries linked behind the lock.
-     - test_lock_in_chain_owner_entries (planned)
+     - message model; test_lock_in_chain_owner_entries planned
    * - d
      - With the retry queue full of requests waiting behind a lock, a
        write-unlock on the ordinary port fails the retry-slot check forever.
@@ -167,7 +169,7 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - hang
      - Each QPC client has a separate unlock lane exempt from the retry-slot
        check, and a client must not delay an unlock for another response.
-     - test_lock_pid_exhaustion (planned)
+     - message model; test_lock_pid_exhaustion planned
    * - e
      - A forced unlock, or an invalidate of an index whose write-back slot is
        poisoned, matches the CAM or the retry queue and waits behind the
@@ -175,8 +177,8 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - hang
      - Both are exempt from the retry-slot check and are resolved at S3 ahead
        of the retry-queue and CAM matches.
-     - test_force_unlock_with_waiters, test_invalidate_poisoned_slot
-       (planned)
+     - message model; test_force_unlock_with_waiters and
+       test_invalidate_poisoned_slot planned
    * - f
      - Replays from the retry queue take grant slots. At one request per cycle
        with the PID pool empty each replay refuses a new request, about one
@@ -184,4 +186,63 @@ test plan. None of these tests exists yet, so every one is marked planned.
      - requirement at risk
      - Open, not fixed in this release. The loss is measured and listed as a
        known issue.
-     - test_throughput_per_cache (planned)
+     - test_throughput_per_cache (known issue)
+   * - 14
+     - Every write-back slot of a cache gets a B error and stays poisoned. The
+       retry head and the wake-up were offered only while a slot was free,
+       so misses that need no slot waited for ever and retry room closed the
+       request ports.
+     - hang
+     - A replay or wake waits for a free slot only when S3 sent it back for
+       want of one. Poisoned slots stay until the maintenance engine frees
+       them, which is listed as a known limit.
+     - test_all_writeback_slots_poisoned
+   * - 15
+     - Every line of a small working set sits in way 0, so hits read bank 0
+       every cycle. Queued writes and installs for bank 0 never drain, the
+       write queue fills and a release holds its install while the hits last.
+     - hang, requirement missed
+     - Banks rotate by set, the queue is eight deep with an entry kept for
+       installs, and the queue asks for one idle grant cycle when an entry
+       has waited eight cycles.
+     - test_writes_drain_under_way0_hits, test_hot_line_write_stream
+   * - 16
+     - A client holding response ready low keeps its credits at zero. The
+       retry head belonged to it and waited for a credit, so every other
+       client's retried request waited too.
+     - hang
+     - A request sent to the retry queue keeps the credit of its grant, and
+       released responses count only credits outside the queue, so a replay
+       never waits for its client's port.
+     - test_rsp_backpressure_isolation
+   * - 17
+     - A host error on a fill answered the waiters but set no error record
+       and raised no interrupt, and SLVERR and DECERR could not be told
+       apart.
+     - specification missed
+     - The 2-bit response travels to the engines, a failed fill raises an
+       event of its own and the CSR block records every source.
+     - test_error_record_and_irq, test_decerr_one_beat_fill
+   * - 18
+     - A poisoned or failed response carried the bytes of the PID's line RAM
+       slot, which can hold another line's entry.
+     - data leak
+     - Response data is zero for every status other than ST_OK.
+     - test_fill_error_with_waiters, test_writeback_error_poisons
+   * - 19
+     - A tail PID whose chain was waiting to close (install held, or an
+       append racing the close) went back to the pool, and an append then
+       wrote the next link of a reused PID.
+     - data corruption
+     - The release engine keeps the applied tail until the close or the next
+       apply.
+     - dv/unit/mshr test_append_races_close, test_random
+   * - 20
+     - The S3 decision, the AXI R input and the release close drove RAM
+       address and enable pins in the same cycle, deeper than 3.0 ns.
+     - timing
+     - R and B are registered in the AXI master, the retry push and resolve
+       are registered, and the bank, write-queue and write-back reads start
+       ahead of the S3 outcome. The remaining paths are listed in the timing
+       report.
+     - ``make synth`` (see the timing report)

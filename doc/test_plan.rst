@@ -220,6 +220,10 @@ test_hazards         test_hot_line_write_stream         300 writes and reads to 
                                                         refused
 test_hazards         test_chain_head_pid_reuse          twelve-entry chain with every other PID taken and followers
                                                         retried
+test_hazards         test_all_writeback_slots_poisoned  every MPT write-back slot poisoned, then 100 misses to
+                                                        invalid ways and a parked miss all complete
+test_hazards         test_writes_drain_under_way0_hits  hits every cycle to way 0 of every MPT set, while writes
+                                                        and two misses finish within 1,000 cycles
 test_reset           test_register_reset_values         every register reads its reset value after the first reset
                                                         and after being written (error record and status included)
 test_reset           test_reset_mid_traffic             reset with fills and write-backs in flight, then traffic
@@ -269,7 +273,7 @@ Design review
 =====  =========================================================================  =========================
 Row    Test                                                                       Status
 =====  =========================================================================  =========================
-2      test_rsp_backpressure_isolation                                            fails, see Known issues
+2      test_rsp_backpressure_isolation                                            pass
 3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
        test_release_no_starvation
 4      test_chain_release_bound, test_throughput_per_cache (release after the     chain bound passes,
@@ -283,6 +287,9 @@ Row    Test                                                                     
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
+14     test_all_writeback_slots_poisoned                                          pass
+15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
+16     test_rsp_backpressure_isolation                                            pass
 =====  =========================================================================  =========================
 
 Protocol-model counterexamples
@@ -298,7 +305,8 @@ Counterexample         Test                                                     
 model_wb_read_b        test_model_wb_read_b: B released from three cycles before to    pass
                        eight after the read's grant, on CQC and QPC
 model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
-                       and read hits to two other lines of the set pass, QPC, MPT, MTT
+                       and read hits to two other lines of the set pass (QPC, MPT
+                       and MTT)
 model_lock_resp        test_model_lock_resp                                            planned (locks)
 model_fill_err_lock    test_model_fill_err_lock                                        planned (locks)
 model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)

@@ -332,3 +332,61 @@ async def test_chain_head_pid_reuse(dut):
                            not_before=start + 60 + n) for n in range(8)]
     await env.wait_done(chain + blockers + followers, 4000, "chain, blockers and followers")
     await env.final_check()
+
+
+@cocotb.test()
+async def test_all_writeback_slots_poisoned(dut):
+    """With every write-back slot poisoned, misses that need no slot still complete, parked ones included."""
+    env = await bring_up(dut, "test_all_writeback_slots_poisoned", seed=91, watchdog=4000)
+    rng = random.Random(91)
+    env.core.set_fixed_latency(333)
+    cache = "mpt"
+    cfg = CONFIGS[cache]
+    for set_index in range(cfg.wb_slots):
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, cfg.line_from(set_index, 0)))
+        write = env.write(cache, 0, set_index, random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000, f"the write of set {set_index}")
+        reads = [env.read(cache, 1, set_index + cfg.sets * k) for k in range(1, 5)]
+        await env.wait_done(reads, 3000, f"the evicting reads of set {set_index}")
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+    await env.cycles(20)
+    poisoned = sum(1 for write in env.writeback_log if write.cache == cache and write.error)
+    assert poisoned == cfg.wb_slots, f"{poisoned} write-backs failed, expected {cfg.wb_slots}"
+
+    # More misses than PIDs, to invalid ways, then five misses to one set so the last parks
+    start = env.cycle + 4
+    misses = [env.read(cache, n % NUM_CLIENTS, cfg.line_from(64 + n, 1), not_before=start + n) for n in range(100)]
+    parked = [env.read(cache, 5, cfg.line_from(300, 2 + k), not_before=start + 100 + k) for k in range(5)]
+    await env.wait_done(misses + parked, 6000, "the misses that need no write-back slot")
+    assert all(pending.status == ST_OK for pending in misses + parked)
+    if env.errors:
+        raise AssertionError(env.errors[0])
+
+
+@cocotb.test()
+async def test_writes_drain_under_way0_hits(dut):
+    """Hits every cycle to way 0 of every set hold back neither queued writes nor installs."""
+    env = await bring_up(dut, "test_writes_drain_under_way0_hits", seed=92, watchdog=4000)
+    rng = random.Random(92)
+    env.core.set_fixed_latency(333)
+    cache = "mpt"
+    cfg = CONFIGS[cache]
+    await env.warm(cache, list(range(cfg.sets)), limit=20000)
+
+    # Reads rotate over three clients because one client's credits allow less than one a cycle
+    start = env.cycle + 4
+    length = 3000
+    reads = [env.read(cache, (0, 2, 4)[t % 3], t % cfg.sets, not_before=start + t) for t in range(length)]
+    writes = [env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache), not_before=start + 10 + index)
+              for index in (1, 2, 3)]
+    writes += [env.write(cache, 1, 4 + n, random_entry(rng, cache), full_mask(cache), not_before=start + 20 + n)
+               for n in range(20)]
+    misses = [env.read(cache, 3, cfg.sets + 7, not_before=start + 30),
+              env.read(cache, 3, cfg.sets + 8, not_before=start + 31)]
+    await env.wait_done(writes + misses, length + 3000, "the writes and the misses")
+    last = max(pending.rsp_cycle for pending in writes + misses)
+    assert last < start + 1000, f"writes or installs waited until cycle {last - start} of a {length}-cycle read stream"
+    await env.wait_done(reads, length + 3000)
+    assert all(pending.status == ST_OK for pending in writes + misses)
+    if env.errors:
+        raise AssertionError(env.errors[0])
