@@ -1,0 +1,27 @@
+# Equivalence proofs of surviving mutants, and the controls that must fail
+
+ROOT  := $(abspath ../../..)
+WORK  := $(ROOT)/build/formal/mutants
+PROVE := python3 prove.py --work $(WORK)
+
+PROVED   := M026 M028
+CONTROLS := M032
+
+.PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
+
+all: proofs controls
+
+proofs: $(PROVED)
+
+$(PROVED):
+	@$(PROVE) $@
+
+# A fault in the same module, and a proved row with every payload compared
+controls: $(addsuffix _control,$(CONTROLS))
+	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
+
+$(addsuffix _control,$(CONTROLS)):
+	@$(PROVE) $(@:_control=) --expect FAIL
+
+clean:
+	rm -rf $(WORK)
