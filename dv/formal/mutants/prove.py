@@ -14,6 +14,7 @@ from run import read_table  # noqa: E402
 
 # Miter of each mutated module
 MITERS = {
+    "sb_ctx_adapter": "ctx_adapter_miter",
     "sb_release": "release_miter",
 }
 
