@@ -20,7 +20,7 @@ TABLE_NOTE = (
     "# These are deliberate test bugs. Rows are added by dv/mutants/draw.py, and each row is planted "
     "only in a copy of the tree under build/mutants/<id>/ by dv/mutants/run.py, never in the design."
 )
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "reason"]
 
 # Files of one unit
 UNIT_OF_MODULE = {
@@ -374,6 +374,7 @@ def main():
                 "old": raw.strip(),
                 "new": new.strip(),
                 "test": test,
+                "reason": "",
             }
         )
         next_id += 1

@@ -122,6 +122,29 @@ def run_test(copy, test, venv, timeout):
     return "passed"
 
 
+# Rows that are not simulated
+WAIVED = "waived"
+PROOF = "proof:dv/formal/mutants"
+
+
+def waived(row):
+    """A waived row needs its reason and its line."""
+    if not row.get("reason", "").strip():
+        return "no_reason"
+    path = ROOT / row["file"]
+    if not path.is_file() or locate(path.read_text().splitlines(), row) is None:
+        return "line_gone"
+    return "waived"
+
+
+def proved(row, work):
+    """Run the row's equivalence proof again, because the design may have moved under it."""
+    command = [sys.executable, str(ROOT / "dv/formal/mutants/prove.py"), row["id"], "--work", str(work / "formal")]
+    result = subprocess.run(command, capture_output=True, text=True)
+    (work / f"{row['id']}-proof.log").write_text(result.stdout + result.stderr)
+    return "proved" if result.returncode == 0 else "proof_failed"
+
+
 # Outcome of a mutant from the outcome of its test
 VERDICT = {
     "failed": "killed",
@@ -153,18 +176,23 @@ def main():
         return 1
 
     work = Path(args.work).resolve()
+    venv = str(Path(args.venv).resolve())
     work.mkdir(parents=True, exist_ok=True)
 
     # The unplanted tree must pass every test used, or no kill means anything
-    tests = sorted({row["test"] for row in selected})
+    tests = sorted({row["test"] for row in selected} - {WAIVED, PROOF})
     baseline = {}
     for number, test in enumerate(tests):
         copy = work / f"baseline{number}"
         make_copy(copy)
-        baseline[test] = run_test(copy, test, args.venv, args.timeout)
+        baseline[test] = run_test(copy, test, venv, args.timeout)
         print(f"mutants: baseline {test}: {baseline[test]}")
 
     def one(row):
+        if row["test"] == WAIVED:
+            return row, waived(row)
+        if row["test"] == PROOF:
+            return row, proved(row, work)
         if baseline[row["test"]] != "passed":
             return row, "baseline_failed"
         copy = work / row["id"]
@@ -173,7 +201,7 @@ def main():
         if isinstance(planted, str):
             return row, planted.replace(" ", "_")
         row["planted"] = planted
-        return row, VERDICT[run_test(copy, row["test"], args.venv, args.timeout)]
+        return row, VERDICT[run_test(copy, row["test"], venv, args.timeout)]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(one, selected))
@@ -191,10 +219,13 @@ def main():
         counts[result] = counts.get(result, 0) + 1
         line = row.get("planted", row["line"])
         print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}")
-    killed = counts.get("killed", 0)
-    others = len(results) - killed
+    for row, result in results:
+        if result == "waived":
+            print(f"mutants: {row['id']} waived: {row['reason']}")
+    good = sum(counts.get(result, 0) for result in ("killed", "proved", "waived"))
+    others = len(results) - good
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
-    print(f"mutants: {killed} passed, {others} failed")
+    print(f"mutants: {good} passed, {others} failed")
     return 0 if others == 0 else 1
 
 
