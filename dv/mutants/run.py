@@ -132,8 +132,10 @@ def waived(row):
     if not row.get("reason", "").strip():
         return "no_reason"
     path = ROOT / row["file"]
-    if not path.is_file() or locate(path.read_text().splitlines(), row) is None:
+    index = locate(path.read_text().splitlines(), row) if path.is_file() else None
+    if index is None:
         return "line_gone"
+    row["planted"] = index + 1
     return "waived"
 
 
