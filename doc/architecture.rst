@@ -157,7 +157,10 @@ e. Forced unlock, and an invalidate of an index whose write-back slot is
 f. Replays from the retry queue take grant slots that the throughput target
    needs. This is an open weakness and is not fixed. At the target loads it
    costs about one refused request in 75 cycles for QPC and MPT (see
-   Budgets).
+   Budgets). A replay lets one new request go first, so at one request per
+   two cycles (CQC and SRQC) it takes a cycle that no client wanted. Note
+   that a miss let through this way can take the PID that the replay was
+   offered for, and the replay is then sent back and costs a second slot.
 
 RAMs
 ----
@@ -348,8 +351,10 @@ Retry queue
    0.089 (QPC, MPT), 0.21 (CQC, SRQC) and 0.022 (MTT), so replays take about
    0.013, 0.016 and 0.0064 grant slots per cycle. At one request per cycle a
    replay slot is a refused request, so QPC and MPT lose about one request
-   in 75 cycles. CQC and SRQC, offered one request per two cycles, mostly
-   find the slot idle. The throughput target is therefore at risk for QPC,
+   in 75 cycles. CQC and SRQC are offered one request per two cycles.
+   Replays start at least five cycles apart, and a replay that meets a new
+   request waits for the idle cycle after it, so at that load a replay
+   refuses no request. The throughput target is therefore at risk for QPC,
    MPT and MTT until rule f is fixed.
 
 Write-back slots
@@ -405,7 +410,10 @@ Front end inputs
    pipeline have a slot outside the retry queue's credits), ``skip_grant_i``
    [9], ``retry_free_i`` (free retry slots), ``dwq_free_i`` (free
    write-queue entries), ``dwq_drain_i`` (grant nothing this cycle). Priority: replay, wake, unlock lanes, then WRR
-   over the nine requesters. The front end keeps its own four-deep record of
+   over the nine requesters, except that an offered replay gives way once
+   to a new request (unlock lane or requester) when no wake is offered. The
+   replay then goes ahead of every new request until it is granted, so new
+   requests pass each replay at most once. The front end keeps its own four-deep record of
    granted requests that may push the retry queue and its own five-deep
    record of granted writes, and grants a new request only if
    ``retry_free_i`` exceeds the first count and ``dwq_free_i`` exceeds the

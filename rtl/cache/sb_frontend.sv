@@ -1,9 +1,9 @@
 // Client front end of one cache engine. Each cycle it grants at most one of
 // the retry replay, a wake-up, an unlock lane or one of the nine requesters
-// (in that priority, the requesters by weighted round-robin), and only when
-// every resource the request might need later is sure to be there. The
-// granted client request is parsed into the engine's control word with its
-// entry placed in the line.
+// (in that priority, the requesters by weighted round-robin, though a replay
+// lets one new request go first), and only when every resource the request
+// might need later is sure to be there. The granted client request is parsed
+// into the engine's control word with its entry placed in the line.
 module sb_frontend
   import sb_pkg::*;
 #(
@@ -145,6 +145,10 @@ module sb_frontend
   assign wake_ok = wake_valid_i;
 
   // Priority: replay, wake, unlock lanes, then the requesters
+  logic                          new_ok;
+  logic                          replay_yield;
+  logic                          replay_go;
+  logic                          replay_waited_q;
   logic                          take_replay;
   logic                          take_wake;
   logic                          take_unlock;
@@ -158,11 +162,30 @@ module sb_frontend
   // long for its bank, so we grant nothing in that cycle.
   logic                          open;
 
-  assign open        = rst_ni && !dwq_drain_i;
-  assign take_replay = open && replay_ok;
-  assign take_wake   = open && wake_ok && !replay_ok;
-  assign take_unlock = open && (|unlock_ok) && !replay_ok && !wake_ok;
-  assign arb_enable  = open && !replay_ok && !wake_ok && !(|unlock_ok);
+  assign open         = rst_ni && !dwq_drain_i;
+
+  // A replay gives way to a new request once, and then goes ahead of every
+  // new request until it is granted. Replays come at most once in five cycles,
+  // so at one request per two cycles the replay finds a free cycle right
+  // after the one it gave up, and no new request is refused for it.
+  assign new_ok       = (|req_ok) || (|unlock_ok);
+  assign replay_yield = replay_ok && new_ok && !wake_ok && !replay_waited_q;
+  assign replay_go    = replay_ok && !replay_yield;
+
+  assign take_replay  = open && replay_go;
+  assign take_wake    = open && wake_ok && !replay_ok;
+  assign take_unlock  = open && (|unlock_ok) && !replay_go && !wake_ok;
+  assign arb_enable   = open && !replay_go && !wake_ok && !(|unlock_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_waited_q <= 1'b0;
+    end else if (take_replay) begin
+      replay_waited_q <= 1'b0;
+    end else if (open && replay_yield) begin
+      replay_waited_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     unlock_index = '0;
@@ -282,6 +305,12 @@ module sb_frontend
   assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o);
   a_no_grant_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dwq_drain_i |-> !grant_valid_o);
+  a_replay_yields_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_waited_q && replay_ok && open |-> take_replay);
+  a_yield_grants_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open && replay_yield |-> take_unlock || arb_valid);
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_replay, take_wake, take_unlock, arb_valid}
