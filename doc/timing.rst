@@ -51,6 +51,8 @@ QPC     7fb32da  600,030    122,132    289,872     -1,824    -7,272,573   +93 ps
 QPC     f7667f9  602,824    122,136    290,093     -1,872    -2,766,402   +135 ps   150
 QPC     eb685fb  603,444    122,205    290,498     -1,793    -8,524,144   +51 ps    146
 sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps    363
+MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps     66
+MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps    54
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The first and last rows were measured by ``make synth`` and the others by
@@ -65,6 +67,14 @@ do not contain, so those runs still time ``r_valid_i`` as a port with 900 ps
 of input delay and still list it first. ``make synth`` has not been run
 since, so the effect of those registers on the whole design is not yet
 measured. The whole design peaked at 6.5 GB.
+The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
+that lets a replay give way once to a new request (f9a2127). That change
+puts the request checks on the front end's replay choice, and so on the
+path from the tag pipeline to ``req_ready_o``. In the netlist that path went
+from outside the list to -12 ps (from ``s1_ctl_q``, depth 30), while the
+estimate, which passes on the same path in both runs, moved from +6 ps to
++18 ps. The difference is within what we see between runs, so the path
+stays on the watch list. The other caches were not rerun.
 Area includes the macros. The engines are timed with the top-level port
 delays on their own ports, which is pessimistic for ports that sit between
 registers inside ``sb_top`` (the AXI R channel, the table base).
