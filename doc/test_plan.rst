@@ -395,13 +395,18 @@ at most two may be waived with a reason.
 ===========  ======  ======  ======  ========
 Rows         Killed  Proved  Waived  Survived
 ===========  ======  ======  ======  ========
-30           24      3       2       1
+30           25      3       2       0
 ===========  ======  ======  ======  ========
 
-The survivor is M032 in the outstanding manager, whose extra line RAM reads
-only delay spill reads. It needs a test that requires a spill read to be
-taken while a chain is walked past its head, and until then ``mshr`` is left
-out of ``MUTANT_UNITS``.
+M032 in the outstanding manager, whose extra line RAM reads only delay spill
+reads, is killed by test_spill_drain_during_walk of ``dv/unit/mshr``. A
+client's spilled responses must be read back while a chain of 20 entries of
+another client is walked: every spill read asked for after the head's
+release is taken, and each of the ``s`` spilled PIDs is read within
+``1 + 4 + 3s`` cycles of the head's release (the port opens the next cycle,
+four responses wait in the FIFO, and a drain takes at most three cycles).
+Every row of the outstanding manager is now killed or proved, and ``mshr``
+is in ``MUTANT_UNITS``.
 
 Planned
 -------

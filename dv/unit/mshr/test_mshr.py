@@ -605,6 +605,87 @@ async def test_spill(dut):
     await env.drain()
 
 
+async def watch_spill_reads(env, record):
+    """Spill read requests and handshakes of the router, one row a cycle."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        record.append((env.cycle, value(dut.spill_rd_valid), value(dut.spill_rd_ready),
+                       value(dut.spill_rd_pid)))
+
+
+async def step_until(env, done, limit, what):
+    start = env.cycle
+    while not done():
+        if env.cycle - start > limit:
+            raise ModelError(f"watchdog: {what} not seen after {limit} cycles")
+        await env.step()
+
+
+@cocotb.test()
+async def test_spill_drain_during_walk(dut):
+    """Spilled responses drain while a long chain of another client is walked.
+
+    The line RAM's read port serves the release engine's load of a head's line
+    and the router's spill drain otherwise. Later entries are answered from the
+    merged line, so every walk cycle after the head's load leaves the port to
+    the drain.
+    """
+    env = await setup(dut, seed=10)
+    env.latency = (40, 40)
+    spill_requester, walk_requester = 5, 1
+    spill_line, walk_line = 0x66, 0x99
+    walk_length = 20
+    fifo_depth = 4
+    record = []
+    cocotb.start_soon(watch_spill_reads(env, record))
+
+    # Client 5 stops taking responses, so most of its chain spills
+    env.rsp_ready_p[spill_requester] = 0.0
+    for _ in range(6):
+        env.request(spill_line, OP_READ, spill_requester)
+    await step_until(env, lambda: env.model.head_of(spill_line) is not None, 50, "first miss")
+    spill_chain = env.model.chain_of(env.model.head_of(spill_line))
+    await step_until(env, lambda: not env.requests and all(e.released for e in spill_chain.entries),
+                     500, "release of the spilled chain")
+    spilled = {entry.pid for entry in spill_chain.entries if not entry.response_done}
+    assert len(spilled) >= 2, f"only {len(spilled)} responses spilled"
+
+    # A long chain of client 1, whose port is open
+    for _ in range(walk_length):
+        env.request(walk_line, OP_READ, walk_requester)
+    await step_until(env, lambda: env.model.head_of(walk_line) is not None, 50, "walk chain miss")
+    walk_chain = env.model.chain_of(env.model.head_of(walk_line))
+    await step_until(env, lambda: walk_chain.entries[0].released, 500, "release of the walk head")
+    assert len(walk_chain.entries) == walk_length, "walk chain not complete at its release"
+    head_cycle = env.cycle - 1
+
+    # Client 5 takes responses again from the cycle after the head's release
+    env.rsp_ready_p[spill_requester] = 1.0
+    await step_until(env, lambda: walk_chain.entries[-1].released, 100, "end of the walk")
+    last_cycle = env.cycle - 1
+
+    # The FIFO backlog leaves one a cycle; a drain is a handshake, the line a
+    # cycle later and its FIFO write, three cycles at most
+    deadline = head_cycle + 1 + fifo_depth + 3 * len(spilled)
+    assert deadline <= last_cycle, (
+        f"walk of {last_cycle - head_cycle} cycles too short for {len(spilled)} spilled")
+    taken = {}
+    for cycle, valid, ready, pid in record:
+        if not head_cycle < cycle <= last_cycle or not valid:
+            continue
+        if not ready:
+            raise ModelError(f"walk cycle {cycle - head_cycle} after the head's release: "
+                             f"spill read of PID {pid} refused")
+        taken.setdefault(pid, cycle)
+    late = sorted(pid for pid in spilled if taken.get(pid, last_cycle + 1) > deadline)
+    assert not late, f"spilled PIDs {late} not read by walk cycle {deadline - head_cycle}"
+    dut._log.info("%d spilled responses read by walk cycle %d of %d", len(spilled),
+                  max(taken[pid] for pid in spilled) - head_cycle, last_cycle - head_cycle)
+    await env.drain()
+
+
 @cocotb.test()
 async def test_write_back_wait(dut):
     """A head waiting on a write-back slot fetches after B, or fails poisoned."""
