@@ -53,9 +53,10 @@ QPC     eb685fb  603,444    122,205    290,498     -1,793    -8,524,144   +51 ps
 sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps    363
 MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps     66
 MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps    54
+sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps   362
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
-The first and last rows were measured by ``make synth`` and the others by
+The sb_top rows were measured by ``make synth`` and the others by
 ``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
 The QPC rows at 068c130 and 7fb32da are from after the write-back buffer
 moved to a RAM and after the slot counts grew to 32 for QPC. A rerun at
@@ -67,6 +68,12 @@ do not contain, so those runs still time ``r_valid_i`` as a port with 900 ps
 of input delay and still list it first. ``make synth`` has not been run
 since, so the effect of those registers on the whole design is not yet
 measured. The whole design peaked at 6.5 GB.
+The last row is the whole design at the commit of this release, after the R
+and B registers, the registered retry queue and the replay change. Its worst
+netlist paths are the QPC release engine's PID select to the line RAM read
+address (-1,963 ps, depth 31) and the QPC S3 control word to the data bank
+address and enable (-1,249 ps and -990 ps, depth 59). Both pass in the
+estimate, which counts the buffering of their large nets.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the
