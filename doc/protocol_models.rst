@@ -51,7 +51,10 @@ their current contents. Grant order is wake-up, replay, then a client, and a
 grant needs a free retry slot for each request in S1 to S4 plus one. The
 release engine serves one entry per cycle and installs at the tail, and an
 append that lands on the tail in that cycle keeps the walk going. A double-bit
-error on a clean line may be found at S4 once.
+error on a clean line may be found at S4 once. It is checked in two
+configurations: ``pipe`` as above, and ``pipe_r1`` with one PID and one retry
+slot, the size at which the retry-slot count of review row 11 matters within
+four requests.
 
 What the models leave out
 -------------------------
@@ -118,7 +121,10 @@ Each run has a bounded number of requests, so a run that cannot finish its
 work ends in a state where nothing moves, and the deadlock check reports it.
 A livelock that cycles through several states is not caught this way. Rumur's
 ``liveness`` check would catch it, but it proves about a thousand states a
-second, far too slow for millions of states, so it is not used.
+second, far too slow for millions of states, so it is not used. The one such
+cycle the pipeline can enter, a retry head that replays and is held again and
+again, is caught by a bound: every held replay needs another request to take
+the PID it saw free, so more than five holds in a row is an error.
 
 Every reviewed case has a ``cover`` in the model that reached it, and Rumur
 fails a run whose cover is never hit. Each fix is a constant in the model.
@@ -127,48 +133,55 @@ fail.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 30 25 45
 
    * - Case
-     - Model and constant
+     - Run and constant
      - Failure with the fix off
    * - Review row 1, unlock behind its own waiter
-     - message, ``FIX_LOCK_FIRST``
-     - the waiters never drain
+     - msg_cap, ``FIX_LOCK_FIRST``
+     - the write-unlock is appended behind the waiter while the line stays
+       locked, so the cache holds a lock the reference order has released
    * - Review row 7, new chain after an invalidate
-     - message, ``FIX_NEW_CHAIN_WAITS``
-     - a read returns host data older than the invalidated chain's write
+     - msg_cap, ``FIX_NEW_CHAIN_WAITS``
+     - two host reads of one line in flight
    * - Review row 8, unlock walk and an eviction
-     - message, ``FIX_PEND_UNTIL_CLOSE``
-     - the walk installs into a way another line has taken
+     - msg_cap, ``FIX_PEND_UNTIL_CLOSE``
+     - the walk's install finds its way evicted
    * - Review row 9, S1 compares
-     - pipeline, ``FIX_S3_COMPARE``
-     - a fetch is issued while the line's write-back is open
+     - pipe, ``FIX_S3_COMPARE``
+     - two host reads of one line in flight
    * - Review row 10, replay matches a younger entry
-     - message, ``FIX_REPLAY_OLDER``
-     - the head never leaves the retry queue (in the pipeline model this is a
-       multi-state livelock, which the deadlock check does not see)
+     - pipe, ``FIX_REPLAY_OLDER``
+     - the retry head replays without progress
    * - Review row 10, woken head meets its own entry
-     - message, ``FIX_WAKE_OWN_ENTRY``
-     - the head links to itself and is never woken again
+     - msg_cap, ``FIX_WAKE_OWN_ENTRY``
+     - deadlock
    * - Review row 11, retry slots for S4
-     - pipeline, ``FIX_RETRY_S4``
+     - pipe_r1, ``FIX_RETRY_S4``
      - retry queue overflow
    * - Second review 1, head PID returned early
-     - message, ``FIX_HEAD_PID``
-     - the walk meets an entry that a new miss overwrote
+     - msg_cap, ``FIX_HEAD_PID``
+     - a new miss overwrites the head and the chain's tail is lost
    * - Second review 2, two write-backs of one line
-     - message, ``FIX_WB_NOT_EVICTABLE``
-     - the older write-back lands last and a later read is stale
+     - msg_cap, ``FIX_WB_NOT_EVICTABLE``
+     - two write-backs of one line in flight
    * - Second review 3, owner's write behind its read-lock
-     - message, ``FIX_OWNER_WALK``
-     - the owner's write is applied after its unlock
-   * - Second review 5, forced unlock and poisoned-slot invalidate
-     - message, ``FIX_MAINT_EXEMPT``
-     - the forced unlock waits behind the lock or for a retry slot
+     - msg_cap, ``FIX_OWNER_WALK``
+     - a read does not return the latest write
+   * - Second review 5, forced unlock
+     - msg_cap, ``FIX_MAINT_EXEMPT``
+     - the forced unlock is appended behind the lock's waiter
    * - Second review 4, unlock lane
-     - message, always on
+     - all runs, always on
      - argued, not switched (see below)
+
+Two parts are not reached at these sizes. With three client requests the
+message model never fills its retry slot, so the retry-slot exemption of the
+poisoned-slot invalidate (second review 5) and review row 10 are checked
+only where the pipeline model reaches them. The retry-slot exemption of the
+forced unlock is likewise not exercised, only its place ahead of the CAM
+match.
 
 The fixes for the model's own findings (rules 3, 4 and 13 below) are
 switched the same way: ``FIX_WB_READ_SEES_OLD_CHAIN`` and
@@ -179,7 +192,7 @@ Second review case 4 is part of the deadlock argument rather than a switch.
 The model gives each client a separate unlock lane with no retry-slot check,
 and a client never holds its unlock back for another response. With that, a
 lock owner's unlock is always granted within a bounded time, needs no PID, no
-retry slot and no fill, and the liveness check passes with every lock held by
+retry slot and no fill, and the deadlock check passes with every lock held by
 a client that may stop issuing. A client that abandons its lock is recovered
 by the forced unlock, which is likewise exempt.
 
@@ -230,8 +243,15 @@ specification must carry, and the RTL must follow it.
    and the next replay waits until then. A request that finds a double-bit
    error at S4 is sent back to the retry queue, and the request in S3 in that
    cycle, if it is to the same line, goes to the retry queue behind it.
+   Without that hold the S3 request compares the queue and way state as they
+   stood at the start of the cycle, so a write hit in S3 is lost when S4
+   invalidates the way, or the S3 request passes the read it should follow.
+   The error invalidates the way only if S3 has not taken that way as a
+   victim in the same cycle, because the eviction already drops the bad copy
+   and the way now belongs to the new miss.
 #. Write-back buffer data for a read hit is read at S3, so a B response in the
-   next cycle may free the slot.
+   next cycle may free the slot. A victim's data written into the slot at S4
+   in the same cycle is bypassed to that read.
 #. The grant counts the data write queue's entries, every write in S1 to S5
    and a pending install against the queue depth. The release engine waits at
    the tail of a walk while the queue is full, and the queue drains in every
@@ -297,6 +317,12 @@ rule that fixes it. Each is a directed top-level test for the test plan.
        free the poisoned slot.
      - The read is answered with the poisoned status (rule 4). It is never
        answered OK with host data.
+   * - model_dbe_victim
+     - Line A clean in way 0, the other way pending. A read of A is at S4
+       with a double-bit error injected while a write miss to line B in S3
+       takes way 0 as its victim.
+     - B's write is installed and later read back, and A's read is replayed
+       and returns A's host data (rule 13).
    * - model_fill_err_lock
      - Client A read-locks L and client B read-locks L behind it. The fill
        returns SLVERR.

@@ -11,16 +11,18 @@ CONFIG_msg_cap := -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUD
 CONFIG_msg_err := -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
 SOURCE_msg_cap := cache_msg.m
 SOURCE_msg_err := cache_msg.m
+CONFIG_pipe_r1 := -e 's/^  NPID: 2;/  NPID: 1;/' -e 's/^  NRETRY: 2;/  NRETRY: 1;/'
 SOURCE_pipe := cache_pipe.m
-RUNS := msg_cap msg_err pipe
+SOURCE_pipe_r1 := cache_pipe.m
+RUNS := msg_cap msg_err pipe pipe_r1
 
 # each fix off must make its run fail: run-FIX
 FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UNTIL_CLOSE \
-          msg_cap-FIX_REPLAY_OLDER msg_cap-FIX_WAKE_OWN_ENTRY msg_cap-FIX_HEAD_PID \
+          msg_cap-FIX_WAKE_OWN_ENTRY msg_cap-FIX_HEAD_PID \
           msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
-          msg_cap-FIX_WB_READ_SEES_OLD_CHAIN msg_err-FIX_MAINT_EXEMPT \
-          msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe-FIX_RETRY_S4 \
-          pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
+          msg_cap-FIX_WB_READ_SEES_OLD_CHAIN \
+          msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S4 \
+          pipe-FIX_REPLAY_OLDER pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
 
 .PHONY: model faults clean
 .SECONDARY:

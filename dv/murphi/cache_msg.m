@@ -390,6 +390,14 @@ begin
   gNDefer[l] := nk;
 end;
 
+-- a write stores the opposite of the latest value in grant order, so any
+-- lost or overtaken write is seen by a later read
+function NewValue(l: Line): Val;
+begin
+  if isundefined(gVal[l]) then return 1; endif;
+  return 1 - gVal[l];
+end;
+
 procedure GGrant(r: Req);
 var l: Line;
 begin
@@ -939,7 +947,7 @@ ruleset c: Client; l: Line; v: Val do
     budget > 0 & !cl[c].dead & !cl[c].laneFull & FreeTag(c) & v = 0
   ==> begin budget := budget - 1; Issue(c, RD, l, v, false); end;
 
-  -- every write stores 1 over the initial 0, so a lost or overtaken write reads 0
+  -- the value is chosen at the grant (see NewValue)
   rule "client write"
     budget > 0 & !cl[c].dead & !cl[c].laneFull & FreeTag(c) & v = 1
   ==> begin budget := budget - 1; Issue(c, WR, l, v, false); end;
@@ -1060,6 +1068,7 @@ ruleset c: Client; p: Pid; s: Slot; w: Way do
     r := cl[c].lane;
     undefine cl[c].lane;
     cl[c].laneFull := false;
+    if r.op = WR then r.val := NewValue(r.line); endif;
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
     if back then
@@ -1079,6 +1088,7 @@ ruleset c: Client; p: Pid; s: Slot; w: Way do
     r := cl[c].ulane;
     undefine cl[c].ulane;
     cl[c].ulaneFull := false;
+    r.val := NewValue(r.line);
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
     if back then
@@ -1534,6 +1544,12 @@ invariant "a fetch never overtakes the line's write-back"
   forall p: Pid do
     arFlight[p] -> !WbInFlight(mshr[p].line)
   endforall;
+
+-- AXI does not order writes with different IDs
+invariant "at most one write-back in flight per line"
+  forall a: Slot do forall b: Slot do
+    (a != b & wb[a].st = WB_BUSY & wb[b].st = WB_BUSY) -> wb[a].line != wb[b].line
+  endforall endforall;
 
 invariant "a clean line equals host memory"
   forall w: Way do

@@ -11,6 +11,7 @@ const
   NDWQ: 2;
   REQ_BUDGET: 4;
   DBE_BUDGET: 1;
+  HOLD_LIMIT: 6;
 
   -- fixes under test, each one switched off by the fault runs
   FIX_S3_COMPARE: true;
@@ -112,6 +113,7 @@ var
   wakeInFlight: boolean;
   dbeHold: boolean;
   dbeLine: Line;
+  heldRun: 0..HOLD_LIMIT;
 
   engBusy: boolean;
   engPid: Pid;
@@ -280,7 +282,7 @@ begin
   endif;
 
   -- a double-bit error at S4 this cycle holds a request to its line in S3
-  if FIX_DBE_HOLDS_S3 & dbeHold & dbeLine = l & !s3.woken then
+  if FIX_DBE_HOLDS_S3 & dbeHold & !isundefined(dbeLine) & dbeLine = l & !s3.woken then
     rq := true;
   endif;
 
@@ -388,6 +390,17 @@ begin
   if s3.replay & (s3.kind = K_REPLAY_HELD | !FIX_RETRY_LEAVES_AT_S4) then
     replayInFlight := false;
   endif;
+
+  -- every held replay needs another request to take the PID it saw free, and
+  -- the request budget bounds those, so a longer run of holds is a livelock
+  if s3.replay then
+    if s3.kind = K_REPLAY_HELD then
+      assert heldRun + 1 < HOLD_LIMIT "retry head replays without progress";
+      heldRun := heldRun + 1;
+    else
+      heldRun := 0;
+    endif;
+  endif;
   if s3.kind = K_RETRY then PushRetry(r); endif;
 end;
 
@@ -450,19 +463,14 @@ begin
     endif;
     if s4.kind = K_HIT & s4.r.op = WR then s4.data := s4.r.val; endif;
     if dbe & s4.kind = K_HIT & s4.r.op = RD & wayState[s4.way] = W_CLEAN then
-      -- double-bit error on a clean line: drop it and replay the request
-      dbeBudget := dbeBudget - 1;
-      wayState[s4.way] := W_INV;
-      wakeEv := true;
-      if !(s4.replay & FIX_RETRY_LEAVES_AT_S4) then PushRetry(s4.r); endif;
-      s4.kind := K_RETRY;
+      -- double-bit error on a clean line: found now, its effects land after S3
       dbeHold := true;
       dbeLine := s4.r.line;
     endif;
   endif;
 
   if s4.valid & s4.replay & FIX_RETRY_LEAVES_AT_S4 & s4.kind != K_REPLAY_HELD then
-    if s4.kind != K_RETRY then PopRetry(); endif;
+    if !dbeHold then PopRetry(); endif;
     replayInFlight := false;
   endif;
 
@@ -471,6 +479,18 @@ begin
   if s3.valid then
     ResolveS3(vw);
     if s3.kind = K_HIT | s3.victim then bankRead := true; rw := s3.way; endif;
+  endif;
+  -- S3 compared the retry queue and way states as they stood, so the
+  -- double-bit error is applied only now: drop the line and replay the read
+  if dbeHold then
+    dbeBudget := dbeBudget - 1;
+    -- a way that S3 took as a victim in this cycle already drops the bad copy
+    if wayState[s4.way] = W_CLEAN then
+      wayState[s4.way] := W_INV;
+      wakeEv := true;
+    endif;
+    if !(s4.replay & FIX_RETRY_LEAVES_AT_S4) then PushRetry(s4.r); endif;
+    s4.kind := K_RETRY;
   endif;
   dbeHold := false;
   undefine dbeLine;
@@ -622,6 +642,7 @@ begin
   wakeInFlight := false;
   dbeHold := false;
   undefine dbeLine;
+  heldRun := 0;
   engBusy := false;
   undefine engPid; undefine engPos; undefine engVal; undefine engDirty;
   for l: Line do mem[l] := 0; gVal[l] := 0; endfor;
@@ -733,7 +754,7 @@ invariant "dirty data is never lost"
 cover "read of a victim one cycle behind its eviction"
   s4.valid & s4.victim & s3.valid & s3.r.line = wb.line;
 cover "two requests to one line in the retry queue"
-  nretry = 2 & retry[0].line = retry[1].line;
+  NRETRY < 2 | (nretry = 2 & retry[0].line = retry[1].line);
 cover "retry queue full with the pipeline busy"
   nretry = NRETRY & s4.valid;
 cover "tag forwarded from S4"
