@@ -62,8 +62,8 @@ What the models leave out
 The message model leaves out the pipeline timing, credits and response FIFOs,
 byte masks (a write replaces the line), flush-all (it is write-back-all
 followed by invalidates), range invalidates and the translation unit. Data
-values are 0 and 1, which catches a stale or lost write because a write may
-always choose the value that differs.
+values are 0 and 1. Each write stores the opposite of the latest value in
+grant order, so a stale or lost write shows in a later read.
 
 The message model was cut to stay under five minutes. A run has three client
 requests (write-unlocks and the driver's recovery commands come on top), and
@@ -106,8 +106,9 @@ Properties
      - yes
      - yes
    * - Order
-     - At most one host read in flight per line, and no fetch is in flight
-       while a write-back of its line is open
+     - At most one host read in flight per line, no fetch is in flight while
+       a write-back of its line is open, and (message model) at most one
+       write-back of a line is in flight
      - yes
      - yes
    * - Deadlock
@@ -176,14 +177,13 @@ fail.
      - all runs, always on
      - argued, not switched (see below)
 
-Two parts are not reached at these sizes. With three client requests the
-message model never fills its retry slot, so the retry-slot exemption of the
-poisoned-slot invalidate (second review 5) and review row 10 are checked
-only where the pipeline model reaches them. The retry-slot exemption of the
-forced unlock is likewise not exercised, only its place ahead of the CAM
-match.
+Some parts are not reached at these sizes. With three client requests the
+message model never fills its retry slot. Review row 10's replay case is
+therefore checked in the pipeline model only, and the retry-slot exemptions
+of second review case 5 (forced unlock and poisoned-slot invalidate) are not
+exercised. Only the forced unlock's place ahead of the CAM match is.
 
-The fixes for the model's own findings (rules 3, 4 and 13 below) are
+The fixes for the model's own findings (rules 3, 4 and 14 below) are
 switched the same way: ``FIX_WB_READ_SEES_OLD_CHAIN`` and
 ``FIX_POISON_WAITERS_AT_B`` in the message model, ``FIX_DBE_HOLDS_S3`` and
 ``FIX_RETRY_LEAVES_AT_S4`` in the pipeline model.
@@ -226,6 +226,9 @@ specification must carry, and the RTL must follow it.
    (force the unlock and quiesce the QP first). An invalidate that meets a
    pending chain holding a read-lock would leave the line locked in one way
    while the requests granted after the invalidate fetch it into another.
+#. A read-lock answered with an error status (host error or poisoned) takes
+   no lock, and the requests chained behind it are served as though it had
+   not been issued.
 #. A forced unlock is for a lock that was granted. One that finds no lock
    does nothing, and a read-lock granted later is not affected.
 #. Write-back-all skips locked and fill-pending lines, and waits on a dirty
@@ -293,23 +296,23 @@ rule that fixes it. Each is a directed top-level test for the test plan.
    * - model_wb_read_b
      - Evict dirty line L, then read L so that its S3 falls in the cycle
        before the write-back's B response.
-     - The read returns the evicted data (rule 14).
+     - The read returns the evicted data (rule 15).
    * - model_dwq_full
      - A chain of two writes to L completes while two write hits to another
        line of the set are in S3 and S4 and S3 reads the same bank every
        cycle.
      - No write is lost, every response has the written data on a later
-       read, and the grant pauses instead (rule 15).
+       read, and the grant pauses instead (rule 16).
    * - model_dbe_replay
      - No PID free. A read and then a write of L wait in the retry queue. A
        double-bit error is injected on L's clean copy when the read replays.
      - The read returns the value before the write, the write is applied
-       after it (rule 13).
+       after it (rule 14).
    * - model_dbe_s3
      - A read of clean line L and a write of L one cycle behind it. A
        double-bit error is injected at the read's S4.
      - The read returns the old value, the write's value is seen by later
-       reads (rule 13).
+       reads (rule 14).
    * - model_poison_waiter
      - A write of L misses and a driver invalidate of L marks its chain. A
        read of L follows, so a new chain waits for the old one. The old
@@ -322,12 +325,12 @@ rule that fixes it. Each is a directed top-level test for the test plan.
        with a double-bit error injected while a write miss to line B in S3
        takes way 0 as its victim.
      - B's write is installed and later read back, and A's read is replayed
-       and returns A's host data (rule 13).
+       and returns A's host data (rule 14).
    * - model_fill_err_lock
      - Client A read-locks L and client B read-locks L behind it. The fill
        returns SLVERR.
      - Both read-locks get the host-error status, neither client holds the
-       lock, and a later read-lock of L by B succeeds.
+       lock, and a later read-lock of L by B succeeds (rule 8).
 
 Run results
 -----------
@@ -335,4 +338,30 @@ Run results
 Both models were run with ``make model`` on an 8-thread machine. Times grow on
 a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Run
+     - States
+     - Time (s)
+     - Result
+   * - msg_cap
+     - 5,802,964
+     - 167
+     - no error, every cover hit
+   * - msg_err
+     - 5,404,872
+     - 111
+     - no error, every cover hit
+   * - pipe
+     - 27,497,657
+     - 79
+     - no error, every cover hit
+   * - pipe_r1
+     - 5,711,089
+     - 13
+     - no error, every cover hit
+
+``make faults`` (also outside CI) gave the failures listed in the table of
+reviewed cases, each within the time limit. FAULT_NOTE

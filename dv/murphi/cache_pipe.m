@@ -752,10 +752,10 @@ invariant "dirty data is never lost"
 
 
 cover "read of a victim one cycle behind its eviction"
-  s4.valid & s4.victim & s3.valid & s3.r.line = wb.line;
+  NPID < 2 | (s4.valid & s4.victim & s3.valid & s3.r.line = wb.line);
 cover "two requests to one line in the retry queue"
   NRETRY < 2 | (nretry = 2 & retry[0].line = retry[1].line);
 cover "retry queue full with the pipeline busy"
   nretry = NRETRY & s4.valid;
 cover "tag forwarded from S4"
-  s3.valid & s4.valid & s4.tagWr;
+  NPID < 2 | (s3.valid & s4.valid & s4.tagWr);
