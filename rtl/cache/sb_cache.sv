@@ -203,6 +203,19 @@ module sb_cache
   logic                                            mshr_hit;
   logic      [      PidWidth-1:0]                  mshr_pid;
   logic                                            mshr_parked;
+  logic                                            s3_cmd_valid;
+  mshr_cmd_e                                       s3_cmd;
+  logic      [      PidWidth-1:0]                  s3_cmd_pid;
+  logic      [      PidWidth-1:0]                  s3_cmd_head;
+  logic      [   LineIdxBits-1:0]                  s3_cmd_line;
+  logic      [       WayBits-1:0]                  s3_cmd_way;
+  ctl_t                                            s3_cmd_ctl;
+  logic                                            s3_cmd_wb_wait;
+  logic      [      SlotBits-1:0]                  s3_cmd_wb_slot;
+  logic                                            s3_cmd_keep_wake;
+  logic      [      LineBits-1:0]                  s3_cmd_data;
+  logic      [     LineBytes-1:0]                  s3_cmd_mask;
+  logic                                            s3_pid_alloc;
   logic                                            cmd_valid;
   mshr_cmd_e                                       cmd;
   logic      [      PidWidth-1:0]                  cmd_pid;
@@ -225,6 +238,13 @@ module sb_cache
   logic                                            retry_hit;
   logic                                            retry_stage_valid;
   logic                                            retry_push_valid;
+  logic                                            retry_push_claim;
+  logic      [       WayBits-1:0]                  retry_push_way;
+  logic                                            bind_valid;
+  logic                                            bind_ready;
+  logic                                            bind_take;
+  ctl_t                                            bind_ctl;
+  logic      [       WayBits-1:0]                  bind_way;
   ctl_t                                            retry_push_ctl;
   logic      [      LineBits-1:0]                  retry_push_data;
   logic      [     LineBytes-1:0]                  retry_push_mask;
@@ -315,18 +335,18 @@ module sb_cache
       .s3_line_o             (s3_line),
       .mshr_hit_i            (mshr_hit),
       .mshr_pid_i            (mshr_pid),
-      .cmd_valid_o           (cmd_valid),
-      .cmd_o                 (cmd),
-      .cmd_pid_o             (cmd_pid),
-      .cmd_head_o            (cmd_head),
-      .cmd_line_o            (cmd_line),
-      .cmd_way_o             (cmd_way),
-      .cmd_ctl_o             (cmd_ctl),
-      .cmd_wb_wait_o         (cmd_wb_wait),
-      .cmd_wb_slot_o         (cmd_wb_slot),
-      .cmd_keep_wake_o       (cmd_keep_wake),
-      .cmd_data_o            (cmd_data),
-      .cmd_mask_o            (cmd_mask),
+      .cmd_valid_o           (s3_cmd_valid),
+      .cmd_o                 (s3_cmd),
+      .cmd_pid_o             (s3_cmd_pid),
+      .cmd_head_o            (s3_cmd_head),
+      .cmd_line_o            (s3_cmd_line),
+      .cmd_way_o             (s3_cmd_way),
+      .cmd_ctl_o             (s3_cmd_ctl),
+      .cmd_wb_wait_o         (s3_cmd_wb_wait),
+      .cmd_wb_slot_o         (s3_cmd_wb_slot),
+      .cmd_keep_wake_o       (s3_cmd_keep_wake),
+      .cmd_data_o            (s3_cmd_data),
+      .cmd_mask_o            (s3_cmd_mask),
       .inst_valid_i          (inst_valid),
       .inst_ready_o          (inst_ready),
       .inst_line_i           (inst_line),
@@ -337,13 +357,15 @@ module sb_cache
       .retry_hit_i           (retry_hit),
       .retry_stage_valid_o   (retry_stage_valid),
       .retry_push_valid_o    (retry_push_valid),
+      .retry_push_claim_o    (retry_push_claim),
+      .retry_push_way_o      (retry_push_way),
       .retry_push_ctl_o      (retry_push_ctl),
       .retry_push_data_o     (retry_push_data),
       .retry_push_mask_o     (retry_push_mask),
       .retry_resolve_valid_o (retry_resolve_valid),
       .retry_resolve_keep_o  (retry_resolve_keep),
       .retry_resolve_wb_o    (retry_resolve_wb),
-      .pid_alloc_o           (pid_alloc),
+      .pid_alloc_o           (s3_pid_alloc),
       .pid_i                 (pid_next),
       .pid_avail_i           (pid_avail),
       .pid_above_reserve_i   (pid_above_reserve),
@@ -525,6 +547,44 @@ module sb_cache
   logic    [  AxiRespWidth-1:0] fill_err_resp;
   logic    [   LineIdxBits-1:0] fill_err_line;
 
+  // Command to the outstanding manager: S3 first, else the bind of a claimed
+  // retry head, which then waits a cycle. Only S3 or the bind takes a PID.
+  assign bind_ready = !s3_cmd_valid;
+  assign bind_take  = bind_valid && bind_ready;
+  assign cmd_valid  = s3_cmd_valid || bind_valid;
+  assign pid_alloc  = s3_pid_alloc || bind_take;
+
+  always_comb begin
+    if (s3_cmd_valid) begin
+      cmd           = s3_cmd;
+      cmd_pid       = s3_cmd_pid;
+      cmd_head      = s3_cmd_head;
+      cmd_line      = s3_cmd_line;
+      cmd_way       = s3_cmd_way;
+      cmd_ctl       = s3_cmd_ctl;
+      cmd_wb_wait   = s3_cmd_wb_wait;
+      cmd_wb_slot   = s3_cmd_wb_slot;
+      cmd_keep_wake = s3_cmd_keep_wake;
+      cmd_data      = s3_cmd_data;
+      cmd_mask      = s3_cmd_mask;
+    end else begin
+      cmd            = CMD_MISS;
+      cmd_pid        = pid_next;
+      cmd_head       = '0;
+      cmd_line       = bind_ctl.index[IndexWidth-1:OffsetBits];
+      cmd_way        = bind_way;
+      cmd_ctl        = bind_ctl;
+      cmd_ctl.pid    = pid_next;
+      cmd_ctl.replay = 1'b0;
+      cmd_ctl.wake   = 1'b0;
+      cmd_wb_wait    = 1'b0;
+      cmd_wb_slot    = '0;
+      cmd_keep_wake  = 1'b0;
+      cmd_data       = replay_data;
+      cmd_mask       = replay_mask;
+    end
+  end
+
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
@@ -606,6 +666,8 @@ module sb_cache
       .rst_ni         (rst_ni),
       .stage_valid_i  (retry_stage_valid),
       .push_valid_i   (retry_push_valid),
+      .push_claim_i   (retry_push_claim),
+      .push_way_i     (retry_push_way),
       .push_ctl_i     (retry_push_ctl),
       .push_data_i    (retry_push_data),
       .push_mask_i    (retry_push_mask),
@@ -616,6 +678,10 @@ module sb_cache
       .replay_ctl_o   (replay_ctl),
       .replay_data_o  (replay_data),
       .replay_mask_o  (replay_mask),
+      .bind_valid_o   (bind_valid),
+      .bind_ready_i   (bind_ready),
+      .bind_ctl_o     (bind_ctl),
+      .bind_way_o     (bind_way),
       .resolve_valid_i(retry_resolve_valid),
       .resolve_keep_i (retry_resolve_keep),
       .resolve_wb_i   (retry_resolve_wb),
@@ -684,6 +750,8 @@ module sb_cache
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
       .credit_hold_valid_i   (credit_hold_valid),
+      .bind_valid_i          (bind_take),
+      .bind_requester_i      (bind_ctl.requester),
       .s5_valid_i            (s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),
@@ -730,6 +798,22 @@ module sb_cache
   a_wb_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_alloc_valid |-> !wb_busy[wb_alloc_slot] && !wb_poisoned_slots[wb_alloc_slot]);
+  a_bind_apart_from_s3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_take |-> !s3_cmd_valid && !s3_pid_alloc);
+  a_bind_has_pid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_take |-> pid_avail);
+
+  // A claimed way stays fill-pending until its bind
+  for (genvar slot = 0; slot < CFG.retry_depth; slot++) begin : g_claim_checks
+    logic [SetBits-1:0] claim_set;
+
+    assign claim_set = u_retry_queue.ctl_q[slot].index[OffsetBits+:SetBits];
+
+    a_claimed_way_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_retry_queue.valid_q[slot] && u_retry_queue.claimed_q[slot]
+        |-> u_tag_pipe.state_q[claim_set][u_retry_queue.way_q[slot]] == LINE_PENDING);
+  end
   a_lookup_parked_is_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_parked |-> mshr_hit);
 `endif

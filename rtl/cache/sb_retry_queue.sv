@@ -4,11 +4,14 @@
 // replayed, one at a time, and it leaves only when its replay resolves without
 // being sent back, so two requests to one line never swap. The S3 push and
 // resolve are registered here and take effect a cycle later, and the lookup
-// counts a registered push so that the request right behind it sees it.
+// counts a registered push so that the request right behind it sees it. A
+// claimed entry (a miss that took its way at S3 and lacked only a PID) is
+// never replayed: at the head it binds a PID and leaves without the pipeline.
 module sb_retry_queue
   import sb_pkg::*;
 #(
     parameter cfg_t CFG = CfgQpc,
+    localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
     localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes)
@@ -22,6 +25,8 @@ module sb_retry_queue
     // Request at S3 that may be pushed, written to the free slot
     input logic                 stage_valid_i,
     input logic                 push_valid_i,
+    input logic                 push_claim_i,
+    input logic [  WayBits-1:0] push_way_i,
     input ctl_t                 push_ctl_i,
     input logic [ LineBits-1:0] push_data_i,
     input logic [LineBytes-1:0] push_mask_i,
@@ -37,6 +42,12 @@ module sb_retry_queue
     output logic [ LineBits-1:0] replay_data_o,
     output logic [LineBytes-1:0] replay_mask_o,
 
+    // Bind of a claimed head, taken when S3 issues no command
+    output logic               bind_valid_o,
+    input  logic               bind_ready_i,
+    output ctl_t               bind_ctl_o,
+    output logic [WayBits-1:0] bind_way_o,
+
     // Outcome of the replay at its S3
     input logic resolve_valid_i,
     input logic resolve_keep_i,
@@ -51,7 +62,7 @@ module sb_retry_queue
 
   localparam int unsigned Depth = CFG.retry_depth;
   localparam int unsigned OffsetBits = $clog2(CFG.line_bytes / CFG.entry_bytes);
-  localparam int unsigned SlotBits = $clog2(Depth);
+  localparam int unsigned QueueBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned PayloadBits = LineBits + LineBytes;
 
@@ -62,10 +73,10 @@ module sb_retry_queue
 
   ctl_t                     ctl_q          [Depth];
   logic     [    Depth-1:0] valid_q;
-  logic     [ SlotBits-1:0] head_q;
-  logic     [ SlotBits-1:0] head_d;
-  logic     [ SlotBits-1:0] tail_q;
-  logic     [ SlotBits-1:0] write_slot_q;
+  logic     [QueueBits-1:0] head_q;
+  logic     [QueueBits-1:0] head_d;
+  logic     [QueueBits-1:0] tail_q;
+  logic     [QueueBits-1:0] write_slot_q;
   logic     [CountBits-1:0] count_q;
   logic     [CountBits-1:0] count_d;
   logic                     in_flight_q;
@@ -75,6 +86,10 @@ module sb_retry_queue
   logic                     resolve_q;
   logic                     resolve_keep_q;
   logic                     resolve_wb_q;
+  logic                     bind_take;
+  logic                     bind_q;
+  logic     [    Depth-1:0] claimed_q;
+  logic     [  WayBits-1:0] way_q          [Depth];
   logic                     pop;
   logic                     room;
   logic                     stage_write;
@@ -83,8 +98,8 @@ module sb_retry_queue
   payload_t                 push_payload;
   payload_t                 head_payload;
 
-  function automatic logic [SlotBits-1:0] next_slot(logic [SlotBits-1:0] slot);
-    return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
+  function automatic logic [QueueBits-1:0] next_slot(logic [QueueBits-1:0] slot);
+    return (slot == QueueBits'(Depth - 1)) ? '0 : slot + 1'b1;
   endfunction
 
   // Registered push and resolve
@@ -94,15 +109,19 @@ module sb_retry_queue
       resolve_q      <= 1'b0;
       resolve_keep_q <= 1'b0;
       resolve_wb_q   <= 1'b0;
+      bind_q         <= 1'b0;
     end else begin
       push_q         <= push_valid_i;
       resolve_q      <= resolve_valid_i;
       resolve_keep_q <= resolve_keep_i;
       resolve_wb_q   <= resolve_wb_i;
+      bind_q         <= bind_take;
     end
   end
 
-  assign pop     = resolve_q && !resolve_keep_q;
+  // A bind leaves at the edge after its command, like a resolved replay, so
+  // the CAM entry and the queue entry overlap and the line is never unmatched
+  assign pop     = (resolve_q && !resolve_keep_q) || bind_q;
   assign head_d  = pop ? next_slot(head_q) : head_q;
   assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
 
@@ -163,7 +182,19 @@ module sb_retry_queue
 
   // Control words
   always_ff @(posedge clk_i) begin
-    if (stage_write) ctl_q[write_slot_q] <= push_ctl_i;
+    if (stage_write) begin
+      ctl_q[write_slot_q] <= push_ctl_i;
+      way_q[write_slot_q] <= push_way_i;
+    end
+  end
+
+  // Claim flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else if (stage_write) begin
+      claimed_q[write_slot_q] <= push_claim_i;
+    end
   end
 
   // Line data and mask
@@ -208,9 +239,16 @@ module sb_retry_queue
   end
 
   assign replay_valid_o = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i
-      && (!head_wb_q || wb_free_i);
+      && (!head_wb_q || wb_free_i) && !claimed_q[head_q];
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
+
+  // Bind of a claimed head. A bind leaving at this edge holds off the next.
+  assign bind_valid_o   = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i
+      && claimed_q[head_q] && !bind_q;
+  assign bind_take = bind_valid_o && bind_ready_i;
+  assign bind_ctl_o = ctl_q[head_q];
+  assign bind_way_o = way_q[head_q];
 
   // The free count already counts the registered push and resolve
   assign free_o = CountBits'(Depth) - count_d;
@@ -234,6 +272,13 @@ module sb_retry_queue
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i);
+  a_claim_never_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> !claimed_q[head_q]);
+  a_bind_not_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bind_take |-> !in_flight_q && !resolve_q && valid_q[head_q]);
+  a_claim_is_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_claim_i |-> push_valid_i);
   a_wb_only_when_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
 `endif

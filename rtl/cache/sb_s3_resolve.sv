@@ -46,6 +46,7 @@ module sb_s3_resolve
     output logic                       poisoned_o,
     output logic                       retry_o,
     output logic                       retry_wb_o,
+    output logic                       claim_o,
     output logic                       merge_o,
     output logic                       miss_o,
     output logic                       park_o,
@@ -103,6 +104,7 @@ module sb_s3_resolve
     poisoned_o = 1'b0;
     retry_o    = 1'b0;
     retry_wb_o = 1'b0;
+    claim_o    = 1'b0;
     merge_o    = 1'b0;
     miss_o     = 1'b0;
     park_o     = 1'b0;
@@ -138,8 +140,14 @@ module sb_s3_resolve
       wb_read_o  = !wb_poisoned_i && is_read;
       drop_o     = is_prefetch;
     end else if (!pid_ok) begin
-      retry_o = !is_prefetch;
-      drop_o  = is_prefetch;
+      // A new miss that lacks only a PID claims its way and waits in the
+      // retry queue for a PID without a second pass. A line whose write-back
+      // is in flight may yet be poisoned, and its later requests must then
+      // find the slot at S3, so it keeps the retry path.
+      claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid_i
+          && !(victim_dirty_i && !wb_free_i);
+      retry_o = !is_prefetch && !claim_o;
+      drop_o = is_prefetch;
     end else if (!victim_valid_i) begin
       park_o = !is_prefetch;
       drop_o = is_prefetch;
@@ -166,19 +174,26 @@ module sb_s3_resolve
 
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(
-      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, merge_o, miss_o, park_o, drop_o}
+      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, claim_o, merge_o, miss_o, park_o, drop_o}
   ));
   a_retry_wb_is_retry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retry_wb_o |-> retry_o);
   a_no_outcome_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
-      early_o || hit_o || wb_read_o || poisoned_o || retry_o || merge_o || miss_o || park_o || drop_o
+      early_o || hit_o || wb_read_o || poisoned_o || retry_o || claim_o || merge_o || miss_o || park_o
+      || drop_o
   ));
   a_one_way_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(live_match));
+  // A claimed way is pending before its CAM entry exists, and its claim sits
+  // in the retry queue, where a new request matches it first
   a_pending_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !ctl_i.wake && !ctl_i.early_valid && pending_match != '0 |-> cam_hit_i);
+      valid_i && !ctl_i.wake && !ctl_i.early_valid && pending_match != '0
+      |-> cam_hit_i || (retry_hit_i && !ctl_i.replay));
+  a_claim_is_new_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid_i);
   a_wake_owns_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && ctl_i.wake |-> own_entry);
   a_wake_not_cached :

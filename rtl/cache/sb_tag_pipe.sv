@@ -118,6 +118,8 @@ module sb_tag_pipe
     input  logic                 retry_hit_i,
     output logic                 retry_stage_valid_o,
     output logic                 retry_push_valid_o,
+    output logic                 retry_push_claim_o,
+    output logic [  WayBits-1:0] retry_push_way_o,
     output ctl_t                 retry_push_ctl_o,
     output logic [ LineBits-1:0] retry_push_data_o,
     output logic [LineBytes-1:0] retry_push_mask_o,
@@ -345,6 +347,7 @@ module sb_tag_pipe
   logic                  out_poisoned;
   logic                  out_retry;
   logic                  out_retry_wb;
+  logic                  out_claim;
   logic                  out_merge;
   logic                  out_miss;
   logic                  out_park;
@@ -377,6 +380,7 @@ module sb_tag_pipe
       .poisoned_o         (out_poisoned),
       .retry_o            (out_retry),
       .retry_wb_o         (out_retry_wb),
+      .claim_o            (out_claim),
       .merge_o            (out_merge),
       .miss_o             (out_miss),
       .park_o             (out_park),
@@ -395,7 +399,7 @@ module sb_tag_pipe
   line_src_e               s3_src;
 
   assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
-  assign s3_victim     = out_miss && s3_victim_dirty;
+  assign s3_victim     = (out_miss || out_claim) && s3_victim_dirty;
   assign s3_needs_line = out_hit || s3_victim;
 
   // The bank read and the queue probe go ahead on the tag match and the
@@ -468,19 +472,23 @@ module sb_tag_pipe
     s3_new_word[repl_victim_way_i] = s3_tag;
   end
 
-  assign tag_wr_en_o        = out_miss;
+  // A claim takes its way like a miss and binds its PID later
+  logic s3_takes_way;
+
+  assign s3_takes_way       = out_miss || out_claim;
+  assign tag_wr_en_o        = s3_takes_way;
   assign tag_wr_set_o       = s3_set;
   assign tag_wr_word_o      = s3_new_word;
-  assign dwq_evict_valid_o  = out_miss;
+  assign dwq_evict_valid_o  = s3_takes_way;
   assign dwq_evict_set_o    = s3_set;
   assign dwq_evict_way_o    = repl_victim_way_i;
-  assign repl_touch_valid_o = out_hit || out_miss;
+  assign repl_touch_valid_o = out_hit || s3_takes_way;
   assign repl_touch_set_o   = s3_set;
   assign repl_touch_way_o   = s3_way;
 
   // The lock owner's writes keep the line locked
-  assign s3_state_we        = out_miss || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
-  assign s3_new_state       = out_miss ? LINE_PENDING : LINE_DIRTY;
+  assign s3_state_we        = s3_takes_way || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
+  assign s3_new_state       = s3_takes_way ? LINE_PENDING : LINE_DIRTY;
 
   // S3: outstanding manager
   logic [PidWidth-1:0] s3_pid;
@@ -517,7 +525,9 @@ module sb_tag_pipe
 
   // S3: retry queue, write-back slot and credit
   assign retry_stage_valid_o    = s3_valid_q && !s3_ctl_q.replay;
-  assign retry_push_valid_o     = out_retry && !s3_ctl_q.replay;
+  assign retry_push_valid_o     = (out_retry || out_claim) && !s3_ctl_q.replay;
+  assign retry_push_claim_o     = out_claim;
+  assign retry_push_way_o       = repl_victim_way_i;
   assign retry_push_ctl_o       = s3_ctl_q;
   assign retry_push_data_o      = s3_data_q;
   assign retry_push_mask_o      = s3_mask_q;
@@ -528,7 +538,7 @@ module sb_tag_pipe
   assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
   assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop;
   assign credit_ret_requester_o = s3_ctl_q.requester;
-  assign credit_hold_valid_o    = out_retry;
+  assign credit_hold_valid_o    = out_retry || out_claim;
 
   // S3 to S4
   logic    s3_rsp;
@@ -716,7 +726,9 @@ module sb_tag_pipe
       out_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
   a_miss_takes_evictable_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_miss |-> repl_victim_valid_i && s3_evictable[repl_victim_way_i]);
+      s3_takes_way |-> repl_victim_valid_i && s3_evictable[repl_victim_way_i]);
+  a_claim_no_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_claim |-> !cmd_valid_o && !pid_alloc_o);
   a_pid_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pid_alloc_o |-> pid_avail_i);
   a_wb_slot_available :
@@ -728,7 +740,7 @@ module sb_tag_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_src_base == SRC_WB |-> wb_rd_valid_o);
   a_miss_has_no_usable_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_miss |-> s3_usable == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_takes_way |-> s3_usable == '0);
   a_queue_holds_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && s4_src_q == SRC_DWQ |-> dwq_fwd_hit_i);
