@@ -99,9 +99,10 @@ clean, dirty, fill-pending, locked) and the PLRU bits are flops, read at S3
 as they stand, because S3, the release engine and the unlock path may all
 write them in one cycle. The MSHR CAM, write-back buffer CAM, retry queue and
 lock table are compared at S3 against their current contents. The retry queue
-applies a push or a replay's outcome one cycle after S3, so its compare also
-counts the push still in its register and leaves out a head that has just
-left. Tags and line data are the only other structures with forwarding.
+applies a push, a replay's outcome or a bind one cycle after it is decided,
+so its compare also counts the push still in its register and leaves out a
+head that has just left. Tags and line data are the only other structures
+with forwarding.
 
 S3 outcome order
 ~~~~~~~~~~~~~~~~
@@ -123,8 +124,12 @@ S3 outcome order
    ways). The way becomes fill-pending with the new tag. A dirty victim is
    read from its bank at S3 and moves to a write-back slot at S4. With no
    evictable way the miss parks in its set's wait queue with its PID. With
-   no PID, or a dirty victim and no free write-back slot, it goes to the
-   retry queue.
+   a dirty victim and no free write-back slot it goes to the retry queue.
+   A new request (not a replay) with a victim, a write-back slot if the
+   victim is dirty and no write-back buffer match, but no PID, claims: it
+   does all of the above except the MSHR command and goes to the retry
+   queue marked claimed with its way (rule f). Any other miss with no PID
+   goes to the retry queue as before.
 
 A write response carries the entry as it is after the write.
 
@@ -154,13 +159,21 @@ e. Forced unlock, and an invalidate of an index whose write-back slot is
    poisoned, are exempt from the retry-slot check and are resolved at S3
    with the lock owner's requests (step 2), ahead of the retry-queue and CAM
    matches. Both exist to clear requests that would otherwise block them.
-f. Replays from the retry queue take grant slots that the throughput target
-   needs. This is an open weakness and is not fixed. At the target loads it
-   costs about one refused request in 75 cycles for QPC and MPT (see
-   Budgets). A replay lets one new request go first, so at one request per
-   two cycles (CQC and SRQC) it takes a cycle that no client wanted. Note
-   that a miss let through this way can take the PID that the replay was
-   offered for, and the replay is then sent back and costs a second slot.
+f. A miss that lacks only a PID never takes a second grant slot. It claims
+   its way at S3 (outcome 7) and waits in the retry queue. A claimed entry
+   is never replayed through the pipeline. When it is the head and a PID
+   is free, it binds: the queue pops it, the pool gives it a PID and the
+   MSHR takes a ``CMD_MISS`` for it with its line, way, control word and
+   write payload. S3's command and PID allocation go first and the bind
+   waits a cycle. The bind's CAM insert and the entry's removal from the
+   queue take effect at the same edge, and until then every new request to
+   the line matches the queue (outcome 3, ahead of the CAM and the tag), so
+   no request sees the fill-pending way without an entry to follow. Later
+   entries for the line replay and merge as before. A line whose
+   write-back is in flight does not claim, so a request after a failed B
+   still finds the poisoned slot at S3. Merges with no PID, misses with no
+   evictable way and misses with no write-back slot still replay, and each
+   such replay takes a grant slot; a replay lets one new request go first.
 
 RAMs
 ----
@@ -247,9 +260,9 @@ wins, because R is never refused, and the release engine offers such a
 response only in a cycle with no fill beat for that cache. Its read port is
 shared by the release engine, which wins, and the router's spill drain.
 
-The payload RAM is written once per chained write, at S3 of the request,
-and read once, by the release engine's select stage one cycle ahead of the
-merge. The retry queue writes every new request at S3 into its next free
+The payload RAM is written once per chained write, at S3 of the request or
+at the bind of a claimed miss (one command a cycle, S3 first), and read
+once, by the release engine's select stage one cycle ahead of the merge. The retry queue writes every new request at S3 into its next free
 slot before the outcome is known, so a push needs no write of its own, and
 keeps its read port on the head slot. The write-back lines are in a
 one-read one-write RAM. A read hit takes the read port at S3 and the W
@@ -346,16 +359,15 @@ Retry queue
    nearly fixed and so overstates the spread, gives 1.7e-3, 4.0e-3 and
    4.2e-4.
 
-   Each miss that waits also costs a grant slot when it is replayed (rule
-   f). In the same estimate a miss finds the pool empty with probability
-   0.089 (QPC, MPT), 0.21 (CQC, SRQC) and 0.022 (MTT), so replays take about
-   0.013, 0.016 and 0.0064 grant slots per cycle. At one request per cycle a
-   replay slot is a refused request, so QPC and MPT lose about one request
-   in 75 cycles. CQC and SRQC are offered one request per two cycles.
-   Replays start at least five cycles apart, and a replay that meets a new
-   request waits for the idle cycle after it, so at that load a replay
-   refuses no request. The throughput target is therefore at risk for QPC,
-   MPT and MTT until rule f is fixed.
+   In the same estimate a miss finds the pool empty with probability 0.089
+   (QPC, MPT), 0.21 (CQC, SRQC) and 0.022 (MTT). Such a miss claims its way
+   and binds a PID later without a replay (rule f), so it takes no second
+   grant slot. Only merges that find no PID, requests behind a waiting
+   entry of their line and misses with no write-back slot are replayed,
+   and at one request per cycle each such replay is a refused request.
+   CQC and SRQC are offered one request per two cycles, and a replay that
+   meets a new request waits for the idle cycle after it, so at that load
+   a replay refuses no request.
 
 Write-back slots
    A dirty victim holds its slot from S3 of its miss to the B response. That
@@ -374,7 +386,7 @@ Write-back slots
    =========  ======  =====  =====================  ============  ===========
 
    A miss that finds no free slot goes to the retry queue and costs a grant
-   slot when it is replayed (rule f), so the slots are sized near two
+   slot when it is replayed, so the slots are sized near two
    standard deviations above the mean or better. Eight slots, the earlier
    size, are well under the mean for QPC and MPT. Slot numbers go out in the
    PID field of the AXI ID, so at most 128 slots fit.
@@ -435,7 +447,11 @@ S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
    ``cmd_way_i``, ``cmd_ctl_i``, ``cmd_wb_wait_i`` / ``cmd_wb_slot_i`` (the
    fetch waits for that slot), ``cmd_keep_wake_i`` (a repark for want of a
    write-back slot keeps its wake pending), ``cmd_data_i`` / ``cmd_mask_i``
-   (write payload, stored in the payload RAM).
+   (write payload, stored in the payload RAM). A second source, the bind
+   of a claimed retry head, issues a ``CMD_MISS`` (new PID from the pool,
+   line, way, control word and payload from the queue, no write-back
+   wait) in a cycle where S3 issues no command, and returns the request's
+   kept credit to the router (``bind_valid_i`` / ``bind_requester_i``).
 
 MSHR to pipeline
    Install ``inst_valid_o`` / ``inst_ready_i`` with ``inst_line_o``,
@@ -488,9 +504,10 @@ MSHR wait queue
    that condition.
 
 PID pool
-   ``alloc_i`` (S3 takes ``pid_o`` this cycle), ``pid_o`` (registered),
-   ``avail_o``, ``free_count_o``, ``free_mask_i`` [pids] (any number freed
-   in one cycle, all from the MSHR). The bitmap resets to all free. A head's
+   ``alloc_i`` (S3 or a bind takes ``pid_o`` this cycle, never both),
+   ``pid_o`` (registered), ``avail_o``, ``free_count_o``, ``free_mask_i``
+   [pids] (any number freed in one cycle, all from the MSHR). The bitmap
+   resets to all free. A head's
    PID is freed only when its chain has closed and its own response has left
    for the client FIFO. A chained PID is freed when its response has entered
    the FIFO, or at release for an entry with no response. A freed PID is
@@ -500,21 +517,29 @@ PID pool
 Retry queue
    ``stage_valid_i`` (a new request is at S3; its control word and line
    are written into the next free slot), ``push_valid_i`` / ``push_ctl_i``
-   / ``push_data_i`` / ``push_mask_i`` from S3, ``lookup_line_i`` /
-   ``lookup_hit_o`` at S3, ``replay_*`` to the
-   front end, ``resolve_valid_i`` / ``resolve_keep_i`` at the replay's S3
-   (keep: back to the queue, the entry stays at the head), ``resolve_wb_i``
-   (sent back for want of a write-back slot), ``free_o``. The push and the
-   resolve are registered and take effect one cycle later, and ``free_o``
-   already counts them. One replay is in flight at a time, and the next is
-   offered at the earliest two cycles after the S3 of the last. The head is offered when a PID is free. A head that was
-   sent back for want of a write-back slot also waits for ``wb_free_i``, so
-   slots that stay poisoned hold up only the requests that need one.
+   / ``push_data_i`` / ``push_mask_i`` from S3, ``push_claim_i`` /
+   ``push_way_i`` (a claimed miss and its way), ``lookup_line_i`` /
+   ``lookup_hit_o`` at S3, ``replay_*`` to the front end, ``bind_valid_o``
+   / ``bind_ready_i`` / ``bind_ctl_o`` / ``bind_way_o`` (a claimed head
+   with a PID free, taken when S3 issues no command; its payload is on
+   ``replay_data_o`` / ``replay_mask_o``), ``resolve_valid_i`` /
+   ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
+   entry stays at the head), ``resolve_wb_i`` (sent back for want of a
+   write-back slot), ``free_o``. The push, the resolve and the bind are
+   registered and take effect one cycle later, and ``free_o`` already
+   counts them. One replay is in flight at a time, and the next is offered
+   at the earliest two cycles after the S3 of the last. The head is offered
+   when a PID is free, as a bind if it is claimed and as a replay
+   otherwise, so a claimed entry never passes through the pipeline again.
+   A head that was sent back for want of a write-back slot also waits for
+   ``wb_free_i``, so slots that stay poisoned hold up only the requests
+   that need one.
 
 Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
    credit return at S3 for requests that leave no S5 response
-   ``credit_ret_valid_i`` / ``credit_ret_requester_i``, grant
+   ``credit_ret_valid_i`` / ``credit_ret_requester_i``, kept credit
+   returned at a bind ``bind_valid_i`` / ``bind_requester_i``, grant
    ``grant_valid_i`` / ``grant_requester_i`` / ``grant_held_i``, ports ``rsp_valid_o`` /
    ``rsp_ready_i`` / ``rsp_o`` (9), ``credit_ok_o``, ``skip_grant_o``. The
    S5 response of client c owns c's port in its cycle and falls into the
@@ -522,8 +547,9 @@ Router
    empty and an S5 response took c's port this cycle. A request that S3
    sends to the retry queue keeps its credit (``credit_hold_valid_i``), and
    its replay is granted with ``grant_held_i`` high and takes no new one.
-   The credit comes back when its response leaves the port, or at the S3 of
-   the replay that leaves no S5 response. Released responses and spill
+   The credit comes back when its response leaves the port, at the S3 of
+   the replay that leaves no S5 response, or at the bind of a claimed
+   miss, which is then answered at release like any miss. Released responses and spill
    drains count only the credits outside the retry queue, because a client
    whose credits all wait there would otherwise keep the released responses,
    and so the PIDs, that those requests need.

@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and kept only the faults they could
 show. Rows 1 to 13 are that review. Rows a to f come from a second review of
 the contract, and each of them is now a design rule (``doc/architecture.rst``,
-Hazard rules). Row f is still open.
+Hazard rules).
 
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
@@ -184,9 +184,12 @@ the protocol models and the top-level tests.
        with the PID pool empty each replay refuses a new request, about one
        in 75 cycles for QPC and MPT at the target load.
      - requirement at risk
-     - Open, not fixed in this release. The loss is measured and listed as a
-       known issue.
-     - test_throughput_per_cache (known issue)
+     - A miss that lacks only a PID claims its way at S3 and waits in the
+       retry queue marked claimed. At the head it binds a PID and issues its
+       MSHR command without a second pipeline pass, behind S3's command.
+       Until the bind, new requests to the line match the retry queue ahead
+       of the CAM and the tag.
+     - test_throughput_per_cache
    * - 14
      - Every write-back slot of a cache gets a B error and stays poisoned. The
        retry head and the wake-up were offered only while a slot was free,
