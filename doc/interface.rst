@@ -426,7 +426,7 @@ The resource counts behind these checks are internal, so the model follows
 the grants it observes rather than predicting them. A requester that keeps
 a grantable request valid is granted within the sum of the other
 requesters' weights in round-robin grants. Replays take grant slots from the WRR
-(see the known weakness in Throughput).
+(see Throughput).
 
 Per-line order
 --------------
@@ -1018,12 +1018,12 @@ time: one request per cycle for QPC, MPT and MTT and one per two cycles for
 CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
 is the number of cycles in which an offered request was refused.
 
-Known weakness. Replays from the retry queue take grant slots from new
-requests, and at the target loads the retry queue is used whenever the PID
-pool runs dry (``doc/architecture.rst``, Budgets). A cache offered one
-request per cycle then refuses one request for every replay. This is not
-fixed in this release, so the throughput target can be missed at those
-loads, and the test reports the refused cycles rather than passing.
+A miss that finds no free PID but has its way keeps the way and waits in
+the retry queue for a PID, which it takes without a second pass through the
+pipeline, so it costs no grant slot. Replays of other retried requests
+(merges and parked misses with no PID, misses with no free write-back slot)
+still take grant slots, and each one can refuse an offered request at one
+request per cycle.
 
 Registers
 ---------

@@ -376,11 +376,10 @@ fills with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
-about six minutes. One run over every test, the known issues included, gave
-the same outcome as the simulator (two failures, the known issues) and
-reached 1,138 of 1,165 line points and 5,581 of 6,025 branch points, as
-counted in the output of ``verilator_coverage -write-info``. No exclusions
-are applied yet.
+about six minutes. The last run passed every test and reached 1,244 of
+1,259 line points and 6,377 of 6,567 branch points of the RTL, as counted in
+the output of ``verilator_coverage -write-info``. That run was made before
+the claimed-miss change to the retry queue. No exclusions are applied.
 
 Planted faults
 --------------
@@ -439,16 +438,9 @@ must allow prefetch reads of QPC and MTT lines.
 Known issues
 ------------
 
-==========================================  =============================================================
-Test                                        Reason
-==========================================  =============================================================
-test_rsp_backpressure_isolation             While CQC client 0 holds its response ready low with twelve
-                                            reads outstanding, client 5's write to index 0x177 (granted in
-                                            cycle 86) gets no host read and no response until client 0
-                                            takes its responses again, about 3,400 cycles later.
-test_throughput_per_cache                   The target load is refused with 30% writes on QPC, MPT and
-                                            SRQC and with reads only on CQC and SRQC (Targets).
-==========================================  =============================================================
+No test fails at present, and dv/tests/known_issues.txt lists none. A test
+that fails for a known reason is added there with its reason, runs in a
+simulation of its own, and is listed here.
 
 Known weaknesses of the testbench:
 
