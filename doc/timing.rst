@@ -54,6 +54,7 @@ sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps
 MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps     66
 MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps    54
 sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps   362
+QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps    -
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -74,6 +75,11 @@ netlist paths are the QPC release engine's PID select to the line RAM read
 address (-1,963 ps, depth 31) and the QPC S3 control word to the data bank
 address and enable (-1,249 ps and -990 ps, depth 59). Both pass in the
 estimate, which counts the buffering of their large nets.
+The QPC row at 9b22f7a follows the change that lets a miss with no PID keep
+its way and bind a PID later. Its estimate slack fell from +51 ps to +35 ps.
+A new netlist path runs from ``s3_valid_q`` to the retry queue's entry
+registers (-1,273 ps at a depth of 6 cells), which is the load of one
+unbuffered enable net. The whole design was not synthesized again after it.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the
