@@ -321,21 +321,19 @@ Targets
 -------
 
 The figures are written to build/dv/targets.rst by ``make test``. These are
-from the last run of ``make test`` on the RTL at the time of writing, which
-was still changing the write queue.
+from the run of ``make test`` at the commit of this release.
 
 ===============================================  =======================  ==========  ======
 Target (the Interface document)                  Measured                 Target      Result
 ===============================================  =======================  ==========  ======
 Hits at ``t+5`` over a 50% miss mix, every PID   all hits, every cache    all         pass
 in use (test_hit_latency_under_misses)           (245 to 260 per cache)
-Chain of nine, response by ``f+n+3``             ``f+n+2`` for every n,   ``f+n+3``   pass
+Chain of nine, response by ``f+n+3``             ``f+n+3`` for every n,   ``f+n+3``   pass
 (test_chain_release_bound)                       every cache
-Refused request cycles at the target load,       CQC 5, SRQC 20,          0           miss
-reads only (test_throughput_per_cache)           0 on QPC, MPT, MTT
-Refused request cycles at the target load,       QPC 892, SRQC 5,         0           miss
-30% writes (test_throughput_per_cache)           MPT 1,149, 0 on CQC
-                                                 and MTT
+Refused request cycles at the target load,       0 on every cache         0           pass
+reads only (test_throughput_per_cache)
+Refused request cycles at the target load,       0 on every cache         0           pass
+30% writes (test_throughput_per_cache)
 ===============================================  =======================  ==========  ======
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
@@ -346,8 +344,8 @@ writes, so each cache is measured with reads only and with 30% writes. At a
 load of one request per cycle a single lost grant leaves a request waiting in
 every later cycle, so the refused-cycle figure grows to the length of the
 stream. The run also reports the cycles in which a request was offered and
-none was granted (QPC 17, SRQC 5, MPT 17, none on CQC and MTT with 30% writes)
-and the response time after the last fill beat.
+none was granted (none on any cache) and the response time after the last
+fill beat (a mean of 4.0 to 4.1 cycles, at most 5).
 
 Cover points
 ------------

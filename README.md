@@ -1,0 +1,148 @@
+# Shadbush-CC
+
+Shadbush-CC is the context and translation cache of a 400 Gb/s RoCEv2 NIC.
+It keeps QPC, CQC, SRQC, MPT and MTT entries on chip in five instances of
+one non-blocking cache engine, answers every hit exactly five cycles after
+its grant, and fetches a missing line from the host once however many
+requests wait on it. It is written in SystemVerilog for one clock of
+333 MHz in ASAP7.
+
+```
+        6 clients x 5 caches (valid/ready)             APB       irq
+             |     |     |     |     |                  |         ^
+   +---------v-----v-----v-----v-----v----------+   +---v---------+---+
+   |  sb_cache x5: QPC  CQC  SRQC  MPT  MTT     |   |     sb_csr      |
+   |                                            |<--| table bases,    |
+   |  front end: WRR grant, credits, parse      |   | sizes, weights, |
+   |      |                                     |-->| error record    |
+   |  tag pipe S1..S5 ---- hit at t+5 ------------> response router --> clients
+   |      | miss / merge / retry / park         |   +-----------------+
+   |  outstanding manager: CAM, next_pid chains,|
+   |  line RAM, release engine, wait queue      |
+   |      | fetch          ^ fill    | dirty victims
+   |      v                |         v
+   |  context adapter   write-back buffer       |
+   +------|----------------^---------|----------+
+          | AR             | R       | AW/W, B
+   +------v----------------+---------v----------+
+   |  sb_axi_master: RR over caches, 4 KB split  |
+   +---------------------+----------------------+
+                         | AXI4, 512-bit data, ID {cache, PID}
+                     host memory (PCIe)
+```
+
+## Features
+
+- One generic engine (`sb_cache`) with the configuration struct and the
+  request and response types as parameters, instanced for QPC (2,048 x 256 B),
+  CQC (1,024 x 64 B), SRQC (512 x 64 B), MPT (2,048 x 64 B) and MTT (4,096
+  lines of eight 8-byte entries), all 4-way.
+- Five-stage tag pipeline that never stalls: hits, hit-under-miss,
+  byte-masked writes and forwarding between back-to-back requests to one set.
+- Outstanding manager with 64, 32, 32, 64 and 128 PIDs: a target CAM on chain
+  heads, `next_pid` chains with a tail pointer, one fetch per line, and a
+  release engine that answers one chained request per cycle.
+- Retry queue, per-set wait queue, data write queue, write-back buffer with
+  poisoning on write errors, and a PID reserve for prefetches.
+- AXI4 master shared by the five caches: PID in the AXI ID, 4 KB burst
+  splitting, out-of-order and interleaved returns, SLVERR and DECERR.
+- APB registers with table bases and sizes, arbitration weights, error record
+  and interrupt, and a C register header in `sw/include/sb_regs.h`.
+
+Locks, the translation unit, the prefetcher, the maintenance engine, ECC with
+the scrubber, and the event counters are specified in `doc/interface.rst` but
+not yet built. Their ports behave as that document's build-status section
+says.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL (`common/`, `cache/`, `top/`) and the file lists `sb_top.f` and `sb_cache.f` |
+| `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
+| `dv/unit/mshr/` | unit testbench of the outstanding manager |
+| `dv/mutants/` | planted-fault table and runner |
+| `dv/murphi/` | protocol models (`make model`) |
+| `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
+| `syn/` | constraints, synthesis RAM mapping and engine tops |
+| `sw/include/` | register header |
+| `tools/` | everything that names the team's simulator, synthesis, router and equivalence tools |
+
+## Building and testing
+
+The test command is
+
+```
+bash .ci/run
+```
+
+It installs the Python packages into `build/venv` and runs `make ci`, which
+is lint, test, elab and the enabled mutants. With a venv in place, the
+targets can be run one at a time:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full build and on one engine |
+| `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
+| `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
+| `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
+| `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
+| `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
+
+The tools and their versions, and which tool runs each step, are listed in
+`tools/README.rst`.
+
+## Measured results
+
+Figures from the commit of this release, unless a row names another. The
+specification's targets are in `doc/interface.rst`. The throughput mix with
+30% writes is our own addition, because the specification does not fix the
+share of writes. `make ci` took about seven minutes on a clean clone.
+
+| Figure | Target | Measured | Result | Make target |
+|---|---|---|---|---|
+| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches | pass | `make test` |
+| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
+| Refused request cycles at the target load, 15% misses (30% for MTT), reads only | 0 | 0 on every cache | pass | `make test` |
+| The same with 30% writes | 0 | 0 on every cache | pass | `make test` |
+| Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
+| Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
+| Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
+| Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
+| The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
+| Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,244 of 1,259), branch points 97.1% (6,377 of 6,567), lines with every point covered 93.0%, measured before the claimed-miss change | pass | `make -C dv/tests coverage COVERAGE=1` |
+| Protocol models | no violation, no deadlock | MODEL_FIGURE | MODEL_RESULT | `make model` |
+
+Place and route, hold timing at the fast corner, the equivalence check of a
+netlist and the gate-level test have not been run. `doc/timing.rst` has the
+synthesis figures per engine and the worst paths.
+
+## Known issues
+
+This is the one list of known issues. No test fails at present. A test that
+fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
+which the suite runs it apart.
+
+- Locks (read-lock, write-unlock, forced unlock) are not yet built. Lock
+  opcodes are answered ST_UNSUPPORTED.
+- The translation unit, the prefetcher, the maintenance engine, ECC with the
+  scrubber, and the event counters are not yet built. Their ports behave as
+  the build-status section of `doc/interface.rst` says.
+- A poisoned write-back slot is never freed, because the driver invalidate
+  that frees it comes with the maintenance engine. Once every slot of a cache
+  is poisoned, a miss with a dirty victim waits for good.
+- The response FIFOs of the response router (QPC: nine requesters of four
+  2,060-bit entries) and the data write queue (eight whole lines) are flop
+  arrays above the 4,096-bit size at which arrays go to macros. Synthesis
+  needs `SYNTH_MEMORY_LIMIT=16384` for them.
+- The netlist misses 3.0 ns before buffering (-1,963 ps, QPC release PID
+  select to the line RAM address; QPC S3 to the data bank address). The
+  layout estimate meets the clock, but nothing has been placed and routed.
+- A client that holds response ready low with two or more requests in the
+  retry queue and a release of its own can still delay one of its later
+  replays, and through it other clients. Found by reasoning, not by a test.
+- The SymbiYosys proofs of chain integrity and lock exclusion on a 4-entry
+  outstanding manager are not written yet, and the coverage and formal
+  targets are not yet part of `make ci`.
+- Mutants M004 and M024 (reset values of two tag pipeline registers) are
+  waived as equivalent by an argument from the RTL, not by a proof.
