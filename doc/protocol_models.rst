@@ -184,9 +184,15 @@ of second review case 5 (forced unlock and poisoned-slot invalidate) are not
 exercised. Only the forced unlock's place ahead of the CAM match is.
 
 The fixes for the model's own findings (rules 3, 4 and 14 below) are
-switched the same way: ``FIX_WB_READ_SEES_OLD_CHAIN`` and
-``FIX_POISON_WAITERS_AT_B`` in the message model, ``FIX_DBE_HOLDS_S3`` and
-``FIX_RETRY_LEAVES_AT_S4`` in the pipeline model.
+switched the same way. Without ``FIX_WB_READ_SEES_OLD_CHAIN`` (msg_cap) or
+``FIX_POISON_WAITERS_AT_B`` (msg_err) a read returns data older than the
+latest write. Without ``FIX_RETRY_LEAVES_AT_S4`` (pipe) a read that met a
+double-bit error on replay returns a younger write's data. Without
+``FIX_DBE_HOLDS_S3`` the pipe run finds no error. The same-line hold of rule
+14 was written before the double-bit error was made to leave alone a way that
+S3 took as a victim, and with that change in place the model shows no case
+that needs the hold. It is kept as the safe rule, and this run is not part of
+``make faults``.
 
 Second review case 4 is part of the deadlock argument rather than a switch.
 The model gives each client a separate unlock lane with no retry-slot check,
@@ -363,5 +369,5 @@ a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
      - 13
      - no error, every cover hit
 
-``make faults`` (also outside CI) gave the failures listed in the table of
-reviewed cases, each within the time limit. FAULT_NOTE
+``make faults`` (also outside CI) gave the failures listed above, each within
+the time limit.

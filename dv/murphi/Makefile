@@ -22,7 +22,7 @@ FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UN
           msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
           msg_cap-FIX_WB_READ_SEES_OLD_CHAIN \
           msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S4 \
-          pipe-FIX_REPLAY_OLDER pipe-FIX_DBE_HOLDS_S3 pipe-FIX_RETRY_LEAVES_AT_S4
+          pipe-FIX_REPLAY_OLDER pipe-FIX_RETRY_LEAVES_AT_S4
 
 .PHONY: model faults clean
 .SECONDARY:
