@@ -1025,6 +1025,16 @@ pipeline, so it costs no grant slot. Replays of other retried requests
 still take grant slots, and each one can refuse an offered request at one
 request per cycle.
 
+Rules from the protocol models
+------------------------------
+
+The rules listed in the Protocol models document (Rules the models needed)
+belong to this specification. Most concern locks, invalidates, write-back-all
+and ECC, which are not yet built in this release. Of the rest, the RTL reads
+write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
+and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
+the Protocol models document explains.
+
 Registers
 ---------
 

@@ -81,6 +81,15 @@ set wait queue is present but never used here, and wake-ups are checked in the
 message model. Response-port conflicts and credits are left out, so a released
 response is taken by its client at once.
 
+Two changes were made to the RTL after the models last ran, and neither is
+in them. A new miss that finds no free PID but has its way now claims the
+way and waits in the retry queue for a PID, which it binds without a second
+pipeline pass (design review row f). The retry head and a woken head now wait
+for a free write-back slot only when S3 sent them back for want of one, so
+that poisoned slots cannot stop misses that need none (design review row
+14). Rule 13 below describes the models, not the RTL, on that point. Both
+changes are covered by the top-level tests but not model-checked.
+
 Properties
 ----------
 
