@@ -38,8 +38,8 @@ Event counters                                 not yet built in this release
 
 Until a feature lands, its ports behave as follows. OP_READ_LOCK and
 OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. ``xl_req_ready_o``
-and ``xl_rsp_valid_o`` stay low. ``db_ready_o`` is high and every hint is
-dropped. The maintenance, ECC and counter registers are absent and answer
+and ``xl_rsp_valid_o`` stay low, and so does ``db_ready_o``, so no hint is
+taken. The maintenance, ECC and counter registers are absent and answer
 PSLVERR. The status of each feature is kept current in the known-issues
 list.
 

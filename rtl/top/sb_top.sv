@@ -568,7 +568,7 @@ module sb_top
   assign xl_rsp_valid_o = '0;
   assign xl_rsp_o       = '0;
 
-  // Hints are accepted and dropped until the prefetcher lands
-  assign db_ready_o     = rst_sync_n;
+  // Doorbell port until the prefetcher lands
+  assign db_ready_o     = 1'b0;
 
 endmodule
