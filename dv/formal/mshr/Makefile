@@ -1,0 +1,21 @@
+# SymbiYosys runs of the outstanding manager harness
+
+ROOT  := $(abspath ../../..)
+WORK  := $(ROOT)/build/formal_mshr
+SBY   := sby
+TASKS := p1 p2 p3 p4 p5 bmc cover
+# Wall-clock limit per task, seconds; a task that hits it is undecided
+TIMEOUT := 1800
+
+.PHONY: all $(TASKS) clean
+
+all: $(TASKS)
+	@cd $(WORK) && for t in $(TASKS); do printf '%-6s %s\n' $$t "$$(cat mshr_$$t/status 2>/dev/null || echo 'no status')"; done
+
+$(TASKS):
+	@mkdir -p $(WORK)
+	@timeout $(TIMEOUT) $(SBY) -f -d $(WORK)/mshr_$@ mshr.sby $@ > $(WORK)/mshr_$@.log 2>&1; \
+	  echo "formal: $@ $$(cat $(WORK)/mshr_$@/status 2>/dev/null || echo 'no status (timeout)')"
+
+clean:
+	rm -rf $(WORK)
