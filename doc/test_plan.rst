@@ -374,10 +374,10 @@ fills with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
-about six minutes. The last run passed every test and reached 1,244 of
-1,259 line points and 6,377 of 6,567 branch points of the RTL, as counted in
-the output of ``verilator_coverage -write-info``. That run was made before
-the claimed-miss change to the retry queue. No exclusions are applied.
+about six minutes. The last run, at the commit of this release, passed every
+test and reached 1,286 of 1,301 line points and 6,598 of 6,787 branch points
+of the RTL, as counted in the output of ``verilator_coverage -write-info``.
+No exclusions are applied.
 
 Planted faults
 --------------
