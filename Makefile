@@ -8,7 +8,7 @@ include $(SB_ROOT)/tools/elab.mk
 include $(SB_ROOT)/tools/synth.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab model mutants clean
+.PHONY: ci lint test elab model mutants formal clean
 
 # Shipped builds
 TOP_FILELIST   := rtl/sb_top.f
@@ -107,6 +107,10 @@ elab:
 model:
 	$(call need,dv/murphi/Makefile,the protocol models have no Makefile yet)
 	$(MAKE) -C dv/murphi
+
+# Chain invariants of the outstanding manager, outside CI
+formal:
+	$(MAKE) -C dv/formal/mshr
 
 # Planted faults
 mutants:

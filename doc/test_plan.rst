@@ -405,6 +405,50 @@ four responses wait in the FIFO, and a drain takes at most three cycles).
 Every row of the outstanding manager is now killed or proved, and ``mshr``
 is in ``MUTANT_UNITS``.
 
+Formal
+------
+
+``make formal`` (outside ``make ci``) runs SymbiYosys on dv/formal/mshr:
+``sb_mshr`` with ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways, 64-byte lines
+(one beat, the smallest the line RAM takes) and 2 write-back slots. Lines
+are drawn from 8 values (2 sets x 4 tags). Inputs are free except for the
+S3 contract: a new entry takes the pool's PID when one is free, a miss or
+park only when the CAM misses on its line, an append only to the head the
+CAM names in that cycle, an unpark or repark only for a head whose wake was
+taken, opcodes read, write and prefetch, fill beats only for a PID whose AR
+was taken, spill reads only of refused PIDs and done only after the read.
+Each property is an immediate assert for the prover and a concurrent SVA for
+the simulator in the same file.
+
+Covers reached within 7 cycles of reset: a chain of three, an append in the
+cycle its tail would close, a fill completing, a chain of two closing,
+every PID in use, a freed PID taken again, a spill drained, an unpark.
+
+==========================================================  =========================
+Property                                                    Result
+==========================================================  =========================
+1. Every PID is free in the pool, in its return register    proved (unbounded, pdr)
+   or in use by the MSHR, exactly one of them
+2. An open link names an open entry; no cycle; at most one  no counterexample to
+   link into an entry; an open head's tail is in use and    depth 10; undecided
+   has no next                                              unbounded
+3. At most one CAM head per line                            proved (unbounded, pdr)
+4. An open head's PID is in use and not returned            proved (unbounded, pdr)
+5a. An owed entry stays in use and unapplied                proved (unbounded, pdr)
+5b. No entry is released twice or without being taken       no counterexample to
+                                                            depth 10; undecided
+                                                            unbounded
+5c. An owed merge stays reachable by the walk, an owed      no counterexample to
+    head on its way to release                              depth 10; undecided
+                                                            unbounded
+==========================================================  =========================
+
+Not proved: properties 2, 5b and 5c beyond depth 10 (pdr had not converged
+after about ten minutes each). That every entry is released at least once is a
+liveness property and is not checked, only that none is dropped (5c).
+Locks are not built, so lock exclusion is not checked. The concurrent SVA
+copies elaborate but have not yet run in a simulation.
+
 Planned
 -------
 

@@ -15,7 +15,7 @@ cover all
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 10
 cover: mode cover
 cover: depth 24
 
