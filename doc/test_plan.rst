@@ -447,7 +447,10 @@ Not proved: properties 2, 5b and 5c beyond depth 10 (pdr had not converged
 after about ten minutes each). That every entry is released at least once is a
 liveness property and is not checked, only that none is dropped (5c).
 Locks are not built, so lock exclusion is not checked. The concurrent SVA
-copies elaborate but have not yet run in a simulation.
+copies elaborate but have not yet run in a simulation. Because an undecided
+task fails the run, ``make formal`` fails at present on the tasks of
+properties 2 and 5, and it takes about an hour, which is why it is not part
+of ``make ci``.
 
 Planned
 -------

@@ -9,13 +9,16 @@ TIMEOUT := 1800
 
 .PHONY: all $(TASKS) clean
 
+# Every task must pass: a failed, undecided or timed-out task fails the run
 all: $(TASKS)
 	@cd $(WORK) && for t in $(TASKS); do printf '%-6s %s\n' $$t "$$(cat mshr_$$t/status 2>/dev/null || echo 'no status')"; done
 
 $(TASKS):
 	@mkdir -p $(WORK)
 	@timeout $(TIMEOUT) $(SBY) -f -d $(WORK)/mshr_$@ mshr.sby $@ > $(WORK)/mshr_$@.log 2>&1; \
-	  echo "formal: $@ $$(cat $(WORK)/mshr_$@/status 2>/dev/null || echo 'no status (timeout)')"
+	  status=$$(cat $(WORK)/mshr_$@/status 2>/dev/null || echo 'no status (timeout)'); \
+	  echo "formal: $@ $$status"; \
+	  case "$$status" in PASS*) ;; *) exit 1 ;; esac
 
 clean:
 	rm -rf $(WORK)
