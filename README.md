@@ -87,6 +87,7 @@ targets can be run one at a time:
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
+| `make formal` | SymbiYosys proofs of the outstanding manager (outside CI) |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 
 The tools and their versions, and which tool runs each step, are listed in
@@ -141,8 +142,10 @@ which the suite runs it apart.
 - A client that holds response ready low with two or more requests in the
   retry queue and a release of its own can still delay one of its later
   replays, and through it other clients. Found by reasoning, not by a test.
-- The SymbiYosys proofs of chain integrity and lock exclusion on a 4-entry
-  outstanding manager are not written yet, and the coverage and formal
-  targets are not yet part of `make ci`.
+- Formal proofs of the outstanding manager at 4 PIDs (`make formal`): four of
+  the seven chain properties are proved unbounded, and three (link integrity,
+  no double release, no dropped entry) hold only to depth 10, undecided
+  beyond, so `make formal` fails. Lock exclusion waits for locks. The
+  coverage and formal targets are not yet part of `make ci`.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
