@@ -112,6 +112,7 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
 | Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
+| Formal properties of the outstanding manager at 4 PIDs | proved | 4 of 7 proved unbounded, 3 to depth 10 only (undecided beyond) | miss | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
