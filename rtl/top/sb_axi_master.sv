@@ -529,29 +529,15 @@ module sb_axi_master
   // Valid held and payload stable until ready
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-      m_axi_arid
-  ) && $stable(
-      m_axi_araddr
-  ) && $stable(
-      m_axi_arlen
-  ));
+      m_axi_arvalid && !m_axi_arready
+      |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr, m_axi_arlen}));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      m_axi_awid
-  ) && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awlen
-  ));
+      m_axi_awvalid && !m_axi_awready
+      |=> m_axi_awvalid && $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen}));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wlast
-  ));
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wlast}));
   a_r_never_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid |-> m_axi_rready);
   a_b_never_refused :
