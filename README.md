@@ -43,7 +43,9 @@ requests wait on it. It is written in SystemVerilog for one clock of
   heads, `next_pid` chains with a tail pointer, one fetch per line, and a
   release engine that answers one chained request per cycle.
 - Retry queue, per-set wait queue, data write queue, write-back buffer with
-  poisoning on write errors, and a PID reserve for prefetches.
+  poisoning on write errors, and a PID reserve for prefetches. A miss that
+  finds no free PID keeps its way and takes a PID later without a second pass
+  through the pipeline, so it costs no grant slot.
 - AXI4 master shared by the five caches: PID in the AXI ID, 4 KB burst
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
@@ -62,6 +64,7 @@ says.
 | `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
 | `dv/unit/mshr/` | unit testbench of the outstanding manager |
 | `dv/mutants/` | planted-fault table and runner |
+| `dv/formal/` | SymbiYosys harnesses (outstanding manager, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
 | `syn/` | constraints, synthesis RAM mapping and engine tops |
