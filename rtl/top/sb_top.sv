@@ -50,8 +50,6 @@ module sb_top
     output mtt_rsp_t [NumClients-1:0] mtt_rsp_o,
 
     // Translation
-    // The translation unit and prefetcher have not landed, so their inputs are unused
-    // verilator lint_off UNUSEDSIGNAL
     input logic [NumClients-1:0] xl_req_valid_i,
     output logic [NumClients-1:0] xl_req_ready_o,
     input xl_req_t [NumClients-1:0] xl_req_i,
@@ -61,12 +59,8 @@ module sb_top
 
     // Doorbell hint
     input logic db_valid_i,
-    // Driven by the synchronized reset itself
-    // verilator lint_off SYNCASYNCNET
     output logic db_ready_o,
-    // verilator lint_on SYNCASYNCNET
     input logic [IndexWidth-1:0] db_qpn_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // AXI4 master
     output logic [AxiIdWidth-1:0] m_axi_awid,
@@ -163,6 +157,18 @@ module sb_top
   err_kind_e [    NumCaches-1:0][NumErrSources-1:0]                 err_kind;
   logic      [    NumCaches-1:0][NumErrSources-1:0][IndexWidth-1:0] err_index;
 
+  // Translation unit and prefetcher to the engines
+  logic     xl_mpt_req_valid;
+  mpt_req_t xl_mpt_req;
+  logic     xl_mpt_rsp_ready;
+  logic     xl_mtt_req_valid;
+  mtt_req_t xl_mtt_req;
+  logic     xl_mtt_rsp_ready;
+  logic     pf_qpc_req_valid;
+  qpc_req_t pf_qpc_req;
+  logic     pf_mtt_req_valid;
+  mtt_req_t pf_mtt_req;
+
   // QPC engine
 
   // Internal requesters have no ports of their own yet
@@ -175,9 +181,9 @@ module sb_top
   qpc_rsp_t  [NumRequesters-1:0]                                    qpc_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The translation unit, prefetcher and maintenance engine are not built yet
-  assign qpc_req_valid = {NumInternal'(0), qpc_req_valid_i};
-  assign qpc_req = {{NumInternal{qpc_req_t'(0)}}, qpc_req_i};
+  // Prefetcher on requester 7, the maintenance engine is not built yet
+  assign qpc_req_valid = {1'b0, pf_qpc_req_valid, 1'b0, qpc_req_valid_i};
+  assign qpc_req = {qpc_req_t'(0), pf_qpc_req, qpc_req_t'(0), qpc_req_i};
   assign qpc_rsp_ready = {{NumInternal{1'b1}}, qpc_rsp_ready_i};
   assign qpc_req_ready_o = qpc_req_ready[NumClients-1:0];
   assign qpc_rsp_valid_o = qpc_rsp_valid[NumClients-1:0];
@@ -370,10 +376,10 @@ module sb_top
   logic     [   NumClients-1:0] mpt_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The translation unit, prefetcher and maintenance engine are not built yet
-  assign mpt_req_valid = {NumInternal'(0), mpt_req_valid_i};
-  assign mpt_req = {{NumInternal{mpt_req_t'(0)}}, mpt_req_i};
-  assign mpt_rsp_ready = {{NumInternal{1'b1}}, mpt_rsp_ready_i};
+  // Translation unit on requester 6, the maintenance engine is not built yet
+  assign mpt_req_valid = {2'b00, xl_mpt_req_valid, mpt_req_valid_i};
+  assign mpt_req = {{2{mpt_req_t'(0)}}, xl_mpt_req, mpt_req_i};
+  assign mpt_rsp_ready = {2'b11, xl_mpt_rsp_ready, mpt_rsp_ready_i};
   assign mpt_req_ready_o = mpt_req_ready[NumClients-1:0];
   assign mpt_rsp_valid_o = mpt_rsp_valid[NumClients-1:0];
   assign mpt_rsp_o = mpt_rsp[NumClients-1:0];
@@ -435,10 +441,11 @@ module sb_top
   logic     [   NumClients-1:0] mtt_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The translation unit, prefetcher and maintenance engine are not built yet
-  assign mtt_req_valid = {NumInternal'(0), mtt_req_valid_i};
-  assign mtt_req = {{NumInternal{mtt_req_t'(0)}}, mtt_req_i};
-  assign mtt_rsp_ready = {{NumInternal{1'b1}}, mtt_rsp_ready_i};
+  // Translation unit on requester 6 and prefetcher on requester 7, the
+  // maintenance engine is not built yet
+  assign mtt_req_valid = {1'b0, pf_mtt_req_valid, xl_mtt_req_valid, mtt_req_valid_i};
+  assign mtt_req = {mtt_req_t'(0), pf_mtt_req, xl_mtt_req, mtt_req_i};
+  assign mtt_rsp_ready = {2'b11, xl_mtt_rsp_ready, mtt_rsp_ready_i};
   assign mtt_req_ready_o = mtt_req_ready[NumClients-1:0];
   assign mtt_rsp_valid_o = mtt_rsp_valid[NumClients-1:0];
   assign mtt_rsp_o = mtt_rsp[NumClients-1:0];
@@ -563,12 +570,60 @@ module sb_top
       .irq_o        (irq_o)
   );
 
-  // Translation port until its unit lands
-  assign xl_req_ready_o = '0;
-  assign xl_rsp_valid_o = '0;
-  assign xl_rsp_o       = '0;
+  // Translation unit
+  sb_xlate u_xlate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .req_valid_i    (xl_req_valid_i),
+      .req_ready_o    (xl_req_ready_o),
+      .req_i          (xl_req_i),
+      .rsp_valid_o    (xl_rsp_valid_o),
+      .rsp_ready_i    (xl_rsp_ready_i),
+      .rsp_o          (xl_rsp_o),
+      .mpt_req_valid_o(xl_mpt_req_valid),
+      .mpt_req_ready_i(mpt_req_ready[ReqXlate]),
+      .mpt_req_o      (xl_mpt_req),
+      .mpt_rsp_valid_i(mpt_rsp_valid[ReqXlate]),
+      .mpt_rsp_ready_o(xl_mpt_rsp_ready),
+      .mpt_rsp_i      (mpt_rsp[ReqXlate]),
+      .mtt_req_valid_o(xl_mtt_req_valid),
+      .mtt_req_ready_i(mtt_req_ready[ReqXlate]),
+      .mtt_req_o      (xl_mtt_req),
+      .mtt_rsp_valid_i(mtt_rsp_valid[ReqXlate]),
+      .mtt_rsp_ready_o(xl_mtt_rsp_ready),
+      .mtt_rsp_i      (mtt_rsp[ReqXlate])
+  );
 
-  // Doorbell port until the prefetcher lands
-  assign db_ready_o     = 1'b0;
+  // MTT reads granted to the clients and the translation unit, at most one a cycle
+  logic                  mtt_read_valid;
+  logic [IndexWidth-1:0] mtt_read_index;
+
+  always_comb begin
+    mtt_read_valid = 1'b0;
+    mtt_read_index = '0;
+    for (int r = 0; r <= ReqXlate; r++) begin
+      if (mtt_req_valid[r] && mtt_req_ready[r] && mtt_req[r].op == OP_READ) begin
+        mtt_read_valid = 1'b1;
+        mtt_read_index = mtt_req[r].index;
+      end
+    end
+  end
+
+  // Prefetcher
+  sb_prefetch u_prefetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .db_valid_i      (db_valid_i),
+      .db_ready_o      (db_ready_o),
+      .db_qpn_i        (db_qpn_i),
+      .mtt_read_valid_i(mtt_read_valid),
+      .mtt_read_index_i(mtt_read_index),
+      .qpc_req_valid_o (pf_qpc_req_valid),
+      .qpc_req_ready_i (qpc_req_ready[ReqPrefetch]),
+      .qpc_req_o       (pf_qpc_req),
+      .mtt_req_valid_o (pf_mtt_req_valid),
+      .mtt_req_ready_i (mtt_req_ready[ReqPrefetch]),
+      .mtt_req_o       (pf_mtt_req)
+  );
 
 endmodule
