@@ -36,6 +36,8 @@ class AxiRules:
         self.errors = []
         self.fill_listeners = []
         self.writeback_listeners = []
+        self.internal_readers = []
+        self.internal_reads = []
         self.stats = {"reads": 0, "writes": 0, "split_reads": 0, "split_writes": 0,
                       "interleaved_beats": 0, "read_errors": 0, "write_errors": 0}
         self.reset()
@@ -88,10 +90,30 @@ class AxiRules:
         if key in self.writes_by_line:
             self._fail(f"cycle {cycle}: read of {cfg.name} line {line:#x} while its write-back awaits B")
         if not model.has_waiters(line):
-            self._fail(f"cycle {cycle}: read of {cfg.name} line {line:#x}, which no request waits for")
+            kind = self._internal_read(cfg.name, line, cycle)
+            if kind:
+                model.line_state(line).internal_reads.add(cycle)
+                self.internal_reads.append((cfg.name, line, cycle, kind))
+            else:
+                self._fail(f"cycle {cycle}: read of {cfg.name} line {line:#x}, which no request waits for")
         self.reads_by_id[axi_id] = read
         self.reads_by_line[key] = read
         self.stats["reads"] += 1
+
+    def _internal_read(self, cache, line, cycle):
+        """A read with no client waiting may be a prefetch, or a walk of the translation unit."""
+        model = self.model[cache]
+        if line << model.cfg.offset_bits >= model.table_size:
+            return None
+        if cache == "qpc" and line in model.hinted:
+            return "prefetch"
+        if cache == "mtt" and {line - 1, line - 2} <= model.read_lines:
+            return "prefetch"
+        for reader in self.internal_readers:
+            kind = reader(cache, line, cycle)
+            if kind:
+                return kind
+        return None
 
     def _check_continuation(self, cycle, channel, transfer, address):
         # A later piece starts where the beats issued so far end, counted from the line address

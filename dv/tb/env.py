@@ -345,6 +345,7 @@ class Env:
         self.grant_listeners = []
         self.response_listeners = []
         self.figures = []
+        self.side_ports = []
         self._idle_inputs()
         self.host = HostPort(self, self.core)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk_i)
@@ -400,6 +401,8 @@ class Env:
         self.dut.rst_ni.value = 0
         self.in_reset = True
         self.ready_from = None
+        for port in self.side_ports:
+            port.reset(keep_presented=keep_presented)
         problems = self.model.reset()
         if not initial:
             for problem in problems:
@@ -449,6 +452,8 @@ class Env:
                     self.unlocks.drive(cycle)
                     for port in self.responses.values():
                         port.drive(cycle)
+                    for port in self.side_ports:
+                        port.drive(cycle)
                 continue
             self.in_reset = False
             if self.check_known:
@@ -461,11 +466,15 @@ class Env:
             for port in self.responses.values():
                 progress |= port.sample(cycle)
             progress |= self._sample_axi(cycle)
+            for port in self.side_ports:
+                progress |= port.sample(cycle)
 
             for port in self.requests.values():
                 port.drive(cycle)
             self.unlocks.drive(cycle)
             for port in self.responses.values():
+                port.drive(cycle)
+            for port in self.side_ports:
                 port.drive(cycle)
 
             if progress:
@@ -615,6 +624,8 @@ class Env:
             return True
         if any(self.model[name].pending() for name in CONFIGS):
             return True
+        if any(port.busy() for port in self.side_ports):
+            return True
         return self.axi.busy()
 
     async def cycles(self, count):
@@ -667,6 +678,8 @@ class Env:
                               f"version {versions or 'none'} of the {len(state.versions) - 1} writes the "
                               f"model applied, not the last; the line was written back {written} times")
         problems = self.model.check_idle()
+        for port in self.side_ports:
+            problems += port.check_idle()
         for problem in problems:
             self.fail(problem)
         coverage.export("coverage.yml")
@@ -726,6 +739,16 @@ class Env:
         pendings = [self.read(cache, client, index) for index in indices]
         await self.wait_done(pendings, limit, f"warming {cache}")
         return pendings
+
+    def translation(self):
+        """Attach the translation and doorbell drivers, once."""
+        if self.xlate is None:
+            from xlate_port import Translation
+            self.xlate = Translation(self)
+            self.side_ports.append(self.xlate)
+        return self.xlate
+
+    xlate = None
 
     def record_figure(self, name, measured, target, unit, passed, note=""):
         figure = {"test": self.name, "figure": name, "measured": measured, "target": target,

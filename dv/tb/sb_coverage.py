@@ -101,6 +101,67 @@ def _sample_refused(cache):
     pass
 
 
+XL_STATUSES = list(range(8))
+WALK_BINS = ["1", "2-8", "9-15", "16"]
+
+
+def _walks(count):
+    if count <= 1:
+        return "1"
+    if count <= 8:
+        return "2-8"
+    return "9-15" if count < 16 else "16"
+
+
+@CoverPoint("top.xlate.client_outstanding", xf=lambda client, walks: client, bins=[1, 2, 3, 4])
+@CoverPoint("top.xlate.walks", xf=lambda client, walks: _walks(walks), bins=WALK_BINS)
+def _sample_xlate_accept(client, walks):
+    pass
+
+
+@CoverPoint("top.xlate.status", xf=lambda status, levels: status, bins=XL_STATUSES,
+            bins_labels=["OK", "INVALID_KEY", "PD_MISMATCH", "ACCESS_DENIED", "OUT_OF_BOUNDS", "NOT_PRESENT",
+                         "HOST_ERR", "POISONED"])
+@CoverPoint("top.xlate.levels", xf=lambda status, levels: levels, bins=[0, 1, 2])
+def _sample_xlate_response(status, levels):
+    pass
+
+
+@CoverPoint("top.xlate.response_held", xf=lambda held: held, bins=[True])
+def _sample_xlate_held(held):
+    pass
+
+
+@CoverPoint("top.prefetch.hint", xf=lambda count: count > 0, bins=[True])
+def _sample_doorbell(count):
+    pass
+
+
+@CoverPoint("top.prefetch.read", xf=lambda cache: cache, bins=["qpc", "mtt"])
+def _sample_prefetch_read(cache):
+    pass
+
+
+def xlate_accept_event(client_outstanding, walks):
+    _sample_xlate_accept(client_outstanding, walks)
+
+
+def xlate_response_event(pending):
+    _sample_xlate_response(pending.status, pending.levels)
+
+
+def xlate_held_event():
+    _sample_xlate_held(True)
+
+
+def doorbell_event(count):
+    _sample_doorbell(count)
+
+
+def prefetch_read_event(cache):
+    _sample_prefetch_read(cache)
+
+
 def grant_event(env, cache, pending):
     context = "plain"
     if pending.txn is not None and pending.txn.early is None:

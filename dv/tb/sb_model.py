@@ -20,6 +20,10 @@ CHAIN_JOIN_SLACK = 2
 # A request granted in any cycle after a failed B finds the line poisoned
 POISON_SETTLE = 1
 
+# A chain opened by a prefetch or a walk has no client head, so a client request
+# granted up to this many cycles after its last beat may still have joined it
+INTERNAL_JOIN_SLACK = 3
+
 
 class ModelError(Exception):
     pass
@@ -71,6 +75,7 @@ class LineState:
     host_version: int = 0
     last_judged: tuple = None
     claimed_failures: set = field(default_factory=set)
+    internal_reads: set = field(default_factory=set)
 
     @property
     def value(self):
@@ -96,6 +101,8 @@ class CacheModel:
         self.lock_record = [None] * NUM_CLIENTS
         self.touched = set()
         self.completed = []
+        self.read_lines = set()
+        self.hinted = set()
         self.table_base = 0
         self.table_size = 0
 
@@ -169,6 +176,8 @@ class CacheModel:
         txn.line = self.cfg.line_of(index)
         txn.offset = self.cfg.offset_of(index)
         self.touched.add(index)
+        if op == OP_READ:
+            self.read_lines.add(txn.line)
         state = self.line_state(txn.line)
         if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE:
             txn.fixed_latency = True
@@ -281,6 +290,11 @@ class CacheModel:
         for number, (first, last) in enumerate(state.fill_failures):
             if number not in state.claimed_failures and txn.grant <= first and txn.rsp_cycle >= last:
                 state.claimed_failures.add(number)
+                return True
+
+        # Any request granted while a read of a prefetch or a walk was outstanding
+        for first, last in state.fill_failures:
+            if first in state.internal_reads and first <= txn.grant <= last + INTERNAL_JOIN_SLACK:
                 return True
         return False
 

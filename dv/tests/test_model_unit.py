@@ -13,6 +13,9 @@ from sb_model import (  # noqa: E402
     MPT_FIELDS, XL_ACCESS_DENIED, XL_INVALID_KEY, XL_NOT_PRESENT, XL_OK, XL_OUT_OF_BOUNDS, XL_PD_MISMATCH,
     CacheModel, ModelError, SubsystemModel, translate,
 )
+from xlate_model import (  # noqa: E402
+    XL_HOST_ERR, XL_POISONED, XL_REQ_BITS, XlRequest, XlateModel, mpt_entry, mtt_entry, walk_exact,
+)
 from sb_types import (  # noqa: E402
     CONFIGS, OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, Request, Response,
     ST_OK, ST_HOST_ERR, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED, ST_LOCK_ERR, AXI_SLVERR, AXI_OKAY,
@@ -517,6 +520,188 @@ class HostRulesTest(unittest.TestCase):
     def test_unrequested_read_is_caught(self):
         self.rules.ar(5, 0x081, self.model["cqc"].table_base + 64, 0)
         self.assertTrue(any("no request waits" in error for error in self.rules.errors))
+
+
+class Done:
+    """Stands in for a client request whose response has or has not come."""
+
+    def __init__(self, status=ST_OK):
+        self.status = status
+
+
+class XlateModelTest(unittest.TestCase):
+    KEY = (5 << 8) | 0x42
+    BASE = {"mpt": 0x3000_0000, "mtt": 0x4000_0000}
+
+    def setUp(self):
+        self.core = HostMemoryCore(rng=random.Random(4))
+        self.subsystem = SubsystemModel(self.core.memory.read)
+        for cache, base in self.BASE.items():
+            self.subsystem[cache].configure(base, 1 << 12)
+        self.model = XlateModel(self.subsystem, self.core.memory.read)
+        self.put("mpt", 5, mpt_entry(valid=1, key=self.KEY, pd=9, access=0b1111, levels=2, page_shift=12,
+                                     virt_base=0x7000_0000, length=0x10_0000, mtt_index=64))
+        self.put("mtt", 66, mtt_entry(800))
+        self.put("mtt", 802, mtt_entry(0x12345))
+
+    def put(self, cache, index, value):
+        cfg = CONFIGS[cache]
+        self.core.memory.write(self.BASE[cache] + index * cfg.entry_bytes, value.to_bytes(cfg.entry_bytes, "little"))
+
+    def example(self, **changes):
+        values = dict(key=self.KEY, pd=9, access=0b0001, virt_addr=0x7001_2340, length=256)
+        values.update(changes)
+        return XlRequest(**values)
+
+    def test_interface_example_by_hand(self):
+        images = {("mpt", 5): mpt_entry(valid=1, key=self.KEY, pd=9, access=0b1111, levels=2, page_shift=12,
+                                        virt_base=0x7000_0000, length=0x10_0000, mtt_index=64),
+                  ("mtt", 66): mtt_entry(800), ("mtt", 802): mtt_entry(0x12345)}
+        read = lambda cache: lambda index: (ST_OK, images.get((cache, index), 0))
+        self.assertEqual(walk_exact(self.example(), read("mpt"), read("mtt")), (XL_OK, 0x1234_5340))
+
+    def test_interface_example_over_host_images(self):
+        results, lines = self.model.outcomes(self.example(), 100, 200)
+        self.assertEqual(results, {(XL_OK, 0x1234_5340)})
+        self.assertEqual(lines, {66 >> 3, 802 >> 3})
+
+    def test_request_packing(self):
+        word = XlRequest(key=0xDEAD_BEEF, pd=0, access=0, virt_addr=0, length=0, tag=0xA5).pack()
+        self.assertEqual(word >> 156, 0xA5)
+        self.assertEqual((word >> 124) & 0xFFFF_FFFF, 0xDEAD_BEEF)
+        self.assertEqual(XL_REQ_BITS, 164)
+        self.assertEqual(XlRequest(key=0, pd=0, access=0b1010, virt_addr=0, length=0).pack() >> 96, 0b1010)
+
+    def test_each_check_in_order(self):
+        outcome = lambda **changes: self.model.outcomes(self.example(**changes), 0, 50)[0]
+        self.assertEqual(outcome(key=self.KEY + 1), {(XL_INVALID_KEY, 0)})
+        self.assertEqual(outcome(pd=8, access=0xF), {(XL_PD_MISMATCH, 0)})
+        self.assertEqual(outcome(virt_addr=0x6FFF_FFFF, length=1), {(XL_OUT_OF_BOUNDS, 0)})
+        self.assertEqual(outcome(virt_addr=0x700F_FFF0, length=32), {(XL_OUT_OF_BOUNDS, 0)})
+        self.assertEqual(outcome(virt_addr=0x7001_2FF0, length=32), {(XL_OUT_OF_BOUNDS, 0)})
+        self.assertEqual(outcome(virt_addr=0x7001_2FF0, length=16), {(XL_OK, 0x1234_5FF0)})
+        self.assertEqual(outcome(length=0, virt_addr=0x7001_2FFF), {(XL_OK, 0x1234_5FFF)})
+
+    def test_access_denied_before_bounds(self):
+        self.put("mpt", 5, mpt_entry(valid=1, key=self.KEY, pd=9, access=0b0001, levels=0, page_shift=12,
+                                     virt_base=0x1000, length=0x1000, phys_base=0x8000))
+        self.assertEqual(self.model.outcomes(self.example(access=0b0010), 0, 9)[0], {(XL_ACCESS_DENIED, 0)})
+        self.assertEqual(self.model.outcomes(self.example(virt_addr=0x1800, length=8), 0, 9)[0],
+                         {(XL_OK, 0x8800)})
+
+    def test_levels_above_two_and_invalid(self):
+        self.put("mpt", 5, mpt_entry(valid=1, key=self.KEY, pd=9, access=0xF, levels=3))
+        self.assertEqual(self.model.outcomes(self.example(), 0, 9)[0], {(XL_INVALID_KEY, 0)})
+        self.put("mpt", 5, mpt_entry(valid=0, key=self.KEY, pd=9, access=0xF))
+        self.assertEqual(self.model.outcomes(self.example(), 0, 9)[0], {(XL_INVALID_KEY, 0)})
+
+    def test_range_errors_map_per_cache(self):
+        far = self.example(key=(1 << 20) << 8)
+        self.assertEqual(self.model.outcomes(far, 0, 9)[0], {(XL_INVALID_KEY, 0)})
+        self.put("mtt", 66, mtt_entry(5000 << 3))
+        self.assertEqual(self.model.outcomes(self.example(), 0, 9)[0], {(XL_NOT_PRESENT, 0)})
+
+    def test_index_beyond_24_bits(self):
+        self.subsystem["mtt"].configure(self.BASE["mtt"], 1 << 30)
+        self.put("mpt", 5, mpt_entry(valid=1, key=self.KEY, pd=9, access=0xF, levels=1, page_shift=12,
+                                     virt_base=0, length=1 << 40, mtt_index=(1 << 24) - 2))
+        self.put("mtt", (1 << 24) - 1, mtt_entry(0xABC))
+        self.assertEqual(self.model.outcomes(self.example(virt_addr=0x1008), 0, 9)[0], {(XL_OK, 0xABC008)})
+        self.assertEqual(self.model.outcomes(self.example(virt_addr=0x2000), 0, 9)[0], {(XL_NOT_PRESENT, 0)})
+
+    def test_directory_not_present(self):
+        self.put("mtt", 66, mtt_entry(800, present=0))
+        self.assertEqual(self.model.outcomes(self.example(), 0, 9)[0], {(XL_NOT_PRESENT, 0)})
+
+    def test_directory_bits_above_23_ignored(self):
+        self.put("mtt", 66, mtt_entry((7 << 24) | 800))
+        self.assertEqual(self.model.outcomes(self.example(), 0, 9)[0], {(XL_OK, 0x1234_5340)})
+
+    def test_write_inside_the_window_allows_both(self):
+        old_leaf = mtt_entry(0x12345)
+        self.model.client_write("mtt", 802, 150, 0xFF, mtt_entry(0x55555), Done())
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0],
+                         {(XL_OK, 0x1234_5340), (XL_OK, 0x5555_5340)})
+        self.assertEqual(self.model.outcomes(self.example(), 160, 200)[0], {(XL_OK, 0x5555_5340)})
+        self.assertEqual(self.model.outcomes(self.example(), 10, 140)[0], {(XL_OK, 0x1234_5340)})
+        self.assertEqual(self.model.values("mtt", 802, 150), {old_leaf})
+
+    def test_failed_write_changes_nothing_and_unknown_write_branches(self):
+        self.model.client_write("mtt", 802, 50, 0xFF, mtt_entry(0x1), Done(ST_HOST_ERR))
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0], {(XL_OK, 0x1234_5340)})
+        unknown = Done(None)
+        self.model.client_write("mtt", 802, 60, 0xFF, mtt_entry(0x2), unknown)
+        self.assertTrue(self.model.unresolved_writes(100))
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0],
+                         {(XL_OK, 0x1234_5340), (XL_OK, 0x2340)})
+
+    def test_mpt_write_moves_the_walk(self):
+        moved = mpt_entry(valid=1, key=self.KEY, pd=9, access=0b1111, levels=0, virt_base=0x7000_0000,
+                          length=0x10_0000, page_shift=20, phys_base=0x9_0000_0000)
+        self.model.client_write("mpt", 5, 120, (1 << 64) - 1, moved, Done())
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0],
+                         {(XL_OK, 0x1234_5340), (XL_OK, 0x9_0001_2340)})
+        self.assertEqual(self.model.check(self.example(), 100, 200, XL_OK, 0x9_0001_2341)[:6], "status")
+
+    def test_later_read_cannot_come_before_an_earlier_one(self):
+        # The MPT entry goes invalid in cycle 140 and the directory moves in 150, so a walk
+        # accepted after 140 can only see the invalid entry
+        self.put("mtt", 810, mtt_entry(0x777))
+        self.model.client_write("mtt", 66, 150, 0xFF, mtt_entry(808), Done())
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0],
+                         {(XL_OK, 0x1234_5340), (XL_OK, 0x777_340)})
+        self.model.client_write("mpt", 5, 140, 1, 0, Done())
+        late = self.model.outcomes(self.example(), 145, 200)[0]
+        self.assertEqual(late, {(XL_INVALID_KEY, 0)})
+
+    def test_host_error_and_poison_of_a_walk_read(self):
+        self.subsystem["mtt"].fill_done(802 >> 3, 120, 180, True)
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0],
+                         {(XL_OK, 0x1234_5340), (XL_HOST_ERR, 0)})
+        self.assertEqual(self.model.outcomes(self.example(), 190, 300)[0], {(XL_OK, 0x1234_5340)})
+        self.subsystem["mpt"].line_state(5).wb_error_cycle = 50
+        self.assertEqual(self.model.outcomes(self.example(), 100, 200)[0], {(XL_POISONED, 0)})
+
+
+class PrefetchRulesTest(HostRulesTest):
+    def test_read_of_a_hinted_qpc_line_is_a_prefetch(self):
+        model = self.model["qpc"]
+        model.hinted.add(20)
+        self.rules.ar(5, 0x007, model.line_address(20), 3)
+        self.assertEqual(self.rules.errors, [])
+        self.rules.ar(6, 0x008, model.line_address(21), 3)
+        self.assertTrue(any("no request waits" in error for error in self.rules.errors))
+
+    def test_next_mtt_line_after_two_reads(self):
+        model = self.model["mtt"]
+        model.grant(0, OP_READ, 8 * 10, 1, 0, 0, 0)
+        self.rules.ar(6, 0x201, model.line_address(13), 0)
+        self.assertTrue(self.rules.errors)
+        self.rules.errors.clear()
+        model.grant(0, OP_READ, 8 * 11 + 3, 2, 0, 0, 1)
+        self.rules.ar(7, 0x202, model.line_address(12), 0)
+        self.assertEqual(self.rules.errors, [])
+
+    def test_prefetch_beyond_the_table_is_caught(self):
+        model = self.model["qpc"]
+        model.hinted.add(1 << 13)
+        self.rules.ar(5, 0x007, model.line_address(1 << 13), 3)
+        self.assertTrue(self.rules.errors)
+
+    def test_client_may_join_a_failed_prefetch_chain(self):
+        model = self.model["qpc"]
+        model.hinted.add(20)
+        self.rules.ar(5, 0x007, model.line_address(20), 3)
+        model.grant(1, OP_READ, 20, 7, 0, 0, 30)
+        late = model.grant(2, OP_READ, 20, 8, 0, 0, 200)
+        for beat in range(4):
+            self.rules.r(100 + beat, 0x007, AXI_SLVERR, beat == 3)
+        self.assertEqual(self.rules.errors, [])
+        model.fill_done(20, 5, 103, True)
+        model.response(1, 7, ST_HOST_ERR, 0, 106)
+        with self.assertRaises(ModelError):
+            model.response(2, 8, ST_HOST_ERR, 0, 206)
+            model._resolve(late.line)
 
 
 if __name__ == "__main__":

@@ -9,6 +9,8 @@ from env import Env
 from registers import register_list
 from scenarios import bring_up, conflict_lines, full_mask, random_entry, random_traffic
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_RANGE_ERR
+from xlate_model import XL_INVALID_KEY, XL_OK
+from xlate_scenarios import Region, random_translations
 
 CACHES = list(CONFIGS)
 
@@ -194,4 +196,60 @@ async def test_sets_usable_after_reset(dut):
             await env.wait_done(hits, 1000, f"{cache}: reads of the lines just filled")
             evicted = [w for w in env.writeback_log if w.cache == cache and w.first_cycle > env.ready_from]
             assert not evicted, f"{cache}: line {evicted[0].line:#x} was written back after reset"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_reset_mid_walks(dut):
+    """Reset with walks in flight: none is answered, and translations work again once the tables are set."""
+    env = await bring_up(dut, "test_reset_mid_walks", seed=55, watchdog=3000, read_latency=(100, 300))
+    xl = env.translation()
+    rng = random.Random(55)
+    regions = [Region(env, 400 + number, number % 3, mtt_index=(800 + 16 * number) << 3, pages=16)
+               for number in range(6)]
+    random_translations(env, rng, regions, 80, gap=(0, 2), hint_ratio=0)
+    for cache in ("mpt", "mtt"):
+        random_traffic(env, cache, rng, 60, conflict_lines(cache, 2, 6), write_ratio=0.3, gap=(0, 3))
+    await env.wait_for(lambda: sum(1 for p in xl.port.in_flight() if p.rsp_valid is None) >= 8, 3000,
+                       "eight walks in flight")
+    walking = len(xl.port.in_flight())
+    await env.reset(cycles=4)
+    dut._log.info(f"reset with {walking} translations accepted and not answered")
+
+    # Table sizes are back to zero, so the MPT read is a range error
+    probe = regions[0].translate(0, 0x100)
+    await env.wait_done([probe], 200)
+    assert probe.status == XL_INVALID_KEY, f"status {probe.status} with the MPT table size at 0"
+
+    await env.configure()
+    cases = [(region.translate(number, 5 << region.page_shift | 0x40), region.expected(5 << region.page_shift | 0x40))
+             for number, region in enumerate(regions)]
+    await env.wait_done([case[0] for case in cases], 3000, "the translations after reset")
+    for pending, address in cases:
+        assert (pending.status, pending.phys_addr) == (XL_OK, address), pending.describe()
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_translation_in_first_cycle(dut):
+    """A translation held valid through reset is accepted in cycle r and answered XL_INVALID_KEY."""
+    env = await bring_up(dut, "test_translation_in_first_cycle", seed=56, watchdog=2000)
+    xl = env.translation()
+    region = Region(env, 12, 1, mtt_index=900 << 3, pages=8)
+    warm = region.translate(1, 0x2000)
+    await env.wait_done([warm], 3000)
+    assert (warm.status, warm.phys_addr) == (XL_OK, region.expected(0x2000))
+
+    reset = cocotb.start_soon(env.reset(cycles=5))
+    await FallingEdge(dut.clk_i)
+    first = region.translate(3, 0x2000)
+    await reset
+    await env.wait_done([first], 200)
+    assert first.accepted == env.ready_from, (
+        f"accepted in cycle {first.accepted}, the first cycle out of reset is {env.ready_from}")
+    assert first.status == XL_INVALID_KEY
+    await env.configure()
+    again = region.translate(3, 0x2000)
+    await env.wait_done([again], 3000)
+    assert (again.status, again.phys_addr) == (XL_OK, region.expected(0x2000))
     await env.final_check()
