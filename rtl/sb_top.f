@@ -25,6 +25,10 @@ rtl/cache/sb_tag_pipe.sv
 rtl/cache/sb_cache.sv
 rtl/top/sb_axi_master.sv
 rtl/top/sb_csr.sv
+rtl/xlate/sb_xlate_pkg.sv
+rtl/xlate/sb_xlate_hold.sv
+rtl/xlate/sb_xlate_check.sv
+rtl/xlate/sb_xlate_leaf.sv
 rtl/xlate/sb_xlate.sv
 rtl/top/sb_prefetch.sv
 rtl/top/sb_top.sv
