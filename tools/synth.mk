@@ -3,6 +3,7 @@
 #   make synth                     whole design, top sb_top
 #   make synth-engine ENGINE=mtt   one engine alone (qpc, cqc, srqc, mpt, mtt)
 #   make synth-engines             the five engines one after another
+#   make synth-xlate               the translation unit alone, top sb_xlate
 #
 # Each run takes the sources of SYNTH_REV (a commit, HEAD by default) from git
 # into its own folder, so the figures belong to one commit. SYNTH_REV= (empty)
@@ -21,7 +22,7 @@ SYNTH_SDC     := syn/constraints.sdc
 SYNTH_ENGINES := qpc cqc srqc mpt mtt
 ENGINE        ?= mpt
 
-.PHONY: synth synth-engine synth-engines
+.PHONY: synth synth-engine synth-engines synth-xlate
 
 # $(call synth_run,NAME,TOP,FILELIST,EXTRA_SOURCES)
 # The file list is the shipped one with the two RAM models swapped for the
@@ -62,3 +63,8 @@ synth-engine:
 
 synth-engines:
 	@for engine in $(SYNTH_ENGINES); do $(MAKE) --no-print-directory synth-engine ENGINE=$$engine || exit 1; done
+
+# The translation unit has no struct parameter, so it is its own top, read
+# from the shipped list
+synth-xlate:
+	$(call synth_run,xlate,sb_xlate,rtl/sb_top.f,)
