@@ -14,7 +14,7 @@ from run import locate
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
-SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv"]
+SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv", "rtl/xlate/*.sv"]
 
 TABLE_NOTE = (
     "# These are deliberate test bugs. Rows are added by dv/mutants/draw.py, and each row is planted "
@@ -290,6 +290,22 @@ def suite_for(unit):
     return f"dv/tests:{(preferred or modules)[0]}"
 
 
+def changed_lines(base, relative):
+    """Line numbers of a file at HEAD that were added or changed since a commit."""
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "--unified=0", base, "HEAD", "--", relative],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def read_table():
     if not TABLE.is_file():
         return []
@@ -307,6 +323,12 @@ def main():
         default="both",
         help="draw half and half, or every row from one class (to replace removed rows)",
     )
+    parser.add_argument(
+        "--changed-since",
+        metavar="COMMIT",
+        help="draw only lines added or changed since COMMIT (a later unit or feature)",
+    )
+    parser.add_argument("--files", nargs="+", metavar="GLOB", help="draw only from these files")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
@@ -335,8 +357,13 @@ def main():
             if path.stem.endswith("_pkg"):
                 continue
             relative = path.relative_to(ROOT).as_posix()
+            if args.files and not any(Path(relative).match(glob) for glob in args.files):
+                continue
+            fresh = changed_lines(args.changed_since, relative) if args.changed_since else None
             for number, raw, kind in candidate_lines(committed_text(relative)):
                 if (relative, number) in taken:
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 key = f"{relative}:{number}"
                 fault = choose_fault(raw, key, args.seed)
