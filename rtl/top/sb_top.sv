@@ -59,7 +59,10 @@ module sb_top
 
     // Doorbell hint
     input logic db_valid_i,
+    // Driven by the synchronized reset itself
+    // verilator lint_off SYNCASYNCNET
     output logic db_ready_o,
+    // verilator lint_on SYNCASYNCNET
     input logic [IndexWidth-1:0] db_qpn_i,
 
     // AXI4 master

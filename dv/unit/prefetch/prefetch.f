@@ -1,0 +1,4 @@
+rtl/common/sb_pkg.sv
+rtl/common/sb_fifo.sv
+rtl/top/sb_prefetch.sv
+dv/unit/prefetch/tb_prefetch.sv

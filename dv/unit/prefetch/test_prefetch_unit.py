@@ -1,0 +1,234 @@
+"""Unit tests of the prefetcher against prefetch_model, checked every cycle."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from prefetch_model import HINT_DEPTH, LINE_MAX, OFFSET_BITS, OP_PREFETCH, PrefetchModel
+
+
+class Mismatch(Exception):
+    pass
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = PrefetchModel()
+        self.cycle = 0
+        self.issued_qpc = []
+        self.issued_mtt = []
+        self.hint_drops = 0
+        self.mtt_drops = 0
+        self.in_reset = True
+
+    async def start(self):
+        dut = self.dut
+        for name in ("db_valid_i", "db_qpn_i", "mtt_read_valid_i", "mtt_read_index_i",
+                     "qpc_req_ready_i", "mtt_req_ready_i"):
+            getattr(dut, name).value = 0
+        dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await ReadOnly()
+            for name in ("db_ready_o", "qpc_req_valid_o", "mtt_req_valid_o"):
+                if int(getattr(dut, name).value) != 0:
+                    raise Mismatch(f"{name} high in reset")
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.in_reset = False
+        self.model.reset()
+
+    async def cycle_with(self, db=None, read=None, qpc_ready=1, mtt_ready=1):
+        """Drive one cycle's inputs at the falling edge and check the outputs."""
+        dut = self.dut
+        dut.db_valid_i.value = int(db is not None)
+        dut.db_qpn_i.value = db if db is not None else 0
+        dut.mtt_read_valid_i.value = int(read is not None)
+        dut.mtt_read_index_i.value = read if read is not None else 0
+        dut.qpc_req_ready_i.value = qpc_ready
+        dut.mtt_req_ready_i.value = mtt_ready
+        await ReadOnly()
+        self.check(db is not None)
+        self.model.step(db is not None, db or 0, read is not None, read or 0, qpc_ready, mtt_ready)
+        self.cycle += 1
+        await FallingEdge(dut.clk_i)
+
+    def check(self, db_valid):
+        dut = self.dut
+        model = self.model
+        where = f"cycle {self.cycle}"
+        if int(dut.db_ready_o.value) != 1:
+            raise Mismatch(f"{where}: db_ready_o low out of reset")
+
+        want = model.qpc_request()
+        valid = int(dut.qpc_req_valid_o.value)
+        if valid != (want is not None):
+            raise Mismatch(f"{where}: QPC valid {valid}, model expects {want}")
+        if valid:
+            index = int(dut.qpc_index_o.value)
+            if index != want or int(dut.qpc_op_o.value) != OP_PREFETCH or not int(dut.qpc_rest_zero_o.value):
+                raise Mismatch(f"{where}: QPC request index {index:#x}, model expects {want:#x}")
+            if int(dut.qpc_req_ready_i.value):
+                self.issued_qpc.append(index)
+
+        want = model.mtt_request()
+        valid = int(dut.mtt_req_valid_o.value)
+        if valid != (want is not None):
+            raise Mismatch(f"{where}: MTT valid {valid}, model expects {want}")
+        if valid:
+            index = int(dut.mtt_index_o.value)
+            if index != want or int(dut.mtt_op_o.value) != OP_PREFETCH or not int(dut.mtt_rest_zero_o.value):
+                raise Mismatch(f"{where}: MTT request index {index:#x}, model expects {want:#x}")
+            if int(dut.mtt_req_ready_i.value):
+                self.issued_mtt.append(index)
+
+        drop = int(dut.hint_drop_o.value)
+        if drop != model.hint_drop(db_valid):
+            raise Mismatch(f"{where}: hint drop {drop}, model expects {int(model.hint_drop(db_valid))}")
+        self.hint_drops += drop
+        drop = int(dut.mtt_drop_o.value)
+        if drop != model.mtt_drop():
+            raise Mismatch(f"{where}: MTT drop {drop}, model expects {int(model.mtt_drop())}")
+        self.mtt_drops += drop
+
+    async def idle(self, cycles, **ready):
+        for _ in range(cycles):
+            await self.cycle_with(**ready)
+
+
+@cocotb.test()
+async def test_hint_queue(dut):
+    """Ten hints against a stalled port: eight queue, two drop, then leave in order."""
+    bench = Bench(dut)
+    await bench.start()
+    qpns = [0x10 + 3 * n for n in range(10)]
+    for qpn in qpns:
+        await bench.cycle_with(db=qpn, qpc_ready=0)
+    assert bench.hint_drops == 2, f"{bench.hint_drops} hints dropped, expected 2"
+    # A stalled port keeps offering the same head
+    await bench.idle(5, qpc_ready=0)
+    await bench.idle(12)
+    assert bench.issued_qpc == qpns[:HINT_DEPTH], f"issued {bench.issued_qpc}"
+
+    # One hint a cycle while the port takes one a cycle never drops
+    bench.issued_qpc.clear()
+    for qpn in range(100, 140):
+        await bench.cycle_with(db=qpn)
+    await bench.idle(4)
+    assert bench.issued_qpc == list(range(100, 140))
+    assert bench.hint_drops == 2
+
+
+@cocotb.test()
+async def test_sequential_scan(dut):
+    """Reads of MTT entries 0 to 63 prefetch lines 2 to 8, each once."""
+    bench = Bench(dut)
+    await bench.start()
+    for index in range(64):
+        await bench.cycle_with(read=index)
+    await bench.idle(10)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == list(range(2, 9)), f"prefetched lines {lines}"
+    assert all(index % 8 == 0 for index in bench.issued_mtt)
+    assert bench.mtt_drops == 0
+
+    # A scan of every other entry with gaps between reads gives the same lines
+    bench.issued_mtt.clear()
+    for index in range(800, 864, 2):
+        await bench.cycle_with(read=index)
+        await bench.idle(2)
+    await bench.idle(10)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == list(range(102, 109)), f"prefetched lines {lines}"
+
+
+@cocotb.test()
+async def test_stream_edges(dut):
+    """No prefetch past the last line, of a line already seen, or from a stale line."""
+    bench = Bench(dut)
+    await bench.start()
+    top = LINE_MAX << OFFSET_BITS
+    await bench.cycle_with(read=top - 8)
+    await bench.cycle_with(read=top)
+    # Line 6 is in the table when 5 follows 4
+    for line in (6, 4, 5):
+        await bench.cycle_with(read=line << OFFSET_BITS)
+    # Line 20 leaves the table after four other lines, so 21 finds no stream
+    for line in (20, 40, 50, 60, 70, 21):
+        await bench.cycle_with(read=line << OFFSET_BITS)
+    await bench.idle(10)
+    assert bench.issued_mtt == [], f"prefetched {bench.issued_mtt}"
+
+    # A line read again moves to the front and keeps its stream alive
+    for line in (30, 80, 81, 82, 30, 83, 31):
+        await bench.cycle_with(read=line << OFFSET_BITS)
+    await bench.idle(10)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == [82, 83, 84, 32], f"prefetched lines {lines}"
+
+
+@cocotb.test()
+async def test_mtt_queue_full(dut):
+    """With the MTT port stalled, four prefetches queue and the next drops."""
+    bench = Bench(dut)
+    await bench.start()
+    # Six streams of two lines each, each stream queueing one prefetch
+    for base in (100, 200, 300, 400, 500, 600):
+        await bench.cycle_with(read=base << OFFSET_BITS, mtt_ready=0)
+        await bench.cycle_with(read=(base + 1) << OFFSET_BITS, mtt_ready=0)
+    await bench.idle(6, mtt_ready=0)
+    assert bench.mtt_drops == 2, f"{bench.mtt_drops} MTT prefetches dropped, expected 2"
+    await bench.idle(8)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == [102, 202, 302, 402], f"prefetched lines {lines}"
+
+    # A dropped line is tried again by a later read of its stream
+    bench.issued_mtt.clear()
+    await bench.cycle_with(read=(501 << OFFSET_BITS) + 1)
+    await bench.idle(8)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == [502], f"prefetched lines {lines}"
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Hints, scans and random reads under random back-pressure and resets."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(int(cocotb.RANDOM_SEED) if hasattr(cocotb, "RANDOM_SEED") else 11)
+    scanners = [rng.randrange(0, 1 << 20) << OFFSET_BITS for _ in range(3)]
+    # Every pairing of load and back-pressure, so both queues fill and drain
+    settings = [(hint_p, qpc_p, mtt_p) for hint_p in (0.05, 0.4, 0.9) for qpc_p in (0.1, 0.5, 1.0)
+                for mtt_p in (0.05, 0.5, 1.0)]
+    rng.shuffle(settings)
+    for phase, (hint_p, qpc_p, mtt_p) in enumerate(settings):
+        read_p = rng.choice([0.3, 0.7, 1.0])
+        for _ in range(1000):
+            db = rng.randrange(1 << 24) if rng.random() < hint_p else None
+            read = None
+            if rng.random() < read_p:
+                pick = rng.randrange(5)
+                if pick < 3:
+                    read = scanners[pick]
+                    scanners[pick] = (scanners[pick] + rng.choice([1, 1, 2, 8])) % (1 << 24)
+                elif pick == 3:
+                    read = rng.randrange(1 << 24)
+                else:
+                    read = rng.choice([0, 8, 16, (1 << 24) - 1, (1 << 24) - 9])
+            await bench.cycle_with(db=db, read=read, qpc_ready=int(rng.random() < qpc_p),
+                                   mtt_ready=int(rng.random() < mtt_p))
+        if phase % 2 == 1:
+            await bench.reset(cycles=rng.randrange(1, 4))
+    dut._log.info("random mix: %d QPC and %d MTT prefetches issued, %d hint and %d MTT drops",
+                  len(bench.issued_qpc), len(bench.issued_mtt), bench.hint_drops, bench.mtt_drops)
+    assert bench.issued_qpc and bench.issued_mtt and bench.hint_drops and bench.mtt_drops
