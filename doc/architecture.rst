@@ -59,15 +59,17 @@ Context adapter                sb_ctx_adapter, sb_ctx_rsp,     request parse, re
                                sb_ctx_addr                     host address
 AXI master                     rtl/top/sb_axi_master.sv        AR/AW/W arbitration, split, routing
 CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt
+Prefetcher                     rtl/top/sb_prefetch.sv          hint queue, stream table, MTT prefetch
+                                                               queue, requester 7 of QPC and MTT
 Top level                      rtl/top/sb_top.sv               five engines, master, CSR
 =============================  ==============================  =========================================
 
-Three shared units come later and are not in the table yet. The translation
-unit (``sb_xlate``) is requester 6 of MPT and MTT, the prefetcher
-(``sb_prefetch``) requester 7 of QPC and MTT, and the maintenance engine
-(``sb_maint``) requester 8 of all five caches. Each reaches an engine only
-through its requester port, like a client, so the engine needs no change for
-them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
+The prefetcher (``sb_prefetch``) is requester 7 of QPC and MTT and has its
+own section below. Two shared units come later and are not in the table
+yet. The translation unit (``sb_xlate``) is requester 6 of MPT and MTT, and
+the maintenance engine (``sb_maint``) requester 8 of all five caches. Each
+internal requester reaches an engine only through its requester port, like
+a client, so the engine needs no change for them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
 inside ``sb_array`` and a scrubber (``sb_scrubber``) per engine. The array
 already stores a field per tag and per 64-bit granule, so the check bits go
 in without changing its ports.
@@ -647,3 +649,96 @@ Port                Dir    Type
 ``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
 ``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
 ==================  =====  ================================================
+
+Prefetcher
+----------
+
+The prefetcher (``sb_prefetch``) is requester 7 of the QPC and MTT caches. It
+has two independent paths, one per cache, and each ends in a small queue
+whose head drives the request port directly. Both queues drop a new entry
+when they are full, so a prefetch never holds anything up, and every
+request is an OP_PREFETCH with tag, mask and data zero. The engines resolve
+it at S3 as the interface describes. It takes a response credit at its
+grant and gives it back at S3 whatever the outcome, so requester 7 can be
+granted every cycle.
+
+Doorbell hints
+~~~~~~~~~~~~~~
+
+``db_ready_o`` is the synchronized reset itself, as ``m_axi_rready`` is. A
+flop reset by that signal would first rise in cycle ``r+1``, one cycle late.
+A hint taken in cycle ``t`` enters the eight-entry hint queue and is offered
+to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``. A hint that
+arrives while the queue holds eight entries is dropped, even if the head
+leaves in that cycle, which keeps the QPC grant off the queue's write path.
+
+MTT next-line prefetch
+~~~~~~~~~~~~~~~~~~~~~~
+
+``sb_top`` passes the prefetcher every OP_READ granted at the MTT cache to
+requesters 0 to 6, at most one a cycle. Replays from the retry queue are not
+passed on, because their first grant already was. The MTT path then has
+three stages:
+
+======================  ===========  =====================================================
+Stage                   Cycle        Work
+======================  ===========  =====================================================
+Read register           ``t+1``      the line (``index >> 3``) of the read granted in ``t``
+Table stage             ``t+1``      stream table compare and update, candidate line
+Filter stage            ``t+2``      compare with the recent list, push to the MTT queue
+MTT queue head          ``t+3``      request offered to MTT
+======================  ===========  =====================================================
+
+The read is registered before anything looks at it, because it comes from
+the arbiter's grant late in the cycle.
+
+The stream table holds the last four distinct lines read, most recent first.
+A read of a line already in the table moves it to the front, and a new line
+goes to the front and pushes the oldest out. A read of line ``k`` makes
+``k+1`` a candidate when ``k-1`` is in the table and ``k+1`` is not. Line 0
+has no ``k-1``, and the last line (``0x1F_FFFF``) has no ``k+1`` that fits in
+the 24-bit index. The candidate is checked against the table as it was before
+the read's own update.
+
+The recent list holds the last four lines pushed to the MTT queue. A
+candidate that is in the list is not queued again, and one that is not goes
+into the four-entry MTT queue, or is dropped if the queue is full. The queue
+never holds more lines than the list, so a line still waiting in the queue
+is always found there. A dropped candidate is not recorded, so a later read
+of the same stream tries again.
+
+Take a client that reads MTT entries 0 to 63 one per cycle. The eight reads
+of line 0 find no line before them. The first read of line 1 finds line 0 in
+the table and queues line 2, and the other seven reads of line 1 find line 2
+in the recent list. So the scan queues lines 2 to 8, each once, and the first
+request (MTT index 16) is offered three cycles after the grant of index 8.
+
+A translation walk reads a directory line and then a leaf line that is
+usually far away, so walks start streams only where their leaf lines are
+consecutive, for example walks on neighbouring pages. Since the table holds
+distinct lines, a directory line that many walks read takes only one place
+in it.
+
+Storage and checks
+~~~~~~~~~~~~~~~~~~
+
+===============  =============  ==========================================
+Structure        Size           Kind
+===============  =============  ==========================================
+Hint queue       8 x 24 bits    ``sb_fifo``, head drives the QPC request
+Stream table     4 x 21 bits    flops with a valid bit each
+Recent list      4 x 21 bits    flops with a valid bit each
+MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
+===============  =============  ==========================================
+
+All control state resets. The hint and MTT drops are internal signals
+(``hint_drop``, ``mtt_drop``) that the event counters will take when they
+are built. The table stage holds the longest path of the unit: a 21-bit
+increment and decrement, three compares per entry and the table's shift
+enables. By the adder figure of the clock budget that is about half the
+period, but the unit has not been through synthesis on its own. The assertions at the end of the module cover
+the queue bounds, the drops (only when full), the stability of both request
+ports while they wait, ``db_ready_o`` and the request valids in reset, the
+request fields, and the stream table (distinct lines, valid entries first).
+The unit testbench in ``dv/unit/prefetch`` checks every output and drop each
+cycle against a Python model of these rules.

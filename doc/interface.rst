@@ -30,7 +30,7 @@ Write-back, host errors, poisoned write-backs  in this release
 AXI host port, APB registers, reset            in this release
 Locks (QPC read-lock and write-unlock)         not yet built in this release
 Translation unit                               not yet built in this release
-Prefetcher and doorbell port                   not yet built in this release
+Prefetcher and doorbell port                   in this release
 Maintenance engine                             not yet built in this release
 ECC and scrubber                               not yet built in this release
 Event counters                                 not yet built in this release
@@ -38,8 +38,7 @@ Event counters                                 not yet built in this release
 
 Until a feature lands, its ports behave as follows. OP_READ_LOCK and
 OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. ``xl_req_ready_o``
-and ``xl_rsp_valid_o`` stay low, and so does ``db_ready_o``, so no hint is
-taken. The maintenance, ECC and counter registers are absent and answer
+and ``xl_rsp_valid_o`` stay low. The maintenance, ECC and counter registers are absent and answer
 PSLVERR. The status of each feature is kept current in the known-issues
 list.
 
@@ -844,8 +843,6 @@ only. Status values 8 to 15 are never returned.
 
 Prefetcher
 ----------
-
-*Not yet built in this release.*
 
 The prefetcher fetches lines the pipelines are about to use. It never
 produces a response and never changes an entry, so the only things a test
