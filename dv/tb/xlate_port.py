@@ -327,8 +327,9 @@ class Translation:
         if cache != "mtt":
             return None
         seen = set(self.model.walked_mtt_lines)
-        for pending in walks:
-            seen |= self.model.mtt_lines_of(pending.request, pending.accepted, cycle)
+        for pending in self.port.in_flight() + self.port.deferred:
+            end = cycle if pending.rsp_valid is None else min(cycle, pending.rsp_valid)
+            seen |= self.model.mtt_lines_of(pending.request, pending.accepted, end)
         if line in seen:
             return "walk"
 

@@ -1,11 +1,13 @@
 """Random mixes on fixed seeds over all five caches."""
 
 import random
+from collections import Counter
 
 import cocotb
 
 from scenarios import bring_up, conflict_lines, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
+from xlate_model import XL_STATUS_NAMES
 from xlate_scenarios import Region, random_translations
 
 CACHES = list(CONFIGS)
@@ -74,8 +76,11 @@ async def translation_mix(dut, name, seed, count):
             env.write("mtt", rng.randrange(NUM_CLIENTS), index, rng.getrandbits(64) | 1, mask=rng.getrandbits(8),
                       not_before=when)
     wild = [(line << 8) | rng.getrandbits(8) for line in conflict_lines("mpt", 2, 3)]
-    random_translations(env, rng, regions, 3 * count, gap=(0, 4), start=start, wild_keys=wild)
+    walks = random_translations(env, rng, regions, 3 * count, gap=(0, 4), start=start, wild_keys=wild)
     await env.final_check()
+    statuses = Counter(XL_STATUS_NAMES[p.status] for p in walks)
+    dut._log.info(f"translation statuses: {dict(statuses)}")
+    assert statuses["OK"] > len(walks) // 4, f"too few translations succeeded to exercise the walk: {dict(statuses)}"
     return env
 
 

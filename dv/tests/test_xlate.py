@@ -89,21 +89,21 @@ async def test_xlate_every_status(dut):
 
     # Checks on the MPT entry
     good = region(0, 0)
-    put_entry(env, "mpt", 101, mpt_entry(valid=0, key=(101 << 8) | 0x5A, pd=0x1234, access=0xF, levels=0,
+    put_entry(env, "mpt", 150, mpt_entry(valid=0, key=(150 << 8) | 0x5A, pd=0x1234, access=0xF, levels=0,
                                          virt_base=0x7000_0000, length=1 << 20, page_shift=12))
-    put_entry(env, "mpt", 102, mpt_entry(valid=1, key=(102 << 8) | 0x5A, pd=0x1234, access=0xF, levels=3,
+    put_entry(env, "mpt", 151, mpt_entry(valid=1, key=(151 << 8) | 0x5A, pd=0x1234, access=0xF, levels=3,
                                          virt_base=0x7000_0000, length=1 << 20, page_shift=12))
-    put_entry(env, "mpt", 103, mpt_entry(valid=1, key=(103 << 8) | 0x5A, pd=0x1234, access=0b0101, levels=0,
+    put_entry(env, "mpt", 152, mpt_entry(valid=1, key=(152 << 8) | 0x5A, pd=0x1234, access=0b0101, levels=0,
                                          virt_base=0x7000_0000, length=1 << 20, page_shift=12))
     va = good.virt_base
     cases += [
-        (xl.translate(0, (101 << 8) | 0x5A, 0x1234, 1, va, 8), XL_INVALID_KEY, 0),
+        (xl.translate(0, (150 << 8) | 0x5A, 0x1234, 1, va, 8), XL_INVALID_KEY, 0),
         (xl.translate(1, good.key ^ 0x01, good.pd, 1, va, 8), XL_INVALID_KEY, 0),
-        (xl.translate(2, (102 << 8) | 0x5A, 0x1234, 1, va, 8), XL_INVALID_KEY, 0),
+        (xl.translate(2, (151 << 8) | 0x5A, 0x1234, 1, va, 8), XL_INVALID_KEY, 0),
         (xl.translate(3, (0x1_2345 << 8) | 0x5A, 0x1234, 1, va, 8), XL_INVALID_KEY, 0),
         (xl.translate(4, good.key, good.pd ^ 1, 1, va, 8), XL_PD_MISMATCH, 0),
-        (xl.translate(5, (103 << 8) | 0x5A, 0x1234, 0b0010, va, 8), XL_ACCESS_DENIED, 0),
-        (xl.translate(5, (103 << 8) | 0x5A, 0x1234, 0b1000, va, 8), XL_ACCESS_DENIED, 0),
+        (xl.translate(5, (152 << 8) | 0x5A, 0x1234, 0b0010, va, 8), XL_ACCESS_DENIED, 0),
+        (xl.translate(5, (152 << 8) | 0x5A, 0x1234, 0b1000, va, 8), XL_ACCESS_DENIED, 0),
         (xl.translate(0, good.key, good.pd, 1, va - 1, 8), XL_OUT_OF_BOUNDS, 0),
         (xl.translate(1, good.key, good.pd, 1, va + good.length - 4, 8), XL_OUT_OF_BOUNDS, 0),
         (xl.translate(2, good.key, good.pd, 1, va + 0x1FFC, 8), XL_OUT_OF_BOUNDS, 0),
