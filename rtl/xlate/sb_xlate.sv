@@ -102,6 +102,9 @@ module sb_xlate
     for (int c = 0; c < NumClients; c++) begin
       if (32'(intake_client) == c) intake_req = req_i[c];
     end
+    // A length of 0 is stored as 1, which keeps the zero test out of the
+    // check pipeline's first add
+    if (intake_req.length == '0) intake_req.length = 32'd1;
   end
 
   always_comb begin

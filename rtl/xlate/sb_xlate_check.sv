@@ -77,19 +77,20 @@ module sb_xlate_check
   end
 
   // S1: offset and both ends of the range
-  logic                       s1_length_zero;
   logic [       WideBits-1:0] s1_offset;
   logic [       WideBits-1:0] s1_request_end;
   logic [       WideBits-1:0] s1_region_end;
   logic [               31:0] s1_last_delta;
   logic [PageOffsetWidth-1:0] s1_offset_mask;
 
-  assign s1_length_zero = s1_req_q.length == '0;
-  assign s1_offset = {1'b0, s1_req_q.virt_addr} - {1'b0, s1_entry_q.virt_base};
-  assign s1_request_end = {1'b0, s1_req_q.virt_addr} + WideBits'(s1_req_q.length)
-                        + WideBits'(s1_length_zero);
-  assign s1_region_end = {1'b0, s1_entry_q.virt_base} + {1'b0, s1_entry_q.length};
-  assign s1_last_delta = s1_length_zero ? '0 : s1_req_q.length - 1'b1;
+  // The difference carries out exactly when there is no borrow
+  logic [       WideBits-1:0] s1_difference;
+
+  assign s1_difference  = wide_add(s1_req_q.virt_addr, ~s1_entry_q.virt_base, 1'b1);
+  assign s1_offset      = {!s1_difference[64], s1_difference[63:0]};
+  assign s1_request_end = wide_add(s1_req_q.virt_addr, 64'(s1_req_q.length), 1'b0);
+  assign s1_region_end  = wide_add(s1_entry_q.virt_base, s1_entry_q.length, 1'b0);
+  assign s1_last_delta  = s1_req_q.length - 1'b1;
   assign s1_offset_mask = ~({PageOffsetWidth{1'b1}} << s1_entry_q.page_shift);
 
   // S2
@@ -143,8 +144,8 @@ module sb_xlate_check
     end
   end
 
-  assign s2_offset_last = {1'b0, s2_offset_q[63:0]} + WideBits'(s2_last_delta_q);
-  assign s2_phys_flat   = s2_phys_base_q + s2_offset_q[63:0];
+  assign s2_offset_last = wide_add(s2_offset_q[63:0], 64'(s2_last_delta_q), 1'b0);
+  assign s2_phys_flat   = 64'(wide_add(s2_phys_base_q, s2_offset_q[63:0], 1'b0));
   assign s2_page        = s2_offset_q[63:0] >> s2_page_shift_q;
   assign s2_page_offset = s2_offset_q[PageOffsetWidth-1:0] & s2_offset_mask_q;
 
@@ -237,6 +238,8 @@ module sb_xlate_check
   assign update_slot_o  = s3_slot_q;
 
 `ifndef SYNTHESIS
+  a_length_stored_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> s1_req_q.length != '0);
   a_tag_names_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_i |-> rsp_i.tag[TagWidth-1:SlotBits] == '0);

@@ -69,7 +69,9 @@ module sb_xlate_leaf
     end
   end
 
-  assign m1_phys_addr = {m1_entry_q.address, FrameShift'(0)} + 64'(m1_walk_q.page_offset);
+  assign m1_phys_addr = 64'(wide_add(
+      {m1_entry_q.address, FrameShift'(0)}, 64'(m1_walk_q.page_offset), 1'b0
+  ));
 
   always_comb begin
     update_o             = '0;

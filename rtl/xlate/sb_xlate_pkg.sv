@@ -47,4 +47,18 @@ package sb_xlate_pkg;
     logic [PageOffsetWidth-1:0] page_offset;
   } walk_leaf_t;
 
+  // 64-bit add with carry in and out, as two 32-bit halves with the upper
+  // half computed for both carries. Synthesis otherwise builds a chain that
+  // misses the clock after the slot and tag multiplexers.
+  function automatic logic [64:0] wide_add(input logic [63:0] a, input logic [63:0] b,
+                                           input logic carry);
+    logic [32:0] low;
+    logic [32:0] high;
+    logic [32:0] high_carry;
+    low        = {1'b0, a[31:0]} + {1'b0, b[31:0]} + 33'(carry);
+    high       = {1'b0, a[63:32]} + {1'b0, b[63:32]};
+    high_carry = {1'b0, a[63:32]} + {1'b0, b[63:32]} + 33'd1;
+    return low[32] ? {high_carry, low[31:0]} : {high, low[31:0]};
+  endfunction
+
 endpackage
