@@ -154,7 +154,8 @@ Checks in every test
 * At most one host read of a line is in flight, from its first AR to its
   last R beat, and no read of a line is issued while its write-back awaits B.
 * An ID is reused only after every beat or B of its previous use, a read is
-  issued only for a line that some request waits on, bursts are INCR with
+  issued only for a line that some request waits on (or that a prefetch or a
+  walk may read, see Translation and prefetch), bursts are INCR with
   64-byte beats, never cross 4 KB, and split only at a 4 KB boundary, write
   strobes are all ones and WLAST ends each piece.
 * Every write-back carries a version of the line that the clients wrote, newer
@@ -316,6 +317,175 @@ model_poison_waiter    test_model_poison_waiter                                 
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
 model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
 =====================  ==============================================================  ======================
+
+Translation and prefetch
+------------------------
+
+The translation unit and the prefetcher are requesters 6 and 7 inside the
+block, so their cache reads are never seen at the ports. What the testbench
+sees is the translation ports, the doorbell port, the extra host reads, and
+hits where a miss was due. A test attaches the two ports with
+``env.translation()``, which adds them to the per-cycle work of the
+environment. Tests that do not call it leave the ports idle.
+
+=====================  =================================================================
+File (dv/tb)           Role
+=====================  =================================================================
+xlate_model.py         the walk of the Interface document (Translation, Walk) over the
+                       MPT and MTT images, with every grant time a walk read may have
+xlate_port.py          translation and doorbell drivers, response ready, port rules, and
+                       the rules that let walks and prefetches read the host
+xlate_scenarios.py     regions (an MPT entry and its MTT entries placed in host memory),
+                       random translations, poisoning of a line
+=====================  =================================================================
+
+Translation model
+~~~~~~~~~~~~~~~~~
+
+The model keeps every client write to an MPT or MTT entry with its grant
+cycle. A walk read granted in cycle ``t`` sees the entry's first image (host
+memory, or the cache model's image at the first client request) with every
+write granted before ``t`` applied, and a write that ended with another
+status than ST_OK skipped. A walk's reads are granted one after the other
+between the request's acceptance and its response, so the model follows
+every value the MPT entry can have in that window, then every value the
+directory entry can have after it, and so on, and accepts the response if it
+is one of the outcomes. With no client write in the window the set has one
+element. A response is judged once every client write granted before it has
+its own response, so a write of unknown outcome is rarely left. At a reset
+the pending judgements are made with both outcomes of such a write.
+
+A cache read of a walk may also end with a cache status, mapped as the Walk
+table says. The model allows ST_HOST_ERR when a fill of the line failed with
+its read in flight during the window, and ST_POISONED once the line's
+write-back has failed (only ST_POISONED when the failure is older than the
+window). Indices at or above a table size are range errors, and an MTT index
+past 24 bits is not present.
+
+Host reads without a waiting request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host port check accepts a read of a line no client waits on in these
+cases, and still rejects any other:
+
+* a QPC line whose QP number was taken on the doorbell port since reset,
+* an MTT line ``k+1`` where lines ``k`` and ``k-1`` were read by clients or
+  may have been read by walks,
+* an MPT line that a translation in flight reads, and an MTT line that a
+  translation in flight may read by the model.
+
+Every line must be inside its table. A client request that finds such a read
+in flight joins its chain, so when that fill fails, ST_HOST_ERR is accepted
+for a client request granted from the read's AR up to three cycles after its
+last beat. Every other check of the host port and of the model is unchanged.
+
+Translation port checks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* At most one request is accepted per cycle over the six ports, and a
+  client's request only while it has fewer than four accepted translations
+  whose responses it has not taken.
+* A response stays on the port with the same tag, status and address until
+  taken.
+* Every response carries the tag of an accepted request of its client, every
+  accepted request is answered once, and the status is never 8 to 15.
+* The status and address agree with the translation model.
+* ``db_ready_o`` is high in every cycle out of reset, from the first hint of
+  a test on.
+
+Translation and prefetch tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===============  ==========================================  ======================================================
+Module           Test                                        What it checks
+===============  ==========================================  ======================================================
+test_xlate       test_xlate_interface_example                the Walk section's example, first with every read
+                                                             missing, then with every line cached
+test_xlate       test_xlate_levels_and_length                zero, one and two levels, length 0, the last byte of a
+                                                             page, a whole page
+test_xlate       test_xlate_every_status                     valid clear, key mismatch, levels 3, MPT index past the
+                                                             table, PD mismatch, access denied (two rights), each
+                                                             bounds check, not present in a leaf and in a directory
+                                                             entry, an MTT index past the table, SLVERR or DECERR on
+                                                             the MPT read and each MTT read (refetched after), and
+                                                             poisoned MPT, level-1 leaf, directory and leaf lines
+test_xlate       test_xlate_index_beyond_24_bits             MTT table of 2\ :sup:`25` entries: a level-1 index and
+                                                             a directory index past 24 bits are not present
+test_xlate       test_xlate_client_writes_during_walks       120 walks of one two-level region while clients
+                                                             rewrite its MPT entry and a directory entry 25 times
+test_xlate       test_xlate_sixteen_missing_walks            sixteen two-level walks that all miss, host latency
+                                                             333: accepted in sixteen cycles, a seventeenth waits
+test_xlate       test_xlate_out_of_order_backpressure        hits overtake misses, response ready 30% on every
+                                                             client
+test_xlate       test_xlate_four_per_client                  a client that takes no responses has four accepted
+test_xlate       test_xlate_hit_figures                      the figures below
+test_prefetch    test_doorbell_turns_read_into_hit           five hints, then reads of those lines hit at ``t+5``
+test_prefetch    test_mtt_scan_by_client                     a client reads sixteen MTT lines in order, each line
+                                                             from the third on is prefetched and hits
+test_prefetch    test_mtt_scan_by_walks                      level-1 walks through sixteen MTT lines in order, walks
+                                                             from the third on find their leaf line cached
+test_prefetch    test_pid_reserve_drops_prefetches           PID_RESERVE 255: no prefetch read, 48 client misses
+                                                             complete, hinted lines miss, reserve 8 lets one through
+test_prefetch    test_prefetch_fill_error_recorded           SLVERR on a hinted fill sets ERR_RECORD, ERR_INDEX and
+                                                             the fill class, the next read fetches again
+test_prefetch    test_client_requests_merge_onto_prefetch    five reads and a write that arrive during a prefetch's
+                                                             fill join it, one host read
+test_prefetch    test_hints_while_queue_full                 48 hints on consecutive cycles while six clients keep
+                                                             QPC busy: all taken, fewer than 48 fetched
+test_prefetch    test_doorbell_reset                         a hint held through reset is taken in ``r`` and dropped
+                                                             (table size 0), hints work after configuring
+test_reset       test_reset_mid_walks                        reset with at least eight walks in flight and client
+                                                             traffic on MPT and MTT, then walks of every level again
+test_reset       test_translation_in_first_cycle             a translation held through reset, accepted in ``r``,
+                                                             XL_INVALID_KEY (MPT table size 0)
+test_random      test_random_mix_translation                 the random mix on every cache with 600 translations and
+                                                             doorbell hints, while clients rewrite walked MPT and
+                                                             MTT entries
+===============  ==========================================  ======================================================
+
+Translation figures
+~~~~~~~~~~~~~~~~~~~
+
+The specification fixes no latency for a translation. It accepts one
+translation a cycle while a walk slot is free and the client is under its
+limit, so with every read a hit the rate is bounded by 16 slots over the
+walk latency, and for two levels by the MTT cache's one walk read a cycle
+shared by two reads per walk. The test compares the rate with that bound.
+Each figure is measured by ``make test`` (test_xlate_hit_figures and
+test_xlate_sixteen_missing_walks), 96 translations from the six clients for
+the hit figures.
+
+==================================  ========================  ====================  ========
+Figure                              Measured                  Target                Result
+==================================  ========================  ====================  ========
+Accepted per cycle, hits, 0 levels  0.73                      one while a slot is   pass
+                                                              free (0.74 here)
+Accepted per cycle, hits, 1 level   0.69                      (0.70 here)           pass
+Accepted per cycle, hits, 2 levels  0.35                      (0.35 here)           pass
+Latency, hits, 0 / 1 / 2 levels     21.5 / 23.0 / 46.0 mean   not fixed             reported
+                                    cycles, 12 to 62
+Every walk missing, two levels,     sixteen accepted in       one while a slot is   pass
+host latency 333                    sixteen cycles, latency   free, latency not
+                                    1,056 mean (1,049 to      fixed
+                                    1,063)
+==================================  ========================  ====================  ========
+
+Translation and prefetch cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================  ===========================================================
+Cover point                       Bins
+================================  ===========================================================
+top.xlate.client_outstanding      accepted translations of the client after an acceptance, 1
+                                  to 4
+top.xlate.walks                   walks without a response after an acceptance (1, 2 to 8, 9
+                                  to 15, 16)
+top.xlate.status                  each of the eight statuses
+top.xlate.levels                  level count of a walk that passed the MPT checks, 0 to 2
+top.xlate.response_held           a response kept on its port for a cycle with ready low
+top.prefetch.hint                 a hint taken
+top.prefetch.read                 a prefetch host read, QPC and MTT
+================================  ===========================================================
 
 Targets
 -------

@@ -228,6 +228,10 @@ async def test_xlate_sixteen_missing_walks(dut):
     env.record_figure("translation latency, every walk missing (two levels, host 333 cycles)",
                       f"{mean(latencies):.0f} mean, {min(latencies)} to {max(latencies)}", "not fixed", "cycles",
                       True, note="three host reads per walk")
+    env.record_figure("translations accepted per cycle, every walk missing",
+                      f"{16 / (accepts[-1] - accepts[0] + 1):.2f} over the first sixteen",
+                      "1 while a slot is free", "per cycle", accepts[-1] - accepts[0] == 15,
+                      note=f"the seventeenth accepted {late.accepted - first_response} cycles after the first response")
     assert accepts[-1] - accepts[0] == 15, f"sixteen translations accepted over cycles {accepts[0]} to {accepts[-1]}"
     assert xl.port.peak_walks >= 16, f"peak of {xl.port.peak_walks} walks in flight"
     assert late.accepted >= accepts[0] + 3 * HOST_LATENCY, (
