@@ -61,15 +61,20 @@ AXI master                     rtl/top/sb_axi_master.sv        AR/AW/W arbitrati
 CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt
 Prefetcher                     rtl/top/sb_prefetch.sv          hint queue, stream table, MTT prefetch
                                                                queue, requester 7 of QPC and MTT
+Translation unit               rtl/xlate/sb_xlate.sv           walk slots, intake, credits, wiring
+                               sb_xlate_check                  MPT check pipeline
+                               sb_xlate_leaf                   MTT stage
+                               sb_xlate_hold                   cache request and response registers
+                               sb_xlate_pkg                    slot phases, slot update, wide add
 Top level                      rtl/top/sb_top.sv               five engines, master, CSR
 =============================  ==============================  =========================================
 
-The prefetcher (``sb_prefetch``) is requester 7 of QPC and MTT and has its
-own section below. Two shared units come later and are not in the table
-yet. The translation unit (``sb_xlate``) is requester 6 of MPT and MTT, and
-the maintenance engine (``sb_maint``) requester 8 of all five caches. Each
-internal requester reaches an engine only through its requester port, like
-a client, so the engine needs no change for them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
+The translation unit (``sb_xlate``) is requester 6 of MPT and MTT and the
+prefetcher (``sb_prefetch``) requester 7 of QPC and MTT. Each has its own
+section below. The maintenance engine (``sb_maint``) comes later as
+requester 8 of all five caches. Each internal requester reaches an engine
+only through its requester port, like a client, so the engine needs no
+change for them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
 inside ``sb_array`` and a scrubber (``sb_scrubber``) per engine. The array
 already stores a field per tag and per 64-bit granule, so the check bits go
 in without changing its ports.
@@ -649,6 +654,131 @@ Port                Dir    Type
 ``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
 ``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
 ==================  =====  ================================================
+
+Translation unit
+----------------
+
+The translation unit (``sb_xlate``) keeps sixteen walks in flight, each in
+its own slot. A slot is taken when a translation is accepted and freed when
+its response is taken, so the number of busy slots always equals the sum of
+the six clients' credits. The walks share one request register per cache and
+one response register per client port, and every response coming back from
+MPT or MTT is taken in the cycle it arrives and steered to its slot by the
+tag. Nothing in the unit waits for one walk to finish before serving
+another.
+
+Slots
+~~~~~
+
+A slot holds the client number, the request as accepted, and the walk's
+progress. Its phase says what it waits for.
+
+=============  ===============================================  =================================
+Phase          Slot waits for                                   Left when
+=============  ===============================================  =================================
+WALK_FREE      a translation                                    a request is accepted into it
+WALK_MPT_REQ   the MPT request register                         the register loads it
+WALK_MPT_WAIT  its MPT read, then the check pipeline            the check pipeline writes it
+WALK_MTT_REQ   the MTT request register (index in the slot)     the register loads it
+WALK_MTT_WAIT  its MTT read, then the MTT stage                 the MTT stage writes it
+WALK_DONE      its client's response register                   the register loads it
+WALK_OUT       the client to take the response                  the handshake
+=============  ===============================================  =================================
+
+Every source of a phase change moves a slot out of one phase only, so two
+sources never meet on one slot in a cycle. After the check pipeline a slot
+keeps the next MTT index, whether that read is a directory read, the low
+three bits of the page number and the page offset (at most 31 bits, since
+``page_shift`` is at most 31), or the final status and address.
+
+A port's ready is high when its request is valid, a slot is free, its client
+holds fewer than four credits, and the round-robin over the six ports picks
+it. The pointer starts at client 0 and moves past each client served. The
+new walk goes to the lowest free slot. The unit stores a zero length as 1, so
+that the check pipeline never tests for zero. The ready is gated with the
+reset, so it is low in reset and can be high in the first cycle after it.
+
+Cache ports
+~~~~~~~~~~~
+
+Each cache has one request register (``sb_xlate_hold``). Whenever it is
+empty or its request is granted, it loads the next slot in its request
+phase, round-robin from the slot after the last one loaded, and moves that
+slot to its wait phase. A request therefore stays stable while valid is high
+and ready low, and a new one can follow every cycle. The tag is the slot
+number with its upper four bits zero. The response ready is high in every
+cycle out of reset, because every read has a slot waiting for its answer.
+Each cache returns at most one response a cycle to requester 6, which is all
+the check pipeline and the MTT stage take, so neither ever stalls.
+
+Note that requester 6 has four response credits in each engine like any
+client, and a hit holds its credit for five cycles. With every read hitting,
+the MPT cache grants the unit at most four reads in five cycles.
+
+Check pipeline
+~~~~~~~~~~~~~~
+
+An MPT response enters ``sb_xlate_check`` together with the request of the
+slot its tag names. Three cycles of arithmetic follow, and in the fourth
+cycle after the response the slot is written. No stage holds more than one
+64-bit add or compare in series. Each such add is built as two 32-bit
+halves with the upper half computed for both carries (``wide_add``),
+because synthesis otherwise builds a carry chain that misses 3.0 ns after
+the slot multiplexer.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+S1     Registered in the cycle of the response: the MPT status and entry
+       and the slot's request. Then the cache status is mapped, and the
+       valid and key, level count, PD and access checks are made in that
+       order. In parallel, ``virt_addr - virt_base`` with its borrow,
+       ``virt_addr + L``, ``virt_base + length`` (65 bits each), ``L - 1``
+       and the page offset mask are formed.
+S2     Lower bound from the borrow, upper bound by a 65-bit compare, the
+       offset of the last byte, the level-0 address ``phys_base + off``,
+       the page number by a 64-bit shift (kept as 27 bits and two flags
+       for the bits above 24 and 27) and the page offset.
+S3     Page crossing, found as a difference between the offsets of the
+       first and last byte at or above ``page_shift``. The first MTT index
+       (``mtt_index + p`` or ``mtt_index + (p >> 3)``, 25 bits) and its
+       24-bit check. The first failure in the specification's order is
+       kept, and the slot is written as done or as waiting for MTT.
+=====  ==================================================================
+
+MTT stage
+~~~~~~~~~
+
+``sb_xlate_leaf`` registers each MTT response with the slot's directory
+flag, page bits and page offset. In the next cycle it maps the cache
+status, checks ``present``, and writes the slot. A directory entry gives the
+leaf index ``{address[23:3], p[2:0]}`` and sends the slot back to
+WALK_MTT_REQ. A leaf gives ``(address << 12) + o`` and finishes the walk.
+
+Response side
+~~~~~~~~~~~~~
+
+Each client port has its own ``sb_xlate_hold`` register. It loads one of
+that client's finished slots, round-robin, copies the tag, status and
+address, and holds them until the client takes them. The slot is freed and
+the credit returned in the cycle of that handshake. Finished walks of one
+client leave in the order the register finds them, not in order of
+acceptance.
+
+Latency and rate
+~~~~~~~~~~~~~~~~
+
+With every cache read hitting at five cycles after its grant and every port
+ready, a translation is answered 12 cycles after acceptance with no MTT
+level, 20 with one and 28 with two. Sixteen slots over those latencies
+allow about 0.98, 0.75 and 0.43 translations a cycle, which is what the
+unit testbench measures with a behavioural cache that has no credit limit
+(``make test``, ``dv/unit/xlate``). Two MTT reads per walk cap a two-level
+walk at half a translation a cycle in any case.
+
+Synthesis of the unit alone (``make synth-xlate``) meets 3.0 ns at the slow
+corner. The worst path is the round-robin intake from ``req_valid_i`` to
+``req_ready_o``, and the worst register path is the region end add in S1.
 
 Prefetcher
 ----------

@@ -29,7 +29,7 @@ Client read and write, hits, misses, chains    in this release
 Write-back, host errors, poisoned write-backs  in this release
 AXI host port, APB registers, reset            in this release
 Locks (QPC read-lock and write-unlock)         not yet built in this release
-Translation unit                               not yet built in this release
+Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
 Maintenance engine                             not yet built in this release
 ECC and scrubber                               not yet built in this release
@@ -37,10 +37,9 @@ Event counters                                 not yet built in this release
 =============================================  ====================================
 
 Until a feature lands, its ports behave as follows. OP_READ_LOCK and
-OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. ``xl_req_ready_o``
-and ``xl_rsp_valid_o`` stay low. The maintenance, ECC and counter registers are absent and answer
-PSLVERR. The status of each feature is kept current in the known-issues
-list.
+OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. The maintenance,
+ECC and counter registers are absent and answer PSLVERR. The status of each
+feature is kept current in the known-issues list.
 
 A poisoned write-back slot is freed only by a driver invalidate, which comes
 with the maintenance engine, so in this release a poisoned slot is never
@@ -739,8 +738,6 @@ the logic leaves reset at the second rising edge of ``clk_i`` after
 
 Translation
 -----------
-
-*Not yet built in this release.*
 
 The translation unit turns a memory key and virtual address into a physical
 address. It reads the MPT entry of the key through the MPT cache, checks the
