@@ -9,7 +9,7 @@ module sb_xlate_hold
     parameter type payload_t = logic
 ) (
     input logic clk_i,
-    // Assertions are disabled by the raw reset
+    // The valid output is gated with the reset, and assertions are disabled by it
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -69,7 +69,9 @@ module sb_xlate_hold
     end
   end
 
-  assign valid_o   = valid_q;
+  // The reset gates the output too, so that it is low in reset even before
+  // the register has been cleared, as when a simulation starts in reset.
+  assign valid_o   = valid_q && rst_ni;
   assign payload_o = payload_q;
   assign slot_o    = slot_q;
 
