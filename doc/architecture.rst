@@ -708,6 +708,9 @@ slot to its wait phase. A request therefore stays stable while valid is high
 and ready low, and a new one can follow every cycle. The tag is the slot
 number with its upper four bits zero. The response ready is high in every
 cycle out of reset, because every read has a slot waiting for its answer.
+The register's valid output is gated with the reset as well as cleared by
+it, so it is low in reset even in a simulation that starts in reset from a
+random state.
 Each cache returns at most one response a cycle to requester 6, which is all
 the check pipeline and the MTT stage take, so neither ever stalls.
 
