@@ -5,6 +5,7 @@ requester 6, with random grants and latencies, hits at exactly five cycles
 after the grant). Every response is checked against the walk of xlate_model,
 and every request port and response port against the handshake rules."""
 
+import os
 import random
 from collections import Counter
 
@@ -254,9 +255,14 @@ class Client:
         self.ready = int(self.rng.random() < self.ready_rate)
 
 
+# SIM_SEED moves every test to other random streams
+SEED_OFFSET = 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
+
+
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
+        seed += SEED_OFFSET
         self.rng = random.Random(seed)
         self.tables = Tables(random.Random(seed + 1))
         self.clients = [Client(c, random.Random(seed * 10 + c)) for c in range(NUM_CLIENTS)]
