@@ -482,6 +482,8 @@ top.xlate.walks                   walks without a response after an acceptance (
                                   to 15, 16)
 top.xlate.status                  each of the eight statuses
 top.xlate.levels                  level count of a walk that passed the MPT checks, 0 to 2
+top.xlate.outcomes                one outcome allowed, or several (a client write inside the
+                                  walk's window)
 top.xlate.response_held           a response kept on its port for a cycle with ready low
 top.prefetch.hint                 a hint taken
 top.prefetch.read                 a prefetch host read, QPC and MTT

@@ -119,11 +119,13 @@ def _sample_xlate_accept(client, walks):
     pass
 
 
-@CoverPoint("top.xlate.status", xf=lambda status, levels: status, bins=XL_STATUSES,
+@CoverPoint("top.xlate.status", xf=lambda status, levels, outcomes: status, bins=XL_STATUSES,
             bins_labels=["OK", "INVALID_KEY", "PD_MISMATCH", "ACCESS_DENIED", "OUT_OF_BOUNDS", "NOT_PRESENT",
                          "HOST_ERR", "POISONED"])
-@CoverPoint("top.xlate.levels", xf=lambda status, levels: levels, bins=[0, 1, 2])
-def _sample_xlate_response(status, levels):
+@CoverPoint("top.xlate.levels", xf=lambda status, levels, outcomes: levels, bins=[0, 1, 2])
+@CoverPoint("top.xlate.outcomes", xf=lambda status, levels, outcomes: "one" if outcomes == 1 else "several",
+            bins=["one", "several"])
+def _sample_xlate_response(status, levels, outcomes):
     pass
 
 
@@ -147,7 +149,7 @@ def xlate_accept_event(client_outstanding, walks):
 
 
 def xlate_response_event(pending):
-    _sample_xlate_response(pending.status, pending.levels)
+    _sample_xlate_response(pending.status, pending.levels, pending.outcomes)
 
 
 def xlate_held_event():

@@ -178,6 +178,7 @@ class XlateModel:
     def reset(self):
         self.writes = {}
         self.walked_mtt_lines = set()
+        self.ambiguous = 0
 
     # client writes
     def client_write(self, cache, index, grant, mask, data, pending):
@@ -294,6 +295,9 @@ class XlateModel:
         """None if the response is one the specification allows, else the reason."""
         results, lines = self.outcomes(request, accepted, answered)
         self.walked_mtt_lines |= lines
+        self.last_outcomes = len(results)
+        if len(results) > 1:
+            self.ambiguous += 1
         if (status, phys_addr) in results:
             return None
         allowed = ", ".join(f"{XL_STATUS_NAMES.get(s, s)} {a:#x}" for s, a in sorted(results))

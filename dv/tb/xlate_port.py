@@ -183,9 +183,10 @@ class XlatePort:
                 continue
             pending.checked = True
             pending.levels = self.model.levels_seen(pending.request, pending.accepted, pending.rsp_cycle)
-            coverage.xlate_response_event(pending)
             problem = self.model.check(pending.request, pending.accepted, pending.rsp_cycle,
                                        pending.status, pending.phys_addr)
+            pending.outcomes = self.model.last_outcomes
+            coverage.xlate_response_event(pending)
             if problem is not None:
                 self.env.fail(f"{pending.describe()}, answered in cycle {pending.rsp_cycle}: {problem}")
         self.deferred = waiting

@@ -79,7 +79,7 @@ async def translation_mix(dut, name, seed, count):
     walks = random_translations(env, rng, regions, 3 * count, gap=(0, 4), start=start, wild_keys=wild)
     await env.final_check()
     statuses = Counter(XL_STATUS_NAMES[p.status] for p in walks)
-    dut._log.info(f"translation statuses: {dict(statuses)}")
+    dut._log.info(f"translation statuses: {dict(statuses)}, {xl.model.ambiguous} with more than one allowed outcome")
     assert statuses["OK"] > len(walks) // 4, f"too few translations succeeded to exercise the walk: {dict(statuses)}"
     return env
 

@@ -202,8 +202,10 @@ async def test_xlate_client_writes_during_walks(dut):
     await env.wait_done(walks + writes, 20000, "the walks and the writes")
     overlapping = sum(1 for w in writes for p in walks if p.accepted <= w.grant <= p.rsp_cycle)
     statuses = {name(p.status) for p in walks}
-    dut._log.info(f"{overlapping} write and walk pairs overlapped, statuses {sorted(statuses)}")
+    dut._log.info(f"{overlapping} write and walk pairs overlapped, {xl.model.ambiguous} walks had more than one "
+                  f"allowed outcome, statuses {sorted(statuses)}")
     assert overlapping > 20, f"only {overlapping} writes were granted while a walk was in flight"
+    assert xl.model.ambiguous > 0, "no walk had a write to one of its entries inside its window"
     assert {"OK", "INVALID_KEY"} <= statuses
     await env.final_check()
 
