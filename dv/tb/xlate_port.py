@@ -5,7 +5,7 @@ from collections import deque
 import sb_coverage as coverage
 from sb_types import NUM_CLIENTS, OP_WRITE, pack_array
 from xlate_model import (
-    XL_REQ_BITS, XL_RSP_BITS, XL_STATUS_NAMES, XlRequest, XlateModel, unpack_xl_response,
+    XL_REQ_BITS, XL_RSP_BITS, XlRequest, XlateModel, unpack_xl_response,
 )
 
 XL_CLIENT_LIMIT = 4
@@ -34,7 +34,8 @@ class XlPending:
         self.status = None
         self.phys_addr = None
         self.abandoned = False
-        self.checked = False
+        self.levels = None
+        self.outcomes = None
 
     @property
     def done(self):
@@ -69,10 +70,8 @@ class XlatePort:
         self.h_req_valid.value = 0
         self.h_req.value = 0
         self.queues = [deque() for _ in range(NUM_CLIENTS)]
-        self.completed = []
         self.deferred = []
         self.peak_walks = 0
-        self.accept_log = []
         self._clear_state()
 
     def _clear_state(self):
@@ -117,7 +116,6 @@ class XlatePort:
             pending.accepted = cycle
             self.outstanding[client][pending.tag] = pending
             self.current[client] = None
-            self.accept_log.append(cycle)
             coverage.xlate_accept_event(len(self.outstanding[client]),
                                         sum(1 for p in self.in_flight() if p.rsp_valid is None))
         self.valid_bits &= ~granted
@@ -168,7 +166,6 @@ class XlatePort:
         pending.rsp_cycle = cycle
         pending.status = rsp["status"]
         pending.phys_addr = rsp["phys_addr"]
-        self.completed.append(pending)
         if pending.status > 7:
             self.env.fail(f"{pending.describe()}: status {pending.status}, which is never returned")
         self.deferred.append(pending)
@@ -181,7 +178,6 @@ class XlatePort:
             if not force and self.model.unresolved_writes(pending.rsp_cycle):
                 waiting.append(pending)
                 continue
-            pending.checked = True
             pending.levels = self.model.levels_seen(pending.request, pending.accepted, pending.rsp_cycle)
             problem = self.model.check(pending.request, pending.accepted, pending.rsp_cycle,
                                        pending.status, pending.phys_addr)
@@ -259,7 +255,6 @@ class DoorbellPort:
         self.queue = deque()
         self.current = None
         self.accepted = []
-        self.low_cycles = 0
         self.watching = False
         self.h_valid.value = 0
         self.h_qpn.value = 0
@@ -275,7 +270,6 @@ class DoorbellPort:
         # Ready is checked from the first hint on, so that tests of translation alone do not depend on it
         ready = unsigned(self.h_ready.value)
         if not ready and self.watching:
-            self.low_cycles += 1
             self.env.fail(f"cycle {cycle}: db_ready_o is low out of reset")
         if self.current is None or not ready:
             return False
@@ -374,7 +368,3 @@ class Translation:
 
     def check_idle(self):
         return self.port.check_idle() + self.doorbell.check_idle()
-
-
-def status_name(status):
-    return XL_STATUS_NAMES.get(status, str(status))
