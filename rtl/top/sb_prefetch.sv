@@ -1,9 +1,10 @@
 // Prefetcher, requester 7 of the QPC and MTT caches. Doorbell hints wait in
 // the hint queue and each becomes an OP_PREFETCH of its QPC index. For MTT we
-// keep the last few distinct lines read at the cache, and a read of line k
-// while line k-1 is among them queues a prefetch of line k+1, unless k+1 is
-// itself among them or among the last lines queued. Both queues drop when
-// full, and a prefetch waits for nothing but its grant.
+// keep the last few distinct lines read at the cache, and a read that brings
+// line k into them while line k-1 is there queues a prefetch of line k+1,
+// unless k+1 is itself among them or among the last lines queued. Both queues drop when
+// full. An MTT prefetch is offered only after a cycle in which no other
+// requester asked for MTT, so it does not take grant slots from the clients.
 module sb_prefetch
   import sb_pkg::*;
 #(
@@ -27,6 +28,9 @@ module sb_prefetch
     // verilator lint_off UNUSEDSIGNAL
     input logic [IndexWidth-1:0] mtt_read_index_i,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Some client or the translation unit asks the MTT cache in this cycle
+    input logic mtt_busy_i,
 
     // QPC cache, requester 7
     output logic     qpc_req_valid_o,
@@ -161,7 +165,10 @@ module sb_prefetch
     end
   end
 
-  assign trigger = seen_valid_q && has_prev && has_next && (match_prev != '0) && (match_next == '0);
+  // Only the read that brings a line into the table can make a candidate, so
+  // the eight reads of one line make one and a dropped prefetch drops once.
+  assign trigger = seen_valid_q && has_prev && has_next && (match_same == '0) && (match_prev != '0)
+      && (match_next == '0);
 
   // Candidate line
   logic                   cand_valid_q;
@@ -233,8 +240,26 @@ module sb_prefetch
       .count_o    (mtt_count)
   );
 
+  // MTT issue
+  // Every grant to a prefetch is a grant slot the clients lose, and MTT must
+  // take a client request every cycle at its target load. So a prefetch is
+  // offered only after a cycle in which nobody else asked for MTT, and once
+  // offered it stays valid until granted.
+  logic busy_q;
+  logic offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= 1'b0;
+      offered_q <= 1'b0;
+    end else begin
+      busy_q    <= mtt_busy_i;
+      offered_q <= mtt_req_valid_o && !mtt_req_ready_i;
+    end
+  end
+
   // MTT request from the queue head
-  assign mtt_req_valid_o = !mtt_empty;
+  assign mtt_req_valid_o = !mtt_empty && (!busy_q || offered_q);
 
   always_comb begin
     mtt_req_o       = '0;

@@ -612,6 +612,11 @@ module sb_top
     end
   end
 
+  // Clients or the translation unit asking for MTT
+  logic mtt_busy;
+
+  assign mtt_busy = |mtt_req_valid[ReqXlate:0];
+
   // Prefetcher
   sb_prefetch u_prefetch (
       .clk_i           (clk_i),
@@ -621,6 +626,7 @@ module sb_top
       .db_qpn_i        (db_qpn_i),
       .mtt_read_valid_i(mtt_read_valid),
       .mtt_read_index_i(mtt_read_index),
+      .mtt_busy_i      (mtt_busy),
       .qpc_req_valid_o (pf_qpc_req_valid),
       .qpc_req_ready_i (qpc_req_ready[ReqPrefetch]),
       .qpc_req_o       (pf_qpc_req),

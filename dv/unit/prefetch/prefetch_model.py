@@ -3,9 +3,12 @@
 The rules are those of the interface's Prefetcher section (eight-entry hint
 queue that drops when full, next-line prefetch from the last four MTT lines)
 with the choices and stage timing that the architecture's Prefetcher section
-fixes: distinct lines in the stream table, newest first; no prefetch of a line
+fixes: distinct lines in the stream table, newest first; only a read that
+brings a new line into the table makes a candidate; no prefetch of a line
 that is in the table or among the last four lines queued; a read register, a
-table stage and a filter stage ahead of the four-entry MTT queue.
+table stage and a filter stage ahead of the four-entry MTT queue, whose head
+is offered only after a cycle in which no other requester asked for MTT and
+then stays offered until granted.
 """
 
 from collections import deque
@@ -32,13 +35,17 @@ class PrefetchModel:
         self.candidate = None
         self.recent = []
         self.mtt = deque()
+        self.busy = False
+        self.offered = False
 
     # Outputs of the current cycle, from state only
     def qpc_request(self):
         return self.hints[0] if self.hints else None
 
     def mtt_request(self):
-        return self.mtt[0] << OFFSET_BITS if self.mtt else None
+        if self.mtt and (not self.busy or self.offered):
+            return self.mtt[0] << OFFSET_BITS
+        return None
 
     def candidate_passes(self):
         return self.candidate is not None and self.candidate not in self.recent
@@ -49,7 +56,7 @@ class PrefetchModel:
     def mtt_drop(self):
         return self.candidate_passes() and len(self.mtt) == MTT_DEPTH
 
-    def step(self, db_valid, db_qpn, read_valid, read_index, qpc_ready, mtt_ready):
+    def step(self, db_valid, db_qpn, read_valid, read_index, qpc_ready, mtt_ready, busy):
         """Advance one clock edge with the inputs of the cycle that ends there."""
         # Hint queue, full decided before this cycle's pop
         hint_full = len(self.hints) == HINT_DEPTH
@@ -61,7 +68,10 @@ class PrefetchModel:
         # Filter stage and MTT queue
         mtt_full = len(self.mtt) == MTT_DEPTH
         push = self.candidate_passes() and not mtt_full
-        if self.mtt and mtt_ready:
+        offered = self.mtt_request() is not None
+        self.offered = offered and not mtt_ready
+        self.busy = bool(busy)
+        if offered and mtt_ready:
             self.mtt.popleft()
         if push:
             self.mtt.append(self.candidate)
@@ -71,7 +81,7 @@ class PrefetchModel:
         candidate = None
         if self.seen is not None:
             line = self.seen
-            if (line > 0 and line < LINE_MAX and (line - 1) in self.stream
+            if (line > 0 and line < LINE_MAX and line not in self.stream and (line - 1) in self.stream
                     and (line + 1) not in self.stream):
                 candidate = line + 1
             if line in self.stream:

@@ -11,6 +11,7 @@ module tb_prefetch
 
     input logic                  mtt_read_valid_i,
     input logic [IndexWidth-1:0] mtt_read_index_i,
+    input logic                  mtt_busy_i,
 
     output logic                  qpc_req_valid_o,
     input  logic                  qpc_req_ready_i,
@@ -39,6 +40,7 @@ module tb_prefetch
       .db_qpn_i        (db_qpn_i),
       .mtt_read_valid_i(mtt_read_valid_i),
       .mtt_read_index_i(mtt_read_index_i),
+      .mtt_busy_i      (mtt_busy_i),
       .qpc_req_valid_o (qpc_req_valid_o),
       .qpc_req_ready_i (qpc_req_ready_i),
       .qpc_req_o       (qpc_req),

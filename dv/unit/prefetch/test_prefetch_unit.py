@@ -26,7 +26,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for name in ("db_valid_i", "db_qpn_i", "mtt_read_valid_i", "mtt_read_index_i",
+        for name in ("db_valid_i", "db_qpn_i", "mtt_read_valid_i", "mtt_read_index_i", "mtt_busy_i",
                      "qpc_req_ready_i", "mtt_req_ready_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
@@ -48,18 +48,25 @@ class Bench:
         self.in_reset = False
         self.model.reset()
 
-    async def cycle_with(self, db=None, read=None, qpc_ready=1, mtt_ready=1):
-        """Drive one cycle's inputs at the falling edge and check the outputs."""
+    async def cycle_with(self, db=None, read=None, qpc_ready=1, mtt_ready=1, busy=None):
+        """Drive one cycle's inputs at the falling edge and check the outputs.
+
+        A granted read comes from a valid request, so MTT is busy in its cycle
+        unless the test says otherwise.
+        """
         dut = self.dut
+        if busy is None:
+            busy = int(read is not None)
         dut.db_valid_i.value = int(db is not None)
         dut.db_qpn_i.value = db if db is not None else 0
         dut.mtt_read_valid_i.value = int(read is not None)
         dut.mtt_read_index_i.value = read if read is not None else 0
         dut.qpc_req_ready_i.value = qpc_ready
         dut.mtt_req_ready_i.value = mtt_ready
+        dut.mtt_busy_i.value = busy
         await ReadOnly()
         self.check(db is not None)
-        self.model.step(db is not None, db or 0, read is not None, read or 0, qpc_ready, mtt_ready)
+        self.model.step(db is not None, db or 0, read is not None, read or 0, qpc_ready, mtt_ready, busy)
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
@@ -131,18 +138,19 @@ async def test_hint_queue(dut):
 
 @cocotb.test()
 async def test_sequential_scan(dut):
-    """Reads of MTT entries 0 to 63 prefetch lines 2 to 8, each once."""
+    """Reads of MTT entries 0 to 63 with gaps prefetch lines 2 to 8, each once."""
     bench = Bench(dut)
     await bench.start()
     for index in range(64):
         await bench.cycle_with(read=index)
+        await bench.cycle_with()
     await bench.idle(10)
     lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
     assert lines == list(range(2, 9)), f"prefetched lines {lines}"
     assert all(index % 8 == 0 for index in bench.issued_mtt)
     assert bench.mtt_drops == 0
 
-    # A scan of every other entry with gaps between reads gives the same lines
+    # Every other entry with two quiet cycles between reads gives the same lines
     bench.issued_mtt.clear()
     for index in range(800, 864, 2):
         await bench.cycle_with(read=index)
@@ -150,6 +158,17 @@ async def test_sequential_scan(dut):
     await bench.idle(10)
     lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
     assert lines == list(range(102, 109)), f"prefetched lines {lines}"
+
+    # A scan at one read a cycle leaves no quiet cycle, so four lines wait in
+    # the queue until it ends and the other three are dropped, once each
+    bench.issued_mtt.clear()
+    for index in range(1600, 1664):
+        await bench.cycle_with(read=index)
+    assert bench.issued_mtt == []
+    await bench.idle(10)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == list(range(202, 206)), f"prefetched lines {lines}"
+    assert bench.mtt_drops == 3, f"{bench.mtt_drops} MTT prefetches dropped, expected 3"
 
 
 @cocotb.test()
@@ -192,12 +211,20 @@ async def test_mtt_queue_full(dut):
     lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
     assert lines == [102, 202, 302, 402], f"prefetched lines {lines}"
 
-    # A dropped line is tried again by a later read of its stream
+    # A later read of a line already in the table does not try again
     bench.issued_mtt.clear()
     await bench.cycle_with(read=(501 << OFFSET_BITS) + 1)
     await bench.idle(8)
+    assert bench.issued_mtt == [] and bench.mtt_drops == 2
+
+    # A stream that starts again finds line 202 among the lines queued
+    # lately and skips it, while line 203 is queued as usual
+    for line in (700, 710, 720, 730, 200, 201, 202):
+        await bench.cycle_with(read=line << OFFSET_BITS)
+        await bench.cycle_with()
+    await bench.idle(8)
     lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
-    assert lines == [502], f"prefetched lines {lines}"
+    assert lines == [203], f"prefetched lines {lines}"
 
 
 @cocotb.test()
@@ -213,6 +240,7 @@ async def test_random_mix(dut):
     rng.shuffle(settings)
     for phase, (hint_p, qpc_p, mtt_p) in enumerate(settings):
         read_p = rng.choice([0.3, 0.7, 1.0])
+        busy_p = rng.choice([0.0, 0.2, 0.5])
         for _ in range(1000):
             db = rng.randrange(1 << 24) if rng.random() < hint_p else None
             read = None
@@ -225,10 +253,36 @@ async def test_random_mix(dut):
                     read = rng.randrange(1 << 24)
                 else:
                     read = rng.choice([0, 8, 16, (1 << 24) - 1, (1 << 24) - 9])
+            busy = int(read is not None or rng.random() < busy_p)
             await bench.cycle_with(db=db, read=read, qpc_ready=int(rng.random() < qpc_p),
-                                   mtt_ready=int(rng.random() < mtt_p))
+                                   mtt_ready=int(rng.random() < mtt_p), busy=busy)
         if phase % 2 == 1:
             await bench.reset(cycles=rng.randrange(1, 4))
     dut._log.info("random mix: %d QPC and %d MTT prefetches issued, %d hint and %d MTT drops",
                   len(bench.issued_qpc), len(bench.issued_mtt), bench.hint_drops, bench.mtt_drops)
     assert bench.issued_qpc and bench.issued_mtt and bench.hint_drops and bench.mtt_drops
+
+
+@cocotb.test()
+async def test_mtt_yields_to_clients(dut):
+    """An MTT prefetch waits while others ask for MTT every cycle, and once offered stays offered."""
+    bench = Bench(dut)
+    await bench.start()
+    for line in (40, 41, 42):
+        await bench.cycle_with(read=line << OFFSET_BITS)
+    # Clients keep asking, with writes that the read tap does not see
+    for _ in range(30):
+        await bench.cycle_with(busy=1)
+    assert bench.issued_mtt == [] and not int(dut.mtt_req_valid_o.value)
+    # One quiet cycle, then the head is offered and held against a stalled port
+    await bench.cycle_with(busy=0, mtt_ready=0)
+    for _ in range(5):
+        await bench.cycle_with(busy=1, mtt_ready=0)
+        assert int(dut.mtt_req_valid_o.value), "offered prefetch withdrawn"
+    await bench.cycle_with(busy=1)
+    await bench.idle(3, busy=1)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == [42], f"prefetched lines {lines}"
+    await bench.idle(3, busy=0)
+    lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
+    assert lines == [42, 43], f"prefetched lines {lines}"
