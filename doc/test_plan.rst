@@ -425,7 +425,9 @@ test_prefetch    test_mtt_scan_by_client                     a client reads sixt
 test_prefetch    test_mtt_scan_by_walks                      level-1 walks through sixteen MTT lines in order, walks
                                                              from the third on find their leaf line cached
 test_prefetch    test_pid_reserve_drops_prefetches           PID_RESERVE 255: no prefetch read, 48 client misses
-                                                             complete, hinted lines miss, reserve 8 lets one through
+                                                             complete, hinted lines miss, reserve 8 lets one through.
+                                                             Reserve 40 with 40 QPC misses in flight: no hint is
+                                                             fetched until they complete
 test_prefetch    test_prefetch_fill_error_recorded           SLVERR on a hinted fill sets ERR_RECORD, ERR_INDEX and
                                                              the fill class, the next read fetches again
 test_prefetch    test_client_requests_merge_onto_prefetch    five reads and a write that arrive during a prefetch's

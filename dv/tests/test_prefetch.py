@@ -108,6 +108,20 @@ async def test_pid_reserve_drops_prefetches(dut):
     await env.registers.write("SB_PID_RESERVE", 8)
     xl.hint(4000)
     await env.wait_for(lambda: fills(env, "qpc", 4000), 1000, "a prefetch with the reserve back at 8")
+
+    # Reserve 40 of the 64 QPC PIDs: with 40 client misses in flight no hint may take a PID
+    await env.registers.write("SB_PID_RESERVE", 40)
+    env.core.set_fixed_latency(400)
+    busy = [env.read("qpc", number % NUM_CLIENTS, 5000 + number) for number in range(40)]
+    await env.wait_for(lambda: sum(1 for r in env.axi.reads_by_id.values() if r.cache == "qpc") == 40, 300,
+                       "forty QPC misses in flight")
+    before = len(prefetch_reads(env, "qpc"))
+    for qpn in range(4100, 4110):
+        xl.hint(qpn)
+    await env.wait_done(busy, 2000, "the forty misses")
+    assert len(prefetch_reads(env, "qpc")) == before, "a hint took a PID with 24 free and 40 reserved"
+    xl.hint(4200)
+    await env.wait_for(lambda: fills(env, "qpc", 4200), 1000, "a prefetch with every PID free again")
     await env.final_check()
 
 
