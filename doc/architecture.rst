@@ -705,7 +705,12 @@ Each cache has one request register (``sb_xlate_hold``). Whenever it is
 empty or its request is granted, it loads the next slot in its request
 phase, round-robin from the slot after the last one loaded, and moves that
 slot to its wait phase. A request therefore stays stable while valid is high
-and ready low, and a new one can follow every cycle. The tag is the slot
+and ready low, and a new one can follow every cycle. When no slot is in the
+request phase, the register loads a walk that is only entering it in that
+cycle (a translation being accepted for MPT, a slot being written by the
+check pipeline or the MTT stage for MTT, the MTT stage first), and the walk
+goes straight to its wait phase. This saves a cycle on every cache read of
+a walk that finds the register free. The tag is the slot
 number with its upper four bits zero. The response ready is high in every
 cycle out of reset, because every read has a slot waiting for its answer.
 The register's valid output is gated with the reset as well as cleared by
@@ -763,7 +768,10 @@ Response side
 
 Each client port has its own ``sb_xlate_hold`` register. It loads one of
 that client's finished slots, round-robin, copies the tag, status and
-address, and holds them until the client takes them. The slot is freed and
+address, and holds them until the client takes them. A finished walk always
+spends one cycle in WALK_DONE first, because loading the port straight from
+the slot update would put the port register behind the status logic of S3
+and miss the clock. The slot is freed and
 the credit returned in the cycle of that handshake. Finished walks of one
 client leave in the order the register finds them, not in order of
 acceptance.
@@ -772,9 +780,9 @@ Latency and rate
 ~~~~~~~~~~~~~~~~
 
 With every cache read hitting at five cycles after its grant and every port
-ready, a translation is answered 12 cycles after acceptance with no MTT
-level, 20 with one and 28 with two. Sixteen slots over those latencies
-allow about 0.98, 0.75 and 0.43 translations a cycle, which is what the
+ready, a translation is answered 11 cycles after acceptance with no MTT
+level, 18 with one and 25 with two. Sixteen slots over those latencies
+allow about 0.98, 0.82 and 0.45 translations a cycle, which is what the
 unit testbench measures with a behavioural cache that has no credit limit
 (``make test``, ``dv/unit/xlate``). Two MTT reads per walk cap a two-level
 walk at half a translation a cycle in any case.

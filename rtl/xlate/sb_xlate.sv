@@ -124,6 +124,7 @@ module sb_xlate
   logic [ WalkSlots-1:0]                 mpt_want;
   logic [ WalkSlots-1:0][IndexWidth-1:0] mpt_index;
   logic [ WalkSlots-1:0]                 mpt_take;
+  logic                                  mpt_direct;
   logic [IndexWidth-1:0]                 mpt_req_index;
   logic [  SlotBits-1:0]                 mpt_req_slot;
 
@@ -137,15 +138,19 @@ module sb_xlate
   sb_xlate_hold #(
       .payload_t(logic [IndexWidth-1:0])
   ) u_mpt_issue (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .want_i   (mpt_want),
-      .payload_i(mpt_index),
-      .take_o   (mpt_take),
-      .valid_o  (mpt_req_valid_o),
-      .ready_i  (mpt_req_ready_i),
-      .payload_o(mpt_req_index),
-      .slot_o   (mpt_req_slot)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .want_i          (mpt_want),
+      .payload_i       (mpt_index),
+      .take_o          (mpt_take),
+      .direct_valid_i  (intake_valid),
+      .direct_payload_i(intake_req.key[31:8]),
+      .direct_slot_i   (free_slot),
+      .direct_take_o   (mpt_direct),
+      .valid_o         (mpt_req_valid_o),
+      .ready_i         (mpt_req_ready_i),
+      .payload_o       (mpt_req_index),
+      .slot_o          (mpt_req_slot)
   );
 
   always_comb begin
@@ -154,41 +159,6 @@ module sb_xlate
     mpt_req_o.index = mpt_req_index;
     mpt_req_o.tag   = TagWidth'(mpt_req_slot);
   end
-
-  // MTT reads
-  logic [ WalkSlots-1:0] mtt_want;
-  logic [ WalkSlots-1:0] mtt_take;
-  logic [IndexWidth-1:0] mtt_req_index;
-  logic [  SlotBits-1:0] mtt_req_slot;
-
-  always_comb begin
-    for (int s = 0; s < WalkSlots; s++) mtt_want[s] = phase_q[s] == WALK_MTT_REQ;
-  end
-
-  sb_xlate_hold #(
-      .payload_t(logic [IndexWidth-1:0])
-  ) u_mtt_issue (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .want_i   (mtt_want),
-      .payload_i(mtt_index_q),
-      .take_o   (mtt_take),
-      .valid_o  (mtt_req_valid_o),
-      .ready_i  (mtt_req_ready_i),
-      .payload_o(mtt_req_index),
-      .slot_o   (mtt_req_slot)
-  );
-
-  always_comb begin
-    mtt_req_o       = '0;
-    mtt_req_o.op    = OP_READ;
-    mtt_req_o.index = mtt_req_index;
-    mtt_req_o.tag   = TagWidth'(mtt_req_slot);
-  end
-
-  // Every read has a slot waiting for its response
-  assign mpt_rsp_ready_o = rst_ni;
-  assign mtt_rsp_ready_o = rst_ni;
 
   // Check pipeline and MTT stage
   logic                        check_valid;
@@ -220,12 +190,60 @@ module sb_xlate
       .update_o      (leaf_update)
   );
 
+  // MTT reads
+  logic [WalkSlots-1:0] mtt_want;
+  logic [WalkSlots-1:0] mtt_take;
+  logic leaf_more;
+  logic check_more;
+  logic mtt_direct;
+
+  // A walk that needs another MTT read can go straight to the register,
+  // the MTT stage's walk first
+  assign leaf_more  = leaf_valid && !leaf_update.done;
+  assign check_more = check_valid && !check_update.done;
+  logic [IndexWidth-1:0] mtt_req_index;
+  logic [  SlotBits-1:0] mtt_req_slot;
+
+  always_comb begin
+    for (int s = 0; s < WalkSlots; s++) mtt_want[s] = phase_q[s] == WALK_MTT_REQ;
+  end
+
+  sb_xlate_hold #(
+      .payload_t(logic [IndexWidth-1:0])
+  ) u_mtt_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .want_i          (mtt_want),
+      .payload_i       (mtt_index_q),
+      .take_o          (mtt_take),
+      .direct_valid_i  (leaf_more || check_more),
+      .direct_payload_i(leaf_more ? leaf_update.mtt_index : check_update.mtt_index),
+      .direct_slot_i   (leaf_more ? leaf_slot : check_slot),
+      .direct_take_o   (mtt_direct),
+      .valid_o         (mtt_req_valid_o),
+      .ready_i         (mtt_req_ready_i),
+      .payload_o       (mtt_req_index),
+      .slot_o          (mtt_req_slot)
+  );
+
+  always_comb begin
+    mtt_req_o       = '0;
+    mtt_req_o.op    = OP_READ;
+    mtt_req_o.index = mtt_req_index;
+    mtt_req_o.tag   = TagWidth'(mtt_req_slot);
+  end
+
+  // Every read has a slot waiting for its response
+  assign mpt_rsp_ready_o = rst_ni;
+  assign mtt_rsp_ready_o = rst_ni;
+
   // Response ports
   xl_rsp_t [ WalkSlots-1:0]                result;
   logic    [NumClients-1:0][WalkSlots-1:0] rsp_want;
   logic    [NumClients-1:0][WalkSlots-1:0] rsp_take;
   logic    [NumClients-1:0][ SlotBits-1:0] rsp_slot;
   logic    [NumClients-1:0]                rsp_done;
+  logic    [NumClients-1:0]                rsp_direct_take;
   logic    [ WalkSlots-1:0]                out_take;
   logic    [ WalkSlots-1:0]                out_free;
 
@@ -242,19 +260,25 @@ module sb_xlate
     end
   end
 
+  // A finished walk always waits a cycle in its slot, because loading the
+  // port straight from the update misses the clock after the status logic
   for (genvar c = 0; c < NumClients; c++) begin : g_port
     sb_xlate_hold #(
         .payload_t(xl_rsp_t)
     ) u_port (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .want_i   (rsp_want[c]),
-        .payload_i(result),
-        .take_o   (rsp_take[c]),
-        .valid_o  (rsp_valid_o[c]),
-        .ready_i  (rsp_ready_i[c]),
-        .payload_o(rsp_o[c]),
-        .slot_o   (rsp_slot[c])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .want_i          (rsp_want[c]),
+        .payload_i       (result),
+        .take_o          (rsp_take[c]),
+        .direct_valid_i  (1'b0),
+        .direct_payload_i('0),
+        .direct_slot_i   ('0),
+        .direct_take_o   (rsp_direct_take[c]),
+        .valid_o         (rsp_valid_o[c]),
+        .ready_i         (rsp_ready_i[c]),
+        .payload_o       (rsp_o[c]),
+        .slot_o          (rsp_slot[c])
     );
 
     assign rsp_done[c] = rsp_valid_o[c] && rsp_ready_i[c];
@@ -277,14 +301,18 @@ module sb_xlate
       phase_q <= {WalkSlots{WALK_FREE}};
     end else begin
       for (int s = 0; s < WalkSlots; s++) begin
-        if (intake_valid && free_slot == SlotBits'(s)) phase_q[s] <= WALK_MPT_REQ;
+        if (intake_valid && free_slot == SlotBits'(s)) begin
+          phase_q[s] <= mpt_direct ? WALK_MPT_WAIT : WALK_MPT_REQ;
+        end
         if (mpt_take[s]) phase_q[s] <= WALK_MPT_WAIT;
         if (check_valid && check_slot == SlotBits'(s)) begin
-          phase_q[s] <= check_update.done ? WALK_DONE : WALK_MTT_REQ;
+          if (check_update.done) phase_q[s] <= WALK_DONE;
+          else phase_q[s] <= mtt_direct && !leaf_more ? WALK_MTT_WAIT : WALK_MTT_REQ;
         end
         if (mtt_take[s]) phase_q[s] <= WALK_MTT_WAIT;
         if (leaf_valid && leaf_slot == SlotBits'(s)) begin
-          phase_q[s] <= leaf_update.done ? WALK_DONE : WALK_MTT_REQ;
+          if (leaf_update.done) phase_q[s] <= WALK_DONE;
+          else phase_q[s] <= mtt_direct ? WALK_MTT_WAIT : WALK_MTT_REQ;
         end
         if (out_take[s]) phase_q[s] <= WALK_OUT;
         if (out_free[s]) phase_q[s] <= WALK_FREE;
@@ -360,6 +388,8 @@ module sb_xlate
   assert property (@(posedge clk_i) disable iff (!rst_ni) intake_valid |-> phase_q[free_slot] == WALK_FREE);
   a_slots_match_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_sum == busy_count && busy_count <= WalkSlots);
+  a_port_from_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_direct_take == '0);
   a_cache_picks_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (mpt_take & mtt_take) == '0);
   a_updates_apart :

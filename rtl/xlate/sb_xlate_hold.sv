@@ -1,8 +1,10 @@
 // Output register of the translation unit that serves many walk slots over
 // one valid/ready port. Each cycle the register is empty or its transfer
 // completes, it loads the next asking slot in round-robin order and tells
-// that slot it has been taken. It then holds the slot and payload until the
-// handshake, so the port stays stable while ready is low.
+// that slot it has been taken. When no slot asks, it can load a walk that is
+// only now entering the asking phase, which saves that walk a cycle. It then
+// holds the slot and payload until the handshake, so the port stays stable
+// while ready is low.
 module sb_xlate_hold
   import sb_xlate_pkg::*;
 #(
@@ -18,6 +20,12 @@ module sb_xlate_hold
     input  logic     [WalkSlots-1:0] want_i,
     input  payload_t [WalkSlots-1:0] payload_i,
     output logic     [WalkSlots-1:0] take_o,
+
+    // Walk entering the asking phase in this cycle
+    input  logic                    direct_valid_i,
+    input  payload_t                direct_payload_i,
+    input  logic     [SlotBits-1:0] direct_slot_i,
+    output logic                    direct_take_o,
 
     // Port
     output logic                    valid_o,
@@ -52,6 +60,8 @@ module sb_xlate_hold
     if (load && pick_valid) take_o[pick] = 1'b1;
   end
 
+  assign direct_take_o = load && !pick_valid && direct_valid_i;
+
   // Register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,11 +70,14 @@ module sb_xlate_hold
       slot_q    <= '0;
       start_q   <= '0;
     end else if (load) begin
-      valid_q <= pick_valid;
+      valid_q <= pick_valid || direct_valid_i;
       if (pick_valid) begin
         payload_q <= payload_i[pick];
         slot_q    <= pick;
         start_q   <= pick + 1'b1;
+      end else if (direct_valid_i) begin
+        payload_q <= direct_payload_i;
+        slot_q    <= direct_slot_i;
       end
     end
   end
@@ -87,6 +100,8 @@ module sb_xlate_hold
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_o));
   a_take_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o & ~want_i) == '0);
+  a_direct_not_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) direct_valid_i |-> !want_i[direct_slot_i]);
   a_no_valid_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !valid_o);
 `endif
