@@ -787,11 +787,12 @@ unit testbench measures with a behavioural cache that has no credit limit
 (``make test``, ``dv/unit/xlate``). Two MTT reads per walk cap a two-level
 walk at half a translation a cycle in any case.
 
-Synthesis of the unit alone (``make synth-xlate``, at commit ccfb156) meets
-3.0 ns at the slow corner with 160 ps to spare on the netlist before repair
-and 105 ps by the layout estimate. The worst path is the round-robin intake
-from ``req_valid_i`` to ``req_ready_o``, and the worst register path is the
-region end add in S1 (165 ps).
+Synthesis of the unit alone (``make synth-xlate``, at commit 8346782) meets
+3.0 ns at the slow corner with 108 ps to spare on the netlist before repair
+and 143 ps by the layout estimate. The worst path is the region end add in
+S1. The S3 status logic into the slot phases and into the MTT request
+register follows with 214 and 260 ps, and the round-robin intake from
+``req_valid_i`` to ``req_ready_o`` with 235 ps.
 
 Prefetcher
 ----------
