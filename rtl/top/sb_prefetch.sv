@@ -12,7 +12,7 @@ module sb_prefetch
     parameter int unsigned StreamLines = 4
 ) (
     input logic clk_i,
-    // Doorbell ready follows the synchronized reset, and assertions sample it
+    // Doorbell ready and the request valids follow the synchronized reset
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -82,7 +82,9 @@ module sb_prefetch
   );
 
   // QPC request from the queue head
-  assign qpc_req_valid_o = !hint_empty;
+  // Valids are gated by the reset because a simulation that starts in reset
+  // sees the queue flops unknown until the first clock edge.
+  assign qpc_req_valid_o = rst_ni && !hint_empty;
 
   always_comb begin
     qpc_req_o       = '0;
@@ -259,7 +261,7 @@ module sb_prefetch
   end
 
   // MTT request from the queue head
-  assign mtt_req_valid_o = !mtt_empty && (!busy_q || offered_q);
+  assign mtt_req_valid_o = rst_ni && !mtt_empty && (!busy_q || offered_q);
 
   always_comb begin
     mtt_req_o       = '0;
@@ -274,7 +276,7 @@ module sb_prefetch
   a_requests_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !qpc_req_valid_o && !mtt_req_valid_o);
   a_db_ready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) db_ready_o);
+  assert property (@(posedge clk_i) rst_ni |-> db_ready_o);
   a_hint_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hint_count <= HintCountBits'(HintDepth));
   a_mtt_bound :
