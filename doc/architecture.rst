@@ -787,12 +787,11 @@ Prefetcher
 
 The prefetcher (``sb_prefetch``) is requester 7 of the QPC and MTT caches. It
 has two independent paths, one per cache, and each ends in a small queue
-whose head drives the request port directly. Both queues drop a new entry
-when they are full, so a prefetch never holds anything up, and every
-request is an OP_PREFETCH with tag, mask and data zero. The engines resolve
-it at S3 as the interface describes. It takes a response credit at its
-grant and gives it back at S3 whatever the outcome, so requester 7 can be
-granted every cycle.
+whose head drives the request port. Both queues drop a new entry when they
+are full, so a prefetch never holds anything up, and every request is an
+OP_PREFETCH with tag, mask and data zero. The engines resolve it at S3 as the
+interface describes. It takes a response credit at its grant and gives it
+back at S3 whatever the outcome, so requester 7 can be granted every cycle.
 
 Doorbell hints
 ~~~~~~~~~~~~~~
@@ -803,14 +802,18 @@ A hint taken in cycle ``t`` enters the eight-entry hint queue and is offered
 to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``. A hint that
 arrives while the queue holds eight entries is dropped, even if the head
 leaves in that cycle, which keeps the QPC grant off the queue's write path.
+Hints are offered whenever the queue holds one, so at full client load each
+granted hint takes a grant slot from a client. The throughput target counts
+client traffic only, and a doorbell says the line is needed soon.
 
 MTT next-line prefetch
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``sb_top`` passes the prefetcher every OP_READ granted at the MTT cache to
 requesters 0 to 6, at most one a cycle. Replays from the retry queue are not
-passed on, because their first grant already was. The MTT path then has
-three stages:
+passed on, because their first grant already was. It also passes a busy
+flag, high in every cycle in which a client or the translation unit has an
+MTT request valid. The MTT path has three stages ahead of its queue:
 
 ======================  ===========  =====================================================
 Stage                   Cycle        Work
@@ -818,7 +821,7 @@ Stage                   Cycle        Work
 Read register           ``t+1``      the line (``index >> 3``) of the read granted in ``t``
 Table stage             ``t+1``      stream table compare and update, candidate line
 Filter stage            ``t+2``      compare with the recent list, push to the MTT queue
-MTT queue head          ``t+3``      request offered to MTT
+MTT queue head          ``t+3``      request offered to MTT if the cache was quiet in ``t+2``
 ======================  ===========  =====================================================
 
 The read is registered before anything looks at it, because it comes from
@@ -826,24 +829,39 @@ the arbiter's grant late in the cycle.
 
 The stream table holds the last four distinct lines read, most recent first.
 A read of a line already in the table moves it to the front, and a new line
-goes to the front and pushes the oldest out. A read of line ``k`` makes
-``k+1`` a candidate when ``k-1`` is in the table and ``k+1`` is not. Line 0
-has no ``k-1``, and the last line (``0x1F_FFFF``) has no ``k+1`` that fits in
-the 24-bit index. The candidate is checked against the table as it was before
-the read's own update.
+goes to the front and pushes the oldest out. A read that brings line ``k``
+into the table makes ``k+1`` a candidate when ``k-1`` is in the table and
+``k+1`` is not. Later reads of ``k`` make no candidate, so the eight reads of
+one line give one candidate, and a dropped prefetch is dropped once. Line 0
+has no ``k-1``, and the last line (``0x1F_FFFF``) has no ``k+1`` that fits
+in the 24-bit index. The table is compared as it was before the read's own
+update.
 
 The recent list holds the last four lines pushed to the MTT queue. A
 candidate that is in the list is not queued again, and one that is not goes
 into the four-entry MTT queue, or is dropped if the queue is full. The queue
 never holds more lines than the list, so a line still waiting in the queue
-is always found there. A dropped candidate is not recorded, so a later read
-of the same stream tries again.
+is always found there. The list catches a stream that leaves the table and
+comes back, for example line ``k`` pushed out by four other lines and read
+again while ``k-1`` is still there.
 
-Take a client that reads MTT entries 0 to 63 one per cycle. The eight reads
-of line 0 find no line before them. The first read of line 1 finds line 0 in
-the table and queues line 2, and the other seven reads of line 1 find line 2
-in the recent list. So the scan queues lines 2 to 8, each once, and the first
-request (MTT index 16) is offered three cycles after the grant of index 8.
+MTT must take a client request every cycle at its target load, and every
+grant to a prefetch is a slot the clients lose. So the head of the MTT queue
+is offered only after a cycle in which the busy flag was low, and once
+offered it stays valid until it is granted, as the handshake requires. The
+flag is registered, so the arbiter never waits on it. Under a steady load
+of one request a cycle no MTT prefetch is issued, the queue fills and later
+candidates drop. A prefetch offered just as the clients start again can
+still win one grant from them.
+
+Take a client that reads MTT entries 0 to 63, one every other cycle. The
+eight reads of line 0 find no line before them. The first read of line 1
+finds line 0 in the table and makes line 2 a candidate, and the first read
+of each later line does the same for the line after it. So the scan queues
+lines 2 to 8, each once. Line 2 enters the queue three cycles after the
+grant of index 8, and its request (MTT index 16) is offered a cycle later,
+because the read of index 9 made the cache busy in between. The same scan at one read a cycle
+issues lines 2 to 5 when it ends and drops lines 6 to 8.
 
 A translation walk reads a directory line and then a leaf line that is
 usually far away, so walks start streams only where their leaf lines are
@@ -863,14 +881,17 @@ Recent list      4 x 21 bits    flops with a valid bit each
 MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
 ===============  =============  ==========================================
 
-All control state resets. The hint and MTT drops are internal signals
-(``hint_drop``, ``mtt_drop``) that the event counters will take when they
-are built. The table stage holds the longest path of the unit: a 21-bit
+All control state resets, and both request valids are also gated by the
+reset, because a simulation that starts in reset sees the queue flops
+unknown until the first clock edge. The hint and MTT drops are internal
+signals (``hint_drop``, ``mtt_drop``) that the event counters will take when
+they are built. The table stage holds the longest path of the unit: a 21-bit
 increment and decrement, three compares per entry and the table's shift
 enables. By the adder figure of the clock budget that is about half the
-period, but the unit has not been through synthesis on its own. The assertions at the end of the module cover
-the queue bounds, the drops (only when full), the stability of both request
-ports while they wait, ``db_ready_o`` and the request valids in reset, the
-request fields, and the stream table (distinct lines, valid entries first).
-The unit testbench in ``dv/unit/prefetch`` checks every output and drop each
-cycle against a Python model of these rules.
+period, but the unit has not been through synthesis on its own. The
+assertions at the end of the module cover the queue bounds, the drops (only
+when full), the stability of both request ports while they wait,
+``db_ready_o`` and the request valids in reset, the request fields, and the
+stream table (distinct lines, valid entries first). The unit testbench in
+``dv/unit/prefetch`` checks every output and drop each cycle against a
+Python model of these rules.
