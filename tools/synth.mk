@@ -4,6 +4,7 @@
 #   make synth-engine ENGINE=mtt   one engine alone (qpc, cqc, srqc, mpt, mtt)
 #   make synth-engines             the five engines one after another
 #   make synth-xlate               the translation unit alone, top sb_xlate
+#   make synth-prefetch            the prefetcher alone, top sb_prefetch
 #
 # Each run takes the sources of SYNTH_REV (a commit, HEAD by default) from git
 # into its own folder, so the figures belong to one commit. SYNTH_REV= (empty)
@@ -22,7 +23,7 @@ SYNTH_SDC     := syn/constraints.sdc
 SYNTH_ENGINES := qpc cqc srqc mpt mtt
 ENGINE        ?= mpt
 
-.PHONY: synth synth-engine synth-engines synth-xlate
+.PHONY: synth synth-engine synth-engines synth-xlate synth-prefetch
 
 # $(call synth_run,NAME,TOP,FILELIST,EXTRA_SOURCES)
 # The file list is the shipped one with the two RAM models swapped for the
@@ -68,3 +69,7 @@ synth-engines:
 # from the shipped list
 synth-xlate:
 	$(call synth_run,xlate,sb_xlate,rtl/sb_top.f,)
+
+# The prefetcher is its own top as well
+synth-prefetch:
+	$(call synth_run,prefetch,sb_prefetch,rtl/sb_top.f,)

@@ -33,11 +33,15 @@ def parse_paths(text):
         if not head or not start:
             fail("a path in paths.rpt has no endpoint, slack or start point")
         cells = re.findall(r"^\s+-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s.*?(\S+) -> (\S+) \((\S+)\)", block, re.M)
+        start_pin = start.group(1).rstrip(",")
+        # An input port wired straight to a register has no cell on its path
         if not cells:
-            fail(f"the path to {head.group(1)} lists no cells")
+            if not re.search(rf"^\s+-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s.*?{re.escape(start_pin)} \(port\)", block, re.M):
+                fail(f"the path to {head.group(1)} lists no cells")
+            paths.append((float(head.group(2)), start_pin, head.group(1), 0))
+            continue
         # The launching register or macro is the first cell when the path
         # starts at a clock pin, and is not counted as logic.
-        start_pin = start.group(1).rstrip(",")
         depth = len(cells) - (1 if start_pin.endswith(cells[0][0].split("/")[-1]) and "/" in start_pin else 0)
         paths.append((float(head.group(2)), start_pin, head.group(1), depth))
     return paths
