@@ -885,10 +885,12 @@ All control state resets, and both request valids are also gated by the
 reset, because a simulation that starts in reset sees the queue flops
 unknown until the first clock edge. The hint and MTT drops are internal
 signals (``hint_drop``, ``mtt_drop``) that the event counters will take when
-they are built. The table stage holds the longest path of the unit: a 21-bit
-increment and decrement, three compares per entry and the table's shift
-enables. By the adder figure of the clock budget that is about half the
-period, but the unit has not been through synthesis on its own. The
+they are built. The table stage holds the longest path of the unit, from
+the read register through the 21-bit increment and decrement and the table
+compares to the candidate register. Synthesized alone at the slow corner
+(``make synth-prefetch``, sources at fa9332e) that path has 1,314 ps of
+slack in the netlist before buffering, and the layout estimate meets
+3.0 ns with 1,341 ps to spare. The unit then has 515 registers. The
 assertions at the end of the module cover the queue bounds, the drops (only
 when full), the stability of both request ports while they wait,
 ``db_ready_o`` and the request valids in reset, the request fields, and the
