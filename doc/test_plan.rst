@@ -460,17 +460,21 @@ the hit figures.
 ==================================  ========================  ====================  ========
 Figure                              Measured                  Target                Result
 ==================================  ========================  ====================  ========
-Accepted per cycle, hits, 0 levels  0.73                      one while a slot is   pass
-                                                              free (0.74 here)
-Accepted per cycle, hits, 1 level   0.69                      (0.70 here)           pass
-Accepted per cycle, hits, 2 levels  0.35                      (0.35 here)           pass
-Latency, hits, 0 / 1 / 2 levels     21.5 / 23.0 / 46.0 mean   not fixed             reported
-                                    cycles, 12 to 62
+Accepted per cycle, hits, 0 levels  0.74                      one while a slot is   pass
+                                                              free (0.75 here)
+Accepted per cycle, hits, 1 level   0.70                      (0.71 here)           pass
+Accepted per cycle, hits, 2 levels  0.37                      (0.34 here)           pass
+Latency, hits, 0 / 1 / 2 levels     21.2 / 22.7 / 46.7 mean   not fixed             reported
+                                    cycles, 11 to 64
 Every walk missing, two levels,     sixteen accepted in       one while a slot is   pass
 host latency 333                    sixteen cycles, latency   free, latency not
-                                    1,056 mean (1,049 to      fixed
-                                    1,063)
+                                    1,053 mean (1,046 to      fixed
+                                    1,065)
 ==================================  ========================  ====================  ========
+
+The bound uses the mean latency of the same run, so a rate can sit slightly
+above it. With every walk missing, the seventeenth translation was accepted
+one cycle after the first response.
 
 Translation and prefetch cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
