@@ -443,6 +443,8 @@ test_reset       test_translation_in_first_cycle             a translation held 
 test_random      test_random_mix_translation                 the random mix on every cache with 600 translations and
                                                              doorbell hints, while clients rewrite walked MPT and
                                                              MTT entries
+test_random      test_random_mix_translation_errors          the same on another seed, with SLVERR or DECERR on a
+                                                             quarter of the fills of the walked lines
 ===============  ==========================================  ======================================================
 
 Translation figures

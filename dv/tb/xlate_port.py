@@ -71,6 +71,7 @@ class XlatePort:
         self.h_req.value = 0
         self.queues = [deque() for _ in range(NUM_CLIENTS)]
         self.deferred = []
+        self.completed = []
         self.peak_walks = 0
         self._clear_state()
 
@@ -166,6 +167,7 @@ class XlatePort:
         pending.rsp_cycle = cycle
         pending.status = rsp["status"]
         pending.phys_addr = rsp["phys_addr"]
+        self.completed.append(pending)
         if pending.status > 7:
             self.env.fail(f"{pending.describe()}: status {pending.status}, which is never returned")
         self.deferred.append(pending)

@@ -7,7 +7,7 @@ import cocotb
 
 from scenarios import bring_up, conflict_lines, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
-from xlate_model import XL_STATUS_NAMES
+from xlate_model import XL_HOST_ERR, XL_STATUS_NAMES
 from xlate_scenarios import Region, random_translations
 
 CACHES = list(CONFIGS)
@@ -48,11 +48,22 @@ async def test_random_mix_errors(dut):
     await random_mix(dut, "test_random_mix_errors", 303, 200, errors=True)
 
 
-async def translation_mix(dut, name, seed, count):
+async def translation_mix(dut, name, seed, count, errors=False):
     env = await bring_up(dut, name, seed=seed, watchdog=3000)
     xl = env.translation()
     rng = random.Random(seed)
     env.host.set_backpressure(0.2)
+    if errors:
+        # A quarter of the fills of the regions' MPT and MTT lines fail, so walks see every read fail
+        def walked(burst):
+            for cache, first, last in (("mpt", 300, 320), ("mtt", 640, 740)):
+                line = env.model[cache].line_of_address(burst.address)
+                if burst.axi_id >> 7 == CONFIGS[cache].ctx and line is not None and first <= line < last:
+                    return True
+            return False
+
+        env.core.inject("read", AXI_SLVERR, lambda burst: walked(burst) and rng.random() < 0.15, count=1000)
+        env.core.inject("read", AXI_DECERR, lambda burst: walked(burst) and rng.random() < 0.1, count=1000)
     env.set_all_response_ready(0.7)
     for client in range(NUM_CLIENTS):
         xl.set_response_ready(client, 0.6)
@@ -88,3 +99,11 @@ async def translation_mix(dut, name, seed, count):
 async def test_random_mix_translation(dut):
     """The mix with translations and doorbell hints, while clients write the walked MPT and MTT entries."""
     await translation_mix(dut, "test_random_mix_translation", 404, 200)
+
+
+@cocotb.test()
+async def test_random_mix_translation_errors(dut):
+    """The translation mix on another seed with SLVERR and DECERR on some MPT and MTT fills."""
+    env = await translation_mix(dut, "test_random_mix_translation_errors", 505, 200, errors=True)
+    failed = [p for p in env.xlate.port.completed if p.status == XL_HOST_ERR]
+    assert failed, "no translation ended with XL_HOST_ERR"
