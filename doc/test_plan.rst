@@ -440,9 +440,9 @@ test_reset       test_reset_mid_walks                        reset with at least
                                                              traffic on MPT and MTT, then walks of every level again
 test_reset       test_translation_in_first_cycle             a translation held through reset, accepted in ``r``,
                                                              XL_INVALID_KEY (MPT table size 0)
-test_random      test_random_mix_translation                 the random mix on every cache with 600 translations and
-                                                             doorbell hints, while clients rewrite walked MPT and
-                                                             MTT entries
+test_random      test_random_mix_translation                 the random mix on every cache with about 480
+                                                             translations and 120 doorbell hints, while clients
+                                                             rewrite walked MPT and MTT entries
 test_random      test_random_mix_translation_errors          the same on another seed, with SLVERR or DECERR on a
                                                              quarter of the fills of the walked lines
 ===============  ==========================================  ======================================================
