@@ -191,18 +191,18 @@ module sb_xlate
   );
 
   // MTT reads
-  logic [WalkSlots-1:0] mtt_want;
-  logic [WalkSlots-1:0] mtt_take;
-  logic leaf_more;
-  logic check_more;
-  logic mtt_direct;
+  logic [ WalkSlots-1:0] mtt_want;
+  logic [ WalkSlots-1:0] mtt_take;
+  logic                  mtt_direct;
+  logic [IndexWidth-1:0] mtt_req_index;
+  logic [  SlotBits-1:0] mtt_req_slot;
+  logic                  leaf_more;
+  logic                  check_more;
 
   // A walk that needs another MTT read can go straight to the register,
   // the MTT stage's walk first
   assign leaf_more  = leaf_valid && !leaf_update.done;
   assign check_more = check_valid && !check_update.done;
-  logic [IndexWidth-1:0] mtt_req_index;
-  logic [  SlotBits-1:0] mtt_req_slot;
 
   always_comb begin
     for (int s = 0; s < WalkSlots; s++) mtt_want[s] = phase_q[s] == WALK_MTT_REQ;
