@@ -2,9 +2,9 @@
 // the hint queue and each becomes an OP_PREFETCH of its QPC index. For MTT we
 // keep the last few distinct lines read at the cache, and a read that brings
 // line k into them while line k-1 is there queues a prefetch of line k+1,
-// unless k+1 is itself among them or among the last lines queued. Both queues drop when
-// full. An MTT prefetch is offered only after a cycle in which no other
-// requester asked for MTT, so it does not take grant slots from the clients.
+// unless k+1 is itself among them or among the last lines queued. Both
+// queues drop when full, and an MTT prefetch is offered only after a cycle in
+// which no other requester asked for MTT, so it takes no client's grant slot.
 module sb_prefetch
   import sb_pkg::*;
 #(
