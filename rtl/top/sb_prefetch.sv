@@ -4,7 +4,7 @@
 // line k into them while line k-1 is there queues a prefetch of line k+1,
 // unless k+1 is itself among them or among the last lines queued. Both
 // queues drop when full, and an MTT prefetch is offered only after a cycle in
-// which no other requester asked for MTT, so it takes no client's grant slot.
+// which no other requester asked for MTT, to keep it out of the clients' way.
 module sb_prefetch
   import sb_pkg::*;
 #(
