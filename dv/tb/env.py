@@ -398,11 +398,11 @@ class Env:
         """Assert rst_ni in the middle of a cycle and release it in the middle of a later one."""
         if not initial:
             await Timer(CLOCK_NS * 1000 // 3, unit="ps")
+        for port in self.side_ports:
+            port.reset(keep_presented=keep_presented)
         self.dut.rst_ni.value = 0
         self.in_reset = True
         self.ready_from = None
-        for port in self.side_ports:
-            port.reset(keep_presented=keep_presented)
         problems = self.model.reset()
         if not initial:
             for problem in problems:

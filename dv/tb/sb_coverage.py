@@ -101,6 +101,48 @@ def _sample_refused(cache):
     pass
 
 
+def grant_event(env, cache, pending):
+    context = "plain"
+    if pending.txn is not None and pending.txn.early is None:
+        line = CONFIGS[cache].line_of(pending.index)
+        if (cache, line) in env.axi.writes_by_line:
+            context = "write-back in flight"
+        elif (cache, line) in env.axi.reads_by_line:
+            context = "fill pending"
+    _sample_request(cache, pending.op, context)
+    if cache == "mtt" and pending.op in (OP_READ, OP_WRITE):
+        _sample_mtt(pending.op, pending.index & 7)
+    if pending.presented is not None and pending.grant > pending.presented:
+        _sample_refused(cache)
+
+
+def response_event(cache, pending):
+    _sample_response(cache, pending.op, pending.status, pending.latency)
+
+
+def fill_event(read, model):
+    state = model.lines.get(read.line)
+    depth = len(state.effect) + len(state.deferred) if state is not None else 0
+    _sample_fill(read.cache, read.error, depth, len(read.pieces) > 1)
+
+
+def writeback_event(write):
+    _sample_writeback(write.cache, write.error, len(write.pieces) > 1)
+
+
+def interleave_event():
+    _sample_interleave(True)
+
+
+def reset_event(busy):
+    _sample_reset(busy)
+
+
+def export(path):
+    """Write the cover points hit so far, merged over every test of the run."""
+    coverage_db.export_to_yaml(filename=path)
+
+
 XL_STATUSES = list(range(8))
 WALK_BINS = ["1", "2-8", "9-15", "16"]
 
@@ -162,45 +204,3 @@ def doorbell_event(count):
 
 def prefetch_read_event(cache):
     _sample_prefetch_read(cache)
-
-
-def grant_event(env, cache, pending):
-    context = "plain"
-    if pending.txn is not None and pending.txn.early is None:
-        line = CONFIGS[cache].line_of(pending.index)
-        if (cache, line) in env.axi.writes_by_line:
-            context = "write-back in flight"
-        elif (cache, line) in env.axi.reads_by_line:
-            context = "fill pending"
-    _sample_request(cache, pending.op, context)
-    if cache == "mtt" and pending.op in (OP_READ, OP_WRITE):
-        _sample_mtt(pending.op, pending.index & 7)
-    if pending.presented is not None and pending.grant > pending.presented:
-        _sample_refused(cache)
-
-
-def response_event(cache, pending):
-    _sample_response(cache, pending.op, pending.status, pending.latency)
-
-
-def fill_event(read, model):
-    state = model.lines.get(read.line)
-    depth = len(state.effect) + len(state.deferred) if state is not None else 0
-    _sample_fill(read.cache, read.error, depth, len(read.pieces) > 1)
-
-
-def writeback_event(write):
-    _sample_writeback(write.cache, write.error, len(write.pieces) > 1)
-
-
-def interleave_event():
-    _sample_interleave(True)
-
-
-def reset_event(busy):
-    _sample_reset(busy)
-
-
-def export(path):
-    """Write the cover points hit so far, merged over every test of the run."""
-    coverage_db.export_to_yaml(filename=path)

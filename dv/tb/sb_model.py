@@ -11,6 +11,10 @@ from sb_types import (
 
 HIT_LATENCY = 5
 
+# A chain opened by a prefetch or a walk has no client head, so a client request
+# granted up to this many cycles after its last beat may still have joined it
+INTERNAL_JOIN_SLACK = 3
+
 # A failed chain takes new requests until its release walk passes its tail.
 # The walk reaches an entry no later than that entry's response, and a request
 # joins at S3, so a request granted more than this many cycles after the
@@ -19,10 +23,6 @@ CHAIN_JOIN_SLACK = 2
 
 # A request granted in any cycle after a failed B finds the line poisoned
 POISON_SETTLE = 1
-
-# A chain opened by a prefetch or a walk has no client head, so a client request
-# granted up to this many cycles after its last beat may still have joined it
-INTERNAL_JOIN_SLACK = 3
 
 
 class ModelError(Exception):
@@ -96,13 +96,13 @@ class CacheModel:
         self.reset()
 
     def reset(self):
+        self.read_lines = set()
+        self.hinted = set()
         self.lines = {}
         self.outstanding = [dict() for _ in range(NUM_CLIENTS)]
         self.lock_record = [None] * NUM_CLIENTS
         self.touched = set()
         self.completed = []
-        self.read_lines = set()
-        self.hinted = set()
         self.table_base = 0
         self.table_size = 0
 

@@ -16,7 +16,10 @@ SIM_RANDOM_START := sb_top
 
 # Two runs share the suite so that it fits two cores
 SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases
-SUITE_B := test_host_port,test_random,test_targets,test_xlate,test_prefetch
+SUITE_B := test_host_port,test_random,test_targets
+
+# Translation unit and prefetcher
+SUITE_B := $(SUITE_B),test_xlate,test_prefetch
 
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start

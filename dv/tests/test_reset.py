@@ -6,11 +6,11 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from env import Env
+from xlate_model import XL_INVALID_KEY, XL_OK
+from xlate_scenarios import Region, random_translations
 from registers import register_list
 from scenarios import bring_up, conflict_lines, full_mask, random_entry, random_traffic
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_RANGE_ERR
-from xlate_model import XL_INVALID_KEY, XL_OK
-from xlate_scenarios import Region, random_translations
 
 CACHES = list(CONFIGS)
 
@@ -160,46 +160,6 @@ async def test_first_requests_after_reset(dut):
 
 
 @cocotb.test()
-async def test_sets_usable_after_reset(dut):
-    """Reset during a stream of misses leaves every way of every set free for new lines."""
-    env = await bring_up(dut, "test_sets_usable_after_reset", seed=54, watchdog=3000)
-    rng = random.Random(54)
-    env.core.set_fixed_latency(30)
-    for round_number in range(5):
-        # One miss a cycle to fresh lines, each in its own set, on every cache
-        used = {}
-        for cache in CACHES:
-            cfg = CONFIGS[cache]
-            first_set = 40 * round_number
-            used[cache] = [first_set + number for number in range(40)]
-            start = env.cycle + 3
-            for number, set_index in enumerate(used[cache]):
-                line = cfg.line_from(set_index, 1 + round_number)
-                if number % 3:
-                    env.write(cache, number % NUM_CLIENTS, line << cfg.offset_bits, random_entry(rng, cache),
-                              full_mask(cache), not_before=start + number)
-                else:
-                    env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, not_before=start + number)
-        await env.cycles(rng.randrange(8, 40))
-        await env.reset(cycles=2 + round_number % 3)
-        await env.configure()
-
-        # Four new lines fit in each of those sets, and all four then hit
-        for cache in CACHES:
-            cfg = CONFIGS[cache]
-            lines = [cfg.line_from(s, 20 + 4 * round_number + way) for s in used[cache] for way in range(cfg.ways)]
-            misses = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits)
-                      for number, line in enumerate(lines)]
-            await env.wait_done(misses, 4000, f"{cache}: four misses into each set")
-            hits = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, expect_fixed=True)
-                    for number, line in enumerate(lines)]
-            await env.wait_done(hits, 1000, f"{cache}: reads of the lines just filled")
-            evicted = [w for w in env.writeback_log if w.cache == cache and w.first_cycle > env.ready_from]
-            assert not evicted, f"{cache}: line {evicted[0].line:#x} was written back after reset"
-    await env.final_check()
-
-
-@cocotb.test()
 async def test_reset_mid_walks(dut):
     """Reset with walks in flight: none is answered, and translations work again once the tables are set."""
     env = await bring_up(dut, "test_reset_mid_walks", seed=55, watchdog=3000, read_latency=(100, 300))
@@ -252,4 +212,44 @@ async def test_translation_in_first_cycle(dut):
     again = region.translate(3, 0x2000)
     await env.wait_done([again], 3000)
     assert (again.status, again.phys_addr) == (XL_OK, region.expected(0x2000))
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_sets_usable_after_reset(dut):
+    """Reset during a stream of misses leaves every way of every set free for new lines."""
+    env = await bring_up(dut, "test_sets_usable_after_reset", seed=54, watchdog=3000)
+    rng = random.Random(54)
+    env.core.set_fixed_latency(30)
+    for round_number in range(5):
+        # One miss a cycle to fresh lines, each in its own set, on every cache
+        used = {}
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            first_set = 40 * round_number
+            used[cache] = [first_set + number for number in range(40)]
+            start = env.cycle + 3
+            for number, set_index in enumerate(used[cache]):
+                line = cfg.line_from(set_index, 1 + round_number)
+                if number % 3:
+                    env.write(cache, number % NUM_CLIENTS, line << cfg.offset_bits, random_entry(rng, cache),
+                              full_mask(cache), not_before=start + number)
+                else:
+                    env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, not_before=start + number)
+        await env.cycles(rng.randrange(8, 40))
+        await env.reset(cycles=2 + round_number % 3)
+        await env.configure()
+
+        # Four new lines fit in each of those sets, and all four then hit
+        for cache in CACHES:
+            cfg = CONFIGS[cache]
+            lines = [cfg.line_from(s, 20 + 4 * round_number + way) for s in used[cache] for way in range(cfg.ways)]
+            misses = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits)
+                      for number, line in enumerate(lines)]
+            await env.wait_done(misses, 4000, f"{cache}: four misses into each set")
+            hits = [env.read(cache, number % NUM_CLIENTS, line << cfg.offset_bits, expect_fixed=True)
+                    for number, line in enumerate(lines)]
+            await env.wait_done(hits, 1000, f"{cache}: reads of the lines just filled")
+            evicted = [w for w in env.writeback_log if w.cache == cache and w.first_cycle > env.ready_from]
+            assert not evicted, f"{cache}: line {evicted[0].line:#x} was written back after reset"
     await env.final_check()
