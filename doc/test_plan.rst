@@ -379,6 +379,14 @@ in flight joins its chain, so when that fill fails, ST_HOST_ERR is accepted
 for a client request granted from the read's AR up to three cycles after its
 last beat. Every other check of the host port and of the model is unchanged.
 
+These rules are looser than the Prefetcher section in one respect. It
+prefetches line ``k+1`` only while ``k-1`` is among the last four lines
+read, but the walks' MTT reads are not seen, so the check accepts ``k+1``
+once ``k`` and ``k-1`` have been read at any time since reset. A read of a
+line the prefetcher should have found present is not caught by this check
+either. It would only cost a host read, and if it replaced newer data the
+data check of a later read would fail.
+
 Translation port checks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -392,6 +400,12 @@ Translation port checks
 * The status and address agree with the translation model.
 * ``db_ready_o`` is high in every cycle out of reset, from the first hint of
   a test on.
+
+Two rules of the Translation section are not checked in every cycle. The
+limit of sixteen walks is seen only by test_xlate_sixteen_missing_walks (the
+seventeenth translation waits for a response), because a walk slot may be
+freed before its response shows at the port. The round-robin order of the
+six ports is not checked, only that one request is accepted per cycle.
 
 Translation and prefetch tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
