@@ -393,6 +393,8 @@ Translation port checks
 * At most one request is accepted per cycle over the six ports, and a
   client's request only while it has fewer than four accepted translations
   whose responses it has not taken.
+* A client that asks while under its limit is passed over by at most five
+  acceptances of other clients, as the round-robin over six ports allows.
 * A response stays on the port with the same tag, status and address until
   taken.
 * Every response carries the tag of an accepted request of its client, every
@@ -401,11 +403,10 @@ Translation port checks
 * ``db_ready_o`` is high in every cycle out of reset, from the first hint of
   a test on.
 
-Two rules of the Translation section are not checked in every cycle. The
+One rule of the Translation section is not checked in every cycle. The
 limit of sixteen walks is seen only by test_xlate_sixteen_missing_walks (the
 seventeenth translation waits for a response), because a walk slot may be
-freed before its response shows at the port. The round-robin order of the
-six ports is not checked, only that one request is accepted per cycle.
+freed before its response shows at the port.
 
 Translation and prefetch tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -82,6 +82,7 @@ class XlatePort:
         self.outstanding = [dict() for _ in range(NUM_CLIENTS)]
         self.free_tags = [list(range(256)) for _ in range(NUM_CLIENTS)]
         self.held = [None] * NUM_CLIENTS
+        self.passed_over = [0] * NUM_CLIENTS
 
     def submit(self, pending):
         self.queues[pending.client].append(pending)
@@ -103,6 +104,7 @@ class XlatePort:
         if not self.valid_bits:
             return False
         granted = self.valid_bits & unsigned(self.h_req_ready.value)
+        self._check_round_robin(cycle, granted)
         if not granted:
             return False
         if bin(granted).count("1") > 1:
@@ -123,6 +125,18 @@ class XlatePort:
         walks = sum(1 for p in self.in_flight() if p.rsp_valid is None)
         self.peak_walks = max(self.peak_walks, walks)
         return True
+
+    def _check_round_robin(self, cycle, granted):
+        # A client that asks and is under its limit is passed over at most once by each other client
+        for client in range(NUM_CLIENTS):
+            asking = (self.valid_bits >> client) & 1 and len(self.outstanding[client]) < XL_CLIENT_LIMIT
+            if not asking or (granted >> client) & 1:
+                self.passed_over[client] = 0
+            elif granted:
+                self.passed_over[client] += 1
+                if self.passed_over[client] == NUM_CLIENTS:
+                    self.env.fail(f"cycle {cycle}: translation client {client} was passed over "
+                                  f"{NUM_CLIENTS} times in a row while it asked under its limit")
 
     def _sample_responses(self, cycle):
         progress = False
