@@ -429,7 +429,8 @@ test_xlate       test_xlate_index_beyond_24_bits             MTT table of 2\ :su
 test_xlate       test_xlate_client_writes_during_walks       120 walks of one two-level region while clients
                                                              rewrite its MPT entry and a directory entry 25 times
 test_xlate       test_xlate_sixteen_missing_walks            sixteen two-level walks that all miss, host latency
-                                                             333: accepted in sixteen cycles, a seventeenth waits
+                                                             333: accepted in sixteen cycles, a seventeenth waits,
+                                                             and a client read of a walked MPT line joins its fill
 test_xlate       test_xlate_out_of_order_backpressure        hits overtake misses, response ready 30% on every
                                                              client
 test_xlate       test_xlate_four_per_client                  a client that takes no responses has four accepted
@@ -510,6 +511,8 @@ top.xlate.outcomes                one outcome allowed, or several (a client writ
 top.xlate.response_held           a response kept on its port for a cycle with ready low
 top.prefetch.hint                 a hint taken
 top.prefetch.read                 a prefetch host read, QPC and MTT
+top.internal.merge                a client request granted while a prefetch's or a walk's
+                                  host read of its line is in flight (QPC, MPT, MTT)
 ================================  ===========================================================
 
 Targets

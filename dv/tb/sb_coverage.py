@@ -202,5 +202,14 @@ def doorbell_event(count):
     _sample_doorbell(count)
 
 
+@CoverPoint("top.internal.merge", xf=lambda cache: cache, bins=["qpc", "mpt", "mtt"])
+def _sample_internal_merge(cache):
+    pass
+
+
 def prefetch_read_event(cache):
     _sample_prefetch_read(cache)
+
+
+def internal_merge_event(cache):
+    _sample_internal_merge(cache)

@@ -324,6 +324,11 @@ class Translation:
         env.axi.internal_readers.append(self._walk_read)
 
     def _client_grant(self, cache, pending):
+        read = self.env.axi.reads_by_line.get((cache, pending.index >> self.env.model[cache].cfg.offset_bits))
+        if read is not None and pending.txn is not None and pending.txn.early is None:
+            state = self.env.model[cache].lines.get(read.line)
+            if state is not None and read.first_cycle in state.internal_reads:
+                coverage.internal_merge_event(cache)
         if cache in ("mpt", "mtt") and pending.op == OP_WRITE and pending.txn is not None and pending.txn.early is None:
             self.model.client_write(cache, pending.index, pending.grant, pending.mask, pending.data, pending)
 

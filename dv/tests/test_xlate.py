@@ -221,7 +221,13 @@ async def test_xlate_sixteen_missing_walks(dut):
               region.expected(5 << 12 | 0x10)) for number, region in enumerate(regions[:16])]
     late = regions[16].translate(4, 0x40, 8, not_before=start_cycle + 20)
     cases.append((late, XL_OK, regions[16].expected(0x40)))
+
+    # A client read of an MPT entry whose walk read is in flight joins that fill
+    await env.wait_for(lambda: ("mpt", 200) in env.axi.reads_by_line, 200, "the first walk's MPT read")
+    joined = env.read("mpt", 5, 200)
     await expect_all(env, cases, limit=6000)
+    await env.wait_done([joined], 100)
+    assert len([r for r in env.fill_log if r.cache == "mpt" and r.line == 200]) == 1
 
     pendings = [case[0] for case in cases[:16]]
     accepts = sorted(p.accepted for p in pendings)
