@@ -18,9 +18,9 @@ import sb_coverage as coverage
 from axi_monitor import AxiRules
 from hostmem import HostMemoryCore
 from registers import Registers
-from sb_model import ModelError, SubsystemModel
+from sb_model import LOCKS_BUILT, ModelError, SubsystemModel
 from sb_types import (
-    AXI_DATA_BYTES, CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE, STATUS_NAMES,
+    AXI_DATA_BYTES, CONFIGS, NUM_CLIENTS, OP_READ, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK, STATUS_NAMES,
     pack_array, pack_request, unpack_response,
 )
 
@@ -318,7 +318,7 @@ class Env:
 
     def __init__(self, dut, seed=1, read_latency=(100, 600), write_latency=(100, 600),
                  interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True,
-                 check_known=False):
+                 check_known=False, locks_built=LOCKS_BUILT):
         self.dut = dut
         self.check_known = check_known
         self.stop_on_error = stop_on_error
@@ -333,7 +333,7 @@ class Env:
         self.last_progress = 0
         self.core = HostMemoryCore(rng=random.Random(seed + 7), read_latency=read_latency,
                                    write_latency=write_latency, interleave=interleave)
-        self.model = SubsystemModel(self.core.memory.read, strict_chains=strict_chains)
+        self.model = SubsystemModel(self.core.memory.read, strict_chains=strict_chains, locks_built=locks_built)
         self.axi = AxiRules(self.model)
         self.axi.fill_listeners.append(self._fill_done)
         self.axi.writeback_listeners.append(self._writeback_done)
@@ -400,6 +400,8 @@ class Env:
         self.dut.rst_ni.value = 0
         self.in_reset = True
         self.ready_from = None
+        if not initial:
+            coverage.lock_reset_event(self.model["qpc"])
         problems = self.model.reset()
         if not initial:
             for problem in problems:
@@ -602,6 +604,15 @@ class Env:
         if mask is None:
             mask = (1 << CONFIGS[cache].entry_bytes) - 1
         return self.submit(cache, client, OP_WRITE, index, mask, data, **options)
+
+    # locks
+    def read_lock(self, client, index, **options):
+        return self.submit("qpc", client, OP_READ_LOCK, index, **options)
+
+    def write_unlock(self, client, index, data, mask=None, **options):
+        if mask is None:
+            mask = (1 << CONFIGS["qpc"].entry_bytes) - 1
+        return self.submit("qpc", client, OP_WRITE_UNLOCK, index, mask, data, lane="unlock", **options)
 
     def set_response_ready(self, cache, client, probability):
         self.responses[cache].ready_probability[client] = probability

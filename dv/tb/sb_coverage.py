@@ -5,12 +5,12 @@ import os
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from sb_types import (
-    CACHE_NAMES, CONFIGS, OP_READ, OP_WRITE, ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED,
+    CACHE_NAMES, CONFIGS, OP_READ, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK, ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED,
     ST_UNSUPPORTED, ST_LOCK_ERR, AXI_OKAY, AXI_SLVERR, AXI_DECERR,
 )
 
 OPS = [OP_READ, OP_WRITE, "other"]
-STATUSES = [ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED, ST_UNSUPPORTED]
+STATUSES = [ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_LOCK_ERR, ST_POISONED, ST_UNSUPPORTED]
 LATENCY_BINS = ["t+5", "queued", "host"]
 DEPTH_BINS = ["1", "2-4", "5-8", "9+"]
 CONTEXT_BINS = ["plain", "fill pending", "write-back in flight"]
@@ -54,8 +54,8 @@ def _sample_request(cache, op, context):
             bins=LATENCY_BINS)
 @CoverPoint("top.response.cache", xf=lambda cache, op, status, latency: cache, bins=CACHE_NAMES)
 @CoverCross("top.response.op_x_status", items=["top.response.op", "top.response.status"],
-            ign_bins=[("other", ST_OK), ("other", ST_HOST_ERR), ("other", ST_RANGE_ERR), ("other", ST_POISONED),
-                      (OP_READ, ST_UNSUPPORTED), (OP_WRITE, ST_UNSUPPORTED)])
+            ign_bins=[(OP_READ, ST_UNSUPPORTED), (OP_WRITE, ST_UNSUPPORTED), (OP_READ, ST_LOCK_ERR),
+                      (OP_WRITE, ST_LOCK_ERR)])
 @CoverCross("top.response.cache_x_latency", items=["top.response.cache", "top.response.latency"])
 def _sample_response(cache, op, status, latency):
     pass
@@ -101,6 +101,99 @@ def _sample_refused(cache):
     pass
 
 
+LOCK_OUTCOMES = ["hit", "behind a fill", "behind a lock", "host error", "poisoned", "lock error", "range error"]
+LOCK_ERRORS = ["second read-lock", "unlock by a non-owner", "unlock of an unlocked line", "unlock of another index"]
+WAITER_BINS = ["0", "1", "2-5", "6-63", "64+"]
+
+
+def _waiters(count):
+    if count <= 1:
+        return str(count)
+    if count <= 5:
+        return "2-5"
+    return "6-63" if count < 64 else "64+"
+
+
+@CoverPoint("top.lock.read_lock", xf=lambda outcome: outcome, bins=LOCK_OUTCOMES)
+def _sample_read_lock(outcome):
+    pass
+
+
+@CoverPoint("top.lock.error", xf=lambda kind: kind, bins=LOCK_ERRORS)
+def _sample_lock_error(kind):
+    pass
+
+
+@CoverPoint("top.lock.owner_request", xf=lambda op: _op(op), bins=[OP_READ, OP_WRITE])
+def _sample_owner_request(op):
+    pass
+
+
+@CoverPoint("top.lock.unlock_waiters", xf=lambda count, new_owner: _waiters(count), bins=WAITER_BINS)
+@CoverPoint("top.lock.unlock_new_owner", xf=lambda count, new_owner: new_owner, bins=[False, True])
+def _sample_unlock(count, new_owner):
+    pass
+
+
+@CoverPoint("top.lock.reset_held", xf=lambda held: held, bins=[True])
+def _sample_lock_reset(held):
+    pass
+
+
+def _lock_error_kind(model, txn):
+    record = model.lock_record[txn.client]
+    if txn.op == OP_READ_LOCK:
+        return "second read-lock"
+    line = model.cfg.line_of(txn.index)
+    if record is not None and record != line:
+        return "unlock of another index"
+    state = model.lines.get(line)
+    if state is not None and state.owner is not None:
+        return "unlock by a non-owner"
+    return "unlock of an unlocked line"
+
+
+def _lock_grant(env, cache, pending):
+    txn = pending.txn
+    if cache != "qpc" or txn is None:
+        return
+    if txn.early == ST_LOCK_ERR:
+        _sample_lock_error(_lock_error_kind(env.model[cache], txn))
+    if txn.owner_request:
+        _sample_owner_request(txn.op)
+    if txn.op == OP_WRITE_UNLOCK and txn.early is None:
+        released = txn.released or []
+        _sample_unlock(len(released), any(waiter.op == OP_READ_LOCK for waiter in released))
+
+
+def _lock_response(cache, pending):
+    txn = pending.txn
+    if cache != "qpc" or pending.op != OP_READ_LOCK or txn is None:
+        return
+    if txn.early == ST_LOCK_ERR:
+        outcome = "lock error"
+    elif txn.early == ST_RANGE_ERR:
+        outcome = "range error"
+    elif txn.early is not None:
+        return
+    elif pending.status == ST_HOST_ERR:
+        outcome = "host error"
+    elif pending.status == ST_POISONED:
+        outcome = "poisoned"
+    elif txn.release_position is not None:
+        outcome = "behind a lock"
+    elif pending.latency == 5:
+        outcome = "hit"
+    else:
+        outcome = "behind a fill"
+    _sample_read_lock(outcome)
+
+
+def lock_reset_event(model):
+    if any(state.owner is not None for state in model.lines.values()):
+        _sample_lock_reset(True)
+
+
 def grant_event(env, cache, pending):
     context = "plain"
     if pending.txn is not None and pending.txn.early is None:
@@ -114,10 +207,12 @@ def grant_event(env, cache, pending):
         _sample_mtt(pending.op, pending.index & 7)
     if pending.presented is not None and pending.grant > pending.presented:
         _sample_refused(cache)
+    _lock_grant(env, cache, pending)
 
 
 def response_event(cache, pending):
     _sample_response(cache, pending.op, pending.status, pending.latency)
+    _lock_response(cache, pending)
 
 
 def fill_event(read, model):

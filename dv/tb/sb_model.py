@@ -20,6 +20,14 @@ CHAIN_JOIN_SLACK = 2
 # A request granted in any cycle after a failed B finds the line poisoned
 POISON_SETTLE = 1
 
+# Chain release: the nth entry is at its port by f+n+3, and for a
+# write-unlock granted in cycle t the role of f is taken by t+4
+RELEASE_SLACK = 3
+UNLOCK_RELEASE_START = 4
+
+# Locks are built in this release
+LOCKS_BUILT = False
+
 
 class ModelError(Exception):
     pass
@@ -44,6 +52,10 @@ class Txn:
     rsp_data: int = None
     rsp_cycle: int = None
     expected: int = None
+    owner_request: bool = False
+    released: list = None
+    release_start: int = None
+    release_position: int = None
 
     def describe(self):
         return (f"{self.cache} client {self.client} tag {self.tag:#04x} op {self.op} "
@@ -63,6 +75,8 @@ class LineState:
     effect: deque = field(default_factory=deque)
     deferred: list = field(default_factory=list)
     owner: int = None
+    lock_txn: object = None
+    holder: int = None
     poisoned: bool = False
     wb_error_cycle: int = None
     fill_failures: list = field(default_factory=list)
@@ -80,7 +94,7 @@ class LineState:
 class CacheModel:
     """One cache engine: an image per line, changed in grant order."""
 
-    def __init__(self, name, read_host, strict_chains=False, locks_built=False):
+    def __init__(self, name, read_host, strict_chains=False, locks_built=LOCKS_BUILT):
         self.cfg = CONFIGS[name]
         self.name = name
         self.read_host = read_host
@@ -96,6 +110,8 @@ class CacheModel:
         self.lock_record = [None] * NUM_CLIENTS
         self.touched = set()
         self.completed = []
+        self.unlocks = []
+        self.lock_listeners = getattr(self, "lock_listeners", [])
         self.table_base = 0
         self.table_size = 0
 
@@ -150,9 +166,14 @@ class CacheModel:
             return ST_LOCK_ERR
         if op == OP_WRITE_UNLOCK:
             line = self.cfg.line_of(index)
-            if self.lock_record[client] != line:
-                return ST_LOCK_ERR
-            if self.lines.get(line) is None or self.lines[line].owner != client:
+            state = self.lines.get(line)
+            if self.lock_record[client] is not None:
+                held = self.lines.get(self.lock_record[client])
+                if held is None or held.holder != client:
+                    raise ModelError(f"{self.name} client {client}: write-unlock of index {index:#x} sent before "
+                                     f"its read-lock of line {self.lock_record[client]:#x} was answered ST_OK, "
+                                     f"which the client obligations forbid")
+            if self.lock_record[client] != line or state is None or state.owner != client:
                 return ST_LOCK_ERR
         return None
 
@@ -175,34 +196,50 @@ class CacheModel:
 
         if op == OP_READ_LOCK:
             self.lock_record[client] = txn.line
+        if op == OP_WRITE_UNLOCK:
+            txn.fixed_latency = True
+            state.holder = None
+        elif state.owner == client and state.holder == client and cycle > state.lock_txn.rsp_cycle:
+            # The lock is in the cache once its read-lock has been answered
+            txn.fixed_latency = True
+            txn.owner_request = True
         if state.owner is not None and client != state.owner:
             state.deferred.append(txn)
             return txn
         self._take_effect(state, txn)
+        if op == OP_WRITE_UNLOCK:
+            self.unlocks.append(txn)
         return txn
 
     def _take_effect(self, state, txn):
         state.effect.append(txn)
         if txn.op == OP_READ_LOCK:
             state.owner = txn.client
+            state.lock_txn = txn
         elif txn.op == OP_WRITE_UNLOCK:
             state.owner = None
+            state.lock_txn = None
             self.lock_record[txn.client] = None
-            self._replay_deferred(state)
+            txn.released = self._replay_deferred(state)
+            for position, waiter in enumerate(txn.released, 1):
+                waiter.release_start = txn.grant + UNLOCK_RELEASE_START
+                waiter.release_position = position
 
     def _replay_deferred(self, state):
+        """Apply the queued requests in order while the line has no owner or they come from it."""
         waiting = state.deferred
         state.deferred = []
+        applied = []
         for txn in waiting:
             if state.owner is None or txn.client == state.owner:
-                self._take_effect_no_replay(state, txn)
+                state.effect.append(txn)
+                applied.append(txn)
+                if txn.op == OP_READ_LOCK:
+                    state.owner = txn.client
+                    state.lock_txn = txn
             else:
                 state.deferred.append(txn)
-
-    def _take_effect_no_replay(self, state, txn):
-        state.effect.append(txn)
-        if txn.op == OP_READ_LOCK:
-            state.owner = txn.client
+        return applied
 
     # responses
     def response(self, client, tag, status, data, cycle):
@@ -223,8 +260,38 @@ class CacheModel:
                 raise ModelError(f"{txn.describe()}: status {STATUS_NAMES.get(status, status)}, "
                                  f"expected {STATUS_NAMES[txn.early]}")
             return txn
+        state = self.lines[txn.line]
+        if status == ST_OK and any(waiting is txn for waiting in state.deferred):
+            raise ModelError(f"{txn.describe()}: answered ST_OK in cycle {cycle} while it waits behind client "
+                             f"{state.owner}'s lock")
+        if txn.op == OP_READ_LOCK:
+            self._lock_answered(txn)
+        elif txn.op == OP_WRITE_UNLOCK and status != ST_OK:
+            raise ModelError(f"{txn.describe()}: write-unlock of a held lock answered "
+                             f"{STATUS_NAMES.get(status, status)}")
         self._resolve(txn.line)
         return txn
+
+    def _lock_answered(self, txn):
+        # The record goes with an error answer, and an ST_OK answer makes the client the holder
+        if txn.status != ST_OK:
+            if self.lock_record[txn.client] == txn.line:
+                self.lock_record[txn.client] = None
+            return
+        state = self.lines[txn.line]
+        if state.holder is not None and state.holder != txn.client:
+            raise ModelError(f"{txn.describe()}: read-lock answered ST_OK in cycle {txn.rsp_cycle} while "
+                             f"client {state.holder} still holds the line")
+        for line, other in self.lines.items():
+            if other.holder == txn.client and line != txn.line:
+                raise ModelError(f"{txn.describe()}: read-lock answered ST_OK while the client holds line "
+                                 f"{line:#x}")
+        if state.owner != txn.client or self.lock_record[txn.client] != txn.line:
+            raise ModelError(f"{txn.describe()}: read-lock answered ST_OK in cycle {txn.rsp_cycle} before "
+                             f"the requests ahead of it in the line's order let it take the lock")
+        state.holder = txn.client
+        for listener in self.lock_listeners:
+            listener(self.name, txn)
 
     def _resolve(self, line):
         state = self.lines[line]
@@ -285,16 +352,12 @@ class CacheModel:
         return False
 
     def _drop_lock(self, state, txn):
-        if txn.op != OP_READ_LOCK:
+        # A failed read-lock took no lock, so the queue behind it goes on as if it had not been issued
+        if txn.op != OP_READ_LOCK or state.lock_txn is not txn:
             return
-        if self.lock_record[txn.client] == txn.line:
-            self.lock_record[txn.client] = None
-        if state.owner == txn.client:
-            if any(other.client != txn.client for other in state.deferred):
-                raise ModelError(f"{txn.describe()}: read-lock failed with other clients queued behind it, "
-                                 f"which the model does not follow")
-            state.owner = None
-            self._replay_deferred(state)
+        state.owner = None
+        state.lock_txn = None
+        self._replay_deferred(state)
 
     # host events
     def fill_done(self, line, first_cycle, last_cycle, error):
@@ -329,6 +392,40 @@ class CacheModel:
             if not record.error:
                 state.host_version = match
 
+    # chain release behind a write-unlock
+    def release_slack(self, unlock):
+        """Response cycle minus the bound of every entry released by a write-unlock, in chain order.
+
+        The bound of the nth entry is t+4+n+3, moved out by one for each cycle
+        in which its client's port carried another response. A read-lock that
+        takes the lock in the walk answers when the walk closes, so it is held
+        to the bound of the walk's last entry.
+        """
+        released = unlock.released or []
+        members = {id(txn) for txn in released}
+        slack = []
+        for txn in released:
+            if txn.rsp_cycle is None:
+                raise ModelError(f"{txn.describe()}: released by the write-unlock granted in cycle "
+                                 f"{unlock.grant} and not answered")
+            position = len(released) if txn.op == OP_READ_LOCK else txn.release_position
+            others = sum(1 for other in self.completed
+                         if other.client == txn.client and id(other) not in members
+                         and txn.release_start < other.rsp_cycle < txn.rsp_cycle)
+            slack.append(txn.rsp_cycle - (txn.release_start + position + RELEASE_SLACK + others))
+        return slack
+
+    def _check_release_order(self, unlock):
+        last = {}
+        for txn in unlock.released or []:
+            if txn.op == OP_READ_LOCK or txn.rsp_cycle is None:
+                continue
+            if txn.rsp_cycle < last.get(txn.client, -1):
+                return (f"{txn.describe()}: released by the write-unlock granted in cycle {unlock.grant}, it left "
+                        f"in cycle {txn.rsp_cycle}, before a response ahead of it in the chain to the same client")
+            last[txn.client] = txn.rsp_cycle
+        return None
+
     def has_waiters(self, line):
         state = self.lines.get(line)
         return state is not None and (bool(state.effect) or bool(state.deferred))
@@ -351,10 +448,16 @@ class CacheModel:
         for line, state in self.lines.items():
             if state.effect or state.deferred:
                 problems.append(f"{self.name} line {line:#x}: requests left unresolved")
+            if state.owner is not None:
+                problems.append(f"{self.name} line {line:#x}: still locked by client {state.owner} at the end")
             try:
                 self._match_writebacks(state, final=True)
             except ModelError as error:
                 problems.append(str(error))
+        for unlock in self.unlocks:
+            problem = self._check_release_order(unlock)
+            if problem:
+                problems.append(problem)
         return problems
 
     def abandon(self):
@@ -382,7 +485,7 @@ class CacheModel:
 class SubsystemModel:
     """The five caches, each with its own order. Between caches nothing is ordered."""
 
-    def __init__(self, read_host, strict_chains=False, locks_built=False):
+    def __init__(self, read_host, strict_chains=False, locks_built=LOCKS_BUILT):
         self.caches = {name: CacheModel(name, read_host, strict_chains, locks_built) for name in CONFIGS}
 
     def __getitem__(self, name):

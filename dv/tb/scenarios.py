@@ -3,7 +3,7 @@
 import random
 
 from env import Env
-from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE
+from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE, ST_OK
 
 
 async def bring_up(dut, name, seed=1, bases=None, sizes=None, **options):
@@ -101,3 +101,34 @@ def offered_stream(env, cache, rng, count, period, miss_rate, hot_lines, fresh, 
         pending.hot = not miss
         pendings.append(pending)
     return pendings
+
+
+async def lock_client(env, client, lines, rng, rounds, update=None, gap=(0, 20), hold=(0, 10), owner_ops=0.5,
+                      protect=0, limit=20000):
+    """A QPC client that locks a line, changes it and unlocks it, rounds times, as the client obligations ask.
+
+    The unlock goes out a few cycles after the lock's response and never waits
+    for another response, the owner's own requests included. update(lock)
+    gives the unlock's data and mask, random by default, and the owner's own
+    writes leave the bytes in protect alone. A read-lock answered with an
+    error takes no lock and is not unlocked.
+    """
+    done = []
+    for _ in range(rounds):
+        await env.cycles(rng.randint(*gap))
+        target = rng.choice(lines)
+        lock = env.read_lock(client, target)
+        await env.wait_done([lock], limit, f"qpc client {client}'s read-lock of {target:#x}")
+        done.append(lock)
+        if lock.status != ST_OK or lock.abandoned:
+            continue
+        if rng.random() < owner_ops:
+            if rng.random() < 0.5:
+                done.append(env.read("qpc", client, target))
+            else:
+                done.append(env.write("qpc", client, target, random_entry(rng, "qpc"),
+                                      random_mask(rng, "qpc") & ~protect))
+        await env.cycles(rng.randint(*hold))
+        data, mask = update(lock) if update else (random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        done.append(env.write_unlock(client, target, data, mask))
+    return done

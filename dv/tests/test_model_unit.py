@@ -284,9 +284,9 @@ class ModelLockTest(unittest.TestCase):
         model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
         model.grant(1, OP_WRITE, 5, 2, 0x0F, 0xAAAAAAAA, 12)
         model.grant(0, OP_WRITE, 5, 3, full, 1, 14)
-        model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 20, port="unlock")
         model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 15)
         model.response(0, 3, ST_OK, 1, 19)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 20, port="unlock")
         model.response(0, 4, ST_OK, 3, 25)
         expected = (3 & ~0xFFFFFFFF) | 0xAAAAAAAA
         model.response(1, 2, ST_OK, expected, 28)
@@ -295,11 +295,199 @@ class ModelLockTest(unittest.TestCase):
     def test_lock_rules(self):
         core, model = make_model("qpc", size=64)
         model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
-        self.assertEqual(model.grant(0, OP_READ_LOCK, 6, 2, 0, 0, 11).early, ST_LOCK_ERR)
-        self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 5, 3, 0, 0, 12, port="unlock").early, ST_LOCK_ERR)
-        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 6, 4, 0, 0, 12, port="unlock").early, ST_LOCK_ERR)
-        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 5, 5, 0, 0, 12).early, ST_UNSUPPORTED)
-        self.assertEqual(model.grant(0, OP_READ, 5, 6, 0, 0, 12, port="unlock").early, ST_UNSUPPORTED)
+        model.response(0, 1, ST_OK, int.from_bytes(core.memory.read(model.line_address(5), 256), "little"), 15)
+        self.assertEqual(model.grant(0, OP_READ_LOCK, 6, 2, 0, 0, 16).early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 5, 3, 0, 0, 17, port="unlock").early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 6, 4, 0, 0, 17, port="unlock").early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 5, 5, 0, 0, 17).early, ST_UNSUPPORTED)
+        self.assertEqual(model.grant(0, OP_READ, 5, 6, 0, 0, 17, port="unlock").early, ST_UNSUPPORTED)
+
+    def host(self, core, model, line):
+        return int.from_bytes(core.memory.read(model.line_address(line), 256), "little")
+
+    def test_interface_example_release_bound(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        waiter = model.grant(1, OP_WRITE, 5, 2, 0x0F, 0xAAAAAAAA, 16)
+        unlock = model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 20, port="unlock")
+        self.assertTrue(unlock.fixed_latency)
+        self.assertFalse(waiter.fixed_latency)
+        self.assertEqual(unlock.released, [waiter])
+        model.response(0, 4, ST_OK, 3, 25)
+        model.response(1, 2, ST_OK, (3 & ~0xFFFFFFFF) | 0xAAAAAAAA, 28)
+        self.assertEqual(model.release_slack(unlock), [0])
+        self.assertEqual(model.check_idle(), [])
+
+    def test_release_bound_counts_other_responses_on_the_port(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        model.grant(2, OP_READ, 9, 9, 0, 0, 17)
+        waiters = [model.grant(2, OP_READ, 5, 2, 0, 0, 18), model.grant(3, OP_READ, 5, 3, 0, 0, 19)]
+        unlock = model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 7, 20, port="unlock")
+        model.response(0, 4, ST_OK, 7, 25)
+        model.response(2, 9, ST_OK, self.host(core, model, 9), 26)
+        model.response(2, 2, ST_OK, 7, 29)
+        model.response(3, 3, ST_OK, 7, 31)
+        self.assertEqual([w.release_position for w in waiters], [1, 2])
+        self.assertEqual(model.release_slack(unlock), [29 - (24 + 1 + 3 + 1), 31 - (24 + 2 + 3)])
+
+    def test_owner_requests_are_fixed_latency_once_the_lock_is_answered(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        early = model.grant(0, OP_WRITE, 5, 2, 0xF, 1, 11)
+        self.assertFalse(early.fixed_latency)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 400)
+        later = model.grant(0, OP_READ, 5, 3, 0, 0, 401)
+        self.assertTrue(later.fixed_latency and later.owner_request)
+        other = model.grant(1, OP_READ, 5, 4, 0, 0, 402)
+        self.assertFalse(other.fixed_latency)
+
+    def test_failing_case_write_between_lock_and_unlock(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 7, 1, 0, 0, 10)
+        model.grant(0, OP_WRITE, 7, 2, full, 1, 11)
+        model.response(0, 1, ST_OK, self.host(core, model, 7), 400)
+        model.response(0, 2, ST_OK, 1, 401)
+        model.grant(0, OP_WRITE_UNLOCK, 7, 3, full, 2, 405, port="unlock")
+        model.response(0, 3, ST_OK, 2, 410)
+        self.assertEqual(model.expected_host(7), (2).to_bytes(256, "little"))
+        self.assertEqual(model.check_idle(), [])
+
+    def test_unlock_before_the_lock_response_breaks_the_obligations(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 7, 1, 0, 0, 10)
+        with self.assertRaises(ModelError):
+            model.grant(0, OP_WRITE_UNLOCK, 7, 2, 0, 0, 11, port="unlock")
+
+    def test_read_lock_in_the_queue_takes_the_lock_and_others_stay(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        lock_b = model.grant(1, OP_READ_LOCK, 5, 1, 0, 0, 16)
+        read_c = model.grant(2, OP_READ, 5, 1, 0, 0, 17)
+        write_b = model.grant(1, OP_WRITE, 5, 2, full, 0xB, 18)
+        unlock_a = model.grant(0, OP_WRITE_UNLOCK, 5, 2, full, 0xA, 20, port="unlock")
+        self.assertEqual(unlock_a.released, [lock_b, write_b])
+        self.assertEqual(model.lines[5].deferred, [read_c])
+        self.assertEqual(model.lines[5].owner, 1)
+        model.response(0, 2, ST_OK, 0xA, 25)
+        model.response(1, 2, ST_OK, 0xB, 29)
+        model.response(1, 1, ST_OK, 0xA, 30)
+
+        # C's read is still behind B's lock
+        with self.assertRaises(ModelError):
+            model.response(2, 1, ST_OK, 0xB, 31)
+
+    def test_queued_read_answered_after_the_new_owner_unlocks(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        model.grant(1, OP_READ_LOCK, 5, 1, 0, 0, 16)
+        model.grant(2, OP_READ, 5, 1, 0, 0, 17)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 2, full, 0xA, 20, port="unlock")
+        model.response(0, 2, ST_OK, 0xA, 25)
+        model.response(1, 1, ST_OK, 0xA, 29)
+        model.grant(1, OP_WRITE_UNLOCK, 5, 2, 0x1, 0xC, 40, port="unlock")
+        model.response(1, 2, ST_OK, 0xC, 45)
+        model.response(2, 1, ST_OK, 0xC, 48)
+        self.assertEqual(model.check_idle(), [])
+        self.assertIsNone(model.lock_record[1])
+
+    def test_two_holders_are_caught(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        model.grant(1, OP_READ_LOCK, 5, 1, 0, 0, 16)
+        with self.assertRaises(ModelError):
+            model.response(1, 1, ST_OK, self.host(core, model, 5), 30)
+
+    def test_failed_fill_under_two_read_locks(self):
+        core, model = make_model("qpc", size=64)
+        model.strict_chains = True
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.grant(1, OP_READ_LOCK, 5, 1, 0, 0, 12)
+        model.grant(2, OP_READ, 5, 1, 0, 0, 13)
+        model.fill_done(5, 14, 300, error=True)
+
+        # Responses of different clients leave in any order
+        model.response(2, 1, ST_HOST_ERR, 0, 305)
+        model.response(1, 1, ST_HOST_ERR, 0, 304)
+        model.response(0, 1, ST_HOST_ERR, 0, 303)
+        self.assertEqual(model.lock_record, [None] * 6)
+        self.assertIsNone(model.lines[5].owner)
+        model.grant(1, OP_READ_LOCK, 5, 2, 0, 0, 400)
+        model.response(1, 2, ST_OK, self.host(core, model, 5), 800)
+        self.assertEqual(model.lines[5].holder, 1)
+
+    def test_read_lock_of_a_poisoned_line(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_WRITE, 5, 1, full, 5, 10)
+        model.response(0, 1, ST_OK, 5, 300)
+        model.writeback_done(5, (5).to_bytes(256, "little"), 900, error=True)
+        lock = model.grant(1, OP_READ_LOCK, 5, 2, 0, 0, 905)
+        read = model.grant(2, OP_READ, 5, 3, 0, 0, 906)
+        self.assertTrue(lock.fixed_latency and read.fixed_latency)
+        model.response(1, 2, ST_POISONED, 0, 910)
+        model.response(2, 3, ST_POISONED, 0, 911)
+        self.assertIsNone(model.lock_record[1])
+        self.assertEqual(model.grant(1, OP_READ_LOCK, 6, 4, 0, 0, 920).early, None)
+
+    def test_unlock_answered_with_an_error_is_caught(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 2, 0, 0, 20, port="unlock")
+        with self.assertRaises(ModelError):
+            model.response(0, 2, ST_LOCK_ERR, 0, 25)
+
+    def test_release_order_per_client(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        host = self.host(core, model, 5)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, host, 15)
+        model.grant(1, OP_READ, 5, 1, 0, 0, 16)
+        model.grant(1, OP_READ, 5, 2, 0, 0, 17)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 2, 0, 0, 20, port="unlock")
+        model.response(0, 2, ST_OK, host, 25)
+        model.response(1, 2, ST_OK, host, 28)
+        model.response(1, 1, ST_OK, host, 29)
+        self.assertEqual(len(model.check_idle()), 1)
+        del full
+
+    def test_lock_held_at_the_end_is_reported(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        self.assertEqual(len(model.check_idle()), 1)
+
+    def test_reset_clears_locks(self):
+        core, model = make_model("qpc", size=64)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, self.host(core, model, 5), 15)
+        model.grant(1, OP_WRITE, 5, 1, 0xF, 1, 16)
+        self.assertEqual(model.abandon(), [])
+        model.configure(model.table_base, 64)
+        self.assertEqual(model.lock_record, [None] * 6)
+        model.grant(1, OP_READ_LOCK, 5, 2, 0, 0, 100)
+        model.response(1, 2, ST_OK, self.host(core, model, 5), 105)
+        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 5, 3, 0, 0, 110, port="unlock").early, ST_LOCK_ERR)
+
+    def test_lock_errors_and_their_order(self):
+        core, model = make_model("qpc", size=64)
+        self.assertEqual(model.grant(0, OP_READ_LOCK, 64, 1, 0, 0, 10).early, ST_RANGE_ERR)
+        self.assertIsNone(model.lock_record[0])
+        self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 99, 2, 0, 0, 10, port="unlock").early, ST_RANGE_ERR)
+        self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 3, 3, 0, 0, 10, port="unlock").early, ST_LOCK_ERR)
+        self.assertEqual(model.grant(2, OP_READ_LOCK, 3, 4, 0, 0, 10, port="unlock").early, ST_UNSUPPORTED)
 
     def test_lock_opcodes_unsupported_until_built(self):
         core, model = make_model("qpc", size=64, locks_built=False)

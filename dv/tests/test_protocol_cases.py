@@ -5,7 +5,7 @@ import random
 import cocotb
 
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
-from sb_types import CONFIGS, NUM_CLIENTS
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK
 
 
 @cocotb.test()
@@ -68,4 +68,46 @@ async def test_model_dwq_full(dut):
         await env.wait_done(chain + hits, 1000, f"{cache} chain and write hits")
         later = [env.read(cache, 0, line << cfg.offset_bits)] + [env.read(cache, 1, index) for index in resident]
         await env.wait_done(later, 200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_lock_resp(dut):
+    """B read-locks a line that misses, A writes it before the fill, B unlocks the cycle after its lock response."""
+    env = await bring_up(dut, "test_model_lock_resp", seed=83, watchdog=2000, locks_built=True)
+    rng = random.Random(83)
+    env.core.set_fixed_latency(200)
+    for number, gap in enumerate((1, 3, 8)):
+        target = CONFIGS["qpc"].line_from(180 + number, 2)
+        begin = env.cycle + 3
+        lock = env.read_lock(1, target, not_before=begin)
+        write = env.write("qpc", 0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=begin + gap)
+        await env.wait_done([lock], 1000)
+        unlock = env.write_unlock(1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                  not_before=lock.rsp_cycle + 1)
+        await env.wait_done([write, unlock], 300)
+        assert lock.status == ST_OK and unlock.status == ST_OK and write.status == ST_OK
+        assert unlock.presented == lock.rsp_cycle + 1 and write.rsp_cycle > unlock.grant
+        later = env.read("qpc", 2, target)
+        await env.wait_done([later], 100)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_fill_err_lock(dut):
+    """A and B read-lock one line and its fill fails: both get ST_HOST_ERR, and B's later read-lock succeeds."""
+    env = await bring_up(dut, "test_model_fill_err_lock", seed=84, watchdog=2000, strict_chains=True,
+                         locks_built=True)
+    rng = random.Random(84)
+    env.core.set_fixed_latency(200)
+    target = CONFIGS["qpc"].line_from(190, 4)
+    env.core.inject("read", AXI_SLVERR, env.line_matcher("qpc", target))
+    locks = [env.read_lock(0, target, not_before=env.cycle + 3), env.read_lock(1, target, not_before=env.cycle + 5)]
+    await env.wait_done(locks, 1000)
+    assert [p.status for p in locks] == [ST_HOST_ERR, ST_HOST_ERR]
+    again = env.read_lock(1, target)
+    await env.wait_done([again], 1000)
+    assert again.status == ST_OK
+    unlock = env.write_unlock(1, target, random_entry(rng, "qpc"), not_before=again.rsp_cycle + 1)
+    await env.wait_done([unlock], 100)
     await env.final_check()

@@ -4,8 +4,8 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, conflict_lines, random_traffic
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS
+from scenarios import bring_up, conflict_lines, lock_client, random_traffic
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
 
 CACHES = list(CONFIGS)
 
@@ -43,3 +43,39 @@ async def test_random_mix_seed2(dut):
 async def test_random_mix_errors(dut):
     """The mix with SLVERR and DECERR on some fills and SLVERR on some write-backs."""
     await random_mix(dut, "test_random_mix_errors", 303, 200, errors=True)
+
+
+async def random_lock_mix(dut, name, seed, count, rounds, errors=False):
+    """The random mix with every QPC client also locking, changing and unlocking lines of the crowded sets."""
+    env = await bring_up(dut, name, seed=seed, watchdog=3000, locks_built=True)
+    rng = random.Random(seed)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.7)
+    if errors:
+        env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.02, count=1000)
+    lock_lines = []
+    for cache in CACHES:
+        lines = conflict_lines(cache, 4, 7, first_set=rng.randrange(8))
+        if cache == "qpc":
+            lock_lines = lines[:10]
+        random_traffic(env, cache, rng, count, lines, write_ratio=0.45, gap=(0, 4))
+    lockers = [cocotb.start_soon(lock_client(env, client, lock_lines, random.Random(seed * 7 + client), rounds,
+                                             gap=(0, 40), hold=(0, 15)))
+               for client in range(NUM_CLIENTS)]
+    for locker in lockers:
+        await locker
+    await env.final_check()
+    return env
+
+
+@cocotb.test()
+async def test_random_mix_locks(dut):
+    """Six QPC clients lock, change and unlock crowded lines in the middle of the random mix."""
+    await random_lock_mix(dut, "test_random_mix_locks", 404, 200, 10)
+
+
+@cocotb.test()
+async def test_random_mix_locks_errors(dut):
+    """The lock mix with SLVERR on some fills and write-backs, so some read-locks fail or find poisoned lines."""
+    await random_lock_mix(dut, "test_random_mix_locks_errors", 505, 150, 8, errors=True)

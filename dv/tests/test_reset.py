@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 from env import Env
 from registers import register_list
 from scenarios import bring_up, conflict_lines, full_mask, random_entry, random_traffic
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_RANGE_ERR
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_RANGE_ERR
 
 CACHES = list(CONFIGS)
 
@@ -194,4 +194,80 @@ async def test_sets_usable_after_reset(dut):
             await env.wait_done(hits, 1000, f"{cache}: reads of the lines just filled")
             evicted = [w for w in env.writeback_log if w.cache == cache and w.first_cycle > env.ready_from]
             assert not evicted, f"{cache}: line {evicted[0].line:#x} was written back after reset"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_reset_with_locks_held(dut):
+    """Reset while clients hold QPC locks with requests behind them: every lock and record is gone after it."""
+    env = await bring_up(dut, "test_reset_with_locks_held", seed=55, watchdog=3000, locks_built=True)
+    rng = random.Random(55)
+    env.core.set_fixed_latency(150)
+    qpc = CONFIGS["qpc"]
+    targets = [qpc.line_from(60, 1), qpc.line_from(60, 2), qpc.line_from(61, 1), qpc.line_from(62, 3)]
+    await env.warm("qpc", targets[:2])
+    locks = [env.read_lock(client, target) for client, target in enumerate(targets)]
+    await env.wait_done(locks, 1000, "the locks")
+    assert all(lock.status == ST_OK for lock in locks)
+
+    # Waiters behind every lock, fresh misses and traffic on the other caches
+    begin = env.cycle + 2
+    for number in range(40):
+        client = 4 + number % 2
+        target = targets[number % 4]
+        if number % 3:
+            env.read("qpc", client, target, not_before=begin + number)
+        else:
+            env.write("qpc", client, target, random_entry(rng, "qpc"), full_mask("qpc"), not_before=begin + number)
+    for cache in CACHES:
+        random_traffic(env, cache, rng, 60, conflict_lines(cache, 3, 6), write_ratio=0.5, gap=(0, 2))
+    await env.wait_for(lambda: env.axi.reads_by_id, 1000, "fills in flight")
+    await env.cycles(30)
+    assert env.model["qpc"].lines[targets[0]].deferred, "no request waited behind the lock at the reset"
+    await env.reset(cycles=4)
+    await env.configure()
+
+    # The old owners hold nothing: their unlocks fail, and any client can lock the lines, which miss
+    stale = [env.write_unlock(client, target, random_entry(rng, "qpc"), expect_fixed=True)
+             for client, target in enumerate(targets)]
+    await env.wait_done(stale, 100)
+    assert [p.status for p in stale] == [ST_LOCK_ERR] * 4
+    fills_before = len(env.fill_log)
+    relocks = [env.read_lock((client + 2) % NUM_CLIENTS, target) for client, target in enumerate(targets)]
+    await env.wait_done(relocks, 1000, "the read-locks after reset")
+    assert all(p.status == ST_OK and p.latency > 5 for p in relocks)
+    assert len(env.fill_log) - fills_before == len(targets), "a line survived the reset"
+    unlocks = [env.write_unlock(lock.client, lock.index, random_entry(rng, "qpc")) for lock in relocks]
+    await env.wait_done(unlocks, 200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_read_lock_in_first_cycle(dut):
+    """A read-lock and a write-unlock held through reset, with a lock held before it, are granted in cycle r."""
+    env = await bring_up(dut, "test_read_lock_in_first_cycle", seed=56, watchdog=2000, locks_built=True)
+    rng = random.Random(56)
+    target = CONFIGS["qpc"].line_from(70, 2)
+    lock = env.read_lock(0, target)
+    await env.wait_done([lock], 1000)
+    assert lock.status == ST_OK
+
+    reset = cocotb.start_soon(env.reset(cycles=5))
+    await FallingEdge(dut.clk_i)
+    probes = [env.read_lock(0, target, expect_fixed=True),
+              env.write_unlock(1, target, random_entry(rng, "qpc"), expect_fixed=True)]
+    await reset
+    await env.wait_done(probes, 100)
+    for probe in probes:
+        assert probe.grant == env.ready_from, (
+            f"{probe.port}: granted in cycle {probe.grant}, the first cycle out of reset is {env.ready_from}")
+        assert probe.status == ST_RANGE_ERR
+
+    # Once configured, the first read-lock after reset succeeds with no record left over
+    await env.configure()
+    again = env.read_lock(0, target)
+    await env.wait_done([again], 1000)
+    assert again.status == ST_OK and again.latency > 5
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), not_before=again.rsp_cycle + 1)
+    await env.wait_done([unlock], 100)
     await env.final_check()

@@ -1,0 +1,529 @@
+"""QPC read-lock and write-unlock: owners, waiters, lock errors and the unlock lanes."""
+
+import random
+
+import cocotb
+
+from scenarios import bring_up, fill_set_dirty, full_mask, lock_client, random_entry, random_mask
+from sb_types import (
+    AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK,
+    ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED,
+)
+
+QPC = CONFIGS["qpc"]
+FULL = full_mask("qpc")
+OTHER_CACHES = [name for name in CONFIGS if name != "qpc"]
+
+# send_psn sits in bits 79:56 of a QPC entry, bytes 7 to 9
+PSN_SHIFT = 56
+PSN_BITS = 24
+PSN_MASK = 0b111 << 7
+
+
+def index(set_index, tag):
+    return QPC.line_from(set_index, tag)
+
+
+def fills_of(env, line):
+    return [read for read in env.fill_log if read.cache == "qpc" and read.line == line]
+
+
+async def start(dut, name, seed, **options):
+    options.setdefault("watchdog", 3000)
+    return await bring_up(dut, name, seed=seed, locks_built=True, **options)
+
+
+async def take_lock(env, client, target, limit=3000, **options):
+    lock = env.read_lock(client, target, **options)
+    await env.wait_done([lock], limit, f"client {client}'s read-lock of {target:#x}")
+    assert lock.status == ST_OK, f"client {client}'s read-lock of {target:#x} answered {lock.status}"
+    return lock
+
+
+def unlock_after(env, lock, data, mask=FULL, delay=1):
+    """Queue the write-unlock for the cycle after the lock's response, as a client that reacts at once."""
+    return env.write_unlock(lock.client, lock.index, data, mask, not_before=lock.rsp_cycle + delay)
+
+
+def release_slack(env, unlock):
+    return env.model["qpc"].release_slack(unlock.txn)
+
+
+@cocotb.test()
+async def test_lock_unlock_hit(dut):
+    """A read-lock of a resident line, owner reads and writes and the unlock all answer at t+5."""
+    env = await start(dut, "test_lock_unlock_hit", 401)
+    rng = random.Random(401)
+    lines = [index(20 + client, 1) for client in range(NUM_CLIENTS)]
+    await env.warm("qpc", lines)
+    for client in range(NUM_CLIENTS):
+        target = lines[client]
+        lock = await take_lock(env, client, target, expect_fixed=True)
+        owner = [env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc")),
+                 env.read("qpc", client, target)]
+        await env.wait_done(owner, 100, "the owner's requests")
+        unlock = env.write_unlock(client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.wait_done([unlock], 100, "the write-unlock")
+        after = env.read("qpc", (client + 1) % NUM_CLIENTS, target, expect_fixed=True)
+        await env.wait_done([after], 100)
+        assert all(p.txn.owner_request for p in owner), "the owner's requests were not judged owner requests"
+        assert [p.latency for p in owner + [unlock, after]] == [5] * 4 and lock.latency == 5
+        assert all(p.status == ST_OK for p in owner + [lock, unlock, after])
+        assert after.rsp_data == unlock.rsp_data
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_unlock_with_waiters(dut):
+    """A read-lock that misses, five clients behind it; they answer after the unlock, in order, with its data."""
+    env = await start(dut, "test_lock_unlock_with_waiters", 402)
+    rng = random.Random(402)
+    env.core.set_fixed_latency(300)
+    for variant, set_index in (("behind the fill", 30), ("behind the held lock", 31)):
+        target = index(set_index, 2)
+        lock = env.read_lock(0, target, not_before=env.cycle + 3)
+        if variant == "behind the held lock":
+            await env.wait_done([lock], 1000)
+        await env.cycles(4)
+        waiters = []
+        for client in range(1, NUM_CLIENTS):
+            if client % 2:
+                waiters.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                         not_before=env.cycle + client))
+            else:
+                waiters.append(env.read("qpc", client, target, not_before=env.cycle + client))
+        await env.wait_done([lock], 1000, "the read-lock")
+        assert lock.status == ST_OK and lock.latency > 5
+        await env.cycles(20)
+        assert not any(p.done for p in waiters), f"{variant}: a waiter was answered while the lock was held"
+        unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.wait_done(waiters + [unlock], 500, f"{variant}: the waiters after the unlock")
+        assert all(p.status == ST_OK for p in waiters)
+        assert all(p.rsp_cycle > unlock.grant for p in waiters)
+        released = unlock.txn.released
+        assert [txn.client for txn in released] == [p.client for p in sorted(waiters, key=lambda p: p.grant)]
+        slack = release_slack(env, unlock)
+        env.record_figure(f"release after unlock, five waiters {variant}, worst (response - (t+4+n+3))",
+                          max(slack), "<= 0", "cycles", max(slack) <= 0,
+                          note="per n: " + " ".join(str(s) for s in slack))
+        assert len(fills_of(env, target)) == 1
+    await env.final_check()
+    misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
+    assert not misses, f"targets missed: {misses}"
+
+
+@cocotb.test()
+async def test_lock_set_all_ways_locked(dut):
+    """Four clients lock the four ways of a set; the next misses park while hits elsewhere stay at t+5."""
+    env = await start(dut, "test_lock_set_all_ways_locked", 403)
+    rng = random.Random(403)
+    env.core.set_fixed_latency(150)
+    set_index = 40
+    resident = [index(41 + n, 0) for n in range(4)]
+    await env.warm("qpc", resident)
+    locks = [env.read_lock(client, index(set_index, 1 + client), not_before=env.cycle + 2 + client)
+             for client in range(4)]
+    await env.wait_done(locks, 1000, "the four locks")
+    assert all(p.status == ST_OK for p in locks)
+
+    parked = [env.read_lock(4, index(set_index, 5)), env.read_lock(5, index(set_index, 6))]
+    first = env.cycle + 10
+    hits = [env.read("qpc", n % NUM_CLIENTS, resident[n % 4], not_before=first + n, expect_fixed=True)
+            for n in range(120)]
+    hits += [env.write("qpc", n % NUM_CLIENTS, resident[n % 4], random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                       not_before=first + 2 * n, expect_fixed=True) for n in range(30)]
+    await env.wait_done(hits, 600, "the hits to other sets")
+    await env.cycles(200)
+    assert not any(p.done for p in parked), "a miss to a set with every way locked was answered"
+    for line in (index(set_index, 5), index(set_index, 6)):
+        assert not fills_of(env, line) and ("qpc", line) not in env.axi.reads_by_line, \
+            f"line {line:#x} was fetched with no way to hold it"
+
+    # Unlocking frees the ways one by one, and the parked read-locks take them
+    unlocks = [env.write_unlock(lock.client, lock.index, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                not_before=env.cycle + 40 * number) for number, lock in enumerate(locks)]
+    await env.wait_done(unlocks + parked, 2000, "the unlocks and the parked read-locks")
+    assert all(p.status == ST_OK for p in unlocks + parked)
+    assert min(p.rsp_cycle for p in parked) > unlocks[0].grant
+    more = [env.write_unlock(lock.client, lock.index, random_entry(rng, "qpc")) for lock in parked]
+    await env.wait_done(more, 200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_errors(dut):
+    """Every lock rule broken gives ST_LOCK_ERR at t+5 and changes nothing; out-of-range locks give ST_RANGE_ERR."""
+    env = await start(dut, "test_lock_errors", 404)
+    rng = random.Random(404)
+    env.core.set_fixed_latency(200)
+    size = env.model["qpc"].table_size
+    held, other, free = index(50, 1), index(51, 1), index(52, 1)
+    await env.warm("qpc", [held, other, free])
+    lock = await take_lock(env, 0, held, expect_fixed=True)
+
+    errors = [env.read_lock(0, held), env.read_lock(0, other),
+              env.write_unlock(1, held, random_entry(rng, "qpc")),
+              env.write_unlock(2, free, random_entry(rng, "qpc")),
+              env.write_unlock(0, other, random_entry(rng, "qpc"))]
+    waiter = env.read("qpc", 3, held, not_before=env.cycle + 2)
+    ranges = [env.read_lock(4, size), env.read_lock(4, (1 << 24) - 1),
+              env.write_unlock(4, size + 5, random_entry(rng, "qpc")),
+              env.write_unlock(0, size, random_entry(rng, "qpc"))]
+    await env.wait_done(errors + ranges, 200, "the early statuses")
+    assert [p.status for p in errors] == [ST_LOCK_ERR] * len(errors), [p.status for p in errors]
+    assert [p.status for p in ranges] == [ST_RANGE_ERR] * len(ranges), [p.status for p in ranges]
+    assert all(p.latency == 5 for p in errors + ranges)
+    await env.cycles(30)
+    assert not waiter.done, "client 0's lock was dropped by a failed unlock"
+
+    # The lock and its record are intact, and a range error left client 4 without one
+    unlock = env.write_unlock(0, held, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([unlock, waiter], 200)
+    assert unlock.status == ST_OK and waiter.status == ST_OK and waiter.rsp_data == unlock.rsp_data
+    lock = await take_lock(env, 4, free, expect_fixed=True)
+    unlock = env.write_unlock(4, free, random_entry(rng, "qpc"))
+    await env.wait_done([unlock], 100)
+
+    # The record counts from the grant, so a second read-lock behind a pending fill is refused
+    pending = env.read_lock(5, index(53, 2))
+    second = env.read_lock(5, index(54, 2), not_before=env.cycle + 4)
+    await env.wait_done([pending, second], 1000)
+    assert pending.status == ST_OK and pending.latency > 5
+    assert second.status == ST_LOCK_ERR and second.latency == 5 and second.rsp_cycle < pending.rsp_cycle
+    unlock = unlock_after(env, pending, random_entry(rng, "qpc"))
+    await env.wait_done([unlock], 100)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_fill_error(dut):
+    """A read-lock whose fill fails (SLVERR, then DECERR) and its waiters get ST_HOST_ERR and nobody holds the line."""
+    env = await start(dut, "test_lock_fill_error", 405, strict_chains=True)
+    rng = random.Random(405)
+    env.core.set_fixed_latency(300)
+    for number, resp in enumerate((AXI_SLVERR, AXI_DECERR)):
+        target = index(60 + number, 3)
+        env.core.inject("read", resp, env.line_matcher("qpc", target))
+        begin = env.cycle + 3
+        chain = [env.read_lock(0, target, not_before=begin),
+                 env.read_lock(1, target, not_before=begin + 2),
+                 env.read("qpc", 2, target, not_before=begin + 3),
+                 env.write("qpc", 3, target, random_entry(rng, "qpc"), FULL, not_before=begin + 4),
+                 env.write("qpc", 0, target, random_entry(rng, "qpc"), FULL, not_before=begin + 5)]
+        await env.wait_done(chain, 1500, "the failed chain")
+        assert [p.status for p in chain] == [ST_HOST_ERR] * len(chain), [p.status for p in chain]
+
+        # Neither client holds a lock: both can lock again, and the line is fetched anew
+        again = [env.read_lock(1, target), env.read_lock(0, index(62 + number, 3))]
+        await env.wait_done(again, 1500)
+        assert [p.status for p in again] == [ST_OK, ST_OK]
+        assert len(fills_of(env, target)) == 2
+        unlocks = [unlock_after(env, lock, random_entry(rng, "qpc")) for lock in again]
+        await env.wait_done(unlocks, 200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_poisoned_line(dut):
+    """A read-lock of a line whose write-back failed gets ST_POISONED at t+5 and takes no lock."""
+    env = await start(dut, "test_lock_poisoned_line", 406)
+    rng = random.Random(406)
+    env.core.set_fixed_latency(100)
+    set_index = 70
+    await fill_set_dirty(env, "qpc", set_index, [1, 2, 3, 4])
+    victim = index(set_index, 1)
+    env.core.inject("write", AXI_SLVERR, env.line_matcher("qpc", victim))
+    miss = env.read("qpc", 5, index(set_index, 9))
+    await env.wait_done([miss], 1000)
+    await env.wait_for(lambda: any(w.line == victim and w.error for w in env.writeback_log if w.cache == "qpc"),
+                       1000, "the failed write-back")
+    await env.cycles(2)
+    poisoned = [env.read_lock(2, victim, expect_fixed=True),
+                env.read("qpc", 3, victim, expect_fixed=True)]
+    await env.wait_done(poisoned, 100)
+    assert [p.status for p in poisoned] == [ST_POISONED, ST_POISONED]
+    lock = await take_lock(env, 2, index(71, 1))
+    unlock = unlock_after(env, lock, random_entry(rng, "qpc"))
+    stray = env.write_unlock(3, victim, random_entry(rng, "qpc"), expect_fixed=True)
+    await env.wait_done([unlock, stray], 200)
+    assert stray.status == ST_LOCK_ERR
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_opcodes_other_ports(dut):
+    """Lock opcodes on CQC, SRQC, MPT and MTT, write-unlock on a request port, others on the lanes: ST_UNSUPPORTED."""
+    env = await start(dut, "test_lock_opcodes_other_ports", 407, watchdog=600)
+    pendings = []
+    for cache in OTHER_CACHES:
+        cfg = CONFIGS[cache]
+        for client in range(NUM_CLIENTS):
+            target = cfg.line_from(80 + client, 1) << cfg.offset_bits
+            for op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
+                pendings.append(env.submit(cache, client, op, target, mask=full_mask(cache), data=client + 1,
+                                           expect_fixed=True))
+    for client in range(NUM_CLIENTS):
+        pendings.append(env.submit("qpc", client, OP_WRITE_UNLOCK, index(80 + client, 1), mask=FULL, data=client,
+                                   expect_fixed=True))
+        for op in (OP_READ_LOCK, OP_WRITE, 0, 9):
+            pendings.append(env.submit("qpc", client, op, index(90 + client, 1), mask=FULL, data=client,
+                                       lane="unlock", expect_fixed=True))
+    await env.wait_done(pendings, 400, "the unsupported opcodes")
+    assert {p.status for p in pendings} == {ST_UNSUPPORTED}
+    assert not env.fill_log, "an unsupported opcode fetched a line"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_write_before_unlock(dut):
+    """A read-lock that misses, the owner's write right behind it, then the unlock: the line ends with the unlock data."""
+    env = await start(dut, "test_lock_write_before_unlock", 408)
+    env.core.set_fixed_latency(250)
+    for number, gap in enumerate((1, 2, 5, 40)):
+        target = index(100 + number, 2)
+        begin = env.cycle + 3
+        lock = env.read_lock(0, target, not_before=begin)
+        write = env.write("qpc", 0, target, 1, FULL, not_before=begin + gap)
+        other = env.read("qpc", 1, target, not_before=begin + gap + 1)
+        await env.wait_done([lock, write], 1000)
+        assert lock.status == ST_OK and write.status == ST_OK and write.rsp_data == 1
+        unlock = unlock_after(env, lock, 2)
+        await env.wait_done([unlock, other], 300)
+        assert unlock.rsp_data == 2 and other.rsp_data == 2, (unlock.rsp_data, other.rsp_data)
+        later = env.read("qpc", 2, target)
+        await env.wait_done([later], 100)
+        assert later.rsp_data == 2
+    await env.final_check()
+    for number in range(4):
+        line = index(100 + number, 2)
+        held = env.core.memory.read(env.model["qpc"].line_address(line), QPC.line_bytes)
+        assert int.from_bytes(held, "little") == 2, f"line {line:#x} ends as {int.from_bytes(held, 'little'):#x}"
+
+
+@cocotb.test()
+async def test_unlock_lane_with_retry_full(dut):
+    """The owner's unlock is taken while every PID and retry slot waits on its lock and its request port is held."""
+    env = await start(dut, "test_unlock_lane_with_retry_full", 409, watchdog=4000)
+    rng = random.Random(409)
+    env.core.set_fixed_latency(200)
+    target, elsewhere = index(110, 1), index(111, 4)
+    lock = await take_lock(env, 0, target)
+    begin = env.cycle + 2
+    waiting = [env.read("qpc", 1 + n % 5, target, not_before=begin + n) for n in range(QPC.pids + QPC.retry_depth + 20)]
+    port = env.requests["qpc"]
+    await env.wait_for(lambda: sum(p.grant is not None for p in waiting) >= QPC.pids, 800,
+                       "every PID taken by requests behind the lock")
+    stalled = port.refused_cycles
+    await env.cycles(60)
+    assert port.refused_cycles - stalled >= 50, "the retry queue never filled"
+    granted = sum(p.grant is not None for p in waiting)
+    dut._log.info(f"{granted} requests behind the lock when the port stalled")
+
+    blocked = env.read("qpc", 0, elsewhere, not_before=env.cycle + 2)
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                              not_before=env.cycle + 2)
+    await env.wait_done([unlock], 200, "the write-unlock with the retry queue full")
+    assert unlock.status == ST_OK and unlock.latency == 5
+    dut._log.info(f"unlock presented {unlock.presented}, granted {unlock.grant}; the read of another line "
+                  f"{'granted ' + str(blocked.grant) if blocked.grant is not None else 'not yet granted'}")
+    await env.wait_done(waiting + [blocked], 6000, "every request after the unlock")
+    assert all(p.status == ST_OK for p in waiting + [blocked])
+    del lock
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_unlock_chained_write_set_full(dut):
+    """An unlock with a chained write while the set's other ways are fill-pending, then a miss to the set."""
+    env = await start(dut, "test_unlock_chained_write_set_full", 410, watchdog=4000)
+    rng = random.Random(410)
+    env.core.set_fixed_latency(100)
+    distances = []
+    for delay in range(6):
+        set_index = 120 + delay
+        target = index(set_index, 1)
+        lock = await take_lock(env, 0, target)
+        for tag in (2, 3, 4):
+            env.core.delay_reads(env.line_matcher("qpc", index(set_index, tag)), 1200)
+        pending = [env.read("qpc", tag - 1, index(set_index, tag)) for tag in (2, 3, 4)]
+        await env.wait_for(lambda: all(("qpc", index(set_index, tag)) in env.axi.reads_by_line for tag in (2, 3, 4)),
+                           200, "the other ways pending")
+        chained = env.write("qpc", 4, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.cycles(10)
+        when = env.cycle + 2
+        unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=when)
+        miss = env.write("qpc", 5, index(set_index, 9), random_entry(rng, "qpc"), FULL, not_before=when + delay)
+        await env.wait_done([chained, unlock, miss] + pending, 3000, f"the set with the miss {delay} cycles behind")
+        distances.append(miss.grant - unlock.grant)
+        check = env.read("qpc", 1, target)
+        await env.wait_done([check], 2000)
+        assert all(p.status == ST_OK for p in [chained, unlock, miss, check])
+    dut._log.info(f"miss grant minus unlock grant: {distances}")
+    assert {0, 1, 2, 3} <= set(distances), f"the miss did not land in the unlock's walk: {distances}"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_pid_exhaustion(dut):
+    """Every PID and retry slot taken by requests chained behind one lock on a miss, then the unlock."""
+    env = await start(dut, "test_lock_pid_exhaustion", 411, watchdog=4000)
+    rng = random.Random(411)
+    env.core.set_fixed_latency(600)
+    target = index(130, 5)
+    lock = env.read_lock(0, target)
+    begin = env.cycle + 6
+    waiting = []
+    for n in range(QPC.pids + QPC.retry_depth + 30):
+        client = 1 + n % 5
+        if n % 4 == 1:
+            waiting.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                     not_before=begin + n))
+        else:
+            waiting.append(env.read("qpc", client, target, not_before=begin + n))
+    await env.wait_done([lock], 2000, "the read-lock")
+    assert lock.status == ST_OK
+    port = env.requests["qpc"]
+    stalled = port.refused_cycles
+    await env.cycles(40)
+    assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
+    assert not any(p.done for p in waiting), "a request was answered while the lock was held"
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done(waiting + [unlock], 6000, "the requests behind the lock")
+    assert unlock.latency == 5 and all(p.status == ST_OK for p in waiting)
+    assert len(fills_of(env, target)) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_in_chain_owner_entries(dut):
+    """A read-lock chained behind a fill takes the lock; its owner's later entries are served, others stay behind it."""
+    env = await start(dut, "test_lock_in_chain_owner_entries", 412)
+    rng = random.Random(412)
+    env.core.set_fixed_latency(300)
+    for number, behind in enumerate(("fill", "lock")):
+        target = index(140 + number, 2)
+        begin = env.cycle + 3
+        if behind == "fill":
+            head = env.read("qpc", 0, target, not_before=begin)
+        else:
+            head = await take_lock(env, 0, target)
+            begin = env.cycle + 3
+        owner = env.read_lock(1, target, not_before=begin + 2)
+        others = [env.write("qpc", 2, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=begin + 3),
+                  env.read("qpc", 3, target, not_before=begin + 6)]
+        own = [env.write("qpc", 1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=begin + 4),
+               env.read("qpc", 1, target, not_before=begin + 5)]
+        if behind == "lock":
+            await env.cycles(20)
+            first_unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+            await env.wait_done([first_unlock], 100)
+
+        # The owner waits for its own entries before it unlocks
+        await env.wait_done([head, owner] + own, 1500, f"behind the {behind}: the new owner's entries")
+        assert all(p.status == ST_OK for p in [head, owner] + own)
+        await env.cycles(20)
+        assert not any(p.done for p in others), f"behind the {behind}: another client passed the new lock"
+        unlock = env.write_unlock(1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.wait_done(others + [unlock], 300)
+        assert all(p.rsp_cycle > unlock.grant for p in others)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_release_after_unlock_bound(dut):
+    """With the release engine idle, the nth request behind a lock is at its port by t+4+n+3, n from 1 to 5."""
+    env = await start(dut, "test_release_after_unlock_bound", 413)
+    rng = random.Random(413)
+    lines = [index(150 + n, 1) for n in range(1, 6)]
+    await env.warm("qpc", lines)
+    for count, target in enumerate(lines, 1):
+        for kind in ("reads", "writes"):
+            await take_lock(env, 0, target, expect_fixed=True)
+            begin = env.cycle + 2
+            if kind == "reads":
+                waiters = [env.read("qpc", client, target, not_before=begin + client) for client in range(1, count + 1)]
+            else:
+                waiters = [env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                     not_before=begin + client) for client in range(1, count + 1)]
+            await env.cycles(count + 20)
+            unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+            await env.wait_done(waiters + [unlock], 200, f"{count} {kind} behind the lock")
+            slack = release_slack(env, unlock)
+            env.record_figure(f"release after unlock, {count} {kind}, worst (response - (t+4+n+3))", max(slack),
+                              "<= 0", "cycles", max(slack) <= 0, note="per n: " + " ".join(str(s) for s in slack))
+            await env.cycles(10)
+    await env.final_check()
+    misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
+    assert not misses, f"targets missed: {misses}"
+
+
+@cocotb.test()
+async def test_lock_contention_stream(dut):
+    """Every client locks, increments send_psn and unlocks hot lines under back-pressure and a 50% miss background."""
+    env = await start(dut, "test_lock_contention_stream", 414, watchdog=4000)
+    rng = random.Random(414)
+    env.host.set_backpressure(0.1)
+    env.set_all_response_ready(0.6)
+    hot = [index(160, 1), index(160, 2), index(161, 1)]
+    initial = {line: (int.from_bytes(env.core.memory.read(env.model["qpc"].line_address(line), QPC.line_bytes),
+                                     "little") >> PSN_SHIFT) & ((1 << PSN_BITS) - 1) for line in hot}
+    increments = {line: 0 for line in hot}
+
+    def increment(lock):
+        # The new send_psn goes in its three bytes and nothing else
+        line = lock.index
+        increments[line] += 1
+        psn = ((lock.rsp_data >> PSN_SHIFT) + 1) & ((1 << PSN_BITS) - 1)
+        return psn << PSN_SHIFT, PSN_MASK
+
+    warm = [index(170 + n, 0) for n in range(8)]
+    await env.warm("qpc", warm)
+    fresh = iter(index(200 + n % 200, 3 + n // 200) for n in range(10 ** 6))
+    rounds = 25
+    tasks = [cocotb.start_soon(lock_client(env, client, hot, random.Random(414 + client), rounds, update=increment,
+                                           gap=(0, 12), hold=(0, 6), protect=PSN_MASK))
+             for client in range(NUM_CLIENTS)]
+    background = []
+    begin = env.cycle + 2
+    for n in range(600):
+        client = n % NUM_CLIENTS
+        target = next(fresh) if rng.random() < 0.5 else rng.choice(warm)
+        if rng.random() < 0.4:
+            background.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                        not_before=begin + n))
+        else:
+            background.append(env.read("qpc", client, target, not_before=begin + n))
+    for task in tasks:
+        await task
+    assert sum(increments.values()) == rounds * NUM_CLIENTS, increments
+
+    env.set_all_response_ready(1.0)
+    finals = [env.read("qpc", 0, line) for line in hot]
+    await env.wait_done(finals + background, 8000, "the final reads")
+    for line, final in zip(hot, finals):
+        psn = (final.rsp_data >> PSN_SHIFT) & ((1 << PSN_BITS) - 1)
+        expected = (initial[line] + increments[line]) & ((1 << PSN_BITS) - 1)
+        assert psn == expected, f"line {line:#x}: send_psn {psn:#x}, expected {expected:#x} after {increments[line]}"
+    dut._log.info(f"increments per hot line: {increments}")
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_interface_example(dut):
+    """The Locks example of the Interface document, with cycles counted from the read-lock's grant."""
+    env = await start(dut, "test_lock_interface_example", 417)
+    rng = random.Random(417)
+    target = 5
+    await env.warm("qpc", [target])
+    begin = env.cycle + 4
+    lock = env.read_lock(0, target, not_before=begin, expect_fixed=True)
+    waiter = env.write("qpc", 1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=begin + 2)
+    owner = env.write("qpc", 0, target, random_entry(rng, "qpc"), FULL, not_before=begin + 4)
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), FULL, not_before=begin + 10)
+    await env.wait_done([lock, waiter, owner, unlock], 200)
+    grants = [p.grant - lock.grant for p in (waiter, owner, unlock)]
+    assert grants == [2, 4, 10], f"grants at {grants} after the read-lock's, the example has 2, 4 and 10"
+    assert lock.latency == 5 and owner.latency == 5 and unlock.latency == 5
+    assert waiter.rsp_cycle <= unlock.grant + 8, f"the waiting write answered {waiter.rsp_cycle - unlock.grant} " \
+        f"cycles after the unlock's grant, the example has 8 at most"
+    await env.final_check()
