@@ -274,11 +274,12 @@ class CacheModel:
 
     def _lock_answered(self, txn):
         # The record goes with an error answer, and an ST_OK answer makes the client the holder
+        state = self.lines[txn.line]
         if txn.status != ST_OK:
             if self.lock_record[txn.client] == txn.line:
                 self.lock_record[txn.client] = None
+            self._drop_lock(state, txn)
             return
-        state = self.lines[txn.line]
         if state.holder is not None and state.holder != txn.client:
             raise ModelError(f"{txn.describe()}: read-lock answered ST_OK in cycle {txn.rsp_cycle} while "
                              f"client {state.holder} still holds the line")

@@ -58,6 +58,25 @@ def random_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), s
     return pendings
 
 
+async def live_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), clients=range(NUM_CLIENTS)):
+    """Random reads and writes handed to the clients one at a time as their cycle comes.
+
+    Unlike random_traffic nothing is queued ahead, so requests a test adds
+    later, such as a read-lock, are not held behind the whole stream.
+    """
+    cfg = CONFIGS[cache]
+    pendings = []
+    for _ in range(count):
+        await env.cycles(rng.randint(*gap) + 1)
+        client = rng.choice(list(clients))
+        index = (rng.choice(lines) << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        if rng.random() < write_ratio:
+            pendings.append(env.write(cache, client, index, random_entry(rng, cache), random_mask(rng, cache)))
+        else:
+            pendings.append(env.read(cache, client, index))
+    return pendings
+
+
 async def fill_set_dirty(env, cache, set_index, tags, client=0, limit=4000):
     """Write one line per tag into a set, one after the other, so that way w holds tags[w].
 

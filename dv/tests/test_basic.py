@@ -51,6 +51,8 @@ async def test_early_status(dut):
             pendings.append(env.read(cache, client, size + client, expect_fixed=True))
             pendings.append(env.write(cache, client, (1 << 24) - 1 - client, 0xAA, expect_fixed=True))
             op = unsupported[(client + CACHES.index(cache)) % len(unsupported)]
+            if cache == "qpc" and op == OP_READ_LOCK:
+                op = OP_WRITE_UNLOCK
             pendings.append(env.submit(cache, client, op, client, expect_fixed=True))
             pendings.append(env.submit(cache, client, unsupported[-1 - client], size + 7, expect_fixed=True))
     for client in range(NUM_CLIENTS):
@@ -261,21 +263,27 @@ async def test_plru_victim_order(dut):
 
 @cocotb.test()
 async def test_lock_opcodes_unsupported(dut):
-    """Read-lock and write-unlock are unsupported in this release on every cache and lane, in range or not."""
+    """Lock opcodes on every port that does not take them are unsupported, in range or not.
+
+    Until locks are built that is every port, the QPC request ports and
+    lanes included.
+    """
     env = await bring_up(dut, "test_lock_opcodes_unsupported", seed=20, watchdog=600)
+    locks_built = env.model["qpc"].locks_built
     for cache in CACHES:
         cfg = CONFIGS[cache]
         resident = cfg.line_from(70, 1) << cfg.offset_bits
         await env.warm(cache, [resident])
         fresh = [cfg.line_from(71 + client, 2) << cfg.offset_bits for client in range(NUM_CLIENTS)]
+        ops = (OP_WRITE_UNLOCK,) if cache == "qpc" and locks_built else (OP_READ_LOCK, OP_WRITE_UNLOCK)
         pendings = []
         for client in range(NUM_CLIENTS):
-            for op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
+            for op in ops:
                 pendings.append(env.submit(cache, client, op, resident | client % cfg.entries_per_line,
                                            mask=full_mask(cache), data=client + 1, expect_fixed=True))
                 pendings.append(env.submit(cache, client, op, fresh[client], mask=full_mask(cache),
                                            data=client + 1, expect_fixed=True))
-            if cache == "qpc":
+            if cache == "qpc" and not locks_built:
                 pendings.append(env.submit(cache, client, OP_WRITE_UNLOCK, resident, mask=full_mask(cache),
                                            data=client + 1, lane="unlock", expect_fixed=True))
         await env.wait_done(pendings, 400, f"{cache} lock opcodes")

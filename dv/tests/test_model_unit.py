@@ -426,6 +426,20 @@ class ModelLockTest(unittest.TestCase):
         model.response(1, 2, ST_OK, self.host(core, model, 5), 800)
         self.assertEqual(model.lines[5].holder, 1)
 
+    def test_failed_read_lock_frees_the_line_at_its_answer(self):
+        # The chain's head waits for its client's port, but the line is free once the read-lock has failed
+        core, model = make_model("qpc", size=64)
+        model.grant(2, OP_READ, 5, 1, 0, 0, 10)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 12)
+        model.fill_done(5, 14, 300, error=True)
+        model.response(0, 1, ST_HOST_ERR, 0, 304)
+        later = model.grant(1, OP_READ_LOCK, 5, 1, 0, 0, 320)
+        model.fill_done(5, 321, 600, error=False)
+        model.response(1, 1, ST_OK, self.host(core, model, 5), 610)
+        self.assertEqual(model.lines[5].holder, 1)
+        model.response(2, 1, ST_HOST_ERR, 0, 700)
+        self.assertIsNone(later.early)
+
     def test_read_lock_of_a_poisoned_line(self):
         core, model = make_model("qpc", size=64)
         full = ALL_ONES["qpc"]

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, conflict_lines, lock_client, random_traffic
+from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
 
 CACHES = list(CONFIGS)
@@ -55,16 +55,18 @@ async def random_lock_mix(dut, name, seed, count, rounds, errors=False):
         env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
         env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.02, count=1000)
     lock_lines = []
+    tasks = []
     for cache in CACHES:
         lines = conflict_lines(cache, 4, 7, first_set=rng.randrange(8))
         if cache == "qpc":
             lock_lines = lines[:10]
-        random_traffic(env, cache, rng, count, lines, write_ratio=0.45, gap=(0, 4))
-    lockers = [cocotb.start_soon(lock_client(env, client, lock_lines, random.Random(seed * 7 + client), rounds,
-                                             gap=(0, 40), hold=(0, 15)))
-               for client in range(NUM_CLIENTS)]
-    for locker in lockers:
-        await locker
+        tasks.append(cocotb.start_soon(live_traffic(env, cache, random.Random(rng.random()), count, lines,
+                                                    write_ratio=0.45, gap=(0, 4))))
+    tasks += [cocotb.start_soon(lock_client(env, client, lock_lines, random.Random(seed * 7 + client), rounds,
+                                            gap=(0, 40), hold=(0, 15)))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
     await env.final_check()
     return env
 
