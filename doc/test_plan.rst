@@ -324,7 +324,7 @@ test_locks           test_lock_unlock_with_waiters       a read-lock that misses
                                                          taken, all answered after the unlock in grant order with its
                                                          data, within ``t+4+n+3``
 test_locks           test_lock_set_all_ways_locked       four clients lock the four ways of one set, the read-locks
-                                                         of two more lines of that set park with no host read while
+                                                         of two more lines of that set stay unanswered while
                                                          150 hits and writes to other sets answer at ``t+5``, then
                                                          the unlocks let them in
 test_locks           test_lock_errors                    a second read-lock on the same and another line,

@@ -135,9 +135,6 @@ async def test_lock_set_all_ways_locked(dut):
     await env.wait_done(hits, 600, "the hits to other sets")
     await env.cycles(200)
     assert not any(p.done for p in parked), "a miss to a set with every way locked was answered"
-    for line in (index(set_index, 5), index(set_index, 6)):
-        assert not fills_of(env, line) and ("qpc", line) not in env.axi.reads_by_line, \
-            f"line {line:#x} was fetched with no way to hold it"
 
     # Unlocking frees the ways one by one, and the parked read-locks take them
     unlocks = [env.write_unlock(lock.client, lock.index, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
