@@ -19,6 +19,7 @@ rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
 rtl/cache/sb_mshr.sv
 rtl/cache/sb_wb_buffer.sv
+rtl/cache/sb_lock_table.sv
 rtl/cache/sb_s3_resolve.sv
 rtl/cache/sb_tag_pipe.sv
 rtl/cache/sb_cache.sv

@@ -15,7 +15,7 @@ PY_DIRS   := . ../tb
 SIM_RANDOM_START := sb_top
 
 # Two runs share the suite so that it fits two cores
-SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases
+SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_lock_design
 SUITE_B := test_host_port,test_random,test_targets
 
 # A third run starts from X instead, to see every output known out of reset

@@ -84,12 +84,41 @@ module sb_cache
   localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
 
-  // Lock owner flags, held low until the lock table exists
+  // Lock owner flags for the retry-slot check. An owner's request to its
+  // locked line never enters the retry queue, unless an unlock of that client
+  // in S1 to S3 releases the line before the request reaches S3, so we do
+  // not exempt it then. The unlock lanes never enter the retry queue.
   logic [NumRequesters-1:0] lock_owner_req;
   logic [   NumClients-1:0] lock_owner_unlock;
+  logic [   NumClients-1:0] lock_req_owner;
+  logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
+  logic [   NumClients-1:0] unlock_flight;
+  logic [              2:0][NumClients-1:0] unlock_stage_q;
+  logic [              1:0]                 unlock_stage_free;
 
-  assign lock_owner_req    = '0;
-  assign lock_owner_unlock = '0;
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      lock_req_line[c] = req_i[c].index[IndexWidth-1:OffsetBits];
+      unlock_flight[c] = unlock_stage_q[0][c] || unlock_stage_q[1][c] || unlock_stage_q[2][c];
+    end
+    lock_owner_req = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c]
+          && req_i[c].op inside {OP_READ, OP_WRITE};
+    end
+  end
+
+  assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlock_stage_q <= '0;
+    end else begin
+      unlock_stage_q[2] <= unlock_stage_q[1];
+      unlock_stage_q[1] <= unlock_stage_q[0];
+      unlock_stage_q[0] <= unlock_ready_o & unlock_valid_i;
+    end
+  end
 
   // Front end
   logic                      grant_valid;
@@ -141,6 +170,7 @@ module sb_cache
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
       .dwq_drain_i        (dwq_drain),
+      .unlock_stage_free_i(unlock_stage_free),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
       .grant_valid_o      (grant_valid),
@@ -200,6 +230,7 @@ module sb_cache
   logic      [       SetBits-1:0]                  repl_touch_set;
   logic      [       WayBits-1:0]                  repl_touch_way;
   logic      [   LineIdxBits-1:0]                  s3_line;
+  logic      [RequesterWidth-1:0]                  s3_requester;
   logic                                            mshr_hit;
   logic      [      PidWidth-1:0]                  mshr_pid;
   logic                                            mshr_parked;
@@ -235,6 +266,18 @@ module sb_cache
   logic                                            inst_dirty;
   logic                                            inst_fail;
   logic      [      LineBits-1:0]                  inst_data;
+  logic                                            inst_lock;
+  logic      [RequesterWidth-1:0]                  inst_owner;
+  logic                                            lock_record;
+  logic                                            lock_owner;
+  logic                                            lock_pend;
+  logic                                            lock_take;
+  logic      [       WayBits-1:0]                  lock_take_way;
+  logic                                            lock_clear;
+  logic                                            unlock_rel_valid;
+  logic      [      PidWidth-1:0]                  unlock_rel_pid;
+  logic      [      LineBits-1:0]                  unlock_rel_line;
+  logic                                            unlock_wake_valid;
   logic                                            retry_hit;
   logic                                            retry_stage_valid;
   logic                                            retry_push_valid;
@@ -333,6 +376,7 @@ module sb_cache
       .repl_touch_set_o      (repl_touch_set),
       .repl_touch_way_o      (repl_touch_way),
       .s3_line_o             (s3_line),
+      .s3_requester_o        (s3_requester),
       .mshr_hit_i            (mshr_hit),
       .mshr_pid_i            (mshr_pid),
       .cmd_valid_o           (s3_cmd_valid),
@@ -353,7 +397,18 @@ module sb_cache
       .inst_way_i            (inst_way),
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
+      .inst_lock_i           (inst_lock),
       .inst_data_i           (inst_data),
+      .lock_record_i         (lock_record),
+      .lock_owner_i          (lock_owner),
+      .lock_pend_o           (lock_pend),
+      .lock_take_o           (lock_take),
+      .lock_take_way_o       (lock_take_way),
+      .lock_clear_o          (lock_clear),
+      .unlock_rel_valid_o    (unlock_rel_valid),
+      .unlock_rel_pid_o      (unlock_rel_pid),
+      .unlock_rel_line_o     (unlock_rel_line),
+      .unlock_wake_valid_o   (unlock_wake_valid),
       .retry_hit_i           (retry_hit),
       .retry_stage_valid_o   (retry_stage_valid),
       .retry_push_valid_o    (retry_push_valid),
@@ -612,7 +667,15 @@ module sb_cache
       .inst_way_o       (inst_way),
       .inst_dirty_o     (inst_dirty),
       .inst_fail_o      (inst_fail),
+      .inst_lock_o      (inst_lock),
+      .inst_owner_o     (inst_owner),
       .inst_data_o      (inst_data),
+      .unlock_rel_valid_i(unlock_rel_valid),
+      .unlock_rel_pid_i (unlock_rel_pid),
+      .unlock_rel_line_i(unlock_rel_line),
+      .unlock_stage_free_o(unlock_stage_free),
+      .unlock_wake_valid_i(unlock_wake_valid),
+      .unlock_wake_set_i(s3_line[SetBits-1:0]),
       .wb_busy_i        (wb_busy),
       .wb_poisoned_i    (wb_poisoned_slots),
       .wb_line_i        (wb_lines),
@@ -689,6 +752,62 @@ module sb_cache
       .wb_free_i      (wb_free),
       .free_o         (retry_free)
   );
+
+  // Lock records
+  logic                                     lock_close;
+  logic                                     lock_fail;
+  logic [NumClients-1:0]                    lock_records;
+  logic [NumClients-1:0]                    lock_held;
+  logic [NumClients-1:0][  LineIdxBits-1:0] lock_lines;
+  logic [NumClients-1:0][      WayBits-1:0] lock_ways;
+
+  // A read-lock answered with an error at release takes no lock
+  assign lock_close = inst_valid && inst_ready && inst_lock;
+  assign lock_fail  = rel_valid && rel_ctl.op == OP_READ_LOCK && rel_status != ST_OK;
+
+  if (CFG.lock_en) begin : g_lock_table
+    sb_lock_table #(
+        .CFG(CFG)
+    ) u_lock_table (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .req_line_i       (lock_req_line),
+        .req_owner_o      (lock_req_owner),
+        .s3_requester_i   (s3_requester),
+        .s3_line_i        (s3_line),
+        .s3_record_o      (lock_record),
+        .s3_owner_o       (lock_owner),
+        .s3_pend_i        (lock_pend),
+        .s3_take_i        (lock_take),
+        .s3_take_way_i    (lock_take_way),
+        .s3_clear_i       (lock_clear),
+        .close_take_i     (lock_close),
+        .close_requester_i(inst_owner),
+        .close_line_i     (inst_line),
+        .close_way_i      (inst_way),
+        .fail_i           (lock_fail),
+        .fail_requester_i (rel_requester),
+        .record_o         (lock_records),
+        .held_o           (lock_held),
+        .line_o           (lock_lines),
+        .way_o            (lock_ways)
+    );
+  end else begin : g_no_lock_table
+    assign lock_req_owner = '0;
+    assign lock_record    = 1'b0;
+    assign lock_owner     = 1'b0;
+    assign lock_records   = '0;
+    assign lock_held      = '0;
+    assign lock_lines     = '0;
+    assign lock_ways      = '0;
+
+    // Without locks the S3 lock updates and the install owner go nowhere
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_lock;
+    assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
+    // verilator lint_on UNUSEDSIGNAL
+  end
 
   // PID pool
   sb_pid_pool #(
@@ -816,6 +935,36 @@ module sb_cache
   end
   a_lookup_parked_is_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_parked |-> mshr_hit);
+
+  // Lock exclusion: every lock held has its way locked, and the locked ways
+  // are exactly as many as the locks held, so each has one record
+  if (CFG.lock_en) begin : g_lock_checks
+    int unsigned locked_ways;
+
+    always_comb begin
+      locked_ways = 0;
+      for (int set = 0; set < CFG.sets; set++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (u_tag_pipe.state_q[set][way] == LINE_LOCKED) locked_ways++;
+        end
+      end
+    end
+
+    a_held_has_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (lock_held & ~lock_records) == '0);
+    a_locked_ways_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) locked_ways == $countones(lock_held));
+
+    for (genvar c = 0; c < NumClients; c++) begin : g_client
+      a_held_way_locked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lock_held[c] |-> u_tag_pipe.state_q[lock_lines[c][SetBits-1:0]][lock_ways[c]]
+          == LINE_LOCKED);
+    end
+  end else begin : g_no_locks
+    a_no_lock_records :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lock_records == '0);
+  end
 `endif
 
 endmodule

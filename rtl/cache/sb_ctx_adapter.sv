@@ -62,10 +62,10 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
-  // Lock and maintenance opcodes are refused until the lock table and the
-  // maintenance engine exist. They must be refused here, ahead of the range
+  // Maintenance opcodes, the forced unlock among them, are refused until the
+  // maintenance engine exists. They must be refused here, ahead of the range
   // check, because ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
-  localparam bit LocksBuilt = 1'b0;
+  localparam bit LocksBuilt = 1'b1;
   localparam bit MaintBuilt = 1'b0;
 
   // Opcode support

@@ -47,6 +47,7 @@ module sb_frontend
     input logic [$clog2(CFG.retry_depth+1)-1:0]                  retry_free_i,
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
     input logic                                                  dwq_drain_i,
+    input logic [                          1:0]                  unlock_stage_free_i,
 
     // Lock owner exemption from the retry-slot check
     input logic [NumRequesters-1:0] lock_owner_req_i,
@@ -76,21 +77,29 @@ module sb_frontend
   // Requests in flight that may still need a resource
   logic [ PushStages-1:0] push_stages_q;
   logic [WriteStages-1:0] write_stages_q;
+  logic [ PushStages-1:0] unlock_stages_q;
   logic [  CountBits-1:0] push_count;
   logic [  CountBits-1:0] write_count;
+  logic [  CountBits-1:0] unlock_count;
   logic                   retry_room;
   logic                   dwq_room;
+  logic                   unlock_room;
 
   always_comb begin
-    push_count  = '0;
-    write_count = '0;
+    push_count   = '0;
+    write_count  = '0;
+    unlock_count = '0;
     for (int i = 0; i < PushStages; i++) push_count += CountBits'(push_stages_q[i]);
     for (int i = 0; i < WriteStages; i++) write_count += CountBits'(write_stages_q[i]);
+    for (int i = 0; i < PushStages; i++) unlock_count += CountBits'(unlock_stages_q[i]);
   end
 
   // One free slot for each request that may still push, plus this one
   assign retry_room = 32'(retry_free_i) > 32'(push_count);
   assign dwq_room   = 32'(dwq_free_i) > 32'(write_count);
+
+  // An unlock with waiters may need the outstanding manager's stage at S4
+  assign unlock_room = 32'(unlock_stage_free_i) > 32'(unlock_count);
 
   // Per-requester flags padded to a power of two for lookups by index
   localparam int unsigned RequesterSlots = 1 << RequesterWidth;
@@ -122,7 +131,8 @@ module sb_frontend
     end
     for (int c = 0; c < NumClients; c++) begin
       unlock_ok[c] = CFG.lock_en && unlock_valid_i[c] && credit_ok_i[c] && !skip_grant_i[c]
-          && (lock_owner_unlock_i[c] || retry_room) && (!is_write(unlock_i[c].op) || dwq_room);
+          && unlock_room && (lock_owner_unlock_i[c] || retry_room)
+          && (!is_write(unlock_i[c].op) || dwq_room);
     end
   end
 
@@ -291,11 +301,13 @@ module sb_frontend
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_stages_q  <= '0;
-      write_stages_q <= '0;
+      push_stages_q   <= '0;
+      write_stages_q  <= '0;
+      unlock_stages_q <= '0;
     end else begin
-      push_stages_q  <= {push_stages_q[PushStages-2:0], grant_may_push};
-      write_stages_q <= {write_stages_q[WriteStages-2:0], grant_writes};
+      push_stages_q   <= {push_stages_q[PushStages-2:0], grant_may_push};
+      write_stages_q  <= {write_stages_q[WriteStages-2:0], grant_writes};
+      unlock_stages_q <= {unlock_stages_q[PushStages-2:0], take_unlock};
     end
   end
 

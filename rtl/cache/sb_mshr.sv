@@ -4,7 +4,8 @@
 // them all. Fills are staged beat by beat in the PID-indexed line RAM, and a
 // completed head goes to the release engine, which answers the chain in order
 // and installs the line. Heads with no evictable way wait here until an install
-// in their set wakes them.
+// in their set wakes them. Requests behind a QPC lock form a chain of the same
+// kind with no fetch, and the write-unlock hands it its line in place of a fill.
 module sb_mshr
   import sb_pkg::*;
 #(
@@ -49,7 +50,17 @@ module sb_mshr
     output logic [    WayBits-1:0] inst_way_o,
     output logic                   inst_dirty_o,
     output logic                   inst_fail_o,
+    output logic                   inst_lock_o,
+    output logic [RequesterWidth-1:0] inst_owner_o,
     output logic [   LineBits-1:0] inst_data_o,
+
+    // Write-unlock with a chain behind its lock, and one without
+    input  logic                   unlock_rel_valid_i,
+    input  logic [   PidWidth-1:0] unlock_rel_pid_i,
+    input  logic [   LineBits-1:0] unlock_rel_line_i,
+    output logic [            1:0] unlock_stage_free_o,
+    input  logic                   unlock_wake_valid_i,
+    input  logic [$clog2(CFG.sets)-1:0] unlock_wake_set_i,
 
     // Write-back buffer state
     input logic [CFG.wb_slots-1:0]                  wb_busy_i,
@@ -137,6 +148,7 @@ module sb_mshr
   logic    [     NumPids-1:0]                   apply_pend_q;
   logic    [     NumPids-1:0]                   rsp_pend_q;
   logic    [     NumPids-1:0]                   has_next_q;
+  logic    [     NumPids-1:0]                   lock_chain_q;
   logic    [     NumPids-1:0][    PidWidth-1:0] next_q;
   logic    [     NumPids-1:0][    PidWidth-1:0] tail_q;
   logic    [     NumPids-1:0][ LineIdxBits-1:0] line_q;
@@ -157,7 +169,7 @@ module sb_mshr
   logic    [PidIndexBits-1:0]                   cmd_head_index;
   logic    [PidIndexBits-1:0]                   cmd_tail_index;
 
-  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK);
+  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK || cmd_i == CMD_LOCK);
   assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
   assign cmd_new_entry = cmd_new_head || cmd_append;
   assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
@@ -275,8 +287,11 @@ module sb_mshr
   assign fill_err_resp_o  = fill_err_resp_q;
   assign fill_err_line_o  = fill_err_line_q;
 
-  // Poisoned write-back ends a waiting head, one a cycle, when no fill
-  // completes in that cycle.
+  // Line RAM write of a write-unlock's line, below
+  logic unlock_wr;
+
+  // Poisoned write-back ends a waiting head, one a cycle, when no fill or
+  // unlock completes in that cycle.
   logic                    poison_pick_valid;
   logic [PidIndexBits-1:0] poison_pick_index;
   logic [      PidWidth:0] poison_pick;
@@ -291,7 +306,61 @@ module sb_mshr
   );
 
   assign poison_pick = {poison_pick_valid, PidWidth'(poison_pick_index)};
-  assign poison_take = poison_pick[PidWidth] && !fill_done;
+  assign poison_take = poison_pick[PidWidth] && !fill_done && !unlock_wr;
+
+  // Write-unlock release. The merged line is written to the head's line RAM
+  // slot in a cycle with no fill beat, and the head then counts as filled. A
+  // line that meets a beat waits in a two-entry stage, and the front end
+  // grants an unlock only while the stage has room for every unlock in S1 to
+  // S4.
+  localparam int unsigned StageDepth = 2;
+
+  logic [StageDepth-1:0]                stage_valid_q;
+  logic [StageDepth-1:0][ PidWidth-1:0] stage_pid_q;
+  logic [StageDepth-1:0][ LineBits-1:0] stage_line_q;
+  logic                                 stage_pop;
+  logic                                 stage_push;
+  logic [  PidWidth-1:0]                unlock_wr_pid;
+  logic [  LineBits-1:0]                unlock_wr_line;
+
+  assign unlock_wr      = !rbeat_valid_i && (stage_valid_q[0] || unlock_rel_valid_i);
+  assign unlock_wr_pid  = stage_valid_q[0] ? stage_pid_q[0] : unlock_rel_pid_i;
+  assign unlock_wr_line = stage_valid_q[0] ? stage_line_q[0] : unlock_rel_line_i;
+  assign stage_pop      = !rbeat_valid_i && stage_valid_q[0];
+  assign stage_push     = unlock_rel_valid_i && (rbeat_valid_i || stage_valid_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      if (stage_pop) stage_valid_q <= {1'b0, stage_valid_q[StageDepth-1:1]};
+      if (stage_push) begin
+        if (stage_valid_q[1] || (stage_valid_q[0] && !stage_pop)) begin
+          stage_valid_q[1] <= 1'b1;
+        end else begin
+          stage_valid_q[0] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_pop) begin
+      stage_pid_q[0]  <= stage_pid_q[1];
+      stage_line_q[0] <= stage_line_q[1];
+    end
+    if (stage_push) begin
+      if (stage_valid_q[1] || (stage_valid_q[0] && !stage_pop)) begin
+        stage_pid_q[1]  <= unlock_rel_pid_i;
+        stage_line_q[1] <= unlock_rel_line_i;
+      end else begin
+        stage_pid_q[0]  <= unlock_rel_pid_i;
+        stage_line_q[0] <= unlock_rel_line_i;
+      end
+    end
+  end
+
+  assign unlock_stage_free_o = 2'(StageDepth) - 2'(stage_valid_q[0]) - 2'(stage_valid_q[1]);
 
   // Completed heads
   logic                         ready_push;
@@ -302,8 +371,17 @@ module sb_mshr
   logic                         ready_full;
   logic [$clog2(NumPids+1)-1:0] ready_count;
 
-  assign ready_push = fill_done || poison_take;
-  assign ready_push_pid = fill_done ? rbeat_pid_i : poison_pick[PidWidth-1:0];
+  assign ready_push = fill_done || unlock_wr || poison_take;
+
+  always_comb begin
+    if (fill_done) begin
+      ready_push_pid = rbeat_pid_i;
+    end else if (unlock_wr) begin
+      ready_push_pid = unlock_wr_pid;
+    end else begin
+      ready_push_pid = poison_pick[PidWidth-1:0];
+    end
+  end
 
   sb_fifo #(
       .DEPTH (NumPids),
@@ -399,6 +477,16 @@ module sb_mshr
   logic                    payload_rd_valid;
   logic     [PidWidth-1:0] payload_rd_pid;
   payload_t                payload_rd_data;
+  logic                    link_valid;
+  logic     [PidWidth-1:0] link_from;
+  logic     [PidWidth-1:0] link_to;
+  logic                    cut_valid;
+  logic     [PidWidth-1:0] cut_pid;
+  logic                    relink_valid;
+  logic     [PidWidth-1:0] relink_head;
+  logic     [PidWidth-1:0] relink_tail;
+  logic                    rsp_done_valid;
+  logic     [PidWidth-1:0] rsp_done_pid;
 
   sb_release #(
       .CFG(CFG)
@@ -414,9 +502,10 @@ module sb_mshr
       .head_status_i     (head_status_q),
       .head_line_i       (line_q),
       .head_way_i        (way_q),
+      .head_lock_i       (lock_chain_q),
       .append_valid_i    (cmd_append),
       .append_head_i     (cmd_head_i),
-      .beat_busy_i       (rbeat_valid_i),
+      .beat_busy_i       (rbeat_valid_i || unlock_wr),
       .line_rd_valid_o   (engine_line_rd),
       .line_rd_pid_o     (engine_line_pid),
       .line_rd_data_i    (line_rd_data),
@@ -444,9 +533,21 @@ module sb_mshr
       .inst_way_o        (inst_way_o),
       .inst_dirty_o      (inst_dirty_o),
       .inst_fail_o       (inst_fail_o),
+      .inst_lock_o       (inst_lock_o),
+      .inst_owner_o      (inst_owner_o),
       .inst_data_o       (inst_data_o),
       .close_valid_o     (close_valid),
       .close_head_o      (close_head),
+      .link_valid_o      (link_valid),
+      .link_from_o       (link_from),
+      .link_to_o         (link_to),
+      .cut_valid_o       (cut_valid),
+      .cut_pid_o         (cut_pid),
+      .relink_valid_o    (relink_valid),
+      .relink_head_o     (relink_head),
+      .relink_tail_o     (relink_tail),
+      .rsp_done_valid_o  (rsp_done_valid),
+      .rsp_done_pid_o    (rsp_done_pid),
       .keep_valid_o      (keep_valid),
       .keep_pid_o        (keep_pid)
   );
@@ -467,9 +568,9 @@ module sb_mshr
       .beat_pid_i  (beat_index),
       .beat_index_i(beat_q[beat_index]),
       .beat_data_i (rbeat_data_i),
-      .line_valid_i(spill_wr_valid),
-      .line_pid_i  (pid_index(spill_wr_pid)),
-      .line_data_i (spill_wr_data),
+      .line_valid_i(spill_wr_valid || unlock_wr),
+      .line_pid_i  (pid_index(unlock_wr ? unlock_wr_pid : spill_wr_pid)),
+      .line_data_i (unlock_wr ? unlock_wr_line : spill_wr_data),
       .rd_valid_i  (engine_line_rd || spill_rd_take),
       .rd_pid_i    (pid_index(engine_line_rd ? engine_line_pid : spill_rd_pid_i)),
       .rd_data_o   (line_rd_data)
@@ -512,7 +613,8 @@ module sb_mshr
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
-      set_wake[pid] = close_valid && line_q[pid][SetBits-1:0] == inst_line_o[SetBits-1:0];
+      set_wake[pid] = (close_valid && line_q[pid][SetBits-1:0] == inst_line_o[SetBits-1:0])
+          || (unlock_wake_valid_i && line_q[pid][SetBits-1:0] == unlock_wake_set_i);
     end
   end
 
@@ -540,6 +642,7 @@ module sb_mshr
       if (applied_done) rsp_clear[pid_index(applied_pid)] = 1'b1;
     end
     if (spill_done_i) rsp_clear[pid_index(spill_done_pid_i)] = 1'b1;
+    if (rsp_done_valid) rsp_clear[pid_index(rsp_done_pid)] = 1'b1;
     if (close_valid) close_clear[pid_index(close_head)] = 1'b1;
   end
 
@@ -562,6 +665,7 @@ module sb_mshr
       apply_pend_q  <= '0;
       rsp_pend_q    <= '0;
       has_next_q    <= '0;
+      lock_chain_q  <= '0;
       beat_q        <= '0;
     end else begin
       busy_q       <= busy_q & ~free_mask_o;
@@ -601,6 +705,7 @@ module sb_mshr
         apply_pend_q[cmd_index] <= 1'b1;
         rsp_pend_q[cmd_index] <= cmd_ctl_i.op != OP_PREFETCH;
         has_next_q[cmd_index] <= 1'b0;
+        lock_chain_q[cmd_index] <= cmd_i == CMD_LOCK;
         cam_q[cmd_index] <= cmd_new_head;
         parked_q[cmd_index] <= cmd_i == CMD_PARK;
         wake_flight_q[cmd_index] <= 1'b0;
@@ -612,6 +717,14 @@ module sb_mshr
         beat_q[cmd_index] <= '0;
       end
       if (cmd_append) has_next_q[cmd_tail_index] <= 1'b1;
+
+      // Chain behind a lock taken by a walk
+      if (link_valid) has_next_q[pid_index(link_from)] <= 1'b1;
+      if (cut_valid) has_next_q[pid_index(cut_pid)] <= 1'b0;
+      if (relink_valid) begin
+        cam_q[pid_index(relink_head)]        <= 1'b1;
+        lock_chain_q[pid_index(relink_head)] <= 1'b1;
+      end
       if (cmd_unpark) begin
         parked_q[cmd_index]      <= 1'b0;
         wake_flight_q[cmd_index] <= 1'b0;
@@ -636,12 +749,17 @@ module sb_mshr
       tail_q[cmd_index]        <= cmd_pid_i;
       head_status_q[cmd_index] <= ST_OK;
     end
-    if (cmd_i == CMD_MISS && cmd_new_head) way_q[cmd_index] <= cmd_way_i;
+    if ((cmd_i == CMD_MISS || cmd_i == CMD_LOCK) && cmd_new_head) way_q[cmd_index] <= cmd_way_i;
     if (cmd_new_head || cmd_unpark) wb_slot_q[cmd_index] <= cmd_wb_slot_i;
     if (cmd_unpark) way_q[cmd_index] <= cmd_way_i;
     if (cmd_append) begin
       next_q[cmd_tail_index] <= cmd_pid_i;
       tail_q[cmd_head_index] <= cmd_pid_i;
+    end
+    if (link_valid) next_q[pid_index(link_from)] <= link_to;
+    if (relink_valid) begin
+      tail_q[pid_index(relink_head)] <= relink_tail;
+      way_q[pid_index(relink_head)]  <= way_q[pid_index(close_head)];
     end
     if (fill_done) head_status_q[beat_index] <= fill_failed ? ST_HOST_ERR : ST_OK;
     if (poison_take) head_status_q[pid_index(poison_pick[PidWidth-1:0])] <= ST_POISONED;
@@ -702,6 +820,31 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_valid_o |-> axi_resp_error(
       fill_err_resp_o
   ));
+  a_unlock_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_push |-> !stage_valid_q[1] || stage_pop);
+  a_unlock_rel_lock_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unlock_rel_valid_i |-> cam_q[pid_index(unlock_rel_pid_i)] && lock_chain_q[pid_index(
+      unlock_rel_pid_i
+  )] && !parked_q[pid_index(
+      unlock_rel_pid_i
+  )] && !fetch_pend_q[pid_index(
+      unlock_rel_pid_i
+  )] && !fetched_q[pid_index(
+      unlock_rel_pid_i
+  )]);
+  a_relink_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      relink_valid |-> close_valid && relink_head != close_head
+      && apply_pend_q[pid_index(relink_head)] && !has_next_q[pid_index(relink_tail)]);
+  a_link_apart_from_append :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_append && (link_valid || cut_valid)
+      |-> cmd_tail_index != pid_index(link_valid ? link_from : cut_pid));
+  a_rsp_done_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_done_valid |-> rsp_pend_q[pid_index(rsp_done_pid)] && !apply_pend_q[pid_index(rsp_done_pid)]);
   a_spill_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_done_i |-> rsp_pend_q[pid_index(
       spill_done_pid_i

@@ -4,7 +4,10 @@
 // entry's payload (and the line for a head), and the apply stage answers it
 // and merges a write. When the apply stage finds no next entry the chain is
 // installed and closed at that edge, unless an append lands in that very cycle,
-// in which case we hold the working line and go on walking.
+// in which case we hold the working line and go on walking. A read-lock met by
+// the walk takes the lock for its client. From then on the walk serves only
+// that client's entries, relinks the others into a new chain behind the lock,
+// and answers the read-lock in the cycle it closes, with the line locked.
 module sb_release
   import sb_pkg::*;
 #(
@@ -33,6 +36,7 @@ module sb_release
     input status_e [NumPids-1:0]                  head_status_i,
     input logic    [NumPids-1:0][LineIdxBits-1:0] head_line_i,
     input logic    [NumPids-1:0][    WayBits-1:0] head_way_i,
+    input logic    [NumPids-1:0]                  head_lock_i,
 
     // Append from S3 in this cycle
     input logic                append_valid_i,
@@ -75,9 +79,25 @@ module sb_release
     output logic [    WayBits-1:0] inst_way_o,
     output logic                   inst_dirty_o,
     output logic                   inst_fail_o,
+    output logic                   inst_lock_o,
+    output logic [RequesterWidth-1:0] inst_owner_o,
     output logic [   LineBits-1:0] inst_data_o,
     output logic                   close_valid_o,
     output logic [   PidWidth-1:0] close_head_o,
+
+    // Chain behind a lock taken by the walk
+    output logic                link_valid_o,
+    output logic [PidWidth-1:0] link_from_o,
+    output logic [PidWidth-1:0] link_to_o,
+    output logic                cut_valid_o,
+    output logic [PidWidth-1:0] cut_pid_o,
+    output logic                relink_valid_o,
+    output logic [PidWidth-1:0] relink_head_o,
+    output logic [PidWidth-1:0] relink_tail_o,
+
+    // Held read-lock response that left for its client
+    output logic                rsp_done_valid_o,
+    output logic [PidWidth-1:0] rsp_done_pid_o,
 
     // Applied tail the walk still reads while the close waits
     output logic                keep_valid_o,
@@ -85,6 +105,7 @@ module sb_release
 );
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
+  localparam bit LockEn = CFG.lock_en;
 
   // PID values at or above CFG.pids never occur
   // verilator lint_off UNUSEDSIGNAL
@@ -114,6 +135,17 @@ module sb_release
   logic                   squash_valid_q;
   logic    [PidWidth-1:0] squash_pid_q;
 
+  // Lock taken in this walk, its held response, and the other clients'
+  // entries kept for the chain behind the lock
+  logic                         owner_valid_q;
+  logic    [RequesterWidth-1:0] owner_q;
+  logic                         lock_pend_q;
+  logic    [      PidWidth-1:0] lock_pid_q;
+  logic    [      LineBits-1:0] lock_line_q;
+  logic                         kept_valid_q;
+  logic    [      PidWidth-1:0] kept_first_q;
+  logic    [      PidWidth-1:0] kept_tail_q;
+
   // Apply
   ctl_t                   w1_ctl;
   logic    [PidWidth-1:0] w1_head;
@@ -121,6 +153,9 @@ module sb_release
   logic                   w1_ok;
   logic                   w1_write;
   logic                   w1_response;
+  logic                   w1_keep;
+  logic                   w1_take;
+  logic                   w1_merge;
   logic    [LineBits-1:0] base_line;
   logic    [LineBits-1:0] merged_line;
   logic                   apply;
@@ -131,12 +166,15 @@ module sb_release
   assign w1_status   = w1_first_q ? head_status_i[pid_index(w1_pid_q)] : chain_status_q;
   assign w1_ok       = (w1_status == ST_OK);
   assign w1_write    = is_write(w1_ctl.op);
-  assign w1_response = (w1_ctl.op != OP_PREFETCH);
+  assign w1_keep     = LockEn && w1_ok && !w1_first_q && owner_valid_q && w1_ctl.requester != owner_q;
+  assign w1_take     = LockEn && w1_ok && !(!w1_first_q && owner_valid_q) && w1_ctl.op == OP_READ_LOCK;
+  assign w1_response = (w1_ctl.op != OP_PREFETCH) && !w1_keep && !w1_take;
+  assign w1_merge    = w1_write && w1_ok && !w1_keep;
   assign base_line   = w1_first_q ? line_rd_data_i : work_q;
 
   always_comb begin
     merged_line = base_line;
-    if (w1_write && w1_ok) begin
+    if (w1_merge) begin
       for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
         if (payload_mask_i[byte_index]) begin
           merged_line[byte_index*8+:8] = payload_data_i[byte_index*8+:8];
@@ -146,25 +184,39 @@ module sb_release
   end
 
   // A response that the router refuses is written to the line RAM, whose
-  // write port a fill beat owns, so the entry waits a cycle in that case.
+  // write port a fill beat owns, so the entry waits a cycle in that case. The
+  // held read-lock response uses the port in the hold cycle before the close,
+  // when no entry is applied.
+  logic lock_sel;
+  logic lock_emit;
+  ctl_t lock_ctl;
+
+  assign lock_sel         = LockEn && hold_q && lock_pend_q;
+  assign lock_ctl         = ctl_i[pid_index(lock_pid_q)];
+
   assign apply            = w1_valid_q && (!w1_response || !beat_busy_i || rel_accept_i);
   assign stall            = w1_valid_q && !apply;
 
-  assign rel_valid_o      = w1_valid_q && w1_response && (!beat_busy_i || rel_accept_i);
-  assign rel_requester_o  = w1_ctl.requester;
-  assign rel_pid_o        = w1_pid_q;
-  assign rel_ctl_o        = w1_ctl;
-  assign rel_status_o     = w1_status;
-  assign rel_line_o       = merged_line;
+  assign rel_valid_o      = (w1_valid_q && w1_response && (!beat_busy_i || rel_accept_i)) || lock_emit;
+  assign rel_requester_o  = lock_sel ? lock_ctl.requester : w1_ctl.requester;
+  assign rel_pid_o        = lock_sel ? lock_pid_q : w1_pid_q;
+  assign rel_ctl_o        = lock_sel ? lock_ctl : w1_ctl;
+  assign rel_status_o     = lock_sel ? ST_OK : w1_status;
+  assign rel_line_o       = lock_sel ? lock_line_q : merged_line;
 
   assign line_wr_valid_o  = rel_valid_o && !rel_accept_i;
-  assign line_wr_pid_o    = w1_pid_q;
-  assign line_wr_data_o   = merged_line;
+  assign line_wr_pid_o    = rel_pid_o;
+  assign line_wr_data_o   = rel_line_o;
 
-  assign applied_valid_o  = apply;
+  // A kept entry stays pending for the chain behind the lock, and the
+  // read-lock that took the lock keeps its response pending until the close
+  assign applied_valid_o  = apply && !w1_keep;
   assign applied_pid_o    = w1_pid_q;
-  assign applied_done_o   = !w1_response || rel_accept_i;
+  assign applied_done_o   = w1_response ? rel_accept_i : !w1_take;
   assign applied_status_o = w1_status;
+
+  assign rsp_done_valid_o = lock_emit && rel_accept_i;
+  assign rsp_done_pid_o   = lock_pid_q;
 
   // Close
   logic                at_chain;
@@ -173,15 +225,26 @@ module sb_release
   logic                tail_now;
   logic                append_now;
   logic                dirty_now;
+  logic                owner_now;
+  logic                lock_pend_now;
 
   assign current_head = apply ? w1_head : chain_head_q;
   assign after_pid = apply ? w1_pid_q : last_q;
   assign at_chain = apply || hold_q;
   assign tail_now = at_chain && !has_next_i[pid_index(after_pid)];
   assign append_now = append_valid_i && append_head_i == current_head;
-  assign dirty_now = apply ? ((!w1_first_q && chain_dirty_q) || (w1_write && w1_ok)) : chain_dirty_q;
+  assign dirty_now = apply ? ((w1_first_q ? head_lock_i[pid_index(w1_pid_q)] : chain_dirty_q)
+      || w1_merge) : chain_dirty_q;
+  assign owner_now = apply ? (w1_take || (!w1_first_q && owner_valid_q)) : owner_valid_q;
+  assign lock_pend_now = apply ? (w1_take || (!w1_first_q && lock_pend_q)) : lock_pend_q;
 
-  assign inst_valid_o = tail_now && !append_now;
+  // A walk that took a lock closes only from the hold cycle, where its
+  // read-lock response is sent in the same cycle as the close
+  assign inst_valid_o = tail_now && !append_now
+      && (!lock_pend_now || (hold_q && (!beat_busy_i || rel_accept_i)));
+  assign lock_emit = lock_sel && close_valid_o;
+  assign inst_lock_o = LockEn && owner_now;
+  assign inst_owner_o = owner_q;
   assign inst_line_o = head_line_i[pid_index(current_head)];
   assign inst_way_o = head_way_i[pid_index(current_head)];
   assign inst_dirty_o = dirty_now;
@@ -287,18 +350,77 @@ module sb_release
     if (apply) work_q <= merged_line;
   end
 
+  // Relinking. Each kept entry is linked behind the kept one before it, and
+  // a served entry behind a kept one cuts that link, so the kept entries
+  // always form a proper chain. No append can touch these links, because
+  // appends go to the tail, which the walk has not passed.
+  assign link_valid_o   = apply && w1_keep && kept_valid_q;
+  assign link_from_o    = kept_tail_q;
+  assign link_to_o      = w1_pid_q;
+  assign cut_valid_o    = apply && !w1_keep && !w1_first_q && kept_valid_q;
+  assign cut_pid_o      = kept_tail_q;
+  assign relink_valid_o = close_valid_o && kept_valid_q;
+  assign relink_head_o  = kept_first_q;
+  assign relink_tail_o  = kept_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q <= 1'b0;
+      owner_q       <= '0;
+      lock_pend_q   <= 1'b0;
+      lock_pid_q    <= '0;
+      kept_valid_q  <= 1'b0;
+      kept_first_q  <= '0;
+      kept_tail_q   <= '0;
+    end else if (close_valid_o) begin
+      owner_valid_q <= 1'b0;
+      lock_pend_q   <= 1'b0;
+      kept_valid_q  <= 1'b0;
+    end else if (apply && LockEn) begin
+      if (w1_first_q) begin
+        owner_valid_q <= 1'b0;
+        lock_pend_q   <= 1'b0;
+        kept_valid_q  <= 1'b0;
+      end
+      if (w1_take) begin
+        owner_valid_q <= 1'b1;
+        owner_q       <= w1_ctl.requester;
+        lock_pend_q   <= 1'b1;
+        lock_pid_q    <= w1_pid_q;
+      end
+      if (w1_keep) begin
+        kept_valid_q <= 1'b1;
+        kept_tail_q  <= w1_pid_q;
+        if (!kept_valid_q) kept_first_q <= w1_pid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apply && w1_take) lock_line_q <= merged_line;
+  end
+
   // Walk checks
 `ifndef SYNTHESIS
   a_no_apply_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !w1_valid_q);
   a_rel_only_applied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply || lock_emit);
   a_spill_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_o |-> !beat_busy_i);
   a_pop_only_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_o |-> ready_valid_i);
   a_squash_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_from_queue |-> !squash_valid_q);
+  a_keep_needs_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply && w1_keep |-> owner_valid_q);
+  a_owner_one_read_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply && owner_valid_q && !w1_first_q && w1_ctl.op == OP_READ_LOCK |-> w1_keep);
+  a_lock_walk_closes_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o && owner_now |-> hold_q && lock_emit);
+  a_lock_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_o && owner_now |-> !inst_fail_o);
   a_inst_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       close_valid_o && !inst_fail_o |-> !$isunknown(

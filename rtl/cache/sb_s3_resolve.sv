@@ -1,9 +1,10 @@
 // Outcome of a request at S3
 //
 // Every request in S3 ends in exactly one outcome, taken in priority order:
-// early status, lock owner, retry-queue match, CAM match, tag hit,
-// write-back buffer match, then miss. A woken wait-queue head matches its
-// own CAM entry and goes on as a miss with the PID it already holds. A
+// early status, lock error, lock owner, retry-queue match, CAM match, tag
+// hit, a wait behind another client's lock, write-back buffer match, then
+// miss. A woken wait-queue head matches its own CAM entry and goes on as a
+// miss with the PID it already holds. A
 // prefetch from the prefetcher never answers and never waits, so every outcome
 // that would answer it or hold it somewhere drops it instead. A client that
 // sends a prefetch gets its early status like any other refused opcode.
@@ -39,6 +40,9 @@ module sb_s3_resolve
     input  logic                       victim_valid_i,
     input  logic                       victim_dirty_i,
     input  logic                       wb_free_i,
+    // Lock records of the requester
+    input  logic                       lock_record_i,
+    input  logic                       lock_owner_i,
     // Outcome, one-hot while valid_i
     output logic                       early_o,
     output logic                       hit_o,
@@ -51,6 +55,8 @@ module sb_s3_resolve
     output logic                       miss_o,
     output logic                       park_o,
     output logic                       drop_o,
+    output logic                       lock_wait_o,
+    output logic                       lock_err_o,
     output status_e                    early_status_o,
     output logic        [ WayBits-1:0] hit_way_o
 );
@@ -58,6 +64,8 @@ module sb_s3_resolve
   // Request kind
   logic is_read;
   logic is_write;
+  logic is_read_lock;
+  logic is_unlock;
   logic is_prefetch;
   logic from_prefetcher;
   logic silent;
@@ -66,28 +74,44 @@ module sb_s3_resolve
 
   assign is_read         = (ctl_i.op == OP_READ);
   assign is_write        = (ctl_i.op == OP_WRITE);
+  assign is_read_lock    = CFG.lock_en && (ctl_i.op == OP_READ_LOCK);
+  assign is_unlock       = CFG.lock_en && (ctl_i.op == OP_WRITE_UNLOCK);
   assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
   assign from_prefetcher = (ctl_i.requester == RequesterWidth'(ReqPrefetch));
   assign silent          = is_prefetch && from_prefetcher;
-  assign supported       = is_read || is_write || is_prefetch;
+  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch;
   assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
 
-  assign early_status_o  = ctl_i.early_valid ? ctl_i.early_status : ST_UNSUPPORTED;
-
-  // Lock owner, held low until the lock table exists
+  // Lock rules. A replayed or woken read-lock set its own record at its
+  // first S3, so only a new one is checked against the record.
   logic lock_owner;
+  logic lock_err;
 
-  assign lock_owner = 1'b0;
+  assign lock_owner = lock_owner_i && (is_read || is_write || is_unlock);
+  assign lock_err = (is_read_lock && lock_record_i && !ctl_i.replay && !ctl_i.wake)
+      || (is_unlock && !lock_owner_i);
+
+  always_comb begin
+    if (ctl_i.early_valid) begin
+      early_status_o = ctl_i.early_status;
+    end else if (supported) begin
+      early_status_o = ST_LOCK_ERR;
+    end else begin
+      early_status_o = ST_UNSUPPORTED;
+    end
+  end
 
   // Way match by state
   logic [Ways-1:0] usable_match;
+  logic [Ways-1:0] locked_match;
   logic [Ways-1:0] blocked_match;
 
   always_comb begin
     hit_way_o = '0;
     for (int w = 0; w < Ways; w++) begin
       usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
-      blocked_match[w] = way_match_i[w] && way_state_i[w] inside {LINE_PENDING, LINE_LOCKED};
+      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
+      blocked_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
       if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
     end
   end
@@ -109,12 +133,17 @@ module sb_s3_resolve
     miss_o     = 1'b0;
     park_o     = 1'b0;
     drop_o     = 1'b0;
+    lock_wait_o = 1'b0;
+    lock_err_o = 1'b0;
 
     if (!valid_i) begin
       drop_o = 1'b0;
     end else if (ctl_i.early_valid || !supported) begin
       early_o = !silent;
       drop_o  = silent;
+    end else if (lock_err) begin
+      early_o    = 1'b1;
+      lock_err_o = 1'b1;
     end else if (lock_owner) begin
       hit_o = 1'b1;
     end else if (retry_hit_i && !ctl_i.replay && !ctl_i.wake) begin
@@ -130,12 +159,16 @@ module sb_s3_resolve
     end else if (|usable_match) begin
       hit_o  = !is_prefetch;
       drop_o = is_prefetch;
+    end else if (|locked_match) begin
+      // Another client's lock: the first waiter opens the chain behind it
+      lock_wait_o = !is_prefetch && pid_ok;
+      retry_o     = !is_prefetch && !pid_ok;
+      drop_o      = is_prefetch;
     end else if (|blocked_match) begin
-      // A pending way without a CAM entry cannot occur, and a way locked by
-      // another client waits in the retry queue until the lock table exists.
+      // A pending way without a CAM entry or a claim cannot occur
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
-    end else if (wb_hit_i && (wb_poisoned_i || !is_write)) begin
+    end else if (wb_hit_i && (wb_poisoned_i || !(is_write || is_read_lock))) begin
       poisoned_o = wb_poisoned_i && !is_prefetch;
       wb_read_o  = !wb_poisoned_i && is_read;
       drop_o     = is_prefetch;
@@ -174,14 +207,20 @@ module sb_s3_resolve
 
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(
-      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, claim_o, merge_o, miss_o, park_o, drop_o}
+      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, claim_o, merge_o, miss_o, park_o, drop_o,
+       lock_wait_o}
   ));
+  a_lock_err_is_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_err_o |-> early_o);
+  a_unlock_answered_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && is_unlock && !ctl_i.early_valid |-> early_o || hit_o);
   a_retry_wb_is_retry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retry_wb_o |-> retry_o);
   a_no_outcome_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
       early_o || hit_o || wb_read_o || poisoned_o || retry_o || claim_o || merge_o || miss_o || park_o
-      || drop_o
+      || drop_o || lock_wait_o
   ));
   a_one_way_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(live_match));

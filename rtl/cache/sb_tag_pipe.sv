@@ -86,8 +86,10 @@ module sb_tag_pipe
     output logic [SetBits-1:0] repl_touch_set_o,
     output logic [WayBits-1:0] repl_touch_way_o,
 
-    // Line compared at S3 by the CAM, the retry queue and the write-back buffer
+    // Line compared at S3 by the CAM, the retry queue, the write-back buffer
+    // and the lock records
     output logic [LineIdxBits-1:0] s3_line_o,
+    output logic [RequesterWidth-1:0] s3_requester_o,
 
     // Outstanding manager
     input  logic                        mshr_hit_i,
@@ -112,7 +114,22 @@ module sb_tag_pipe
     input  logic [    WayBits-1:0] inst_way_i,
     input  logic                   inst_dirty_i,
     input  logic                   inst_fail_i,
+    input  logic                   inst_lock_i,
     input  logic [   LineBits-1:0] inst_data_i,
+
+    // Lock records of the S3 requester, and their updates
+    input  logic                   lock_record_i,
+    input  logic                   lock_owner_i,
+    output logic                   lock_pend_o,
+    output logic                   lock_take_o,
+    output logic [    WayBits-1:0] lock_take_way_o,
+    output logic                   lock_clear_o,
+
+    // Write-unlock with waiters: the merged line at S4 starts their release
+    output logic                   unlock_rel_valid_o,
+    output logic [   PidWidth-1:0] unlock_rel_pid_o,
+    output logic [   LineBits-1:0] unlock_rel_line_o,
+    output logic                   unlock_wake_valid_o,
 
     // Retry queue
     input  logic                 retry_hit_i,
@@ -214,6 +231,8 @@ module sb_tag_pipe
   logic        [    WayBits-1:0] s4_way_q;
   logic        [LineIdxBits-1:0] s4_line_q;
   logic                          s4_hit_q;
+  logic                          s4_unlock_rel_q;
+  logic        [   PidWidth-1:0] s4_unlock_pid_q;
   logic                          s4_write_q;
   logic                          s4_rsp_q;
   status_e                       s4_status_q;
@@ -306,6 +325,7 @@ module sb_tag_pipe
   assign s3_tag_from_s4 = s4_tag_valid_q && (s4_tag_set_q == s3_set);
   assign s3_tag_from_s5 = s5_tag_valid_q && (s5_tag_set_q == s3_set);
   assign s3_line_o      = s3_line;
+  assign s3_requester_o = s3_ctl_q.requester;
 
   always_comb begin
     if (s3_tag_from_s4) begin
@@ -352,6 +372,8 @@ module sb_tag_pipe
   logic                  out_miss;
   logic                  out_park;
   logic                  out_drop;
+  logic                  out_lock_wait;
+  logic                  out_lock_err;
   status_e               early_status;
   logic    [WayBits-1:0] hit_way;
 
@@ -374,6 +396,8 @@ module sb_tag_pipe
       .victim_valid_i     (repl_victim_valid_i),
       .victim_dirty_i     (s3_victim_dirty),
       .wb_free_i          (wb_free_i),
+      .lock_record_i      (lock_record_i),
+      .lock_owner_i       (lock_owner_i),
       .early_o            (out_early),
       .hit_o              (out_hit),
       .wb_read_o          (out_wb_read),
@@ -385,6 +409,8 @@ module sb_tag_pipe
       .miss_o             (out_miss),
       .park_o             (out_park),
       .drop_o             (out_drop),
+      .lock_wait_o        (out_lock_wait),
+      .lock_err_o         (out_lock_err),
       .early_status_o     (early_status),
       .hit_way_o          (hit_way)
   );
@@ -406,13 +432,14 @@ module sb_tag_pipe
   // victim alone, before the CAM, retry queue and write-back buffer have had
   // their say. A read that the outcome does not use only keeps one bank from
   // draining for a cycle. A hit needs a usable match and a miss has none, so
-  // the way picked here is the one the outcome uses.
+  // the way picked here is the one the outcome uses. A locked way is read
+  // for every request to it, since the lock records are not consulted here.
   logic [Ways-1:0] s3_usable;
   logic            s3_read_ahead;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_usable[w] = s3_match[w] && s3_state[w] inside {LINE_CLEAN, LINE_DIRTY};
+      s3_usable[w] = s3_match[w] && s3_state[w] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED};
     end
   end
 
@@ -486,9 +513,40 @@ module sb_tag_pipe
   assign repl_touch_set_o   = s3_set;
   assign repl_touch_way_o   = s3_way;
 
-  // The lock owner's writes keep the line locked
-  assign s3_state_we        = s3_takes_way || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
-  assign s3_new_state       = s3_takes_way ? LINE_PENDING : LINE_DIRTY;
+  // Lock state. The owner's writes keep the line locked. A write-unlock
+  // leaves it dirty, or fill-pending while the requests behind the lock are
+  // released, so that no miss takes the way before that walk has closed.
+  logic s3_lock_hit;
+  logic s3_unlock_hit;
+
+  assign s3_lock_hit   = out_hit && s3_ctl_q.op == OP_READ_LOCK;
+  assign s3_unlock_hit = out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK;
+  assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
+      || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
+
+  always_comb begin
+    if (s3_takes_way) begin
+      s3_new_state = LINE_PENDING;
+    end else if (s3_lock_hit) begin
+      s3_new_state = LINE_LOCKED;
+    end else if (s3_unlock_hit && mshr_hit_i) begin
+      s3_new_state = LINE_PENDING;
+    end else begin
+      s3_new_state = LINE_DIRTY;
+    end
+  end
+
+  // Lock records
+  logic s3_read_lock_new;
+
+  assign s3_read_lock_new = s3_valid_q && s3_ctl_q.op == OP_READ_LOCK && !s3_ctl_q.replay
+      && !s3_ctl_q.wake;
+  assign lock_pend_o = s3_read_lock_new && !(out_early || out_hit || out_poisoned);
+  assign lock_take_o = s3_lock_hit;
+  assign lock_take_way_o = hit_way;
+  assign lock_clear_o = s3_unlock_hit
+      || (out_poisoned && s3_ctl_q.op == OP_READ_LOCK && lock_record_i);
+  assign unlock_wake_valid_o = s3_unlock_hit && !mshr_hit_i;
 
   // S3: outstanding manager
   logic [PidWidth-1:0] s3_pid;
@@ -506,22 +564,24 @@ module sb_tag_pipe
       cmd_o = CMD_APPEND;
     end else if (out_miss) begin
       cmd_o = s3_ctl_q.wake ? CMD_UNPARK : CMD_MISS;
+    end else if (out_lock_wait) begin
+      cmd_o = CMD_LOCK;
     end else begin
       cmd_o = s3_ctl_q.wake ? CMD_REPARK : CMD_PARK;
     end
   end
 
-  assign cmd_valid_o            = out_merge || out_miss || out_park;
+  assign cmd_valid_o            = out_merge || out_miss || out_park || out_lock_wait;
   assign cmd_pid_o              = s3_pid;
   assign cmd_head_o             = mshr_pid_i;
   assign cmd_line_o             = s3_line;
-  assign cmd_way_o              = repl_victim_way_i;
+  assign cmd_way_o              = out_lock_wait ? hit_way : repl_victim_way_i;
   assign cmd_wb_wait_o          = wb_hit_i && (out_miss || out_park);
   assign cmd_wb_slot_o          = wb_slot_i;
   assign cmd_keep_wake_o        = out_park && s3_ctl_q.wake && repl_victim_valid_i;
   assign cmd_data_o             = s3_data_q;
   assign cmd_mask_o             = s3_mask_q;
-  assign pid_alloc_o            = !s3_ctl_q.wake && (out_merge || out_miss || out_park);
+  assign pid_alloc_o            = !s3_ctl_q.wake && (out_merge || out_miss || out_park || out_lock_wait);
 
   // S3: retry queue, write-back slot and credit
   assign retry_stage_valid_o    = s3_valid_q && !s3_ctl_q.replay;
@@ -536,7 +596,7 @@ module sb_tag_pipe
   assign retry_resolve_wb_o     = out_retry_wb;
   assign wb_alloc_valid_o       = s3_victim;
   assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
-  assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop;
+  assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop || out_lock_wait;
   assign credit_ret_requester_o = s3_ctl_q.requester;
   assign credit_hold_valid_o    = out_retry || out_claim;
 
@@ -564,6 +624,8 @@ module sb_tag_pipe
       s4_way_q       <= '0;
       s4_line_q      <= '0;
       s4_hit_q       <= 1'b0;
+      s4_unlock_rel_q <= 1'b0;
+      s4_unlock_pid_q <= '0;
       s4_write_q     <= 1'b0;
       s4_rsp_q       <= 1'b0;
       s4_status_q    <= ST_OK;
@@ -578,6 +640,8 @@ module sb_tag_pipe
       s4_way_q       <= s3_way;
       s4_line_q      <= s3_line;
       s4_hit_q       <= out_hit;
+      s4_unlock_rel_q <= s3_unlock_hit && mshr_hit_i;
+      s4_unlock_pid_q <= mshr_pid_i;
       s4_write_q     <= s3_write_hit;
       s4_rsp_q       <= s3_rsp;
       s4_status_q    <= s3_status;
@@ -614,6 +678,10 @@ module sb_tag_pipe
       if (s4_write_q && s4_mask_q[b]) s4_line[b*8+:8] = s4_data_q[b*8+:8];
     end
   end
+
+  assign unlock_rel_valid_o = s4_valid_q && s4_unlock_rel_q;
+  assign unlock_rel_pid_o   = s4_unlock_pid_q;
+  assign unlock_rel_line_o  = s4_line;
 
   assign dwq_fwd_set_o    = s4_set_q;
   assign dwq_fwd_way_o    = s4_way_q;
@@ -686,7 +754,16 @@ module sb_tag_pipe
   assign inst_ready_o     = inst_fail_i || dwq_inst_room_i;
   assign inst_take        = inst_valid_i && inst_ready_o;
   assign inst_set         = set_of(inst_line_i);
-  assign inst_state       = inst_fail_i ? LINE_INVALID : (inst_dirty_i ? LINE_DIRTY : LINE_CLEAN);
+  always_comb begin
+    if (inst_fail_i) begin
+      inst_state = LINE_INVALID;
+    end else if (inst_lock_i) begin
+      inst_state = LINE_LOCKED;
+    end else begin
+      inst_state = inst_dirty_i ? LINE_DIRTY : LINE_CLEAN;
+    end
+  end
+
   assign dwq_inst_valid_o = inst_take && !inst_fail_i;
   assign dwq_inst_set_o   = inst_set;
   assign dwq_inst_way_o   = inst_way_i;
@@ -750,6 +827,18 @@ module sb_tag_pipe
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_lock_err_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_lock_err |-> !lock_pend_o && !lock_take_o && !lock_clear_o && !s3_state_we);
+  a_lock_wait_on_locked_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_lock_wait |-> s3_state[hit_way] == LINE_LOCKED && !mshr_hit_i);
+  a_unlock_hit_on_locked_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_unlock_hit |-> s3_state[hit_way] == LINE_LOCKED);
+  a_lock_hit_on_live_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_lock_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY});
   a_no_retry_push_for_wake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retry_push_valid_o |-> !s3_ctl_q.wake && !s3_ctl_q.early_valid);

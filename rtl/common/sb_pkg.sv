@@ -336,7 +336,8 @@ package sb_pkg;
     CMD_PARK   = 3'd1,
     CMD_APPEND = 3'd2,
     CMD_UNPARK = 3'd3,
-    CMD_REPARK = 3'd4
+    CMD_REPARK = 3'd4,
+    CMD_LOCK   = 3'd5
   } mshr_cmd_e;
 
   // Error events recorded by the CSR block
