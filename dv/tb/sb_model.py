@@ -26,7 +26,7 @@ RELEASE_SLACK = 3
 UNLOCK_RELEASE_START = 4
 
 # Locks are built in this release
-LOCKS_BUILT = False
+LOCKS_BUILT = True
 
 
 class ModelError(Exception):

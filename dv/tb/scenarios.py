@@ -149,5 +149,27 @@ async def lock_client(env, client, lines, rng, rounds, update=None, gap=(0, 20),
                                       random_mask(rng, "qpc") & ~protect))
         await env.cycles(rng.randint(*hold))
         data, mask = update(lock) if update else (random_entry(rng, "qpc"), random_mask(rng, "qpc"))
-        done.append(env.write_unlock(client, target, data, mask))
+        unlock = env.write_unlock(client, target, data, mask)
+        done.append(unlock)
+
+        # The next read-lock would be refused while this unlock is still waiting for its grant
+        await env.wait_for(lambda: unlock.grant is not None, limit, f"qpc client {client}'s write-unlock grant")
     return done
+
+
+def unlock_on_response(env, lock, data, mask=None):
+    """Hand the write-unlock to the client in the cycle its read-lock's response arrives, so it is valid in the next.
+
+    Returns a list that receives the unlock, or stays empty if the read-lock
+    is answered with an error.
+    """
+    unlocks = []
+
+    def listener(cache, pending):
+        if pending is lock:
+            env.response_listeners.remove(listener)
+            if pending.status == ST_OK:
+                unlocks.append(env.write_unlock(lock.client, lock.index, data, mask))
+
+    env.response_listeners.append(listener)
+    return unlocks

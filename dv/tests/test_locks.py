@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, fill_set_dirty, full_mask, lock_client, random_entry, random_mask
+from scenarios import bring_up, fill_set_dirty, full_mask, lock_client, random_entry, random_mask, unlock_on_response
 from sb_types import (
     AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK,
     ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED,
@@ -307,14 +307,11 @@ async def test_unlock_lane_with_retry_full(dut):
     lock = await take_lock(env, 0, target)
     begin = env.cycle + 2
     waiting = [env.read("qpc", 1 + n % 5, target, not_before=begin + n) for n in range(QPC.pids + QPC.retry_depth + 20)]
-    port = env.requests["qpc"]
-    await env.wait_for(lambda: sum(p.grant is not None for p in waiting) >= QPC.pids, 800,
-                       "every PID taken by requests behind the lock")
-    stalled = port.refused_cycles
-    await env.cycles(60)
-    assert port.refused_cycles - stalled >= 50, "the retry queue never filled"
+    await env.wait_for(lambda: any(p.grant for p in waiting) and env.cycle - max(p.grant or 0 for p in waiting) > 40,
+                       800, "the grants to stop")
     granted = sum(p.grant is not None for p in waiting)
-    dut._log.info(f"{granted} requests behind the lock when the port stalled")
+    dut._log.info(f"{granted} of {len(waiting)} requests behind the lock granted when the port stalled")
+    assert granted >= QPC.pids and granted < len(waiting), "the PIDs and retry slots never ran out"
 
     blocked = env.read("qpc", 0, elsewhere, not_before=env.cycle + 2)
     unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
@@ -527,4 +524,61 @@ async def test_lock_interface_example(dut):
     assert lock.latency == 5 and owner.latency == 5 and unlock.latency == 5
     assert waiter.rsp_cycle <= unlock.grant + 8, f"the waiting write answered {waiter.rsp_cycle - unlock.grant} " \
         f"cycles after the unlock's grant, the example has 8 at most"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_owner_request_during_lock_walk(dut):
+    """A read-lock handed the lock by an unlock's walk: its owner's read granted during the walk sees no later write.
+
+    The queued requests join while the first lock is held on a resident line,
+    or while the first read-lock still waits for its fill, and the first owner
+    unlocks 20 cycles after its lock's response or in the next cycle.
+    """
+    env = await start(dut, "test_owner_request_during_lock_walk", 418)
+    rng = random.Random(418)
+    env.core.set_fixed_latency(150)
+    seen = {}
+    variants = [("lock held", 20), ("fill pending", 20), ("lock held", 1), ("fill pending", 1), ("no PID", 20)]
+    for number, (joined, hold) in enumerate(variants):
+        for delay in range(1, 13):
+            target = index(200 + delay, 1 + number)
+            if joined != "fill pending":
+                await env.warm("qpc", [target])
+                first = await take_lock(env, 0, target, expect_fixed=True)
+                begin = env.cycle + 2
+            else:
+                begin = env.cycle + 2
+                first = env.read_lock(0, target, not_before=begin)
+                begin += 3
+            queued = [env.read_lock(5, target, not_before=begin),
+                      env.read("qpc", 2, target, not_before=begin + 1),
+                      env.write("qpc", 4, target, random_entry(rng, "qpc"), FULL, not_before=begin + 2)]
+            data = random_entry(rng, "qpc")
+            if hold == 1 and not first.done:
+                unlocks = unlock_on_response(env, first, data, FULL)
+                await env.wait_done([first], 500, "the first read-lock")
+                unlock = unlocks[0]
+                when = first.rsp_cycle + 1
+            else:
+                await env.wait_done([first], 500, "the first read-lock")
+                if joined == "no PID":
+                    # Misses to other lines take every PID for 400 cycles, so the owner's read waits for one
+                    lines = [index(300 + n % 150, 5 + delay + 20 * (n // 150)) for n in range(QPC.pids)]
+                    env.core.delay_reads(lambda burst: True, 400, count=QPC.pids)
+                    blockers = [env.read("qpc", 1 + 2 * (n % 2), line) for n, line in enumerate(lines)]
+                    await env.wait_for(lambda: sum(p.grant is not None for p in blockers) == QPC.pids, 400,
+                                       "the misses that take every PID")
+                    queued += blockers
+                when = env.cycle + hold
+                unlock = env.write_unlock(0, target, data, FULL, not_before=when)
+            owner_read = env.read("qpc", 5, target, not_before=when + delay)
+            queued.append(env.read("qpc", 0, target, not_before=when + delay + 1))
+            await env.wait_done([unlock, queued[0]], 200, "the unlock and the new owner's read-lock")
+            second = env.write_unlock(5, target, random_entry(rng, "qpc"), FULL)
+            await env.wait_done(queued + [owner_read, second], 1500,
+                                f"{joined}, unlock {hold} after the lock: the owner's read {delay} cycles after it")
+            seen.setdefault(f"{joined}, {hold}", []).append((owner_read.grant - unlock.grant, owner_read.latency))
+            assert owner_read.status == ST_OK
+    dut._log.info(f"owner read: grant after the unlock's, latency: {seen}")
     await env.final_check()

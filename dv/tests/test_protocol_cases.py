@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
+from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, unlock_on_response
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK
 
 
@@ -82,9 +82,10 @@ async def test_model_lock_resp(dut):
         begin = env.cycle + 3
         lock = env.read_lock(1, target, not_before=begin)
         write = env.write("qpc", 0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=begin + gap)
+        unlocks = unlock_on_response(env, lock, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
         await env.wait_done([lock], 1000)
-        unlock = env.write_unlock(1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
-                                  not_before=lock.rsp_cycle + 1)
+        assert unlocks, f"the read-lock was answered {lock.status}"
+        unlock = unlocks[0]
         await env.wait_done([write, unlock], 300)
         assert lock.status == ST_OK and unlock.status == ST_OK and write.status == ST_OK
         assert unlock.presented == lock.rsp_cycle + 1 and write.rsp_cycle > unlock.grant

@@ -244,7 +244,7 @@ async def test_reset_with_locks_held(dut):
 
 @cocotb.test()
 async def test_read_lock_in_first_cycle(dut):
-    """A read-lock and a write-unlock held through reset, with a lock held before it, are granted in cycle r."""
+    """A write-unlock and a read-lock held through reset, with a lock held before it, are granted in r and r+1."""
     env = await bring_up(dut, "test_read_lock_in_first_cycle", seed=56, watchdog=2000, locks_built=True)
     rng = random.Random(56)
     target = CONFIGS["qpc"].line_from(70, 2)
@@ -258,10 +258,13 @@ async def test_read_lock_in_first_cycle(dut):
               env.write_unlock(1, target, random_entry(rng, "qpc"), expect_fixed=True)]
     await reset
     await env.wait_done(probes, 100)
-    for probe in probes:
-        assert probe.grant == env.ready_from, (
-            f"{probe.port}: granted in cycle {probe.grant}, the first cycle out of reset is {env.ready_from}")
-        assert probe.status == ST_RANGE_ERR
+    # One grant a cycle, and the unlock lanes go ahead of the request ports
+    lock_probe, unlock_probe = probes
+    assert unlock_probe.grant == env.ready_from, (
+        f"the write-unlock was granted in cycle {unlock_probe.grant}, the first cycle out of reset is {env.ready_from}")
+    assert lock_probe.grant == env.ready_from + 1, (
+        f"the read-lock was granted in cycle {lock_probe.grant}, the cycle after the unlock's is {env.ready_from + 1}")
+    assert [probe.status for probe in probes] == [ST_RANGE_ERR, ST_RANGE_ERR]
 
     # Once configured, the first read-lock after reset succeeds with no record left over
     await env.configure()
