@@ -186,3 +186,24 @@ async def test_lock_fill_error(dut):
     await env.wait_done([release], 50)
     assert release.status == ST_OK
     await env.final_check()
+
+
+@cocotb.test()
+async def test_owner_write_in_retry_queue(dut):
+    """The owner's write waits in the retry queue for a PID when its read-lock takes the lock; it goes first."""
+    env = await lock_env(dut, "test_owner_write_in_retry_queue", seed=308, watchdog=8000)
+    env.core.set_fixed_latency(500)
+    index = env.index_of("qpc", 70, 1)
+    lock = read_lock(env, 0, index)
+    await env.cycles(2)
+    others = [env.read("qpc", 1 + n % 5, env.index_of("qpc", 80 + n, 2)) for n in range(QPC.pids + 4)]
+    await env.wait_for(lambda: sum(p.grant is not None for p in others) >= QPC.pids + 2, 400, "the PIDs taken")
+    own = env.write("qpc", 0, index, 1, mask=0xff)
+    other = env.read("qpc", 2, index, not_before=env.cycle + 3)
+    await env.wait_done([lock, own], 3000)
+    assert lock.status == ST_OK and own.status == ST_OK
+    assert lock.rsp_cycle >= own.rsp_cycle, "the read-lock was answered before the owner's earlier write"
+    release = unlock(env, 0, index, 2, mask=0xff, expect_fixed=True)
+    await env.wait_done([release, other] + others, 3000)
+    assert entry_of(other) & 0xff == 2, f"the waiting read saw {entry_of(other) & 0xff}"
+    await env.final_check()

@@ -86,8 +86,10 @@ module sb_cache
 
   // Lock owner flags for the retry-slot check. An owner's request to its
   // locked line never enters the retry queue, unless an unlock of that client
-  // in S1 to S3 releases the line before the request reaches S3, so we do
-  // not exempt it then. The unlock lanes never enter the retry queue.
+  // in S1 to S3 releases the line before the request reaches S3, or older
+  // requests of the owner to the line still wait there, so we do not exempt
+  // it then. The unlock lanes never enter the retry queue. An unlock waits
+  // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0] lock_owner_req;
   logic [   NumClients-1:0] lock_owner_unlock;
   logic [   NumClients-1:0] lock_req_owner;
@@ -95,6 +97,16 @@ module sb_cache
   logic [   NumClients-1:0] unlock_flight;
   logic [              2:0][NumClients-1:0] unlock_stage_q;
   logic [              1:0]                 unlock_stage_free;
+  logic [   NumClients-1:0]                 own_wait;
+  logic [   NumClients-1:0]                 own_hold;
+  logic [   NumClients-1:0]                 own_clear;
+  logic                                     own_wait_s3;
+  logic                                     lock_close;
+  logic                                     lock_fail;
+  logic [   NumClients-1:0]                 lock_records;
+  logic [   NumClients-1:0]                 lock_held;
+  logic [   NumClients-1:0][LineIdxBits-1:0] lock_lines;
+  logic [   NumClients-1:0][    WayBits-1:0] lock_ways;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
@@ -103,7 +115,7 @@ module sb_cache
     end
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
-      lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c]
+      lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
   end
@@ -171,6 +183,7 @@ module sb_cache
       .dwq_free_i         (dwq_free),
       .dwq_drain_i        (dwq_drain),
       .unlock_stage_free_i(unlock_stage_free),
+      .unlock_wait_i      (own_wait),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
       .grant_valid_o      (grant_valid),
@@ -269,6 +282,8 @@ module sb_cache
   logic                                            inst_lock;
   logic      [RequesterWidth-1:0]                  inst_owner;
   logic                                            lock_record;
+  logic                                            lock_line_record;
+  logic                                            retry_push_own;
   logic                                            lock_owner;
   logic                                            lock_pend;
   logic                                            lock_take;
@@ -400,7 +415,9 @@ module sb_cache
       .inst_lock_i           (inst_lock),
       .inst_data_i           (inst_data),
       .lock_record_i         (lock_record),
+      .lock_line_record_i    (lock_line_record),
       .lock_owner_i          (lock_owner),
+      .lock_own_wait_i       (own_wait_s3),
       .lock_pend_o           (lock_pend),
       .lock_take_o           (lock_take),
       .lock_take_way_o       (lock_take_way),
@@ -413,6 +430,7 @@ module sb_cache
       .retry_stage_valid_o   (retry_stage_valid),
       .retry_push_valid_o    (retry_push_valid),
       .retry_push_claim_o    (retry_push_claim),
+      .retry_push_own_o      (retry_push_own),
       .retry_push_way_o      (retry_push_way),
       .retry_push_ctl_o      (retry_push_ctl),
       .retry_push_data_o     (retry_push_data),
@@ -674,6 +692,8 @@ module sb_cache
       .unlock_rel_pid_i (unlock_rel_pid),
       .unlock_rel_line_i(unlock_rel_line),
       .unlock_stage_free_o(unlock_stage_free),
+      .own_wait_i       (own_wait),
+      .own_hold_i       (own_hold),
       .unlock_wake_valid_i(unlock_wake_valid),
       .unlock_wake_set_i(s3_line[SetBits-1:0]),
       .wb_busy_i        (wb_busy),
@@ -730,6 +750,7 @@ module sb_cache
       .stage_valid_i  (retry_stage_valid),
       .push_valid_i   (retry_push_valid),
       .push_claim_i   (retry_push_claim),
+      .push_own_i     (retry_push_own),
       .push_way_i     (retry_push_way),
       .push_ctl_i     (retry_push_ctl),
       .push_data_i    (retry_push_data),
@@ -750,20 +771,31 @@ module sb_cache
       .resolve_wb_i   (retry_resolve_wb),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),
+      .lock_held_i    (lock_held),
+      .own_wait_o     (own_wait),
+      .own_clear_i    (own_clear),
       .free_o         (retry_free)
   );
 
   // Lock records
-  logic                                     lock_close;
-  logic                                     lock_fail;
-  logic [NumClients-1:0]                    lock_records;
-  logic [NumClients-1:0]                    lock_held;
-  logic [NumClients-1:0][  LineIdxBits-1:0] lock_lines;
-  logic [NumClients-1:0][      WayBits-1:0] lock_ways;
 
   // A read-lock answered with an error at release takes no lock
   assign lock_close = inst_valid && inst_ready && inst_lock;
   assign lock_fail  = rel_valid && rel_ctl.op == OP_READ_LOCK && rel_status != ST_OK;
+
+  // Owner entries of a client whose record is cleared without a lock become
+  // ordinary entries. The walk holds a read-lock answer back while its
+  // client has owner entries, or has a request to the line at S3 that may
+  // become one.
+  always_comb begin
+    own_wait_s3 = 1'b0;
+    for (int c = 0; c < NumClients; c++) begin
+      if (s3_requester == RequesterWidth'(c)) own_wait_s3 = own_wait[c];
+      own_clear[c] = (lock_fail && rel_requester == RequesterWidth'(c))
+          || (lock_clear && s3_requester == RequesterWidth'(c));
+      own_hold[c]  = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
+    end
+  end
 
   if (CFG.lock_en) begin : g_lock_table
     sb_lock_table #(
@@ -776,6 +808,7 @@ module sb_cache
         .s3_requester_i   (s3_requester),
         .s3_line_i        (s3_line),
         .s3_record_o      (lock_record),
+        .s3_line_record_o (lock_line_record),
         .s3_owner_o       (lock_owner),
         .s3_pend_i        (lock_pend),
         .s3_take_i        (lock_take),
@@ -795,6 +828,7 @@ module sb_cache
   end else begin : g_no_lock_table
     assign lock_req_owner = '0;
     assign lock_record    = 1'b0;
+    assign lock_line_record = 1'b0;
     assign lock_owner     = 1'b0;
     assign lock_records   = '0;
     assign lock_held      = '0;

@@ -48,6 +48,7 @@ module sb_frontend
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
     input logic                                                  dwq_drain_i,
     input logic [                          1:0]                  unlock_stage_free_i,
+    input logic [                NumClients-1:0]                  unlock_wait_i,
 
     // Lock owner exemption from the retry-slot check
     input logic [NumRequesters-1:0] lock_owner_req_i,
@@ -124,15 +125,22 @@ module sb_frontend
   logic                     replay_ok;
   logic                     wake_ok;
 
+  // A client's request port waits while its unlock lane holds an unlock that
+  // cannot be granted yet, so a request sent after the unlock (a new
+  // read-lock, say) never passes it.
+  logic [RequesterSlots-1:0] unlock_held;
+
   always_comb begin
-    for (int r = 0; r < NumRequesters; r++) begin
-      req_ok[r] = req_valid_i[r] && credit_ok_i[r] && !skip_grant_i[r]
-          && (lock_owner_req_i[r] || retry_room) && (!is_write(req_i[r].op) || dwq_room);
-    end
+    unlock_held = '0;
     for (int c = 0; c < NumClients; c++) begin
       unlock_ok[c] = CFG.lock_en && unlock_valid_i[c] && credit_ok_i[c] && !skip_grant_i[c]
-          && unlock_room && (lock_owner_unlock_i[c] || retry_room)
+          && unlock_room && !unlock_wait_i[c] && (lock_owner_unlock_i[c] || retry_room)
           && (!is_write(unlock_i[c].op) || dwq_room);
+      unlock_held[c] = CFG.lock_en && unlock_valid_i[c] && !unlock_ok[c];
+    end
+    for (int r = 0; r < NumRequesters; r++) begin
+      req_ok[r] = req_valid_i[r] && credit_ok_i[r] && !skip_grant_i[r] && !unlock_held[r]
+          && (lock_owner_req_i[r] || retry_room) && (!is_write(req_i[r].op) || dwq_room);
     end
   end
 

@@ -25,6 +25,7 @@ module sb_lock_table
     input  logic [RequesterWidth-1:0] s3_requester_i,
     input  logic [   LineIdxBits-1:0] s3_line_i,
     output logic                      s3_record_o,
+    output logic                      s3_line_record_o,
     output logic                      s3_owner_o,
 
     // Updates from S3, for the S3 requester and line
@@ -71,6 +72,7 @@ module sb_lock_table
 
   assign s3_record_o = |(s3_client & record_q);
   assign s3_owner_o  = |(s3_client & held_q & line_match(s3_line_i));
+  assign s3_line_record_o = |(s3_client & record_q & line_match(s3_line_i));
 
   // Record updates
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -59,6 +59,8 @@ module sb_mshr
     input  logic [   PidWidth-1:0] unlock_rel_pid_i,
     input  logic [   LineBits-1:0] unlock_rel_line_i,
     output logic [            1:0] unlock_stage_free_o,
+    input  logic [ NumClients-1:0] own_wait_i,
+    input  logic [ NumClients-1:0] own_hold_i,
     input  logic                   unlock_wake_valid_i,
     input  logic [$clog2(CFG.sets)-1:0] unlock_wake_set_i,
 
@@ -546,6 +548,8 @@ module sb_mshr
       .relink_valid_o    (relink_valid),
       .relink_head_o     (relink_head),
       .relink_tail_o     (relink_tail),
+      .own_wait_i        (own_wait_i),
+      .own_hold_i        (own_hold_i),
       .rsp_done_valid_o  (rsp_done_valid),
       .rsp_done_pid_o    (rsp_done_pid),
       .keep_valid_o      (keep_valid),

@@ -7,7 +7,9 @@
 // in which case we hold the working line and go on walking. A read-lock met by
 // the walk takes the lock for its client. From then on the walk serves only
 // that client's entries, relinks the others into a new chain behind the lock,
-// and answers the read-lock in the cycle it closes, with the line locked.
+// and answers the read-lock in the cycle it closes, with the line locked. If
+// the new owner still has requests to the line in the retry queue, the answer
+// waits until they have been applied, so the owner's unlock cannot pass them.
 module sb_release
   import sb_pkg::*;
 #(
@@ -95,6 +97,10 @@ module sb_release
     output logic [PidWidth-1:0] relink_head_o,
     output logic [PidWidth-1:0] relink_tail_o,
 
+    // Owner entries in the retry queue, and those or a request at S3
+    input logic [NumClients-1:0] own_wait_i,
+    input logic [NumClients-1:0] own_hold_i,
+
     // Held read-lock response that left for its client
     output logic                rsp_done_valid_o,
     output logic [PidWidth-1:0] rsp_done_pid_o,
@@ -145,6 +151,21 @@ module sb_release
   logic                         kept_valid_q;
   logic    [      PidWidth-1:0] kept_first_q;
   logic    [      PidWidth-1:0] kept_tail_q;
+  logic                         late_valid_q;
+  logic    [      PidWidth-1:0] late_pid_q;
+
+  // Requester flags padded so that any requester number indexes them
+  localparam int unsigned RequesterSlots = 1 << RequesterWidth;
+
+  logic    [RequesterSlots-1:0] wait_padded;
+  logic    [RequesterSlots-1:0] hold_padded;
+
+  always_comb begin
+    wait_padded                 = '0;
+    hold_padded                 = '0;
+    wait_padded[NumClients-1:0] = own_wait_i;
+    hold_padded[NumClients-1:0] = own_hold_i;
+  end
 
   // Apply
   ctl_t                   w1_ctl;
@@ -187,22 +208,38 @@ module sb_release
   // write port a fill beat owns, so the entry waits a cycle in that case. The
   // held read-lock response uses the port in the hold cycle before the close,
   // when no entry is applied.
+  // A response held past the close (late) goes out ahead of the walk, which
+  // meanwhile takes no new lock, because the working register holds its line.
   logic lock_sel;
   logic lock_emit;
+  logic owner_hold;
+  logic late_set;
+  logic late_go;
+  logic late_emit;
+  logic take_blocked;
+  logic side_sel;
   ctl_t lock_ctl;
+  ctl_t late_ctl;
 
   assign lock_sel         = LockEn && hold_q && lock_pend_q;
   assign lock_ctl         = ctl_i[pid_index(lock_pid_q)];
+  assign late_ctl         = ctl_i[pid_index(late_pid_q)];
+  assign owner_hold       = hold_padded[owner_q];
+  assign late_go          = LockEn && late_valid_q && !wait_padded[late_ctl.requester];
+  assign late_emit        = late_go && (!beat_busy_i || rel_accept_i);
+  assign take_blocked     = w1_take && late_valid_q;
+  assign side_sel         = late_go || lock_sel;
 
-  assign apply            = w1_valid_q && (!w1_response || !beat_busy_i || rel_accept_i);
+  assign apply            = w1_valid_q && !late_go && !take_blocked
+      && (!w1_response || !beat_busy_i || rel_accept_i);
   assign stall            = w1_valid_q && !apply;
 
-  assign rel_valid_o      = (w1_valid_q && w1_response && (!beat_busy_i || rel_accept_i)) || lock_emit;
-  assign rel_requester_o  = lock_sel ? lock_ctl.requester : w1_ctl.requester;
-  assign rel_pid_o        = lock_sel ? lock_pid_q : w1_pid_q;
-  assign rel_ctl_o        = lock_sel ? lock_ctl : w1_ctl;
-  assign rel_status_o     = lock_sel ? ST_OK : w1_status;
-  assign rel_line_o       = lock_sel ? lock_line_q : merged_line;
+  assign rel_valid_o      = (apply && w1_response) || lock_emit || late_emit;
+  assign rel_requester_o  = late_go ? late_ctl.requester : (lock_sel ? lock_ctl.requester : w1_ctl.requester);
+  assign rel_pid_o        = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
+  assign rel_ctl_o        = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
+  assign rel_status_o     = side_sel ? ST_OK : w1_status;
+  assign rel_line_o       = side_sel ? lock_line_q : merged_line;
 
   assign line_wr_valid_o  = rel_valid_o && !rel_accept_i;
   assign line_wr_pid_o    = rel_pid_o;
@@ -215,8 +252,8 @@ module sb_release
   assign applied_done_o   = w1_response ? rel_accept_i : !w1_take;
   assign applied_status_o = w1_status;
 
-  assign rsp_done_valid_o = lock_emit && rel_accept_i;
-  assign rsp_done_pid_o   = lock_pid_q;
+  assign rsp_done_valid_o = (lock_emit || late_emit) && rel_accept_i;
+  assign rsp_done_pid_o   = late_go ? late_pid_q : lock_pid_q;
 
   // Close
   logic                at_chain;
@@ -241,8 +278,9 @@ module sb_release
   // A walk that took a lock closes only from the hold cycle, where its
   // read-lock response is sent in the same cycle as the close
   assign inst_valid_o = tail_now && !append_now
-      && (!lock_pend_now || (hold_q && (!beat_busy_i || rel_accept_i)));
-  assign lock_emit = lock_sel && close_valid_o;
+      && (!lock_pend_now || (hold_q && !late_go && (owner_hold || !beat_busy_i || rel_accept_i)));
+  assign lock_emit = lock_sel && close_valid_o && !owner_hold;
+  assign late_set = lock_sel && close_valid_o && owner_hold;
   assign inst_lock_o = LockEn && owner_now;
   assign inst_owner_o = owner_q;
   assign inst_line_o = head_line_i[pid_index(current_head)];
@@ -400,12 +438,26 @@ module sb_release
     if (apply && w1_take) lock_line_q <= merged_line;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_pid_q   <= '0;
+    end else if (late_set) begin
+      late_valid_q <= 1'b1;
+      late_pid_q   <= lock_pid_q;
+    end else if (late_emit) begin
+      late_valid_q <= 1'b0;
+    end
+  end
+
   // Walk checks
 `ifndef SYNTHESIS
   a_no_apply_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !w1_valid_q);
   a_rel_only_applied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply || lock_emit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply || lock_emit || late_emit);
+  a_one_held_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(late_valid_q && lock_sel));
   a_spill_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_o |-> !beat_busy_i);
   a_pop_only_valid :
@@ -418,7 +470,8 @@ module sb_release
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply && owner_valid_q && !w1_first_q && w1_ctl.op == OP_READ_LOCK |-> w1_keep);
   a_lock_walk_closes_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o && owner_now |-> hold_q && lock_emit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_o && owner_now |-> hold_q && (lock_emit || late_set));
   a_lock_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_o && owner_now |-> !inst_fail_o);
   a_inst_data_known :

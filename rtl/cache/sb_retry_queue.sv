@@ -7,6 +7,11 @@
 // counts a registered push so that the request right behind it sees it. A
 // claimed entry (a miss that took its way at S3 and lacked only a PID) is
 // never replayed: at the head it binds a PID and leaves without the pipeline.
+// An owner entry (a QPC client's request to the line its read-lock names,
+// granted before the lock was taken) leaves from anywhere in the queue once
+// the lock is held, oldest first and with no PID, so that it never waits
+// behind requests that wait for that lock. Its slot stays as a hole until the
+// head passes it.
 module sb_retry_queue
   import sb_pkg::*;
 #(
@@ -26,6 +31,7 @@ module sb_retry_queue
     input logic                 stage_valid_i,
     input logic                 push_valid_i,
     input logic                 push_claim_i,
+    input logic                 push_own_i,
     input logic [  WayBits-1:0] push_way_i,
     input ctl_t                 push_ctl_i,
     input logic [ LineBits-1:0] push_data_i,
@@ -57,6 +63,12 @@ module sb_retry_queue
     input logic pid_avail_i,
     input logic wb_free_i,
 
+    // Lock records: locks held, owner entries waiting, and a record cleared
+    // without its lock, whose entries become ordinary ones
+    input  logic [      NumClients-1:0] lock_held_i,
+    output logic [      NumClients-1:0] own_wait_o,
+    input  logic [      NumClients-1:0] own_clear_i,
+
     output logic [$clog2(CFG.retry_depth+1)-1:0] free_o
 );
 
@@ -65,6 +77,7 @@ module sb_retry_queue
   localparam int unsigned QueueBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned PayloadBits = LineBits + LineBytes;
+  localparam int unsigned ClientSlots = 1 << RequesterWidth;
 
   typedef struct packed {
     logic [LineBytes-1:0] mask;
@@ -89,6 +102,8 @@ module sb_retry_queue
   logic                     bind_take;
   logic                     bind_q;
   logic     [    Depth-1:0] claimed_q;
+  logic     [    Depth-1:0] own_q;
+  logic                     push_own_q;
   logic     [  WayBits-1:0] way_q          [Depth];
   logic                     pop;
   logic                     room;
@@ -106,12 +121,14 @@ module sb_retry_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_q         <= 1'b0;
+      push_own_q     <= 1'b0;
       resolve_q      <= 1'b0;
       resolve_keep_q <= 1'b0;
       resolve_wb_q   <= 1'b0;
       bind_q         <= 1'b0;
     end else begin
       push_q         <= push_valid_i;
+      push_own_q     <= push_valid_i && push_own_i;
       resolve_q      <= resolve_valid_i;
       resolve_keep_q <= resolve_keep_i;
       resolve_wb_q   <= resolve_wb_i;
@@ -119,9 +136,53 @@ module sb_retry_queue
     end
   end
 
+  // Owner entries that may leave now, and the one being replayed
+  logic                 own_pick_valid;
+  logic [QueueBits-1:0] own_pick;
+  logic [    Depth-1:0] own_ready;
+  logic                 own_sel_q;
+  logic [QueueBits-1:0] own_slot_q;
+  logic                 own_start;
+  logic                 flight_own_q;
+  logic [QueueBits-1:0] flight_slot_q;
+  logic                 own_leave;
+  logic                 hole_pop;
+  logic                 own_reading;
+  logic [QueueBits-1:0] read_slot;
+  logic [ClientSlots-1:0] held_padded;
+
+  logic [ClientSlots-1:0] own_clear_padded;
+
+  always_comb begin
+    held_padded                      = '0;
+    held_padded[NumClients-1:0]      = lock_held_i;
+    own_clear_padded                 = '0;
+    own_clear_padded[NumClients-1:0] = own_clear_i;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      own_ready[slot] = valid_q[slot] && own_q[slot] && held_padded[ctl_q[slot].requester];
+    end
+  end
+
+  sb_rr_pick #(
+      .WIDTH(Depth)
+  ) u_own_pick (
+      .bits_i (own_ready),
+      .start_i(head_q),
+      .valid_o(own_pick_valid),
+      .index_o(own_pick)
+  );
+
+  // An owner replay that leaves from behind the head leaves a hole, which is
+  // popped when it reaches the head
+  assign own_leave = resolve_q && !resolve_keep_q && flight_own_q && flight_slot_q != head_q;
+  assign hole_pop  = count_q != '0 && !valid_q[head_q] && !(resolve_q && !resolve_keep_q) && !bind_q;
+
   // A bind leaves at the edge after its command, like a resolved replay, so
   // the CAM entry and the queue entry overlap and the line is never unmatched
-  assign pop     = (resolve_q && !resolve_keep_q) || bind_q;
+  assign pop     = (resolve_q && !resolve_keep_q && !own_leave) || bind_q || hole_pop;
   assign head_d  = pop ? next_slot(head_q) : head_q;
   assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
 
@@ -162,6 +223,7 @@ module sb_retry_queue
       count_q <= count_d;
 
       if (pop) valid_q[head_q] <= 1'b0;
+      if (own_leave) valid_q[flight_slot_q] <= 1'b0;
       if (push_q) valid_q[tail_q] <= 1'b1;
 
       if (resolve_q) begin
@@ -172,11 +234,12 @@ module sb_retry_queue
 
       // A head sent back for want of a write-back slot waits for one. Other
       // heads need only a PID, so slots that never free stop only them.
-      if (resolve_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
+      if (resolve_q && !flight_own_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
 
       // The RAM returns undefined data when its read meets a write to the same
-      // slot, so the head is offered only after a read that saw no write.
-      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d);
+      // slot, so the head is offered only after a read that saw no write, and
+      // not after a cycle in which the RAM read an owner entry.
+      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d) && !own_reading;
     end
   end
 
@@ -188,12 +251,58 @@ module sb_retry_queue
     end
   end
 
-  // Claim flags
+  // Claim and owner flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claimed_q <= '0;
-    end else if (stage_write) begin
-      claimed_q[write_slot_q] <= push_claim_i;
+      own_q     <= '0;
+    end else begin
+      if (stage_write) begin
+        claimed_q[write_slot_q] <= push_claim_i;
+        own_q[write_slot_q]     <= push_own_i;
+      end
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (own_clear_padded[ctl_q[slot].requester]) own_q[slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Owner waits, with the registered push counted
+  always_comb begin
+    own_wait_o = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (((valid_q[slot] && own_q[slot]) || (pending[slot] && push_own_q))
+            && ctl_q[slot].requester == RequesterWidth'(c)) begin
+          own_wait_o[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Owner replay select. The pick is read from the RAM in the cycle it is
+  // made and offered from the next, ahead of the head.
+  assign own_start   = !in_flight_q && !own_sel_q && own_pick_valid && !resolve_q;
+  assign own_reading = own_start || own_sel_q;
+  assign read_slot   = own_sel_q ? own_slot_q : (own_start ? own_pick : head_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_sel_q     <= 1'b0;
+      own_slot_q    <= '0;
+      flight_own_q  <= 1'b0;
+      flight_slot_q <= '0;
+    end else begin
+      if (own_start) begin
+        own_sel_q  <= 1'b1;
+        own_slot_q <= own_pick;
+      end else if (replay_valid_o && replay_ready_i) begin
+        own_sel_q <= 1'b0;
+      end
+      if (replay_valid_o && replay_ready_i) begin
+        flight_own_q  <= own_sel_q;
+        flight_slot_q <= own_sel_q ? own_slot_q : head_q;
+      end
     end
   end
 
@@ -210,7 +319,7 @@ module sb_retry_queue
       .wr_addr_i(write_slot_q),
       .wr_data_i(push_payload),
       .rd_en_i  (1'b1),
-      .rd_addr_i(head_d),
+      .rd_addr_i(read_slot),
       .rd_data_o(head_payload)
   );
 
@@ -232,20 +341,24 @@ module sb_retry_queue
     end
   end
 
-  // Head replay
+  // Replay of an owner entry, else of the head. An owner entry of a lock
+  // already held never replays from the head, since it needs no PID.
+  logic head_replay;
+
   always_comb begin
-    replay_ctl_o        = ctl_q[head_q];
+    replay_ctl_o        = ctl_q[own_sel_q ? own_slot_q : head_q];
     replay_ctl_o.replay = 1'b1;
   end
 
-  assign replay_valid_o = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i
-      && (!head_wb_q || wb_free_i) && !claimed_q[head_q];
+  assign head_replay = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
+      && (!head_wb_q || wb_free_i) && !claimed_q[head_q] && !own_ready[head_q] && !own_reading;
+  assign replay_valid_o = (own_sel_q && !in_flight_q) || head_replay;
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
 
   // Bind of a claimed head. A bind leaving at this edge holds off the next.
-  assign bind_valid_o   = count_q != '0 && head_ready_q && !in_flight_q && pid_avail_i
-      && claimed_q[head_q] && !bind_q;
+  assign bind_valid_o   = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
+      && claimed_q[head_q] && !bind_q && !own_reading;
   assign bind_take = bind_valid_o && bind_ready_i;
   assign bind_ctl_o = ctl_q[head_q];
   assign bind_way_o = way_q[head_q];
@@ -265,15 +378,21 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_valid_i |-> in_flight_q);
   a_one_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q |-> !replay_valid_o);
-  a_replay_has_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> valid_q[head_q]);
-  a_count_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(count_q));
+  a_replay_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o |-> valid_q[own_sel_q ? own_slot_q : head_q]);
+  a_count_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= 32'(count_q));
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i);
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_sel_q);
+  a_own_replay_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_sel_q |-> own_ready[own_slot_q]);
+  a_hole_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_leave |-> valid_q[flight_slot_q]);
   a_claim_never_replayed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> !claimed_q[head_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o && !own_sel_q |-> !claimed_q[head_q]);
   a_bind_not_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bind_take |-> !in_flight_q && !resolve_q && valid_q[head_q]);

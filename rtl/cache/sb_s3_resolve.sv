@@ -43,6 +43,7 @@ module sb_s3_resolve
     // Lock records of the requester
     input  logic                       lock_record_i,
     input  logic                       lock_owner_i,
+    input  logic                       lock_own_wait_i,
     // Outcome, one-hot while valid_i
     output logic                       early_o,
     output logic                       hit_o,
@@ -145,7 +146,10 @@ module sb_s3_resolve
       early_o    = 1'b1;
       lock_err_o = 1'b1;
     end else if (lock_owner) begin
-      hit_o = 1'b1;
+      // The owner's older requests to the line still in the retry queue go
+      // first, so a new one joins them there
+      hit_o   = ctl_i.replay || !lock_own_wait_i || is_unlock;
+      retry_o = !hit_o;
     end else if (retry_hit_i && !ctl_i.replay && !ctl_i.wake) begin
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
@@ -210,6 +214,9 @@ module sb_s3_resolve
       {early_o, hit_o, wb_read_o, poisoned_o, retry_o, claim_o, merge_o, miss_o, park_o, drop_o,
        lock_wait_o}
   ));
+  a_unlock_after_owner_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && is_unlock && lock_owner_i |-> !lock_own_wait_i);
   a_lock_err_is_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_err_o |-> early_o);
   a_unlock_answered_at_once :

@@ -119,7 +119,9 @@ module sb_tag_pipe
 
     // Lock records of the S3 requester, and their updates
     input  logic                   lock_record_i,
+    input  logic                   lock_line_record_i,
     input  logic                   lock_owner_i,
+    input  logic                   lock_own_wait_i,
     output logic                   lock_pend_o,
     output logic                   lock_take_o,
     output logic [    WayBits-1:0] lock_take_way_o,
@@ -136,6 +138,7 @@ module sb_tag_pipe
     output logic                 retry_stage_valid_o,
     output logic                 retry_push_valid_o,
     output logic                 retry_push_claim_o,
+    output logic                 retry_push_own_o,
     output logic [  WayBits-1:0] retry_push_way_o,
     output ctl_t                 retry_push_ctl_o,
     output logic [ LineBits-1:0] retry_push_data_o,
@@ -398,6 +401,7 @@ module sb_tag_pipe
       .wb_free_i          (wb_free_i),
       .lock_record_i      (lock_record_i),
       .lock_owner_i       (lock_owner_i),
+      .lock_own_wait_i    (lock_own_wait_i),
       .early_o            (out_early),
       .hit_o              (out_hit),
       .wb_read_o          (out_wb_read),
@@ -587,6 +591,10 @@ module sb_tag_pipe
   assign retry_stage_valid_o    = s3_valid_q && !s3_ctl_q.replay;
   assign retry_push_valid_o     = (out_retry || out_claim) && !s3_ctl_q.replay;
   assign retry_push_claim_o     = out_claim;
+
+  // A request of a QPC client to the line its read-lock names is an owner
+  // entry, replayed once the lock is held
+  assign retry_push_own_o       = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
   assign retry_push_way_o       = repl_victim_way_i;
   assign retry_push_ctl_o       = s3_ctl_q;
   assign retry_push_data_o      = s3_data_q;
