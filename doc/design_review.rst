@@ -10,7 +10,7 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests.
+the protocol models and the top-level tests, and row 21 from the lock tests.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +30,8 @@ the protocol models and the top-level tests.
      - The lock owner is checked first at S3. Its requests to the locked line
        are applied at once, need no PID or retry slot, and the unlock comes on
        its own lane exempt from the retry-slot check.
-     - message model (``make model``); test_lock_unlock_with_waiters and
-       test_lock_pid_exhaustion planned
+     - message model (``make model``); test_lock_unlock_with_waiters,
+       test_lock_pid_exhaustion
    * - 2
      - A client stops taking CQC responses. The release engine waits on its
        waiter, every other CQC chain waits behind it, fills back up, RREADY
@@ -91,7 +91,7 @@ the protocol models and the top-level tests.
      - data corruption
      - The line stays fill-pending, and so no victim, until the walk started
        by the unlock or fill has closed.
-     - message model; test_unlock_chained_write_set_full planned
+     - message model; test_unlock_chained_write_set_full
    * - 9
      - Miss M evicts dirty V at S3. Read R of V, granted a cycle later,
        compared the write-back buffer at S1 before V was there, misses and
@@ -160,7 +160,8 @@ the protocol models and the top-level tests.
      - hang
      - The release goes on through the chain serving the new owner's entries
        in order, and leaves other clients' entries linked behind the lock.
-     - message model; test_lock_in_chain_owner_entries planned
+     - message model; test_lock_in_chain_owner_entries,
+       test_lock_write_before_unlock
    * - d
      - With the retry queue full of requests waiting behind a lock, a
        write-unlock on the ordinary port fails the retry-slot check forever.
@@ -169,7 +170,8 @@ the protocol models and the top-level tests.
      - hang
      - Each QPC client has a separate unlock lane exempt from the retry-slot
        check, and a client must not delay an unlock for another response.
-     - message model; test_lock_pid_exhaustion planned
+     - message model; test_lock_pid_exhaustion,
+       test_unlock_lane_with_retry_full
    * - e
      - A forced unlock, or an invalidate of an index whose write-back slot is
        poisoned, matches the CAM or the retry queue and waits behind the
@@ -249,3 +251,15 @@ the protocol models and the top-level tests.
        ahead of the S3 outcome. The remaining paths are listed in the timing
        report.
      - ``make synth`` (see the timing report)
+   * - 21
+     - Client A holds QPC line L, and B's read-lock of L waits behind it with
+       other clients' requests. A unlocks, and B's read of L, granted while
+       the walk hands B the lock, finds no PID and waits in the retry queue.
+       B's write-unlock, resolved at S3 ahead of the retry queue, passes it,
+       and the replayed read returns the unlock's data.
+     - data corruption
+     - Requests of the new owner granted while its read-lock waits are marked
+       as owner entries in the retry queue and leave it ahead of the head once
+       the lock is held. The read-lock's answer, and the owner's unlock lane,
+       wait until none is left.
+     - test_owner_request_during_lock_walk, test_random_mix_locks_errors

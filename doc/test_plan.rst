@@ -184,11 +184,14 @@ The lock checks are these:
   fault, because the specification leaves its outcome open.
 
 Every write-unlock keeps the list of requests its replay applied, in order.
-For the ``n``\ th of them the model gives the bound ``t+4+n+3`` of the
+An entry at place ``n`` of the queue gets the bound ``t+4+n+3`` of the
 Interface document (Chain release), moved out by one cycle for each other
-response on the same client's port, and a read-lock among them is held to
-the bound of the last entry. The directed tests check this bound where the
-release engine is idle, and record the worst case as a figure.
+response on the same client's port. Entries left queued behind a new owner
+still count as places, since the walk passes them. A read-lock that takes
+the lock in the walk has no bound, because it answers when the walk closes
+(Protocol models, rule 1) and the Chain release section does not say how
+much later that is. The directed tests check the bound where the release
+engine is idle, and record the worst case as a figure.
 
 Checks in every test
 --------------------
@@ -380,6 +383,7 @@ Design review
 =====  =========================================================================  =========================
 Row    Test                                                                       Status
 =====  =========================================================================  =========================
+1      test_lock_unlock_with_waiters, test_lock_pid_exhaustion                    pass
 2      test_rsp_backpressure_isolation                                            pass
 3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
        test_release_no_starvation
@@ -387,6 +391,7 @@ Row    Test                                                                     
        last fill beat is reported)                                                throughput see below
 5      test_fill_error_split_burst                                                pass
 6      test_writeback_error_poisons                                               pass
+8      test_unlock_chained_write_set_full                                         pass
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
 11     test_pid_exhaustion_full_rate                                              pass
@@ -394,9 +399,13 @@ Row    Test                                                                     
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
+c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
+d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
+e      test_force_unlock_with_waiters                                             planned (maintenance)
 14     test_all_writeback_slots_poisoned                                          pass
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
+21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
 =====  =========================================================================  =========================
 
 Protocol-model counterexamples
@@ -404,7 +413,15 @@ Protocol-model counterexamples
 
 Each counterexample of the Protocol models document (Counterexamples and
 their tests) is a directed test in test_protocol_cases, once its features are
-built.
+built. Forced unlock comes with the maintenance engine, so model_inv_locked
+waits for it.
+
+For model_lock_resp the Protocol models document expects the lock's response
+to leave only after the other client's write has been answered. The Locks
+section of the Interface document puts that write behind the lock, so it is
+answered after the write-unlock, and the test follows the Interface
+document. A later read returns the unlock's data with the write's bytes
+over it.
 
 =====================  ==============================================================  ======================
 Counterexample         Test                                                            Status
@@ -414,8 +431,10 @@ model_wb_read_b        test_model_wb_read_b: B released from three cycles before
 model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
                        and read hits to two other lines of the set pass (QPC, MPT
                        and MTT)
-model_lock_resp        test_model_lock_resp                                            planned (locks)
-model_fill_err_lock    test_model_fill_err_lock                                        planned (locks)
+model_lock_resp        test_model_lock_resp: the write granted behind a missing          pass
+                       read-lock, the unlock presented in the cycle after the lock's
+                       response, three spacings of the write
+model_fill_err_lock    test_model_fill_err_lock                                        pass
 model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)
 model_inv_locked       test_model_inv_locked                                           planned (locks,
                                                                                        maintenance)
@@ -441,7 +460,14 @@ Refused request cycles at the target load,       0 on every cache         0     
 reads only (test_throughput_per_cache)
 Refused request cycles at the target load,       0 on every cache         0           pass
 30% writes (test_throughput_per_cache)
+Release behind a write-unlock granted in ``t``,  ``t+4+n+2`` for every n  ``t+4+n+3`` pass
+one to five waiters, response by ``t+4+n+3``     (reads, writes, behind
+(test_release_after_unlock_bound,                a fill or a held lock)
+test_lock_unlock_with_waiters)
 ===============================================  =======================  ==========  ======
+
+The release figures behind a write-unlock were measured with ``make
+suite-a`` in dv/tests, the others with ``make test``.
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500
@@ -577,15 +603,13 @@ These tests wait for their features (Interface document, Build status).
 ==========================================  ===============================================
 Feature                                     Tests
 ==========================================  ===============================================
-Locks                                       test_lock_unlock_with_waiters,
-                                            test_lock_pid_exhaustion,
-                                            test_lock_in_chain_owner_entries,
-                                            test_unlock_chained_write_set_full,
-                                            lock rules and the locks example
 Maintenance engine                          test_invalidate_five_deep_chain,
                                             test_writeback_all_then_evict,
                                             test_force_unlock_with_waiters,
-                                            test_invalidate_poisoned_slot, flush-all
+                                            test_invalidate_poisoned_slot, flush-all,
+                                            test_model_inv_locked, forced unlock of a
+                                            lock with waiters and the owner's later
+                                            write-unlock
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
@@ -609,8 +633,18 @@ Known weaknesses of the testbench:
 * In random tests a request that wrongly joins a failed chain is caught only
   when it was granted more than two cycles after the previous entry's
   response (Failed chains). The directed error tests use the strict rule.
-* The order of one chain's responses to one client is checked only in
-  test_chain_release_bound.
+* The order of one fill chain's responses to one client is checked only in
+  test_chain_release_bound. The order of the responses released by a
+  write-unlock is checked in every test.
+* The release bound behind a write-unlock is checked only in
+  test_release_after_unlock_bound and test_lock_unlock_with_waiters, where
+  the engine is idle. A read-lock that takes the lock in a walk has no bound
+  at all (Locks, above).
+* Requests of a lock owner granted before its read-lock's response are held
+  to the five-cycle minimum only, because a walk may still serve them.
+* Forced unlock is not tested, since the maintenance engine that issues it is
+  not built. No test client abandons a lock, because only the forced unlock
+  could recover it.
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.

@@ -220,20 +220,23 @@ class CacheModel:
             state.owner = None
             state.lock_txn = None
             self.lock_record[txn.client] = None
-            txn.released = self._replay_deferred(state)
-            for position, waiter in enumerate(txn.released, 1):
-                waiter.release_start = txn.grant + UNLOCK_RELEASE_START
-                waiter.release_position = position
+            txn.released = self._replay_deferred(state, txn.grant + UNLOCK_RELEASE_START)
 
-    def _replay_deferred(self, state):
-        """Apply the queued requests in order while the line has no owner or they come from it."""
+    def _replay_deferred(self, state, release_start=None):
+        """Apply the queued requests in order while the line has no owner or they come from it.
+
+        Entries left queued behind a new owner still count as places of the
+        walk, so a released entry's place is its place in the whole queue.
+        """
         waiting = state.deferred
         state.deferred = []
         applied = []
-        for txn in waiting:
+        for position, txn in enumerate(waiting, 1):
             if state.owner is None or txn.client == state.owner:
                 state.effect.append(txn)
                 applied.append(txn)
+                txn.release_start = release_start
+                txn.release_position = position
                 if txn.op == OP_READ_LOCK:
                     state.owner = txn.client
                     state.lock_txn = txn
@@ -399,8 +402,8 @@ class CacheModel:
 
         The bound of the nth entry is t+4+n+3, moved out by one for each cycle
         in which its client's port carried another response. A read-lock that
-        takes the lock in the walk answers when the walk closes, so it is held
-        to the bound of the walk's last entry.
+        takes the lock in the walk answers when the walk closes (Protocol
+        models, rule 1), which the bound does not cover, so it is left out.
         """
         released = unlock.released or []
         members = {id(txn) for txn in released}
@@ -409,11 +412,12 @@ class CacheModel:
             if txn.rsp_cycle is None:
                 raise ModelError(f"{txn.describe()}: released by the write-unlock granted in cycle "
                                  f"{unlock.grant} and not answered")
-            position = len(released) if txn.op == OP_READ_LOCK else txn.release_position
+            if txn.op == OP_READ_LOCK:
+                continue
             others = sum(1 for other in self.completed
                          if other.client == txn.client and id(other) not in members
                          and txn.release_start < other.rsp_cycle < txn.rsp_cycle)
-            slack.append(txn.rsp_cycle - (txn.release_start + position + RELEASE_SLACK + others))
+            slack.append(txn.rsp_cycle - (txn.release_start + txn.release_position + RELEASE_SLACK + others))
         return slack
 
     def _check_release_order(self, unlock):

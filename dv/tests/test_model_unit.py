@@ -374,11 +374,13 @@ class ModelLockTest(unittest.TestCase):
         write_b = model.grant(1, OP_WRITE, 5, 2, full, 0xB, 18)
         unlock_a = model.grant(0, OP_WRITE_UNLOCK, 5, 2, full, 0xA, 20, port="unlock")
         self.assertEqual(unlock_a.released, [lock_b, write_b])
+        self.assertEqual([lock_b.release_position, write_b.release_position], [1, 3])
         self.assertEqual(model.lines[5].deferred, [read_c])
         self.assertEqual(model.lines[5].owner, 1)
         model.response(0, 2, ST_OK, 0xA, 25)
         model.response(1, 2, ST_OK, 0xB, 29)
         model.response(1, 1, ST_OK, 0xA, 30)
+        self.assertEqual(model.release_slack(unlock_a), [29 - (24 + 3 + 3)])
 
         # C's read is still behind B's lock
         with self.assertRaises(ModelError):
