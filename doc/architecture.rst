@@ -51,7 +51,9 @@ Replacement                    sb_replace                      PLRU and victim c
 Array wrapper                  sb_array                        tag RAM, data banks
 Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
                                                                payload RAM, line RAM, wait queue
-Retry queue                    sb_retry_queue                  whole requests, head-only replay
+Retry queue                    sb_retry_queue                  whole requests, head-only replay,
+                                                               owner entries
+Lock table                     sb_lock_table                   QPC lock records, owner compares
 PID pool                       sb_pid_pool                     free bitmap and reserve
 Response router                sb_rsp_router                   FIFOs, credits, spill, port booking
 Write-back buffer              sb_wb_buffer                    victims until B, read hits, poisoning
@@ -109,14 +111,23 @@ S3 outcome order
 
 1. Early status (index beyond the table size, opcode the cache does not
    support): answered at S5 with no lookup.
-2. Lock owner (later): applied to the line.
-3. Retry-queue match (new requests only; a replay is always the queue's head
-   and so never matches): pushed to the retry queue.
+2. Lock rules and lock owner (QPC only). A read-lock from a client whose
+   record is set, and a write-unlock from a client that does not hold the
+   line, are answered ST_LOCK_ERR at S5. A read, write or write-unlock of the
+   client holding the line is applied to the locked way like a hit, unless
+   older requests of that client to the line still wait in the retry queue,
+   in which case it joins them there (see Locks).
+3. Retry-queue match (new requests only; a replay is either the queue's
+   head or an owner entry resolved at step 2, so it never matches): pushed
+   to the retry queue.
 4. CAM match. A woken wait-queue head that matches its own entry proceeds as
    a miss (6). Anything else is a merge: it takes a PID and is appended to
    the chain, or goes to the retry queue when no PID is free.
 5. Tag hit on a clean or dirty way: a hit. Reads are answered with the line,
-   writes are merged at S4 and the way becomes dirty at S3.
+   writes are merged at S4 and the way becomes dirty at S3. A read-lock hit
+   locks the way. A match on a way locked by another client opens the chain
+   behind the lock (``CMD_LOCK``), which takes a PID and fetches nothing, or
+   goes to the retry queue when no PID is free. A prefetch is dropped.
 6. Write-back buffer match. Poisoned slot: answered with the poisoned status.
    A read with no chain open: served from the buffer at S4. Anything else is a
    miss whose fetch waits for that slot's B response.
@@ -150,7 +161,10 @@ b. A line whose write-back awaits its B response is neither evicted nor
 c. When a read-lock in a chain takes the lock, the release goes on through
    the chain and serves the new owner's own entries in order. Other clients'
    entries stay linked behind the lock. Stopping the walk at the read-lock
-   would leave the owner's own later requests stuck behind it.
+   would leave the owner's own later requests stuck behind it. The read-lock
+   is answered when the walk closes, and later still if the owner has older
+   requests to the line in the retry queue, so that the owner's unlock comes
+   after all of them.
 d. Each QPC client has a separate request lane for write-unlock, exempt from
    the retry-slot check. A client must not delay an unlock for another
    request's response. With every PID chained behind a lock, an unlock on the
@@ -174,6 +188,208 @@ f. A miss that lacks only a PID never takes a second grant slot. It claims
    still finds the poisoned slot at S3. Merges with no PID, misses with no
    evictable way and misses with no write-back slot still replay, and each
    such replay takes a grant slot; a replay lets one new request go first.
+
+Locks
+-----
+
+Only the QPC engine has locks (``CFG.lock_en``). A lock is kept in two places
+that always agree: the way of the locked line is in the state ``LINE_LOCKED``,
+and the lock table ``sb_lock_table`` has a record for the owning client that
+names the line and the way. A locked way is never a victim, because the PLRU
+walk in ``sb_replace`` skips every way that is not invalid, clean or dirty.
+
+Lock table
+~~~~~~~~~~
+
+The table holds one record per client: a valid bit, a held bit, the line and
+the way. The record is set at the S3 of the client's read-lock. It is held
+once the line is locked in a way, which happens at that same S3 when the
+read-lock hits, or when the release engine closes the walk in which the
+read-lock took the lock. Every compare runs against the registered records,
+and every update lands at the edge after its event, so nothing in the table
+needs forwarding.
+
+==========================  ===  ==================================================
+Port                        Dir  Meaning
+==========================  ===  ==================================================
+``req_line_i`` [6]          in   line of the request on each client's port
+``req_owner_o`` [6]         out  the client holds a lock on that line
+``s3_requester_i``,         in   the request at S3
+``s3_line_i``
+``s3_record_o``             out  the S3 requester has a record
+``s3_line_record_o``        out  that record names the S3 line
+``s3_owner_o``              out  that record holds the lock on the S3 line
+``s3_pend_i``               in   set the record, lock not yet taken (a new
+                                 read-lock at S3 that does not hit)
+``s3_take_i``,              in   set the record as held in that way (read-lock hit)
+``s3_take_way_i``
+``s3_clear_i``              in   clear the record (write-unlock of the owner, or a
+                                 replayed read-lock answered ST_POISONED at S3)
+``close_take_i``,           in   a walk closed with the line locked for this client
+``close_requester_i``,
+``close_line_i``,
+``close_way_i``
+``fail_i``,                 in   a read-lock answered with an error at release
+``fail_requester_i``
+``record_o``, ``held_o``,   out  the records, for the engine's checks
+``line_o``, ``way_o``
+==========================  ===  ==================================================
+
+The table keeps these invariants, each a concurrent assertion in
+``sb_lock_table`` or ``sb_cache``. They are what the formal proof of lock
+exclusion rests on.
+
+* A held record is a valid record.
+* No two held records name one line, and no two name one set and way.
+* The way named by a held record is ``LINE_LOCKED``, and the number of locked
+  ways equals the number of held records, so every locked way has exactly one
+  record (``a_held_way_locked``, ``a_locked_ways_held``).
+* A record is set only when it is free, is held at S3 only when it is not
+  held already, is held at a close only from a valid record of the same line,
+  and is failed only while valid and not held. An S3 update and a release
+  update never touch the same client in one cycle.
+
+Reset clears every record and every way state.
+
+Owner requests and lock errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sb_s3_resolve`` takes ``s3_record_o`` and ``s3_owner_o`` at step 2. A new
+read-lock (not a replay or a wake-up, which set their own record at their
+first S3) from a client with a record, and a write-unlock that is not from
+the holder of that line, are early outcomes with ST_LOCK_ERR, answered at
+``t+5`` with nothing changed. The holder's read, write and write-unlock are
+hits on the locked way: the bank read and the queue probe go ahead on the tag
+match as for any hit, because ``LINE_LOCKED`` counts as usable there. The
+owner's writes leave the way locked. A read-lock hit on a clean or dirty way
+sets the way to ``LINE_LOCKED`` and the record to held, and is answered at
+``t+5`` like a read.
+
+A request of another client that matches the locked way, with no chain open
+for the line, takes a PID and becomes a chain head with ``CMD_LOCK``. The
+MSHR keeps it in the CAM like a miss, with the locked way and no fetch, and
+marks the head as a lock chain. Later requests to the line match the CAM and
+are appended as usual. A read-lock ending ST_POISONED at S3 takes no lock.
+
+Write-unlock and the unlock walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The holder's write-unlock merges its data at S4 like a write hit and is
+answered at S5. At S3 it clears the record. With no chain behind the lock the
+way becomes dirty and the MSHR wakes the set's parked misses
+(``unlock_wake_valid_i``). With a chain behind the lock the way becomes
+fill-pending, and at S4 the merged line goes to the line RAM slot of the
+chain's head (``unlock_rel_valid_i``, ``unlock_rel_pid_i``,
+``unlock_rel_line_i``) and the head joins the ready queue, exactly as if the
+last beat of its fill had arrived in ``t+4``. The release engine then walks
+the chain one entry per cycle. A lock chain's walk starts dirty, and its close
+installs the line dirty, which is the first moment the way can be a victim
+again (review row 8). Requests that arrive during the walk see the
+fill-pending way and the open CAM entry and are appended, so the walk serves
+them too.
+
+The line RAM write port is shared with the fill beats, which always win. A
+merged line that meets a beat waits in a two-entry stage in ``sb_mshr`` and
+is written in the next cycle without a beat, older first, and its head joins
+the ready queue then. The front end grants an unlock lane only while the
+stage has a free entry for every unlock in S1 to S4 and this one
+(``unlock_stage_free_o``). In a measured run the walk after an unlock
+answered its ``n``\ th waiter one cycle before the bound of ``(t+4)+n+3``,
+because the line reaches the line RAM at S4, a cycle earlier than a fill's
+last beat would (``test_release_after_unlock_bound``, ``make test``).
+
+A walk that takes a lock
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the walk meets a read-lock with status ST_OK and no owner yet, that
+read-lock's client becomes the walk's owner. The read-lock gets no response
+yet: its answer line is kept in a working register (``lock_line_q``) and its
+PID keeps its response pending. From then on the walk serves the owner's
+entries as usual and keeps every other entry, which is neither answered nor
+applied, so a kept write changes nothing. The kept entries are linked into a
+new chain as the walk goes. Each kept entry is linked behind the previous
+kept one (``link``), and a served entry right behind a kept one cuts that
+kept entry's link (``cut``), so the kept entries form a proper chain at every
+edge and the invariant that a pending entry's successor is pending holds
+throughout. Appends never meet these links, because they go to the tail,
+which the walk has not yet passed.
+
+When the walk reaches its tail it does not close in that cycle. It holds for
+one cycle, and in that hold cycle sends the read-lock's answer on the release
+port and closes: the line is installed ``LINE_LOCKED`` (``inst_lock_o``), the
+owner's record becomes held (``close_take_i``), and, if entries were kept,
+the first kept entry becomes the CAM head of the chain behind the new lock
+(``relink``: CAM bit, tail, way and lock-chain mark), with the last kept
+entry as its tail. The old head leaves the CAM at the same edge, so the line
+has exactly one CAM entry throughout. An append in the hold cycle cancels the
+close and the walk goes on, as for any chain. Answering the read-lock only at
+the close (protocol-model rule 1) means the owner's unlock can never reach S3
+while the line is still fill-pending.
+
+Example. Client 0 read-locks line X, which misses. Client 1 reads X, client 0
+writes X, and client 2 writes X, all before the fill. The walk answers nothing
+for client 0's read-lock, keeps client 1's read, applies client 0's write to
+the working line and cuts client 1's link, and keeps client 2's write,
+linking it behind client 1's read. At the close client 0 gets the line as it
+was before its own write, the way is locked, and client 1's read heads the
+chain behind the lock with client 2's write as its tail. Client 0's unlock
+later hands that chain the line with both of client 0's writes in it.
+
+Owner entries in the retry queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A client may go on sending requests to a line while its read-lock of that line
+still waits. Those that find a PID are appended to the read-lock's chain and
+the walk serves them. Those that go to the retry queue (no PID, or an older
+entry of the line there) are marked as owner entries when their client's
+record names the line. Replayed from the head they would need a PID and might
+come out after the owner's unlock, so we treat them apart.
+
+* Once the record is held, the oldest owner entry of that client leaves the
+  queue from wherever it is, with no PID, ahead of the head. It is read from
+  the queue RAM in one cycle and offered in the next. Its slot becomes a hole,
+  which the head pops when it gets there. Passing other clients' entries of
+  the line is correct, because any such entry was granted after the
+  read-lock and so waits behind the lock anyway.
+* A walk holds the read-lock's answer back, past the close, while the owner
+  has owner entries or a request to the line at S3 (``own_hold_i``). The
+  close goes ahead and the answer leaves as soon as the entries are gone
+  (``own_wait_i``), ahead of the walk, which meanwhile takes no other lock.
+* An owner request that reaches S3 while owner entries of its client wait
+  joins them in the retry queue, and the front end grants the client's unlock
+  lane only when none are left (``unlock_wait_i``). Neither can happen to a
+  request sent after the read-lock's answer, because the answer waits for the
+  entries and no new owner entry appears once they are gone.
+* If the read-lock ends with an error instead, its client's owner entries
+  become ordinary entries (``own_clear_i``).
+
+Front end
+~~~~~~~~~
+
+An owner's request to its line is exempt from the retry-slot check when its
+record is held on that line at the grant (``req_owner_o``), no unlock of that
+client is in S1 to S3 and no owner entry of that client waits. Unlock lanes
+are always exempt, because an unlock is either the holder's (applied at S3) or
+a lock error. Unlock lanes go ahead of the round-robin, lowest client first.
+While a client's unlock lane holds an unlock that cannot be granted yet, that
+client's request port is not granted either, so a read-lock sent after an
+unlock never passes it.
+
+Forced unlock
+~~~~~~~~~~~~~
+
+The forced unlock (OP_FORCE_UNLOCK from requester 8) is refused with
+ST_UNSUPPORTED in ``sb_ctx_adapter`` until the maintenance engine lands. Its
+S3 entry is a small addition to what is built. The lock table gets one more
+compare, ``s3_line_owner_o``, the held record (if any) that names the S3 line,
+and a clear by that record. At step 2 the forced unlock then behaves as the
+owner's write-unlock with an empty mask: with no chain the way becomes dirty
+and the set is woken, with a chain the way becomes fill-pending and the line
+goes to the release engine at S4, and the record is cleared, so the owner's
+later unlock gets ST_LOCK_ERR. It finds no lock and changes nothing when the
+line is not locked, including when a read-lock of it still waits in a chain.
+The front end already counts requester 8 like any requester, so the only
+change there is to add it to the retry-slot exemption.
 
 RAMs
 ----
@@ -569,6 +785,20 @@ Write-back buffer
    FIFO, so W waits a cycle whenever S3 reads. A read hit on the slot that
    S4 is filling in the same cycle is not in the RAM yet, so the pipeline
    takes that line from S5 instead.
+
+Lock ports (QPC)
+   The lock table is described under Locks. The MSHR takes the unlock's line
+   at S4 (``unlock_rel_valid_i``, ``unlock_rel_pid_i``,
+   ``unlock_rel_line_i``), reports its stage room (``unlock_stage_free_o``),
+   wakes a set on an unlock with no chain (``unlock_wake_valid_i``,
+   ``unlock_wake_set_i``), marks an install as locked for a client
+   (``inst_lock_o``, ``inst_owner_o``) and holds a read-lock's answer on
+   ``own_wait_i`` and ``own_hold_i``. The retry queue takes ``push_own_i``
+   with each push and ``lock_held_i`` and ``own_clear_i`` from the lock
+   table, and gives ``own_wait_o`` per client. The front end takes
+   ``lock_owner_req_i``, ``lock_owner_unlock_i``, ``unlock_stage_free_i``
+   and ``unlock_wait_i``. In the other engines these are tied off and the
+   lock table is not built.
 
 Engine to AXI master (one set per cache)
    Fetch ``ar_valid`` / ``ar_ready`` / ``ar_addr`` [64] / ``ar_pid``; fill

@@ -28,7 +28,8 @@ Feature                                        Status
 Client read and write, hits, misses, chains    in this release
 Write-back, host errors, poisoned write-backs  in this release
 AXI host port, APB registers, reset            in this release
-Locks (QPC read-lock and write-unlock)         not yet built in this release
+Locks (QPC read-lock and write-unlock)         in this release (forced unlock comes
+                                               with the maintenance engine)
 Translation unit                               not yet built in this release
 Prefetcher and doorbell port                   not yet built in this release
 Maintenance engine                             not yet built in this release
@@ -36,8 +37,7 @@ ECC and scrubber                               not yet built in this release
 Event counters                                 not yet built in this release
 =============================================  ====================================
 
-Until a feature lands, its ports behave as follows. OP_READ_LOCK and
-OP_WRITE_UNLOCK are answered ST_UNSUPPORTED at ``t+5``. ``xl_req_ready_o``
+Until a feature lands, its ports behave as follows. ``xl_req_ready_o``
 and ``xl_rsp_valid_o`` stay low, and so does ``db_ready_o``, so no hint is
 taken. The maintenance, ECC and counter registers are absent and answer
 PSLVERR. The status of each feature is kept current in the known-issues
@@ -506,8 +506,6 @@ retry slots, write queue) or as added latency (PIDs, write-back slots, ways).
 Locks
 -----
 
-*Not yet built in this release.*
-
 QPC clients can lock a line so that a read-modify-write sequence on a QP
 (for example a PSN update by the TX engine) is not interleaved with another
 client's. A client locks with OP_READ_LOCK on its request port and unlocks
@@ -586,40 +584,65 @@ Freedom from deadlock
 
 We show that with these obligations and a host that answers every
 transaction, every lock is released and every granted request is answered.
-The argument rests on four facts of the design.
+The argument rests on four facts of the design, each named here with the RTL
+that makes it true (``doc/architecture.rst``, Locks, has the detail).
 
-F1. A client waiting for a lock holds none in that cache. A client with a
-read-lock waiting has its lock record set from the grant, so it cannot have
-taken another lock in QPC, and any further read-lock from it is refused.
+F1. A client waiting for a lock holds none in that cache. ``sb_lock_table``
+keeps one record per client. It is set at the S3 of the client's read-lock
+(``s3_pend_i``, or ``s3_take_i`` on a hit) and cleared only by the client's
+write-unlock (``s3_clear_i``) or an error answer to that read-lock
+(``fail_i``, or ``s3_clear_i`` for ST_POISONED at S3). ``sb_s3_resolve``
+answers ST_LOCK_ERR to every new read-lock whose client has a record
+(``lock_err``), so a client whose read-lock waits neither holds another lock
+nor waits for one.
 
-F2. The owner's write-unlock needs no PID, no retry slot and no fill. It
-comes on its own lane, is exempt from the retry-slot check, and is resolved
-at S3 as an owner request before the retry-queue and CAM matches.
+F2. The owner's write-unlock needs no PID, no retry slot and no fill. It comes
+on its own lane (``unlock_valid_i``), is exempt from the retry-slot check
+(``lock_owner_unlock_i`` of ``sb_frontend``), and is resolved at step 2 of
+``sb_s3_resolve`` as an owner request (``s3_owner_o``, a compare of registered
+records), ahead of the retry-queue and CAM matches. It is applied to the
+locked way and answered at S5, and a chain behind the lock gets the merged
+line at S4 (``unlock_rel_valid_i`` of ``sb_mshr``) with no PID of the
+unlock's own. Its grant waits for two more things, and neither depends on the
+owner or on the requests behind its lock: room in the MSHR's two-entry unlock
+stage (``unlock_stage_free_o``), which drains in every cycle without a fill
+beat, and the absence of owner entries of its client in the retry queue
+(``own_wait_o`` of ``sb_retry_queue``), which replay with no PID and ahead of
+the queue's head once the lock is held.
 
-F3. A chained request never blocks its client's request port. A request
-that merges or waits behind a lock gives back its credit at S3, so the
-client can go on issuing, its write-unlock included.
+F3. A chained request never blocks its client's request port. A request that
+merges (``CMD_APPEND``) or waits behind a lock (``CMD_LOCK``) gives back its
+credit at S3 (``credit_ret_valid_o`` of ``sb_tag_pipe``), so the client can
+go on issuing, its write-unlock included. The request port is held back only
+while the client's own unlock lane waits (``unlock_held`` in
+``sb_frontend``), which F2 bounds.
 
-F4. The arbiter grants every requester within a bounded time. The unlock
-lanes are served ahead of the round-robin, which gives every requester a
-grant within the sum of the other weights. Replays take at most one grant in
-three cycles, since only one replay is in flight, and wake-ups are bounded
-by the PIDs parked.
+F4. The arbiter grants every requester within a bounded time.
+``sb_frontend`` serves the retry replay, then wake-ups, then the unlock
+lanes, then the weighted round-robin (``sb_wrr_arbiter``), which gives every
+requester a grant within the sum of the other weights. Only one replay is in
+flight at a time (``in_flight_q`` of ``sb_retry_queue``) and it lets one new
+request go first, and wake-ups are bounded by the PIDs parked.
 
-Proof. Take a lock on line L held by client A. The read-lock's response
-reaches A in finite time, because the release engine never waits, a parked
-response is drained into A's FIFO as credits free, and A takes responses by
-obligation 1. By obligation 2 the write-unlock then becomes valid in finite
-time. It needs a grant, a response credit and nothing else (F2). A's credits
-are held by responses on their way to A's port, or already in its FIFO, and
-A takes them by obligation 1, so a credit frees in finite time. The unlock
-lane is served ahead of A's request port, so while the unlock waits none of
-A's new requests is granted, and the only other users of A's freed credits
-are replays of A's requests already in the retry queue. Those are at most
-the queue depth, and each gives its credit back at S3 or when its response
-is taken. So the unlock gets a credit and, by F4, a grant in finite time. It
-resolves at S3 without looking at the chain or the retry queue, so the lock
-is released. Hence every lock is released in finite time.
+Proof. Take a lock on line L held by client A. If A's read-lock hit, it was
+answered at ``t+5``. Otherwise the release engine took the lock in a walk,
+which never waits for a client (a response that finds its FIFO full is
+parked in the line RAM), and answered the read-lock at the walk's close, or
+later once A's owner entries had left the retry queue. Those entries need
+only a replay slot, their client's room and the data write queue, all of
+which free without A's unlock. So the answer reaches A in finite time, since
+A takes responses by obligation 1, and by obligation 2 the write-unlock then
+becomes valid in finite time. It needs a grant, a response credit, stage room
+and no owner entry of A (F2). A's credits are held by responses on their way
+to A's port, or already in its FIFO, and A takes them by obligation 1, so a
+credit frees in finite time. The unlock lane is served ahead of A's request
+port, and that port is not granted while the unlock waits, so none of A's new
+requests takes the freed credits, and the only other users are replays of
+A's requests already in the retry queue. Those are at most the queue depth,
+and each gives its credit back at S3 or when its response is taken. So the
+unlock gets a credit and, by F4, a grant in finite time. It resolves at S3
+without looking at the chain or the retry queue, so the lock is released.
+Hence every lock is released in finite time.
 
 Now take any granted request R that waits. It waits for one of five things.
 A fill arrives because the host answers every read and every write-back
@@ -1030,7 +1053,9 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC, which are not yet built in this release. Of the rest, the RTL reads
+and ECC. The RTL follows the lock rules 1, 2 and 8. Rule 9 comes with the
+forced unlock, and the rules on invalidates, write-back-all and ECC with
+their features, which are not yet built in this release. Of the rest, the RTL reads
 write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
 and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
 the Protocol models document explains.

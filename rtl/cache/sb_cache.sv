@@ -90,21 +90,21 @@ module sb_cache
   // requests of the owner to the line still wait there, so we do not exempt
   // it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
-  logic [NumRequesters-1:0] lock_owner_req;
-  logic [   NumClients-1:0] lock_owner_unlock;
-  logic [   NumClients-1:0] lock_req_owner;
+  logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [   NumClients-1:0]                  lock_owner_unlock;
+  logic [   NumClients-1:0]                  lock_req_owner;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
-  logic [   NumClients-1:0] unlock_flight;
-  logic [              2:0][NumClients-1:0] unlock_stage_q;
-  logic [              1:0]                 unlock_stage_free;
-  logic [   NumClients-1:0]                 own_wait;
-  logic [   NumClients-1:0]                 own_hold;
-  logic [   NumClients-1:0]                 own_clear;
-  logic                                     own_wait_s3;
-  logic                                     lock_close;
-  logic                                     lock_fail;
-  logic [   NumClients-1:0]                 lock_records;
-  logic [   NumClients-1:0]                 lock_held;
+  logic [   NumClients-1:0]                  unlock_flight;
+  logic [              2:0][ NumClients-1:0] unlock_stage_q;
+  logic [              1:0]                  unlock_stage_free;
+  logic [   NumClients-1:0]                  own_wait;
+  logic [   NumClients-1:0]                  own_hold;
+  logic [   NumClients-1:0]                  own_clear;
+  logic                                      own_wait_s3;
+  logic                                      lock_close;
+  logic                                      lock_fail;
+  logic [   NumClients-1:0]                  lock_records;
+  logic [   NumClients-1:0]                  lock_held;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_lines;
   logic [   NumClients-1:0][    WayBits-1:0] lock_ways;
 
@@ -661,76 +661,76 @@ module sb_cache
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lookup_line_i    (s3_line),
-      .lookup_hit_o     (mshr_hit),
-      .lookup_pid_o     (mshr_pid),
-      .lookup_parked_o  (mshr_parked),
-      .cmd_valid_i      (cmd_valid),
-      .cmd_i            (cmd),
-      .cmd_pid_i        (cmd_pid),
-      .cmd_head_i       (cmd_head),
-      .cmd_line_i       (cmd_line),
-      .cmd_way_i        (cmd_way),
-      .cmd_ctl_i        (cmd_ctl),
-      .cmd_wb_wait_i    (cmd_wb_wait),
-      .cmd_wb_slot_i    (cmd_wb_slot),
-      .cmd_keep_wake_i  (cmd_keep_wake),
-      .cmd_data_i       (cmd_data),
-      .cmd_mask_i       (cmd_mask),
-      .inst_valid_o     (inst_valid),
-      .inst_ready_i     (inst_ready),
-      .inst_line_o      (inst_line),
-      .inst_way_o       (inst_way),
-      .inst_dirty_o     (inst_dirty),
-      .inst_fail_o      (inst_fail),
-      .inst_lock_o      (inst_lock),
-      .inst_owner_o     (inst_owner),
-      .inst_data_o      (inst_data),
-      .unlock_rel_valid_i(unlock_rel_valid),
-      .unlock_rel_pid_i (unlock_rel_pid),
-      .unlock_rel_line_i(unlock_rel_line),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_line_i      (s3_line),
+      .lookup_hit_o       (mshr_hit),
+      .lookup_pid_o       (mshr_pid),
+      .lookup_parked_o    (mshr_parked),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .cmd_pid_i          (cmd_pid),
+      .cmd_head_i         (cmd_head),
+      .cmd_line_i         (cmd_line),
+      .cmd_way_i          (cmd_way),
+      .cmd_ctl_i          (cmd_ctl),
+      .cmd_wb_wait_i      (cmd_wb_wait),
+      .cmd_wb_slot_i      (cmd_wb_slot),
+      .cmd_keep_wake_i    (cmd_keep_wake),
+      .cmd_data_i         (cmd_data),
+      .cmd_mask_i         (cmd_mask),
+      .inst_valid_o       (inst_valid),
+      .inst_ready_i       (inst_ready),
+      .inst_line_o        (inst_line),
+      .inst_way_o         (inst_way),
+      .inst_dirty_o       (inst_dirty),
+      .inst_fail_o        (inst_fail),
+      .inst_lock_o        (inst_lock),
+      .inst_owner_o       (inst_owner),
+      .inst_data_o        (inst_data),
+      .unlock_rel_valid_i (unlock_rel_valid),
+      .unlock_rel_pid_i   (unlock_rel_pid),
+      .unlock_rel_line_i  (unlock_rel_line),
       .unlock_stage_free_o(unlock_stage_free),
-      .own_wait_i       (own_wait),
-      .own_hold_i       (own_hold),
+      .own_wait_i         (own_wait),
+      .own_hold_i         (own_hold),
       .unlock_wake_valid_i(unlock_wake_valid),
-      .unlock_wake_set_i(s3_line[SetBits-1:0]),
-      .wb_busy_i        (wb_busy),
-      .wb_poisoned_i    (wb_poisoned_slots),
-      .wb_line_i        (wb_lines),
-      .wb_free_i        (wb_free),
-      .fetch_valid_o    (ar_valid_o),
-      .fetch_ready_i    (ar_ready_i),
-      .fetch_pid_o      (ar_pid_o),
-      .fetch_line_o     (fetch_line),
-      .rbeat_valid_i    (r_valid_i),
-      .rbeat_pid_i      (r_pid_i),
-      .rbeat_data_i     (r_data_i),
-      .rbeat_resp_i     (r_resp_i),
-      .fill_err_valid_o (fill_err_valid),
-      .fill_err_resp_o  (fill_err_resp),
-      .fill_err_line_o  (fill_err_line),
-      .rel_valid_o      (rel_valid),
-      .rel_requester_o  (rel_requester),
-      .rel_pid_o        (rel_pid),
-      .rel_ctl_o        (rel_ctl),
-      .rel_status_o     (rel_status),
-      .rel_line_o       (rel_line),
-      .rel_accept_i     (rel_accept),
-      .spill_rd_valid_i (spill_rd_valid),
-      .spill_rd_ready_o (spill_rd_ready),
-      .spill_rd_pid_i   (spill_rd_pid),
-      .spill_rd_line_o  (spill_rd_line),
-      .spill_rd_ctl_o   (spill_rd_ctl),
-      .spill_rd_status_o(spill_rd_status),
-      .spill_done_i     (spill_done),
-      .spill_done_pid_i (spill_done_pid),
-      .wake_valid_o     (wake_valid),
-      .wake_ready_i     (wake_ready),
-      .wake_ctl_o       (wake_ctl),
-      .wake_line_o      (wake_line),
-      .free_mask_o      (pid_free_mask)
+      .unlock_wake_set_i  (s3_line[SetBits-1:0]),
+      .wb_busy_i          (wb_busy),
+      .wb_poisoned_i      (wb_poisoned_slots),
+      .wb_line_i          (wb_lines),
+      .wb_free_i          (wb_free),
+      .fetch_valid_o      (ar_valid_o),
+      .fetch_ready_i      (ar_ready_i),
+      .fetch_pid_o        (ar_pid_o),
+      .fetch_line_o       (fetch_line),
+      .rbeat_valid_i      (r_valid_i),
+      .rbeat_pid_i        (r_pid_i),
+      .rbeat_data_i       (r_data_i),
+      .rbeat_resp_i       (r_resp_i),
+      .fill_err_valid_o   (fill_err_valid),
+      .fill_err_resp_o    (fill_err_resp),
+      .fill_err_line_o    (fill_err_line),
+      .rel_valid_o        (rel_valid),
+      .rel_requester_o    (rel_requester),
+      .rel_pid_o          (rel_pid),
+      .rel_ctl_o          (rel_ctl),
+      .rel_status_o       (rel_status),
+      .rel_line_o         (rel_line),
+      .rel_accept_i       (rel_accept),
+      .spill_rd_valid_i   (spill_rd_valid),
+      .spill_rd_ready_o   (spill_rd_ready),
+      .spill_rd_pid_i     (spill_rd_pid),
+      .spill_rd_line_o    (spill_rd_line),
+      .spill_rd_ctl_o     (spill_rd_ctl),
+      .spill_rd_status_o  (spill_rd_status),
+      .spill_done_i       (spill_done),
+      .spill_done_pid_i   (spill_done_pid),
+      .wake_valid_o       (wake_valid),
+      .wake_ready_i       (wake_ready),
+      .wake_ctl_o         (wake_ctl),
+      .wake_line_o        (wake_line),
+      .free_mask_o        (pid_free_mask)
   );
 
   sb_ctx_addr #(
@@ -793,7 +793,7 @@ module sb_cache
       if (s3_requester == RequesterWidth'(c)) own_wait_s3 = own_wait[c];
       own_clear[c] = (lock_fail && rel_requester == RequesterWidth'(c))
           || (lock_clear && s3_requester == RequesterWidth'(c));
-      own_hold[c]  = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
+      own_hold[c] = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
     end
   end
 
@@ -826,14 +826,14 @@ module sb_cache
         .way_o            (lock_ways)
     );
   end else begin : g_no_lock_table
-    assign lock_req_owner = '0;
-    assign lock_record    = 1'b0;
+    assign lock_req_owner   = '0;
+    assign lock_record      = 1'b0;
     assign lock_line_record = 1'b0;
-    assign lock_owner     = 1'b0;
-    assign lock_records   = '0;
-    assign lock_held      = '0;
-    assign lock_lines     = '0;
-    assign lock_ways      = '0;
+    assign lock_owner       = 1'b0;
+    assign lock_records     = '0;
+    assign lock_held        = '0;
+    assign lock_lines       = '0;
+    assign lock_ways        = '0;
 
     // Without locks the S3 lock updates and the install owner go nowhere
     // verilator lint_off UNUSEDSIGNAL

@@ -48,7 +48,7 @@ module sb_frontend
     input logic [  $clog2(CFG.dwq_depth+1)-1:0]                  dwq_free_i,
     input logic                                                  dwq_drain_i,
     input logic [                          1:0]                  unlock_stage_free_i,
-    input logic [                NumClients-1:0]                  unlock_wait_i,
+    input logic [               NumClients-1:0]                  unlock_wait_i,
 
     // Lock owner exemption from the retry-slot check
     input logic [NumRequesters-1:0] lock_owner_req_i,
@@ -97,7 +97,7 @@ module sb_frontend
 
   // One free slot for each request that may still push, plus this one
   assign retry_room = 32'(retry_free_i) > 32'(push_count);
-  assign dwq_room   = 32'(dwq_free_i) > 32'(write_count);
+  assign dwq_room = 32'(dwq_free_i) > 32'(write_count);
 
   // An unlock with waiters may need the outstanding manager's stage at S4
   assign unlock_room = 32'(unlock_stage_free_i) > 32'(unlock_count);
@@ -120,10 +120,10 @@ module sb_frontend
   end
 
   // Eligibility
-  logic [NumRequesters-1:0] req_ok;
-  logic [   NumClients-1:0] unlock_ok;
-  logic                     replay_ok;
-  logic                     wake_ok;
+  logic [ NumRequesters-1:0] req_ok;
+  logic [    NumClients-1:0] unlock_ok;
+  logic                      replay_ok;
+  logic                      wake_ok;
 
   // A client's request port waits while its unlock lane holds an unlock that
   // cannot be granted yet, so a request sent after the unlock (a new

@@ -55,24 +55,20 @@ module sb_lock_table
   logic [NumClients-1:0][    WayBits-1:0] way_q;
 
   // Compares
-  function automatic logic [NumClients-1:0] line_match(logic [LineIdxBits-1:0] line);
-    logic [NumClients-1:0] match;
-    for (int c = 0; c < NumClients; c++) match[c] = line_q[c] == line;
-    return match;
-  endfunction
-
   logic [NumClients-1:0]                  s3_client;
+  logic [NumClients-1:0]                  s3_match;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       req_owner_o[c] = held_q[c] && line_q[c] == req_line_i[c];
       s3_client[c]   = s3_requester_i == RequesterWidth'(c);
+      s3_match[c]    = line_q[c] == s3_line_i;
     end
   end
 
-  assign s3_record_o = |(s3_client & record_q);
-  assign s3_owner_o  = |(s3_client & held_q & line_match(s3_line_i));
-  assign s3_line_record_o = |(s3_client & record_q & line_match(s3_line_i));
+  assign s3_record_o      = |(s3_client & record_q);
+  assign s3_owner_o       = |(s3_client & held_q & s3_match);
+  assign s3_line_record_o = |(s3_client & record_q & s3_match);
 
   // Record updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,8 +119,11 @@ module sb_lock_table
           held_q[c] && held_q[other] |-> line_q[c] != line_q[other]);
       a_one_holder_per_way :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          held_q[c] && held_q[other] |-> line_q[c][$clog2(CFG.sets)-1:0]
-          != line_q[other][$clog2(CFG.sets)-1:0] || way_q[c] != way_q[other]);
+          held_q[c] && held_q[other] |-> line_q[c][$clog2(
+          CFG.sets
+      )-1:0] != line_q[other][$clog2(
+          CFG.sets
+      )-1:0] || way_q[c] != way_q[other]);
     end
 
     a_close_takes_pending :
@@ -141,7 +140,9 @@ module sb_lock_table
   a_take_from_free_or_own :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_take_i |-> !(|(s3_client & held_q)));
   a_s3_one_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({s3_pend_i, s3_take_i, s3_clear_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {s3_pend_i, s3_take_i, s3_clear_i}
+  ));
   a_s3_client_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_pend_i || s3_take_i || s3_clear_i |-> 32'(s3_requester_i) < NumClients);

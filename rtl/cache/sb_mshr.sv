@@ -44,24 +44,24 @@ module sb_mshr
     input logic      [  LineBytes-1:0] cmd_mask_i,
 
     // Install
-    output logic                   inst_valid_o,
-    input  logic                   inst_ready_i,
-    output logic [LineIdxBits-1:0] inst_line_o,
-    output logic [    WayBits-1:0] inst_way_o,
-    output logic                   inst_dirty_o,
-    output logic                   inst_fail_o,
-    output logic                   inst_lock_o,
+    output logic                      inst_valid_o,
+    input  logic                      inst_ready_i,
+    output logic [   LineIdxBits-1:0] inst_line_o,
+    output logic [       WayBits-1:0] inst_way_o,
+    output logic                      inst_dirty_o,
+    output logic                      inst_fail_o,
+    output logic                      inst_lock_o,
     output logic [RequesterWidth-1:0] inst_owner_o,
-    output logic [   LineBits-1:0] inst_data_o,
+    output logic [      LineBits-1:0] inst_data_o,
 
     // Write-unlock with a chain behind its lock, and one without
-    input  logic                   unlock_rel_valid_i,
-    input  logic [   PidWidth-1:0] unlock_rel_pid_i,
-    input  logic [   LineBits-1:0] unlock_rel_line_i,
-    output logic [            1:0] unlock_stage_free_o,
-    input  logic [ NumClients-1:0] own_wait_i,
-    input  logic [ NumClients-1:0] own_hold_i,
-    input  logic                   unlock_wake_valid_i,
+    input  logic                        unlock_rel_valid_i,
+    input  logic [        PidWidth-1:0] unlock_rel_pid_i,
+    input  logic [        LineBits-1:0] unlock_rel_line_i,
+    output logic [                 1:0] unlock_stage_free_o,
+    input  logic [      NumClients-1:0] own_wait_i,
+    input  logic [      NumClients-1:0] own_hold_i,
+    input  logic                        unlock_wake_valid_i,
     input  logic [$clog2(CFG.sets)-1:0] unlock_wake_set_i,
 
     // Write-back buffer state
@@ -290,7 +290,7 @@ module sb_mshr
   assign fill_err_line_o  = fill_err_line_q;
 
   // Line RAM write of a write-unlock's line, below
-  logic unlock_wr;
+  logic                    unlock_wr;
 
   // Poisoned write-back ends a waiting head, one a cycle, when no fill or
   // unlock completes in that cycle.
@@ -317,13 +317,13 @@ module sb_mshr
   // S4.
   localparam int unsigned StageDepth = 2;
 
-  logic [StageDepth-1:0]                stage_valid_q;
-  logic [StageDepth-1:0][ PidWidth-1:0] stage_pid_q;
-  logic [StageDepth-1:0][ LineBits-1:0] stage_line_q;
-  logic                                 stage_pop;
-  logic                                 stage_push;
-  logic [  PidWidth-1:0]                unlock_wr_pid;
-  logic [  LineBits-1:0]                unlock_wr_line;
+  logic [StageDepth-1:0]               stage_valid_q;
+  logic [StageDepth-1:0][PidWidth-1:0] stage_pid_q;
+  logic [StageDepth-1:0][LineBits-1:0] stage_line_q;
+  logic                                stage_pop;
+  logic                                stage_push;
+  logic [  PidWidth-1:0]               unlock_wr_pid;
+  logic [  LineBits-1:0]               unlock_wr_line;
 
   assign unlock_wr      = !rbeat_valid_i && (stage_valid_q[0] || unlock_rel_valid_i);
   assign unlock_wr_pid  = stage_valid_q[0] ? stage_pid_q[0] : unlock_rel_pid_i;
@@ -828,8 +828,9 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_push |-> !stage_valid_q[1] || stage_pop);
   a_unlock_rel_lock_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unlock_rel_valid_i |-> cam_q[pid_index(unlock_rel_pid_i)] && lock_chain_q[pid_index(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unlock_rel_valid_i |-> cam_q[pid_index(
+      unlock_rel_pid_i
+  )] && lock_chain_q[pid_index(
       unlock_rel_pid_i
   )] && !parked_q[pid_index(
       unlock_rel_pid_i
@@ -841,14 +842,23 @@ module sb_mshr
   a_relink_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       relink_valid |-> close_valid && relink_head != close_head
-      && apply_pend_q[pid_index(relink_head)] && !has_next_q[pid_index(relink_tail)]);
+      && apply_pend_q[pid_index(
+      relink_head
+  )] && !has_next_q[pid_index(
+      relink_tail
+  )]);
   a_link_apart_from_append :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_append && (link_valid || cut_valid)
-      |-> cmd_tail_index != pid_index(link_valid ? link_from : cut_pid));
+      |-> cmd_tail_index != pid_index(
+      link_valid ? link_from : cut_pid
+  ));
   a_rsp_done_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_done_valid |-> rsp_pend_q[pid_index(rsp_done_pid)] && !apply_pend_q[pid_index(rsp_done_pid)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_valid |-> rsp_pend_q[pid_index(
+      rsp_done_pid
+  )] && !apply_pend_q[pid_index(
+      rsp_done_pid
+  )]);
   a_spill_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_done_i |-> rsp_pend_q[pid_index(
       spill_done_pid_i

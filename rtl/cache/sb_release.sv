@@ -75,17 +75,17 @@ module sb_release
     output status_e                applied_status_o,
 
     // Install and close
-    output logic                   inst_valid_o,
-    input  logic                   inst_ready_i,
-    output logic [LineIdxBits-1:0] inst_line_o,
-    output logic [    WayBits-1:0] inst_way_o,
-    output logic                   inst_dirty_o,
-    output logic                   inst_fail_o,
-    output logic                   inst_lock_o,
+    output logic                      inst_valid_o,
+    input  logic                      inst_ready_i,
+    output logic [   LineIdxBits-1:0] inst_line_o,
+    output logic [       WayBits-1:0] inst_way_o,
+    output logic                      inst_dirty_o,
+    output logic                      inst_fail_o,
+    output logic                      inst_lock_o,
     output logic [RequesterWidth-1:0] inst_owner_o,
-    output logic [   LineBits-1:0] inst_data_o,
-    output logic                   close_valid_o,
-    output logic [   PidWidth-1:0] close_head_o,
+    output logic [      LineBits-1:0] inst_data_o,
+    output logic                      close_valid_o,
+    output logic [      PidWidth-1:0] close_head_o,
 
     // Chain behind a lock taken by the walk
     output logic                link_valid_o,
@@ -125,21 +125,21 @@ module sb_release
   endfunction
 
   // Apply stage
-  logic                   w1_valid_q;
-  logic    [PidWidth-1:0] w1_pid_q;
-  logic                   w1_first_q;
+  logic                         w1_valid_q;
+  logic    [      PidWidth-1:0] w1_pid_q;
+  logic                         w1_first_q;
 
   // Chain being walked
-  logic                   hold_q;
-  logic    [PidWidth-1:0] chain_head_q;
-  status_e                chain_status_q;
-  logic                   chain_dirty_q;
-  logic    [PidWidth-1:0] last_q;
-  logic    [LineBits-1:0] work_q;
+  logic                         hold_q;
+  logic    [      PidWidth-1:0] chain_head_q;
+  status_e                      chain_status_q;
+  logic                         chain_dirty_q;
+  logic    [      PidWidth-1:0] last_q;
+  logic    [      LineBits-1:0] work_q;
 
   // A new head whose start was cancelled by a failed close
-  logic                   squash_valid_q;
-  logic    [PidWidth-1:0] squash_pid_q;
+  logic                         squash_valid_q;
+  logic    [      PidWidth-1:0] squash_pid_q;
 
   // Lock taken in this walk, its held response, and the other clients'
   // entries kept for the chain behind the lock
@@ -157,8 +157,8 @@ module sb_release
   // Requester flags padded so that any requester number indexes them
   localparam int unsigned RequesterSlots = 1 << RequesterWidth;
 
-  logic    [RequesterSlots-1:0] wait_padded;
-  logic    [RequesterSlots-1:0] hold_padded;
+  logic [RequesterSlots-1:0] wait_padded;
+  logic [RequesterSlots-1:0] hold_padded;
 
   always_comb begin
     wait_padded                 = '0;
@@ -182,16 +182,16 @@ module sb_release
   logic                   apply;
   logic                   stall;
 
-  assign w1_ctl      = ctl_i[pid_index(w1_pid_q)];
-  assign w1_head     = w1_first_q ? w1_pid_q : chain_head_q;
-  assign w1_status   = w1_first_q ? head_status_i[pid_index(w1_pid_q)] : chain_status_q;
-  assign w1_ok       = (w1_status == ST_OK);
-  assign w1_write    = is_write(w1_ctl.op);
-  assign w1_keep     = LockEn && w1_ok && !w1_first_q && owner_valid_q && w1_ctl.requester != owner_q;
-  assign w1_take     = LockEn && w1_ok && !(!w1_first_q && owner_valid_q) && w1_ctl.op == OP_READ_LOCK;
+  assign w1_ctl = ctl_i[pid_index(w1_pid_q)];
+  assign w1_head = w1_first_q ? w1_pid_q : chain_head_q;
+  assign w1_status = w1_first_q ? head_status_i[pid_index(w1_pid_q)] : chain_status_q;
+  assign w1_ok = (w1_status == ST_OK);
+  assign w1_write = is_write(w1_ctl.op);
+  assign w1_keep = LockEn && w1_ok && !w1_first_q && owner_valid_q && w1_ctl.requester != owner_q;
+  assign w1_take = LockEn && w1_ok && !(!w1_first_q && owner_valid_q) && w1_ctl.op == OP_READ_LOCK;
   assign w1_response = (w1_ctl.op != OP_PREFETCH) && !w1_keep && !w1_take;
-  assign w1_merge    = w1_write && w1_ok && !w1_keep;
-  assign base_line   = w1_first_q ? line_rd_data_i : work_q;
+  assign w1_merge = w1_write && w1_ok && !w1_keep;
+  assign base_line = w1_first_q ? line_rd_data_i : work_q;
 
   always_comb begin
     merged_line = base_line;
@@ -221,39 +221,39 @@ module sb_release
   ctl_t lock_ctl;
   ctl_t late_ctl;
 
-  assign lock_sel         = LockEn && hold_q && lock_pend_q;
-  assign lock_ctl         = ctl_i[pid_index(lock_pid_q)];
-  assign late_ctl         = ctl_i[pid_index(late_pid_q)];
-  assign owner_hold       = hold_padded[owner_q];
-  assign late_go          = LockEn && late_valid_q && !wait_padded[late_ctl.requester];
-  assign late_emit        = late_go && (!beat_busy_i || rel_accept_i);
-  assign take_blocked     = w1_take && late_valid_q;
-  assign side_sel         = late_go || lock_sel;
+  assign lock_sel = LockEn && hold_q && lock_pend_q;
+  assign lock_ctl = ctl_i[pid_index(lock_pid_q)];
+  assign late_ctl = ctl_i[pid_index(late_pid_q)];
+  assign owner_hold = hold_padded[owner_q];
+  assign late_go = LockEn && late_valid_q && !wait_padded[late_ctl.requester];
+  assign late_emit = late_go && (!beat_busy_i || rel_accept_i);
+  assign take_blocked = w1_take && late_valid_q;
+  assign side_sel = late_go || lock_sel;
 
   assign apply            = w1_valid_q && !late_go && !take_blocked
       && (!w1_response || !beat_busy_i || rel_accept_i);
-  assign stall            = w1_valid_q && !apply;
+  assign stall = w1_valid_q && !apply;
 
-  assign rel_valid_o      = (apply && w1_response) || lock_emit || late_emit;
+  assign rel_valid_o = (apply && w1_response) || lock_emit || late_emit;
   assign rel_requester_o  = late_go ? late_ctl.requester : (lock_sel ? lock_ctl.requester : w1_ctl.requester);
-  assign rel_pid_o        = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
-  assign rel_ctl_o        = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
-  assign rel_status_o     = side_sel ? ST_OK : w1_status;
-  assign rel_line_o       = side_sel ? lock_line_q : merged_line;
+  assign rel_pid_o = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
+  assign rel_ctl_o = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
+  assign rel_status_o = side_sel ? ST_OK : w1_status;
+  assign rel_line_o = side_sel ? lock_line_q : merged_line;
 
-  assign line_wr_valid_o  = rel_valid_o && !rel_accept_i;
-  assign line_wr_pid_o    = rel_pid_o;
-  assign line_wr_data_o   = rel_line_o;
+  assign line_wr_valid_o = rel_valid_o && !rel_accept_i;
+  assign line_wr_pid_o = rel_pid_o;
+  assign line_wr_data_o = rel_line_o;
 
   // A kept entry stays pending for the chain behind the lock, and the
   // read-lock that took the lock keeps its response pending until the close
-  assign applied_valid_o  = apply && !w1_keep;
-  assign applied_pid_o    = w1_pid_q;
-  assign applied_done_o   = w1_response ? rel_accept_i : !w1_take;
+  assign applied_valid_o = apply && !w1_keep;
+  assign applied_pid_o = w1_pid_q;
+  assign applied_done_o = w1_response ? rel_accept_i : !w1_take;
   assign applied_status_o = w1_status;
 
   assign rsp_done_valid_o = (lock_emit || late_emit) && rel_accept_i;
-  assign rsp_done_pid_o   = late_go ? late_pid_q : lock_pid_q;
+  assign rsp_done_pid_o = late_go ? late_pid_q : lock_pid_q;
 
   // Close
   logic                at_chain;
@@ -270,8 +270,9 @@ module sb_release
   assign at_chain = apply || hold_q;
   assign tail_now = at_chain && !has_next_i[pid_index(after_pid)];
   assign append_now = append_valid_i && append_head_i == current_head;
-  assign dirty_now = apply ? ((w1_first_q ? head_lock_i[pid_index(w1_pid_q)] : chain_dirty_q)
-      || w1_merge) : chain_dirty_q;
+  assign dirty_now = apply ? ((w1_first_q ? head_lock_i[pid_index(
+      w1_pid_q
+  )] : chain_dirty_q) || w1_merge) : chain_dirty_q;
   assign owner_now = apply ? (w1_take || (!w1_first_q && owner_valid_q)) : owner_valid_q;
   assign lock_pend_now = apply ? (w1_take || (!w1_first_q && lock_pend_q)) : lock_pend_q;
 

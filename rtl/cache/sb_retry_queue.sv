@@ -65,9 +65,9 @@ module sb_retry_queue
 
     // Lock records: locks held, owner entries waiting, and a record cleared
     // without its lock, whose entries become ordinary ones
-    input  logic [      NumClients-1:0] lock_held_i,
-    output logic [      NumClients-1:0] own_wait_o,
-    input  logic [      NumClients-1:0] own_clear_i,
+    input  logic [NumClients-1:0] lock_held_i,
+    output logic [NumClients-1:0] own_wait_o,
+    input  logic [NumClients-1:0] own_clear_i,
 
     output logic [$clog2(CFG.retry_depth+1)-1:0] free_o
 );
@@ -137,18 +137,18 @@ module sb_retry_queue
   end
 
   // Owner entries that may leave now, and the one being replayed
-  logic                 own_pick_valid;
-  logic [QueueBits-1:0] own_pick;
-  logic [    Depth-1:0] own_ready;
-  logic                 own_sel_q;
-  logic [QueueBits-1:0] own_slot_q;
-  logic                 own_start;
-  logic                 flight_own_q;
-  logic [QueueBits-1:0] flight_slot_q;
-  logic                 own_leave;
-  logic                 hole_pop;
-  logic                 own_reading;
-  logic [QueueBits-1:0] read_slot;
+  logic                   own_pick_valid;
+  logic [  QueueBits-1:0] own_pick;
+  logic [      Depth-1:0] own_ready;
+  logic                   own_sel_q;
+  logic [  QueueBits-1:0] own_slot_q;
+  logic                   own_start;
+  logic                   flight_own_q;
+  logic [  QueueBits-1:0] flight_slot_q;
+  logic                   own_leave;
+  logic                   hole_pop;
+  logic                   own_reading;
+  logic [  QueueBits-1:0] read_slot;
   logic [ClientSlots-1:0] held_padded;
 
   logic [ClientSlots-1:0] own_clear_padded;
@@ -178,12 +178,12 @@ module sb_retry_queue
   // An owner replay that leaves from behind the head leaves a hole, which is
   // popped when it reaches the head
   assign own_leave = resolve_q && !resolve_keep_q && flight_own_q && flight_slot_q != head_q;
-  assign hole_pop  = count_q != '0 && !valid_q[head_q] && !(resolve_q && !resolve_keep_q) && !bind_q;
+  assign hole_pop = count_q != '0 && !valid_q[head_q] && !(resolve_q && !resolve_keep_q) && !bind_q;
 
   // A bind leaves at the edge after its command, like a resolved replay, so
   // the CAM entry and the queue entry overlap and the line is never unmatched
-  assign pop     = (resolve_q && !resolve_keep_q && !own_leave) || bind_q || hole_pop;
-  assign head_d  = pop ? next_slot(head_q) : head_q;
+  assign pop = (resolve_q && !resolve_keep_q && !own_leave) || bind_q || hole_pop;
+  assign head_d = pop ? next_slot(head_q) : head_q;
   assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
 
   // The request at S3 is written to the slot behind the registered push
@@ -346,7 +346,7 @@ module sb_retry_queue
   logic head_replay;
 
   always_comb begin
-    replay_ctl_o        = ctl_q[own_sel_q ? own_slot_q : head_q];
+    replay_ctl_o        = ctl_q[own_sel_q?own_slot_q : head_q];
     replay_ctl_o.replay = 1'b1;
   end
 

@@ -123,19 +123,19 @@ module sb_s3_resolve
   assign pid_ok = is_prefetch ? pid_above_reserve_i : pid_avail_i;
 
   always_comb begin
-    early_o    = 1'b0;
-    hit_o      = 1'b0;
-    wb_read_o  = 1'b0;
-    poisoned_o = 1'b0;
-    retry_o    = 1'b0;
-    retry_wb_o = 1'b0;
-    claim_o    = 1'b0;
-    merge_o    = 1'b0;
-    miss_o     = 1'b0;
-    park_o     = 1'b0;
-    drop_o     = 1'b0;
+    early_o     = 1'b0;
+    hit_o       = 1'b0;
+    wb_read_o   = 1'b0;
+    poisoned_o  = 1'b0;
+    retry_o     = 1'b0;
+    retry_wb_o  = 1'b0;
+    claim_o     = 1'b0;
+    merge_o     = 1'b0;
+    miss_o      = 1'b0;
+    park_o      = 1'b0;
+    drop_o      = 1'b0;
     lock_wait_o = 1'b0;
-    lock_err_o = 1'b0;
+    lock_err_o  = 1'b0;
 
     if (!valid_i) begin
       drop_o = 1'b0;
@@ -211,8 +211,19 @@ module sb_s3_resolve
 
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(
-      {early_o, hit_o, wb_read_o, poisoned_o, retry_o, claim_o, merge_o, miss_o, park_o, drop_o,
-       lock_wait_o}
+      {
+        early_o,
+        hit_o,
+        wb_read_o,
+        poisoned_o,
+        retry_o,
+        claim_o,
+        merge_o,
+        miss_o,
+        park_o,
+        drop_o,
+        lock_wait_o
+      }
   ));
   a_unlock_after_owner_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -118,20 +118,20 @@ module sb_tag_pipe
     input  logic [   LineBits-1:0] inst_data_i,
 
     // Lock records of the S3 requester, and their updates
-    input  logic                   lock_record_i,
-    input  logic                   lock_line_record_i,
-    input  logic                   lock_owner_i,
-    input  logic                   lock_own_wait_i,
-    output logic                   lock_pend_o,
-    output logic                   lock_take_o,
-    output logic [    WayBits-1:0] lock_take_way_o,
-    output logic                   lock_clear_o,
+    input  logic               lock_record_i,
+    input  logic               lock_line_record_i,
+    input  logic               lock_owner_i,
+    input  logic               lock_own_wait_i,
+    output logic               lock_pend_o,
+    output logic               lock_take_o,
+    output logic [WayBits-1:0] lock_take_way_o,
+    output logic               lock_clear_o,
 
     // Write-unlock with waiters: the merged line at S4 starts their release
-    output logic                   unlock_rel_valid_o,
-    output logic [   PidWidth-1:0] unlock_rel_pid_o,
-    output logic [   LineBits-1:0] unlock_rel_line_o,
-    output logic                   unlock_wake_valid_o,
+    output logic                unlock_rel_valid_o,
+    output logic [PidWidth-1:0] unlock_rel_pid_o,
+    output logic [LineBits-1:0] unlock_rel_line_o,
+    output logic                unlock_wake_valid_o,
 
     // Retry queue
     input  logic                 retry_hit_i,
@@ -259,7 +259,7 @@ module sb_tag_pipe
   tag_word_t                     s5_tag_word_q;
 
   // Way states
-  line_state_e [       Ways-1:0] state_q        [CFG.sets];
+  line_state_e [       Ways-1:0] state_q         [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -523,7 +523,7 @@ module sb_tag_pipe
   logic s3_lock_hit;
   logic s3_unlock_hit;
 
-  assign s3_lock_hit   = out_hit && s3_ctl_q.op == OP_READ_LOCK;
+  assign s3_lock_hit = out_hit && s3_ctl_q.op == OP_READ_LOCK;
   assign s3_unlock_hit = out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK;
   assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
       || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
@@ -575,38 +575,38 @@ module sb_tag_pipe
     end
   end
 
-  assign cmd_valid_o            = out_merge || out_miss || out_park || out_lock_wait;
-  assign cmd_pid_o              = s3_pid;
-  assign cmd_head_o             = mshr_pid_i;
-  assign cmd_line_o             = s3_line;
-  assign cmd_way_o              = out_lock_wait ? hit_way : repl_victim_way_i;
-  assign cmd_wb_wait_o          = wb_hit_i && (out_miss || out_park);
-  assign cmd_wb_slot_o          = wb_slot_i;
-  assign cmd_keep_wake_o        = out_park && s3_ctl_q.wake && repl_victim_valid_i;
-  assign cmd_data_o             = s3_data_q;
-  assign cmd_mask_o             = s3_mask_q;
-  assign pid_alloc_o            = !s3_ctl_q.wake && (out_merge || out_miss || out_park || out_lock_wait);
+  assign cmd_valid_o = out_merge || out_miss || out_park || out_lock_wait;
+  assign cmd_pid_o = s3_pid;
+  assign cmd_head_o = mshr_pid_i;
+  assign cmd_line_o = s3_line;
+  assign cmd_way_o = out_lock_wait ? hit_way : repl_victim_way_i;
+  assign cmd_wb_wait_o = wb_hit_i && (out_miss || out_park);
+  assign cmd_wb_slot_o = wb_slot_i;
+  assign cmd_keep_wake_o = out_park && s3_ctl_q.wake && repl_victim_valid_i;
+  assign cmd_data_o = s3_data_q;
+  assign cmd_mask_o = s3_mask_q;
+  assign pid_alloc_o = !s3_ctl_q.wake && (out_merge || out_miss || out_park || out_lock_wait);
 
   // S3: retry queue, write-back slot and credit
-  assign retry_stage_valid_o    = s3_valid_q && !s3_ctl_q.replay;
-  assign retry_push_valid_o     = (out_retry || out_claim) && !s3_ctl_q.replay;
-  assign retry_push_claim_o     = out_claim;
+  assign retry_stage_valid_o = s3_valid_q && !s3_ctl_q.replay;
+  assign retry_push_valid_o = (out_retry || out_claim) && !s3_ctl_q.replay;
+  assign retry_push_claim_o = out_claim;
 
   // A request of a QPC client to the line its read-lock names is an owner
   // entry, replayed once the lock is held
-  assign retry_push_own_o       = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
-  assign retry_push_way_o       = repl_victim_way_i;
-  assign retry_push_ctl_o       = s3_ctl_q;
-  assign retry_push_data_o      = s3_data_q;
-  assign retry_push_mask_o      = s3_mask_q;
-  assign retry_resolve_valid_o  = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
-  assign retry_resolve_keep_o   = out_retry;
-  assign retry_resolve_wb_o     = out_retry_wb;
-  assign wb_alloc_valid_o       = s3_victim;
-  assign wb_alloc_line_o        = {s3_word[repl_victim_way_i], s3_set};
-  assign credit_ret_valid_o     = out_merge || out_miss || out_park || out_drop || out_lock_wait;
+  assign retry_push_own_o = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
+  assign retry_push_way_o = repl_victim_way_i;
+  assign retry_push_ctl_o = s3_ctl_q;
+  assign retry_push_data_o = s3_data_q;
+  assign retry_push_mask_o = s3_mask_q;
+  assign retry_resolve_valid_o = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
+  assign retry_resolve_keep_o = out_retry;
+  assign retry_resolve_wb_o = out_retry_wb;
+  assign wb_alloc_valid_o = s3_victim;
+  assign wb_alloc_line_o = {s3_word[repl_victim_way_i], s3_set};
+  assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait;
   assign credit_ret_requester_o = s3_ctl_q.requester;
-  assign credit_hold_valid_o    = out_retry || out_claim;
+  assign credit_hold_valid_o = out_retry || out_claim;
 
   // S3 to S4
   logic    s3_rsp;
@@ -626,37 +626,37 @@ module sb_tag_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s4_valid_q     <= 1'b0;
-      s4_ctl_q       <= '0;
-      s4_set_q       <= '0;
-      s4_way_q       <= '0;
-      s4_line_q      <= '0;
-      s4_hit_q       <= 1'b0;
+      s4_valid_q      <= 1'b0;
+      s4_ctl_q        <= '0;
+      s4_set_q        <= '0;
+      s4_way_q        <= '0;
+      s4_line_q       <= '0;
+      s4_hit_q        <= 1'b0;
       s4_unlock_rel_q <= 1'b0;
       s4_unlock_pid_q <= '0;
-      s4_write_q     <= 1'b0;
-      s4_rsp_q       <= 1'b0;
-      s4_status_q    <= ST_OK;
-      s4_src_q       <= SRC_NONE;
-      s4_victim_q    <= 1'b0;
-      s4_tag_valid_q <= 1'b0;
-      s4_tag_set_q   <= '0;
+      s4_write_q      <= 1'b0;
+      s4_rsp_q        <= 1'b0;
+      s4_status_q     <= ST_OK;
+      s4_src_q        <= SRC_NONE;
+      s4_victim_q     <= 1'b0;
+      s4_tag_valid_q  <= 1'b0;
+      s4_tag_set_q    <= '0;
     end else begin
-      s4_valid_q     <= s3_valid_q;
-      s4_ctl_q       <= s3_ctl_q;
-      s4_set_q       <= s3_set;
-      s4_way_q       <= s3_way;
-      s4_line_q      <= s3_line;
-      s4_hit_q       <= out_hit;
+      s4_valid_q      <= s3_valid_q;
+      s4_ctl_q        <= s3_ctl_q;
+      s4_set_q        <= s3_set;
+      s4_way_q        <= s3_way;
+      s4_line_q       <= s3_line;
+      s4_hit_q        <= out_hit;
       s4_unlock_rel_q <= s3_unlock_hit && mshr_hit_i;
       s4_unlock_pid_q <= mshr_pid_i;
-      s4_write_q     <= s3_write_hit;
-      s4_rsp_q       <= s3_rsp;
-      s4_status_q    <= s3_status;
-      s4_src_q       <= s3_src;
-      s4_victim_q    <= s3_victim;
-      s4_tag_valid_q <= tag_wr_en_o;
-      s4_tag_set_q   <= s3_set;
+      s4_write_q      <= s3_write_hit;
+      s4_rsp_q        <= s3_rsp;
+      s4_status_q     <= s3_status;
+      s4_src_q        <= s3_src;
+      s4_victim_q     <= s3_victim;
+      s4_tag_valid_q  <= tag_wr_en_o;
+      s4_tag_set_q    <= s3_set;
     end
   end
 
@@ -691,10 +691,10 @@ module sb_tag_pipe
   assign unlock_rel_pid_o   = s4_unlock_pid_q;
   assign unlock_rel_line_o  = s4_line;
 
-  assign dwq_fwd_set_o    = s4_set_q;
-  assign dwq_fwd_way_o    = s4_way_q;
-  assign wb_vdata_valid_o = s4_victim_q;
-  assign wb_vdata_o       = s4_base;
+  assign dwq_fwd_set_o      = s4_set_q;
+  assign dwq_fwd_way_o      = s4_way_q;
+  assign wb_vdata_valid_o   = s4_victim_q;
+  assign wb_vdata_o         = s4_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -759,9 +759,9 @@ module sb_tag_pipe
   logic        [SetBits-1:0] inst_set;
   line_state_e               inst_state;
 
-  assign inst_ready_o     = inst_fail_i || dwq_inst_room_i;
-  assign inst_take        = inst_valid_i && inst_ready_o;
-  assign inst_set         = set_of(inst_line_i);
+  assign inst_ready_o = inst_fail_i || dwq_inst_room_i;
+  assign inst_take    = inst_valid_i && inst_ready_o;
+  assign inst_set     = set_of(inst_line_i);
   always_comb begin
     if (inst_fail_i) begin
       inst_state = LINE_INVALID;

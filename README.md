@@ -51,9 +51,10 @@ requests wait on it. It is written in SystemVerilog for one clock of
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
 
-Locks, the translation unit, the prefetcher, the maintenance engine, ECC with
-the scrubber, and the event counters are specified in `doc/interface.rst` but
-not yet built. Their ports behave as that document's build-status section
+QPC locks (read-lock and write-unlock, each client with its own unlock lane)
+are built. The forced unlock, the translation unit, the prefetcher, the
+maintenance engine, ECC with the scrubber, and the event counters are
+specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
 says.
 
 ## Layout
@@ -128,8 +129,8 @@ This is the one list of known issues. No test fails at present. A test that
 fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
 which the suite runs it apart.
 
-- Locks (read-lock, write-unlock, forced unlock) are not yet built. Lock
-  opcodes are answered ST_UNSUPPORTED.
+- The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
+  comes with the maintenance engine.
 - The translation unit, the prefetcher, the maintenance engine, ECC with the
   scrubber, and the event counters are not yet built. Their ports behave as
   the build-status section of `doc/interface.rst` says.
