@@ -152,6 +152,7 @@ module sb_release
   logic    [      PidWidth-1:0] kept_first_q;
   logic    [      PidWidth-1:0] kept_tail_q;
   logic                         late_valid_q;
+  logic    [RequesterWidth-1:0] late_owner_q;
   logic    [      PidWidth-1:0] late_pid_q;
 
   // Requester flags padded so that any requester number indexes them
@@ -225,7 +226,7 @@ module sb_release
   assign lock_ctl = ctl_i[pid_index(lock_pid_q)];
   assign late_ctl = ctl_i[pid_index(late_pid_q)];
   assign owner_hold = hold_padded[owner_q];
-  assign late_go = LockEn && late_valid_q && !wait_padded[late_ctl.requester];
+  assign late_go = LockEn && late_valid_q && !wait_padded[late_owner_q];
   assign late_emit = late_go && (!beat_busy_i || rel_accept_i);
   assign take_blocked = w1_take && late_valid_q;
   assign side_sel = late_go || lock_sel;
@@ -235,7 +236,9 @@ module sb_release
   assign stall = w1_valid_q && !apply;
 
   assign rel_valid_o = (apply && w1_response) || lock_emit || late_emit;
-  assign rel_requester_o  = late_go ? late_ctl.requester : (lock_sel ? lock_ctl.requester : w1_ctl.requester);
+  // The held answer's requester is its owner, kept in a register so that the
+  // router's accept does not wait for the table read
+  assign rel_requester_o = late_go ? late_owner_q : (lock_sel ? owner_q : w1_ctl.requester);
   assign rel_pid_o = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
   assign rel_ctl_o = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
   assign rel_status_o = side_sel ? ST_OK : w1_status;
@@ -443,9 +446,11 @@ module sb_release
     if (!rst_ni) begin
       late_valid_q <= 1'b0;
       late_pid_q   <= '0;
+      late_owner_q <= '0;
     end else if (late_set) begin
       late_valid_q <= 1'b1;
       late_pid_q   <= lock_pid_q;
+      late_owner_q <= owner_q;
     end else if (late_emit) begin
       late_valid_q <= 1'b0;
     end
@@ -457,6 +462,11 @@ module sb_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !w1_valid_q);
   a_rel_only_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply || lock_emit || late_emit);
+  a_lock_answer_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_sel |-> lock_ctl.requester == owner_q);
+  a_late_answer_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_valid_q |-> late_ctl.requester == late_owner_q);
   a_one_held_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(late_valid_q && lock_sel));
   a_spill_write_free :
