@@ -326,7 +326,9 @@ the client's response ready is high in that cycle:
 
 * a hit (the line is present, clean or dirty, and nothing older waits for it),
 * a hit in the write-back buffer by a read,
-* a request of the lock owner to its locked line,
+* a request of the lock owner to its locked line, granted after the
+  read-lock's response has left the port (see Locks for the owner's
+  requests granted earlier),
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR,
 * ST_POISONED for a line that is already poisoned.
 
@@ -357,6 +359,14 @@ chain order.
 A request behind a lock is released in the same way when the lock is
 dropped. For a write-unlock granted in cycle ``t`` the role of ``f`` is
 taken by ``t+4``.
+
+A read-lock that takes the lock during a walk is the exception (rule 1 of the
+Protocol models document). It is answered when the walk closes, not when the
+walk reaches it, and later still if its client has requests to the line
+waiting in the retry queue (see Locks). The entries that stay behind the new
+lock take their cycle of the walk with no response, like a prefetch, so for
+the other entries ``n`` counts them too. The read-lock's answer takes one more
+cycle after the last entry of the walk.
 
 A chain is released even when some of its clients do not take responses.
 A response that finds its client's FIFO full is held in the line RAM and
@@ -412,7 +422,16 @@ A request is granted only if all of the following hold in that cycle:
   enter it and for this one (a lock owner's requests to its locked line,
   replays and wake-ups are exempt),
 * in this cycle the client's port does not carry a fixed-latency response
-  while other responses to that client wait in its FIFO or the line RAM.
+  while other responses to that client wait in its FIFO or the line RAM,
+* for a QPC unlock lane, the engine's unlock stage has room for every
+  unlock in S1 to S4 and this one (a write-unlock with requests behind its
+  lock hands its line to the release engine through a two-entry stage when
+  a fill beat takes the line RAM in that cycle),
+* for a QPC unlock lane, no request of that client granted while its
+  read-lock waited still waits in the retry queue (see Locks),
+* for a QPC client's request port, the client's unlock lane does not hold
+  an unlock that fails the checks above, so a request sent after an unlock
+  is never granted before it.
 
 The last rule keeps queued responses from starving behind hits. The skipped
 grant leaves the client's port free five cycles later for the oldest waiting
@@ -555,6 +574,15 @@ Ownership is judged at the request's S3, in grant order. A client must send
 its write-unlock only after it has taken the read-lock's ST_OK response. An
 unlock sent earlier gets ST_OK or ST_LOCK_ERR depending on internal timing,
 and tests must not do it.
+
+A client may send requests to the line while its read-lock still waits.
+They take effect in grant order after the read-lock, as the owner's, and
+their latency is not fixed. Those that wait in the retry queue (for want of
+a PID) are applied once the lock is taken, and the read-lock's response
+waits until they have been, so the unlock that follows it cannot pass them. A request of the owner that is granted
+before the read-lock's response has left may also wait in the retry queue
+behind such requests, and is then not answered at ``t+5``. Requests of the
+owner granted after that response are answered at ``t+5``.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
