@@ -263,3 +263,28 @@ the protocol models and the top-level tests, and row 21 from the lock tests.
        the lock is held. The read-lock's answer, and the owner's unlock lane,
        wait until none is left.
      - test_owner_request_during_lock_walk, test_random_mix_locks_errors
+   * - 22
+     - A read-lock takes the lock in the middle of a walk, and its answer goes
+       out when the walk reaches it. The owner's unlock then reaches S3 while
+       the rest of the walk is still serving the line, finds it fill-pending
+       and gets ST_LOCK_ERR, or passes the owner's own entries later in the
+       chain.
+     - protocol violation
+     - The read-lock is answered in a hold cycle at the walk's close, with the
+       line locked (protocol-model rule 1). The Chain release section exempts
+       it from ``f+n+3`` and counts the entries kept behind the new lock as
+       walk cycles with no response.
+     - test_lock_in_chain_owner_entries, test_model_lock_resp
+   * - 23
+     - A client's unlock waits on its lane (no stage room, or owner entries
+       still queued) while its next read-lock on the request port passes the
+       checks. The read-lock is granted first and gets ST_LOCK_ERR although
+       the client sent it after the unlock.
+     - requirement missed
+     - A client's request port is not granted while its unlock lane holds an
+       unlock that cannot be granted yet. The unlock lane itself waits for
+       room in the two-entry stage through which a write-unlock with
+       requests behind its lock hands its line to the release engine when a
+       fill beat takes the line RAM. Both are listed in the Arbitration
+       section and in Freedom from deadlock.
+     - test_lock_contention_stream
