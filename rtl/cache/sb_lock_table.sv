@@ -1,9 +1,8 @@
 // Lock records of the QPC clients, one per client. A record is set at the S3
-// of its read-lock and names the line. It holds the lock once the line is
-// locked in a way, either at that S3 (a hit) or when the release engine closes
-// the walk that took the lock. The write-unlock clears it at its S3, and so does
-// an error answer to the read-lock. Every compare is against the registered
-// records, and every update lands at the clock edge after its event.
+// of the client's read-lock and holds the lock once the line is locked, at that
+// S3 on a hit or at the close of the walk that took it. The write-unlock or an
+// error answer to the read-lock clears it. Compares use the registered records
+// and every update lands at the next edge.
 module sb_lock_table
   import sb_pkg::*;
 #(

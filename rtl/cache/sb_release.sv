@@ -5,11 +5,9 @@
 // and merges a write. When the apply stage finds no next entry the chain is
 // installed and closed at that edge, unless an append lands in that very cycle,
 // in which case we hold the working line and go on walking. A read-lock met by
-// the walk takes the lock for its client. From then on the walk serves only
-// that client's entries, relinks the others into a new chain behind the lock,
-// and answers the read-lock in the cycle it closes, with the line locked. If
-// the new owner still has requests to the line in the retry queue, the answer
-// waits until they have been applied, so the owner's unlock cannot pass them.
+// the walk takes the lock, and the walk then serves only its client's entries,
+// relinks the others into a chain behind the lock and answers the read-lock
+// when it closes.
 module sb_release
   import sb_pkg::*;
 #(

@@ -7,11 +7,9 @@
 // counts a registered push so that the request right behind it sees it. A
 // claimed entry (a miss that took its way at S3 and lacked only a PID) is
 // never replayed: at the head it binds a PID and leaves without the pipeline.
-// An owner entry (a QPC client's request to the line its read-lock names,
-// granted before the lock was taken) leaves from anywhere in the queue once
-// the lock is held, oldest first and with no PID, so that it never waits
-// behind requests that wait for that lock. Its slot stays as a hole until the
-// head passes it.
+// An owner entry (a QPC client's request to the line its read-lock names)
+// leaves from anywhere in the queue once the lock is held, with no PID, and
+// leaves a hole that the head pops later.
 module sb_retry_queue
   import sb_pkg::*;
 #(
