@@ -55,6 +55,7 @@ MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps 
 MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps    54
 sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps   362
 QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps    -
+QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps     244
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -80,6 +81,14 @@ its way and bind a PID later. Its estimate slack fell from +51 ps to +35 ps.
 A new netlist path runs from ``s3_valid_q`` to the retry queue's entry
 registers (-1,273 ps at a depth of 6 cells), which is the load of one
 unbuffered enable net. The whole design was not synthesized again after it.
+The QPC row at d7d9be2 has the locks (``make synth-engine ENGINE=qpc
+SYNTH_MEMORY_LIMIT=16384``). The estimate still meets the clock, but with
+7 ps to spare, and the worst netlist path is still the release engine's PID
+select to the line RAM read address (-2,053 ps, depth 39). The lock walk's
+choices (keep, take, the held answer) sit between the release engine's
+entry register and the router's spill queue, whose paths now follow at
+-1,576 ps (depth 52) and -1,2xx ps. If a later change needs margin there,
+the entry's control word can be read in the select stage a cycle early.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the
