@@ -87,7 +87,7 @@ SYNTH_MEMORY_LIMIT=16384``). The estimate still meets the clock, but with
 select to the line RAM read address (-2,053 ps, depth 39). The lock walk's
 choices (keep, take, the held answer) sit between the release engine's
 entry register and the router's spill queue, whose paths now follow at
--1,576 ps (depth 52) and -1,2xx ps. If a later change needs margin there,
+-1,576 ps (depth 52) and -1,291 ps to -1,267 ps. If a later change needs margin there,
 the entry's control word can be read in the select stage a cycle early.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
