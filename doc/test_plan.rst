@@ -362,7 +362,8 @@ test_locks           test_lock_in_chain_owner_entries     a read-lock behind a f
                                                           its owner's later write and read are served in the same
                                                           walk, other clients' entries wait for its unlock
 test_locks           test_release_after_unlock_bound      one to five reads, then writes, behind a lock on an idle
-                                                          engine are answered by ``t+4+n+3``
+                                                          engine are answered by ``t+4+n+3``, and ten from five
+                                                          clients
 test_locks           test_lock_contention_stream          every client locks, increments send_psn and unlocks three
                                                           hot lines 25 times, with response ready at 60%, host stalls
                                                           and 800 background requests of which half miss, and each
@@ -465,8 +466,8 @@ reads only (test_throughput_per_cache)
 Refused request cycles at the target load,       0 on every cache         0           pass
 30% writes (test_throughput_per_cache)
 Release behind a write-unlock granted in ``t``,  ``t+4+n+2`` for every n  ``t+4+n+3`` pass
-one to five waiters, response by ``t+4+n+3``     (reads, writes, behind
-(test_release_after_unlock_bound,                a fill or a held lock)
+one to five and ten waiters, response by         (reads, writes, behind
+``t+4+n+3`` (test_release_after_unlock_bound,    a fill or a held lock)
 test_lock_unlock_with_waiters)
 ===============================================  =======================  ==========  ======
 

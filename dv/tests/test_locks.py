@@ -425,20 +425,21 @@ async def test_lock_in_chain_owner_entries(dut):
 
 @cocotb.test()
 async def test_release_after_unlock_bound(dut):
-    """With the release engine idle, the nth request behind a lock is at its port by t+4+n+3, n from 1 to 5."""
+    """With the release engine idle, the nth request behind a lock is at its port by t+4+n+3, for one to five and ten."""
     env = await start(dut, "test_release_after_unlock_bound", 413)
     rng = random.Random(413)
-    lines = [index(150 + n, 1) for n in range(1, 6)]
+    lines = [index(150 + n, 1) for n in range(1, 6)] + [index(156, 1)]
     await env.warm("qpc", lines)
-    for count, target in enumerate(lines, 1):
+    for count, target in zip((1, 2, 3, 4, 5, 10), lines):
         for kind in ("reads", "writes"):
             await take_lock(env, 0, target, expect_fixed=True)
             begin = env.cycle + 2
+            clients = [1 + n % 5 for n in range(count)]
             if kind == "reads":
-                waiters = [env.read("qpc", client, target, not_before=begin + client) for client in range(1, count + 1)]
+                waiters = [env.read("qpc", client, target, not_before=begin + n) for n, client in enumerate(clients)]
             else:
                 waiters = [env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
-                                     not_before=begin + client) for client in range(1, count + 1)]
+                                     not_before=begin + n) for n, client in enumerate(clients)]
             await env.cycles(count + 20)
             unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
             await env.wait_done(waiters + [unlock], 200, f"{count} {kind} behind the lock")
