@@ -583,3 +583,36 @@ async def test_owner_request_during_lock_walk(dut):
             assert owner_read.status == ST_OK
     dut._log.info(f"owner read: grant after the unlock's, latency: {seen}")
     await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_waiting_on_failed_writeback(dut):
+    """A read-lock that waits for its line's write-back, with requests behind it, and the B fails: all are poisoned."""
+    env = await start(dut, "test_lock_waiting_on_failed_writeback", 419, strict_chains=True)
+    rng = random.Random(419)
+    env.core.set_fixed_latency(100)
+    for number, head in enumerate(("write", "read-lock")):
+        set_index = 240 + number
+        await fill_set_dirty(env, "qpc", set_index, [1, 2, 3, 4])
+        victim = index(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher("qpc", victim))
+        env.core.inject("write", AXI_SLVERR, env.line_matcher("qpc", victim))
+        miss = env.read("qpc", 3, index(set_index, 9))
+        await env.wait_for(lambda: ("qpc", victim) in env.axi.writes_by_line, 1500, "the write-back")
+        await env.cycles(10)
+        waiting = [env.write("qpc", 1, victim, random_entry(rng, "qpc"), FULL)] if head == "write" else []
+        waiting += [env.read_lock(5, victim, not_before=env.cycle + 2),
+                    env.read("qpc", 0, victim, not_before=env.cycle + 4),
+                    env.read("qpc", 5, victim, not_before=env.cycle + 6)]
+        await env.cycles(30)
+        env.core.release(hold)
+        await env.wait_for(lambda: ("qpc", victim) not in env.axi.writes_by_line, 1500, "the failed B")
+        await env.cycles(2)
+        later = [env.read("qpc", 2, victim, expect_fixed=True), env.read_lock(4, victim, expect_fixed=True)]
+        await env.wait_done(waiting + [miss] + later, 1500, f"{head} first: the requests waiting on the failed B")
+        assert [p.status for p in waiting + later] == [ST_POISONED] * len(waiting + later), \
+            [p.status for p in waiting + later]
+        lock = await take_lock(env, 5, index(set_index + 5, 1))
+        unlock = unlock_after(env, lock, random_entry(rng, "qpc"))
+        await env.wait_done([unlock], 100)
+    await env.final_check()

@@ -81,3 +81,35 @@ async def test_random_mix_locks(dut):
 async def test_random_mix_locks_errors(dut):
     """The lock mix with SLVERR on some fills and write-backs, so some read-locks fail or find poisoned lines."""
     await random_lock_mix(dut, "test_random_mix_locks_errors", 505, 150, 8, errors=True)
+
+
+async def hot_lock_mix(dut, name, seed, errors):
+    """Locks, owner requests and plain traffic crowded on twelve QPC lines of two sets, with slow response ports."""
+    env = await bring_up(dut, name, seed=seed, watchdog=4000, locks_built=True)
+    rng = random.Random(seed)
+    env.host.set_backpressure(0.3)
+    env.set_all_response_ready(0.3 + 0.1 * (seed % 4))
+    if errors:
+        env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.05, count=1000)
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
+    lines = conflict_lines("qpc", 2, 6, first_set=rng.randrange(8))
+    tasks = [cocotb.start_soon(live_traffic(env, "qpc", random.Random(seed + 99), 400, lines, write_ratio=0.5,
+                                            gap=(0, 1)))]
+    tasks += [cocotb.start_soon(lock_client(env, client, lines[:3 + seed % 3], random.Random(seed * 7 + client), 15,
+                                            gap=(0, 8), hold=(0, 30), owner_ops=0.8))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_random_mix_locks_hot(dut):
+    """Every QPC client locking three hot lines among plain traffic to the same two sets, no host errors."""
+    await hot_lock_mix(dut, "test_random_mix_locks_hot", 24, errors=False)
+
+
+@cocotb.test()
+async def test_random_mix_locks_hot_errors(dut):
+    """The hot lock mix with SLVERR on some fills and write-backs, so read-locks wait on failed write-backs."""
+    await hot_lock_mix(dut, "test_random_mix_locks_hot_errors", 31, errors=True)
