@@ -425,20 +425,21 @@ async def test_lock_in_chain_owner_entries(dut):
 
 @cocotb.test()
 async def test_release_after_unlock_bound(dut):
-    """With the release engine idle, the nth request behind a lock is at its port by t+4+n+3, n from 1 to 5."""
+    """With the release engine idle, the nth request behind a lock is at its port by t+4+n+3, for one to five and ten."""
     env = await start(dut, "test_release_after_unlock_bound", 413)
     rng = random.Random(413)
-    lines = [index(150 + n, 1) for n in range(1, 6)]
+    lines = [index(150 + n, 1) for n in range(1, 6)] + [index(156, 1)]
     await env.warm("qpc", lines)
-    for count, target in enumerate(lines, 1):
+    for count, target in zip((1, 2, 3, 4, 5, 10), lines):
         for kind in ("reads", "writes"):
             await take_lock(env, 0, target, expect_fixed=True)
             begin = env.cycle + 2
+            clients = [1 + n % 5 for n in range(count)]
             if kind == "reads":
-                waiters = [env.read("qpc", client, target, not_before=begin + client) for client in range(1, count + 1)]
+                waiters = [env.read("qpc", client, target, not_before=begin + n) for n, client in enumerate(clients)]
             else:
                 waiters = [env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
-                                     not_before=begin + client) for client in range(1, count + 1)]
+                                     not_before=begin + n) for n, client in enumerate(clients)]
             await env.cycles(count + 20)
             unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
             await env.wait_done(waiters + [unlock], 200, f"{count} {kind} behind the lock")
@@ -581,4 +582,37 @@ async def test_owner_request_during_lock_walk(dut):
             seen.setdefault(f"{joined}, {hold}", []).append((owner_read.grant - unlock.grant, owner_read.latency))
             assert owner_read.status == ST_OK
     dut._log.info(f"owner read: grant after the unlock's, latency: {seen}")
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_waiting_on_failed_writeback(dut):
+    """A read-lock that waits for its line's write-back, with requests behind it, and the B fails: all are poisoned."""
+    env = await start(dut, "test_lock_waiting_on_failed_writeback", 419, strict_chains=True)
+    rng = random.Random(419)
+    env.core.set_fixed_latency(100)
+    for number, head in enumerate(("write", "read-lock")):
+        set_index = 240 + number
+        await fill_set_dirty(env, "qpc", set_index, [1, 2, 3, 4])
+        victim = index(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher("qpc", victim))
+        env.core.inject("write", AXI_SLVERR, env.line_matcher("qpc", victim))
+        miss = env.read("qpc", 3, index(set_index, 9))
+        await env.wait_for(lambda: ("qpc", victim) in env.axi.writes_by_line, 1500, "the write-back")
+        await env.cycles(10)
+        waiting = [env.write("qpc", 1, victim, random_entry(rng, "qpc"), FULL)] if head == "write" else []
+        waiting += [env.read_lock(5, victim, not_before=env.cycle + 2),
+                    env.read("qpc", 0, victim, not_before=env.cycle + 4),
+                    env.read("qpc", 5, victim, not_before=env.cycle + 6)]
+        await env.cycles(30)
+        env.core.release(hold)
+        await env.wait_for(lambda: ("qpc", victim) not in env.axi.writes_by_line, 1500, "the failed B")
+        await env.cycles(2)
+        later = [env.read("qpc", 2, victim, expect_fixed=True), env.read_lock(4, victim, expect_fixed=True)]
+        await env.wait_done(waiting + [miss] + later, 1500, f"{head} first: the requests waiting on the failed B")
+        assert [p.status for p in waiting + later] == [ST_POISONED] * len(waiting + later), \
+            [p.status for p in waiting + later]
+        lock = await take_lock(env, 5, index(set_index + 5, 1))
+        unlock = unlock_after(env, lock, random_entry(rng, "qpc"))
+        await env.wait_done([unlock], 100)
     await env.final_check()
