@@ -117,6 +117,10 @@ S3 outcome order
    client holding the line is applied to the locked way like a hit, unless
    older requests of that client to the line still wait in the retry queue,
    in which case it joins them there (see Locks).
+   A request to a line whose write-back slot is poisoned (not a woken
+   head) is answered ST_POISONED here, ahead of the retry-queue and CAM
+   matches, so a request granted after a failed B never waits behind the
+   chain that the B answers.
 3. Retry-queue match (new requests only; a replay is either the queue's
    head or an owner entry resolved at step 2, so it never matches): pushed
    to the retry queue.

@@ -383,7 +383,7 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= 32'(count_q));
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_sel_q);
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_reading);
   a_own_replay_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_sel_q |-> own_ready[own_slot_q]);
   a_hole_inside :

@@ -150,6 +150,12 @@ module sb_s3_resolve
       // first, so a new one joins them there
       hit_o   = ctl_i.replay || !lock_own_wait_i || is_unlock;
       retry_o = !hit_o;
+    end else if (wb_hit_i && wb_poisoned_i && !ctl_i.wake) begin
+      // A line whose write-back failed answers every later request at once,
+      // even while its chain is walked or older requests wait in the retry
+      // queue, since all of them end ST_POISONED
+      poisoned_o = !is_prefetch;
+      drop_o     = is_prefetch;
     end else if (retry_hit_i && !ctl_i.replay && !ctl_i.wake) begin
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
