@@ -10,7 +10,7 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests, and row 21 from the lock tests.
+the protocol models and the top-level tests, and rows 21 to 24 from building and testing locks.
 
 .. list-table::
    :header-rows: 1
@@ -288,3 +288,15 @@ the protocol models and the top-level tests, and row 21 from the lock tests.
        fill beat takes the line RAM. Both are listed in the Arbitration
        section and in Freedom from deadlock.
      - test_lock_contention_stream
+   * - 24
+     - A read-lock waits on its line's write-back with other requests behind
+       it, and the B fails. A request granted after the B meets the chain that
+       the B answers, still walking or waiting in the retry queue, and queues
+       behind it, so it is answered late or, behind the failed read-lock,
+       never.
+     - hang
+     - S3 answers ST_POISONED for a line whose write-back slot is poisoned,
+       ahead of the retry-queue and CAM matches. Woken heads are left to the
+       walk that answers their chain.
+     - test_lock_waiting_on_failed_writeback,
+       test_random_mix_locks_hot_errors

@@ -419,6 +419,9 @@ e      test_force_unlock_with_waiters                                           
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
 21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
+22     test_lock_in_chain_owner_entries, test_model_lock_resp                     pass
+23     test_lock_contention_stream                                                pass
+24     test_lock_waiting_on_failed_writeback, test_random_mix_locks_hot_errors    pass
 =====  =========================================================================  =========================
 
 Protocol-model counterexamples
@@ -637,24 +640,9 @@ must allow prefetch reads of QPC and MTT lines.
 Known issues
 ------------
 
-A test that fails for a known reason is added to dv/tests/known_issues.txt
-with its reason, runs in a simulation of its own, and is listed here. Two
-lock tests fail at present, both when a read-lock waits on a write-back whose
-B fails:
-
-=========================================  ==================================================
-Test                                       Failure
-=========================================  ==================================================
-test_locks.test_lock_waiting_on_failed_    a read and a read-lock granted after the failed B
-writeback                                  are answered ST_POISONED at ``t+6``, not ``t+5``,
-                                           when the chain that waited held a read-lock and a
-                                           write
-test_random.test_random_mix_locks_hot_     requests queued behind a read-lock that waits on a
-errors                                     failed write-back are never answered, a later
-                                           request to the line gets no response at ``t+5``,
-                                           and the retry queue's assertion a_replay_stable
-                                           fails earlier in the run
-=========================================  ==================================================
+No test fails at present, and dv/tests/known_issues.txt lists none. A test
+that fails for a known reason is added there with its reason, runs in a
+simulation of its own, and is listed here.
 
 Known weaknesses of the testbench:
 
