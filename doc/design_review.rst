@@ -10,7 +10,8 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests, and rows 21 to 24 from building and testing locks.
+the protocol models and the top-level tests, and rows 21 to 24 came from
+building and testing locks.
 
 .. list-table::
    :header-rows: 1
