@@ -317,6 +317,10 @@ test_random          test_random_mix_locks_hot, _errors     every QPC client loc
                                                             requests and holds of up to 30 cycles, among 400 plain
                                                             requests to the same two sets, response ready 30% to 60%,
                                                             the second with fill and write-back errors
+test_random          test_random_mix_locks_long_hold        locks held 20 to 300 cycles on four hot lines, with owner
+                                                            requests, while plain QPC traffic at one request a cycle,
+                                                            80% misses, keeps every PID busy, with fill and write-back
+                                                            errors
 test_targets         (three tests)                          the targets, below
 test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and

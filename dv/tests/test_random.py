@@ -113,3 +113,24 @@ async def test_random_mix_locks_hot(dut):
 async def test_random_mix_locks_hot_errors(dut):
     """The hot lock mix with SLVERR on some fills and write-backs, so read-locks wait on failed write-backs."""
     await hot_lock_mix(dut, "test_random_mix_locks_hot_errors", 31, errors=True)
+
+
+@cocotb.test()
+async def test_random_mix_locks_long_hold(dut):
+    """Locks held for 20 to 300 cycles on four hot lines while plain QPC traffic, 80% misses, keeps every PID busy."""
+    env = await bring_up(dut, "test_random_mix_locks_long_hold", seed=61, watchdog=5000, locks_built=True)
+    rng = random.Random(61)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.6)
+    env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.04, count=1000)
+    env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.04, count=1000)
+    hot = conflict_lines("qpc", 2, 5, first_set=rng.randrange(8))
+    fresh = [CONFIGS["qpc"].line_from(100 + n % 300, 1 + n // 300) for n in range(1200)]
+    tasks = [cocotb.start_soon(live_traffic(env, "qpc", random.Random(66), 700, hot * 30 + fresh, write_ratio=0.4,
+                                            gap=(0, 0)))]
+    tasks += [cocotb.start_soon(lock_client(env, client, hot[:4], random.Random(183 + client), 6, gap=(0, 60),
+                                            hold=(20, 300), owner_ops=0.9))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
+    await env.final_check()
