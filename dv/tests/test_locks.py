@@ -40,9 +40,9 @@ async def take_lock(env, client, target, limit=3000, **options):
     return lock
 
 
-def unlock_after(env, lock, data, mask=FULL, delay=1):
-    """Queue the write-unlock for the cycle after the lock's response, as a client that reacts at once."""
-    return env.write_unlock(lock.client, lock.index, data, mask, not_before=lock.rsp_cycle + delay)
+def unlock_after(env, lock, data, mask=FULL):
+    """Queue the write-unlock once the read-lock's response has been seen."""
+    return env.write_unlock(lock.client, lock.index, data, mask)
 
 
 def release_slack(env, unlock):
@@ -304,7 +304,7 @@ async def test_unlock_lane_with_retry_full(dut):
     rng = random.Random(409)
     env.core.set_fixed_latency(200)
     target, elsewhere = index(110, 1), index(111, 4)
-    lock = await take_lock(env, 0, target)
+    await take_lock(env, 0, target)
     begin = env.cycle + 2
     waiting = [env.read("qpc", 1 + n % 5, target, not_before=begin + n) for n in range(QPC.pids + QPC.retry_depth + 20)]
     await env.wait_for(lambda: any(p.grant for p in waiting) and env.cycle - max(p.grant or 0 for p in waiting) > 40,
@@ -322,7 +322,6 @@ async def test_unlock_lane_with_retry_full(dut):
                   f"{'granted ' + str(blocked.grant) if blocked.grant is not None else 'not yet granted'}")
     await env.wait_done(waiting + [blocked], 6000, "every request after the unlock")
     assert all(p.status == ST_OK for p in waiting + [blocked])
-    del lock
     await env.final_check()
 
 

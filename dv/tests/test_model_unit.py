@@ -466,7 +466,6 @@ class ModelLockTest(unittest.TestCase):
 
     def test_release_order_per_client(self):
         core, model = make_model("qpc", size=64)
-        full = ALL_ONES["qpc"]
         host = self.host(core, model, 5)
         model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
         model.response(0, 1, ST_OK, host, 15)
@@ -477,7 +476,6 @@ class ModelLockTest(unittest.TestCase):
         model.response(1, 2, ST_OK, host, 28)
         model.response(1, 1, ST_OK, host, 29)
         self.assertEqual(len(model.check_idle()), 1)
-        del full
 
     def test_lock_held_at_the_end_is_reported(self):
         core, model = make_model("qpc", size=64)
