@@ -226,17 +226,19 @@ module sb_release
   assign owner_hold = hold_padded[owner_q];
   assign late_go = LockEn && late_valid_q && !wait_padded[late_owner_q];
   assign late_emit = late_go && (!beat_busy_i || rel_accept_i);
-  assign take_blocked = w1_take && late_valid_q;
+  assign take_blocked = late_valid_q && w1_ctl.op == OP_READ_LOCK;
   assign side_sel = late_go || lock_sel;
 
-  assign apply            = w1_valid_q && !late_go && !take_blocked
-      && (!w1_response || !beat_busy_i || rel_accept_i);
+  // The lock choices stay off this condition, which the select stage waits
+  // for, so a kept entry or a read-lock may wait a cycle like a response.
+  assign apply = w1_valid_q && !late_go && !take_blocked
+      && (w1_ctl.op == OP_PREFETCH || !beat_busy_i || rel_accept_i);
   assign stall = w1_valid_q && !apply;
 
   assign rel_valid_o = (apply && w1_response) || lock_emit || late_emit;
   // The held answer's requester is its owner, kept in a register so that the
   // router's accept does not wait for the table read
-  assign rel_requester_o = late_go ? late_owner_q : (lock_sel ? owner_q : w1_ctl.requester);
+  assign rel_requester_o = side_sel ? (late_go ? late_owner_q : owner_q) : w1_ctl.requester;
   assign rel_pid_o = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
   assign rel_ctl_o = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
   assign rel_status_o = side_sel ? ST_OK : w1_status;
