@@ -530,10 +530,11 @@ top.lock.unlock_new_owner      a write-unlock whose release hands the lock to a 
 top.lock.reset_held            reset with a QPC lock held
 =============================  ==============================================================
 
-Combinations that cannot happen (an unsupported opcode with any status but
-ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
-last run hit 98.6% of the bins. The bins never hit are DECERR and SLVERR
-fills with nine or more waiters.
+The opcode bin "other" holds the lock opcodes as well as the unsupported
+ones, so it takes every status. Combinations that cannot happen (a read or
+write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
+suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
+bins. The bin never hit is a DECERR fill with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
