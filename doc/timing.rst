@@ -56,6 +56,7 @@ MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps
 sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps   362
 QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps    -
 QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps     244
+QPC     6c4bbb5  655,976    130,703    297,192     -1,929    -1,427,375   +102 ps   289
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -81,14 +82,17 @@ its way and bind a PID later. Its estimate slack fell from +51 ps to +35 ps.
 A new netlist path runs from ``s3_valid_q`` to the retry queue's entry
 registers (-1,273 ps at a depth of 6 cells), which is the load of one
 unbuffered enable net. The whole design was not synthesized again after it.
-The QPC row at d7d9be2 has the locks (``make synth-engine ENGINE=qpc
-SYNTH_MEMORY_LIMIT=16384``). The estimate still meets the clock, but with
-7 ps to spare, and the worst netlist path is still the release engine's PID
-select to the line RAM read address (-2,053 ps, depth 39). The lock walk's
-choices (keep, take, the held answer) sit between the release engine's
-entry register and the router's spill queue, whose paths now follow at
--1,576 ps (depth 52) and -1,291 ps to -1,267 ps. If a later change needs margin there,
-the entry's control word can be read in the select stage a cycle early.
+The QPC rows at d7d9be2 and 6c4bbb5 have the locks (``make synth-engine
+ENGINE=qpc SYNTH_MEMORY_LIMIT=16384``). At d7d9be2 the lock walk's choices
+(keep, take, the held answer) sat on the release engine's apply condition,
+which the select stage waits for, and the estimate kept only 7 ps, with
+paths from the release engine's entry register into the router's spill
+queue at -1,576 ps. Commit 6c4bbb5 took them off that condition. The worst
+netlist path is again the release engine's PID select to the line RAM read
+address (-1,929 ps, depth 39), and the estimate meets the clock with 102 ps
+to spare. The retry queue's owner flags add a short path from its write slot
+register (-359 ps, depth 6), the load of one unbuffered enable net like the
+one noted for 9b22f7a.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the
