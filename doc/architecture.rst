@@ -213,31 +213,27 @@ read-lock took the lock. Every compare runs against the registered records,
 and every update lands at the edge after its event, so nothing in the table
 needs forwarding.
 
-==========================  ===  ==================================================
-Port                        Dir  Meaning
-==========================  ===  ==================================================
-``req_line_i`` [6]          in   line of the request on each client's port
-``req_owner_o`` [6]         out  the client holds a lock on that line
-``s3_requester_i``,         in   the request at S3
-``s3_line_i``
-``s3_record_o``             out  the S3 requester has a record
-``s3_line_record_o``        out  that record names the S3 line
-``s3_owner_o``              out  that record holds the lock on the S3 line
-``s3_pend_i``               in   set the record, lock not yet taken (a new
-                                 read-lock at S3 that does not hit)
-``s3_take_i``,              in   set the record as held in that way (read-lock hit)
-``s3_take_way_i``
-``s3_clear_i``              in   clear the record (write-unlock of the owner, or a
-                                 replayed read-lock answered ST_POISONED at S3)
-``close_take_i``,           in   a walk closed with the line locked for this client
-``close_requester_i``,
-``close_line_i``,
-``close_way_i``
-``fail_i``,                 in   a read-lock answered with an error at release
-``fail_requester_i``
-``record_o``, ``held_o``,   out  the records, for the engine's checks
-``line_o``, ``way_o``
-==========================  ===  ==================================================
+==========================================  ===  ====================================================
+Port                                        Dir  Meaning
+==========================================  ===  ====================================================
+``req_line_i`` [6]                          in   line of the request on each client's port
+``req_owner_o`` [6]                         out  the client holds a lock on that line
+``s3_requester_i``, ``s3_line_i``           in   the request at S3
+``s3_record_o``                             out  the S3 requester has a record
+``s3_line_record_o``                        out  that record names the S3 line
+``s3_owner_o``                              out  that record holds the lock on the S3 line
+``s3_pend_i``                               in   set the record, lock not yet taken (a new read-lock
+                                                 at S3 that does not hit)
+``s3_take_i``, ``s3_take_way_i``            in   set the record as held in that way (read-lock hit)
+``s3_clear_i``                              in   clear the record (write-unlock of the owner, or a
+                                                 replayed read-lock answered ST_POISONED at S3)
+``close_take_i``                            in   a walk closed with the line locked
+``close_requester_i``, ``close_line_i``     in   the new owner and the locked line
+``close_way_i``                             in   the way of that line
+``fail_i``, ``fail_requester_i``            in   a read-lock answered with an error at release
+``record_o``, ``held_o``                    out  valid and held bits, for the engine's checks
+``line_o``, ``way_o``                       out  line and way of each record
+==========================================  ===  ====================================================
 
 The table keeps these invariants, each a concurrent assertion in
 ``sb_lock_table`` or ``sb_cache``. They are what the formal proof of lock
