@@ -10,7 +10,8 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests.
+the protocol models and the top-level tests, and rows 21 to 24 came from
+building and testing locks.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +31,8 @@ the protocol models and the top-level tests.
      - The lock owner is checked first at S3. Its requests to the locked line
        are applied at once, need no PID or retry slot, and the unlock comes on
        its own lane exempt from the retry-slot check.
-     - message model (``make model``); test_lock_unlock_with_waiters and
-       test_lock_pid_exhaustion planned
+     - message model (``make model``); test_lock_unlock_with_waiters,
+       test_lock_pid_exhaustion
    * - 2
      - A client stops taking CQC responses. The release engine waits on its
        waiter, every other CQC chain waits behind it, fills back up, RREADY
@@ -91,7 +92,7 @@ the protocol models and the top-level tests.
      - data corruption
      - The line stays fill-pending, and so no victim, until the walk started
        by the unlock or fill has closed.
-     - message model; test_unlock_chained_write_set_full planned
+     - message model; test_unlock_chained_write_set_full
    * - 9
      - Miss M evicts dirty V at S3. Read R of V, granted a cycle later,
        compared the write-back buffer at S1 before V was there, misses and
@@ -160,7 +161,8 @@ the protocol models and the top-level tests.
      - hang
      - The release goes on through the chain serving the new owner's entries
        in order, and leaves other clients' entries linked behind the lock.
-     - message model; test_lock_in_chain_owner_entries planned
+     - message model; test_lock_in_chain_owner_entries,
+       test_lock_write_before_unlock
    * - d
      - With the retry queue full of requests waiting behind a lock, a
        write-unlock on the ordinary port fails the retry-slot check forever.
@@ -169,7 +171,8 @@ the protocol models and the top-level tests.
      - hang
      - Each QPC client has a separate unlock lane exempt from the retry-slot
        check, and a client must not delay an unlock for another response.
-     - message model; test_lock_pid_exhaustion planned
+     - message model; test_lock_pid_exhaustion,
+       test_unlock_lane_with_retry_full
    * - e
      - A forced unlock, or an invalidate of an index whose write-back slot is
        poisoned, matches the CAM or the retry queue and waits behind the
@@ -249,3 +252,52 @@ the protocol models and the top-level tests.
        ahead of the S3 outcome. The remaining paths are listed in the timing
        report.
      - ``make synth`` (see the timing report)
+   * - 21
+     - Client A holds QPC line L, and B's read-lock of L waits behind it with
+       other clients' requests. A unlocks, and B's read of L, granted while
+       the walk hands B the lock, finds no PID and waits in the retry queue.
+       B's write-unlock, resolved at S3 ahead of the retry queue, passes it,
+       and the replayed read returns the unlock's data.
+     - data corruption
+     - Requests of the new owner granted while its read-lock waits are marked
+       as owner entries in the retry queue and leave it ahead of the head once
+       the lock is held. The read-lock's answer, and the owner's unlock lane,
+       wait until none is left.
+     - test_owner_request_during_lock_walk, test_random_mix_locks_errors
+   * - 22
+     - A read-lock takes the lock in the middle of a walk, and its answer goes
+       out when the walk reaches it. The owner's unlock then reaches S3 while
+       the rest of the walk is still serving the line, finds it fill-pending
+       and gets ST_LOCK_ERR, or passes the owner's own entries later in the
+       chain.
+     - protocol violation
+     - The read-lock is answered in a hold cycle at the walk's close, with the
+       line locked (protocol-model rule 1). The Chain release section exempts
+       it from ``f+n+3`` and counts the entries kept behind the new lock as
+       walk cycles with no response.
+     - test_lock_in_chain_owner_entries, test_model_lock_resp
+   * - 23
+     - A client's unlock waits on its lane (no stage room, or owner entries
+       still queued) while its next read-lock on the request port passes the
+       checks. The read-lock is granted first and gets ST_LOCK_ERR although
+       the client sent it after the unlock.
+     - requirement missed
+     - A client's request port is not granted while its unlock lane holds an
+       unlock that cannot be granted yet. The unlock lane itself waits for
+       room in the two-entry stage through which a write-unlock with
+       requests behind its lock hands its line to the release engine when a
+       fill beat takes the line RAM. Both are listed in the Arbitration
+       section and in Freedom from deadlock.
+     - test_lock_contention_stream
+   * - 24
+     - A read-lock waits on its line's write-back with other requests behind
+       it, and the B fails. A request granted after the B meets the chain that
+       the B answers, still walking or waiting in the retry queue, and queues
+       behind it, so it is answered late or, behind the failed read-lock,
+       never.
+     - hang
+     - S3 answers ST_POISONED for a line whose write-back slot is poisoned,
+       ahead of the retry-queue and CAM matches. Woken heads are left to the
+       walk that answers their chain.
+     - test_lock_waiting_on_failed_writeback,
+       test_random_mix_locks_hot_errors
