@@ -292,6 +292,9 @@ test_reset           test_read_lock_in_first_cycle          a write-unlock and a
                                                             lock held before it, granted in ``r`` and ``r+1`` (the lane
                                                             goes first) and answered ST_RANGE_ERR, then the first
                                                             read-lock after configuration succeeds
+test_reset           test_reset_mid_lock_mix                reset at a random point of a mix of plain traffic and six
+                                                            clients locking six crowded lines, three times, with locks
+                                                            held at the resets, then the mix again to the end
 test_x_start         test_outputs_known_after_reset         four-state start, registers, traffic with host errors and a
                                                             reset, outputs known throughout
 test_host_port       test_split_line_4k                     QPC table 64 bytes past a 4 KB boundary, split reads and

@@ -130,16 +130,22 @@ async def lock_client(env, client, lines, rng, rounds, update=None, gap=(0, 20),
     for another response, the owner's own requests included. update(lock)
     gives the unlock's data and mask, random by default, and the owner's own
     writes leave the bytes in protect alone. A read-lock answered with an
-    error takes no lock and is not unlocked.
+    error takes no lock and is not unlocked. A reset ends the client.
     """
     done = []
+    epoch = env.ready_from
     for _ in range(rounds):
         await env.cycles(rng.randint(*gap))
+        if env.ready_from != epoch:
+            break
         target = rng.choice(lines)
         lock = env.read_lock(client, target)
-        await env.wait_done([lock], limit, f"qpc client {client}'s read-lock of {target:#x}")
+        await env.wait_for(lambda: lock.done or env.ready_from != epoch, limit,
+                           f"qpc client {client}'s read-lock of {target:#x}")
         done.append(lock)
-        if lock.status != ST_OK or lock.abandoned:
+        if env.ready_from != epoch:
+            break
+        if lock.status != ST_OK:
             continue
         if rng.random() < owner_ops:
             if rng.random() < 0.5:
@@ -153,7 +159,8 @@ async def lock_client(env, client, lines, rng, rounds, update=None, gap=(0, 20),
         done.append(unlock)
 
         # The next read-lock would be refused while this unlock is still waiting for its grant
-        await env.wait_for(lambda: unlock.grant is not None, limit, f"qpc client {client}'s write-unlock grant")
+        await env.wait_for(lambda: unlock.grant is not None or env.ready_from != epoch, limit,
+                           f"qpc client {client}'s write-unlock grant")
     return done
 
 

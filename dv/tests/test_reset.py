@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 
 from env import Env
 from registers import register_list
-from scenarios import bring_up, conflict_lines, full_mask, random_entry, random_traffic
+from scenarios import bring_up, conflict_lines, full_mask, live_traffic, lock_client, random_entry, random_traffic
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_RANGE_ERR
 
 CACHES = list(CONFIGS)
@@ -273,4 +273,34 @@ async def test_read_lock_in_first_cycle(dut):
     assert again.status == ST_OK and again.latency > 5
     unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), not_before=again.rsp_cycle + 1)
     await env.wait_done([unlock], 100)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_reset_mid_lock_mix(dut):
+    """Reset at a random point of a lock mix, three times, then the same clients lock the same lines again."""
+    env = await bring_up(dut, "test_reset_mid_lock_mix", seed=57, watchdog=3000, locks_built=True)
+    rng = random.Random(57)
+    env.host.set_backpressure(0.1)
+    env.set_all_response_ready(0.7)
+    lines = conflict_lines("qpc", 3, 6, first_set=4)
+    held = 0
+    for round_number in range(4):
+        tasks = [cocotb.start_soon(live_traffic(env, "qpc", random.Random(rng.random()), 150, lines,
+                                                write_ratio=0.5, gap=(0, 2)))]
+        tasks += [cocotb.start_soon(lock_client(env, client, lines[:6], random.Random(rng.random()), 40,
+                                                gap=(0, 10), hold=(0, 20)))
+                  for client in range(NUM_CLIENTS)]
+        if round_number == 3:
+            break
+        await env.cycles(rng.randrange(300, 900))
+        held += sum(1 for state in env.model["qpc"].lines.values() if state.owner is not None)
+        await env.reset(cycles=3 + round_number)
+        for task in tasks:
+            await task
+        await env.configure()
+    for task in tasks:
+        await task
+    dut._log.info(f"locks held at the three resets: {held}")
+    assert held, "no lock was held at any of the resets"
     await env.final_check()
