@@ -153,9 +153,9 @@ rule, so a read-lock met in the queue makes its client the owner and the
 other clients' entries behind it stay queued. A read-lock answered with
 ST_HOST_ERR or ST_POISONED clears its record when the response arrives, and
 when it is judged the queue behind it is replayed as though it had never
-been issued. Before locks are built (Interface document, Build status) the
-model answers both lock opcodes ST_UNSUPPORTED, and the lock tests build
-their model with locks on.
+been issued. The model keeps a switch that answers both lock opcodes
+ST_UNSUPPORTED, as the block did before locks were built, and every test now
+runs with locks on.
 
 The lock checks are these:
 
