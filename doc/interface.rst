@@ -903,8 +903,10 @@ can see are extra host reads, the hits they cause and the drop counter.
   requester 7.
 * For MTT the prefetcher watches the line of every read granted at the MTT
   cache, from clients and from the translation unit, and keeps the last four
-  lines seen. An access to line ``k`` while line ``k-1`` is among them queues
-  a prefetch of line ``k+1``.
+  distinct lines seen. An access to line ``k`` while line ``k-1`` is among
+  them can queue a prefetch of line ``k+1``. The prefetcher skips lines it has
+  queued lately and offers an MTT prefetch only after a cycle in which no other
+  requester asked for MTT, so that it takes no grant slot from the clients.
 
 A prefetch is resolved at S3 like a request. It does nothing if its index is
 out of range, or the line is present, locked, being fetched or in the

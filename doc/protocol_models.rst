@@ -294,8 +294,10 @@ rule that fixes it. Each is a directed top-level test for the test plan.
      - QPC line L not cached. Client B read-locks L, then client A writes L
        before the fill returns. B issues its write-unlock on the cycle after
        its lock response.
-     - B's lock response leaves only after A's write has been answered (rule
-       1). The unlock is accepted OK, and a later read returns B's unlock data.
+     - B's lock response leaves only when the walk has passed A's write
+       (rule 1). A's write stays behind the lock and is answered after B's
+       unlock, which is accepted OK. A later read returns B's unlock data with
+       A's bytes over it.
    * - model_wb_read_inv
      - Line L dirty in cache is evicted (write-back held open by the host
        model). A write to L opens a chain waiting for that B. A driver

@@ -440,12 +440,12 @@ their tests) is a directed test in test_protocol_cases, once its features are
 built. Forced unlock comes with the maintenance engine, so model_inv_locked
 waits for it.
 
-For model_lock_resp the Protocol models document expects the lock's response
-to leave only after the other client's write has been answered. The Locks
-section of the Interface document puts that write behind the lock, so it is
-answered after the write-unlock, and the test follows the Interface
-document. A later read returns the unlock's data with the write's bytes
-over it.
+For model_lock_resp the Protocol models document first expected the lock's
+response to leave only after the other client's write had been answered.
+The Locks section of the Interface document puts that write behind the lock,
+so it is answered after the write-unlock, and the Protocol models document
+now says the same. A later read returns the unlock's data with the write's
+bytes over it.
 
 =====================  ==============================================================  ======================
 Counterexample         Test                                                            Status
