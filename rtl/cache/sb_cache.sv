@@ -738,9 +738,15 @@ module sb_cache
       .rsp_o   (spill_rd_rsp)
   );
 
+  // Only the clients, and the translation unit in MPT and MTT, receive entries
+  localparam logic [NumRequesters-1:0] RspDataMask =
+      (CFG.ctx == CTX_MPT || CFG.ctx == CTX_MTT) ? NumRequesters'(1 << (ReqXlate + 1)) - 1'b1
+                                                 : NumRequesters'(1 << ReqXlate) - 1'b1;
+
   sb_rsp_router #(
-      .CFG  (CFG),
-      .rsp_t(rsp_t)
+      .CFG     (CFG),
+      .rsp_t   (rsp_t),
+      .DataMask(RspDataMask)
   ) u_rsp_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),

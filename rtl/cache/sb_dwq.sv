@@ -10,6 +10,11 @@
 // client writes never hold an install back. When an entry has sat unused
 // for AgeLimit cycles, or the queue is full, we ask the front end for one
 // cycle with no grant, which leaves every bank idle at S3 three cycles later.
+//
+// The lines sit in two RAMs with the keys in flops. S5 writes one and an
+// install the other, or the first when S5 does not write it. Each RAM reads one line a cycle: the S3 read back, or
+// else a drain candidate that goes to its bank in the next cycle if the bank
+// is idle then.
 module sb_dwq #(
     parameter  sb_pkg::cfg_t CFG          = sb_pkg::CfgQpc,
     localparam int unsigned  Ways         = CFG.ways,
@@ -75,15 +80,29 @@ module sb_dwq #(
   localparam int unsigned HoldCycles = 5;
   localparam int unsigned HoldBits = $clog2(HoldCycles + 1);
 
+  localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned NumRams = 2;
+  localparam int unsigned RamPush = 0;
+  localparam int unsigned RamInst = 1;
+
   // Entries
-  logic [   Depth-1:0]                  valid_q;
-  logic [   Depth-1:0]                  live_q;
-  logic [   Depth-1:0][    SetBits-1:0] set_q;
-  logic [   Depth-1:0][    WayBits-1:0] way_q;
-  logic [   Depth-1:0][LineIdxBits-1:0] line_q;
-  logic [LineBits-1:0]                  data_q  [Depth];
-  logic [   Depth-1:0][    WayBits-1:0] bank;
-  logic [   Depth-1:0][    AgeBits-1:0] age_q;
+  logic [Depth-1:0]                  valid_q;
+  logic [Depth-1:0]                  live_q;
+  logic [Depth-1:0]                  in_inst_q;
+  logic [Depth-1:0][    SetBits-1:0] set_q;
+  logic [Depth-1:0][    WayBits-1:0] way_q;
+  logic [Depth-1:0][LineIdxBits-1:0] line_q;
+  logic [Depth-1:0][    WayBits-1:0] bank;
+  logic [Depth-1:0][    AgeBits-1:0] age_q;
+
+  function automatic logic [EntryBits-1:0] encode(logic [Depth-1:0] onehot);
+    logic [EntryBits-1:0] index;
+    index = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (onehot[e]) index = index | EntryBits'(e);
+    end
+    return index;
+  endfunction
 
   // Way w of set s sits in bank (w + s) mod Ways
   for (genvar e = 0; e < Depth; e++) begin : g_bank
@@ -105,14 +124,6 @@ module sb_dwq #(
 
   assign probe_hit_o = probe_valid_i && |probe_match;
   assign fwd_hit_o   = |fwd_match;
-
-  // One entry per set and way, so at most one matches
-  always_comb begin
-    fwd_data_o = '0;
-    for (int e = 0; e < Depth; e++) begin
-      fwd_data_o |= data_q[e] & {LineBits{fwd_match[e]}};
-    end
-  end
 
   // Allocation of free entries
   logic             push_alloc;
@@ -144,15 +155,182 @@ module sb_dwq #(
     end
   end
 
-  // Drains, one per idle bank
-  logic [Depth-1:0] drain_ok;
-  logic [Depth-1:0] drain_sel;
+  // Line RAMs, addressed by entry. An install goes to the push RAM in a
+  // cycle without a push when that RAM holds fewer lines, so the two read
+  // ports share the drains.
+  logic [  NumRams-1:0]                re;
+  logic [  NumRams-1:0][EntryBits-1:0] raddr;
+  logic [  NumRams-1:0][ LineBits-1:0] rdata;
+  logic                                inst_to_push;
+  logic                                push_ram_we;
+  logic [EntryBits-1:0]                push_ram_waddr;
+  logic [ LineBits-1:0]                push_ram_wdata;
 
-  // An entry rewritten at this edge may still drain its old line, because the
-  // new line stays queued in it. That keeps the install and the S5 write off
-  // the bank enables.
-  for (genvar e = 0; e < Depth; e++) begin : g_drain_ok
-    assign drain_ok[e] = valid_q[e] && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e]);
+  assign inst_to_push = inst_valid_i && !push_valid_i && $countones(
+      valid_q & ~in_inst_q
+  ) < $countones(
+      valid_q & in_inst_q
+  );
+  assign push_ram_we = push_valid_i || inst_to_push;
+  assign push_ram_waddr = push_valid_i ? encode(push_sel) : encode(inst_sel);
+  assign push_ram_wdata = push_valid_i ? push_data_i : inst_data_i;
+
+  sb_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(LineBits)
+  ) u_push_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (re[RamPush]),
+      .rd_addr_i(raddr[RamPush]),
+      .rd_data_o(rdata[RamPush]),
+      .wr_en_i  (push_ram_we),
+      .wr_addr_i(push_ram_waddr),
+      .wr_data_i(push_ram_wdata)
+  );
+
+  sb_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(LineBits)
+  ) u_inst_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (re[RamInst]),
+      .rd_addr_i(raddr[RamInst]),
+      .rd_data_o(rdata[RamInst]),
+      .wr_en_i  (inst_valid_i && !inst_to_push),
+      .wr_addr_i(encode(inst_sel)),
+      .wr_data_i(inst_data_i)
+  );
+
+  // Read back. A line written into the probed entry at this edge is not in
+  // its RAM yet, so we keep a copy for S4.
+  logic                 probe_push;
+  logic                 probe_inst;
+  logic                 fwd_read;
+  logic [EntryBits-1:0] fwd_index;
+  logic                 fwd_in_inst;
+  logic                 fwd_copy_q;
+  logic                 fwd_in_inst_q;
+  logic [ LineBits-1:0] fwd_line_q;
+
+  assign probe_push  = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
+  assign probe_inst  = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
+  assign fwd_read    = probe_hit_o && !probe_push && !probe_inst;
+  assign fwd_index   = encode(probe_match);
+  assign fwd_in_inst = |(probe_match & in_inst_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_copy_q    <= 1'b0;
+      fwd_in_inst_q <= 1'b0;
+    end else begin
+      fwd_copy_q    <= probe_push || probe_inst;
+      fwd_in_inst_q <= fwd_in_inst;
+    end
+  end
+
+  // The copy needs no reset because it is read only behind fwd_copy_q
+  always_ff @(posedge clk_i) begin
+    if (probe_push) begin
+      fwd_line_q <= push_data_i;
+    end else if (probe_inst) begin
+      fwd_line_q <= inst_data_i;
+    end
+  end
+
+  assign fwd_data_o = fwd_copy_q ? fwd_line_q : rdata[fwd_in_inst_q];
+
+  // Drain candidates, one per RAM. The read back doubles as its RAM's
+  // candidate. Otherwise we take the entries round-robin, except in the cycle
+  // before the idle S3 that the queue asked for, where an aged entry goes
+  // first so that it drains then.
+  logic [Depth-1:0] aged;
+  logic [HoldBits-1:0] hold_q;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_aged
+    assign aged[e] = valid_q[e] && age_q[e] == AgeBits'(AgeLimit);
+  end
+
+  logic [NumRams-1:0]                cand_valid_q;
+  logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
+  logic [NumRams-1:0]                cand_stale_q;
+  logic [NumRams-1:0][EntryBits-1:0] cand_index;
+  logic [NumRams-1:0][    Depth-1:0] cand_onehot;
+
+  for (genvar x = 0; x < NumRams; x++) begin : g_cand
+    logic [    Depth-1:0] held;
+    logic [    Depth-1:0] held_aged;
+    logic                 fwd_here;
+    logic                 any;
+    logic                 aged_any;
+    logic [EntryBits-1:0] rr_index;
+    logic [EntryBits-1:0] aged_index;
+    logic [EntryBits-1:0] pointer_q;
+
+    assign held      = valid_q & ((x == RamInst) ? in_inst_q : ~in_inst_q);
+    assign held_aged = held & aged;
+    assign fwd_here  = fwd_read && (fwd_in_inst == (x == RamInst));
+
+    sb_rr_pick #(
+        .WIDTH(Depth)
+    ) u_rr (
+        .bits_i (held),
+        .start_i(pointer_q),
+        .valid_o(any),
+        .index_o(rr_index)
+    );
+
+    sb_first_one #(
+        .WIDTH(Depth)
+    ) u_aged (
+        .bits_i (held_aged),
+        .valid_o(aged_any),
+        .index_o(aged_index)
+    );
+
+    always_comb begin
+      if (fwd_here) begin
+        cand_index[x] = fwd_index;
+      end else if (hold_q == HoldBits'(HoldCycles - 1) && aged_any) begin
+        cand_index[x] = aged_index;
+      end else begin
+        cand_index[x] = rr_index;
+      end
+    end
+
+    for (genvar e = 0; e < Depth; e++) begin : g_onehot
+      assign cand_onehot[x][e] = cand_index[x] == EntryBits'(e);
+    end
+
+    assign re[x]    = fwd_here || any;
+    assign raddr[x] = cand_index[x];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_q       <= '0;
+        cand_valid_q[x] <= 1'b0;
+        cand_index_q[x] <= '0;
+        cand_stale_q[x] <= 1'b0;
+      end else begin
+        if (re[x] && !fwd_here) begin
+          pointer_q <= (cand_index[x] == EntryBits'(Depth - 1)) ? '0 : cand_index[x] + 1'b1;
+        end
+        cand_valid_q[x] <= re[x];
+        cand_index_q[x] <= cand_index[x];
+        // A line rewritten at this edge was read before the write
+        cand_stale_q[x] <= |(cand_onehot[x] & (push_sel | inst_sel));
+      end
+    end
+  end
+
+  // Drains, one per idle bank, the push RAM's candidate first
+  logic [Depth-1:0] drain_sel;
+  logic [Depth-1:0] cand_taken;
+
+  always_comb begin
+    cand_taken = '0;
+    for (int x = 0; x < NumRams; x++) begin
+      if (cand_valid_q[x]) cand_taken[cand_index_q[x]] = 1'b1;
+    end
   end
 
   always_comb begin
@@ -160,12 +338,16 @@ module sb_dwq #(
     drain_valid_o = '0;
     drain_set_o   = '0;
     drain_data_o  = '0;
-    for (int e = 0; e < Depth; e++) begin
-      if (drain_ok[e] && !drain_valid_o[bank[e]]) begin
-        drain_sel[e]           = 1'b1;
-        drain_valid_o[bank[e]] = 1'b1;
-        drain_set_o[bank[e]]   = set_q[e];
-        drain_data_o[bank[e]]  = data_q[e];
+    for (int x = 0; x < NumRams; x++) begin
+      for (int e = 0; e < Depth; e++) begin
+        if (cand_valid_q[x] && !cand_stale_q[x] && cand_index_q[x] == EntryBits'(e) && valid_q[e]
+            && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
+            && !drain_valid_o[bank[e]]) begin
+          drain_sel[e]           = 1'b1;
+          drain_valid_o[bank[e]] = 1'b1;
+          drain_set_o[bank[e]]   = set_q[e];
+          drain_data_o[bank[e]]  = rdata[x];
+        end
       end
     end
   end
@@ -181,12 +363,13 @@ module sb_dwq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      live_q  <= '0;
-      set_q   <= '0;
-      way_q   <= '0;
-      line_q  <= '0;
-      age_q   <= '0;
+      valid_q   <= '0;
+      live_q    <= '0;
+      in_inst_q <= '0;
+      set_q     <= '0;
+      way_q     <= '0;
+      line_q    <= '0;
+      age_q     <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
         if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
@@ -200,33 +383,24 @@ module sb_dwq #(
           age_q[e] <= '0;
         end
         if (push_sel[e]) begin
-          valid_q[e] <= 1'b1;
-          live_q[e]  <= 1'b1;
-          set_q[e]   <= push_set_i;
-          way_q[e]   <= push_way_i;
-          line_q[e]  <= push_line_i;
+          valid_q[e]   <= 1'b1;
+          live_q[e]    <= 1'b1;
+          in_inst_q[e] <= 1'b0;
+          set_q[e]     <= push_set_i;
+          way_q[e]     <= push_way_i;
+          line_q[e]    <= push_line_i;
         end
         if (inst_sel[e]) begin
-          valid_q[e] <= 1'b1;
-          live_q[e]  <= 1'b1;
-          set_q[e]   <= inst_set_i;
-          way_q[e]   <= inst_way_i;
-          line_q[e]  <= inst_line_i;
+          valid_q[e]   <= 1'b1;
+          live_q[e]    <= 1'b1;
+          in_inst_q[e] <= !inst_to_push;
+          set_q[e]     <= inst_set_i;
+          way_q[e]     <= inst_way_i;
+          line_q[e]    <= inst_line_i;
         end
         if (evict_match[e]) begin
           live_q[e] <= 1'b0;
         end
-      end
-    end
-  end
-
-  // Line data needs no reset because only valid entries are read
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Depth; e++) begin
-      if (push_sel[e]) begin
-        data_q[e] <= push_data_i;
-      end else if (inst_sel[e]) begin
-        data_q[e] <= inst_data_i;
       end
     end
   end
@@ -261,13 +435,6 @@ module sb_dwq #(
   assign inst_room_o = (needed <= RoomBits'(Depth + 1));
 
   // Idle cycle for a starved or full queue, then a wait until it reaches S3
-  logic [Depth-1:0] aged;
-  logic [HoldBits-1:0] hold_q;
-
-  for (genvar e = 0; e < Depth; e++) begin : g_aged
-    assign aged[e] = valid_q[e] && age_q[e] == AgeBits'(AgeLimit);
-  end
-
   assign drain_req_o = hold_q == '0 && ((|aged) || (&valid_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,6 +484,24 @@ module sb_dwq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o & bank_read_i) == '0);
   a_grant_leaves_install_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) room_o |-> inst_room_o);
+  a_push_write_one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> $onehot(push_sel));
+  a_inst_write_one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_i |-> $onehot(inst_sel));
+  a_probe_one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(probe_match));
+  a_drain_from_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_sel & ~cand_taken) == '0);
+  // The line read back at S4 is the one S3 probed, from its RAM or the copy
+  a_read_back_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_hit_o |=> fwd_hit_o);
+  for (genvar x = 0; x < NumRams; x++) begin : g_ram_checks
+    a_read_queued_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re[x] |-> valid_q[cand_index[x]]);
+    a_read_own_ram :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        re[x] |-> in_inst_q[cand_index[x]] == (x == RamInst));
+  end
 `endif
 
 endmodule

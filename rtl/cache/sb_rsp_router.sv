@@ -12,8 +12,11 @@
 module sb_rsp_router
   import sb_pkg::*;
 #(
-    parameter cfg_t CFG   = CfgQpc,
-    parameter type  rsp_t = qpc_rsp_t
+    parameter cfg_t                     CFG      = CfgQpc,
+    parameter type                      rsp_t    = qpc_rsp_t,
+    // Requesters whose responses carry an entry. The others keep only the
+    // tag and status, which lead every response type.
+    parameter logic [NumRequesters-1:0] DataMask = '1
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -160,22 +163,70 @@ module sb_rsp_router
   assign rel_take     = rel_here & rel_room;
   assign rel_spill    = rel_here & ~rel_room;
 
-  // Response FIFOs with two push ports: the S5 response that found ready low,
-  // and a released or drained response.
-  rsp_t [NumRequesters-1:0] fifo_head;
+  // Response FIFOs. Each requester keeps a ring of Depth slots with its
+  // pointers in flops. The head is held in an output register, and the
+  // response data of every slot is written to one of three RAM banks, one per
+  // writer, so the S5 response, a release and a drain can all land in one
+  // cycle. A requester that gets no data keeps only tag and status in flops.
+  localparam int unsigned NumBanks = 3;
+  localparam int unsigned BankBits = 2;
+  localparam logic [BankBits-1:0] BankS5 = 2'd0;
+  localparam logic [BankBits-1:0] BankRel = 2'd1;
+  localparam logic [BankBits-1:0] BankDrain = 2'd2;
+  localparam int unsigned DataRequesters = $countones(DataMask);
+  localparam int unsigned RamWords = DataRequesters * Depth;
+  localparam int unsigned RamAddrBits = (RamWords > 1) ? $clog2(RamWords) : 1;
+  localparam int unsigned RspBits = $bits(rsp_t);
+  localparam int unsigned KeepBits = TagWidth + $bits(status_e);
+
+  function automatic int unsigned data_index(int unsigned requester);
+    int unsigned index;
+    index = 0;
+    for (int unsigned r = 0; r < requester; r++) begin
+      if (DataMask[r]) index++;
+    end
+    return index;
+  endfunction
+
+  function automatic logic [RamAddrBits-1:0] ram_addr(int unsigned requester,
+                                                      logic [SlotBits-1:0] slot);
+    return RamAddrBits'(data_index(requester) * Depth) + RamAddrBits'(slot);
+  endfunction
+
+  // Per-requester pushes: a release or drain goes in first, then the S5
+  // response, so the slot of a release never depends on response ready.
+  logic [NumRequesters-1:0] push_s5;
+  logic [NumRequesters-1:0] push_other;
+  logic [NumRequesters-1:0] s5_room;
+
+  assign push_s5    = s5_here & ~rsp_ready_i;
+  assign push_other = rel_take | drain_arrive;
+
+  // Bank read requests, a missing head ahead of the entry behind it
+  logic [NumRequesters-1:0]                  fetch_req;
+  logic [NumRequesters-1:0]                  ahead_req;
+  logic [NumRequesters-1:0][   BankBits-1:0] want_bank;
+  logic [NumRequesters-1:0][   SlotBits-1:0] want_slot;
+  logic [NumRequesters-1:0]                  read_grant;
+  rsp_t [     NumBanks-1:0]                  bank_rdata;
+
+  rsp_t [NumRequesters-1:0]                  head_rsp;
+  logic [NumRequesters-1:0]                  head_ready;
+
+  // Bank addresses of the two slots a requester may write this cycle
+  logic [NumRequesters-1:0][RamAddrBits-1:0] other_addr;
+  logic [NumRequesters-1:0][RamAddrBits-1:0] s5_addr;
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_fifo
-    rsp_t                storage_q   [Depth];
     logic [SlotBits-1:0] read_ptr_q;
     logic [SlotBits-1:0] write_ptr_q;
     logic [FillBits-1:0] count_q;
-    logic                push_s5;
-    logic                push_other;
-    rsp_t                other_rsp;
+    logic [SlotBits-1:0] s5_slot;
 
-    assign push_s5    = s5_here[r] && !rsp_ready_i[r];
-    assign push_other = rel_take[r] || drain_arrive[r];
-    assign other_rsp  = drain_arrive[r] ? spill_rd_rsp_i : rel_rsp_i;
+    assign s5_slot = push_other[r] ? next_slot(write_ptr_q) : write_ptr_q;
+    assign s5_room[r] = 32'(count_q) + 32'(push_other[r]) < Depth;
+    assign other_addr[r] = ram_addr(r, write_ptr_q);
+    assign s5_addr[r] = ram_addr(r, s5_slot);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -184,38 +235,253 @@ module sb_rsp_router
         count_q     <= '0;
       end else begin
         if (fifo_pop[r]) read_ptr_q <= next_slot(read_ptr_q);
-        if (push_s5 && push_other) begin
+        if (push_s5[r] && push_other[r]) begin
           write_ptr_q <= next_slot(next_slot(write_ptr_q));
-        end else if (push_s5 || push_other) begin
+        end else if (push_s5[r] || push_other[r]) begin
           write_ptr_q <= next_slot(write_ptr_q);
         end
-        count_q <= count_q + FillBits'(push_s5) + FillBits'(push_other) - FillBits'(fifo_pop[r]);
+        count_q <= count_q + FillBits'(push_s5[r]) + FillBits'(push_other[r]) - FillBits'(fifo_pop[r]);
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (push_s5) storage_q[write_ptr_q] <= s5_rsp_i;
-      if (push_other) storage_q[push_s5?next_slot(write_ptr_q) : write_ptr_q] <= other_rsp;
-    end
-
     assign fifo_empty[r] = (count_q == '0);
-    assign fifo_head[r]  = storage_q[read_ptr_q];
+
+    if (DataMask[r]) begin : g_data
+      // Head register and the bank that holds each slot
+      rsp_t                              out_q;
+      logic                              out_valid_q;
+      logic                              arrive_q;
+      logic [BankBits-1:0]               arrive_bank_q;
+      logic [   Depth-1:0][BankBits-1:0] slot_bank_q;
+      rsp_t                              first_push;
+      logic [FillBits-1:0]               remaining;
+
+      assign remaining = count_q - FillBits'(fifo_pop[r]);
+
+      assign first_push = drain_arrive[r] ? spill_rd_rsp_i : rel_take[r] ? rel_rsp_i : s5_rsp_i;
+
+      // The head is in the output register, or on a bank's read data in the
+      // cycle after its read, or still only in its bank.
+      assign head_ready[r] = out_valid_q || arrive_q;
+      assign head_rsp[r] = arrive_q ? bank_rdata[arrive_bank_q] : out_q;
+
+      // A missing head is fetched. The entry behind a head is read ahead
+      // while the port is free for a pop, so the port can drain one
+      // response a cycle as long as its bank is not read for another port.
+      assign fetch_req[r] = !fifo_empty[r] && !head_ready[r];
+      assign ahead_req[r] = head_ready[r] && 32'(count_q) >= 2 && !s5_here[r];
+      assign want_slot[r] = fetch_req[r] ? read_ptr_q : next_slot(read_ptr_q);
+      assign want_bank[r] = slot_bank_q[want_slot[r]];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          out_valid_q   <= 1'b0;
+          arrive_q      <= 1'b0;
+          arrive_bank_q <= '0;
+          slot_bank_q   <= '0;
+        end else begin
+          if (push_other[r]) slot_bank_q[write_ptr_q] <= drain_arrive[r] ? BankDrain : BankRel;
+          if (push_s5[r]) slot_bank_q[s5_slot] <= BankS5;
+
+          arrive_bank_q <= want_bank[r];
+          if (remaining == '0) begin
+            out_valid_q <= push_s5[r] || push_other[r];
+            arrive_q    <= 1'b0;
+          end else if (fifo_pop[r]) begin
+            out_valid_q <= 1'b0;
+            arrive_q    <= read_grant[r];
+          end else if (arrive_q) begin
+            out_valid_q <= 1'b1;
+            arrive_q    <= 1'b0;
+          end else if (!out_valid_q) begin
+            arrive_q <= read_grant[r];
+          end
+        end
+      end
+
+      // The head register needs no reset because it is read only while valid
+      always_ff @(posedge clk_i) begin
+        if (remaining == '0 && (push_s5[r] || push_other[r])) begin
+          out_q <= first_push;
+        end else if (!fifo_pop[r] && arrive_q) begin
+          out_q <= bank_rdata[arrive_bank_q];
+        end
+      end
+
+      // Head checks
+`ifndef SYNTHESIS
+      a_head_counted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (out_valid_q || arrive_q) |-> !fifo_empty[r]);
+      a_head_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_valid_q && arrive_q));
+      a_read_counted_slot :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          read_grant[r] |-> 32'(count_q) >= (fetch_req[r] ? 1 : 2));
+`endif
+    end else begin : g_status
+      // Tag and status only
+      logic [   Depth-1:0][KeepBits-1:0] keep_q;
+      logic [KeepBits-1:0]               other_keep;
+
+      assign head_ready[r] = 1'b1;
+      assign head_rsp[r] = rsp_t'({keep_q[read_ptr_q], {(RspBits - KeepBits) {1'b0}}});
+      assign fetch_req[r] = 1'b0;
+      assign ahead_req[r] = 1'b0;
+      assign want_slot[r] = '0;
+      assign want_bank[r] = '0;
+      assign other_keep    = drain_arrive[r] ? spill_rd_rsp_i[RspBits-1-:KeepBits]
+                                             : rel_rsp_i[RspBits-1-:KeepBits];
+
+      always_ff @(posedge clk_i) begin
+        if (push_other[r]) keep_q[write_ptr_q] <= other_keep;
+        if (push_s5[r]) keep_q[s5_slot] <= s5_rsp_i[RspBits-1-:KeepBits];
+      end
+    end
 
     // FIFO checks
 `ifndef SYNTHESIS
     a_fifo_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(count_q) + 32'(push_s5) + 32'(push_other) - 32'(fifo_pop[r]) <= Depth);
+        32'(count_q) + 32'(push_s5[r]) + 32'(push_other[r]) - 32'(fifo_pop[r]) <= Depth);
     a_fifo_within_credits :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= 32'(used_q[r]));
+    a_pop_not_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop[r] |-> !fifo_empty[r]);
 `endif
+  end
+
+  // Bank writes. The S5 response is written whenever its slot is free,
+  // whether or not it is taken at the port, so response ready stays off the
+  // write enable. A write never lands on a counted slot.
+  logic [NumBanks-1:0]                  bank_we;
+  logic [NumBanks-1:0][RamAddrBits-1:0] bank_waddr;
+  rsp_t [NumBanks-1:0]                  bank_wdata;
+
+  always_comb begin
+    bank_we    = '0;
+    bank_waddr = '0;
+    bank_wdata = '0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      if (!DataMask[r]) continue;
+      if (s5_here[r] && s5_room[r]) begin
+        bank_we[BankS5]    = 1'b1;
+        bank_waddr[BankS5] = s5_addr[r];
+      end
+      if (rel_take[r]) begin
+        bank_we[BankRel]    = 1'b1;
+        bank_waddr[BankRel] = other_addr[r];
+      end
+      if (drain_arrive[r]) begin
+        bank_we[BankDrain]    = 1'b1;
+        bank_waddr[BankDrain] = other_addr[r];
+      end
+    end
+    bank_wdata[BankS5]    = s5_rsp_i;
+    bank_wdata[BankRel]   = rel_rsp_i;
+    bank_wdata[BankDrain] = spill_rd_rsp_i;
+  end
+
+  // Bank reads, one a cycle per bank, round-robin over the requesters
+  logic [NumBanks-1:0]                     bank_re;
+  logic [NumBanks-1:0][   RamAddrBits-1:0] bank_raddr;
+  logic [NumBanks-1:0][RequesterWidth-1:0] bank_pick;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [ NumRequesters-1:0] fetch_bits;
+    logic [ NumRequesters-1:0] ahead_bits;
+    logic                      fetch_any;
+    logic                      ahead_any;
+    logic [RequesterWidth-1:0] fetch_pick;
+    logic [RequesterWidth-1:0] ahead_pick;
+    logic [RequesterWidth-1:0] pointer_q;
+    logic [RequesterWidth-1:0] pick;
+    logic [   RamAddrBits-1:0] raddr;
+
+    for (genvar r = 0; r < NumRequesters; r++) begin : g_bits
+      assign fetch_bits[r] = fetch_req[r] && want_bank[r] == BankBits'(b);
+      assign ahead_bits[r] = ahead_req[r] && want_bank[r] == BankBits'(b);
+    end
+
+    sb_rr_pick #(
+        .WIDTH(NumRequesters)
+    ) u_fetch_pick (
+        .bits_i (fetch_bits),
+        .start_i(pointer_q),
+        .valid_o(fetch_any),
+        .index_o(fetch_pick)
+    );
+
+    sb_rr_pick #(
+        .WIDTH(NumRequesters)
+    ) u_ahead_pick (
+        .bits_i (ahead_bits),
+        .start_i(pointer_q),
+        .valid_o(ahead_any),
+        .index_o(ahead_pick)
+    );
+
+    assign pick          = fetch_any ? fetch_pick : ahead_pick;
+    assign bank_re[b]    = fetch_any || ahead_any;
+    assign bank_pick[b]  = pick;
+    assign bank_raddr[b] = raddr;
+
+    always_comb begin
+      raddr = '0;
+      for (int r = 0; r < NumRequesters; r++) begin
+        if (DataMask[r] && pick == RequesterWidth'(r)) raddr = ram_addr(r, want_slot[r]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_q <= '0;
+      end else if (bank_re[b]) begin
+        pointer_q <= (pick == RequesterWidth'(NumRequesters - 1)) ? '0 : pick + 1'b1;
+      end
+    end
+
+    sb_ram_1r1w #(
+        .DEPTH(RamWords),
+        .WIDTH(RspBits)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (bank_re[b]),
+        .rd_addr_i(bank_raddr[b]),
+        .rd_data_o(bank_rdata[b]),
+        .wr_en_i  (bank_we[b]),
+        .wr_addr_i(bank_waddr[b]),
+        .wr_data_i(bank_wdata[b])
+    );
+
+    // Bank checks
+`ifndef SYNTHESIS
+    a_read_not_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_re[b] && bank_we[b] |-> bank_raddr[b] != bank_waddr[b]);
+    a_pick_has_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_re[b] |-> 32'(pick) < NumRequesters && DataMask[pick]);
+`endif
+  end
+
+  always_comb begin
+    read_grant = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_re[b]) read_grant = read_grant | decode(1'b1, bank_pick[b]);
+    end
   end
 
   // Ports
   for (genvar r = 0; r < NumRequesters; r++) begin : g_port
-    assign rsp_valid_o[r]  = s5_here[r] || !fifo_empty[r];
-    assign rsp_o[r]        = s5_here[r] ? s5_rsp_i : fifo_head[r];
-    assign fifo_pop[r]     = !s5_here[r] && !fifo_empty[r] && rsp_ready_i[r];
+    if (DataMask[r]) begin : g_data
+      assign rsp_o[r] = s5_here[r] ? s5_rsp_i : head_rsp[r];
+    end else begin : g_status
+      assign rsp_o[r] = s5_here[r] ? rsp_t'({s5_rsp_i[RspBits-1-:KeepBits], {(RspBits - KeepBits) {1'b0}}})
+                                   : head_rsp[r];
+    end
+    assign rsp_valid_o[r]  = s5_here[r] || (!fifo_empty[r] && head_ready[r]);
+    assign fifo_pop[r]     = !s5_here[r] && !fifo_empty[r] && head_ready[r] && rsp_ready_i[r];
     assign leave[r]        = rsp_valid_o[r] && rsp_ready_i[r];
     // A waiting response gets the port five cycles later because the
     // requester's next grant is skipped.
@@ -253,8 +519,8 @@ module sb_rsp_router
   end
 
   // Tail of the released requester's queue
-  logic                      rel_link;
-  logic [      PidWidth-1:0] rel_tail;
+  logic                rel_link;
+  logic [PidWidth-1:0] rel_tail;
 
   always_comb begin
     rel_link = 1'b0;
