@@ -174,7 +174,8 @@ module sb_rsp_router
   localparam logic [BankBits-1:0] BankRel = 2'd1;
   localparam logic [BankBits-1:0] BankDrain = 2'd2;
   localparam int unsigned DataRequesters = $countones(DataMask);
-  localparam int unsigned RamWords = DataRequesters * Depth;
+  // Rounded up to a power of two so that no address passes the last word
+  localparam int unsigned RamWords = 1 << $clog2(DataRequesters * Depth);
   localparam int unsigned RamAddrBits = (RamWords > 1) ? $clog2(RamWords) : 1;
   localparam int unsigned RspBits = $bits(rsp_t);
   localparam int unsigned KeepBits = TagWidth + $bits(status_e);
@@ -255,6 +256,7 @@ module sb_rsp_router
       logic [   Depth-1:0][BankBits-1:0] slot_bank_q;
       rsp_t                              first_push;
       logic [FillBits-1:0]               remaining;
+      rsp_t                              arrived;
 
       assign remaining = count_q - FillBits'(fifo_pop[r]);
 
@@ -263,7 +265,16 @@ module sb_rsp_router
       // The head is in the output register, or on a bank's read data in the
       // cycle after its read, or still only in its bank.
       assign head_ready[r] = out_valid_q || arrive_q;
-      assign head_rsp[r] = arrive_q ? bank_rdata[arrive_bank_q] : out_q;
+
+      always_comb begin
+        case (arrive_bank_q)
+          BankRel:   arrived = bank_rdata[BankRel];
+          BankDrain: arrived = bank_rdata[BankDrain];
+          default:   arrived = bank_rdata[BankS5];
+        endcase
+      end
+
+      assign head_rsp[r]  = arrive_q ? arrived : out_q;
 
       // A missing head is fetched. The entry behind a head is read ahead
       // while the port is free for a pop, so the port can drain one
@@ -304,7 +315,7 @@ module sb_rsp_router
         if (remaining == '0 && (push_s5[r] || push_other[r])) begin
           out_q <= first_push;
         end else if (!fifo_pop[r] && arrive_q) begin
-          out_q <= bank_rdata[arrive_bank_q];
+          out_q <= arrived;
         end
       end
 
