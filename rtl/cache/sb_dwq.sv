@@ -205,7 +205,6 @@ module sb_dwq #(
   // its RAM yet, so we keep a copy for S4.
   logic                 probe_push;
   logic                 probe_inst;
-  logic                 fwd_read;
   logic [EntryBits-1:0] fwd_index;
   logic                 fwd_in_inst;
   logic                 fwd_copy_q;
@@ -214,7 +213,6 @@ module sb_dwq #(
 
   assign probe_push  = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
   assign probe_inst  = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
-  assign fwd_read    = probe_hit_o && !probe_push && !probe_inst;
   assign fwd_index   = encode(probe_match);
   assign fwd_in_inst = |(probe_match & in_inst_q);
 
@@ -254,7 +252,6 @@ module sb_dwq #(
   logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
   logic [NumRams-1:0]                cand_stale_q;
   logic [NumRams-1:0][EntryBits-1:0] cand_index;
-  logic [NumRams-1:0][    Depth-1:0] cand_onehot;
 
   for (genvar x = 0; x < NumRams; x++) begin : g_cand
     logic [    Depth-1:0] held;
@@ -264,11 +261,16 @@ module sb_dwq #(
     logic                 aged_any;
     logic [EntryBits-1:0] rr_index;
     logic [EntryBits-1:0] aged_index;
+    logic [EntryBits-1:0] own_index;
+    logic [    Depth-1:0] own_onehot;
+    logic                 own_stale;
     logic [EntryBits-1:0] pointer_q;
 
+    // The read back of a line rewritten at this edge reads the old word, which
+    // the copy stands in for, and leaves the S3 compares off the address.
     assign held      = valid_q & ((x == RamInst) ? in_inst_q : ~in_inst_q);
     assign held_aged = held & aged;
-    assign fwd_here  = fwd_read && (fwd_in_inst == (x == RamInst));
+    assign fwd_here  = probe_hit_o && (fwd_in_inst == (x == RamInst));
 
     sb_rr_pick #(
         .WIDTH(Depth)
@@ -287,22 +289,18 @@ module sb_dwq #(
         .index_o(aged_index)
     );
 
-    always_comb begin
-      if (fwd_here) begin
-        cand_index[x] = fwd_index;
-      end else if (hold_q == HoldBits'(HoldCycles - 1) && aged_any) begin
-        cand_index[x] = aged_index;
-      end else begin
-        cand_index[x] = rr_index;
-      end
-    end
+    assign own_index = (hold_q == HoldBits'(HoldCycles - 1) && aged_any) ? aged_index : rr_index;
 
     for (genvar e = 0; e < Depth; e++) begin : g_onehot
-      assign cand_onehot[x][e] = cand_index[x] == EntryBits'(e);
+      assign own_onehot[e] = own_index == EntryBits'(e);
     end
 
-    assign re[x]    = fwd_here || any;
-    assign raddr[x] = cand_index[x];
+    // A line rewritten at this edge was read before the write
+    assign own_stale     = |(own_onehot & (push_sel | inst_sel));
+
+    assign cand_index[x] = fwd_here ? fwd_index : own_index;
+    assign re[x]         = fwd_here || any;
+    assign raddr[x]      = cand_index[x];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -311,13 +309,12 @@ module sb_dwq #(
         cand_index_q[x] <= '0;
         cand_stale_q[x] <= 1'b0;
       end else begin
-        if (re[x] && !fwd_here) begin
-          pointer_q <= (cand_index[x] == EntryBits'(Depth - 1)) ? '0 : cand_index[x] + 1'b1;
+        if (any && !fwd_here) begin
+          pointer_q <= (own_index == EntryBits'(Depth - 1)) ? '0 : own_index + 1'b1;
         end
         cand_valid_q[x] <= re[x];
         cand_index_q[x] <= cand_index[x];
-        // A line rewritten at this edge was read before the write
-        cand_stale_q[x] <= |(cand_onehot[x] & (push_sel | inst_sel));
+        cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst) : own_stale;
       end
     end
   end
