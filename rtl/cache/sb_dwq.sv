@@ -12,7 +12,7 @@
 // cycle with no grant, which leaves every bank idle at S3 three cycles later.
 //
 // The lines sit in two RAMs with the keys in flops. S5 writes one and an
-// install the other, or the first when S5 does not write it. Each RAM reads one line a cycle: the S3 read back, or
+// install, a cycle later, the other, or the first when S5 does not write it. Each RAM reads one line a cycle: the S3 read back, or
 // else a drain candidate that goes to its bank in the next cycle if the bank
 // is idle then.
 module sb_dwq #(
@@ -161,19 +161,45 @@ module sb_dwq #(
   logic [  NumRams-1:0]                re;
   logic [  NumRams-1:0][EntryBits-1:0] raddr;
   logic [  NumRams-1:0][ LineBits-1:0] rdata;
-  logic                                inst_to_push;
+  logic                                stage_valid_q;
+  logic [EntryBits-1:0]                stage_index_q;
+  logic [ LineBits-1:0]                stage_line_q;
+  logic [    Depth-1:0]                stage_onehot;
+  logic                                stage_to_push;
   logic                                push_ram_we;
   logic [EntryBits-1:0]                push_ram_waddr;
   logic [ LineBits-1:0]                push_ram_wdata;
 
-  assign inst_to_push = inst_valid_i && !push_valid_i && $countones(
+  // An install reaches its RAM a cycle late from a register, which keeps the
+  // release engine off the RAM pins. Until then its entry counts as held by
+  // the install RAM and its line is read from the register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_index_q <= '0;
+    end else begin
+      stage_valid_q <= inst_valid_i;
+      if (inst_valid_i) stage_index_q <= encode(inst_sel);
+    end
+  end
+
+  // The staged line needs no reset because it is read only behind stage_valid_q
+  always_ff @(posedge clk_i) begin
+    if (inst_valid_i) stage_line_q <= inst_data_i;
+  end
+
+  for (genvar e = 0; e < Depth; e++) begin : g_stage
+    assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
+  end
+
+  assign stage_to_push = stage_valid_q && !push_valid_i && $countones(
       valid_q & ~in_inst_q
   ) < $countones(
       valid_q & in_inst_q
   );
-  assign push_ram_we = push_valid_i || inst_to_push;
-  assign push_ram_waddr = push_valid_i ? encode(push_sel) : encode(inst_sel);
-  assign push_ram_wdata = push_valid_i ? push_data_i : inst_data_i;
+  assign push_ram_we = push_valid_i || stage_to_push;
+  assign push_ram_waddr = push_valid_i ? encode(push_sel) : stage_index_q;
+  assign push_ram_wdata = push_valid_i ? push_data_i : stage_line_q;
 
   sb_ram_1r1w #(
       .DEPTH(Depth),
@@ -196,15 +222,16 @@ module sb_dwq #(
       .rd_en_i  (re[RamInst]),
       .rd_addr_i(raddr[RamInst]),
       .rd_data_o(rdata[RamInst]),
-      .wr_en_i  (inst_valid_i && !inst_to_push),
-      .wr_addr_i(encode(inst_sel)),
-      .wr_data_i(inst_data_i)
+      .wr_en_i  (stage_valid_q && !stage_to_push),
+      .wr_addr_i(stage_index_q),
+      .wr_data_i(stage_line_q)
   );
 
   // Read back. A line written into the probed entry at this edge is not in
   // its RAM yet, so we keep a copy for S4.
   logic                 probe_push;
   logic                 probe_inst;
+  logic                 probe_stage;
   logic [EntryBits-1:0] fwd_index;
   logic                 fwd_in_inst;
   logic                 fwd_copy_q;
@@ -213,6 +240,7 @@ module sb_dwq #(
 
   assign probe_push  = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
   assign probe_inst  = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
+  assign probe_stage = |(probe_match & stage_onehot);
   assign fwd_index   = encode(probe_match);
   assign fwd_in_inst = |(probe_match & in_inst_q);
 
@@ -221,7 +249,7 @@ module sb_dwq #(
       fwd_copy_q    <= 1'b0;
       fwd_in_inst_q <= 1'b0;
     end else begin
-      fwd_copy_q    <= probe_push || probe_inst;
+      fwd_copy_q    <= probe_push || probe_inst || probe_stage;
       fwd_in_inst_q <= fwd_in_inst;
     end
   end
@@ -232,6 +260,8 @@ module sb_dwq #(
       fwd_line_q <= push_data_i;
     end else if (probe_inst) begin
       fwd_line_q <= inst_data_i;
+    end else if (probe_stage) begin
+      fwd_line_q <= stage_line_q;
     end
   end
 
@@ -314,7 +344,7 @@ module sb_dwq #(
         end
         cand_valid_q[x] <= re[x];
         cand_index_q[x] <= cand_index[x];
-        cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst) : own_stale;
+        cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
       end
     end
   end
@@ -369,6 +399,9 @@ module sb_dwq #(
       age_q     <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
+        if (stage_onehot[e]) begin
+          in_inst_q[e] <= !stage_to_push;
+        end
         if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
           age_q[e] <= age_q[e] + 1'b1;
         end
@@ -390,7 +423,7 @@ module sb_dwq #(
         if (inst_sel[e]) begin
           valid_q[e]   <= 1'b1;
           live_q[e]    <= 1'b1;
-          in_inst_q[e] <= !inst_to_push;
+          in_inst_q[e] <= 1'b1;
           set_q[e]     <= inst_set_i;
           way_q[e]     <= inst_way_i;
           line_q[e]    <= inst_line_i;
