@@ -325,8 +325,8 @@ module sb_dwq #(
       assign own_onehot[e] = own_index == EntryBits'(e);
     end
 
-    // A line rewritten at this edge was read before the write
-    assign own_stale     = |(own_onehot & (push_sel | inst_sel));
+    // A line rewritten at this edge, or still in the stage, is not the one read
+    assign own_stale     = |(own_onehot & (push_sel | inst_sel | stage_onehot));
 
     assign cand_index[x] = fwd_here ? fwd_index : own_index;
     assign re[x]         = fwd_here || any;
@@ -486,6 +486,41 @@ module sb_dwq #(
 
   // Queue checks
 `ifndef SYNTHESIS
+  // Lines as a flop queue would hold them, to check what the RAMs give back
+  logic [LineBits-1:0] shadow_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Depth; e++) begin
+      if (push_sel[e]) begin
+        shadow_q[e] <= push_data_i;
+      end else if (inst_sel[e]) begin
+        shadow_q[e] <= inst_data_i;
+      end
+    end
+  end
+
+  logic [Ways-1:0][Depth-1:0] bank_hit;
+
+  for (genvar b = 0; b < Ways; b++) begin : g_bank_hit
+    for (genvar e = 0; e < Depth; e++) begin : g_entry
+      assign bank_hit[b][e] = bank[e] == WayBits'(b);
+    end
+  end
+
+  for (genvar e = 0; e < Depth; e++) begin : g_shadow_checks
+    a_read_back_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        probe_hit_o
+    ) && fwd_match[e] |-> fwd_data_o == shadow_q[e]);
+  end
+  for (genvar b = 0; b < Ways; b++) begin : g_drain_checks
+    a_drain_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_valid_o[b] |-> drain_data_o[b] == shadow_q[encode(
+        drain_sel&bank_hit[b]
+    )]);
+  end
+
   logic [Depth-1:0] same_key;
 
   always_comb begin
