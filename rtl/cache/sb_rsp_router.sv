@@ -203,12 +203,15 @@ module sb_rsp_router
   assign push_s5    = s5_here & ~rsp_ready_i;
   assign push_other = rel_take | drain_arrive;
 
-  // Bank read requests, a missing head ahead of the entry behind it
+  // Bank read requests for the next cycle, a missing head ahead of the entry
+  // behind a head. They are picked from the state the FIFOs take at this edge
+  // and registered, so the bank pins are driven from flops.
   logic [NumRequesters-1:0]                  fetch_req;
   logic [NumRequesters-1:0]                  ahead_req;
   logic [NumRequesters-1:0][   BankBits-1:0] want_bank;
   logic [NumRequesters-1:0][   SlotBits-1:0] want_slot;
   logic [NumRequesters-1:0]                  read_grant;
+  logic [NumRequesters-1:0]                  read_grant_q;
   rsp_t [     NumBanks-1:0]                  bank_rdata;
 
   rsp_t [NumRequesters-1:0]                  head_rsp;
@@ -253,10 +256,18 @@ module sb_rsp_router
       logic                              out_valid_q;
       logic                              arrive_q;
       logic [BankBits-1:0]               arrive_bank_q;
+      logic [BankBits-1:0]               read_bank_q;
       logic [   Depth-1:0][BankBits-1:0] slot_bank_q;
       rsp_t                              first_push;
       logic [FillBits-1:0]               remaining;
       rsp_t                              arrived;
+
+      // State after this edge
+      logic [SlotBits-1:0]               read_ptr_d;
+      logic [FillBits-1:0]               count_d;
+      logic                              out_valid_d;
+      logic                              arrive_d;
+      logic [   Depth-1:0][BankBits-1:0] slot_bank_d;
 
       assign remaining = count_q - FillBits'(fifo_pop[r]);
 
@@ -274,39 +285,54 @@ module sb_rsp_router
         endcase
       end
 
-      assign head_rsp[r]  = arrive_q ? arrived : out_q;
+      assign head_rsp[r] = arrive_q ? arrived : out_q;
 
-      // A missing head is fetched. The entry behind a head is read ahead
-      // while the port is free for a pop, so the port can drain one
-      // response a cycle as long as its bank is not read for another port.
-      assign fetch_req[r] = !fifo_empty[r] && !head_ready[r];
-      assign ahead_req[r] = head_ready[r] && 32'(count_q) >= 2 && !s5_here[r];
-      assign want_slot[r] = fetch_req[r] ? read_ptr_q : next_slot(read_ptr_q);
-      assign want_bank[r] = slot_bank_q[want_slot[r]];
+      // A read in this cycle was picked for the head, or for the entry behind
+      // it, as they stand now.
+      always_comb begin
+        read_ptr_d = fifo_pop[r] ? next_slot(read_ptr_q) : read_ptr_q;
+        count_d     = count_q + FillBits'(push_s5[r]) + FillBits'(push_other[r]) - FillBits'(fifo_pop[r]);
+        out_valid_d = out_valid_q;
+        arrive_d = arrive_q;
+        if (remaining == '0) begin
+          out_valid_d = push_s5[r] || push_other[r];
+          arrive_d    = 1'b0;
+        end else if (fifo_pop[r]) begin
+          out_valid_d = 1'b0;
+          arrive_d    = read_grant_q[r];
+        end else if (arrive_q) begin
+          out_valid_d = 1'b1;
+          arrive_d    = 1'b0;
+        end else if (!out_valid_q) begin
+          arrive_d = read_grant_q[r];
+        end
+
+        slot_bank_d = slot_bank_q;
+        if (push_other[r]) slot_bank_d[write_ptr_q] = drain_arrive[r] ? BankDrain : BankRel;
+        if (push_s5[r]) slot_bank_d[s5_slot] = BankS5;
+      end
+
+      // A missing head is fetched. The entry behind a head is read ahead, so
+      // the port can drain one response a cycle as long as its bank is not
+      // read for another port.
+      assign fetch_req[r] = count_d != '0 && !(out_valid_d || arrive_d);
+      assign ahead_req[r] = (out_valid_d || arrive_d) && 32'(count_d) >= 2;
+      assign want_slot[r] = fetch_req[r] ? read_ptr_d : next_slot(read_ptr_d);
+      assign want_bank[r] = slot_bank_d[want_slot[r]];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           out_valid_q   <= 1'b0;
           arrive_q      <= 1'b0;
           arrive_bank_q <= '0;
+          read_bank_q   <= '0;
           slot_bank_q   <= '0;
         end else begin
-          if (push_other[r]) slot_bank_q[write_ptr_q] <= drain_arrive[r] ? BankDrain : BankRel;
-          if (push_s5[r]) slot_bank_q[s5_slot] <= BankS5;
-
-          arrive_bank_q <= want_bank[r];
-          if (remaining == '0) begin
-            out_valid_q <= push_s5[r] || push_other[r];
-            arrive_q    <= 1'b0;
-          end else if (fifo_pop[r]) begin
-            out_valid_q <= 1'b0;
-            arrive_q    <= read_grant[r];
-          end else if (arrive_q) begin
-            out_valid_q <= 1'b1;
-            arrive_q    <= 1'b0;
-          end else if (!out_valid_q) begin
-            arrive_q <= read_grant[r];
-          end
+          out_valid_q   <= out_valid_d;
+          arrive_q      <= arrive_d;
+          arrive_bank_q <= read_bank_q;
+          read_bank_q   <= want_bank[r];
+          slot_bank_q   <= slot_bank_d;
         end
       end
 
@@ -328,7 +354,7 @@ module sb_rsp_router
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(out_valid_q && arrive_q));
       a_read_counted_slot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          read_grant[r] |-> 32'(count_q) >= (fetch_req[r] ? 1 : 2));
+          read_grant_q[r] |-> 32'(count_q) >= (head_ready[r] ? 2 : 1));
 `endif
     end else begin : g_status
       // Tag and status only
@@ -396,6 +422,8 @@ module sb_rsp_router
   // Bank reads, one a cycle per bank, round-robin over the requesters
   logic [NumBanks-1:0]                     bank_re;
   logic [NumBanks-1:0][   RamAddrBits-1:0] bank_raddr;
+  logic [NumBanks-1:0]                     bank_re_q;
+  logic [NumBanks-1:0][   RamAddrBits-1:0] bank_raddr_q;
   logic [NumBanks-1:0][RequesterWidth-1:0] bank_pick;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -446,9 +474,15 @@ module sb_rsp_router
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pointer_q <= '0;
-      end else if (bank_re[b]) begin
-        pointer_q <= (pick == RequesterWidth'(NumRequesters - 1)) ? '0 : pick + 1'b1;
+        pointer_q       <= '0;
+        bank_re_q[b]    <= 1'b0;
+        bank_raddr_q[b] <= '0;
+      end else begin
+        if (bank_re[b]) begin
+          pointer_q <= (pick == RequesterWidth'(NumRequesters - 1)) ? '0 : pick + 1'b1;
+        end
+        bank_re_q[b]    <= bank_re[b];
+        bank_raddr_q[b] <= bank_raddr[b];
       end
     end
 
@@ -457,8 +491,8 @@ module sb_rsp_router
         .WIDTH(RspBits)
     ) u_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (bank_re[b]),
-        .rd_addr_i(bank_raddr[b]),
+        .rd_en_i  (bank_re_q[b]),
+        .rd_addr_i(bank_raddr_q[b]),
         .rd_data_o(bank_rdata[b]),
         .wr_en_i  (bank_we[b]),
         .wr_addr_i(bank_waddr[b]),
@@ -469,7 +503,7 @@ module sb_rsp_router
 `ifndef SYNTHESIS
     a_read_not_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_re[b] && bank_we[b] |-> bank_raddr[b] != bank_waddr[b]);
+        bank_re_q[b] && bank_we[b] |-> bank_raddr_q[b] != bank_waddr[b]);
     a_pick_has_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_re[b] |-> 32'(pick) < NumRequesters && DataMask[pick]);
@@ -482,6 +516,19 @@ module sb_rsp_router
       if (bank_re[b]) read_grant = read_grant | decode(1'b1, bank_pick[b]);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_grant_q <= '0;
+    end else begin
+      read_grant_q <= read_grant;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_read_has_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_grant_q & ~DataMask) == '0);
+`endif
 
   // Ports
   for (genvar r = 0; r < NumRequesters; r++) begin : g_port
