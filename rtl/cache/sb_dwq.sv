@@ -11,8 +11,9 @@
 // for AgeLimit cycles, or the queue is full, we ask the front end for one
 // cycle with no grant, which leaves every bank idle at S3 three cycles later.
 //
-// The lines sit in two RAMs with the keys in flops. S5 writes one and an
-// install, a cycle later, the other, or the first when S5 does not write it. Each RAM reads one line a cycle: the S3 read back, or
+// The lines sit in two RAMs with the keys in flops. S5 and an install, the
+// latter a cycle late, each write the RAM that holds fewer lines, or one each
+// when both write. Each RAM reads one line a cycle: the S3 read back, or
 // else a drain candidate that goes to its bank in the next cycle if the bank
 // is idle then.
 module sb_dwq #(
@@ -82,13 +83,13 @@ module sb_dwq #(
 
   localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned NumRams = 2;
-  localparam int unsigned RamPush = 0;
-  localparam int unsigned RamInst = 1;
+  localparam int unsigned RamFirst = 0;
+  localparam int unsigned RamSecond = 1;
 
   // Entries
   logic [Depth-1:0]                  valid_q;
   logic [Depth-1:0]                  live_q;
-  logic [Depth-1:0]                  in_inst_q;
+  logic [Depth-1:0]                  in_second_q;
   logic [Depth-1:0][    SetBits-1:0] set_q;
   logic [Depth-1:0][    WayBits-1:0] way_q;
   logic [Depth-1:0][LineIdxBits-1:0] line_q;
@@ -107,6 +108,15 @@ module sb_dwq #(
   // Way w of set s sits in bank (w + s) mod Ways
   for (genvar e = 0; e < Depth; e++) begin : g_bank
     assign bank[e] = way_q[e] + set_q[e][WayBits-1:0];
+  end
+
+  // Entries of each bank
+  logic [Ways-1:0][Depth-1:0] bank_hit;
+
+  for (genvar b = 0; b < Ways; b++) begin : g_bank_hit
+    for (genvar e = 0; e < Depth; e++) begin : g_entry
+      assign bank_hit[b][e] = bank[e] == WayBits'(b);
+    end
   end
 
   // Key matches
@@ -165,14 +175,16 @@ module sb_dwq #(
   logic [EntryBits-1:0]                stage_index_q;
   logic [ LineBits-1:0]                stage_line_q;
   logic [    Depth-1:0]                stage_onehot;
-  logic                                stage_to_push;
-  logic                                push_ram_we;
-  logic [EntryBits-1:0]                push_ram_waddr;
-  logic [ LineBits-1:0]                push_ram_wdata;
+  logic                                stage_first;
+  logic                                push_second;
+  logic                                fewer_first;
+  logic                                first_we;
+  logic [EntryBits-1:0]                first_waddr;
+  logic [ LineBits-1:0]                first_wdata;
 
   // An install reaches its RAM a cycle late from a register, which keeps the
   // release engine off the RAM pins. Until then its entry counts as held by
-  // the install RAM and its line is read from the register.
+  // the second RAM and its line is read from the register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
@@ -192,39 +204,39 @@ module sb_dwq #(
     assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
   end
 
-  assign stage_to_push = stage_valid_q && !push_valid_i && $countones(
-      valid_q & ~in_inst_q
-  ) < $countones(
-      valid_q & in_inst_q
-  );
-  assign push_ram_we = push_valid_i || stage_to_push;
-  assign push_ram_waddr = push_valid_i ? encode(push_sel) : stage_index_q;
-  assign push_ram_wdata = push_valid_i ? push_data_i : stage_line_q;
+  // S5 and the stage each take the RAM that holds fewer lines, or one each
+  // when both write
+  assign fewer_first = $countones(valid_q & ~in_second_q) < $countones(valid_q & in_second_q);
+  assign stage_first = stage_valid_q && !push_valid_i && fewer_first;
+  assign push_second = push_valid_i && !stage_valid_q && !fewer_first;
+  assign first_we    = (push_valid_i && !push_second) || stage_first;
+  assign first_waddr = stage_first ? stage_index_q : encode(push_sel);
+  assign first_wdata = stage_first ? stage_line_q : push_data_i;
 
   sb_ram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(LineBits)
-  ) u_push_ram (
+  ) u_first_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (re[RamPush]),
-      .rd_addr_i(raddr[RamPush]),
-      .rd_data_o(rdata[RamPush]),
-      .wr_en_i  (push_ram_we),
-      .wr_addr_i(push_ram_waddr),
-      .wr_data_i(push_ram_wdata)
+      .rd_en_i  (re[RamFirst]),
+      .rd_addr_i(raddr[RamFirst]),
+      .rd_data_o(rdata[RamFirst]),
+      .wr_en_i  (first_we),
+      .wr_addr_i(first_waddr),
+      .wr_data_i(first_wdata)
   );
 
   sb_ram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(LineBits)
-  ) u_inst_ram (
+  ) u_second_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (re[RamInst]),
-      .rd_addr_i(raddr[RamInst]),
-      .rd_data_o(rdata[RamInst]),
-      .wr_en_i  (stage_valid_q && !stage_to_push),
-      .wr_addr_i(stage_index_q),
-      .wr_data_i(stage_line_q)
+      .rd_en_i  (re[RamSecond]),
+      .rd_addr_i(raddr[RamSecond]),
+      .rd_data_o(rdata[RamSecond]),
+      .wr_en_i  (push_second || (stage_valid_q && !stage_first)),
+      .wr_addr_i(push_second ? encode(push_sel) : stage_index_q),
+      .wr_data_i(push_second ? push_data_i : stage_line_q)
   );
 
   // Read back. A line written into the probed entry at this edge is not in
@@ -233,24 +245,24 @@ module sb_dwq #(
   logic                 probe_inst;
   logic                 probe_stage;
   logic [EntryBits-1:0] fwd_index;
-  logic                 fwd_in_inst;
+  logic                 fwd_in_second;
   logic                 fwd_copy_q;
-  logic                 fwd_in_inst_q;
+  logic                 fwd_in_second_q;
   logic [ LineBits-1:0] fwd_line_q;
 
-  assign probe_push  = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
-  assign probe_inst  = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
+  assign probe_push = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
+  assign probe_inst = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
   assign probe_stage = |(probe_match & stage_onehot);
-  assign fwd_index   = encode(probe_match);
-  assign fwd_in_inst = |(probe_match & in_inst_q);
+  assign fwd_index = encode(probe_match);
+  assign fwd_in_second = |(probe_match & in_second_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_copy_q    <= 1'b0;
-      fwd_in_inst_q <= 1'b0;
+      fwd_in_second_q <= 1'b0;
     end else begin
       fwd_copy_q    <= probe_push || probe_inst || probe_stage;
-      fwd_in_inst_q <= fwd_in_inst;
+      fwd_in_second_q <= fwd_in_second;
     end
   end
 
@@ -265,12 +277,12 @@ module sb_dwq #(
     end
   end
 
-  assign fwd_data_o = fwd_copy_q ? fwd_line_q : rdata[fwd_in_inst_q];
+  assign fwd_data_o = fwd_copy_q ? fwd_line_q : rdata[fwd_in_second_q];
 
   // Drain candidates, one per RAM. The read back doubles as its RAM's
-  // candidate. Otherwise we take the entries round-robin, except in the cycle
-  // before the idle S3 that the queue asked for, where an aged entry goes
-  // first so that it drains then.
+  // candidate. Otherwise the entry that has waited longest goes first, so it
+  // tries every cycle until it drains, and an aged entry is the candidate in
+  // the cycle before the idle S3 that the queue asked for.
   logic [Depth-1:0] aged;
   logic [HoldBits-1:0] hold_q;
 
@@ -283,50 +295,75 @@ module sb_dwq #(
   logic [NumRams-1:0]                cand_stale_q;
   logic [NumRams-1:0][EntryBits-1:0] cand_index;
 
+  // Entry e is older than f when its age is higher, or equal with e below f
+  logic [  Depth-1:0][    Depth-1:0] older;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_older
+    for (genvar f = 0; f < Depth; f++) begin : g_other
+      if (e == f) begin : g_self
+        assign older[e][f] = 1'b1;
+      end else if (e < f) begin : g_below
+        assign older[e][f] = age_q[e] >= age_q[f];
+      end else begin : g_above
+        assign older[e][f] = age_q[e] > age_q[f];
+      end
+    end
+  end
+
+  // Own choice of each RAM, kept apart from the S3 read back
+  logic [NumRams-1:0][Depth-1:0] own_pick;
+  logic                          pre_idle;
+
+  assign pre_idle = hold_q == HoldBits'(HoldCycles - 1);
+
   for (genvar x = 0; x < NumRams; x++) begin : g_cand
     logic [    Depth-1:0] held;
-    logic [    Depth-1:0] held_aged;
+    logic [    Depth-1:0] last;
+    logic [    Depth-1:0] apart;
+    logic [    Depth-1:0] prefer;
+    logic [    Depth-1:0] choose;
+    logic [    Depth-1:0] oldest;
     logic                 fwd_here;
     logic                 any;
-    logic                 aged_any;
-    logic [EntryBits-1:0] rr_index;
-    logic [EntryBits-1:0] aged_index;
     logic [EntryBits-1:0] own_index;
     logic [    Depth-1:0] own_onehot;
     logic                 own_stale;
-    logic [EntryBits-1:0] pointer_q;
 
-    // The read back of a line rewritten at this edge reads the old word, which
-    // the copy stands in for, and leaves the S3 compares off the address.
-    assign held      = valid_q & ((x == RamInst) ? in_inst_q : ~in_inst_q);
-    assign held_aged = held & aged;
-    assign fwd_here  = probe_hit_o && (fwd_in_inst == (x == RamInst));
+    // A staged line is not in its RAM yet, so it is not a candidate. The read
+    // back of a line rewritten at this edge reads the old word, which the copy
+    // stands in for, and leaves the S3 compares off the address.
+    assign held     = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
+    assign fwd_here = probe_hit_o && (fwd_in_second == (x == RamSecond));
+    assign any      = |held;
 
-    sb_rr_pick #(
-        .WIDTH(Depth)
-    ) u_rr (
-        .bits_i (held),
-        .start_i(pointer_q),
-        .valid_o(any),
-        .index_o(rr_index)
-    );
+    // The oldest entry goes first. Outside the cycle before an idle S3 we
+    // skip the entry read last, which may just have drained, and the second
+    // RAM skips the bank of the first RAM's choice, so the two can both drain.
+    for (genvar e = 0; e < Depth; e++) begin : g_prefer
+      assign last[e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
+      if (x == RamFirst) begin : g_first
+        assign apart[e] = 1'b1;
+      end else begin : g_second
+        assign apart[e] = !(|(own_pick[RamFirst] & bank_hit[bank[e]]));
+      end
+    end
 
-    sb_first_one #(
-        .WIDTH(Depth)
-    ) u_aged (
-        .bits_i (held_aged),
-        .valid_o(aged_any),
-        .index_o(aged_index)
-    );
+    assign prefer = held & ~last & apart;
+    assign choose = (pre_idle || prefer == '0) ? held : prefer;
 
-    assign own_index = (hold_q == HoldBits'(HoldCycles - 1) && aged_any) ? aged_index : rr_index;
+    for (genvar e = 0; e < Depth; e++) begin : g_oldest
+      assign oldest[e] = choose[e] && &(older[e] | ~choose);
+    end
+
+    assign own_pick[x] = oldest;
+    assign own_index   = encode(oldest);
 
     for (genvar e = 0; e < Depth; e++) begin : g_onehot
       assign own_onehot[e] = own_index == EntryBits'(e);
     end
 
-    // A line rewritten at this edge, or still in the stage, is not the one read
-    assign own_stale     = |(own_onehot & (push_sel | inst_sel | stage_onehot));
+    // A line rewritten at this edge was read before the write
+    assign own_stale     = |(own_onehot & (push_sel | inst_sel));
 
     assign cand_index[x] = fwd_here ? fwd_index : own_index;
     assign re[x]         = fwd_here || any;
@@ -334,14 +371,10 @@ module sb_dwq #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pointer_q       <= '0;
         cand_valid_q[x] <= 1'b0;
         cand_index_q[x] <= '0;
         cand_stale_q[x] <= 1'b0;
       end else begin
-        if (any && !fwd_here) begin
-          pointer_q <= (own_index == EntryBits'(Depth - 1)) ? '0 : own_index + 1'b1;
-        end
         cand_valid_q[x] <= re[x];
         cand_index_q[x] <= cand_index[x];
         cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
@@ -390,17 +423,17 @@ module sb_dwq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      live_q    <= '0;
-      in_inst_q <= '0;
-      set_q     <= '0;
-      way_q     <= '0;
-      line_q    <= '0;
-      age_q     <= '0;
+      valid_q     <= '0;
+      live_q      <= '0;
+      in_second_q <= '0;
+      set_q       <= '0;
+      way_q       <= '0;
+      line_q      <= '0;
+      age_q       <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
         if (stage_onehot[e]) begin
-          in_inst_q[e] <= !stage_to_push;
+          in_second_q[e] <= !stage_first;
         end
         if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
           age_q[e] <= age_q[e] + 1'b1;
@@ -413,20 +446,20 @@ module sb_dwq #(
           age_q[e] <= '0;
         end
         if (push_sel[e]) begin
-          valid_q[e]   <= 1'b1;
-          live_q[e]    <= 1'b1;
-          in_inst_q[e] <= 1'b0;
-          set_q[e]     <= push_set_i;
-          way_q[e]     <= push_way_i;
-          line_q[e]    <= push_line_i;
+          valid_q[e]     <= 1'b1;
+          live_q[e]      <= 1'b1;
+          in_second_q[e] <= push_second;
+          set_q[e]       <= push_set_i;
+          way_q[e]       <= push_way_i;
+          line_q[e]      <= push_line_i;
         end
         if (inst_sel[e]) begin
-          valid_q[e]   <= 1'b1;
-          live_q[e]    <= 1'b1;
-          in_inst_q[e] <= 1'b1;
-          set_q[e]     <= inst_set_i;
-          way_q[e]     <= inst_way_i;
-          line_q[e]    <= inst_line_i;
+          valid_q[e]     <= 1'b1;
+          live_q[e]      <= 1'b1;
+          in_second_q[e] <= 1'b1;
+          set_q[e]       <= inst_set_i;
+          way_q[e]       <= inst_way_i;
+          line_q[e]      <= inst_line_i;
         end
         if (evict_match[e]) begin
           live_q[e] <= 1'b0;
@@ -499,14 +532,6 @@ module sb_dwq #(
     end
   end
 
-  logic [Ways-1:0][Depth-1:0] bank_hit;
-
-  for (genvar b = 0; b < Ways; b++) begin : g_bank_hit
-    for (genvar e = 0; e < Depth; e++) begin : g_entry
-      assign bank_hit[b][e] = bank[e] == WayBits'(b);
-    end
-  end
-
   for (genvar e = 0; e < Depth; e++) begin : g_shadow_checks
     a_read_back_line :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
@@ -565,7 +590,7 @@ module sb_dwq #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) re[x] |-> valid_q[cand_index[x]]);
     a_read_own_ram :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        re[x] |-> in_inst_q[cand_index[x]] == (x == RamInst));
+        re[x] |-> in_second_q[cand_index[x]] == (x == RamSecond));
   end
 `endif
 
