@@ -83,13 +83,13 @@ module sb_dwq #(
 
   localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned NumRams = 2;
+  localparam bit UseRams = Depth * LineBits > 4096;
   localparam int unsigned RamFirst = 0;
   localparam int unsigned RamSecond = 1;
 
   // Entries
   logic [Depth-1:0]                  valid_q;
   logic [Depth-1:0]                  live_q;
-  logic [Depth-1:0]                  in_second_q;
   logic [Depth-1:0][    SetBits-1:0] set_q;
   logic [Depth-1:0][    WayBits-1:0] way_q;
   logic [Depth-1:0][LineIdxBits-1:0] line_q;
@@ -165,124 +165,10 @@ module sb_dwq #(
     end
   end
 
-  // Line RAMs, addressed by entry. An install goes to the push RAM in a
-  // cycle without a push when that RAM holds fewer lines, so the two read
-  // ports share the drains.
-  logic [  NumRams-1:0]                re;
-  logic [  NumRams-1:0][EntryBits-1:0] raddr;
-  logic [  NumRams-1:0][ LineBits-1:0] rdata;
-  logic                                stage_valid_q;
-  logic [EntryBits-1:0]                stage_index_q;
-  logic [ LineBits-1:0]                stage_line_q;
-  logic [    Depth-1:0]                stage_onehot;
-  logic                                stage_first;
-  logic                                push_second;
-  logic                                fewer_first;
-  logic                                first_we;
-  logic [EntryBits-1:0]                first_waddr;
-  logic [ LineBits-1:0]                first_wdata;
-
-  // An install reaches its RAM a cycle late from a register, which keeps the
-  // release engine off the RAM pins. Until then its entry counts as held by
-  // the second RAM and its line is read from the register.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_index_q <= '0;
-    end else begin
-      stage_valid_q <= inst_valid_i;
-      if (inst_valid_i) stage_index_q <= encode(inst_sel);
-    end
-  end
-
-  // The staged line needs no reset because it is read only behind stage_valid_q
-  always_ff @(posedge clk_i) begin
-    if (inst_valid_i) stage_line_q <= inst_data_i;
-  end
-
-  for (genvar e = 0; e < Depth; e++) begin : g_stage
-    assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
-  end
-
-  // S5 and the stage each take the RAM that holds fewer lines, or one each
-  // when both write
-  assign fewer_first = $countones(valid_q & ~in_second_q) < $countones(valid_q & in_second_q);
-  assign stage_first = stage_valid_q && !push_valid_i && fewer_first;
-  assign push_second = push_valid_i && !stage_valid_q && !fewer_first;
-  assign first_we    = (push_valid_i && !push_second) || stage_first;
-  assign first_waddr = stage_first ? stage_index_q : encode(push_sel);
-  assign first_wdata = stage_first ? stage_line_q : push_data_i;
-
-  sb_ram_1r1w #(
-      .DEPTH(Depth),
-      .WIDTH(LineBits)
-  ) u_first_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (re[RamFirst]),
-      .rd_addr_i(raddr[RamFirst]),
-      .rd_data_o(rdata[RamFirst]),
-      .wr_en_i  (first_we),
-      .wr_addr_i(first_waddr),
-      .wr_data_i(first_wdata)
-  );
-
-  sb_ram_1r1w #(
-      .DEPTH(Depth),
-      .WIDTH(LineBits)
-  ) u_second_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (re[RamSecond]),
-      .rd_addr_i(raddr[RamSecond]),
-      .rd_data_o(rdata[RamSecond]),
-      .wr_en_i  (push_second || (stage_valid_q && !stage_first)),
-      .wr_addr_i(push_second ? encode(push_sel) : stage_index_q),
-      .wr_data_i(push_second ? push_data_i : stage_line_q)
-  );
-
-  // Read back. A line written into the probed entry at this edge is not in
-  // its RAM yet, so we keep a copy for S4.
-  logic                 probe_push;
-  logic                 probe_inst;
-  logic                 probe_stage;
-  logic [EntryBits-1:0] fwd_index;
-  logic                 fwd_in_second;
-  logic                 fwd_copy_q;
-  logic                 fwd_in_second_q;
-  logic [ LineBits-1:0] fwd_line_q;
-
-  assign probe_push = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
-  assign probe_inst = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
-  assign probe_stage = |(probe_match & stage_onehot);
-  assign fwd_index = encode(probe_match);
-  assign fwd_in_second = |(probe_match & in_second_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_copy_q    <= 1'b0;
-      fwd_in_second_q <= 1'b0;
-    end else begin
-      fwd_copy_q    <= probe_push || probe_inst || probe_stage;
-      fwd_in_second_q <= fwd_in_second;
-    end
-  end
-
-  // The copy needs no reset because it is read only behind fwd_copy_q
-  always_ff @(posedge clk_i) begin
-    if (probe_push) begin
-      fwd_line_q <= push_data_i;
-    end else if (probe_inst) begin
-      fwd_line_q <= inst_data_i;
-    end else if (probe_stage) begin
-      fwd_line_q <= stage_line_q;
-    end
-  end
-
-  assign fwd_data_o = fwd_copy_q ? fwd_line_q : rdata[fwd_in_second_q];
-
-  // Drain candidates, one per RAM. The read back doubles as its RAM's
-  // candidate. Otherwise the entry that has waited longest goes first, so it
-  // tries every cycle until it drains, and an aged entry is the candidate in
-  // the cycle before the idle S3 that the queue asked for.
+  // Line store. A queue of lines that fits the flop limit keeps them in
+  // flops and drains every entry whose bank is idle. A larger one keeps them
+  // in RAMs, below.
+  logic [Depth-1:0] drain_sel;
   logic [Depth-1:0] aged;
   logic [HoldBits-1:0] hold_q;
 
@@ -290,126 +176,298 @@ module sb_dwq #(
     assign aged[e] = valid_q[e] && age_q[e] == AgeBits'(AgeLimit);
   end
 
-  logic [NumRams-1:0]                cand_valid_q;
-  logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
-  logic [NumRams-1:0]                cand_stale_q;
-  logic [NumRams-1:0][EntryBits-1:0] cand_index;
+  if (!UseRams) begin : g_flops
+    // Lines in flops
+    logic [LineBits-1:0] data_q[Depth];
 
-  // Entry e is older than f when its age is higher, or equal with e below f
-  logic [  Depth-1:0][    Depth-1:0] older;
-
-  for (genvar e = 0; e < Depth; e++) begin : g_older
-    for (genvar f = 0; f < Depth; f++) begin : g_other
-      if (e == f) begin : g_self
-        assign older[e][f] = 1'b1;
-      end else if (e < f) begin : g_below
-        assign older[e][f] = age_q[e] >= age_q[f];
-      end else begin : g_above
-        assign older[e][f] = age_q[e] > age_q[f];
-      end
-    end
-  end
-
-  // Own choice of each RAM, kept apart from the S3 read back
-  logic [NumRams-1:0][Depth-1:0] own_pick;
-  logic                          pre_idle;
-
-  assign pre_idle = hold_q == HoldBits'(HoldCycles - 1);
-
-  for (genvar x = 0; x < NumRams; x++) begin : g_cand
-    logic [    Depth-1:0] held;
-    logic [    Depth-1:0] last;
-    logic [    Depth-1:0] apart;
-    logic [    Depth-1:0] prefer;
-    logic [    Depth-1:0] choose;
-    logic [    Depth-1:0] oldest;
-    logic                 fwd_here;
-    logic                 any;
-    logic [EntryBits-1:0] own_index;
-    logic [    Depth-1:0] own_onehot;
-    logic                 own_stale;
-
-    // A staged line is not in its RAM yet, so it is not a candidate. The read
-    // back of a line rewritten at this edge reads the old word, which the copy
-    // stands in for, and leaves the S3 compares off the address.
-    assign held     = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
-    assign fwd_here = probe_hit_o && (fwd_in_second == (x == RamSecond));
-    assign any      = |held;
-
-    // The oldest entry goes first. Outside the cycle before an idle S3 we
-    // skip the entry read last, which may just have drained, and the second
-    // RAM skips the bank of the first RAM's choice, so the two can both drain.
-    for (genvar e = 0; e < Depth; e++) begin : g_prefer
-      assign last[e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
-      if (x == RamFirst) begin : g_first
-        assign apart[e] = 1'b1;
-      end else begin : g_second
-        assign apart[e] = !(|(own_pick[RamFirst] & bank_hit[bank[e]]));
-      end
-    end
-
-    assign prefer = held & ~last & apart;
-    assign choose = (pre_idle || prefer == '0) ? held : prefer;
-
-    for (genvar e = 0; e < Depth; e++) begin : g_oldest
-      assign oldest[e] = choose[e] && &(older[e] | ~choose);
-    end
-
-    assign own_pick[x] = oldest;
-    assign own_index   = encode(oldest);
-
-    for (genvar e = 0; e < Depth; e++) begin : g_onehot
-      assign own_onehot[e] = own_index == EntryBits'(e);
-    end
-
-    // A line rewritten at this edge was read before the write
-    assign own_stale     = |(own_onehot & (push_sel | inst_sel));
-
-    assign cand_index[x] = fwd_here ? fwd_index : own_index;
-    assign re[x]         = fwd_here || any;
-    assign raddr[x]      = cand_index[x];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cand_valid_q[x] <= 1'b0;
-        cand_index_q[x] <= '0;
-        cand_stale_q[x] <= 1'b0;
-      end else begin
-        cand_valid_q[x] <= re[x];
-        cand_index_q[x] <= cand_index[x];
-        cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
-      end
-    end
-  end
-
-  // Drains, one per idle bank, the push RAM's candidate first
-  logic [Depth-1:0] drain_sel;
-  logic [Depth-1:0] cand_taken;
-
-  always_comb begin
-    cand_taken = '0;
-    for (int x = 0; x < NumRams; x++) begin
-      if (cand_valid_q[x]) cand_taken[cand_index_q[x]] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    drain_sel     = '0;
-    drain_valid_o = '0;
-    drain_set_o   = '0;
-    drain_data_o  = '0;
-    for (int x = 0; x < NumRams; x++) begin
+    // Line data needs no reset because only valid entries are read
+    always_ff @(posedge clk_i) begin
       for (int e = 0; e < Depth; e++) begin
-        if (cand_valid_q[x] && !cand_stale_q[x] && cand_index_q[x] == EntryBits'(e) && valid_q[e]
-            && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
+        if (push_sel[e]) begin
+          data_q[e] <= push_data_i;
+        end else if (inst_sel[e]) begin
+          data_q[e] <= inst_data_i;
+        end
+      end
+    end
+
+    // One entry per set and way, so at most one matches
+    always_comb begin
+      fwd_data_o = '0;
+      for (int e = 0; e < Depth; e++) begin
+        fwd_data_o |= data_q[e] & {LineBits{fwd_match[e]}};
+      end
+    end
+
+    // Drains, one per idle bank. An entry rewritten at this edge may still
+    // drain its old line, because the new line stays queued in it.
+    always_comb begin
+      drain_sel     = '0;
+      drain_valid_o = '0;
+      drain_set_o   = '0;
+      drain_data_o  = '0;
+      for (int e = 0; e < Depth; e++) begin
+        if (valid_q[e] && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
             && !drain_valid_o[bank[e]]) begin
           drain_sel[e]           = 1'b1;
           drain_valid_o[bank[e]] = 1'b1;
           drain_set_o[bank[e]]   = set_q[e];
-          drain_data_o[bank[e]]  = rdata[x];
+          drain_data_o[bank[e]]  = data_q[e];
         end
       end
     end
+
+  end else begin : g_rams
+    // Line RAMs, addressed by entry, and the RAM that holds each line
+    logic [    Depth-1:0]                in_second_q;
+    logic [  NumRams-1:0]                re;
+    logic [  NumRams-1:0][EntryBits-1:0] raddr;
+    logic [  NumRams-1:0][ LineBits-1:0] rdata;
+    logic                                stage_valid_q;
+    logic [EntryBits-1:0]                stage_index_q;
+    logic [ LineBits-1:0]                stage_line_q;
+    logic [    Depth-1:0]                stage_onehot;
+    logic                                stage_first;
+    logic                                push_second;
+    logic                                fewer_first;
+    logic                                first_we;
+    logic [EntryBits-1:0]                first_waddr;
+    logic [ LineBits-1:0]                first_wdata;
+
+    // An install reaches its RAM a cycle late from a register, which keeps the
+    // release engine off the RAM pins. Until then its entry counts as held by
+    // the second RAM and its line is read from the register.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_valid_q <= 1'b0;
+        stage_index_q <= '0;
+      end else begin
+        stage_valid_q <= inst_valid_i;
+        if (inst_valid_i) stage_index_q <= encode(inst_sel);
+      end
+    end
+
+    // The staged line needs no reset because it is read only behind stage_valid_q
+    always_ff @(posedge clk_i) begin
+      if (inst_valid_i) stage_line_q <= inst_data_i;
+    end
+
+    for (genvar e = 0; e < Depth; e++) begin : g_stage
+      assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
+    end
+
+    // S5 and the stage each take the RAM that holds fewer lines, or one each
+    // when both write
+    assign fewer_first = $countones(valid_q & ~in_second_q) < $countones(valid_q & in_second_q);
+    assign stage_first = stage_valid_q && !push_valid_i && fewer_first;
+    assign push_second = push_valid_i && !stage_valid_q && !fewer_first;
+    assign first_we    = (push_valid_i && !push_second) || stage_first;
+    assign first_waddr = stage_first ? stage_index_q : encode(push_sel);
+    assign first_wdata = stage_first ? stage_line_q : push_data_i;
+
+    sb_ram_1r1w #(
+        .DEPTH(Depth),
+        .WIDTH(LineBits)
+    ) u_first_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (re[RamFirst]),
+        .rd_addr_i(raddr[RamFirst]),
+        .rd_data_o(rdata[RamFirst]),
+        .wr_en_i  (first_we),
+        .wr_addr_i(first_waddr),
+        .wr_data_i(first_wdata)
+    );
+
+    sb_ram_1r1w #(
+        .DEPTH(Depth),
+        .WIDTH(LineBits)
+    ) u_second_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (re[RamSecond]),
+        .rd_addr_i(raddr[RamSecond]),
+        .rd_data_o(rdata[RamSecond]),
+        .wr_en_i  (push_second || (stage_valid_q && !stage_first)),
+        .wr_addr_i(push_second ? encode(push_sel) : stage_index_q),
+        .wr_data_i(push_second ? push_data_i : stage_line_q)
+    );
+
+    // Read back. A line written into the probed entry at this edge is not in
+    // its RAM yet, so we keep a copy for S4.
+    logic                 probe_push;
+    logic                 probe_inst;
+    logic                 probe_stage;
+    logic [EntryBits-1:0] fwd_index;
+    logic                 fwd_in_second;
+    logic                 fwd_copy_q;
+    logic                 fwd_in_second_q;
+    logic [ LineBits-1:0] fwd_line_q;
+
+    assign probe_push = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
+    assign probe_inst = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
+    assign probe_stage = |(probe_match & stage_onehot);
+    assign fwd_index = encode(probe_match);
+    assign fwd_in_second = |(probe_match & in_second_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fwd_copy_q    <= 1'b0;
+        fwd_in_second_q <= 1'b0;
+      end else begin
+        fwd_copy_q    <= probe_push || probe_inst || probe_stage;
+        fwd_in_second_q <= fwd_in_second;
+      end
+    end
+
+    // The copy needs no reset because it is read only behind fwd_copy_q
+    always_ff @(posedge clk_i) begin
+      if (probe_push) begin
+        fwd_line_q <= push_data_i;
+      end else if (probe_inst) begin
+        fwd_line_q <= inst_data_i;
+      end else if (probe_stage) begin
+        fwd_line_q <= stage_line_q;
+      end
+    end
+
+    assign fwd_data_o = fwd_copy_q ? fwd_line_q : rdata[fwd_in_second_q];
+
+    // Drain candidates, one per RAM. The read back doubles as its RAM's
+    // candidate. Otherwise the entry that has waited longest goes first, so it
+    // tries every cycle until it drains, and an aged entry is the candidate in
+    // the cycle before the idle S3 that the queue asked for.
+    logic [NumRams-1:0]                cand_valid_q;
+    logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
+    logic [NumRams-1:0]                cand_stale_q;
+    logic [NumRams-1:0][EntryBits-1:0] cand_index;
+
+    // Entry e is older than f when its age is higher, or equal with e below f
+    logic [  Depth-1:0][    Depth-1:0] older;
+
+    for (genvar e = 0; e < Depth; e++) begin : g_older
+      for (genvar f = 0; f < Depth; f++) begin : g_other
+        if (e == f) begin : g_self
+          assign older[e][f] = 1'b1;
+        end else if (e < f) begin : g_below
+          assign older[e][f] = age_q[e] >= age_q[f];
+        end else begin : g_above
+          assign older[e][f] = age_q[e] > age_q[f];
+        end
+      end
+    end
+
+    // Own choice of each RAM, kept apart from the S3 read back
+    logic [NumRams-1:0][Depth-1:0] own_pick;
+    logic                          pre_idle;
+
+    assign pre_idle = hold_q == HoldBits'(HoldCycles - 1);
+
+    for (genvar x = 0; x < NumRams; x++) begin : g_cand
+      logic [    Depth-1:0] held;
+      logic [    Depth-1:0] last;
+      logic [    Depth-1:0] apart;
+      logic [    Depth-1:0] prefer;
+      logic [    Depth-1:0] choose;
+      logic [    Depth-1:0] oldest;
+      logic                 fwd_here;
+      logic                 any;
+      logic [EntryBits-1:0] own_index;
+      logic [    Depth-1:0] own_onehot;
+      logic                 own_stale;
+
+      // A staged line is not in its RAM yet, so it is not a candidate. The read
+      // back of a line rewritten at this edge reads the old word, which the copy
+      // stands in for, and leaves the S3 compares off the address.
+      assign held     = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
+      assign fwd_here = probe_hit_o && (fwd_in_second == (x == RamSecond));
+      assign any      = |held;
+
+      // The oldest entry goes first. Outside the cycle before an idle S3 we
+      // skip the entry read last, which may just have drained, and the second
+      // RAM skips the bank of the first RAM's choice, so the two can both drain.
+      for (genvar e = 0; e < Depth; e++) begin : g_prefer
+        assign last[e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
+        if (x == RamFirst) begin : g_first
+          assign apart[e] = 1'b1;
+        end else begin : g_second
+          assign apart[e] = !(|(own_pick[RamFirst] & bank_hit[bank[e]]));
+        end
+      end
+
+      assign prefer = held & ~last & apart;
+      assign choose = (pre_idle || prefer == '0) ? held : prefer;
+
+      for (genvar e = 0; e < Depth; e++) begin : g_oldest
+        assign oldest[e] = choose[e] && &(older[e] | ~choose);
+      end
+
+      assign own_pick[x] = oldest;
+      assign own_index   = encode(oldest);
+
+      for (genvar e = 0; e < Depth; e++) begin : g_onehot
+        assign own_onehot[e] = own_index == EntryBits'(e);
+      end
+
+      // A line rewritten at this edge was read before the write
+      assign own_stale     = |(own_onehot & (push_sel | inst_sel));
+
+      assign cand_index[x] = fwd_here ? fwd_index : own_index;
+      assign re[x]         = fwd_here || any;
+      assign raddr[x]      = cand_index[x];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cand_valid_q[x] <= 1'b0;
+          cand_index_q[x] <= '0;
+          cand_stale_q[x] <= 1'b0;
+        end else begin
+          cand_valid_q[x] <= re[x];
+          cand_index_q[x] <= cand_index[x];
+          cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
+        end
+      end
+    end
+
+    // Drains, one per idle bank, the first RAM's candidate first
+    logic [Depth-1:0] cand_taken;
+
+    always_comb begin
+      cand_taken = '0;
+      for (int x = 0; x < NumRams; x++) begin
+        if (cand_valid_q[x]) cand_taken[cand_index_q[x]] = 1'b1;
+      end
+    end
+
+    always_comb begin
+      drain_sel     = '0;
+      drain_valid_o = '0;
+      drain_set_o   = '0;
+      drain_data_o  = '0;
+      for (int x = 0; x < NumRams; x++) begin
+        for (int e = 0; e < Depth; e++) begin
+          if (cand_valid_q[x] && !cand_stale_q[x] && cand_index_q[x] == EntryBits'(e) && valid_q[e]
+              && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
+              && !drain_valid_o[bank[e]]) begin
+            drain_sel[e]           = 1'b1;
+            drain_valid_o[bank[e]] = 1'b1;
+            drain_set_o[bank[e]]   = set_q[e];
+            drain_data_o[bank[e]]  = rdata[x];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_second_q <= '0;
+      end else begin
+        for (int e = 0; e < Depth; e++) begin
+          if (stage_onehot[e]) in_second_q[e] <= !stage_first;
+          if (push_sel[e]) in_second_q[e] <= push_second;
+          if (inst_sel[e]) in_second_q[e] <= 1'b1;
+        end
+      end
+    end
+
   end
 
   // Entry update
@@ -423,18 +481,14 @@ module sb_dwq #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      live_q      <= '0;
-      in_second_q <= '0;
-      set_q       <= '0;
-      way_q       <= '0;
-      line_q      <= '0;
-      age_q       <= '0;
+      valid_q <= '0;
+      live_q  <= '0;
+      set_q   <= '0;
+      way_q   <= '0;
+      line_q  <= '0;
+      age_q   <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
-        if (stage_onehot[e]) begin
-          in_second_q[e] <= !stage_first;
-        end
         if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
           age_q[e] <= age_q[e] + 1'b1;
         end
@@ -446,20 +500,18 @@ module sb_dwq #(
           age_q[e] <= '0;
         end
         if (push_sel[e]) begin
-          valid_q[e]     <= 1'b1;
-          live_q[e]      <= 1'b1;
-          in_second_q[e] <= push_second;
-          set_q[e]       <= push_set_i;
-          way_q[e]       <= push_way_i;
-          line_q[e]      <= push_line_i;
+          valid_q[e] <= 1'b1;
+          live_q[e]  <= 1'b1;
+          set_q[e]   <= push_set_i;
+          way_q[e]   <= push_way_i;
+          line_q[e]  <= push_line_i;
         end
         if (inst_sel[e]) begin
-          valid_q[e]     <= 1'b1;
-          live_q[e]      <= 1'b1;
-          in_second_q[e] <= 1'b1;
-          set_q[e]       <= inst_set_i;
-          way_q[e]       <= inst_way_i;
-          line_q[e]      <= inst_line_i;
+          valid_q[e] <= 1'b1;
+          live_q[e]  <= 1'b1;
+          set_q[e]   <= inst_set_i;
+          way_q[e]   <= inst_way_i;
+          line_q[e]  <= inst_line_i;
         end
         if (evict_match[e]) begin
           live_q[e] <= 1'b0;
@@ -580,17 +632,20 @@ module sb_dwq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_i |-> $onehot(inst_sel));
   a_probe_one_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(probe_match));
-  a_drain_from_candidate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_sel & ~cand_taken) == '0);
-  // The line read back at S4 is the one S3 probed, from its RAM or the copy
+  // The line read back at S4 is the one S3 probed
   a_read_back_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_hit_o |=> fwd_hit_o);
-  for (genvar x = 0; x < NumRams; x++) begin : g_ram_checks
-    a_read_queued_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) re[x] |-> valid_q[cand_index[x]]);
-    a_read_own_ram :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        re[x] |-> in_second_q[cand_index[x]] == (x == RamSecond));
+  if (UseRams) begin : g_ram_checks
+    a_drain_from_candidate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_sel & ~g_rams.cand_taken) == '0);
+    for (genvar x = 0; x < NumRams; x++) begin : g_ram
+      a_read_queued_entry :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          g_rams.re[x] |-> valid_q[g_rams.cand_index[x]]);
+      a_read_own_ram :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          g_rams.re[x] |-> g_rams.in_second_q[g_rams.cand_index[x]] == (x == RamSecond));
+    end
   end
 `endif
 
