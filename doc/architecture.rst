@@ -217,13 +217,13 @@ Write-back data     QPC     1R1W       32 x 2,048         65,536          slot-i
                     SRQC               16 x 512           8,192
                     MPT                32 x 512           16,384
                     MTT                64 x 512           32,768
-Response FIFOs      QPC     1R1W x3    24 x 2,060         148,320         slot-indexed, one RAM per
-                    CQC                24 x 524           37,728          writer (S5, release, drain)
-                    SRQC               24 x 524           37,728
-                    MPT                28 x 524           44,016
-                    MTT                28 x 76            6,384
+Response FIFOs      QPC     1R1W x3    32 x 2,060         197,760         slot-indexed, one RAM per
+                    CQC                32 x 524           50,304          writer (S5, release, drain),
+                    SRQC               32 x 524           50,304          24 words used (28 in MPT
+                    MPT                32 x 524           50,304          and MTT)
+                    MTT                32 x 76            7,296
 Data write queue    QPC     1R1W x2    8 x 2,048          32,768          entry-indexed, lines waiting
-                    others             8 x 512            8,192           for their bank
+                    others  flops      8 x 512            4,096           for their bank
 ==================  ======  =========  =================  ==============  =============================
 
 The data banks are the only single-port arrays. Way ``w`` of set ``s`` is
@@ -279,53 +279,63 @@ Each requester's response FIFO is a ring of four slots. Its pointers, count
 and the bank number of every slot are flops, and the responses themselves are
 in three one-read one-write RAMs, one per writer: the S5 response, the
 released response and the drained spill. Slot ``s`` of the ``k``\ th requester
-with data is word ``4k + s`` of each RAM. Each writer has its own RAM, so all
-three can land in one cycle, two of them for the same requester. When both
-land for one requester, the release or drain takes the first slot and the S5
-response the second, so the address of a release never waits for response
-ready. For the same reason the S5 response is written into its slot whenever
-the slot is free, and response ready only decides whether the pointer moves
-past it.
+with data is word ``4k + s`` of each RAM, which is rounded up to 32 words so
+that no address can pass its end. Each writer has its own RAM, so all three
+can land in one cycle, two of them for the same requester. When both land for
+one requester, the release or drain takes the first slot and the S5 response
+the second, so the address of a release never waits for response ready. For
+the same reason the S5 response is written into its slot whenever the slot is
+free, and response ready only decides whether the pointer moves past it.
 
-The head of each FIFO is kept in an output register per port. A response
-that enters an empty FIFO, or one whose head leaves in that cycle, goes
-straight into the register, so a chain released to a ready client never
-waits for a RAM read. Every other head is read from its RAM. Each RAM reads
-one word a cycle, round-robin over the requesters, a missing head first and
-otherwise the entry behind a head whose port carries no S5 response in that
-cycle. The word is on the port the next cycle and is copied into the
-register if it is not taken. One port therefore drains a response a cycle
-from the RAMs, but when two ports want the same RAM in one cycle, one of them
-is a cycle late. That extra cycle is not among the delays the chain release
-rule of the interface allows for, and it can only happen to a client whose
-FIFO holds two or more responses, which takes a port held by hits or by a
-low response ready.
+The head of each FIFO is kept in an output register per port. A response that
+enters an empty FIFO, or one whose head leaves in that cycle, goes straight
+into the register, so a chain released to a ready client never waits for a RAM
+read. Every other head is read from its RAM. Each RAM reads one word a cycle,
+round-robin over the requesters, a missing head first and otherwise the entry
+behind a head. The read is picked in the cycle before from the state the FIFOs
+take at the clock edge, and its address and enable come from registers. The
+word is on the port in the cycle after the read and is copied into the
+register if it is not taken. One port therefore drains a response a cycle from
+the RAMs, but when two ports want the same RAM in one cycle, one of them is a
+cycle late. That extra cycle is not among the delays the chain release rule of
+the interface allows for, and it can only happen to a client whose FIFO holds
+two or more responses, which takes a port held by hits or by a low response
+ready.
 
-Only the six clients, and the translation unit in MPT and MTT, have RAM
-words (``DataMask`` of ``sb_rsp_router``). The prefetcher, the maintenance
-engine, and the translation unit in QPC, CQC and SRQC keep tag and status in
-flops, and their responses carry no entry. In QPC the FIFOs hold 12,360 bits
-of output registers in flops in place of 74,160 bits of FIFO storage.
+Only the six clients, and the translation unit in MPT and MTT, have RAM words
+(``DataMask`` of ``sb_rsp_router``). The prefetcher, the maintenance engine,
+and the translation unit in QPC, CQC and SRQC keep tag and status in flops,
+and their responses carry no entry. In QPC the FIFOs hold 12,360 bits of
+output registers in flops in place of 74,160 bits of FIFO storage.
 
 Data write queue
 ~~~~~~~~~~~~~~~~
 
-The queue keeps its keys, ages and flags in flops and its lines in two
-one-read one-write RAMs of eight words, addressed by entry. S5 writes the
-first. An install writes the second, or the first in a cycle without an S5
-write when the first holds fewer lines, so the lines spread over both read
-ports. A probe at S3 that finds its entry reads the entry's RAM, and the
-line is there for S4 in the next cycle. A line written into the probed entry
-at that same edge (by the S5 write two requests ahead, or by an install) is
-not in the RAM yet, so the queue keeps a copy of it in a register for S4.
+The queue keeps its keys, ages and flags in flops. Where its lines fit the
+flop limit (8 x 512 bits in every cache but QPC), they are in flops too, and
+every entry whose bank is idle drains, as described above. The QPC queue keeps
+its lines in two one-read one-write RAMs of eight words, addressed by entry.
+The S5 write and an install each go to the RAM that holds fewer lines, or one
+to each when both write in the same cycle, so the lines spread over both read
+ports. An install takes its entry at once but reaches its RAM a cycle later
+from a stage register, which keeps the release engine's paths off the RAM
+pins. A probe at S3 that finds its entry reads the entry's RAM, and the line
+is there for S4 in the next cycle. A line that is not in the RAM yet (written
+into the probed entry at that same edge by the S5 write two requests ahead or
+by an install, or still in the stage register) is copied into a register for
+S4 instead.
 
-A RAM that is not read for S3 reads a drain candidate, round-robin over its
-entries, and the read back counts as a candidate too. A candidate drains in
-the next cycle if its bank is idle, it is not probed, and it was not written
-in between. The queue therefore drains up to two lines a cycle, one per RAM,
-where the flop version drained up to four. In the cycle before the idle S3
-that the queue asked for, an aged entry is the candidate of its RAM, unless
-S3 reads that RAM back in the same cycle.
+A RAM that is not read for S3 reads a drain candidate, and the read back
+counts as a candidate too. A candidate drains in the next cycle if its bank is
+idle, it is not probed, and it was not written in between. The candidate is
+the entry that has waited longest. The entry read in the cycle before is
+skipped, because it may just have drained, and the second RAM skips entries in
+the bank of the first RAM's choice, so that both can drain. Neither rule
+applies in the cycle before the idle S3 that the queue asked for, so an aged
+entry is its RAM's candidate then, unless S3 reads that RAM back in the same
+cycle. The QPC queue therefore drains up to two lines a cycle, where the flop
+version drains up to four, and a line waits at least two cycles from its write
+to its drain (three for an install).
 
 The PID-indexed RAMs total 262,144 bits of line RAM and 294,912 bits of
 payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
