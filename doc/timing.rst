@@ -33,9 +33,11 @@ look, because its margin rests on buffering that has not been done yet.
 Results
 -------
 
-Both targets were run with ``SYNTH_MEMORY_LIMIT=16384``. At the default of
-4,096 bits the run stops on the QPC response FIFOs (see below). Other designers
-were committing to the RTL during the runs, so each row names its own commit.
+The rows of this table were run with ``SYNTH_MEMORY_LIMIT=16384``, because at
+the default of 4,096 bits the run stopped on the QPC response FIFOs. Since the
+FIFOs and the data write queue moved to RAMs, both targets run at the default
+(see the next section). Other designers were committing to the RTL during the
+runs, so each row names its own commit.
 
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 Run     Commit   Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)     Estimate  Time (s)
@@ -92,6 +94,96 @@ Area includes the macros. The engines are timed with the top-level port
 delays on their own ports, which is pessimistic for ports that sit between
 registers inside ``sb_top`` (the AXI R channel, the table base).
 
+Response FIFOs and write queue in RAMs
+--------------------------------------
+
+Each engine was synthesized alone with ``make synth-engine ENGINE=NAME``
+before and after the response FIFOs, and the QPC data write queue, moved to
+RAMs. The runs before are from commit b2af626. QPC could only be run there
+with ``SYNTH_MEMORY_LIMIT=16384``, and at the default limit it stopped on
+``g_fifo[0].storage_q`` of ``sb_rsp_router`` (8,240 bits). The runs after are
+from commit 519c57f at the default limit of 4,096 bits, where no engine builds
+an array over that size from flops. The largest array left in flops in QPC is
+the write-back buffer's two-entry beat FIFO (1,026 bits).
+
+======  =======  ============  ==========  ==========  ==========  ========  ========
+Engine  Commit   Memory limit  Registers   Area (um2)  WNS (ps)    Estimate  Time (s)
+======  =======  ============  ==========  ==========  ==========  ========  ========
+QPC     b2af626  16,384        122,255     290,335     -2,016      +35 ps    211
+QPC     b2af626  4,096         stopped     -           -           -         -
+QPC     519c57f  4,096         48,451      265,198     -2,156      +11 ps    193
+CQC     b2af626  4,096         36,821      53,057      -140        +49 ps    111
+CQC     519c57f  4,096         21,365      47,842      -236        +25 ps    54
+SRQC    b2af626  4,096         35,424      51,883      -153        +15 ps    154
+SRQC    519c57f  4,096         19,965      46,823      -154        +37 ps    49
+MPT     b2af626  4,096         44,427      86,659      -565        +22 ps    160
+MPT     519c57f  4,096         29,462      81,763      -80         +34 ps    90
+MTT     b2af626  4,096         42,130      144,268     -333        +36 ps    150
+MTT     519c57f  4,096         46,653      146,798     -571        +87 ps    142
+======  =======  ============  ==========  ==========  ==========  ========  ========
+
+The WNS column is the netlist slack and the Estimate column the layout
+estimate, as described above. In QPC the registers fell by 73,804 and the
+area by 25,137 um2, although the engine now has 225 more fakeregfile_32x46
+macros (321 against 96). CQC, SRQC and MPT lose about 15,000 registers each
+and gain 36 macros each. MTT gains 4,523 registers. Its responses are only 76
+bits wide, so its three response RAMs (32 x 76 bits each) are small enough to
+stay in flops, and together with the output registers they hold more bits
+than its nine flop FIFOs did (2,736). Keeping the MTT FIFOs in flops, as the
+write queue does below the flop limit, would take that back. It is not done.
+MTT's worst netlist path is the S3 control word to the data bank address, as
+before, now at a depth of 52.
+
+The worst netlist paths of QPC at 519c57f are these. The QPC run at 54dd9b4,
+before the write queue of the smaller engines went back to flops, gave the
+same figures.
+
+=================================  =========  =====  ==========================================================
+Cause                              Netlist    Depth  Example path
+=================================  =========  =====  ==========================================================
+Release to response RAM enable     -2,156 ps  21     release ``w1_pid_q`` to the write enable of the release RAM
+Release select to line RAM         -2,089 ps  38     release ``w1_pid_q`` to the line RAM read address
+Release to response RAM address    -1,736 ps  25     release ``w1_pid_q`` to the response RAM write address
+S3 to retry queue entry            -1,240 ps  6      ``s3_valid_q`` to the retry queue's entry registers
+=================================  =========  =====  ==========================================================
+
+The first and third are new. A released response that its client's FIFO
+accepts is written into the release RAM in the same cycle, so the release
+engine's accept handshake now ends on the enable and address pins of 45
+macros, where it used to end on flop enables. The S5 RAM's address depends on
+it too, because the S5 response takes the slot after a release of the same
+cycle. Both nets are unbuffered in the netlist and both pass in the estimate.
+Three intermediate QPC runs showed what the change first cost. At ee12518
+the write queue's drain candidates hung off the S3 probe (-2,044 ps to the
+candidate registers). At c7e1430 an install went into the queue's RAM in its
+own cycle (-3,644 ps from ``r_valid_i`` to the RAM write address). At 3670721
+the response RAMs' read arbitration drove the RAM address directly (-4,008 ps
+from ``arrive_q``). The queue now stages installs through a register and
+keeps the S3 compares off its RAM address, and commit f236f20 moved the
+response RAMs' pick a cycle ahead into registers.
+
+The whole design was run the same way with ``make synth``, before at b2af626
+with ``SYNTH_MEMORY_LIMIT=16384`` and after at 519c57f at the default limit.
+
+======  =======  ============  ==========  ==========  ==========  ========  ========
+Run     Commit   Memory limit  Registers   Area (um2)  WNS (ps)    Estimate  Time (s)
+======  =======  ============  ==========  ==========  ==========  ========  ========
+sb_top  b2af626  16,384        239,792     599,328     -1,975      +87 ps    610
+sb_top  519c57f  4,096         168,083     586,424     -1,836      +9 ps     536
+======  =======  ============  ==========  ==========  ==========  ========  ========
+
+The whole design loses fewer registers than the sum over the engines,
+because inside ``sb_top`` the responses of the internal requesters that have
+no consumer yet are removed as unused logic in both runs. Its worst netlist
+path is the QPC release engine's accept to the response RAM enable
+(-1,836 ps), ahead of the release select to the line RAM (-1,803 ps). The
+estimate passes with 9 ps to spare on the path from the MPT S3 control word
+to ``mpt_req_ready_o``, which does not pass through the response router or
+the write queue. Before the change the estimate had 87 ps to spare, on an
+MTT path from S3 to the PID pool. The largest array left in flops is an MTT
+response RAM (32 x 76 = 2,432 bits). The design now uses 825 macros, 333 more
+fakeregfile_32x46 than before.
+
 An earlier run of ``make synth`` at commit 055c370 missed the estimate by
 244 ps, on a path from the MTT S3 control word to the PID pool's candidate
 register through a 99-cell search. Commit ed109a9 replaced that search with
@@ -100,8 +192,8 @@ first-one trees, and the path has left the list.
 Macros
 ------
 
-The whole design uses 403 macros: 128 fakeram7_256x256, 37
-fakeregfile_128x64, 153 fakeregfile_32x46 and 85 fakeregfile_64x64.
+At 519c57f the whole design uses 825 macros: 128 fakeram7_256x256, 37
+fakeregfile_128x64, 567 fakeregfile_32x46 and 93 fakeregfile_64x64.
 
 =======================  ==========  =====================================================
 Array                    Size        Tiling (rows x columns, per instance)
@@ -125,6 +217,11 @@ MSHR payload, MPT        64 x 576    1 x 9 fakeregfile_64x64
 MSHR payload, MTT        128 x 576   1 x 9 fakeregfile_128x64
 Retry payload, QPC       16 x 2304   1 x 51 fakeregfile_32x46
 Retry payload, others    16 x 576    1 x 13 fakeregfile_32x46
+Response RAMs, QPC       32 x 2060   1 x 45 fakeregfile_32x46, 3 RAMs
+Response RAMs, CQC-MPT   32 x 524    1 x 12 fakeregfile_32x46, 3 RAMs (CQC, SRQC, MPT)
+Response RAMs, MTT       32 x 76     flops (2,432 bits), 3 RAMs
+Write queue, QPC         8 x 2048    1 x 45 fakeregfile_32x46, 2 RAMs, 24 of 32 words unused
+Write queue, others      8 x 512     flops (4,096 bits), 2 RAMs
 =======================  ==========  =====================================================
 
 The single-port banks go on fakeram, which has no write mask. That is fine
@@ -273,19 +370,14 @@ not yet looked at. The memory the run peaked at was not recorded.
 What synthesis flagged in the RTL
 ---------------------------------
 
-* Inferred memories over 4,096 bits built from flops. In QPC these are the
-  response FIFOs of ``sb_rsp_router`` (4 x 2060 bits each, nine in the engine
-  and six left in ``sb_top``) and the write-back buffer's ``data_q``
-  (8 x 2048 bits). They are why ``make synth`` needs
-  ``SYNTH_MEMORY_LIMIT=16384``. Since 068c130 the write-back lines are in a
-  RAM, and the response FIFOs are the only inferred memories over 4,096 bits
-  left in the QPC run at 7fb32da, so that limit is still needed. The data
-  write queue (8 x 2048 bits) is not reported as a memory, because each entry
-  is written and read on its own, but it is 16 Kbit of flops. Both are
-  still open. The FIFOs take two writes a cycle (an S5 response and a
-  released or spilled one) and the queue takes two writes, a read back and
-  up to four drains, so neither maps onto a one-read one-write macro without
-  a new arbitration rule. In QPC they cost 74,160 and 16,384 flops.
+* Inferred memories over 4,096 bits built from flops. Up to b2af626 these
+  were the QPC response FIFOs of ``sb_rsp_router`` (4 x 2,060 bits each, nine
+  in the engine) and, not reported as a memory because each entry was written
+  and read on its own, the data write queue (8 x 2,048 bits). They cost
+  74,160 and 16,384 flops in QPC and were why ``make synth`` needed
+  ``SYNTH_MEMORY_LIMIT=16384``. From 54dd9b4 the FIFOs and the QPC queue
+  keep their data in RAMs behind ``sb_ram_1r1w`` (see the architecture's RAMs
+  section), and the runs pass at the default limit.
 * Indexes that can run past the end of an array, where simulation gives x and
   the netlist any value. These were ``rel_room``, ``spill_remaining``,
   ``spill_tail_q``, ``drain_ready`` and ``spill_head_q`` in
