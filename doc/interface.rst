@@ -351,7 +351,11 @@ response uses the ports of the chain's clients, the ``n``\ th entry of the
 chain (the head is the first) has its response valid at its client's port
 no later than cycle ``f+n+3``. Every cycle in which one of those ports
 carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A prefetch in a chain takes its cycle of
+responses of the chain by one cycle. A response that has to wait in its
+client's FIFO behind two or more others can also lose one cycle to another
+port reading the same response RAM, so the bound is counted only for
+responses that reach a port holding at most one queued response. A prefetch
+in a chain takes its cycle of
 the walk but has no response. Responses of one chain to one client leave in
 chain order.
 
