@@ -3,21 +3,22 @@
 ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal_mshr
 SBY   := sby
-TASKS := p1 p2 p3 p4 p5 bmc cover
+TASKS := chain_ind chain_pdr cover
 # Wall-clock limit per task, seconds; a task that hits it is undecided
-TIMEOUT := 1800
+TIMEOUT := 900
 
 .PHONY: all $(TASKS) clean
 
 # Every task must pass: a failed, undecided or timed-out task fails the run
 all: $(TASKS)
-	@cd $(WORK) && for t in $(TASKS); do printf '%-6s %s\n' $$t "$$(cat mshr_$$t/status 2>/dev/null || echo 'no status')"; done
+	@cd $(WORK) && for t in $(TASKS); do printf '%-10s %s\n' $$t "$$(cat mshr_$$t/status 2>/dev/null || echo 'no status')"; done
 
 $(TASKS):
 	@mkdir -p $(WORK)
-	@timeout $(TIMEOUT) $(SBY) -f -d $(WORK)/mshr_$@ mshr.sby $@ > $(WORK)/mshr_$@.log 2>&1; \
+	@start=$$(date +%s); \
+	  timeout $(TIMEOUT) $(SBY) -f -d $(WORK)/mshr_$@ mshr.sby $@ > $(WORK)/mshr_$@.log 2>&1; \
 	  status=$$(cat $(WORK)/mshr_$@/status 2>/dev/null || echo 'no status (timeout)'); \
-	  echo "formal: $@ $$status"; \
+	  echo "formal: $@ $$status in $$(( $$(date +%s) - start )) s"; \
 	  case "$$status" in PASS*) ;; *) exit 1 ;; esac
 
 clean:

@@ -1,37 +1,28 @@
 # Chain invariants of the outstanding manager at 4 PIDs
-# p1..p5: unbounded proof of one property group each
-# bmc: every group to a stated depth
+# chain_ind: every property and strengthening invariant, 1-inductive
+# chain_pdr: the same set by a second engine
 # cover: reachability of the states the proofs rely on
 
 [tasks]
-p1 prove
-p2 prove
-p3 prove
-p4 prove
-p5 prove
-bmc all
-cover all
+chain_ind
+chain_pdr
+cover
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 10
+chain_ind: mode prove
+chain_ind: depth 1
+chain_pdr: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+chain_ind: smtbmc yices
+chain_pdr: abc pdr
 cover: smtbmc yices
 
 [script]
 plugin -i slang
-p1: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P1 --top mshr_formal -f files.f
-p2: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P2 --top mshr_formal -f files.f
-p3: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P3 --top mshr_formal -f files.f
-p4: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P4 --top mshr_formal -f files.f
-p5: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P5 --top mshr_formal -f files.f
-all: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P1 -DCHECK_P2 -DCHECK_P3 -DCHECK_P4 -DCHECK_P5 --top mshr_formal -f files.f
+read_slang -DSYNTHESIS -DFORMAL --top mshr_formal -f files.f
 prep -top mshr_formal
 
 [files]

@@ -1,6 +1,4 @@
-// Outstanding manager and PID pool at 4 PIDs, inputs free but legal.
-// FORMAL: immediate asserts, assumes and covers for SymbiYosys.
-// Otherwise: the same rules as concurrent SVA for the simulator.
+// Outstanding manager and PID pool at 4 PIDs, inputs free but legal
 module mshr_formal
   import sb_pkg::*;
 #(
@@ -180,30 +178,42 @@ module mshr_formal
   );
 
   // Internal state under check
-  logic [NumPids-1:0]                busy;
-  logic [NumPids-1:0]                cam;
-  logic [NumPids-1:0]                apply_pend;
-  logic [NumPids-1:0]                has_next;
-  logic [NumPids-1:0][PidWidth-1:0]  next;
-  logic [NumPids-1:0][PidWidth-1:0]  tail;
+  logic [NumPids-1:0]                  busy;
+  logic [NumPids-1:0]                  cam;
+  logic [NumPids-1:0]                  apply_pend;
+  logic [NumPids-1:0]                  rsp_pend;
+  logic [NumPids-1:0]                  parked;
+  logic [NumPids-1:0]                  fetch_pend;
+  logic [NumPids-1:0]                  fetched;
+  logic [NumPids-1:0]                  wake_flight;
+  logic [NumPids-1:0]                  has_next;
+  logic [NumPids-1:0][PidWidth-1:0]    next;
+  logic [NumPids-1:0][PidWidth-1:0]    tail;
   logic [NumPids-1:0][LineIdxBits-1:0] line;
-  logic [NumPids-1:0]                pool_free;
-  logic [NumPids-1:0]                pool_ret;
-  logic                              close_valid;
-  logic [PidWidth-1:0]               close_head;
-  logic                              applied_valid;
-  logic [PidWidth-1:0]               applied_pid;
-  logic                              hold;
-  logic [PidWidth-1:0]               last;
-  logic                              w1_valid;
-  logic                              w1_first;
-  logic [PidWidth-1:0]               w1_pid;
-  logic                              squash_valid;
-  logic [PidWidth-1:0]               squash_pid;
+  logic [NumPids-1:0]                  prefetch;
+  logic [NumPids-1:0]                  pool_free;
+  logic [NumPids-1:0]                  pool_ret;
+  logic                                close_valid;
+  logic [PidWidth-1:0]                 close_head;
+  logic                                applied_valid;
+  logic [PidWidth-1:0]                 applied_pid;
+  logic                                hold;
+  logic [PidWidth-1:0]                 last;
+  logic [PidWidth-1:0]                 chain_head;
+  logic                                w1_valid;
+  logic                                w1_first;
+  logic [PidWidth-1:0]                 w1_pid;
+  logic                                squash_valid;
+  logic [PidWidth-1:0]                 squash_pid;
 
   assign busy          = u_mshr.busy_q;
   assign cam           = u_mshr.cam_q;
   assign apply_pend    = u_mshr.apply_pend_q;
+  assign rsp_pend      = u_mshr.rsp_pend_q;
+  assign parked        = u_mshr.parked_q;
+  assign fetch_pend    = u_mshr.fetch_pend_q;
+  assign fetched       = u_mshr.fetched_q;
+  assign wake_flight   = u_mshr.wake_flight_q;
   assign has_next      = u_mshr.has_next_q;
   assign next          = u_mshr.next_q;
   assign tail          = u_mshr.tail_q;
@@ -216,14 +226,23 @@ module mshr_formal
   assign applied_pid   = u_mshr.applied_pid;
   assign hold          = u_mshr.u_release.hold_q;
   assign last          = u_mshr.u_release.last_q;
+  assign chain_head    = u_mshr.u_release.chain_head_q;
   assign w1_valid      = u_mshr.u_release.w1_valid_q;
   assign w1_first      = u_mshr.u_release.w1_first_q;
   assign w1_pid        = u_mshr.u_release.w1_pid_q;
   assign squash_valid  = u_mshr.u_release.squash_valid_q;
   assign squash_pid    = u_mshr.u_release.squash_pid_q;
 
+  for (genvar p = 0; p < NumPids; p++) begin : g_prefetch
+    assign prefetch[p] = u_mshr.ctl_q[p].op == OP_PREFETCH;
+  end
+
   function automatic logic [PidIndexBits-1:0] idx(logic [PidWidth-1:0] pid);
     return pid[PidIndexBits-1:0];
+  endfunction
+
+  function automatic logic in_range(logic [PidWidth-1:0] pid);
+    return 32'(pid) < NumPids;
   endfunction
 
   // Tracking model
@@ -267,15 +286,81 @@ module mshr_formal
 
   // Ready queue contents
   logic [NumPids-1:0] in_ready;
+  logic               ready_ranged;
+  logic [2:0]         ready_ones;
 
   always_comb begin
     logic [PidIndexBits-1:0] slot;
-    in_ready = '0;
+    in_ready     = '0;
+    ready_ranged = 1'b1;
     for (int k = 0; k < NumPids; k++) begin
       slot = u_mshr.u_ready_queue.read_ptr_q + PidIndexBits'(k);
       if (32'(k) < 32'(u_mshr.u_ready_queue.count_q)) begin
         in_ready[idx(u_mshr.u_ready_queue.storage_q[slot])] = 1'b1;
+        if (!in_range(u_mshr.u_ready_queue.storage_q[slot])) ready_ranged = 1'b0;
       end
+    end
+    ready_ones = '0;
+    for (int k = 0; k < NumPids; k++) ready_ones = ready_ones + 3'(in_ready[k]);
+  end
+
+  // Walk state. The walk is on a chain whose head has been applied while a
+  // merge waits in the apply stage or the closing tail is held.
+  logic               walk_first;
+  logic               walk_merge;
+  logic               walk_on;
+  logic [NumPids-1:0] elink;  // link the walk will still follow
+
+  assign walk_first = w1_valid && w1_first;
+  assign walk_merge = w1_valid && !w1_first;
+  assign walk_on    = walk_merge || hold;
+
+  always_comb begin
+    for (int q = 0; q < NumPids; q++) begin
+      elink[q] = has_next[q] && (apply_pend[q] || (hold && idx(last) == PidIndexBits'(q)));
+    end
+  end
+
+  // Where each head is on its way to release
+  logic [NumPids-1:0] st_ready;
+  logic [NumPids-1:0] st_squash;
+  logic [NumPids-1:0] st_first;
+  logic [NumPids-1:0] st_walked;
+
+  always_comb begin
+    for (int h = 0; h < NumPids; h++) begin
+      st_ready[h]  = in_ready[h];
+      st_squash[h] = squash_valid && idx(squash_pid) == PidIndexBits'(h);
+      st_first[h]  = walk_first && idx(w1_pid) == PidIndexBits'(h);
+      st_walked[h] = walk_on && idx(chain_head) == PidIndexBits'(h);
+    end
+  end
+
+  // Each open head's chain, followed from where the walk will next read it
+  logic [NumPids-1:0]              chain_ok;     // reaches the head's tail
+  logic [NumPids-1:0][NumPids-1:0] on_chain;     // [head][entry]
+
+  always_comb begin
+    logic [PidIndexBits-1:0] cur;
+    logic                    found;
+    logic                    live;
+    for (int h = 0; h < NumPids; h++) begin
+      on_chain[h] = '0;
+      if (!st_walked[h]) cur = PidIndexBits'(h);
+      else if (walk_merge) cur = idx(w1_pid);
+      else cur = idx(last);
+      on_chain[h][cur] = 1'b1;
+      found = cur == idx(tail[h]);
+      live  = 1'b1;
+      for (int k = 1; k < NumPids; k++) begin
+        live = live && !found && elink[cur];
+        if (live) begin
+          cur = idx(next[cur]);
+          on_chain[h][cur] = 1'b1;
+          found = cur == idx(tail[h]);
+        end
+      end
+      chain_ok[h] = found;
     end
   end
 
@@ -322,8 +407,7 @@ module mshr_formal
       reach = 1'b0;
       for (int q = 0; q < NumPids; q++) begin
         if (link(q, apply_pend, has_next) && idx(next[q]) == PidIndexBits'(p)) preds = preds + 1'b1;
-        if (has_next[q] && idx(next[q]) == PidIndexBits'(p)
-            && (apply_pend[q] || (hold && idx(last) == PidIndexBits'(q)))) reach = 1'b1;
+        if (elink[q] && idx(next[q]) == PidIndexBits'(p)) reach = 1'b1;
       end
       p2_one_pred[p] = preds <= 3'd1;
       p2_tail[p] = !cam[p] || (busy[idx(tail[p])] && !has_next[idx(tail[p])]);
@@ -338,13 +422,86 @@ module mshr_formal
 
       p5_kept[p] = !owed_t[p] || (busy[p] && apply_pend[p]);
       p5_linked[p] = !owed_t[p] || cam[p] || reach
-          || (w1_valid && !w1_first && idx(w1_pid) == PidIndexBits'(p));
-      p5_head_live[p] = !owed_t[p] || !cam[p] || u_mshr.parked_q[p] || u_mshr.fetch_pend_q[p]
-          || u_mshr.fetched_q[p] || in_ready[p]
-          || (squash_valid && idx(squash_pid) == PidIndexBits'(p))
-          || (w1_valid && w1_first && idx(w1_pid) == PidIndexBits'(p));
+          || (walk_merge && idx(w1_pid) == PidIndexBits'(p));
+      p5_head_live[p] = !owed_t[p] || !cam[p] || parked[p] || fetch_pend[p]
+          || fetched[p] || in_ready[p] || st_squash[p] || st_first[p];
     end
     p5_once = !applied_valid || owed_t[idx(applied_pid)];
+  end
+
+  // Strengthening invariants, proved with the properties
+  logic               i_ranges;       // stored PIDs name a PID of the table
+  logic               i_pool;         // pool offers a free PID when it has one
+  logic               i_ready_queue;  // distinct completed heads, pointers agree
+  logic               i_fetch_issue;  // issue register holds a fetched head
+  logic               i_wake_offer;   // offer register holds a parked head
+  logic               i_walk;         // walk registers name entries in use
+  logic               i_owed;         // owed is exactly apply pending
+  logic [NumPids-1:0] i_entry;        // flags only on entries in use
+  logic [NumPids-1:0] i_head_state;   // an open head is in exactly one state
+  logic [NumPids-1:0] i_merge_state;  // a merge carries no head state
+  logic [NumPids-1:0] i_link;         // a followed link names an open merge
+  logic [NumPids-1:0] i_one_pred;     // at most one followed link into p
+  logic [NumPids-1:0] i_chain;        // open head's chain reaches its tail
+  logic [NumPids-1:0] i_member;       // open merge lies on some head's chain
+  logic [NumPids-1:0] i_response;     // response owed matches the opcode
+  logic [NumPids-1:0] i_spill;        // refused responses wait in the table
+
+  always_comb begin
+    logic [2:0] preds;
+    logic [2:0] states;
+    logic       member;
+    i_ranges = in_range(w1_pid) && in_range(chain_head) && in_range(last) && in_range(squash_pid)
+        && in_range(u_mshr.fetch_pid_q) && in_range(u_mshr.wake_pid_q) && in_range(pool_pid)
+        && ready_ranged;
+    i_pool = pool_avail == (pool_free != '0) && (!pool_avail || pool_free[idx(pool_pid)]);
+    i_ready_queue = u_mshr.u_ready_queue.count_q <= 3'(NumPids)
+        && ready_ones == u_mshr.u_ready_queue.count_q
+        && u_mshr.u_ready_queue.write_ptr_q
+           == PidIndexBits'(u_mshr.u_ready_queue.read_ptr_q + u_mshr.u_ready_queue.count_q);
+    i_fetch_issue = !u_mshr.fetch_valid_q || fetched[idx(u_mshr.fetch_pid_q)];
+    i_wake_offer = !u_mshr.wake_valid_q
+        || (parked[idx(u_mshr.wake_pid_q)] && !wake_flight[idx(u_mshr.wake_pid_q)]
+            && !u_mshr.wake_pend_q[idx(u_mshr.wake_pid_q)]);
+    i_walk = !(hold && w1_valid) && (!squash_valid || walk_on)
+        && (!walk_merge || (busy[idx(w1_pid)] && apply_pend[idx(w1_pid)] && !cam[idx(w1_pid)]))
+        && (!hold || (busy[idx(last)] && !apply_pend[idx(last)]
+                      && (!cam[idx(last)] || idx(last) == idx(chain_head))));
+    i_owed = owed_t == apply_pend;
+
+    for (int p = 0; p < NumPids; p++) begin
+      i_entry[p] = busy[p] || !(cam[p] || apply_pend[p] || rsp_pend[p]);
+
+      states = 3'(parked[p]) + 3'(fetch_pend[p]) + 3'(fetched[p]) + 3'(st_ready[p])
+          + 3'(st_squash[p]) + 3'(st_first[p]) + 3'(st_walked[p]);
+      i_head_state[p] = !cam[p] || (states == 3'd1 && apply_pend[p] == !st_walked[p]
+          && in_range(tail[p]));
+      i_merge_state[p] = cam[p] || {parked[p], fetch_pend[p], fetched[p], st_ready[p],
+          st_squash[p], st_first[p], st_walked[p], wake_flight[p]} == '0;
+
+      i_link[p] = !elink[p] || (in_range(next[p]) && busy[idx(next[p])]
+          && apply_pend[idx(next[p])] && !cam[idx(next[p])]
+          && !(walk_merge && idx(next[p]) == idx(w1_pid)));
+
+      preds = '0;
+      for (int q = 0; q < NumPids; q++) begin
+        if (elink[q] && idx(next[q]) == PidIndexBits'(p)) preds = preds + 1'b1;
+      end
+      i_one_pred[p] = preds <= 3'd1;
+
+      i_chain[p] = !cam[p] || chain_ok[p];
+
+      member = 1'b0;
+      for (int h = 0; h < NumPids; h++) begin
+        if (cam[h] && on_chain[h][p]) member = 1'b1;
+      end
+      i_member[p] = !(busy[p] && apply_pend[p] && !cam[p]) || member;
+
+      i_response[p] = !apply_pend[p] || rsp_pend[p] == !prefetch[p];
+      i_spill[p] = !(spilled_t[p] && drained_t[p])
+          && (!(spilled_t[p] || drained_t[p]) || (busy[p] && rsp_pend[p] && !apply_pend[p]))
+          && (!(rsp_pend[p] && !apply_pend[p]) || spilled_t[p] || drained_t[p]);
+    end
   end
 
   // Input rules, one term each
@@ -362,12 +519,24 @@ module mshr_formal
   assign a_new_pid = !new_entry || (pool_avail && cmd_pid_i == pool_pid);
   assign a_new_head = !new_head || !lookup_hit;
   assign a_append = !append || (lookup_hit && cmd_head_i == lookup_pid);
-  assign a_wake = !wake_resolve || (32'(cmd_pid_i) < NumPids && woken_t[idx(cmd_pid_i)]);
-  assign a_beat = !rbeat_valid_i || (32'(rbeat_pid_i) < NumPids && fetched_t[idx(rbeat_pid_i)]);
+  assign a_wake = !wake_resolve || (in_range(cmd_pid_i) && woken_t[idx(cmd_pid_i)]);
+  assign a_beat = !rbeat_valid_i || (in_range(rbeat_pid_i) && fetched_t[idx(rbeat_pid_i)]);
   assign a_spill_rd = !spill_rd_valid_i
-      || (32'(spill_rd_pid_i) < NumPids && spilled_t[idx(spill_rd_pid_i)]);
+      || (in_range(spill_rd_pid_i) && spilled_t[idx(spill_rd_pid_i)]);
   assign a_spill_done = !spill_done_i
-      || (32'(spill_done_pid_i) < NumPids && drained_t[idx(spill_done_pid_i)]);
+      || (in_range(spill_done_pid_i) && drained_t[idx(spill_done_pid_i)]);
+
+  // Environment models against the table
+  logic [NumPids-1:0] issue_pid;
+  logic               i_env;  // tracked AR and wake grants agree with the table
+
+  always_comb begin
+    issue_pid = '0;
+    if (u_mshr.fetch_valid_q) issue_pid[idx(u_mshr.fetch_pid_q)] = 1'b1;
+  end
+
+  assign i_env = fetched_t == (fetched & ~issue_pid) && woken_t == wake_flight
+      && (wake_flight & ~parked) == '0;
 
   // Reachability terms
   logic c_chain3;        // head with two linked entries, all open
@@ -378,6 +547,8 @@ module mshr_formal
   logic c_reuse;         // a freed PID taken again
   logic c_spill;         // refused response drained
   logic c_unpark;        // parked head woken and given a way
+  logic c_hold_append;   // append lands on a held tail
+  logic c_squash;        // head started while a close waits
 
   always_comb begin
     c_chain3 = 1'b0;
@@ -393,6 +564,8 @@ module mshr_formal
   assign c_all_busy     = &busy;
   assign c_spill        = spill_done_i;
   assign c_unpark       = cmd_valid_i && cmd == CMD_UNPARK;
+  assign c_hold_append  = hold && append && u_mshr.u_release.append_now;
+  assign c_squash       = squash_valid && hold;
 
   logic [NumPids-1:0] freed_once;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,7 +574,6 @@ module mshr_formal
   end
   assign c_reuse = new_entry && freed_once[idx(cmd_pid_i)];
 
-`ifdef FORMAL
   // Reset in the first cycle only
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -411,42 +583,59 @@ module mshr_formal
     else assume (rst_ni);
   end
 
+  // Legal environment: what the pipeline, host port and router guarantee
   always_comb begin
     if (rst_ni) begin
+      // S3 issues only the five commands, for the opcodes this harness covers
       assume (a_cmd_legal);
+      // S3 and the bind allocate from the pool, which names a free PID
       assume (a_new_pid);
+      // S3 opens a head only when the CAM lookup of its line misses
       assume (a_new_head);
+      // S3 appends to the head that the CAM names for the line
       assume (a_append);
+      // Only a wake that the front end took comes back from S3
       assume (a_wake);
+      // The host answers only ARs that it took, one beat each
       assume (a_beat);
+      // The router drains only responses it refused
       assume (a_spill_rd);
+      // The router reports a drain done only after taking its read
       assume (a_spill_done);
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-`ifdef CHECK_P1
       p1 : assert (&p1_owner);
-`endif
-`ifdef CHECK_P2
       p2_used : assert (&p2_link_used);
       p2_nocycle : assert (&p2_acyclic);
       p2_pred : assert (&p2_one_pred);
       p2_tail_ok : assert (&p2_tail);
-`endif
-`ifdef CHECK_P3
       p3 : assert (&p3_one_head);
-`endif
-`ifdef CHECK_P4
       p4 : assert (&p4_head_kept);
-`endif
-`ifdef CHECK_P5
       p5_at_most_once : assert (p5_once);
       p5_in_table : assert (&p5_kept);
       p5_merge_reachable : assert (&p5_linked);
       p5_head_reachable : assert (&p5_head_live);
-`endif
+
+      i_ranges_ok : assert (i_ranges);
+      i_pool_ok : assert (i_pool);
+      i_ready_ok : assert (i_ready_queue);
+      i_fetch_ok : assert (i_fetch_issue);
+      i_wake_ok : assert (i_wake_offer);
+      i_walk_ok : assert (i_walk);
+      i_owed_ok : assert (i_owed);
+      i_env_ok : assert (i_env);
+      i_entry_ok : assert (&i_entry);
+      i_head_ok : assert (&i_head_state);
+      i_merge_ok : assert (&i_merge_state);
+      i_link_ok : assert (&i_link);
+      i_pred_ok : assert (&i_one_pred);
+      i_chain_ok : assert (&i_chain);
+      i_member_ok : assert (&i_member);
+      i_response_ok : assert (&i_response);
+      i_spill_ok : assert (&i_spill);
     end
   end
 
@@ -460,47 +649,9 @@ module mshr_formal
       cv_reuse : cover (c_reuse);
       cv_spill : cover (c_spill);
       cv_unpark : cover (c_unpark);
+      cv_hold_append : cover (c_hold_append);
+      cv_squash : cover (c_squash);
     end
   end
-`else
-  // Same rules for the simulator
-  default clocking @(posedge clk_i); endclocking
-  default disable iff (!rst_ni);
-
-  m_cmd_legal : assume property (cmd_valid_i |-> cmd_i <= 3'd4
-      && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH});
-  m_new_pid : assume property (new_entry |-> pool_avail && cmd_pid_i == pool_pid);
-  m_new_head : assume property (new_head |-> !lookup_hit);
-  m_append : assume property (append |-> lookup_hit && cmd_head_i == lookup_pid);
-  m_wake : assume property (wake_resolve |-> woken_t[idx(cmd_pid_i)]);
-  m_beat : assume property (rbeat_valid_i |-> fetched_t[idx(rbeat_pid_i)]);
-  m_spill_rd : assume property (spill_rd_valid_i |-> spilled_t[idx(spill_rd_pid_i)]);
-  m_spill_done : assume property (spill_done_i |-> drained_t[idx(spill_done_pid_i)]);
-
-  for (genvar p = 0; p < NumPids; p++) begin : g_sva
-    s_p1 : assert property ($onehot({pool_free[p], pool_ret[p], busy[p]}));
-    s_p2_used : assert property (apply_pend[p] && has_next[p]
-        |-> busy[idx(next[p])] && apply_pend[idx(next[p])]);
-    s_p2_nocycle : assert property (p2_acyclic[p]);
-    s_p2_pred : assert property (p2_one_pred[p]);
-    s_p2_tail : assert property (cam[p] |-> busy[idx(tail[p])] && !has_next[idx(tail[p])]);
-    s_p3 : assert property (p3_one_head[p]);
-    s_p4 : assert property (cam[p] && !(close_valid && idx(close_head) == p)
-        |-> busy[p] && !pool_free[p] && !pool_ret[p] && !free_mask[p]);
-    s_p5_in_table : assert property (owed_t[p] |-> busy[p] && apply_pend[p]);
-    s_p5_merge : assert property (owed_t[p] && !cam[p] |-> p5_linked[p]);
-    s_p5_head : assert property (owed_t[p] && cam[p] |-> p5_head_live[p]);
-  end
-  s_p5_once : assert property (applied_valid |-> owed_t[idx(applied_pid)]);
-
-  v_chain3 : cover property (c_chain3);
-  v_append_close : cover property (c_append_close);
-  v_fill : cover property (c_fill);
-  v_close_chain : cover property (c_close_chain);
-  v_all_busy : cover property (c_all_busy);
-  v_reuse : cover property (c_reuse);
-  v_spill : cover property (c_spill);
-  v_unpark : cover property (c_unpark);
-`endif
 
 endmodule
