@@ -726,4 +726,342 @@ module sb_mshr
 
 `endif
 
+  // Chain proofs, the same properties and invariants as the formal harness
+`ifndef SYNTHESIS
+  function automatic logic pid_in_range(logic [PidWidth-1:0] pid);
+    return 32'(pid) < NumPids;
+  endfunction
+
+  // Release engine state
+  logic                walk_hold;
+  logic                walk_valid;
+  logic                walk_first;
+  logic                walk_merge;
+  logic                walk_on;
+  logic [PidWidth-1:0] walk_pid;
+  logic [PidWidth-1:0] walk_head;
+  logic [PidWidth-1:0] walk_last;
+  logic                squash_valid;
+  logic [PidWidth-1:0] squash_pid;
+
+  assign walk_hold    = u_release.hold_q;
+  assign walk_valid   = u_release.w1_valid_q;
+  assign walk_first   = walk_valid && u_release.w1_first_q;
+  assign walk_merge   = walk_valid && !u_release.w1_first_q;
+  assign walk_on      = walk_merge || walk_hold;
+  assign walk_pid     = u_release.w1_pid_q;
+  assign walk_head    = u_release.chain_head_q;
+  assign walk_last    = u_release.last_q;
+  assign squash_valid = u_release.squash_valid_q;
+  assign squash_pid   = u_release.squash_pid_q;
+
+  // Pool as the table sees it, entries owed a release, refused responses
+  logic [NumPids-1:0] model_free_q;
+  logic [NumPids-1:0] model_returned_q;
+  logic [NumPids-1:0] owed_q;
+  logic [NumPids-1:0] spilled_q;
+  logic [NumPids-1:0] drained_q;
+  logic [NumPids-1:0] new_pid;
+
+  always_comb begin
+    new_pid = '0;
+    if (cmd_new_entry) new_pid[cmd_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_free_q     <= '1;
+      model_returned_q <= '0;
+      owed_q           <= '0;
+      spilled_q        <= '0;
+      drained_q        <= '0;
+    end else begin
+      model_free_q     <= (model_free_q & ~new_pid) | model_returned_q;
+      model_returned_q <= free_mask_o;
+      owed_q           <= (owed_q & ~apply_clear) | new_pid;
+      if (spill_rd_take) begin
+        spilled_q[pid_index(spill_rd_pid_i)] <= 1'b0;
+        drained_q[pid_index(spill_rd_pid_i)] <= 1'b1;
+      end
+      if (spill_wr_valid) spilled_q[pid_index(spill_wr_pid)] <= 1'b1;
+      if (spill_done_i) drained_q[pid_index(spill_done_pid_i)] <= 1'b0;
+    end
+  end
+
+  // Completed heads in the ready queue
+  logic [NumPids-1:0] in_ready;
+  logic               ready_ranged;
+  logic               ready_distinct;
+
+  always_comb begin
+    logic [PidIndexBits-1:0] slot;
+    logic [    PidWidth-1:0] entry;
+    slot           = '0;
+    entry          = '0;
+    in_ready       = '0;
+    ready_ranged   = 1'b1;
+    ready_distinct = 1'b1;
+    for (int k = 0; k < NumPids; k++) begin
+      if (32'(k) >= 32'(u_ready_queue.count_q)) break;
+      slot  = u_ready_queue.read_ptr_q + PidIndexBits'(k);
+      entry = u_ready_queue.storage_q[slot];
+      if (!pid_in_range(entry)) ready_ranged = 1'b0;
+      if (in_ready[pid_index(entry)]) ready_distinct = 1'b0;
+      in_ready[pid_index(entry)] = 1'b1;
+    end
+  end
+
+  // Links the walk will still follow, and where each head is
+  logic [NumPids-1:0] follow;
+  logic [NumPids-1:0] at_squash;
+  logic [NumPids-1:0] at_first;
+  logic [NumPids-1:0] at_walked;
+
+  always_comb begin
+    for (int pid = 0; pid < NumPids; pid++) begin
+      follow[pid] = has_next_q[pid] &&
+          (apply_pend_q[pid] || (walk_hold && pid_index(walk_last) == PidIndexBits'(pid)));
+      at_squash[pid] = squash_valid && pid_index(squash_pid) == PidIndexBits'(pid);
+      at_first[pid] = walk_first && pid_index(walk_pid) == PidIndexBits'(pid);
+      at_walked[pid] = walk_on && pid_index(walk_head) == PidIndexBits'(pid);
+    end
+  end
+
+  // Each open head's chain from where the walk next reads it to its tail
+  logic [NumPids-1:0] chain_reaches_tail;
+  logic [NumPids-1:0] on_some_chain;
+
+  always_comb begin
+    logic [PidIndexBits-1:0] current;
+    current            = '0;
+    chain_reaches_tail = '0;
+    on_some_chain      = '0;
+    for (int head = 0; head < NumPids; head++) begin
+      if (!cam_q[head]) continue;
+      if (!at_walked[head]) current = PidIndexBits'(head);
+      else if (walk_merge) current = pid_index(walk_pid);
+      else current = pid_index(walk_last);
+      on_some_chain[current] = 1'b1;
+      for (int step = 1; step < NumPids; step++) begin
+        if (current == pid_index(tail_q[head]) || !follow[current]) break;
+        current = pid_index(next_q[current]);
+        on_some_chain[current] = 1'b1;
+      end
+      chain_reaches_tail[head] = current == pid_index(tail_q[head]);
+    end
+  end
+
+  // Followed links into each entry, and cycles of pending links
+  logic [NumPids-1:0] linked_into;
+  logic [NumPids-1:0] linked_twice;
+  logic [NumPids-1:0] pending_into;
+  logic [NumPids-1:0] pending_twice;
+  logic [NumPids-1:0] on_cycle;
+
+  always_comb begin
+    logic [PidIndexBits-1:0] target;
+    logic [PidIndexBits-1:0] current;
+    target        = '0;
+    current       = '0;
+    linked_into   = '0;
+    linked_twice  = '0;
+    pending_into  = '0;
+    pending_twice = '0;
+    on_cycle      = '0;
+    for (int pid = 0; pid < NumPids; pid++) begin
+      target = pid_index(next_q[pid]);
+      if (follow[pid]) begin
+        if (linked_into[target]) linked_twice[target] = 1'b1;
+        linked_into[target] = 1'b1;
+      end
+      if (apply_pend_q[pid] && has_next_q[pid]) begin
+        if (pending_into[target]) pending_twice[target] = 1'b1;
+        pending_into[target] = 1'b1;
+      end
+    end
+    for (int pid = 0; pid < NumPids; pid++) begin
+      current = PidIndexBits'(pid);
+      for (int step = 0; step < NumPids; step++) begin
+        if (!(apply_pend_q[current] && has_next_q[current])) break;
+        current = pid_index(next_q[current]);
+        if (current == PidIndexBits'(pid)) begin
+          on_cycle[pid] = 1'b1;
+          break;
+        end
+      end
+    end
+  end
+
+  // Two open heads on one line
+  logic [NumPids-1:0] head_shares_line;
+
+  always_comb begin
+    head_shares_line = '0;
+    for (int first = 0; first < NumPids; first++) begin
+      if (!cam_q[first]) continue;
+      for (int second = first + 1; second < NumPids; second++) begin
+        if (cam_q[second] && line_q[first] == line_q[second]) head_shares_line[first] = 1'b1;
+      end
+    end
+  end
+
+  // Indices named by the registers under check
+  logic [             5:0][    PidWidth-1:0] register_pids;
+  logic                                      registers_in_range;
+  logic [PidIndexBits-1:0]                   walk_index;
+  logic [PidIndexBits-1:0]                   head_index;
+  logic [PidIndexBits-1:0]                   last_index;
+  logic [PidIndexBits-1:0]                   fetch_index;
+  logic [PidIndexBits-1:0]                   wake_index;
+  logic [PidIndexBits-1:0]                   applied_index;
+  logic [PidIndexBits-1:0]                   spill_read_index;
+  logic [PidIndexBits-1:0]                   spill_done_index;
+  logic [     NumPids-1:0][PidIndexBits-1:0] next_index;
+  logic [     NumPids-1:0][PidIndexBits-1:0] tail_index;
+  logic [     NumPids-1:0]                   next_in_range;
+  logic [     NumPids-1:0]                   tail_in_range;
+
+  assign register_pids = {walk_pid, walk_head, walk_last, squash_pid, fetch_pid_q, wake_pid_q};
+
+  always_comb begin
+    registers_in_range = 1'b1;
+    for (int position = 0; position < 6; position++) begin
+      if (!pid_in_range(register_pids[position])) registers_in_range = 1'b0;
+    end
+  end
+
+  assign walk_index = pid_index(walk_pid);
+  assign head_index = pid_index(walk_head);
+  assign last_index = pid_index(walk_last);
+  assign fetch_index = pid_index(fetch_pid_q);
+  assign wake_index = pid_index(wake_pid_q);
+  assign applied_index = pid_index(applied_pid);
+  assign spill_read_index = pid_index(spill_rd_pid_i);
+  assign spill_done_index = pid_index(spill_done_pid_i);
+
+  always_comb begin
+    for (int pid = 0; pid < NumPids; pid++) begin
+      next_index[pid]    = pid_index(next_q[pid]);
+      tail_index[pid]    = pid_index(tail_q[pid]);
+      next_in_range[pid] = pid_in_range(next_q[pid]);
+      tail_in_range[pid] = pid_in_range(tail_q[pid]);
+    end
+  end
+
+  // Release engine registers
+  a_registers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) registers_in_range);
+  a_squash_during_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_valid |-> walk_on);
+  a_walk_merge_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_merge |-> busy_q[walk_index] && apply_pend_q[walk_index] && !cam_q[walk_index]);
+  a_walk_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_hold |-> busy_q[last_index] && !apply_pend_q[last_index]
+      && (!cam_q[last_index] || last_index == head_index));
+
+  // Ready queue, fetch issue and wake offer
+  a_ready_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_ranged && ready_distinct && 32'(u_ready_queue.count_q) <= NumPids
+      && u_ready_queue.write_ptr_q
+      == PidIndexBits'(u_ready_queue.read_ptr_q + u_ready_queue.count_q));
+  a_fetch_issue_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> fetched_q[fetch_index]);
+  a_wake_offer_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_valid_q |-> parked_q[wake_index] && !wake_flight_q[wake_index] && !wake_pend_q[wake_index]);
+  a_wake_flight_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_flight_q & ~parked_q) == '0);
+
+  // Pool as the table sees it
+  a_pid_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (model_free_q & model_returned_q) == '0 && (model_free_q & busy_q) == '0
+      && (model_returned_q & busy_q) == '0 && (model_free_q | model_returned_q | busy_q) == '1);
+  a_head_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cam_q & ~close_clear & free_mask_o) == '0 && (cam_q & ~busy_q) == '0);
+
+  // What the formal harness assumes of S3, the host and the router
+  a_new_pid_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_entry |-> model_free_q[cmd_index]);
+  a_beat_after_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rbeat_valid_i && fetch_valid_q |-> fetch_index != beat_index);
+  a_spill_read_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spill_rd_take |-> spilled_q[spill_read_index]);
+  a_spill_done_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spill_done_i |-> drained_q[spill_done_index]);
+
+  for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_proofs
+    // Entry flags and head states
+    a_flags_in_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cam_q[pid] || apply_pend_q[pid] || rsp_pend_q[pid] |-> busy_q[pid]);
+    a_owed_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[pid] == apply_pend_q[pid]);
+    a_head_one_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cam_q[pid] |-> $onehot(
+        {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], in_ready[pid],
+        at_squash[pid], at_first[pid], at_walked[pid]}
+    ) && apply_pend_q[pid] == !at_walked[pid] && tail_in_range[pid]);
+    a_merge_no_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !cam_q[pid] |-> {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], in_ready[pid],
+        at_squash[pid], at_first[pid], at_walked[pid], wake_flight_q[pid]} == '0);
+    a_response_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        apply_pend_q[pid] |-> rsp_pend_q[pid] == (ctl_q[pid].op != OP_PREFETCH));
+    a_spill_waits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(spilled_q[pid] && drained_q[pid])
+        && (!(spilled_q[pid] || drained_q[pid])
+            || (busy_q[pid] && rsp_pend_q[pid] && !apply_pend_q[pid]))
+        && (!(rsp_pend_q[pid] && !apply_pend_q[pid]) || spilled_q[pid] || drained_q[pid]));
+
+    // Links and chains
+    a_follow_open_merge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        follow[pid] |-> next_in_range[pid] && busy_q[next_index[pid]]
+        && apply_pend_q[next_index[pid]] && !cam_q[next_index[pid]]
+        && !(walk_merge && next_index[pid] == walk_index));
+    a_one_follow_in :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !linked_twice[pid]);
+    a_one_pending_in :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pending_twice[pid]);
+    a_no_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !on_cycle[pid]);
+    a_tail_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cam_q[pid] |-> busy_q[tail_index[pid]] && !has_next_q[tail_index[pid]]);
+    a_chain_to_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cam_q[pid] |-> chain_reaches_tail[pid]);
+    a_merge_on_chain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        busy_q[pid] && apply_pend_q[pid] && !cam_q[pid] |-> on_some_chain[pid]);
+    a_line_one_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !head_shares_line[pid]);
+
+    // Release of owed entries
+    a_owed_in_table :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owed_q[pid] |-> busy_q[pid] && apply_pend_q[pid]);
+    a_owed_merge_linked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owed_q[pid] && !cam_q[pid] |-> linked_into[pid]
+        || (walk_merge && walk_index == PidIndexBits'(pid)));
+    a_owed_head_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owed_q[pid] && cam_q[pid] |-> parked_q[pid] || fetch_pend_q[pid] || fetched_q[pid]
+        || in_ready[pid] || at_squash[pid] || at_first[pid]);
+  end
+
+  a_release_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) applied_valid |-> owed_q[applied_index]);
+`endif
+
 endmodule
