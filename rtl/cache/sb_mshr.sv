@@ -900,6 +900,14 @@ module sb_mshr
   logic [PidWidth-1:0] walk_last;
   logic                squash_valid;
   logic [PidWidth-1:0] squash_pid;
+  logic                owner_valid;
+  logic                lock_pend;
+  logic [PidWidth-1:0] lock_pid;
+  logic                late_valid;
+  logic [PidWidth-1:0] late_pid;
+  logic                kept_valid;
+  logic [PidWidth-1:0] kept_first;
+  logic [PidWidth-1:0] kept_tail;
 
   assign walk_hold    = u_release.hold_q;
   assign walk_valid   = u_release.w1_valid_q;
@@ -911,13 +919,23 @@ module sb_mshr
   assign walk_last    = u_release.last_q;
   assign squash_valid = u_release.squash_valid_q;
   assign squash_pid   = u_release.squash_pid_q;
+  assign owner_valid  = u_release.owner_valid_q;
+  assign lock_pend    = u_release.lock_pend_q;
+  assign lock_pid     = u_release.lock_pid_q;
+  assign late_valid   = u_release.late_valid_q;
+  assign late_pid     = u_release.late_pid_q;
+  assign kept_valid   = u_release.kept_valid_q;
+  assign kept_first   = u_release.kept_first_q;
+  assign kept_tail    = u_release.kept_tail_q;
 
-  // Pool as the table sees it, entries owed a release, refused responses
+  // Pool as the table sees it, entries owed a release, refused responses,
+  // chains behind a lock that wait for the unlock
   logic [NumPids-1:0] model_free_q;
   logic [NumPids-1:0] model_returned_q;
   logic [NumPids-1:0] owed_q;
   logic [NumPids-1:0] spilled_q;
   logic [NumPids-1:0] drained_q;
+  logic [NumPids-1:0] locked_q;
   logic [NumPids-1:0] new_pid;
 
   always_comb begin
@@ -932,6 +950,7 @@ module sb_mshr
       owed_q           <= '0;
       spilled_q        <= '0;
       drained_q        <= '0;
+      locked_q         <= '0;
     end else begin
       model_free_q     <= (model_free_q & ~new_pid) | model_returned_q;
       model_returned_q <= free_mask_o;
@@ -942,6 +961,9 @@ module sb_mshr
       end
       if (spill_wr_valid) spilled_q[pid_index(spill_wr_pid)] <= 1'b1;
       if (spill_done_i) drained_q[pid_index(spill_done_pid_i)] <= 1'b0;
+      if (unlock_rel_valid_i) locked_q[pid_index(unlock_rel_pid_i)] <= 1'b0;
+      if (cmd_new_head) locked_q[cmd_index] <= cmd_i == CMD_LOCK;
+      if (relink_valid) locked_q[pid_index(relink_head)] <= 1'b1;
     end
   end
 
@@ -970,28 +992,40 @@ module sb_mshr
 
   // Links the walk will still follow, and where each head is
   logic [NumPids-1:0] follow;
+  logic [NumPids-1:0] at_stage;
   logic [NumPids-1:0] at_squash;
   logic [NumPids-1:0] at_first;
   logic [NumPids-1:0] at_walked;
+  logic [NumPids-1:0] held_answer;
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
       follow[pid] = has_next_q[pid] &&
           (apply_pend_q[pid] || (walk_hold && pid_index(walk_last) == PidIndexBits'(pid)));
+      at_stage[pid] = (stage_valid_q[0] && pid_index(stage_pid_q[0]) == PidIndexBits'(pid)) ||
+          (stage_valid_q[1] && pid_index(stage_pid_q[1]) == PidIndexBits'(pid));
       at_squash[pid] = squash_valid && pid_index(squash_pid) == PidIndexBits'(pid);
       at_first[pid] = walk_first && pid_index(walk_pid) == PidIndexBits'(pid);
       at_walked[pid] = walk_on && pid_index(walk_head) == PidIndexBits'(pid);
+      held_answer[pid] = (lock_pend && pid_index(lock_pid) == PidIndexBits'(pid)) ||
+          (late_valid && pid_index(late_pid) == PidIndexBits'(pid));
     end
   end
 
-  // Each open head's chain from where the walk next reads it to its tail
+  // Each open head's chain from where the walk next reads it to its tail,
+  // and the entries a lock walk keeps, from the first to the last kept
   logic [NumPids-1:0] chain_reaches_tail;
+  logic [NumPids-1:0] chain_one_line;
   logic [NumPids-1:0] on_some_chain;
+  logic [NumPids-1:0] on_kept;
+  logic               kept_reaches_tail;
+  logic               kept_one_line;
 
   always_comb begin
     logic [PidIndexBits-1:0] current;
     current            = '0;
     chain_reaches_tail = '0;
+    chain_one_line     = '1;
     on_some_chain      = '0;
     for (int head = 0; head < NumPids; head++) begin
       if (!cam_q[head]) continue;
@@ -999,12 +1033,34 @@ module sb_mshr
       else if (walk_merge) current = pid_index(walk_pid);
       else current = pid_index(walk_last);
       on_some_chain[current] = 1'b1;
+      if (line_q[current] != line_q[head]) chain_one_line[head] = 1'b0;
       for (int step = 1; step < NumPids; step++) begin
         if (current == pid_index(tail_q[head]) || !follow[current]) break;
         current = pid_index(next_q[current]);
         on_some_chain[current] = 1'b1;
+        if (line_q[current] != line_q[head]) chain_one_line[head] = 1'b0;
       end
       chain_reaches_tail[head] = current == pid_index(tail_q[head]);
+    end
+  end
+
+  always_comb begin
+    logic [PidIndexBits-1:0] current;
+    current           = pid_index(kept_first);
+    on_kept           = '0;
+    kept_reaches_tail = 1'b1;
+    kept_one_line     = 1'b1;
+    if (kept_valid) begin
+      on_kept[current] = 1'b1;
+      for (int step = 1; step < NumPids; step++) begin
+        if (current == pid_index(kept_tail) || !follow[current]) break;
+        current = pid_index(next_q[current]);
+        on_kept[current] = 1'b1;
+      end
+      kept_reaches_tail = current == pid_index(kept_tail);
+      for (int pid = 0; pid < NumPids; pid++) begin
+        if (on_kept[pid] && line_q[pid] != line_q[pid_index(walk_head)]) kept_one_line = 1'b0;
+      end
     end
   end
 
@@ -1063,26 +1119,41 @@ module sb_mshr
   end
 
   // Indices named by the registers under check
-  logic [             5:0][    PidWidth-1:0] register_pids;
+  logic [             9:0][    PidWidth-1:0] register_pids;
   logic                                      registers_in_range;
   logic [PidIndexBits-1:0]                   walk_index;
   logic [PidIndexBits-1:0]                   head_index;
   logic [PidIndexBits-1:0]                   last_index;
+  logic [PidIndexBits-1:0]                   lock_index;
+  logic [PidIndexBits-1:0]                   late_index;
+  logic [PidIndexBits-1:0]                   kept_tail_index;
   logic [PidIndexBits-1:0]                   fetch_index;
   logic [PidIndexBits-1:0]                   wake_index;
   logic [PidIndexBits-1:0]                   applied_index;
   logic [PidIndexBits-1:0]                   spill_read_index;
   logic [PidIndexBits-1:0]                   spill_done_index;
+  logic [PidIndexBits-1:0]                   unlock_index;
   logic [     NumPids-1:0][PidIndexBits-1:0] next_index;
   logic [     NumPids-1:0][PidIndexBits-1:0] tail_index;
   logic [     NumPids-1:0]                   next_in_range;
   logic [     NumPids-1:0]                   tail_in_range;
 
-  assign register_pids = {walk_pid, walk_head, walk_last, squash_pid, fetch_pid_q, wake_pid_q};
+  assign register_pids = {
+    walk_pid,
+    walk_head,
+    walk_last,
+    squash_pid,
+    fetch_pid_q,
+    wake_pid_q,
+    lock_pid,
+    late_pid,
+    kept_first,
+    kept_tail
+  };
 
   always_comb begin
     registers_in_range = 1'b1;
-    for (int position = 0; position < 6; position++) begin
+    for (int position = 0; position < 10; position++) begin
       if (!pid_in_range(register_pids[position])) registers_in_range = 1'b0;
     end
   end
@@ -1090,11 +1161,15 @@ module sb_mshr
   assign walk_index = pid_index(walk_pid);
   assign head_index = pid_index(walk_head);
   assign last_index = pid_index(walk_last);
+  assign lock_index = pid_index(lock_pid);
+  assign late_index = pid_index(late_pid);
+  assign kept_tail_index = pid_index(kept_tail);
   assign fetch_index = pid_index(fetch_pid_q);
   assign wake_index = pid_index(wake_pid_q);
   assign applied_index = pid_index(applied_pid);
   assign spill_read_index = pid_index(spill_rd_pid_i);
   assign spill_done_index = pid_index(spill_done_pid_i);
+  assign unlock_index = pid_index(unlock_rel_pid_i);
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
@@ -1115,15 +1190,44 @@ module sb_mshr
       walk_merge |-> busy_q[walk_index] && apply_pend_q[walk_index] && !cam_q[walk_index]);
   a_walk_hold_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_hold |-> busy_q[last_index] && !apply_pend_q[last_index]
+      walk_hold |-> busy_q[last_index]
+      && (!apply_pend_q[last_index] || (kept_valid && last_index == kept_tail_index))
       && (!cam_q[last_index] || last_index == head_index));
 
-  // Ready queue, fetch issue and wake offer
+  // Lock walk: the taken lock, its held answer and the kept entries
+  a_lock_walk_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owner_valid == lock_pend && (!owner_valid || walk_on) && (!kept_valid || owner_valid));
+  a_lock_answer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_pend |-> busy_q[lock_index] && !apply_pend_q[lock_index] && rsp_pend_q[lock_index]
+      && (!cam_q[lock_index] || lock_index == head_index));
+  a_late_answer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_valid |-> !owner_valid && busy_q[late_index] && !apply_pend_q[late_index]
+      && rsp_pend_q[late_index] && !cam_q[late_index]);
+  a_kept_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kept_valid |-> kept_reaches_tail && kept_one_line && (on_kept & ~(busy_q & apply_pend_q & ~cam_q)) == '0
+      && !(walk_merge && on_kept[walk_index]));
+  a_kept_tail_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kept_valid && has_next_q[kept_tail_index] |-> (walk_merge && next_index[kept_tail_index]
+      == walk_index) || (walk_hold && last_index == kept_tail_index));
+
+  // Ready queue, unlock stage, fetch issue and wake offer
   a_ready_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_ranged && ready_distinct && 32'(u_ready_queue.count_q) <= NumPids
       && u_ready_queue.write_ptr_q
       == PidIndexBits'(u_ready_queue.read_ptr_q + u_ready_queue.count_q));
+  a_stage_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!stage_valid_q[1] || stage_valid_q[0]) && (!stage_valid_q[0] || pid_in_range(
+      stage_pid_q[0]
+  )) && (!stage_valid_q[1] || (pid_in_range(
+      stage_pid_q[1]
+  ) && stage_pid_q[1] != stage_pid_q[0])));
   a_fetch_issue_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> fetched_q[fetch_index]);
   a_wake_offer_parked :
@@ -1141,7 +1245,7 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (cam_q & ~close_clear & free_mask_o) == '0 && (cam_q & ~busy_q) == '0);
 
-  // What the formal harness assumes of S3, the host and the router
+  // What the formal harness assumes of S3, the host, the router and the unlock
   a_new_pid_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_entry |-> model_free_q[cmd_index]);
   a_beat_after_ar :
@@ -1153,6 +1257,10 @@ module sb_mshr
   a_spill_done_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       spill_done_i |-> drained_q[spill_done_index]);
+  a_unlock_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unlock_rel_valid_i |-> pid_in_range(
+      unlock_rel_pid_i
+  ) && locked_q[unlock_index]);
 
   for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_proofs
     // Entry flags and head states
@@ -1163,13 +1271,15 @@ module sb_mshr
     assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[pid] == apply_pend_q[pid]);
     a_head_one_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cam_q[pid] |-> $onehot(
-        {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], in_ready[pid],
-        at_squash[pid], at_first[pid], at_walked[pid]}
-    ) && apply_pend_q[pid] == !at_walked[pid] && tail_in_range[pid]);
+        {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], locked_q[pid], at_stage[pid],
+        in_ready[pid], at_squash[pid], at_first[pid], at_walked[pid]}
+    ) && apply_pend_q[pid] == !at_walked[pid] && tail_in_range[pid] &&
+        (!(locked_q[pid] || at_stage[pid]) || lock_chain_q[pid]));
     a_merge_no_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !cam_q[pid] |-> {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], in_ready[pid],
-        at_squash[pid], at_first[pid], at_walked[pid], wake_flight_q[pid]} == '0);
+        !cam_q[pid] |-> {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], locked_q[pid],
+        at_stage[pid], in_ready[pid], at_squash[pid], at_first[pid], at_walked[pid],
+        wake_flight_q[pid]} == '0);
     a_response_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         apply_pend_q[pid] |-> rsp_pend_q[pid] == (ctl_q[pid].op != OP_PREFETCH));
@@ -1177,15 +1287,20 @@ module sb_mshr
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(spilled_q[pid] && drained_q[pid])
         && (!(spilled_q[pid] || drained_q[pid])
-            || (busy_q[pid] && rsp_pend_q[pid] && !apply_pend_q[pid]))
-        && (!(rsp_pend_q[pid] && !apply_pend_q[pid]) || spilled_q[pid] || drained_q[pid]));
+            || (busy_q[pid] && rsp_pend_q[pid] && !apply_pend_q[pid] && !held_answer[pid]))
+        && (!(rsp_pend_q[pid] && !apply_pend_q[pid]) || spilled_q[pid] || drained_q[pid]
+            || held_answer[pid]));
 
     // Links and chains
     a_follow_open_merge :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         follow[pid] |-> next_in_range[pid] && busy_q[next_index[pid]]
         && apply_pend_q[next_index[pid]] && !cam_q[next_index[pid]]
-        && !(walk_merge && next_index[pid] == walk_index));
+        && (!(walk_merge && next_index[pid] == walk_index)
+            || (kept_valid && kept_tail_index == PidIndexBits'(pid)))
+        && !(kept_valid && next_index[pid] == pid_index(
+        kept_first
+    )));
     a_one_follow_in :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !linked_twice[pid]);
     a_one_pending_in :
@@ -1196,10 +1311,11 @@ module sb_mshr
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cam_q[pid] |-> busy_q[tail_index[pid]] && !has_next_q[tail_index[pid]]);
     a_chain_to_tail :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cam_q[pid] |-> chain_reaches_tail[pid]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cam_q[pid] |-> chain_reaches_tail[pid] && chain_one_line[pid]);
     a_merge_on_chain :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        busy_q[pid] && apply_pend_q[pid] && !cam_q[pid] |-> on_some_chain[pid]);
+        busy_q[pid] && apply_pend_q[pid] && !cam_q[pid] |-> on_some_chain[pid] || on_kept[pid]);
     a_line_one_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !head_shares_line[pid]);
 
@@ -1210,11 +1326,14 @@ module sb_mshr
     a_owed_merge_linked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         owed_q[pid] && !cam_q[pid] |-> linked_into[pid]
-        || (walk_merge && walk_index == PidIndexBits'(pid)));
+        || (walk_merge && walk_index == PidIndexBits'(pid))
+        || (kept_valid && pid_index(
+        kept_first
+    ) == PidIndexBits'(pid)));
     a_owed_head_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         owed_q[pid] && cam_q[pid] |-> parked_q[pid] || fetch_pend_q[pid] || fetched_q[pid]
-        || in_ready[pid] || at_squash[pid] || at_first[pid]);
+        || locked_q[pid] || at_stage[pid] || in_ready[pid] || at_squash[pid] || at_first[pid]);
   end
 
   a_release_owed :

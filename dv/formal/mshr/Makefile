@@ -3,7 +3,7 @@
 ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal_mshr
 SBY   := sby
-TASKS := chain_ind chain_pdr cover
+TASKS := chain_ind chain_pdr chain_cover qpc_ind qpc_pdr qpc_cover lock_ind lock_pdr lock_cover
 # Wall-clock limit per task, seconds; a task that hits it is undecided
 TIMEOUT := 900
 

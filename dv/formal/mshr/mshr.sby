@@ -1,29 +1,41 @@
-# Chain invariants of the outstanding manager at 4 PIDs
-# chain_ind: every property and strengthening invariant, 1-inductive
-# chain_pdr: the same set by a second engine
-# cover: reachability of the states the proofs rely on
+# Chain invariants of the outstanding manager at 4 PIDs, and lock exclusion
+# chain_*: without locks (every engine but QPC)
+# qpc_*: with the QPC lock walk, lock chains and unlocks
+# lock_*: the lock table against the way states of a 2-set, 2-way cache
+# *_ind: 1-inductive (smtbmc), *_pdr: the same set by abc pdr,
+# *_cover: reachability of the states the proofs rely on
 
 [tasks]
-chain_ind
-chain_pdr
-cover
+chain_ind chain ind
+chain_pdr chain pdr
+chain_cover chain cover
+qpc_ind qpc ind
+qpc_pdr qpc pdr
+qpc_cover qpc cover
+lock_ind lock ind
+lock_pdr lock pdr
+lock_cover lock cover
 
 [options]
-chain_ind: mode prove
-chain_ind: depth 1
-chain_pdr: mode prove
+ind: mode prove
+ind: depth 1
+pdr: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-chain_ind: smtbmc yices
-chain_pdr: abc pdr
+ind: smtbmc yices
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]
 plugin -i slang
-read_slang -DSYNTHESIS -DFORMAL --top mshr_formal -f files.f
-prep -top mshr_formal
+chain: read_slang -DSYNTHESIS -DFORMAL --top mshr_formal -f files.f
+qpc: read_slang -DSYNTHESIS -DFORMAL -DLOCKS --top mshr_formal -f files.f
+lock: read_slang -DSYNTHESIS -DFORMAL --top lock_formal sb_pkg.sv sb_lock_table.sv lock_formal.sv
+chain: prep -top mshr_formal
+qpc: prep -top mshr_formal
+lock: prep -top lock_formal
 
 [files]
 files.f
@@ -36,4 +48,6 @@ files.f
 ../../../rtl/cache/sb_line_ram.sv
 ../../../rtl/cache/sb_release.sv
 ../../../rtl/cache/sb_mshr.sv
+../../../rtl/cache/sb_lock_table.sv
 mshr_formal.sv
+lock_formal.sv

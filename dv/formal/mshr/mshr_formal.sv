@@ -1,7 +1,13 @@
-// Outstanding manager and PID pool at 4 PIDs, inputs free but legal
+// Outstanding manager and PID pool at 4 PIDs, inputs free but legal.
+// LOCKS builds the QPC lock walk and drives lock chains and unlocks.
 module mshr_formal
   import sb_pkg::*;
 #(
+`ifdef LOCKS
+    localparam bit Locks = 1'b1,
+`else
+    localparam bit Locks = 1'b0,
+`endif
     localparam cfg_t CFG = '{
         ctx: CTX_CQC,
         sets: 2,
@@ -13,7 +19,7 @@ module mshr_formal
         wb_slots: 2,
         rsp_fifo_depth: 2,
         dwq_depth: 2,
-        lock_en: 1'b0
+        lock_en: Locks
     },
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
@@ -61,7 +67,15 @@ module mshr_formal
     input logic [PidWidth-1:0] spill_rd_pid_i,
     input logic                spill_done_i,
     input logic [PidWidth-1:0] spill_done_pid_i,
-    input logic                wake_ready_i
+    input logic                wake_ready_i,
+
+    // Lock walk and unlock release
+    input logic                  unlock_rel_valid_i,
+    input logic [PidWidth-1:0]   unlock_rel_pid_i,
+    input logic [NumClients-1:0] own_wait_i,
+    input logic [NumClients-1:0] own_hold_i,
+    input logic                  unlock_wake_valid_i,
+    input logic                  unlock_wake_set_i
 );
 
   // DUT
@@ -95,7 +109,7 @@ module mshr_formal
   assign cmd_ctl = ctl_t'(cmd_ctl_i);
 
   // S3 and the bind take the pool's PID with every new entry
-  assign alloc   = cmd_valid_i && cmd inside {CMD_MISS, CMD_PARK, CMD_APPEND};
+  assign alloc   = cmd_valid_i && cmd inside {CMD_MISS, CMD_PARK, CMD_APPEND, CMD_LOCK};
 
   sb_pid_pool #(
       .CFG(CFG)
@@ -139,7 +153,17 @@ module mshr_formal
       .inst_way_o       (),
       .inst_dirty_o     (),
       .inst_fail_o      (),
+      .inst_lock_o      (),
+      .inst_owner_o     (),
       .inst_data_o      (),
+      .unlock_rel_valid_i(unlock_rel_valid_i),
+      .unlock_rel_pid_i (unlock_rel_pid_i),
+      .unlock_rel_line_i('0),
+      .unlock_stage_free_o(),
+      .own_wait_i       (own_wait_i),
+      .own_hold_i       (own_hold_i),
+      .unlock_wake_valid_i(unlock_wake_valid_i),
+      .unlock_wake_set_i(unlock_wake_set_i),
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
       .wb_line_i        (wb_line),
@@ -205,6 +229,17 @@ module mshr_formal
   logic [PidWidth-1:0]                 w1_pid;
   logic                                squash_valid;
   logic [PidWidth-1:0]                 squash_pid;
+  logic [NumPids-1:0]                  lock_chain;
+  logic                                owner_valid;
+  logic                                lock_pend;
+  logic [PidWidth-1:0]                 lock_pid;
+  logic                                kept_valid;
+  logic [PidWidth-1:0]                 kept_first;
+  logic [PidWidth-1:0]                 kept_tail;
+  logic                                late_valid;
+  logic [PidWidth-1:0]                 late_pid;
+  logic [1:0]                          stage_valid;
+  logic [1:0][PidWidth-1:0]            stage_pid;
 
   assign busy          = u_mshr.busy_q;
   assign cam           = u_mshr.cam_q;
@@ -232,6 +267,17 @@ module mshr_formal
   assign w1_pid        = u_mshr.u_release.w1_pid_q;
   assign squash_valid  = u_mshr.u_release.squash_valid_q;
   assign squash_pid    = u_mshr.u_release.squash_pid_q;
+  assign lock_chain    = u_mshr.lock_chain_q;
+  assign owner_valid   = u_mshr.u_release.owner_valid_q;
+  assign lock_pend     = u_mshr.u_release.lock_pend_q;
+  assign lock_pid      = u_mshr.u_release.lock_pid_q;
+  assign kept_valid    = u_mshr.u_release.kept_valid_q;
+  assign kept_first    = u_mshr.u_release.kept_first_q;
+  assign kept_tail     = u_mshr.u_release.kept_tail_q;
+  assign late_valid    = u_mshr.u_release.late_valid_q;
+  assign late_pid      = u_mshr.u_release.late_pid_q;
+  assign stage_valid   = u_mshr.stage_valid_q;
+  assign stage_pid     = u_mshr.stage_pid_q;
 
   for (genvar p = 0; p < NumPids; p++) begin : g_prefetch
     assign prefetch[p] = u_mshr.ctl_q[p].op == OP_PREFETCH;
@@ -255,8 +301,9 @@ module mshr_formal
   logic [NumPids-1:0]      spilled_t;  // refused, queued in the router
   logic [NumPids-1:0]      drained_t;  // spill read taken, not yet done
   logic [NumPids-1:0]      owed_t;     // entry taken, not yet released
+  logic [NumPids-1:0]      locked_t;   // chain behind a lock, no unlock yet
 
-  assign new_head     = cmd_valid_i && cmd inside {CMD_MISS, CMD_PARK};
+  assign new_head     = cmd_valid_i && cmd inside {CMD_MISS, CMD_PARK, CMD_LOCK};
   assign append       = cmd_valid_i && cmd == CMD_APPEND;
   assign new_entry    = new_head || append;
   assign wake_resolve = cmd_valid_i && cmd inside {CMD_UNPARK, CMD_REPARK};
@@ -268,6 +315,7 @@ module mshr_formal
       spilled_t <= '0;
       drained_t <= '0;
       owed_t    <= '0;
+      locked_t  <= '0;
     end else begin
       if (rbeat_valid_i) fetched_t[idx(rbeat_pid_i)] <= 1'b0;
       if (fetch_valid && fetch_ready_i) fetched_t[idx(fetch_pid)] <= 1'b1;
@@ -281,6 +329,9 @@ module mshr_formal
       if (spill_done_i) drained_t[idx(spill_done_pid_i)] <= 1'b0;
       if (applied_valid) owed_t[idx(applied_pid)] <= 1'b0;
       if (new_entry) owed_t[idx(cmd_pid_i)] <= 1'b1;
+      if (unlock_rel_valid_i) locked_t[idx(unlock_rel_pid_i)] <= 1'b0;
+      if (new_head) locked_t[idx(cmd_pid_i)] <= cmd == CMD_LOCK;
+      if (u_mshr.relink_valid) locked_t[idx(u_mshr.relink_head)] <= 1'b1;
     end
   end
 
@@ -326,9 +377,14 @@ module mshr_formal
   logic [NumPids-1:0] st_squash;
   logic [NumPids-1:0] st_first;
   logic [NumPids-1:0] st_walked;
+  logic [NumPids-1:0] st_stage;
+  logic [NumPids-1:0] st_locked;
 
   always_comb begin
     for (int h = 0; h < NumPids; h++) begin
+      st_locked[h] = locked_t[h];
+      st_stage[h]  = (stage_valid[0] && idx(stage_pid[0]) == PidIndexBits'(h))
+          || (stage_valid[1] && idx(stage_pid[1]) == PidIndexBits'(h));
       st_ready[h]  = in_ready[h];
       st_squash[h] = squash_valid && idx(squash_pid) == PidIndexBits'(h);
       st_first[h]  = walk_first && idx(w1_pid) == PidIndexBits'(h);
@@ -362,6 +418,31 @@ module mshr_formal
       end
       chain_ok[h] = found;
     end
+  end
+
+  // Entries a lock walk keeps for the chain behind the lock
+  logic               kept_ok;
+  logic [NumPids-1:0] on_kept;
+
+  always_comb begin
+    logic [PidIndexBits-1:0] cur;
+    logic                    found;
+    logic                    live;
+    on_kept = '0;
+    cur = idx(kept_first);
+    on_kept[cur] = 1'b1;
+    found = cur == idx(kept_tail);
+    live  = 1'b1;
+    for (int k = 1; k < NumPids; k++) begin
+      live = live && !found && elink[cur];
+      if (live) begin
+        cur = idx(next[cur]);
+        on_kept[cur] = 1'b1;
+        found = cur == idx(kept_tail);
+      end
+    end
+    kept_ok = found;
+    if (!kept_valid) on_kept = '0;
   end
 
   // Property terms, one bit per PID or pair
@@ -422,9 +503,11 @@ module mshr_formal
 
       p5_kept[p] = !owed_t[p] || (busy[p] && apply_pend[p]);
       p5_linked[p] = !owed_t[p] || cam[p] || reach
-          || (walk_merge && idx(w1_pid) == PidIndexBits'(p));
+          || (walk_merge && idx(w1_pid) == PidIndexBits'(p))
+          || (kept_valid && idx(kept_first) == PidIndexBits'(p));
       p5_head_live[p] = !owed_t[p] || !cam[p] || parked[p] || fetch_pend[p]
-          || fetched[p] || in_ready[p] || st_squash[p] || st_first[p];
+          || fetched[p] || st_locked[p] || st_stage[p] || in_ready[p] || st_squash[p]
+          || st_first[p];
     end
     p5_once = !applied_valid || owed_t[idx(applied_pid)];
   end
@@ -437,6 +520,9 @@ module mshr_formal
   logic               i_wake_offer;   // offer register holds a parked head
   logic               i_walk;         // walk registers name entries in use
   logic               i_owed;         // owed is exactly apply pending
+  logic               i_lock_idle;    // no lock walk or unlock stage without locks
+  logic               i_lock_walk;    // taken lock, held answer and kept entries
+  logic               i_stage;        // unlock stage holds distinct PIDs in order
   logic [NumPids-1:0] i_entry;        // flags only on entries in use
   logic [NumPids-1:0] i_head_state;   // an open head is in exactly one state
   logic [NumPids-1:0] i_merge_state;  // a merge carries no head state
@@ -446,11 +532,13 @@ module mshr_formal
   logic [NumPids-1:0] i_member;       // open merge lies on some head's chain
   logic [NumPids-1:0] i_response;     // response owed matches the opcode
   logic [NumPids-1:0] i_spill;        // refused responses wait in the table
+  logic [NumPids-1:0] i_line;         // a chain's entries are on its head's line
 
   always_comb begin
     logic [2:0] preds;
-    logic [2:0] states;
+    logic [3:0] states;
     logic       member;
+    logic       held_answer;
     i_ranges = in_range(w1_pid) && in_range(chain_head) && in_range(last) && in_range(squash_pid)
         && in_range(u_mshr.fetch_pid_q) && in_range(u_mshr.wake_pid_q) && in_range(pool_pid)
         && ready_ranged;
@@ -465,23 +553,46 @@ module mshr_formal
             && !u_mshr.wake_pend_q[idx(u_mshr.wake_pid_q)]);
     i_walk = !(hold && w1_valid) && (!squash_valid || walk_on)
         && (!walk_merge || (busy[idx(w1_pid)] && apply_pend[idx(w1_pid)] && !cam[idx(w1_pid)]))
-        && (!hold || (busy[idx(last)] && !apply_pend[idx(last)]
+        && (!hold || (busy[idx(last)]
+                      && (!apply_pend[idx(last)] || (kept_valid && idx(last) == idx(kept_tail)))
                       && (!cam[idx(last)] || idx(last) == idx(chain_head))));
+    i_lock_walk = owner_valid == lock_pend && (!owner_valid || walk_on)
+        && (!kept_valid || owner_valid)
+        && (!lock_pend || (in_range(lock_pid) && busy[idx(lock_pid)] && !apply_pend[idx(lock_pid)]
+                           && rsp_pend[idx(lock_pid)]
+                           && (!cam[idx(lock_pid)] || idx(lock_pid) == idx(chain_head))))
+        && (!late_valid || (!owner_valid && in_range(late_pid) && busy[idx(late_pid)]
+                            && !apply_pend[idx(late_pid)] && rsp_pend[idx(late_pid)]
+                            && !cam[idx(late_pid)]))
+        && (!kept_valid || (in_range(kept_first) && in_range(kept_tail) && kept_ok
+                            && !(walk_merge && on_kept[idx(w1_pid)])
+                            && (!has_next[idx(kept_tail)]
+                                || (walk_merge && idx(next[idx(kept_tail)]) == idx(w1_pid))
+                                || (hold && idx(last) == idx(kept_tail)))));
+    i_stage = (!stage_valid[1] || stage_valid[0])
+        && (!stage_valid[0] || in_range(stage_pid[0]))
+        && (!stage_valid[1] || (in_range(stage_pid[1]) && idx(stage_pid[1]) != idx(stage_pid[0])));
     i_owed = owed_t == apply_pend;
+    i_lock_idle = Locks || (stage_valid == '0 && !owner_valid && !lock_pend && !kept_valid
+        && !late_valid && lock_chain == '0 && locked_t == '0);
 
     for (int p = 0; p < NumPids; p++) begin
       i_entry[p] = busy[p] || !(cam[p] || apply_pend[p] || rsp_pend[p]);
 
-      states = 3'(parked[p]) + 3'(fetch_pend[p]) + 3'(fetched[p]) + 3'(st_ready[p])
-          + 3'(st_squash[p]) + 3'(st_first[p]) + 3'(st_walked[p]);
-      i_head_state[p] = !cam[p] || (states == 3'd1 && apply_pend[p] == !st_walked[p]
-          && in_range(tail[p]));
-      i_merge_state[p] = cam[p] || {parked[p], fetch_pend[p], fetched[p], st_ready[p],
-          st_squash[p], st_first[p], st_walked[p], wake_flight[p]} == '0;
+      states = 4'(parked[p]) + 4'(fetch_pend[p]) + 4'(fetched[p]) + 4'(st_locked[p])
+          + 4'(st_stage[p]) + 4'(st_ready[p]) + 4'(st_squash[p]) + 4'(st_first[p])
+          + 4'(st_walked[p]);
+      i_head_state[p] = !cam[p] || (states == 4'd1 && apply_pend[p] == !st_walked[p]
+          && in_range(tail[p]) && (!(st_locked[p] || st_stage[p]) || lock_chain[p]));
+      i_merge_state[p] = cam[p] || {parked[p], fetch_pend[p], fetched[p], st_locked[p],
+          st_stage[p], st_ready[p], st_squash[p], st_first[p], st_walked[p], wake_flight[p]}
+          == '0;
 
       i_link[p] = !elink[p] || (in_range(next[p]) && busy[idx(next[p])]
           && apply_pend[idx(next[p])] && !cam[idx(next[p])]
-          && !(walk_merge && idx(next[p]) == idx(w1_pid)));
+          && (!(walk_merge && idx(next[p]) == idx(w1_pid))
+              || (kept_valid && idx(kept_tail) == PidIndexBits'(p)))
+          && !(kept_valid && idx(next[p]) == idx(kept_first)));
 
       preds = '0;
       for (int q = 0; q < NumPids; q++) begin
@@ -491,16 +602,25 @@ module mshr_formal
 
       i_chain[p] = !cam[p] || chain_ok[p];
 
-      member = 1'b0;
+      member = on_kept[p];
+      i_line[p] = !on_kept[p] || (line[p] == line[idx(chain_head)] && busy[p] && apply_pend[p]
+          && !cam[p]);
       for (int h = 0; h < NumPids; h++) begin
-        if (cam[h] && on_chain[h][p]) member = 1'b1;
+        if (cam[h] && on_chain[h][p]) begin
+          member = 1'b1;
+          if (line[p] != line[h]) i_line[p] = 1'b0;
+        end
       end
       i_member[p] = !(busy[p] && apply_pend[p] && !cam[p]) || member;
 
       i_response[p] = !apply_pend[p] || rsp_pend[p] == !prefetch[p];
+      held_answer = (lock_pend && idx(lock_pid) == PidIndexBits'(p))
+          || (late_valid && idx(late_pid) == PidIndexBits'(p));
       i_spill[p] = !(spilled_t[p] && drained_t[p])
-          && (!(spilled_t[p] || drained_t[p]) || (busy[p] && rsp_pend[p] && !apply_pend[p]))
-          && (!(rsp_pend[p] && !apply_pend[p]) || spilled_t[p] || drained_t[p]);
+          && (!(spilled_t[p] || drained_t[p])
+              || (busy[p] && rsp_pend[p] && !apply_pend[p] && !held_answer))
+          && (!(rsp_pend[p] && !apply_pend[p]) || spilled_t[p] || drained_t[p] || held_answer)
+          && !(lock_pend && late_valid && idx(lock_pid) == idx(late_pid));
     end
   end
 
@@ -513,9 +633,12 @@ module mshr_formal
   logic a_beat;         // beat only for a PID whose AR was taken
   logic a_spill_rd;     // drain only a refused PID
   logic a_spill_done;   // done only after its drain read
+  logic a_unlock;       // unlock line only for a chain behind a lock, once
+  logic a_stage_room;   // unlock granted only with room in the stage
 
-  assign a_cmd_legal = !cmd_valid_i || (cmd_i <= 3'd4
-      && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH});
+  assign a_cmd_legal = !cmd_valid_i || (Locks ? (cmd_i <= 3'd5
+      && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH, OP_READ_LOCK, OP_WRITE_UNLOCK})
+      : (cmd_i <= 3'd4 && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH}));
   assign a_new_pid = !new_entry || (pool_avail && cmd_pid_i == pool_pid);
   assign a_new_head = !new_head || !lookup_hit;
   assign a_append = !append || (lookup_hit && cmd_head_i == lookup_pid);
@@ -525,6 +648,9 @@ module mshr_formal
       || (in_range(spill_rd_pid_i) && spilled_t[idx(spill_rd_pid_i)]);
   assign a_spill_done = !spill_done_i
       || (in_range(spill_done_pid_i) && drained_t[idx(spill_done_pid_i)]);
+  assign a_unlock = !unlock_rel_valid_i
+      || (Locks && in_range(unlock_rel_pid_i) && locked_t[idx(unlock_rel_pid_i)]);
+  assign a_stage_room = !u_mshr.stage_push || !stage_valid[1] || u_mshr.stage_pop;
 
   // Environment models against the table
   logic [NumPids-1:0] issue_pid;
@@ -549,6 +675,13 @@ module mshr_formal
   logic c_unpark;        // parked head woken and given a way
   logic c_hold_append;   // append lands on a held tail
   logic c_squash;        // head started while a close waits
+  logic c_take;          // the walk takes a lock
+  logic c_link;          // a kept entry linked behind another
+  logic c_cut;           // a served entry cuts a kept entry's link
+  logic c_relink;        // kept entries become the chain behind the lock
+  logic c_late;          // the lock answer held past the close
+  logic c_unlock_stage;  // an unlock line meets a fill beat
+  logic c_unlock_walk;   // the chain behind a lock is walked
 
   always_comb begin
     c_chain3 = 1'b0;
@@ -566,6 +699,13 @@ module mshr_formal
   assign c_unpark       = cmd_valid_i && cmd == CMD_UNPARK;
   assign c_hold_append  = hold && append && u_mshr.u_release.append_now;
   assign c_squash       = squash_valid && hold;
+  assign c_take         = u_mshr.u_release.apply && u_mshr.u_release.w1_take;
+  assign c_link         = u_mshr.link_valid;
+  assign c_cut          = u_mshr.cut_valid;
+  assign c_relink       = u_mshr.relink_valid;
+  assign c_late         = u_mshr.u_release.late_set;
+  assign c_unlock_stage = u_mshr.stage_push;
+  assign c_unlock_walk  = walk_first && lock_chain[idx(w1_pid)];
 
   logic [NumPids-1:0] freed_once;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -602,6 +742,11 @@ module mshr_formal
       assume (a_spill_rd);
       // The router reports a drain done only after taking its read
       assume (a_spill_done);
+      // The holder's write-unlock hands its line once to the chain behind
+      // the lock, and only QPC has locks
+      assume (a_unlock);
+      // The front end grants an unlock only with stage room for it
+      assume (a_stage_room);
     end
   end
 
@@ -626,6 +771,10 @@ module mshr_formal
       i_wake_ok : assert (i_wake_offer);
       i_walk_ok : assert (i_walk);
       i_owed_ok : assert (i_owed);
+      i_lock_idle_ok : assert (i_lock_idle);
+      i_lock_walk_ok : assert (i_lock_walk);
+      i_stage_ok : assert (i_stage);
+      i_line_ok : assert (&i_line);
       i_env_ok : assert (i_env);
       i_entry_ok : assert (&i_entry);
       i_head_ok : assert (&i_head_state);
@@ -651,6 +800,15 @@ module mshr_formal
       cv_unpark : cover (c_unpark);
       cv_hold_append : cover (c_hold_append);
       cv_squash : cover (c_squash);
+      if (Locks) begin
+        cv_take : cover (c_take);
+        cv_link : cover (c_link);
+        cv_cut : cover (c_cut);
+        cv_relink : cover (c_relink);
+        cv_late : cover (c_late);
+        cv_unlock_stage : cover (c_unlock_stage);
+        cv_unlock_walk : cover (c_unlock_walk);
+      end
     end
   end
 

@@ -1,0 +1,341 @@
+// Lock table with a model of the way states of a 2-set, 2-way cache
+module lock_formal
+  import sb_pkg::*;
+#(
+    localparam cfg_t CFG = '{
+        ctx: CTX_QPC,
+        sets: 2,
+        ways: 2,
+        line_bytes: 64,
+        entry_bytes: 64,
+        pids: 4,
+        retry_depth: 2,
+        wb_slots: 2,
+        rsp_fifo_depth: 2,
+        dwq_depth: 2,
+        lock_en: 1'b1
+    },
+    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned WayBits = $clog2(CFG.ways),
+    localparam int unsigned SetBits = $clog2(CFG.sets),
+    // Lines drawn from 8 values (2 sets x 4 tags)
+    localparam int unsigned LineSel = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // S3 request and its table update
+    input logic [RequesterWidth-1:0] s3_requester_i,
+    input logic [       LineSel-1:0] s3_line_i,
+    input logic                      s3_pend_i,
+    input logic                      s3_take_i,
+    input logic [       WayBits-1:0] s3_take_way_i,
+    input logic                      s3_clear_i,
+    input logic                      unlock_chain_i,
+
+    // Release engine
+    input logic                      close_take_i,
+    input logic [RequesterWidth-1:0] close_requester_i,
+    input logic [       LineSel-1:0] close_line_i,
+    input logic [       WayBits-1:0] close_way_i,
+    input logic                      fail_i,
+    input logic [RequesterWidth-1:0] fail_requester_i,
+    input logic                      install_i,
+    input logic                      install_fail_i,
+    input logic [       SetBits-1:0] install_set_i,
+    input logic [       WayBits-1:0] install_way_i,
+
+    // Victim of an S3 miss
+    input logic                 alloc_i,
+    input logic [  LineSel-1:0] alloc_line_i,
+    input logic [  WayBits-1:0] alloc_way_i,
+
+    // Owner checks at the grant
+    input logic [NumClients-1:0][LineSel-1:0] req_line_i
+);
+
+  localparam int unsigned NumSets = CFG.sets;
+  localparam int unsigned NumWays = CFG.ways;
+
+  // DUT
+  logic [NumClients-1:0][LineIdxBits-1:0] req_line;
+  logic [LineIdxBits-1:0]                 s3_line;
+  logic [LineIdxBits-1:0]                 close_line;
+  logic [LineIdxBits-1:0]                 alloc_line;
+  logic                                   s3_record;
+  logic                                   s3_line_record;
+  logic                                   s3_owner;
+  logic [NumClients-1:0]                  record;
+  logic [NumClients-1:0]                  held;
+  logic [NumClients-1:0][LineIdxBits-1:0] line;
+  logic [NumClients-1:0][    WayBits-1:0] way;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_req_line
+    assign req_line[c] = LineIdxBits'(req_line_i[c]);
+  end
+
+  assign s3_line    = LineIdxBits'(s3_line_i);
+  assign close_line = LineIdxBits'(close_line_i);
+  assign alloc_line = LineIdxBits'(alloc_line_i);
+
+  sb_lock_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_line_i       (req_line),
+      .req_owner_o      (),
+      .s3_requester_i   (s3_requester_i),
+      .s3_line_i        (s3_line),
+      .s3_record_o      (s3_record),
+      .s3_line_record_o (s3_line_record),
+      .s3_owner_o       (s3_owner),
+      .s3_pend_i        (s3_pend_i),
+      .s3_take_i        (s3_take_i),
+      .s3_take_way_i    (s3_take_way_i),
+      .s3_clear_i       (s3_clear_i),
+      .close_take_i     (close_take_i),
+      .close_requester_i(close_requester_i),
+      .close_line_i     (close_line),
+      .close_way_i      (close_way_i),
+      .fail_i           (fail_i),
+      .fail_requester_i (fail_requester_i),
+      .record_o         (record),
+      .held_o           (held),
+      .line_o           (line),
+      .way_o            (way)
+  );
+
+  function automatic logic [SetBits-1:0] set_of(logic [LineIdxBits-1:0] l);
+    return l[SetBits-1:0];
+  endfunction
+
+  // Way states as the tag array keeps them
+  typedef enum logic [1:0] {
+    WAY_INVALID,
+    WAY_VALID,
+    WAY_PENDING,
+    WAY_LOCKED
+  } way_state_e;
+
+  way_state_e [NumSets-1:0][NumWays-1:0]                     state_q;
+  logic       [NumSets-1:0][NumWays-1:0][   LineIdxBits-1:0] tag_q;
+  logic       [NumSets-1:0][NumWays-1:0][RequesterWidth-1:0] owner_q;
+
+  // Way of a line in its set, for the unlock
+  logic               s3_hit;
+  logic [WayBits-1:0] s3_hit_way;
+
+  always_comb begin
+    s3_hit     = 1'b0;
+    s3_hit_way = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      if (state_q[set_of(s3_line)][w] != WAY_INVALID && tag_q[set_of(s3_line)][w] == s3_line) begin
+        s3_hit     = 1'b1;
+        s3_hit_way = WayBits'(w);
+      end
+    end
+  end
+
+  logic unlock;
+  assign unlock = s3_clear_i && s3_owner;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSets; s++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          state_q[s][w] <= WAY_INVALID;
+          tag_q[s][w]   <= '0;
+          owner_q[s][w] <= '0;
+        end
+      end
+    end else begin
+      if (alloc_i) begin
+        state_q[set_of(alloc_line)][alloc_way_i] <= WAY_PENDING;
+        tag_q[set_of(alloc_line)][alloc_way_i]   <= alloc_line;
+      end
+      if (install_i) begin
+        state_q[install_set_i][install_way_i] <= install_fail_i ? WAY_INVALID : WAY_VALID;
+      end
+      if (close_take_i) begin
+        state_q[set_of(close_line)][close_way_i] <= WAY_LOCKED;
+        owner_q[set_of(close_line)][close_way_i] <= close_requester_i;
+      end
+      if (s3_take_i) begin
+        state_q[set_of(s3_line)][s3_take_way_i] <= WAY_LOCKED;
+        owner_q[set_of(s3_line)][s3_take_way_i] <= s3_requester_i;
+      end
+      if (unlock) begin
+        state_q[set_of(s3_line)][s3_hit_way] <= unlock_chain_i ? WAY_PENDING : WAY_VALID;
+      end
+    end
+  end
+
+  // Input rules, one term each
+  logic [NumClients-1:0] s3_client;
+  logic                  a_s3_update;   // one S3 update a cycle, for a client
+  logic                  a_pend;        // a read-lock sets only a free record
+  logic                  a_take;        // a read-lock hit takes a clean or dirty way
+  logic                  a_clear;       // clear by the holder of the line or a waiting read-lock
+  logic                  a_close;       // a walk locks its fill-pending way for a waiting read-lock
+  logic                  a_fail;        // a failed read-lock had a waiting record
+  logic                  a_install;     // a close without a lock ends a fill-pending way
+  logic                  a_alloc;       // a miss takes a clean, dirty or invalid way
+  logic                  a_apart;       // release updates touch no client of S3
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      s3_client[c] = s3_requester_i == RequesterWidth'(c);
+    end
+  end
+
+  assign a_s3_update = 2'(s3_pend_i) + 2'(s3_take_i) + 2'(s3_clear_i) <= 2'd1
+      && (!(s3_pend_i || s3_take_i || s3_clear_i) || 32'(s3_requester_i) < NumClients);
+  assign a_pend = !s3_pend_i || !s3_record;
+  assign a_take = !s3_take_i || (!(|(s3_client & held))
+      && state_q[set_of(s3_line)][s3_take_way_i] == WAY_VALID
+      && tag_q[set_of(s3_line)][s3_take_way_i] == s3_line);
+  assign a_clear = !s3_clear_i || s3_owner || (s3_record && !(|(s3_client & held)));
+  assign a_close = !close_take_i || (32'(close_requester_i) < NumClients
+      && record[close_requester_i[2:0]] && !held[close_requester_i[2:0]]
+      && line[close_requester_i[2:0]] == close_line
+      && state_q[set_of(close_line)][close_way_i] == WAY_PENDING
+      && tag_q[set_of(close_line)][close_way_i] == close_line);
+  assign a_fail = !fail_i || (32'(fail_requester_i) < NumClients
+      && record[fail_requester_i[2:0]] && !held[fail_requester_i[2:0]]
+      && !(close_take_i && close_requester_i == fail_requester_i));
+  assign a_install = !install_i || (!close_take_i
+      && state_q[install_set_i][install_way_i] == WAY_PENDING);
+  assign a_alloc = !alloc_i || (!s3_take_i && !s3_clear_i
+      && state_q[set_of(alloc_line)][alloc_way_i] inside {WAY_INVALID, WAY_VALID}
+      && !(state_q[set_of(alloc_line)][0] != WAY_INVALID && tag_q[set_of(alloc_line)][0] == alloc_line)
+      && !(state_q[set_of(alloc_line)][1] != WAY_INVALID && tag_q[set_of(alloc_line)][1] == alloc_line));
+  assign a_apart = !((s3_pend_i || s3_take_i || s3_clear_i)
+      && ((close_take_i && close_requester_i == s3_requester_i)
+          || (fail_i && fail_requester_i == s3_requester_i)));
+
+  // Properties
+  logic [NumClients-1:0] p_held_record;   // a held record is a valid record
+  logic [NumClients-1:0] p_one_holder;    // no two holders of one line or one way
+  logic [NumClients-1:0] p_held_locked;   // a held record names a way locked for it
+  logic                  p_locked_held;   // a locked way has its holder's record
+  logic                  p_one_lock;      // locked ways and held records are as many
+  logic                  p_tags;          // no two tags of a set alike, each in its set
+
+  always_comb begin
+    logic [2:0] locked_count;
+    logic [2:0] held_count;
+    logic [RequesterWidth-1:0] owner;
+    p_locked_held = 1'b1;
+    p_tags        = 1'b1;
+    locked_count  = '0;
+    held_count    = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      p_held_record[c] = !held[c] || record[c];
+      p_one_holder[c] = 1'b1;
+      for (int d = c + 1; d < NumClients; d++) begin
+        if (held[c] && held[d]
+            && (line[c] == line[d] || (set_of(line[c]) == set_of(line[d]) && way[c] == way[d]))) begin
+          p_one_holder[c] = 1'b0;
+        end
+      end
+      p_held_locked[c] = !held[c] || (state_q[set_of(line[c])][way[c]] == WAY_LOCKED
+          && tag_q[set_of(line[c])][way[c]] == line[c]
+          && owner_q[set_of(line[c])][way[c]] == RequesterWidth'(c));
+      held_count = held_count + 3'(held[c]);
+    end
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        owner = owner_q[s][w];
+        if (state_q[s][w] == WAY_LOCKED) begin
+          locked_count = locked_count + 1'b1;
+          if (!(32'(owner) < NumClients && held[owner[2:0]] && line[owner[2:0]] == tag_q[s][w]
+                && way[owner[2:0]] == WayBits'(w))) begin
+            p_locked_held = 1'b0;
+          end
+        end
+        if (state_q[s][w] != WAY_INVALID && set_of(tag_q[s][w]) != SetBits'(s)) p_tags = 1'b0;
+      end
+      if (state_q[s][0] != WAY_INVALID && state_q[s][1] != WAY_INVALID && tag_q[s][0] == tag_q[s][1]) begin
+        p_tags = 1'b0;
+      end
+    end
+    p_one_lock = locked_count == held_count;
+  end
+
+  // Reachability terms
+  logic c_two_held;     // two clients hold locks in one set
+  logic c_close_take;   // a walk takes a lock
+  logic c_unlock_chain; // an unlock hands its way to a chain
+  logic c_relock;       // a line locked again after its unlock
+
+  logic [NumSets-1:0][NumWays-1:0] unlocked_once;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unlocked_once <= '0;
+    else if (unlock) unlocked_once[set_of(s3_line)][s3_hit_way] <= 1'b1;
+  end
+
+  assign c_two_held     = held[0] && held[1] && set_of(line[0]) == set_of(line[1]);
+  assign c_close_take   = close_take_i;
+  assign c_unlock_chain = unlock && unlock_chain_i;
+  assign c_relock       = (s3_take_i && unlocked_once[set_of(s3_line)][s3_take_way_i])
+      || (close_take_i && unlocked_once[set_of(close_line)][close_way_i]);
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  // Legal environment: what S3, the tag array and the release engine guarantee
+  always_comb begin
+    if (rst_ni) begin
+      // S3 resolves one request a cycle, from a QPC client
+      assume (a_s3_update);
+      // A read-lock from a client with a record is a lock error at S3
+      assume (a_pend);
+      // A read-lock hit needs the line clean or dirty in that way, and a
+      // client that already holds a lock gets a lock error instead
+      assume (a_take);
+      // Only the holder's write-unlock or a replayed read-lock that waits
+      // on its own record clears it
+      assume (a_clear);
+      // The walk takes the lock only for a read-lock whose record waits on
+      // that line, and installs it in the way its miss made fill-pending
+      assume (a_close);
+      // Only a read-lock still waiting can end with an error
+      assume (a_fail);
+      // A close without a lock ends a fill-pending way, never with a lock close
+      assume (a_install);
+      // A miss, never a hit or an unlock, takes a victim that is neither
+      // fill-pending nor locked, for a line that no way of the set holds
+      assume (a_alloc);
+      // The release engine never updates the client S3 updates
+      assume (a_apart);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      l_held_record : assert (&p_held_record);
+      l_one_holder : assert (&p_one_holder);
+      l_held_locked : assert (&p_held_locked);
+      l_locked_held : assert (p_locked_held);
+      l_one_lock : assert (p_one_lock);
+      l_tags : assert (p_tags);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cv_two_held : cover (c_two_held);
+      cv_close_take : cover (c_close_take);
+      cv_unlock_chain : cover (c_unlock_chain);
+      cv_relock : cover (c_relock);
+    end
+  end
+
+endmodule
