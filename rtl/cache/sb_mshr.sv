@@ -1280,6 +1280,9 @@ module sb_mshr
         !cam_q[pid] |-> {parked_q[pid], fetch_pend_q[pid], fetched_q[pid], locked_q[pid],
         at_stage[pid], in_ready[pid], at_squash[pid], at_first[pid], at_walked[pid],
         wake_flight_q[pid]} == '0);
+    a_beats_after_ar :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        beat_q[pid] != '0 |-> fetched_q[pid] && !(fetch_valid_q && fetch_index == PidIndexBits'(pid)));
     a_response_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         apply_pend_q[pid] |-> rsp_pend_q[pid] == (ctl_q[pid].op != OP_PREFETCH));

@@ -12,8 +12,8 @@ module mshr_formal
         ctx: CTX_CQC,
         sets: 2,
         ways: 2,
-        line_bytes: 64,
-        entry_bytes: 64,
+        line_bytes: 128,
+        entry_bytes: 128,
         pids: 4,
         retry_depth: 2,
         wb_slots: 2,
@@ -317,7 +317,7 @@ module mshr_formal
       owed_t    <= '0;
       locked_t  <= '0;
     end else begin
-      if (rbeat_valid_i) fetched_t[idx(rbeat_pid_i)] <= 1'b0;
+      if (u_mshr.fill_done) fetched_t[idx(rbeat_pid_i)] <= 1'b0;
       if (fetch_valid && fetch_ready_i) fetched_t[idx(fetch_pid)] <= 1'b1;
       if (wake_resolve) woken_t[idx(cmd_pid_i)] <= 1'b0;
       if (wake_valid && wake_ready_i) woken_t[idx(wake_ctl.pid)] <= 1'b1;
@@ -654,15 +654,21 @@ module mshr_formal
 
   // Environment models against the table
   logic [NumPids-1:0] issue_pid;
-  logic               i_env;  // tracked AR and wake grants agree with the table
+  logic               i_env;  // tracked AR and wake grants agree with the table,
+                              // and a fill has beats only after its AR
 
   always_comb begin
     issue_pid = '0;
     if (u_mshr.fetch_valid_q) issue_pid[idx(u_mshr.fetch_pid_q)] = 1'b1;
   end
 
-  assign i_env = fetched_t == (fetched & ~issue_pid) && woken_t == wake_flight
-      && (wake_flight & ~parked) == '0;
+  always_comb begin
+    i_env = fetched_t == (fetched & ~issue_pid) && woken_t == wake_flight
+        && (wake_flight & ~parked) == '0;
+    for (int p = 0; p < NumPids; p++) begin
+      if (u_mshr.beat_q[p] != '0 && !fetched_t[p]) i_env = 1'b0;
+    end
+  end
 
   // Reachability terms
   logic c_chain3;        // head with two linked entries, all open
