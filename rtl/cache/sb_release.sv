@@ -5,11 +5,9 @@
 // and merges a write. When the apply stage finds no next entry the chain is
 // installed and closed at that edge, unless an append lands in that very cycle,
 // in which case we hold the working line and go on walking. A read-lock met by
-// the walk takes the lock for its client. From then on the walk serves only
-// that client's entries, relinks the others into a new chain behind the lock,
-// and answers the read-lock in the cycle it closes, with the line locked. If
-// the new owner still has requests to the line in the retry queue, the answer
-// waits until they have been applied, so the owner's unlock cannot pass them.
+// the walk takes the lock, and the walk then serves only its client's entries,
+// relinks the others into a chain behind the lock and answers the read-lock
+// when it closes.
 module sb_release
   import sb_pkg::*;
 #(
@@ -152,6 +150,7 @@ module sb_release
   logic    [      PidWidth-1:0] kept_first_q;
   logic    [      PidWidth-1:0] kept_tail_q;
   logic                         late_valid_q;
+  logic    [RequesterWidth-1:0] late_owner_q;
   logic    [      PidWidth-1:0] late_pid_q;
 
   // Requester flags padded so that any requester number indexes them
@@ -225,17 +224,21 @@ module sb_release
   assign lock_ctl = ctl_i[pid_index(lock_pid_q)];
   assign late_ctl = ctl_i[pid_index(late_pid_q)];
   assign owner_hold = hold_padded[owner_q];
-  assign late_go = LockEn && late_valid_q && !wait_padded[late_ctl.requester];
+  assign late_go = LockEn && late_valid_q && !wait_padded[late_owner_q];
   assign late_emit = late_go && (!beat_busy_i || rel_accept_i);
-  assign take_blocked = w1_take && late_valid_q;
+  assign take_blocked = late_valid_q && w1_ctl.op == OP_READ_LOCK;
   assign side_sel = late_go || lock_sel;
 
-  assign apply            = w1_valid_q && !late_go && !take_blocked
-      && (!w1_response || !beat_busy_i || rel_accept_i);
+  // The lock choices stay off this condition, which the select stage waits
+  // for, so a kept entry or a read-lock may wait a cycle like a response.
+  assign apply = w1_valid_q && !late_go && !take_blocked
+      && (w1_ctl.op == OP_PREFETCH || !beat_busy_i || rel_accept_i);
   assign stall = w1_valid_q && !apply;
 
   assign rel_valid_o = (apply && w1_response) || lock_emit || late_emit;
-  assign rel_requester_o  = late_go ? late_ctl.requester : (lock_sel ? lock_ctl.requester : w1_ctl.requester);
+  // The held answer's requester is its owner, kept in a register so that the
+  // router's accept does not wait for the table read
+  assign rel_requester_o = side_sel ? (late_go ? late_owner_q : owner_q) : w1_ctl.requester;
   assign rel_pid_o = late_go ? late_pid_q : (lock_sel ? lock_pid_q : w1_pid_q);
   assign rel_ctl_o = late_go ? late_ctl : (lock_sel ? lock_ctl : w1_ctl);
   assign rel_status_o = side_sel ? ST_OK : w1_status;
@@ -443,9 +446,11 @@ module sb_release
     if (!rst_ni) begin
       late_valid_q <= 1'b0;
       late_pid_q   <= '0;
+      late_owner_q <= '0;
     end else if (late_set) begin
       late_valid_q <= 1'b1;
       late_pid_q   <= lock_pid_q;
+      late_owner_q <= owner_q;
     end else if (late_emit) begin
       late_valid_q <= 1'b0;
     end
@@ -457,6 +462,11 @@ module sb_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !w1_valid_q);
   a_rel_only_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> apply || lock_emit || late_emit);
+  a_lock_answer_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_sel |-> lock_ctl.requester == owner_q);
+  a_late_answer_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_valid_q |-> late_ctl.requester == late_owner_q);
   a_one_held_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(late_valid_q && lock_sel));
   a_spill_write_free :

@@ -7,11 +7,9 @@
 // counts a registered push so that the request right behind it sees it. A
 // claimed entry (a miss that took its way at S3 and lacked only a PID) is
 // never replayed: at the head it binds a PID and leaves without the pipeline.
-// An owner entry (a QPC client's request to the line its read-lock names,
-// granted before the lock was taken) leaves from anywhere in the queue once
-// the lock is held, oldest first and with no PID, so that it never waits
-// behind requests that wait for that lock. Its slot stays as a hole until the
-// head passes it.
+// An owner entry (a QPC client's request to the line its read-lock names)
+// leaves from anywhere in the queue once the lock is held, with no PID, and
+// leaves a hole that the head pops later.
 module sb_retry_queue
   import sb_pkg::*;
 #(
@@ -385,7 +383,7 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= 32'(count_q));
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_sel_q);
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_reading);
   a_own_replay_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_sel_q |-> own_ready[own_slot_q]);
   a_hole_inside :
