@@ -1215,6 +1215,13 @@ module sb_mshr
       kept_valid && has_next_q[kept_tail_index] |-> (walk_merge && next_index[kept_tail_index]
       == walk_index) || (walk_hold && last_index == kept_tail_index));
 
+  if (!CFG.lock_en) begin : g_no_lock_walk
+    a_no_lock_walk :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_valid_q == '0 && !owner_valid && !kept_valid && !late_valid
+        && lock_chain_q == '0 && locked_q == '0);
+  end
+
   // Ready queue, unlock stage, fetch issue and wake offer
   a_ready_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
