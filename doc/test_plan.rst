@@ -564,49 +564,177 @@ is in ``MUTANT_UNITS``.
 Formal
 ------
 
-``make formal`` (outside ``make ci``) runs SymbiYosys on dv/formal/mshr:
-``sb_mshr`` with ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways, 64-byte lines
-(one beat, the smallest the line RAM takes) and 2 write-back slots. Lines
-are drawn from 8 values (2 sets x 4 tags). Inputs are free except for the
-S3 contract: a new entry takes the pool's PID when one is free, a miss or
-park only when the CAM misses on its line, an append only to the head the
-CAM names in that cycle, an unpark or repark only for a head whose wake was
-taken, opcodes read, write and prefetch, fill beats only for a PID whose AR
-was taken, spill reads only of refused PIDs and done only after the read.
-Each property is an immediate assert for the prover and a concurrent SVA for
-the simulator in the same file.
+``make formal`` (outside ``make ci``) runs SymbiYosys on two harnesses in
+dv/formal/mshr. Every task must pass, and a task that fails, is undecided or
+runs past the 15-minute limit of the Makefile fails the run.
+
+The first harness, ``mshr_formal``, holds ``sb_mshr`` (with ``sb_release``,
+``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,
+128-byte lines (two fill beats) and 2 write-back slots. Lines are drawn from 8
+values (2 sets x 4 tags). It is built twice: without locks, as every engine
+but QPC is, and with the QPC lock walk (``LOCKS``). Inputs are free except for
+what the engine guarantees to the outstanding manager:
+
+* S3 issues only the MSHR commands, for reads, writes and prefetches, and with
+  locks also ``CMD_LOCK``, read-locks and write-unlocks.
+* A new entry takes the pool's PID when one is free.
+* A miss, park or lock head is opened only when the CAM misses on its line,
+  and an append goes to the head the CAM names in that cycle.
+* An unpark or repark comes only for a head whose wake was taken.
+* Fill beats come only for a PID whose AR was taken, and spill reads only for
+  refused responses, with the done after the read.
+* With locks, a write-unlock hands its line once to the head of a chain behind
+  the lock, and only while the unlock stage has room. ``own_wait_i`` and
+  ``own_hold_i`` are free.
+
+The second harness, ``lock_formal``, holds ``sb_lock_table`` next to a model
+of the way states of a 2-set, 2-way cache (invalid, clean or dirty,
+fill-pending, locked, with the tag and the owner of a locked way). The model
+follows the tag array's rules: a read-lock hit takes a clean or dirty way of
+its line, a miss takes a victim that is neither fill-pending nor locked for a
+line that no way of the set holds, a walk that takes a lock installs it in the
+fill-pending way of its line, and the holder's write-unlock leaves the way
+clean, dirty or fill-pending. The table's input rules that ``sb_lock_table``
+asserts are assumed: one S3 update a cycle for a QPC client, a record set only
+when free and held at S3 only when not held already, a close only for a
+waiting record of its line, a failure only of a waiting record, and release
+updates never for the client that S3 updates. Two more follow from the
+architecture and are assumed as well: only the holder's write-unlock or a
+replayed read-lock that waits on its own record clears a record, and a close
+and a failure never name one client in one cycle.
+
+Each property is an immediate assert in the harness. The chain properties and
+their strengthening invariants are also concurrent assertions at the end of
+``sb_mshr`` (``g_chain_proofs`` and the block before it), which run in every
+simulation of the engine in ``make test``. There, the harness's rules on S3,
+the host, the router and the unlock are checked as assertions too
+(``a_new_pid_free``, ``a_beat_after_ar``, ``a_spill_read_refused``,
+``a_spill_done_drained``, ``a_unlock_once``).
+
+==========================================================  ===========================
+Property                                                    Result
+==========================================================  ===========================
+1. Every PID is free in the pool, in its return register    proved, unbounded
+   or in use by the MSHR, exactly one of them
+2. An open link names an open entry; no cycle; at most one  proved, unbounded
+   link into an entry; an open head's tail is in use and
+   has no next
+3. At most one CAM head per line                            proved, unbounded
+4. An open head's PID is in use and not returned            proved, unbounded
+5a. An owed entry stays in use and unapplied                proved, unbounded
+5b. No entry is released twice or without being taken       proved, unbounded
+5c. An owed merge stays reachable by the walk (or is the    proved, unbounded
+    first entry a lock walk keeps), an owed head is on its
+    way to release
+L1. A held lock record is a valid record                    proved, unbounded
+L2. No two clients hold one line, or one set and way        proved, unbounded
+L3. A held record names a way that is locked, holds the     proved, unbounded
+    record's line and is locked for that client
+L4. A locked way has the record of its client, and there    proved, unbounded
+    are as many locked ways as held records (so a client
+    holds at most one lock)
+==========================================================  ===========================
+
+Properties 1 to 5c are proved in both builds of the first harness, L1 to L4 in
+the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
+properties together with the invariants below hold after reset and are kept
+by every legal step. abc pdr proves the same sets as a second engine for the
+lock table and for the build without locks.
+
+=================================================  ==========================================
+Strengthening invariant                            Relation
+=================================================  ==========================================
+Ranges                                             PIDs held in the walk, squash, fetch, wake
+                                                   and ready registers name a PID of the table
+Pool                                               the pool offers a free PID when it has one
+Ready queue                                        distinct completed heads, write pointer =
+                                                   read pointer + count
+Fetch issue, wake offer                            the issue register holds a fetched head, the
+                                                   offer register a parked head with no wake
+                                                   pending or in flight
+Tracked grants                                     ARs taken and wakes granted agree with the
+                                                   fetched and in-flight flags, fill beats only
+                                                   after the AR
+Owed entries                                       owed is exactly apply pending
+Entry flags                                        CAM, apply and response flags only on PIDs
+                                                   in use
+Head state                                         an open head is in exactly one of parked,
+                                                   fetch pending, fetched, waiting for its
+                                                   unlock, in the unlock stage, ready, squashed,
+                                                   in the apply stage or walked, and is walked
+                                                   exactly when it is applied
+Merge state                                        a merge carries none of those
+Links                                              a link the walk will follow names an open
+                                                   merge, never a head or the first kept entry,
+                                                   and only the last kept entry links to the
+                                                   merge in the apply stage; at most one such
+                                                   link into any entry
+Chains                                             an open head's chain, followed from where
+                                                   the walk next reads it, reaches the head's
+                                                   tail, and every entry on it has the head's
+                                                   line
+Membership                                         every open merge lies on some head's chain
+                                                   or among the kept entries
+Responses                                          a pending entry owes a response unless it is
+                                                   a prefetch; an applied entry still owing one
+                                                   is refused, being drained, or is the held
+                                                   read-lock answer
+Walk registers                                     a held tail stays in use; the merge in the
+                                                   apply stage is open; a squashed head waits
+                                                   only during a walk
+Lock walk                                          owner and pending answer together, only in a
+                                                   walk; the held and late answers name applied
+                                                   entries that owe a response; kept entries
+                                                   run from the first to the last kept, are
+                                                   open merges of the walked line, exclude the
+                                                   apply stage's merge, and the last links on
+                                                   only to that merge or as the held tail
+Unlock stage                                       in order and distinct
+Without locks                                      no lock walk, lock chain or staged unlock
+Model tags (lock harness)                          no two ways of a set with one tag, each tag
+                                                   in its own set
+=================================================  ==========================================
 
 Covers reached within 7 cycles of reset: a chain of three, an append in the
-cycle its tail would close, a fill completing, a chain of two closing,
-every PID in use, a freed PID taken again, a spill drained, an unpark.
+cycle its tail would close, a fill completing, a chain of two closing, every
+PID in use, a freed PID taken again, a spill drained, an unpark, an append on
+a held tail, a head squashed during a held close, and with locks a lock taken
+by the walk, a kept entry linked and one cut, a relink, a late lock answer, an
+unlock line meeting a fill beat and a walk of the chain behind a lock. In the
+lock harness: two locks held in one set, a lock taken by a walk, an unlock
+that hands its way to a chain, and a way locked again after its unlock.
 
-==========================================================  =========================
-Property                                                    Result
-==========================================================  =========================
-1. Every PID is free in the pool, in its return register    proved (unbounded, pdr)
-   or in use by the MSHR, exactly one of them
-2. An open link names an open entry; no cycle; at most one  no counterexample to
-   link into an entry; an open head's tail is in use and    depth 10; undecided
-   has no next                                              unbounded
-3. At most one CAM head per line                            proved (unbounded, pdr)
-4. An open head's PID is in use and not returned            proved (unbounded, pdr)
-5a. An owed entry stays in use and unapplied                proved (unbounded, pdr)
-5b. No entry is released twice or without being taken       no counterexample to
-                                                            depth 10; undecided
-                                                            unbounded
-5c. An owed merge stays reachable by the walk, an owed      no counterexample to
-    head on its way to release                              depth 10; undecided
-                                                            unbounded
-==========================================================  =========================
+The tasks and their wall-clock times in one run, with the machine's eight
+cores loaded by other jobs (load average about 10). ``make formal`` runs the
+first seven and took about three minutes. ``make -C dv/formal/mshr cross``
+runs the eighth.
 
-Not proved: properties 2, 5b and 5c beyond depth 10 (pdr had not converged
-after about ten minutes each). That every entry is released at least once is a
-liveness property and is not checked, only that none is dropped (5c).
-Locks are not built, so lock exclusion is not checked. The concurrent SVA
-copies elaborate but have not yet run in a simulation. Because an undecided
-task fails the run, ``make formal`` fails at present on the tasks of
-properties 2 and 5, and it takes about an hour, which is why it is not part
-of ``make ci``.
+=============  ===============================  ==============================  ========
+Task           Harness                          Engine                          Time
+=============  ===============================  ==============================  ========
+chain_ind      outstanding manager, no locks    smtbmc yices, k-induction k=1   25 s
+chain_cover    outstanding manager, no locks    smtbmc yices, depth 24          10 s
+qpc_ind        outstanding manager, QPC locks   smtbmc yices, k-induction k=1   63 s
+qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          14 s
+lock_ind       lock table                       smtbmc yices, k-induction k=1   48 s
+lock_pdr       lock table                       abc pdr                         23 s
+lock_cover     lock table                       smtbmc yices, depth 24          2 s
+chain_pdr      outstanding manager, no locks    abc pdr                         628 s
+=============  ===============================  ==============================  ========
+
+abc pdr did not converge on the build with locks within the 15-minute limit,
+so that build is proved by induction alone.
+
+Not proved: the proofs are at 4 PIDs, 2 sets and 2 ways, not at the engines'
+sizes, and fills of two beats where QPC has four. That every entry is
+eventually released is a liveness property and is not checked, only that
+none is dropped (5c). The lock harness proves the table against a model of
+the tag array's lock rules, not against ``sb_tag_pipe``. In simulation,
+L1, L2 and the locked state and count of L3 and L4 are checked by
+``a_held_has_record``, ``a_one_holder_per_line`` and ``a_one_holder_per_way``
+in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
+``sb_cache``. That the locked way holds the record's line and is locked for
+that client has no simulator assertion.
 
 Planned
 -------

@@ -65,7 +65,7 @@ says.
 | `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
 | `dv/unit/mshr/` | unit testbench of the outstanding manager |
 | `dv/mutants/` | planted-fault table and runner |
-| `dv/formal/` | SymbiYosys harnesses (outstanding manager, mutant equivalence) |
+| `dv/formal/` | SymbiYosys harnesses (outstanding manager, lock table, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
 | `syn/` | constraints, synthesis RAM mapping and engine tops |
@@ -91,7 +91,7 @@ targets can be run one at a time:
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
-| `make formal` | SymbiYosys proofs of the outstanding manager (outside CI) |
+| `make formal` | SymbiYosys proofs of the outstanding manager and the lock table (outside CI) |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 
 The tools and their versions, and which tool runs each step, are listed in
@@ -116,7 +116,7 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
 | Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
-| Formal properties of the outstanding manager at 4 PIDs | proved | 4 of 7 proved unbounded, 3 to depth 10 only (undecided beyond) | miss | `make formal` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all proved unbounded: chain properties 1 to 5c with 21 strengthening invariants, 1-inductive (smtbmc) with and without the QPC lock walk, and lock exclusion L1 to L4 on the lock table (smtbmc and abc pdr); seven tasks of 2 to 63 s, about 3 minutes in all; abc pdr agrees on the chain set without locks in 628 s (`make -C dv/formal/mshr cross`) | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
@@ -147,10 +147,13 @@ which the suite runs it apart.
 - A client that holds response ready low with two or more requests in the
   retry queue and a release of its own can still delay one of its later
   replays, and through it other clients. Found by reasoning, not by a test.
-- Formal proofs of the outstanding manager at 4 PIDs (`make formal`): four of
-  the seven chain properties are proved unbounded, and three (link integrity,
-  no double release, no dropped entry) hold only to depth 10, undecided
-  beyond, so `make formal` fails. Lock exclusion waits for locks. The
-  coverage and formal targets are not yet part of `make ci`.
+- The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
+  two-beat fills, not at the engines' sizes, and lock exclusion is proved for
+  the lock table against a model of the tag array's lock rules, not against
+  the tag pipeline. That a locked way holds its record's line and is locked
+  for that client is proved there but has no simulator assertion. abc pdr
+  does not converge on the build with locks within 15 minutes, so that build
+  is proved by induction alone. The coverage and formal targets are not yet
+  part of `make ci`.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
