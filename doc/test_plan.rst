@@ -317,6 +317,10 @@ test_random          test_random_mix_locks_hot, _errors     every QPC client loc
                                                             requests and holds of up to 30 cycles, among 400 plain
                                                             requests to the same two sets, response ready 30% to 60%,
                                                             the second with fill and write-back errors
+test_random          test_random_mix_locks_long_hold        locks held 20 to 300 cycles on four hot lines, with owner
+                                                            requests, while plain QPC traffic at one request a cycle,
+                                                            80% misses, keeps every PID busy, with fill and write-back
+                                                            errors
 test_targets         (three tests)                          the targets, below
 test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
@@ -419,6 +423,9 @@ e      test_force_unlock_with_waiters                                           
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
 21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
+22     test_lock_in_chain_owner_entries, test_model_lock_resp                     pass
+23     test_lock_contention_stream                                                pass
+24     test_lock_waiting_on_failed_writeback, test_random_mix_locks_hot_errors    pass
 =====  =========================================================================  =========================
 
 Protocol-model counterexamples
@@ -523,10 +530,11 @@ top.lock.unlock_new_owner      a write-unlock whose release hands the lock to a 
 top.lock.reset_held            reset with a QPC lock held
 =============================  ==============================================================
 
-Combinations that cannot happen (an unsupported opcode with any status but
-ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
-last run hit 98.6% of the bins. The bins never hit are DECERR and SLVERR
-fills with nine or more waiters.
+The opcode bin "other" holds the lock opcodes as well as the unsupported
+ones, so it takes every status. Combinations that cannot happen (a read or
+write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
+suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
+bins. The bin never hit is a DECERR fill with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
@@ -765,24 +773,9 @@ must allow prefetch reads of QPC and MTT lines.
 Known issues
 ------------
 
-A test that fails for a known reason is added to dv/tests/known_issues.txt
-with its reason, runs in a simulation of its own, and is listed here. Two
-lock tests fail at present, both when a read-lock waits on a write-back whose
-B fails:
-
-=========================================  ==================================================
-Test                                       Failure
-=========================================  ==================================================
-test_locks.test_lock_waiting_on_failed_    a read and a read-lock granted after the failed B
-writeback                                  are answered ST_POISONED at ``t+6``, not ``t+5``,
-                                           when the chain that waited held a read-lock and a
-                                           write
-test_random.test_random_mix_locks_hot_     requests queued behind a read-lock that waits on a
-errors                                     failed write-back are never answered, a later
-                                           request to the line gets no response at ``t+5``,
-                                           and the retry queue's assertion a_replay_stable
-                                           fails earlier in the run
-=========================================  ==================================================
+No test fails at present, and dv/tests/known_issues.txt lists none. A test
+that fails for a known reason is added there with its reason, runs in a
+simulation of its own, and is listed here.
 
 Known weaknesses of the testbench:
 
