@@ -733,6 +733,16 @@ chain_pdr      outstanding manager, no locks    abc pdr                         
 abc pdr did not converge on the build with locks within the 15-minute limit,
 so that build is proved by induction alone.
 
+To see that the proofs can fail, we planted deliberate faults in copies of
+the RTL, one at a time: in ``sb_mshr`` and ``sb_release`` a held tail not kept
+from the pool, a close that ignores an append in its cycle, an append linked
+behind the head instead of the tail and a squashed head started anyway (run
+before the lock merge), and no cut and no relink in the lock walk; in
+``sb_lock_table`` a waiting record set as held, an unlock that leaves the
+record held and a close that records the wrong way. Each gave a
+counterexample by BMC within 7 cycles. These runs are not part of
+``make formal``.
+
 Not proved: the proofs are at 4 PIDs, 2 sets and 2 ways, not at the engines'
 sizes, and fills of two beats where QPC has four. That every entry is
 eventually released is a liveness property and is not checked, only that
