@@ -737,7 +737,7 @@ To see that the proofs can fail, we planted deliberate faults in copies of
 the RTL, one at a time: in ``sb_mshr`` and ``sb_release`` a held tail not kept
 from the pool, a close that ignores an append in its cycle, an append linked
 behind the head instead of the tail and a squashed head started anyway (run
-before the lock merge), and no cut and no relink in the lock walk; in
+before the lock walk was built), and no cut and no relink in the lock walk; in
 ``sb_lock_table`` a waiting record set as held, an unlock that leaves the
 record held and a close that records the wrong way. Each gave a
 counterexample by BMC within 7 cycles. These runs are not part of
