@@ -670,22 +670,22 @@ Targets
 The figures are written to build/dv/targets.rst by ``make test``. These are
 from the run of ``make test`` at the commit of this release.
 
-===============================================  =======================  ==========  ======
-Target (the Interface document)                  Measured                 Target      Result
-===============================================  =======================  ==========  ======
-Hits at ``t+5`` over a 50% miss mix, every PID   all hits, every cache    all         pass
+===============================================  =======================  ============  ======
+Target (the Interface document)                  Measured                 Target        Result
+===============================================  =======================  ============  ======
+Hits at ``t+5`` over a 50% miss mix, every PID   all hits, every cache    all           pass
 in use (test_hit_latency_under_misses)           (245 to 260 per cache)
-Chain of nine, response by ``f+n+3``             ``f+n+3`` for every n,   ``f+n+3``   pass
+Chain of nine, response by ``f+n+3``             ``f+n+3`` for every n,   ``f+n+3``     pass
 (test_chain_release_bound)                       every cache
-Refused request cycles at the target load,       0 on every cache         0           pass
+Refused request cycles at the target load,       0 on every cache         0             pass
 reads only (test_throughput_per_cache)
-Refused request cycles at the target load,       0 on every cache         0           pass
+Refused request cycles at the target load,       0 on every cache         0             pass
 30% writes (test_throughput_per_cache)
-Release behind a write-unlock granted in ``t``,  ``t+4+n+2`` for every n  ``t+4+n+3`` pass
+Release behind a write-unlock granted in ``t``,  ``t+4+n+2`` for every n  ``t+4+n+3``   pass
 one to five and ten waiters, response by         (reads, writes, behind
 ``t+4+n+3`` (test_release_after_unlock_bound,    a fill or a held lock)
 test_lock_unlock_with_waiters)
-===============================================  =======================  ==========  ======
+===============================================  =======================  ============  ======
 
 The release figures behind a write-unlock were measured with ``make
 suite-a`` in dv/tests, the others with ``make test``.
