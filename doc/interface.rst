@@ -669,7 +669,7 @@ requests takes the freed credits, and the only other users are replays of
 A's requests already in the retry queue. Those are at most the queue depth,
 and each gives its credit back at S3 or when its response is taken. So the
 unlock gets a credit and, by F4, a grant in finite time. It resolves at S3
-without looking at the chain or the retry queue, so the lock is released.
+without waiting for the chain or the retry queue, so the lock is released.
 Hence every lock is released in finite time.
 
 Now take any granted request R that waits. It waits for one of five things.
