@@ -446,6 +446,8 @@ test_prefetch    test_pid_reserve_drops_prefetches           PID_RESERVE 255: no
                                                              fetched until they complete
 test_prefetch    test_prefetch_fill_error_recorded           SLVERR on a hinted fill sets ERR_RECORD, ERR_INDEX and
                                                              the fill class, the next read fetches again
+test_prefetch    test_hints_to_resident_lines                a hint of a present line and one of a line whose
+                                                             write-back awaits B cause no host read
 test_prefetch    test_client_requests_merge_onto_prefetch    five reads and a write that arrive during a prefetch's
                                                              fill join it, one host read
 test_prefetch    test_hints_while_queue_full                 48 hints on consecutive cycles while six clients keep

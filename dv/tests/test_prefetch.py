@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from scenarios import fill_set_dirty
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_OK
 from xlate_model import XL_OK
 from xlate_scenarios import Region, start
@@ -149,6 +150,35 @@ async def test_prefetch_fill_error_recorded(dut):
     read = env.read("qpc", 3, 77)
     await env.wait_done([read], 1000)
     assert read.status == ST_OK and len(fills(env, "qpc", 77)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_hints_to_resident_lines(dut):
+    """Hints of a present line and of a line whose write-back awaits B read nothing from the host."""
+    env, xl = await start(dut, "test_hints_to_resident_lines", seed=509, watchdog=3000)
+    env.core.set_fixed_latency(60)
+    cfg = CONFIGS["qpc"]
+    present = env.read("qpc", 0, 300)
+    await env.wait_done([present], 500)
+    xl.hint(300)
+
+    # Line 301 dirty in way 0 of its set, then evicted with its B held
+    set_index = cfg.set_of_line(301)
+    await fill_set_dirty(env, "qpc", set_index, [0, 1, 2, 3])
+    victim = cfg.line_from(set_index, 0)
+    hold = env.core.hold_writes(env.line_matcher("qpc", victim))
+    miss = env.read("qpc", 5, env.index_of("qpc", set_index, 9))
+    await env.wait_for(lambda: ("qpc", victim) in env.axi.writes_by_line, 1500, "the write-back of line 301")
+    xl.hint(victim)
+    await env.cycles(300)
+    assert ("qpc", victim) in env.axi.writes_by_line, "the held B came back"
+    env.core.release(hold)
+    await env.wait_done([miss], 2000)
+    await env.cycles(200)
+    assert len(fills(env, "qpc", 300)) == 1, "a hint of a present line read it again"
+    assert len(fills(env, "qpc", victim)) == 1, "a hint of a line in the write-back buffer read it"
+    assert not prefetch_reads(env, "qpc")
     await env.final_check()
 
 
