@@ -384,8 +384,9 @@ prefetches line ``k+1`` only while ``k-1`` is among the last four lines
 read, but the walks' MTT reads are not seen, so the check accepts ``k+1``
 once ``k`` and ``k-1`` have been read at any time since reset. A read of a
 line the prefetcher should have found present is not caught by this check
-either. It would only cost a host read, and if it replaced newer data the
-data check of a later read would fail.
+either, only by test_hints_to_resident_lines for hints. It would cost a host
+read, and if it replaced newer data the data check of a later read would
+fail.
 
 Translation port checks
 ~~~~~~~~~~~~~~~~~~~~~~~
