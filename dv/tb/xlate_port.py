@@ -9,7 +9,6 @@ from xlate_model import (
 )
 
 XL_CLIENT_LIMIT = 4
-XL_WALK_SLOTS = 16
 
 
 def unsigned(value):
