@@ -533,8 +533,9 @@ prefetches line ``k+1`` only while ``k-1`` is among the last four lines
 read, but the walks' MTT reads are not seen, so the check accepts ``k+1``
 once ``k`` and ``k-1`` have been read at any time since reset. A read of a
 line the prefetcher should have found present is not caught by this check
-either. It would only cost a host read, and if it replaced newer data the
-data check of a later read would fail.
+either, only by test_hints_to_resident_lines for hints. It would cost a host
+read, and if it replaced newer data the data check of a later read would
+fail.
 
 Translation port checks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -595,6 +596,8 @@ test_prefetch    test_pid_reserve_drops_prefetches           PID_RESERVE 255: no
                                                              fetched until they complete
 test_prefetch    test_prefetch_fill_error_recorded           SLVERR on a hinted fill sets ERR_RECORD, ERR_INDEX and
                                                              the fill class, the next read fetches again
+test_prefetch    test_hints_to_resident_lines                a hint of a present line and one of a line whose
+                                                             write-back awaits B cause no host read
 test_prefetch    test_client_requests_merge_onto_prefetch    five reads and a write that arrive during a prefetch's
                                                              fill join it, one host read
 test_prefetch    test_hints_while_queue_full                 48 hints on consecutive cycles while six clients keep
