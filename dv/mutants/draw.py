@@ -31,6 +31,9 @@ UNIT_OF_MODULE = {
     "sb_line_ram": "mshr",
     "sb_ctx_addr": "ctx_adapter",
     "sb_ctx_rsp": "ctx_adapter",
+    "sb_xlate_check": "xlate",
+    "sb_xlate_hold": "xlate",
+    "sb_xlate_leaf": "xlate",
 }
 
 DECLARATION = re.compile(
@@ -329,6 +332,11 @@ def main():
         help="draw only lines added or changed since COMMIT (a later unit or feature)",
     )
     parser.add_argument("--files", nargs="+", metavar="GLOB", help="draw only from these files")
+    parser.add_argument(
+        "--test",
+        metavar="SUITE:MODULE",
+        help="the test named in every row drawn, for a feature whose own tests are at the top level",
+    )
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
@@ -384,7 +392,7 @@ def main():
     for key in drawn:
         path, relative, number, raw, kind, (operator, new) = lines[key]
         unit = unit_of(path)
-        test = suite_for(unit)
+        test = args.test or suite_for(unit)
         if test is None and args.dry_run:
             test = "(no suite yet)"
         elif test is None:
