@@ -29,13 +29,33 @@ take an evictable way once, so that dirty lines are evicted.
 
 Each grant is resolved at once, in the S3 order of the specification. The
 tables are the way states, the MSHR entries (CAM fields, head, tail, next),
-the release engine, the retry queue, the set wait queue, the write-back slots
-and the lock table. A fetch is a message in flight for its PID. Its R response
+the release engine with its held read-lock answer, the retry queue with its
+owner flags, the set wait queue, the write-back slots, the unlock stage and
+the lock table. A fetch is a message in flight for its PID. Its R response
 samples host memory when it arrives, and a write-back is applied to host memory
 at any time before its B response, so a read can overtake a write to the same
 line. R and B may each carry SLVERR once. A message that its receiver does not
 expect (an R for a PID that is not fetching, a second response for a tag, an
 install into a way held by another line) is an assertion failure.
+
+The lock rules follow the RTL as built. A read-lock that takes the lock in a
+walk is answered at the close, and later if its client still has owner
+entries in the retry queue. An owner entry is a read or write of a client to
+the line its lock-table record names, pushed to the retry queue (the record
+is set at the read-lock's first S3). Once the lock is held, the oldest owner
+entry of that client leaves from anywhere in the queue with no PID, and the
+head does not replay while it is such an entry. An owner request that reaches
+S3 while owner entries of its client wait joins them. The walk takes no other
+lock while a held answer waits. The unlock lane is granted only with room in
+the unlock stage and with no owner entry of its client queued, and the
+client's request port is not granted while its unlock lane is full (the lane
+goes first when it can be granted, and holds the port when it cannot). A
+write-unlock with a chain behind its lock passes the line through the stage,
+which the model sizes at one entry, below the RTL's two, so that the room
+check binds. A request to a line whose write-back slot is poisoned is
+answered ST_POISONED right after the lock steps, ahead of the retry-queue and
+CAM matches, and the model checks that every such request is answered at its
+S3 (the fixed latency that the interface gives for an already poisoned line).
 
 Pipeline model
 --------------
@@ -67,12 +87,26 @@ grant order, so a stale or lost write shows in a later read.
 
 The message model was cut to stay under five minutes. A run has three client
 requests (write-unlocks and the driver's recovery commands come on top), and
-four ran past the limit. It is checked in two configurations. ``msg_cap`` has
-the foreign eviction and the abandoned lock but no host errors. ``msg_err``
-has one SLVERR on R and one on B but no foreign eviction and no abandoned
-lock. So no run combines a host error with a forced unlock or with capacity
-eviction, and no run has a lock with two waiters behind it followed by the
-unlock.
+four ran past the limit. It is checked in three configurations. ``msg_cap``
+has the foreign eviction and the abandoned lock but no host errors.
+``msg_err`` has one SLVERR on R and one on B but no foreign eviction and no
+abandoned lock. ``msg_own`` has one PID, two retry slots and three tags per
+client, with no host errors, no foreign eviction and no abandoned lock, so
+that a client's requests sent behind its waiting read-lock reach the retry
+queue. So no run combines a host error with a forced unlock, with capacity
+eviction or with owner entries, and no run has a lock with two waiters behind
+it followed by the unlock.
+
+Some of the new lock rules are not reached at these sizes. The unlock stage
+never holds two unlocks, because that needs two locks with waiters, which is
+five requests, so the stage-room check is modelled but never refuses a
+grant. The walk's refusal to take a second lock while a held answer waits
+needs a second chain with a read-lock ready in that time, which one PID does
+not allow, so it too is modelled but not exercised. An owner entry that
+becomes an ordinary entry because its read-lock failed is modelled but not
+reached, because ``msg_own`` has no host errors. No run combines a poisoned
+slot with the retry queue, so the poisoned step is checked against CAM
+matches only, not against retry-queue matches.
 
 The pipeline model has reads and writes only. Locks, invalidates, prefetches
 and host errors are in the message model, and the lock table is not compared
@@ -81,8 +115,7 @@ set wait queue is present but never used here, and wake-ups are checked in the
 message model. Response-port conflicts and credits are left out, so a released
 response is taken by its client at once.
 
-Two changes were made to the RTL after the models last ran, and neither is
-in them. A new miss that finds no free PID but has its way now claims the
+Two earlier changes to the RTL are still not in the models. A new miss that finds no free PID but has its way now claims the
 way and waits in the retry queue for a PID, which it binds without a second
 pipeline pass (design review row f). The retry head and a woken head now wait
 for a free write-back slot only when S3 sent them back for want of one, so
@@ -185,6 +218,28 @@ fail.
    * - Second review 4, unlock lane
      - all runs, always on
      - argued, not switched (see below)
+   * - Owner entries leave ahead of the head
+     - msg_own, ``FIX_OWN_LEAVES_FIRST``
+     - deadlock: the owner's write waits at the head for the only PID,
+       which the read-lock keeps until its answer, and the answer waits for
+       the write
+   * - Owner request joins its entries
+     - msg_own, ``FIX_OWNER_JOINS``
+     - the owner's read granted after the close hits at once and misses the
+       owner's older write still in the retry queue
+   * - Unlock waits for owner entries
+     - msg_own, ``FIX_UNLOCK_WAITS_OWN``
+     - the owner's read-lock waits in the retry queue with the owner's read
+       behind it, replays and hits after the fill, and is answered at once.
+       The unlock then passes the queued read, which returns the unlock's
+       data
+   * - Request port held behind the unlock lane
+     - msg_own, ``FIX_UNLOCK_HOLDS_PORT``
+     - a read sent after the write-unlock is granted before it
+   * - Poisoned line answered ahead of the matches
+     - msg_err, ``FIX_POISON_FIRST``
+     - a read granted after the failed B merges onto the chain that waits
+       for that write-back and is not answered at its S3
 
 Some parts are not reached at these sizes. With three client requests the
 message model never fills its retry slot. Review row 10's replay case is
@@ -202,6 +257,15 @@ double-bit error on replay returns a younger write's data. Without
 S3 took as a victim, and with that change in place the model shows no case
 that needs the hold. It is kept as the safe rule, and this run is not part of
 ``make faults``.
+
+The read-lock answer's wait for owner entries (``FIX_ANSWER_WAITS_OWN``)
+is not in ``make faults``. With it off the ``msg_own`` run stays clean
+(1,611,309 states, 140 s), because the unlock lane's wait covers every case
+it covers. The reverse does not hold. A read-lock replayed from the retry
+queue that hits is answered at ``t+5`` as a hit (step 5 of the S3 order has
+no owner-entry check), while the client's requests queued behind it are
+still waiting, so the unlock lane's wait is the only guard there. With both
+off the run fails the same way.
 
 Second review case 4 is part of the deadlock argument rather than a switch.
 The model gives each client a separate unlock lane with no retry-slot check,
@@ -249,8 +313,10 @@ specification must carry, and the RTL must follow it.
 #. Write-back-all skips locked and fill-pending lines, and waits on a dirty
    line whose earlier write-back has not had its B response.
 #. A B error on a write-back of a line that is still cached (after
-   write-back-all) poisons the slot and leaves the cached copy valid. Hits are
-   served from that copy until it is evicted or invalidated.
+   write-back-all) poisons the slot and leaves the cached copy valid. Since
+   the poisoned step moved ahead of the tag hit, only the lock owner's
+   requests are served from that copy. Every other request to the line is
+   answered ST_POISONED at S3 until the driver's invalidate frees the slot.
 #. A set is woken by each of: a chain close, an unlock, an invalidate or
    double-bit error that empties a way, and a B response. A woken head that
    still finds no victim, or a dirty victim and no free write-back slot, parks
@@ -276,6 +342,14 @@ specification must carry, and the RTL must follow it.
    cycle that S3 does not read the bank of its oldest entry.
 #. A prefetch is dropped whenever it would merge, wait behind a lock, go to
    the retry queue, park, or take a reserved PID.
+#. A read-lock answer held past its walk's close for owner entries keeps the
+   only copy of its answer line, so the release engine must not take another
+   lock until that answer has left. With one PID this is forced anyway,
+   because the held read-lock keeps its PID.
+#. Owner entries must leave the retry queue with no PID. The read-lock that
+   names them keeps its PID until its answer, and its answer waits for them,
+   so with every PID held by the read-lock and the requests behind the new
+   lock, a replay from the head that needs a PID never comes.
 
 Counterexamples and their tests
 -------------------------------
@@ -348,6 +422,31 @@ rule that fixes it. Each is a directed top-level test for the test plan.
        returns SLVERR.
      - Both read-locks get the host-error status, neither client holds the
        lock, and a later read-lock of L by B succeeds (rule 8).
+   * - model_own_no_pid
+     - Every QPC PID but one is held. Client A read-locks L (miss, last
+       PID) and writes L before the fill, so the write goes to the retry
+       queue.
+     - A's write is applied after the fill with no PID, then A gets the
+       read-lock's ST_OK with the line as it was before its write (rule 19).
+   * - model_own_join
+     - As model_own_no_pid, and A reads L after the walk has closed but
+       while its write still waits in the retry queue.
+     - The read joins the write in the retry queue and returns A's written
+       data. It is not answered at ``t+5``.
+   * - model_own_unlock
+     - No PID free. Client B reads L and then A reads L, both to the retry
+       queue, while A's read-lock of L waits for its fill.
+     - A's read-lock answer leaves only after A's read has left the queue,
+       and A's read returns the line before A's unlock data.
+   * - model_unlock_port
+     - Client A holds the lock on L. A sends a write-unlock and then a read
+       of L in the next cycle.
+     - The read is granted after the unlock and returns the unlock's data.
+   * - model_poison_merge
+     - Line L's write-back is outstanding with a chain for L waiting on it.
+       The B response has SLVERR. A read of L follows before the chain is
+       released.
+     - The read is answered ST_POISONED at ``t+5``, not from the chain.
 
 Run results
 -----------
@@ -370,6 +469,10 @@ a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
    * - msg_err
      - 5,404,872
      - 111
+     - no error, every cover hit
+   * - msg_own
+     - 1,604,401
+     - 76
      - no error, every cover hit
    * - pipe
      - 27,497,657

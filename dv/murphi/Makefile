@@ -9,20 +9,28 @@ BUILD := build
 # the message model runs in two configurations to stay under the time limit
 CONFIG_msg_cap := -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/'
 CONFIG_msg_err := -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
+CONFIG_msg_own := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NTAG: 2;/  NTAG: 3;/' -e 's/^  NRETRY: 1;/  NRETRY: 2;/' \
+                  -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/' \
+                  -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
 SOURCE_msg_cap := cache_msg.m
 SOURCE_msg_err := cache_msg.m
+SOURCE_msg_own := cache_msg.m
 CONFIG_pipe_r1 := -e 's/^  NPID: 2;/  NPID: 1;/' -e 's/^  NRETRY: 2;/  NRETRY: 1;/'
 SOURCE_pipe := cache_pipe.m
 SOURCE_pipe_r1 := cache_pipe.m
-RUNS := msg_cap msg_err pipe pipe_r1
+RUNS := msg_cap msg_err msg_own pipe pipe_r1
 
-# each fix off must make its run fail: run-FIX
+# each fix off must make its run fail: run-FIX, or run-FIX-FIX for a pair
+# that guards one case twice
 FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UNTIL_CLOSE \
           msg_cap-FIX_WAKE_OWN_ENTRY msg_cap-FIX_HEAD_PID \
           msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
           msg_cap-FIX_WB_READ_SEES_OLD_CHAIN \
           msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S4 \
-          pipe-FIX_REPLAY_OLDER pipe-FIX_RETRY_LEAVES_AT_S4
+          pipe-FIX_REPLAY_OLDER pipe-FIX_RETRY_LEAVES_AT_S4 \
+          msg_own-FIX_OWN_LEAVES_FIRST msg_own-FIX_OWNER_JOINS \
+          msg_own-FIX_UNLOCK_WAITS_OWN \
+          msg_own-FIX_UNLOCK_HOLDS_PORT msg_err-FIX_POISON_FIRST
 
 .PHONY: model faults clean
 .SECONDARY:
@@ -38,7 +46,8 @@ $(BUILD):
 .SECONDEXPANSION:
 $(BUILD)/%.m: $$(SOURCE_$$(firstword $$(subst -, ,$$*))) | $(BUILD)
 	sed $(CONFIG_$(firstword $(subst -, ,$*))) \
-	    -e 's/^  $(word 2,$(subst -, ,$*)): true;/  $(word 2,$(subst -, ,$*)): false;/' $< > $@
+	    $(foreach fix,$(wordlist 2,9,$(subst -, ,$*)),-e 's/^  $(fix): true;/  $(fix): false;/') \
+	    $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<

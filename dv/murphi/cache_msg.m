@@ -12,6 +12,7 @@ const
   NDRV: 2;
   NDEFER: 4;
   PID_RESERVE: 1;
+  UNLOCK_STAGE: 1;
 
   -- workload bounds
   REQ_BUDGET: 3;
@@ -33,6 +34,12 @@ const
   FIX_MAINT_EXEMPT: true;
   FIX_WB_READ_SEES_OLD_CHAIN: true;
   FIX_POISON_WAITERS_AT_B: true;
+  FIX_OWN_LEAVES_FIRST: true;
+  FIX_ANSWER_WAITS_OWN: true;
+  FIX_UNLOCK_WAITS_OWN: true;
+  FIX_OWNER_JOINS: true;
+  FIX_UNLOCK_HOLDS_PORT: true;
+  FIX_POISON_FIRST: true;
 
 type
   Client: scalarset(NCLIENT);
@@ -47,7 +54,7 @@ type
   Op: enum { RD, WR, RL, WU, PF, INV, FUL, WBALL };
   Status: enum { OK, HOSTERR, POISON, NOTHELD };
   WayState: enum { W_INV, W_CLEAN, W_DIRTY, W_PEND, W_LOCKED, W_OTHER, W_WBQ };
-  HeadState: enum { H_PARKED, H_WAITWB, H_FETCH, H_READY, H_WALK, H_LOCKQ };
+  HeadState: enum { H_PARKED, H_WAITWB, H_FETCH, H_READY, H_WALK, H_LOCKQ, H_STAGE };
   Mode: enum { M_DATA, M_ERR, M_POISON };
   WbState: enum { WB_FREE, WB_BUSY, WB_POISON };
 
@@ -134,6 +141,7 @@ type
     resp: array[Tag] of Resp;
     lane: Req;
     laneFull: boolean;
+    laneAfterUnlock: boolean;
     ulane: Req;
     ulaneFull: boolean;
     holds: boolean;
@@ -159,7 +167,11 @@ var
   mshr: array[Pid] of Entry;
   eng: Engine;
   retry: array[0..NRETRY-1] of Req;
+  retryOwn: array[0..NRETRY-1] of boolean;
   nretry: 0..NRETRY;
+  lateValid: boolean;
+  latePid: Pid;
+  lateVal: Val;
   wb: array[Slot] of WbRec;
   mem: array[Line] of Val;
   arFlight: array[Pid] of boolean;
@@ -268,10 +280,58 @@ begin
   return r.drv & (r.op = FUL | (r.op = INV & PoisonSlotFor(r.line)));
 end;
 
+-- owner entries: requests of a client to the line its read-lock names, sent
+-- to the retry queue before the lock is held
+function OwnWait(c: Client): boolean;
+begin
+  for i: 0..NRETRY-1 do
+    if i < nretry & retryOwn[i] & retry[i].c = c then return true; endif;
+  endfor;
+  return false;
+end;
+
+function OwnReady(i: 0..NRETRY-1): boolean;
+begin
+  return i < nretry & retryOwn[i] & OwnerLocked(retry[i]);
+end;
+
+-- the lock-table record is set at the read-lock's first S3
+function RecordNames(c: Client; l: Line): boolean;
+begin
+  if !isundefined(lockOf[c]) & lockOf[c] = l then return true; endif;
+  for p: Pid do
+    if mshr[p].used & mshr[p].pend & !mshr[p].r.drv & mshr[p].r.op = RL
+       & mshr[p].r.c = c & mshr[p].r.line = l then return true; endif;
+  endfor;
+  for i: 0..NRETRY-1 do
+    if i < nretry & !retry[i].drv & retry[i].op = RL & retry[i].c = c & retry[i].line = l then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function StageCount(): 0..NPID;
+var n: 0..NPID;
+begin
+  n := 0;
+  for p: Pid do
+    if mshr[p].cam & mshr[p].hs = H_STAGE then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function UnlockGrantable(c: Client): boolean;
+begin
+  if StageCount() >= UNLOCK_STAGE then return false; endif;
+  if FIX_UNLOCK_WAITS_OWN & OwnWait(c) then return false; endif;
+  return true;
+end;
+
 function ExemptFromRetryCheck(r: Req; unlockLane: boolean): boolean;
 begin
   if unlockLane then return true; endif;
-  if OwnerLocked(r) then return true; endif;
+  if OwnerLocked(r) & !OwnWait(r.c) then return true; endif;
   if FIX_MAINT_EXEMPT & MaintUrgent(r) then return true; endif;
   return false;
 end;
@@ -445,6 +505,11 @@ begin
         endfor;
       endfor;
     endif;
+    if r.op = RL then
+      for i: 0..NRETRY-1 do
+        if i < nretry & !retry[i].drv & retry[i].c = r.c then retryOwn[i] := false; endif;
+      endfor;
+    endif;
     -- a read-lock that failed never held the lock
     if r.op = RL & !isundefined(gLock[r.line]) & gLock[r.line] = r.c then
       undefine gLock[r.line];
@@ -525,12 +590,21 @@ begin
   l := way[w].line;
   o := way[w].owner;
   undefine lockOf[o];
+  for i: 0..NRETRY-1 do
+    if i < nretry & !retry[i].drv & retry[i].c = o then retryOwn[i] := false; endif;
+  endfor;
   if hasVal then way[w].val := v; way[w].ldirty := true; endif;
   found := false;
   for h: Pid do
     if mshr[h].cam & mshr[h].line = l & mshr[h].hs = H_LOCKQ then
       found := true;
-      mshr[h].hs := H_READY;
+      -- the unlock lane's merged line passes the unlock stage on its way to the line RAM
+      if hasVal then
+        assert StageCount() < UNLOCK_STAGE "unlock stage overflow";
+        mshr[h].hs := H_STAGE;
+      else
+        mshr[h].hs := H_READY;
+      endif;
       mshr[h].mode := M_DATA;
       mshr[h].data := way[w].val;
       mshr[h].udirty := way[w].ldirty;
@@ -645,6 +719,11 @@ begin
   -- 1. lock owner, and write-unlock from a non-owner
   if FIX_LOCK_FIRST then
     if OwnerLocked(r) then
+      -- a new owner request joins the client's older entries in the retry queue
+      if FIX_OWNER_JOINS & !replay & r.op != WU & OwnWait(r.c) then
+        toRetry := true;
+        return;
+      endif;
       for v: Way do
         if way[v].st = W_LOCKED & way[v].line = l then ApplyOwner(r, v); endif;
       endfor;
@@ -654,6 +733,12 @@ begin
       Respond(r, NOTHELD, 0);
       return;
     endif;
+  endif;
+
+  -- poisoned write-back slot, ahead of the retry-queue and CAM matches
+  if FIX_POISON_FIRST & !selfValid & !r.drv & PoisonSlotFor(l) then
+    if r.op != PF then Respond(r, POISON, 0); endif;
+    return;
   endif;
 
   -- 2. older request to the line in the retry queue
@@ -814,8 +899,11 @@ begin
   for p: Pid do FreePid(p); arFlight[p] := false; endfor;
   undefine eng;
   eng.busy := false;
-  for i: 0..NRETRY-1 do undefine retry[i]; endfor;
+  for i: 0..NRETRY-1 do undefine retry[i]; retryOwn[i] := false; endfor;
   nretry := 0;
+  lateValid := false;
+  undefine latePid;
+  undefine lateVal;
   for s: Slot do undefine wb[s]; wb[s].st := WB_FREE; endfor;
   for l: Line do
     mem[l] := 0;
@@ -836,6 +924,7 @@ begin
       cl[c].resp[t].valid := false;
     endfor;
     cl[c].laneFull := false;
+    cl[c].laneAfterUnlock := false;
     cl[c].ulaneFull := false;
     cl[c].holds := false;
     cl[c].lockPend := false;
@@ -939,6 +1028,7 @@ begin
   else
     cl[c].lane := r;
     cl[c].laneFull := true;
+    cl[c].laneAfterUnlock := cl[c].ulaneFull;
   endif;
 end;
 
@@ -1056,30 +1146,65 @@ end;
 -------------------------------------------------------------------------------
 -- grant and S3
 
+procedure PushRetry(r: Req);
+begin
+  assert nretry < NRETRY "retry queue overflow";
+  retry[nretry] := r;
+  retryOwn[nretry] := !r.drv & (r.op = RD | r.op = WR) & RecordNames(r.c, r.line);
+  nretry := nretry + 1;
+end;
+
+procedure PopRetry(i: 0..NRETRY-1);
+begin
+  for j: 0..NRETRY-1 do
+    if j >= i & j + 1 < nretry then
+      retry[j] := retry[j + 1];
+      retryOwn[j] := retryOwn[j + 1];
+    endif;
+  endfor;
+  nretry := nretry - 1;
+  undefine retry[nretry];
+  retryOwn[nretry] := false;
+end;
+
+-- the interface answers a request to a poisoned line at t+5
+function AnsweredAtS3(r: Req): boolean;
+begin
+  return !r.drv & r.op != PF & PoisonSlotFor(r.line) & !OwnerLocked(r);
+end;
+
+procedure CheckAnswered(r: Req; due: boolean);
+begin
+  if due then
+    assert cl[r.c].resp[r.tag].valid "request to a poisoned line not answered at S3";
+  endif;
+end;
+
 ruleset c: Client; p: Pid; s: Slot; w: Way do
   rule "grant client request"
     cl[c].laneFull
+    & !(FIX_UNLOCK_HOLDS_PORT & cl[c].ulaneFull)
     & (nretry < NRETRY | ExemptFromRetryCheck(cl[c].lane, false))
     & (PidFree(p) | FreePids() = 0)
     & (wb[s].st = WB_FREE | !SlotsFree())
     & (Evictable(w) | !AnyEvictable())
-  ==> var r: Req; back: boolean;
+  ==> var r: Req; back: boolean; due: boolean;
   begin
+    assert !(cl[c].laneAfterUnlock & cl[c].ulaneFull) "request passes its client's earlier unlock";
     r := cl[c].lane;
     undefine cl[c].lane;
     cl[c].laneFull := false;
+    cl[c].laneAfterUnlock := false;
     if r.op = WR then r.val := NewValue(r.line); endif;
+    due := AnsweredAtS3(r);
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
-    if back then
-      assert nretry < NRETRY "retry queue overflow";
-      retry[nretry] := r;
-      nretry := nretry + 1;
-    endif;
+    if back then PushRetry(r); endif;
+    CheckAnswered(r, due);
   end;
 
   rule "grant client unlock lane"
-    cl[c].ulaneFull
+    cl[c].ulaneFull & UnlockGrantable(c)
     & (PidFree(p) | FreePids() = 0)
     & (wb[s].st = WB_FREE | !SlotsFree())
     & (Evictable(w) | !AnyEvictable())
@@ -1091,11 +1216,7 @@ ruleset c: Client; p: Pid; s: Slot; w: Way do
     r.val := NewValue(r.line);
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
-    if back then
-      assert nretry < NRETRY "retry queue overflow";
-      retry[nretry] := r;
-      nretry := nretry + 1;
-    endif;
+    if back then PushRetry(r); endif;
   end;
 endruleset;
 
@@ -1113,27 +1234,20 @@ ruleset p: Pid; s: Slot; w: Way do
     drvLaneFull := false;
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
-    if back then
-      assert nretry < NRETRY "retry queue overflow";
-      retry[nretry] := r;
-      nretry := nretry + 1;
-    endif;
+    if back then PushRetry(r); endif;
   end;
 
   rule "replay retry head"
     nretry > 0 & FreePids() > 0 & PidFree(p) & SlotsFree() & wb[s].st = WB_FREE
     & (Evictable(w) | !AnyEvictable())
-  ==> var r: Req; back: boolean;
+    & !(FIX_OWN_LEAVES_FIRST & OwnReady(0))
+  ==> var r: Req; back: boolean; due: boolean;
   begin
     r := retry[0];
+    due := AnsweredAtS3(r);
     Resolve(r, true, p, false, p, s, w, back);
-    if !back then
-      for i: 0..NRETRY-1 do
-        if i + 1 < nretry then retry[i] := retry[i + 1]; endif;
-      endfor;
-      nretry := nretry - 1;
-      undefine retry[nretry];
-    endif;
+    if !back then PopRetry(0); endif;
+    CheckAnswered(r, due);
   end;
 
   rule "wake parked head"
@@ -1143,13 +1257,50 @@ ruleset p: Pid; s: Slot; w: Way do
   begin
     wakeEv := false;
     h := waitq[0];
-    for i: 0..NPID-2 do
+    for i: 0..NPID-1 do
       if i + 1 < nwait then waitq[i] := waitq[i + 1]; endif;
     endfor;
     nwait := nwait - 1;
     undefine waitq[nwait];
     Resolve(mshr[h].r, false, h, true, p, s, w, back);
     assert !back "woken head sent to the retry queue";
+  end;
+endruleset;
+
+-- the oldest owner entry of a held lock leaves from anywhere, with no PID
+ruleset i: 0..NRETRY-1 do
+  rule "owner entry leaves the retry queue"
+    FIX_OWN_LEAVES_FIRST & OwnReady(i)
+    & forall j: 0..NRETRY-1 do j < i -> !OwnReady(j) endforall
+  ==> var r: Req; back: boolean; p: Pid; s: Slot; w: Way;
+  begin
+    r := retry[i];
+    -- no PID, slot or victim is used at the owner step
+    for q: Pid do p := q; endfor;
+    for t: Slot do s := t; endfor;
+    for v: Way do w := v; endfor;
+    Resolve(r, true, p, false, p, s, w, back);
+    assert !back "owner entry sent back to the retry queue";
+    PopRetry(i);
+  end;
+endruleset;
+
+rule "late read-lock answer"
+  lateValid & !OwnWait(mshr[latePid].r.c)
+==> begin
+  mshr[latePid].pend := false;
+  Respond(mshr[latePid].r, OK, lateVal);
+  if !mshr[latePid].cam then FreePid(latePid); endif;
+  lateValid := false;
+  undefine latePid;
+  undefine lateVal;
+end;
+
+ruleset h: Pid do
+  rule "unlock stage writes the line RAM"
+    mshr[h].cam & mshr[h].hs = H_STAGE
+  ==> begin
+    mshr[h].hs := H_READY;
   end;
 endruleset;
 
@@ -1293,9 +1444,17 @@ begin
   l := mshr[h].line;
   assert mshr[h].cam "chain closes with no CAM entry";
   if !isundefined(eng.lockPid) then
-    mshr[eng.lockPid].pend := false;
-    Respond(mshr[eng.lockPid].r, OK, eng.lockVal);
-    if eng.lockPid != h then FreePid(eng.lockPid); endif;
+    if FIX_ANSWER_WAITS_OWN & OwnWait(eng.owner) then
+      -- the answer waits until the owner's entries have left the retry queue
+      assert !lateValid "second held read-lock answer";
+      lateValid := true;
+      latePid := eng.lockPid;
+      lateVal := eng.lockVal;
+    else
+      mshr[eng.lockPid].pend := false;
+      Respond(mshr[eng.lockPid].r, OK, eng.lockVal);
+      if eng.lockPid != h then FreePid(eng.lockPid); endif;
+    endif;
   endif;
   assert way[w].line = l & (way[w].st = W_PEND
          | (!FIX_PEND_UNTIL_CLOSE & (way[w].st = W_DIRTY | way[w].st = W_CLEAN)))
@@ -1342,8 +1501,9 @@ begin
   eng.busy := false;
 end;
 
+-- a held read-lock answer keeps the working line, so the walk takes no other lock
 rule "release engine serves one entry"
-  eng.busy
+  eng.busy & !(lateValid & !mshr[eng.pos].r.drv & mshr[eng.pos].r.op = RL)
 ==> var h: Pid; e: Pid; r: Req; last: boolean; nxt: Pid; keep: boolean; isHead: boolean;
 begin
   h := eng.pid;
@@ -1477,7 +1637,7 @@ endruleset;
 
 function Quiescent(): boolean;
 begin
-  if eng.busy | nretry > 0 | nwait > 0 | drvLaneFull | wbaActive then return false; endif;
+  if eng.busy | nretry > 0 | nwait > 0 | drvLaneFull | wbaActive | lateValid then return false; endif;
   for p: Pid do
     if mshr[p].used | mshr[p].cam then return false; endif;
   endfor;
@@ -1574,7 +1734,7 @@ cover "unlock meets waiters behind its lock"
   exists h: Pid do mshr[h].cam & mshr[h].hs = H_LOCKQ endexists
   & exists c: Client do cl[c].ulaneFull endexists;
 cover "invalidated chain with a write and a newer chain for the line"
-  exists a: Pid do exists b: Pid do
+  NPID = 1 | exists a: Pid do exists b: Pid do
     a != b & mshr[a].cam & mshr[a].inv & mshr[b].cam & !mshr[b].inv
     & mshr[a].line = mshr[b].line
   endexists endexists;
@@ -1584,13 +1744,13 @@ cover "unlock walk in progress with a miss waiting for a victim"
 cover "woken head finds its own CAM entry"
   wakeEv & nwait > 0;
 cover "head PID answered while its chain walks on"
-  eng.busy & !mshr[eng.pid].pend & eng.pos != eng.pid;
+  NPID = 1 | eng.busy & !mshr[eng.pid].pend & eng.pos != eng.pid;
 cover "write-back of a line still cached and dirty again"
   FOREIGN_BUDGET = 0 | (exists s: Slot do exists w: Way do
     wb[s].st = WB_BUSY & wb[s].byWball & way[w].st = W_DIRTY & way[w].line = wb[s].line
   endexists endexists);
 cover "owner's write chained behind its own read-lock"
-  eng.busy & !isundefined(eng.owner)
+  NPID = 1 | eng.busy & !isundefined(eng.owner)
   & exists p: Pid do mshr[p].used & mshr[p].pend & !mshr[p].r.drv & mshr[p].r.c = eng.owner
     & mshr[p].r.op = WR endexists;
 cover "forced unlock meets waiters behind the lock"
@@ -1600,3 +1760,15 @@ cover "poisoned slot"
   BERR_BUDGET = 0 | (exists s: Slot do wb[s].st = WB_POISON endexists);
 cover "fill error with a waiter"
   RERR_BUDGET = 0 | (eng.busy & eng.mode = M_ERR & eng.pos != eng.pid);
+cover "owner entry waits while its lock is held"
+  NRETRY = 1 | (exists i: 0..NRETRY-1 do OwnReady(i) & i > 0 endexists)
+  | (exists i: 0..NRETRY-1 do OwnReady(i) endexists & lateValid);
+cover "owner request joins its entries in the retry queue"
+  NRETRY = 1 | (exists i: 0..NRETRY-1 do exists j: 0..NRETRY-1 do
+    i < j & j < nretry & retryOwn[i] & retryOwn[j] & retry[i].c = retry[j].c
+    & OwnerLocked(retry[i]) endexists endexists);
+cover "unlock waits in the unlock stage"
+  exists h: Pid do mshr[h].cam & mshr[h].hs = H_STAGE endexists;
+cover "request to a poisoned line while its chain is open"
+  BERR_BUDGET = 0 | (exists c: Client do cl[c].laneFull & PoisonSlotFor(cl[c].lane.line)
+    & CamOpen(cl[c].lane.line) endexists);
