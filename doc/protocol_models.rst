@@ -241,8 +241,9 @@ fail.
      - a read granted after the failed B merges onto the chain that waits
        for that write-back and is not answered at its S3
 
-Some parts are not reached at these sizes. With three client requests the
-message model never fills its retry slot. Review row 10's replay case is
+Some parts are not reached at these sizes. With three client requests and
+three PIDs the ``msg_cap`` and ``msg_err`` runs never fill their retry slot,
+and ``msg_own`` has no forced unlock or poisoned slot. Review row 10's replay case is
 therefore checked in the pipeline model only, and the retry-slot exemptions
 of second review case 5 (forced unlock and poisoned-slot invalidate) are not
 exercised. Only the forced unlock's place ahead of the CAM match is.
@@ -310,13 +311,16 @@ specification must carry, and the RTL must follow it.
    not been issued.
 #. A forced unlock is for a lock that was granted. One that finds no lock
    does nothing, and a read-lock granted later is not affected.
-#. Write-back-all skips locked and fill-pending lines, and waits on a dirty
-   line whose earlier write-back has not had its B response.
+#. Write-back-all skips fill-pending lines, and waits on a dirty line whose
+   earlier write-back has not had its B response. The interface (Maintenance)
+   has locked lines written back and left locked. The message model still
+   skips locked lines, so that case is not checked.
 #. A B error on a write-back of a line that is still cached (after
-   write-back-all) poisons the slot and leaves the cached copy valid. Since
-   the poisoned step moved ahead of the tag hit, only the lock owner's
-   requests are served from that copy. Every other request to the line is
-   answered ST_POISONED at S3 until the driver's invalidate frees the slot.
+   write-back-all) leaves the line poisoned, as the interface says for any
+   failed write-back. The poisoned step comes ahead of the tag hit, so only
+   the lock owner's requests reach the cached copy, and every other request
+   to the line is answered ST_POISONED at S3 until the driver's invalidate
+   frees the slot.
 #. A set is woken by each of: a chain close, an unlock, an invalidate or
    double-bit error that empties a way, and a B response. A woken head that
    still finds no victim, or a dirty victim and no free write-back slot, parks
@@ -442,6 +446,12 @@ rule that fixes it. Each is a directed top-level test for the test plan.
      - Client A holds the lock on L. A sends a write-unlock and then a read
        of L in the next cycle.
      - The read is granted after the unlock and returns the unlock's data.
+   * - model_poison_locked
+     - Client A writes L, write-back-all writes L back (held open by the
+       host model), A read-locks L (hit), the B response has SLVERR, and
+       client B reads L.
+     - Open. The interface's Locks section has B's read wait behind A's lock.
+       The RTL answers it ST_POISONED at ``t+5`` (see Run results).
    * - model_poison_merge
      - Line L's write-back is outstanding with a chain for L waiting on it.
        The B response has SLVERR. A read of L follows before the chain is
@@ -452,7 +462,26 @@ Run results
 -----------
 
 Both models were run with ``make model`` on an 8-thread machine. Times grow on
-a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
+a smaller or busier machine, and ``TIME_LIMIT`` (seconds, default 300) can be
+raised. The message-model runs below were made after the lock rules were
+added, on the same machine while it was shared (load average 14 to 20), so
+their times are not comparable with the pipeline runs, which are from an idle
+machine and were not repeated because ``cache_pipe.m`` did not change.
+``msg_cap`` ran past the five-minute limit under that load and was run with
+``TIME_LIMIT=900``. Its state count grew by 7 per cent over the earlier run
+(5,802,964 states in 167 s on the idle machine), so it is expected to fit the
+limit on an idle machine, but that has not been measured, and it has not been
+cut.
+
+``msg_err`` fails. With the poisoned step ahead of the locked-way match, as
+the RTL has it, a read from client B of a line that client A has locked and
+whose write-back has failed is answered ST_POISONED at once, while the
+reference order still has it waiting behind A's lock (test
+model_poison_locked). The run stops at that counterexample, so the rest of
+its state space is not explored as built. ``msg_errlock`` is the same run
+with ``POISON_PASSES_LOCK`` off (the poisoned step leaves another client's
+lock alone), which the RTL does not do. It is run by hand with
+``make build/msg_errlock.pass`` and is not part of ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -463,13 +492,13 @@ a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
      - Time (s)
      - Result
    * - msg_cap
-     - 5,802,964
-     - 167
-     - no error, every cover hit
+     - 6,202,264
+     - 541
+     - no error, every cover hit, past the limit under load
    * - msg_err
-     - 5,404,872
-     - 111
-     - no error, every cover hit
+     - 388,860
+     - 43
+     - fails, response ahead of its turn behind a lock
    * - msg_own
      - 1,604,401
      - 76
@@ -484,4 +513,9 @@ a smaller machine, and ``TIME_LIMIT`` (seconds, default 300) can be raised.
      - no error, every cover hit
 
 ``make faults`` (also outside CI) gave the failures listed above, each within
-the time limit.
+the time limit. After the lock rules were added only the six new fault runs
+were repeated (``msg_own`` with ``FIX_OWN_LEAVES_FIRST``,
+``FIX_OWNER_JOINS``, ``FIX_UNLOCK_WAITS_OWN`` and ``FIX_UNLOCK_HOLDS_PORT``,
+and ``msg_err`` with ``FIX_POISON_FIRST``, each failing within 50 s, plus
+the pair of answer and unlock waits). The fourteen earlier fault runs were
+not repeated against the changed model.

@@ -12,6 +12,10 @@ CONFIG_msg_err := -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DI
 CONFIG_msg_own := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NTAG: 2;/  NTAG: 3;/' -e 's/^  NRETRY: 1;/  NRETRY: 2;/' \
                   -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/' \
                   -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
+# msg_err with a poisoned line's requests left behind another client's lock,
+# which the RTL does not do; run by hand, not part of make model
+CONFIG_msg_errlock := $(CONFIG_msg_err) -e 's/^  POISON_PASSES_LOCK: true;/  POISON_PASSES_LOCK: false;/'
+SOURCE_msg_errlock := cache_msg.m
 SOURCE_msg_cap := cache_msg.m
 SOURCE_msg_err := cache_msg.m
 SOURCE_msg_own := cache_msg.m

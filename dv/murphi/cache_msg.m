@@ -41,6 +41,9 @@ const
   FIX_UNLOCK_HOLDS_PORT: true;
   FIX_POISON_FIRST: true;
 
+  -- as built, the poisoned step also answers another client's request to a locked line
+  POISON_PASSES_LOCK: true;
+
 type
   Client: scalarset(NCLIENT);
   Line: scalarset(NLINE);
@@ -736,7 +739,8 @@ begin
   endif;
 
   -- poisoned write-back slot, ahead of the retry-queue and CAM matches
-  if FIX_POISON_FIRST & !selfValid & !r.drv & PoisonSlotFor(l) then
+  if FIX_POISON_FIRST & !selfValid & !r.drv & PoisonSlotFor(l)
+     & (POISON_PASSES_LOCK | !WayOf(l, W_LOCKED)) then
     if r.op != PF then Respond(r, POISON, 0); endif;
     return;
   endif;
@@ -1170,7 +1174,8 @@ end;
 -- the interface answers a request to a poisoned line at t+5
 function AnsweredAtS3(r: Req): boolean;
 begin
-  return !r.drv & r.op != PF & PoisonSlotFor(r.line) & !OwnerLocked(r);
+  return !r.drv & r.op != PF & PoisonSlotFor(r.line) & !OwnerLocked(r)
+         & (POISON_PASSES_LOCK | !WayOf(r.line, W_LOCKED));
 end;
 
 procedure CheckAnswered(r: Req; due: boolean);

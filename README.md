@@ -117,7 +117,7 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
 | Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all proved unbounded: chain properties 1 to 5c with 21 strengthening invariants, 1-inductive (smtbmc) with and without the QPC lock walk, and lock exclusion L1 to L4 on the lock table (smtbmc and abc pdr); seven tasks of 2 to 63 s, about 3 minutes in all; abc pdr agrees on the chain set without locks in 628 s (`make -C dv/formal/mshr cross`) | pass | `make formal` |
-| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
+| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | five runs: msg_own 1.6 million states in 76 s and msg_cap 6.2 million in 541 s (shared machine, past the limit), both clean; msg_err fails the ownership check (a poisoned line's request answered while another client holds the lock, see Protocol models, Run results); pipe and pipe_r1 unchanged from their earlier clean runs (27.5 and 5.7 million states, 79 and 13 s) | fail | `make model` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
