@@ -16,6 +16,9 @@ SIM_RANDOM_START := sb_top
 
 # Two runs share the suite so that it fits two cores
 SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_locks,test_lock_design
+
+# Client isolation through the retry queue
+SUITE_A := $(SUITE_A),test_isolation
 SUITE_B := test_host_port,test_random,test_targets
 
 # Translation unit and prefetcher
