@@ -25,6 +25,9 @@ async def stuck_head(env, cache):
     its miss takes a third, and the first replay finds A present and answers
     into the fourth. The other client's miss waits in the queue behind the
     second replay, which cannot go until the slow client takes a response.
+    Its first request is a miss that has taken its way and lacks only a PID,
+    and its second one wants to join a background line's chain, so one binds
+    and the other replays.
     """
     cfg = CONFIGS[cache]
     hot = [cfg.line_from(0, tag) for tag in range(2)]
@@ -45,19 +48,20 @@ async def stuck_head(env, cache):
     late = start + cfg.pids + 16
     replays = [env.read(cache, SLOW, (line_a << cfg.offset_bits) | offset % cfg.entries_per_line,
                         not_before=late + offset) for offset in (1, 2)]
-    other = env.read(cache, OTHER, next(fresh) << cfg.offset_bits, not_before=late + 4)
+    other = [env.read(cache, OTHER, next(fresh) << cfg.offset_bits, not_before=late + 4),
+             env.read(cache, OTHER, background[-1].index, not_before=late + 5)]
     hits = [env.read(cache, SLOW, line << cfg.offset_bits, not_before=late + 6 + n) for n, line in enumerate(hot)]
     return start, miss, background, replays, other, hits, peak
 
 
 @cocotb.test()
 async def test_slow_client_replays(dut):
-    """Another client's retried miss is answered while the slow client holds response ready low.
+    """Another client's retried requests are answered while the slow client holds response ready low.
 
     The slow client's back-pressure may reach the other client only through
     PIDs, retry slots and write-back slots. Here every background fill comes
     back within one host round trip, so PIDs free from then on, and the other
-    client's miss needs one PID and one more round trip. The bound below is
+    client's requests need a PID each and one more round trip. The bound below is
     three round trips from the first grant plus 200 cycles for grants and
     releases, well inside the time the slow client holds ready low.
     """
@@ -67,22 +71,23 @@ async def test_slow_client_replays(dut):
     start, miss, background, replays, other, hits, peak = await stuck_head(env, cache)
     release = start + HOLD
     bound = start + 3 * HOST_LATENCY + 200
-    await env.wait_for(lambda: other.done or env.cycle >= release, HOLD + 100, "the other client's response")
-    seen = other.rsp_cycle
+    await env.wait_for(lambda: all(p.done for p in other) or env.cycle >= release, HOLD + 100,
+                       "the other client's responses")
+    seen = None if not all(p.done for p in other) else max(p.rsp_cycle for p in other)
     await env.wait_for(lambda: env.cycle >= release, HOLD + 100, "the end of the hold")
     env.set_response_ready(cache, SLOW, 1.0)
-    await env.wait_done([miss, other] + background + replays + hits, 3000, "every response")
+    await env.wait_done([miss] + other + background + replays + hits, 3000, "every response")
 
     # The case was set up as described
     fill = [read for read in env.fill_log if read.cache == cache and read.line == CONFIGS[cache].line_of(miss.index)]
     assert fill and all(p.grant < fill[0].last_cycle for p in replays), "the replays were granted after A's fill"
     assert peak[0] >= CONFIGS[cache].pids - 8, f"only {peak[0]} misses were ever in flight"
 
-    env.record_figure(f"{cache} other client's retried miss while one client holds ready low",
+    env.record_figure(f"{cache} other client's retried requests while one client holds ready low",
                       f"response in cycle {seen - start}" if seen is not None else "no response",
                       f"by cycle {bound - start}", "", seen is not None and seen <= bound,
                       note=f"slow client held ready low for {HOLD} cycles")
     assert seen is not None and seen <= bound, (
-        f"{cache}: the other client's miss was answered in cycle {seen} (from {start}), bound {bound}, "
+        f"{cache}: the other client's requests were answered by cycle {seen} (from {start}), bound {bound}, "
         f"and the slow client held ready low until {release}")
     await env.final_check()

@@ -771,6 +771,7 @@ module sb_cache
       .resolve_wb_i   (retry_resolve_wb),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),
+      .room_i         (replay_room),
       .lock_held_i    (lock_held),
       .own_wait_o     (own_wait),
       .own_clear_i    (own_clear),

@@ -9,7 +9,10 @@
 // never replayed: at the head it binds a PID and leaves without the pipeline.
 // An owner entry (a QPC client's request to the line its read-lock names)
 // leaves from anywhere in the queue once the lock is held, with no PID, and
-// leaves a hole that the head pops later.
+// leaves a hole that the head pops later. While the head waits only for room
+// in its own client's response FIFO, other entries may pass it in the same
+// way, each once no older entry of its line is left in the queue, so one
+// client's back-pressure never holds up another's replays.
 module sb_retry_queue
   import sb_pkg::*;
 #(
@@ -58,8 +61,9 @@ module sb_retry_queue
     input logic resolve_wb_i,
 
     // Resources the replay may need
-    input logic pid_avail_i,
-    input logic wb_free_i,
+    input logic                     pid_avail_i,
+    input logic                     wb_free_i,
+    input logic [NumRequesters-1:0] room_i,
 
     // Lock records: locks held, owner entries waiting, and a record cleared
     // without its lock, whose entries become ordinary ones
@@ -99,6 +103,11 @@ module sb_retry_queue
   logic                     resolve_wb_q;
   logic                     bind_take;
   logic                     bind_q;
+  logic                     bind_hole_q;
+  logic     [QueueBits-1:0] bind_slot_q;
+  logic                     head_bind;
+  logic                     pass_bind;
+  logic     [QueueBits-1:0] bind_slot;
   logic     [    Depth-1:0] claimed_q;
   logic     [    Depth-1:0] own_q;
   logic                     push_own_q;
@@ -124,6 +133,8 @@ module sb_retry_queue
       resolve_keep_q <= 1'b0;
       resolve_wb_q   <= 1'b0;
       bind_q         <= 1'b0;
+      bind_hole_q    <= 1'b0;
+      bind_slot_q    <= '0;
     end else begin
       push_q         <= push_valid_i;
       push_own_q     <= push_valid_i && push_own_i;
@@ -131,56 +142,82 @@ module sb_retry_queue
       resolve_keep_q <= resolve_keep_i;
       resolve_wb_q   <= resolve_wb_i;
       bind_q         <= bind_take;
+      bind_hole_q    <= bind_take && bind_slot != head_q;
+      bind_slot_q    <= bind_slot;
     end
   end
 
-  // Owner entries that may leave now, and the one being replayed
-  logic                   own_pick_valid;
-  logic [  QueueBits-1:0] own_pick;
+  // Entries that may leave from behind the head: owner entries, and while the
+  // head waits for its client's room, entries whose line has no older entry
+  logic                   side_pick_valid;
+  logic [  QueueBits-1:0] side_pick;
   logic [      Depth-1:0] own_ready;
-  logic                   own_sel_q;
-  logic [  QueueBits-1:0] own_slot_q;
-  logic                   own_start;
-  logic                   flight_own_q;
+  logic [      Depth-1:0] pass_ready;
+  logic [      Depth-1:0] side_keep;
+  logic [      Depth-1:0] side_ready;
+  logic                   head_stuck;
+  logic                   side_sel_q;
+  logic [  QueueBits-1:0] side_slot_q;
+  logic                   side_start;
+  logic                   flight_side_q;
   logic [  QueueBits-1:0] flight_slot_q;
-  logic                   own_leave;
+  logic                   side_leave;
   logic                   hole_pop;
-  logic                   own_reading;
+  logic                   side_reading;
   logic [  QueueBits-1:0] read_slot;
+  logic [      Depth-1:0] older_q          [Depth];
+  logic [      Depth-1:0] match_q;
+  logic [      Depth-1:0] line_match;
+  logic [      Depth-1:0] gone;
   logic [ClientSlots-1:0] held_padded;
+  logic [ClientSlots-1:0] room_padded;
 
   logic [ClientSlots-1:0] own_clear_padded;
 
   always_comb begin
     held_padded                      = '0;
     held_padded[NumClients-1:0]      = lock_held_i;
+    room_padded                      = '0;
+    room_padded[NumRequesters-1:0]   = room_i;
     own_clear_padded                 = '0;
     own_clear_padded[NumClients-1:0] = own_clear_i;
   end
 
+  // A head that needs only its own client's room to replay. Heads that wait
+  // for a PID, a write-back slot or the write queue wait for shared resources
+  // and keep the queue in order.
+  assign head_stuck = count_q != '0 && valid_q[head_q] && !claimed_q[head_q] && !own_ready[head_q]
+      && !room_padded[ctl_q[head_q].requester];
+
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
       own_ready[slot] = valid_q[slot] && own_q[slot] && held_padded[ctl_q[slot].requester];
+      pass_ready[slot] = valid_q[slot] && !own_q[slot] && QueueBits'(slot) != head_q
+          && (older_q[slot] & valid_q) == '0 && pid_avail_i
+          && (claimed_q[slot] || (wb_free_i && room_padded[ctl_q[slot].requester]));
     end
   end
 
+  assign side_keep  = own_ready | (pass_ready & ~claimed_q);
+  assign side_ready = own_ready | (pass_ready & {Depth{head_stuck}});
+
   sb_rr_pick #(
       .WIDTH(Depth)
-  ) u_own_pick (
-      .bits_i (own_ready),
+  ) u_side_pick (
+      .bits_i (side_ready),
       .start_i(head_q),
-      .valid_o(own_pick_valid),
-      .index_o(own_pick)
+      .valid_o(side_pick_valid),
+      .index_o(side_pick)
   );
 
-  // An owner replay that leaves from behind the head leaves a hole, which is
-  // popped when it reaches the head
-  assign own_leave = resolve_q && !resolve_keep_q && flight_own_q && flight_slot_q != head_q;
+  // A replay that leaves from behind the head leaves a hole, which is popped
+  // when it reaches the head. So does a bind from behind the head.
+  assign side_leave = resolve_q && !resolve_keep_q && flight_side_q && flight_slot_q != head_q;
   assign hole_pop = count_q != '0 && !valid_q[head_q] && !(resolve_q && !resolve_keep_q) && !bind_q;
 
   // A bind leaves at the edge after its command, like a resolved replay, so
   // the CAM entry and the queue entry overlap and the line is never unmatched
-  assign pop = (resolve_q && !resolve_keep_q && !own_leave) || bind_q || hole_pop;
+  assign pop = (resolve_q && !resolve_keep_q && !side_leave) || (bind_q && !bind_hole_q) || hole_pop;
   assign head_d = pop ? next_slot(head_q) : head_q;
   assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
 
@@ -221,7 +258,8 @@ module sb_retry_queue
       count_q <= count_d;
 
       if (pop) valid_q[head_q] <= 1'b0;
-      if (own_leave) valid_q[flight_slot_q] <= 1'b0;
+      if (side_leave) valid_q[flight_slot_q] <= 1'b0;
+      if (bind_q && bind_hole_q) valid_q[bind_slot_q] <= 1'b0;
       if (push_q) valid_q[tail_q] <= 1'b1;
 
       if (resolve_q) begin
@@ -232,12 +270,12 @@ module sb_retry_queue
 
       // A head sent back for want of a write-back slot waits for one. Other
       // heads need only a PID, so slots that never free stop only them.
-      if (resolve_q && !flight_own_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
+      if (resolve_q && !flight_side_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
 
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write, and
       // not after a cycle in which the RAM read an owner entry.
-      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d) && !own_reading;
+      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d) && !side_reading;
     end
   end
 
@@ -278,29 +316,52 @@ module sb_retry_queue
     end
   end
 
-  // Owner replay select. The pick is read from the RAM in the cycle it is
-  // made and offered from the next, ahead of the head.
-  assign own_start   = !in_flight_q && !own_sel_q && own_pick_valid && !resolve_q;
-  assign own_reading = own_start || own_sel_q;
-  assign read_slot   = own_sel_q ? own_slot_q : (own_start ? own_pick : head_d);
+  // Side replay select. The pick is read from the RAM in the cycle it is made
+  // and offered from the next, ahead of the head. A passing entry is dropped
+  // again if it loses its room or its PID before the grant, so that it never
+  // holds up the queue in turn.
+  assign side_start   = !in_flight_q && !side_sel_q && side_pick_valid && !claimed_q[side_pick] && !resolve_q;
+  assign side_reading = side_start || side_sel_q;
+  assign read_slot = side_sel_q ? side_slot_q : (side_start ? side_pick : head_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      own_sel_q     <= 1'b0;
-      own_slot_q    <= '0;
-      flight_own_q  <= 1'b0;
+      side_sel_q    <= 1'b0;
+      side_slot_q   <= '0;
+      flight_side_q <= 1'b0;
       flight_slot_q <= '0;
     end else begin
-      if (own_start) begin
-        own_sel_q  <= 1'b1;
-        own_slot_q <= own_pick;
-      end else if (replay_valid_o && replay_ready_i) begin
-        own_sel_q <= 1'b0;
+      if (side_start) begin
+        side_sel_q  <= 1'b1;
+        side_slot_q <= side_pick;
+      end else if ((replay_valid_o && replay_ready_i) || !side_keep[side_slot_q]) begin
+        side_sel_q <= 1'b0;
       end
       if (replay_valid_o && replay_ready_i) begin
-        flight_own_q  <= own_sel_q;
-        flight_slot_q <= own_sel_q ? own_slot_q : head_q;
+        flight_side_q <= side_sel_q;
+        flight_slot_q <= side_sel_q ? side_slot_q : head_q;
       end
+    end
+  end
+
+  // Older entries of the same line, from the lookup of each push. A slot that
+  // leaves is cleared from every row, so a reused slot is never taken for an
+  // older entry.
+  always_comb begin
+    gone = '0;
+    if (pop) gone[head_q] = 1'b1;
+    if (side_leave) gone[flight_slot_q] = 1'b1;
+    if (bind_q && bind_hole_q) gone[bind_slot_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+      for (int slot = 0; slot < Depth; slot++) older_q[slot] <= '0;
+    end else begin
+      match_q <= line_match & ~gone;
+      for (int slot = 0; slot < Depth; slot++) older_q[slot] <= older_q[slot] & ~gone;
+      if (push_q) older_q[tail_q] <= match_q & ~gone;
     end
   end
 
@@ -331,35 +392,40 @@ module sb_retry_queue
   end
 
   always_comb begin
-    lookup_hit_o = 1'b0;
     for (int slot = 0; slot < Depth; slot++) begin
-      if ((valid_q[slot] || pending[slot]) && !leaving[slot] &&
-          ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i)
-        lookup_hit_o = 1'b1;
+      line_match[slot] = (valid_q[slot] || pending[slot]) && !leaving[slot] &&
+          ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i;
     end
   end
 
-  // Replay of an owner entry, else of the head. An owner entry of a lock
+  assign lookup_hit_o = |line_match;
+
+  // Replay of a side entry, else of the head. An owner entry of a lock
   // already held never replays from the head, since it needs no PID.
   logic head_replay;
 
   always_comb begin
-    replay_ctl_o        = ctl_q[own_sel_q?own_slot_q : head_q];
+    replay_ctl_o        = ctl_q[side_sel_q?side_slot_q : head_q];
     replay_ctl_o.replay = 1'b1;
   end
 
   assign head_replay = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
-      && (!head_wb_q || wb_free_i) && !claimed_q[head_q] && !own_ready[head_q] && !own_reading;
-  assign replay_valid_o = (own_sel_q && !in_flight_q) || head_replay;
+      && (!head_wb_q || wb_free_i) && !claimed_q[head_q] && !own_ready[head_q] && !side_reading;
+  assign replay_valid_o = (side_sel_q && !in_flight_q && side_keep[side_slot_q]) || head_replay;
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
 
-  // Bind of a claimed head. A bind leaving at this edge holds off the next.
-  assign bind_valid_o   = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
-      && claimed_q[head_q] && !bind_q && !own_reading;
+  // Bind of a claimed head, or of a claimed entry passing a stuck head. A bind
+  // leaving at this edge holds off the next.
+  assign head_bind = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
+      && claimed_q[head_q] && !bind_q && !side_reading;
+  assign pass_bind = side_pick_valid && claimed_q[side_pick] && !own_q[side_pick] && !in_flight_q
+      && !side_sel_q && !bind_q;
+  assign bind_slot = head_bind ? head_q : side_pick;
+  assign bind_valid_o = head_bind || pass_bind;
   assign bind_take = bind_valid_o && bind_ready_i;
-  assign bind_ctl_o = ctl_q[head_q];
-  assign bind_way_o = way_q[head_q];
+  assign bind_ctl_o = ctl_q[bind_slot];
+  assign bind_way_o = way_q[bind_slot];
 
   // The free count already counts the registered push and resolve
   assign free_o = CountBits'(Depth) - count_d;
@@ -378,22 +444,53 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q |-> !replay_valid_o);
   a_replay_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o |-> valid_q[own_sel_q ? own_slot_q : head_q]);
+      replay_valid_o |-> valid_q[side_sel_q ? side_slot_q : head_q]);
   a_count_covers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= 32'(count_q));
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || own_reading);
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || side_reading);
   a_own_replay_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) own_sel_q |-> own_ready[own_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_sel_q && own_q[side_slot_q] |-> own_ready[side_slot_q]);
   a_hole_inside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) own_leave |-> valid_q[flight_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_leave |-> valid_q[flight_slot_q]);
+  a_bind_hole_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bind_q && bind_hole_q |-> valid_q[bind_slot_q] && bind_slot_q != head_q);
   a_claim_never_replayed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !own_sel_q |-> !claimed_q[head_q]);
+      replay_valid_o |-> !claimed_q[side_sel_q ? side_slot_q : head_q]);
   a_bind_not_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bind_take |-> !in_flight_q && !resolve_q && valid_q[head_q]);
+      bind_take |-> !in_flight_q && !resolve_q && valid_q[bind_slot]);
+
+  // Passing entries: only past a head that waits for its client's room, never
+  // past an older entry of their own line, checked here by queue position
+  // rather than through the older-entry rows
+  function automatic logic older_of_line(logic [QueueBits-1:0] slot);
+    int age;
+    int other_age;
+    age = (32'(slot) >= 32'(head_q)) ? 32'(slot) - 32'(head_q) : 32'(slot) + Depth - 32'(head_q);
+    older_of_line = 1'b0;
+    for (int other = 0; other < Depth; other++) begin
+      other_age = (other >= 32'(head_q)) ? other - 32'(head_q) : other + Depth - 32'(head_q);
+      if (valid_q[other] && other_age < age && ctl_q[other].index[IndexWidth-1:OffsetBits]
+          == ctl_q[slot].index[IndexWidth-1:OffsetBits])
+        older_of_line = 1'b1;
+    end
+  endfunction
+
+  a_pass_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (side_start || pass_bind) && !own_q[side_pick] |-> head_stuck && !older_of_line(
+      side_pick
+  ));
+  a_pass_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_sel_q && replay_valid_o && !own_q[side_slot_q] |-> !older_of_line(
+      side_slot_q
+  ));
   a_claim_is_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_claim_i |-> push_valid_i);
   a_wb_only_when_kept :
