@@ -8,7 +8,7 @@ include $(SB_ROOT)/tools/elab.mk
 include $(SB_ROOT)/tools/synth.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab model mutants formal clean
+.PHONY: ci lint test targets elab model mutants formal clean
 
 # Shipped builds
 TOP_FILELIST   := rtl/sb_top.f
@@ -97,6 +97,10 @@ test:
 	if [ -n "$$failed" ]; then echo "test: failed in$$failed"; fi; \
 	echo "total: $$(grep -o '[0-9]* passed, [0-9]* failed.*' $(TEST_DIR)/summary.txt)"; \
 	test -z "$$failed"
+
+# The specification's targets at full length, before a release (outside CI)
+targets:
+	$(MAKE) --no-print-directory -C $(TOP_SUITE) targets
 
 # Whole-design checks with the synthesis reader
 elab:

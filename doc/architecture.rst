@@ -51,8 +51,8 @@ Replacement                    sb_replace                      PLRU and victim c
 Array wrapper                  sb_array                        tag RAM, data banks
 Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
                                                                payload RAM, line RAM, wait queue
-Retry queue                    sb_retry_queue                  whole requests, head-only replay,
-                                                               owner entries
+Retry queue                    sb_retry_queue                  whole requests, in-order replay,
+                                                               owner entries, passing a stuck head
 Lock table                     sb_lock_table                   QPC lock records, owner compares
 PID pool                       sb_pid_pool                     free bitmap and reserve
 Response router                sb_rsp_router                   FIFOs, credits, spill, port booking
@@ -369,6 +369,41 @@ come out after the owner's unlock, so we treat them apart.
   entries and no new owner entry appears once they are gone.
 * If the read-lock ends with an error instead, its client's owner entries
   become ordinary entries (``own_clear_i``).
+
+Passing a stuck head
+~~~~~~~~~~~~~~~~~~~~
+
+A replay that may answer at S5 needs room in its client's FIFO
+(``replay_room_o`` of the router), because released responses can take the
+slot that its kept credit stands for. A client that holds ready low can
+therefore leave its own entry at the head of the retry queue unable to go,
+and in a queue that replays only its head every entry behind it, other
+clients' included, would wait too. So the head counts as stuck when it is
+valid, not claimed, not a held owner entry, and its client has no room.
+While it is stuck, the queue serves a later entry through the path that
+owner entries use.
+
+* An entry may pass when it is valid, not an owner entry, a PID is free, and
+  it is claimed or its client has room and a write-back slot is free. It
+  must also have no older entry of its line left in the queue.
+* Each slot keeps a row of older entries of its line (``older_q``), written
+  at the push from the S3 line compare that already feeds ``lookup_hit_o``,
+  registered once and masked with the slots that leave in between. A slot
+  that leaves is cleared from every row, so a reused slot is never taken for
+  an older entry. This costs 256 flops and no compare at replay time.
+* The pick is round-robin from the head, shared with the owner entries. A
+  claimed pick binds at once (``bind_slot``). Any other pick is read from the
+  queue RAM in one cycle and offered in the next, and it is dropped again if
+  it loses its room or its PID before the grant, so it never becomes a
+  second stuck entry.
+* A pass that leaves, by a replay that is not sent back or by a bind, leaves
+  a hole that the head pops when it gets there, as for owner entries. A
+  replay sent back stays where it is.
+
+Heads that wait for a PID, a write-back slot or the write queue are not
+stuck in this sense, since those are shared, and the queue stays in order
+behind them. The number of replays is unchanged, because an entry still
+replays once for each time it is sent back.
 
 Front end
 ~~~~~~~~~
@@ -815,7 +850,9 @@ Retry queue
    otherwise, so a claimed entry never passes through the pipeline again.
    A head that was sent back for want of a write-back slot also waits for
    ``wb_free_i``, so slots that stay poisoned hold up only the requests
-   that need one.
+   that need one. ``room_i`` (the router's ``replay_room_o``) tells the
+   queue which clients have room for a replay's response, so that entries
+   can pass a head that lacks it (see Passing a stuck head).
 
 Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),

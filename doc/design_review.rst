@@ -10,8 +10,8 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests, and rows 21 to 24 came from
-building and testing locks.
+the protocol models and the top-level tests, rows 21 to 24 came from
+building and testing locks, and row 25 from a review of client isolation.
 
 .. list-table::
    :header-rows: 1
@@ -301,3 +301,16 @@ building and testing locks.
        walk that answers their chain.
      - test_lock_waiting_on_failed_writeback,
        test_random_mix_locks_hot_errors
+   * - 25
+     - A client holds response ready low with two reads in the retry queue,
+       two hits in its FIFO and a release of its own. The release takes the
+       FIFO slot kept for the second read, the first read replays as a hit
+       into the last slot, and the second read sits at the head with no room.
+       Every other client's retried request behind it waits until that client
+       takes a response.
+     - requirement missed
+     - While the head waits only for its own client's room, a later entry
+       whose client has room, with a PID free and no older entry of its line
+       in the queue, replays or binds ahead of it and leaves a hole. The rule
+       is in the Isolation section of the specification.
+     - test_slow_client_replays

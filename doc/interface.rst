@@ -401,6 +401,34 @@ their responses are queued until the FIFO has room.
 The unlock lane shares the client's QPC credits, since its response comes
 back on the same port.
 
+A request in the retry queue keeps the credit of its first grant. Released
+responses may still fill the client's FIFO in the meantime, so a replay that
+would answer at S5 is granted only while its client's FIFO and pipeline hold
+fewer than ``CFG.rsp_fifo_depth`` responses.
+
+Isolation
+~~~~~~~~~
+
+A client that stops taking responses can delay another client's requests
+only through the resources that the clients share: PIDs, retry slots and
+write-back slots. Its own requests hold these for as long as their responses
+wait, but the order in which the retry queue replays never adds to that.
+
+The retry queue replays in the order the requests entered it. The oldest
+entry goes when a PID is free, and also waits for a write-back slot if it was
+sent back for want of one. When the oldest entry waits only because its
+client's FIFO is full, any later entry may go ahead of it, as a replay or as
+the bind of a claimed miss, provided that a PID is free, its own client has
+room and no older entry of the same line is still in the queue. Two entries
+of one line therefore still replay in grant order, and the waiting client's
+own entries keep their order, because none of them has room either.
+
+For example, client 0 holds ``cqc_rsp_ready_i`` low with four responses in
+its FIFO, and its read of line A heads the retry queue. Client 1's miss to
+line B, behind it, binds a PID as soon as one is free and is answered a host
+round trip later. Client 1's read of line A, had it been there, would wait
+for client 0's read.
+
 Arbitration
 ~~~~~~~~~~~
 
@@ -509,7 +537,7 @@ Read of a line in the write-back buffer, no chain   answered from the buffer at 
 Write or second miss to a line in the write-back    opens a chain whose read is issued only after
 buffer                                              the write-back's B response
 Miss when every PID is taken                        waits in the retry queue, replayed in order when
-                                                    a PID frees
+                                                    a PID frees (see Isolation for the one exception)
 Two requests to one line both in the retry queue    stay in grant order
 Miss to a set with no evictable way                 parks with its PID until a way frees, later misses
                                                     to the same line merge behind it

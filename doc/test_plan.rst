@@ -257,6 +257,10 @@ test_hazards         test_pid_exhaustion_one_target         PIDs plus 24 request
 test_hazards         test_fill_error_with_waiters           SLVERR on a fill with five waiters, chain answered
                                                             ST_HOST_ERR
 test_hazards         test_rsp_backpressure_isolation        one client stops taking responses, the others complete
+test_isolation       test_slow_client_replays               CQC client 0 holds ready low with two replays at the retry
+                                                            queue's head and a full FIFO, client 1's claimed miss and
+                                                            merge behind them are answered within three host round
+                                                            trips (Isolation in the Interface document)
 test_hazards         test_release_no_starvation             a client with a hit every cycle still gets its released
                                                             responses
 test_hazards         test_evict_then_read_back_to_back      read of dirty victim V granted 0 to 3 cycles after the miss
@@ -326,6 +330,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             80% misses, keeps every PID busy, with fill and write-back
                                                             errors
 test_targets         (three tests)                          the targets, below
+test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
 test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never

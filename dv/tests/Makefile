@@ -4,7 +4,7 @@ SB_ROOT := $(abspath ../..)
 SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 
-.PHONY: test model-check suite-a suite-b suite-x known-issues figures coverage clean
+.PHONY: test model-check suite-a suite-b suite-x known-issues figures coverage targets clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -26,6 +26,10 @@ SUITE_B := $(SUITE_B),test_xlate,test_prefetch
 
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
+
+# The targets at full length take about HOURS and run before a release, not in CI
+SUITE_T := test_targets_long
+TARGETS_TIMEOUT := 14400
 
 # Tests that fail for a known reason run on their own and do not fail the suite
 KNOWN_LIST  := known_issues.txt
@@ -79,9 +83,18 @@ figures:
 	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets.rst $(wildcard $(DV_BUILD)/suite_*/figures.jsonl $(DV_BUILD)/known/figures.jsonl)
 	@$(SB_PYTHON) report.py cover $(DV_BUILD)/cover_points.txt $(wildcard $(DV_BUILD)/suite_*/coverage.yml $(DV_BUILD)/known/coverage.yml)
 
+# Targets at length, with their own figures table
+targets: SIM_TIMEOUT := $(TARGETS_TIMEOUT)
+targets:
+	@rm -f $(DV_BUILD)/suite_t/figures.jsonl $(DV_BUILD)/suite_t/coverage.yml
+	-$(call sim_cocotb,$(DV_BUILD)/suite_t,$(FILELIST),$(TOPLEVEL),$(SUITE_T),$(PY_DIRS),)
+	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets_long.rst $(DV_BUILD)/suite_t/figures.jsonl \
+	  --target "make targets" --tests test_targets_long
+	@test "$$(cat $(DV_BUILD)/suite_t/sim.status 2> /dev/null)" = passed
+
 # Line and branch coverage on Verilator, outside the test target (its build takes minutes)
 coverage:
 	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
 
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_t $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage

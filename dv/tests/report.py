@@ -37,7 +37,7 @@ def known(list_path, results_path):
     return 0
 
 
-def figures(out_path, inputs):
+def figures(out_path, inputs, target="make test", tests="test_targets"):
     rows = []
     for source in inputs:
         for line in Path(source).read_text().splitlines():
@@ -55,7 +55,7 @@ def figures(out_path, inputs):
     widths = [max(len(header[i]), *(len(r[i]) for r in body)) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     lines = ["Target figures", "==============", "",
-             "Measured by ``make test`` in dv/tests (the target tests of test_targets).", "",
+             f"Measured by ``{target}`` in dv/tests (the target tests of {tests}).", "",
              rule, "  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
     lines += ["  ".join(c.ljust(w) for c, w in zip(r, widths)).rstrip() for r in body]
     lines += [rule, ""]
@@ -96,8 +96,15 @@ def main():
     if len(sys.argv) >= 3 and sys.argv[1] == "cover":
         return cover(sys.argv[2], sys.argv[3:])
     if len(sys.argv) >= 3 and sys.argv[1] == "figures":
-        return figures(sys.argv[2], sys.argv[3:])
-    print("usage: report.py known LIST RESULTS | figures OUT FIGURES... | cover OUT COVERAGE...")
+        inputs, options = [], {}
+        words = iter(sys.argv[3:])
+        for word in words:
+            if word in ("--target", "--tests"):
+                options[word[2:]] = next(words)
+            else:
+                inputs.append(word)
+        return figures(sys.argv[2], inputs, **options)
+    print("usage: report.py known LIST RESULTS | figures OUT FIGURES... [--target T] [--tests M] | cover OUT COVERAGE...")
     return 2
 
 

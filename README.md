@@ -144,9 +144,6 @@ which the suite runs it apart.
 - The netlist misses 3.0 ns before buffering (-1,963 ps, QPC release PID
   select to the line RAM address; QPC S3 to the data bank address). The
   layout estimate meets the clock, but nothing has been placed and routed.
-- A client that holds response ready low with two or more requests in the
-  retry queue and a release of its own can still delay one of its later
-  replays, and through it other clients. Found by reasoning, not by a test.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
