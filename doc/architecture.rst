@@ -391,11 +391,11 @@ owner entries use.
   registered once and masked with the slots that leave in between. A slot
   that leaves is cleared from every row, so a reused slot is never taken for
   an older entry. This costs 256 flops and no compare at replay time.
-* The pick is round-robin from the head, shared with the owner entries. A
-  claimed pick binds at once (``bind_slot``). Any other pick is read from the
-  queue RAM in one cycle and offered in the next, and it is dropped again if
-  it loses its room or its PID before the grant, so it never becomes a
-  second stuck entry.
+* The pick is round-robin from the head, shared with the owner entries. It
+  is read from the queue RAM in one cycle and offered in the next, as a bind
+  if it is claimed (the bind takes its write data from the RAM as well) and
+  as a replay otherwise. It is dropped again if it loses its room or its PID
+  before it is taken, so it never becomes a second stuck entry.
 * A pass that leaves, by a replay that is not sent back or by a bind, leaves
   a hole that the head pops when it gets there, as for owner entries. A
   replay sent back stays where it is.

@@ -25,7 +25,7 @@ async def stuck_head(env, cache):
     its miss takes a third, and the first replay finds A present and answers
     into the fourth. The other client's miss waits in the queue behind the
     second replay, which cannot go until the slow client takes a response.
-    Its first request is a miss that has taken its way and lacks only a PID,
+    Its first request is a write miss that has taken its way and lacks only a PID,
     and its second one wants to join a background line's chain, so one binds
     and the other replays.
     """
@@ -48,7 +48,7 @@ async def stuck_head(env, cache):
     late = start + cfg.pids + 16
     replays = [env.read(cache, SLOW, (line_a << cfg.offset_bits) | offset % cfg.entries_per_line,
                         not_before=late + offset) for offset in (1, 2)]
-    other = [env.read(cache, OTHER, next(fresh) << cfg.offset_bits, not_before=late + 4),
+    other = [env.write(cache, OTHER, next(fresh) << cfg.offset_bits, 0x5A5A_0F0F, 0x3C, not_before=late + 4),
              env.read(cache, OTHER, background[-1].index, not_before=late + 5)]
     hits = [env.read(cache, SLOW, line << cfg.offset_bits, not_before=late + 6 + n) for n, line in enumerate(hot)]
     return start, miss, background, replays, other, hits, peak

@@ -116,7 +116,6 @@ module sb_retry_queue
   logic                     room;
   logic                     stage_write;
   logic     [    Depth-1:0] pending;
-  logic     [    Depth-1:0] leaving;
   payload_t                 push_payload;
   payload_t                 head_payload;
 
@@ -198,7 +197,7 @@ module sb_retry_queue
     end
   end
 
-  assign side_keep  = own_ready | (pass_ready & ~claimed_q);
+  assign side_keep  = own_ready | pass_ready;
   assign side_ready = own_ready | (pass_ready & {Depth{head_stuck}});
 
   sb_rr_pick #(
@@ -316,11 +315,12 @@ module sb_retry_queue
     end
   end
 
-  // Side replay select. The pick is read from the RAM in the cycle it is made
-  // and offered from the next, ahead of the head. A passing entry is dropped
-  // again if it loses its room or its PID before the grant, so that it never
-  // holds up the queue in turn.
-  assign side_start   = !in_flight_q && !side_sel_q && side_pick_valid && !claimed_q[side_pick] && !resolve_q;
+  // Side select. The pick is read from the RAM in the cycle it is made and
+  // offered from the next, ahead of the head, as a bind if it is claimed
+  // (the bind takes its write data from the RAM too). A passing entry is
+  // dropped again if it loses its room or its PID before it is taken, so that
+  // it never holds up the queue in turn.
+  assign side_start = !in_flight_q && !side_sel_q && side_pick_valid && !resolve_q && !bind_q;
   assign side_reading = side_start || side_sel_q;
   assign read_slot = side_sel_q ? side_slot_q : (side_start ? side_pick : head_d);
 
@@ -334,7 +334,7 @@ module sb_retry_queue
       if (side_start) begin
         side_sel_q  <= 1'b1;
         side_slot_q <= side_pick;
-      end else if ((replay_valid_o && replay_ready_i) || !side_keep[side_slot_q]) begin
+      end else if ((replay_valid_o && replay_ready_i) || bind_take || !side_keep[side_slot_q]) begin
         side_sel_q <= 1'b0;
       end
       if (replay_valid_o && replay_ready_i) begin
@@ -359,7 +359,7 @@ module sb_retry_queue
       match_q <= '0;
       for (int slot = 0; slot < Depth; slot++) older_q[slot] <= '0;
     end else begin
-      match_q <= line_match & ~gone;
+      match_q <= line_match;
       for (int slot = 0; slot < Depth; slot++) older_q[slot] <= older_q[slot] & ~gone;
       if (push_q) older_q[tail_q] <= match_q & ~gone;
     end
@@ -382,18 +382,16 @@ module sb_retry_queue
       .rd_data_o(head_payload)
   );
 
-  // Line compare for new requests, with the registered push counted and a
-  // head that has just left not
+  // Line compare for new requests, with the registered push counted and an
+  // entry that has just left not, wherever it was
   always_comb begin
     pending = '0;
-    leaving = '0;
     if (push_q) pending[tail_q] = 1'b1;
-    if (pop) leaving[head_q] = 1'b1;
   end
 
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      line_match[slot] = (valid_q[slot] || pending[slot]) && !leaving[slot] &&
+      line_match[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
           ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i;
     end
   end
@@ -411,7 +409,8 @@ module sb_retry_queue
 
   assign head_replay = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
       && (!head_wb_q || wb_free_i) && !claimed_q[head_q] && !own_ready[head_q] && !side_reading;
-  assign replay_valid_o = (side_sel_q && !in_flight_q && side_keep[side_slot_q]) || head_replay;
+  assign replay_valid_o = (side_sel_q && !in_flight_q && side_keep[side_slot_q] && !claimed_q[side_slot_q])
+      || head_replay;
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
 
@@ -419,9 +418,9 @@ module sb_retry_queue
   // leaving at this edge holds off the next.
   assign head_bind = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
       && claimed_q[head_q] && !bind_q && !side_reading;
-  assign pass_bind = side_pick_valid && claimed_q[side_pick] && !own_q[side_pick] && !in_flight_q
-      && !side_sel_q && !bind_q;
-  assign bind_slot = head_bind ? head_q : side_pick;
+  assign pass_bind = side_sel_q && claimed_q[side_slot_q] && side_keep[side_slot_q] && !in_flight_q
+      && !bind_q;
+  assign bind_slot = head_bind ? head_q : side_slot_q;
   assign bind_valid_o = head_bind || pass_bind;
   assign bind_take = bind_valid_o && bind_ready_i;
   assign bind_ctl_o = ctl_q[bind_slot];
@@ -483,8 +482,13 @@ module sb_retry_queue
 
   a_pass_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (side_start || pass_bind) && !own_q[side_pick] |-> head_stuck && !older_of_line(
+      side_start && !own_q[side_pick] |-> head_stuck && !older_of_line(
       side_pick
+  ));
+  a_pass_bind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_bind |-> !own_q[side_slot_q] && !older_of_line(
+      side_slot_q
   ));
   a_pass_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,7 @@ test-mtt:
 
 test-retry: export MSHR_CFG_SEL = 0
 test-retry:
-	$(call sim_cocotb,$(MSHR_BUILD)/retry,$(RETRY_FILES),sb_retry_queue,test_retry,.,)
+	$(call sim_cocotb,$(MSHR_BUILD)/retry,$(RETRY_FILES),sb_retry_queue,test_retry$(_sim_comma)test_retry_pass,.,)
 
 coverage: export MSHR_CFG_SEL = 0
 coverage:

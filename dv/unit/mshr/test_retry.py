@@ -34,6 +34,8 @@ class RetryEnv:
                      "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
                      "push_own_i", "lock_held_i", "own_clear_i"):
             getattr(dut, name).value = 0
+        # Every client has room, so the head never waits for its own and no entry passes it
+        dut.room_i.value = (1 << 9) - 1
         dut.rst_ni.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)

@@ -88,6 +88,7 @@ targets can be run one at a time:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on one engine |
 | `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
+| `make targets SB_VENV=build/venv` | the specification's targets at full length (outside CI, before a release) |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
