@@ -38,7 +38,7 @@ module sb_retry_queue
     input logic [ LineBits-1:0] push_data_i,
     input logic [LineBytes-1:0] push_mask_i,
 
-    // Line compare at S3
+    // Line compare at S3, for the request that push_ctl_i carries
     input  logic [LineIdxBits-1:0] lookup_line_i,
     output logic                   lookup_hit_o,
 
@@ -495,6 +495,9 @@ module sb_retry_queue
       side_sel_q && replay_valid_o && !own_q[side_slot_q] |-> !older_of_line(
       side_slot_q
   ));
+  a_lookup_is_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> push_ctl_i.index[IndexWidth-1:OffsetBits] == lookup_line_i);
   a_claim_is_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_claim_i |-> push_valid_i);
   a_wb_only_when_kept :

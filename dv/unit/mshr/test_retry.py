@@ -69,7 +69,8 @@ class RetryEnv:
             dut.push_ctl_i.value = pack_ctl(index=index, tag=self.rng.getrandbits(8))
             dut.push_data_i.value = self.rng.getrandbits(self.line_bytes * 8)
             dut.push_mask_i.value = self.rng.getrandbits(self.line_bytes)
-        lookup = self.rng.choice(lines)
+        # The line compare at S3 is always for the request that may be pushed
+        lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup
         dut.pid_avail_i.value = int(self.rng.random() < 0.8)
         dut.wb_free_i.value = int(self.rng.random() < 0.9)

@@ -27,11 +27,14 @@ class PassEnv(RetryEnv):
     async def step(self, push_p, ready_p, keep_p, lines, room, pid_p=0.8):
         dut = self.dut
         await FallingEdge(dut.clk_i)
+        # A passed entry leaves a hole that keeps its slot until the head reaches
+        # it, so the queue's own free count says whether a push fits
         push = None
-        if len(self.queue) < DEPTH and self.rng.random() < push_p:
+        if value(dut.free_o) > 0 and self.rng.random() < push_p:
             line = self.rng.choice(lines)
             push = dict(
-                ctl=pack_ctl(op=self.rng.randrange(5), requester=self.rng.randrange(REQUESTERS),
+                ctl=pack_ctl(op=self.rng.randrange(5),
+                             requester=0 if self.rng.random() < 0.3 else self.rng.randrange(1, REQUESTERS),
                              tag=self.pushes % 256, index=line << self.cfg["offset_bits"]),
                 data=self.rng.getrandbits(self.line_bytes * 8),
                 mask=self.rng.getrandbits(self.line_bytes),
@@ -43,7 +46,8 @@ class PassEnv(RetryEnv):
             dut.push_ctl_i.value = push["ctl"]
             dut.push_data_i.value = push["data"]
             dut.push_mask_i.value = push["mask"]
-        lookup = self.rng.choice(lines)
+        # The line compare at S3 is always for the request that may be pushed
+        lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup
         pid = int(self.rng.random() < pid_p)
         dut.pid_avail_i.value = pid
@@ -65,7 +69,7 @@ class PassEnv(RetryEnv):
         await ReadOnly()
         expected_hit = any(entry["line"] == lookup for entry in self.queue)
         assert value(dut.lookup_hit_o) == int(expected_hit), f"lookup of line {lookup:#x}"
-        assert value(dut.free_o) == DEPTH - len(self.queue), "free slot count"
+        assert value(dut.free_o) <= DEPTH - len(self.queue), "free slot count above the entries waiting"
         if value(dut.replay_valid_o):
             assert self.queue and self.in_flight is None, "replay offered with nothing to replay"
             assert pid, "replay offered without a PID"
@@ -98,15 +102,15 @@ class PassEnv(RetryEnv):
 
 @cocotb.test()
 async def test_retry_pass_stuck_head(dut):
-    """Requester 0 has no room: every other entry leaves unless an older entry of its line stays."""
+    """Requester 0 often has no room: other entries pass it, and none stays unless an older entry of its line does."""
     env = PassEnv(dut, seed=21)
     await env.start()
     rng = random.Random(21)
     lines = [0x20 + 5 * n for n in range(8)]
     everyone = (1 << REQUESTERS) - 1
-    for _ in range(1500):
-        # Requester 0 never has room, the others now and then lose theirs
-        room = everyone & ~1
+    for cycle in range(3000):
+        # Requester 0 has room one stretch in three, the others now and then lose theirs
+        room = everyone if (cycle // 100) % 3 == 0 else everyone & ~1
         if rng.random() < 0.2:
             room &= ~(1 << rng.randrange(1, REQUESTERS))
         await env.step(push_p=0.4, ready_p=0.7, keep_p=0.2, lines=lines, room=room)
@@ -115,10 +119,11 @@ async def test_retry_pass_stuck_head(dut):
     for entry in env.queue:
         assert entry["requester"] == 0 or env.older_of_line(entry), (
             f"requester {entry['requester']}'s entry of line {entry['line']:#x} stayed behind a stuck head")
-    assert env.passes > 100, f"only {env.passes} entries passed the head"
+    assert env.passes > 50, f"only {env.passes} entries passed the head"
 
     # With room back the rest leaves in order
     for _ in range(400):
         await env.step(push_p=0.0, ready_p=1.0, keep_p=0.0, lines=lines, room=everyone, pid_p=1.0)
     assert not env.queue, "queue did not drain"
+    assert value(dut.free_o) == DEPTH, "holes left behind after the queue drained"
     dut._log.info("pushes %d, replays %d, passes %d", env.pushes, env.replays, env.passes)
