@@ -313,4 +313,4 @@ building and testing locks, and row 25 from a review of client isolation.
        whose client has room, with a PID free and no older entry of its line
        in the queue, replays or binds ahead of it and leaves a hole. The rule
        is in the Isolation section of the specification.
-     - test_slow_client_replays
+     - test_slow_client_replays, test_retry_pass_stuck_head

@@ -53,7 +53,7 @@ async def test_hit_latency_long(dut):
             await env.cycles(1)
 
     counter = cocotb.start_soon(count_full())
-    await env.wait_done([p for cache in CACHES for p in streams[cache]], count * 40, "the hit latency streams")
+    await wait_all(env, [p for cache in CACHES for p in streams[cache]], count * 40, "the hit latency streams")
     counter.cancel()
     await env.final_check()
 
@@ -95,7 +95,7 @@ async def test_throughput_long(dut):
             measured_from = start + WARMUP_REQUESTS * period
             await env.wait_for(lambda: env.cycle >= measured_from, count * period + 100, "the end of the warm-up")
             refused_before, idle_before = port.refused_cycles, port.idle_cycles
-            await env.wait_done(stream, count * period + 5000, f"{cache} throughput stream")
+            await wait_all(env, stream, count * period + 5000, f"{cache} throughput stream")
             refused = port.refused_cycles - refused_before
             lost = port.idle_cycles - idle_before
             measured = stream[WARMUP_REQUESTS:]
@@ -118,6 +118,18 @@ async def test_throughput_long(dut):
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
+
+
+async def wait_all(env, pendings, limit, what):
+    """env.wait_done for long lists: each cycle looks only past the oldest request still open."""
+    first = [0]
+
+    def done():
+        while first[0] < len(pendings) and pendings[first[0]].done:
+            first[0] += 1
+        return first[0] == len(pendings)
+
+    await env.wait_for(done, limit, what)
 
 
 def chain_slack(chain, fill_end, port_log):
@@ -188,7 +200,7 @@ async def test_chain_release_long(dut):
                               "cycles", worst <= 0,
                               note=f"n = 1 to {length}, {sum(1 for s in slack if s == 0)} at the bound"
                                    + (f", late: {' '.join(late[:8])}" if late else ""))
-            await env.wait_done(noise, 6000, f"{cache} background")
+            await wait_all(env, noise, 6000, f"{cache} background")
             await env.cycles(50)
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
