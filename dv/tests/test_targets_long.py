@@ -55,7 +55,6 @@ async def test_hit_latency_long(dut):
     counter = cocotb.start_soon(count_full())
     await wait_all(env, [p for cache in CACHES for p in streams[cache]], count * 40, "the hit latency streams")
     counter.cancel()
-    await env.final_check()
 
     for cache in CACHES:
         hits = [p for p in streams[cache] if p.hot]
@@ -65,7 +64,11 @@ async def test_hit_latency_long(dut):
                           on_time == len(hits) and enough,
                           note=f"peak misses in flight {peak[cache]} of {CONFIGS[cache].pids} PIDs, "
                                f"{full_cycles[cache]} cycles with every PID in use")
-        assert enough, f"{cache}: only {len(hits)} hits were offered"
+    # The read-back of every touched entry runs faster with a short host latency
+    env.core.set_fixed_latency(20)
+    await env.final_check()
+    for cache in CACHES:
+        assert len([p for p in streams[cache] if p.hot]) >= HITS_PER_CACHE, f"{cache}: too few hits were offered"
         assert peak[cache] >= CONFIGS[cache].pids, (
             f"{cache}: only {peak[cache]} of {CONFIGS[cache].pids} PIDs were ever in use")
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
@@ -115,6 +118,8 @@ async def test_throughput_long(dut):
                 env.record_figure(f"{cache} response after last fill beat, {mix}, long run",
                                   f"mean {mean(delays):.1f} max {max(delays)}", "reported", "cycles", True)
             await env.cycles(20)
+    # The read-back of every touched entry runs faster with a short host latency
+    env.core.set_fixed_latency(20)
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
@@ -202,6 +207,8 @@ async def test_chain_release_long(dut):
                                    + (f", late: {' '.join(late[:8])}" if late else ""))
             await wait_all(env, noise, 6000, f"{cache} background")
             await env.cycles(50)
+    # The read-back of every touched entry runs faster with a short host latency
+    env.core.set_fixed_latency(20)
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
