@@ -698,6 +698,33 @@ test_lock_unlock_with_waiters)
 The release figures behind a write-unlock were measured with ``make
 suite-a`` in dv/tests, the others with ``make test``.
 
+``make targets`` measures the same targets at full length and writes them
+to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
+release rather than in CI. These are from its run at ba9d4de.
+
+===============================================  ========================  ============  ======
+Target (the Interface document)                  Measured                  Target        Result
+===============================================  ========================  ============  ======
+Hits at ``t+5`` over a 50% miss mix, at least    all 27,326 hits, 5,411    all           pass
+5,000 per cache, every PID in use                to 5,517 per cache
+(test_hit_latency_long)
+Chain of 1 to PID-count entries, clients ready,  ``f+n+3`` for every n,    ``f+n+3``     pass
+response by ``f+n+3`` (test_chain_release_long)  every cache
+The same over a 50%-miss background, each        within the bound for      ``f+n+3``     pass
+bound moved out by the cycles in which its       every n, every cache      plus those
+client's port carried another response                                     cycles
+Refused request cycles at the target load,       QPC 19,420, CQC 85,       0             miss
+20,000 requests after 2,000 of warm-up, reads    others 0
+only (test_throughput_long)
+The same with 30% writes                         QPC 20,004, MPT 15,351,   0             miss
+                                                 MTT 9,118, others 0
+===============================================  ========================  ============  ======
+
+The background of the long chain test starts once the chain holds every
+PID, so its misses wait in the retry queue and no other fill completes near
+``f``, and its hits and replays take the chain's ports. The throughput misses
+are discussed in the README's known issues.
+
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500
 cycles each, with 15% misses (30% for MTT) to lines never used before and

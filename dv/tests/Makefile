@@ -27,7 +27,7 @@ SUITE_B := $(SUITE_B),test_xlate,test_prefetch
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
 
-# The targets at full length take about HOURS and run before a release, not in CI
+# The targets at full length take about 25 minutes and run before a release, not in CI
 SUITE_T := test_targets_long
 TARGETS_TIMEOUT := 14400
 

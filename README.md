@@ -98,6 +98,15 @@ targets can be run one at a time:
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
 
+`make test` measures the targets over short runs (1,500 offered requests per
+throughput mix, chains of nine, about 250 hits per cache) so that CI stays
+near ten minutes. `make targets` measures them at full length and takes about
+25 minutes, so it is run before a release and not in CI: at least 20,000
+offered requests per throughput mix after 2,000 of warm-up, chains of every
+length from 1 to the cache's PID count with clients ready and again over a
+50%-miss background, and at least 5,000 hits per cache with every PID busy.
+Its figures are written to `build/dv/targets_long.rst`.
+
 ## Measured results
 
 Figures from the commit of this release, unless a row names another. The
@@ -111,6 +120,11 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), reads only | 0 | 0 on every cache | pass | `make test` |
 | The same with 30% writes | 0 | 0 on every cache | pass | `make test` |
+| Hit latency over a 50% miss mix, every PID in use, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache), every cache at all its PIDs | pass | `make targets` (at ba9d4de) |
+| nth chained response after the last fill beat, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at ba9d4de) |
+| The same over a 50%-miss background on other lines, the bound moved out by each cycle the client's port carried another response | within n+3 cycles plus those cycles | within the bound for every n on every cache | pass | `make targets` (at ba9d4de) |
+| Refused request cycles at the target load over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
+| The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
 | Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
@@ -130,6 +144,16 @@ This is the one list of known issues. No test fails at present. A test that
 fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
 which the suite runs it apart.
 
+- The throughput target is missed at full length (`make targets`): refused
+  request cycles over 20,000 offered requests are QPC 19,420 (reads only)
+  and 20,004 (30% writes), CQC 85 (reads only), MPT 15,351 and MTT 9,118
+  (30% writes). The cycles in which a request was offered and no client was
+  granted number only 5, 7, 1 and 1 in the four mixes at one request per
+  cycle, and 49 for CQC. We read this, without having traced it, as a few
+  lost grant slots (replays, wake-ups or idle cycles for the data write
+  queue) each leaving a backlog that one request per cycle never lets
+  drain, so that a request is refused in almost every later cycle. The
+  short runs of `make test` meet the target.
 - The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
   comes with the maintenance engine.
 - The translation unit, the prefetcher, the maintenance engine, ECC with the
