@@ -86,15 +86,15 @@ figures:
 # Targets at length, with their own figures table
 targets: SIM_TIMEOUT := $(TARGETS_TIMEOUT)
 targets:
-	@rm -f $(DV_BUILD)/suite_t/figures.jsonl $(DV_BUILD)/suite_t/coverage.yml
-	-$(call sim_cocotb,$(DV_BUILD)/suite_t,$(FILELIST),$(TOPLEVEL),$(SUITE_T),$(PY_DIRS),)
-	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets_long.rst $(DV_BUILD)/suite_t/figures.jsonl \
+	@rm -f $(DV_BUILD)/long/figures.jsonl $(DV_BUILD)/long/coverage.yml
+	-$(call sim_cocotb,$(DV_BUILD)/long,$(FILELIST),$(TOPLEVEL),$(SUITE_T),$(PY_DIRS),)
+	@$(SB_PYTHON) report.py figures $(DV_BUILD)/targets_long.rst $(DV_BUILD)/long/figures.jsonl \
 	  --target "make targets" --tests test_targets_long
-	@test "$$(cat $(DV_BUILD)/suite_t/sim.status 2> /dev/null)" = passed
+	@test "$$(cat $(DV_BUILD)/long/sim.status 2> /dev/null)" = passed
 
 # Line and branch coverage on Verilator, outside the test target (its build takes minutes)
 coverage:
 	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
 
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_t $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
