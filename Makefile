@@ -6,9 +6,10 @@ SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 include $(SB_ROOT)/tools/elab.mk
 include $(SB_ROOT)/tools/synth.mk
+include $(SB_ROOT)/tools/coverage.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab model mutants formal clean
+.PHONY: ci lint test elab model mutants coverage formal clean
 
 # Shipped builds
 TOP_FILELIST   := rtl/sb_top.f
@@ -24,10 +25,20 @@ UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr
 MUTANT_JOBS  := 2
 
+# Coverage: the top-level suite and these unit suites, on Verilator
+COVERAGE_UNITS      := dv/unit/mshr dv/unit/prefetch dv/unit/xlate
+COVERAGE_LINES      := 90
+COVERAGE_BRANCHES   := 90
+COVERAGE_TIMEOUT    := 3600
+COVERAGE_EXCLUSIONS := dv/coverage/rtl_exclusions.txt
+COVER_EXCLUSIONS    := dv/coverage/cover_exclusions.txt
+TEST_PLAN           := doc/test_plan.rst
+
 LINT_DIR    := $(SB_BUILD)/lint
 ELAB_DIR    := $(SB_BUILD)/elab
 TEST_DIR    := $(SB_BUILD)/test
 MUTANT_DIR  := $(SB_BUILD)/mutants
+COVER_DIR   := $(SB_BUILD)/coverage
 TEST_STATUS := $(TEST_DIR)/status.txt
 
 LINT_TIMEOUT := 600
@@ -42,6 +53,7 @@ ci: lint test elab
 ifneq ($(strip $(MUTANT_UNITS)),)
 ci: mutants
 endif
+ci: coverage formal
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
@@ -108,7 +120,52 @@ model:
 	$(call need,dv/murphi/Makefile,the protocol models have no Makefile yet)
 	$(MAKE) -C dv/murphi
 
-# Chain invariants of the outstanding manager, outside CI
+# Line, branch and cover point coverage
+# Each suite's coverage target runs on Verilator with COVERAGE=1 and logs its
+# runs to a status file of its own. Every run must pass and leave fresh data,
+# or the target fails before any figure is computed.
+coverage:
+	$(call need,$(COVERAGE_EXCLUSIONS),the RTL coverage exclusions are needed)
+	$(call need,$(COVER_EXCLUSIONS),the cover point exclusions are needed)
+	$(call need,$(TEST_PLAN),the test plan names the cover points)
+	@$(cov_need_reader)
+	@$(SB_PYTHON) -c 'import cocotb, cocotb_coverage, yaml' 2> /dev/null || { echo "coverage: cocotb or cocotb-coverage is not installed for $(SB_PYTHON), run .ci/run or see README.md"; exit 1; }
+	@rm -rf $(COVER_DIR); mkdir -p $(COVER_DIR); touch $(COVER_DIR)/start; failed=""; \
+	for suite in $(TOP_SUITE) $(COVERAGE_UNITS); do \
+	  grep -q '^coverage:' $$suite/Makefile 2> /dev/null || { echo "coverage: $$suite has no coverage target"; exit 1; }; \
+	  echo "coverage: $$suite"; started=$$(date +%s); \
+	  $(MAKE) --no-print-directory -C $$suite coverage COVERAGE=1 SIM_TIMEOUT=$(COVERAGE_TIMEOUT) \
+	    SIM_STATUS_LOG=$(COVER_DIR)/$$(basename $$suite).status || failed="$$failed $$suite"; \
+	  echo "coverage: $$suite took $$(( $$(date +%s) - started )) s" | tee -a $(COVER_DIR)/times.txt; \
+	done; \
+	if [ -n "$$failed" ]; then echo "coverage: a simulation failed in$$failed"; exit 1; fi; \
+	data=""; \
+	for suite in $(TOP_SUITE) $(COVERAGE_UNITS); do \
+	  status=$(COVER_DIR)/$$(basename $$suite).status; \
+	  test -s $$status || { echo "coverage: $$suite ran no simulation"; exit 1; }; \
+	  while read -r module outcome build; do \
+	    test "$$outcome" = passed || { echo "coverage: $$module $$outcome in $$build"; exit 1; }; \
+	    test -n "$$(find $(call cov_data,$$build) -newer $(COVER_DIR)/start 2> /dev/null)" || \
+	      { echo "coverage: $$module left no fresh coverage data in $$build"; exit 1; }; \
+	    data="$$data $(call cov_data,$$build)"; \
+	  done < $$status; \
+	done; \
+	$(call cov_merge_info,$(COVER_DIR)/rtl.info,$$data,$(COVER_DIR)/merge.log); \
+	status=0; \
+	$(SB_PYTHON) dv/scripts/coverage_gate.py rtl --info $(COVER_DIR)/rtl.info --root $(SB_ROOT) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --lines $(COVERAGE_LINES) --branches $(COVERAGE_BRANCHES) \
+	  --report $(COVER_DIR)/rtl.txt || status=1; \
+	cover=""; \
+	while read -r module outcome build; do \
+	  test -n "$$(find $$build/coverage.yml -newer $(COVER_DIR)/start 2> /dev/null)" || \
+	    { echo "coverage: $$module wrote no fresh cover points in $$build"; exit 1; }; \
+	  cover="$$cover $$build/coverage.yml"; \
+	done < $(COVER_DIR)/$$(basename $(TOP_SUITE)).status; \
+	$(SB_PYTHON) dv/scripts/coverage_gate.py cover --plan $(TEST_PLAN) --exclusions $(COVER_EXCLUSIONS) \
+	  --report $(COVER_DIR)/cover_points.txt $$cover || status=1; \
+	exit $$status
+
+# Formal proofs of the outstanding manager and the lock table
 formal:
 	$(MAKE) -C dv/formal/mshr
 
@@ -127,4 +184,4 @@ clean:
 	@for suite in $(TOP_SUITE) $(UNIT_SUITES); do \
 	  if grep -q '^clean:' $$suite/Makefile 2> /dev/null; then $(MAKE) --no-print-directory -C $$suite clean || exit 1; fi; \
 	done
-	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(MUTANT_DIR) $(SB_BUILD)/sim
+	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(MUTANT_DIR) $(COVER_DIR) $(SB_BUILD)/sim
