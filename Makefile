@@ -25,7 +25,7 @@ UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr
 MUTANT_JOBS  := 2
 
-# Coverage: the top-level suite and these unit suites, on Verilator
+# Coverage: the top-level suite and these unit suites
 COVERAGE_UNITS      := dv/unit/mshr dv/unit/prefetch dv/unit/xlate
 COVERAGE_LINES      := 90
 COVERAGE_BRANCHES   := 90
@@ -121,9 +121,9 @@ model:
 	$(MAKE) -C dv/murphi
 
 # Line, branch and cover point coverage
-# Each suite's coverage target runs on Verilator with COVERAGE=1 and logs its
-# runs to a status file of its own. Every run must pass and leave fresh data,
-# or the target fails before any figure is computed.
+# Each suite's coverage target runs with COVERAGE=1 and logs its runs to a
+# status file of its own. Every run must pass and leave fresh data, or the
+# target fails before any figure is computed.
 coverage:
 	$(call need,$(COVERAGE_EXCLUSIONS),the RTL coverage exclusions are needed)
 	$(call need,$(COVER_EXCLUSIONS),the cover point exclusions are needed)

@@ -740,12 +740,72 @@ write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``m
 suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
 bins. The bin never hit is a DECERR fill with nine or more waiters.
 
-Line and branch coverage come from the same tests on Verilator, with ``make
-coverage`` in dv/tests, which is not part of ``make test``. Its build takes
-about six minutes. The last run, at the commit of this release, passed every
-test and reached 1,286 of 1,301 line points and 6,598 of 6,787 branch points
-of the RTL, as counted in the output of ``verilator_coverage -write-info``.
-No exclusions are applied.
+``make coverage`` gates the cover points on the cover point file of its own
+top-level run. Every cover point named in the table above must have been
+sampled, and every bin of every cover point in the file must be hit at least
+once. A bin that cannot be hit is listed in dv/coverage/cover_exclusions.txt
+as ``cover point | bin | reason``, one line each, and a line without a
+reason, or one that names a bin the file does not have, fails the target.
+The list is empty. A bin that can be hit but was not, such as the DECERR fill
+with nine or more waiters, fails the target until a test reaches it. The
+result is written to build/coverage/cover_points.txt.
+
+Line and branch coverage come from the same tests, run with coverage on the
+open simulator of tools/README.rst. ``make coverage`` at the top runs the
+coverage target of dv/tests (suites A and B in one run, without the known
+issues) and of the unit suites in ``COVERAGE_UNITS`` of the top Makefile
+(dv/unit/mshr at the QPC size, dv/unit/prefetch and dv/unit/xlate). Every run
+must pass and leave fresh coverage data, or the target fails. The data of all
+runs are merged into one lcov file, and dv/scripts/coverage_gate.py counts
+the lines and branches of every file under rtl/. A line is hit when any
+coverage point on it was hit. Every point of a line with two or more points
+counts as a branch, so the arms of an ``if`` or ``case`` on one line and one
+statement in each parameterization of a module are separate branches, and so
+is the same statement seen from a unit testbench (tools/README.rst gives the
+details). The target fails below 90% of lines or 90% of branches in total, on
+an RTL file with no data that is not excluded, and on an unreadable line of
+the data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
+lines | reason``, one line each, and a line without a reason, or one that
+excludes no point, fails the target. The only exclusion is sb_ctx_addr.sv,
+which is one continuous assignment and gets no coverage point. The report,
+per file and in total with the lines and branches missed, is written to
+build/coverage/rtl.txt.
+
+The last run of ``make coverage`` passed all 106 top-level tests and the 22
+unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
+branches (93.0%), so the line and branch gates pass. The cover point gate
+fails on the DECERR fill with nine or more waiters (below). The unit runs
+added no line that the top-level run missed, only their own branch points.
+These files are below 95% of lines or branches (the report lists the
+branches missed, line by line):
+
+=================  ===============  ===============================  ==================================
+File               Lines            Branches                         Lines missed
+=================  ===============  ===============================  ==================================
+sb_mshr.sv         326/328 (99.4%)  2,234/2,550 (87.6%)              lines 1101-1102, behind the chain
+                                                                     assertions, a chain that loops
+                                                                     back, which property 2 rules out
+sb_release.sv      125/125          794/984 (80.7%)
+sb_s3_resolve.sv   82/85 (96.5%)    383/455 (84.2%)                  lines 177, 179-180, a pending way
+                                                                     without a CAM entry or a claim,
+                                                                     which the RTL notes cannot occur
+sb_retry_queue.sv  105/105          654/695 (94.1%)
+sb_rsp_router.sv   216/216          1,658/1,746 (94.96%)
+sb_csr.sv          105/111 (94.6%)  40/40                            lines 71-74, the error classes of
+                                                                     ECC errors (not yet built), and
+                                                                     143 and 284, an unused offset in a
+                                                                     table's register block
+sb_xlate_hold.sv   18/18            78/84 (92.9%)
+=================  ===============  ===============================  ==================================
+
+The times were taken with the machine's eight cores shared by other jobs
+(load average 9 to 21). The top-level build took 26 minutes, most of it in
+the compiler on the three largest generated files, and was made just before
+the run, which reused it. The run of ``make coverage`` then took 29 minutes:
+22 for the top-level tests and 7 for the three unit suites with their
+builds. A run from scratch therefore takes about 55 minutes on a loaded
+machine, well over the half hour that CI aims at, and the top-level run is a
+single process, so more cores do not shorten it.
 
 Planted faults
 --------------
@@ -776,9 +836,9 @@ is in ``MUTANT_UNITS``.
 Formal
 ------
 
-``make formal`` (outside ``make ci``) runs SymbiYosys on two harnesses in
-dv/formal/mshr. Every task must pass, and a task that fails, is undecided or
-runs past the 15-minute limit of the Makefile fails the run.
+``make formal``, which is part of ``make ci``, runs SymbiYosys on two
+harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
+undecided or runs past the 15-minute limit of the Makefile fails the run.
 
 The first harness, ``mshr_formal``, holds ``sb_mshr`` (with ``sb_release``,
 ``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,

@@ -80,9 +80,11 @@ The test command is
 bash .ci/run
 ```
 
-It installs the Python packages into `build/venv` and runs `make ci`, which
-is lint, test, elab and the enabled mutants. With a venv in place, the
-targets can be run one at a time:
+It installs the Python packages into `build/venv`, stops if a tool that
+comes with the machine is missing (the linters, the coverage reader,
+SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`,
+which is lint, test, elab, the enabled mutants, coverage and formal. With a
+venv in place, the targets can be run one at a time:
 
 | Target | What it does |
 |---|---|
@@ -91,7 +93,8 @@ targets can be run one at a time:
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
-| `make formal` | SymbiYosys proofs of the outstanding manager and the lock table (outside CI) |
+| `make coverage SB_VENV=build/venv` | top-level and unit suites with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit (report in `build/coverage/`) |
+| `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 
 The tools and their versions, and which tool runs each step, are listed in
@@ -102,7 +105,9 @@ The tools and their versions, and which tool runs each step, are listed in
 Figures from the commit of this release, unless a row names another. The
 specification's targets are in `doc/interface.rst`. The throughput mix with
 30% writes is our own addition, because the specification does not fix the
-share of writes. `make ci` took about seven minutes on a clean clone.
+share of writes. `make ci` took about seven minutes on a clean clone before
+coverage and formal were added to it. Those two were timed on their own (rows
+below), so the time of the whole `make ci` has not been measured.
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -115,8 +120,9 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
-| Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all proved unbounded: chain properties 1 to 5c with 21 strengthening invariants, 1-inductive (smtbmc) with and without the QPC lock walk, and lock exclusion L1 to L4 on the lock table (smtbmc and abc pdr); seven tasks of 2 to 63 s, about 3 minutes in all; abc pdr agrees on the chain set without locks in 628 s (`make -C dv/formal/mshr cross`) | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633), one file excluded with its reason; 106 top-level and 22 unit tests passed; 29 minutes with the top-level build made beforehand (26 minutes), machine loaded | pass | `make coverage` |
+| Cover points of the test plan, in the same run | every bin hit, or excluded with a reason | 196 of 197 bins hit, none excluded; the DECERR fill with nine or more waiters is never hit | fail | `make coverage` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, and three cover tasks), from a clean clone with an empty HOME; 9 minutes in all with the machine loaded, tasks of 3 to 228 s | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
@@ -153,7 +159,12 @@ which the suite runs it apart.
   the tag pipeline. That a locked way holds its record's line and is locked
   for that client is proved there but has no simulator assertion. abc pdr
   does not converge on the build with locks within 15 minutes, so that build
-  is proved by induction alone. The coverage and formal targets are not yet
-  part of `make ci`.
+  is proved by induction alone.
+- `make coverage` fails, because no test reaches the cover bin of a DECERR
+  fill with nine or more waiters (`top.fill.resp_x_depth`). The bin can be
+  hit, so it is not excluded.
+- `make coverage` takes about 55 minutes from scratch on a loaded machine
+  (26 for the top-level build, 22 for the top-level run, 7 for the unit
+  suites), well over the half hour that CI aims at.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
