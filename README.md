@@ -65,6 +65,7 @@ says.
 | `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
 | `dv/unit/mshr/` | unit testbench of the outstanding manager |
 | `dv/mutants/` | planted-fault table and runner |
+| `dv/coverage/` | exclusions of `make coverage`, each with its reason |
 | `dv/formal/` | SymbiYosys harnesses (outstanding manager, lock table, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
