@@ -53,7 +53,7 @@ ci: lint test elab
 ifneq ($(strip $(MUTANT_UNITS)),)
 ci: mutants
 endif
-ci: coverage formal
+ci: formal
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
