@@ -104,6 +104,35 @@ async def test_decerr_one_beat_fill(dut):
 
 
 @cocotb.test()
+async def test_decerr_fill_long_chain(dut):
+    """DECERR on a fill with ten entries chained answers every one ST_HOST_ERR, and a later read refetches."""
+    env = await bring_up(dut, "test_decerr_fill_long_chain", seed=45, watchdog=3000, strict_chains=True)
+    rng = random.Random(45)
+    env.core.set_fixed_latency(300)
+    cache = "mpt"
+    cfg = CONFIGS[cache]
+    line = cfg.line_from(11, 2)
+    env.core.inject("read", AXI_DECERR, env.line_matcher(cache, line))
+    start = env.cycle + 4
+    chain = [env.read(cache, 0, line << cfg.offset_bits, not_before=start)]
+    for n in range(1, 10):
+        client = n % NUM_CLIENTS
+        if n % 2:
+            chain.append(env.write(cache, client, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache),
+                                   not_before=start + 2 + n))
+        else:
+            chain.append(env.read(cache, client, line << cfg.offset_bits, not_before=start + 2 + n))
+    await env.wait_done(chain, 1500, "ten entries on a DECERR fill")
+    assert [p.status for p in chain] == [ST_HOST_ERR] * 10, [p.status for p in chain]
+    assert len(fills_of(env, cache, line)) == 1, "one host read for the whole chain"
+    after = env.read(cache, 3, line << cfg.offset_bits)
+    await env.wait_done([after], 1500)
+    assert after.status == ST_OK
+    assert len(fills_of(env, cache, line)) == 2, "the later read fetches the line again"
+    await env.final_check()
+
+
+@cocotb.test()
 async def test_writeback_error_poisons(dut):
     """SLVERR on a write-back's B poisons the line for the write waiting on it and for every later request."""
     env = await bring_up(dut, "test_writeback_error_poisons", seed=45, watchdog=3000)
