@@ -136,12 +136,62 @@ rejects ST_HOST_ERR for it. The bound is loose when the previous response
 waited for its client's ready, and the directed tests add the strict rule
 for requests granted while the read was in flight.
 
-Locks follow the Interface document (Locks): a line has an owner and a queue
-of deferred requests, the owner's requests take effect at once, and a
-write-unlock replays the queue. Until locks are built the model answers both
-lock opcodes ST_UNSUPPORTED. The translation walk of the Interface document
-(Translation) is in the model as a function and is checked against the
-document's example in plain Python.
+The translation walk of the Interface document (Translation) is in the model
+as a function and is checked against the document's example in plain Python.
+
+Locks
+~~~~~
+
+The model follows a QPC line's lock the way the Interface document (Locks)
+suggests. Each line has an owner and a queue of deferred requests. At its
+grant a read-lock sets its client's lock record, and if the line has no
+owner it takes effect and its client becomes the owner. A request from
+another client to an owned line goes to the queue, and a request from the
+owner takes effect at once. A write-unlock takes effect like a write, clears
+the owner and the record, and replays the queue in order under the same
+rule, so a read-lock met in the queue makes its client the owner and the
+other clients' entries behind it stay queued. A read-lock answered with
+ST_HOST_ERR or ST_POISONED clears its record when the response arrives, and
+when it is judged the queue behind it is replayed as though it had never
+been issued. Before locks are built (Interface document, Build status) the
+model answers both lock opcodes ST_UNSUPPORTED, and the lock tests build
+their model with locks on.
+
+The lock checks are these:
+
+* ST_LOCK_ERR is worked out at the grant. A read-lock while the client's
+  record is set, a write-unlock from a client that does not own the line, and
+  a write-unlock of another index than the one locked each expect it at
+  ``t+5``. ST_UNSUPPORTED and ST_RANGE_ERR come first.
+* A write-unlock that holds the lock must be answered ST_OK at ``t+5``.
+* A request of the owner to its locked line, granted after the read-lock's
+  ST_OK response, must be answered at ``t+5``. Owner requests granted
+  before that response may be served by a chain walk (Protocol models, rule
+  1), so only the five-cycle minimum is checked for them.
+* A client holds a line from its read-lock's ST_OK response to the grant of
+  its write-unlock. A read-lock answered ST_OK while another client holds the
+  line, or while its own client holds another, is an error, so no two
+  clients ever hold one line. So is a read-lock answered ST_OK before the
+  requests ahead of it in the line's order have let it take the lock.
+* A request answered ST_OK while it is still in the deferred queue is an
+  error, since it has passed the lock.
+* At the end of a test no line may still be locked, and the responses of one
+  unlock's release to one client must have left in release order. Read-locks
+  are left out of the order check, because one that takes the lock during a
+  walk answers when the walk closes (Protocol models, rule 1).
+* A write-unlock granted before its client has taken the read-lock's ST_OK
+  response breaks the client obligations and stops the test as a testbench
+  fault, because the specification leaves its outcome open.
+
+Every write-unlock keeps the list of requests its replay applied, in order.
+An entry at place ``n`` of the queue gets the bound ``t+4+n+3`` of the
+Interface document (Chain release), moved out by one cycle for each other
+response on the same client's port. Entries left queued behind a new owner
+still count as places, since the walk passes them. A read-lock that takes
+the lock in the walk has no bound, because it answers when the walk closes
+(Protocol models, rule 1) and the Chain release section does not say how
+much later that is. The directed tests check the bound where the release
+engine is idle, and record the worst case as a figure.
 
 Checks in every test
 --------------------
@@ -176,90 +226,167 @@ Checks in every test
 Tests
 -----
 
-===================  =================================  ============================================================
-Module               Test                               What it checks
-===================  =================================  ============================================================
-test_basic           test_unconfigured_range_error      requests before configuration get ST_RANGE_ERR at ``t+5``
-test_basic           test_early_status                  index at the table size, every opcode a port does not take,
-                                                        both on the unlock lane, and their precedence
-test_basic           test_hit_and_miss                  read and write misses fetch once, later reads and writes hit
-                                                        at ``t+5``, on every cache and across the entries of an MTT
-                                                        line
-test_basic           test_hit_under_miss                60 hits at ``t+5`` while a miss waits for the host
-test_basic           test_merge_into_pending_fill       six clients miss on one line, one host read
-test_basic           test_write_chain_order             ten writes and reads chained on a fill, applied in grant
-                                                        order, line installed dirty
-test_basic           test_dirty_eviction                fifth line of a full set evicts way 0, which is written back
-                                                        and refetched
-test_basic           test_read_from_writeback_buffer    reads of a line awaiting B answered at ``t+5``
-test_basic           test_plru_victim_order             every way dirty, hits in random orders, the next miss writes
-                                                        back the way the tree PLRU names and no other, three sets
-                                                        per cache, four rounds each
-test_basic           test_lock_opcodes_unsupported      both lock opcodes on every client of every cache, resident
-                                                        and absent lines, and write-unlock on the QPC lanes, all
-                                                        ST_UNSUPPORTED at ``t+5`` with no host read
-test_hazards         test_write_to_pending_fill         writes granted from 12 cycles before to 12 after the fill
-                                                        ends
-test_hazards         test_miss_to_writeback_line        writes and reads to a line awaiting B wait for B, then one
-                                                        fetch
-test_hazards         test_pid_exhaustion_one_target     PIDs plus 24 requests to one line, every cache
-test_hazards         test_fill_error_with_waiters       SLVERR on a fill with five waiters, chain answered
-                                                        ST_HOST_ERR
-test_hazards         test_rsp_backpressure_isolation    one client stops taking responses, the others complete
-test_hazards         test_release_no_starvation         a client with a hit every cycle still gets its released
-                                                        responses
-test_hazards         test_evict_then_read_back_to_back  read of dirty victim V granted 0 to 3 cycles after the miss
-                                                        that evicts it
-test_hazards         test_b_between_s1_and_s3           write-back B released at every cycle from four before to six
-                                                        after a chained write's grant
-test_hazards         test_retry_same_line_pair          with every PID in use, a write and a read to one line
-                                                        retried in order
-test_hazards         test_wait_queue_wake               fifth miss to a set with four pending ways parks, takes
-                                                        merges, wakes
-test_hazards         test_pid_exhaustion_full_rate      misses at one per cycle on every cache until ready drops
-test_hazards         test_hot_line_write_stream         300 writes and reads to one QPC line, one per cycle, none
-                                                        refused
-test_hazards         test_chain_head_pid_reuse          twelve-entry chain with every other PID taken and followers
-                                                        retried
-test_hazards         test_all_writeback_slots_poisoned  every MPT write-back slot poisoned, then 100 misses to
-                                                        invalid ways and a parked miss all complete
-test_hazards         test_writes_drain_under_way0_hits  hits every cycle to way 0 of every MPT set, while writes
-                                                        and two misses finish within 1,000 cycles
-test_reset           test_register_reset_values         every register reads its reset value after the first reset
-                                                        and after being written (error record and status included)
-test_reset           test_reset_mid_traffic             reset with fills and write-backs in flight, then traffic
-                                                        again
-test_reset           test_request_in_first_cycle        requests and an APB read held through reset, granted in
-                                                        ``r``
-test_reset           test_first_requests_after_reset    reset under one grant a cycle, four times, then the first
-                                                        request to every line used before must read the host
-test_reset           test_sets_usable_after_reset       reset during a stream of misses, then four new lines fit in
-                                                        every set used and all four hit, five times
-test_x_start         test_outputs_known_after_reset     four-state start, registers, traffic with host errors and a
-                                                        reset, outputs known throughout
-test_host_port       test_split_line_4k                 QPC table 64 bytes past a 4 KB boundary, split reads and
-                                                        writes
-test_host_port       test_fill_error_split_burst        SLVERR on the first piece, second piece 300 cycles later, a
-                                                        miss waiting for the PID
-test_host_port       test_interleaved_beats             120 requests per cache, interleaved beats, every channel
-                                                        stalled at random
-test_host_port       test_decerr_one_beat_fill          DECERR on a one-beat fill with three chained writes
-test_host_port       test_writeback_error_poisons       SLVERR on a B with a chained write and read, and later
-                                                        requests
-test_host_port       test_writeback_split_b_error       DECERR on the second piece of a split write-back, with a
-                                                        chained write
-test_host_port       test_error_record_and_irq          ID, PSLVERR on unmapped words, error record, overflow,
-                                                        interrupt status and ``irq_o``, and their clearing
-test_random          test_random_mix_seed1, _seed2      250 requests per cache over crowded sets, backpressure
-                                                        everywhere
-test_random          test_random_mix_errors             the same with fill and write-back errors at random
-test_targets         (three tests)                      the targets, below
-test_protocol_cases  (two tests)                        the protocol models' counterexamples, below
-test_checkers        (four tests)                       faults planted in the testbench's own host memory and
-                                                        monitor (flipped fill data, lost write data, a B that never
-                                                        comes, a forgotten request), each test marked as expected to
-                                                        fail
-===================  =================================  ============================================================
+===================  =====================================  ============================================================
+Module               Test                                   What it checks
+===================  =====================================  ============================================================
+test_basic           test_unconfigured_range_error          requests before configuration get ST_RANGE_ERR at ``t+5``
+test_basic           test_early_status                      index at the table size, every opcode a port does not take,
+                                                            both on the unlock lane, and their precedence
+test_basic           test_hit_and_miss                      read and write misses fetch once, later reads and writes hit
+                                                            at ``t+5``, on every cache and across the entries of an MTT
+                                                            line
+test_basic           test_hit_under_miss                    60 hits at ``t+5`` while a miss waits for the host
+test_basic           test_merge_into_pending_fill           six clients miss on one line, one host read
+test_basic           test_write_chain_order                 ten writes and reads chained on a fill, applied in grant
+                                                            order, line installed dirty
+test_basic           test_dirty_eviction                    fifth line of a full set evicts way 0, which is written back
+                                                            and refetched
+test_basic           test_read_from_writeback_buffer        reads of a line awaiting B answered at ``t+5``
+test_basic           test_plru_victim_order                 every way dirty, hits in random orders, the next miss writes
+                                                            back the way the tree PLRU names and no other, three sets
+                                                            per cache, four rounds each
+test_basic           test_lock_opcodes_unsupported          both lock opcodes on every client of every cache that does
+                                                            not take them, resident and absent lines, all ST_UNSUPPORTED
+                                                            at ``t+5`` with no host read, and before locks are built the
+                                                            QPC request ports and lanes too
+test_hazards         test_write_to_pending_fill             writes granted from 12 cycles before to 12 after the fill
+                                                            ends
+test_hazards         test_miss_to_writeback_line            writes and reads to a line awaiting B wait for B, then one
+                                                            fetch
+test_hazards         test_pid_exhaustion_one_target         PIDs plus 24 requests to one line, every cache
+test_hazards         test_fill_error_with_waiters           SLVERR on a fill with five waiters, chain answered
+                                                            ST_HOST_ERR
+test_hazards         test_rsp_backpressure_isolation        one client stops taking responses, the others complete
+test_hazards         test_release_no_starvation             a client with a hit every cycle still gets its released
+                                                            responses
+test_hazards         test_evict_then_read_back_to_back      read of dirty victim V granted 0 to 3 cycles after the miss
+                                                            that evicts it
+test_hazards         test_b_between_s1_and_s3               write-back B released at every cycle from four before to six
+                                                            after a chained write's grant
+test_hazards         test_retry_same_line_pair              with every PID in use, a write and a read to one line
+                                                            retried in order
+test_hazards         test_wait_queue_wake                   fifth miss to a set with four pending ways parks, takes
+                                                            merges, wakes
+test_hazards         test_pid_exhaustion_full_rate          misses at one per cycle on every cache until ready drops
+test_hazards         test_hot_line_write_stream             300 writes and reads to one QPC line, one per cycle, none
+                                                            refused
+test_hazards         test_chain_head_pid_reuse              twelve-entry chain with every other PID taken and followers
+                                                            retried
+test_hazards         test_all_writeback_slots_poisoned      every MPT write-back slot poisoned, then 100 misses to
+                                                            invalid ways and a parked miss all complete
+test_hazards         test_writes_drain_under_way0_hits      hits every cycle to way 0 of every MPT set, while writes and
+                                                            two misses finish within 1,000 cycles
+test_reset           test_register_reset_values             every register reads its reset value after the first reset
+                                                            and after being written (error record and status included)
+test_reset           test_reset_mid_traffic                 reset with fills and write-backs in flight, then traffic
+                                                            again
+test_reset           test_request_in_first_cycle            requests and an APB read held through reset, granted in
+                                                            ``r``
+test_reset           test_first_requests_after_reset        reset under one grant a cycle, four times, then the first
+                                                            request to every line used before must read the host
+test_reset           test_sets_usable_after_reset           reset during a stream of misses, then four new lines fit in
+                                                            every set used and all four hit, five times
+test_reset           test_reset_with_locks_held             reset with four locks held, requests behind them and fills
+                                                            in flight, then the old owners' unlocks get ST_LOCK_ERR and
+                                                            other clients lock the lines, which miss
+test_reset           test_read_lock_in_first_cycle          a write-unlock and a read-lock held through reset, with a
+                                                            lock held before it, granted in ``r`` and ``r+1`` (the lane
+                                                            goes first) and answered ST_RANGE_ERR, then the first
+                                                            read-lock after configuration succeeds
+test_x_start         test_outputs_known_after_reset         four-state start, registers, traffic with host errors and a
+                                                            reset, outputs known throughout
+test_host_port       test_split_line_4k                     QPC table 64 bytes past a 4 KB boundary, split reads and
+                                                            writes
+test_host_port       test_fill_error_split_burst            SLVERR on the first piece, second piece 300 cycles later, a
+                                                            miss waiting for the PID
+test_host_port       test_interleaved_beats                 120 requests per cache, interleaved beats, every channel
+                                                            stalled at random
+test_host_port       test_decerr_one_beat_fill              DECERR on a one-beat fill with three chained writes
+test_host_port       test_writeback_error_poisons           SLVERR on a B with a chained write and read, and later
+                                                            requests
+test_host_port       test_writeback_split_b_error           DECERR on the second piece of a split write-back, with a
+                                                            chained write
+test_host_port       test_error_record_and_irq              ID, PSLVERR on unmapped words, error record, overflow,
+                                                            interrupt status and ``irq_o``, and their clearing
+test_random          test_random_mix_seed1, _seed2          250 requests per cache over crowded sets, backpressure
+                                                            everywhere
+test_random          test_random_mix_errors                 the same with fill and write-back errors at random
+test_random          test_random_mix_locks, _errors         the random mix with every QPC client locking, changing and
+                                                            unlocking ten crowded lines, the second with fill and
+                                                            write-back errors
+test_random          test_random_mix_locks_hot, _errors     every QPC client locks three hot lines 15 times with owner
+                                                            requests and holds of up to 30 cycles, among 400 plain
+                                                            requests to the same two sets, response ready 30% to 60%,
+                                                            the second with fill and write-back errors
+test_random          test_random_mix_locks_long_hold        locks held 20 to 300 cycles on four hot lines, with owner
+                                                            requests, while plain QPC traffic at one request a cycle,
+                                                            80% misses, keeps every PID busy, with fill and write-back
+                                                            errors
+test_targets         (three tests)                          the targets, below
+test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
+test_checkers        (four tests)                           faults planted in the testbench's own host memory and
+                                                            monitor (flipped fill data, lost write data, a B that never
+                                                            comes, a forgotten request), each test marked as expected to
+                                                            fail
+test_locks           test_lock_unlock_hit                   a read-lock of a resident line, then an owner write and
+                                                            read, the write-unlock and another client's read, all at
+                                                            ``t+5``, on every client
+test_locks           test_lock_unlock_with_waiters          a read-lock that misses with the five other clients' reads
+                                                            and writes behind it, during the fill and after the lock is
+                                                            taken, all answered after the unlock in grant order with its
+                                                            data, within ``t+4+n+3``
+test_locks           test_lock_set_all_ways_locked          four clients lock the four ways of one set, the read-locks
+                                                            of two more lines of that set stay unanswered while 150 hits
+                                                            and writes to other sets answer at ``t+5``, then the unlocks
+                                                            let them in
+test_locks           test_lock_errors                       a second read-lock on the same and another line,
+                                                            write-unlocks from a non-owner, of an unlocked line and of
+                                                            another index, read-locks and write-unlocks past the table
+                                                            size, and a second read-lock while the first waits on its
+                                                            fill, with the held lock and its waiter unaffected
+test_locks           test_lock_fill_error                   SLVERR, then DECERR, on the fill of a read-lock with another
+                                                            read-lock, a read and two writes behind it, all answered
+                                                            ST_HOST_ERR, after which both clients lock again
+test_locks           test_lock_poisoned_line                a read-lock and a read of a line whose write-back failed get
+                                                            ST_POISONED at ``t+5``, the client then locks another line
+test_locks           test_lock_opcodes_other_ports          both lock opcodes on every CQC, SRQC, MPT and MTT client,
+                                                            write-unlock on the QPC request ports, four other opcodes on
+                                                            the unlock lanes: ST_UNSUPPORTED at ``t+5`` with no host
+                                                            read
+test_locks           test_lock_write_before_unlock          a read-lock that misses, the owner's write of 1 one to 40
+                                                            cycles behind it and the unlock of 2 after the lock's
+                                                            response, so the line reads 2 and host memory holds 2 after
+                                                            eviction
+test_locks           test_unlock_lane_with_retry_full       every PID and retry slot held by reads behind a lock, then
+                                                            the owner's read of another line and its unlock together,
+                                                            the unlock answered at ``t+5`` and nothing hung
+test_locks           test_unlock_chained_write_set_full     an unlock with another client's write behind it while the
+                                                            other three ways of the set are fill-pending, and a miss to
+                                                            the set granted one to five cycles after it, with the write
+                                                            surviving the eviction
+test_locks           test_lock_pid_exhaustion               a read-lock that misses with 110 reads and writes behind it,
+                                                            more than the PIDs and retry slots, so request ready drops,
+                                                            and everything answered after the unlock
+test_locks           test_lock_in_chain_owner_entries       a read-lock behind a fill and behind another lock takes it,
+                                                            its owner's later write and read are served in the same
+                                                            walk, other clients' entries wait for its unlock
+test_locks           test_release_after_unlock_bound        one to five reads, then writes, behind a lock on an idle
+                                                            engine are answered by ``t+4+n+3``, and ten from five
+                                                            clients
+test_locks           test_lock_contention_stream            every client locks, increments send_psn and unlocks three
+                                                            hot lines 25 times, with response ready at 60%, host stalls
+                                                            and 800 background requests of which half miss, and each
+                                                            send_psn ends at its start plus its increments
+test_locks           test_lock_interface_example            the example of the Interface document (Locks) at its cycles
+test_locks           test_owner_request_during_lock_walk    a read-lock handed the lock by an unlock's walk, with other
+                                                            clients' requests queued beside it, and its owner's read
+                                                            granted 1 to 12 cycles after the unlock, also with every PID
+                                                            taken, returns the line of its place in grant order
+test_locks           test_lock_waiting_on_failed_writeback  a read-lock, with a write and reads behind it, waits for its
+                                                            line's write-back whose B fails, and all are answered
+                                                            ST_POISONED, and a read and a read-lock granted after the B
+                                                            get ST_POISONED at ``t+5``
+===================  =====================================  ============================================================
 
 The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
@@ -274,6 +401,7 @@ Design review
 =====  =========================================================================  =========================
 Row    Test                                                                       Status
 =====  =========================================================================  =========================
+1      test_lock_unlock_with_waiters, test_lock_pid_exhaustion                    pass
 2      test_rsp_backpressure_isolation                                            pass
 3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
        test_release_no_starvation
@@ -281,6 +409,7 @@ Row    Test                                                                     
        last fill beat is reported)                                                throughput see below
 5      test_fill_error_split_burst                                                pass
 6      test_writeback_error_poisons                                               pass
+8      test_unlock_chained_write_set_full                                         pass
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
 11     test_pid_exhaustion_full_rate                                              pass
@@ -288,9 +417,16 @@ Row    Test                                                                     
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
+c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
+d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
+e      test_force_unlock_with_waiters                                             planned (maintenance)
 14     test_all_writeback_slots_poisoned                                          pass
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
+21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
+22     test_lock_in_chain_owner_entries, test_model_lock_resp                     pass
+23     test_lock_contention_stream                                                pass
+24     test_lock_waiting_on_failed_writeback, test_random_mix_locks_hot_errors    pass
 =====  =========================================================================  =========================
 
 Protocol-model counterexamples
@@ -298,7 +434,15 @@ Protocol-model counterexamples
 
 Each counterexample of the Protocol models document (Counterexamples and
 their tests) is a directed test in test_protocol_cases, once its features are
-built.
+built. Forced unlock comes with the maintenance engine, so model_inv_locked
+waits for it.
+
+For model_lock_resp the Protocol models document expects the lock's response
+to leave only after the other client's write has been answered. The Locks
+section of the Interface document puts that write behind the lock, so it is
+answered after the write-unlock, and the test follows the Interface
+document. A later read returns the unlock's data with the write's bytes
+over it.
 
 =====================  ==============================================================  ======================
 Counterexample         Test                                                            Status
@@ -308,8 +452,10 @@ model_wb_read_b        test_model_wb_read_b: B released from three cycles before
 model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
                        and read hits to two other lines of the set pass (QPC, MPT
                        and MTT)
-model_lock_resp        test_model_lock_resp                                            planned (locks)
-model_fill_err_lock    test_model_fill_err_lock                                        planned (locks)
+model_lock_resp        test_model_lock_resp: the write granted behind a missing          pass
+                       read-lock, the unlock presented in the cycle after the lock's
+                       response, three spacings of the write
+model_fill_err_lock    test_model_fill_err_lock                                        pass
 model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)
 model_inv_locked       test_model_inv_locked                                           planned (locks,
                                                                                        maintenance)
@@ -532,7 +678,14 @@ Refused request cycles at the target load,       0 on every cache         0     
 reads only (test_throughput_per_cache)
 Refused request cycles at the target load,       0 on every cache         0           pass
 30% writes (test_throughput_per_cache)
+Release behind a write-unlock granted in ``t``,  ``t+4+n+2`` for every n  ``t+4+n+3`` pass
+one to five and ten waiters, response by         (reads, writes, behind
+``t+4+n+3`` (test_release_after_unlock_bound,    a fill or a held lock)
+test_lock_unlock_with_waiters)
 ===============================================  =======================  ==========  ======
+
+The release figures behind a write-unlock were measured with ``make
+suite-a`` in dv/tests, the others with ``make test``.
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500
@@ -563,12 +716,23 @@ top.writeback                  cache, response, split
 top.host.interleaved_beats     beats of different IDs interleaved
 top.reset.mid_traffic          reset with host transfers in flight
 top.request.refused            a request refused at least once, per cache
+top.lock.read_lock             outcome of a QPC read-lock: hit, behind a fill, behind another
+                               client's lock, host error, poisoned, lock error, range error
+top.lock.error                 the lock rule broken: second read-lock, unlock by a non-owner,
+                               unlock of an unlocked line, unlock of another index
+top.lock.owner_request         an owner read and an owner write answered as owner requests
+top.lock.unlock_waiters        requests released by a write-unlock (0, 1, 2 to 5, 6 to 63, 64
+                               or more)
+top.lock.unlock_new_owner      a write-unlock whose release hands the lock to a queued
+                               read-lock, and one that does not
+top.lock.reset_held            reset with a QPC lock held
 =============================  ==============================================================
 
-Combinations that cannot happen (an unsupported opcode with any status but
-ST_UNSUPPORTED, a read or write answered ST_UNSUPPORTED) are excluded. The
-last run hit 98.6% of the bins. The bins never hit are DECERR and SLVERR
-fills with nine or more waiters.
+The opcode bin "other" holds the lock opcodes as well as the unsupported
+ones, so it takes every status. Combinations that cannot happen (a read or
+write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
+suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
+bins. The bin never hit is a DECERR fill with nine or more waiters.
 
 Line and branch coverage come from the same tests on Verilator, with ``make
 coverage`` in dv/tests, which is not part of ``make test``. Its build takes
@@ -658,15 +822,13 @@ These tests wait for their features (Interface document, Build status).
 ==========================================  ===============================================
 Feature                                     Tests
 ==========================================  ===============================================
-Locks                                       test_lock_unlock_with_waiters,
-                                            test_lock_pid_exhaustion,
-                                            test_lock_in_chain_owner_entries,
-                                            test_unlock_chained_write_set_full,
-                                            lock rules and the locks example
 Maintenance engine                          test_invalidate_five_deep_chain,
                                             test_writeback_all_then_evict,
                                             test_force_unlock_with_waiters,
-                                            test_invalidate_poisoned_slot, flush-all
+                                            test_invalidate_poisoned_slot, flush-all,
+                                            test_model_inv_locked, forced unlock of a
+                                            lock with waiters and the owner's later
+                                            write-unlock
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
@@ -690,8 +852,18 @@ Known weaknesses of the testbench:
 * In random tests a request that wrongly joins a failed chain is caught only
   when it was granted more than two cycles after the previous entry's
   response (Failed chains). The directed error tests use the strict rule.
-* The order of one chain's responses to one client is checked only in
-  test_chain_release_bound.
+* The order of one fill chain's responses to one client is checked only in
+  test_chain_release_bound. The order of the responses released by a
+  write-unlock is checked in every test.
+* The release bound behind a write-unlock is checked only in
+  test_release_after_unlock_bound and test_lock_unlock_with_waiters, where
+  the engine is idle. A read-lock that takes the lock in a walk has no bound
+  at all (Locks, above).
+* Requests of a lock owner granted before its read-lock's response are held
+  to the five-cycle minimum only, because a walk may still serve them.
+* Forced unlock is not tested, since the maintenance engine that issues it is
+  not built. No test client abandons a lock, because only the forced unlock
+  could recover it.
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.

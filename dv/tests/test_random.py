@@ -5,8 +5,8 @@ import random
 import cocotb
 import xlate_scenarios
 
-from scenarios import bring_up, conflict_lines, random_traffic
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS
+from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_traffic
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
 
 CACHES = list(CONFIGS)
 
@@ -58,3 +58,94 @@ async def test_random_mix_translation_errors(dut):
 async def test_random_mix_errors(dut):
     """The mix with SLVERR and DECERR on some fills and SLVERR on some write-backs."""
     await random_mix(dut, "test_random_mix_errors", 303, 200, errors=True)
+
+
+async def random_lock_mix(dut, name, seed, count, rounds, errors=False):
+    """The random mix with every QPC client also locking, changing and unlocking lines of the crowded sets."""
+    env = await bring_up(dut, name, seed=seed, watchdog=3000, locks_built=True)
+    rng = random.Random(seed)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.7)
+    if errors:
+        env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.02, count=1000)
+    lock_lines = []
+    tasks = []
+    for cache in CACHES:
+        lines = conflict_lines(cache, 4, 7, first_set=rng.randrange(8))
+        if cache == "qpc":
+            lock_lines = lines[:10]
+        tasks.append(cocotb.start_soon(live_traffic(env, cache, random.Random(rng.random()), count, lines,
+                                                    write_ratio=0.45, gap=(0, 4))))
+    tasks += [cocotb.start_soon(lock_client(env, client, lock_lines, random.Random(seed * 7 + client), rounds,
+                                            gap=(0, 40), hold=(0, 15)))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
+    await env.final_check()
+    return env
+
+
+@cocotb.test()
+async def test_random_mix_locks(dut):
+    """Six QPC clients lock, change and unlock crowded lines in the middle of the random mix."""
+    await random_lock_mix(dut, "test_random_mix_locks", 404, 200, 10)
+
+
+@cocotb.test()
+async def test_random_mix_locks_errors(dut):
+    """The lock mix with SLVERR on some fills and write-backs, so some read-locks fail or find poisoned lines."""
+    await random_lock_mix(dut, "test_random_mix_locks_errors", 505, 150, 8, errors=True)
+
+
+async def hot_lock_mix(dut, name, seed, errors):
+    """Locks, owner requests and plain traffic crowded on twelve QPC lines of two sets, with slow response ports."""
+    env = await bring_up(dut, name, seed=seed, watchdog=4000, locks_built=True)
+    rng = random.Random(seed)
+    env.host.set_backpressure(0.3)
+    env.set_all_response_ready(0.3 + 0.1 * (seed % 4))
+    if errors:
+        env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.05, count=1000)
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
+    lines = conflict_lines("qpc", 2, 6, first_set=rng.randrange(8))
+    tasks = [cocotb.start_soon(live_traffic(env, "qpc", random.Random(seed + 99), 400, lines, write_ratio=0.5,
+                                            gap=(0, 1)))]
+    tasks += [cocotb.start_soon(lock_client(env, client, lines[:3 + seed % 3], random.Random(seed * 7 + client), 15,
+                                            gap=(0, 8), hold=(0, 30), owner_ops=0.8))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_random_mix_locks_hot(dut):
+    """Every QPC client locking three hot lines among plain traffic to the same two sets, no host errors."""
+    await hot_lock_mix(dut, "test_random_mix_locks_hot", 24, errors=False)
+
+
+@cocotb.test()
+async def test_random_mix_locks_hot_errors(dut):
+    """The hot lock mix with SLVERR on some fills and write-backs, so read-locks wait on failed write-backs."""
+    await hot_lock_mix(dut, "test_random_mix_locks_hot_errors", 31, errors=True)
+
+
+@cocotb.test()
+async def test_random_mix_locks_long_hold(dut):
+    """Locks held for 20 to 300 cycles on four hot lines while plain QPC traffic, 80% misses, keeps every PID busy."""
+    env = await bring_up(dut, "test_random_mix_locks_long_hold", seed=61, watchdog=5000, locks_built=True)
+    rng = random.Random(61)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.6)
+    env.core.inject("read", AXI_SLVERR, lambda burst: rng.random() < 0.04, count=1000)
+    env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.04, count=1000)
+    hot = conflict_lines("qpc", 2, 5, first_set=rng.randrange(8))
+    fresh = [CONFIGS["qpc"].line_from(100 + n % 300, 1 + n // 300) for n in range(1200)]
+    tasks = [cocotb.start_soon(live_traffic(env, "qpc", random.Random(66), 700, hot * 30 + fresh, write_ratio=0.4,
+                                            gap=(0, 0)))]
+    tasks += [cocotb.start_soon(lock_client(env, client, hot[:4], random.Random(183 + client), 6, gap=(0, 60),
+                                            hold=(20, 300), owner_ops=0.9))
+              for client in range(NUM_CLIENTS)]
+    for task in tasks:
+        await task
+    await env.final_check()

@@ -84,12 +84,53 @@ module sb_cache
   localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
 
-  // Lock owner flags, held low until the lock table exists
-  logic [NumRequesters-1:0] lock_owner_req;
-  logic [   NumClients-1:0] lock_owner_unlock;
+  // Lock owner flags for the retry-slot check. An owner's request to its
+  // locked line never enters the retry queue, unless an unlock of that client
+  // in S1 to S3 releases the line before the request reaches S3, or older
+  // requests of the owner to the line still wait there, so we do not exempt
+  // it then. The unlock lanes never enter the retry queue. An unlock waits
+  // while its client has such requests in the retry queue.
+  logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [   NumClients-1:0]                  lock_owner_unlock;
+  logic [   NumClients-1:0]                  lock_req_owner;
+  logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
+  logic [   NumClients-1:0]                  unlock_flight;
+  logic [              2:0][ NumClients-1:0] unlock_stage_q;
+  logic [              1:0]                  unlock_stage_free;
+  logic [   NumClients-1:0]                  own_wait;
+  logic [   NumClients-1:0]                  own_hold;
+  logic [   NumClients-1:0]                  own_clear;
+  logic                                      own_wait_s3;
+  logic                                      lock_close;
+  logic                                      lock_fail;
+  logic [   NumClients-1:0]                  lock_records;
+  logic [   NumClients-1:0]                  lock_held;
+  logic [   NumClients-1:0][LineIdxBits-1:0] lock_lines;
+  logic [   NumClients-1:0][    WayBits-1:0] lock_ways;
 
-  assign lock_owner_req    = '0;
-  assign lock_owner_unlock = '0;
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      lock_req_line[c] = req_i[c].index[IndexWidth-1:OffsetBits];
+      unlock_flight[c] = unlock_stage_q[0][c] || unlock_stage_q[1][c] || unlock_stage_q[2][c];
+    end
+    lock_owner_req = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
+          && req_i[c].op inside {OP_READ, OP_WRITE};
+    end
+  end
+
+  assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlock_stage_q <= '0;
+    end else begin
+      unlock_stage_q[2] <= unlock_stage_q[1];
+      unlock_stage_q[1] <= unlock_stage_q[0];
+      unlock_stage_q[0] <= unlock_ready_o & unlock_valid_i;
+    end
+  end
 
   // Front end
   logic                      grant_valid;
@@ -141,6 +182,8 @@ module sb_cache
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
       .dwq_drain_i        (dwq_drain),
+      .unlock_stage_free_i(unlock_stage_free),
+      .unlock_wait_i      (own_wait),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
       .grant_valid_o      (grant_valid),
@@ -200,6 +243,7 @@ module sb_cache
   logic      [       SetBits-1:0]                  repl_touch_set;
   logic      [       WayBits-1:0]                  repl_touch_way;
   logic      [   LineIdxBits-1:0]                  s3_line;
+  logic      [RequesterWidth-1:0]                  s3_requester;
   logic                                            mshr_hit;
   logic      [      PidWidth-1:0]                  mshr_pid;
   logic                                            mshr_parked;
@@ -235,6 +279,20 @@ module sb_cache
   logic                                            inst_dirty;
   logic                                            inst_fail;
   logic      [      LineBits-1:0]                  inst_data;
+  logic                                            inst_lock;
+  logic      [RequesterWidth-1:0]                  inst_owner;
+  logic                                            lock_record;
+  logic                                            lock_line_record;
+  logic                                            retry_push_own;
+  logic                                            lock_owner;
+  logic                                            lock_pend;
+  logic                                            lock_take;
+  logic      [       WayBits-1:0]                  lock_take_way;
+  logic                                            lock_clear;
+  logic                                            unlock_rel_valid;
+  logic      [      PidWidth-1:0]                  unlock_rel_pid;
+  logic      [      LineBits-1:0]                  unlock_rel_line;
+  logic                                            unlock_wake_valid;
   logic                                            retry_hit;
   logic                                            retry_stage_valid;
   logic                                            retry_push_valid;
@@ -333,6 +391,7 @@ module sb_cache
       .repl_touch_set_o      (repl_touch_set),
       .repl_touch_way_o      (repl_touch_way),
       .s3_line_o             (s3_line),
+      .s3_requester_o        (s3_requester),
       .mshr_hit_i            (mshr_hit),
       .mshr_pid_i            (mshr_pid),
       .cmd_valid_o           (s3_cmd_valid),
@@ -353,11 +412,25 @@ module sb_cache
       .inst_way_i            (inst_way),
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
+      .inst_lock_i           (inst_lock),
       .inst_data_i           (inst_data),
+      .lock_record_i         (lock_record),
+      .lock_line_record_i    (lock_line_record),
+      .lock_owner_i          (lock_owner),
+      .lock_own_wait_i       (own_wait_s3),
+      .lock_pend_o           (lock_pend),
+      .lock_take_o           (lock_take),
+      .lock_take_way_o       (lock_take_way),
+      .lock_clear_o          (lock_clear),
+      .unlock_rel_valid_o    (unlock_rel_valid),
+      .unlock_rel_pid_o      (unlock_rel_pid),
+      .unlock_rel_line_o     (unlock_rel_line),
+      .unlock_wake_valid_o   (unlock_wake_valid),
       .retry_hit_i           (retry_hit),
       .retry_stage_valid_o   (retry_stage_valid),
       .retry_push_valid_o    (retry_push_valid),
       .retry_push_claim_o    (retry_push_claim),
+      .retry_push_own_o      (retry_push_own),
       .retry_push_way_o      (retry_push_way),
       .retry_push_ctl_o      (retry_push_ctl),
       .retry_push_data_o     (retry_push_data),
@@ -588,66 +661,76 @@ module sb_cache
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lookup_line_i    (s3_line),
-      .lookup_hit_o     (mshr_hit),
-      .lookup_pid_o     (mshr_pid),
-      .lookup_parked_o  (mshr_parked),
-      .cmd_valid_i      (cmd_valid),
-      .cmd_i            (cmd),
-      .cmd_pid_i        (cmd_pid),
-      .cmd_head_i       (cmd_head),
-      .cmd_line_i       (cmd_line),
-      .cmd_way_i        (cmd_way),
-      .cmd_ctl_i        (cmd_ctl),
-      .cmd_wb_wait_i    (cmd_wb_wait),
-      .cmd_wb_slot_i    (cmd_wb_slot),
-      .cmd_keep_wake_i  (cmd_keep_wake),
-      .cmd_data_i       (cmd_data),
-      .cmd_mask_i       (cmd_mask),
-      .inst_valid_o     (inst_valid),
-      .inst_ready_i     (inst_ready),
-      .inst_line_o      (inst_line),
-      .inst_way_o       (inst_way),
-      .inst_dirty_o     (inst_dirty),
-      .inst_fail_o      (inst_fail),
-      .inst_data_o      (inst_data),
-      .wb_busy_i        (wb_busy),
-      .wb_poisoned_i    (wb_poisoned_slots),
-      .wb_line_i        (wb_lines),
-      .wb_free_i        (wb_free),
-      .fetch_valid_o    (ar_valid_o),
-      .fetch_ready_i    (ar_ready_i),
-      .fetch_pid_o      (ar_pid_o),
-      .fetch_line_o     (fetch_line),
-      .rbeat_valid_i    (r_valid_i),
-      .rbeat_pid_i      (r_pid_i),
-      .rbeat_data_i     (r_data_i),
-      .rbeat_resp_i     (r_resp_i),
-      .fill_err_valid_o (fill_err_valid),
-      .fill_err_resp_o  (fill_err_resp),
-      .fill_err_line_o  (fill_err_line),
-      .rel_valid_o      (rel_valid),
-      .rel_requester_o  (rel_requester),
-      .rel_pid_o        (rel_pid),
-      .rel_ctl_o        (rel_ctl),
-      .rel_status_o     (rel_status),
-      .rel_line_o       (rel_line),
-      .rel_accept_i     (rel_accept),
-      .spill_rd_valid_i (spill_rd_valid),
-      .spill_rd_ready_o (spill_rd_ready),
-      .spill_rd_pid_i   (spill_rd_pid),
-      .spill_rd_line_o  (spill_rd_line),
-      .spill_rd_ctl_o   (spill_rd_ctl),
-      .spill_rd_status_o(spill_rd_status),
-      .spill_done_i     (spill_done),
-      .spill_done_pid_i (spill_done_pid),
-      .wake_valid_o     (wake_valid),
-      .wake_ready_i     (wake_ready),
-      .wake_ctl_o       (wake_ctl),
-      .wake_line_o      (wake_line),
-      .free_mask_o      (pid_free_mask)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_line_i      (s3_line),
+      .lookup_hit_o       (mshr_hit),
+      .lookup_pid_o       (mshr_pid),
+      .lookup_parked_o    (mshr_parked),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .cmd_pid_i          (cmd_pid),
+      .cmd_head_i         (cmd_head),
+      .cmd_line_i         (cmd_line),
+      .cmd_way_i          (cmd_way),
+      .cmd_ctl_i          (cmd_ctl),
+      .cmd_wb_wait_i      (cmd_wb_wait),
+      .cmd_wb_slot_i      (cmd_wb_slot),
+      .cmd_keep_wake_i    (cmd_keep_wake),
+      .cmd_data_i         (cmd_data),
+      .cmd_mask_i         (cmd_mask),
+      .inst_valid_o       (inst_valid),
+      .inst_ready_i       (inst_ready),
+      .inst_line_o        (inst_line),
+      .inst_way_o         (inst_way),
+      .inst_dirty_o       (inst_dirty),
+      .inst_fail_o        (inst_fail),
+      .inst_lock_o        (inst_lock),
+      .inst_owner_o       (inst_owner),
+      .inst_data_o        (inst_data),
+      .unlock_rel_valid_i (unlock_rel_valid),
+      .unlock_rel_pid_i   (unlock_rel_pid),
+      .unlock_rel_line_i  (unlock_rel_line),
+      .unlock_stage_free_o(unlock_stage_free),
+      .own_wait_i         (own_wait),
+      .own_hold_i         (own_hold),
+      .unlock_wake_valid_i(unlock_wake_valid),
+      .unlock_wake_set_i  (s3_line[SetBits-1:0]),
+      .wb_busy_i          (wb_busy),
+      .wb_poisoned_i      (wb_poisoned_slots),
+      .wb_line_i          (wb_lines),
+      .wb_free_i          (wb_free),
+      .fetch_valid_o      (ar_valid_o),
+      .fetch_ready_i      (ar_ready_i),
+      .fetch_pid_o        (ar_pid_o),
+      .fetch_line_o       (fetch_line),
+      .rbeat_valid_i      (r_valid_i),
+      .rbeat_pid_i        (r_pid_i),
+      .rbeat_data_i       (r_data_i),
+      .rbeat_resp_i       (r_resp_i),
+      .fill_err_valid_o   (fill_err_valid),
+      .fill_err_resp_o    (fill_err_resp),
+      .fill_err_line_o    (fill_err_line),
+      .rel_valid_o        (rel_valid),
+      .rel_requester_o    (rel_requester),
+      .rel_pid_o          (rel_pid),
+      .rel_ctl_o          (rel_ctl),
+      .rel_status_o       (rel_status),
+      .rel_line_o         (rel_line),
+      .rel_accept_i       (rel_accept),
+      .spill_rd_valid_i   (spill_rd_valid),
+      .spill_rd_ready_o   (spill_rd_ready),
+      .spill_rd_pid_i     (spill_rd_pid),
+      .spill_rd_line_o    (spill_rd_line),
+      .spill_rd_ctl_o     (spill_rd_ctl),
+      .spill_rd_status_o  (spill_rd_status),
+      .spill_done_i       (spill_done),
+      .spill_done_pid_i   (spill_done_pid),
+      .wake_valid_o       (wake_valid),
+      .wake_ready_i       (wake_ready),
+      .wake_ctl_o         (wake_ctl),
+      .wake_line_o        (wake_line),
+      .free_mask_o        (pid_free_mask)
   );
 
   sb_ctx_addr #(
@@ -667,6 +750,7 @@ module sb_cache
       .stage_valid_i  (retry_stage_valid),
       .push_valid_i   (retry_push_valid),
       .push_claim_i   (retry_push_claim),
+      .push_own_i     (retry_push_own),
       .push_way_i     (retry_push_way),
       .push_ctl_i     (retry_push_ctl),
       .push_data_i    (retry_push_data),
@@ -687,8 +771,77 @@ module sb_cache
       .resolve_wb_i   (retry_resolve_wb),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),
+      .lock_held_i    (lock_held),
+      .own_wait_o     (own_wait),
+      .own_clear_i    (own_clear),
       .free_o         (retry_free)
   );
+
+  // Lock records
+
+  // A read-lock answered with an error at release takes no lock
+  assign lock_close = inst_valid && inst_ready && inst_lock;
+  assign lock_fail  = rel_valid && rel_ctl.op == OP_READ_LOCK && rel_status != ST_OK;
+
+  // Owner entries of a client whose record is cleared without a lock become
+  // ordinary entries. The walk holds a read-lock answer back while its
+  // client has owner entries, or has a request to the line at S3 that may
+  // become one.
+  always_comb begin
+    own_wait_s3 = 1'b0;
+    for (int c = 0; c < NumClients; c++) begin
+      if (s3_requester == RequesterWidth'(c)) own_wait_s3 = own_wait[c];
+      own_clear[c] = (lock_fail && rel_requester == RequesterWidth'(c))
+          || (lock_clear && s3_requester == RequesterWidth'(c));
+      own_hold[c] = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
+    end
+  end
+
+  if (CFG.lock_en) begin : g_lock_table
+    sb_lock_table #(
+        .CFG(CFG)
+    ) u_lock_table (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .req_line_i       (lock_req_line),
+        .req_owner_o      (lock_req_owner),
+        .s3_requester_i   (s3_requester),
+        .s3_line_i        (s3_line),
+        .s3_record_o      (lock_record),
+        .s3_line_record_o (lock_line_record),
+        .s3_owner_o       (lock_owner),
+        .s3_pend_i        (lock_pend),
+        .s3_take_i        (lock_take),
+        .s3_take_way_i    (lock_take_way),
+        .s3_clear_i       (lock_clear),
+        .close_take_i     (lock_close),
+        .close_requester_i(inst_owner),
+        .close_line_i     (inst_line),
+        .close_way_i      (inst_way),
+        .fail_i           (lock_fail),
+        .fail_requester_i (rel_requester),
+        .record_o         (lock_records),
+        .held_o           (lock_held),
+        .line_o           (lock_lines),
+        .way_o            (lock_ways)
+    );
+  end else begin : g_no_lock_table
+    assign lock_req_owner   = '0;
+    assign lock_record      = 1'b0;
+    assign lock_line_record = 1'b0;
+    assign lock_owner       = 1'b0;
+    assign lock_records     = '0;
+    assign lock_held        = '0;
+    assign lock_lines       = '0;
+    assign lock_ways        = '0;
+
+    // Without locks the S3 lock updates and the install owner go nowhere
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_lock;
+    assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
+    // verilator lint_on UNUSEDSIGNAL
+  end
 
   // PID pool
   sb_pid_pool #(
@@ -816,6 +969,36 @@ module sb_cache
   end
   a_lookup_parked_is_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_parked |-> mshr_hit);
+
+  // Lock exclusion: every lock held has its way locked, and the locked ways
+  // are exactly as many as the locks held, so each has one record
+  if (CFG.lock_en) begin : g_lock_checks
+    int unsigned locked_ways;
+
+    always_comb begin
+      locked_ways = 0;
+      for (int set = 0; set < CFG.sets; set++) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (u_tag_pipe.state_q[set][way] == LINE_LOCKED) locked_ways++;
+        end
+      end
+    end
+
+    a_held_has_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (lock_held & ~lock_records) == '0);
+    a_locked_ways_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) locked_ways == $countones(lock_held));
+
+    for (genvar c = 0; c < NumClients; c++) begin : g_client
+      a_held_way_locked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lock_held[c] |-> u_tag_pipe.state_q[lock_lines[c][SetBits-1:0]][lock_ways[c]]
+          == LINE_LOCKED);
+    end
+  end else begin : g_no_locks
+    a_no_lock_records :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lock_records == '0);
+  end
 `endif
 
 endmodule
