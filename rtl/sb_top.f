@@ -1,4 +1,7 @@
 rtl/common/sb_pkg.sv
+rtl/common/sb_secded_pkg.sv
+rtl/common/sb_secded_enc.sv
+rtl/common/sb_secded_dec.sv
 rtl/common/sb_fifo.sv
 rtl/common/sb_ram_1rw.sv
 rtl/common/sb_ram_1r1w.sv
@@ -15,6 +18,7 @@ rtl/cache/sb_rsp_router.sv
 rtl/cache/sb_retry_queue.sv
 rtl/cache/sb_replace.sv
 rtl/cache/sb_array.sv
+rtl/cache/sb_scrubber.sv
 rtl/cache/sb_dwq.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv

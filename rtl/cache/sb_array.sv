@@ -5,9 +5,10 @@
 // read by the pipeline and written by the data write queue, which only
 // drains into a bank that the pipeline leaves idle. Way w of set s lives in
 // bank (w + s) mod Ways at address s, so lines that fill the same way of
-// neighbouring sets land in different banks. Stored words keep a
-// field per tag and per 64-bit data granule, so check bits can be added
-// inside this module without touching its ports.
+// neighbouring sets land in different banks. Every tag field and every
+// 64-bit data granule is stored with its SECDED check bits, which are
+// computed here on write and checked on read: tags at S2, and data at S4 on
+// each bank's output, so the scrubber can check all four ways at once.
 module sb_array #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
@@ -16,7 +17,8 @@ module sb_array #(
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
     localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
     localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
-    localparam int unsigned  TagBits     = LineIdxBits - SetBits
+    localparam int unsigned  TagBits     = LineIdxBits - SetBits,
+    localparam int unsigned  Granules    = LineBits / 64
 ) (
     input  logic                              clk_i,
     // Assertions sample the reset in their disable condition
@@ -27,6 +29,8 @@ module sb_array #(
     input  logic                              tag_rd_en_i,
     input  logic [ SetBits-1:0]               tag_rd_set_i,
     output logic [    Ways-1:0][ TagBits-1:0] tag_rd_word_o,
+    output logic [    Ways-1:0]               tag_rd_single_o,
+    output logic [    Ways-1:0]               tag_rd_double_o,
     // Tag write at S3
     input  logic                              tag_wr_en_i,
     input  logic [ SetBits-1:0]               tag_wr_set_i,
@@ -36,6 +40,14 @@ module sb_array #(
     input  logic [ SetBits-1:0]               data_rd_set_i,
     input  logic [ WayBits-1:0]               data_rd_way_i,
     output logic [LineBits-1:0]               data_rd_line_o,
+    output logic [Granules-1:0]               data_rd_single_o,
+    output logic [Granules-1:0]               data_rd_double_o,
+    // Scrub read of every bank at S3, lines out at S4 by way
+    input  logic                              scrub_rd_valid_i,
+    input  logic [ SetBits-1:0]               scrub_rd_set_i,
+    output logic [    Ways-1:0][LineBits-1:0] scrub_line_o,
+    output logic [    Ways-1:0][Granules-1:0] scrub_single_o,
+    output logic [    Ways-1:0][Granules-1:0] scrub_double_o,
     // Writes from the data write queue, one per bank
     input  logic [    Ways-1:0]               data_wr_valid_i,
     input  logic [    Ways-1:0][ SetBits-1:0] data_wr_set_i,
@@ -43,13 +55,12 @@ module sb_array #(
 );
 
   // Stored word layout
-  localparam int unsigned TagCheckBits = 0;
+  localparam int unsigned TagCheckBits = sb_secded_pkg::check_bits(TagBits);
   localparam int unsigned TagFieldBits = TagBits + TagCheckBits;
   localparam int unsigned TagWordBits = Ways * TagFieldBits;
   localparam int unsigned DataGranuleBits = 64;
-  localparam int unsigned DataCheckBits = 0;
+  localparam int unsigned DataCheckBits = sb_secded_pkg::check_bits(DataGranuleBits);
   localparam int unsigned DataFieldBits = DataGranuleBits + DataCheckBits;
-  localparam int unsigned Granules = LineBits / DataGranuleBits;
   localparam int unsigned DataWordBits = Granules * DataFieldBits;
 
   // Tag RAM
@@ -58,7 +69,23 @@ module sb_array #(
 
   for (genvar w = 0; w < Ways; w++) begin : g_tag_field
     assign tag_stored_wr[w*TagFieldBits+:TagBits] = tag_wr_word_i[w];
-    assign tag_rd_word_o[w] = tag_stored_rd[w*TagFieldBits+:TagBits];
+
+    sb_secded_enc #(
+        .DataBits(TagBits)
+    ) u_tag_enc (
+        .data_i (tag_wr_word_i[w]),
+        .check_o(tag_stored_wr[w*TagFieldBits+TagBits+:TagCheckBits])
+    );
+
+    sb_secded_dec #(
+        .DataBits(TagBits)
+    ) u_tag_dec (
+        .data_i  (tag_stored_rd[w*TagFieldBits+:TagBits]),
+        .check_i (tag_stored_rd[w*TagFieldBits+TagBits+:TagCheckBits]),
+        .data_o  (tag_rd_word_o[w]),
+        .single_o(tag_rd_single_o[w]),
+        .double_o(tag_rd_double_o[w])
+    );
   end
 
   sb_ram_1r1w #(
@@ -77,8 +104,11 @@ module sb_array #(
   // Data banks
   logic [   Ways-1:0][DataWordBits-1:0] bank_rdata;
   logic [   Ways-1:0][    LineBits-1:0] bank_line;
+  logic [   Ways-1:0][    Granules-1:0] bank_single;
+  logic [   Ways-1:0][    Granules-1:0] bank_double;
   logic [WayBits-1:0]                   rd_bank;
   logic [WayBits-1:0]                   rd_bank_q;
+  logic [WayBits-1:0]                   scrub_set_q;
 
   assign rd_bank = data_rd_way_i + data_rd_set_i[WayBits-1:0];
 
@@ -87,14 +117,37 @@ module sb_array #(
     logic [     SetBits-1:0] addr;
     logic [DataWordBits-1:0] wdata;
 
-    assign read = data_rd_valid_i && (rd_bank == WayBits'(w));
-    assign addr = read ? data_rd_set_i : data_wr_set_i[w];
+    assign read = scrub_rd_valid_i || (data_rd_valid_i && (rd_bank == WayBits'(w)));
+    always_comb begin
+      if (scrub_rd_valid_i) begin
+        addr = scrub_rd_set_i;
+      end else if (read) begin
+        addr = data_rd_set_i;
+      end else begin
+        addr = data_wr_set_i[w];
+      end
+    end
 
     for (genvar g = 0; g < Granules; g++) begin : g_granule
       assign wdata[g*DataFieldBits+:DataGranuleBits] =
           data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits];
-      assign bank_line[w][g*DataGranuleBits+:DataGranuleBits] =
-          bank_rdata[w][g*DataFieldBits+:DataGranuleBits];
+
+      sb_secded_enc #(
+          .DataBits(DataGranuleBits)
+      ) u_enc (
+          .data_i (data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits]),
+          .check_o(wdata[g*DataFieldBits+DataGranuleBits+:DataCheckBits])
+      );
+
+      sb_secded_dec #(
+          .DataBits(DataGranuleBits)
+      ) u_dec (
+          .data_i  (bank_rdata[w][g*DataFieldBits+:DataGranuleBits]),
+          .check_i (bank_rdata[w][g*DataFieldBits+DataGranuleBits+:DataCheckBits]),
+          .data_o  (bank_line[w][g*DataGranuleBits+:DataGranuleBits]),
+          .single_o(bank_single[w][g]),
+          .double_o(bank_double[w][g])
+      );
     end
 
     sb_ram_1rw #(
@@ -112,19 +165,35 @@ module sb_array #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= '0;
-    end else if (data_rd_valid_i) begin
-      rd_bank_q <= rd_bank;
+      rd_bank_q   <= '0;
+      scrub_set_q <= '0;
+    end else begin
+      if (data_rd_valid_i) rd_bank_q <= rd_bank;
+      if (scrub_rd_valid_i) scrub_set_q <= scrub_rd_set_i[WayBits-1:0];
     end
   end
 
-  assign data_rd_line_o = bank_line[rd_bank_q];
+  assign data_rd_line_o   = bank_line[rd_bank_q];
+  assign data_rd_single_o = bank_single[rd_bank_q];
+  assign data_rd_double_o = bank_double[rd_bank_q];
+
+  // Scrub lines back in way order
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      scrub_line_o[w]   = bank_line[WayBits'(w)+scrub_set_q];
+      scrub_single_o[w] = bank_single[WayBits'(w)+scrub_set_q];
+      scrub_double_o[w] = bank_double[WayBits'(w)+scrub_set_q];
+    end
+  end
 
   // Bank conflicts
 `ifndef SYNTHESIS
   a_read_wins_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_rd_valid_i |-> !data_wr_valid_i[rd_bank]);
+  a_scrub_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_rd_valid_i |-> !data_rd_valid_i && data_wr_valid_i == '0);
 `endif
 
 endmodule

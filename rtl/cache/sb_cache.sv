@@ -66,7 +66,11 @@ module sb_cache
     input  logic      [              7:0]                  pid_reserve_i,
     output logic      [NumErrSources-1:0]                  err_valid_o,
     output err_kind_e [NumErrSources-1:0]                  err_kind_o,
-    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o
+    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o,
+
+    // Scrubber interval and event counter increments
+    input  logic [           15:0]                   scrub_interval_i,
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
 );
 
   localparam int unsigned Ways = CFG.ways;
@@ -132,6 +136,9 @@ module sb_cache
     end
   end
 
+  // Scrub slot
+  logic scrub_slot_req;
+
   // Front end
   logic                      grant_valid;
   ctl_t                      grant_ctl;
@@ -181,7 +188,7 @@ module sb_cache
       .skip_grant_i       (skip_grant),
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
-      .dwq_drain_i        (dwq_drain),
+      .dwq_drain_i        (dwq_drain || scrub_slot_req),
       .unlock_stage_free_i(unlock_stage_free),
       .unlock_wait_i      (own_wait),
       .lock_owner_req_i   (lock_owner_req),
@@ -338,6 +345,53 @@ module sb_cache
   logic      [RequesterWidth-1:0]                  credit_ret_requester;
   logic                                            credit_hold_valid;
 
+  // ECC flags, scrub slot and events
+  localparam int unsigned Granules = LineBits / 64;
+
+  logic      [          Ways-1:0]                  tag_rd_single;
+  logic      [          Ways-1:0]                  tag_rd_double;
+  logic      [      Granules-1:0]                  data_rd_single;
+  logic      [      Granules-1:0]                  data_rd_double;
+  logic                                            scrub_s1;
+  logic                                            scrub_s3;
+  logic                                            scrub_s4;
+  logic      [       SetBits-1:0]                  scrub_set;
+  line_state_e [        Ways-1:0]                  scrub_state;
+  logic                                            scrub_tag_fwd;
+  logic                                            scrub_pipe_busy;
+  logic                                            scrub_tag_wr;
+  logic      [          Ways-1:0]                  scrub_tag_drop;
+  logic      [          Ways-1:0][    TagBits-1:0] scrub_tag_word;
+  logic      [          Ways-1:0][   LineBits-1:0] scrub_line;
+  logic      [          Ways-1:0][   Granules-1:0] scrub_single;
+  logic      [          Ways-1:0][   Granules-1:0] scrub_double_flags;
+  logic      [          Ways-1:0]                  scrub_double;
+  logic                                            scrub_push_valid;
+  logic      [       WayBits-1:0]                  scrub_push_way;
+  logic      [   LineIdxBits-1:0]                  scrub_push_line;
+  logic      [      LineBits-1:0]                  scrub_push_data;
+  logic                                            scrub_tag_err_valid;
+  logic                                            scrub_tag_err_double;
+  logic      [       SetBits-1:0]                  scrub_tag_err_set;
+  logic                                            scrub_data_err_valid;
+  logic                                            scrub_data_err_double;
+  logic      [   LineIdxBits-1:0]                  scrub_data_err_line;
+  logic      [  CountIncBits-1:0]                  scrub_corrected;
+  logic      [  CountIncBits-1:0]                  scrub_uncorrected;
+  logic                                            ecc_tag_valid;
+  logic      [          Ways-1:0]                  ecc_tag_single;
+  logic      [          Ways-1:0]                  ecc_tag_double;
+  logic      [       SetBits-1:0]                  ecc_tag_set;
+  logic                                            ecc_data_valid;
+  logic      [      Granules-1:0]                  ecc_data_single;
+  logic      [      Granules-1:0]                  ecc_data_double;
+  logic      [   LineIdxBits-1:0]                  ecc_data_line;
+  logic                                            count_hit;
+  logic                                            count_miss;
+  logic                                            count_merge;
+  logic                                            count_eviction;
+  logic                                            count_drop;
+
   sb_tag_pipe #(
       .CFG(CFG)
   ) u_tag_pipe (
@@ -460,7 +514,38 @@ module sb_cache
       .s5_line_o             (s5_line),
       .credit_ret_valid_o    (credit_ret_valid),
       .credit_ret_requester_o(credit_ret_requester),
-      .credit_hold_valid_o   (credit_hold_valid)
+      .credit_hold_valid_o   (credit_hold_valid),
+      .tag_rd_single_i       (tag_rd_single),
+      .tag_rd_double_i       (tag_rd_double),
+      .data_rd_single_i      (data_rd_single),
+      .data_rd_double_i      (data_rd_double),
+      .scrub_s3_i            (scrub_s3),
+      .scrub_s4_i            (scrub_s4),
+      .scrub_set_i           (scrub_set),
+      .scrub_state_o         (scrub_state),
+      .scrub_tag_fwd_o       (scrub_tag_fwd),
+      .scrub_dwq_busy_o      (scrub_pipe_busy),
+      .scrub_tag_wr_i        (scrub_tag_wr),
+      .scrub_tag_drop_i      (scrub_tag_drop),
+      .scrub_tag_word_i      (scrub_tag_word),
+      .scrub_double_i        (scrub_double),
+      .scrub_push_valid_i    (scrub_push_valid),
+      .scrub_push_way_i      (scrub_push_way),
+      .scrub_push_line_i     (scrub_push_line),
+      .scrub_push_data_i     (scrub_push_data),
+      .ecc_tag_valid_o       (ecc_tag_valid),
+      .ecc_tag_single_o      (ecc_tag_single),
+      .ecc_tag_double_o      (ecc_tag_double),
+      .ecc_tag_set_o         (ecc_tag_set),
+      .ecc_data_valid_o      (ecc_data_valid),
+      .ecc_data_single_o     (ecc_data_single),
+      .ecc_data_double_o     (ecc_data_double),
+      .ecc_data_line_o       (ecc_data_line),
+      .count_hit_o           (count_hit),
+      .count_miss_o          (count_miss),
+      .count_merge_o         (count_merge),
+      .count_eviction_o      (count_eviction),
+      .count_drop_o          (count_drop)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -529,9 +614,11 @@ module sb_cache
   ) u_array (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .tag_rd_en_i    (tag_rd_en),
-      .tag_rd_set_i   (tag_rd_set),
+      .tag_rd_en_i    (tag_rd_en || scrub_s1),
+      .tag_rd_set_i   (scrub_s1 ? scrub_set : tag_rd_set),
       .tag_rd_word_o  (tag_rd_word),
+      .tag_rd_single_o(tag_rd_single),
+      .tag_rd_double_o(tag_rd_double),
       .tag_wr_en_i    (tag_wr_en),
       .tag_wr_set_i   (tag_wr_set),
       .tag_wr_word_i  (tag_wr_word),
@@ -539,9 +626,56 @@ module sb_cache
       .data_rd_set_i  (data_rd_set),
       .data_rd_way_i  (data_rd_way),
       .data_rd_line_o (data_rd_line),
+      .data_rd_single_o(data_rd_single),
+      .data_rd_double_o(data_rd_double),
+      .scrub_rd_valid_i(scrub_s3),
+      .scrub_rd_set_i (scrub_set),
+      .scrub_line_o   (scrub_line),
+      .scrub_single_o (scrub_single),
+      .scrub_double_o (scrub_double_flags),
       .data_wr_valid_i(dwq_drain_valid),
       .data_wr_set_i  (dwq_drain_set),
       .data_wr_line_i (dwq_drain_data)
+  );
+
+  // Scrubber
+  sb_scrubber #(
+      .CFG(CFG)
+  ) u_scrubber (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .interval_i       (scrub_interval_i),
+      .slot_block_i     (dwq_drain),
+      .slot_req_o       (scrub_slot_req),
+      .s1_o             (scrub_s1),
+      .s3_o             (scrub_s3),
+      .s4_o             (scrub_s4),
+      .set_o            (scrub_set),
+      .tag_word_i       (tag_rd_word),
+      .tag_single_i     (tag_rd_single),
+      .tag_double_i     (tag_rd_double),
+      .state_i          (scrub_state),
+      .tag_fwd_i        (scrub_tag_fwd),
+      .dwq_busy_i       (scrub_pipe_busy || dwq_count != '0),
+      .tag_wr_o         (scrub_tag_wr),
+      .tag_drop_o       (scrub_tag_drop),
+      .tag_word_o       (scrub_tag_word),
+      .line_i           (scrub_line),
+      .single_i         (scrub_single),
+      .double_i         (scrub_double_flags),
+      .double_o         (scrub_double),
+      .push_valid_o     (scrub_push_valid),
+      .push_way_o       (scrub_push_way),
+      .push_line_o      (scrub_push_line),
+      .push_data_o      (scrub_push_data),
+      .tag_err_valid_o  (scrub_tag_err_valid),
+      .tag_err_double_o (scrub_tag_err_double),
+      .tag_err_set_o    (scrub_tag_err_set),
+      .data_err_valid_o (scrub_data_err_valid),
+      .data_err_double_o(scrub_data_err_double),
+      .data_err_line_o  (scrub_data_err_line),
+      .corrected_o      (scrub_corrected),
+      .uncorrected_o    (scrub_uncorrected)
   );
 
   // Write-back buffer
@@ -938,6 +1072,68 @@ module sb_cache
   assign err_kind_o[ErrSourceWriteBack] = (b_resp_i == AxiRespDecErr) ? ERR_WB_DECERR
                                                                       : ERR_WB_SLVERR;
   assign err_index_o[ErrSourceWriteBack] = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
+
+  // ECC events, registered on their way to the record and the counters
+  logic                   ecc_tag_valid_q;
+  logic                   ecc_tag_double_q;
+  logic [    SetBits-1:0] ecc_tag_set_q;
+  logic                   ecc_data_valid_q;
+  logic                   ecc_data_double_q;
+  logic [LineIdxBits-1:0] ecc_data_line_q;
+  logic [CountIncBits-1:0] ecc_corrected;
+  logic [CountIncBits-1:0] ecc_uncorrected;
+
+  always_comb begin
+    ecc_corrected   = scrub_corrected;
+    ecc_uncorrected = scrub_uncorrected;
+    for (int w = 0; w < Ways; w++) begin
+      ecc_corrected   = ecc_corrected + CountIncBits'(ecc_tag_single[w]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(ecc_tag_double[w]);
+    end
+    for (int g = 0; g < Granules; g++) begin
+      ecc_corrected   = ecc_corrected + CountIncBits'(ecc_data_single[g]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(ecc_data_double[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_tag_valid_q   <= 1'b0;
+      ecc_tag_double_q  <= 1'b0;
+      ecc_tag_set_q     <= '0;
+      ecc_data_valid_q  <= 1'b0;
+      ecc_data_double_q <= 1'b0;
+      ecc_data_line_q   <= '0;
+      count_o           <= '0;
+    end else begin
+      ecc_tag_valid_q                <= ecc_tag_valid;
+      ecc_tag_double_q               <= |ecc_tag_double;
+      ecc_tag_set_q                  <= ecc_tag_set;
+      ecc_data_valid_q               <= ecc_data_valid;
+      ecc_data_double_q              <= |ecc_data_double;
+      ecc_data_line_q                <= ecc_data_line;
+      count_o[CntHit]                <= CountIncBits'(count_hit);
+      count_o[CntMiss]               <= CountIncBits'(count_miss);
+      count_o[CntMerge]              <= CountIncBits'(count_merge);
+      count_o[CntEviction]           <= CountIncBits'(count_eviction);
+      count_o[CntEccCorrected]       <= ecc_corrected;
+      count_o[CntEccUncorrected]     <= ecc_uncorrected;
+      count_o[CntPrefetchDrop]       <= CountIncBits'(count_drop);
+    end
+  end
+
+  assign err_valid_o[ErrSourceEccTag]    = ecc_tag_valid_q;
+  assign err_kind_o[ErrSourceEccTag]     = ecc_tag_double_q ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceEccTag]    = IndexWidth'(ecc_tag_set_q);
+  assign err_valid_o[ErrSourceEccData]   = ecc_data_valid_q;
+  assign err_kind_o[ErrSourceEccData]    = ecc_data_double_q ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceEccData]   = {ecc_data_line_q, {OffsetBits{1'b0}}};
+  assign err_valid_o[ErrSourceScrubTag]  = scrub_tag_err_valid;
+  assign err_kind_o[ErrSourceScrubTag]   = scrub_tag_err_double ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceScrubTag]  = IndexWidth'(scrub_tag_err_set);
+  assign err_valid_o[ErrSourceScrubData] = scrub_data_err_valid;
+  assign err_kind_o[ErrSourceScrubData]  = scrub_data_err_double ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceScrubData] = {scrub_data_err_line, {OffsetBits{1'b0}}};
 
   // Engine checks
 `ifndef SYNTHESIS

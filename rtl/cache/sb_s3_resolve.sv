@@ -106,6 +106,7 @@ module sb_s3_resolve
   logic [Ways-1:0] usable_match;
   logic [Ways-1:0] locked_match;
   logic [Ways-1:0] blocked_match;
+  logic [Ways-1:0] poisoned_match;
 
   always_comb begin
     hit_way_o = '0;
@@ -113,6 +114,7 @@ module sb_s3_resolve
       usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
       locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
       blocked_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
+      poisoned_match[w] = way_match_i[w] && way_state_i[w] == LINE_POISONED;
       if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
     end
   end
@@ -150,7 +152,7 @@ module sb_s3_resolve
       // first, so a new one joins them there
       hit_o   = ctl_i.replay || !lock_own_wait_i || is_unlock;
       retry_o = !hit_o;
-    end else if (wb_hit_i && wb_poisoned_i && !ctl_i.wake) begin
+    end else if (((wb_hit_i && wb_poisoned_i) || |poisoned_match) && !ctl_i.wake) begin
       // A line whose write-back failed answers every later request at once,
       // even while its chain is walked or older requests wait in the retry
       // queue, since all of them end ST_POISONED

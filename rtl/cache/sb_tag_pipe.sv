@@ -21,7 +21,8 @@ module sb_tag_pipe
     localparam int unsigned LineIdxBits  = IndexWidth - OffsetBits,
     localparam int unsigned TagBits      = LineIdxBits - SetBits,
     localparam int unsigned SlotBits     = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
-    localparam int unsigned FlightStages = 5
+    localparam int unsigned FlightStages = 5,
+    localparam int unsigned Granules     = LineBits / 64
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -174,7 +175,45 @@ module sb_tag_pipe
     output logic    [      LineBits-1:0] s5_line_o,
     output logic                         credit_ret_valid_o,
     output logic    [RequesterWidth-1:0] credit_ret_requester_o,
-    output logic                         credit_hold_valid_o
+    output logic                         credit_hold_valid_o,
+
+    // ECC flags of the tag word at S2 and of the bank line at S4
+    input logic [    Ways-1:0] tag_rd_single_i,
+    input logic [    Ways-1:0] tag_rd_double_i,
+    input logic [Granules-1:0] data_rd_single_i,
+    input logic [Granules-1:0] data_rd_double_i,
+
+    // Scrub slot: state of its set at S3, its tag and state updates and its
+    // corrected line for the write queue
+    input  logic                                    scrub_s3_i,
+    input  logic                                    scrub_s4_i,
+    input  logic              [     SetBits-1:0]    scrub_set_i,
+    output line_state_e       [        Ways-1:0]    scrub_state_o,
+    output logic                                    scrub_tag_fwd_o,
+    output logic                                    scrub_dwq_busy_o,
+    input  logic                                    scrub_tag_wr_i,
+    input  logic              [        Ways-1:0]    scrub_tag_drop_i,
+    input  logic              [        Ways-1:0][TagBits-1:0] scrub_tag_word_i,
+    input  logic              [        Ways-1:0]    scrub_double_i,
+    input  logic                                    scrub_push_valid_i,
+    input  logic              [     WayBits-1:0]    scrub_push_way_i,
+    input  logic              [ LineIdxBits-1:0]    scrub_push_line_i,
+    input  logic              [    LineBits-1:0]    scrub_push_data_i,
+
+    // Events for the error record and the counters
+    output logic                   ecc_tag_valid_o,
+    output logic [       Ways-1:0] ecc_tag_single_o,
+    output logic [       Ways-1:0] ecc_tag_double_o,
+    output logic [    SetBits-1:0] ecc_tag_set_o,
+    output logic                   ecc_data_valid_o,
+    output logic [   Granules-1:0] ecc_data_single_o,
+    output logic [   Granules-1:0] ecc_data_double_o,
+    output logic [LineIdxBits-1:0] ecc_data_line_o,
+    output logic                   count_hit_o,
+    output logic                   count_miss_o,
+    output logic                   count_merge_o,
+    output logic                   count_eviction_o,
+    output logic                   count_drop_o
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
@@ -224,6 +263,8 @@ module sb_tag_pipe
   logic        [  LineBytes-1:0] s3_mask_q;
   tag_word_t                     s3_ram_word_q;
   logic        [       Ways-1:0] s3_ram_match_q;
+  logic        [       Ways-1:0] s3_tag_single_q;
+  logic        [       Ways-1:0] s3_tag_double_q;
 
   // S4 registers
   logic                          s4_valid_q;
@@ -244,6 +285,7 @@ module sb_tag_pipe
   logic                          s4_tag_valid_q;
   logic        [    SetBits-1:0] s4_tag_set_q;
   tag_word_t                     s4_tag_word_q;
+  logic        [LineIdxBits-1:0] s4_victim_line_q;
 
   // S5 registers
   logic                          s5_rsp_q;
@@ -257,6 +299,9 @@ module sb_tag_pipe
   logic                          s5_tag_valid_q;
   logic        [    SetBits-1:0] s5_tag_set_q;
   tag_word_t                     s5_tag_word_q;
+  logic                          s5_double_q;
+  logic                          s5_fix_q;
+  logic                          s5_pushes;
 
   // Way states
   line_state_e [       Ways-1:0] state_q         [CFG.sets];
@@ -297,13 +342,17 @@ module sb_tag_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q     <= 1'b0;
-      s3_ctl_q       <= '0;
-      s3_ram_match_q <= '0;
+      s3_valid_q      <= 1'b0;
+      s3_ctl_q        <= '0;
+      s3_ram_match_q  <= '0;
+      s3_tag_single_q <= '0;
+      s3_tag_double_q <= '0;
     end else begin
-      s3_valid_q     <= s2_valid_q;
-      s3_ctl_q       <= s2_ctl_q;
-      s3_ram_match_q <= s2_match;
+      s3_valid_q      <= s2_valid_q;
+      s3_ctl_q        <= s2_ctl_q;
+      s3_ram_match_q  <= s2_match;
+      s3_tag_single_q <= tag_rd_single_i;
+      s3_tag_double_q <= tag_rd_double_i;
     end
   end
 
@@ -321,6 +370,7 @@ module sb_tag_pipe
   logic                        s3_tag_from_s5;
   tag_word_t                   s3_word;
   logic      [       Ways-1:0] s3_match;
+  logic      [       Ways-1:0] s3_tag_drop;
 
   assign s3_line        = line_of(s3_ctl_q);
   assign s3_set         = set_of(s3_line);
@@ -339,7 +389,8 @@ module sb_tag_pipe
       s3_word = s3_ram_word_q;
     end
     for (int w = 0; w < Ways; w++) begin
-      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) ? (s3_word[w] == s3_tag) : s3_ram_match_q[w];
+      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) ? (s3_word[w] == s3_tag)
+          : s3_ram_match_q[w] && !s3_tag_drop[w];
     end
   end
 
@@ -351,9 +402,30 @@ module sb_tag_pipe
 
   assign s3_state = state_q[s3_set];
 
+  // S3: tag errors. Only live ways of a word read from the RAM are checked,
+  // since forwarded words are fresh and invalid ways may hold anything. A
+  // clean or dirty way with a double-bit error is dropped, and the miss may
+  // take it as an invalid way.
+  logic            s3_tag_check;
+  logic [Ways-1:0] s3_tag_single;
+  logic [Ways-1:0] s3_tag_double;
+  logic            s3_tag_fix;
+
+  assign s3_tag_check = s3_valid_q && !s3_ctl_q.early_valid && !s3_tag_from_s4 && !s3_tag_from_s5;
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w]   = (s3_state[w] == LINE_INVALID);
+      s3_tag_single[w] = s3_tag_check && s3_tag_single_q[w] && s3_state[w] != LINE_INVALID;
+      s3_tag_double[w] = s3_tag_check && s3_tag_double_q[w] && s3_state[w] != LINE_INVALID;
+      s3_tag_drop[w]   = s3_tag_double[w] && s3_state[w] inside {LINE_CLEAN, LINE_DIRTY};
+    end
+  end
+
+  assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_invalid[w]   = (s3_state[w] == LINE_INVALID) || s3_tag_drop[w];
       s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY};
     end
   end
@@ -361,7 +433,8 @@ module sb_tag_pipe
   assign repl_set_o       = s3_set;
   assign repl_invalid_o   = s3_invalid;
   assign repl_evictable_o = s3_evictable;
-  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY);
+  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY)
+      && !s3_tag_drop[repl_victim_way_i];
 
   // S3: outcome
   logic                  out_early;
@@ -453,7 +526,7 @@ module sb_tag_pipe
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
   assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
-  assign s3_from_s5    = s5_write_q && (s5_set_q == s3_set) && (s5_way_q == s3_way);
+  assign s3_from_s5    = s5_pushes && (s5_set_q == s3_set) && (s5_way_q == s3_way);
 
   line_src_e s3_src_base;
 
@@ -491,24 +564,29 @@ module sb_tag_pipe
   always_comb begin
     dwq_bank_read_o = '0;
     if (data_rd_valid_o) dwq_bank_read_o[s3_way+s3_set[WayBits-1:0]] = 1'b1;
+    if (scrub_s3_i) dwq_bank_read_o = '1;
   end
 
   // S3: tag, state and PLRU updates
   tag_word_t   s3_new_word;
+  logic        s3_takes_way;
   logic        s3_state_we;
   line_state_e s3_new_state;
 
   always_comb begin
-    s3_new_word                    = s3_word;
-    s3_new_word[repl_victim_way_i] = s3_tag;
+    s3_new_word = s3_word;
+    if (scrub_tag_wr_i) begin
+      s3_new_word = scrub_tag_word_i;
+    end else if (s3_takes_way) begin
+      s3_new_word[repl_victim_way_i] = s3_tag;
+    end
   end
 
   // A claim takes its way like a miss and binds its PID later
-  logic s3_takes_way;
 
   assign s3_takes_way       = out_miss || out_claim;
-  assign tag_wr_en_o        = s3_takes_way;
-  assign tag_wr_set_o       = s3_set;
+  assign tag_wr_en_o        = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
+  assign tag_wr_set_o       = scrub_s3_i ? scrub_set_i : s3_set;
   assign tag_wr_word_o      = s3_new_word;
   assign dwq_evict_valid_o  = s3_takes_way;
   assign dwq_evict_set_o    = s3_set;
@@ -656,15 +734,31 @@ module sb_tag_pipe
       s4_src_q        <= s3_src;
       s4_victim_q     <= s3_victim;
       s4_tag_valid_q  <= tag_wr_en_o;
-      s4_tag_set_q    <= s3_set;
+      s4_tag_set_q    <= tag_wr_set_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s4_data_q     <= s3_data_q;
-    s4_mask_q     <= s3_mask_q;
-    s4_tag_word_q <= s3_new_word;
+    s4_data_q        <= s3_data_q;
+    s4_mask_q        <= s3_mask_q;
+    s4_tag_word_q    <= s3_new_word;
+    s4_victim_line_q <= wb_alloc_line_o;
   end
+
+  // S4: data errors of a line taken from its bank for a hit or a dirty
+  // victim. A line forwarded from S5 carries the error of the request ahead.
+  logic s4_data_check;
+  logic s4_own_double;
+  logic s4_double;
+  logic s4_hit_double;
+  logic s4_fix;
+
+  assign s4_data_check = s4_valid_q && s4_src_q == SRC_BANK && (s4_hit_q || s4_victim_q);
+  assign s4_own_double = s4_data_check && |data_rd_double_i;
+  assign s4_double     = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
+  assign s4_hit_double = s4_hit_q && s4_double;
+  assign s4_fix        = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i
+      && !s4_own_double;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;
@@ -707,10 +801,14 @@ module sb_tag_pipe
       s5_line_idx_q  <= '0;
       s5_tag_valid_q <= 1'b0;
       s5_tag_set_q   <= '0;
+      s5_double_q    <= 1'b0;
+      s5_fix_q       <= 1'b0;
     end else begin
       s5_rsp_q       <= s4_valid_q && s4_rsp_q;
       s5_ctl_q       <= s4_ctl_q;
-      s5_status_q    <= s4_status_q;
+      s5_status_q    <= (s4_valid_q && s4_hit_double) ? ST_POISONED : s4_status_q;
+      s5_double_q    <= s4_valid_q && s4_double;
+      s5_fix_q       <= s4_fix;
       s5_write_q     <= s4_valid_q && s4_write_q;
       s5_set_q       <= s4_set_q;
       s5_way_q       <= s4_way_q;
@@ -730,11 +828,15 @@ module sb_tag_pipe
   assign s5_ctl_o         = s5_ctl_q;
   assign s5_status_o      = s5_status_q;
   assign s5_line_o        = s5_line_q;
-  assign dwq_push_valid_o = s5_write_q;
-  assign dwq_push_set_o   = s5_set_q;
-  assign dwq_push_way_o   = s5_way_q;
-  assign dwq_push_line_o  = s5_line_idx_q;
-  assign dwq_push_data_o  = s5_line_q;
+  // A write merged into a line with a double-bit error is not queued, and a
+  // corrected line goes back only when the queue has room for it without the
+  // install's spare entry.
+  assign s5_pushes         = (s5_write_q && !s5_double_q) || (s5_fix_q && dwq_inst_room_i);
+  assign dwq_push_valid_o  = s5_pushes || (scrub_push_valid_i && dwq_inst_room_i);
+  assign dwq_push_set_o    = scrub_push_valid_i ? scrub_set_i : s5_set_q;
+  assign dwq_push_way_o    = scrub_push_valid_i ? scrub_push_way_i : s5_way_q;
+  assign dwq_push_line_o   = scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q;
+  assign dwq_push_data_o   = scrub_push_valid_i ? scrub_push_data_i : s5_line_q;
 
   // Writes in flight for the queue's room
   // verilator lint_off UNUSEDSIGNAL
@@ -744,14 +846,14 @@ module sb_tag_pipe
   // verilator lint_on UNUSEDSIGNAL
 
   assign dwq_flight_valid_o = {
-    s5_write_q,
+    s5_write_q || s5_fix_q || scrub_push_valid_i,
     s4_valid_q && s4_write_q,
     may_write(s3_valid_q, s3_ctl_q),
     may_write(s2_valid_q, s2_ctl_q),
     may_write(s1_valid_q, s1_ctl_q)
   };
   assign dwq_flight_line_o = {
-    s5_line_idx_q, s4_line_q, s3_line, line_of(s2_ctl_q), line_of(s1_ctl_q)
+    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q, s4_line_q, s3_line, line_of(s2_ctl_q), line_of(s1_ctl_q)
   };
 
   // Install from the release engine
@@ -778,6 +880,27 @@ module sb_tag_pipe
   assign dwq_inst_line_o  = inst_line_i;
   assign dwq_inst_data_o  = inst_data_i;
 
+  // ECC state changes. A double-bit tag error drops its way at S3, and a
+  // double-bit data error poisons a dirty line or drops a clean one at S4.
+  // The request at S3 and an install write after them, so they win on the
+  // same way.
+  logic [   Ways-1:0] ecc_drop;
+  logic [SetBits-1:0] ecc_drop_set;
+  logic [   Ways-1:0] ecc_bad;
+  logic [SetBits-1:0] ecc_bad_set;
+
+  always_comb begin
+    ecc_drop     = scrub_s3_i ? scrub_tag_drop_i : s3_tag_drop;
+    ecc_drop_set = scrub_s3_i ? scrub_set_i : s3_set;
+    ecc_bad_set  = scrub_s4_i ? scrub_set_i : s4_set_q;
+    ecc_bad      = '0;
+    if (scrub_s4_i) begin
+      ecc_bad = scrub_double_i;
+    end else if (s4_valid_q && s4_hit_double) begin
+      ecc_bad[s4_way_q] = 1'b1;
+    end
+  end
+
   // Way state flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -787,6 +910,13 @@ module sb_tag_pipe
         end
       end
     end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (ecc_drop[w]) state_q[ecc_drop_set][w] <= LINE_INVALID;
+        if (ecc_bad[w]) begin
+          if (state_q[ecc_bad_set][w] == LINE_DIRTY) state_q[ecc_bad_set][w] <= LINE_POISONED;
+          if (state_q[ecc_bad_set][w] == LINE_CLEAN) state_q[ecc_bad_set][w] <= LINE_INVALID;
+        end
+      end
       if (s3_state_we) begin
         state_q[s3_set][s3_way] <= s3_new_state;
       end
@@ -795,6 +925,34 @@ module sb_tag_pipe
       end
     end
   end
+
+  // Scrub slot
+  assign scrub_state_o    = state_q[scrub_set_i];
+  assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
+      || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
+  assign scrub_dwq_busy_o = (s4_valid_q && (s4_hit_q || s4_write_q)) || s5_write_q || s5_fix_q;
+
+  // Events. Early statuses and the maintenance engine count in none.
+  logic s3_counted;
+
+  assign s3_counted        = s3_valid_q && !s3_ctl_q.early_valid
+      && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
+  assign count_hit_o       = s3_counted && (out_hit || out_wb_read);
+  assign count_miss_o      = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
+  assign count_merge_o     = s3_counted && (out_merge || out_lock_wait);
+  assign count_eviction_o  = s3_counted && s3_takes_way
+      && s3_state[repl_victim_way_i] inside {LINE_CLEAN, LINE_DIRTY}
+      && !s3_tag_drop[repl_victim_way_i];
+  assign count_drop_o      = s3_counted && out_drop;
+
+  assign ecc_tag_valid_o   = s3_tag_fix;
+  assign ecc_tag_single_o  = s3_tag_single;
+  assign ecc_tag_double_o  = s3_tag_double;
+  assign ecc_tag_set_o     = s3_set;
+  assign ecc_data_valid_o  = s4_data_check && |{data_rd_single_i, data_rd_double_i};
+  assign ecc_data_single_o = s4_data_check ? data_rd_single_i : '0;
+  assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
+  assign ecc_data_line_o   = s4_hit_q ? s4_line_q : s4_victim_line_q;
 
   // Pipeline checks
 `ifndef SYNTHESIS
@@ -850,6 +1008,15 @@ module sb_tag_pipe
   a_no_retry_push_for_wake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retry_push_valid_o |-> !s3_ctl_q.wake && !s3_ctl_q.early_valid);
+  a_scrub_slot_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (scrub_s3_i |-> !s3_valid_q) and (scrub_s4_i |-> !s4_valid_q));
+  a_scrub_push_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_push_valid_i |-> !s5_write_q && !s5_fix_q);
+  a_poisoned_not_evicted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way |-> s3_state[repl_victim_way_i] != LINE_POISONED);
   a_grant_index_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
       grant_ctl_i.index

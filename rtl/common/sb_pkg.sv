@@ -65,7 +65,8 @@ package sb_pkg;
     LINE_CLEAN   = 3'd1,
     LINE_DIRTY   = 3'd2,
     LINE_PENDING = 3'd3,
-    LINE_LOCKED  = 3'd4
+    LINE_LOCKED  = 3'd4,
+    LINE_POISONED = 3'd5
   } line_state_e;
 
   // Engine configuration
@@ -351,9 +352,24 @@ package sb_pkg;
   } err_kind_e;
 
   // Error event sources of one engine, the fill first
-  localparam int unsigned NumErrSources = 2;
+  localparam int unsigned NumErrSources = 6;
   localparam int unsigned ErrSourceFill = 0;
   localparam int unsigned ErrSourceWriteBack = 1;
+  localparam int unsigned ErrSourceEccTag = 2;
+  localparam int unsigned ErrSourceEccData = 3;
+  localparam int unsigned ErrSourceScrubTag = 4;
+  localparam int unsigned ErrSourceScrubData = 5;
+
+  // Event counters of one cache, and the increments an engine sends per cycle
+  localparam int unsigned NumCounters = 7;
+  localparam int unsigned CntHit = 0;
+  localparam int unsigned CntMiss = 1;
+  localparam int unsigned CntMerge = 2;
+  localparam int unsigned CntEviction = 3;
+  localparam int unsigned CntEccCorrected = 4;
+  localparam int unsigned CntEccUncorrected = 5;
+  localparam int unsigned CntPrefetchDrop = 6;
+  localparam int unsigned CountIncBits = 8;
 
   // AXI response codes
   localparam int unsigned AxiRespWidth = 2;

@@ -1,5 +1,6 @@
 // APB register block: table bases and sizes, arbiter weights, PID reserve,
-// the error record and the interrupt. Transfers complete with no wait states,
+// the error record and the interrupt, the scrubber interval and the event
+// counters. Transfers complete with no wait states,
 // and an access to an address outside the map answers PSLVERR.
 module sb_csr
   import sb_pkg::*;
@@ -31,6 +32,12 @@ module sb_csr
     input err_kind_e [NumCaches-1:0][NumErrSources-1:0]                 err_kind_i,
     input logic      [NumCaches-1:0][NumErrSources-1:0][IndexWidth-1:0] err_index_i,
 
+    // Counter increments from the engines and the prefetcher's drops
+    input  logic [NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc_i,
+    input  logic                                                    hint_drop_i,
+    input  logic                                                    mtt_drop_i,
+    output logic [           15:0]                                  scrub_interval_o,
+
     output logic irq_o
 );
 
@@ -49,6 +56,9 @@ module sb_csr
   localparam int unsigned TableBaseLo = 0;
   localparam int unsigned TableBaseHi = 4;
   localparam int unsigned TableSize = 8;
+  localparam logic [ApbAddrWidth-1:0] AddrScrubInterval = 12'h300;
+  localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h400;
+  localparam int unsigned CounterStride = 32;
 
   // ID register: "SB", version 1.0
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h5342_0100;
@@ -96,12 +106,25 @@ module sb_csr
       && paddr_i < AddrTableFirst + ApbAddrWidth'(NumCaches * TableStride)
       && table_offset inside {4'(TableBaseLo), 4'(TableBaseHi), 4'(TableSize)};
 
+  // Counter decode
+  logic [ApbAddrWidth-1:0] counter_rel;
+  logic [CacheIndexBits-1:0] counter_cache;
+  logic [2:0] counter_word;
+  logic counter_hit;
+
+  assign counter_rel   = paddr_i - AddrCounterFirst;
+  assign counter_cache = CacheIndexBits'(counter_rel >> $clog2(CounterStride));
+  assign counter_word  = counter_rel[4:2];
+  assign counter_hit   = paddr_i >= AddrCounterFirst
+      && paddr_i < AddrCounterFirst + ApbAddrWidth'(NumCaches * CounterStride)
+      && counter_rel[1:0] == 2'b00 && 32'(counter_word) < NumCounters;
+
   always_comb begin
     case (paddr_i)
       AddrId, AddrIrqStatus, AddrIrqEnable, AddrErrEnable, AddrErrRecord, AddrErrIndex,
-      AddrWeight0, AddrWeight1, AddrPidReserve:
+      AddrWeight0, AddrWeight1, AddrPidReserve, AddrScrubInterval:
       mapped = 1'b1;
-      default: mapped = table_hit;
+      default: mapped = table_hit || counter_hit;
     endcase
   end
 
@@ -112,6 +135,7 @@ module sb_csr
   logic [              7:0]                   pid_reserve_q;
   logic [   NumClasses-1:0]                   irq_enable_q;
   logic [   NumClasses-1:0]                   err_enable_q;
+  logic [             15:0]                   scrub_interval_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,8 +145,10 @@ module sb_csr
       pid_reserve_q <= PidReserveReset;
       irq_enable_q  <= '0;
       err_enable_q  <= '1;
+      scrub_interval_q <= '0;
     end else if (write) begin
       case (paddr_i)
+        AddrScrubInterval: scrub_interval_q <= pwdata_i[15:0];
         AddrIrqEnable: irq_enable_q <= pwdata_i[NumClasses-1:0];
         AddrErrEnable: err_enable_q <= pwdata_i[NumClasses-1:0];
         AddrWeight0: begin
@@ -238,6 +264,34 @@ module sb_csr
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
+  // Event counters. The increments are registered once here, and a write of
+  // a counter takes the written value over the events of that cycle.
+  logic [NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc_q;
+  logic [NumCaches-1:0][NumCounters-1:0][            31:0] counter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_inc_q <= '0;
+      counter_q   <= '0;
+    end else begin
+      count_inc_q                          <= count_inc_i;
+      count_inc_q[CTX_QPC][CntPrefetchDrop] <= count_inc_i[CTX_QPC][CntPrefetchDrop]
+          + CountIncBits'(hint_drop_i);
+      count_inc_q[CTX_MTT][CntPrefetchDrop] <= count_inc_i[CTX_MTT][CntPrefetchDrop]
+          + CountIncBits'(mtt_drop_i);
+      for (int c = 0; c < NumCaches; c++) begin
+        for (int k = 0; k < NumCounters; k++) begin
+          if (write && counter_hit && counter_cache == CacheIndexBits'(c)
+              && counter_word == 3'(k)) begin
+            counter_q[c][k] <= pwdata_i;
+          end else begin
+            counter_q[c][k] <= counter_q[c][k] + 32'(count_inc_q[c][k]);
+          end
+        end
+      end
+    end
+  end
+
   // Read data
   logic [AxiAddrWidth-1:0] selected_base;
   logic [            31:0] selected_size;
@@ -275,7 +329,11 @@ module sb_csr
         end
         AddrWeight1:    prdata_o = ApbDataWidth'(weight_q[WeightsPerWord]);
         AddrPidReserve: prdata_o = ApbDataWidth'(pid_reserve_q);
+        AddrScrubInterval: prdata_o = ApbDataWidth'(scrub_interval_q);
         default: begin
+          if (counter_hit) begin
+            prdata_o = counter_q[counter_cache][counter_word];
+          end
           if (table_hit) begin
             case (table_offset)
               4'(TableBaseLo): prdata_o = selected_base[31:0];
@@ -296,6 +354,7 @@ module sb_csr
   assign table_size_o  = table_size_q;
   assign weight_o      = weight_q;
   assign pid_reserve_o = pid_reserve_q;
+  assign scrub_interval_o = scrub_interval_q;
 
   // APB and register checks
 `ifndef SYNTHESIS

@@ -40,7 +40,11 @@ module sb_prefetch
     // MTT cache, requester 7
     output logic     mtt_req_valid_o,
     input  logic     mtt_req_ready_i,
-    output mtt_req_t mtt_req_o
+    output mtt_req_t mtt_req_o,
+
+    // Drops for the event counters
+    output logic hint_drop_o,
+    output logic mtt_drop_o
 );
 
   localparam int unsigned OffsetBits = $clog2(CfgMtt.line_bytes / CfgMtt.entry_bytes);
@@ -268,6 +272,10 @@ module sb_prefetch
     mtt_req_o.op    = OP_PREFETCH;
     mtt_req_o.index = {mtt_line, OffsetBits'(0)};
   end
+
+  // Drops for the event counters
+  assign hint_drop_o = hint_drop;
+  assign mtt_drop_o  = mtt_drop;
 
   // Queue, handshake and reset checks
 `ifndef SYNTHESIS

@@ -160,6 +160,12 @@ module sb_top
   err_kind_e [    NumCaches-1:0][NumErrSources-1:0]                 err_kind;
   logic      [    NumCaches-1:0][NumErrSources-1:0][IndexWidth-1:0] err_index;
 
+  // Scrubber interval and counter increments
+  logic [           15:0]                                    scrub_interval;
+  logic [  NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc;
+  logic                                                      pf_hint_drop;
+  logic                                                      pf_mtt_drop;
+
   // Translation unit and prefetcher to the engines
   logic     xl_mpt_req_valid;
   mpt_req_t xl_mpt_req;
@@ -233,7 +239,9 @@ module sb_top
       .pid_reserve_i (pid_reserve),
       .err_valid_o   (err_valid[CTX_QPC]),
       .err_kind_o    (err_kind[CTX_QPC]),
-      .err_index_o   (err_index[CTX_QPC])
+      .err_index_o   (err_index[CTX_QPC]),
+      .scrub_interval_i(scrub_interval),
+      .count_o       (count_inc[CTX_QPC])
   );
 
   // CQC engine
@@ -298,7 +306,9 @@ module sb_top
       .pid_reserve_i (pid_reserve),
       .err_valid_o   (err_valid[CTX_CQC]),
       .err_kind_o    (err_kind[CTX_CQC]),
-      .err_index_o   (err_index[CTX_CQC])
+      .err_index_o   (err_index[CTX_CQC]),
+      .scrub_interval_i(scrub_interval),
+      .count_o       (count_inc[CTX_CQC])
   );
 
   // SRQC engine
@@ -363,7 +373,9 @@ module sb_top
       .pid_reserve_i (pid_reserve),
       .err_valid_o   (err_valid[CTX_SRQC]),
       .err_kind_o    (err_kind[CTX_SRQC]),
-      .err_index_o   (err_index[CTX_SRQC])
+      .err_index_o   (err_index[CTX_SRQC]),
+      .scrub_interval_i(scrub_interval),
+      .count_o       (count_inc[CTX_SRQC])
   );
 
   // MPT engine
@@ -428,7 +440,9 @@ module sb_top
       .pid_reserve_i (pid_reserve),
       .err_valid_o   (err_valid[CTX_MPT]),
       .err_kind_o    (err_kind[CTX_MPT]),
-      .err_index_o   (err_index[CTX_MPT])
+      .err_index_o   (err_index[CTX_MPT]),
+      .scrub_interval_i(scrub_interval),
+      .count_o       (count_inc[CTX_MPT])
   );
 
   // MTT engine
@@ -494,7 +508,9 @@ module sb_top
       .pid_reserve_i (pid_reserve),
       .err_valid_o   (err_valid[CTX_MTT]),
       .err_kind_o    (err_kind[CTX_MTT]),
-      .err_index_o   (err_index[CTX_MTT])
+      .err_index_o   (err_index[CTX_MTT]),
+      .scrub_interval_i(scrub_interval),
+      .count_o       (count_inc[CTX_MTT])
   );
 
   // Host port
@@ -570,6 +586,10 @@ module sb_top
       .err_valid_i  (err_valid),
       .err_kind_i   (err_kind),
       .err_index_i  (err_index),
+      .count_inc_i  (count_inc),
+      .hint_drop_i  (pf_hint_drop),
+      .mtt_drop_i   (pf_mtt_drop),
+      .scrub_interval_o(scrub_interval),
       .irq_o        (irq_o)
   );
 
@@ -632,7 +652,9 @@ module sb_top
       .qpc_req_o       (pf_qpc_req),
       .mtt_req_valid_o (pf_mtt_req_valid),
       .mtt_req_ready_i (mtt_req_ready[ReqPrefetch]),
-      .mtt_req_o       (pf_mtt_req)
+      .mtt_req_o       (pf_mtt_req),
+      .hint_drop_o     (pf_hint_drop),
+      .mtt_drop_o      (pf_mtt_drop)
   );
 
 endmodule

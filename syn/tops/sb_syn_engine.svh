@@ -43,7 +43,10 @@ module `SB_SYN_MODULE
     input  logic      [              7:0]                  pid_reserve_i,
     output logic      [NumErrSources-1:0]                  err_valid_o,
     output err_kind_e [NumErrSources-1:0]                  err_kind_o,
-    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o
+    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o,
+
+    input  logic [           15:0]                   scrub_interval_i,
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
 );
 
   sb_cache #(
@@ -87,7 +90,9 @@ module `SB_SYN_MODULE
       .pid_reserve_i (pid_reserve_i),
       .err_valid_o   (err_valid_o),
       .err_kind_o    (err_kind_o),
-      .err_index_o   (err_index_o)
+      .err_index_o   (err_index_o),
+      .scrub_interval_i(scrub_interval_i),
+      .count_o       (count_o)
   );
 
 endmodule
