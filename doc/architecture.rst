@@ -48,7 +48,9 @@ Engine                         rtl/cache/sb_cache.sv           wiring of the uni
 Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
 Tag and state pipeline         sb_tag_pipe, sb_dwq             S1 to S5, S3 resolution, data write queue
 Replacement                    sb_replace                      PLRU and victim choice
-Array wrapper                  sb_array                        tag RAM, data banks
+Array wrapper                  sb_array                        tag RAM, data banks, SECDED
+SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder
+Scrubber                       sb_scrubber                     interval, set walk, scrub checks
 Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
                                                                payload RAM, line RAM, wait queue
 Retry queue                    sb_retry_queue                  whole requests, head-only replay,
@@ -76,10 +78,9 @@ prefetcher (``sb_prefetch``) requester 7 of QPC and MTT. Each has its own
 section below. The maintenance engine (``sb_maint``) comes later as
 requester 8 of all five caches. Each internal requester reaches an engine
 only through its requester port, like a client, so the engine needs no
-change for them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
-inside ``sb_array`` and a scrubber (``sb_scrubber``) per engine. The array
-already stores a field per tag and per 64-bit granule, so the check bits go
-in without changing its ports.
+change for them. ECC adds encoders and decoders (``sb_secded_enc``,
+``sb_secded_dec``) inside ``sb_array`` and a scrubber (``sb_scrubber``) per
+engine (see ECC below).
 
 Pipeline
 --------
@@ -93,11 +94,13 @@ Cycle  Stage   Work
 =====  ======  ================================================================
 t      grant   arbitration, parse, credit, write-queue and retry-slot checks
 t+1    S1      tag RAM read issued for the set
-t+2    S2      tag words out, way compare against the RAM tags
+t+2    S2      tag words out, SECDED check and correction of every way,
+               way compare against the corrected tags
 t+3    S3      tag forwarding from S4 and S5, resolution, state and PLRU update,
                data bank read of the hit or victim way, PID and slot allocation
-t+4    S4      bank data out, forwarding from S5 and the data write queue,
-               byte-masked merge, victim data into the write-back buffer
+t+4    S4      bank data out and corrected per granule, forwarding from S5
+               and the data write queue, byte-masked merge, victim data into
+               the write-back buffer
 t+5    S5      response register at the port, merged line into the write queue
 =====  ======  ================================================================
 
@@ -411,8 +414,7 @@ the reference PDK's macros in the layout flow: single-port SRAM macros for
 ``sb_ram_1rw`` and register-file macros, at most 128 words of 64 bits each,
 tiled for ``sb_ram_1r1w``. Smaller arrays, queues and tables stay in flops.
 The sizes below include SECDED check bits where ECC applies (tags 6 check
-bits per way, 5 for MTT, data 8 per 64-bit granule). Until ECC lands the
-arrays are built without the check bits.
+bits per way, 5 for MTT, data 8 per 64-bit granule).
 
 ==================  ======  =========  =================  ==============  =============================
 Array               Cache   Kind       Words x bits       Bits            Use
@@ -510,6 +512,85 @@ payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
 with one entry placed in it, and storing only the 8-byte entry would save
 8 KB. None of the PID-indexed arrays, the retry queue or the write-back data
 carry ECC.
+
+ECC
+---
+
+Every tag field and every 64-bit data granule is stored with SECDED check
+bits, an extended Hamming code (``sb_secded_pkg``): data bit ``d`` takes the
+``d``\ th codeword position that is not a power of two, check bit ``i``
+covers the positions with bit ``i`` set, and a last bit holds the parity of
+the whole word. The check field is stored above its data, so the tag RAM
+word holds way ``w`` at bits ``[w*F +: F]`` with the tag in the low bits of
+the field, and a bank word holds granule ``g`` at ``[g*72 +: 72]`` with the
+data in the low 64 bits. ``sb_array`` encodes on every write, so the data
+write queue, installs and the tag write carry plain data, and decodes on
+every read. Tags are decoded on the RAM output at S2, before the compare.
+Data is decoded on the output of each bank at S4, so the pipeline uses the
+decoder of the bank it read and the scrubber all four.
+
+A single-bit error is corrected in the word that the pipeline uses, and the
+word goes back to the array: the tag word is rewritten at S3 by the request
+that found it (the tag write port is free unless the request takes a way,
+and then the word it writes is the corrected one), and a read hit's line
+goes into the data write queue at S5 when the queue has room without the
+install's spare. A write hit needs nothing extra, because its merged line is
+queued anyway.
+
+Double-bit errors change the way state. A tag error drops a clean or dirty
+way at S3, and the same request may take that way as an invalid one. A
+data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and a
+clean way invalid, and the hit is answered ST_POISONED. Both changes are
+written before the S3 request's own state write and the install, so those
+win on the same way. A poisoned way is neither usable nor evictable, and
+S3 answers every request that matches it with ST_POISONED at the same
+priority as a poisoned write-back slot. A line with a double-bit error is
+never queued for its bank. The S5 flag ``s5_double_q`` goes with the line,
+so a request right behind, which takes the line from S5, finds the error
+too.
+
+The refetch of a clean line after a double-bit error is not built. The
+request would have to enter the retry queue at S4, a stage after the queue
+takes its pushes, ahead of the requests to the line granted after it. We
+answer it ST_POISONED and drop the line, so the next request refetches.
+
+Scrubber
+~~~~~~~~
+
+``sb_scrubber`` counts cycles up to the interval in ``SCRUB_INTERVAL`` and
+then asks the front end for one cycle with no grant, on the input that the
+data write queue uses for its drain, and never in a cycle in which the
+queue asks. The empty slot walks down the pipeline as a scrub of one set:
+
+=====  ============================================================
+Stage  Scrub work
+=====  ============================================================
+S1     tag RAM read of the set (the port is idle in the empty slot)
+S2     tag check
+S3     way states, tag rewrite or way drop, read of all four banks
+       (the write queue drains to none of them in that cycle)
+S4     data check of clean, dirty and locked ways, drops and poisons
+S5     one corrected line into the data write queue
+=====  ============================================================
+
+The tag pipeline takes the scrubber's tag write into its S4 and S5
+forwarding registers like its own. A corrected line is queued only when the
+queue is empty and no write or hit sits in S4 or S5 at the scrub's S3,
+because then the bank held the latest copy of every way. Lines that are
+not corrected that way stay as they are until the next pass or the next
+read. The scrubber reads one set at most every six cycles.
+
+Counters
+~~~~~~~~
+
+The tag pipeline flags the S3 outcomes that count (hit, miss, merge,
+eviction, prefetch drop) and the words in error at S3 (tags) and S4
+(data), and the scrubber adds its own. ``sb_cache`` registers one vector
+of seven 8-bit increments per cycle, and ``sb_csr`` registers it again and
+adds it into the 32-bit counters, with the prefetcher's hint drops on the
+QPC counter and its MTT drops on the MTT counter. The error record takes
+four ECC sources per cache (request tag and data, scrub tag and data) next
+to the fill and write-back sources.
 
 Budgets
 -------
@@ -1130,8 +1211,8 @@ MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
 All control state resets, and both request valids are also gated by the
 reset, because a simulation that starts in reset sees the queue flops
 unknown until the first clock edge. The hint and MTT drops are internal
-signals (``hint_drop``, ``mtt_drop``) that the event counters will take when
-they are built. The table stage holds the longest path of the unit, from
+signals (``hint_drop``, ``mtt_drop``), and leave the unit as
+``hint_drop_o`` and ``mtt_drop_o`` for the event counters. The table stage holds the longest path of the unit, from
 the read register through the 21-bit increment and decrement and the table
 compares to the candidate register. Synthesized alone at the slow corner
 (``make synth-prefetch``, sources at fa9332e) that path has 1,314 ps of

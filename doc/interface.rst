@@ -33,12 +33,14 @@ Locks (QPC read-lock and write-unlock)         in this release (forced unlock co
 Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
 Maintenance engine                             not yet built in this release
-ECC and scrubber                               not yet built in this release
-Event counters                                 not yet built in this release
+ECC and scrubber                               in this release (the refetch after a
+                                               double-bit error in a clean line is not
+                                               built, see the known-issues list)
+Event counters                                 in this release
 =============================================  ====================================
 
-Until a feature lands, its ports behave as follows. The maintenance,
-ECC and counter registers are absent and answer PSLVERR. The status of each
+Until a feature lands, its ports behave as follows. The maintenance
+registers are absent and answer PSLVERR. The status of each
 feature is kept current in the known-issues list.
 
 A poisoned write-back slot is freed only by a driver invalidate, which comes
@@ -982,8 +984,6 @@ a chain is not affected and can take the lock later.
 ECC and scrubber
 ----------------
 
-*Not yet built in this release.*
-
 Tags are protected by SECDED per way and data by SECDED per 64-bit granule.
 Errors are found when a request or the scrubber reads the array.
 
@@ -1015,11 +1015,34 @@ to the model except through counters, records and dropped clean lines.
 Tests inject errors through the simulation models of the RAM wrappers, which
 can flip stored bits.
 
+Which words are checked
+
+* A request checks the tag field of every way of its set whose state is not
+  invalid, unless it has an early status from the grant (range or opcode).
+  A request right behind a tag write to the same set (a miss, or a tag
+  correction) takes the word from the pipeline and finds no error in it.
+* A request checks the data of the line it takes from its bank, for a hit
+  or a dirty victim. Lines taken from the data write queue, the pipeline or
+  the write-back buffer are not checked. A request right behind a hit on the
+  same way takes that hit's line, and with it a double-bit error found in it.
+* The scrubber checks tag fields as a request does, and the data of clean,
+  dirty and locked ways.
+
+The ECC counters count words: one per tag field or data granule found in
+error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag
+word is written back at once. A corrected line goes back through the data
+write queue when the queue has room beyond the install's spare entry, and
+for the scrubber only when no write to the cache is queued or in S4 or S5.
+Otherwise the error stays and is corrected, and counted, again by the next
+read.
+
+A double-bit tag error in a fill-pending or locked way, and a double-bit
+data error in a locked line or a dirty victim, are counted and recorded but
+change no state. A request that finds the data error in a locked line is
+answered ST_POISONED, and a dirty victim is written back as read.
+
 Counters, error records and interrupts
 --------------------------------------
-
-Event counters are not yet built in this release. Error records and
-interrupts are built with the host error handling.
 
 Each cache counts these events in 32-bit counters that wrap:
 
@@ -1036,8 +1059,10 @@ ECC uncorrected  double-bit errors
 prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
-A request sent to the retry queue is counted when its replay resolves.
-Early statuses and maintenance requests count in none of them.
+A request sent to the retry queue is counted when its replay resolves. A
+miss that claims its way counts as a miss at once, and a woken parked miss
+does not count again. Early statuses and maintenance requests count in none
+of them, and requests answered ST_POISONED count in none of the first four.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
@@ -1076,7 +1101,7 @@ Rules from the protocol models
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
 and ECC. The RTL follows the lock rules 1, 2 and 8. Rule 9 comes with the
-forced unlock, and the rules on invalidates, write-back-all and ECC with
+forced unlock, and the rules on invalidates and write-back-all with
 their features, which are not yet built in this release. Of the rest, the RTL reads
 write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
 and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
@@ -1104,8 +1129,8 @@ IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and    
                                    enable per class
 =================================  =============================================  ==============
 
-The maintenance command queue, the scrubber rate and the counters come with
-their features. Tables must be configured before traffic. Changing a table
+The scrubber interval and the event counters are listed there too. The
+maintenance command queue comes with its feature. Tables must be configured before traffic. Changing a table
 base or size while requests to that cache are in flight gives no defined
 result. Because table sizes reset to zero, every request before the driver
 configures a table is answered ST_RANGE_ERR.

@@ -31,8 +31,9 @@ Offset                   Name                 Access  Reset            Contents
 0x104 + 0x10 * c         TABLE_BASE_HI        RW      0x0              table base of cache ``c``, bits 63:32
 0x108 + 0x10 * c         TABLE_SIZE           RW      0x0              table size of cache ``c`` in entries
 0x200 to 0x2FC           (maintenance)        \       \                kept for the maintenance command queue
-0x300 to 0x3FC           (ECC)                \       \                kept for the scrubber and ECC settings
-0x400 to 0x5FC           (counters)           \       \                kept for the event counters
+0x300                    SCRUB_INTERVAL       RW      0x0              cycles between two scrubbed sets
+0x304 to 0x3FC           (ECC)                \       \                kept for further ECC settings
+0x400 + 0x20c + 4k       COUNTER              RW      0x0              event counter ``k`` of cache ``c``
 =======================  ===================  ======  ===============  ==========================================
 
 The cache number ``c`` is the cache ID of the AXI port: QPC 0, CQC 1, SRQC 2,
@@ -199,11 +200,56 @@ Bits     Field      Access  Reset    Meaning
                                      the set number for a tag error
 =======  =========  ======  =======  ==========================================
 
+Scrubber
+--------
+
+Each cache has a scrubber that reads one set, the tag word and the lines of
+all four ways, in a cycle in which its front end grants nothing. It starts
+at set 0 after reset and takes the sets in increasing order, wrapping at the
+last. One register paces the scrubbers of all five caches.
+
+SCRUB_INTERVAL (0x300)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+15:0     INTERVAL   RW      0        cycles from one set read to the next, 0
+                                     stops the scrubbers
+=======  =========  ======  =======  ==========================================
+
+A scrubber asks for its cycle once INTERVAL cycles have passed since its
+last one. It waits while the data write queue asks for a cycle of its own,
+and it reads at most one set in six cycles, so values below 6 act as 6.
+For example, an INTERVAL of 1,000 takes one grant slot in a thousand and
+reads every QPC set in about half a million cycles (1.5 ms at 333 MHz).
+
+Event counters
+--------------
+
+Each cache has seven 32-bit counters that wrap. The events are defined in
+the interface specification (Counters, error records and interrupts).
+
+======  ================  ======================================================
+``k``   Counter           Offset in the block of cache ``c`` (0x400 + 0x20 * c)
+======  ================  ======================================================
+0       HIT               0x00
+1       MISS              0x04
+2       MERGE             0x08
+3       EVICTION          0x0C
+4       ECC_CORRECTED     0x10
+5       ECC_UNCORRECTED   0x14
+6       PREFETCH_DROP     0x18
+======  ================  ======================================================
+
+The word at 0x1C of each block is not mapped. A write sets a counter to the
+written value, and an event of the same cycle is then not counted. Counters
+run a few cycles behind the events (three at most), so software that needs
+exact figures reads them while the cache is idle. For example, the MTT
+merge counter is at 0x400 + 0x20 * 4 + 0x08 = 0x488.
+
 Later registers
 ---------------
 
-The maintenance command queue, the scrubber rate with the ECC settings and
-the event counters will be placed in the ranges kept for them in the map.
-Until their features are built those ranges answer PSLVERR. The counters
-take 0x20 bytes per cache from 0x400 (seven 32-bit counters and a spare
-word), and the maintenance engine adds a fifth interrupt class at bit 4.
+The maintenance command queue will be placed in the range kept for it in the
+map, and until it is built that range answers PSLVERR. The maintenance
+engine adds a fifth interrupt class at bit 4.

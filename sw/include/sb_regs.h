@@ -81,7 +81,23 @@
 
 /* Ranges kept for later registers, which answer PSLVERR until built */
 #define SB_MAINT_FIRST          0x200u
+
+/* Scrubber: one set every INTERVAL cycles in each cache, 0 stops it */
 #define SB_ECC_FIRST            0x300u
+#define SB_SCRUB_INTERVAL       0x300u
+#define SB_SCRUB_INTERVAL_MASK  0x0000ffffu
+
+/* Event counters, 32 bits, wrapping, writable, one block of 0x20 per cache */
 #define SB_COUNTERS_FIRST       0x400u
+#define SB_COUNTERS_STRIDE      0x020u
+#define SB_CNT_HIT              0u
+#define SB_CNT_MISS             1u
+#define SB_CNT_MERGE            2u
+#define SB_CNT_EVICTION         3u
+#define SB_CNT_ECC_CORRECTED    4u
+#define SB_CNT_ECC_UNCORRECTED  5u
+#define SB_CNT_PREFETCH_DROP    6u
+#define SB_NUM_COUNTERS         7u
+#define SB_COUNTER(c, k)        (SB_COUNTERS_FIRST + (c) * SB_COUNTERS_STRIDE + (k) * 4u)
 
 #endif
