@@ -3,7 +3,7 @@
 import random
 
 from env import Env
-from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE
+from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE, ST_OK
 
 
 async def bring_up(dut, name, seed=1, bases=None, sizes=None, **options):
@@ -58,6 +58,25 @@ def random_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), s
     return pendings
 
 
+async def live_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), clients=range(NUM_CLIENTS)):
+    """Random reads and writes handed to the clients one at a time as their cycle comes.
+
+    Unlike random_traffic nothing is queued ahead, so requests a test adds
+    later, such as a read-lock, are not held behind the whole stream.
+    """
+    cfg = CONFIGS[cache]
+    pendings = []
+    for _ in range(count):
+        await env.cycles(rng.randint(*gap) + 1)
+        client = rng.choice(list(clients))
+        index = (rng.choice(lines) << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        if rng.random() < write_ratio:
+            pendings.append(env.write(cache, client, index, random_entry(rng, cache), random_mask(rng, cache)))
+        else:
+            pendings.append(env.read(cache, client, index))
+    return pendings
+
+
 async def fill_set_dirty(env, cache, set_index, tags, client=0, limit=4000):
     """Write one line per tag into a set, one after the other, so that way w holds tags[w].
 
@@ -101,3 +120,63 @@ def offered_stream(env, cache, rng, count, period, miss_rate, hot_lines, fresh, 
         pending.hot = not miss
         pendings.append(pending)
     return pendings
+
+
+async def lock_client(env, client, lines, rng, rounds, update=None, gap=(0, 20), hold=(0, 10), owner_ops=0.5,
+                      protect=0, limit=20000):
+    """A QPC client that locks a line, changes it and unlocks it, rounds times, as the client obligations ask.
+
+    The unlock goes out a few cycles after the lock's response and never waits
+    for another response, the owner's own requests included. update(lock)
+    gives the unlock's data and mask, random by default, and the owner's own
+    writes leave the bytes in protect alone. A read-lock answered with an
+    error takes no lock and is not unlocked. A reset ends the client.
+    """
+    done = []
+    epoch = env.ready_from
+    for _ in range(rounds):
+        await env.cycles(rng.randint(*gap))
+        if env.ready_from != epoch:
+            break
+        target = rng.choice(lines)
+        lock = env.read_lock(client, target)
+        await env.wait_for(lambda: lock.done or env.ready_from != epoch, limit,
+                           f"qpc client {client}'s read-lock of {target:#x}")
+        done.append(lock)
+        if env.ready_from != epoch:
+            break
+        if lock.status != ST_OK:
+            continue
+        if rng.random() < owner_ops:
+            if rng.random() < 0.5:
+                done.append(env.read("qpc", client, target))
+            else:
+                done.append(env.write("qpc", client, target, random_entry(rng, "qpc"),
+                                      random_mask(rng, "qpc") & ~protect))
+        await env.cycles(rng.randint(*hold))
+        data, mask = update(lock) if update else (random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        unlock = env.write_unlock(client, target, data, mask)
+        done.append(unlock)
+
+        # The next read-lock would be refused while this unlock is still waiting for its grant
+        await env.wait_for(lambda: unlock.grant is not None or env.ready_from != epoch, limit,
+                           f"qpc client {client}'s write-unlock grant")
+    return done
+
+
+def unlock_on_response(env, lock, data, mask=None):
+    """Hand the write-unlock to the client in the cycle its read-lock's response arrives, so it is valid in the next.
+
+    Returns a list that receives the unlock, or stays empty if the read-lock
+    is answered with an error.
+    """
+    unlocks = []
+
+    def listener(cache, pending):
+        if pending is lock:
+            env.response_listeners.remove(listener)
+            if pending.status == ST_OK:
+                unlocks.append(env.write_unlock(lock.client, lock.index, data, mask))
+
+    env.response_listeners.append(listener)
+    return unlocks
