@@ -308,3 +308,89 @@ def prefetch_read_event(cache):
 
 def internal_merge_event(cache):
     _sample_internal_merge(cache)
+
+
+# ECC, error records, interrupts and counters
+ECC_WHERE = ["tag", "data"]
+ECC_KINDS = ["single", "double"]
+ECC_FINDERS = ["request", "scrubber"]
+ECC_LINE_STATES = ["clean", "dirty"]
+
+
+@CoverPoint("top.ecc.where", xf=lambda cache, where, kind, finder, state: where, bins=ECC_WHERE)
+@CoverPoint("top.ecc.kind", xf=lambda cache, where, kind, finder, state: kind, bins=ECC_KINDS)
+@CoverPoint("top.ecc.finder", xf=lambda cache, where, kind, finder, state: finder, bins=ECC_FINDERS)
+@CoverPoint("top.ecc.line_state", xf=lambda cache, where, kind, finder, state: state, bins=ECC_LINE_STATES)
+@CoverPoint("top.ecc.cache", xf=lambda cache, where, kind, finder, state: cache, bins=CACHE_NAMES)
+@CoverCross("top.ecc.where_x_kind_x_state", items=["top.ecc.where", "top.ecc.kind", "top.ecc.line_state"])
+@CoverCross("top.ecc.kind_x_finder", items=["top.ecc.kind", "top.ecc.finder"])
+def _sample_ecc(cache, where, kind, finder, state):
+    pass
+
+
+@CoverPoint("top.ecc.case", xf=lambda case: case,
+            bins=["chain on neighbour way", "masked merge", "several granules", "hit at t+5", "random mix",
+                  "scrubber stopped", "scrubber interval"])
+def _sample_ecc_case(case):
+    pass
+
+
+@CoverPoint("top.error.record_kind", xf=lambda kind, overflow: kind, bins=[0, 1, 2, 3, 4, 5])
+@CoverPoint("top.error.record_overflow", xf=lambda kind, overflow: overflow, bins=[0, 1])
+def _sample_error_record(kind, overflow):
+    pass
+
+
+@CoverPoint("top.irq.class", xf=lambda bit, enabled, recorded: bit, bins=[0, 1, 2, 3])
+@CoverPoint("top.irq.enabled", xf=lambda bit, enabled, recorded: enabled, bins=[False, True])
+@CoverPoint("top.irq.recorded", xf=lambda bit, enabled, recorded: recorded, bins=[False, True])
+@CoverCross("top.irq.class_x_enabled", items=["top.irq.class", "top.irq.enabled"])
+@CoverCross("top.irq.class_x_recorded", items=["top.irq.class", "top.irq.recorded"])
+def _sample_irq(bit, enabled, recorded):
+    pass
+
+
+@CoverPoint("top.irq.clear_race", xf=lambda offset: offset, bins=[-1, 0, 1],
+            bins_labels=["error before clear", "same cycle", "error after clear"])
+def _sample_clear_race(offset):
+    pass
+
+
+@CoverPoint("top.counter.checked", xf=lambda name, exact: name,
+            bins=["hit", "miss", "merge", "eviction", "ecc_corrected", "ecc_uncorrected", "prefetch_drop"])
+@CoverPoint("top.counter.exact", xf=lambda name, exact: exact, bins=[False, True])
+def _sample_counter(name, exact):
+    pass
+
+
+@CoverPoint("top.counter.wrapped", xf=lambda name: name, bins=["hit", "miss"])
+def _sample_counter_wrap(name):
+    pass
+
+
+def ecc_event(cache, where, kind, finder, state):
+    _sample_ecc(cache, where, kind, finder, state)
+
+
+def ecc_case_event(case):
+    _sample_ecc_case(case)
+
+
+def error_record_event(kind, overflow):
+    _sample_error_record(kind, overflow)
+
+
+def irq_event(bit, enabled, recorded):
+    _sample_irq(bit, enabled, recorded)
+
+
+def clear_race_event(offset):
+    _sample_clear_race(offset)
+
+
+def counter_event(name, exact):
+    _sample_counter(name, exact)
+
+
+def counter_wrap_event(name):
+    _sample_counter_wrap(name)

@@ -32,6 +32,10 @@ UNLOCK_RELEASE_START = 4
 # Locks are built in this release
 LOCKS_BUILT = True
 
+# ECC with the scrubber, and the event counters, are not yet built in this release
+ECC_BUILT = False
+COUNTERS_BUILT = False
+
 
 class ModelError(Exception):
     pass
@@ -90,6 +94,7 @@ class LineState:
     last_judged: tuple = None
     claimed_failures: set = field(default_factory=set)
     internal_reads: set = field(default_factory=set)
+    ecc_poison_cycle: int = None
 
     @property
     def value(self):
@@ -121,6 +126,7 @@ class CacheModel:
         self.lock_listeners = getattr(self, "lock_listeners", [])
         self.table_base = 0
         self.table_size = 0
+        self.events = CacheEvents(self.cfg)
 
     def configure(self, base, size):
         self.table_base = base
@@ -190,6 +196,7 @@ class CacheModel:
         txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle)
         self.outstanding[client][tag] = txn
         txn.early = self.early_status(port, client, op, index)
+        self.events.granted(txn)
         if txn.early is not None:
             txn.fixed_latency = True
             return txn
@@ -201,6 +208,8 @@ class CacheModel:
             self.read_lines.add(txn.line)
         state = self.line_state(txn.line)
         if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE:
+            txn.fixed_latency = True
+        if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
 
         if op == OP_READ_LOCK:
@@ -320,6 +329,9 @@ class CacheModel:
         if status == ST_OK:
             if state.poisoned:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
+            if self._ecc_poisoned(state, txn.grant):
+                raise ModelError(f"{txn.describe()}: ST_OK, but the line was poisoned by a double-bit error "
+                                 f"on its dirty data from cycle {state.ecc_poison_cycle}")
             if state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE:
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
                                  f"cycle {state.wb_error_cycle}")
@@ -343,6 +355,10 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         if status == ST_POISONED:
+            if self._ecc_poisoned(state, txn.grant):
+                state.poisoned = True
+                self._drop_lock(state, txn)
+                return
             if state.wb_error_cycle is None or txn.rsp_cycle < state.wb_error_cycle:
                 raise ModelError(f"{txn.describe()}: ST_POISONED with no failed write-back of the line")
             state.poisoned = True
@@ -379,6 +395,7 @@ class CacheModel:
 
     # host events
     def fill_done(self, line, first_cycle, last_cycle, error):
+        self.events.fill(line, error)
         if error:
             self.line_state(line).fill_failures.append((first_cycle, last_cycle))
 
@@ -386,6 +403,10 @@ class CacheModel:
         state = self.lines.get(line)
         if state is None:
             raise ModelError(f"{self.name}: write-back of line {line:#x}, which no client has touched")
+        self.events.writeback(line)
+        if state.ecc_poison_cycle is not None:
+            raise ModelError(f"{self.name}: write-back of line {line:#x} in cycle {cycle}, which a double-bit "
+                             f"error poisoned in cycle {state.ecc_poison_cycle}")
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
@@ -445,6 +466,29 @@ class CacheModel:
             last[txn.client] = txn.rsp_cycle
         return None
 
+    # ECC outcomes the tests cause
+    def _ecc_poisoned(self, state, cycle):
+        return state.ecc_poison_cycle is not None and cycle >= state.ecc_poison_cycle
+
+    def ecc_poison(self, line, cycle):
+        """A double-bit error in the line's dirty data, found by a request granted in cycle or by the scrubber."""
+        state = self.line_state(line)
+        if state.ecc_poison_cycle is None or cycle < state.ecc_poison_cycle:
+            state.ecc_poison_cycle = cycle
+
+    def ecc_drop_dirty(self, line):
+        """A double-bit tag error dropped the line's dirty way, so the host copy is current again.
+
+        Call it only while no request of the line is in flight.
+        """
+        state = self.line_state(line)
+        if state.effect or state.deferred:
+            raise ModelError(f"{self.name} line {line:#x}: dropped by a tag error while requests wait on it")
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        state.versions.append(held)
+        state.last_wb_version = len(state.versions) - 1
+        state.host_version = state.last_wb_version
+
     def has_waiters(self, line):
         state = self.lines.get(line)
         return state is not None and (bool(state.effect) or bool(state.deferred))
@@ -456,6 +500,8 @@ class CacheModel:
         """Bytes the host must hold for a line once every dirty line is written back."""
         state = self.lines.get(line)
         if state is None or state.poisoned or state.wb_error_cycle is not None:
+            return None
+        if state.ecc_poison_cycle is not None:
             return None
         return state.value
 
@@ -521,6 +567,140 @@ class SubsystemModel:
         problems = []
         for cache in self.caches.values():
             problems += cache.check_idle()
+        return problems
+
+
+# Event counters, in register order
+COUNTERS = ("hit", "miss", "merge", "eviction", "ecc_corrected", "ecc_uncorrected", "prefetch_drop")
+COUNTER_WRAP = 1 << 32
+
+# The translation unit reads at most one MPT entry and two MTT entries per walk
+WALK_READS = {"mpt": 1, "mtt": 2}
+
+
+class CacheEvents:
+    """What the ports show of one cache's counted events, kept as a range per counter.
+
+    A request's class (hit, miss, merge) is internal, so the ports fix only
+    some sums: every read on the host port is one miss, and every request
+    that is not answered with an early status is one hit, miss or merge.
+    Prefetches are not seen at all, and ECC errors are seen only as far as
+    the tests that inject them can tell.
+    """
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.requests = []
+        self.reads = 0
+        self.reads_by_set = {}
+        self.failed_by_set = {}
+        self.writebacks_by_set = {}
+        self.dropped_by_set = {}
+        self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
+        self.base = dict.fromkeys(COUNTERS, 0)
+
+    # port events
+    def granted(self, txn):
+        self.requests.append(txn)
+
+    def fill(self, line, error):
+        set_index = self.cfg.set_of_line(line)
+        self.reads += 1
+        self.reads_by_set[set_index] = self.reads_by_set.get(set_index, 0) + 1
+        if error:
+            self.failed_by_set[set_index] = self.failed_by_set.get(set_index, 0) + 1
+
+    def writeback(self, line):
+        set_index = self.cfg.set_of_line(line)
+        self.writebacks_by_set[set_index] = self.writebacks_by_set.get(set_index, 0) + 1
+
+    # what the tests know of injected errors
+    def ecc_found(self, counter, count=1):
+        """Errors a test has made certain to be found and counted."""
+        self.ecc[counter][0] += count
+        self.ecc[counter][1] += count
+
+    def ecc_possible(self, counter, count=1):
+        """Errors that may or may not be found before the end of the test."""
+        self.ecc[counter][1] += count
+
+    def way_dropped(self, set_index, count=1):
+        """Ways a test has made invalid by an error, so a later miss may take them without an eviction."""
+        self.dropped_by_set[set_index] = self.dropped_by_set.get(set_index, 0) + count
+
+    def preset(self, counter, value):
+        """The counter was written to value while the cache was idle."""
+        self.base[counter] = value - self._exact_so_far(counter)
+
+    def _exact_so_far(self, counter):
+        low, high = self.ranges()[counter]
+        if low != high:
+            raise ModelError(f"{self.cfg.name} {counter} counter preset while its count is not exact")
+        return low
+
+    # expected counts
+    def _classes(self):
+        sure = ambiguous = fixed_ok = 0
+        for txn in self.requests:
+            if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
+                continue
+            if txn.early is not None or txn.status in (ST_LOCK_ERR, ST_POISONED):
+                ambiguous += 1
+                continue
+            sure += 1
+            if txn.status == ST_OK and txn.rsp_cycle == txn.grant + HIT_LATENCY:
+                fixed_ok += 1
+        return sure, ambiguous, fixed_ok
+
+    def ranges(self, hints=0, translations=0):
+        """(low, high) of each counter, before wrapping, for an idle cache."""
+        sure, ambiguous, fixed_ok = self._classes()
+        internal = translations * WALK_READS.get(self.cfg.name, 0)
+        prefetches = 0
+        if self.cfg.name == "qpc":
+            prefetches = hints
+        elif self.cfg.name == "mtt":
+            prefetches = sum(1 for txn in self.requests if txn.early is None and txn.op == OP_READ)
+            prefetches += internal
+        miss = self.reads
+        total = (sure, sure + ambiguous + internal + prefetches)
+        eviction_low = eviction_high = 0
+        for set_index, misses in self.reads_by_set.items():
+            freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
+            eviction_high += max(0, misses - self.cfg.ways)
+            eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
+        ranges = {
+            "miss": (miss, miss),
+            "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
+            "merge": (0, max(0, total[1] - miss - fixed_ok)),
+            "eviction": (eviction_low, eviction_high),
+            "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
+            "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
+            "prefetch_drop": (0, prefetches),
+        }
+        ranges["hit_merge_miss"] = total
+        return ranges
+
+    def compare(self, read, hints=0, translations=0):
+        """Problems with the counter values read, a dict by counter name."""
+        problems = []
+        ranges = self.ranges(hints, translations)
+        for counter in COUNTERS:
+            low, high = (value + self.base[counter] for value in ranges[counter])
+            seen = read[counter]
+            if high - low >= COUNTER_WRAP:
+                continue
+            if (seen - low) % COUNTER_WRAP > high - low:
+                where = f"exactly {low % COUNTER_WRAP}" if low == high else \
+                    f"between {low % COUNTER_WRAP} and {high % COUNTER_WRAP}"
+                problems.append(f"{self.cfg.name} {counter} counter reads {seen}, expected {where}")
+        low, high = ranges["hit_merge_miss"]
+        low += self.base["hit"] + self.base["merge"] + self.base["miss"]
+        high += self.base["hit"] + self.base["merge"] + self.base["miss"]
+        seen = read["hit"] + read["merge"] + read["miss"]
+        if (seen - low) % COUNTER_WRAP > high - low:
+            problems.append(f"{self.cfg.name} hit + merge + miss counters sum to {seen % COUNTER_WRAP}, "
+                            f"expected between {low % COUNTER_WRAP} and {high % COUNTER_WRAP}")
         return problems
 
 

@@ -21,6 +21,9 @@ SUITE_B := test_host_port,test_random,test_targets
 # Translation unit and prefetcher
 SUITE_B := $(SUITE_B),test_xlate,test_prefetch
 
+# ECC, scrubber, error records and counters
+SUITE_A := $(SUITE_A),test_ecc,test_counters
+
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
 

@@ -906,5 +906,86 @@ class PrefetchRulesTest(HostRulesTest):
             model._resolve(late.line)
 
 
+class SecdedTest(unittest.TestCase):
+    def test_widths_match_the_arrays(self):
+        from secded import check_bits
+        self.assertEqual([check_bits(width) for width in (64, 15, 16, 17, 11)], [8, 6, 6, 6, 5])
+
+    def test_single_corrected_double_detected(self):
+        from secded import ERR_DOUBLE, ERR_NONE, ERR_SINGLE, Code
+        rng = random.Random(9)
+        for width in (11, 15, 64):
+            code = Code(width)
+            for _ in range(40):
+                data = rng.getrandbits(width)
+                word = code.encode(data)
+                self.assertEqual(code.decode(word), (ERR_NONE, data))
+                first, second = rng.sample(range(code.width), 2)
+                self.assertEqual(code.decode(word ^ (1 << first)), (ERR_SINGLE, data))
+                self.assertEqual(code.decode(word ^ (1 << first) ^ (1 << second))[0], ERR_DOUBLE)
+
+
+class EventCountTest(unittest.TestCase):
+    def test_hits_misses_and_evictions(self):
+        core, model = make_model("cqc")
+        cfg = model.cfg
+        for tag in range(6):
+            line = cfg.line_from(3, tag)
+            txn = model.grant(0, OP_READ, line, tag, 0, 0, 10 * tag)
+            model.fill_done(line, 10 * tag + 1, 10 * tag + 4, False)
+            model.response(0, tag, ST_OK, model.entry(model.line_state(line).value, 0), 10 * tag + 8)
+        hit = model.grant(1, OP_READ, cfg.line_from(3, 5), 9, 0, 0, 100)
+        model.response(1, 9, ST_OK, model.entry(model.line_state(hit.line).value, 0), 105)
+        model.grant(2, OP_READ, 1 << 20, 3, 0, 0, 110)
+        model.response(2, 3, ST_RANGE_ERR, 0, 115)
+        ranges = model.events.ranges()
+        self.assertEqual(ranges["miss"], (6, 6))
+        self.assertEqual(ranges["hit"], (1, 1))
+        self.assertEqual(ranges["merge"], (0, 0))
+        self.assertEqual(ranges["eviction"], (2, 2))
+        read = {"hit": 1, "miss": 6, "merge": 0, "eviction": 2, "ecc_corrected": 0, "ecc_uncorrected": 0,
+                "prefetch_drop": 0}
+        self.assertEqual(model.events.compare(read), [])
+        self.assertTrue(model.events.compare(dict(read, eviction=3)))
+        self.assertTrue(model.events.compare(dict(read, prefetch_drop=1)))
+
+    def test_wrap_after_preset(self):
+        core, model = make_model("cqc")
+        model.events.preset("hit", 0xFFFF_FFFF)
+        line = model.cfg.line_from(4, 1)
+        model.grant(0, OP_READ, line, 1, 0, 0, 10)
+        model.fill_done(line, 11, 14, False)
+        model.response(0, 1, ST_OK, model.entry(model.line_state(line).value, 0), 20)
+        for number in range(2):
+            model.grant(0, OP_READ, line, 2 + number, 0, 0, 30 + number)
+            model.response(0, 2 + number, ST_OK, model.entry(model.line_state(line).value, 0), 35 + number)
+        read = {"hit": 1, "miss": 1, "merge": 0, "eviction": 0, "ecc_corrected": 0, "ecc_uncorrected": 0,
+                "prefetch_drop": 0}
+        self.assertEqual(model.events.compare(read), [])
+
+    def test_ecc_poison_and_drop(self):
+        core, model = make_model("cqc")
+        line = model.cfg.line_from(5, 1)
+        model.grant(0, OP_WRITE, line, 1, ALL_ONES["cqc"], 0x1234, 10)
+        model.fill_done(line, 11, 14, False)
+        model.response(0, 1, ST_OK, 0x1234, 20)
+        model.ecc_poison(line, 30)
+        poisoned = model.grant(1, OP_READ, line, 2, 0, 0, 31)
+        self.assertTrue(poisoned.fixed_latency)
+        model.response(1, 2, ST_POISONED, 0, 36)
+        model.grant(1, OP_READ, line, 3, 0, 0, 40)
+        with self.assertRaises(ModelError):
+            model.response(1, 3, ST_OK, 0x1234, 45)
+
+        other = model.cfg.line_from(6, 1)
+        model.grant(0, OP_WRITE, other, 4, ALL_ONES["cqc"], 0x55, 50)
+        model.fill_done(other, 51, 54, False)
+        model.response(0, 4, ST_OK, 0x55, 60)
+        model.ecc_drop_dirty(other)
+        host = model.entry(bytes(core.memory.read(model.line_address(other), 64)), 0)
+        model.grant(2, OP_READ, other, 5, 0, 0, 70)
+        model.response(2, 5, ST_OK, host, 80)
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -5,6 +5,7 @@ import random
 import cocotb
 import xlate_scenarios
 
+from counters import check_counters
 from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
 
@@ -25,6 +26,7 @@ async def random_mix(dut, name, seed, count, errors=False):
         lines = conflict_lines(cache, 6, 7, first_set=rng.randrange(8)) + [CONFIGS[cache].line_from(90, 1)]
         random_traffic(env, cache, rng, count, lines, write_ratio=0.45, gap=(0, 4))
     await env.final_check()
+    await check_counters(env)
     return env
 
 
@@ -43,13 +45,15 @@ async def test_random_mix_seed2(dut):
 @cocotb.test()
 async def test_random_mix_translation(dut):
     """The mix with translations and doorbell hints, while clients write the walked MPT and MTT entries."""
-    await xlate_scenarios.translation_mix(dut, "test_random_mix_translation", 404, 200)
+    env = await xlate_scenarios.translation_mix(dut, "test_random_mix_translation", 404, 200)
+    await check_counters(env)
 
 
 @cocotb.test()
 async def test_random_mix_translation_errors(dut):
     """The translation mix on another seed with SLVERR and DECERR on some MPT and MTT fills."""
     env = await xlate_scenarios.translation_mix(dut, "test_random_mix_translation_errors", 505, 200, errors=True)
+    await check_counters(env)
     failed = [p for p in env.xlate.port.completed if p.status == xlate_scenarios.XL_HOST_ERR]
     assert failed, "no translation ended with XL_HOST_ERR"
 
@@ -83,6 +87,7 @@ async def random_lock_mix(dut, name, seed, count, rounds, errors=False):
     for task in tasks:
         await task
     await env.final_check()
+    await check_counters(env)
     return env
 
 
@@ -116,6 +121,7 @@ async def hot_lock_mix(dut, name, seed, errors):
     for task in tasks:
         await task
     await env.final_check()
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -149,3 +155,4 @@ async def test_random_mix_locks_long_hold(dut):
     for task in tasks:
         await task
     await env.final_check()
+    await check_counters(env)

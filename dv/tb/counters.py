@@ -1,0 +1,55 @@
+"""Event counters over APB, checked against the model's ranges."""
+
+import sb_coverage as coverage
+from sb_model import COUNTERS, COUNTERS_BUILT
+from sb_types import CONFIGS
+
+COUNTER_STRIDE = 0x20
+
+
+def counter_address(env, cache, counter):
+    first = env.registers.address("SB_COUNTERS_FIRST")
+    return first + CONFIGS[cache].ctx * COUNTER_STRIDE + 4 * COUNTERS.index(counter)
+
+
+async def read_counters(env, cache):
+    return {counter: await env.registers.read_at(counter_address(env, cache, counter)) for counter in COUNTERS}
+
+
+async def write_counter(env, cache, counter, value):
+    await env.registers.write_at(counter_address(env, cache, counter), value)
+
+
+def internal_traffic(env):
+    """Doorbell hints taken and translations answered, which bound the prefetches and walk reads."""
+    if env.xlate is None:
+        return 0, 0
+    return len(env.xlate.doorbell.accepted), len(env.xlate.port.completed)
+
+
+async def check_counters(env, caches=None, built=COUNTERS_BUILT):
+    """Read every counter of every cache and compare it with the model, on an idle block.
+
+    Until the counters are built their range must answer PSLVERR, and that is
+    what is checked instead.
+    """
+    caches = caches or list(CONFIGS)
+    if not built:
+        for cache in caches:
+            await env.registers.read_at(counter_address(env, cache, COUNTERS[0]), error_expected=True)
+        return []
+    hints, translations = internal_traffic(env)
+    problems = []
+    for cache in caches:
+        read = await read_counters(env, cache)
+        env.dut._log.info(f"{cache} counters: " + ", ".join(f"{name} {read[name]}" for name in COUNTERS))
+        events = env.model[cache].events
+        problems += events.compare(read, hints, translations)
+        for counter, (low, high) in events.ranges(hints, translations).items():
+            if counter in COUNTERS:
+                coverage.counter_event(counter, low == high)
+    for problem in problems:
+        env.fail(problem)
+    if problems:
+        raise AssertionError(problems[0])
+    return problems

@@ -1,0 +1,152 @@
+"""Bit flips in the stored tag words and data granules, through the RAM wrappers' simulation models."""
+
+from dataclasses import dataclass
+
+from secded import Code, check_bits, classify
+from sb_types import CONFIGS, INDEX_WIDTH
+
+GRANULE_BITS = 64
+WAYS = 4
+
+# Instance paths below sb_top of each cache's tag RAM and data banks
+ENGINE_PATH = {"qpc": "u_qpc", "cqc": "u_cqc", "srqc": "u_srqc", "mpt": "u_mpt", "mtt": "u_mtt"}
+TAG_RAM_PATH = "{engine}.u_array.u_tag_ram.mem_q"
+DATA_BANK_PATH = "{engine}.u_array.g_bank[{bank}].u_bank.mem_q"
+
+
+def tag_bits(cache):
+    cfg = CONFIGS[cache]
+    line_bits = INDEX_WIDTH - cfg.offset_bits
+    return line_bits - (cfg.sets - 1).bit_length()
+
+
+@dataclass(frozen=True)
+class Layout:
+    """Where one codeword sits in a RAM word: payload bits first, then its check bits."""
+
+    payload_bits: int
+
+    @property
+    def check(self):
+        return check_bits(self.payload_bits)
+
+    @property
+    def width(self):
+        return self.payload_bits + self.check
+
+    def code(self):
+        return Code(self.payload_bits)
+
+
+def tag_layout(cache):
+    return Layout(tag_bits(cache))
+
+
+DATA_LAYOUT = Layout(GRANULE_BITS)
+
+
+def granules(cache):
+    return CONFIGS[cache].line_bytes * 8 // GRANULE_BITS
+
+
+def bank_of(set_index, way):
+    return (way + set_index) % WAYS
+
+
+def _resolve(dut, path):
+    handle = dut
+    for part in path.split("."):
+        name, _, rest = part.partition("[")
+        handle = getattr(handle, name)
+        while rest:
+            number, _, rest = rest.partition("]")
+            handle = handle[int(number)]
+            rest = rest.lstrip("[")
+    return handle
+
+
+class Injector:
+    """Reads and flips stored bits of one testbench's design. Every flip is logged for the test's report."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.log = []
+
+    def tag_ram(self, cache):
+        return _resolve(self.dut, TAG_RAM_PATH.format(engine=ENGINE_PATH[cache]))
+
+    def data_bank(self, cache, bank):
+        return _resolve(self.dut, DATA_BANK_PATH.format(engine=ENGINE_PATH[cache], bank=bank))
+
+    @staticmethod
+    def _read(array, address):
+        value = array[address].value
+        if not value.is_resolvable:
+            raise AssertionError(f"stored word {address} of {array._path} holds unknown bits")
+        return int(value)
+
+    @staticmethod
+    def _write(array, address, word):
+        array[address].value = word
+
+    # tags
+    def tag_codeword(self, cache, set_index, way):
+        layout = tag_layout(cache)
+        word = self._read(self.tag_ram(cache), set_index)
+        return (word >> (way * layout.width)) & ((1 << layout.width) - 1)
+
+    def stored_tag(self, cache, set_index, way):
+        layout = tag_layout(cache)
+        return self.tag_codeword(cache, set_index, way) & ((1 << layout.payload_bits) - 1)
+
+    def flip_tag(self, cache, set_index, way, bits):
+        """Flip bits (positions within the way's codeword, payload from 0, then check bits) of one tag."""
+        layout = tag_layout(cache)
+        flips = 0
+        for bit in bits:
+            if not 0 <= bit < layout.width:
+                raise ValueError(f"tag bit {bit} is outside the {layout.width}-bit codeword")
+            flips |= 1 << (way * layout.width + bit)
+        array = self.tag_ram(cache)
+        self._write(array, set_index, self._read(array, set_index) ^ flips)
+        kind = classify(bits)
+        self.log.append((self.env.cycle, cache, "tag", set_index, way, None, tuple(bits), kind))
+        return kind
+
+    # data
+    def granule_codeword(self, cache, set_index, way, granule):
+        word = self._read(self.data_bank(cache, bank_of(set_index, way)), set_index)
+        return (word >> (granule * DATA_LAYOUT.width)) & ((1 << DATA_LAYOUT.width) - 1)
+
+    def stored_line(self, cache, set_index, way):
+        """The payload bits of every granule of a way, as line bytes."""
+        value = 0
+        for granule in range(granules(cache)):
+            payload = self.granule_codeword(cache, set_index, way, granule) & ((1 << GRANULE_BITS) - 1)
+            value |= payload << (granule * GRANULE_BITS)
+        return value.to_bytes(CONFIGS[cache].line_bytes, "little")
+
+    def flip_data(self, cache, set_index, way, granule, bits):
+        """Flip bits (positions within the granule's 72-bit codeword) of one data granule."""
+        if not 0 <= granule < granules(cache):
+            raise ValueError(f"{cache} has {granules(cache)} granules per line")
+        flips = 0
+        for bit in bits:
+            if not 0 <= bit < DATA_LAYOUT.width:
+                raise ValueError(f"data bit {bit} is outside the {DATA_LAYOUT.width}-bit codeword")
+            flips |= 1 << (granule * DATA_LAYOUT.width + bit)
+        array = self.data_bank(cache, bank_of(set_index, way))
+        self._write(array, set_index, self._read(array, set_index) ^ flips)
+        kind = classify(bits)
+        self.log.append((self.env.cycle, cache, "data", set_index, way, granule, tuple(bits), kind))
+        return kind
+
+    def find_way(self, cache, line, stored=None):
+        """The way whose stored tag is the line's, or None. The caller must know the line is resident."""
+        cfg = CONFIGS[cache]
+        set_index, tag = cfg.set_of_line(line), cfg.tag_of_line(line)
+        ways = [way for way in range(WAYS) if self.stored_tag(cache, set_index, way) == tag]
+        if stored is not None:
+            ways = [way for way in ways if self.stored_line(cache, set_index, way) == stored]
+        return ways[0] if len(ways) == 1 else None

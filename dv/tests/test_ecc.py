@@ -1,0 +1,470 @@
+"""SECDED on tags and data: every row of the ECC table, the scrubber, and errors in the random mix."""
+
+import random
+
+import cocotb
+
+import sb_coverage as coverage
+from ecc_inject import DATA_LAYOUT, WAYS, granules, tag_layout
+from ecc_scenarios import (
+    ERR_ECC_DOUBLE, ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, line_index,
+    read_record, set_scrub_interval, settle_and_check, wait_record,
+)
+from scenarios import conflict_lines, full_mask, random_entry, random_traffic
+from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
+
+SETTLE = 40
+
+
+async def make_resident(env, cache, set_index, tag, dirty, rng, client=0):
+    """Bring a line in by a read (clean) or a full write (dirty) and wait for it."""
+    index = line_index(cache, set_index, tag)
+    if dirty:
+        pending = env.write(cache, client, index, random_entry(rng, cache), full_mask(cache))
+    else:
+        pending = env.read(cache, client, index)
+    await env.wait_done([pending], 3000, f"bringing in {cache} line {index:#x}")
+    assert pending.status == ST_OK
+    return CONFIGS[cache].line_of(index)
+
+
+async def hit(env, cache, index, client=0, what="the hit"):
+    """A read that must be answered ST_OK at exactly t+5."""
+    pending = env.read(cache, client, index, expect_fixed=True)
+    await env.wait_done([pending], 200, what)
+    assert pending.status == ST_OK and pending.latency == 5, \
+        f"{what}: status {pending.status} latency {pending.latency}, expected ST_OK at t+5"
+    return pending
+
+
+def reads_of(env, cache, line):
+    return sum(1 for read in env.fill_log if read.cache == cache and read.line == line)
+
+
+def pick(rng, width, count):
+    return rng.sample(range(width), count)
+
+
+@cocotb.test()
+async def test_single_bit_tag(dut):
+    """A flipped bit in a valid way's tag is corrected on the fly and in the tag RAM, and the hit stays at t+5."""
+    env, inject = await ecc_bring_up(dut, "test_single_bit_tag", seed=201)
+    rng = random.Random(201)
+    for number, cache in enumerate(("qpc", "cqc", "srqc", "mpt", "mtt")):
+        set_index = 11 + number
+        for way in range(WAYS):
+            await make_resident(env, cache, set_index, way + 1, dirty=way % 2 == 1, rng=rng)
+        way = rng.randrange(WAYS)
+        before = inject.tag_codeword(cache, set_index, way)
+        bits = pick(rng, tag_layout(cache).width, 1)
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, way, bits)
+        await hit(env, cache, line_index(cache, set_index, way + 1), what=f"{cache} hit on a tag with bit {bits}")
+        env.model[cache].events.ecc_found("ecc_corrected")
+        coverage.ecc_event(cache, "tag", "single", "request", "dirty" if way % 2 else "clean")
+        await env.cycles(SETTLE)
+        after = inject.tag_codeword(cache, set_index, way)
+        assert after == before, f"{cache} set {set_index} way {way}: tag field {after:#x} after the correction, " \
+                                f"{before:#x} before the flip of bit {bits}"
+        await expect_record(env, cache, ERR_ECC_SINGLE, set_index, overflow=0, what=f"{cache} single-bit tag")
+        assert await env.registers.read("SB_IRQ_STATUS") == env.registers.address("SB_CLASS_ECC_SINGLE")
+        await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_single_bit_data(dut):
+    """A flipped bit in a data granule, payload or check bits, is corrected in the response at t+5 and in the bank."""
+    env, inject = await ecc_bring_up(dut, "test_single_bit_data", seed=202)
+    rng = random.Random(202)
+    for number, cache in enumerate(("qpc", "cqc", "srqc", "mpt", "mtt")):
+        cfg = CONFIGS[cache]
+        for dirty in (False, True):
+            set_index = 20 + 2 * number + dirty
+            line = await make_resident(env, cache, set_index, 3, dirty, rng)
+            granule = rng.randrange(granules(cache))
+            before = inject.granule_codeword(cache, set_index, 0, granule)
+            bits = pick(rng, DATA_LAYOUT.width, 1)
+            await at_falling_edge(env)
+            inject.flip_data(cache, set_index, 0, granule, bits)
+            offset = rng.randrange(cfg.entries_per_line)
+            await hit(env, cache, (line << cfg.offset_bits) | offset, client=1,
+                      what=f"{cache} hit on granule {granule} with bit {bits}")
+            env.model[cache].events.ecc_found("ecc_corrected")
+            coverage.ecc_event(cache, "data", "single", "request", "dirty" if dirty else "clean")
+            await env.cycles(SETTLE)
+            after = inject.granule_codeword(cache, set_index, 0, granule)
+            assert after == before, f"{cache} line {line:#x} granule {granule}: {after:#x} after the correction, " \
+                                    f"{before:#x} before the flip of bit {bits}"
+            await expect_record(env, cache, ERR_ECC_SINGLE, line << cfg.offset_bits, overflow=0,
+                                what=f"{cache} single-bit data")
+            await clear_errors(env)
+    coverage.ecc_case_event("hit at t+5")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_data_clean(dut):
+    """Two flipped bits in a clean line's granule: the line is dropped and the read answered ST_OK after a refetch."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_data_clean", seed=203)
+    rng = random.Random(203)
+    for number, cache in enumerate(("qpc", "cqc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 30 + number
+        line = await make_resident(env, cache, set_index, 2, dirty=False, rng=rng)
+        granule = rng.randrange(granules(cache))
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 2))
+        reads = reads_of(env, cache, line)
+        pending = env.read(cache, 2, line << cfg.offset_bits)
+        await env.wait_done([pending], 3000, f"{cache} read of a clean line with a double-bit error")
+        assert pending.status == ST_OK, f"{cache}: status {pending.status}"
+        assert reads_of(env, cache, line) == reads + 1, f"{cache} line {line:#x} was not fetched again"
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        coverage.ecc_event(cache, "data", "double", "request", "clean")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"{cache} double-bit clean data")
+        assert await env.registers.read("SB_IRQ_STATUS") == env.registers.address("SB_CLASS_ECC_DOUBLE")
+        await clear_errors(env)
+        await hit(env, cache, line << cfg.offset_bits, what=f"{cache} hit after the refetch")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_data_dirty(dut):
+    """Two flipped bits in a dirty line's granule poison it: ST_POISONED at t+5, never evicted, never written back."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_data_dirty", seed=204)
+    rng = random.Random(204)
+    for number, cache in enumerate(("qpc", "srqc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 40 + number
+        line = await make_resident(env, cache, set_index, 1, dirty=True, rng=rng)
+        granule = rng.randrange(granules(cache))
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 2))
+        env.model[cache].ecc_poison(line, env.cycle + 1)
+        index = line << cfg.offset_bits
+        pendings = [env.read(cache, 0, index, expect_fixed=True),
+                    env.write(cache, 3, index, random_entry(rng, cache), full_mask(cache), expect_fixed=True),
+                    env.read(cache, 5, index, expect_fixed=True)]
+        await env.wait_done(pendings, 300, f"{cache} requests to the poisoned line")
+        assert [p.status for p in pendings] == [ST_POISONED] * 3
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        coverage.ecc_event(cache, "data", "double", "request", "dirty")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, index, overflow=0, what=f"{cache} double-bit dirty data")
+        await clear_errors(env)
+
+        # Eight misses to the set leave the poisoned way where it is
+        for tag in range(2, 10):
+            await make_resident(env, cache, set_index, tag, dirty=tag % 2 == 0, rng=rng, client=tag % NUM_CLIENTS)
+        late = env.read(cache, 4, index, expect_fixed=True)
+        await env.wait_done([late], 300)
+        assert late.status == ST_POISONED, f"{cache}: the poisoned line answered {late.status} after the misses"
+        assert not [w for w in env.writeback_log if w.cache == cache and w.line == line], \
+            f"{cache} line {line:#x} was written back after it was poisoned"
+        record = await read_record(env)
+        assert not record.valid, f"{cache}: the poisoned line was counted as a new error: {record.describe()}"
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_tag(dut):
+    """Two flipped bits in a way's tag drop the way. A dirty way's data is lost and the host copy is read again."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_tag", seed=205)
+    rng = random.Random(205)
+    for number, cache in enumerate(("qpc", "cqc", "mpt", "mtt")):
+        cfg = CONFIGS[cache]
+        for dirty in (False, True):
+            set_index = 50 + 2 * number + dirty
+            lines = [await make_resident(env, cache, set_index, tag, dirty=dirty and tag == 2, rng=rng)
+                     for tag in (1, 2, 3)]
+            line = lines[1]
+            await at_falling_edge(env)
+            inject.flip_tag(cache, set_index, 1, pick(rng, tag_layout(cache).width, 2))
+            if dirty:
+                env.model[cache].ecc_drop_dirty(line)
+            env.model[cache].events.way_dropped(set_index)
+            reads = reads_of(env, cache, line)
+            pending = env.read(cache, 1, line << cfg.offset_bits)
+            await env.wait_done([pending], 3000, f"{cache} read of a line whose tag has a double-bit error")
+            assert pending.status == ST_OK
+            assert reads_of(env, cache, line) == reads + 1, f"{cache} line {line:#x} was not read from the host"
+            env.model[cache].events.ecc_found("ecc_uncorrected")
+            coverage.ecc_event(cache, "tag", "double", "request", "dirty" if dirty else "clean")
+            await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0,
+                                what=f"{cache} double-bit tag, {'dirty' if dirty else 'clean'} way")
+            await clear_errors(env)
+            for other in (lines[0], lines[2]):
+                await hit(env, cache, other << cfg.offset_bits, what=f"{cache} hit on another way of the set")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_error_beside_pending_chain(dut):
+    """Tag and data errors in way 0 while a chain with a write waits for its fill in way 1 of the same set."""
+    env, inject = await ecc_bring_up(dut, "test_error_beside_pending_chain", seed=206)
+    rng = random.Random(206)
+    for cache in ("qpc", "mtt"):
+        cfg = CONFIGS[cache]
+        set_index = 60
+        resident = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+        pending_line = cfg.line_from(set_index, 2)
+        env.core.delay_reads(env.line_matcher(cache, pending_line), 1500)
+        chain = [env.read(cache, 0, pending_line << cfg.offset_bits),
+                 env.write(cache, 1, pending_line << cfg.offset_bits, random_entry(rng, cache),
+                           rng.getrandbits(cfg.entry_bytes)),
+                 env.read(cache, 2, pending_line << cfg.offset_bits)]
+        await env.wait_for(lambda: all(p.grant is not None for p in chain), 100, "the chain's grants")
+        await env.cycles(30)
+
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 0, pick(rng, tag_layout(cache).width, 1))
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 1))
+        await hit(env, cache, resident << cfg.offset_bits, client=3, what=f"{cache} hit beside the pending chain")
+        env.model[cache].events.ecc_found("ecc_corrected", 2)
+        await env.cycles(SETTLE)
+
+        # A double-bit tag error in way 0 with the chain still waiting
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 0, pick(rng, tag_layout(cache).width, 2))
+        env.model[cache].events.way_dropped(set_index)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        again = env.read(cache, 4, resident << cfg.offset_bits)
+        await env.wait_done([again], 3000, f"{cache} refetch of the dropped way")
+        assert not any(p.done for p in chain), "the chain was answered before its delayed fill"
+        await env.wait_done(chain, 3000, f"{cache} chain beside the errors")
+        assert all(p.status == ST_OK for p in chain)
+        await hit(env, cache, pending_line << cfg.offset_bits, client=5, what=f"{cache} hit on the installed line")
+        record = await read_record(env)
+        assert record.valid and record.overflow and record.kind == ERR_ECC_SINGLE, record.describe()
+        await clear_errors(env)
+    coverage.ecc_case_event("chain on neighbour way")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_single_bit_masked_merge(dut):
+    """A byte-masked write hit on a granule with a flipped bit merges into the corrected data."""
+    env, inject = await ecc_bring_up(dut, "test_single_bit_masked_merge", seed=207)
+    rng = random.Random(207)
+    for cache in ("qpc", "cqc", "mtt"):
+        cfg = CONFIGS[cache]
+        for dirty in (False, True):
+            set_index = 70 + dirty
+            line = await make_resident(env, cache, set_index, 1, dirty, rng)
+            granule = rng.randrange(granules(cache))
+            await at_falling_edge(env)
+            inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 1))
+
+            # The write takes half the bytes of the flipped granule's entry and leaves the rest
+            entry = (granule * 8) // cfg.entry_bytes
+            first = granule * 8 - entry * cfg.entry_bytes
+            mask = sum(1 << (first + byte) for byte in range(0, 8, 2)) | (rng.getrandbits(cfg.entry_bytes) & ~(
+                0xFF << first))
+            index = (line << cfg.offset_bits) | entry
+            write = env.write(cache, 2, index, random_entry(rng, cache), mask, expect_fixed=True)
+            await env.wait_done([write], 200, f"{cache} masked write on the flipped granule")
+            assert write.status == ST_OK and write.latency == 5
+            env.model[cache].events.ecc_found("ecc_corrected")
+            await env.cycles(SETTLE)
+            await hit(env, cache, index, client=4, what=f"{cache} read after the merge")
+            stored = inject.stored_line(cache, set_index, 0)
+            assert stored == env.model[cache].lines[line].value, f"{cache} line {line:#x}: the bank holds data " \
+                                                                 f"other than the merged line"
+            await clear_errors(env)
+    coverage.ecc_case_event("masked merge")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_single_bit_several_granules(dut):
+    """One flipped bit in each of several granules of one line: all corrected in one hit, each counted."""
+    env, inject = await ecc_bring_up(dut, "test_single_bit_several_granules", seed=208)
+    rng = random.Random(208)
+    for cache, count in (("qpc", 9), ("mpt", granules("mpt"))):
+        cfg = CONFIGS[cache]
+        set_index = 80
+        line = await make_resident(env, cache, set_index, 1, dirty=cache == "qpc", rng=rng)
+        chosen = sorted(rng.sample(range(granules(cache)), count))
+        await at_falling_edge(env)
+        for granule in chosen:
+            inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 1))
+        await hit(env, cache, line << cfg.offset_bits, what=f"{cache} hit on granules {chosen}")
+        env.model[cache].events.ecc_found("ecc_corrected", count)
+        await env.cycles(SETTLE)
+        assert inject.stored_line(cache, set_index, 0) == env.model[cache].lines[line].value, \
+            f"{cache} line {line:#x} not corrected in the bank"
+        await expect_record(env, cache, ERR_ECC_SINGLE, line << cfg.offset_bits, what=f"{cache} several granules")
+        await clear_errors(env)
+    coverage.ecc_case_event("several granules")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_hit_latency_with_errors(dut):
+    """Six clients hit six lines in consecutive cycles, each line with a corrected error, all at t+5."""
+    env, inject = await ecc_bring_up(dut, "test_hit_latency_with_errors", seed=209)
+    rng = random.Random(209)
+    cache = "cqc"
+    cfg = CONFIGS[cache]
+    lines = [await make_resident(env, cache, 90 + n, 1, dirty=n % 2 == 1, rng=rng) for n in range(NUM_CLIENTS)]
+    await at_falling_edge(env)
+    for number, line in enumerate(lines):
+        if number % 3 == 2:
+            inject.flip_tag(cache, cfg.set_of_line(line), 0, pick(rng, tag_layout(cache).width, 1))
+        else:
+            inject.flip_data(cache, cfg.set_of_line(line), 0, rng.randrange(granules(cache)),
+                             pick(rng, DATA_LAYOUT.width, 1))
+    start = env.cycle + 4
+    pendings = [env.read(cache, n, line << cfg.offset_bits, not_before=start, expect_fixed=True)
+                for n, line in enumerate(lines)]
+    await env.wait_done(pendings, 300, "the hits")
+    assert all(p.status == ST_OK and p.latency == 5 for p in pendings), \
+        [(p.status, p.latency) for p in pendings]
+    env.model[cache].events.ecc_found("ecc_corrected", len(lines))
+
+    # The record holds the error of the first hit granted
+    first = min(range(len(lines)), key=lambda n: pendings[n].grant)
+    index = cfg.set_of_line(lines[first]) if first % 3 == 2 else lines[first] << cfg.offset_bits
+    await expect_record(env, cache, ERR_ECC_SINGLE, index, overflow=1, what="six corrected hits")
+    await clear_errors(env)
+    coverage.ecc_case_event("hit at t+5")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_scrubber_double_bit_dirty(dut):
+    """The scrubber finds a double-bit error in a dirty line with no request, and later requests get ST_POISONED."""
+    env, inject = await ecc_bring_up(dut, "test_scrubber_double_bit_dirty", seed=210)
+    rng = random.Random(210)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    set_index = 100
+    line = await make_resident(env, cache, set_index, 1, dirty=True, rng=rng)
+    clean = await make_resident(env, cache, set_index + 3, 1, dirty=False, rng=rng)
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 0, 3, pick(rng, DATA_LAYOUT.width, 2))
+    inject.flip_data(cache, set_index + 3, 0, 5, pick(rng, DATA_LAYOUT.width, 2))
+    interval = 4
+    await set_scrub_interval(env, interval)
+    seen = await wait_record(env, cfg.sets * interval * 2 + 200, poll=8)
+    assert seen is not None, f"the scrubber at interval {interval} found nothing in {cfg.sets * interval * 2} cycles"
+    await env.cycles(cfg.sets * interval + 50)
+    await set_scrub_interval(env, 0)
+    env.model[cache].ecc_poison(line, env.cycle)
+    env.model[cache].events.ecc_found("ecc_uncorrected", 2)
+    env.model[cache].events.way_dropped(set_index + 3)
+    coverage.ecc_event(cache, "data", "double", "scrubber", "dirty")
+    coverage.ecc_event(cache, "data", "double", "scrubber", "clean")
+    record = await read_record(env)
+    assert record.valid and record.overflow and record.kind == ERR_ECC_DOUBLE and record.cache == cfg.ctx \
+        and record.index in (line << cfg.offset_bits, clean << cfg.offset_bits), \
+        f"after the scrubber found two double-bit errors: {record.describe()}"
+    poisoned = env.read(cache, 0, line << cfg.offset_bits, expect_fixed=True)
+    refetched = env.read(cache, 1, clean << cfg.offset_bits)
+    await env.wait_done([poisoned, refetched], 3000)
+    assert poisoned.status == ST_POISONED and refetched.status == ST_OK
+    assert reads_of(env, cache, clean) == 2, "the clean line the scrubber dropped was not read again"
+    await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_scrub_interval(dut):
+    """SCRUB_INTERVAL resets to zero, zero stops the scrubber, and a set is read every interval cycles."""
+    env, inject = await ecc_bring_up(dut, "test_scrub_interval", seed=211)
+    rng = random.Random(211)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    assert await env.registers.read("SB_SCRUB_INTERVAL") == 0, "SCRUB_INTERVAL is not zero after reset"
+    first, second = 10, 70
+    lines = [await make_resident(env, cache, set_index, 1, dirty=set_index == second, rng=rng)
+             for set_index in (first, second)]
+    await at_falling_edge(env)
+    flipped = {}
+    for set_index in (first, second):
+        flipped[set_index] = inject.granule_codeword(cache, set_index, 0, 1)
+        inject.flip_data(cache, set_index, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
+
+    # Stopped: nothing is found, and the flipped bits stay
+    await env.cycles(3 * cfg.sets * 8)
+    record = await read_record(env)
+    assert not record.valid, f"the scrubber ran with SCRUB_INTERVAL 0: {record.describe()}"
+    for set_index in (first, second):
+        assert inject.granule_codeword(cache, set_index, 0, 1) != flipped[set_index]
+    coverage.ecc_case_event("scrubber stopped")
+
+    interval = 6
+    await set_scrub_interval(env, interval)
+    found = {}
+    for _ in range(2):
+        cycle = await wait_record(env, cfg.sets * interval + 100, poll=0)
+        assert cycle is not None, "the scrubber did not reach both sets"
+        record = await read_record(env)
+        set_index = cfg.set_of_line(record.index >> cfg.offset_bits)
+        found[set_index] = cycle
+        await clear_errors(env)
+    await set_scrub_interval(env, 0)
+    assert set(found) == {first, second}, found
+    later, earlier = (second, first) if found[second] > found[first] else (first, second)
+    gap = found[later] - found[earlier]
+    expected = ((later - earlier) % cfg.sets) * interval
+    assert abs(gap - expected) <= interval + 12, \
+        f"sets {earlier} and {later} were scrubbed {gap} cycles apart, expected about {expected} at interval {interval}"
+    await env.cycles(SETTLE)
+    for set_index in (first, second):
+        assert inject.granule_codeword(cache, set_index, 0, 1) == flipped[set_index], \
+            f"set {set_index} not corrected in the bank by the scrubber"
+    env.model[cache].events.ecc_found("ecc_corrected", 2)
+    coverage.ecc_event(cache, "data", "single", "scrubber", "clean")
+    coverage.ecc_event(cache, "data", "single", "scrubber", "dirty")
+    coverage.ecc_case_event("scrubber interval")
+    env.dut._log.info(f"scrubber interval {interval}: sets {earlier} and {later} found {gap} cycles apart")
+    await settle_and_check(env)
+
+
+async def inject_during(env, inject, rng, targets, period, stop):
+    """Flip one bit of a random tag field or data granule of the given sets every period cycles or so."""
+    used = set()
+    flips = {cache: 0 for cache in targets}
+    while not stop():
+        await env.cycles(rng.randint(period // 2, period + period // 2))
+        cache = rng.choice(list(targets))
+        set_index = rng.choice(targets[cache])
+        way = rng.randrange(WAYS)
+        granule = None if rng.random() < 0.3 else rng.randrange(granules(cache))
+        if (cache, set_index, way, granule) in used:
+            continue
+        used.add((cache, set_index, way, granule))
+        await at_falling_edge(env)
+        if granule is None:
+            inject.flip_tag(cache, set_index, way, pick(rng, tag_layout(cache).width, 1))
+        else:
+            inject.flip_data(cache, set_index, way, granule, pick(rng, DATA_LAYOUT.width, 1))
+        env.model[cache].events.ecc_possible("ecc_corrected")
+        flips[cache] += 1
+    return flips
+
+
+@cocotb.test()
+async def test_ecc_random_mix(dut):
+    """The random mix on three caches with single-bit flips injected in the crowded sets and the scrubber running."""
+    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix", seed=212, interval=24)
+    rng = random.Random(212)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.8)
+    targets = {}
+    pendings = []
+    for cache in ("qpc", "cqc", "mtt"):
+        lines = conflict_lines(cache, 4, 6, first_set=rng.randrange(16))
+        targets[cache] = sorted({CONFIGS[cache].set_of_line(line) for line in lines})
+        pendings += random_traffic(env, cache, rng, 220, lines, write_ratio=0.45, gap=(0, 4))
+    task = cocotb.start_soon(inject_during(env, inject, random.Random(213), targets, 30,
+                                           lambda: all(p.done for p in pendings)))
+    await env.wait_done(pendings, 40000, "the mix")
+    flips = await task
+    await set_scrub_interval(env, 0)
+    env.dut._log.info(f"single-bit flips injected: {flips}")
+    assert sum(flips.values()) >= 20, f"only {flips} flips were injected"
+    coverage.ecc_case_event("random mix")
+    await settle_and_check(env)
