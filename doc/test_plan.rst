@@ -843,6 +843,181 @@ Event counters                              hit, miss, merge and eviction counts
 When the prefetcher lands, the rule that a host read needs a waiting request
 must allow prefetch reads of QPC and MTT lines.
 
+ECC, error records and counters
+-------------------------------
+
+Errors are injected by flipping stored bits in the simulation models of the
+RAM wrappers. The testbench deposits into ``mem_q`` of the tag RAM and of the
+data banks between clock edges, so that no RAM write of the same edge is
+lost. A tag word holds the four ways side by side, each as the tag with its
+check bits above it, and a data word holds one 72-bit codeword per 64-bit
+granule, data below and check bits above. Way ``w`` of set ``s`` sits in
+bank ``(w + s) mod 4`` (Architecture, RAMs). The testbench has its own
+extended Hamming encoder (dv/tb/secded.py), checked in the model unit tests,
+which decides what one or two flips in a codeword must do. The expected data
+is always the model's image of the line, so no check needs the design's
+check-bit matrix.
+
+=====================  =================================================================
+File (dv/tb)           Role
+=====================  =================================================================
+secded.py              extended Hamming code, and the class (single, double) of a flip set
+ecc_inject.py          reads and flips stored tag fields and data granules by cache, set,
+                       way and granule
+ecc_scenarios.py       error record access, scrubber interval, shared ECC stimulus
+counters.py            counter registers, and the comparison with the model at the end
+=====================  =================================================================
+
+ECC outcomes in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single-bit error changes nothing the model sees except the counters and
+the record. For a double-bit error on a clean line the model accepts the
+extra host read, since the request is still waiting. For a dirty line the
+test tells the model the cycle from which the line is poisoned, and every
+request granted after it must be answered ST_POISONED at ``t+5`` and never
+written back. For a double-bit tag error on a dirty way the test tells the
+model that the line's data is lost, and the host copy becomes the line's
+next version, so the refetch must return it and the lost data must never be
+written back.
+
+Counting events
+~~~~~~~~~~~~~~~
+
+Which class a request falls in (hit, miss, merge) is internal, so the model
+keeps a range per counter and checks it at the end of every random test and
+of every ECC and counter test, with the cache idle. The ranges are:
+
+==================  ==============================================================
+Counter             What the model expects
+==================  ==============================================================
+miss                exactly the number of host reads of the cache, counting the
+                    pieces of a split read once
+hit + merge + miss  at least the client requests answered with neither an early
+                    status (range, opcode) nor ST_LOCK_ERR or ST_POISONED, at most
+                    that plus those answers, plus one MPT and two MTT reads per
+                    translation, plus one prefetch per doorbell hint (QPC) and per
+                    granted MTT read
+hit                 at least the requests answered ST_OK at exactly ``t+5``
+merge               at most the sum above less the misses and the known hits
+eviction            per set, at least the write-backs and the misses beyond four
+                    less the ways freed by failed fills and ECC drops, at most the
+                    misses beyond four
+ECC corrected,      exactly the errors a test made sure are found, plus at most
+ECC uncorrected     one for each flip that may or may not be found
+prefetch drop       zero for CQC, SRQC and MPT, at most the doorbell hints for QPC,
+                    at most the granted MTT reads and walk reads for MTT
+==================  ==============================================================
+
+Counter values are compared modulo 2\ :sup:`32`. Whether an ST_LOCK_ERR
+answer, or an ST_POISONED answer to a poisoned line, counts as a hit is not
+fixed by the specification, so those requests widen the range. The directed
+counter tests avoid all of these and compare every counter exactly as well as
+against the hand count.
+
+ECC and counter tests
+~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====================================  ==================================================
+Module         Test                                   What it checks
+=============  =====================================  ==================================================
+test_ecc       test_single_bit_tag                    one flipped bit (tag or check) in a valid way of
+                                                      each cache, clean and dirty: hit at ``t+5``, field
+                                                      restored in the tag RAM, record ERR_ECC_SINGLE
+                                                      with the set number, IRQ_STATUS bit 2
+test_ecc       test_single_bit_data                   one flipped bit in a granule of each cache, clean
+                                                      and dirty: data correct at ``t+5``, granule
+                                                      restored in the bank, record with the entry index
+test_ecc       test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
+                                                      more host read, record ERR_ECC_DOUBLE, then a hit
+test_ecc       test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
+                                                      ST_POISONED at ``t+5``, eight later misses to the
+                                                      set leave it in place, it is never written back,
+                                                      and later requests add no error
+test_ecc       test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
+                                                      dropped, the line is read from the host again (the
+                                                      dirty data lost), record with the set number, the
+                                                      other ways still hit at ``t+5``
+test_ecc       test_error_beside_pending_chain        single tag and data flips, then a double tag flip,
+                                                      in way 0 while a chain with a masked write waits
+                                                      in way 1: the chain is answered from its fill and
+                                                      the installed line hits at ``t+5``
+test_ecc       test_single_bit_masked_merge           a byte-masked write hit on a flipped granule merges
+                                                      into the corrected data, and the bank ends holding
+                                                      the model's line
+test_ecc       test_single_bit_several_granules       one flip in each of 9 QPC and all 8 MPT granules:
+                                                      one hit corrects all, each counted
+test_ecc       test_hit_latency_with_errors           six clients hit six lines in one cycle, each with a
+                                                      corrected error: all at ``t+5``
+test_ecc       test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
+                                                      clean line with no request: the dirty line answers
+                                                      ST_POISONED at ``t+5``, the clean one is read again
+test_ecc       test_scrub_interval                    SCRUB_INTERVAL resets to 0, 0 finds nothing in 3,072
+                                                      cycles, and at 6 two flipped sets are found about
+                                                      6 cycles per set apart and corrected in the bank
+test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC and MTT with a flip in a
+                                                      random tag field or granule of the crowded sets
+                                                      about every 30 cycles and the scrubber at 24
+test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
+                                                      mid-traffic, the spare word answers PSLVERR
+test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
+                                                      counted by hand on each cache
+test_counters  test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
+                                                      counted, and nothing is read
+test_counters  test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
+                                                      2\ :sup:`32` - 1 wrap on the next events
+test_counters  test_error_classes                     each of the four classes: disabled (no record, no
+                                                      status), recorded with irq_o masked, irq_o raised
+                                                      by the enable, W1C of zero ignored, W1C of one
+                                                      clears
+test_counters  test_error_record_first_and_overflow   the first error stays, two later ones set OVERFLOW,
+                                                      the clear empties the record for the next
+test_counters  test_error_wins_over_clear             a corrected error timed one cycle before, in and one
+                                                      cycle after the cycle of its W1C clear leaves the
+                                                      bit clear, set and set
+=============  =====================================  ==================================================
+
+Every random test of test_random also reads all 35 counters at its end and
+compares them with the model.
+
+The cycle of the clear and of the error cannot be seen directly, so
+test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
+from a corrected hit's grant to ``irq_o`` rising, and from the start of the
+APB write to ``irq_o`` falling, and then times the hit so that both would
+move ``irq_o`` in the same cycle.
+
+ECC and counter cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.ecc                        cache, tag or data, single or double, found by a request or the
+                               scrubber, clean or dirty line, and the crosses where x kind x
+                               line state and kind x finder
+top.ecc.case                   chain on a neighbouring way, masked merge, several granules, hit
+                               at ``t+5``, random mix, scrubber stopped, scrubber interval
+top.error                      record kind 0 to 5, overflow 0 and 1
+top.irq                        class 0 to 3 x interrupt enabled, class x recorded
+top.irq.clear_race             error one cycle before, in, and one cycle after the clear
+top.counter                    each counter checked, exactly and within a range
+top.counter.wrapped            hit and miss passing 2\ :sup:`32` - 1
+=============================  ==============================================================
+
+Limits of the ECC and counter checks:
+
+* Only single-bit flips are injected during the random mix. Double-bit flips
+  are tested in directed tests, where the test knows the line's state, since
+  the testbench cannot see whether a way is valid or dirty.
+* A flip in the random mix may be overwritten by an install or never read,
+  so the ECC counters are checked there only against an upper bound.
+* The hit and merge counters are checked in the random tests only through
+  the ranges above, which are wide when responses wait for their port. A
+  prefetch that finds its line present may count as a hit or in none, and the
+  MTT prefetches cannot be counted, which widens the MTT ranges further.
+* The fifth interrupt class (a completed maintenance command) is not tested,
+  since the maintenance engine is not built.
+
 Known issues
 ------------
 

@@ -34,11 +34,15 @@ async def check_counters(env, caches=None, built=COUNTERS_BUILT):
     what is checked instead.
     """
     caches = caches or list(CONFIGS)
+    hints, translations = internal_traffic(env)
+    for cache in caches:
+        ranges = env.model[cache].events.ranges(hints, translations)
+        env.dut._log.info(f"{cache} counter ranges from the model: " +
+                          ", ".join(f"{name} {low}..{high}" for name, (low, high) in ranges.items()))
     if not built:
         for cache in caches:
             await env.registers.read_at(counter_address(env, cache, COUNTERS[0]), error_expected=True)
         return []
-    hints, translations = internal_traffic(env)
     problems = []
     for cache in caches:
         read = await read_counters(env, cache)

@@ -154,7 +154,7 @@ async def test_counter_wrap(dut):
     await write_counter(env, "mtt", "miss", 0xFFFF_FFFF)
     env.model["mtt"].events.preset("miss", 0xFFFF_FFFF)
     await resident(env, "mtt", 5, 1, rng=rng)
-    await resident(env, "mtt", 6, 1, rng=rng)
+    await resident(env, "mtt", 9, 1, rng=rng)
     await expect_counts(env, "mtt", {"miss": 1}, "MTT miss counter after the wrap")
     await env.final_check()
     await check_counters(env, built=True)
