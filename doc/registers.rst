@@ -30,7 +30,12 @@ Offset                   Name                 Access  Reset            Contents
 0x100 + 0x10 * c         TABLE_BASE_LO        RW      0x0              table base of cache ``c``, bits 31:6
 0x104 + 0x10 * c         TABLE_BASE_HI        RW      0x0              table base of cache ``c``, bits 63:32
 0x108 + 0x10 * c         TABLE_SIZE           RW      0x0              table size of cache ``c`` in entries
-0x200 to 0x2FC           (maintenance)        \       \                kept for the maintenance command queue
+0x200                    MAINT_CMD            WO      \                queues a maintenance command
+0x204                    MAINT_FIRST          RW      0x0              first index, or the QP number
+0x208                    MAINT_LAST           RW      0x0              last index of a range
+0x20C                    MAINT_STATUS         RO      0x0              queue state and last completion
+0x210                    MAINT_ERROR          W1C     0x0              sticky completion errors
+0x214 to 0x2FC           (maintenance)        \       \                kept for later maintenance settings
 0x300                    SCRUB_INTERVAL       RW      0x0              cycles between two scrubbed sets
 0x304 to 0x3FC           (ECC)                \       \                kept for further ECC settings
 0x400 + 0x20c + 4k       COUNTER              RW      0x0              event counter ``k`` of cache ``c``
@@ -166,14 +171,20 @@ an error in the same cycle as that write is recorded. KIND, CACHE and
 ERR_INDEX keep their last values after the clear, so software should read
 them only while VALID is set.
 
-IRQ_STATUS bits are cleared by writing 1 to them. An error in the same cycle
-as the clear leaves its bit set.
+IRQ_STATUS and IRQ_ENABLE have a fifth bit, MAINT (bit 4), which is set at
+every completion of a maintenance command. It is not an error class, so
+ERR_ENABLE has no bit 4 and the error record does not see it.
+
+IRQ_STATUS bits are cleared by writing 1 to them. An error or completion in
+the same cycle as the clear leaves its bit set.
 
 ERR_ENABLE (0x020), IRQ_STATUS (0x010), IRQ_ENABLE (0x014)
 
 =======  ===========  ============  =====================================================
 Bits     Field        Reset         Meaning
 =======  ===========  ============  =====================================================
+4        MAINT        0             maintenance command completed (IRQ_STATUS and
+                                    IRQ_ENABLE only, reserved in ERR_ENABLE)
 3        ECC_DOUBLE   see the map   double-bit ECC errors, poisoned lines included
 2        ECC_SINGLE   see the map   corrected single-bit ECC errors
 1        WRITE_BACK   see the map   SLVERR or DECERR on a write-back
@@ -247,9 +258,94 @@ run a few cycles behind the events (three at most), so software that needs
 exact figures reads them while the cache is idle. For example, the MTT
 merge counter is at 0x400 + 0x20 * 4 + 0x08 = 0x488.
 
+Maintenance
+-----------
+
+The driver queues maintenance commands by writing MAINT_FIRST and MAINT_LAST
+as the command needs them, then MAINT_CMD. The write to MAINT_CMD takes a copy
+of both, so the driver may set them up for the next command at once. The
+queue holds four commands, counting the one that runs. Commands run one at a
+time in queue order, and each completes as the Maintenance section of the
+interface specification says. At completion the engine updates MAINT_STATUS,
+and sets bit 4 (MAINT) of IRQ_STATUS.
+
+========  ===============  ======================  ==================================
+OP        Command          MAINT_FIRST             MAINT_LAST
+========  ===============  ======================  ==================================
+1         Invalidate       entry index             not used
+2         Invalidate range first entry index       last entry index
+3         Write back all   not used                not used
+4         Flush all        not used                not used
+5         Force unlock     QP number (QPC only)    not used
+========  ===============  ======================  ==================================
+
+A range covers every line that holds an entry from MAINT_FIRST to MAINT_LAST,
+so for MTT it works on whole lines of eight entries. Entries at or above the
+cache's TABLE_SIZE are skipped, and a range whose MAINT_LAST is below
+MAINT_FIRST does nothing. Either way the command completes with status OK.
+
+A write to MAINT_CMD is refused with PSLVERR, and nothing is queued, when the
+queue already holds four commands (MAINT_STATUS.FULL), when OP is not one of
+the values above, when CACHE is 5 or more, or when OP is 5 and CACHE is not
+QPC. The driver can poll FULL, or count completions in DONE, to avoid the
+first case.
+
+A command to a cache whose TABLE_SIZE is zero when the command starts is not
+run. It completes at once with status NOT_CONFIGURED, raises the MAINT class
+like any completion, and sets MAINT_ERROR.NOT_CONFIGURED. This keeps the
+queue moving when a driver flushes a cache that it never set up.
+
+MAINT_CMD (0x200), write only, reads as zero
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+10:8     CACHE      WO      \        cache number ``c``
+2:0      OP         WO      \        command, from the table above
+=======  =========  ======  =======  ==========================================
+
+MAINT_FIRST (0x204), MAINT_LAST (0x208)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+23:0     INDEX      RW      0        entry index (QP number for a forced unlock)
+=======  =========  ======  =======  ==========================================
+
+MAINT_STATUS (0x20C)
+
+=======  ===========  ======  =======  ==========================================
+Bits     Field        Access  Reset    Meaning
+=======  ===========  ======  =======  ==========================================
+31:24    DONE         RO      0        commands completed since reset, modulo 256
+17:16    LAST         RO      0        status of the last completed command:
+                                       0 OK, 1 HOST_ERR, 2 NOT_CONFIGURED
+10:8     COUNT        RO      0        commands queued, the running one included
+1        FULL         RO      0        COUNT is four, a write to MAINT_CMD fails
+0        BUSY         RO      0        a command runs
+=======  ===========  ======  =======  ==========================================
+
+A command completes with HOST_ERR when a write-back it caused got SLVERR or
+DECERR on its B response. That write-back is also recorded as a write-back
+error in the error record like any other.
+
+MAINT_ERROR (0x210)
+
+=======  ===============  ======  =======  ==========================================
+Bits     Field            Access  Reset    Meaning
+=======  ===============  ======  =======  ==========================================
+1        NOT_CONFIGURED   W1C     0        a command completed NOT_CONFIGURED
+0        HOST_ERR         W1C     0        a command completed HOST_ERR
+=======  ===============  ======  =======  ==========================================
+
+A completion in the same cycle as the clear leaves its bit set.
+
+Example. To flush MTT and then invalidate QPC entries 16 to 31, write 4 |
+(4 << 8) to MAINT_CMD, then 16 to MAINT_FIRST, 31 to MAINT_LAST and 2 to
+MAINT_CMD. MAINT_STATUS.DONE goes up by two once both have completed.
+
 Later registers
 ---------------
 
-The maintenance command queue will be placed in the range kept for it in the
-map, and until it is built that range answers PSLVERR. The maintenance
-engine adds a fifth interrupt class at bit 4.
+The rest of the maintenance range is kept for later settings and answers
+PSLVERR.

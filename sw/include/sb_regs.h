@@ -32,6 +32,7 @@
 #define SB_CLASS_WRITE_BACK     (1u << 1)
 #define SB_CLASS_ECC_SINGLE     (1u << 2)
 #define SB_CLASS_ECC_DOUBLE     (1u << 3)
+#define SB_CLASS_MAINT          (1u << 4)  /* IRQ_STATUS and IRQ_ENABLE only */
 #define SB_CLASS_ALL            0x0000000fu
 
 /* Interrupts and error recording */
@@ -79,8 +80,36 @@
 #define SB_TABLE_BASE_LO_MASK   0xffffffc0u
 #define SB_TABLE_BASE_ALIGN     64u
 
-/* Ranges kept for later registers, which answer PSLVERR until built */
-#define SB_MAINT_FIRST          0x200u
+/* Maintenance command queue */
+#define SB_MAINT_CMD                  0x200u
+#define SB_MAINT_CMD_OP_MASK          0x00000007u
+#define SB_MAINT_CMD_CACHE_SHIFT      8u
+#define SB_MAINT_CMD_CACHE_MASK       0x00000700u
+#define SB_MAINT_OP_INVALIDATE        1u
+#define SB_MAINT_OP_INVALIDATE_RANGE  2u
+#define SB_MAINT_OP_WRITE_BACK_ALL    3u
+#define SB_MAINT_OP_FLUSH_ALL         4u
+#define SB_MAINT_OP_FORCE_UNLOCK      5u
+#define SB_MAINT_CMD_VALUE(op, c)     (((op) & 7u) | (((c) & 7u) << 8))
+#define SB_MAINT_FIRST                0x204u
+#define SB_MAINT_LAST                 0x208u
+#define SB_MAINT_INDEX_MASK           0x00ffffffu
+#define SB_MAINT_STATUS               0x20Cu
+#define SB_MAINT_STATUS_BUSY          (1u << 0)
+#define SB_MAINT_STATUS_FULL          (1u << 1)
+#define SB_MAINT_STATUS_COUNT_SHIFT   8u
+#define SB_MAINT_STATUS_COUNT_MASK    0x00000700u
+#define SB_MAINT_STATUS_LAST_SHIFT    16u
+#define SB_MAINT_STATUS_LAST_MASK     0x00030000u
+#define SB_MAINT_STATUS_DONE_SHIFT    24u
+#define SB_MAINT_STATUS_DONE_MASK     0xff000000u
+#define SB_MAINT_LAST_OK              0u
+#define SB_MAINT_LAST_HOST_ERR        1u
+#define SB_MAINT_LAST_NOT_CONFIGURED  2u
+#define SB_MAINT_ERROR                0x210u
+#define SB_MAINT_ERROR_HOST_ERR       (1u << 0)
+#define SB_MAINT_ERROR_NOT_CONFIGURED (1u << 1)
+#define SB_MAINT_QUEUE_DEPTH          4u
 
 /* Scrubber: one set every INTERVAL cycles in each cache, 0 stops it */
 #define SB_ECC_FIRST            0x300u
