@@ -30,6 +30,7 @@ rtl/cache/sb_tag_pipe.sv
 rtl/cache/sb_cache.sv
 rtl/top/sb_axi_master.sv
 rtl/top/sb_csr.sv
+rtl/top/sb_maint.sv
 rtl/xlate/sb_xlate_pkg.sv
 rtl/xlate/sb_xlate_hold.sv
 rtl/xlate/sb_xlate_check.sv

@@ -68,6 +68,14 @@ module sb_cache
     output err_kind_e [NumErrSources-1:0]                  err_kind_o,
     output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o,
 
+    // Maintenance engine: its answers leave at S5 apart from the response
+    // router, with the "again" flag, and its write-backs report apart
+    output logic                  maint_rsp_valid_o,
+    output logic                  maint_rsp_again_o,
+    output logic [IndexWidth-1:0] maint_rsp_index_o,
+    output logic                  maint_wb_busy_o,
+    output logic                  maint_wb_err_o,
+
     // Scrubber interval and event counter increments
     input  logic [           15:0]                   scrub_interval_i,
     output logic [NumCounters-1:0][CountIncBits-1:0] count_o
@@ -122,6 +130,10 @@ module sb_cache
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
+    // Maintenance requests are answered at S5 and never enter the retry
+    // queue, so they need no retry slot. This also keeps an invalidate of a
+    // poisoned slot from waiting behind the misses that the slot blocks.
+    lock_owner_req[ReqMaint] = 1'b1;
   end
 
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
@@ -338,6 +350,16 @@ module sb_cache
   logic      [         Slots-1:0]                  wb_poisoned_slots;
   logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
   logic                                            s5_valid;
+  logic                                            s5_again;
+  logic                                            b_error;
+  logic                                            wb_alloc_maint;
+  logic                                            wb_alloc_keep;
+  logic      [       WayBits-1:0]                  wb_alloc_way;
+  logic                                            wb_release_valid;
+  logic      [      SlotBits-1:0]                  wb_release_slot;
+  logic                                            mark_b_valid;
+  logic      [   LineIdxBits-1:0]                  mark_b_line;
+  logic      [       WayBits-1:0]                  mark_b_way;
   ctl_t                                            s5_ctl;
   status_e                                         s5_status;
   logic      [      LineBits-1:0]                  s5_line;
@@ -545,7 +567,17 @@ module sb_cache
       .count_miss_o          (count_miss),
       .count_merge_o         (count_merge),
       .count_eviction_o      (count_eviction),
-      .count_drop_o          (count_drop)
+      .count_drop_o          (count_drop),
+      .s5_again_o            (s5_again),
+      .wb_alloc_maint_o      (wb_alloc_maint),
+      .wb_alloc_keep_o       (wb_alloc_keep),
+      .wb_alloc_way_o        (wb_alloc_way),
+      .wb_release_valid_o    (wb_release_valid),
+      .wb_release_slot_o     (wb_release_slot),
+      .mark_b_valid_i        (mark_b_valid),
+      .mark_b_line_i         (mark_b_line),
+      .mark_b_way_i          (mark_b_way),
+      .mark_b_err_i          (b_error)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -679,7 +711,6 @@ module sb_cache
   );
 
   // Write-back buffer
-  logic                   b_error;
   logic [   SlotBits-1:0] wb_aw_slot;
   logic [LineIdxBits-1:0] wb_aw_line;
 
@@ -717,7 +748,17 @@ module sb_cache
       .wb_busy_o        (wb_busy),
       .wb_poisoned_o    (wb_poisoned_slots),
       .wb_line_o        (wb_lines),
-      .free_o           (wb_free)
+      .free_o           (wb_free),
+      .alloc_maint_i    (wb_alloc_maint),
+      .alloc_keep_i     (wb_alloc_keep),
+      .alloc_way_i      (wb_alloc_way),
+      .release_valid_i  (wb_release_valid),
+      .release_slot_i   (wb_release_slot),
+      .mark_b_valid_o   (mark_b_valid),
+      .mark_b_line_o    (mark_b_line),
+      .mark_b_way_o     (mark_b_way),
+      .maint_busy_o     (maint_wb_busy_o),
+      .maint_err_o      (maint_wb_err_o)
   );
 
   assign aw_slot_o = PidWidth'(wb_aw_slot);
@@ -830,6 +871,8 @@ module sb_cache
       .own_hold_i         (own_hold),
       .unlock_wake_valid_i(unlock_wake_valid),
       .unlock_wake_set_i  (s3_line[SetBits-1:0]),
+      .mark_wake_valid_i  (mark_b_valid),
+      .mark_wake_set_i    (mark_b_line[SetBits-1:0]),
       .wb_busy_i          (wb_busy),
       .wb_poisoned_i      (wb_poisoned_slots),
       .wb_line_i          (wb_lines),
@@ -1025,13 +1068,25 @@ module sb_cache
       .rsp_o   (spill_rd_rsp)
   );
 
+  // Requester 8 bypasses the router, which then keeps its credits full
+  logic router_grant_valid;
+  logic router_s5_valid;
+  logic s5_maint;
+
+  assign s5_maint           = s5_ctl.requester == RequesterWidth'(ReqMaint);
+  assign router_grant_valid = grant_valid && grant_requester != RequesterWidth'(ReqMaint);
+  assign router_s5_valid    = s5_valid && !s5_maint;
+  assign maint_rsp_valid_o  = s5_valid && s5_maint;
+  assign maint_rsp_again_o  = s5_again;
+  assign maint_rsp_index_o  = s5_ctl.index;
+
   sb_rsp_router #(
       .CFG  (CFG),
       .rsp_t(rsp_t)
   ) u_rsp_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .grant_valid_i         (grant_valid),
+      .grant_valid_i         (router_grant_valid),
       .grant_requester_i     (grant_requester),
       .grant_held_i          (grant_ctl.replay),
       .credit_ret_valid_i    (credit_ret_valid),
@@ -1039,7 +1094,7 @@ module sb_cache
       .credit_hold_valid_i   (credit_hold_valid),
       .bind_valid_i          (bind_take),
       .bind_requester_i      (bind_ctl.requester),
-      .s5_valid_i            (s5_valid),
+      .s5_valid_i            (router_s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),
       .rel_valid_i           (rel_valid),

@@ -62,11 +62,12 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
-  // Maintenance opcodes, the forced unlock among them, are refused until the
-  // maintenance engine exists. They must be refused here, ahead of the range
-  // check, because ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
+  // The forced unlock is refused until its S3 entry exists. It must be
+  // refused here, ahead of the range check, because ST_UNSUPPORTED takes
+  // precedence over ST_RANGE_ERR.
   localparam bit LocksBuilt = 1'b1;
-  localparam bit MaintBuilt = 1'b0;
+  localparam bit MaintBuilt = 1'b1;
+  localparam bit ForceUnlockBuilt = 1'b0;
 
   // Opcode support
   logic from_client;
@@ -86,13 +87,19 @@ module sb_ctx_adapter
         supported = MaintBuilt && requester_i == RequesterWidth'(ReqMaint);
       end
       OP_FORCE_UNLOCK: begin
-        supported = MaintBuilt && LocksBuilt && lock_ops && requester_i == RequesterWidth'(ReqMaint);
+        supported = MaintBuilt && ForceUnlockBuilt && LocksBuilt && lock_ops
+            && requester_i == RequesterWidth'(ReqMaint);
       end
       default: supported = 1'b0;
     endcase
   end
 
   assign writes = req_i.op inside {OP_WRITE, OP_WRITE_UNLOCK};
+
+  // Write back all and flush name a way and a set in the index, not an entry
+  logic walk;
+
+  assign walk = req_i.op inside {OP_WRITEBACK, OP_FLUSH};
 
   // Engine control word
   always_comb begin
@@ -106,7 +113,7 @@ module sb_ctx_adapter
     if (!supported) begin
       ctl_o.early_valid  = 1'b1;
       ctl_o.early_status = ST_UNSUPPORTED;
-    end else if (32'(req_i.index) >= table_size_i) begin
+    end else if (32'(req_i.index) >= table_size_i && !walk) begin
       ctl_o.early_valid  = 1'b1;
       ctl_o.early_status = ST_RANGE_ERR;
     end

@@ -63,6 +63,9 @@ module sb_mshr
     input  logic [      NumClients-1:0] own_hold_i,
     input  logic                        unlock_wake_valid_i,
     input  logic [$clog2(CFG.sets)-1:0] unlock_wake_set_i,
+    // A B response that unmarks a way makes it a victim again
+    input  logic                        mark_wake_valid_i,
+    input  logic [$clog2(CFG.sets)-1:0] mark_wake_set_i,
 
     // Write-back buffer state
     input logic [CFG.wb_slots-1:0]                  wb_busy_i,
@@ -618,13 +621,15 @@ module sb_mshr
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
       set_wake[pid] = (close_valid && line_q[pid][SetBits-1:0] == inst_line_o[SetBits-1:0])
-          || (unlock_wake_valid_i && line_q[pid][SetBits-1:0] == unlock_wake_set_i);
+          || (unlock_wake_valid_i && line_q[pid][SetBits-1:0] == unlock_wake_set_i)
+          || (mark_wake_valid_i && line_q[pid][SetBits-1:0] == mark_wake_set_i);
     end
   end
 
   logic park_wake;
 
-  assign park_wake = close_valid && cmd_line_i[SetBits-1:0] == inst_line_o[SetBits-1:0];
+  assign park_wake = (close_valid && cmd_line_i[SetBits-1:0] == inst_line_o[SetBits-1:0])
+      || (mark_wake_valid_i && cmd_line_i[SetBits-1:0] == mark_wake_set_i);
 
   // PID return
   logic [NumPids-1:0] apply_clear;

@@ -59,7 +59,20 @@ module sb_s3_resolve
     output logic                       lock_wait_o,
     output logic                       lock_err_o,
     output status_e                    early_status_o,
-    output logic        [ WayBits-1:0] hit_way_o
+    output logic        [ WayBits-1:0] hit_way_o,
+
+    // Maintenance: a walk names its way in way_match_i, and each way carries
+    // the mark of a write-back that left it cached
+    input  logic                       walk_i,
+    input  wb_mark_e    [    Ways-1:0] way_mark_i,
+    output logic                       maint_o,
+    output logic                       maint_again_o,
+    output logic                       maint_wb_o,
+    output logic                       maint_inv_o,
+    output logic                       maint_clean_o,
+    output logic                       maint_unpoison_o,
+    output logic                       maint_mark_set_o,
+    output logic                       maint_mark_clear_o
 );
 
   // Request kind
@@ -72,6 +85,7 @@ module sb_s3_resolve
   logic silent;
   logic supported;
   logic own_entry;
+  logic is_maint;
 
   assign is_read         = (ctl_i.op == OP_READ);
   assign is_write        = (ctl_i.op == OP_WRITE);
@@ -80,7 +94,9 @@ module sb_s3_resolve
   assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
   assign from_prefetcher = (ctl_i.requester == RequesterWidth'(ReqPrefetch));
   assign silent          = is_prefetch && from_prefetcher;
-  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch;
+  assign is_maint        = ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH};
+  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch
+      || is_maint;
   assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
 
   // Lock rules. A replayed or woken read-lock set its own record at its
@@ -138,12 +154,15 @@ module sb_s3_resolve
     drop_o      = 1'b0;
     lock_wait_o = 1'b0;
     lock_err_o  = 1'b0;
+    maint_o     = 1'b0;
 
     if (!valid_i) begin
       drop_o = 1'b0;
     end else if (ctl_i.early_valid || !supported) begin
       early_o = !silent;
       drop_o  = silent;
+    end else if (is_maint) begin
+      maint_o = 1'b1;
     end else if (lock_err) begin
       early_o    = 1'b1;
       lock_err_o = 1'b1;
@@ -205,6 +224,91 @@ module sb_s3_resolve
     end
   end
 
+  // Maintenance. An invalidate compares the line like any request, while
+  // write back all and flush see only the named way. A line that cannot be
+  // dropped or written back yet is answered "again", and the engine offers
+  // it once more later, so no maintenance request ever waits in the engine.
+  line_state_e maint_state;
+  wb_mark_e    maint_mark;
+  logic        maint_live;
+  logic        maint_wb_need;
+
+  assign maint_state = way_state_i[hit_way_o];
+  assign maint_mark  = way_mark_i[hit_way_o];
+  assign maint_live  = way_match_i[hit_way_o] && maint_state != LINE_INVALID;
+
+  always_comb begin
+    maint_again_o      = 1'b0;
+    maint_wb_need      = 1'b0;
+    maint_inv_o        = 1'b0;
+    maint_clean_o      = 1'b0;
+    maint_unpoison_o   = 1'b0;
+    maint_mark_set_o   = 1'b0;
+    maint_mark_clear_o = 1'b0;
+    case (ctl_i.op)
+      OP_INVALIDATE: begin
+        if (wb_hit_i && wb_poisoned_i) begin
+          // The failed write-back's slot goes first, with any copy still
+          // cached, so the requests it blocks can resume
+          maint_unpoison_o   = 1'b1;
+          maint_inv_o        = maint_live && maint_state inside {LINE_CLEAN, LINE_DIRTY, LINE_POISONED};
+          maint_mark_clear_o = maint_live;
+        end else if (maint_live && maint_state == LINE_POISONED) begin
+          maint_inv_o = 1'b1;
+        end else if (retry_hit_i || cam_hit_i) begin
+          maint_again_o = 1'b1;
+        end else if (!maint_live) begin
+          maint_again_o = 1'b0;
+        end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark != MARK_NONE) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need = (maint_state == LINE_DIRTY);
+          maint_inv_o   = 1'b1;
+        end
+      end
+      OP_WRITEBACK: begin
+        if (!maint_live || !(maint_state inside {LINE_DIRTY, LINE_LOCKED})
+            || maint_mark == MARK_LOST) begin
+          maint_again_o = 1'b0;
+        end else if (maint_mark == MARK_FLIGHT) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need    = 1'b1;
+          maint_clean_o    = (maint_state == LINE_DIRTY);
+          maint_mark_set_o = 1'b1;
+        end
+      end
+      default: begin
+        if (!maint_live) begin
+          maint_mark_clear_o = (maint_mark == MARK_LOST);
+        end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark == MARK_FLIGHT) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need      = (maint_state == LINE_DIRTY) && maint_mark == MARK_NONE;
+          maint_inv_o        = 1'b1;
+          maint_mark_clear_o = (maint_mark == MARK_LOST);
+        end
+      end
+    endcase
+    // A write-back needs a free slot, or the line comes back later
+    if (maint_wb_need && !wb_free_i) begin
+      maint_again_o    = 1'b1;
+      maint_inv_o      = 1'b0;
+      maint_clean_o    = 1'b0;
+      maint_mark_set_o = 1'b0;
+    end
+    if (!maint_o) begin
+      maint_again_o      = 1'b0;
+      maint_inv_o        = 1'b0;
+      maint_clean_o      = 1'b0;
+      maint_unpoison_o   = 1'b0;
+      maint_mark_set_o   = 1'b0;
+      maint_mark_clear_o = 1'b0;
+    end
+  end
+
+  assign maint_wb_o = maint_o && maint_wb_need && wb_free_i;
+
   // Outcome checks
 `ifndef SYNTHESIS
   logic [Ways-1:0] live_match;
@@ -230,7 +334,8 @@ module sb_s3_resolve
         miss_o,
         park_o,
         drop_o,
-        lock_wait_o
+        lock_wait_o,
+        maint_o
       }
   ));
   a_unlock_after_owner_entries :
@@ -246,7 +351,7 @@ module sb_s3_resolve
   a_no_outcome_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
       early_o || hit_o || wb_read_o || poisoned_o || retry_o || claim_o || merge_o || miss_o || park_o
-      || drop_o || lock_wait_o
+      || drop_o || lock_wait_o || maint_o
   ));
   a_one_way_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(live_match));
@@ -254,7 +359,7 @@ module sb_s3_resolve
   // in the retry queue, where a new request matches it first
   a_pending_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !ctl_i.wake && !ctl_i.early_valid && pending_match != '0
+      valid_i && !ctl_i.wake && !ctl_i.early_valid && !walk_i && pending_match != '0
       |-> cam_hit_i || (retry_hit_i && !ctl_i.replay));
   a_claim_is_new_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -269,6 +374,20 @@ module sb_s3_resolve
   a_prefetch_from_prefetcher :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && is_prefetch && !ctl_i.early_valid |-> from_prefetcher);
+  a_walk_is_maint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && walk_i && !ctl_i.early_valid |-> maint_o && ctl_i.op inside {OP_WRITEBACK, OP_FLUSH});
+  a_maint_from_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_o |-> ctl_i.requester == RequesterWidth'(ReqMaint) && !ctl_i.replay && !ctl_i.wake);
+  a_maint_again_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_again_o |-> !maint_wb_o && !maint_inv_o && !maint_clean_o && !maint_unpoison_o
+      && !maint_mark_set_o);
+  a_maint_wb_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_wb_o |-> maint_live && maint_mark == MARK_NONE
+      && maint_state inside {LINE_DIRTY, LINE_LOCKED});
 `endif
 
 endmodule

@@ -177,6 +177,20 @@ module sb_tag_pipe
     output logic    [RequesterWidth-1:0] credit_ret_requester_o,
     output logic                         credit_hold_valid_o,
 
+    // Maintenance: the "again" flag of the S5 response, write-backs that
+    // leave their line cached, the poisoned slot an invalidate frees, and the
+    // B response of a write-back that marked its way
+    output logic                   s5_again_o,
+    output logic                   wb_alloc_maint_o,
+    output logic                   wb_alloc_keep_o,
+    output logic [    WayBits-1:0] wb_alloc_way_o,
+    output logic                   wb_release_valid_o,
+    output logic [   SlotBits-1:0] wb_release_slot_o,
+    input  logic                   mark_b_valid_i,
+    input  logic [LineIdxBits-1:0] mark_b_line_i,
+    input  logic [    WayBits-1:0] mark_b_way_i,
+    input  logic                   mark_b_err_i,
+
     // ECC flags of the tag word at S2 and of the bank line at S4
     input logic [    Ways-1:0] tag_rd_single_i,
     input logic [    Ways-1:0] tag_rd_double_i,
@@ -265,6 +279,8 @@ module sb_tag_pipe
   logic        [       Ways-1:0] s3_ram_match_q;
   logic        [       Ways-1:0] s3_tag_single_q;
   logic        [       Ways-1:0] s3_tag_double_q;
+  logic                          s3_walk_q;
+  logic                          s3_maint_q;
 
   // S4 registers
   logic                          s4_valid_q;
@@ -279,6 +295,7 @@ module sb_tag_pipe
   logic        [   PidWidth-1:0] s4_unlock_pid_q;
   logic                          s4_write_q;
   logic                          s4_rsp_q;
+  logic                          s4_again_q;
   status_e                       s4_status_q;
   line_src_e                     s4_src_q;
   logic                          s4_victim_q;
@@ -289,6 +306,7 @@ module sb_tag_pipe
 
   // S5 registers
   logic                          s5_rsp_q;
+  logic                          s5_again_q;
   ctl_t                          s5_ctl_q;
   status_e                       s5_status_q;
   logic        [   LineBits-1:0] s5_line_q;
@@ -303,8 +321,9 @@ module sb_tag_pipe
   logic                          s5_fix_q;
   logic                          s5_pushes;
 
-  // Way states
+  // Way states and write-back marks
   line_state_e [       Ways-1:0] state_q         [CFG.sets];
+  wb_mark_e    [       Ways-1:0] mark_q          [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -334,9 +353,23 @@ module sb_tag_pipe
   // S2: tag compare against the RAM word
   logic [Ways-1:0] s2_match;
 
+  // Write back all and flush name their way above the set bits, so the walk
+  // reaches every way without a tag
+  logic               s2_walk;
+  logic               s2_maint;
+  logic [WayBits-1:0] s2_walk_way;
+  logic [LineIdxBits-1:0] s2_line;
+
+  assign s2_line     = line_of(s2_ctl_q);
+  assign s2_walk     = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
+  assign s2_maint    = s2_ctl_q.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
+      && !s2_ctl_q.early_valid;
+  assign s2_walk_way = s2_line[SetBits+:WayBits];
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_match[w] = (tag_rd_word_i[w] == tag_of(line_of(s2_ctl_q)));
+      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w))
+                            : (tag_rd_word_i[w] == tag_of(s2_line));
     end
   end
 
@@ -347,7 +380,11 @@ module sb_tag_pipe
       s3_ram_match_q  <= '0;
       s3_tag_single_q <= '0;
       s3_tag_double_q <= '0;
+      s3_walk_q       <= 1'b0;
+      s3_maint_q      <= 1'b0;
     end else begin
+      s3_walk_q       <= s2_walk;
+      s3_maint_q      <= s2_maint;
       s3_valid_q      <= s2_valid_q;
       s3_ctl_q        <= s2_ctl_q;
       s3_ram_match_q  <= s2_match;
@@ -389,7 +426,7 @@ module sb_tag_pipe
       s3_word = s3_ram_word_q;
     end
     for (int w = 0; w < Ways; w++) begin
-      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) ? (s3_word[w] == s3_tag)
+      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) && !s3_walk_q ? (s3_word[w] == s3_tag)
           : s3_ram_match_q[w] && !s3_tag_drop[w];
     end
   end
@@ -423,10 +460,17 @@ module sb_tag_pipe
 
   assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
 
+  // A way whose line has a write-back awaiting B, or lost in a failed one,
+  // is not a victim, so two write-backs of one line are never in flight
+  wb_mark_e [Ways-1:0] s3_mark;
+
+  assign s3_mark = mark_q[s3_set];
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w]   = (s3_state[w] == LINE_INVALID) || s3_tag_drop[w];
-      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY};
+      s3_invalid[w]   = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
+      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY}
+          && s3_mark[w] == MARK_NONE;
     end
   end
 
@@ -450,6 +494,14 @@ module sb_tag_pipe
   logic                  out_drop;
   logic                  out_lock_wait;
   logic                  out_lock_err;
+  logic                  out_maint;
+  logic                  out_maint_again;
+  logic                  out_maint_wb;
+  logic                  out_maint_inv;
+  logic                  out_maint_clean;
+  logic                  out_maint_unpoison;
+  logic                  out_maint_mark_set;
+  logic                  out_maint_mark_clear;
   status_e               early_status;
   logic    [WayBits-1:0] hit_way;
 
@@ -488,6 +540,16 @@ module sb_tag_pipe
       .drop_o             (out_drop),
       .lock_wait_o        (out_lock_wait),
       .lock_err_o         (out_lock_err),
+      .walk_i             (s3_walk_q),
+      .way_mark_i         (s3_mark),
+      .maint_o            (out_maint),
+      .maint_again_o      (out_maint_again),
+      .maint_wb_o         (out_maint_wb),
+      .maint_inv_o        (out_maint_inv),
+      .maint_clean_o      (out_maint_clean),
+      .maint_unpoison_o   (out_maint_unpoison),
+      .maint_mark_set_o   (out_maint_mark_set),
+      .maint_mark_clear_o (out_maint_mark_clear),
       .early_status_o     (early_status),
       .hit_way_o          (hit_way)
   );
@@ -502,7 +564,7 @@ module sb_tag_pipe
   line_src_e               s3_src;
 
   assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
-  assign s3_victim     = (out_miss || out_claim) && s3_victim_dirty;
+  assign s3_victim     = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
   assign s3_needs_line = out_hit || s3_victim;
 
   // The bank read and the queue probe go ahead on the tag match and the
@@ -521,7 +583,7 @@ module sb_tag_pipe
   end
 
   assign s3_read_ahead = s3_valid_q && (|s3_usable || (repl_victim_valid_i && s3_victim_dirty));
-  assign s3_way        = (|s3_usable) ? hit_way : repl_victim_way_i;
+  assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : repl_victim_way_i;
 
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
@@ -604,10 +666,14 @@ module sb_tag_pipe
   assign s3_lock_hit = out_hit && s3_ctl_q.op == OP_READ_LOCK;
   assign s3_unlock_hit = out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK;
   assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
-      || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
+      || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED) || out_maint_inv || out_maint_clean;
 
   always_comb begin
-    if (s3_takes_way) begin
+    if (out_maint_inv) begin
+      s3_new_state = LINE_INVALID;
+    end else if (out_maint_clean) begin
+      s3_new_state = LINE_CLEAN;
+    end else if (s3_takes_way) begin
       s3_new_state = LINE_PENDING;
     end else if (s3_lock_hit) begin
       s3_new_state = LINE_LOCKED;
@@ -681,7 +747,12 @@ module sb_tag_pipe
   assign retry_resolve_keep_o = out_retry;
   assign retry_resolve_wb_o = out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
-  assign wb_alloc_line_o = {s3_word[repl_victim_way_i], s3_set};
+  assign wb_alloc_line_o = {s3_word[out_maint_wb ? hit_way : repl_victim_way_i], s3_set};
+  assign wb_alloc_maint_o = out_maint_wb;
+  assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
+  assign wb_alloc_way_o = hit_way;
+  assign wb_release_valid_o = out_maint_unpoison;
+  assign wb_release_slot_o = wb_slot_i;
   assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait;
   assign credit_ret_requester_o = s3_ctl_q.requester;
   assign credit_hold_valid_o = out_retry || out_claim;
@@ -690,7 +761,7 @@ module sb_tag_pipe
   logic    s3_rsp;
   status_e s3_status;
 
-  assign s3_rsp = out_early || out_hit || out_wb_read || out_poisoned;
+  assign s3_rsp = out_early || out_hit || out_wb_read || out_poisoned || out_maint;
 
   always_comb begin
     if (out_early) begin
@@ -714,6 +785,7 @@ module sb_tag_pipe
       s4_unlock_pid_q <= '0;
       s4_write_q      <= 1'b0;
       s4_rsp_q        <= 1'b0;
+      s4_again_q      <= 1'b0;
       s4_status_q     <= ST_OK;
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
@@ -730,6 +802,7 @@ module sb_tag_pipe
       s4_unlock_pid_q <= mshr_pid_i;
       s4_write_q      <= s3_write_hit;
       s4_rsp_q        <= s3_rsp;
+      s4_again_q      <= out_maint_again;
       s4_status_q     <= s3_status;
       s4_src_q        <= s3_src;
       s4_victim_q     <= s3_victim;
@@ -793,6 +866,7 @@ module sb_tag_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_rsp_q       <= 1'b0;
+      s5_again_q     <= 1'b0;
       s5_ctl_q       <= '0;
       s5_status_q    <= ST_OK;
       s5_write_q     <= 1'b0;
@@ -805,6 +879,7 @@ module sb_tag_pipe
       s5_fix_q       <= 1'b0;
     end else begin
       s5_rsp_q       <= s4_valid_q && s4_rsp_q;
+      s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
       s5_status_q    <= (s4_valid_q && s4_hit_double) ? ST_POISONED : s4_status_q;
       s5_double_q    <= s4_valid_q && s4_double;
@@ -825,6 +900,7 @@ module sb_tag_pipe
 
   // S5: response and write into the queue
   assign s5_valid_o       = s5_rsp_q;
+  assign s5_again_o       = s5_again_q;
   assign s5_ctl_o         = s5_ctl_q;
   assign s5_status_o      = s5_status_q;
   assign s5_line_o        = s5_line_q;
@@ -926,6 +1002,33 @@ module sb_tag_pipe
     end
   end
 
+  // Write-back marks. A write-back that leaves its line cached marks the
+  // way until its B response, and a failed one leaves the mark until the
+  // driver's invalidate or a flush drops the line. S3 touches only unmarked
+  // or lost marks, and the B only marks in flight, so the two never meet.
+  logic [SetBits-1:0] mark_b_set;
+
+  assign mark_b_set = set_of(mark_b_line_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < CFG.sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          mark_q[s][w] <= MARK_NONE;
+        end
+      end
+    end else begin
+      if (mark_b_valid_i) begin
+        mark_q[mark_b_set][mark_b_way_i] <= mark_b_err_i ? MARK_LOST : MARK_NONE;
+      end
+      if (out_maint_mark_set) begin
+        mark_q[s3_set][s3_way] <= MARK_FLIGHT;
+      end else if (out_maint_mark_clear) begin
+        mark_q[s3_set][s3_way] <= MARK_NONE;
+      end
+    end
+  end
+
   // Scrub slot
   assign scrub_state_o    = state_q[scrub_set_i];
   assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
@@ -993,6 +1096,16 @@ module sb_tag_pipe
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_mark_b_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
+  a_mark_updates_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_b_valid_i && (out_maint_mark_set || out_maint_mark_clear)
+      |-> !(mark_b_set == s3_set && mark_b_way_i == s3_way));
+  a_maint_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_maint |-> s3_rsp && !cmd_valid_o
+      && !pid_alloc_o && !retry_push_valid_o && !s3_takes_way);
   a_lock_err_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_lock_err |-> !lock_pend_o && !lock_take_o && !lock_clear_o && !s3_state_we);

@@ -15,7 +15,8 @@ module sb_wb_buffer #(
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
     localparam int unsigned  LineBeats   = CFG.line_bytes / sb_pkg::AxiBeatBytes,
     localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits
+    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  WayBits     = $clog2(CFG.ways)
 ) (
     input  logic                                             clk_i,
     // Assertions sample the reset in their disable condition
@@ -55,7 +56,19 @@ module sb_wb_buffer #(
     output logic [               Slots-1:0]                  wb_busy_o,
     output logic [               Slots-1:0]                  wb_poisoned_o,
     output logic [               Slots-1:0][LineIdxBits-1:0] wb_line_o,
-    output logic                                             free_o
+    output logic                                             free_o,
+    // Maintenance: which slots the engine caused, the way of a line that
+    // stays cached, and the poisoned slot an invalidate frees
+    input  logic                                             alloc_maint_i,
+    input  logic                                             alloc_keep_i,
+    input  logic [             WayBits-1:0]                  alloc_way_i,
+    input  logic                                             release_valid_i,
+    input  logic [            SlotBits-1:0]                  release_slot_i,
+    output logic                                             mark_b_valid_o,
+    output logic [         LineIdxBits-1:0]                  mark_b_line_o,
+    output logic [             WayBits-1:0]                  mark_b_way_o,
+    output logic                                             maint_busy_o,
+    output logic                                             maint_err_o
 );
 
   localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1;
@@ -109,6 +122,9 @@ module sb_wb_buffer #(
       if (b_valid_i) begin
         state_q[b_slot_i] <= b_err_i ? SLOT_POISONED : SLOT_FREE;
       end
+      if (release_valid_i) begin
+        state_q[release_slot_i] <= SLOT_FREE;
+      end
       if (alloc_valid_i) begin
         state_q[alloc_slot_o] <= SLOT_BUSY;
         line_q[alloc_slot_o]  <= alloc_line_i;
@@ -119,6 +135,35 @@ module sb_wb_buffer #(
       end
     end
   end
+
+  // Maintenance slots
+  logic [Slots-1:0]              maint_q;
+  logic [Slots-1:0]              keep_q;
+  logic [Slots-1:0][WayBits-1:0] way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_q <= '0;
+      keep_q  <= '0;
+      way_q   <= '0;
+    end else if (alloc_valid_i) begin
+      maint_q[alloc_slot_o] <= alloc_maint_i;
+      keep_q[alloc_slot_o]  <= alloc_keep_i;
+      way_q[alloc_slot_o]   <= alloc_way_i;
+    end
+  end
+
+  always_comb begin
+    maint_busy_o = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (state_q[s] == SLOT_BUSY && maint_q[s]) maint_busy_o = 1'b1;
+    end
+  end
+
+  assign maint_err_o    = b_valid_i && b_err_i && maint_q[b_slot_i];
+  assign mark_b_valid_o = b_valid_i && keep_q[b_slot_i];
+  assign mark_b_line_o  = line_q[b_slot_i];
+  assign mark_b_way_o   = way_q[b_slot_i];
 
   // Slot that S4 writes in this cycle, one-hot beside the lookup match
   logic [Slots-1:0] fresh_q;
@@ -297,6 +342,11 @@ module sb_wb_buffer #(
   a_b_for_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_valid_i |-> state_q[b_slot_i] == SLOT_BUSY);
+  a_release_poisoned_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_i |-> state_q[release_slot_i] == SLOT_POISONED && !(alloc_valid_i && alloc_slot_o == release_slot_i));
+  a_keep_is_maint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_keep_i |-> alloc_maint_i);
   a_no_alloc_on_b_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i && b_valid_i |-> alloc_slot_o != b_slot_i);

@@ -371,6 +371,33 @@ package sb_pkg;
   localparam int unsigned CntPrefetchDrop = 6;
   localparam int unsigned CountIncBits = 8;
 
+  // Maintenance commands as the driver queues them, and their completion
+  localparam int unsigned MaintQueueDepth = 4;
+  localparam int unsigned MaintCountBits = 3;
+
+  typedef enum logic [2:0] {
+    MAINT_NONE             = 3'd0,
+    MAINT_INVALIDATE       = 3'd1,
+    MAINT_INVALIDATE_RANGE = 3'd2,
+    MAINT_WRITE_BACK_ALL   = 3'd3,
+    MAINT_FLUSH_ALL        = 3'd4,
+    MAINT_FORCE_UNLOCK     = 3'd5
+  } maint_op_e;
+
+  typedef enum logic [1:0] {
+    MAINT_OK             = 2'd0,
+    MAINT_HOST_ERR       = 2'd1,
+    MAINT_NOT_CONFIGURED = 2'd2
+  } maint_status_e;
+
+  // Write-back mark of a cached way: a write-back of its line awaits B, or
+  // that write-back failed and its slot is poisoned
+  typedef enum logic [1:0] {
+    MARK_NONE   = 2'd0,
+    MARK_FLIGHT = 2'd1,
+    MARK_LOST   = 2'd2
+  } wb_mark_e;
+
   // AXI response codes
   localparam int unsigned AxiRespWidth = 2;
   localparam logic [AxiRespWidth-1:0] AxiRespOkay = 2'b00;

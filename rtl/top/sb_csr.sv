@@ -38,6 +38,18 @@ module sb_csr
     input  logic                                                    mtt_drop_i,
     output logic [           15:0]                                  scrub_interval_o,
 
+    // Maintenance command queue
+    output logic                          maint_push_o,
+    output maint_op_e                     maint_op_o,
+    output logic      [CacheIdWidth-1:0]  maint_cache_o,
+    output logic      [  IndexWidth-1:0]  maint_first_o,
+    output logic      [  IndexWidth-1:0]  maint_last_o,
+    input  logic                          maint_full_i,
+    input  logic      [MaintCountBits-1:0] maint_count_i,
+    input  logic                          maint_busy_i,
+    input  logic                          maint_done_i,
+    input  maint_status_e                 maint_status_i,
+
     output logic irq_o
 );
 
@@ -59,6 +71,11 @@ module sb_csr
   localparam logic [ApbAddrWidth-1:0] AddrScrubInterval = 12'h300;
   localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h400;
   localparam int unsigned CounterStride = 32;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintCmd = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintFirst = 12'h204;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintLast = 12'h208;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintStatus = 12'h20C;
+  localparam logic [ApbAddrWidth-1:0] AddrMaintError = 12'h210;
 
   // ID register: "SB", version 1.0
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h5342_0100;
@@ -69,6 +86,10 @@ module sb_csr
   localparam int unsigned ClassWriteBack = 1;
   localparam int unsigned ClassEccSingle = 2;
   localparam int unsigned ClassEccDouble = 3;
+
+  // The maintenance completion has an interrupt bit but no error class
+  localparam int unsigned NumIrqBits = NumClasses + 1;
+  localparam int unsigned IrqMaint = NumClasses;
 
   localparam int unsigned WeightsPerWord = ApbDataWidth / WeightWidth;
   localparam logic [WeightWidth-1:0] WeightReset = WeightWidth'(1);
@@ -122,7 +143,8 @@ module sb_csr
   always_comb begin
     case (paddr_i)
       AddrId, AddrIrqStatus, AddrIrqEnable, AddrErrEnable, AddrErrRecord, AddrErrIndex,
-      AddrWeight0, AddrWeight1, AddrPidReserve, AddrScrubInterval:
+      AddrWeight0, AddrWeight1, AddrPidReserve, AddrScrubInterval, AddrMaintCmd, AddrMaintFirst,
+      AddrMaintLast, AddrMaintStatus, AddrMaintError:
       mapped = 1'b1;
       default: mapped = table_hit || counter_hit;
     endcase
@@ -133,7 +155,7 @@ module sb_csr
   logic [    NumCaches-1:0][            31:0] table_size_q;
   logic [NumRequesters-1:0][ WeightWidth-1:0] weight_q;
   logic [              7:0]                   pid_reserve_q;
-  logic [   NumClasses-1:0]                   irq_enable_q;
+  logic [   NumIrqBits-1:0]                   irq_enable_q;
   logic [   NumClasses-1:0]                   err_enable_q;
   logic [             15:0]                   scrub_interval_q;
 
@@ -149,7 +171,7 @@ module sb_csr
     end else if (write) begin
       case (paddr_i)
         AddrScrubInterval: scrub_interval_q <= pwdata_i[15:0];
-        AddrIrqEnable: irq_enable_q <= pwdata_i[NumClasses-1:0];
+        AddrIrqEnable: irq_enable_q <= pwdata_i[NumIrqBits-1:0];
         AddrErrEnable: err_enable_q <= pwdata_i[NumClasses-1:0];
         AddrWeight0: begin
           for (int r = 0; r < WeightsPerWord; r++) begin
@@ -249,16 +271,18 @@ module sb_csr
   end
 
   // Interrupt status, write one to clear. A new event wins over the clear.
-  logic [NumClasses-1:0] irq_status_q;
-  logic [NumClasses-1:0] irq_clear;
+  logic [NumIrqBits-1:0] irq_status_q;
+  logic [NumIrqBits-1:0] irq_clear;
+  logic [NumIrqBits-1:0] irq_events;
 
-  assign irq_clear = (write && paddr_i == AddrIrqStatus) ? pwdata_i[NumClasses-1:0] : '0;
+  assign irq_clear  = (write && paddr_i == AddrIrqStatus) ? pwdata_i[NumIrqBits-1:0] : '0;
+  assign irq_events = {maint_done_i, event_classes};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | event_classes;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
     end
   end
 
@@ -289,6 +313,57 @@ module sb_csr
           end
         end
       end
+    end
+  end
+
+  // Maintenance command queue. A command the engine cannot take is refused
+  // with PSLVERR and queues nothing.
+  localparam int unsigned IndexBits = IndexWidth;
+
+  logic                  maint_cmd_write;
+  logic                  maint_refused;
+  logic                  maint_cmd_ok;
+  maint_op_e             maint_cmd_op;
+  logic [CacheIdWidth-1:0] maint_cmd_cache;
+  logic [ IndexBits-1:0] maint_first_q;
+  logic [ IndexBits-1:0] maint_last_q;
+  maint_status_e         maint_last_status_q;
+  logic [           7:0] maint_done_count_q;
+  logic [           1:0] maint_error_q;
+  logic [           1:0] maint_error_clear;
+
+  assign maint_cmd_write = access && pwrite_i && paddr_i == AddrMaintCmd;
+  assign maint_cmd_op    = maint_op_e'(pwdata_i[2:0]);
+  assign maint_cmd_cache = pwdata_i[10:8];
+  assign maint_cmd_ok    = !maint_full_i && 32'(maint_cmd_cache) < NumCaches
+      && maint_cmd_op inside {MAINT_INVALIDATE, MAINT_INVALIDATE_RANGE, MAINT_WRITE_BACK_ALL,
+                              MAINT_FLUSH_ALL, MAINT_FORCE_UNLOCK}
+      && (maint_cmd_op != MAINT_FORCE_UNLOCK || maint_cmd_cache == CTX_QPC);
+  assign maint_refused   = maint_cmd_write && !maint_cmd_ok;
+  assign maint_push_o    = maint_cmd_write && maint_cmd_ok;
+  assign maint_op_o      = maint_cmd_op;
+  assign maint_cache_o   = maint_cmd_cache;
+  assign maint_first_o   = maint_first_q;
+  assign maint_last_o    = maint_last_q;
+  assign maint_error_clear = (write && paddr_i == AddrMaintError) ? pwdata_i[1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_first_q       <= '0;
+      maint_last_q        <= '0;
+      maint_last_status_q <= MAINT_OK;
+      maint_done_count_q  <= '0;
+      maint_error_q       <= '0;
+    end else begin
+      if (write && paddr_i == AddrMaintFirst) maint_first_q <= pwdata_i[IndexBits-1:0];
+      if (write && paddr_i == AddrMaintLast) maint_last_q <= pwdata_i[IndexBits-1:0];
+      if (maint_done_i) begin
+        maint_last_status_q <= maint_status_i;
+        maint_done_count_q  <= maint_done_count_q + 1'b1;
+      end
+      maint_error_q <= (maint_error_q & ~maint_error_clear)
+          | {maint_done_i && maint_status_i == MAINT_NOT_CONFIGURED,
+             maint_done_i && maint_status_i == MAINT_HOST_ERR};
     end
   end
 
@@ -330,6 +405,16 @@ module sb_csr
         AddrWeight1:    prdata_o = ApbDataWidth'(weight_q[WeightsPerWord]);
         AddrPidReserve: prdata_o = ApbDataWidth'(pid_reserve_q);
         AddrScrubInterval: prdata_o = ApbDataWidth'(scrub_interval_q);
+        AddrMaintFirst: prdata_o = ApbDataWidth'(maint_first_q);
+        AddrMaintLast: prdata_o = ApbDataWidth'(maint_last_q);
+        AddrMaintStatus: begin
+          prdata_o[0]     = maint_busy_i;
+          prdata_o[1]     = maint_full_i;
+          prdata_o[10:8]  = maint_count_i;
+          prdata_o[17:16] = maint_last_status_q;
+          prdata_o[31:24] = maint_done_count_q;
+        end
+        AddrMaintError: prdata_o = ApbDataWidth'(maint_error_q);
         default: begin
           if (counter_hit) begin
             prdata_o = counter_q[counter_cache][counter_word];
@@ -348,7 +433,7 @@ module sb_csr
   end
 
   assign pready_o      = rst_ni;
-  assign pslverr_o     = access && !mapped;
+  assign pslverr_o     = access && (!mapped || maint_refused);
 
   assign table_base_o  = table_base_q;
   assign table_size_o  = table_size_q;
@@ -386,6 +471,10 @@ module sb_csr
   ));
   a_event_sets_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |event_valid |=> irq_status_q != '0);
+  a_maint_push_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_push_o |-> !maint_full_i && !pslverr_o);
+  a_maint_done_raises_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_done_i |=> irq_status_q[IrqMaint]);
 `endif
 
 endmodule

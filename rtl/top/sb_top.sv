@@ -178,6 +178,75 @@ module sb_top
   logic     pf_mtt_req_valid;
   mtt_req_t pf_mtt_req;
 
+  // Maintenance engine, requester 8 of every cache
+  logic                                     maint_push;
+  maint_op_e                                maint_op;
+  logic          [        CacheIdWidth-1:0] maint_cache;
+  logic          [          IndexWidth-1:0] maint_first;
+  logic          [          IndexWidth-1:0] maint_last;
+  logic                                     maint_full;
+  logic          [      MaintCountBits-1:0] maint_count;
+  logic                                     maint_busy;
+  logic                                     maint_done;
+  maint_status_e                            maint_status;
+  logic          [           NumCaches-1:0] maint_req_valid;
+  logic          [           NumCaches-1:0] maint_req_ready;
+  op_e                                      maint_req_op;
+  logic          [          IndexWidth-1:0] maint_req_index;
+  logic          [           NumCaches-1:0] maint_rsp_valid;
+  logic          [           NumCaches-1:0] maint_rsp_again;
+  logic          [           NumCaches-1:0][IndexWidth-1:0] maint_rsp_index;
+  logic          [           NumCaches-1:0] maint_wb_busy;
+  logic          [           NumCaches-1:0] maint_wb_err;
+  qpc_req_t                                 maint_qpc_req;
+  cqc_req_t                                 maint_cqc_req;
+  srqc_req_t                                maint_srqc_req;
+  mpt_req_t                                 maint_mpt_req;
+  mtt_req_t                                 maint_mtt_req;
+
+  sb_maint u_maint (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cmd_valid_i  (maint_push),
+      .cmd_op_i     (maint_op),
+      .cmd_cache_i  (maint_cache),
+      .cmd_first_i  (maint_first),
+      .cmd_last_i   (maint_last),
+      .cmd_full_o   (maint_full),
+      .cmd_count_o  (maint_count),
+      .busy_o       (maint_busy),
+      .done_valid_o (maint_done),
+      .done_status_o(maint_status),
+      .table_size_i (table_size),
+      .req_valid_o  (maint_req_valid),
+      .req_ready_i  (maint_req_ready),
+      .req_op_o     (maint_req_op),
+      .req_index_o  (maint_req_index),
+      .rsp_valid_i  (maint_rsp_valid),
+      .rsp_again_i  (maint_rsp_again),
+      .rsp_index_i  (maint_rsp_index),
+      .wb_busy_i    (maint_wb_busy),
+      .wb_err_i     (maint_wb_err)
+  );
+
+  always_comb begin
+    maint_qpc_req        = '0;
+    maint_qpc_req.op     = maint_req_op;
+    maint_qpc_req.index  = maint_req_index;
+    maint_cqc_req        = '0;
+    maint_cqc_req.op     = maint_req_op;
+    maint_cqc_req.index  = maint_req_index;
+    maint_srqc_req       = '0;
+    maint_srqc_req.op    = maint_req_op;
+    maint_srqc_req.index = maint_req_index;
+    maint_mpt_req        = '0;
+    maint_mpt_req.op     = maint_req_op;
+    maint_mpt_req.index  = maint_req_index;
+    maint_mtt_req        = '0;
+    maint_mtt_req.op     = maint_req_op;
+    maint_mtt_req.index  = maint_req_index;
+  end
+
   // QPC engine
 
   // Internal requesters have no ports of their own yet
@@ -190,9 +259,9 @@ module sb_top
   qpc_rsp_t  [NumRequesters-1:0]                                    qpc_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Prefetcher on requester 7, the maintenance engine is not built yet
-  assign qpc_req_valid = {1'b0, pf_qpc_req_valid, 1'b0, qpc_req_valid_i};
-  assign qpc_req = {qpc_req_t'(0), pf_qpc_req, qpc_req_t'(0), qpc_req_i};
+  // Prefetcher on requester 7, maintenance on 8
+  assign qpc_req_valid = {maint_req_valid[CTX_QPC], pf_qpc_req_valid, 1'b0, qpc_req_valid_i};
+  assign qpc_req = {maint_qpc_req, pf_qpc_req, qpc_req_t'(0), qpc_req_i};
   assign qpc_rsp_ready = {{NumInternal{1'b1}}, qpc_rsp_ready_i};
   assign qpc_req_ready_o = qpc_req_ready[NumClients-1:0];
   assign qpc_rsp_valid_o = qpc_rsp_valid[NumClients-1:0];
@@ -241,7 +310,12 @@ module sb_top
       .err_kind_o    (err_kind[CTX_QPC]),
       .err_index_o   (err_index[CTX_QPC]),
       .scrub_interval_i(scrub_interval),
-      .count_o       (count_inc[CTX_QPC])
+      .count_o       (count_inc[CTX_QPC]),
+      .maint_rsp_valid_o(maint_rsp_valid[CTX_QPC]),
+      .maint_rsp_again_o(maint_rsp_again[CTX_QPC]),
+      .maint_rsp_index_o(maint_rsp_index[CTX_QPC]),
+      .maint_wb_busy_o(maint_wb_busy[CTX_QPC]),
+      .maint_wb_err_o(maint_wb_err[CTX_QPC])
   );
 
   // CQC engine
@@ -257,9 +331,9 @@ module sb_top
   logic     [   NumClients-1:0] cqc_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The translation unit, prefetcher and maintenance engine are not built yet
-  assign cqc_req_valid = {NumInternal'(0), cqc_req_valid_i};
-  assign cqc_req = {{NumInternal{cqc_req_t'(0)}}, cqc_req_i};
+  // Maintenance on requester 8, nothing on 6 and 7
+  assign cqc_req_valid = {maint_req_valid[CTX_CQC], 2'b00, cqc_req_valid_i};
+  assign cqc_req = {maint_cqc_req, {2{cqc_req_t'(0)}}, cqc_req_i};
   assign cqc_rsp_ready = {{NumInternal{1'b1}}, cqc_rsp_ready_i};
   assign cqc_req_ready_o = cqc_req_ready[NumClients-1:0];
   assign cqc_rsp_valid_o = cqc_rsp_valid[NumClients-1:0];
@@ -308,7 +382,12 @@ module sb_top
       .err_kind_o    (err_kind[CTX_CQC]),
       .err_index_o   (err_index[CTX_CQC]),
       .scrub_interval_i(scrub_interval),
-      .count_o       (count_inc[CTX_CQC])
+      .count_o       (count_inc[CTX_CQC]),
+      .maint_rsp_valid_o(maint_rsp_valid[CTX_CQC]),
+      .maint_rsp_again_o(maint_rsp_again[CTX_CQC]),
+      .maint_rsp_index_o(maint_rsp_index[CTX_CQC]),
+      .maint_wb_busy_o(maint_wb_busy[CTX_CQC]),
+      .maint_wb_err_o(maint_wb_err[CTX_CQC])
   );
 
   // SRQC engine
@@ -325,8 +404,8 @@ module sb_top
   // verilator lint_on UNUSEDSIGNAL
 
   // The translation unit, prefetcher and maintenance engine are not built yet
-  assign srqc_req_valid = {NumInternal'(0), srqc_req_valid_i};
-  assign srqc_req = {{NumInternal{srqc_req_t'(0)}}, srqc_req_i};
+  assign srqc_req_valid = {maint_req_valid[CTX_SRQC], 2'b00, srqc_req_valid_i};
+  assign srqc_req = {maint_srqc_req, {2{srqc_req_t'(0)}}, srqc_req_i};
   assign srqc_rsp_ready = {{NumInternal{1'b1}}, srqc_rsp_ready_i};
   assign srqc_req_ready_o = srqc_req_ready[NumClients-1:0];
   assign srqc_rsp_valid_o = srqc_rsp_valid[NumClients-1:0];
@@ -375,7 +454,12 @@ module sb_top
       .err_kind_o    (err_kind[CTX_SRQC]),
       .err_index_o   (err_index[CTX_SRQC]),
       .scrub_interval_i(scrub_interval),
-      .count_o       (count_inc[CTX_SRQC])
+      .count_o       (count_inc[CTX_SRQC]),
+      .maint_rsp_valid_o(maint_rsp_valid[CTX_SRQC]),
+      .maint_rsp_again_o(maint_rsp_again[CTX_SRQC]),
+      .maint_rsp_index_o(maint_rsp_index[CTX_SRQC]),
+      .maint_wb_busy_o(maint_wb_busy[CTX_SRQC]),
+      .maint_wb_err_o(maint_wb_err[CTX_SRQC])
   );
 
   // MPT engine
@@ -392,8 +476,8 @@ module sb_top
   // verilator lint_on UNUSEDSIGNAL
 
   // Translation unit on requester 6, the maintenance engine is not built yet
-  assign mpt_req_valid = {2'b00, xl_mpt_req_valid, mpt_req_valid_i};
-  assign mpt_req = {{2{mpt_req_t'(0)}}, xl_mpt_req, mpt_req_i};
+  assign mpt_req_valid = {maint_req_valid[CTX_MPT], 1'b0, xl_mpt_req_valid, mpt_req_valid_i};
+  assign mpt_req = {maint_mpt_req, mpt_req_t'(0), xl_mpt_req, mpt_req_i};
   assign mpt_rsp_ready = {2'b11, xl_mpt_rsp_ready, mpt_rsp_ready_i};
   assign mpt_req_ready_o = mpt_req_ready[NumClients-1:0];
   assign mpt_rsp_valid_o = mpt_rsp_valid[NumClients-1:0];
@@ -442,7 +526,12 @@ module sb_top
       .err_kind_o    (err_kind[CTX_MPT]),
       .err_index_o   (err_index[CTX_MPT]),
       .scrub_interval_i(scrub_interval),
-      .count_o       (count_inc[CTX_MPT])
+      .count_o       (count_inc[CTX_MPT]),
+      .maint_rsp_valid_o(maint_rsp_valid[CTX_MPT]),
+      .maint_rsp_again_o(maint_rsp_again[CTX_MPT]),
+      .maint_rsp_index_o(maint_rsp_index[CTX_MPT]),
+      .maint_wb_busy_o(maint_wb_busy[CTX_MPT]),
+      .maint_wb_err_o(maint_wb_err[CTX_MPT])
   );
 
   // MTT engine
@@ -460,8 +549,8 @@ module sb_top
 
   // Translation unit on requester 6 and prefetcher on requester 7, the
   // maintenance engine is not built yet
-  assign mtt_req_valid = {1'b0, pf_mtt_req_valid, xl_mtt_req_valid, mtt_req_valid_i};
-  assign mtt_req = {mtt_req_t'(0), pf_mtt_req, xl_mtt_req, mtt_req_i};
+  assign mtt_req_valid = {maint_req_valid[CTX_MTT], pf_mtt_req_valid, xl_mtt_req_valid, mtt_req_valid_i};
+  assign mtt_req = {maint_mtt_req, pf_mtt_req, xl_mtt_req, mtt_req_i};
   assign mtt_rsp_ready = {2'b11, xl_mtt_rsp_ready, mtt_rsp_ready_i};
   assign mtt_req_ready_o = mtt_req_ready[NumClients-1:0];
   assign mtt_rsp_valid_o = mtt_rsp_valid[NumClients-1:0];
@@ -510,7 +599,12 @@ module sb_top
       .err_kind_o    (err_kind[CTX_MTT]),
       .err_index_o   (err_index[CTX_MTT]),
       .scrub_interval_i(scrub_interval),
-      .count_o       (count_inc[CTX_MTT])
+      .count_o       (count_inc[CTX_MTT]),
+      .maint_rsp_valid_o(maint_rsp_valid[CTX_MTT]),
+      .maint_rsp_again_o(maint_rsp_again[CTX_MTT]),
+      .maint_rsp_index_o(maint_rsp_index[CTX_MTT]),
+      .maint_wb_busy_o(maint_wb_busy[CTX_MTT]),
+      .maint_wb_err_o(maint_wb_err[CTX_MTT])
   );
 
   // Host port
@@ -567,6 +661,15 @@ module sb_top
       .m_axi_rready (m_axi_rready)
   );
 
+  // Grants of requester 8
+  assign maint_req_ready = {
+    mtt_req_ready[ReqMaint],
+    mpt_req_ready[ReqMaint],
+    srqc_req_ready[ReqMaint],
+    cqc_req_ready[ReqMaint],
+    qpc_req_ready[ReqMaint]
+  };
+
   // Registers
   sb_csr u_csr (
       .clk_i        (clk_i),
@@ -590,6 +693,16 @@ module sb_top
       .hint_drop_i  (pf_hint_drop),
       .mtt_drop_i   (pf_mtt_drop),
       .scrub_interval_o(scrub_interval),
+      .maint_push_o  (maint_push),
+      .maint_op_o    (maint_op),
+      .maint_cache_o (maint_cache),
+      .maint_first_o (maint_first),
+      .maint_last_o  (maint_last),
+      .maint_full_i  (maint_full),
+      .maint_count_i (maint_count),
+      .maint_busy_i  (maint_busy),
+      .maint_done_i  (maint_done),
+      .maint_status_i(maint_status),
       .irq_o        (irq_o)
   );
 

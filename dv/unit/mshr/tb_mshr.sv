@@ -171,6 +171,8 @@ module tb_mshr
       .own_hold_i       ('0),
       .unlock_wake_valid_i(1'b0),
       .unlock_wake_set_i('0),
+      .mark_wake_valid_i(1'b0),
+      .mark_wake_set_i('0),
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
       .wb_line_i        (wb_line_i),
