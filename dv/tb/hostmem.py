@@ -95,7 +95,9 @@ class HostMemoryCore:
     Reads return after 100 to 600 cycles (or a fixed latency), out of order
     across IDs and in order within one ID. Beats of different IDs interleave
     when interleave is set. Write data is applied when the B response is
-    issued, and anything in flight at reset is dropped.
+    issued, and anything in flight at reset is dropped. With write_order set
+    to "newest", writes of different IDs get their B (and reach memory)
+    youngest first, and with "random" in any order among those due.
     """
 
     def __init__(self, rng=None, read_latency=(100, 600), write_latency=(100, 600),
@@ -108,6 +110,7 @@ class HostMemoryCore:
         self.memory = memory if memory is not None else Memory(mem=PatternMemory())
         self.rules = []
         self.holds = []
+        self.write_order = "oldest"
         self.protocol_errors = []
         self.reset()
 
@@ -253,19 +256,28 @@ class HostMemoryCore:
     def next_b(self, cycle):
         """Return (id, resp) of a write that has completed, or None."""
         blocked = set()
+        heads = []
         for write in self.writes:
             if write.done_at is None:
                 break
             if write.axi_id in blocked:
                 continue
-            if write.done_at <= cycle and not self._held(write):
-                self.writes.remove(write)
-                if write.resp == AXI_OKAY:
-                    self._apply(write)
-                self.completed_writes.append(write)
-                return write.axi_id, write.resp
             blocked.add(write.axi_id)
-        return None
+            if not self._held(write):
+                heads.append(write)
+
+        # Youngest first makes an older write wait while a younger one of another ID is pending
+        if self.write_order == "newest":
+            heads = heads[-1:]
+        ready = [write for write in heads if write.done_at <= cycle]
+        if not ready:
+            return None
+        write = self.rng.choice(ready) if self.write_order == "random" else ready[0]
+        self.writes.remove(write)
+        if write.resp == AXI_OKAY:
+            self._apply(write)
+        self.completed_writes.append(write)
+        return write.axi_id, write.resp
 
     def _apply(self, write):
         for position, (data, strobe) in enumerate(zip(write.data, write.strobes)):

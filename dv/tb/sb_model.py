@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from sb_types import (
     CONFIGS, NUM_CLIENTS, STATUS_NAMES,
-    OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK,
+    OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH, OP_FORCE_UNLOCK,
     ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_LOCK_ERR, ST_POISONED, ST_UNSUPPORTED,
 )
 
@@ -73,6 +73,31 @@ class WriteBack:
     error: bool
 
 
+COMMAND_NAMES = {OP_INVALIDATE: "invalidate", OP_WRITEBACK: "write back all", OP_FLUSH: "flush all",
+                 OP_FORCE_UNLOCK: "force unlock"}
+
+
+@dataclass
+class Command:
+    cache: str
+    op: int
+    first: int
+    last: int
+    queued: int
+    completed: int = None
+    status: int = None
+    lines: list = field(default_factory=list)
+    settled: set = field(default_factory=set)
+
+    def describe(self):
+        what = COMMAND_NAMES.get(self.op, str(self.op))
+        if self.op == OP_INVALIDATE:
+            what += f" {self.first:#x} to {self.last:#x}"
+        elif self.op == OP_FORCE_UNLOCK:
+            what += f" {self.first:#x}"
+        return f"{self.cache} {what} queued in cycle {self.queued}"
+
+
 @dataclass
 class LineState:
     versions: list
@@ -90,6 +115,9 @@ class LineState:
     last_judged: tuple = None
     claimed_failures: set = field(default_factory=set)
     internal_reads: set = field(default_factory=set)
+    version_grants: dict = field(default_factory=dict)
+    poison_drop: list = None
+    failed_writebacks: list = field(default_factory=list)
 
     @property
     def value(self):
@@ -119,6 +147,7 @@ class CacheModel:
         self.completed = []
         self.unlocks = []
         self.lock_listeners = getattr(self, "lock_listeners", [])
+        self.commands = []
         self.table_base = 0
         self.table_size = 0
 
@@ -317,6 +346,8 @@ class CacheModel:
     def _judge(self, state, txn):
         status = txn.status
         name = STATUS_NAMES.get(status, str(status))
+        if status == ST_POISONED and self._before_poison_drop(state, txn):
+            return
         if status == ST_OK:
             if state.poisoned:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
@@ -330,6 +361,7 @@ class CacheModel:
                                          f"fill read in cycle {failure[0]} was outstanding")
             if txn.op in (OP_WRITE, OP_WRITE_UNLOCK):
                 state.versions.append(self.merged(state.value, txn.offset, txn.data, txn.mask))
+                state.version_grants[len(state.versions) - 1] = txn.grant
             txn.expected = self.entry(state.value, txn.offset)
             if txn.rsp_data != txn.expected:
                 raise ModelError(f"{txn.describe()}: data {txn.rsp_data:#x}, expected {txn.expected:#x}")
@@ -389,6 +421,8 @@ class CacheModel:
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
+        if error:
+            state.failed_writebacks.append(cycle)
         self._match_writebacks(state, final=False)
 
     def _match_writebacks(self, state, final, extra_versions=()):
@@ -444,6 +478,112 @@ class CacheModel:
                         f"in cycle {txn.rsp_cycle}, before a response ahead of it in the chain to the same client")
             last[txn.client] = txn.rsp_cycle
         return None
+
+    # maintenance commands
+    def command_queued(self, op, first, last, cycle):
+        """A driver command written to the queue in cycle, placed in the line order at some time after it."""
+        command = Command(self.name, op, first, last, cycle)
+        if op == OP_FORCE_UNLOCK:
+            command.lines = [first] if first < self.table_size else []
+            for line in command.lines:
+                self._force_unlock(line)
+            return command
+        if op == OP_INVALIDATE:
+            top = min(last, self.table_size - 1)
+            command.lines = sorted({self.cfg.line_of(index) for index in range(first, top + 1)})
+        else:
+            command.lines = sorted(self.lines)
+        for line in command.lines:
+            state = self.lines.get(line)
+            if state is None:
+                continue
+            if not state.effect and not state.deferred:
+                command.settled.add(line)
+            if op != OP_WRITEBACK and state.wb_error_cycle is not None:
+                self._drop_poisoned(state, line, cycle)
+        self.commands.append(command)
+        return command
+
+    def _force_unlock(self, line):
+        # Released like a write-unlock with an empty mask, which changes no byte
+        state = self.lines.get(line)
+        if state is None or state.owner is None:
+            return
+        owner = state.owner
+        if self.lock_record[owner] == line:
+            self.lock_record[owner] = None
+        state.owner = None
+        state.lock_txn = None
+        state.holder = None
+        self._replay_deferred(state)
+
+    def _drop_poisoned(self, state, line, cycle):
+        # The dropped write is lost for good, so the host copy becomes the line's latest version
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        state.poison_drop = [cycle, None, state.wb_error_cycle]
+        state.versions.append(held)
+        state.last_wb_version = len(state.versions) - 1
+        state.host_version = state.last_wb_version
+        state.wb_error_cycle = None
+        state.poisoned = False
+        state.writebacks.clear()
+
+    def _before_poison_drop(self, state, txn):
+        """A request granted before the dropping command completed may still find the poisoned line."""
+        drop = state.poison_drop
+        if drop is None:
+            return False
+        return drop[2] is not None and (drop[1] is None or txn.grant <= drop[1])
+
+    def command_done(self, command, status, cycle):
+        """The driver saw the command complete by cycle. Returns the problems found."""
+        command.completed = cycle
+        command.status = status
+        problems = []
+        for line in command.lines:
+            state = self.lines.get(line)
+            if state is not None and state.poison_drop is not None and state.poison_drop[1] is None:
+                state.poison_drop[1] = cycle
+        if status not in (ST_OK, ST_HOST_ERR):
+            problems.append(f"{command.describe()}: completion status {status}, expected OK or host error")
+        if status == ST_HOST_ERR and command.op != OP_FORCE_UNLOCK:
+            failed = [record for line in command.lines if line in self.lines
+                      for record in self.lines[line].failed_writebacks
+                      if command.queued <= record <= cycle]
+            if not failed:
+                problems.append(f"{command.describe()}: host error, but no write-back of its lines failed "
+                                f"between cycles {command.queued} and {cycle}")
+        if status == ST_HOST_ERR and command.op == OP_FORCE_UNLOCK:
+            problems.append(f"{command.describe()}: host error from a forced unlock, which writes nothing back")
+        return problems
+
+    def floor_version(self, state, cycle):
+        """The newest version of a line written by a request granted before cycle."""
+        floor = 0
+        for number in range(len(state.versions)):
+            if state.version_grants.get(number, -1) < cycle:
+                floor = number
+        return floor
+
+    def host_problems(self, command, read_host=None):
+        """After a write back all or flush, the host must hold each line as of the command or newer."""
+        read_host = read_host or self.read_host
+        problems = []
+        lines = command.lines if command.op == OP_FLUSH else sorted(command.settled)
+        for line in lines:
+            state = self.lines.get(line)
+            if state is None or state.poisoned or state.wb_error_cycle is not None:
+                continue
+            if state.poison_drop is not None and state.poison_drop[0] >= command.queued:
+                continue
+            held = bytes(read_host(self.line_address(line), self.cfg.line_bytes))
+            floor = self.floor_version(state, command.queued)
+            if held not in state.versions[floor:]:
+                older = [number for number, value in enumerate(state.versions) if value == held]
+                problems.append(f"{command.describe()}: host holds {self.name} line {line:#x} as version "
+                                f"{older or 'none'}, expected version {floor} or newer of "
+                                f"{len(state.versions) - 1}")
+        return problems
 
     def has_waiters(self, line):
         state = self.lines.get(line)

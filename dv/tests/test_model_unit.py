@@ -17,7 +17,8 @@ from xlate_model import (  # noqa: E402
     XL_HOST_ERR, XL_POISONED, XL_REQ_BITS, XlRequest, XlateModel, mpt_entry, mtt_entry, walk_exact,
 )
 from sb_types import (  # noqa: E402
-    CONFIGS, OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, Request, Response,
+    CONFIGS, OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH,
+    OP_FORCE_UNLOCK, Request, Response,
     ST_OK, ST_HOST_ERR, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED, ST_LOCK_ERR, AXI_SLVERR, AXI_OKAY,
     pack_array, pack_request, pack_response, unpack_array, unpack_request, unpack_response,
 )
@@ -904,6 +905,190 @@ class PrefetchRulesTest(HostRulesTest):
         with self.assertRaises(ModelError):
             model.response(2, 8, ST_HOST_ERR, 0, 206)
             model._resolve(late.line)
+
+
+class MaintenanceModelTest(unittest.TestCase):
+    def dirty_line(self, model, line=4, value=5, cycle=10):
+        model.grant(0, OP_WRITE, line, 1, ALL_ONES["cqc"], value, cycle)
+        model.response(0, 1, ST_OK, value, cycle + 300)
+        return value.to_bytes(64, "little")
+
+    def test_invalidate_keeps_the_data(self):
+        core, model = make_model()
+        self.dirty_line(model)
+        command = model.command_queued(OP_INVALIDATE, 4, 4, 400)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=False)
+        self.assertEqual(model.command_done(command, ST_OK, 610), [])
+        model.grant(1, OP_READ, 4, 2, 0, 0, 700)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_OK, 0x1234, 1000)
+
+    def test_read_after_invalidate_returns_the_written_data(self):
+        core, model = make_model()
+        self.dirty_line(model)
+        command = model.command_queued(OP_INVALIDATE, 4, 4, 400)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=False)
+        model.command_done(command, ST_OK, 610)
+        model.grant(1, OP_READ, 4, 2, 0, 0, 700)
+        model.response(1, 2, ST_OK, 5, 1000)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_range_skips_indices_beyond_the_table(self):
+        core, model = make_model(size=16)
+        command = model.command_queued(OP_INVALIDATE, 10, 40, 5)
+        self.assertEqual(command.lines, list(range(10, 16)))
+        mtt_core, mtt = make_model("mtt", size=20)
+        command = mtt.command_queued(OP_INVALIDATE, 0, 100, 5)
+        self.assertEqual(command.lines, [0, 1, 2])
+
+    def test_host_error_status_needs_a_failed_writeback(self):
+        core, model = make_model()
+        self.dirty_line(model)
+        command = model.command_queued(OP_INVALIDATE, 4, 4, 400)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=False)
+        self.assertEqual(len(model.command_done(command, ST_HOST_ERR, 610)), 1)
+        second = model.command_queued(OP_WRITEBACK, 0, 0, 700)
+        self.assertEqual(len(model.command_done(second, ST_POISONED, 710)), 1)
+
+    def test_failed_command_writeback_poisons_until_a_second_invalidate(self):
+        core, model = make_model()
+        host = core.memory.read(model.line_address(4), 64)
+        self.dirty_line(model)
+        command = model.command_queued(OP_INVALIDATE, 4, 4, 400)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=True)
+        self.assertEqual(model.command_done(command, ST_HOST_ERR, 610), [])
+        model.grant(1, OP_READ, 4, 2, 0, 0, 700)
+        model.response(1, 2, ST_POISONED, 0, 705)
+        second = model.command_queued(OP_INVALIDATE, 4, 4, 800)
+        model.grant(2, OP_READ, 4, 3, 0, 0, 802)
+        model.response(2, 3, ST_POISONED, 0, 807)
+        self.assertEqual(model.command_done(second, ST_OK, 820), [])
+        model.grant(1, OP_READ, 4, 4, 0, 0, 900)
+        model.response(1, 4, ST_OK, int.from_bytes(host, "little"), 1200)
+        self.assertEqual(model.expected_host(4), host)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_poisoned_after_the_drop_completed_is_caught(self):
+        core, model = make_model()
+        self.dirty_line(model)
+        model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=True)
+        command = model.command_queued(OP_INVALIDATE, 4, 4, 800)
+        model.command_done(command, ST_OK, 820)
+        model.grant(1, OP_READ, 4, 4, 0, 0, 900)
+        with self.assertRaises(ModelError):
+            model.response(1, 4, ST_POISONED, 0, 905)
+
+    def test_flush_leaves_the_host_current(self):
+        core, model = make_model()
+        line = self.dirty_line(model)
+        command = model.command_queued(OP_FLUSH, 0, 0, 400)
+        self.assertEqual(len(model.host_problems(command)), 1)
+        core.memory.write(model.line_address(4), line)
+        self.assertEqual(model.host_problems(command), [])
+
+    def test_writes_after_the_command_may_be_missing_from_the_host(self):
+        core, model = make_model()
+        first = self.dirty_line(model)
+        command = model.command_queued(OP_WRITEBACK, 0, 0, 400)
+        model.grant(1, OP_WRITE, 4, 2, ALL_ONES["cqc"], 6, 450)
+        model.response(1, 2, ST_OK, 6, 455)
+        core.memory.write(model.line_address(4), first)
+        self.assertEqual(model.host_problems(command), [])
+        core.memory.write(model.line_address(4), (6).to_bytes(64, "little"))
+        self.assertEqual(model.host_problems(command), [])
+        core.memory.write(model.line_address(4), bytes(64))
+        self.assertEqual(len(model.host_problems(command)), 1)
+
+    def test_forced_unlock_releases_waiters_and_the_owner_unlock_fails(self):
+        core, model = make_model("qpc", size=64)
+        host = core.memory.read(model.line_address(5), 256)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 15)
+        model.grant(1, OP_WRITE, 5, 2, 0x1, 0xAB, 20)
+        model.grant(2, OP_READ_LOCK, 5, 3, 0, 0, 21)
+        model.grant(3, OP_READ, 5, 4, 0, 0, 22)
+        command = model.command_queued(OP_FORCE_UNLOCK, 5, 5, 30)
+        self.assertIsNone(model.lock_record[0])
+        written = (int.from_bytes(host, "little") & ~0xFF) | 0xAB
+        model.response(1, 2, ST_OK, written, 40)
+        model.response(2, 3, ST_OK, written, 41)
+        self.assertEqual(model.lines[5].owner, 2)
+        unlock = model.grant(0, OP_WRITE_UNLOCK, 5, 5, ALL_ONES["qpc"], 7, 60, port="unlock")
+        self.assertEqual(unlock.early, ST_LOCK_ERR)
+        model.response(0, 5, ST_LOCK_ERR, 0, 65)
+        model.grant(2, OP_WRITE_UNLOCK, 5, 6, 0, 0, 70, port="unlock")
+        model.response(2, 6, ST_OK, written, 75)
+        model.response(3, 4, ST_OK, written, 80)
+        self.assertEqual(model.command_done(command, ST_OK, 90), [])
+        self.assertEqual(model.check_idle(), [])
+
+    def test_waiter_answered_before_the_forced_unlock_is_caught(self):
+        core, model = make_model("qpc", size=64)
+        host = core.memory.read(model.line_address(5), 256)
+        model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 15)
+        model.grant(1, OP_READ, 5, 2, 0, 0, 20)
+        with self.assertRaises(ModelError):
+            model.response(1, 2, ST_OK, int.from_bytes(host, "little"), 40)
+
+    def test_forced_unlock_of_an_unlocked_line_does_nothing(self):
+        core, model = make_model("qpc", size=64)
+        command = model.command_queued(OP_FORCE_UNLOCK, 9, 9, 5)
+        model.grant(0, OP_READ_LOCK, 9, 1, 0, 0, 10)
+        host = core.memory.read(model.line_address(9), 256)
+        model.response(0, 1, ST_OK, int.from_bytes(host, "little"), 300)
+        self.assertEqual(model.command_done(command, ST_OK, 20), [])
+        self.assertEqual(model.lines[9].owner, 0)
+        self.assertEqual(len(model.check_idle()), 1)
+
+
+class MaintenanceHostTest(unittest.TestCase):
+    def two_writes(self, order):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(10)
+        core.write_order = order
+        core.accept_aw(0, 0x080, 0x40, 0)
+        core.accept_w(0, bytes([1] * 64), (1 << 64) - 1, True)
+        core.accept_aw(1, 0x081, 0x40, 0)
+        core.accept_w(1, bytes([2] * 64), (1 << 64) - 1, True)
+        ids = [b[0] for b in (core.next_b(cycle) for cycle in range(40)) if b is not None]
+        return ids, core.memory.read(0x40, 64)
+
+    def test_writes_of_different_ids_in_order(self):
+        self.assertEqual(self.two_writes("oldest"), ([0x080, 0x081], bytes([2] * 64)))
+
+    def test_writes_of_different_ids_out_of_order(self):
+        self.assertEqual(self.two_writes("newest"), ([0x081, 0x080], bytes([1] * 64)))
+
+    def test_writes_of_one_id_stay_in_order(self):
+        core = HostMemoryCore(rng=random.Random(2))
+        core.set_fixed_latency(10)
+        core.write_order = "newest"
+        for cycle, value in ((0, 1), (1, 2)):
+            core.accept_aw(cycle, 0x080, 0x40, 0)
+            core.accept_w(cycle, bytes([value] * 64), (1 << 64) - 1, True)
+        ids = [b for b in (core.next_b(cycle) for cycle in range(40)) if b is not None]
+        self.assertEqual(len(ids), 2)
+        self.assertEqual(core.memory.read(0x40, 64), bytes([2] * 64))
+
+    def test_second_writeback_of_a_line_in_flight_is_caught(self):
+        model = SubsystemModel(HostMemoryCore(rng=random.Random(2)).memory.read)
+        model["cqc"].configure(0x2000_0000, 1 << 12)
+        rules = AxiRules(model)
+        rules.aw(5, 0x080, 0x2000_0000 + 3 * 64, 0)
+        rules.aw(9, 0x081, 0x2000_0000 + 3 * 64, 0)
+        self.assertTrue(any("second write-back" in error for error in rules.errors))
+
+    def test_writeback_after_the_b_is_allowed(self):
+        model = SubsystemModel(HostMemoryCore(rng=random.Random(2)).memory.read)
+        model["cqc"].configure(0x2000_0000, 1 << 12)
+        model["cqc"].line_state(3)
+        rules = AxiRules(model)
+        rules.aw(5, 0x080, 0x2000_0000 + 3 * 64, 0)
+        rules.w(5, bytes(64), (1 << 64) - 1, 1)
+        rules.b(50, 0x080, AXI_OKAY)
+        rules.aw(51, 0x081, 0x2000_0000 + 3 * 64, 0)
+        self.assertEqual(rules.errors, [])
 
 
 if __name__ == "__main__":
