@@ -3,9 +3,8 @@
 from dataclasses import dataclass
 
 import sb_coverage as coverage
-from sb_types import CONFIGS, OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_OK
-
-MAINT_CLASS_BIT = 4
+from sb_model import NOT_CONFIGURED
+from sb_types import OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_OK
 
 
 @dataclass
@@ -21,41 +20,69 @@ class Queued:
     status: int = None
     done_cycle: int = None
     epoch: int = None
+    number: int = 0
 
 
 class MaintDriver:
+    """Queues commands through MAINT_FIRST, MAINT_LAST and MAINT_CMD, and follows them through MAINT_STATUS."""
+
     def __init__(self, env):
         self.env = env
         self.registers = env.registers
         self.queued = []
+        self.issued = 0
+        self.epoch = env.ready_from
 
-    # command words
-    def _words(self, cache, op, first, last):
+    def _field(self, value, name):
         regs = self.registers
-        kind = {OP_INVALIDATE: "SB_MAINT_OP_INVALIDATE", OP_WRITEBACK: "SB_MAINT_OP_WRITEBACK",
-                OP_FLUSH: "SB_MAINT_OP_FLUSH", OP_FORCE_UNLOCK: "SB_MAINT_OP_FORCE_UNLOCK"}[op]
-        command = (regs.address(kind) << regs.address("SB_MAINT_CMD_OP_SHIFT")) | \
-                  (regs.address(f"SB_CACHE_{cache.upper()}") << regs.address("SB_MAINT_CMD_CACHE_SHIFT"))
-        return [("SB_MAINT_FIRST_INDEX", first), ("SB_MAINT_LAST_INDEX", last), ("SB_MAINT_CMD", command)]
+        return (value & regs.address(f"{name}_MASK")) >> regs.address(f"{name}_SHIFT")
 
-    async def write_command(self, cache, op, first=0, last=None, error_expected=False):
-        """Write the command registers; the last write queues the command. Returns the cycle it started."""
-        last = first if last is None else last
+    def _check_epoch(self):
+        # A reset empties the queue and clears DONE, and a command written during reset belongs to the next epoch
+        current = self.env.ready_from
+        if current is None:
+            if self.epoch != "reset":
+                self.epoch = "reset"
+                self.issued = 0
+        elif self.epoch == "reset":
+            self.epoch = current
+        elif self.epoch != current:
+            self.epoch = current
+            self.issued = 0
+
+    def command_word(self, cache, op, first, last):
+        regs = self.registers
+        if op == OP_INVALIDATE:
+            name = "SB_MAINT_OP_INVALIDATE" if last == first else "SB_MAINT_OP_INVALIDATE_RANGE"
+        else:
+            name = {OP_WRITEBACK: "SB_MAINT_OP_WRITE_BACK_ALL", OP_FLUSH: "SB_MAINT_OP_FLUSH_ALL",
+                    OP_FORCE_UNLOCK: "SB_MAINT_OP_FORCE_UNLOCK"}[op]
+        cache_number = regs.address(f"SB_CACHE_{cache.upper()}") if isinstance(cache, str) else cache
+        return regs.address(name) | (cache_number << regs.address("SB_MAINT_CMD_CACHE_SHIFT"))
+
+    async def write_command(self, word, first=0, last=0, error_expected=False, setup=True):
+        """Write MAINT_FIRST, MAINT_LAST and then MAINT_CMD. Returns the cycle the writes began."""
+        regs = self.registers
+        self._check_epoch()
         started = self.env.cycle
-        for name, value in self._words(cache, op, first, last):
-            await self.registers.write_at(self.registers.address(name), value,
-                                          error_expected=error_expected and name == "SB_MAINT_CMD")
+        if setup:
+            await regs.write_at(regs.address("SB_MAINT_FIRST"), first)
+            await regs.write_at(regs.address("SB_MAINT_LAST"), last)
+            started = self.env.cycle
+        await regs.write_at(regs.address("SB_MAINT_CMD"), word, error_expected=error_expected)
         return started
 
-    async def issue(self, cache, op, first=0, last=None):
+    async def issue(self, cache, op, first=0, last=None, setup=True):
         """Queue a command and tell the model where its place in the line order begins."""
         last = first if last is None else last
-        started = await self.write_command(cache, op, first, last)
         model = self.env.model[cache]
+        started = await self.write_command(self.command_word(cache, op, first, last), first, last, setup=setup)
         command = model.command_queued(op, first, last, started)
+        self.issued += 1
         queued = Queued(cache, op, first, last, command, started, self.env.cycle, epoch=self.env.ready_from)
+        queued.number = self.issued
         self.queued.append(queued)
-        coverage.maint_issue_event(cache, op, self._busy_lines(model, command))
+        coverage.maint_issue_event(cache, op, self._busy_lines(model, command), first, last)
         return queued
 
     def _busy_lines(self, model, command):
@@ -75,45 +102,55 @@ class MaintDriver:
         return await self.issue("qpc", OP_FORCE_UNLOCK, qpn)
 
     # completion
-    async def completion(self):
-        """(completed count, status of the last completed command), as the status register reads now."""
+    async def status(self):
+        """MAINT_STATUS as a dict of its fields."""
         value = await self.registers.read("SB_MAINT_STATUS")
         regs = self.registers
-        done = (value & regs.address("SB_MAINT_STATUS_DONE_MASK")) >> regs.address("SB_MAINT_STATUS_DONE_SHIFT")
-        status = (value & regs.address("SB_MAINT_STATUS_RESULT_MASK")) >> \
-            regs.address("SB_MAINT_STATUS_RESULT_SHIFT")
-        return done, status
+        return {"done": self._field(value, "SB_MAINT_STATUS_DONE"), "last": self._field(value, "SB_MAINT_STATUS_LAST"),
+                "count": self._field(value, "SB_MAINT_STATUS_COUNT"),
+                "full": bool(value & regs.address("SB_MAINT_STATUS_FULL")),
+                "busy": bool(value & regs.address("SB_MAINT_STATUS_BUSY")), "raw": value}
 
-    async def pending(self):
-        value = await self.registers.read("SB_MAINT_STATUS")
+    def result(self, last):
         regs = self.registers
-        return (value & regs.address("SB_MAINT_STATUS_PENDING_MASK")) >> \
-            regs.address("SB_MAINT_STATUS_PENDING_SHIFT")
+        return {regs.address("SB_MAINT_LAST_OK"): ST_OK, regs.address("SB_MAINT_LAST_HOST_ERR"): ST_HOST_ERR,
+                regs.address("SB_MAINT_LAST_NOT_CONFIGURED"): NOT_CONFIGURED}.get(last, last)
 
-    async def idle(self):
-        return await self.pending() == 0
+    async def completed(self, queued):
+        """Whether the command has completed, from one read of MAINT_STATUS."""
+        self._check_epoch()
+        status = await self.status()
+        behind = (self.issued - status["done"]) % 256
+        return (self.issued - queued.number) >= behind, status
 
-    async def wait(self, queued, limit=20000):
-        """Poll until every command up to this one has completed, and hand the status to the model."""
+    async def wait(self, queued, limit=20000, poll=4):
+        """Poll MAINT_STATUS until the command has completed, and hand its status to the model.
+
+        The status is that of the last completed command, so it is known only
+        when no later command completed before the poll saw this one.
+        """
         env = self.env
         start = env.cycle
-        while not await self.idle():
+        while True:
+            done, status = await self.completed(queued)
+            if done:
+                break
             if env.cycle - start > limit:
-                env.fail(f"{queued.command.describe()}: not complete within {limit} cycles")
+                env.fail(f"{queued.command.describe()}: not complete within {limit} cycles "
+                         f"(MAINT_STATUS {status['raw']:#010x})")
                 return None
-            await env.cycles(8)
-        _, status = await self.completion()
-        queued.status = {self.registers.address("SB_MAINT_RESULT_OK"): ST_OK,
-                         self.registers.address("SB_MAINT_RESULT_HOST_ERR"): ST_HOST_ERR}.get(status, status)
+            await env.cycles(poll)
         queued.done_cycle = env.cycle
+        if (self.issued - status["done"]) % 256 == self.issued - queued.number:
+            queued.status = self.result(status["last"])
         for problem in env.model[queued.cache].command_done(queued.command, queued.status, env.cycle):
             env.fail(problem)
-        coverage.maint_done_event(queued.cache, queued.op, queued.status)
+        coverage.maint_done_event(queued.cache, queued.op, queued.status, queued.first, queued.last)
         return queued.status
+
+    async def wait_all(self, limit=20000):
+        for queued in [q for q in self.queued if q.done_cycle is None and q.epoch == self.env.ready_from]:
+            await self.wait(queued, limit)
 
     def host_problems(self, queued):
         return self.env.model[queued.cache].host_problems(queued.command)
-
-    def lines_of(self, cache, first, last):
-        cfg = CONFIGS[cache]
-        return sorted({cfg.line_of(index) for index in range(first, last + 1)})

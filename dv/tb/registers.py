@@ -74,13 +74,17 @@ REGISTER_MAP = [
     # name, reset, bits that read back what was written
     ("SB_ID", 0x5342_0100, 0),
     ("SB_IRQ_STATUS", 0x0, 0),
-    ("SB_IRQ_ENABLE", 0x0, 0xF),
+    ("SB_IRQ_ENABLE", 0x0, 0x1F),
     ("SB_ERR_ENABLE", 0xF, 0xF),
     ("SB_ERR_RECORD", 0x0, 0),
     ("SB_ERR_INDEX", 0x0, 0),
     ("SB_WEIGHT0", 0x1111_1111, 0xFFFF_FFFF),
     ("SB_WEIGHT1", 0x1, 0xF),
     ("SB_PID_RESERVE", 0x8, 0xFF),
+    ("SB_MAINT_FIRST", 0x0, 0xFF_FFFF),
+    ("SB_MAINT_LAST", 0x0, 0xFF_FFFF),
+    ("SB_MAINT_STATUS", 0x0, 0),
+    ("SB_MAINT_ERROR", 0x0, 0),
 ]
 
 TABLE_WORDS = [("TABLE_BASE_LO", 0, 0xFFFF_FFC0), ("TABLE_BASE_HI", 1, 0xFFFF_FFFF), ("TABLE_SIZE", 2, 0xFFFF_FFFF)]

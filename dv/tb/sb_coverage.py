@@ -5,6 +5,7 @@ import os
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from sb_types import (
+    OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK,
     CACHE_NAMES, CONFIGS, OP_READ, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK, ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_POISONED,
     ST_UNSUPPORTED, ST_LOCK_ERR, AXI_OKAY, AXI_SLVERR, AXI_DECERR,
 )
@@ -394,3 +395,54 @@ def counter_event(name, exact):
 
 def counter_wrap_event(name):
     _sample_counter_wrap(name)
+
+
+# Maintenance commands
+MAINT_KINDS = ["invalidate", "invalidate range", "write back all", "flush all", "force unlock"]
+MAINT_RESULTS = [ST_OK, ST_HOST_ERR, "not configured", "unknown"]
+MAINT_CASES = ["pending fill, clean chain", "pending fill, dirty chain", "locked line", "poisoned slot",
+               "write-back awaiting B", "queue full", "refused command", "reset while running",
+               "first cycle after reset", "forced unlock with waiters", "forced unlock of an unlocked line",
+               "under random traffic"]
+
+
+def _maint_kind(op, first, last):
+    if op == OP_INVALIDATE:
+        return "invalidate" if first == last else "invalidate range"
+    return {OP_WRITEBACK: "write back all", OP_FLUSH: "flush all", OP_FORCE_UNLOCK: "force unlock"}[op]
+
+
+@CoverPoint("top.maint.cache", xf=lambda cache, kind, busy: cache, bins=CACHE_NAMES)
+@CoverPoint("top.maint.kind", xf=lambda cache, kind, busy: kind, bins=MAINT_KINDS)
+@CoverPoint("top.maint.busy_lines", xf=lambda cache, kind, busy: "none" if busy == 0 else "some",
+            bins=["none", "some"])
+@CoverCross("top.maint.cache_x_kind", items=["top.maint.cache", "top.maint.kind"],
+            ign_bins=[(name, "force unlock") for name in CACHE_NAMES if name != "qpc"])
+@CoverCross("top.maint.kind_x_busy", items=["top.maint.kind", "top.maint.busy_lines"])
+def _sample_maint_issue(cache, kind, busy):
+    pass
+
+
+@CoverPoint("top.maint.result", xf=lambda kind, result: result, bins=MAINT_RESULTS)
+@CoverPoint("top.maint.result_kind", xf=lambda kind, result: kind, bins=MAINT_KINDS)
+@CoverCross("top.maint.kind_x_result", items=["top.maint.result_kind", "top.maint.result"],
+            ign_bins=[("force unlock", ST_HOST_ERR), ("force unlock", "unknown")])
+def _sample_maint_done(kind, result):
+    pass
+
+
+@CoverPoint("top.maint.case", xf=lambda case: case, bins=MAINT_CASES)
+def _sample_maint_case(case):
+    pass
+
+
+def maint_issue_event(cache, op, busy, first=0, last=0):
+    _sample_maint_issue(cache, _maint_kind(op, first, last), busy)
+
+
+def maint_done_event(cache, op, status, first=0, last=0):
+    _sample_maint_done(_maint_kind(op, first, last), "unknown" if status is None else status)
+
+
+def maint_case_event(case):
+    _sample_maint_case(case)

@@ -77,6 +77,9 @@ class WriteBack:
     error: bool
 
 
+# Completion of a command to a cache whose table size is zero
+NOT_CONFIGURED = "not configured"
+
 COMMAND_NAMES = {OP_INVALIDATE: "invalidate", OP_WRITEBACK: "write back all", OP_FLUSH: "flush all",
                  OP_FORCE_UNLOCK: "force unlock"}
 
@@ -92,6 +95,7 @@ class Command:
     status: int = None
     lines: list = field(default_factory=list)
     settled: set = field(default_factory=set)
+    configured: bool = True
 
     def describe(self):
         what = COMMAND_NAMES.get(self.op, str(self.op))
@@ -504,10 +508,13 @@ class CacheModel:
     def command_queued(self, op, first, last, cycle):
         """A driver command written to the queue in cycle, placed in the line order at some time after it."""
         command = Command(self.name, op, first, last, cycle)
+        command.configured = self.table_size != 0
+        if not command.configured:
+            return command
         if op == OP_FORCE_UNLOCK:
             command.lines = [first] if first < self.table_size else []
             for line in command.lines:
-                self._force_unlock(line)
+                self._force_unlock(line, cycle)
             return command
         if op == OP_INVALIDATE:
             top = min(last, self.table_size - 1)
@@ -525,11 +532,13 @@ class CacheModel:
         self.commands.append(command)
         return command
 
-    def _force_unlock(self, line):
-        # Released like a write-unlock with an empty mask, which changes no byte
+    def _force_unlock(self, line, cycle):
+        # Released like a write-unlock with an empty mask, which changes no byte but leaves the line dirty
         state = self.lines.get(line)
         if state is None or state.owner is None:
             return
+        state.versions.append(state.value)
+        state.version_grants[len(state.versions) - 1] = cycle
         owner = state.owner
         if self.lock_record[owner] == line:
             self.lock_record[owner] = None
@@ -567,7 +576,12 @@ class CacheModel:
             state = self.lines.get(line)
             if state is not None and state.poison_drop is not None and state.poison_drop[1] is None:
                 state.poison_drop[1] = cycle
-        if status not in (ST_OK, ST_HOST_ERR):
+        if not command.configured:
+            if status != NOT_CONFIGURED:
+                problems.append(f"{command.describe()}: completion status {status}, expected {NOT_CONFIGURED} "
+                                f"because the table size is zero")
+            return problems
+        if status not in (ST_OK, ST_HOST_ERR, None):
             problems.append(f"{command.describe()}: completion status {status}, expected OK or host error")
         if status == ST_HOST_ERR and command.op != OP_FORCE_UNLOCK:
             failed = [record for line in command.lines if line in self.lines

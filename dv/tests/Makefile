@@ -24,6 +24,9 @@ SUITE_B := $(SUITE_B),test_xlate,test_prefetch
 # ECC, scrubber, error records and counters
 SUITE_A := $(SUITE_A),test_ecc,test_counters
 
+# Maintenance engine
+SUITE_B := $(SUITE_B),test_maint
+
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
 

@@ -4,8 +4,9 @@ import random
 
 import cocotb
 
+from maint_driver import MaintDriver
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, unlock_on_response
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED
 
 
 @cocotb.test()
@@ -111,4 +112,94 @@ async def test_model_fill_err_lock(dut):
     assert again.status == ST_OK
     unlock = env.write_unlock(1, target, random_entry(rng, "qpc"), not_before=again.rsp_cycle + 1)
     await env.wait_done([unlock], 100)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_wb_read_inv(dut):
+    """A write waits for L's write-back, the driver invalidates L, and a later read returns the write's data."""
+    env = await bring_up(dut, "test_model_wb_read_inv", seed=85, watchdog=3000)
+    maint = MaintDriver(env)
+    rng = random.Random(85)
+    env.core.set_fixed_latency(150)
+    for number, cache in enumerate(("cqc", "qpc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 50 + number
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = cfg.line_from(set_index, 1)
+        hold = env.core.hold_writes(env.line_matcher(cache, victim))
+        miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
+        await env.wait_for(lambda: (cache, victim) in env.axi.writes_by_line, 1000, "the eviction's write-back")
+        write = env.write(cache, 1, victim << cfg.offset_bits, random_entry(rng, cache), random_mask(rng, cache))
+        await env.cycles(10)
+        command = await maint.invalidate(cache, victim << cfg.offset_bits)
+        await env.cycles(30)
+        read = env.read(cache, 2, victim << cfg.offset_bits)
+        await env.cycles(200)
+        assert not read.done, f"{cache}: the read was answered while the line's write-back awaited B"
+        env.core.release(hold)
+        await env.wait_done([miss, write, read], 2000)
+        assert await maint.wait(command) == ST_OK
+        backs = [w for w in env.writeback_log if w.cache == cache and w.line == victim]
+        assert len(backs) == 2, f"{cache}: {len(backs)} write-backs of the line, expected the eviction and the chain's"
+        assert read.rsp_cycle > backs[1].last_cycle
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_inv_locked(dut):
+    """The driver force-unlocks a line locked through a missing read-lock, then invalidates it; reads come from the host."""
+    env = await bring_up(dut, "test_model_inv_locked", seed=86, watchdog=3000, locks_built=True)
+    maint = MaintDriver(env)
+    rng = random.Random(86)
+    env.core.set_fixed_latency(200)
+    target = CONFIGS["qpc"].line_from(195, 3)
+    lock = env.read_lock(0, target)
+    waiter = env.write("qpc", 1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"), not_before=env.cycle + 6)
+    await env.wait_done([lock], 1000)
+    assert lock.status == ST_OK
+    await maint.wait(await maint.force_unlock(target))
+    await env.wait_done([waiter], 300)
+    command = await maint.invalidate("qpc", target)
+    assert await maint.wait(command) == ST_OK
+    backs = [w for w in env.writeback_log if w.cache == "qpc" and w.line == target]
+    assert len(backs) == 1
+    stale = env.write_unlock(0, target, random_entry(rng, "qpc"))
+    later = env.read("qpc", 2, target)
+    await env.wait_done([stale, later], 1000)
+    assert stale.status == ST_LOCK_ERR and later.status == ST_OK
+    assert len([r for r in env.fill_log if r.cache == "qpc" and r.line == target]) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_poison_waiter(dut):
+    """A read waits on an invalidated chain whose write-back fails; it is answered ST_POISONED, never with host data."""
+    env = await bring_up(dut, "test_model_poison_waiter", seed=87, watchdog=3000)
+    maint = MaintDriver(env)
+    rng = random.Random(87)
+    env.core.set_fixed_latency(200)
+    for number, cache in enumerate(("cqc", "mpt", "qpc")):
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(60 + number, 5)
+        index = line << cfg.offset_bits
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+        write = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
+        await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+        first = await maint.invalidate(cache, index)
+        await env.cycles(30)
+        read = env.read(cache, 1, index)
+
+        # The driver frees the poisoned slot as soon as it sees the failed B
+        await env.wait_for(lambda: any(w.cache == cache and w.line == line and w.error for w in env.writeback_log),
+                           2000, "the failed write-back")
+        second = await maint.invalidate(cache, index)
+        await env.wait_done([write, read], 1000)
+        assert write.status == ST_OK
+        assert read.status == ST_POISONED, f"{cache}: the read was answered {read.status}"
+        assert await maint.wait(first) == ST_HOST_ERR
+        assert await maint.wait(second) == ST_OK
+        later = env.read(cache, 2, index)
+        await env.wait_done([later], 1000)
+        assert later.status == ST_OK
     await env.final_check()

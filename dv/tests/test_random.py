@@ -6,8 +6,10 @@ import cocotb
 import xlate_scenarios
 
 from counters import check_counters
+import sb_coverage as coverage
+from maint_driver import MaintDriver
 from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_traffic
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_WRITEBACK, ST_OK
 
 CACHES = list(CONFIGS)
 
@@ -156,3 +158,68 @@ async def test_random_mix_locks_long_hold(dut):
         await task
     await env.final_check()
     await check_counters(env)
+
+
+async def maintenance_mix(dut, name, seed, count, commands, errors=False):
+    """The random mix on every cache while the driver queues invalidates, write back all and flush all."""
+    env = await bring_up(dut, name, seed=seed, watchdog=4000)
+    maint = MaintDriver(env)
+    rng = random.Random(seed)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.7)
+    env.core.write_order = "random"
+    if errors:
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.03, count=1000)
+    crowded = {}
+    tasks = []
+    for cache in CACHES:
+        crowded[cache] = conflict_lines(cache, 4, 7, first_set=rng.randrange(8))
+        tasks.append(cocotb.start_soon(live_traffic(env, cache, random.Random(rng.random()), count, crowded[cache],
+                                                    write_ratio=0.45, gap=(0, 4))))
+
+    # One command at a time, each checked as it completes
+    for _ in range(commands):
+        await env.cycles(rng.randrange(20, 300))
+        cache = rng.choice(CACHES)
+        cfg = CONFIGS[cache]
+        kind = rng.random()
+        if kind < 0.4:
+            command = await maint.invalidate(cache, rng.choice(crowded[cache]) << cfg.offset_bits)
+        elif kind < 0.6:
+            lines = sorted(rng.sample(crowded[cache], 2))
+            command = await maint.invalidate(cache, lines[0] << cfg.offset_bits,
+                                             (lines[1] << cfg.offset_bits) + cfg.entries_per_line - 1)
+        elif kind < 0.8:
+            command = await maint.writeback_all(cache)
+        else:
+            command = await maint.flush_all(cache)
+        coverage.maint_case_event("under random traffic")
+        status = await maint.wait(command, limit=30000, poll=8)
+        if not errors:
+            assert status == ST_OK, f"{command.command.describe()}: status {status}"
+        problems = maint.host_problems(command) if command.op in (OP_WRITEBACK, OP_FLUSH) else []
+        assert not problems, problems[0]
+    for task in tasks:
+        await task
+
+    # Quiet, then a flush of every cache must leave the host equal to the model
+    await env.drain(30000)
+    for cache in CACHES:
+        command = await maint.flush_all(cache)
+        await maint.wait(command, limit=30000)
+        problems = maint.host_problems(command)
+        assert not problems, problems[0]
+    await env.final_check()
+    return env
+
+
+@cocotb.test()
+async def test_random_mix_maintenance(dut):
+    """Random traffic on every cache with invalidates, ranges, write back all and flush all in between."""
+    await maintenance_mix(dut, "test_random_mix_maintenance", 606, 300, 25)
+
+
+@cocotb.test()
+async def test_random_mix_maintenance_errors(dut):
+    """The maintenance mix with SLVERR on some write-backs, so commands complete HOST_ERR and drop poisoned lines."""
+    await maintenance_mix(dut, "test_random_mix_maintenance_errors", 707, 250, 25, errors=True)

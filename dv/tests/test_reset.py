@@ -9,8 +9,11 @@ from env import Env
 from xlate_model import XL_INVALID_KEY, XL_OK
 from xlate_scenarios import Region, random_translations
 from registers import register_list
+import sb_coverage as coverage
+from maint_driver import MaintDriver
+from sb_model import NOT_CONFIGURED
 from scenarios import bring_up, conflict_lines, full_mask, live_traffic, lock_client, random_entry, random_traffic
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_RANGE_ERR
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_RANGE_ERR
 
 CACHES = list(CONFIGS)
 
@@ -361,4 +364,71 @@ async def test_reset_mid_lock_mix(dut):
         await task
     dut._log.info(f"locks held at the three resets: {held}")
     assert held, "no lock was held at any of the resets"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_reset_during_command(dut):
+    """A reset while a flush writes back abandons it and the command behind it; the queue starts empty after it."""
+    env = await bring_up(dut, "test_reset_during_command", seed=58, watchdog=3000)
+    maint = MaintDriver(env)
+    rng = random.Random(58)
+    env.core.set_fixed_latency(200)
+    regs = env.registers
+    await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
+    writes = [env.write("qpc", n % NUM_CLIENTS, CONFIGS["qpc"].line_from(n, 1), random_entry(rng, "qpc"),
+                        full_mask("qpc")) for n in range(60)]
+    await env.wait_done(writes, 4000)
+    await maint.flush_all("qpc")
+    await maint.invalidate("cqc", 5)
+    await env.wait_for(lambda: env.axi.writes_by_line, 500, "the flush's first write-back")
+    await env.cycles(30)
+    await env.reset()
+    coverage.maint_case_event("reset while running")
+    status = await maint.status()
+    assert status["raw"] == 0, f"MAINT_STATUS {status['raw']:#010x} after reset"
+    assert await regs.read("SB_MAINT_ERROR") == 0 and await regs.read("SB_IRQ_STATUS") == 0
+    assert int(dut.irq_o.value) == 0
+
+    # Traffic and a command after the reset
+    await env.configure()
+    await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
+    write = env.write("qpc", 0, 5, random_entry(rng, "qpc"), full_mask("qpc"))
+    await env.wait_done([write], 2000)
+    command = await maint.invalidate("qpc", 5)
+    assert await maint.wait(command) == ST_OK
+    assert (await maint.status())["done"] == 1 and int(dut.irq_o.value) == 1
+    assert sum(1 for w in env.writeback_log if w.cache == "qpc" and w.line == 5 and w.last_cycle > env.ready_from) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_command_in_first_cycle(dut):
+    """A MAINT_CMD write held through reset is taken in cycle r, finds every table size zero and completes NOT_CONFIGURED."""
+    env = await bring_up(dut, "test_command_in_first_cycle", seed=59, watchdog=2000)
+    maint = MaintDriver(env)
+    rng = random.Random(59)
+    for cache in CACHES:
+        random_traffic(env, cache, rng, 30, conflict_lines(cache, 2, 6), gap=(0, 1))
+    await env.cycles(150)
+
+    reset = cocotb.start_soon(env.reset(cycles=5))
+    await FallingEdge(dut.clk_i)
+    early = cocotb.start_soon(maint.issue("qpc", OP_FLUSH, setup=False))
+    await reset
+    command = await early
+    coverage.maint_case_event("first cycle after reset")
+    assert command.written <= env.ready_from + 2, (
+        f"the MAINT_CMD write ended in cycle {command.written}, the first cycle out of reset is {env.ready_from}")
+    assert await maint.wait(command, limit=200) == NOT_CONFIGURED
+    regs = env.registers
+    assert await regs.read("SB_MAINT_ERROR") == regs.address("SB_MAINT_ERROR_NOT_CONFIGURED")
+    assert (await maint.status())["done"] == 1
+
+    await env.configure()
+    write = env.write("mpt", 0, 40, random_entry(rng, "mpt"), full_mask("mpt"))
+    await env.wait_done([write], 2000)
+    second = await maint.invalidate("mpt", 40)
+    assert await maint.wait(second) == ST_OK
+    assert (await maint.status())["done"] == 2
     await env.final_check()

@@ -5,8 +5,9 @@ from statistics import mean
 
 import cocotb
 
-from scenarios import bring_up, fresh_lines, offered_stream
-from sb_types import CONFIGS, NUM_CLIENTS
+from maint_driver import MaintDriver
+from scenarios import bring_up, fresh_lines, offered_stream, random_entry
+from sb_types import CONFIGS, NUM_CLIENTS, ST_OK
 
 CACHES = list(CONFIGS)
 HOST_LATENCY = 333
@@ -124,6 +125,49 @@ async def test_chain_release_bound(dut):
         env.record_figure(f"{cache} chain of 9, worst (response - (f+n+3))", worst, "<= 0", "cycles", worst <= 0,
                           note="per n: " + " ".join(str(s) for s in slack))
         await env.cycles(50)
+    await env.final_check()
+    misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
+    assert not misses, f"targets missed: {misses}"
+
+
+@cocotb.test()
+async def test_maintenance_cycles_per_line(dut):
+    """Cycles per line of write back all and flush all over a full QPC, every line clean and every line dirty."""
+    env = await bring_up(dut, "test_maintenance_cycles_per_line", seed=66, watchdog=5000)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    maint = MaintDriver(env)
+    rng = random.Random(66)
+    cfg = CONFIGS["qpc"]
+    lines = list(range(cfg.sets * cfg.ways))
+
+    # A clean line costs one grant, so a run over clean lines that waited for each line's round trip would
+    # take the five pipeline cycles per line or more
+    steps = (("write back all", "clean", False), ("write back all", "dirty", True),
+             ("flush all", "dirty", True), ("flush all", "clean", False))
+    for kind, state, write in steps:
+        start = env.cycle + 4
+        if write:
+            pendings = [env.write("qpc", n % NUM_CLIENTS, line, random_entry(rng, "qpc"), 0,
+                                  not_before=start + n // NUM_CLIENTS) for n, line in enumerate(lines)]
+        else:
+            pendings = [env.read("qpc", n % NUM_CLIENTS, line, not_before=start + n // NUM_CLIENTS)
+                        for n, line in enumerate(lines)]
+        await env.wait_done(pendings, 40000, f"making every QPC line {state}")
+        await env.cycles(20)
+        before = sum(1 for w in env.writeback_log if w.cache == "qpc")
+        command = await (maint.writeback_all("qpc") if kind == "write back all" else maint.flush_all("qpc"))
+        status = await maint.wait(command, limit=100000, poll=1)
+        written = sum(1 for w in env.writeback_log if w.cache == "qpc") - before
+        per_line = (command.done_cycle - command.started) / len(lines)
+        assert status == ST_OK and written == (len(lines) if write else 0), f"{kind}, {state}: {written} write-backs"
+        assert not maint.host_problems(command)
+        if state == "clean":
+            env.record_figure(f"qpc {kind}, {len(lines)} clean lines, cycles per line", f"{per_line:.2f}",
+                              "< 5", "cycles", per_line < 5, note="from the MAINT_CMD write to the completion seen")
+        else:
+            env.record_figure(f"qpc {kind}, {len(lines)} dirty lines, cycles per line", f"{per_line:.2f}",
+                              "reported", "cycles", True,
+                              note=f"host write latency {HOST_LATENCY}, {cfg.wb_slots} write-back slots")
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"

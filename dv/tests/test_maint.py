@@ -1,0 +1,611 @@
+"""Maintenance commands: invalidate, write back all, flush all and forced unlock, and the hazards they open."""
+
+import random
+
+import cocotb
+
+import sb_coverage as coverage
+from maint_driver import MaintDriver
+from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
+from sb_model import NOT_CONFIGURED
+from sb_types import (
+    AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_LOCK_ERR, ST_OK,
+    ST_POISONED,
+)
+
+CACHES = list(CONFIGS)
+
+
+async def start(dut, name, seed, **options):
+    env = await bring_up(dut, name, seed=seed, watchdog=options.pop("watchdog", 4000), **options)
+    return env, MaintDriver(env), random.Random(seed)
+
+
+def fills_of(env, cache, line):
+    return [read for read in env.fill_log if read.cache == cache and read.line == line]
+
+
+def writebacks_of(env, cache, line):
+    return [write for write in env.writeback_log if write.cache == cache and write.line == line]
+
+
+def host_line(env, cache, line):
+    model = env.model[cache]
+    return bytes(env.core.memory.read(model.line_address(line), model.cfg.line_bytes))
+
+
+def first_index(cache, line):
+    return line << CONFIGS[cache].offset_bits
+
+
+def last_index(cache, line):
+    return first_index(cache, line) + CONFIGS[cache].entries_per_line - 1
+
+
+async def run(env, maint, command, limit=20000, expected=ST_OK):
+    status = await maint.wait(command, limit)
+    assert status == expected, f"{command.command.describe()}: status {status}, expected {expected}"
+    return status
+
+
+@cocotb.test()
+async def test_invalidate_index(dut):
+    """Invalidate of a clean, a dirty and an absent line on every cache, and of a locked QPC line."""
+    env, maint, rng = await start(dut, "test_invalidate_index", 701)
+    env.core.set_fixed_latency(150)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        clean, dirty, absent = cfg.line_from(20, 1), cfg.line_from(21, 1), cfg.line_from(22, 1)
+        offset = cfg.entries_per_line - 1
+
+        # Clean: dropped with no write-back, the next read fetches it again
+        await env.warm(cache, [first_index(cache, clean) + offset])
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, clean) + offset))
+        assert not writebacks_of(env, cache, clean), f"{cache}: a clean line was written back"
+
+        # Dirty: written back once with the model's data, then dropped
+        write = env.write(cache, 1, first_index(cache, dirty), random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000)
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty)))
+        assert len(writebacks_of(env, cache, dirty)) == 1, f"{cache}: dirty line written back " \
+            f"{len(writebacks_of(env, cache, dirty))} times"
+        assert host_line(env, cache, dirty) == env.model[cache].lines[dirty].value
+
+        # Absent: nothing on the host port
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, absent)))
+        assert not fills_of(env, cache, absent) and not writebacks_of(env, cache, absent)
+
+        again = [env.read(cache, 2, first_index(cache, line)) for line in (clean, dirty)]
+        await env.wait_done(again, 2000)
+        assert len(fills_of(env, cache, clean)) == 2 and len(fills_of(env, cache, dirty)) == 2, \
+            f"{cache}: an invalidated line was still cached"
+
+    # Locked: the invalidate waits behind the lock like another client's request
+    target = CONFIGS["qpc"].line_from(23, 1)
+    lock = env.read_lock(0, target)
+    await env.wait_done([lock], 2000)
+    assert lock.status == ST_OK
+    owner = env.write("qpc", 0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([owner], 100)
+    command = await maint.invalidate("qpc", target)
+    coverage.maint_case_event("locked line")
+    await env.cycles(300)
+    done, _ = await maint.completed(command)
+    assert not done, "the invalidate of a locked line completed while the lock was held"
+    assert not writebacks_of(env, "qpc", target)
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([unlock], 200)
+    await run(env, maint, command)
+    assert len(writebacks_of(env, "qpc", target)) == 1
+    assert host_line(env, "qpc", target) == env.model["qpc"].lines[target].value
+    later = env.read("qpc", 3, target)
+    await env.wait_done([later], 2000)
+    assert len(fills_of(env, "qpc", target)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_range(dut):
+    """A range over the end of the table drops its lines, writes back the dirty ones and skips the rest."""
+    sizes = {"qpc": 600, "cqc": 300, "srqc": 200, "mpt": 700, "mtt": 8 * 700 + 3}
+    env, maint, rng = await start(dut, "test_invalidate_range", 702, sizes=sizes)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        size = sizes[cache]
+        top = (size - 1) >> cfg.offset_bits
+        lines = list(range(top - 9, top + 1))
+        writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                            full_mask(cache)) for n, line in enumerate(lines[::2])]
+        reads = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line)) for n, line in enumerate(lines[1::2])]
+        await env.wait_done(writes + reads, 3000)
+        first = first_index(cache, lines[0]) + min(1, cfg.entries_per_line - 1)
+        command = await maint.invalidate(cache, first, size + 5000)
+        assert command.command.lines == lines
+        await run(env, maint, command)
+        for line in lines:
+            expected = 1 if line in lines[::2] else 0
+            assert len(writebacks_of(env, cache, line)) == expected, f"{cache} line {line:#x}: written back " \
+                f"{len(writebacks_of(env, cache, line))} times, expected {expected}"
+        beyond = [read for read in env.fill_log if read.cache == cache and read.line > top]
+        assert not beyond and not [w for w in env.writeback_log if w.cache == cache and w.line > top]
+        again = [env.read(cache, 3, first_index(cache, line)) for line in lines]
+        await env.wait_done(again, 3000)
+        assert all(len(fills_of(env, cache, line)) == 2 for line in lines), f"{cache}: a line survived the range"
+
+        # A range whose last index is below its first does nothing
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[5]), first_index(cache, lines[2])))
+        hits = [env.read(cache, 4, first_index(cache, line), expect_fixed=True) for line in lines]
+        await env.wait_done(hits, 200)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_writeback_all(dut):
+    """Write back all writes each dirty line once and leaves every line valid and clean, a locked one locked."""
+    env, maint, rng = await start(dut, "test_writeback_all", 703)
+    env.core.set_fixed_latency(120)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        dirty = [cfg.line_from(100 + n, 1 + n % 3) for n in range(12)]
+        clean = [cfg.line_from(130 + n, 1) for n in range(4)]
+        writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                            random_mask(rng, cache, 0)) for n, line in enumerate(dirty)]
+        await env.wait_done(writes, 3000)
+        await env.warm(cache, [first_index(cache, line) for line in clean])
+        locked = None
+        if cache == "qpc":
+            locked = cfg.line_from(140, 1)
+            lock = env.read_lock(0, locked)
+            await env.wait_done([lock], 2000)
+            owner = env.write("qpc", 0, locked, random_entry(rng, "qpc"), full_mask("qpc"))
+            await env.wait_done([owner], 100)
+        before = len([w for w in env.writeback_log if w.cache == cache])
+        command = await maint.writeback_all(cache)
+        if locked is not None:
+            coverage.maint_case_event("locked line")
+        await run(env, maint, command)
+        for line in dirty + ([locked] if locked is not None else []):
+            assert len(writebacks_of(env, cache, line)) == 1, f"{cache} line {line:#x}"
+            assert host_line(env, cache, line) == env.model[cache].lines[line].value
+        assert len([w for w in env.writeback_log if w.cache == cache]) - before == len(dirty) + (locked is not None)
+        assert not maint.host_problems(command)
+
+        # Still valid: hits at t+5 and no fill. Still clean: evicting them writes nothing back.
+        hits = [env.read(cache, 1 + n % 5, first_index(cache, line), expect_fixed=True)
+                for n, line in enumerate(dirty + clean)]
+        await env.wait_done(hits, 300)
+        assert all(len(fills_of(env, cache, line)) == 1 for line in dirty + clean)
+        sets = sorted({cfg.set_of_line(line) for line in dirty[:3]})
+        evicting = [env.read(cache, 5, first_index(cache, cfg.line_from(s, 20 + k))) for s in sets for k in range(4)]
+        await env.wait_done(evicting, 3000)
+        assert all(len(writebacks_of(env, cache, line)) == 1 for line in dirty[:3]), "a written-back line was dirty"
+        gone = [env.read(cache, 4, first_index(cache, line)) for line in dirty[:3]]
+        await env.wait_done(gone, 3000)
+        assert all(len(fills_of(env, cache, line)) == 2 for line in dirty[:3]), "the evicting misses missed their aim"
+
+        if locked is not None:
+            waiter = env.read("qpc", 2, locked)
+            await env.cycles(100)
+            assert not waiter.done, "the locked line was unlocked by write back all"
+            unlock = env.write_unlock(0, locked, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+            await env.wait_done([unlock, waiter], 300)
+            assert unlock.status == ST_OK and waiter.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_flush_all(dut):
+    """After flush all the host holds every line as the model does, and every line is fetched again."""
+    env, maint, rng = await start(dut, "test_flush_all", 704)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        lines = [cfg.line_from(200 + n, 1 + n % 4) for n in range(16)]
+        pendings = []
+        for n, line in enumerate(lines):
+            index = first_index(cache, line) + rng.randrange(cfg.entries_per_line)
+            if n % 3:
+                pendings.append(env.write(cache, n % NUM_CLIENTS, index, random_entry(rng, cache),
+                                          random_mask(rng, cache)))
+            else:
+                pendings.append(env.read(cache, n % NUM_CLIENTS, index))
+        await env.wait_done(pendings, 3000)
+        command = await maint.flush_all(cache)
+        await run(env, maint, command)
+        problems = maint.host_problems(command)
+        assert not problems, problems[0]
+        for line in lines:
+            assert host_line(env, cache, line) == env.model[cache].lines[line].value, f"{cache} line {line:#x}"
+        again = [env.read(cache, 2, first_index(cache, line)) for line in lines]
+        await env.wait_done(again, 3000)
+        assert all(len(fills_of(env, cache, line)) == 2 for line in lines), f"{cache}: a line survived the flush"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_force_unlock_with_waiters(dut):
+    """A forced unlock releases the waiters, a read-lock in the chain takes the lock, the owner's unlock fails."""
+    env, maint, rng = await start(dut, "test_force_unlock_with_waiters", 705)
+    env.core.set_fixed_latency(200)
+    cfg = CONFIGS["qpc"]
+    for variant, set_index in (("hit", 40), ("miss", 41)):
+        target = cfg.line_from(set_index, 2)
+        if variant == "hit":
+            await env.warm("qpc", [target])
+        lock = env.read_lock(0, target)
+        await env.wait_done([lock], 2000)
+        assert lock.status == ST_OK
+        owner = env.write("qpc", 0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        waiters = [env.write("qpc", 1, target, random_entry(rng, "qpc"), random_mask(rng, "qpc")),
+                   env.read("qpc", 2, target)]
+        chained_lock = env.read_lock(3, target, not_before=env.cycle + 4)
+        behind = env.read("qpc", 4, target, not_before=env.cycle + 8)
+        await env.cycles(100)
+        assert not any(p.done for p in waiters + [chained_lock, behind])
+        command = await maint.force_unlock(target)
+        coverage.maint_case_event("forced unlock with waiters")
+        await env.wait_done(waiters + [chained_lock, owner], 500, "the waiters after the forced unlock")
+        await run(env, maint, command)
+        assert all(p.status == ST_OK for p in waiters + [owner])
+        assert chained_lock.status == ST_OK, "the read-lock waiting in the chain did not take the lock"
+        await env.cycles(50)
+        assert not behind.done, "a read granted behind the new lock was answered while it was held"
+
+        # The old owner's unlock is refused, the new owner's is accepted
+        stale = env.write_unlock(0, target, random_entry(rng, "qpc"))
+        await env.wait_done([stale], 100)
+        assert stale.status == ST_LOCK_ERR and stale.latency == 5
+        unlock = env.write_unlock(3, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.wait_done([unlock, behind], 300)
+        assert unlock.status == ST_OK and behind.status == ST_OK
+
+        # The old owner can lock again
+        relock = env.read_lock(0, target)
+        await env.wait_done([relock], 300)
+        assert relock.status == ST_OK
+        await env.wait_done(unlock_after(env, relock, rng), 300)
+
+    # A forced unlock of a line nobody holds does nothing, and a later read-lock takes it
+    idle = cfg.line_from(42, 2)
+    command = await maint.force_unlock(idle)
+    coverage.maint_case_event("forced unlock of an unlocked line")
+    await run(env, maint, command)
+    relock = env.read_lock(5, idle)
+    await env.wait_done([relock], 2000)
+    assert relock.status == ST_OK
+    await env.wait_done(unlock_after(env, relock, rng), 300)
+    assert not fills_of(env, "qpc", idle)[1:]
+    await env.final_check()
+
+
+def unlock_after(env, lock, rng):
+    return [env.write_unlock(lock.client, lock.index, random_entry(rng, "qpc"), random_mask(rng, "qpc"))]
+
+
+@cocotb.test()
+async def test_command_queue_full(dut):
+    """Four commands fill the queue, a fifth is refused with PSLVERR and queues nothing, then one fits again."""
+    env, maint, rng = await start(dut, "test_command_queue_full", 706)
+    env.core.set_fixed_latency(400)
+    regs = env.registers
+    cache, cfg = "mpt", CONFIGS["mpt"]
+    lines = [cfg.line_from(300 + n, 1) for n in range(40)]
+    writes = [env.write(cache, n % NUM_CLIENTS, line, random_entry(rng, cache), full_mask(cache))
+              for n, line in enumerate(lines)]
+    await env.wait_done(writes, 4000)
+
+    # The write-backs of the first flush take several host latencies, so the queue stays full meanwhile
+    commands = [await maint.flush_all(cache)]
+    commands += [await maint.invalidate(cache, lines[n]) for n in range(3)]
+    status = await maint.status()
+    assert status["full"] and status["count"] == 4, f"MAINT_STATUS {status['raw']:#010x} with four commands queued"
+    word = maint.command_word(cache, OP_INVALIDATE, lines[5], lines[5])
+    await maint.write_command(word, lines[5], lines[5], error_expected=True)
+    coverage.maint_case_event("queue full")
+    for command in commands:
+        await run(env, maint, command)
+    status = await maint.status()
+    assert status["done"] == 4 and status["count"] == 0 and not status["full"] and not status["busy"], \
+        f"MAINT_STATUS {status['raw']:#010x} after four completions, the refused command not among them"
+    await run(env, maint, await maint.writeback_all(cache))
+    assert (await maint.status())["done"] == 5
+
+    # Refused encodings: an unknown OP, a cache number of 5 or more, a forced unlock outside QPC
+    for cache_number, op_value in ((3, 0), (3, 6), (3, 7), (5, 1), (7, 3), (1, 5), (4, 5)):
+        word = op_value | (cache_number << regs.address("SB_MAINT_CMD_CACHE_SHIFT"))
+        await maint.write_command(word, 0, 0, error_expected=True)
+    coverage.maint_case_event("refused command")
+    await env.cycles(20)
+    status = await maint.status()
+    assert status["done"] == 5 and status["count"] == 0, f"MAINT_STATUS {status['raw']:#010x} after refused writes"
+    assert await regs.read("SB_MAINT_CMD") == 0
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_command_to_unconfigured_cache(dut):
+    """A command to a cache whose table size is zero completes at once as NOT_CONFIGURED and sets MAINT_ERROR."""
+    sizes = {"qpc": 1 << 12, "cqc": 0, "srqc": 1 << 10, "mpt": 1 << 12, "mtt": 1 << 14}
+    env, maint, rng = await start(dut, "test_command_to_unconfigured_cache", 707, sizes=sizes)
+    regs = env.registers
+    await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
+    for op in (OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH):
+        command = await maint.issue("cqc", op, 0, 50)
+        await run(env, maint, command, limit=200, expected=NOT_CONFIGURED)
+        assert command.done_cycle - command.written < 60
+        assert await regs.read("SB_MAINT_ERROR") == regs.address("SB_MAINT_ERROR_NOT_CONFIGURED")
+        assert await regs.read("SB_IRQ_STATUS") == regs.address("SB_CLASS_MAINT") and int(dut.irq_o.value) == 1
+        await regs.write("SB_MAINT_ERROR", regs.address("SB_MAINT_ERROR_NOT_CONFIGURED"))
+        await regs.write("SB_IRQ_STATUS", regs.address("SB_CLASS_MAINT"))
+        assert await regs.read("SB_MAINT_ERROR") == 0 and int(dut.irq_o.value) == 0
+    assert not env.fill_log and not env.writeback_log
+
+    # The queue moves on to a configured cache
+    write = env.write("srqc", 0, 9, random_entry(rng, "srqc"), full_mask("srqc"))
+    await env.wait_done([write], 2000)
+    await run(env, maint, await maint.invalidate("srqc", 9))
+    assert len(writebacks_of(env, "srqc", 9)) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_completion_status_and_irq(dut):
+    """Every completion sets MAINT in IRQ_STATUS, irq_o follows IRQ_ENABLE, and a write of one clears it."""
+    env, maint, rng = await start(dut, "test_completion_status_and_irq", 708)
+    regs = env.registers
+    bit = regs.address("SB_CLASS_MAINT")
+    assert await regs.read("SB_IRQ_STATUS") == 0 and int(dut.irq_o.value) == 0
+
+    # Disabled: the status bit is set, irq_o stays low
+    await run(env, maint, await maint.invalidate("cqc", 3))
+    assert await regs.read("SB_IRQ_STATUS") == bit and int(dut.irq_o.value) == 0
+    status = await maint.status()
+    assert status["done"] == 1 and status["last"] == regs.address("SB_MAINT_LAST_OK")
+
+    # Enabled: irq_o rises with the pending bit and falls with its clear
+    await regs.write("SB_IRQ_ENABLE", bit)
+    await env.cycles(2)
+    assert int(dut.irq_o.value) == 1
+    await regs.write("SB_IRQ_STATUS", bit)
+    await env.cycles(2)
+    assert await regs.read("SB_IRQ_STATUS") == 0 and int(dut.irq_o.value) == 0
+
+    # A command that writes back: irq_o low until the completion, which comes after the B
+    cache, cfg = "qpc", CONFIGS["qpc"]
+    env.core.set_fixed_latency(300)
+    write = env.write(cache, 0, 77, random_entry(rng, cache), full_mask(cache))
+    await env.wait_done([write], 2000)
+    hold = env.core.hold_writes(env.line_matcher(cache, 77))
+    command = await maint.invalidate(cache, 77)
+    await env.wait_for(lambda: writebacks_of(env, cache, 77) or (cache, 77) in env.axi.writes_by_line, 1000,
+                       "the write-back")
+    await env.cycles(100)
+    assert int(dut.irq_o.value) == 0 and not (await maint.completed(command))[0], "completed before its B"
+    env.core.release(hold)
+    await run(env, maint, command)
+    assert int(dut.irq_o.value) == 1 and await regs.read("SB_IRQ_STATUS") == bit
+    b_cycle = writebacks_of(env, cache, 77)[-1].last_cycle
+    assert command.done_cycle > b_cycle
+    await regs.write("SB_IRQ_STATUS", bit)
+    await regs.write("SB_IRQ_ENABLE", 0)
+    assert await regs.read("SB_MAINT_ERROR") == 0
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_meets_pending_fill(dut):
+    """An invalidate meets a pending fill: the waiters are served, the line is not installed, a dirty one is written back."""
+    env, maint, rng = await start(dut, "test_invalidate_meets_pending_fill", 709)
+    env.core.set_fixed_latency(300)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        for variant, set_index in (("clean", 60), ("dirty", 61)):
+            line = cfg.line_from(set_index, 3)
+            index = first_index(cache, line)
+            chain = [env.read(cache, 0, index)]
+            await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+            for client in range(1, 4):
+                if variant == "dirty" and client != 2:
+                    chain.append(env.write(cache, client, index + client % cfg.entries_per_line,
+                                           random_entry(rng, cache), random_mask(rng, cache)))
+                else:
+                    chain.append(env.read(cache, client, index))
+            await env.cycles(10)
+            command = await maint.invalidate(cache, index)
+            coverage.maint_case_event(f"pending fill, {variant} chain")
+            assert (cache, line) in env.axi.reads_by_line, "the fill returned before the invalidate was queued"
+            await env.wait_done(chain, 1000, f"{cache} chain met by the invalidate")
+            await run(env, maint, command)
+            assert all(p.status == ST_OK for p in chain)
+            expected = 1 if variant == "dirty" else 0
+            assert len(writebacks_of(env, cache, line)) == expected, f"{cache} {variant}: " \
+                f"{len(writebacks_of(env, cache, line))} write-backs"
+            assert host_line(env, cache, line) == env.model[cache].lines[line].value
+            later = env.read(cache, 5, index)
+            await env.wait_done([later], 1000)
+            assert len(fills_of(env, cache, line)) == 2, f"{cache} {variant}: the line was installed"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_requests_after_invalidate(dut):
+    """Requests granted after an invalidate of a dirty chain fetch only after the chain's write-back has its B."""
+    env, maint, rng = await start(dut, "test_requests_after_invalidate", 710)
+    env.core.set_fixed_latency(250)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(70, 2)
+        index = first_index(cache, line)
+        hold = env.core.hold_writes(env.line_matcher(cache, line))
+        chain = [env.read(cache, 0, index), env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache))]
+        await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+        command = await maint.invalidate(cache, index)
+        await env.cycles(30)
+        after = [env.read(cache, 2, index),
+                 env.write(cache, 3, index + cfg.entries_per_line - 1, random_entry(rng, cache),
+                           random_mask(rng, cache)),
+                 env.read(cache, 4, index + cfg.entries_per_line - 1)]
+        await env.wait_done(chain, 1000)
+        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 500, "the chain's write-back")
+        coverage.maint_case_event("write-back awaiting B")
+        await env.cycles(300)
+        assert len(fills_of(env, cache, line)) == 1 and (cache, line) not in env.axi.reads_by_line, \
+            f"{cache}: the new chain fetched while the old chain's write-back awaited B"
+        assert not any(p.done for p in after), f"{cache}: a request granted after the invalidate was answered " \
+            f"before the old chain's write-back returned"
+        assert not (await maint.completed(command))[0]
+        env.core.release(hold)
+        await env.wait_done(after, 1500)
+        await run(env, maint, command)
+        assert all(p.status == ST_OK for p in chain + after)
+        b_cycle = writebacks_of(env, cache, line)[0].last_cycle
+        assert fills_of(env, cache, line)[1].first_cycle > b_cycle
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_five_deep_chain(dut):
+    """An invalidate meets a five-deep chain of reads and writes from five clients; a sixth client reads after it."""
+    env, maint, rng = await start(dut, "test_invalidate_five_deep_chain", 711)
+    env.core.set_fixed_latency(300)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        for number, place in enumerate((3, 5)):
+            line = cfg.line_from(80 + number, 4)
+            index = first_index(cache, line)
+            chain = []
+            command = None
+            for depth in range(5):
+                client = depth
+                entry = index + rng.randrange(cfg.entries_per_line)
+                if depth % 2:
+                    chain.append(env.write(cache, client, entry, random_entry(rng, cache), random_mask(rng, cache)))
+                else:
+                    chain.append(env.read(cache, client, entry))
+                await env.cycles(3)
+                if depth + 1 == place:
+                    await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+                    command = await maint.invalidate(cache, index)
+            await env.cycles(30)
+            after = [env.read(cache, 5, index + rng.randrange(cfg.entries_per_line)),
+                     env.write(cache, 0, index, random_entry(rng, cache), random_mask(rng, cache))]
+            await env.wait_done(chain + after, 3000, f"{cache} five-deep chain and the requests after it")
+            await run(env, maint, command)
+            assert all(p.status == ST_OK for p in chain + after)
+            assert len(fills_of(env, cache, line)) == 2, f"{cache}: {len(fills_of(env, cache, line))} fills"
+            assert len(writebacks_of(env, cache, line)) == 1, "the chain's writes were not written back"
+            assert fills_of(env, cache, line)[1].first_cycle > writebacks_of(env, cache, line)[0].last_cycle
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_writeback_all_then_evict(dut):
+    """Write back all sends X=1, a client writes X=2 before the B, misses evict X: the host ends with X=2."""
+    env, maint, rng = await start(dut, "test_writeback_all_then_evict", 712)
+    env.core.set_fixed_latency(150)
+    env.core.write_order = "newest"
+    for cache in ("qpc", "cqc", "mtt"):
+        cfg = CONFIGS[cache]
+        set_index = 90
+        x = cfg.line_from(set_index, 1)
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        command = await maint.writeback_all(cache)
+        await env.wait_for(lambda: (cache, x) in env.axi.writes_by_line, 2000, "X's write-back")
+        first_aw = env.axi.writes_by_line[(cache, x)].first_cycle
+        match = env.line_matcher(cache, x)
+        hold = env.core.hold_writes(lambda write: match(write) and write.accepted <= first_aw + 2)
+        coverage.maint_case_event("write-back awaiting B")
+        second = env.write(cache, 1, first_index(cache, x), random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([second], 200)
+        misses = [env.read(cache, 2 + k % 4, first_index(cache, cfg.line_from(set_index, 10 + k)))
+                  for k in range(5)]
+        await env.cycles(400)
+        assert len(writebacks_of(env, cache, x)) == 0 and (cache, x) in env.axi.writes_by_line
+        env.core.release(hold)
+        await env.wait_done(misses, 3000)
+        await run(env, maint, command)
+        evict = [env.read(cache, 5, first_index(cache, cfg.line_from(set_index, 20 + k))) for k in range(4)]
+        await env.wait_done(evict, 3000)
+        await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the last write-back")
+        assert host_line(env, cache, x) == env.model[cache].lines[x].value, f"{cache}: X=2 was lost on the host"
+        assert len(writebacks_of(env, cache, x)) == 2
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_poisoned_slot(dut):
+    """Every write-back slot poisoned and the retry queue full of misses with dirty victims; invalidates free them."""
+    env, maint, rng = await start(dut, "test_invalidate_poisoned_slot", 713, watchdog=6000)
+    env.core.set_fixed_latency(200)
+    cache, cfg = "cqc", CONFIGS["cqc"]
+
+    # Poison every slot: lines 0 to 15 are written, then evicted with a failing write-back
+    poisoned = [cfg.line_from(s, 0) for s in range(cfg.wb_slots)]
+    for line in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+        write = env.write(cache, 0, line, random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000)
+        reads = [env.read(cache, 1, cfg.line_from(cfg.set_of_line(line), k)) for k in range(1, 5)]
+        await env.wait_done(reads, 3000)
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+    assert sum(1 for w in env.writeback_log if w.cache == cache and w.error) == cfg.wb_slots
+
+    # Sets full of dirty lines, then misses that need a slot for their dirty victim
+    dirty_sets = list(range(100, 124))
+    fills = [env.write(cache, n % NUM_CLIENTS, cfg.line_from(set_index, tag), random_entry(rng, cache),
+                       full_mask(cache), not_before=env.cycle + n)
+             for n, (set_index, tag) in enumerate((s, t) for s in dirty_sets for t in range(1, 5))]
+    await env.wait_done(fills, 6000, "the dirty sets")
+    start_cycle = env.cycle + 2
+    misses = [env.read(cache, n % NUM_CLIENTS, cfg.line_from(dirty_sets[n], 7), not_before=start_cycle + n)
+              for n in range(len(dirty_sets))]
+    await env.cycles(800)
+    stuck = sum(1 for p in misses if not p.done)
+    assert stuck == len(misses), f"{len(misses) - stuck} misses with dirty victims completed with every slot poisoned"
+    coverage.maint_case_event("poisoned slot")
+
+    # The driver frees the slots: one index at a time, then the rest as a range
+    commands = [await maint.invalidate(cache, line) for line in poisoned[:3]]
+    await env.wait_for(lambda: any(p.done for p in misses), 3000, "a miss after the first invalidates")
+    commands.append(await maint.invalidate(cache, poisoned[3], poisoned[-1]))
+    for command in commands:
+        await run(env, maint, command)
+    await env.wait_done(misses, 6000, "the misses after the slots were freed")
+    assert all(p.status == ST_OK for p in misses)
+
+    # The dropped lines come from the host again, without the lost writes
+    again = [env.read(cache, 3, line) for line in poisoned]
+    await env.wait_done(again, 3000)
+    assert all(p.status == ST_OK for p in again)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_command_writeback_failure(dut):
+    """A command's write-back fails: HOST_ERR, the line stays poisoned, and a second invalidate drops it."""
+    env, maint, rng = await start(dut, "test_command_writeback_failure", 714)
+    env.core.set_fixed_latency(150)
+    regs = env.registers
+    for cache, op in (("cqc", OP_INVALIDATE), ("qpc", OP_WRITEBACK), ("mtt", OP_FLUSH)):
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(150, 2)
+        host = host_line(env, cache, line)
+        write = env.write(cache, 0, first_index(cache, line), random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000)
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+        command = await maint.issue(cache, op, first_index(cache, line))
+        await run(env, maint, command, expected=ST_HOST_ERR)
+        assert await regs.read("SB_MAINT_ERROR") & regs.address("SB_MAINT_ERROR_HOST_ERR")
+        await regs.write("SB_MAINT_ERROR", regs.address("SB_MAINT_ERROR_HOST_ERR"))
+        await env.cycles(2)
+        poisoned = [env.read(cache, 1, first_index(cache, line), expect_fixed=True),
+                    env.write(cache, 2, first_index(cache, line), random_entry(rng, cache), full_mask(cache),
+                              expect_fixed=True)]
+        await env.wait_done(poisoned, 100)
+        assert [p.status for p in poisoned] == [ST_POISONED] * 2
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, line)))
+        assert len(writebacks_of(env, cache, line)) == 1
+        dropped = env.read(cache, 3, first_index(cache, line))
+        await env.wait_done([dropped], 1000)
+        assert dropped.status == ST_OK
+        assert host_line(env, cache, line) == host, "the failed write reached the host"
+    await env.final_check()
