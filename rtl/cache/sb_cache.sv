@@ -351,6 +351,10 @@ module sb_cache
   logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
   logic                                            s5_valid;
   logic                                            s5_again;
+  logic                                            mshr_hidden;
+  logic                                            wb_maint;
+  logic                                            hide_valid;
+  logic                                            inst_hidden;
   logic                                            b_error;
   logic                                            wb_alloc_maint;
   logic                                            wb_alloc_keep;
@@ -489,6 +493,7 @@ module sb_cache
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
       .inst_lock_i           (inst_lock),
+      .inst_hidden_i         (inst_hidden),
       .inst_data_i           (inst_data),
       .lock_record_i         (lock_record),
       .lock_line_record_i    (lock_line_record),
@@ -526,6 +531,7 @@ module sb_cache
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
+      .wb_maint_i            (wb_maint),
       .wb_fresh_i            (wb_fresh),
       .wb_rd_valid_o         (wb_rd_valid),
       .wb_rd_slot_o          (wb_rd_slot),
@@ -577,7 +583,9 @@ module sb_cache
       .mark_b_valid_i        (mark_b_valid),
       .mark_b_line_i         (mark_b_line),
       .mark_b_way_i          (mark_b_way),
-      .mark_b_err_i          (b_error)
+      .mark_b_err_i          (b_error),
+      .hidden_hit_i          (mshr_hidden),
+      .hide_valid_o          (hide_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -731,6 +739,7 @@ module sb_cache
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
       .lookup_fresh_o   (wb_fresh),
+      .lookup_maint_o   (wb_maint),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
       .rd_data_o        (wb_rd_data),
@@ -842,6 +851,10 @@ module sb_cache
       .lookup_hit_o       (mshr_hit),
       .lookup_pid_o       (mshr_pid),
       .lookup_parked_o    (mshr_parked),
+      .lookup_hidden_o    (mshr_hidden),
+      .hide_valid_i       (hide_valid),
+      .hide_pid_i         (mshr_pid),
+      .inst_hidden_o      (inst_hidden),
       .cmd_valid_i        (cmd_valid),
       .cmd_i              (cmd),
       .cmd_pid_i          (cmd_pid),

@@ -28,6 +28,13 @@ module sb_mshr
     output logic                   lookup_hit_o,
     output logic [   PidWidth-1:0] lookup_pid_o,
     output logic                   lookup_parked_o,
+    output logic                   lookup_hidden_o,
+
+    // An invalidate hides a pending chain from the CAM, so later requests
+    // to its line wait for it to close and are never appended to it
+    input  logic                   hide_valid_i,
+    input  logic [   PidWidth-1:0] hide_pid_i,
+    output logic                   inst_hidden_o,
 
     // Command from S3
     input logic                        cmd_valid_i,
@@ -183,7 +190,8 @@ module sb_mshr
   assign cmd_head_index = pid_index(cmd_head_i);
   assign cmd_tail_index = pid_index(tail_q[cmd_head_index]);
 
-  // Target CAM, heads only
+  // Target CAM, heads only. A hidden head no longer matches.
+  logic [NumPids-1:0] hidden_q;
   logic [NumPids-1:0] lookup_match;
 
   // At most one head matches, so the PID is an OR of the matching indices
@@ -191,13 +199,33 @@ module sb_mshr
     lookup_match = '0;
     lookup_pid_o = '0;
     for (int pid = 0; pid < NumPids; pid++) begin
-      lookup_match[pid] = cam_q[pid] && line_q[pid] == lookup_line_i;
+      lookup_match[pid] = cam_q[pid] && !hidden_q[pid] && line_q[pid] == lookup_line_i;
       lookup_pid_o |= PidWidth'(pid) & {PidWidth{lookup_match[pid]}};
     end
   end
 
   assign lookup_hit_o    = |lookup_match;
   assign lookup_parked_o = |(lookup_match & parked_q);
+
+  // Hidden chains
+  logic [NumPids-1:0] hidden_match;
+
+  always_comb begin
+    for (int pid = 0; pid < NumPids; pid++) begin
+      hidden_match[pid] = cam_q[pid] && hidden_q[pid] && line_q[pid] == lookup_line_i;
+    end
+  end
+
+  assign lookup_hidden_o = |hidden_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hidden_q <= '0;
+    end else begin
+      if (cmd_new_entry) hidden_q[cmd_index] <= 1'b0;
+      if (hide_valid_i) hidden_q[pid_index(hide_pid_i)] <= 1'b1;
+    end
+  end
 
   // Write-back level check
   logic [NumPids-1:0] wb_blocked;
@@ -614,6 +642,9 @@ module sb_mshr
       .rd_data_o(payload_rd_data)
   );
 
+  // A hidden chain's close installs its line out of sight of later requests
+  assign inst_hidden_o = hidden_q[pid_index(close_head)];
+
   // Installs of a set wake every head parked on it, including one parking
   // or in flight at that edge.
   logic [NumPids-1:0] set_wake;
@@ -886,6 +917,10 @@ module sb_mshr
     )]);
   end
 
+  a_hide_pending_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hide_valid_i |-> cam_q[pid_index(hide_pid_i)] && !parked_q[pid_index(hide_pid_i)]
+      && !lock_chain_q[pid_index(hide_pid_i)]);
 `endif
 
 endmodule

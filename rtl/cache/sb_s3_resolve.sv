@@ -34,6 +34,7 @@ module sb_s3_resolve
     input  logic                       retry_hit_i,
     input  logic                       wb_hit_i,
     input  logic                       wb_poisoned_i,
+    input  logic                       wb_maint_i,
     // Resources
     input  logic                       pid_avail_i,
     input  logic                       pid_above_reserve_i,
@@ -64,6 +65,8 @@ module sb_s3_resolve
     // Maintenance: a walk names its way in way_match_i, and each way carries
     // the mark of a write-back that left it cached
     input  logic                       walk_i,
+    input  logic                       hidden_hit_i,
+    output logic                       maint_hide_o,
     input  wb_mark_e    [    Ways-1:0] way_mark_i,
     output logic                       maint_o,
     output logic                       maint_again_o,
@@ -123,15 +126,20 @@ module sb_s3_resolve
   logic [Ways-1:0] locked_match;
   logic [Ways-1:0] blocked_match;
   logic [Ways-1:0] poisoned_match;
+  logic [Ways-1:0] hidden_way;
 
   always_comb begin
     hit_way_o = '0;
     for (int w = 0; w < Ways; w++) begin
-      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
-      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
-      blocked_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
+      // A line installed by a hidden chain waits for its invalidate
+      hidden_way[w]    = way_mark_i[w] == MARK_HIDDEN;
+      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY}
+          && !hidden_way[w];
+      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED && !hidden_way[w];
+      blocked_match[w] = way_match_i[w] && (way_state_i[w] == LINE_PENDING
+          || (hidden_way[w] && way_state_i[w] != LINE_INVALID));
       poisoned_match[w] = way_match_i[w] && way_state_i[w] == LINE_POISONED;
-      if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
+      if (way_match_i[w] && (way_state_i[w] != LINE_INVALID || walk_i)) hit_way_o = WayBits'(w);
     end
   end
 
@@ -199,7 +207,9 @@ module sb_s3_resolve
       // A pending way without a CAM entry or a claim cannot occur
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
-    end else if (wb_hit_i && (wb_poisoned_i || !(is_write || is_read_lock))) begin
+    end else if (wb_hit_i && (wb_poisoned_i || is_prefetch || (is_read && !wb_maint_i))) begin
+      // A read after an invalidate or flush that wrote its line back is a
+      // miss whose fetch waits for the B, not a read of the buffer
       poisoned_o = wb_poisoned_i && !is_prefetch;
       wb_read_o  = !wb_poisoned_i && is_read;
       drop_o     = is_prefetch;
@@ -245,6 +255,7 @@ module sb_s3_resolve
     maint_unpoison_o   = 1'b0;
     maint_mark_set_o   = 1'b0;
     maint_mark_clear_o = 1'b0;
+    maint_hide_o       = 1'b0;
     case (ctl_i.op)
       OP_INVALIDATE: begin
         if (wb_hit_i && wb_poisoned_i) begin
@@ -252,10 +263,19 @@ module sb_s3_resolve
           // cached, so the requests it blocks can resume
           maint_unpoison_o   = 1'b1;
           maint_inv_o        = maint_live && maint_state inside {LINE_CLEAN, LINE_DIRTY, LINE_POISONED};
-          maint_mark_clear_o = maint_live;
+          maint_mark_clear_o = maint_live && maint_state != LINE_PENDING;
         end else if (maint_live && maint_state == LINE_POISONED) begin
           maint_inv_o = 1'b1;
-        end else if (retry_hit_i || cam_hit_i) begin
+        end else if (maint_live && maint_mark == MARK_HIDDEN
+                     && maint_state inside {LINE_CLEAN, LINE_DIRTY}) begin
+          // The chain this invalidate hid has closed: drop its line now
+          maint_wb_need      = (maint_state == LINE_DIRTY);
+          maint_inv_o        = 1'b1;
+          maint_mark_clear_o = 1'b1;
+        end else if (cam_hit_i) begin
+          // A fill-pending chain is hidden from later requests and closes
+          // into a hidden way. Lock chains and parked misses are waited for.
+          maint_hide_o  = maint_live && maint_state == LINE_PENDING;
           maint_again_o = 1'b1;
         end else if (!maint_live) begin
           maint_again_o = 1'b0;
@@ -268,7 +288,7 @@ module sb_s3_resolve
       end
       OP_WRITEBACK: begin
         if (!maint_live || !(maint_state inside {LINE_DIRTY, LINE_LOCKED})
-            || maint_mark == MARK_LOST) begin
+            || maint_mark inside {MARK_LOST, MARK_HIDDEN}) begin
           maint_again_o = 1'b0;
         end else if (maint_mark == MARK_FLIGHT) begin
           maint_again_o = 1'b1;
@@ -284,18 +304,19 @@ module sb_s3_resolve
         end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark == MARK_FLIGHT) begin
           maint_again_o = 1'b1;
         end else begin
-          maint_wb_need      = (maint_state == LINE_DIRTY) && maint_mark == MARK_NONE;
+          maint_wb_need      = (maint_state == LINE_DIRTY) && maint_mark != MARK_LOST;
           maint_inv_o        = 1'b1;
-          maint_mark_clear_o = (maint_mark == MARK_LOST);
+          maint_mark_clear_o = maint_mark != MARK_NONE;
         end
       end
     endcase
     // A write-back needs a free slot, or the line comes back later
     if (maint_wb_need && !wb_free_i) begin
-      maint_again_o    = 1'b1;
-      maint_inv_o      = 1'b0;
-      maint_clean_o    = 1'b0;
-      maint_mark_set_o = 1'b0;
+      maint_again_o      = 1'b1;
+      maint_inv_o        = 1'b0;
+      maint_clean_o      = 1'b0;
+      maint_mark_set_o   = 1'b0;
+      maint_mark_clear_o = 1'b0;
     end
     if (!maint_o) begin
       maint_again_o      = 1'b0;
@@ -304,6 +325,7 @@ module sb_s3_resolve
       maint_unpoison_o   = 1'b0;
       maint_mark_set_o   = 1'b0;
       maint_mark_clear_o = 1'b0;
+      maint_hide_o       = 1'b0;
     end
   end
 
@@ -360,7 +382,7 @@ module sb_s3_resolve
   a_pending_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && !ctl_i.wake && !ctl_i.early_valid && !walk_i && pending_match != '0
-      |-> cam_hit_i || (retry_hit_i && !ctl_i.replay));
+      |-> cam_hit_i || hidden_hit_i || (retry_hit_i && !ctl_i.replay));
   a_claim_is_new_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid_i);

@@ -116,6 +116,7 @@ module sb_tag_pipe
     input  logic                   inst_dirty_i,
     input  logic                   inst_fail_i,
     input  logic                   inst_lock_i,
+    input  logic                   inst_hidden_i,
     input  logic [   LineBits-1:0] inst_data_i,
 
     // Lock records of the S3 requester, and their updates
@@ -164,6 +165,7 @@ module sb_tag_pipe
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
+    input  logic                   wb_maint_i,
     output logic                   wb_rd_valid_o,
     output logic [   SlotBits-1:0] wb_rd_slot_o,
     input  logic [   LineBits-1:0] wb_rd_data_i,
@@ -190,6 +192,8 @@ module sb_tag_pipe
     input  logic [LineIdxBits-1:0] mark_b_line_i,
     input  logic [    WayBits-1:0] mark_b_way_i,
     input  logic                   mark_b_err_i,
+    input  logic                   hidden_hit_i,
+    output logic                   hide_valid_o,
 
     // ECC flags of the tag word at S2 and of the bank line at S4
     input logic [    Ways-1:0] tag_rd_single_i,
@@ -519,6 +523,7 @@ module sb_tag_pipe
       .retry_hit_i        (retry_hit_i),
       .wb_hit_i           (wb_hit_i),
       .wb_poisoned_i      (wb_poisoned_i),
+      .wb_maint_i         (wb_maint_i),
       .pid_avail_i        (pid_avail_i),
       .pid_above_reserve_i(pid_above_reserve_i),
       .victim_valid_i     (repl_victim_valid_i),
@@ -541,6 +546,8 @@ module sb_tag_pipe
       .lock_wait_o        (out_lock_wait),
       .lock_err_o         (out_lock_err),
       .walk_i             (s3_walk_q),
+      .hidden_hit_i       (hidden_hit_i),
+      .maint_hide_o       (hide_valid_o),
       .way_mark_i         (s3_mark),
       .maint_o            (out_maint),
       .maint_again_o      (out_maint_again),
@@ -694,7 +701,9 @@ module sb_tag_pipe
   assign lock_take_way_o = hit_way;
   assign lock_clear_o = s3_unlock_hit
       || (out_poisoned && s3_ctl_q.op == OP_READ_LOCK && lock_record_i);
-  assign unlock_wake_valid_o = s3_unlock_hit && !mshr_hit_i;
+  // An invalidate that empties a way wakes its set like an unlock, since
+  // the way may have been out of the victims' reach
+  assign unlock_wake_valid_o = (s3_unlock_hit && !mshr_hit_i) || out_maint_inv;
 
   // S3: outstanding manager
   logic [PidWidth-1:0] s3_pid;
@@ -1020,6 +1029,9 @@ module sb_tag_pipe
     end else begin
       if (mark_b_valid_i) begin
         mark_q[mark_b_set][mark_b_way_i] <= mark_b_err_i ? MARK_LOST : MARK_NONE;
+      end
+      if (inst_take && inst_hidden_i && !inst_fail_i) begin
+        mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
       end
       if (out_maint_mark_set) begin
         mark_q[s3_set][s3_way] <= MARK_FLIGHT;

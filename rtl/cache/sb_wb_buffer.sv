@@ -36,6 +36,7 @@ module sb_wb_buffer #(
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
     output logic                                             lookup_fresh_o,
+    output logic                                             lookup_maint_o,
     // Read at S3, line at S4
     input  logic                                             rd_valid_i,
     input  logic [            SlotBits-1:0]                  rd_slot_i,
@@ -161,6 +162,7 @@ module sb_wb_buffer #(
   end
 
   assign maint_err_o    = b_valid_i && b_err_i && maint_q[b_slot_i];
+  assign lookup_maint_o = maint_q[lookup_slot_o];
   assign mark_b_valid_o = b_valid_i && keep_q[b_slot_i];
   assign mark_b_line_o  = line_q[b_slot_i];
   assign mark_b_way_o   = way_q[b_slot_i];

@@ -390,12 +390,14 @@ package sb_pkg;
     MAINT_NOT_CONFIGURED = 2'd2
   } maint_status_e;
 
-  // Write-back mark of a cached way: a write-back of its line awaits B, or
-  // that write-back failed and its slot is poisoned
+  // Mark of a cached way: a write-back of its line awaits B, that
+  // write-back failed and its slot is poisoned, or the line was installed by
+  // a chain that an invalidate hid and waits for that invalidate
   typedef enum logic [1:0] {
     MARK_NONE   = 2'd0,
     MARK_FLIGHT = 2'd1,
-    MARK_LOST   = 2'd2
+    MARK_LOST   = 2'd2,
+    MARK_HIDDEN = 2'd3
   } wb_mark_e;
 
   // AXI response codes
