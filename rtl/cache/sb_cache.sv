@@ -103,6 +103,8 @@ module sb_cache
   // it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [              2:0]                  force_stage_q;
+  logic                                      force_flight;
   logic [   NumClients-1:0]                  lock_owner_unlock;
   logic [   NumClients-1:0]                  lock_req_owner;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
@@ -128,6 +130,7 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
+          && !force_flight
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
     // Maintenance requests are answered at S5 and never enter the retry
@@ -137,6 +140,9 @@ module sb_cache
   end
 
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  // A forced unlock in S1 to S3 may release any client's lock
+  assign force_flight = |force_stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +217,17 @@ module sb_cache
       .grant_mask_o       (grant_mask),
       .grant_requester_o  (grant_requester)
   );
+
+  // Forced unlocks in flight
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_stage_q <= '0;
+    end else begin
+      force_stage_q <= {force_stage_q[1:0], CFG.lock_en && grant_valid
+          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK};
+    end
+  end
 
   // Tag pipeline
   logic                                            tag_rd_en;
@@ -308,6 +325,8 @@ module sb_cache
   logic                                            lock_take;
   logic      [       WayBits-1:0]                  lock_take_way;
   logic                                            lock_clear;
+  logic                                            lock_line_held;
+  logic                                            lock_force_clear;
   logic                                            unlock_rel_valid;
   logic      [      PidWidth-1:0]                  unlock_rel_pid;
   logic      [      LineBits-1:0]                  unlock_rel_line;
@@ -503,6 +522,8 @@ module sb_cache
       .lock_take_o           (lock_take),
       .lock_take_way_o       (lock_take_way),
       .lock_clear_o          (lock_clear),
+      .lock_line_held_i      (lock_line_held),
+      .lock_force_clear_o    (lock_force_clear),
       .unlock_rel_valid_o    (unlock_rel_valid),
       .unlock_rel_pid_o      (unlock_rel_pid),
       .unlock_rel_line_o     (unlock_rel_line),
@@ -1000,10 +1021,12 @@ module sb_cache
         .s3_record_o      (lock_record),
         .s3_line_record_o (lock_line_record),
         .s3_owner_o       (lock_owner),
+        .s3_line_held_o   (lock_line_held),
         .s3_pend_i        (lock_pend),
         .s3_take_i        (lock_take),
         .s3_take_way_i    (lock_take_way),
         .s3_clear_i       (lock_clear),
+        .s3_force_clear_i (lock_force_clear),
         .close_take_i     (lock_close),
         .close_requester_i(inst_owner),
         .close_line_i     (inst_line),
@@ -1020,6 +1043,7 @@ module sb_cache
     assign lock_record      = 1'b0;
     assign lock_line_record = 1'b0;
     assign lock_owner       = 1'b0;
+    assign lock_line_held   = 1'b0;
     assign lock_records     = '0;
     assign lock_held        = '0;
     assign lock_lines       = '0;
@@ -1029,6 +1053,7 @@ module sb_cache
     // verilator lint_off UNUSEDSIGNAL
     logic unused_lock;
     assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        lock_force_clear,
         inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
     // verilator lint_on UNUSEDSIGNAL
   end

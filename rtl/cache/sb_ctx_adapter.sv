@@ -62,12 +62,11 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
-  // The forced unlock is refused until its S3 entry exists. It must be
-  // refused here, ahead of the range check, because ST_UNSUPPORTED takes
-  // precedence over ST_RANGE_ERR.
+  // Opcodes are refused here, ahead of the range check, because
+  // ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
   localparam bit LocksBuilt = 1'b1;
   localparam bit MaintBuilt = 1'b1;
-  localparam bit ForceUnlockBuilt = 1'b0;
+  localparam bit ForceUnlockBuilt = 1'b1;
 
   // Opcode support
   logic from_client;

@@ -75,6 +75,10 @@ module sb_frontend
     return op inside {OP_WRITE, OP_WRITE_UNLOCK};
   endfunction
 
+  function automatic logic is_force(op_e op);
+    return CFG.lock_en && op == OP_FORCE_UNLOCK;
+  endfunction
+
   // Requests in flight that may still need a resource
   logic [ PushStages-1:0] push_stages_q;
   logic [WriteStages-1:0] write_stages_q;
@@ -140,7 +144,8 @@ module sb_frontend
     end
     for (int r = 0; r < NumRequesters; r++) begin
       req_ok[r] = req_valid_i[r] && credit_ok_i[r] && !skip_grant_i[r] && !unlock_held[r]
-          && (lock_owner_req_i[r] || retry_room) && (!is_write(req_i[r].op) || dwq_room);
+          && (lock_owner_req_i[r] || retry_room) && (!is_write(req_i[r].op) || dwq_room)
+          && (r != ReqMaint || !is_force(req_i[r].op) || unlock_room);
     end
   end
 
@@ -302,6 +307,11 @@ module sb_frontend
   logic grant_writes;
 
   assign new_grant = take_unlock || arb_valid;
+  // A forced unlock may use the unlock stage at S4 like a write-unlock
+  logic force_grant;
+
+  assign force_grant = arb_grant[ReqMaint] && is_force(req_i[ReqMaint].op);
+
   assign grant_may_push = new_grant && !selected_owner && !parsed_ctl.early_valid;
   assign grant_writes = grant_valid_o && !take_wake && is_write(
       grant_ctl_o.op
@@ -315,7 +325,7 @@ module sb_frontend
     end else begin
       push_stages_q   <= {push_stages_q[PushStages-2:0], grant_may_push};
       write_stages_q  <= {write_stages_q[WriteStages-2:0], grant_writes};
-      unlock_stages_q <= {unlock_stages_q[PushStages-2:0], take_unlock};
+      unlock_stages_q <= {unlock_stages_q[PushStages-2:0], take_unlock || force_grant};
     end
   end
 

@@ -26,12 +26,15 @@ module sb_lock_table
     output logic                      s3_record_o,
     output logic                      s3_line_record_o,
     output logic                      s3_owner_o,
+    // Any held record that names the S3 line, for the forced unlock
+    output logic                      s3_line_held_o,
 
     // Updates from S3, for the S3 requester and line
     input logic               s3_pend_i,
     input logic               s3_take_i,
     input logic [WayBits-1:0] s3_take_way_i,
     input logic               s3_clear_i,
+    input logic               s3_force_clear_i,
 
     // Updates from the release engine
     input logic                      close_take_i,
@@ -68,6 +71,7 @@ module sb_lock_table
   assign s3_record_o      = |(s3_client & record_q);
   assign s3_owner_o       = |(s3_client & held_q & s3_match);
   assign s3_line_record_o = |(s3_client & record_q & s3_match);
+  assign s3_line_held_o   = |(held_q & s3_match);
 
   // Record updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,7 +88,7 @@ module sb_lock_table
           line_q[c]   <= s3_line_i;
           way_q[c]    <= s3_take_way_i;
         end
-        if (s3_client[c] && s3_clear_i) begin
+        if ((s3_client[c] && s3_clear_i) || (s3_force_clear_i && held_q[c] && s3_match[c])) begin
           record_q[c] <= 1'b0;
           held_q[c]   <= 1'b0;
         end
@@ -151,6 +155,9 @@ module sb_lock_table
   a_fail_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fail_i && (s3_pend_i || s3_take_i || s3_clear_i) |-> s3_requester_i != fail_requester_i);
+  a_force_clear_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_force_clear_i |-> $onehot(held_q & s3_match) && !(|(s3_client & record_q)));
 `endif
 
 endmodule

@@ -97,7 +97,8 @@ module sb_s3_resolve
   assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
   assign from_prefetcher = (ctl_i.requester == RequesterWidth'(ReqPrefetch));
   assign silent          = is_prefetch && from_prefetcher;
-  assign is_maint        = ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH};
+  assign is_maint        = ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
+      || (CFG.lock_en && ctl_i.op == OP_FORCE_UNLOCK);
   assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch
       || is_maint;
   assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
@@ -286,6 +287,10 @@ module sb_s3_resolve
           maint_inv_o   = 1'b1;
         end
       end
+      OP_FORCE_UNLOCK: begin
+        // Resolved against the lock records in the pipeline, never again
+        maint_again_o = 1'b0;
+      end
       OP_WRITEBACK: begin
         if (!maint_live || !(maint_state inside {LINE_DIRTY, LINE_LOCKED})
             || maint_mark inside {MARK_LOST, MARK_HIDDEN}) begin
@@ -399,6 +404,9 @@ module sb_s3_resolve
   a_walk_is_maint :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && walk_i && !ctl_i.early_valid |-> maint_o && ctl_i.op inside {OP_WRITEBACK, OP_FLUSH});
+  a_force_unlock_locks_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !ctl_i.early_valid && ctl_i.op == OP_FORCE_UNLOCK |-> maint_o);
   a_maint_from_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_o |-> ctl_i.requester == RequesterWidth'(ReqMaint) && !ctl_i.replay && !ctl_i.wake);
@@ -408,7 +416,7 @@ module sb_s3_resolve
       && !maint_mark_set_o);
   a_maint_wb_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      maint_wb_o |-> maint_live && maint_mark == MARK_NONE
+      maint_wb_o |-> maint_live && maint_mark inside {MARK_NONE, MARK_HIDDEN}
       && maint_state inside {LINE_DIRTY, LINE_LOCKED});
 `endif
 

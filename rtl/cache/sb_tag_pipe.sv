@@ -128,6 +128,8 @@ module sb_tag_pipe
     output logic               lock_take_o,
     output logic [WayBits-1:0] lock_take_way_o,
     output logic               lock_clear_o,
+    input  logic               lock_line_held_i,
+    output logic               lock_force_clear_o,
 
     // Write-unlock with waiters: the merged line at S4 starts their release
     output logic                unlock_rel_valid_o,
@@ -572,7 +574,14 @@ module sb_tag_pipe
 
   assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
   assign s3_victim     = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
-  assign s3_needs_line = out_hit || s3_victim;
+  // A forced unlock of a held lock acts as its owner's write-unlock with an
+  // empty mask, so the locked way's line goes to the chain behind the lock
+  logic s3_force_hit;
+
+  assign s3_force_hit = out_maint && CFG.lock_en && s3_ctl_q.op == OP_FORCE_UNLOCK
+      && lock_line_held_i;
+  assign lock_force_clear_o = s3_force_hit;
+  assign s3_needs_line = out_hit || s3_victim || s3_force_hit;
 
   // The bank read and the queue probe go ahead on the tag match and the
   // victim alone, before the CAM, retry queue and write-back buffer have had
@@ -671,7 +680,7 @@ module sb_tag_pipe
   logic s3_unlock_hit;
 
   assign s3_lock_hit = out_hit && s3_ctl_q.op == OP_READ_LOCK;
-  assign s3_unlock_hit = out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK;
+  assign s3_unlock_hit = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK) || s3_force_hit;
   assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
       || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED) || out_maint_inv || out_maint_clean;
 
@@ -699,7 +708,7 @@ module sb_tag_pipe
   assign lock_pend_o = s3_read_lock_new && !(out_early || out_hit || out_poisoned);
   assign lock_take_o = s3_lock_hit;
   assign lock_take_way_o = hit_way;
-  assign lock_clear_o = s3_unlock_hit
+  assign lock_clear_o = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK)
       || (out_poisoned && s3_ctl_q.op == OP_READ_LOCK && lock_record_i);
   // An invalidate that empties a way wakes its set like an unlock, since
   // the way may have been out of the victims' reach
