@@ -70,15 +70,18 @@ Translation unit               rtl/xlate/sb_xlate.sv           walk slots, intak
                                sb_xlate_leaf                   MTT stage
                                sb_xlate_hold                   cache request and response registers
                                sb_xlate_pkg                    slot phases, slot update, wide add
+Maintenance engine             rtl/top/sb_maint.sv             command queue, line cursor, "again"
+                                                               queue, requester 8 of every cache
 Top level                      rtl/top/sb_top.sv               five engines, master, CSR
 =============================  ==============================  =========================================
 
 The translation unit (``sb_xlate``) is requester 6 of MPT and MTT and the
 prefetcher (``sb_prefetch``) requester 7 of QPC and MTT. Each has its own
-section below. The maintenance engine (``sb_maint``) comes later as
-requester 8 of all five caches. Each internal requester reaches an engine
-only through its requester port, like a client, so the engine needs no
-change for them. ECC adds encoders and decoders (``sb_secded_enc``,
+section below. The maintenance engine (``sb_maint``) is requester 8 of all
+five caches. Each internal requester reaches an engine only through its
+requester port, like a client. The translation unit and the prefetcher need
+no change in the engine, while the maintenance commands have S3 outcomes of
+their own (see Maintenance engine below). ECC adds encoders and decoders (``sb_secded_enc``,
 ``sb_secded_dec``) inside ``sb_array`` and a scrubber (``sb_scrubber``) per
 engine (see ECC below).
 
@@ -121,7 +124,8 @@ S3 outcome order
 
 1. Early status (index beyond the table size, opcode the cache does not
    support): answered at S5 with no lookup.
-2. Lock rules and lock owner (QPC only). A read-lock from a client whose
+2. Maintenance (requester 8 only): answered at S5, never queued, see
+   Maintenance engine. Then the lock rules and lock owner (QPC only). A read-lock from a client whose
    record is set, and a write-unlock from a client that does not hold the
    line, are answered ST_LOCK_ERR at S5. A read, write or write-unlock of the
    client holding the line is applied to the locked way like a hit, unless
@@ -171,7 +175,10 @@ a. A chain head's PID goes back to the pool only when its own response has
 b. A line whose write-back awaits its B response is neither evicted nor
    written back again until that B returns, so its way is not evictable. Two
    write-backs of one line are then never in flight together, since AXI does
-   not order them.
+   not order them. An evicted line leaves the cache, and its refetch waits
+   for the B. A line that write back all leaves cached carries a way mark
+   (``MARK_FLIGHT``) until its B, and a marked way is neither a victim nor
+   written back again.
 c. When a read-lock in a chain takes the lock, the release goes on through
    the chain and serves the new owner's own entries in order. Other clients'
    entries stay linked behind the lock. Stopping the walk at the read-lock
@@ -185,8 +192,10 @@ d. Each QPC client has a separate request lane for write-unlock, exempt from
    ordinary port would wait behind the very requests that wait for it.
 e. Forced unlock, and an invalidate of an index whose write-back slot is
    poisoned, are exempt from the retry-slot check and are resolved at S3
-   with the lock owner's requests (step 2), ahead of the retry-queue and CAM
-   matches. Both exist to clear requests that would otherwise block them.
+   ahead of the lock owner's requests, the retry-queue and CAM matches (step
+   2). Both exist to clear requests that would otherwise block them. Every
+   maintenance request is in fact exempt, because none enters the retry
+   queue.
 f. A miss that lacks only a PID never takes a second grant slot. It claims
    its way at S3 (outcome 7) and waits in the retry queue. A claimed entry
    is never replayed through the pipeline. When it is the head and a PID
@@ -388,18 +397,22 @@ unlock never passes it.
 Forced unlock
 ~~~~~~~~~~~~~
 
-The forced unlock (OP_FORCE_UNLOCK from requester 8) is refused with
-ST_UNSUPPORTED in ``sb_ctx_adapter`` until the maintenance engine lands. Its
-S3 entry is a small addition to what is built. The lock table gets one more
-compare, ``s3_line_owner_o``, the held record (if any) that names the S3 line,
-and a clear by that record. At step 2 the forced unlock then behaves as the
-owner's write-unlock with an empty mask: with no chain the way becomes dirty
-and the set is woken, with a chain the way becomes fill-pending and the line
-goes to the release engine at S4, and the record is cleared, so the owner's
-later unlock gets ST_LOCK_ERR. It finds no lock and changes nothing when the
-line is not locked, including when a read-lock of it still waits in a chain.
-The front end already counts requester 8 like any requester, so the only
-change there is to add it to the retry-slot exemption.
+The forced unlock (OP_FORCE_UNLOCK from requester 8) is resolved at the top
+of S3 with the other maintenance requests. The lock table compares the S3
+line with every held record (``s3_line_held_o``), and when one names it the
+request acts as that owner's write-unlock with an empty mask
+(``s3_force_hit`` in ``sb_tag_pipe``). With no chain the way becomes dirty
+and the set is woken, with a chain the way becomes fill-pending and the bank
+line goes to the release engine at S4, and the record is cleared
+(``s3_force_clear_i``), so the owner's later unlock gets ST_LOCK_ERR. It
+finds no lock and changes nothing when the line is not locked, including
+when a read-lock of it still waits in a chain.
+
+Two grant checks follow from using the unlock path. A forced unlock is
+granted only while the MSHR's unlock stage has room, and it is counted with
+the unlock lanes in S1 to S4. While one is in S1 to S3, no owner request is
+exempt from the retry-slot check (``force_flight`` in ``sb_cache``), since it
+may find its lock gone at S3.
 
 RAMs
 ----
@@ -965,6 +978,107 @@ Port                Dir    Type
 ``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
 ``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
 ==================  =====  ================================================
+
+Maintenance engine
+------------------
+
+``sb_maint`` takes the driver's commands from the register block into a
+four-entry queue and runs them one at a time. A command becomes a run of
+line requests to one cache on requester 8: one for an invalidate, one per
+line for a range, and one per way of the cache for write back all and flush
+(2,048 for QPC). The engine offers a new line in every cycle that the
+arbiter grants the previous one, so a whole-cache command runs at the
+arbiter's rate, not at the round trip of a line.
+
+Naming a way
+~~~~~~~~~~~~
+
+Write back all and flush must reach every cached line without knowing its
+tag. Their requests carry the way and set in the index, as the line index
+``{way, set}``, and skip the range check. S2 turns the way bits into a
+one-hot match in place of the tag compare (``s2_walk`` in ``sb_tag_pipe``),
+so S3 sees the named way as the hit way, reads its bank like a hit, and takes
+its tag from the tag word for the write-back address. A walk request never
+uses the CAM, retry-queue or write-back buffer compares, whose line is
+meaningless for it. An invalidate names its index and compares tags as
+usual.
+
+Outcomes
+~~~~~~~~
+
+Every maintenance request is answered at S5 and never waits in the engine.
+When the line cannot be finished yet, the answer carries an "again" flag, and
+``sb_maint`` offers the line once more from its "again" queue, ahead of the
+cursor. The answers leave the engine beside the response router
+(``maint_rsp_valid_o``), so requester 8 needs no credits, and the engine
+takes a line only while every line in flight could come back and still find
+room in that queue.
+
+========================================  =====================================  ======================
+Line at S3                                Invalidate                             Write back all / flush
+========================================  =====================================  ======================
+write-back slot poisoned (CAM line)       slot freed, cached copy dropped        (not compared)
+poisoned by ECC                           dropped                                skipped / dropped
+installed by a hidden chain               written back if dirty, dropped         skipped / the same
+fill-pending with a CAM head              chain hidden, again                    skipped / again
+other CAM head (lock chain, parked)       again                                  (not compared)
+locked                                    again                                  written back / again
+write-back mark in flight                 again                                  again
+dirty                                     written back, dropped                  written back, clean /
+                                                                                 written back, dropped
+clean                                     dropped                                skipped / dropped
+not cached                                nothing                                nothing
+========================================  =====================================  ======================
+
+Every write-back needs a free slot, and without one the answer is again. An
+invalidate or flush that empties a way wakes its set, like an unlock.
+
+Way marks
+~~~~~~~~~
+
+Beside the line state each way has a two-bit mark (``wb_mark_e``), held in
+flops like the states. Write back all leaves its line cached, so its slot
+records the way (``keep_q`` and ``way_q`` in ``sb_wb_buffer``) and the way is
+marked ``MARK_FLIGHT`` until the B. The B clears the mark, or turns it into
+``MARK_LOST`` when it failed, and wakes the set in the MSHR. A marked way is
+never a victim (hazard rule b). A lost line stays in its way and is answered
+ST_POISONED through its poisoned slot until the driver's invalidate frees
+both.
+
+Example. Write back all writes X=1 back and leaves X clean and marked. A
+client writes X=2 before the B, so X is dirty and still marked. A miss in the
+same set cannot take X's way and takes another, or parks if there is none.
+When the B returns the mark clears, the parked miss is woken, and the next
+eviction of X writes X=2 with no other write-back of X in flight.
+
+Hidden chains
+~~~~~~~~~~~~~
+
+An invalidate that meets a fill-pending chain hides it: the MSHR drops the
+head from the CAM compare (``hidden_q``), so later requests are neither
+appended to it nor answered from its fill. They see the pending way with no
+CAM entry and wait in the retry queue. The walk still serves every entry of
+the chain. At the close the line is installed as usual but marked
+``MARK_HIDDEN``, which keeps it out of every other request's reach and out of
+the victims. The invalidate, still being offered again, then finds the hidden
+way, writes it back if the chain dirtied it and drops it. The waiting
+requests replay, find the line in the write-back buffer, and open a new
+chain whose fetch waits for the B.
+
+A read never takes its data from a slot that maintenance filled
+(``lookup_maint_o``), because requests after an invalidate must form a new
+chain. Only the slots of evictions serve reads.
+
+Completion
+~~~~~~~~~~
+
+The write-back buffer marks the slots that maintenance filled and reports
+whether any of them still awaits its B (``maint_wb_busy_o``) and a failed B on
+one (``maint_wb_err_o``). A command completes once its last line has been
+answered without again and no such slot is busy. The completion status is
+HOST_ERR if any of its B responses failed, and a command to a cache with a
+zero table size completes at once as NOT_CONFIGURED. Reset empties the
+queue and abandons the running command with everything else.
 
 Translation unit
 ----------------

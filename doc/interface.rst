@@ -28,28 +28,24 @@ Feature                                        Status
 Client read and write, hits, misses, chains    in this release
 Write-back, host errors, poisoned write-backs  in this release
 AXI host port, APB registers, reset            in this release
-Locks (QPC read-lock and write-unlock)         in this release (forced unlock comes
-                                               with the maintenance engine)
+Locks (QPC read-lock and write-unlock)         in this release, forced unlock included
 Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
-Maintenance engine                             not yet built in this release
+Maintenance engine                             in this release
 ECC and scrubber                               in this release (the refetch after a
                                                double-bit error in a clean line is not
                                                built, see the known-issues list)
 Event counters                                 in this release
 =============================================  ====================================
 
-Until a feature lands, its ports behave as follows. OP_FORCE_UNLOCK is
-answered ST_UNSUPPORTED at ``t+5``. The maintenance registers are absent and
-answer PSLVERR. The status of each feature is kept current in the
-known-issues list.
+The status of each feature is kept current in the known-issues list.
 
-A poisoned write-back slot is freed only by a driver invalidate, which comes
-with the maintenance engine, so in this release a poisoned slot is never
-freed. Once all write-back slots of a cache are poisoned, a miss whose victim is
-dirty waits in the retry queue or in its set's wait queue for good, and the
+A poisoned write-back slot is freed only by a driver invalidate of its index.
+Until then, once all write-back slots of a cache are poisoned, a miss whose
+victim is dirty waits in the retry queue or in its set's wait queue, and the
 requests behind it in the retry queue wait with it. Misses that need no
-write-back slot still complete.
+write-back slot still complete. The invalidate is resolved ahead of those
+requests (see Maintenance), so the driver can always free the slots.
 
 Ports
 -----
@@ -926,14 +922,13 @@ reads of lines, within the host port rules above.
 Maintenance
 -----------
 
-*Not yet built in this release.*
-
 The driver queues maintenance commands through registers. The engine runs
 them one at a time in queue order and issues their work into the caches as
 requester 8, at its own weight. A command completes when every line it
 touched is resolved and every write-back it caused has its B response. It
 then sets the completion status in its register and raises the maintenance
-interrupt if enabled.
+interrupt if enabled. The command queue, its depth and what a full queue or
+an unconfigured cache does are in ``doc/registers.rst`` (Maintenance).
 
 =====================  ==============================================================
 Command                Effect
@@ -962,6 +957,11 @@ Invalidate meeting other requests
 * Requests granted after an invalidate see host memory as of the
   invalidate. They form a new chain whose read is issued only after the old
   chain has closed and, if it wrote the line back, after that B response.
+  This holds for every write-back an invalidate or flush causes, so a read
+  of such a line is never served from the write-back buffer.
+* Write back all skips fill-pending lines, whose chains install them later.
+  It waits on a line whose earlier write-back still awaits B. Flush all
+  waits on fill-pending and locked lines like an invalidate.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
@@ -1103,9 +1103,11 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2 and 8. Rule 9 comes with the
-forced unlock, and the rules on invalidates and write-back-all with
-their features, which are not yet built in this release. Of the rest, the RTL reads
+and ECC. The RTL follows the lock rules 1, 2, 8 and 9, and the rules on
+invalidates 3 to 7 and 12. Rules 10 and 11 differ, because this page decides:
+write back all writes locked lines back (Maintenance, the command table), and
+a line whose write-back by write back all failed is poisoned like any other
+(Errors), so hits are not served from its cached copy. Of the rest, the RTL reads
 write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
 and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
 the Protocol models document explains.

@@ -16,28 +16,28 @@ module sb_maint
     // verilator lint_on SYNCASYNCNET
 
     // Command queue, written through the register block
-    input  logic                         cmd_valid_i,
-    input  maint_op_e                    cmd_op_i,
-    input  logic     [ CacheIdWidth-1:0] cmd_cache_i,
-    input  logic     [   IndexWidth-1:0] cmd_first_i,
-    input  logic     [   IndexWidth-1:0] cmd_last_i,
-    output logic                         cmd_full_o,
-    output logic     [MaintCountBits-1:0] cmd_count_o,
-    output logic                         busy_o,
-    output logic                         done_valid_o,
-    output maint_status_e                done_status_o,
-    input  logic     [    NumCaches-1:0][31:0] table_size_i,
+    input  logic                                     cmd_valid_i,
+    input  maint_op_e                                cmd_op_i,
+    input  logic          [  CacheIdWidth-1:0]       cmd_cache_i,
+    input  logic          [    IndexWidth-1:0]       cmd_first_i,
+    input  logic          [    IndexWidth-1:0]       cmd_last_i,
+    output logic                                     cmd_full_o,
+    output logic          [MaintCountBits-1:0]       cmd_count_o,
+    output logic                                     busy_o,
+    output logic                                     done_valid_o,
+    output maint_status_e                            done_status_o,
+    input  logic          [     NumCaches-1:0][31:0] table_size_i,
 
     // Requester 8 of each cache
-    output logic [NumCaches-1:0]                 req_valid_o,
-    input  logic [NumCaches-1:0]                 req_ready_i,
-    output op_e                                  req_op_o,
-    output logic [IndexWidth-1:0]                req_index_o,
-    input  logic [NumCaches-1:0]                 rsp_valid_i,
-    input  logic [NumCaches-1:0]                 rsp_again_i,
-    input  logic [NumCaches-1:0][IndexWidth-1:0] rsp_index_i,
-    input  logic [NumCaches-1:0]                 wb_busy_i,
-    input  logic [NumCaches-1:0]                 wb_err_i
+    output logic [ NumCaches-1:0]                 req_valid_o,
+    input  logic [ NumCaches-1:0]                 req_ready_i,
+    output op_e                                   req_op_o,
+    output logic [IndexWidth-1:0]                 req_index_o,
+    input  logic [ NumCaches-1:0]                 rsp_valid_i,
+    input  logic [ NumCaches-1:0]                 rsp_again_i,
+    input  logic [ NumCaches-1:0][IndexWidth-1:0] rsp_index_i,
+    input  logic [ NumCaches-1:0]                 wb_busy_i,
+    input  logic [ NumCaches-1:0]                 wb_err_i
 );
 
   localparam int unsigned CacheBits = CacheIdWidth;
@@ -45,10 +45,10 @@ module sb_maint
   localparam int unsigned AgainCountBits = $clog2(AgainDepth + 1);
 
   typedef struct packed {
-    maint_op_e                  op;
-    logic [CacheIdWidth-1:0]    cache;
-    logic [IndexWidth-1:0]      first;
-    logic [IndexWidth-1:0]      last;
+    maint_op_e               op;
+    logic [CacheIdWidth-1:0] cache;
+    logic [IndexWidth-1:0]   first;
+    logic [IndexWidth-1:0]   last;
   } cmd_t;
 
   typedef enum logic [1:0] {
@@ -65,22 +65,22 @@ module sb_maint
 
   function automatic logic [IndexWidth-1:0] last_way_slot(logic [CacheIdWidth-1:0] cache);
     case (cache)
-      CTX_QPC: return IndexWidth'(CfgQpc.sets * CfgQpc.ways - 1);
-      CTX_CQC: return IndexWidth'(CfgCqc.sets * CfgCqc.ways - 1);
+      CTX_QPC:  return IndexWidth'(CfgQpc.sets * CfgQpc.ways - 1);
+      CTX_CQC:  return IndexWidth'(CfgCqc.sets * CfgCqc.ways - 1);
       CTX_SRQC: return IndexWidth'(CfgSrqc.sets * CfgSrqc.ways - 1);
-      CTX_MPT: return IndexWidth'(CfgMpt.sets * CfgMpt.ways - 1);
-      default: return IndexWidth'(CfgMtt.sets * CfgMtt.ways - 1);
+      CTX_MPT:  return IndexWidth'(CfgMpt.sets * CfgMpt.ways - 1);
+      default:  return IndexWidth'(CfgMtt.sets * CfgMtt.ways - 1);
     endcase
   endfunction
 
   // Command queue
-  cmd_t                      push_cmd;
-  cmd_t                      head_cmd;
-  logic                      queue_empty;
-  logic                      queue_full;
-  logic [MaintCountBits-1:0] queue_count;
-  logic                      queue_pop;
-  phase_e                    phase_q;
+  cmd_t                        push_cmd;
+  cmd_t                        head_cmd;
+  logic                        queue_empty;
+  logic                        queue_full;
+  logic   [MaintCountBits-1:0] queue_count;
+  logic                        queue_pop;
+  phase_e                      phase_q;
 
   assign push_cmd = '{op: cmd_op_i, cache: cmd_cache_i, first: cmd_first_i, last: cmd_last_i};
 
@@ -298,7 +298,11 @@ module sb_maint
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_full |-> cmd_full_o);
   a_offer_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      offer_valid_q && !granted |=> offer_valid_q && $stable(offer_index_q) && $stable(cmd_q));
+      offer_valid_q && !granted |=> offer_valid_q && $stable(
+      offer_index_q
+  ) && $stable(
+      cmd_q
+  ));
   a_again_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid && rsp_again |-> !again_full);
   a_response_expected :

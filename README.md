@@ -52,10 +52,11 @@ requests wait on it. It is written in SystemVerilog for one clock of
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
 
 QPC locks (read-lock and write-unlock, each client with its own unlock lane)
-are built. The forced unlock, the translation unit, the prefetcher, the
-maintenance engine, ECC with the scrubber, and the event counters are
-specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
-says.
+are built, and so is the maintenance engine: a four-deep command queue in the
+registers for invalidate, invalidate range, write back all, flush all and
+forced unlock, issued into each cache as requester 8 at one line per granted
+cycle. The build-status section of `doc/interface.rst` says which other
+features are built.
 
 ## Layout
 
@@ -129,14 +130,23 @@ This is the one list of known issues. No test fails at present. A test that
 fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
 which the suite runs it apart.
 
-- The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
-  comes with the maintenance engine.
-- The translation unit, the prefetcher, the maintenance engine, ECC with the
-  scrubber, and the event counters are not yet built. Their ports behave as
-  the build-status section of `doc/interface.rst` says.
-- A poisoned write-back slot is never freed, because the driver invalidate
-  that frees it comes with the maintenance engine. Once every slot of a cache
-  is poisoned, a miss with a dirty victim waits for good.
+- The translation unit, the prefetcher, ECC with the scrubber, and the event
+  counters: see the build-status section of `doc/interface.rst`.
+- Requests granted after an invalidate that met a fill-pending chain wait at
+  the head of the retry queue until the invalidate has dropped the line, and
+  replay there every few cycles, so other retried requests wait behind them.
+  Correct, but slow under load.
+- Flush all waits on every fill-pending or locked way it meets, so under
+  steady traffic to one set it can take long, and a lock that is never
+  released stalls it (and the queue behind it) for good. The driver should
+  force-unlock first, as the specification says.
+- A double-bit tag error that drops a way whose line has a maintenance
+  write-back in flight leaves the way marked until the B, and one whose
+  write-back failed keeps its mark until a flush visits the way. Found by
+  reasoning, not by a test.
+- The maintenance changes in S3 (way marks in the victim choice, the walk's
+  way select, the forced unlock on the unlock path) have not been through
+  synthesis, so the 3.0 ns figures below predate them.
 - The response FIFOs of the response router (QPC: nine requesters of four
   2,060-bit entries) and the data write queue (eight whole lines) are flop
   arrays above the 4,096-bit size at which arrays go to macros. Synthesis
