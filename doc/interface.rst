@@ -941,7 +941,9 @@ Invalidate range       Invalidate of every line from a first to a last index, in
 Write back all         Writes back every dirty line of one cache, which stays valid
                        and clean. Locked lines are written back as they stand and
                        stay locked.
-Flush all              Write back all, then invalidate every line of one cache.
+Flush all              Write back all, then invalidate every line of one cache. A
+                       poisoned write-back slot whose line was evicted is not in
+                       the cache and survives, so only an invalidate frees it.
 Force unlock           Releases the QPC lock on the line of a QP number (below).
 =====================  ==============================================================
 
