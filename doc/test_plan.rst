@@ -1018,6 +1018,153 @@ Limits of the ECC and counter checks:
 * The fifth interrupt class (a completed maintenance command) is not tested,
   since the maintenance engine is not built.
 
+Maintenance
+-----------
+
+The driver side lives in dv/tb/maint_driver.py. A command is queued by
+writing MAINT_FIRST, MAINT_LAST and then MAINT_CMD, and is followed through
+MAINT_STATUS. The driver counts the commands it has queued since reset, so a
+command has completed once DONE has moved past its number. LAST belongs to
+the newest completion only, so a command's status is known when no later
+command completed before the poll that saw it. Tests that check a status run
+one command at a time.
+
+The maintenance grant is internal, so the model places a command at the
+start of the MAINT_CMD write and takes its completion at the poll that saw
+it. Requests granted between the two may take effect on either side of it.
+
+=====================  ==============================================================
+Command                What the model does
+=====================  ==============================================================
+Invalidate, range,     Nothing to the line images, so every later read must return
+flush all              the latest write, which checks that no dirty data is lost. A
+                       line poisoned by a failed write-back or a double-bit error is
+                       dropped, and the host copy becomes its next version. A request
+                       granted before the completion was seen may still be answered
+                       ST_POISONED.
+Write back all,        After the completion the host must hold every line at the
+flush all              version of the newest write granted before the command, or a
+                       newer one. Write back all checks only the lines with no request
+                       in flight when it was queued.
+Force unlock           Applied when queued, as a write-unlock with an empty mask: the
+                       line gets a new version with the same bytes (it is dirty), the
+                       owner's record is cleared and the queue behind the lock is
+                       replayed, so a read-lock in it becomes the owner.
+Completion             OK or HOST_ERR, and HOST_ERR only if a write-back of one of the
+                       command's lines failed between queueing and completion.
+                       NOT_CONFIGURED exactly when the table size was zero.
+=====================  ==============================================================
+
+The host memory can apply writes of different IDs youngest first
+(``write_order = "newest"``) or in any order among those due (``"random"``).
+With either, two write-backs of one line in flight together would leave the
+host with the older data, and the host-port checker also flags the second AW
+of a line before the first one's B, and a read of a line while its
+write-back awaits B.
+
+Maintenance tests
+~~~~~~~~~~~~~~~~~
+
+=====================  =======================================  ==================================================
+Module                 Test                                     What it checks
+=====================  =======================================  ==================================================
+test_maint             test_invalidate_index                    a clean line dropped with no write-back, a dirty one
+                                                                written back once with the model's data, an absent
+                                                                one with no host traffic, on every cache, each
+                                                                fetched again afterwards; an invalidate of a locked
+                                                                QPC line waits until the unlock
+test_maint             test_invalidate_range                    a range from inside a line to beyond TABLE_SIZE on
+                                                                every cache (MTT size not a multiple of eight):
+                                                                the dirty lines are written back, every line is
+                                                                fetched again, and a range with LAST below FIRST
+                                                                changes nothing
+test_maint             test_writeback_all                       every dirty line written back once and equal on the
+                                                                host, the lines still hit at ``t+5``, evicting them
+                                                                writes nothing back, a locked QPC line written back
+                                                                and still locked
+test_maint             test_flush_all                           after the flush the host equals the model for every
+                                                                line, and every line is fetched again
+test_maint             test_force_unlock_with_waiters           a lock taken by a hit and by a miss, with waiters
+                                                                and a read-lock in the chain: the waiters are
+                                                                released, the read-lock takes the lock, the old
+                                                                owner's unlock gets ST_LOCK_ERR at ``t+5``; a forced
+                                                                unlock of an unlocked line does nothing
+test_maint             test_command_queue_full                  four commands fill the queue (FULL, COUNT 4), the
+                                                                fifth and seven bad encodings answer PSLVERR and
+                                                                queue nothing, DONE counts only the accepted ones
+test_maint             test_command_to_unconfigured_cache       invalidate, write back all and flush of a cache with
+                                                                size zero complete at once as NOT_CONFIGURED with
+                                                                MAINT_ERROR and the interrupt, and touch the host not
+test_maint             test_completion_status_and_irq           bit 4 of IRQ_STATUS with the enable off and on, its
+                                                                clear, and a completion only after the B
+test_maint             test_invalidate_meets_pending_fill       waiters served from the fill, the line not installed,
+                                                                written back instead when the chain wrote it
+test_maint             test_requests_after_invalidate           requests granted after the invalidate of a dirty
+                                                                chain wait, with no host read, until its write-back
+                                                                has its B (held by the host), then see its data
+test_maint             test_invalidate_five_deep_chain          five clients, reads and writes, the invalidate after
+                                                                the third and after the fifth request
+test_maint             test_writeback_all_then_evict            write back all sends X, a write makes X dirty before
+                                                                the B, misses fill the set: no second write-back of
+                                                                X before the B, the host (youngest first) ends with
+                                                                the second value
+test_maint             test_invalidate_poisoned_slot            every CQC write-back slot poisoned, 24 misses with
+                                                                dirty victims stuck for 800 cycles; three invalidates
+                                                                and a range free the slots and every miss completes
+test_maint             test_command_writeback_failure           invalidate, write back all and flush whose write-back
+                                                                fails: HOST_ERR, ST_POISONED at ``t+5``, a second
+                                                                invalidate drops the line, the host copy returns
+test_reset             test_reset_during_command                a reset during a flush with a command behind it:
+                                                                MAINT_STATUS, MAINT_ERROR and IRQ_STATUS zero, the
+                                                                next command counted as the first
+test_reset             test_command_in_first_cycle              a MAINT_CMD write held through reset is taken in
+                                                                cycle ``r`` and completes NOT_CONFIGURED
+test_protocol_cases    test_model_wb_read_inv                   Protocol models, model_wb_read_inv
+test_protocol_cases    test_model_inv_locked                    model_inv_locked, with the driver sequence of forced
+                                                                unlock, then invalidate
+test_protocol_cases    test_model_poison_waiter                 model_poison_waiter, the driver's second invalidate
+                                                                queued as soon as the failed B is seen
+test_random            test_random_mix_maintenance              25 commands on random caches under random traffic on
+                                                                all five, host writes in random order, then a flush
+                                                                of every cache
+test_random            test_random_mix_maintenance_errors       the same with SLVERR on 3% of write-backs
+test_targets           test_maintenance_cycles_per_line         the figures below
+=====================  =======================================  ==================================================
+
+The cycles per line of write back all and flush all are measured over a full
+QPC (2,048 lines) with a fixed host latency of 333 cycles and no client
+traffic, from the start of the MAINT_CMD write to the poll that sees the
+completion. The specification gives no figure. A clean line costs a grant
+and no round trip, so the clean runs must stay below five cycles per line,
+the length of the pipeline. The dirty runs are reported.
+
+Maintenance cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.maint                      cache x command kind (force unlock on QPC only), and kind x
+                               whether any of its lines had requests in flight when queued
+top.maint.result               kind x completion status (OK, HOST_ERR, NOT_CONFIGURED, or not
+                               known because a later command completed first)
+top.maint.case                 pending fill with a clean or dirty chain, locked line, poisoned
+                               slot, write-back awaiting B, queue full, refused command, reset
+                               while running, first cycle after reset, forced unlock with
+                               waiters or of an unlocked line, random traffic
+=============================  ==============================================================
+
+Limits of the maintenance checks:
+
+* A forced unlock is applied in the model when it is queued. The tests send
+  no request to the line between the write and the completion except those
+  the unlock is meant to release, because an owner's request in that window
+  could fall on either side.
+* The random mix has no locks and no forced unlocks, and it checks the
+  completion status only without host errors.
+* Write back all is checked on the host only for lines that had no request
+  in flight when it was queued.
+
 Known issues
 ------------
 

@@ -302,9 +302,11 @@ async def test_command_queue_full(dut):
     await maint.write_command(word, lines[5], lines[5], error_expected=True)
     coverage.maint_case_event("queue full")
     for command in commands:
-        await run(env, maint, command)
+        await maint.wait(command)
+    assert await regs.read("SB_MAINT_ERROR") == 0, "a queued command completed with an error"
     status = await maint.status()
-    assert status["done"] == 4 and status["count"] == 0 and not status["full"] and not status["busy"], \
+    assert status["done"] == 4 and status["count"] == 0 and not status["full"] and not status["busy"] \
+        and status["last"] == regs.address("SB_MAINT_LAST_OK"), \
         f"MAINT_STATUS {status['raw']:#010x} after four completions, the refused command not among them"
     await run(env, maint, await maint.writeback_all(cache))
     assert (await maint.status())["done"] == 5
