@@ -42,6 +42,30 @@ def last_index(cache, line):
     return first_index(cache, line) + CONFIGS[cache].entries_per_line - 1
 
 
+async def invalidate_with_probe(env, maint, cache, line, client=5, limit=400):
+    """Invalidate the line before line and then line in one range, and return once the first one's drop is seen.
+
+    The grant of an invalidate is internal. The line before is resident and
+    clean, and client reads of it hit at t+5 until its invalidate has been
+    granted, so the first read that misses dates that grant. The range issues
+    its next line at the next grant the engine gets.
+    """
+    cfg = CONFIGS[cache]
+    probe = line - 1
+    await env.warm(cache, [first_index(cache, probe)], client=client)
+    command = await maint.invalidate(cache, first_index(cache, probe), last_index(cache, line))
+    start = env.cycle
+    while True:
+        read = env.read(cache, client, first_index(cache, probe))
+        await env.wait_for(lambda: read.grant is not None and (read.done or env.cycle > read.grant + 5), 200,
+                           "a read of the probe line")
+        if read.latency != 5:
+            return command, read.grant
+        if env.cycle - start > limit:
+            env.fail(f"{cache}: the probe line before {line:#x} was still cached {limit} cycles after the invalidate "
+                     f"was written")
+
+
 async def run(env, maint, command, limit=20000, expected=ST_OK):
     status = await maint.wait(command, limit)
     assert status == expected, f"{command.command.describe()}: status {status}, expected {expected}"
@@ -437,11 +461,15 @@ async def test_requests_after_invalidate(dut):
         cfg = CONFIGS[cache]
         line = cfg.line_from(70, 2)
         index = first_index(cache, line)
+        await env.warm(cache, [first_index(cache, line - 1)], client=5)
         hold = env.core.hold_writes(env.line_matcher(cache, line))
         chain = [env.read(cache, 0, index), env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache))]
         await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
-        command = await maint.invalidate(cache, index)
-        await env.cycles(30)
+        command, dropped = await invalidate_with_probe(env, maint, cache, line)
+        await env.cycles(10)
+        assert (cache, line) in env.axi.reads_by_line, f"{cache}: the fill ended before the invalidate was granted " \
+            f"(written in cycles {command.started} to {command.written}, line before seen dropped in cycle {dropped}, " \
+            f"fills {[(r.first_cycle, r.last_cycle) for r in fills_of(env, cache, line)]})"
         after = [env.read(cache, 2, index),
                  env.write(cache, 3, index + cfg.entries_per_line - 1, random_entry(rng, cache),
                            random_mask(rng, cache)),
@@ -452,8 +480,11 @@ async def test_requests_after_invalidate(dut):
         await env.cycles(300)
         assert len(fills_of(env, cache, line)) == 1 and (cache, line) not in env.axi.reads_by_line, \
             f"{cache}: the new chain fetched while the old chain's write-back awaited B"
-        assert not any(p.done for p in after), f"{cache}: a request granted after the invalidate was answered " \
-            f"before the old chain's write-back returned"
+        answered = [(p.grant, p.rsp_cycle) for p in after if p.done]
+        assert not answered, f"{cache}: requests granted in cycles {[a[0] for a in answered]}, after the " \
+            f"invalidate of the line before was seen in cycle {dropped}, were answered in cycles " \
+            f"{[a[1] for a in answered]} before the old chain's write-back returned (fill ended in cycle " \
+            f"{fills_of(env, cache, line)[0].last_cycle})"
         assert not (await maint.completed(command))[0]
         env.core.release(hold)
         await env.wait_done(after, 1500)
@@ -471,31 +502,36 @@ async def test_invalidate_five_deep_chain(dut):
     env.core.set_fixed_latency(300)
     for cache in CACHES:
         cfg = CONFIGS[cache]
-        for number, place in enumerate((3, 5)):
-            line = cfg.line_from(80 + number, 4)
+        for number in range(2):
+            line = cfg.line_from(80 + 2 * number, 4)
             index = first_index(cache, line)
+            await env.warm(cache, [first_index(cache, line - 1)], client=5)
             chain = []
-            command = None
-            for depth in range(5):
-                client = depth
+            for client in range(5):
                 entry = index + rng.randrange(cfg.entries_per_line)
-                if depth % 2:
+                if client % 2:
                     chain.append(env.write(cache, client, entry, random_entry(rng, cache), random_mask(rng, cache)))
                 else:
                     chain.append(env.read(cache, client, entry))
                 await env.cycles(3)
-                if depth + 1 == place:
-                    await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
-                    command = await maint.invalidate(cache, index)
-            await env.cycles(30)
+            await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+            command, dropped = await invalidate_with_probe(env, maint, cache, line, client=5)
+            await env.cycles(10)
+            assert (cache, line) in env.axi.reads_by_line, f"{cache}: the fill ended before the invalidate"
             after = [env.read(cache, 5, index + rng.randrange(cfg.entries_per_line)),
                      env.write(cache, 0, index, random_entry(rng, cache), random_mask(rng, cache))]
+            if number:
+                after.append(env.read(cache, 2, index))
             await env.wait_done(chain + after, 3000, f"{cache} five-deep chain and the requests after it")
             await run(env, maint, command)
             assert all(p.status == ST_OK for p in chain + after)
-            assert len(fills_of(env, cache, line)) == 2, f"{cache}: {len(fills_of(env, cache, line))} fills"
+            fills = fills_of(env, cache, line)
+            assert len(fills) == 2, f"{cache}: {len(fills)} fills; the line before was seen dropped in cycle " \
+                f"{dropped}, requests granted in {[p.grant for p in chain + after]}, fill from " \
+                f"{fills[0].first_cycle} to {fills[0].last_cycle}, write-backs ending " \
+                f"{[w.last_cycle for w in writebacks_of(env, cache, line)]}"
             assert len(writebacks_of(env, cache, line)) == 1, "the chain's writes were not written back"
-            assert fills_of(env, cache, line)[1].first_cycle > writebacks_of(env, cache, line)[0].last_cycle
+            assert fills[1].first_cycle > writebacks_of(env, cache, line)[0].last_cycle
     await env.final_check()
 
 
@@ -570,7 +606,10 @@ async def test_invalidate_poisoned_slot(dut):
     await env.wait_for(lambda: any(p.done for p in misses), 3000, "a miss after the first invalidates")
     commands.append(await maint.invalidate(cache, poisoned[3], poisoned[-1]))
     for command in commands:
-        await run(env, maint, command)
+        await maint.wait(command)
+    status = await maint.status()
+    assert await env.registers.read("SB_MAINT_ERROR") == 0 and status["last"] == ST_OK, \
+        f"MAINT_STATUS {status['raw']:#010x} after the invalidates of poisoned slots"
     await env.wait_done(misses, 6000, "the misses after the slots were freed")
     assert all(p.status == ST_OK for p in misses)
 
@@ -611,3 +650,4 @@ async def test_command_writeback_failure(dut):
         assert dropped.status == ST_OK
         assert host_line(env, cache, line) == host, "the failed write reached the host"
     await env.final_check()
+
