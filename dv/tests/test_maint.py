@@ -267,7 +267,15 @@ async def test_force_unlock_with_waiters(dut):
         assert not any(p.done for p in waiters + [chained_lock, behind])
         command = await maint.force_unlock(target)
         coverage.maint_case_event("forced unlock with waiters")
-        await env.wait_done(waiters + [chained_lock, owner], 500, "the waiters after the forced unlock")
+        released = waiters + [chained_lock, owner]
+        await env.wait_for(lambda: all(p.done for p in released) or env.cycle > command.written + 500, 600,
+                           "the waiters after the forced unlock")
+        if not all(p.done for p in released):
+            done, status = await maint.completed(command)
+            raise AssertionError(f"{variant}: 500 cycles after the forced unlock was written in cycle "
+                                 f"{command.written}, answered {[p.done for p in released]} of the write, "
+                                 f"the read, the read-lock and the owner's write; command complete {done}, "
+                                 f"MAINT_STATUS {status['raw']:#010x}")
         await run(env, maint, command)
         assert all(p.status == ST_OK for p in waiters + [owner])
         assert chained_lock.status == ST_OK, "the read-lock waiting in the chain did not take the lock"
