@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import sb_coverage as coverage
 from sb_model import NOT_CONFIGURED
-from sb_types import OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_OK
+from sb_types import CONFIGS, OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_OK
 
 
 @dataclass
@@ -154,3 +154,27 @@ class MaintDriver:
 
     def host_problems(self, queued):
         return self.env.model[queued.cache].host_problems(queued.command)
+
+
+async def invalidate_with_probe(env, maint, cache, line, client=5, limit=400):
+    """Invalidate the line before line and then line in one range, and return once the first one's drop is seen.
+
+    The grant of an invalidate is internal. The line before must be resident
+    and clean, so client reads of it hit at t+5 until its invalidate has been
+    granted, and the first read that misses dates that grant. The range issues
+    its next line at the next grant the engine gets. Returns the command and
+    the grant cycle of that first missing read.
+    """
+    cfg = CONFIGS[cache]
+    probe = (line - 1) << cfg.offset_bits
+    await env.warm(cache, [probe], client=client)
+    command = await maint.invalidate(cache, probe, ((line + 1) << cfg.offset_bits) - 1)
+    start = env.cycle
+    while True:
+        read = env.read(cache, client, probe)
+        await env.wait_for(lambda: read.grant is not None and (read.done or env.cycle > read.grant + 5), 200,
+                           "a read of the probe line")
+        if read.latency != 5:
+            return command, read.grant
+        if env.cycle - start > limit:
+            env.fail(f"{cache}: line {line - 1:#x} was still cached {limit} cycles after its invalidate was written")

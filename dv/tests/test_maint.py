@@ -5,7 +5,7 @@ import random
 import cocotb
 
 import sb_coverage as coverage
-from maint_driver import MaintDriver
+from maint_driver import MaintDriver, invalidate_with_probe
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
 from sb_model import NOT_CONFIGURED
 from sb_types import (
@@ -40,30 +40,6 @@ def first_index(cache, line):
 
 def last_index(cache, line):
     return first_index(cache, line) + CONFIGS[cache].entries_per_line - 1
-
-
-async def invalidate_with_probe(env, maint, cache, line, client=5, limit=400):
-    """Invalidate the line before line and then line in one range, and return once the first one's drop is seen.
-
-    The grant of an invalidate is internal. The line before is resident and
-    clean, and client reads of it hit at t+5 until its invalidate has been
-    granted, so the first read that misses dates that grant. The range issues
-    its next line at the next grant the engine gets.
-    """
-    cfg = CONFIGS[cache]
-    probe = line - 1
-    await env.warm(cache, [first_index(cache, probe)], client=client)
-    command = await maint.invalidate(cache, first_index(cache, probe), last_index(cache, line))
-    start = env.cycle
-    while True:
-        read = env.read(cache, client, first_index(cache, probe))
-        await env.wait_for(lambda: read.grant is not None and (read.done or env.cycle > read.grant + 5), 200,
-                           "a read of the probe line")
-        if read.latency != 5:
-            return command, read.grant
-        if env.cycle - start > limit:
-            env.fail(f"{cache}: the probe line before {line:#x} was still cached {limit} cycles after the invalidate "
-                     f"was written")
 
 
 async def run(env, maint, command, limit=20000, expected=ST_OK):

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from maint_driver import MaintDriver
+from maint_driver import MaintDriver, invalidate_with_probe
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, unlock_on_response
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED
 
@@ -127,13 +127,14 @@ async def test_model_wb_read_inv(dut):
         set_index = 50 + number
         await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
         victim = cfg.line_from(set_index, 1)
+        await env.warm(cache, [(victim - 1) << cfg.offset_bits], client=4)
         hold = env.core.hold_writes(env.line_matcher(cache, victim))
         miss = env.read(cache, 5, env.index_of(cache, set_index, 9))
         await env.wait_for(lambda: (cache, victim) in env.axi.writes_by_line, 1000, "the eviction's write-back")
         write = env.write(cache, 1, victim << cfg.offset_bits, random_entry(rng, cache), random_mask(rng, cache))
         await env.cycles(10)
-        command = await maint.invalidate(cache, victim << cfg.offset_bits)
-        await env.cycles(30)
+        command, dropped = await invalidate_with_probe(env, maint, cache, victim, client=4)
+        await env.cycles(10)
         read = env.read(cache, 2, victim << cfg.offset_bits)
         await env.cycles(200)
         assert not read.done, f"{cache}: the read was answered while the line's write-back awaited B"
@@ -142,7 +143,9 @@ async def test_model_wb_read_inv(dut):
         assert await maint.wait(command) == ST_OK
         backs = [w for w in env.writeback_log if w.cache == cache and w.line == victim]
         assert len(backs) == 2, f"{cache}: {len(backs)} write-backs of the line, expected the eviction and the chain's"
-        assert read.rsp_cycle > backs[1].last_cycle
+        assert read.rsp_cycle > backs[1].last_cycle, f"{cache}: the read granted in cycle {read.grant}, after the " \
+            f"invalidate of the line before was seen in cycle {dropped}, was answered in cycle {read.rsp_cycle}, " \
+            f"before the B of the chain's write-back in cycle {backs[1].last_cycle}"
     await env.final_check()
 
 
@@ -183,11 +186,13 @@ async def test_model_poison_waiter(dut):
         cfg = CONFIGS[cache]
         line = cfg.line_from(60 + number, 5)
         index = line << cfg.offset_bits
+        await env.warm(cache, [index - cfg.entries_per_line], client=4)
         env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
         write = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
         await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
-        first = await maint.invalidate(cache, index)
-        await env.cycles(30)
+        first, dropped = await invalidate_with_probe(env, maint, cache, line, client=4)
+        await env.cycles(10)
+        assert (cache, line) in env.axi.reads_by_line, f"{cache}: the fill ended before the invalidate"
         read = env.read(cache, 1, index)
 
         # The driver frees the poisoned slot as soon as it sees the failed B
@@ -196,7 +201,8 @@ async def test_model_poison_waiter(dut):
         second = await maint.invalidate(cache, index)
         await env.wait_done([write, read], 1000)
         assert write.status == ST_OK
-        assert read.status == ST_POISONED, f"{cache}: the read was answered {read.status}"
+        assert read.status == ST_POISONED, f"{cache}: the read granted in cycle {read.grant}, after the invalidate " \
+            f"of the line before was seen in cycle {dropped}, was answered {read.status} in cycle {read.rsp_cycle}"
         assert await maint.wait(first) == ST_HOST_ERR
         assert await maint.wait(second) == ST_OK
         later = env.read(cache, 2, index)
