@@ -482,8 +482,15 @@ class Env:
             if progress:
                 self.last_progress = cycle
             elif cycle - self.last_progress > self.watchdog_bound and self.busy():
+                waiting = [txn.describe() for name in CONFIGS for tags in self.model[name].outstanding
+                           for txn in tags.values()]
+                reads = [(r.cache, hex(r.line)) for r in self.axi.reads_by_id.values()]
+                writes = [(w.cache, hex(w.line)) for w in self.axi.writes_by_id.values()]
+                presented = [name for name, port in self.requests.items() if port.busy()]
                 self.fail(f"watchdog: no grant, response or host transfer for {self.watchdog_bound} "
-                          f"cycles with work outstanding (cycle {cycle})")
+                          f"cycles with work outstanding (cycle {cycle}); {len(waiting)} requests waiting "
+                          f"({'; '.join(waiting[:3])}), host reads {reads[:3]} and write-backs {writes[:3]} in "
+                          f"flight, requests not yet granted at {presented}")
 
     def _check_quiet(self, cycle):
         # The first edge comes before the reset has reached the outputs

@@ -125,6 +125,7 @@ class LineState:
     internal_reads: set = field(default_factory=set)
     version_grants: dict = field(default_factory=dict)
     poison_drop: list = None
+    flush_drop: int = None
     failed_writebacks: list = field(default_factory=list)
     ecc_poison_cycle: int = None
 
@@ -240,7 +241,8 @@ class CacheModel:
         if op == OP_READ:
             self.read_lines.add(txn.line)
         state = self.line_state(txn.line)
-        if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE:
+        if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE \
+                and state.flush_drop is None:
             txn.fixed_latency = True
         if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
@@ -361,6 +363,9 @@ class CacheModel:
         name = STATUS_NAMES.get(status, str(status))
         if status == ST_POISONED and self._before_poison_drop(state, txn):
             return
+        if status == ST_OK and state.flush_drop is not None and txn.grant >= state.flush_drop:
+            self._drop_poisoned(state, txn.line, state.flush_drop)
+            state.poison_drop[1] = txn.grant
         if status == ST_OK:
             if state.poisoned:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
@@ -527,8 +532,13 @@ class CacheModel:
                 continue
             if not state.effect and not state.deferred:
                 command.settled.add(line)
-            if op != OP_WRITEBACK and (state.wb_error_cycle is not None or state.ecc_poison_cycle is not None):
+            if state.wb_error_cycle is None and state.ecc_poison_cycle is None:
+                continue
+            if op == OP_INVALIDATE:
                 self._drop_poisoned(state, line, cycle)
+            elif op == OP_FLUSH:
+                # Whether a flush drops a poisoned line or write-back slot is not settled, so either is accepted
+                state.flush_drop = cycle
         self.commands.append(command)
         return command
 
@@ -558,6 +568,7 @@ class CacheModel:
         state.host_version = state.last_wb_version
         state.wb_error_cycle = None
         state.poisoned = False
+        state.flush_drop = None
         state.writebacks.clear()
 
     def _before_poison_drop(self, state, txn):

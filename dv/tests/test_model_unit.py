@@ -978,6 +978,23 @@ class MaintenanceModelTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.response(1, 4, ST_POISONED, 0, 905)
 
+    def test_flush_may_keep_or_drop_a_poisoned_line(self):
+        for dropped in (False, True):
+            core, model = make_model()
+            host = core.memory.read(model.line_address(4), 64)
+            self.dirty_line(model)
+            model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=True)
+            command = model.command_queued(OP_FLUSH, 0, 0, 800)
+            model.command_done(command, ST_OK, 900)
+            txn = model.grant(1, OP_READ, 4, 2, 0, 0, 1000)
+            self.assertFalse(txn.fixed_latency)
+            if dropped:
+                model.response(1, 2, ST_OK, int.from_bytes(host, "little"), 1300)
+                self.assertEqual(model.expected_host(4), host)
+            else:
+                model.response(1, 2, ST_POISONED, 0, 1005)
+                self.assertIsNone(model.expected_host(4))
+
     def test_flush_leaves_the_host_current(self):
         core, model = make_model()
         line = self.dirty_line(model)

@@ -162,7 +162,8 @@ async def test_random_mix_locks_long_hold(dut):
 
 async def maintenance_mix(dut, name, seed, count, commands, errors=False):
     """The random mix on every cache while the driver queues invalidates, write back all and flush all."""
-    env = await bring_up(dut, name, seed=seed, watchdog=4000)
+    # A flush of every MTT line takes a few thousand cycles with no grant seen at the ports
+    env = await bring_up(dut, name, seed=seed, watchdog=12000)
     maint = MaintDriver(env)
     rng = random.Random(seed)
     env.host.set_backpressure(0.2)
@@ -183,6 +184,7 @@ async def maintenance_mix(dut, name, seed, count, commands, errors=False):
         cache = rng.choice(CACHES)
         cfg = CONFIGS[cache]
         kind = rng.random()
+        dut._log.info(f"cycle {env.cycle}: queueing a command to {cache}, draw {kind:.2f}")
         if kind < 0.4:
             command = await maint.invalidate(cache, rng.choice(crowded[cache]) << cfg.offset_bits)
         elif kind < 0.6:
@@ -194,7 +196,9 @@ async def maintenance_mix(dut, name, seed, count, commands, errors=False):
         else:
             command = await maint.flush_all(cache)
         coverage.maint_case_event("under random traffic")
+        dut._log.info(f"{command.command.describe()}, {len(command.command.lines)} lines known to the model")
         status = await maint.wait(command, limit=30000, poll=8)
+        dut._log.info(f"{command.command.describe()}: completion {status} seen in cycle {command.done_cycle}")
         if not errors:
             assert status == ST_OK, f"{command.command.describe()}: status {status}"
         problems = maint.host_problems(command) if command.op in (OP_WRITEBACK, OP_FLUSH) else []
