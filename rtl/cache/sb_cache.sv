@@ -103,6 +103,8 @@ module sb_cache
   // it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [              2:0]                  force_stage_q;
+  logic                                      force_flight;
   logic [   NumClients-1:0]                  lock_owner_unlock;
   logic [   NumClients-1:0]                  lock_req_owner;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
@@ -128,6 +130,7 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
+          && !force_flight
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
     // Maintenance requests are answered at S5 and never enter the retry
@@ -137,6 +140,9 @@ module sb_cache
   end
 
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  // A forced unlock in S1 to S3 may release any client's lock
+  assign force_flight = |force_stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +217,17 @@ module sb_cache
       .grant_mask_o       (grant_mask),
       .grant_requester_o  (grant_requester)
   );
+
+  // Forced unlocks in flight
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_stage_q <= '0;
+    end else begin
+      force_stage_q <= {force_stage_q[1:0], CFG.lock_en && grant_valid
+          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK};
+    end
+  end
 
   // Tag pipeline
   logic                                            tag_rd_en;
@@ -308,6 +325,8 @@ module sb_cache
   logic                                            lock_take;
   logic      [       WayBits-1:0]                  lock_take_way;
   logic                                            lock_clear;
+  logic                                            lock_line_held;
+  logic                                            lock_force_clear;
   logic                                            unlock_rel_valid;
   logic      [      PidWidth-1:0]                  unlock_rel_pid;
   logic      [      LineBits-1:0]                  unlock_rel_line;
@@ -351,6 +370,10 @@ module sb_cache
   logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
   logic                                            s5_valid;
   logic                                            s5_again;
+  logic                                            mshr_hidden;
+  logic                                            wb_maint;
+  logic                                            hide_valid;
+  logic                                            inst_hidden;
   logic                                            b_error;
   logic                                            wb_alloc_maint;
   logic                                            wb_alloc_keep;
@@ -489,6 +512,7 @@ module sb_cache
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
       .inst_lock_i           (inst_lock),
+      .inst_hidden_i         (inst_hidden),
       .inst_data_i           (inst_data),
       .lock_record_i         (lock_record),
       .lock_line_record_i    (lock_line_record),
@@ -498,6 +522,8 @@ module sb_cache
       .lock_take_o           (lock_take),
       .lock_take_way_o       (lock_take_way),
       .lock_clear_o          (lock_clear),
+      .lock_line_held_i      (lock_line_held),
+      .lock_force_clear_o    (lock_force_clear),
       .unlock_rel_valid_o    (unlock_rel_valid),
       .unlock_rel_pid_o      (unlock_rel_pid),
       .unlock_rel_line_o     (unlock_rel_line),
@@ -526,6 +552,7 @@ module sb_cache
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
+      .wb_maint_i            (wb_maint),
       .wb_fresh_i            (wb_fresh),
       .wb_rd_valid_o         (wb_rd_valid),
       .wb_rd_slot_o          (wb_rd_slot),
@@ -577,7 +604,9 @@ module sb_cache
       .mark_b_valid_i        (mark_b_valid),
       .mark_b_line_i         (mark_b_line),
       .mark_b_way_i          (mark_b_way),
-      .mark_b_err_i          (b_error)
+      .mark_b_err_i          (b_error),
+      .hidden_hit_i          (mshr_hidden),
+      .hide_valid_o          (hide_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -731,6 +760,7 @@ module sb_cache
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
       .lookup_fresh_o   (wb_fresh),
+      .lookup_maint_o   (wb_maint),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
       .rd_data_o        (wb_rd_data),
@@ -842,6 +872,10 @@ module sb_cache
       .lookup_hit_o       (mshr_hit),
       .lookup_pid_o       (mshr_pid),
       .lookup_parked_o    (mshr_parked),
+      .lookup_hidden_o    (mshr_hidden),
+      .hide_valid_i       (hide_valid),
+      .hide_pid_i         (mshr_pid),
+      .inst_hidden_o      (inst_hidden),
       .cmd_valid_i        (cmd_valid),
       .cmd_i              (cmd),
       .cmd_pid_i          (cmd_pid),
@@ -987,10 +1021,12 @@ module sb_cache
         .s3_record_o      (lock_record),
         .s3_line_record_o (lock_line_record),
         .s3_owner_o       (lock_owner),
+        .s3_line_held_o   (lock_line_held),
         .s3_pend_i        (lock_pend),
         .s3_take_i        (lock_take),
         .s3_take_way_i    (lock_take_way),
         .s3_clear_i       (lock_clear),
+        .s3_force_clear_i (lock_force_clear),
         .close_take_i     (lock_close),
         .close_requester_i(inst_owner),
         .close_line_i     (inst_line),
@@ -1007,6 +1043,7 @@ module sb_cache
     assign lock_record      = 1'b0;
     assign lock_line_record = 1'b0;
     assign lock_owner       = 1'b0;
+    assign lock_line_held   = 1'b0;
     assign lock_records     = '0;
     assign lock_held        = '0;
     assign lock_lines       = '0;
@@ -1016,6 +1053,7 @@ module sb_cache
     // verilator lint_off UNUSEDSIGNAL
     logic unused_lock;
     assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        lock_force_clear,
         inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
     // verilator lint_on UNUSEDSIGNAL
   end
