@@ -349,7 +349,11 @@ response uses the ports of the chain's clients, the ``n``\ th entry of the
 chain (the head is the first) has its response valid at its client's port
 no later than cycle ``f+n+3``. Every cycle in which one of those ports
 carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A prefetch in a chain takes its cycle of
+responses of the chain by one cycle. A response that has to wait in its
+client's FIFO behind two or more others can also lose one cycle to another
+port reading the same response RAM, so the bound is counted only for
+responses that reach a port holding at most one queued response. A prefetch
+in a chain takes its cycle of
 the walk but has no response. Responses of one chain to one client leave in
 chain order.
 
@@ -666,7 +670,7 @@ requests takes the freed credits, and the only other users are replays of
 A's requests already in the retry queue. Those are at most the queue depth,
 and each gives its credit back at S3 or when its response is taken. So the
 unlock gets a credit and, by F4, a grant in finite time. It resolves at S3
-without looking at the chain or the retry queue, so the lock is released.
+without waiting for the chain or the retry queue, so the lock is released.
 Hence every lock is released in finite time.
 
 Now take any granted request R that waits. It waits for one of five things.

@@ -1118,9 +1118,15 @@ module sb_cache
   assign maint_rsp_again_o  = s5_again;
   assign maint_rsp_index_o  = s5_ctl.index;
 
+  // Only the clients, and the translation unit in MPT and MTT, receive entries
+  localparam logic [NumRequesters-1:0] RspDataMask =
+      (CFG.ctx == CTX_MPT || CFG.ctx == CTX_MTT) ? NumRequesters'(1 << (ReqXlate + 1)) - 1'b1
+                                                 : NumRequesters'(1 << ReqXlate) - 1'b1;
+
   sb_rsp_router #(
-      .CFG  (CFG),
-      .rsp_t(rsp_t)
+      .CFG     (CFG),
+      .rsp_t   (rsp_t),
+      .DataMask(RspDataMask)
   ) u_rsp_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),

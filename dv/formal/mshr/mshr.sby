@@ -1,38 +1,42 @@
-# Chain invariants of the outstanding manager at 4 PIDs
-# p1..p5: unbounded proof of one property group each
-# bmc: every group to a stated depth
-# cover: reachability of the states the proofs rely on
+# Chain invariants of the outstanding manager at 4 PIDs, and lock exclusion
+# chain_*: without locks (every engine but QPC)
+# qpc_*: with the QPC lock walk, lock chains and unlocks
+# lock_*: the lock table against the way states of a 2-set, 2-way cache
+# *_ind: 1-inductive (smtbmc), *_pdr: the same set by abc pdr,
+# *_cover: reachability of the states the proofs rely on
+# abc pdr did not converge on the lock build within 15 minutes, so qpc has no
+# pdr task
 
 [tasks]
-p1 prove
-p2 prove
-p3 prove
-p4 prove
-p5 prove
-bmc all
-cover all
+chain_ind chain ind
+chain_pdr chain pdr
+chain_cover chain cover
+qpc_ind qpc ind
+qpc_cover qpc cover
+lock_ind lock ind
+lock_pdr lock pdr
+lock_cover lock cover
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 10
+ind: mode prove
+ind: depth 1
+pdr: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+ind: smtbmc yices
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]
 plugin -i slang
-p1: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P1 --top mshr_formal -f files.f
-p2: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P2 --top mshr_formal -f files.f
-p3: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P3 --top mshr_formal -f files.f
-p4: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P4 --top mshr_formal -f files.f
-p5: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P5 --top mshr_formal -f files.f
-all: read_slang -DSYNTHESIS -DFORMAL -DCHECK_P1 -DCHECK_P2 -DCHECK_P3 -DCHECK_P4 -DCHECK_P5 --top mshr_formal -f files.f
-prep -top mshr_formal
+chain: read_slang -DSYNTHESIS -DFORMAL --top mshr_formal -f files.f
+qpc: read_slang -DSYNTHESIS -DFORMAL -DLOCKS --top mshr_formal -f files.f
+lock: read_slang -DSYNTHESIS -DFORMAL --top lock_formal sb_pkg.sv sb_lock_table.sv lock_formal.sv
+chain: prep -top mshr_formal
+qpc: prep -top mshr_formal
+lock: prep -top lock_formal
 
 [files]
 files.f
@@ -45,4 +49,6 @@ files.f
 ../../../rtl/cache/sb_line_ram.sv
 ../../../rtl/cache/sb_release.sv
 ../../../rtl/cache/sb_mshr.sv
+../../../rtl/cache/sb_lock_table.sv
 mshr_formal.sv
+lock_formal.sv
