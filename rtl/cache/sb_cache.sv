@@ -1073,7 +1073,12 @@ module sb_cache
                                                                       : ERR_WB_SLVERR;
   assign err_index_o[ErrSourceWriteBack] = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
 
-  // ECC events, registered on their way to the record and the counters
+  // ECC events, registered on their way to the record and the counters. A
+  // tag error found at S3 waits one cycle more, so that it reaches the record
+  // after the data error of the request ahead, found at S4 in the same cycle.
+  logic                   ecc_tag_valid_s4_q;
+  logic                   ecc_tag_double_s4_q;
+  logic [    SetBits-1:0] ecc_tag_set_s4_q;
   logic                   ecc_tag_valid_q;
   logic                   ecc_tag_double_q;
   logic [    SetBits-1:0] ecc_tag_set_q;
@@ -1098,6 +1103,9 @@ module sb_cache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ecc_tag_valid_s4_q  <= 1'b0;
+      ecc_tag_double_s4_q <= 1'b0;
+      ecc_tag_set_s4_q    <= '0;
       ecc_tag_valid_q   <= 1'b0;
       ecc_tag_double_q  <= 1'b0;
       ecc_tag_set_q     <= '0;
@@ -1106,9 +1114,12 @@ module sb_cache
       ecc_data_line_q   <= '0;
       count_o           <= '0;
     end else begin
-      ecc_tag_valid_q                <= ecc_tag_valid;
-      ecc_tag_double_q               <= |ecc_tag_double;
-      ecc_tag_set_q                  <= ecc_tag_set;
+      ecc_tag_valid_s4_q             <= ecc_tag_valid;
+      ecc_tag_double_s4_q            <= |ecc_tag_double;
+      ecc_tag_set_s4_q               <= ecc_tag_set;
+      ecc_tag_valid_q                <= ecc_tag_valid_s4_q;
+      ecc_tag_double_q               <= ecc_tag_double_s4_q;
+      ecc_tag_set_q                  <= ecc_tag_set_s4_q;
       ecc_data_valid_q               <= ecc_data_valid;
       ecc_data_double_q              <= |ecc_data_double;
       ecc_data_line_q                <= ecc_data_line;
