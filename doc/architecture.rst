@@ -537,7 +537,10 @@ goes into the data write queue at S5 when the queue has room without the
 install's spare. A write hit needs nothing extra, because its merged line is
 queued anyway.
 
-Double-bit errors change the way state. A tag error drops a clean or dirty
+The tag RAM's write word is encoded field by field before the S3 outcome
+is known: the new tag of a miss and the fields of the word as read are
+encoded side by side, and the outcome only picks between them for the way
+that the miss takes. Double-bit errors change the way state. A tag error drops a clean or dirty
 way at S3, and the same request may take that way as an invalid one. A
 data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and a
 clean way invalid, and the hit is answered ST_POISONED. Both changes are
@@ -585,8 +588,8 @@ Counters
 
 The tag pipeline flags the S3 outcomes that count (hit, miss, merge,
 eviction, prefetch drop) and the words in error at S3 (tags) and S4
-(data), and the scrubber adds its own. ``sb_cache`` registers one vector
-of seven 8-bit increments per cycle, and ``sb_csr`` registers it again and
+(data), and the scrubber adds its own. ``sb_cache`` registers the flags, counts
+them in the next cycle and registers one vector of seven 8-bit increments, and ``sb_csr`` registers it again and
 adds it into the 32-bit counters, with the prefetcher's hint drops on the
 QPC counter and its MTT drops on the MTT counter. The error record takes
 four ECC sources per cache (request tag and data, scrub tag and data) next

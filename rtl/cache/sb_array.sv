@@ -35,6 +35,8 @@ module sb_array #(
     input  logic                              tag_wr_en_i,
     input  logic [ SetBits-1:0]               tag_wr_set_i,
     input  logic [    Ways-1:0][ TagBits-1:0] tag_wr_word_i,
+    input  logic [    Ways-1:0]               tag_wr_take_i,
+    input  logic [ TagBits-1:0]               tag_wr_tag_i,
     // Data read at S3, line out at S4
     input  logic                              data_rd_valid_i,
     input  logic [ SetBits-1:0]               data_rd_set_i,
@@ -67,15 +69,29 @@ module sb_array #(
   logic [TagWordBits-1:0] tag_stored_rd;
   logic [TagWordBits-1:0] tag_stored_wr;
 
+  // The way that a miss takes gets the new tag. Both fields are encoded
+  // ahead of that choice, which comes late from the S3 outcome.
+  logic [TagCheckBits-1:0] tag_new_check;
+
+  sb_secded_enc #(
+      .DataBits(TagBits)
+  ) u_tag_new_enc (
+      .data_i (tag_wr_tag_i),
+      .check_o(tag_new_check)
+  );
+
   for (genvar w = 0; w < Ways; w++) begin : g_tag_field
-    assign tag_stored_wr[w*TagFieldBits+:TagBits] = tag_wr_word_i[w];
+    logic [TagCheckBits-1:0] check;
 
     sb_secded_enc #(
         .DataBits(TagBits)
     ) u_tag_enc (
         .data_i (tag_wr_word_i[w]),
-        .check_o(tag_stored_wr[w*TagFieldBits+TagBits+:TagCheckBits])
+        .check_o(check)
     );
+
+    assign tag_stored_wr[w*TagFieldBits+:TagFieldBits] = tag_wr_take_i[w]
+        ? {tag_new_check, tag_wr_tag_i} : {check, tag_wr_word_i[w]};
 
     sb_secded_dec #(
         .DataBits(TagBits)

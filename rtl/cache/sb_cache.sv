@@ -346,6 +346,8 @@ module sb_cache
   logic                                            credit_hold_valid;
 
   // ECC flags, scrub slot and events
+  logic      [          Ways-1:0]                  tag_wr_take;
+  logic      [       TagBits-1:0]                  tag_wr_tag;
   localparam int unsigned Granules = LineBits / 64;
 
   logic      [          Ways-1:0]                  tag_rd_single;
@@ -407,6 +409,8 @@ module sb_cache
       .tag_wr_en_o           (tag_wr_en),
       .tag_wr_set_o          (tag_wr_set),
       .tag_wr_word_o         (tag_wr_word),
+      .tag_wr_take_o         (tag_wr_take),
+      .tag_wr_tag_o          (tag_wr_tag),
       .data_rd_valid_o       (data_rd_valid),
       .data_rd_set_o         (data_rd_set),
       .data_rd_way_o         (data_rd_way),
@@ -622,6 +626,8 @@ module sb_cache
       .tag_wr_en_i    (tag_wr_en),
       .tag_wr_set_i   (tag_wr_set),
       .tag_wr_word_i  (tag_wr_word),
+      .tag_wr_take_i  (tag_wr_take),
+      .tag_wr_tag_i   (tag_wr_tag),
       .data_rd_valid_i(data_rd_valid),
       .data_rd_set_i  (data_rd_set),
       .data_rd_way_i  (data_rd_way),
@@ -1087,17 +1093,25 @@ module sb_cache
   logic [LineIdxBits-1:0] ecc_data_line_q;
   logic [CountIncBits-1:0] ecc_corrected;
   logic [CountIncBits-1:0] ecc_uncorrected;
+  logic [    Ways-1:0]     count_tag_single_q;
+  logic [    Ways-1:0]     count_tag_double_q;
+  logic [Granules-1:0]     count_data_single_q;
+  logic [Granules-1:0]     count_data_double_q;
+  logic [CountIncBits-1:0] scrub_corrected_q;
+  logic [CountIncBits-1:0] scrub_uncorrected_q;
 
+  // The flags are registered before they are counted, to keep the decoders
+  // off the adders
   always_comb begin
-    ecc_corrected   = scrub_corrected;
-    ecc_uncorrected = scrub_uncorrected;
+    ecc_corrected   = scrub_corrected_q;
+    ecc_uncorrected = scrub_uncorrected_q;
     for (int w = 0; w < Ways; w++) begin
-      ecc_corrected   = ecc_corrected + CountIncBits'(ecc_tag_single[w]);
-      ecc_uncorrected = ecc_uncorrected + CountIncBits'(ecc_tag_double[w]);
+      ecc_corrected   = ecc_corrected + CountIncBits'(count_tag_single_q[w]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(count_tag_double_q[w]);
     end
     for (int g = 0; g < Granules; g++) begin
-      ecc_corrected   = ecc_corrected + CountIncBits'(ecc_data_single[g]);
-      ecc_uncorrected = ecc_uncorrected + CountIncBits'(ecc_data_double[g]);
+      ecc_corrected   = ecc_corrected + CountIncBits'(count_data_single_q[g]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(count_data_double_q[g]);
     end
   end
 
@@ -1106,6 +1120,12 @@ module sb_cache
       ecc_tag_valid_s4_q  <= 1'b0;
       ecc_tag_double_s4_q <= 1'b0;
       ecc_tag_set_s4_q    <= '0;
+      count_tag_single_q  <= '0;
+      count_tag_double_q  <= '0;
+      count_data_single_q <= '0;
+      count_data_double_q <= '0;
+      scrub_corrected_q   <= '0;
+      scrub_uncorrected_q <= '0;
       ecc_tag_valid_q   <= 1'b0;
       ecc_tag_double_q  <= 1'b0;
       ecc_tag_set_q     <= '0;
@@ -1114,6 +1134,12 @@ module sb_cache
       ecc_data_line_q   <= '0;
       count_o           <= '0;
     end else begin
+      count_tag_single_q             <= ecc_tag_single;
+      count_tag_double_q             <= ecc_tag_double;
+      count_data_single_q            <= ecc_data_single;
+      count_data_double_q            <= ecc_data_double;
+      scrub_corrected_q              <= scrub_corrected;
+      scrub_uncorrected_q            <= scrub_uncorrected;
       ecc_tag_valid_s4_q             <= ecc_tag_valid;
       ecc_tag_double_s4_q            <= |ecc_tag_double;
       ecc_tag_set_s4_q               <= ecc_tag_set;

@@ -43,6 +43,8 @@ module sb_tag_pipe
     output logic                            tag_wr_en_o,
     output logic [SetBits-1:0]              tag_wr_set_o,
     output logic [   Ways-1:0][TagBits-1:0] tag_wr_word_o,
+    output logic [   Ways-1:0]              tag_wr_take_o,
+    output logic [            TagBits-1:0]  tag_wr_tag_o,
 
     // Data banks
     output logic                data_rd_valid_o,
@@ -587,7 +589,13 @@ module sb_tag_pipe
   assign s3_takes_way       = out_miss || out_claim;
   assign tag_wr_en_o        = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
   assign tag_wr_set_o       = scrub_s3_i ? scrub_set_i : s3_set;
-  assign tag_wr_word_o      = s3_new_word;
+  assign tag_wr_word_o      = scrub_tag_wr_i ? scrub_tag_word_i : s3_word;
+  assign tag_wr_tag_o       = s3_tag;
+
+  always_comb begin
+    tag_wr_take_o = '0;
+    if (s3_takes_way && !scrub_tag_wr_i) tag_wr_take_o[repl_victim_way_i] = 1'b1;
+  end
   assign dwq_evict_valid_o  = s3_takes_way;
   assign dwq_evict_set_o    = s3_set;
   assign dwq_evict_way_o    = repl_victim_way_i;
