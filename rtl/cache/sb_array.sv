@@ -66,8 +66,8 @@ module sb_array #(
   localparam int unsigned DataWordBits = Granules * DataFieldBits;
 
   // Tag RAM
-  logic [TagWordBits-1:0] tag_stored_rd;
-  logic [TagWordBits-1:0] tag_stored_wr;
+  logic [ TagWordBits-1:0] tag_stored_rd;
+  logic [ TagWordBits-1:0] tag_stored_wr;
 
   // The way that a miss takes gets the new tag. Both fields are encoded
   // ahead of that choice, which comes late from the S3 outcome.

@@ -137,7 +137,7 @@ module sb_cache
   end
 
   // Scrub slot
-  logic scrub_slot_req;
+  logic                      scrub_slot_req;
 
   // Front end
   logic                      grant_valid;
@@ -350,49 +350,49 @@ module sb_cache
   logic      [       TagBits-1:0]                  tag_wr_tag;
   localparam int unsigned Granules = LineBits / 64;
 
-  logic      [          Ways-1:0]                  tag_rd_single;
-  logic      [          Ways-1:0]                  tag_rd_double;
-  logic      [      Granules-1:0]                  data_rd_single;
-  logic      [      Granules-1:0]                  data_rd_double;
-  logic                                            scrub_s1;
-  logic                                            scrub_s3;
-  logic                                            scrub_s4;
-  logic      [       SetBits-1:0]                  scrub_set;
-  line_state_e [        Ways-1:0]                  scrub_state;
-  logic                                            scrub_tag_fwd;
-  logic                                            scrub_pipe_busy;
-  logic                                            scrub_tag_wr;
-  logic      [          Ways-1:0]                  scrub_tag_drop;
-  logic      [          Ways-1:0][    TagBits-1:0] scrub_tag_word;
-  logic      [          Ways-1:0][   LineBits-1:0] scrub_line;
-  logic      [          Ways-1:0][   Granules-1:0] scrub_single;
-  logic      [          Ways-1:0][   Granules-1:0] scrub_double_flags;
-  logic      [          Ways-1:0]                  scrub_double;
-  logic                                            scrub_push_valid;
-  logic      [       WayBits-1:0]                  scrub_push_way;
-  logic      [   LineIdxBits-1:0]                  scrub_push_line;
-  logic      [      LineBits-1:0]                  scrub_push_data;
-  logic                                            scrub_tag_err_valid;
-  logic                                            scrub_tag_err_double;
-  logic      [       SetBits-1:0]                  scrub_tag_err_set;
-  logic                                            scrub_data_err_valid;
-  logic                                            scrub_data_err_double;
-  logic      [   LineIdxBits-1:0]                  scrub_data_err_line;
-  logic      [  CountIncBits-1:0]                  scrub_corrected;
-  logic      [  CountIncBits-1:0]                  scrub_uncorrected;
-  logic                                            ecc_tag_valid;
-  logic      [          Ways-1:0]                  ecc_tag_single;
-  logic      [          Ways-1:0]                  ecc_tag_double;
-  logic      [       SetBits-1:0]                  ecc_tag_set;
-  logic                                            ecc_data_valid;
-  logic      [      Granules-1:0]                  ecc_data_single;
-  logic      [      Granules-1:0]                  ecc_data_double;
-  logic      [   LineIdxBits-1:0]                  ecc_data_line;
-  logic                                            count_hit;
-  logic                                            count_miss;
-  logic                                            count_merge;
-  logic                                            count_eviction;
-  logic                                            count_drop;
+  logic        [        Ways-1:0]               tag_rd_single;
+  logic        [        Ways-1:0]               tag_rd_double;
+  logic        [    Granules-1:0]               data_rd_single;
+  logic        [    Granules-1:0]               data_rd_double;
+  logic                                         scrub_s1;
+  logic                                         scrub_s3;
+  logic                                         scrub_s4;
+  logic        [     SetBits-1:0]               scrub_set;
+  line_state_e [        Ways-1:0]               scrub_state;
+  logic                                         scrub_tag_fwd;
+  logic                                         scrub_pipe_busy;
+  logic                                         scrub_tag_wr;
+  logic        [        Ways-1:0]               scrub_tag_drop;
+  logic        [        Ways-1:0][ TagBits-1:0] scrub_tag_word;
+  logic        [        Ways-1:0][LineBits-1:0] scrub_line;
+  logic        [        Ways-1:0][Granules-1:0] scrub_single;
+  logic        [        Ways-1:0][Granules-1:0] scrub_double_flags;
+  logic        [        Ways-1:0]               scrub_double;
+  logic                                         scrub_push_valid;
+  logic        [     WayBits-1:0]               scrub_push_way;
+  logic        [ LineIdxBits-1:0]               scrub_push_line;
+  logic        [    LineBits-1:0]               scrub_push_data;
+  logic                                         scrub_tag_err_valid;
+  logic                                         scrub_tag_err_double;
+  logic        [     SetBits-1:0]               scrub_tag_err_set;
+  logic                                         scrub_data_err_valid;
+  logic                                         scrub_data_err_double;
+  logic        [ LineIdxBits-1:0]               scrub_data_err_line;
+  logic        [CountIncBits-1:0]               scrub_corrected;
+  logic        [CountIncBits-1:0]               scrub_uncorrected;
+  logic                                         ecc_tag_valid;
+  logic        [        Ways-1:0]               ecc_tag_single;
+  logic        [        Ways-1:0]               ecc_tag_double;
+  logic        [     SetBits-1:0]               ecc_tag_set;
+  logic                                         ecc_data_valid;
+  logic        [    Granules-1:0]               ecc_data_single;
+  logic        [    Granules-1:0]               ecc_data_double;
+  logic        [ LineIdxBits-1:0]               ecc_data_line;
+  logic                                         count_hit;
+  logic                                         count_miss;
+  logic                                         count_merge;
+  logic                                         count_eviction;
+  logic                                         count_drop;
 
   sb_tag_pipe #(
       .CFG(CFG)
@@ -616,32 +616,32 @@ module sb_cache
   sb_array #(
       .CFG(CFG)
   ) u_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tag_rd_en_i    (tag_rd_en || scrub_s1),
-      .tag_rd_set_i   (scrub_s1 ? scrub_set : tag_rd_set),
-      .tag_rd_word_o  (tag_rd_word),
-      .tag_rd_single_o(tag_rd_single),
-      .tag_rd_double_o(tag_rd_double),
-      .tag_wr_en_i    (tag_wr_en),
-      .tag_wr_set_i   (tag_wr_set),
-      .tag_wr_word_i  (tag_wr_word),
-      .tag_wr_take_i  (tag_wr_take),
-      .tag_wr_tag_i   (tag_wr_tag),
-      .data_rd_valid_i(data_rd_valid),
-      .data_rd_set_i  (data_rd_set),
-      .data_rd_way_i  (data_rd_way),
-      .data_rd_line_o (data_rd_line),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tag_rd_en_i     (tag_rd_en || scrub_s1),
+      .tag_rd_set_i    (scrub_s1 ? scrub_set : tag_rd_set),
+      .tag_rd_word_o   (tag_rd_word),
+      .tag_rd_single_o (tag_rd_single),
+      .tag_rd_double_o (tag_rd_double),
+      .tag_wr_en_i     (tag_wr_en),
+      .tag_wr_set_i    (tag_wr_set),
+      .tag_wr_word_i   (tag_wr_word),
+      .tag_wr_take_i   (tag_wr_take),
+      .tag_wr_tag_i    (tag_wr_tag),
+      .data_rd_valid_i (data_rd_valid),
+      .data_rd_set_i   (data_rd_set),
+      .data_rd_way_i   (data_rd_way),
+      .data_rd_line_o  (data_rd_line),
       .data_rd_single_o(data_rd_single),
       .data_rd_double_o(data_rd_double),
       .scrub_rd_valid_i(scrub_s3),
-      .scrub_rd_set_i (scrub_set),
-      .scrub_line_o   (scrub_line),
-      .scrub_single_o (scrub_single),
-      .scrub_double_o (scrub_double_flags),
-      .data_wr_valid_i(dwq_drain_valid),
-      .data_wr_set_i  (dwq_drain_set),
-      .data_wr_line_i (dwq_drain_data)
+      .scrub_rd_set_i  (scrub_set),
+      .scrub_line_o    (scrub_line),
+      .scrub_single_o  (scrub_single),
+      .scrub_double_o  (scrub_double_flags),
+      .data_wr_valid_i (dwq_drain_valid),
+      .data_wr_set_i   (dwq_drain_set),
+      .data_wr_line_i  (dwq_drain_data)
   );
 
   // Scrubber
@@ -1082,21 +1082,21 @@ module sb_cache
   // ECC events, registered on their way to the record and the counters. A
   // tag error found at S3 waits one cycle more, so that it reaches the record
   // after the data error of the request ahead, found at S4 in the same cycle.
-  logic                   ecc_tag_valid_s4_q;
-  logic                   ecc_tag_double_s4_q;
-  logic [    SetBits-1:0] ecc_tag_set_s4_q;
-  logic                   ecc_tag_valid_q;
-  logic                   ecc_tag_double_q;
-  logic [    SetBits-1:0] ecc_tag_set_q;
-  logic                   ecc_data_valid_q;
-  logic                   ecc_data_double_q;
-  logic [LineIdxBits-1:0] ecc_data_line_q;
+  logic                    ecc_tag_valid_s4_q;
+  logic                    ecc_tag_double_s4_q;
+  logic [     SetBits-1:0] ecc_tag_set_s4_q;
+  logic                    ecc_tag_valid_q;
+  logic                    ecc_tag_double_q;
+  logic [     SetBits-1:0] ecc_tag_set_q;
+  logic                    ecc_data_valid_q;
+  logic                    ecc_data_double_q;
+  logic [ LineIdxBits-1:0] ecc_data_line_q;
   logic [CountIncBits-1:0] ecc_corrected;
   logic [CountIncBits-1:0] ecc_uncorrected;
-  logic [    Ways-1:0]     count_tag_single_q;
-  logic [    Ways-1:0]     count_tag_double_q;
-  logic [Granules-1:0]     count_data_single_q;
-  logic [Granules-1:0]     count_data_double_q;
+  logic [        Ways-1:0] count_tag_single_q;
+  logic [        Ways-1:0] count_tag_double_q;
+  logic [    Granules-1:0] count_data_single_q;
+  logic [    Granules-1:0] count_data_double_q;
   logic [CountIncBits-1:0] scrub_corrected_q;
   logic [CountIncBits-1:0] scrub_uncorrected_q;
 
@@ -1126,36 +1126,36 @@ module sb_cache
       count_data_double_q <= '0;
       scrub_corrected_q   <= '0;
       scrub_uncorrected_q <= '0;
-      ecc_tag_valid_q   <= 1'b0;
-      ecc_tag_double_q  <= 1'b0;
-      ecc_tag_set_q     <= '0;
-      ecc_data_valid_q  <= 1'b0;
-      ecc_data_double_q <= 1'b0;
-      ecc_data_line_q   <= '0;
-      count_o           <= '0;
+      ecc_tag_valid_q     <= 1'b0;
+      ecc_tag_double_q    <= 1'b0;
+      ecc_tag_set_q       <= '0;
+      ecc_data_valid_q    <= 1'b0;
+      ecc_data_double_q   <= 1'b0;
+      ecc_data_line_q     <= '0;
+      count_o             <= '0;
     end else begin
-      count_tag_single_q             <= ecc_tag_single;
-      count_tag_double_q             <= ecc_tag_double;
-      count_data_single_q            <= ecc_data_single;
-      count_data_double_q            <= ecc_data_double;
-      scrub_corrected_q              <= scrub_corrected;
-      scrub_uncorrected_q            <= scrub_uncorrected;
-      ecc_tag_valid_s4_q             <= ecc_tag_valid;
-      ecc_tag_double_s4_q            <= |ecc_tag_double;
-      ecc_tag_set_s4_q               <= ecc_tag_set;
-      ecc_tag_valid_q                <= ecc_tag_valid_s4_q;
-      ecc_tag_double_q               <= ecc_tag_double_s4_q;
-      ecc_tag_set_q                  <= ecc_tag_set_s4_q;
-      ecc_data_valid_q               <= ecc_data_valid;
-      ecc_data_double_q              <= |ecc_data_double;
-      ecc_data_line_q                <= ecc_data_line;
-      count_o[CntHit]                <= CountIncBits'(count_hit);
-      count_o[CntMiss]               <= CountIncBits'(count_miss);
-      count_o[CntMerge]              <= CountIncBits'(count_merge);
-      count_o[CntEviction]           <= CountIncBits'(count_eviction);
-      count_o[CntEccCorrected]       <= ecc_corrected;
-      count_o[CntEccUncorrected]     <= ecc_uncorrected;
-      count_o[CntPrefetchDrop]       <= CountIncBits'(count_drop);
+      count_tag_single_q         <= ecc_tag_single;
+      count_tag_double_q         <= ecc_tag_double;
+      count_data_single_q        <= ecc_data_single;
+      count_data_double_q        <= ecc_data_double;
+      scrub_corrected_q          <= scrub_corrected;
+      scrub_uncorrected_q        <= scrub_uncorrected;
+      ecc_tag_valid_s4_q         <= ecc_tag_valid;
+      ecc_tag_double_s4_q        <= |ecc_tag_double;
+      ecc_tag_set_s4_q           <= ecc_tag_set;
+      ecc_tag_valid_q            <= ecc_tag_valid_s4_q;
+      ecc_tag_double_q           <= ecc_tag_double_s4_q;
+      ecc_tag_set_q              <= ecc_tag_set_s4_q;
+      ecc_data_valid_q           <= ecc_data_valid;
+      ecc_data_double_q          <= |ecc_data_double;
+      ecc_data_line_q            <= ecc_data_line;
+      count_o[CntHit]            <= CountIncBits'(count_hit);
+      count_o[CntMiss]           <= CountIncBits'(count_miss);
+      count_o[CntMerge]          <= CountIncBits'(count_merge);
+      count_o[CntEviction]       <= CountIncBits'(count_eviction);
+      count_o[CntEccCorrected]   <= ecc_corrected;
+      count_o[CntEccUncorrected] <= ecc_uncorrected;
+      count_o[CntPrefetchDrop]   <= CountIncBits'(count_drop);
     end
   end
 

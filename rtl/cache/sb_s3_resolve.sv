@@ -111,9 +111,9 @@ module sb_s3_resolve
   always_comb begin
     hit_way_o = '0;
     for (int w = 0; w < Ways; w++) begin
-      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
-      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
-      blocked_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
+      usable_match[w]   = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
+      locked_match[w]   = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
+      blocked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_PENDING;
       poisoned_match[w] = way_match_i[w] && way_state_i[w] == LINE_POISONED;
       if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
     end

@@ -61,14 +61,14 @@ module sb_scrubber #(
     output logic [   LineBits-1:0] push_data_o,
 
     // Events, registered
-    output logic                          tag_err_valid_o,
-    output logic                          tag_err_double_o,
-    output logic [SetBits-1:0]            tag_err_set_o,
-    output logic                          data_err_valid_o,
-    output logic                          data_err_double_o,
-    output logic [LineIdxBits-1:0]        data_err_line_o,
-    output logic [IncBits-1:0]            corrected_o,
-    output logic [IncBits-1:0]            uncorrected_o
+    output logic                   tag_err_valid_o,
+    output logic                   tag_err_double_o,
+    output logic [    SetBits-1:0] tag_err_set_o,
+    output logic                   data_err_valid_o,
+    output logic                   data_err_double_o,
+    output logic [LineIdxBits-1:0] data_err_line_o,
+    output logic [    IncBits-1:0] corrected_o,
+    output logic [    IncBits-1:0] uncorrected_o
 );
 
   import sb_pkg::*;
@@ -163,9 +163,9 @@ module sb_scrubber #(
   end
 
   // S4: data errors by way
-  logic [Ways-1:0] way_single;
-  logic [Ways-1:0] way_double;
-  logic            fix;
+  logic [   Ways-1:0] way_single;
+  logic [   Ways-1:0] way_double;
+  logic               fix;
   logic [WayBits-1:0] fix_way;
   logic [IncBits-1:0] data_single_count;
   logic [IncBits-1:0] data_double_count;

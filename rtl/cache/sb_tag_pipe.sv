@@ -44,7 +44,7 @@ module sb_tag_pipe
     output logic [SetBits-1:0]              tag_wr_set_o,
     output logic [   Ways-1:0][TagBits-1:0] tag_wr_word_o,
     output logic [   Ways-1:0]              tag_wr_take_o,
-    output logic [            TagBits-1:0]  tag_wr_tag_o,
+    output logic [TagBits-1:0]              tag_wr_tag_o,
 
     // Data banks
     output logic                data_rd_valid_o,
@@ -187,20 +187,20 @@ module sb_tag_pipe
 
     // Scrub slot: state of its set at S3, its tag and state updates and its
     // corrected line for the write queue
-    input  logic                                    scrub_s3_i,
-    input  logic                                    scrub_s4_i,
-    input  logic              [     SetBits-1:0]    scrub_set_i,
-    output line_state_e       [        Ways-1:0]    scrub_state_o,
-    output logic                                    scrub_tag_fwd_o,
-    output logic                                    scrub_dwq_busy_o,
-    input  logic                                    scrub_tag_wr_i,
-    input  logic              [        Ways-1:0]    scrub_tag_drop_i,
-    input  logic              [        Ways-1:0][TagBits-1:0] scrub_tag_word_i,
-    input  logic              [        Ways-1:0]    scrub_double_i,
-    input  logic                                    scrub_push_valid_i,
-    input  logic              [     WayBits-1:0]    scrub_push_way_i,
-    input  logic              [ LineIdxBits-1:0]    scrub_push_line_i,
-    input  logic              [    LineBits-1:0]    scrub_push_data_i,
+    input  logic                                       scrub_s3_i,
+    input  logic                                       scrub_s4_i,
+    input  logic        [    SetBits-1:0]              scrub_set_i,
+    output line_state_e [       Ways-1:0]              scrub_state_o,
+    output logic                                       scrub_tag_fwd_o,
+    output logic                                       scrub_dwq_busy_o,
+    input  logic                                       scrub_tag_wr_i,
+    input  logic        [       Ways-1:0]              scrub_tag_drop_i,
+    input  logic        [       Ways-1:0][TagBits-1:0] scrub_tag_word_i,
+    input  logic        [       Ways-1:0]              scrub_double_i,
+    input  logic                                       scrub_push_valid_i,
+    input  logic        [    WayBits-1:0]              scrub_push_way_i,
+    input  logic        [LineIdxBits-1:0]              scrub_push_line_i,
+    input  logic        [   LineBits-1:0]              scrub_push_data_i,
 
     // Events for the error record and the counters
     output logic                   ecc_tag_valid_o,
@@ -306,7 +306,7 @@ module sb_tag_pipe
   logic                          s5_pushes;
 
   // Way states
-  line_state_e [       Ways-1:0] state_q         [CFG.sets];
+  line_state_e [       Ways-1:0] state_q          [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -344,15 +344,21 @@ module sb_tag_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q      <= 1'b0;
-      s3_ctl_q        <= '0;
-      s3_ram_match_q  <= '0;
+      s3_valid_q     <= 1'b0;
+      s3_ctl_q       <= '0;
+      s3_ram_match_q <= '0;
+    end else begin
+      s3_valid_q     <= s2_valid_q;
+      s3_ctl_q       <= s2_ctl_q;
+      s3_ram_match_q <= s2_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       s3_tag_single_q <= '0;
       s3_tag_double_q <= '0;
     end else begin
-      s3_valid_q      <= s2_valid_q;
-      s3_ctl_q        <= s2_ctl_q;
-      s3_ram_match_q  <= s2_match;
       s3_tag_single_q <= tag_rd_single_i;
       s3_tag_double_q <= tag_rd_double_i;
     end
@@ -432,8 +438,8 @@ module sb_tag_pipe
     end
   end
 
-  assign repl_set_o       = s3_set;
-  assign repl_invalid_o   = s3_invalid;
+  assign repl_set_o = s3_set;
+  assign repl_invalid_o = s3_invalid;
   assign repl_evictable_o = s3_evictable;
   assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY)
       && !s3_tag_drop[repl_victim_way_i];
@@ -586,11 +592,11 @@ module sb_tag_pipe
 
   // A claim takes its way like a miss and binds its PID later
 
-  assign s3_takes_way       = out_miss || out_claim;
-  assign tag_wr_en_o        = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
-  assign tag_wr_set_o       = scrub_s3_i ? scrub_set_i : s3_set;
-  assign tag_wr_word_o      = scrub_tag_wr_i ? scrub_tag_word_i : s3_word;
-  assign tag_wr_tag_o       = s3_tag;
+  assign s3_takes_way  = out_miss || out_claim;
+  assign tag_wr_en_o   = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
+  assign tag_wr_set_o  = scrub_s3_i ? scrub_set_i : s3_set;
+  assign tag_wr_word_o = scrub_tag_wr_i ? scrub_tag_word_i : s3_word;
+  assign tag_wr_tag_o  = s3_tag;
 
   always_comb begin
     tag_wr_take_o = '0;
@@ -763,10 +769,9 @@ module sb_tag_pipe
 
   assign s4_data_check = s4_valid_q && s4_src_q == SRC_BANK && (s4_hit_q || s4_victim_q);
   assign s4_own_double = s4_data_check && |data_rd_double_i;
-  assign s4_double     = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
+  assign s4_double = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
   assign s4_hit_double = s4_hit_q && s4_double;
-  assign s4_fix        = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i
-      && !s4_own_double;
+  assign s4_fix = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i && !s4_own_double;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;
@@ -839,12 +844,12 @@ module sb_tag_pipe
   // A write merged into a line with a double-bit error is not queued, and a
   // corrected line goes back only when the queue has room for it without the
   // install's spare entry.
-  assign s5_pushes         = (s5_write_q && !s5_double_q) || (s5_fix_q && dwq_inst_room_i);
-  assign dwq_push_valid_o  = s5_pushes || (scrub_push_valid_i && dwq_inst_room_i);
-  assign dwq_push_set_o    = scrub_push_valid_i ? scrub_set_i : s5_set_q;
-  assign dwq_push_way_o    = scrub_push_valid_i ? scrub_push_way_i : s5_way_q;
-  assign dwq_push_line_o   = scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q;
-  assign dwq_push_data_o   = scrub_push_valid_i ? scrub_push_data_i : s5_line_q;
+  assign s5_pushes        = (s5_write_q && !s5_double_q) || (s5_fix_q && dwq_inst_room_i);
+  assign dwq_push_valid_o = s5_pushes || (scrub_push_valid_i && dwq_inst_room_i);
+  assign dwq_push_set_o   = scrub_push_valid_i ? scrub_set_i : s5_set_q;
+  assign dwq_push_way_o   = scrub_push_valid_i ? scrub_push_way_i : s5_way_q;
+  assign dwq_push_line_o  = scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q;
+  assign dwq_push_data_o  = scrub_push_valid_i ? scrub_push_data_i : s5_line_q;
 
   // Writes in flight for the queue's room
   // verilator lint_off UNUSEDSIGNAL
@@ -861,7 +866,11 @@ module sb_tag_pipe
     may_write(s1_valid_q, s1_ctl_q)
   };
   assign dwq_flight_line_o = {
-    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q, s4_line_q, s3_line, line_of(s2_ctl_q), line_of(s1_ctl_q)
+    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q,
+    s4_line_q,
+    s3_line,
+    line_of(s2_ctl_q),
+    line_of(s1_ctl_q)
   };
 
   // Install from the release engine
@@ -935,7 +944,7 @@ module sb_tag_pipe
   end
 
   // Scrub slot
-  assign scrub_state_o    = state_q[scrub_set_i];
+  assign scrub_state_o = state_q[scrub_set_i];
   assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
       || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
   assign scrub_dwq_busy_o = (s4_valid_q && (s4_hit_q || s4_write_q)) || s5_write_q || s5_fix_q;
@@ -945,22 +954,22 @@ module sb_tag_pipe
 
   assign s3_counted        = s3_valid_q && !s3_ctl_q.early_valid
       && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
-  assign count_hit_o       = s3_counted && (out_hit || out_wb_read);
-  assign count_miss_o      = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
-  assign count_merge_o     = s3_counted && (out_merge || out_lock_wait);
+  assign count_hit_o = s3_counted && (out_hit || out_wb_read);
+  assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
+  assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way
       && s3_state[repl_victim_way_i] inside {LINE_CLEAN, LINE_DIRTY}
       && !s3_tag_drop[repl_victim_way_i];
-  assign count_drop_o      = s3_counted && out_drop;
+  assign count_drop_o = s3_counted && out_drop;
 
-  assign ecc_tag_valid_o   = s3_tag_fix;
-  assign ecc_tag_single_o  = s3_tag_single;
-  assign ecc_tag_double_o  = s3_tag_double;
-  assign ecc_tag_set_o     = s3_set;
-  assign ecc_data_valid_o  = s4_data_check && |{data_rd_single_i, data_rd_double_i};
+  assign ecc_tag_valid_o = s3_tag_fix;
+  assign ecc_tag_single_o = s3_tag_single;
+  assign ecc_tag_double_o = s3_tag_double;
+  assign ecc_tag_set_o = s3_set;
+  assign ecc_data_valid_o = s4_data_check && |{data_rd_single_i, data_rd_double_i};
   assign ecc_data_single_o = s4_data_check ? data_rd_single_i : '0;
   assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
-  assign ecc_data_line_o   = s4_hit_q ? s4_line_q : s4_victim_line_q;
+  assign ecc_data_line_o = s4_hit_q ? s4_line_q : s4_victim_line_q;
 
   // Pipeline checks
 `ifndef SYNTHESIS

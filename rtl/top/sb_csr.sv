@@ -36,7 +36,7 @@ module sb_csr
     input  logic [NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc_i,
     input  logic                                                    hint_drop_i,
     input  logic                                                    mtt_drop_i,
-    output logic [           15:0]                                  scrub_interval_o,
+    output logic [         15:0]                                    scrub_interval_o,
 
     output logic irq_o
 );
@@ -112,9 +112,9 @@ module sb_csr
   logic [2:0] counter_word;
   logic counter_hit;
 
-  assign counter_rel   = paddr_i - AddrCounterFirst;
+  assign counter_rel = paddr_i - AddrCounterFirst;
   assign counter_cache = CacheIndexBits'(counter_rel >> $clog2(CounterStride));
-  assign counter_word  = counter_rel[4:2];
+  assign counter_word = counter_rel[4:2];
   assign counter_hit   = paddr_i >= AddrCounterFirst
       && paddr_i < AddrCounterFirst + ApbAddrWidth'(NumCaches * CounterStride)
       && counter_rel[1:0] == 2'b00 && 32'(counter_word) < NumCounters;
@@ -145,10 +145,8 @@ module sb_csr
       pid_reserve_q <= PidReserveReset;
       irq_enable_q  <= '0;
       err_enable_q  <= '1;
-      scrub_interval_q <= '0;
     end else if (write) begin
       case (paddr_i)
-        AddrScrubInterval: scrub_interval_q <= pwdata_i[15:0];
         AddrIrqEnable: irq_enable_q <= pwdata_i[NumClasses-1:0];
         AddrErrEnable: err_enable_q <= pwdata_i[NumClasses-1:0];
         AddrWeight0: begin
@@ -264,6 +262,15 @@ module sb_csr
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
+  // Scrubber interval
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_interval_q <= '0;
+    end else if (write && paddr_i == AddrScrubInterval) begin
+      scrub_interval_q <= pwdata_i[15:0];
+    end
+  end
+
   // Event counters. The increments are registered once here, and a write of
   // a counter takes the written value over the events of that cycle.
   logic [NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc_q;
@@ -274,7 +281,7 @@ module sb_csr
       count_inc_q <= '0;
       counter_q   <= '0;
     end else begin
-      count_inc_q                          <= count_inc_i;
+      count_inc_q <= count_inc_i;
       count_inc_q[CTX_QPC][CntPrefetchDrop] <= count_inc_i[CTX_QPC][CntPrefetchDrop]
           + CountIncBits'(hint_drop_i);
       count_inc_q[CTX_MTT][CntPrefetchDrop] <= count_inc_i[CTX_MTT][CntPrefetchDrop]
@@ -329,11 +336,9 @@ module sb_csr
         end
         AddrWeight1:    prdata_o = ApbDataWidth'(weight_q[WeightsPerWord]);
         AddrPidReserve: prdata_o = ApbDataWidth'(pid_reserve_q);
-        AddrScrubInterval: prdata_o = ApbDataWidth'(scrub_interval_q);
         default: begin
-          if (counter_hit) begin
-            prdata_o = counter_q[counter_cache][counter_word];
-          end
+          if (paddr_i == AddrScrubInterval) prdata_o = ApbDataWidth'(scrub_interval_q);
+          if (counter_hit) prdata_o = counter_q[counter_cache][counter_word];
           if (table_hit) begin
             case (table_offset)
               4'(TableBaseLo): prdata_o = selected_base[31:0];
@@ -347,13 +352,15 @@ module sb_csr
     end
   end
 
-  assign pready_o      = rst_ni;
-  assign pslverr_o     = access && !mapped;
+  assign pready_o         = rst_ni;
+  assign pslverr_o        = access && !mapped;
 
-  assign table_base_o  = table_base_q;
-  assign table_size_o  = table_size_q;
-  assign weight_o      = weight_q;
-  assign pid_reserve_o = pid_reserve_q;
+  assign scrub_interval_o = scrub_interval_q;
+
+  assign table_base_o     = table_base_q;
+  assign table_size_o     = table_size_q;
+  assign weight_o         = weight_q;
+  assign pid_reserve_o    = pid_reserve_q;
   assign scrub_interval_o = scrub_interval_q;
 
   // APB and register checks

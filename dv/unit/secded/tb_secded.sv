@@ -1,15 +1,15 @@
 // Encoder into decoder with a flip mask on the stored word
 module tb_secded #(
-    parameter  int unsigned DATA_BITS  = 64,
-    localparam int unsigned CheckBits  = sb_secded_pkg::check_bits(DATA_BITS)
+    parameter  int unsigned DATA_BITS = 64,
+    localparam int unsigned CheckBits = sb_secded_pkg::check_bits(DATA_BITS)
 ) (
-    input  logic [ DATA_BITS-1:0] data_i,
-    input  logic [ DATA_BITS-1:0] data_flip_i,
-    input  logic [ CheckBits-1:0] check_flip_i,
-    output logic [ CheckBits-1:0] check_o,
-    output logic [ DATA_BITS-1:0] data_o,
-    output logic                  single_o,
-    output logic                  double_o
+    input  logic [DATA_BITS-1:0] data_i,
+    input  logic [DATA_BITS-1:0] data_flip_i,
+    input  logic [CheckBits-1:0] check_flip_i,
+    output logic [CheckBits-1:0] check_o,
+    output logic [DATA_BITS-1:0] data_o,
+    output logic                 single_o,
+    output logic                 double_o
 );
 
   sb_secded_enc #(
