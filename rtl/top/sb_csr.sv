@@ -271,6 +271,8 @@ module sb_csr
     end
   end
 
+  assign scrub_interval_o = scrub_interval_q;
+
   // Event counters. The increments are registered once here, and a write of
   // a counter takes the written value over the events of that cycle.
   logic [NumCaches-1:0][NumCounters-1:0][CountIncBits-1:0] count_inc_q;
@@ -352,16 +354,13 @@ module sb_csr
     end
   end
 
-  assign pready_o         = rst_ni;
-  assign pslverr_o        = access && !mapped;
+  assign pready_o      = rst_ni;
+  assign pslverr_o     = access && !mapped;
 
-  assign scrub_interval_o = scrub_interval_q;
-
-  assign table_base_o     = table_base_q;
-  assign table_size_o     = table_size_q;
-  assign weight_o         = weight_q;
-  assign pid_reserve_o    = pid_reserve_q;
-  assign scrub_interval_o = scrub_interval_q;
+  assign table_base_o  = table_base_q;
+  assign table_size_o  = table_size_q;
+  assign weight_o      = weight_q;
+  assign pid_reserve_o = pid_reserve_q;
 
   // APB and register checks
 `ifndef SYNTHESIS
