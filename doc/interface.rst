@@ -1030,11 +1030,14 @@ Which words are checked
 
 The ECC counters count words: one per tag field or data granule found in
 error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag
-word is written back at once. A corrected line goes back through the data
-write queue when the queue has room beyond the install's spare entry, and
-for the scrubber only when no write to the cache is queued or in S4 or S5.
-Otherwise the error stays and is corrected, and counted, again by the next
-read.
+word is written back at once. A request's corrected line goes back through
+the data write queue when the queue has room beyond the install's spare
+entry. Otherwise the error stays and is corrected, and counted, again by
+the next read. The scrubber writes back at most one way per set read, the
+lowest with single-bit errors only, and only when no write to the cache is
+queued or in S4 or S5. It counts the corrected granules of that way alone,
+so the other ways are counted on the pass that corrects them. Every
+double-bit error it finds is counted.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
 data error in a locked line or a dirty victim, are counted and recorded but
@@ -1062,7 +1065,10 @@ prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 A request sent to the retry queue is counted when its replay resolves. A
 miss that claims its way counts as a miss at once, and a woken parked miss
 does not count again. Early statuses and maintenance requests count in none
-of them, and requests answered ST_POISONED count in none of the first four.
+of them. A request answered ST_POISONED at ``t+5`` counts in none of the
+first four, also when a hit finds a double-bit error at S4. A request that
+opened or joined a chain counts as a miss or a merge whatever status the
+chain ends with.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the

@@ -57,6 +57,8 @@ sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 p
 QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps    -
 QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps     244
 QPC     6c4bbb5  655,976    130,703    297,192     -1,929    -1,427,375   +102 ps   289
+QPC     4facbcf  759,051    133,223    334,041     -1,824    -2,634,567   +39 ps    374
+QPC     a6b2baf  757,700    133,313    333,703     -1,808    -2,040,119   +104 ps   274
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -93,6 +95,29 @@ address (-1,929 ps, depth 39), and the estimate meets the clock with 102 ps
 to spare. The retry queue's owner flags add a short path from its write slot
 register (-359 ps, depth 6), the load of one unbuffered enable net like the
 one noted for 9b22f7a.
+The QPC rows at 4facbcf and a6b2baf add SECDED and the scrubber (``make
+synth-engine ENGINE=qpc SYNTH_MEMORY_LIMIT=16384``). The check bits widen the
+tag RAM and the data banks, and each bank has 32 encoders on its input and
+32 decoders on its output, so that the scrubber can check four ways at
+once. The cell count is 103,075 above the 6c4bbb5 row. The ECC logic is the
+largest change between the two commits, but the count was not split by
+unit. At 4facbcf the estimate met the clock with 39 ps to spare. Two new
+netlist paths came with ECC: the S3 control word through the outcome and the
+tag encoders into the tag RAM's write data (-1,195 ps, depth 39), and the
+bank decoders through the error count into the counter register (-832 ps,
+depth 19). Commit a6b2baf encodes the new tag of a miss beside the fields
+of the word as read, so the outcome only selects between encoded fields,
+and registers the error flags before they are counted. Both paths left the
+list, and the estimate has 104 ps to spare. The worst netlist path is now
+``r_valid_i`` to the line RAM's read address (-1,808 ps, depth 25), which
+is the port delay noted below, and the S3 control word to a bank's address
+comes next (-752 ps, depth 53). None of the 1,000 worst endpoints is a
+register of the tag check at S2 or of the data correction at S4. The
+estimate's worst path runs from the S3 control word through the write
+queue's drain choice and a granule encoder into a bank's write data, so
+that encoder is the ECC logic closest to the clock. It can move in front
+of the queue, which would then store the check bits, if the margin is
+needed.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the

@@ -171,6 +171,8 @@ module sb_scrubber #(
   logic [IncBits-1:0] data_double_count;
   logic [WayBits-1:0] err_way;
 
+  // Only the granules of the way that goes back are counted as corrected.
+  // The other ways are counted on the pass that corrects them.
   always_comb begin
     fix               = 1'b0;
     fix_way           = '0;
@@ -188,7 +190,8 @@ module sb_scrubber #(
     end
     for (int w = 0; w < Ways; w++) begin
       for (int g = 0; g < Granules; g++) begin
-        data_single_count = data_single_count + IncBits'(check_q[w] && single_i[w][g]);
+        data_single_count = data_single_count
+            + IncBits'(fix && !dwq_busy_q && fix_way == WayBits'(w) && single_i[w][g]);
         data_double_count = data_double_count + IncBits'(check_q[w] && double_i[w][g]);
       end
     end

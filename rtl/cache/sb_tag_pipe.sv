@@ -954,7 +954,19 @@ module sb_tag_pipe
 
   assign s3_counted        = s3_valid_q && !s3_ctl_q.early_valid
       && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
-  assign count_hit_o = s3_counted && (out_hit || out_wb_read);
+  // A hit that finds a double-bit error at S4 is answered ST_POISONED and
+  // is not counted, so hits are counted from S4
+  logic s4_count_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_count_hit_q <= 1'b0;
+    end else begin
+      s4_count_hit_q <= s3_counted && (out_hit || out_wb_read);
+    end
+  end
+
+  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_hit_double;
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
   assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way
