@@ -301,6 +301,20 @@ module sb_csr
     end
   end
 
+  // Counter read, by compare so that no index passes the last counter
+  logic [31:0] selected_counter;
+
+  always_comb begin
+    selected_counter = '0;
+    for (int c = 0; c < NumCaches; c++) begin
+      for (int k = 0; k < NumCounters; k++) begin
+        if (counter_cache == CacheIndexBits'(c) && counter_word == 3'(k)) begin
+          selected_counter = counter_q[c][k];
+        end
+      end
+    end
+  end
+
   // Read data
   logic [AxiAddrWidth-1:0] selected_base;
   logic [            31:0] selected_size;
@@ -340,7 +354,7 @@ module sb_csr
         AddrPidReserve: prdata_o = ApbDataWidth'(pid_reserve_q);
         default: begin
           if (paddr_i == AddrScrubInterval) prdata_o = ApbDataWidth'(scrub_interval_q);
-          if (counter_hit) prdata_o = counter_q[counter_cache][counter_word];
+          if (counter_hit) prdata_o = selected_counter;
           if (table_hit) begin
             case (table_offset)
               4'(TableBaseLo): prdata_o = selected_base[31:0];
