@@ -50,11 +50,13 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
+- SECDED on every tag field and 64-bit data granule, corrected on the fly
+  within the five-cycle hit, a background scrubber per cache, and seven
+  32-bit event counters per cache.
 
 QPC locks (read-lock and write-unlock, each client with its own unlock lane)
-are built. The forced unlock, the translation unit, the prefetcher, the
-maintenance engine, ECC with the scrubber, and the event counters are
-specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
+are built. The forced unlock, the translation unit, the prefetcher and the
+maintenance engine are specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
 says.
 
 ## Layout
@@ -131,9 +133,14 @@ which the suite runs it apart.
 
 - The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
   comes with the maintenance engine.
-- The translation unit, the prefetcher, the maintenance engine, ECC with the
-  scrubber, and the event counters are not yet built. Their ports behave as
-  the build-status section of `doc/interface.rst` says.
+- The translation unit, the prefetcher and the maintenance engine are not
+  yet built. Their ports behave as the build-status section of
+  `doc/interface.rst` says.
+- A double-bit error in a clean line drops the line, but the request that
+  found it is answered ST_POISONED instead of going to the retry queue for a
+  refetch. The next request to the line refetches it.
+- A line poisoned by a double-bit error is never freed, because the driver
+  invalidate comes with the maintenance engine.
 - A poisoned write-back slot is never freed, because the driver invalidate
   that frees it comes with the maintenance engine. Once every slot of a cache
   is poisoned, a miss with a dirty victim waits for good.
