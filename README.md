@@ -127,9 +127,9 @@ synthesis figures per engine and the worst paths.
 
 ## Known issues
 
-This is the one list of known issues. No test fails at present. A test that
-fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
-which the suite runs it apart.
+This is the one list of known issues. A test that fails for a known reason
+is also listed in `dv/tests/known_issues.txt`, from which the suite runs it
+apart.
 
 - The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
   comes with the maintenance engine.
