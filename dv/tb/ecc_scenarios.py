@@ -37,8 +37,18 @@ async def ecc_bring_up(dut, name, seed, interval=0, **options):
     return env, Injector(env)
 
 
+def scrub_interval_address(env):
+    # SCRUB_INTERVAL is the first word of the ECC range
+    defines = env.registers.defines
+    return defines.get("SB_SCRUB_INTERVAL", defines["SB_ECC_FIRST"])
+
+
 async def set_scrub_interval(env, cycles):
-    await env.registers.write("SB_SCRUB_INTERVAL", cycles)
+    await env.registers.write_at(scrub_interval_address(env), cycles)
+
+
+async def scrub_interval(env):
+    return await env.registers.read_at(scrub_interval_address(env))
 
 
 async def read_record(env):
@@ -67,11 +77,16 @@ async def wait_record(env, limit, poll=16):
     start = env.cycle
     while True:
         record = await read_record(env)
-        if record.valid:
-            return env.cycle
-        if env.cycle - start > limit:
-            return None
+        if record.valid or env.cycle - start > limit:
+            env.last_progress = env.cycle
+            return env.cycle if record.valid else None
         await env.cycles(poll)
+
+
+async def idle(env, cycles):
+    """Wait with nothing to do. Register accesses are no progress, so the watchdog restarts afterwards."""
+    await env.cycles(cycles)
+    env.last_progress = env.cycle
 
 
 async def at_falling_edge(env):

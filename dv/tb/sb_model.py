@@ -32,9 +32,8 @@ UNLOCK_RELEASE_START = 4
 # Locks are built in this release
 LOCKS_BUILT = True
 
-# ECC with the scrubber, and the event counters, are not yet built in this release
-ECC_BUILT = False
-COUNTERS_BUILT = False
+# The event counters are built
+COUNTERS_BUILT = True
 
 
 class ModelError(Exception):

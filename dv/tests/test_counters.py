@@ -27,6 +27,9 @@ async def resident(env, cache, set_index, tag, dirty=False, client=0, rng=None):
     else:
         pending = env.read(cache, client, index)
     await env.wait_done([pending], 3000, f"bringing in {cache} line {index:#x}")
+
+    # The install reaches its bank through the write queue after the response
+    await env.cycles(40)
     return pending
 
 

@@ -8,7 +8,7 @@ import sb_coverage as coverage
 from ecc_inject import DATA_LAYOUT, WAYS, granules, tag_layout
 from ecc_scenarios import (
     ERR_ECC_DOUBLE, ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, line_index,
-    read_record, set_scrub_interval, settle_and_check, wait_record,
+    idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
@@ -25,6 +25,9 @@ async def make_resident(env, cache, set_index, tag, dirty, rng, client=0):
         pending = env.read(cache, client, index)
     await env.wait_done([pending], 3000, f"bringing in {cache} line {index:#x}")
     assert pending.status == ST_OK
+
+    # The install reaches its bank through the write queue after the response
+    await env.cycles(SETTLE)
     return CONFIGS[cache].line_of(index)
 
 
@@ -323,10 +326,11 @@ async def test_hit_latency_with_errors(dut):
         [(p.status, p.latency) for p in pendings]
     env.model[cache].events.ecc_found("ecc_corrected", len(lines))
 
-    # The record holds the error of the first hit granted
-    first = min(range(len(lines)), key=lambda n: pendings[n].grant)
-    index = cfg.set_of_line(lines[first]) if first % 3 == 2 else lines[first] << cfg.offset_bits
-    await expect_record(env, cache, ERR_ECC_SINGLE, index, overflow=1, what="six corrected hits")
+    # Tag errors are found a stage ahead of data errors, so the first recorded need not be the first granted
+    indices = [cfg.set_of_line(line) if n % 3 == 2 else line << cfg.offset_bits for n, line in enumerate(lines)]
+    record = await read_record(env)
+    assert record.valid and record.overflow and record.kind == ERR_ECC_SINGLE and record.cache == cfg.ctx \
+        and record.index in indices, f"six corrected hits: {record.describe()}, indices {indices}"
     await clear_errors(env)
     coverage.ecc_case_event("hit at t+5")
     await settle_and_check(env)
@@ -376,7 +380,7 @@ async def test_scrub_interval(dut):
     rng = random.Random(211)
     cache = "srqc"
     cfg = CONFIGS[cache]
-    assert await env.registers.read("SB_SCRUB_INTERVAL") == 0, "SCRUB_INTERVAL is not zero after reset"
+    assert await scrub_interval(env) == 0, "SCRUB_INTERVAL is not zero after reset"
     first, second = 10, 70
     lines = [await make_resident(env, cache, set_index, 1, dirty=set_index == second, rng=rng)
              for set_index in (first, second)]
@@ -387,7 +391,7 @@ async def test_scrub_interval(dut):
         inject.flip_data(cache, set_index, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
 
     # Stopped: nothing is found, and the flipped bits stay
-    await env.cycles(3 * cfg.sets * 8)
+    await idle(env, 3 * cfg.sets * 8)
     record = await read_record(env)
     assert not record.valid, f"the scrubber ran with SCRUB_INTERVAL 0: {record.describe()}"
     for set_index in (first, second):
@@ -396,6 +400,7 @@ async def test_scrub_interval(dut):
 
     interval = 6
     await set_scrub_interval(env, interval)
+    env.last_progress = env.cycle
     found = {}
     for _ in range(2):
         cycle = await wait_record(env, cfg.sets * interval + 100, poll=0)
