@@ -643,7 +643,10 @@ class CacheEvents:
         for txn in self.requests:
             if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
                 continue
-            if txn.early is not None or txn.status in (ST_LOCK_ERR, ST_POISONED):
+
+            if txn.status == ST_POISONED:
+                continue
+            if txn.early is not None or txn.status == ST_LOCK_ERR:
                 ambiguous += 1
                 continue
             sure += 1

@@ -11,9 +11,11 @@ from ecc_scenarios import (
     idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
+from counters import read_counters
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
 
 SETTLE = 40
+CONFIG_SETS = {name: cfg.sets for name, cfg in CONFIGS.items()}
 
 
 async def make_resident(env, cache, set_index, tag, dirty, rng, client=0):
@@ -432,6 +434,7 @@ async def inject_during(env, inject, rng, targets, period, stop):
     """Flip one bit of a random tag field or data granule of the given sets every period cycles or so."""
     used = set()
     flips = {cache: 0 for cache in targets}
+    first = {}
     while not stop():
         await env.cycles(rng.randint(period // 2, period + period // 2))
         cache = rng.choice(list(targets))
@@ -448,13 +451,42 @@ async def inject_during(env, inject, rng, targets, period, stop):
             inject.flip_data(cache, set_index, way, granule, pick(rng, DATA_LAYOUT.width, 1))
         env.model[cache].events.ecc_possible("ecc_corrected")
         flips[cache] += 1
-    return flips
+        first.setdefault(cache, (env.cycle, len(env.model[cache].events.requests)))
+    return flips, first
+
+
+def recount_allowance(env, cache, flips, first, interval):
+    """Reads that may find a flip again: a correction can be skipped while the write queue is busy."""
+    cycle, requests = first
+    reads = len(env.model[cache].events.requests) - requests + (env.cycle - cycle) // max(interval, 6)
+    return reads * min(flips, granules(cache) + WAYS)
+
+
+async def sweep_until_clean(env, caches, most=8):
+    """Full scrubber sweeps of the idle block until one finds nothing new; the ECC counters after each.
+
+    A sweep corrects at least one word of every set it finds in error, since
+    a correction is skipped only while another write of the cache is queued.
+    """
+    longest = max(CONFIG_SETS[cache] for cache in caches) * 6 + 200
+    await set_scrub_interval(env, 6)
+    counts = []
+    while len(counts) < most and (len(counts) < 2 or counts[-1] != counts[-2]):
+        await idle(env, longest)
+        sweep = {}
+        for cache in caches:
+            read = await read_counters(env, cache)
+            sweep[cache] = (read["ecc_corrected"], read["ecc_uncorrected"])
+        counts.append(sweep)
+    await set_scrub_interval(env, 0)
+    return counts
 
 
 @cocotb.test()
 async def test_ecc_random_mix(dut):
     """The random mix on three caches with single-bit flips injected in the crowded sets and the scrubber running."""
-    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix", seed=212, interval=24)
+    interval = 24
+    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix", seed=212, interval=interval)
     rng = random.Random(212)
     env.host.set_backpressure(0.2)
     env.set_all_response_ready(0.8)
@@ -467,9 +499,19 @@ async def test_ecc_random_mix(dut):
     task = cocotb.start_soon(inject_during(env, inject, random.Random(213), targets, 30,
                                            lambda: all(p.done for p in pendings)))
     await env.wait_done(pendings, 40000, "the mix")
-    flips = await task
-    await set_scrub_interval(env, 0)
+    flips, first = await task
+    await env.drain()
     env.dut._log.info(f"single-bit flips injected: {flips}")
     assert sum(flips.values()) >= 20, f"only {flips} flips were injected"
+    for cache in first:
+        env.model[cache].events.ecc_possible("ecc_corrected",
+                                             recount_allowance(env, cache, flips[cache], first[cache], interval))
+
+    # Sweeps of the idle block find what is left, until one finds nothing
+    counts = await sweep_until_clean(env, list(targets))
+    env.dut._log.info(f"ECC counters (corrected, uncorrected) after each idle sweep: {counts}")
+    assert counts[-1] == counts[-2], f"sweeps of the idle block kept finding errors: {counts}"
+    for cache in targets:
+        env.model[cache].events.ecc_possible("ecc_corrected", flips[cache] * len(counts))
     coverage.ecc_case_event("random mix")
     await settle_and_check(env)
