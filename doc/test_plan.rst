@@ -895,7 +895,7 @@ miss                exactly the number of host reads of the cache, counting the
                     pieces of a split read once
 hit + merge + miss  at least the client requests answered with neither an early
                     status (range, opcode) nor ST_LOCK_ERR or ST_POISONED, at most
-                    that plus those answers, plus one MPT and two MTT reads per
+                    that plus the ST_LOCK_ERR answers, plus one MPT and two MTT reads per
                     translation, plus one prefetch per doorbell hint (QPC) and per
                     granted MTT read
 hit                 at least the requests answered ST_OK at exactly ``t+5``
@@ -909,11 +909,16 @@ prefetch drop       zero for CQC, SRQC and MPT, at most the doorbell hints for Q
                     at most the granted MTT reads and walk reads for MTT
 ==================  ==============================================================
 
-Counter values are compared modulo 2\ :sup:`32`. Whether an ST_LOCK_ERR
-answer, or an ST_POISONED answer to a poisoned line, counts as a hit is not
-fixed by the specification, so those requests widen the range. The directed
-counter tests avoid all of these and compare every counter exactly as well as
-against the hand count.
+Counter values are compared modulo 2\ :sup:`32`. Requests answered
+ST_POISONED count in none of the first four (Interface, Counters). Whether an
+ST_LOCK_ERR answer counts as a hit is not fixed by the specification, so those
+requests widen the range. The directed counter tests avoid all of these and
+compare every counter exactly as well as against the hand count.
+
+A single-bit error whose correction write is skipped, because the data write
+queue is busy, is counted again by the next read that finds it (Interface,
+ECC and scrubber). In the random mix the upper bound of ECC corrected
+therefore allows every later read of the cache to count each flip again.
 
 ECC and counter tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -957,7 +962,9 @@ test_ecc       test_scrub_interval                    SCRUB_INTERVAL resets to 0
                                                       6 cycles per set apart and corrected in the bank
 test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC and MTT with a flip in a
                                                       random tag field or granule of the crowded sets
-                                                      about every 30 cycles and the scrubber at 24
+                                                      about every 30 cycles and the scrubber at 24, then
+                                                      full scrubber sweeps of the idle block until one
+                                                      finds nothing new (at most eight)
 test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
@@ -1010,7 +1017,10 @@ Limits of the ECC and counter checks:
   are tested in directed tests, where the test knows the line's state, since
   the testbench cannot see whether a way is valid or dirty.
 * A flip in the random mix may be overwritten by an install or never read,
-  so the ECC counters are checked there only against an upper bound.
+  and may be counted more than once, so the ECC counters are checked there
+  only against an upper bound, and the sweeps of the idle block only for
+  coming to an end.
+* The scrubber interval is measured only at 6 cycles, over 60 sets of SRQC.
 * The hit and merge counters are checked in the random tests only through
   the ranges above, which are wide when responses wait for their port. A
   prefetch that finds its line present may count as a hit or in none, and the
