@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from counters import check_counters
 from env import default_bases
 from scenarios import bring_up, conflict_lines, fill_set_dirty, full_mask, random_entry, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
@@ -78,6 +79,7 @@ async def test_interleaved_beats(dut):
     await env.wait_done(pendings, 8000, "the interleaved traffic")
     assert env.axi.stats["interleaved_beats"] > 0, "no beats of different IDs were interleaved"
     await env.final_check()
+    await check_counters(env)
 
 
 @cocotb.test()

@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from counters import check_counters
 from env import Env
 from xlate_model import XL_INVALID_KEY, XL_OK
 from xlate_scenarios import Region, random_translations
@@ -93,6 +94,7 @@ async def test_reset_mid_traffic(dut):
     for cache in CACHES:
         random_traffic(env, cache, rng, 100, conflict_lines(cache, 4, 8), write_ratio=0.5, gap=(0, 3))
     await env.final_check()
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -362,3 +364,4 @@ async def test_reset_mid_lock_mix(dut):
     dut._log.info(f"locks held at the three resets: {held}")
     assert held, "no lock was held at any of the resets"
     await env.final_check()
+    await check_counters(env)

@@ -5,6 +5,7 @@ from statistics import mean
 
 import cocotb
 
+from counters import check_counters
 from scenarios import bring_up, fresh_lines, offered_stream
 from sb_types import CONFIGS, NUM_CLIENTS
 
@@ -45,6 +46,7 @@ async def test_hit_latency_under_misses(dut):
         for pending in streams[cache]:
             pending.expect_fixed = pending.hot
     await env.final_check()
+    await check_counters(env)
 
     for cache in CACHES:
         hits = [p for p in streams[cache] if p.hot]
@@ -98,6 +100,7 @@ async def test_throughput_per_cache(dut):
                                   f"mean {mean(delays):.1f} max {max(delays)}", "reported", "cycles", True)
             await env.cycles(20)
     await env.final_check()
+    await check_counters(env)
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
 
@@ -125,5 +128,6 @@ async def test_chain_release_bound(dut):
                           note="per n: " + " ".join(str(s) for s in slack))
         await env.cycles(50)
     await env.final_check()
+    await check_counters(env)
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
