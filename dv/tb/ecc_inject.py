@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+from cocotb.utils import get_sim_time
+
 from secded import Code, check_bits, classify
 from sb_types import CONFIGS, INDEX_WIDTH
 
@@ -72,6 +74,7 @@ class Injector:
         self.env = env
         self.dut = env.dut
         self.log = []
+        self.deposited = {}
 
     def tag_ram(self, cache):
         return _resolve(self.dut, TAG_RAM_PATH.format(engine=ENGINE_PATH[cache]))
@@ -79,16 +82,20 @@ class Injector:
     def data_bank(self, cache, bank):
         return _resolve(self.dut, DATA_BANK_PATH.format(engine=ENGINE_PATH[cache], bank=bank))
 
-    @staticmethod
-    def _read(array, address):
+    def _read(self, array, address):
+        # A deposit is not visible to a read in the same time step, so a second flip of one word builds on the first
+        now = get_sim_time("step")
+        held = self.deposited.get((array._path, address))
+        if held is not None and held[0] == now:
+            return held[1]
         value = array[address].value
         if not value.is_resolvable:
             raise AssertionError(f"stored word {address} of {array._path} holds unknown bits")
         return int(value)
 
-    @staticmethod
-    def _write(array, address, word):
+    def _write(self, array, address, word):
         array[address].value = word
+        self.deposited[(array._path, address)] = (get_sim_time("step"), word)
 
     # tags
     def tag_codeword(self, cache, set_index, way):
