@@ -61,14 +61,14 @@ module sb_scrubber #(
     output logic [   LineBits-1:0] push_data_o,
 
     // Events, registered
-    output logic                          tag_err_valid_o,
-    output logic                          tag_err_double_o,
-    output logic [SetBits-1:0]            tag_err_set_o,
-    output logic                          data_err_valid_o,
-    output logic                          data_err_double_o,
-    output logic [LineIdxBits-1:0]        data_err_line_o,
-    output logic [IncBits-1:0]            corrected_o,
-    output logic [IncBits-1:0]            uncorrected_o
+    output logic                   tag_err_valid_o,
+    output logic                   tag_err_double_o,
+    output logic [    SetBits-1:0] tag_err_set_o,
+    output logic                   data_err_valid_o,
+    output logic                   data_err_double_o,
+    output logic [LineIdxBits-1:0] data_err_line_o,
+    output logic [    IncBits-1:0] corrected_o,
+    output logic [    IncBits-1:0] uncorrected_o
 );
 
   import sb_pkg::*;
@@ -163,14 +163,16 @@ module sb_scrubber #(
   end
 
   // S4: data errors by way
-  logic [Ways-1:0] way_single;
-  logic [Ways-1:0] way_double;
-  logic            fix;
+  logic [   Ways-1:0] way_single;
+  logic [   Ways-1:0] way_double;
+  logic               fix;
   logic [WayBits-1:0] fix_way;
   logic [IncBits-1:0] data_single_count;
   logic [IncBits-1:0] data_double_count;
   logic [WayBits-1:0] err_way;
 
+  // Only the granules of the way that goes back are counted as corrected.
+  // The other ways are counted on the pass that corrects them.
   always_comb begin
     fix               = 1'b0;
     fix_way           = '0;
@@ -188,7 +190,8 @@ module sb_scrubber #(
     end
     for (int w = 0; w < Ways; w++) begin
       for (int g = 0; g < Granules; g++) begin
-        data_single_count = data_single_count + IncBits'(check_q[w] && single_i[w][g]);
+        data_single_count = data_single_count
+            + IncBits'(fix && !dwq_busy_q && fix_way == WayBits'(w) && single_i[w][g]);
         data_double_count = data_double_count + IncBits'(check_q[w] && double_i[w][g]);
       end
     end
