@@ -891,11 +891,14 @@ of every ECC and counter test, with the cache idle. The ranges are:
 ==================  ==============================================================
 Counter             What the model expects
 ==================  ==============================================================
-miss                exactly the number of host reads of the cache, counting the
-                    pieces of a split read once
+miss                the number of host reads of the cache, counting the pieces of
+                    a split read once, plus at most the requests answered
+                    ST_POISONED later than ``t+5`` (a chain head waiting for a
+                    failed write-back opens a chain with no read)
 hit + merge + miss  at least the client requests answered with neither an early
                     status (range, opcode) nor ST_LOCK_ERR or ST_POISONED, at most
-                    that plus the ST_LOCK_ERR answers, plus one MPT and two MTT reads per
+                    that plus the ST_LOCK_ERR answers and the ST_POISONED answers
+                    later than ``t+5``, plus one MPT and two MTT reads per
                     translation, plus one prefetch per doorbell hint (QPC) and per
                     granted MTT read
 hit                 at least the requests answered ST_OK at exactly ``t+5``
@@ -910,7 +913,10 @@ prefetch drop       zero for CQC, SRQC and MPT, at most the doorbell hints for Q
 ==================  ==============================================================
 
 Counter values are compared modulo 2\ :sup:`32`. Requests answered
-ST_POISONED count in none of the first four (Interface, Counters). Whether an
+ST_POISONED at ``t+5`` count in none of the first four (Interface, Counters).
+A later ST_POISONED answer may come to a request that waited in a chain for a
+failed write-back, which counts, or to a replay answered at its own ``t+5``,
+which does not, so those widen the range. Whether an
 ST_LOCK_ERR answer counts as a hit is not fixed by the specification, so those
 requests widen the range. The directed counter tests avoid all of these and
 compare every counter exactly as well as against the hand count.

@@ -640,11 +640,17 @@ class CacheEvents:
     # expected counts
     def _classes(self):
         sure = ambiguous = fixed_ok = 0
+        self.late_poisoned = 0
         for txn in self.requests:
             if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
                 continue
 
+            # ST_POISONED at t+5 counts in none. A later one either waited in a chain for a failed
+            # write-back, a miss or merge whose head may have had no read, or was a replay answered at its t+5.
             if txn.status == ST_POISONED:
+                if txn.rsp_cycle > txn.grant + HIT_LATENCY:
+                    ambiguous += 1
+                    self.late_poisoned += 1
                 continue
             if txn.early is not None or txn.status == ST_LOCK_ERR:
                 ambiguous += 1
@@ -672,10 +678,10 @@ class CacheEvents:
             eviction_high += max(0, misses - self.cfg.ways)
             eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
         ranges = {
-            "miss": (miss, miss),
+            "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
             "merge": (0, max(0, total[1] - miss - fixed_ok)),
-            "eviction": (eviction_low, eviction_high),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned),
             "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
             "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
             "prefetch_drop": (0, prefetches),
