@@ -39,9 +39,10 @@ ECC and scrubber                               in this release (the refetch afte
 Event counters                                 in this release
 =============================================  ====================================
 
-Until a feature lands, its ports behave as follows. The maintenance
-registers are absent and answer PSLVERR. The status of each
-feature is kept current in the known-issues list.
+Until a feature lands, its ports behave as follows. OP_FORCE_UNLOCK is
+answered ST_UNSUPPORTED at ``t+5``. The maintenance registers are absent and
+answer PSLVERR. The status of each feature is kept current in the
+known-issues list.
 
 A poisoned write-back slot is freed only by a driver invalidate, which comes
 with the maintenance engine, so in this release a poisoned slot is never
@@ -352,7 +353,11 @@ response uses the ports of the chain's clients, the ``n``\ th entry of the
 chain (the head is the first) has its response valid at its client's port
 no later than cycle ``f+n+3``. Every cycle in which one of those ports
 carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A prefetch in a chain takes its cycle of
+responses of the chain by one cycle. A response that has to wait in its
+client's FIFO behind two or more others can also lose one cycle to another
+port reading the same response RAM, so the bound is counted only for
+responses that reach a port holding at most one queued response. A prefetch
+in a chain takes its cycle of
 the walk but has no response. Responses of one chain to one client leave in
 chain order.
 
@@ -669,7 +674,7 @@ requests takes the freed credits, and the only other users are replays of
 A's requests already in the retry queue. Those are at most the queue depth,
 and each gives its credit back at S3 or when its response is taken. So the
 unlock gets a credit and, by F4, a grant in finite time. It resolves at S3
-without looking at the chain or the retry queue, so the lock is released.
+without waiting for the chain or the retry queue, so the lock is released.
 Hence every lock is released in finite time.
 
 Now take any granted request R that waits. It waits for one of five things.
@@ -904,8 +909,10 @@ can see are extra host reads, the hits they cause and the drop counter.
   requester 7.
 * For MTT the prefetcher watches the line of every read granted at the MTT
   cache, from clients and from the translation unit, and keeps the last four
-  lines seen. An access to line ``k`` while line ``k-1`` is among them queues
-  a prefetch of line ``k+1``.
+  distinct lines seen. An access to line ``k`` while line ``k-1`` is among
+  them can queue a prefetch of line ``k+1``. The prefetcher skips lines it has
+  queued lately and offers an MTT prefetch only after a cycle in which no other
+  requester asked for MTT, so that it takes no grant slot from the clients.
 
 A prefetch is resolved at S3 like a request. It does nothing if its index is
 out of range, or the line is present, locked, being fetched or in the
