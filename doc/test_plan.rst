@@ -1046,7 +1046,8 @@ hit                 at least the requests answered ST_OK at exactly ``t+5``
 merge               at most the sum above less the misses and the known hits
 eviction            per set, at least the write-backs and the misses beyond four
                     less the ways freed by failed fills and ECC drops, at most the
-                    misses beyond four
+                    misses beyond four (only the upper bound once a maintenance
+                    command has been queued to the cache)
 ECC corrected,      exactly the errors a test made sure are found, plus at most
 ECC uncorrected     one for each flip that may or may not be found
 prefetch drop       zero for CQC, SRQC and MPT, at most the doorbell hints for QPC,

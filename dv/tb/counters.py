@@ -36,7 +36,7 @@ async def check_counters(env, caches=None, built=COUNTERS_BUILT):
     caches = caches or list(CONFIGS)
     hints, translations = internal_traffic(env)
     for cache in caches:
-        ranges = env.model[cache].events.ranges(hints, translations)
+        ranges = env.model[cache].events.ranges(hints, translations, bool(getattr(env.model[cache], "commands", None)))
         env.dut._log.info(f"{cache} counter ranges from the model: " +
                           ", ".join(f"{name} {low}..{high}" for name, (low, high) in ranges.items()))
     if not built:
@@ -48,8 +48,9 @@ async def check_counters(env, caches=None, built=COUNTERS_BUILT):
         read = await read_counters(env, cache)
         env.dut._log.info(f"{cache} counters: " + ", ".join(f"{name} {read[name]}" for name in COUNTERS))
         events = env.model[cache].events
-        problems += events.compare(read, hints, translations)
-        for counter, (low, high) in events.ranges(hints, translations).items():
+        maintained = bool(getattr(env.model[cache], "commands", None))
+        problems += events.compare(read, hints, translations, maintained)
+        for counter, (low, high) in events.ranges(hints, translations, maintained).items():
             if counter in COUNTERS:
                 coverage.counter_event(counter, low == high)
     for problem in problems:

@@ -660,8 +660,12 @@ class CacheEvents:
                 fixed_ok += 1
         return sure, ambiguous, fixed_ok
 
-    def ranges(self, hints=0, translations=0):
-        """(low, high) of each counter, before wrapping, for an idle cache."""
+    def ranges(self, hints=0, translations=0, maintained=False):
+        """(low, high) of each counter, before wrapping, for an idle cache.
+
+        Maintenance commands free ways and write lines back without a miss, so
+        with any of them the evictions keep only their upper bound.
+        """
         sure, ambiguous, fixed_ok = self._classes()
         internal = translations * WALK_READS.get(self.cfg.name, 0)
         prefetches = 0
@@ -676,7 +680,8 @@ class CacheEvents:
         for set_index, misses in self.reads_by_set.items():
             freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
             eviction_high += max(0, misses - self.cfg.ways)
-            eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
+            if not maintained:
+                eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
         ranges = {
             "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
@@ -689,10 +694,10 @@ class CacheEvents:
         ranges["hit_merge_miss"] = total
         return ranges
 
-    def compare(self, read, hints=0, translations=0):
+    def compare(self, read, hints=0, translations=0, maintained=False):
         """Problems with the counter values read, a dict by counter name."""
         problems = []
-        ranges = self.ranges(hints, translations)
+        ranges = self.ranges(hints, translations, maintained)
         for counter in COUNTERS:
             low, high = (value + self.base[counter] for value in ranges[counter])
             seen = read[counter]
