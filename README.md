@@ -50,6 +50,9 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
+- SECDED on every tag field and 64-bit data granule, corrected on the fly
+  within the five-cycle hit, a background scrubber per cache, and seven
+  32-bit event counters per cache.
 
 QPC locks (read-lock and write-unlock, each client with its own unlock lane)
 are built, and so is the maintenance engine: a four-deep command queue in the
@@ -126,12 +129,13 @@ synthesis figures per engine and the worst paths.
 
 ## Known issues
 
-This is the one list of known issues. No test fails at present. A test that
-fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
-which the suite runs it apart.
+This is the one list of known issues. A test that fails for a known reason
+is also listed in `dv/tests/known_issues.txt`, from which the suite runs it
+apart.
 
-- The translation unit, the prefetcher, ECC with the scrubber, and the event
-  counters: see the build-status section of `doc/interface.rst`.
+- A double-bit error in a clean line drops the line, but the request that
+  found it is answered ST_POISONED instead of going to the retry queue for a
+  refetch. The next request to the line refetches it.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, and
   replay there every few cycles, so other retried requests wait behind them.
