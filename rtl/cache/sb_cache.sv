@@ -358,6 +358,7 @@ module sb_cache
   logic      [      SlotBits-1:0]                  wb_alloc_slot;
   logic                                            wb_vdata_valid;
   logic      [      LineBits-1:0]                  wb_vdata;
+  logic                                            wb_vdata_poison;
   logic                                            wb_hit;
   logic      [      SlotBits-1:0]                  wb_slot;
   logic                                            wb_poisoned;
@@ -553,6 +554,7 @@ module sb_cache
       .wb_free_i             (wb_free),
       .wb_vdata_valid_o      (wb_vdata_valid),
       .wb_vdata_o            (wb_vdata),
+      .wb_vdata_poison_o     (wb_vdata_poison),
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
@@ -761,6 +763,7 @@ module sb_cache
       .alloc_slot_o     (wb_alloc_slot),
       .vdata_valid_i    (wb_vdata_valid),
       .vdata_i          (wb_vdata),
+      .vdata_poison_i   (wb_vdata_poison),
       .lookup_line_i    (s3_line),
       .lookup_hit_o     (wb_hit),
       .lookup_slot_o    (wb_slot),

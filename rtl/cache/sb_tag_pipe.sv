@@ -165,6 +165,7 @@ module sb_tag_pipe
     input  logic                   wb_free_i,
     output logic                   wb_vdata_valid_o,
     output logic [   LineBits-1:0] wb_vdata_o,
+    output logic                   wb_vdata_poison_o,
     input  logic                   wb_fresh_i,
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
@@ -893,6 +894,7 @@ module sb_tag_pipe
   assign dwq_fwd_way_o      = s4_way_q;
   assign wb_vdata_valid_o   = s4_victim_q;
   assign wb_vdata_o         = s4_base;
+  assign wb_vdata_poison_o  = s4_double;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -912,7 +914,7 @@ module sb_tag_pipe
       s5_rsp_q       <= s4_valid_q && s4_rsp_q;
       s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
-      s5_status_q    <= (s4_valid_q && s4_hit_double) ? ST_POISONED : s4_status_q;
+      s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
       s5_double_q    <= s4_valid_q && s4_double;
       s5_fix_q       <= s4_fix;
       s5_write_q     <= s4_valid_q && s4_write_q;
@@ -1090,7 +1092,7 @@ module sb_tag_pipe
     end
   end
 
-  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_hit_double;
+  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_double;
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
   assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way

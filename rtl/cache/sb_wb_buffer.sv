@@ -30,6 +30,8 @@ module sb_wb_buffer #(
     // Victim line at S4
     input  logic                                             vdata_valid_i,
     input  logic [            LineBits-1:0]                  vdata_i,
+    // A victim with a double-bit error is kept poisoned instead of written back
+    input  logic                                             vdata_poison_i,
     // Lookup at S3
     input  logic [         LineIdxBits-1:0]                  lookup_line_i,
     output logic                                             lookup_hit_o,
@@ -130,6 +132,9 @@ module sb_wb_buffer #(
         state_q[alloc_slot_o] <= SLOT_BUSY;
         line_q[alloc_slot_o]  <= alloc_line_i;
       end
+      if (vdata_valid_i && vdata_poison_i) begin
+        state_q[vdata_slot_q] <= SLOT_POISONED;
+      end
       vdata_due_q <= alloc_valid_i;
       if (alloc_valid_i) begin
         vdata_slot_q <= alloc_slot_o;
@@ -202,7 +207,7 @@ module sb_wb_buffer #(
   ) u_aw_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (vdata_valid_i),
+      .push_i     (vdata_valid_i && !vdata_poison_i),
       .push_data_i(vdata_slot_q),
       .pop_i      (aw_done),
       .pop_data_o (aw_slot_o),
