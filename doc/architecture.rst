@@ -616,7 +616,10 @@ written before the S3 request's own state write and the install, so those
 win on the same way. A poisoned way is neither usable nor evictable, and
 S3 answers every request that matches it with ST_POISONED at the same
 priority as a poisoned write-back slot. A line with a double-bit error is
-never queued for its bank. The S5 flag ``s5_double_q`` goes with the line,
+never queued for its bank. A dirty victim with a double-bit error goes
+into its write-back slot as usual, but the slot is marked poisoned at S4
+instead of joining the AW queue, so the line is never written to the host
+and later requests find the poisoned slot. The S5 flag ``s5_double_q`` goes with the line,
 so a request right behind, which takes the line from S5, finds the error
 too.
 

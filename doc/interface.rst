@@ -1049,9 +1049,12 @@ so the other ways are counted on the pass that corrects them. Every
 double-bit error it finds is counted.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
-data error in a locked line or a dirty victim, are counted and recorded but
-change no state. A request that finds the data error in a locked line is
-answered ST_POISONED, and a dirty victim is written back as read.
+data error in a locked line, are counted and recorded but change no way
+state. A request that finds the data error in a locked line is answered
+ST_POISONED. A dirty victim with a double-bit data error is not written
+back. Its write-back slot is kept poisoned, as after a failed write-back,
+so every request to the line is answered ST_POISONED until a driver
+invalidate frees the slot.
 
 Counters, error records and interrupts
 --------------------------------------

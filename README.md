@@ -138,9 +138,8 @@ apart.
   refetch. The next request to the line refetches it.
 - A read-lock hit that finds a double-bit data error at S4 has already
   taken the lock at S3, so it is answered ST_POISONED while holding the
-  lock, against rule 8 of the protocol models. A double-bit error in a
-  dirty victim is counted and recorded, but the victim is written back as
-  read. Both found by reasoning, not by a test.
+  lock, against rule 8 of the protocol models. Found by reasoning, not by
+  a test.
 - For a few cycles around a scrub of a set, a request and the scrubber can
   both correct, and both count, the same single-bit error. Found by
   reasoning, not by a test.
