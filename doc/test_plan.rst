@@ -1126,7 +1126,8 @@ test_counters  test_error_classes                     each of the four classes: 
                                                       by the enable, W1C of zero ignored, W1C of one
                                                       clears
 test_counters  test_error_record_first_and_overflow   the first error stays, two later ones set OVERFLOW,
-                                                      the clear empties the record for the next
+                                                      the clear empties the record for the next, and the
+                                                      DECERR kinds of a fill and a write-back
 test_counters  test_error_wins_over_clear             a corrected error timed one cycle before, in and one
                                                       cycle after the cycle of its W1C clear leaves the
                                                       bit clear, set and set

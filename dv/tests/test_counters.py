@@ -13,7 +13,7 @@ from ecc_scenarios import (
     expect_record, line_index, read_record,
 )
 from sb_model import COUNTERS
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
 from scenarios import full_mask, random_entry
 
 CACHES = list(CONFIGS)
@@ -163,26 +163,27 @@ async def test_counter_wrap(dut):
     await check_counters(env, built=True)
 
 
-async def cause(env, inject, kind, cache, set_index, rng):
+async def cause(env, inject, kind, cache, set_index, rng, resp=AXI_SLVERR):
     """Make one error of an interrupt class happen and wait for it to be seen at the ports."""
     cfg = CONFIGS[cache]
     model = env.model[cache]
+    decerr = int(resp == AXI_DECERR)
     if kind == "fill":
         index = line_index(cache, set_index, 1)
-        env.core.inject("read", AXI_SLVERR, env.line_matcher(cache, cfg.line_of(index)))
+        env.core.inject("read", resp, env.line_matcher(cache, cfg.line_of(index)))
         pending = env.read(cache, 0, index)
         await env.wait_done([pending], 3000)
         assert pending.status == ST_HOST_ERR
-        return ERR_FILL_SLVERR, index
+        return ERR_FILL_SLVERR + decerr, index
     if kind == "write_back":
         victim = await resident(env, cache, set_index, 1, dirty=True, rng=rng)
-        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, cfg.line_of(victim.index)))
+        env.core.inject("write", resp, env.line_matcher(cache, cfg.line_of(victim.index)))
         for tag in range(2, 6):
             await resident(env, cache, set_index, tag, rng=rng)
         await env.wait_for(lambda: any(w.cache == cache and w.line == cfg.line_of(victim.index)
                                        for w in env.writeback_log), 3000, "the failed write-back")
         await env.cycles(10)
-        return ERR_WB_SLVERR, victim.index
+        return ERR_WB_SLVERR + decerr, victim.index
     line = await resident(env, cache, set_index, 1, rng=rng)
     await at_falling_edge(env)
     if kind == "ecc_single":
@@ -271,6 +272,12 @@ async def test_error_record_first_and_overflow(dut):
     kind, index = await cause(env, inject, "fill", "srqc", 43, rng)
     await expect_record(env, "srqc", kind, index, overflow=0, what="first error after the clear")
     await clear_errors(env)
+
+    # The DECERR kinds
+    for kind_name, cache, set_index in (("fill", "mtt", 44), ("write_back", "cqc", 45)):
+        kind, index = await cause(env, inject, kind_name, cache, set_index, rng, resp=AXI_DECERR)
+        await expect_record(env, cache, kind, index, overflow=0, what=f"{kind_name} DECERR")
+        await clear_errors(env)
     await env.final_check()
     await check_counters(env, built=True)
 
