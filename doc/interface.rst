@@ -40,8 +40,8 @@ Event counters                                 in this release
 =============================================  ====================================
 
 Until a feature lands, its ports behave as follows. OP_FORCE_UNLOCK is
-answered ST_UNSUPPORTED at ``t+5``. The maintenance registers are absent and
-answer PSLVERR. The status of each feature is kept current in the
+answered ST_UNSUPPORTED at ``t+5``. The maintenance registers are absent
+and answer PSLVERR. The status of each feature is kept current in the
 known-issues list.
 
 A poisoned write-back slot is freed only by a driver invalidate, which comes
