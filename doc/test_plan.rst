@@ -1180,9 +1180,13 @@ Limits of the ECC and counter checks:
 Known issues
 ------------
 
-No test fails at present, and dv/tests/known_issues.txt lists none. A test
-that fails for a known reason is added there with its reason, runs in a
-simulation of its own, and is listed here.
+A test that fails for a known reason is added to dv/tests/known_issues.txt
+with its reason, runs in a simulation of its own, and is listed here. One
+test fails at present:
+
+* test_double_bit_data_clean. The refetch after a double-bit error in a
+  clean line is not built, so the line is dropped and the request is
+  answered ST_POISONED (Interface, Build status).
 
 Known weaknesses of the testbench:
 
