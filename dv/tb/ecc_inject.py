@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 from cocotb.utils import get_sim_time
 
-from secded import Code, check_bits, classify
+from secded import check_bits, classify
 from sb_types import CONFIGS, INDEX_WIDTH
 
 GRANULE_BITS = 64
@@ -36,9 +36,6 @@ class Layout:
     def width(self):
         return self.payload_bits + self.check
 
-    def code(self):
-        return Code(self.payload_bits)
-
 
 def tag_layout(cache):
     return Layout(tag_bits(cache))
@@ -68,12 +65,11 @@ def _resolve(dut, path):
 
 
 class Injector:
-    """Reads and flips stored bits of one testbench's design. Every flip is logged for the test's report."""
+    """Reads and flips stored bits of one testbench's design."""
 
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
-        self.log = []
         self.deposited = {}
 
     def tag_ram(self, cache):
@@ -117,9 +113,7 @@ class Injector:
             flips |= 1 << (way * layout.width + bit)
         array = self.tag_ram(cache)
         self._write(array, set_index, self._read(array, set_index) ^ flips)
-        kind = classify(bits)
-        self.log.append((self.env.cycle, cache, "tag", set_index, way, None, tuple(bits), kind))
-        return kind
+        return classify(bits)
 
     # data
     def granule_codeword(self, cache, set_index, way, granule):
@@ -145,15 +139,4 @@ class Injector:
             flips |= 1 << (granule * DATA_LAYOUT.width + bit)
         array = self.data_bank(cache, bank_of(set_index, way))
         self._write(array, set_index, self._read(array, set_index) ^ flips)
-        kind = classify(bits)
-        self.log.append((self.env.cycle, cache, "data", set_index, way, granule, tuple(bits), kind))
-        return kind
-
-    def find_way(self, cache, line, stored=None):
-        """The way whose stored tag is the line's, or None. The caller must know the line is resident."""
-        cfg = CONFIGS[cache]
-        set_index, tag = cfg.set_of_line(line), cfg.tag_of_line(line)
-        ways = [way for way in range(WAYS) if self.stored_tag(cache, set_index, way) == tag]
-        if stored is not None:
-            ways = [way for way in ways if self.stored_line(cache, set_index, way) == stored]
-        return ways[0] if len(ways) == 1 else None
+        return classify(bits)

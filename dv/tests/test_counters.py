@@ -13,7 +13,7 @@ from ecc_scenarios import (
     expect_record, line_index, read_record,
 )
 from sb_model import COUNTERS
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK
 from scenarios import full_mask, random_entry
 
 CACHES = list(CONFIGS)
