@@ -1105,6 +1105,9 @@ test_ecc       test_hit_latency_with_errors           six clients hit six lines 
 test_ecc       test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
                                                       clean line with no request: the dirty line answers
                                                       ST_POISONED at ``t+5``, the clean one is read again
+test_ecc       test_scrubber_locked_line              the scrubber corrects a tag and a data flip in a
+                                                      locked QPC line, in the tag RAM and the bank, and
+                                                      the owner's write and unlock follow as usual
 test_ecc       test_scrub_interval                    SCRUB_INTERVAL resets to 0, 0 finds nothing in 3,072
                                                       cycles, and at 6 two flipped sets are found about
                                                       6 cycles per set apart and corrected in the bank

@@ -430,6 +430,45 @@ async def test_scrub_interval(dut):
     await settle_and_check(env)
 
 
+@cocotb.test()
+async def test_scrubber_locked_line(dut):
+    """The scrubber corrects a tag and a data flip in a locked QPC line, and the owner's requests stay at t+5."""
+    env, inject = await ecc_bring_up(dut, "test_scrubber_locked_line", seed=214)
+    rng = random.Random(214)
+    cache = "qpc"
+    set_index = 37
+    line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+    lock = env.read_lock(2, line, expect_fixed=True)
+    await env.wait_done([lock], 100, "the read-lock")
+    assert lock.status == ST_OK and lock.latency == 5
+    await env.cycles(SETTLE)
+    tag_before = inject.tag_codeword(cache, set_index, 0)
+    await at_falling_edge(env)
+    inject.flip_tag(cache, set_index, 0, pick(rng, tag_layout(cache).width, 1))
+    inject.flip_data(cache, set_index, 0, 7, pick(rng, DATA_LAYOUT.width, 1))
+    await set_scrub_interval(env, 6)
+    seen = await wait_record(env, CONFIG_SETS[cache] * 6 + 200, poll=8)
+    assert seen is not None, "the scrubber did not find the flips in the locked line"
+    await env.cycles(SETTLE)
+    await set_scrub_interval(env, 0)
+    assert inject.tag_codeword(cache, set_index, 0) == tag_before, "the locked way's tag was not corrected"
+    assert inject.stored_line(cache, set_index, 0) == env.model[cache].lines[line].value, \
+        "the locked line was not corrected in its bank"
+    env.model[cache].events.ecc_found("ecc_corrected", 2)
+    coverage.ecc_event(cache, "tag", "single", "scrubber", "clean")
+    record = await read_record(env)
+    assert record.valid and record.kind == ERR_ECC_SINGLE and record.index in (set_index, line), record.describe()
+    await clear_errors(env)
+
+    owner = env.write(cache, 2, line, random_entry(rng, cache), rng.getrandbits(CONFIGS[cache].entry_bytes),
+                      expect_fixed=True)
+    await env.wait_done([owner], 100, "the owner's write")
+    unlock = env.write_unlock(2, line, random_entry(rng, cache), rng.getrandbits(CONFIGS[cache].entry_bytes))
+    await env.wait_done([unlock], 200, "the write-unlock")
+    assert owner.status == ST_OK and unlock.status == ST_OK
+    await settle_and_check(env)
+
+
 async def inject_during(env, inject, rng, targets, period, stop):
     """Flip one bit of a random tag field or data granule of the given sets every period cycles or so."""
     used = set()
