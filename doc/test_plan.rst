@@ -1087,6 +1087,10 @@ test_ecc       test_double_bit_data_dirty             two flips in a dirty line:
                                                       ST_POISONED at ``t+5``, eight later misses to the
                                                       set leave it in place, it is never written back,
                                                       and later requests add no error
+test_ecc       test_double_bit_dirty_miss_behind      a miss to a full set (the other ways fill-pending)
+                                                      granted one, two and three cycles after the read
+                                                      that poisons a dirty line: the line stays, is never
+                                                      written back and answers ST_POISONED
 test_ecc       test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
                                                       dropped, the line is read from the host again (the
                                                       dirty data lost), record with the set number, the
@@ -1116,6 +1120,9 @@ test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC
                                                       about every 30 cycles and the scrubber at 24, then
                                                       full scrubber sweeps of the idle block until one
                                                       finds nothing new (at most eight)
+test_ecc       test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
+                                                      double-bit tag error in QPC and SRQC, then the
+                                                      random mix over their sets with the scrubber at 24
 test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
@@ -1166,8 +1173,9 @@ top.counter.wrapped            hit and miss passing 2\ :sup:`32` - 1
 Limits of the ECC and counter checks:
 
 * Only single-bit flips are injected during the random mix. Double-bit flips
-  are tested in directed tests, where the test knows the line's state, since
-  the testbench cannot see whether a way is valid or dirty.
+  go only into lines the test has just made dirty, and are found by a read
+  before the mix starts, since the testbench cannot see whether a way is
+  valid or dirty. A double-bit error found in a dirty victim is not tested.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
@@ -1190,6 +1198,9 @@ test fails at present:
 * test_double_bit_data_clean. The refetch after a double-bit error in a
   clean line is not built, so the line is dropped and the request is
   answered ST_POISONED (Interface, Build status).
+* test_double_bit_dirty_miss_behind. A miss to a full set granted one cycle
+  after the read that finds a double-bit error in a dirty line takes that
+  line as its victim, so it is written back and later reads get ST_OK.
 
 Known weaknesses of the testbench:
 

@@ -173,6 +173,43 @@ async def test_double_bit_data_dirty(dut):
 
 
 @cocotb.test()
+async def test_double_bit_dirty_miss_behind(dut):
+    """A miss to a full set granted one to three cycles after the read that poisons a dirty line must not evict it."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_dirty_miss_behind", seed=216)
+    rng = random.Random(216)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+    for number, gap in enumerate((1, 2, 3)):
+        set_index = 60 + number
+        line = await make_resident(env, cache, set_index, 1, dirty=True, rng=rng)
+
+        # The other three ways wait for their fills, so the poisoned way is the only one a miss could take
+        others = [cfg.line_from(set_index, tag) for tag in (2, 3, 4)]
+        for other in others:
+            env.core.delay_reads(env.line_matcher(cache, other), 600)
+        fills = [env.read(cache, 3 + n, other) for n, other in enumerate(others)]
+        await env.wait_for(lambda: all(p.grant is not None for p in fills), 100, "the three misses")
+        await env.cycles(5)
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+        env.model[cache].ecc_poison(line, env.cycle + 1)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        start = env.cycle + 6
+        first = env.read(cache, 0, line, not_before=start, expect_fixed=True)
+        miss = env.read(cache, 1, cfg.line_from(set_index, 5), not_before=start + gap)
+        later = [env.read(cache, 2, line, not_before=start + 10, expect_fixed=True),
+                 env.read(cache, 2, line, not_before=start + 800, expect_fixed=True)]
+        await env.wait_done([first, miss] + later + fills, 3000, f"gap {gap}")
+        assert miss.grant - first.grant == gap, f"the miss was granted {miss.grant - first.grant} cycles after the read"
+        assert [p.status for p in [first] + later] == [ST_POISONED] * 3, \
+            f"gap {gap}: statuses {[p.status for p in [first] + later]} for the poisoned line"
+        assert not [w for w in env.writeback_log if w.cache == cache and w.line == line], \
+            f"gap {gap}: the poisoned line {line:#x} was written back"
+        await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
 async def test_double_bit_tag(dut):
     """Two flipped bits in a way's tag drop the way. A dirty way's data is lost and the host copy is read again."""
     env, inject = await ecc_bring_up(dut, "test_double_bit_tag", seed=205)
@@ -552,5 +589,52 @@ async def test_ecc_random_mix(dut):
     assert counts[-1] == counts[-2], f"sweeps of the idle block kept finding errors: {counts}"
     for cache in targets:
         env.model[cache].events.ecc_possible("ecc_corrected", flips[cache] * len(counts))
+    coverage.ecc_case_event("random mix")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_ecc_random_mix_double(dut):
+    """The random mix over sets that hold a poisoned dirty line and a dirty line lost to a double-bit tag error."""
+    interval = 24
+    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix_double", seed=215, interval=0)
+    rng = random.Random(215)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.8)
+    pendings = []
+    for cache in ("qpc", "srqc"):
+        cfg = CONFIGS[cache]
+        events = env.model[cache].events
+        poisoned = await make_resident(env, cache, 100, 1, dirty=True, rng=rng)
+        lost = await make_resident(env, cache, 101, 1, dirty=True, rng=rng)
+        await at_falling_edge(env)
+        inject.flip_data(cache, 100, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+        inject.flip_tag(cache, 101, 0, pick(rng, tag_layout(cache).width, 2))
+        env.model[cache].ecc_poison(poisoned, env.cycle + 1)
+        env.model[cache].ecc_drop_dirty(lost)
+        events.way_dropped(101)
+        events.ecc_found("ecc_uncorrected", 2)
+
+        # Both errors are found before the mix, so that no miss takes either way as a dirty victim first
+        found = [env.read(cache, 0, poisoned << cfg.offset_bits, expect_fixed=True),
+                 env.read(cache, 1, lost << cfg.offset_bits)]
+        await env.wait_done(found, 3000, f"{cache} reads of the two lines")
+        assert found[0].status == ST_POISONED and found[1].status == ST_OK
+        await clear_errors(env)
+
+        # The scrubber may find the poisoned line again on every pass
+        events.ecc_possible("ecc_uncorrected", 3000 // (cfg.sets * 6) + 40000 // (cfg.sets * interval) + 2)
+        coverage.ecc_event(cache, "data", "double", "request", "dirty")
+        coverage.ecc_event(cache, "tag", "double", "request", "dirty")
+        lines = conflict_lines(cache, 2, 6, first_set=100)
+        pendings += random_traffic(env, cache, rng, 250, lines, write_ratio=0.45, gap=(0, 4))
+    await set_scrub_interval(env, interval)
+    await env.wait_done(pendings, 40000, "the mix")
+    await env.drain()
+    await set_scrub_interval(env, 0)
+    for cache in ("qpc", "srqc"):
+        statuses = [p.status for p in pendings if p.cache == cache
+                    and CONFIGS[cache].line_of(p.index) == CONFIGS[cache].line_from(100, 1)]
+        assert statuses and set(statuses) == {ST_POISONED}, f"{cache} poisoned line answered {statuses}"
     coverage.ecc_case_event("random mix")
     await settle_and_check(env)
