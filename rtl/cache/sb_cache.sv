@@ -68,6 +68,14 @@ module sb_cache
     output err_kind_e [NumErrSources-1:0]                  err_kind_o,
     output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o,
 
+    // Maintenance engine: its answers leave at S5 apart from the response
+    // router, with the "again" flag, and its write-backs report apart
+    output logic                  maint_rsp_valid_o,
+    output logic                  maint_rsp_again_o,
+    output logic [IndexWidth-1:0] maint_rsp_index_o,
+    output logic                  maint_wb_busy_o,
+    output logic                  maint_wb_err_o,
+
     // Scrubber interval and event counter increments
     input  logic [           15:0]                   scrub_interval_i,
     output logic [NumCounters-1:0][CountIncBits-1:0] count_o
@@ -95,6 +103,8 @@ module sb_cache
   // it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [              2:0]                  force_stage_q;
+  logic                                      force_flight;
   logic [   NumClients-1:0]                  lock_owner_unlock;
   logic [   NumClients-1:0]                  lock_req_owner;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
@@ -120,11 +130,19 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
+          && !force_flight
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
+    // Maintenance requests are answered at S5 and never enter the retry
+    // queue, so they need no retry slot. This also keeps an invalidate of a
+    // poisoned slot from waiting behind the misses that the slot blocks.
+    lock_owner_req[ReqMaint] = 1'b1;
   end
 
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  // A forced unlock in S1 to S3 may release any client's lock
+  assign force_flight = |force_stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +217,17 @@ module sb_cache
       .grant_mask_o       (grant_mask),
       .grant_requester_o  (grant_requester)
   );
+
+  // Forced unlocks in flight
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_stage_q <= '0;
+    end else begin
+      force_stage_q <= {force_stage_q[1:0], CFG.lock_en && grant_valid
+          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK};
+    end
+  end
 
   // Tag pipeline
   logic                                            tag_rd_en;
@@ -296,6 +325,8 @@ module sb_cache
   logic                                            lock_take;
   logic      [       WayBits-1:0]                  lock_take_way;
   logic                                            lock_clear;
+  logic                                            lock_line_held;
+  logic                                            lock_force_clear;
   logic                                            unlock_rel_valid;
   logic      [      PidWidth-1:0]                  unlock_rel_pid;
   logic      [      LineBits-1:0]                  unlock_rel_line;
@@ -338,6 +369,20 @@ module sb_cache
   logic      [         Slots-1:0]                  wb_poisoned_slots;
   logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
   logic                                            s5_valid;
+  logic                                            s5_again;
+  logic                                            mshr_hidden;
+  logic                                            wb_maint;
+  logic                                            hide_valid;
+  logic                                            inst_hidden;
+  logic                                            b_error;
+  logic                                            wb_alloc_maint;
+  logic                                            wb_alloc_keep;
+  logic      [       WayBits-1:0]                  wb_alloc_way;
+  logic                                            wb_release_valid;
+  logic      [      SlotBits-1:0]                  wb_release_slot;
+  logic                                            mark_b_valid;
+  logic      [   LineIdxBits-1:0]                  mark_b_line;
+  logic      [       WayBits-1:0]                  mark_b_way;
   ctl_t                                            s5_ctl;
   status_e                                         s5_status;
   logic      [      LineBits-1:0]                  s5_line;
@@ -471,6 +516,7 @@ module sb_cache
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
       .inst_lock_i           (inst_lock),
+      .inst_hidden_i         (inst_hidden),
       .inst_data_i           (inst_data),
       .lock_record_i         (lock_record),
       .lock_line_record_i    (lock_line_record),
@@ -480,6 +526,8 @@ module sb_cache
       .lock_take_o           (lock_take),
       .lock_take_way_o       (lock_take_way),
       .lock_clear_o          (lock_clear),
+      .lock_line_held_i      (lock_line_held),
+      .lock_force_clear_o    (lock_force_clear),
       .unlock_rel_valid_o    (unlock_rel_valid),
       .unlock_rel_pid_o      (unlock_rel_pid),
       .unlock_rel_line_o     (unlock_rel_line),
@@ -508,6 +556,7 @@ module sb_cache
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
+      .wb_maint_i            (wb_maint),
       .wb_fresh_i            (wb_fresh),
       .wb_rd_valid_o         (wb_rd_valid),
       .wb_rd_slot_o          (wb_rd_slot),
@@ -549,7 +598,19 @@ module sb_cache
       .count_miss_o          (count_miss),
       .count_merge_o         (count_merge),
       .count_eviction_o      (count_eviction),
-      .count_drop_o          (count_drop)
+      .count_drop_o          (count_drop),
+      .s5_again_o            (s5_again),
+      .wb_alloc_maint_o      (wb_alloc_maint),
+      .wb_alloc_keep_o       (wb_alloc_keep),
+      .wb_alloc_way_o        (wb_alloc_way),
+      .wb_release_valid_o    (wb_release_valid),
+      .wb_release_slot_o     (wb_release_slot),
+      .mark_b_valid_i        (mark_b_valid),
+      .mark_b_line_i         (mark_b_line),
+      .mark_b_way_i          (mark_b_way),
+      .mark_b_err_i          (b_error),
+      .hidden_hit_i          (mshr_hidden),
+      .hide_valid_o          (hide_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -685,7 +746,6 @@ module sb_cache
   );
 
   // Write-back buffer
-  logic                   b_error;
   logic [   SlotBits-1:0] wb_aw_slot;
   logic [LineIdxBits-1:0] wb_aw_line;
 
@@ -706,6 +766,7 @@ module sb_cache
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
       .lookup_fresh_o   (wb_fresh),
+      .lookup_maint_o   (wb_maint),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
       .rd_data_o        (wb_rd_data),
@@ -723,7 +784,17 @@ module sb_cache
       .wb_busy_o        (wb_busy),
       .wb_poisoned_o    (wb_poisoned_slots),
       .wb_line_o        (wb_lines),
-      .free_o           (wb_free)
+      .free_o           (wb_free),
+      .alloc_maint_i    (wb_alloc_maint),
+      .alloc_keep_i     (wb_alloc_keep),
+      .alloc_way_i      (wb_alloc_way),
+      .release_valid_i  (wb_release_valid),
+      .release_slot_i   (wb_release_slot),
+      .mark_b_valid_o   (mark_b_valid),
+      .mark_b_line_o    (mark_b_line),
+      .mark_b_way_o     (mark_b_way),
+      .maint_busy_o     (maint_wb_busy_o),
+      .maint_err_o      (maint_wb_err_o)
   );
 
   assign aw_slot_o = PidWidth'(wb_aw_slot);
@@ -807,6 +878,10 @@ module sb_cache
       .lookup_hit_o       (mshr_hit),
       .lookup_pid_o       (mshr_pid),
       .lookup_parked_o    (mshr_parked),
+      .lookup_hidden_o    (mshr_hidden),
+      .hide_valid_i       (hide_valid),
+      .hide_pid_i         (mshr_pid),
+      .inst_hidden_o      (inst_hidden),
       .cmd_valid_i        (cmd_valid),
       .cmd_i              (cmd),
       .cmd_pid_i          (cmd_pid),
@@ -836,6 +911,8 @@ module sb_cache
       .own_hold_i         (own_hold),
       .unlock_wake_valid_i(unlock_wake_valid),
       .unlock_wake_set_i  (s3_line[SetBits-1:0]),
+      .mark_wake_valid_i  (mark_b_valid),
+      .mark_wake_set_i    (mark_b_line[SetBits-1:0]),
       .wb_busy_i          (wb_busy),
       .wb_poisoned_i      (wb_poisoned_slots),
       .wb_line_i          (wb_lines),
@@ -950,10 +1027,12 @@ module sb_cache
         .s3_record_o      (lock_record),
         .s3_line_record_o (lock_line_record),
         .s3_owner_o       (lock_owner),
+        .s3_line_held_o   (lock_line_held),
         .s3_pend_i        (lock_pend),
         .s3_take_i        (lock_take),
         .s3_take_way_i    (lock_take_way),
         .s3_clear_i       (lock_clear),
+        .s3_force_clear_i (lock_force_clear),
         .close_take_i     (lock_close),
         .close_requester_i(inst_owner),
         .close_line_i     (inst_line),
@@ -970,6 +1049,7 @@ module sb_cache
     assign lock_record      = 1'b0;
     assign lock_line_record = 1'b0;
     assign lock_owner       = 1'b0;
+    assign lock_line_held   = 1'b0;
     assign lock_records     = '0;
     assign lock_held        = '0;
     assign lock_lines       = '0;
@@ -979,6 +1059,7 @@ module sb_cache
     // verilator lint_off UNUSEDSIGNAL
     logic unused_lock;
     assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        lock_force_clear,
         inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
     // verilator lint_on UNUSEDSIGNAL
   end
@@ -1031,6 +1112,18 @@ module sb_cache
       .rsp_o   (spill_rd_rsp)
   );
 
+  // Requester 8 bypasses the router, which then keeps its credits full
+  logic router_grant_valid;
+  logic router_s5_valid;
+  logic s5_maint;
+
+  assign s5_maint           = s5_ctl.requester == RequesterWidth'(ReqMaint);
+  assign router_grant_valid = grant_valid && grant_requester != RequesterWidth'(ReqMaint);
+  assign router_s5_valid    = s5_valid && !s5_maint;
+  assign maint_rsp_valid_o  = s5_valid && s5_maint;
+  assign maint_rsp_again_o  = s5_again;
+  assign maint_rsp_index_o  = s5_ctl.index;
+
   // Only the clients, and the translation unit in MPT and MTT, receive entries
   localparam logic [NumRequesters-1:0] RspDataMask =
       (CFG.ctx == CTX_MPT || CFG.ctx == CTX_MTT) ? NumRequesters'(1 << (ReqXlate + 1)) - 1'b1
@@ -1043,7 +1136,7 @@ module sb_cache
   ) u_rsp_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .grant_valid_i         (grant_valid),
+      .grant_valid_i         (router_grant_valid),
       .grant_requester_i     (grant_requester),
       .grant_held_i          (grant_ctl.replay),
       .credit_ret_valid_i    (credit_ret_valid),
@@ -1051,7 +1144,7 @@ module sb_cache
       .credit_hold_valid_i   (credit_hold_valid),
       .bind_valid_i          (bind_take),
       .bind_requester_i      (bind_ctl.requester),
-      .s5_valid_i            (s5_valid),
+      .s5_valid_i            (router_s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),
       .rel_valid_i           (rel_valid),
