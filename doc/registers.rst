@@ -254,7 +254,7 @@ the interface specification (Counters, error records and interrupts).
 
 The word at 0x1C of each block is not mapped. A write sets a counter to the
 written value, and an event of the same cycle is then not counted. Counters
-run a few cycles behind the events (five at most), so software that needs
+run a few cycles behind the events (eight at most), so software that needs
 exact figures reads them while the cache is idle. For example, the MTT
 merge counter is at 0x400 + 0x20 * 4 + 0x08 = 0x488.
 

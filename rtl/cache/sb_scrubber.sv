@@ -167,18 +167,12 @@ module sb_scrubber #(
   logic [   Ways-1:0] way_double;
   logic               fix;
   logic [WayBits-1:0] fix_way;
-  logic [IncBits-1:0] data_single_count;
-  logic [IncBits-1:0] data_double_count;
   logic [WayBits-1:0] err_way;
 
-  // Only the granules of the way that goes back are counted as corrected.
-  // The other ways are counted on the pass that corrects them.
   always_comb begin
-    fix               = 1'b0;
-    fix_way           = '0;
-    err_way           = '0;
-    data_single_count = '0;
-    data_double_count = '0;
+    fix     = 1'b0;
+    fix_way = '0;
+    err_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       way_single[w] = stage_q[3] && check_q[w] && |single_i[w];
       way_double[w] = stage_q[3] && check_q[w] && |double_i[w];
@@ -188,11 +182,40 @@ module sb_scrubber #(
       end
       if (way_single[w] || way_double[w]) err_way = WayBits'(w);
     end
+  end
+
+  // S5: counts from registered flags. Only the granules of the way that goes
+  // back are counted as corrected, and the other ways are counted on the
+  // pass that corrects them.
+  logic [Granules-1:0]               count_single_q;
+  logic [    Ways-1:0][Granules-1:0] count_double_q;
+  logic                              count_fix_q;
+  logic [ IncBits-1:0]               data_single_count;
+  logic [ IncBits-1:0]               data_double_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_single_q <= '0;
+      count_double_q <= '0;
+      count_fix_q    <= 1'b0;
+    end else begin
+      count_single_q <= single_i[fix_way];
+      count_fix_q    <= fix && !dwq_busy_q;
+      for (int w = 0; w < Ways; w++) begin
+        count_double_q[w] <= (stage_q[3] && check_q[w]) ? double_i[w] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    data_single_count = '0;
+    data_double_count = '0;
+    for (int g = 0; g < Granules; g++) begin
+      data_single_count = data_single_count + IncBits'(count_fix_q && count_single_q[g]);
+    end
     for (int w = 0; w < Ways; w++) begin
       for (int g = 0; g < Granules; g++) begin
-        data_single_count = data_single_count
-            + IncBits'(fix && !dwq_busy_q && fix_way == WayBits'(w) && single_i[w][g]);
-        data_double_count = data_double_count + IncBits'(check_q[w] && double_i[w][g]);
+        data_double_count = data_double_count + IncBits'(count_double_q[w][g]);
       end
     end
   end
@@ -251,8 +274,8 @@ module sb_scrubber #(
       data_err_valid_o  <= |{way_single, way_double};
       data_err_double_o <= |way_double;
       data_err_line_o   <= {word_q[err_way], set_q};
-      corrected_o       <= (stage_q[3] ? data_single_count : '0) + tag_single_count;
-      uncorrected_o     <= (stage_q[3] ? data_double_count : '0) + tag_double_count;
+      corrected_o       <= data_single_count + tag_single_count;
+      uncorrected_o     <= data_double_count + tag_double_count;
     end
   end
 
