@@ -61,6 +61,8 @@ QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps 
 QPC     6c4bbb5  655,976    130,703    297,192     -1,929    -1,427,375   +102 ps   289
 QPC     4facbcf  759,051    133,223    334,041     -1,824    -2,634,567   +39 ps    374
 QPC     a6b2baf  757,700    133,313    333,703     -1,808    -2,040,119   +104 ps   274
+QPC     1bfee30  498,278    63,794     311,996     -2,623    -17,021,372  -101 ps   923
+QPC     41067ab  498,706    63,956     311,972     -3,343    -21,620,513  +7 ps     661
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -120,6 +122,20 @@ queue's drain choice and a granule encoder into a bank's write data, so
 that encoder is the ECC logic closest to the clock. It can move in front
 of the queue, which would then store the check bits, if the margin is
 needed.
+The rows at 1bfee30 and 41067ab come after the merge of the storage change
+(response FIFOs and the QPC write queue in RAMs) and of the maintenance
+engine, and were run while the machine was busy, which explains their
+times. At 1bfee30 the estimate missed the clock by 101 ps, and its worst
+path was ours: from a bank's output through the decoders and the scrubber's
+choice of the way to write back into its count of corrected granules.
+Commit 41067ab registers the scrubber's flags and counts them a cycle
+later, and the estimate then meets the clock with 7 ps to spare. Its worst
+path runs from the retry queue's tail into the response router's RAM
+address. The closest ECC path is the scrubber's corrected line, from a
+bank's output through the decoders and the way choice into its write
+register, with 10 ps to spare. The worst netlist paths are outside ECC:
+the retry queue's tail to the response router's RAM write enable
+(-3,343 ps, depth 50) and ``r_valid_i`` to the line RAM address.
 The two MPT rows, from ``make synth-engine ENGINE=mpt``, bracket the change
 that lets a replay give way once to a new request (f9a2127). That change
 puts the request checks on the front end's replay choice, and so on the
