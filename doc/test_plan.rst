@@ -1091,6 +1091,9 @@ test_ecc       test_double_bit_dirty_miss_behind      a miss to a full set (the 
                                                       granted one, two and three cycles after the read
                                                       that poisons a dirty line: the line stays, is never
                                                       written back and answers ST_POISONED
+test_ecc       test_double_bit_dirty_victim           two flips in a dirty line first read as the victim of
+                                                      a miss: recorded, never written back, and later
+                                                      requests to it get ST_POISONED at ``t+5``
 test_ecc       test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
                                                       dropped, the line is read from the host again (the
                                                       dirty data lost), record with the set number, the
@@ -1175,7 +1178,7 @@ Limits of the ECC and counter checks:
 * Only single-bit flips are injected during the random mix. Double-bit flips
   go only into lines the test has just made dirty, and are found by a read
   before the mix starts, since the testbench cannot see whether a way is
-  valid or dirty. A double-bit error found in a dirty victim is not tested.
+  valid or dirty.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
@@ -1345,9 +1348,6 @@ test fails at present:
 * test_double_bit_data_clean. The refetch after a double-bit error in a
   clean line is not built, so the line is dropped and the request is
   answered ST_POISONED (Interface, Build status).
-* test_double_bit_dirty_miss_behind. A miss to a full set granted one cycle
-  after the read that finds a double-bit error in a dirty line takes that
-  line as its victim, so it is written back and later reads get ST_OK.
 
 Known weaknesses of the testbench:
 

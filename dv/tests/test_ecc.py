@@ -210,6 +210,40 @@ async def test_double_bit_dirty_miss_behind(dut):
 
 
 @cocotb.test()
+async def test_double_bit_dirty_victim(dut):
+    """A double-bit error first found when its dirty line is read as a victim: never written back, then poisoned."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_dirty_victim", seed=217)
+    rng = random.Random(217)
+    for number, cache in enumerate(("qpc", "mpt")):
+        cfg = CONFIGS[cache]
+        set_index = 110 + number
+        line = await make_resident(env, cache, set_index, 1, dirty=True, rng=rng)
+        for tag in (2, 3, 4):
+            await make_resident(env, cache, set_index, tag, dirty=False, rng=rng)
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+
+        # After four allocations in turn the tree PLRU points at way 0
+        await make_resident(env, cache, set_index, 5, dirty=False, rng=rng, client=1)
+        await env.cycles(20)
+        env.model[cache].ecc_poison(line, env.cycle)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        coverage.ecc_event(cache, "data", "double", "request", "dirty")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"{cache} double-bit error in a dirty victim")
+        await clear_errors(env)
+        later = [env.read(cache, 2, line << cfg.offset_bits, expect_fixed=True),
+                 env.write(cache, 3, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache),
+                           expect_fixed=True)]
+        await env.wait_done(later, 200, f"{cache} requests to the lost victim")
+        assert [p.status for p in later] == [ST_POISONED] * 2, [p.status for p in later]
+        await env.cycles(600)
+        assert not [w for w in env.writeback_log if w.cache == cache and w.line == line], \
+            f"{cache} line {line:#x} was written back with a double-bit error"
+    await settle_and_check(env)
+
+
+@cocotb.test()
 async def test_double_bit_tag(dut):
     """Two flipped bits in a way's tag drop the way. A dirty way's data is lost and the host copy is read again."""
     env, inject = await ecc_bring_up(dut, "test_double_bit_tag", seed=205)
