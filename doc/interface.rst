@@ -28,26 +28,24 @@ Feature                                        Status
 Client read and write, hits, misses, chains    in this release
 Write-back, host errors, poisoned write-backs  in this release
 AXI host port, APB registers, reset            in this release
-Locks (QPC read-lock and write-unlock)         in this release (forced unlock comes
-                                               with the maintenance engine)
+Locks (QPC read-lock and write-unlock)         in this release, forced unlock included
 Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
-Maintenance engine                             not yet built in this release
-ECC and scrubber                               not yet built in this release
-Event counters                                 not yet built in this release
+Maintenance engine                             in this release
+ECC and scrubber                               in this release (the refetch after a
+                                               double-bit error in a clean line is not
+                                               built, see the known-issues list)
+Event counters                                 in this release
 =============================================  ====================================
 
-Until a feature lands, its ports behave as follows. OP_FORCE_UNLOCK is
-answered ST_UNSUPPORTED at ``t+5``. The maintenance, ECC and counter
-registers are absent and answer PSLVERR. The status of each feature is kept
-current in the known-issues list.
+The status of each feature is kept current in the known-issues list.
 
-A poisoned write-back slot is freed only by a driver invalidate, which comes
-with the maintenance engine, so in this release a poisoned slot is never
-freed. Once all write-back slots of a cache are poisoned, a miss whose victim is
-dirty waits in the retry queue or in its set's wait queue for good, and the
+A poisoned write-back slot is freed only by a driver invalidate of its index.
+Until then, once all write-back slots of a cache are poisoned, a miss whose
+victim is dirty waits in the retry queue or in its set's wait queue, and the
 requests behind it in the retry queue wait with it. Misses that need no
-write-back slot still complete.
+write-back slot still complete. The invalidate is resolved ahead of those
+requests (see Maintenance), so the driver can always free the slots.
 
 Ports
 -----
@@ -956,14 +954,13 @@ reads of lines, within the host port rules above.
 Maintenance
 -----------
 
-*Not yet built in this release.*
-
 The driver queues maintenance commands through registers. The engine runs
 them one at a time in queue order and issues their work into the caches as
 requester 8, at its own weight. A command completes when every line it
 touched is resolved and every write-back it caused has its B response. It
 then sets the completion status in its register and raises the maintenance
-interrupt if enabled.
+interrupt if enabled. The command queue, its depth and what a full queue or
+an unconfigured cache does are in ``doc/registers.rst`` (Maintenance).
 
 =====================  ==============================================================
 Command                Effect
@@ -976,7 +973,9 @@ Invalidate range       Invalidate of every line from a first to a last index, in
 Write back all         Writes back every dirty line of one cache, which stays valid
                        and clean. Locked lines are written back as they stand and
                        stay locked.
-Flush all              Write back all, then invalidate every line of one cache.
+Flush all              Write back all, then invalidate every line of one cache. A
+                       poisoned write-back slot whose line was evicted is not in
+                       the cache and survives, so only an invalidate frees it.
 Force unlock           Releases the QPC lock on the line of a QP number (below).
 =====================  ==============================================================
 
@@ -992,6 +991,11 @@ Invalidate meeting other requests
 * Requests granted after an invalidate see host memory as of the
   invalidate. They form a new chain whose read is issued only after the old
   chain has closed and, if it wrote the line back, after that B response.
+  This holds for every write-back an invalidate or flush causes, so a read
+  of such a line is never served from the write-back buffer.
+* Write back all skips fill-pending lines, whose chains install them later.
+  It waits on a line whose earlier write-back still awaits B. Flush all
+  waits on fill-pending and locked lines like an invalidate.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
@@ -1016,8 +1020,6 @@ a chain is not affected and can take the lock later.
 
 ECC and scrubber
 ----------------
-
-*Not yet built in this release.*
 
 Tags are protected by SECDED per way and data by SECDED per 64-bit granule.
 Errors are found when a request or the scrubber reads the array.
@@ -1050,11 +1052,40 @@ to the model except through counters, records and dropped clean lines.
 Tests inject errors through the simulation models of the RAM wrappers, which
 can flip stored bits.
 
+Which words are checked
+
+* A request checks the tag field of every way of its set whose state is not
+  invalid, unless it has an early status from the grant (range or opcode).
+  A request right behind a tag write to the same set (a miss, or a tag
+  correction) takes the word from the pipeline and finds no error in it.
+* A request checks the data of the line it takes from its bank, for a hit
+  or a dirty victim. Lines taken from the data write queue, the pipeline or
+  the write-back buffer are not checked. A request right behind a hit on the
+  same way takes that hit's line, and with it a double-bit error found in it.
+* The scrubber checks tag fields as a request does, and the data of clean,
+  dirty and locked ways.
+
+The ECC counters count words: one per tag field or data granule found in
+error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag
+word is written back at once. A request's corrected line goes back through
+the data write queue when the queue has room beyond the install's spare
+entry. Otherwise the error stays and is corrected, and counted, again by
+the next read. The scrubber writes back at most one way per set read, the
+lowest with single-bit errors only, and only when no write to the cache is
+queued or in S4 or S5. It counts the corrected granules of that way alone,
+so the other ways are counted on the pass that corrects them. Every
+double-bit error it finds is counted.
+
+A double-bit tag error in a fill-pending or locked way, and a double-bit
+data error in a locked line, are counted and recorded but change no way
+state. A request that finds the data error in a locked line is answered
+ST_POISONED. A dirty victim with a double-bit data error is not written
+back. Its write-back slot is kept poisoned, as after a failed write-back,
+so every request to the line is answered ST_POISONED until a driver
+invalidate frees the slot.
+
 Counters, error records and interrupts
 --------------------------------------
-
-Event counters are not yet built in this release. Error records and
-interrupts are built with the host error handling.
 
 Each cache counts these events in 32-bit counters that wrap:
 
@@ -1071,8 +1102,13 @@ ECC uncorrected  double-bit errors
 prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
-A request sent to the retry queue is counted when its replay resolves.
-Early statuses and maintenance requests count in none of them.
+A request sent to the retry queue is counted when its replay resolves. A
+miss that claims its way counts as a miss at once, and a woken parked miss
+does not count again. Early statuses and maintenance requests count in none
+of them. A request answered ST_POISONED at ``t+5`` counts in none of the
+first four, also when a hit finds a double-bit error at S4. A request that
+opened or joined a chain counts as a miss or a merge whatever status the
+chain ends with.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
@@ -1110,9 +1146,11 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2 and 8. Rule 9 comes with the
-forced unlock, and the rules on invalidates, write-back-all and ECC with
-their features, which are not yet built in this release. Of the rest, the RTL reads
+and ECC. The RTL follows the lock rules 1, 2, 8 and 9, and the rules on
+invalidates 3 to 7 and 12. Rules 10 and 11 differ, because this page decides:
+write back all writes locked lines back (Maintenance, the command table), and
+a line whose write-back by write back all failed is poisoned like any other
+(Errors), so hits are not served from its cached copy. Of the rest, the RTL reads
 write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
 and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
 the Protocol models document explains.
@@ -1139,8 +1177,8 @@ IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and    
                                    enable per class
 =================================  =============================================  ==============
 
-The maintenance command queue, the scrubber rate and the counters come with
-their features. Tables must be configured before traffic. Changing a table
+The scrubber interval and the event counters are listed there too. The
+maintenance command queue comes with its feature. Tables must be configured before traffic. Changing a table
 base or size while requests to that cache are in flight gives no defined
 result. Because table sizes reset to zero, every request before the driver
 configures a table is answered ST_RANGE_ERR.

@@ -1,4 +1,7 @@
 rtl/common/sb_pkg.sv
+rtl/common/sb_secded_pkg.sv
+rtl/common/sb_secded_enc.sv
+rtl/common/sb_secded_dec.sv
 rtl/common/sb_fifo.sv
 rtl/common/sb_ram_1rw.sv
 rtl/common/sb_ram_1r1w.sv
@@ -15,6 +18,7 @@ rtl/cache/sb_rsp_router.sv
 rtl/cache/sb_retry_queue.sv
 rtl/cache/sb_replace.sv
 rtl/cache/sb_array.sv
+rtl/cache/sb_scrubber.sv
 rtl/cache/sb_dwq.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
@@ -26,6 +30,7 @@ rtl/cache/sb_tag_pipe.sv
 rtl/cache/sb_cache.sv
 rtl/top/sb_axi_master.sv
 rtl/top/sb_csr.sv
+rtl/top/sb_maint.sv
 rtl/xlate/sb_xlate_pkg.sv
 rtl/xlate/sb_xlate_hold.sv
 rtl/xlate/sb_xlate_check.sv

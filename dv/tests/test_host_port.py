@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from counters import check_counters
 from env import default_bases
 from scenarios import bring_up, conflict_lines, fill_set_dirty, full_mask, random_entry, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
@@ -78,6 +79,7 @@ async def test_interleaved_beats(dut):
     await env.wait_done(pendings, 8000, "the interleaved traffic")
     assert env.axi.stats["interleaved_beats"] > 0, "no beats of different IDs were interleaved"
     await env.final_check()
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -199,7 +201,7 @@ async def test_error_record_and_irq(dut):
     rng = random.Random(47)
     assert await regs.read("SB_ID") == (regs.address("SB_ID_MAGIC_VALUE") << 16) | 0x0100
     await regs.read_at(regs.table("qpc", 0) + 0xC, error_expected=True)
-    await regs.read_at(regs.address("SB_MAINT_FIRST"), error_expected=True)
+    await regs.read_at(regs.address("SB_MAINT_ERROR") + 4, error_expected=True)
     await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_FILL") | regs.address("SB_CLASS_WRITE_BACK"))
     assert int(dut.irq_o.value) == 0
 

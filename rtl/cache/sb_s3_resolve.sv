@@ -34,6 +34,7 @@ module sb_s3_resolve
     input  logic                       retry_hit_i,
     input  logic                       wb_hit_i,
     input  logic                       wb_poisoned_i,
+    input  logic                       wb_maint_i,
     // Resources
     input  logic                       pid_avail_i,
     input  logic                       pid_above_reserve_i,
@@ -59,7 +60,22 @@ module sb_s3_resolve
     output logic                       lock_wait_o,
     output logic                       lock_err_o,
     output status_e                    early_status_o,
-    output logic        [ WayBits-1:0] hit_way_o
+    output logic        [ WayBits-1:0] hit_way_o,
+
+    // Maintenance: a walk names its way in way_match_i, and each way carries
+    // the mark of a write-back that left it cached
+    input  logic                       walk_i,
+    input  logic                       hidden_hit_i,
+    output logic                       maint_hide_o,
+    input  wb_mark_e    [    Ways-1:0] way_mark_i,
+    output logic                       maint_o,
+    output logic                       maint_again_o,
+    output logic                       maint_wb_o,
+    output logic                       maint_inv_o,
+    output logic                       maint_clean_o,
+    output logic                       maint_unpoison_o,
+    output logic                       maint_mark_set_o,
+    output logic                       maint_mark_clear_o
 );
 
   // Request kind
@@ -72,6 +88,7 @@ module sb_s3_resolve
   logic silent;
   logic supported;
   logic own_entry;
+  logic is_maint;
 
   assign is_read         = (ctl_i.op == OP_READ);
   assign is_write        = (ctl_i.op == OP_WRITE);
@@ -80,7 +97,10 @@ module sb_s3_resolve
   assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
   assign from_prefetcher = (ctl_i.requester == RequesterWidth'(ReqPrefetch));
   assign silent          = is_prefetch && from_prefetcher;
-  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch;
+  assign is_maint        = ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
+      || (CFG.lock_en && ctl_i.op == OP_FORCE_UNLOCK);
+  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch
+      || is_maint;
   assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
 
   // Lock rules. A replayed or woken read-lock set its own record at its
@@ -106,14 +126,21 @@ module sb_s3_resolve
   logic [Ways-1:0] usable_match;
   logic [Ways-1:0] locked_match;
   logic [Ways-1:0] blocked_match;
+  logic [Ways-1:0] poisoned_match;
+  logic [Ways-1:0] hidden_way;
 
   always_comb begin
     hit_way_o = '0;
     for (int w = 0; w < Ways; w++) begin
-      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY};
-      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED;
-      blocked_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
-      if (way_match_i[w] && way_state_i[w] != LINE_INVALID) hit_way_o = WayBits'(w);
+      // A line installed by a hidden chain waits for its invalidate
+      hidden_way[w]    = way_mark_i[w] == MARK_HIDDEN;
+      usable_match[w]  = way_match_i[w] && way_state_i[w] inside {LINE_CLEAN, LINE_DIRTY}
+          && !hidden_way[w];
+      locked_match[w]  = way_match_i[w] && way_state_i[w] == LINE_LOCKED && !hidden_way[w];
+      blocked_match[w] = way_match_i[w] && (way_state_i[w] == LINE_PENDING
+          || (hidden_way[w] && way_state_i[w] != LINE_INVALID));
+      poisoned_match[w] = way_match_i[w] && way_state_i[w] == LINE_POISONED;
+      if (way_match_i[w] && (way_state_i[w] != LINE_INVALID || walk_i)) hit_way_o = WayBits'(w);
     end
   end
 
@@ -136,12 +163,15 @@ module sb_s3_resolve
     drop_o      = 1'b0;
     lock_wait_o = 1'b0;
     lock_err_o  = 1'b0;
+    maint_o     = 1'b0;
 
     if (!valid_i) begin
       drop_o = 1'b0;
     end else if (ctl_i.early_valid || !supported) begin
       early_o = !silent;
       drop_o  = silent;
+    end else if (is_maint) begin
+      maint_o = 1'b1;
     end else if (lock_err) begin
       early_o    = 1'b1;
       lock_err_o = 1'b1;
@@ -150,7 +180,7 @@ module sb_s3_resolve
       // first, so a new one joins them there
       hit_o   = ctl_i.replay || !lock_own_wait_i || is_unlock;
       retry_o = !hit_o;
-    end else if (wb_hit_i && wb_poisoned_i && !ctl_i.wake) begin
+    end else if (((wb_hit_i && wb_poisoned_i) || |poisoned_match) && !ctl_i.wake) begin
       // A line whose write-back failed answers every later request at once,
       // even while its chain is walked or older requests wait in the retry
       // queue, since all of them end ST_POISONED
@@ -178,7 +208,9 @@ module sb_s3_resolve
       // A pending way without a CAM entry or a claim cannot occur
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
-    end else if (wb_hit_i && (wb_poisoned_i || !(is_write || is_read_lock))) begin
+    end else if (wb_hit_i && (wb_poisoned_i || is_prefetch || (is_read && !wb_maint_i))) begin
+      // A read after an invalidate or flush that wrote its line back is a
+      // miss whose fetch waits for the B, not a read of the buffer
       poisoned_o = wb_poisoned_i && !is_prefetch;
       wb_read_o  = !wb_poisoned_i && is_read;
       drop_o     = is_prefetch;
@@ -202,6 +234,107 @@ module sb_s3_resolve
       miss_o = 1'b1;
     end
   end
+
+  // Maintenance. An invalidate compares the line like any request, while
+  // write back all and flush see only the named way. A line that cannot be
+  // dropped or written back yet is answered "again", and the engine offers
+  // it once more later, so no maintenance request ever waits in the engine.
+  line_state_e maint_state;
+  wb_mark_e    maint_mark;
+  logic        maint_live;
+  logic        maint_wb_need;
+
+  assign maint_state = way_state_i[hit_way_o];
+  assign maint_mark  = way_mark_i[hit_way_o];
+  assign maint_live  = way_match_i[hit_way_o] && maint_state != LINE_INVALID;
+
+  always_comb begin
+    maint_again_o      = 1'b0;
+    maint_wb_need      = 1'b0;
+    maint_inv_o        = 1'b0;
+    maint_clean_o      = 1'b0;
+    maint_unpoison_o   = 1'b0;
+    maint_mark_set_o   = 1'b0;
+    maint_mark_clear_o = 1'b0;
+    maint_hide_o       = 1'b0;
+    case (ctl_i.op)
+      OP_INVALIDATE: begin
+        if (wb_hit_i && wb_poisoned_i) begin
+          // The failed write-back's slot goes first, with any copy still
+          // cached, so the requests it blocks can resume
+          maint_unpoison_o   = 1'b1;
+          maint_inv_o        = maint_live && maint_state inside {LINE_CLEAN, LINE_DIRTY, LINE_POISONED};
+          maint_mark_clear_o = maint_live && maint_state != LINE_PENDING;
+        end else if (maint_live && maint_state == LINE_POISONED) begin
+          maint_inv_o = 1'b1;
+        end else if (maint_live && maint_mark == MARK_HIDDEN
+                     && maint_state inside {LINE_CLEAN, LINE_DIRTY}) begin
+          // The chain this invalidate hid has closed: drop its line now
+          maint_wb_need      = (maint_state == LINE_DIRTY);
+          maint_inv_o        = 1'b1;
+          maint_mark_clear_o = 1'b1;
+        end else if (cam_hit_i) begin
+          // A fill-pending chain is hidden from later requests and closes
+          // into a hidden way. Lock chains and parked misses are waited for.
+          maint_hide_o  = maint_live && maint_state == LINE_PENDING;
+          maint_again_o = 1'b1;
+        end else if (!maint_live) begin
+          maint_again_o = 1'b0;
+        end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark != MARK_NONE) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need = (maint_state == LINE_DIRTY);
+          maint_inv_o   = 1'b1;
+        end
+      end
+      OP_FORCE_UNLOCK: begin
+        // Resolved against the lock records in the pipeline, never again
+        maint_again_o = 1'b0;
+      end
+      OP_WRITEBACK: begin
+        if (!maint_live || !(maint_state inside {LINE_DIRTY, LINE_LOCKED})
+            || maint_mark inside {MARK_LOST, MARK_HIDDEN}) begin
+          maint_again_o = 1'b0;
+        end else if (maint_mark == MARK_FLIGHT) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need    = 1'b1;
+          maint_clean_o    = (maint_state == LINE_DIRTY);
+          maint_mark_set_o = 1'b1;
+        end
+      end
+      default: begin
+        if (!maint_live) begin
+          maint_mark_clear_o = (maint_mark == MARK_LOST);
+        end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark == MARK_FLIGHT) begin
+          maint_again_o = 1'b1;
+        end else begin
+          maint_wb_need      = (maint_state == LINE_DIRTY) && maint_mark != MARK_LOST;
+          maint_inv_o        = 1'b1;
+          maint_mark_clear_o = maint_mark != MARK_NONE;
+        end
+      end
+    endcase
+    // A write-back needs a free slot, or the line comes back later
+    if (maint_wb_need && !wb_free_i) begin
+      maint_again_o      = 1'b1;
+      maint_inv_o        = 1'b0;
+      maint_clean_o      = 1'b0;
+      maint_mark_set_o   = 1'b0;
+      maint_mark_clear_o = 1'b0;
+    end
+    if (!maint_o) begin
+      maint_again_o      = 1'b0;
+      maint_inv_o        = 1'b0;
+      maint_clean_o      = 1'b0;
+      maint_unpoison_o   = 1'b0;
+      maint_mark_set_o   = 1'b0;
+      maint_mark_clear_o = 1'b0;
+      maint_hide_o       = 1'b0;
+    end
+  end
+
+  assign maint_wb_o = maint_o && maint_wb_need && wb_free_i;
 
   // Outcome checks
 `ifndef SYNTHESIS
@@ -228,7 +361,8 @@ module sb_s3_resolve
         miss_o,
         park_o,
         drop_o,
-        lock_wait_o
+        lock_wait_o,
+        maint_o
       }
   ));
   a_unlock_after_owner_entries :
@@ -244,7 +378,7 @@ module sb_s3_resolve
   a_no_outcome_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> !(
       early_o || hit_o || wb_read_o || poisoned_o || retry_o || claim_o || merge_o || miss_o || park_o
-      || drop_o || lock_wait_o
+      || drop_o || lock_wait_o || maint_o
   ));
   a_one_way_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot0(live_match));
@@ -252,8 +386,8 @@ module sb_s3_resolve
   // in the retry queue, where a new request matches it first
   a_pending_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !ctl_i.wake && !ctl_i.early_valid && pending_match != '0
-      |-> cam_hit_i || (retry_hit_i && !ctl_i.replay));
+      valid_i && !ctl_i.wake && !ctl_i.early_valid && !walk_i && pending_match != '0
+      |-> cam_hit_i || hidden_hit_i || (retry_hit_i && !ctl_i.replay));
   a_claim_is_new_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid_i);
@@ -267,6 +401,23 @@ module sb_s3_resolve
   a_prefetch_from_prefetcher :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && is_prefetch && !ctl_i.early_valid |-> from_prefetcher);
+  a_walk_is_maint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && walk_i && !ctl_i.early_valid |-> maint_o && ctl_i.op inside {OP_WRITEBACK, OP_FLUSH});
+  a_force_unlock_locks_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !ctl_i.early_valid && ctl_i.op == OP_FORCE_UNLOCK |-> maint_o);
+  a_maint_from_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_o |-> ctl_i.requester == RequesterWidth'(ReqMaint) && !ctl_i.replay && !ctl_i.wake);
+  a_maint_again_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_again_o |-> !maint_wb_o && !maint_inv_o && !maint_clean_o && !maint_unpoison_o
+      && !maint_mark_set_o);
+  a_maint_wb_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_wb_o |-> maint_live && maint_mark inside {MARK_NONE, MARK_HIDDEN}
+      && maint_state inside {LINE_DIRTY, LINE_LOCKED});
 `endif
 
 endmodule

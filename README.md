@@ -50,12 +50,16 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
+- SECDED on every tag field and 64-bit data granule, corrected on the fly
+  within the five-cycle hit, a background scrubber per cache, and seven
+  32-bit event counters per cache.
 
 QPC locks (read-lock and write-unlock, each client with its own unlock lane)
-are built. The forced unlock, the translation unit, the prefetcher, the
-maintenance engine, ECC with the scrubber, and the event counters are
-specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
-says.
+are built, and so is the maintenance engine: a four-deep command queue in the
+registers for invalidate, invalidate range, write back all, flush all and
+forced unlock, issued into each cache as requester 8 at one line per granted
+cycle. The build-status section of `doc/interface.rst` says which other
+features are built.
 
 ## Layout
 
@@ -147,9 +151,9 @@ synthesis figures per engine and the worst paths.
 
 ## Known issues
 
-This is the one list of known issues. No test fails at present. A test that
-fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
-which the suite runs it apart.
+This is the one list of known issues. A test that fails for a known reason
+is also listed in `dv/tests/known_issues.txt`, from which the suite runs it
+apart.
 
 - The throughput target is missed at full length (`make targets`): refused
   request cycles over 20,000 offered requests are QPC 19,420 (reads only)
@@ -169,6 +173,31 @@ which the suite runs it apart.
 - A poisoned write-back slot is never freed, because the driver invalidate
   that frees it comes with the maintenance engine. Once every slot of a cache
   is poisoned, a miss with a dirty victim waits for good.
+- A double-bit error in a clean line drops the line, but the request that
+  found it is answered ST_POISONED instead of going to the retry queue for a
+  refetch. The next request to the line refetches it.
+- A read-lock hit that finds a double-bit data error at S4 has already
+  taken the lock at S3, so it is answered ST_POISONED while holding the
+  lock, against rule 8 of the protocol models. Found by reasoning, not by
+  a test.
+- For a few cycles around a scrub of a set, a request and the scrubber can
+  both correct, and both count, the same single-bit error. Found by
+  reasoning, not by a test.
+- Requests granted after an invalidate that met a fill-pending chain wait at
+  the head of the retry queue until the invalidate has dropped the line, and
+  replay there every few cycles, so other retried requests wait behind them.
+  Correct, but slow under load.
+- Flush all waits on every fill-pending or locked way it meets, so under
+  steady traffic to one set it can take long, and a lock that is never
+  released stalls it (and the queue behind it) for good. The driver should
+  force-unlock first, as the specification says.
+- A double-bit tag error that drops a way whose line has a maintenance
+  write-back in flight leaves the way marked until the B, and one whose
+  write-back failed keeps its mark until a flush visits the way. Found by
+  reasoning, not by a test.
+- The maintenance changes in S3 (way marks in the victim choice, the walk's
+  way select, the forced unlock on the unlock path) have not been through
+  synthesis, so the 3.0 ns figures below predate them.
 - The response FIFOs of the response router (QPC: nine requesters of four
   2,060-bit entries) and the data write queue (eight whole lines) are flop
   arrays above the 4,096-bit size at which arrays go to macros. Synthesis
