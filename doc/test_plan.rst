@@ -1146,8 +1146,15 @@ test_counters  test_error_wins_over_clear             a corrected error timed on
                                                       bit clear, set and set
 =============  =====================================  ==================================================
 
-Every random test of test_random also reads all 35 counters at its end and
+Every random test of test_random, test_targets, test_interleaved_beats and
+the two mid-traffic reset tests also reads all 35 counters at its end and
 compares them with the model.
+
+The last run, of ``make model-check``, ``make suite-a``, ``make suite-b``,
+``make suite-x``, ``make known-issues`` and ``make figures`` in dv/tests with
+ECC, the counters and the maintenance engine built, passed 95 tests in suite
+A, 55 in suite B and 1 in suite X. The one known issue below failed as
+listed. The ECC, error and counter cover points were all hit.
 
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
