@@ -84,7 +84,8 @@ building and testing locks.
      - data corruption
      - The chain of requests granted after an invalidate fetches only after
        the old chain has closed and, if it wrote back, after that B.
-     - message model; test_invalidate_five_deep_chain planned
+     - message model; test_invalidate_five_deep_chain,
+       test_requests_after_invalidate
    * - 8
      - A holds L with B's write chained behind it and the set's other ways
        pending. The unlock makes L evictable while B's write is being merged,
@@ -153,7 +154,7 @@ building and testing locks.
      - data corruption
      - A line whose write-back awaits B is not evictable and is not written
        back again until the B returns.
-     - message model; test_writeback_all_then_evict planned
+     - message model; test_writeback_all_then_evict
    * - c
      - A read-lock in a chain takes the lock and the walk stops there. The
        owner's own later entries in that chain stay behind its own lock, and
@@ -180,8 +181,8 @@ building and testing locks.
      - hang
      - Both are exempt from the retry-slot check and are resolved at S3 ahead
        of the retry-queue and CAM matches.
-     - message model; test_force_unlock_with_waiters and
-       test_invalidate_poisoned_slot planned
+     - message model; test_force_unlock_with_waiters,
+       test_invalidate_poisoned_slot
    * - f
      - Replays from the retry queue take grant slots. At one request per cycle
        with the PID pool empty each replay refuses a new request, about one
@@ -200,9 +201,9 @@ building and testing locks.
        request ports.
      - hang
      - A replay or wake waits for a free slot only when S3 sent it back for
-       want of one. Poisoned slots stay until the maintenance engine frees
-       them, which is listed as a known limit.
-     - test_all_writeback_slots_poisoned
+       want of one. A poisoned slot stays until a driver invalidate of its
+       index frees it.
+     - test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot
    * - 15
      - Every line of a small working set sits in way 0, so hits read bank 0
        every cycle. Queued writes and installs for bank 0 never drain, the

@@ -58,6 +58,8 @@ env.py                 clock, reset, client drivers, response monitors, AXI chan
 registers.py           register access by the names of the C register header
 sb_coverage.py         cover points (cocotb-coverage)
 scenarios.py           stimulus shared by the tests
+maint_driver.py        the maintenance command queue seen from the driver, and the probe
+                       that dates an invalidate's grant (Maintenance)
 =====================  =================================================================
 
 Clients
@@ -395,8 +397,9 @@ The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
 in the write-back buffer (test_miss_to_writeback_line), PID exhaustion with
 every miss chained to one target (test_pid_exhaustion_one_target), and SLVERR
-on a fill with waiters (test_fill_error_with_waiters). The invalidate with a
-five-deep chain is planned with the maintenance engine.
+on a fill with waiters (test_fill_error_with_waiters), and an invalidate of a
+line with a five-deep chain pending (test_invalidate_five_deep_chain, under
+Maintenance).
 
 Design review
 ~~~~~~~~~~~~~
@@ -412,6 +415,7 @@ Row    Test                                                                     
        last fill beat is reported)                                                throughput see below
 5      test_fill_error_split_burst                                                pass
 6      test_writeback_error_poisons                                               pass
+7      test_invalidate_five_deep_chain, test_requests_after_invalidate            pass
 8      test_unlock_chained_write_set_full                                         pass
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
@@ -420,10 +424,11 @@ Row    Test                                                                     
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
+b      test_writeback_all_then_evict                                              pass
 c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
 d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
-e      test_force_unlock_with_waiters                                             planned (maintenance)
-14     test_all_writeback_slots_poisoned                                          pass
+e      test_force_unlock_with_waiters, test_invalidate_poisoned_slot              pass
+14     test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot           pass
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
 21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
@@ -437,8 +442,9 @@ Protocol-model counterexamples
 
 Each counterexample of the Protocol models document (Counterexamples and
 their tests) is a directed test in test_protocol_cases, once its features are
-built. Forced unlock comes with the maintenance engine, so model_inv_locked
-waits for it.
+built. The invalidate in these tests is the second line of a range whose first
+line is resident and clean (Maintenance, below), so the test knows that it
+has been granted.
 
 For model_lock_resp the Protocol models document first expected the lock's
 response to leave only after the other client's write had been answered.
@@ -459,10 +465,13 @@ model_lock_resp        test_model_lock_resp: the write granted behind a missing 
                        read-lock, the unlock presented in the cycle after the lock's
                        response, three spacings of the write
 model_fill_err_lock    test_model_fill_err_lock                                        pass
-model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)
-model_inv_locked       test_model_inv_locked                                           planned (locks,
-                                                                                       maintenance)
-model_poison_waiter    test_model_poison_waiter                                        planned (maintenance)
+model_wb_read_inv      test_model_wb_read_inv: the write waits for the eviction's B,   pass
+                       the read after the invalidate for the chain's B (CQC, QPC,
+                       MTT)
+model_inv_locked       test_model_inv_locked: forced unlock once the read-lock is      pass
+                       answered, then the invalidate
+model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
+                       soon as the failed B is seen (CQC, MPT, QPC)
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
 model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
 =====================  ==============================================================  ======================
@@ -825,13 +834,6 @@ These tests wait for their features (Interface document, Build status).
 ==========================================  ===============================================
 Feature                                     Tests
 ==========================================  ===============================================
-Maintenance engine                          test_invalidate_five_deep_chain,
-                                            test_writeback_all_then_evict,
-                                            test_force_unlock_with_waiters,
-                                            test_invalidate_poisoned_slot, flush-all,
-                                            test_model_inv_locked, forced unlock of a
-                                            lock with waiters and the owner's later
-                                            write-unlock
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
@@ -1015,8 +1017,8 @@ Limits of the ECC and counter checks:
   the ranges above, which are wide when responses wait for their port. A
   prefetch that finds its line present may count as a hit or in none, and the
   MTT prefetches cannot be counted, which widens the MTT ranges further.
-* The fifth interrupt class (a completed maintenance command) is not tested,
-  since the maintenance engine is not built.
+* The fifth interrupt class (a completed maintenance command) is tested in
+  test_maint (Maintenance, below).
 
 Maintenance
 -----------
@@ -1033,15 +1035,22 @@ The maintenance grant is internal, so the model places a command at the
 start of the MAINT_CMD write and takes its completion at the poll that saw
 it. Requests granted between the two may take effect on either side of it.
 
+A test that needs requests granted after an invalidate of line L dates the
+invalidate with a probe. It makes line L-1 resident and clean, queues the
+range L-1 to L, and reads L-1 from one client until a read misses. That read
+was granted after the invalidate of L-1, and the range issues L at the
+engine's next grant, so requests sent ten cycles later are after both.
+
 =====================  ==============================================================
 Command                What the model does
 =====================  ==============================================================
 Invalidate, range,     Nothing to the line images, so every later read must return
-flush all              the latest write, which checks that no dirty data is lost. A
-                       line poisoned by a failed write-back or a double-bit error is
-                       dropped, and the host copy becomes its next version. A request
-                       granted before the completion was seen may still be answered
-                       ST_POISONED.
+flush all              the latest write, which checks that no dirty data is lost. An
+                       invalidate drops a line poisoned by a failed write-back or a
+                       double-bit error, and the host copy becomes its next version. A
+                       request granted before the completion was seen may still be
+                       answered ST_POISONED. After a flush the model accepts the drop
+                       or a poisoned answer (see the limits below).
 Write back all,        After the completion the host must hold every line at the
 flush all              version of the newest write granted before the command, or a
                        newer one. Write back all checks only the lines with no request
@@ -1099,11 +1108,14 @@ test_maint             test_completion_status_and_irq           bit 4 of IRQ_STA
                                                                 clear, and a completion only after the B
 test_maint             test_invalidate_meets_pending_fill       waiters served from the fill, the line not installed,
                                                                 written back instead when the chain wrote it
-test_maint             test_requests_after_invalidate           requests granted after the invalidate of a dirty
-                                                                chain wait, with no host read, until its write-back
-                                                                has its B (held by the host), then see its data
-test_maint             test_invalidate_five_deep_chain          five clients, reads and writes, the invalidate after
-                                                                the third and after the fifth request
+test_maint             test_requests_after_invalidate           requests granted after the invalidate (dated by the
+                                                                probe) of a dirty chain wait, with no host read,
+                                                                until its write-back has its B (held by the host),
+                                                                then see its data
+test_maint             test_invalidate_five_deep_chain          five clients, reads and writes, pending on a fill,
+                                                                then the invalidate (dated by the probe) and two or
+                                                                three requests after it, which fetch again only
+                                                                after the chain's write-back
 test_maint             test_writeback_all_then_evict            write back all sends X, a write makes X dirty before
                                                                 the B, misses fill the set: no second write-back of
                                                                 X before the B, the host (youngest first) ends with
@@ -1164,6 +1176,12 @@ Limits of the maintenance checks:
   completion status only without host errors.
 * Write back all is checked on the host only for lines that had no request
   in flight when it was queued.
+* Whether flush all drops a poisoned line or write-back slot is not settled
+  by the specification as we read it, so after a flush the model accepts a
+  poisoned answer or the host copy for such a line. Invalidate index and
+  range must drop it.
+* Assertion failures of the RTL are printed in the simulation log but do not
+  fail a test.
 
 Known issues
 ------------
@@ -1186,9 +1204,9 @@ Known weaknesses of the testbench:
   at all (Locks, above).
 * Requests of a lock owner granted before its read-lock's response are held
   to the five-cycle minimum only, because a walk may still serve them.
-* Forced unlock is not tested, since the maintenance engine that issues it is
-  not built. No test client abandons a lock, because only the forced unlock
-  could recover it.
+* No random test client abandons a lock. The forced unlock that recovers
+  one is tested in directed tests only (test_force_unlock_with_waiters,
+  test_model_inv_locked).
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.
