@@ -1180,8 +1180,6 @@ Limits of the maintenance checks:
   by the specification as we read it, so after a flush the model accepts a
   poisoned answer or the host copy for such a line. Invalidate index and
   range must drop it.
-* Assertion failures of the RTL are printed in the simulation log but do not
-  fail a test.
 
 Known issues
 ------------
