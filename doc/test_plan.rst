@@ -1176,10 +1176,11 @@ Limits of the maintenance checks:
   completion status only without host errors.
 * Write back all is checked on the host only for lines that had no request
   in flight when it was queued.
-* Whether flush all drops a poisoned line or write-back slot is not settled
-  by the specification as we read it, so after a flush the model accepts a
-  poisoned answer or the host copy for such a line. Invalidate index and
-  range must drop it.
+* Flush all drops a poisoned line that is still in the cache but not the
+  poisoned write-back slot of a line that was evicted (Interface,
+  Maintenance). The model does not know which of the two a poisoned line is,
+  so after a flush it accepts a poisoned answer or the host copy for such a
+  line. Invalidate index and range must drop it.
 
 Known issues
 ------------

@@ -537,7 +537,8 @@ class CacheModel:
             if op == OP_INVALIDATE:
                 self._drop_poisoned(state, line, cycle)
             elif op == OP_FLUSH:
-                # Whether a flush drops a poisoned line or write-back slot is not settled, so either is accepted
+                # A flush drops a poisoned line still in a way but not the slot of an evicted one, which
+                # the model cannot tell apart, so either outcome is accepted
                 state.flush_drop = cycle
         self.commands.append(command)
         return command
