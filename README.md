@@ -114,6 +114,8 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), reads only | 0 | 0 on every cache | pass | `make test` |
 | The same with 30% writes | 0 | 0 on every cache | pass | `make test` |
+| Write back all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5); dirty reported | 1.01 / 10.88 | pass | `make test` |
+| Flush all over a full QPC, cycles per line, clean / all dirty | the same | 1.01 / 10.88 | pass | `make test` |
 | Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
@@ -122,6 +124,11 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all proved unbounded: chain properties 1 to 5c with 21 strengthening invariants, 1-inductive (smtbmc) with and without the QPC lock walk, and lock exclusion L1 to L4 on the lock table (smtbmc and abc pdr); seven tasks of 2 to 63 s, about 3 minutes in all; abc pdr agrees on the chain set without locks in 628 s (`make -C dv/formal/mshr cross`) | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
+
+The maintenance figures are from the write to MAINT_CMD to the completion
+seen in MAINT_STATUS, with the host answering every write after 333 cycles.
+All dirty, the rate is set by the 32 write-back slots of QPC (about 350
+cycles for every 32 lines), not by the engine.
 
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
