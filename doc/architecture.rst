@@ -455,9 +455,13 @@ Write-back data     QPC     1R1W       32 x 2,048         65,536          slot-i
                     SRQC               16 x 512           8,192
                     MPT                32 x 512           16,384
                     MTT                64 x 512           32,768
-Response FIFOs      QPC     flops      4 x 2,060 each     8,240 each      one per requester
-Data write queue    QPC     flops      8 x 2,048          16,384          writes waiting for a bank
-                    others             8 x 512            4,096
+Response FIFOs      QPC     1R1W x3    32 x 2,060         197,760         slot-indexed, one RAM per
+                    CQC                32 x 524           50,304          writer (S5, release, drain),
+                    SRQC               32 x 524           50,304          24 words used (28 in MPT
+                    MPT                32 x 524           50,304          and MTT)
+                    MTT                32 x 76            7,296
+Data write queue    QPC     1R1W x2    8 x 2,048          32,768          entry-indexed, lines waiting
+                    others  flops      8 x 512            4,096           for their bank
 ==================  ======  =========  =================  ==============  =============================
 
 The data banks are the only single-port arrays. Way ``w`` of set ``s`` is
@@ -506,15 +510,70 @@ keeps its read port on the head slot. The write-back lines are in a
 one-read one-write RAM. A read hit takes the read port at S3 and the W
 stream fetches beats in the other cycles.
 
-Two QPC arrays over the macro threshold are still built from flops, which is
-an open item. Each of the nine response FIFOs of ``sb_rsp_router`` is
-written by an S5 response and by a released or spilled response in the same
-cycle and read at the port, and the data write queue is written at S5 and
-by an install, read back at S4 and drained to up to four banks in one
-cycle. Neither fits a one-read one-write macro without a new arbitration
-rule, so we keep them in flops for now. In the QPC engine that costs
-74,160 flops for the nine FIFOs (9 x 4 x 2,060) and 16,384 for the queue,
-and it is why synthesis needs a memory limit of 16,384 bits.
+Response FIFOs
+~~~~~~~~~~~~~~
+
+Each requester's response FIFO is a ring of four slots. Its pointers, count
+and the bank number of every slot are flops, and the responses themselves are
+in three one-read one-write RAMs, one per writer: the S5 response, the
+released response and the drained spill. Slot ``s`` of the ``k``\ th requester
+with data is word ``4k + s`` of each RAM, which is rounded up to 32 words so
+that no address can pass its end. Each writer has its own RAM, so all three
+can land in one cycle, two of them for the same requester. When both land for
+one requester, the release or drain takes the first slot and the S5 response
+the second, so the address of a release never waits for response ready. For
+the same reason the S5 response is written into its slot whenever the slot is
+free, and response ready only decides whether the pointer moves past it.
+
+The head of each FIFO is kept in an output register per port. A response that
+enters an empty FIFO, or one whose head leaves in that cycle, goes straight
+into the register, so a chain released to a ready client never waits for a RAM
+read. Every other head is read from its RAM. Each RAM reads one word a cycle,
+round-robin over the requesters, a missing head first and otherwise the entry
+behind a head. The read is picked in the cycle before from the state the FIFOs
+take at the clock edge, and its address and enable come from registers. The
+word is on the port in the cycle after the read and is copied into the
+register if it is not taken. One port therefore drains a response a cycle from
+the RAMs, but when two ports want the same RAM in one cycle, one of them is a
+cycle late. That extra cycle is not among the delays the chain release rule of
+the interface allows for, and it can only happen to a client whose FIFO holds
+two or more responses, which takes a port held by hits or by a low response
+ready.
+
+Only the six clients, and the translation unit in MPT and MTT, have RAM words
+(``DataMask`` of ``sb_rsp_router``). The prefetcher, the maintenance engine,
+and the translation unit in QPC, CQC and SRQC keep tag and status in flops,
+and their responses carry no entry. In QPC the FIFOs hold 12,360 bits of
+output registers in flops in place of 74,160 bits of FIFO storage.
+
+Data write queue
+~~~~~~~~~~~~~~~~
+
+The queue keeps its keys, ages and flags in flops. Where its lines fit the
+flop limit (8 x 512 bits in every cache but QPC), they are in flops too, and
+every entry whose bank is idle drains, as described above. The QPC queue keeps
+its lines in two one-read one-write RAMs of eight words, addressed by entry.
+The S5 write and an install each go to the RAM that holds fewer lines, or one
+to each when both write in the same cycle, so the lines spread over both read
+ports. An install takes its entry at once but reaches its RAM a cycle later
+from a stage register, which keeps the release engine's paths off the RAM
+pins. A probe at S3 that finds its entry reads the entry's RAM, and the line
+is there for S4 in the next cycle. A line that is not in the RAM yet (written
+into the probed entry at that same edge by the S5 write two requests ahead or
+by an install, or still in the stage register) is copied into a register for
+S4 instead.
+
+A RAM that is not read for S3 reads a drain candidate, and the read back
+counts as a candidate too. A candidate drains in the next cycle if its bank is
+idle, it is not probed, and it was not written in between. The candidate is
+the entry that has waited longest. The entry read in the cycle before is
+skipped, because it may just have drained, and the second RAM skips entries in
+the bank of the first RAM's choice, so that both can drain. Neither rule
+applies in the cycle before the idle S3 that the queue asked for, so an aged
+entry is its RAM's candidate then, unless S3 reads that RAM back in the same
+cycle. The QPC queue therefore drains up to two lines a cycle, where the flop
+version drains up to four, and a line waits at least two cycles from its write
+to its drain (three for an install).
 
 The PID-indexed RAMs total 262,144 bits of line RAM and 294,912 bits of
 payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
@@ -546,7 +605,10 @@ goes into the data write queue at S5 when the queue has room without the
 install's spare. A write hit needs nothing extra, because its merged line is
 queued anyway.
 
-Double-bit errors change the way state. A tag error drops a clean or dirty
+The tag RAM's write word is encoded field by field before the S3 outcome
+is known: the new tag of a miss and the fields of the word as read are
+encoded side by side, and the outcome only picks between them for the way
+that the miss takes. Double-bit errors change the way state. A tag error drops a clean or dirty
 way at S3, and the same request may take that way as an invalid one. A
 data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and a
 clean way invalid, and the hit is answered ST_POISONED. Both changes are
@@ -594,8 +656,8 @@ Counters
 
 The tag pipeline flags the S3 outcomes that count (hit, miss, merge,
 eviction, prefetch drop) and the words in error at S3 (tags) and S4
-(data), and the scrubber adds its own. ``sb_cache`` registers one vector
-of seven 8-bit increments per cycle, and ``sb_csr`` registers it again and
+(data), and the scrubber adds its own. ``sb_cache`` registers the flags, counts
+them in the next cycle and registers one vector of seven 8-bit increments, and ``sb_csr`` registers it again and
 adds it into the 32-bit counters, with the prefetcher's hint drops on the
 QPC counter and its MTT drops on the MTT counter. The error record takes
 four ECC sources per cache (request tag and data, scrub tag and data) next

@@ -349,7 +349,11 @@ response uses the ports of the chain's clients, the ``n``\ th entry of the
 chain (the head is the first) has its response valid at its client's port
 no later than cycle ``f+n+3``. Every cycle in which one of those ports
 carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A prefetch in a chain takes its cycle of
+responses of the chain by one cycle. A response that has to wait in its
+client's FIFO behind two or more others can also lose one cycle to another
+port reading the same response RAM, so the bound is counted only for
+responses that reach a port holding at most one queued response. A prefetch
+in a chain takes its cycle of
 the walk but has no response. Responses of one chain to one client leave in
 chain order.
 
@@ -666,7 +670,7 @@ requests takes the freed credits, and the only other users are replays of
 A's requests already in the retry queue. Those are at most the queue depth,
 and each gives its credit back at S3 or when its response is taken. So the
 unlock gets a credit and, by F4, a grant in finite time. It resolves at S3
-without looking at the chain or the retry queue, so the lock is released.
+without waiting for the chain or the retry queue, so the lock is released.
 Hence every lock is released in finite time.
 
 Now take any granted request R that waits. It waits for one of five things.
@@ -1035,11 +1039,14 @@ Which words are checked
 
 The ECC counters count words: one per tag field or data granule found in
 error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag
-word is written back at once. A corrected line goes back through the data
-write queue when the queue has room beyond the install's spare entry, and
-for the scrubber only when no write to the cache is queued or in S4 or S5.
-Otherwise the error stays and is corrected, and counted, again by the next
-read.
+word is written back at once. A request's corrected line goes back through
+the data write queue when the queue has room beyond the install's spare
+entry. Otherwise the error stays and is corrected, and counted, again by
+the next read. The scrubber writes back at most one way per set read, the
+lowest with single-bit errors only, and only when no write to the cache is
+queued or in S4 or S5. It counts the corrected granules of that way alone,
+so the other ways are counted on the pass that corrects them. Every
+double-bit error it finds is counted.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
 data error in a locked line or a dirty victim, are counted and recorded but
@@ -1067,7 +1074,10 @@ prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 A request sent to the retry queue is counted when its replay resolves. A
 miss that claims its way counts as a miss at once, and a woken parked miss
 does not count again. Early statuses and maintenance requests count in none
-of them, and requests answered ST_POISONED count in none of the first four.
+of them. A request answered ST_POISONED at ``t+5`` counts in none of the
+first four, also when a hit finds a double-bit error at S4. A request that
+opened or joined a chain counts as a miss or a merge whatever status the
+chain ends with.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the

@@ -32,9 +32,8 @@ UNLOCK_RELEASE_START = 4
 # Locks are built in this release
 LOCKS_BUILT = True
 
-# ECC with the scrubber, and the event counters, are not yet built in this release
-ECC_BUILT = False
-COUNTERS_BUILT = False
+# The event counters are built
+COUNTERS_BUILT = True
 
 
 class ModelError(Exception):
@@ -808,10 +807,19 @@ class CacheEvents:
     # expected counts
     def _classes(self):
         sure = ambiguous = fixed_ok = 0
+        self.late_poisoned = 0
         for txn in self.requests:
             if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
                 continue
-            if txn.early is not None or txn.status in (ST_LOCK_ERR, ST_POISONED):
+
+            # ST_POISONED at t+5 counts in none. A later one either waited in a chain for a failed
+            # write-back, a miss or merge whose head may have had no read, or was a replay answered at its t+5.
+            if txn.status == ST_POISONED:
+                if txn.rsp_cycle > txn.grant + HIT_LATENCY:
+                    ambiguous += 1
+                    self.late_poisoned += 1
+                continue
+            if txn.early is not None or txn.status == ST_LOCK_ERR:
                 ambiguous += 1
                 continue
             sure += 1
@@ -819,8 +827,12 @@ class CacheEvents:
                 fixed_ok += 1
         return sure, ambiguous, fixed_ok
 
-    def ranges(self, hints=0, translations=0):
-        """(low, high) of each counter, before wrapping, for an idle cache."""
+    def ranges(self, hints=0, translations=0, maintained=False):
+        """(low, high) of each counter, before wrapping, for an idle cache.
+
+        Maintenance commands free ways and write lines back without a miss, so
+        with any of them the evictions keep only their upper bound.
+        """
         sure, ambiguous, fixed_ok = self._classes()
         internal = translations * WALK_READS.get(self.cfg.name, 0)
         prefetches = 0
@@ -835,12 +847,13 @@ class CacheEvents:
         for set_index, misses in self.reads_by_set.items():
             freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
             eviction_high += max(0, misses - self.cfg.ways)
-            eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
+            if not maintained:
+                eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
         ranges = {
-            "miss": (miss, miss),
+            "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
             "merge": (0, max(0, total[1] - miss - fixed_ok)),
-            "eviction": (eviction_low, eviction_high),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned),
             "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
             "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
             "prefetch_drop": (0, prefetches),
@@ -848,10 +861,10 @@ class CacheEvents:
         ranges["hit_merge_miss"] = total
         return ranges
 
-    def compare(self, read, hints=0, translations=0):
+    def compare(self, read, hints=0, translations=0, maintained=False):
         """Problems with the counter values read, a dict by counter name."""
         problems = []
-        ranges = self.ranges(hints, translations)
+        ranges = self.ranges(hints, translations, maintained)
         for counter in COUNTERS:
             low, high = (value + self.base[counter] for value in ranges[counter])
             seen = read[counter]

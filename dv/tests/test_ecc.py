@@ -8,12 +8,14 @@ import sb_coverage as coverage
 from ecc_inject import DATA_LAYOUT, WAYS, granules, tag_layout
 from ecc_scenarios import (
     ERR_ECC_DOUBLE, ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, line_index,
-    read_record, set_scrub_interval, settle_and_check, wait_record,
+    idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
+from counters import read_counters
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
 
 SETTLE = 40
+CONFIG_SETS = {name: cfg.sets for name, cfg in CONFIGS.items()}
 
 
 async def make_resident(env, cache, set_index, tag, dirty, rng, client=0):
@@ -25,6 +27,9 @@ async def make_resident(env, cache, set_index, tag, dirty, rng, client=0):
         pending = env.read(cache, client, index)
     await env.wait_done([pending], 3000, f"bringing in {cache} line {index:#x}")
     assert pending.status == ST_OK
+
+    # The install reaches its bank through the write queue after the response
+    await env.cycles(SETTLE)
     return CONFIGS[cache].line_of(index)
 
 
@@ -323,10 +328,11 @@ async def test_hit_latency_with_errors(dut):
         [(p.status, p.latency) for p in pendings]
     env.model[cache].events.ecc_found("ecc_corrected", len(lines))
 
-    # The record holds the error of the first hit granted
-    first = min(range(len(lines)), key=lambda n: pendings[n].grant)
-    index = cfg.set_of_line(lines[first]) if first % 3 == 2 else lines[first] << cfg.offset_bits
-    await expect_record(env, cache, ERR_ECC_SINGLE, index, overflow=1, what="six corrected hits")
+    # Tag errors are found a stage ahead of data errors, so the first recorded need not be the first granted
+    indices = [cfg.set_of_line(line) if n % 3 == 2 else line << cfg.offset_bits for n, line in enumerate(lines)]
+    record = await read_record(env)
+    assert record.valid and record.overflow and record.kind == ERR_ECC_SINGLE and record.cache == cfg.ctx \
+        and record.index in indices, f"six corrected hits: {record.describe()}, indices {indices}"
     await clear_errors(env)
     coverage.ecc_case_event("hit at t+5")
     await settle_and_check(env)
@@ -376,7 +382,7 @@ async def test_scrub_interval(dut):
     rng = random.Random(211)
     cache = "srqc"
     cfg = CONFIGS[cache]
-    assert await env.registers.read("SB_SCRUB_INTERVAL") == 0, "SCRUB_INTERVAL is not zero after reset"
+    assert await scrub_interval(env) == 0, "SCRUB_INTERVAL is not zero after reset"
     first, second = 10, 70
     lines = [await make_resident(env, cache, set_index, 1, dirty=set_index == second, rng=rng)
              for set_index in (first, second)]
@@ -387,7 +393,7 @@ async def test_scrub_interval(dut):
         inject.flip_data(cache, set_index, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
 
     # Stopped: nothing is found, and the flipped bits stay
-    await env.cycles(3 * cfg.sets * 8)
+    await idle(env, 3 * cfg.sets * 8)
     record = await read_record(env)
     assert not record.valid, f"the scrubber ran with SCRUB_INTERVAL 0: {record.describe()}"
     for set_index in (first, second):
@@ -396,6 +402,7 @@ async def test_scrub_interval(dut):
 
     interval = 6
     await set_scrub_interval(env, interval)
+    env.last_progress = env.cycle
     found = {}
     for _ in range(2):
         cycle = await wait_record(env, cfg.sets * interval + 100, poll=0)
@@ -427,6 +434,7 @@ async def inject_during(env, inject, rng, targets, period, stop):
     """Flip one bit of a random tag field or data granule of the given sets every period cycles or so."""
     used = set()
     flips = {cache: 0 for cache in targets}
+    first = {}
     while not stop():
         await env.cycles(rng.randint(period // 2, period + period // 2))
         cache = rng.choice(list(targets))
@@ -443,13 +451,42 @@ async def inject_during(env, inject, rng, targets, period, stop):
             inject.flip_data(cache, set_index, way, granule, pick(rng, DATA_LAYOUT.width, 1))
         env.model[cache].events.ecc_possible("ecc_corrected")
         flips[cache] += 1
-    return flips
+        first.setdefault(cache, (env.cycle, len(env.model[cache].events.requests)))
+    return flips, first
+
+
+def recount_allowance(env, cache, flips, first, interval):
+    """Reads that may find a flip again: a correction can be skipped while the write queue is busy."""
+    cycle, requests = first
+    reads = len(env.model[cache].events.requests) - requests + (env.cycle - cycle) // max(interval, 6)
+    return reads * min(flips, granules(cache) + WAYS)
+
+
+async def sweep_until_clean(env, caches, most=8):
+    """Full scrubber sweeps of the idle block until one finds nothing new; the ECC counters after each.
+
+    A sweep corrects at least one word of every set it finds in error, since
+    a correction is skipped only while another write of the cache is queued.
+    """
+    longest = max(CONFIG_SETS[cache] for cache in caches) * 6 + 200
+    await set_scrub_interval(env, 6)
+    counts = []
+    while len(counts) < most and (len(counts) < 2 or counts[-1] != counts[-2]):
+        await idle(env, longest)
+        sweep = {}
+        for cache in caches:
+            read = await read_counters(env, cache)
+            sweep[cache] = (read["ecc_corrected"], read["ecc_uncorrected"])
+        counts.append(sweep)
+    await set_scrub_interval(env, 0)
+    return counts
 
 
 @cocotb.test()
 async def test_ecc_random_mix(dut):
     """The random mix on three caches with single-bit flips injected in the crowded sets and the scrubber running."""
-    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix", seed=212, interval=24)
+    interval = 24
+    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix", seed=212, interval=interval)
     rng = random.Random(212)
     env.host.set_backpressure(0.2)
     env.set_all_response_ready(0.8)
@@ -462,9 +499,19 @@ async def test_ecc_random_mix(dut):
     task = cocotb.start_soon(inject_during(env, inject, random.Random(213), targets, 30,
                                            lambda: all(p.done for p in pendings)))
     await env.wait_done(pendings, 40000, "the mix")
-    flips = await task
-    await set_scrub_interval(env, 0)
+    flips, first = await task
+    await env.drain()
     env.dut._log.info(f"single-bit flips injected: {flips}")
     assert sum(flips.values()) >= 20, f"only {flips} flips were injected"
+    for cache in first:
+        env.model[cache].events.ecc_possible("ecc_corrected",
+                                             recount_allowance(env, cache, flips[cache], first[cache], interval))
+
+    # Sweeps of the idle block find what is left, until one finds nothing
+    counts = await sweep_until_clean(env, list(targets))
+    env.dut._log.info(f"ECC counters (corrected, uncorrected) after each idle sweep: {counts}")
+    assert counts[-1] == counts[-2], f"sweeps of the idle block kept finding errors: {counts}"
+    for cache in targets:
+        env.model[cache].events.ecc_possible("ecc_corrected", flips[cache] * len(counts))
     coverage.ecc_case_event("random mix")
     await settle_and_check(env)
