@@ -1271,9 +1271,10 @@ test_maint             test_force_unlock_with_waiters           a lock taken by 
 test_maint             test_command_queue_full                  four commands fill the queue (FULL, COUNT 4), the
                                                                 fifth and seven bad encodings answer PSLVERR and
                                                                 queue nothing, DONE counts only the accepted ones
-test_maint             test_command_to_unconfigured_cache       invalidate, write back all and flush of a cache with
-                                                                size zero complete at once as NOT_CONFIGURED with
-                                                                MAINT_ERROR and the interrupt, and touch the host not
+test_maint             test_command_to_unconfigured_cache       invalidate index and range, write back all and flush
+                                                                of a cache with size zero complete at once as
+                                                                NOT_CONFIGURED with MAINT_ERROR and the interrupt,
+                                                                and touch the host not
 test_maint             test_completion_status_and_irq           bit 4 of IRQ_STATUS with the enable off and on, its
                                                                 clear, and a completion only after the B
 test_maint             test_invalidate_meets_pending_fill       waiters served from the fill, the line not installed,

@@ -426,7 +426,7 @@ def _sample_maint_issue(cache, kind, busy):
 @CoverPoint("top.maint.result", xf=lambda kind, result: result, bins=MAINT_RESULTS)
 @CoverPoint("top.maint.result_kind", xf=lambda kind, result: kind, bins=MAINT_KINDS)
 @CoverCross("top.maint.kind_x_result", items=["top.maint.result_kind", "top.maint.result"],
-            ign_bins=[("force unlock", ST_HOST_ERR), ("force unlock", "unknown")])
+            ign_bins=[("force unlock", ST_HOST_ERR)] + [(kind, "unknown") for kind in MAINT_KINDS])
 def _sample_maint_done(kind, result):
     pass
 

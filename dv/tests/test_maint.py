@@ -338,8 +338,8 @@ async def test_command_to_unconfigured_cache(dut):
     env, maint, rng = await start(dut, "test_command_to_unconfigured_cache", 707, sizes=sizes)
     regs = env.registers
     await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
-    for op in (OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH):
-        command = await maint.issue("cqc", op, 0, 50)
+    for op, first, last in ((OP_INVALIDATE, 0, 50), (OP_INVALIDATE, 7, 7), (OP_WRITEBACK, 0, 0), (OP_FLUSH, 0, 0)):
+        command = await maint.issue("cqc", op, first, last)
         await run(env, maint, command, limit=200, expected=NOT_CONFIGURED)
         assert command.done_cycle - command.written < 60
         assert await regs.read("SB_MAINT_ERROR") == regs.address("SB_MAINT_ERROR_NOT_CONFIGURED")
