@@ -779,7 +779,9 @@ module sb_tag_pipe
   assign retry_resolve_keep_o = out_retry;
   assign retry_resolve_wb_o = out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
-  assign wb_alloc_line_o = {s3_word[out_maint_wb ? hit_way : repl_victim_way_i], s3_set};
+  // A maintenance request always writes back the way it names, so the way
+  // select waits for no outcome
+  assign wb_alloc_line_o = {s3_word[s3_maint_q ? hit_way : repl_victim_way_i], s3_set};
   assign wb_alloc_maint_o = out_maint_wb;
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
