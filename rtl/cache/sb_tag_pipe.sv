@@ -305,6 +305,7 @@ module sb_tag_pipe
   logic                          s4_write_q;
   logic                          s4_rsp_q;
   logic                          s4_again_q;
+  logic                          s4_keep_q;
   status_e                       s4_status_q;
   line_src_e                     s4_src_q;
   logic                          s4_victim_q;
@@ -821,6 +822,7 @@ module sb_tag_pipe
       s4_write_q      <= 1'b0;
       s4_rsp_q        <= 1'b0;
       s4_again_q      <= 1'b0;
+      s4_keep_q       <= 1'b0;
       s4_status_q     <= ST_OK;
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
@@ -838,6 +840,7 @@ module sb_tag_pipe
       s4_write_q      <= s3_write_hit;
       s4_rsp_q        <= s3_rsp;
       s4_again_q      <= out_maint_again;
+      s4_keep_q       <= wb_alloc_keep_o;
       s4_status_q     <= s3_status;
       s4_src_q        <= s3_src;
       s4_victim_q     <= s3_victim;
@@ -1062,6 +1065,11 @@ module sb_tag_pipe
       end
       if (inst_take && inst_hidden_i && !inst_fail_i) begin
         mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
+      end
+      // A line that stays cached and whose write-back found a double-bit
+      // error is never sent, so no B will clear its mark
+      if (s4_valid_q && s4_keep_q && s4_double) begin
+        mark_q[s4_set_q][s4_way_q] <= MARK_LOST;
       end
       if (out_maint_mark_set) begin
         mark_q[s3_set][s3_way] <= MARK_FLIGHT;
