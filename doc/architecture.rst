@@ -1105,7 +1105,9 @@ Beside the line state each way has a two-bit mark (``wb_mark_e``), held in
 flops like the states. Write back all leaves its line cached, so its slot
 records the way (``keep_q`` and ``way_q`` in ``sb_wb_buffer``) and the way is
 marked ``MARK_FLIGHT`` until the B. The B clears the mark, or turns it into
-``MARK_LOST`` when it failed, and wakes the set in the MSHR. A marked way is
+``MARK_LOST`` when it failed, and wakes the set in the MSHR. A line whose data
+shows a double-bit error at S4 is kept poisoned in its slot and never sent,
+so its mark becomes ``MARK_LOST`` at once. A marked way is
 never a victim (hazard rule b). A lost line stays in its way and is answered
 ST_POISONED through its poisoned slot until the driver's invalidate frees
 both.
