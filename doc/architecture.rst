@@ -616,7 +616,10 @@ written before the S3 request's own state write and the install, so those
 win on the same way. A poisoned way is neither usable nor evictable, and
 S3 answers every request that matches it with ST_POISONED at the same
 priority as a poisoned write-back slot. A line with a double-bit error is
-never queued for its bank. The S5 flag ``s5_double_q`` goes with the line,
+never queued for its bank. A dirty victim with a double-bit error goes
+into its write-back slot as usual, but the slot is marked poisoned at S4
+instead of joining the AW queue, so the line is never written to the host
+and later requests find the poisoned slot. The S5 flag ``s5_double_q`` goes with the line,
 so a request right behind, which takes the line from S5, finds the error
 too.
 
@@ -1102,7 +1105,9 @@ Beside the line state each way has a two-bit mark (``wb_mark_e``), held in
 flops like the states. Write back all leaves its line cached, so its slot
 records the way (``keep_q`` and ``way_q`` in ``sb_wb_buffer``) and the way is
 marked ``MARK_FLIGHT`` until the B. The B clears the mark, or turns it into
-``MARK_LOST`` when it failed, and wakes the set in the MSHR. A marked way is
+``MARK_LOST`` when it failed, and wakes the set in the MSHR. A line whose data
+shows a double-bit error at S4 is kept poisoned in its slot and never sent,
+so its mark becomes ``MARK_LOST`` at once. A marked way is
 never a victim (hazard rule b). A lost line stays in its way and is answered
 ST_POISONED through its poisoned slot until the driver's invalidate frees
 both.

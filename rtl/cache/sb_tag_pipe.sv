@@ -165,6 +165,7 @@ module sb_tag_pipe
     input  logic                   wb_free_i,
     output logic                   wb_vdata_valid_o,
     output logic [   LineBits-1:0] wb_vdata_o,
+    output logic                   wb_vdata_poison_o,
     input  logic                   wb_fresh_i,
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
@@ -304,6 +305,7 @@ module sb_tag_pipe
   logic                          s4_write_q;
   logic                          s4_rsp_q;
   logic                          s4_again_q;
+  logic                          s4_keep_q;
   status_e                       s4_status_q;
   line_src_e                     s4_src_q;
   logic                          s4_victim_q;
@@ -779,7 +781,9 @@ module sb_tag_pipe
   assign retry_resolve_keep_o = out_retry;
   assign retry_resolve_wb_o = out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
-  assign wb_alloc_line_o = {s3_word[out_maint_wb ? hit_way : repl_victim_way_i], s3_set};
+  // A maintenance request always writes back the way it names, so the way
+  // select waits for no outcome
+  assign wb_alloc_line_o = {s3_word[s3_maint_q ? hit_way : repl_victim_way_i], s3_set};
   assign wb_alloc_maint_o = out_maint_wb;
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
@@ -818,6 +822,7 @@ module sb_tag_pipe
       s4_write_q      <= 1'b0;
       s4_rsp_q        <= 1'b0;
       s4_again_q      <= 1'b0;
+      s4_keep_q       <= 1'b0;
       s4_status_q     <= ST_OK;
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
@@ -835,6 +840,7 @@ module sb_tag_pipe
       s4_write_q      <= s3_write_hit;
       s4_rsp_q        <= s3_rsp;
       s4_again_q      <= out_maint_again;
+      s4_keep_q       <= wb_alloc_keep_o;
       s4_status_q     <= s3_status;
       s4_src_q        <= s3_src;
       s4_victim_q     <= s3_victim;
@@ -893,6 +899,7 @@ module sb_tag_pipe
   assign dwq_fwd_way_o      = s4_way_q;
   assign wb_vdata_valid_o   = s4_victim_q;
   assign wb_vdata_o         = s4_base;
+  assign wb_vdata_poison_o  = s4_double;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -912,7 +919,7 @@ module sb_tag_pipe
       s5_rsp_q       <= s4_valid_q && s4_rsp_q;
       s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
-      s5_status_q    <= (s4_valid_q && s4_hit_double) ? ST_POISONED : s4_status_q;
+      s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
       s5_double_q    <= s4_valid_q && s4_double;
       s5_fix_q       <= s4_fix;
       s5_write_q     <= s4_valid_q && s4_write_q;
@@ -1059,6 +1066,11 @@ module sb_tag_pipe
       if (inst_take && inst_hidden_i && !inst_fail_i) begin
         mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
       end
+      // A line that stays cached and whose write-back found a double-bit
+      // error is never sent, so no B will clear its mark
+      if (s4_valid_q && s4_keep_q && s4_double) begin
+        mark_q[s4_set_q][s4_way_q] <= MARK_LOST;
+      end
       if (out_maint_mark_set) begin
         mark_q[s3_set][s3_way] <= MARK_FLIGHT;
       end else if (out_maint_mark_clear) begin
@@ -1090,7 +1102,7 @@ module sb_tag_pipe
     end
   end
 
-  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_hit_double;
+  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_double;
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
   assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way
