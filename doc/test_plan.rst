@@ -1291,9 +1291,11 @@ test_maint             test_writeback_all_then_evict            write back all s
                                                                 the B, misses fill the set: no second write-back of
                                                                 X before the B, the host (youngest first) ends with
                                                                 the second value
-test_maint             test_invalidate_poisoned_slot            every CQC write-back slot poisoned, 24 misses with
-                                                                dirty victims stuck for 800 cycles; three invalidates
-                                                                and a range free the slots and every miss completes
+test_maint             test_invalidate_poisoned_slot            every CQC write-back slot poisoned, a flush leaves
+                                                                them (reads get ST_POISONED at ``t+5``), 24 misses
+                                                                with dirty victims stuck for 800 cycles; three
+                                                                invalidates and a range free the slots and every
+                                                                miss completes
 test_maint             test_command_writeback_failure           invalidate, write back all and flush whose write-back
                                                                 fails: HOST_ERR, ST_POISONED at ``t+5``, a second
                                                                 invalidate drops the line, the host copy returns

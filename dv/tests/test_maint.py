@@ -571,6 +571,12 @@ async def test_invalidate_poisoned_slot(dut):
     await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
     assert sum(1 for w in env.writeback_log if w.cache == cache and w.error) == cfg.wb_slots
 
+    # A flush walks the ways, so the slots of evicted lines survive it
+    await run(env, maint, await maint.flush_all(cache))
+    still = [env.read(cache, 4, line, expect_fixed=True) for line in poisoned[:4]]
+    await env.wait_done(still, 100)
+    assert all(p.status == ST_POISONED for p in still), f"after a flush: {[p.status for p in still]}"
+
     # Sets full of dirty lines, then misses that need a slot for their dirty victim
     dirty_sets = list(range(100, 124))
     fills = [env.write(cache, n % NUM_CLIENTS, cfg.line_from(set_index, tag), random_entry(rng, cache),
