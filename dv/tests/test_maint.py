@@ -338,8 +338,8 @@ async def test_command_to_unconfigured_cache(dut):
     env, maint, rng = await start(dut, "test_command_to_unconfigured_cache", 707, sizes=sizes)
     regs = env.registers
     await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
-    for op in (OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH):
-        command = await maint.issue("cqc", op, 0, 50)
+    for op, first, last in ((OP_INVALIDATE, 0, 50), (OP_INVALIDATE, 7, 7), (OP_WRITEBACK, 0, 0), (OP_FLUSH, 0, 0)):
+        command = await maint.issue("cqc", op, first, last)
         await run(env, maint, command, limit=200, expected=NOT_CONFIGURED)
         assert command.done_cycle - command.written < 60
         assert await regs.read("SB_MAINT_ERROR") == regs.address("SB_MAINT_ERROR_NOT_CONFIGURED")
@@ -570,6 +570,12 @@ async def test_invalidate_poisoned_slot(dut):
         await env.wait_done(reads, 3000)
     await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
     assert sum(1 for w in env.writeback_log if w.cache == cache and w.error) == cfg.wb_slots
+
+    # A flush walks the ways, so the slots of evicted lines survive it
+    await run(env, maint, await maint.flush_all(cache))
+    still = [env.read(cache, 4, line, expect_fixed=True) for line in poisoned[:4]]
+    await env.wait_done(still, 100)
+    assert all(p.status == ST_POISONED for p in still), f"after a flush: {[p.status for p in still]}"
 
     # Sets full of dirty lines, then misses that need a slot for their dirty victim
     dirty_sets = list(range(100, 124))

@@ -136,6 +136,9 @@ below), so the time of the whole `make ci` has not been measured.
 | Refused request cycles at the target load over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
 | The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
 | Top-level and unit tests | all pass | 147 passed, none failed (at 7c14503, before the merge that added test_decerr_fill_long_chain) | pass | `make test` |
+| Write back all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5); dirty reported | 1.01 / 10.88 | pass | `make test` |
+| Flush all over a full QPC, cycles per line, clean / all dirty | the same | 1.01 / 10.88 | pass | `make test` |
+| Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
@@ -144,6 +147,11 @@ below), so the time of the whole `make ci` has not been measured.
 | Cover points of the test plan, in the same run | every bin hit, or excluded with a reason | 196 of 197 bins hit, none excluded; the DECERR fill with nine or more waiters is never hit | fail | `make coverage` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, and three cover tasks), from a clean clone with an empty HOME; 9 minutes in all with the machine loaded, tasks of 3 to 228 s | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
+
+The maintenance figures are from the write to MAINT_CMD to the completion
+seen in MAINT_STATUS, with the host answering every write after 333 cycles.
+All dirty, the rate is set by the 32 write-back slots of QPC (about 350
+cycles for every 32 lines), not by the engine.
 
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
