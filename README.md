@@ -69,6 +69,7 @@ features are built.
 | `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
 | `dv/unit/mshr/` | unit testbench of the outstanding manager |
 | `dv/mutants/` | planted-fault table and runner |
+| `dv/coverage/` | exclusions of `make coverage`, each with its reason |
 | `dv/formal/` | SymbiYosys harnesses (outstanding manager, lock table, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
@@ -84,29 +85,44 @@ The test command is
 bash .ci/run
 ```
 
-It installs the Python packages into `build/venv` and runs `make ci`, which
-is lint, test, elab and the enabled mutants. With a venv in place, the
-targets can be run one at a time:
+It installs the Python packages into `build/venv`, stops if a tool that
+comes with the machine is missing (the linters, the coverage reader,
+SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`,
+which is lint, test, elab, the enabled mutants, coverage and formal. With a
+venv in place, the targets can be run one at a time:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on one engine |
 | `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
+| `make targets SB_VENV=build/venv` | the specification's targets at full length (outside CI, before a release) |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
-| `make formal` | SymbiYosys proofs of the outstanding manager and the lock table (outside CI) |
+| `make coverage SB_VENV=build/venv` | top-level and unit suites with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit (report in `build/coverage/`) |
+| `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
+
+`make test` measures the targets over short runs (1,500 offered requests per
+throughput mix, chains of nine, about 250 hits per cache) so that CI stays
+near ten minutes. `make targets` measures them at full length and takes about
+25 minutes, so it is run before a release and not in CI: at least 20,000
+offered requests per throughput mix after 2,000 of warm-up, chains of every
+length from 1 to the cache's PID count with clients ready and again over a
+50%-miss background, and at least 5,000 hits per cache with every PID busy.
+Its figures are written to `build/dv/targets_long.rst`.
 
 ## Measured results
 
 Figures from the commit of this release, unless a row names another. The
 specification's targets are in `doc/interface.rst`. The throughput mix with
 30% writes is our own addition, because the specification does not fix the
-share of writes. `make ci` took about seven minutes on a clean clone.
+share of writes. `make ci` took about seven minutes on a clean clone before
+coverage and formal were added to it. Those two were timed on their own (rows
+below), so the time of the whole `make ci` has not been measured.
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -114,15 +130,21 @@ share of writes. `make ci` took about seven minutes on a clean clone.
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), reads only | 0 | 0 on every cache | pass | `make test` |
 | The same with 30% writes | 0 | 0 on every cache | pass | `make test` |
+| Hit latency over a 50% miss mix, every PID in use, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache), every cache at all its PIDs | pass | `make targets` (at ba9d4de) |
+| nth chained response after the last fill beat, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at ba9d4de) |
+| The same over a 50%-miss background on other lines, the bound moved out by each cycle the client's port carried another response | within n+3 cycles plus those cycles | within the bound for every n on every cache | pass | `make targets` (at ba9d4de) |
+| Refused request cycles at the target load over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
+| The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
+| Top-level and unit tests | all pass | 147 passed, none failed (at 7c14503, before the merge that added test_decerr_fill_long_chain) | pass | `make test` |
 | Write back all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5); dirty reported | 1.01 / 10.88 | pass | `make test` |
 | Flush all over a full QPC, cycles per line, clean / all dirty | the same | 1.01 / 10.88 | pass | `make test` |
-| Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,963 ps whole design, -2,016 ps QPC engine (large nets not yet buffered) | miss | `make synth` |
-| Line and branch coverage of the RTL on Verilator, read with `verilator_coverage` | 90% (a later CI target) | line points 98.8% (1,286 of 1,301), branch points 97.2% (6,598 of 6,787), lines with every point covered 93.0% | pass | `make -C dv/tests coverage COVERAGE=1` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all proved unbounded: chain properties 1 to 5c with 21 strengthening invariants, 1-inductive (smtbmc) with and without the QPC lock walk, and lock exclusion L1 to L4 on the lock table (smtbmc and abc pdr); seven tasks of 2 to 63 s, about 3 minutes in all; abc pdr agrees on the chain set without locks in 628 s (`make -C dv/formal/mshr cross`) | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633), one file excluded with its reason; 106 top-level and 22 unit tests passed; 29 minutes with the top-level build made beforehand (26 minutes), machine loaded | pass | `make coverage` |
+| Cover points of the test plan, in the same run | every bin hit, or excluded with a reason | 196 of 197 bins hit, none excluded; the DECERR fill with nine or more waiters is never hit | fail | `make coverage` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, and three cover tasks), from a clean clone with an empty HOME; 9 minutes in all with the machine loaded, tasks of 3 to 228 s | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
 
 The maintenance figures are from the write to MAINT_CMD to the completion
@@ -140,6 +162,16 @@ This is the one list of known issues. A test that fails for a known reason
 is also listed in `dv/tests/known_issues.txt`, from which the suite runs it
 apart.
 
+- The throughput target is missed at full length (`make targets`): refused
+  request cycles over 20,000 offered requests are QPC 19,420 (reads only)
+  and 20,004 (30% writes), CQC 85 (reads only), MPT 15,351 and MTT 9,118
+  (30% writes). The cycles in which a request was offered and no client was
+  granted number only 5, 7, 1 and 1 in the four mixes at one request per
+  cycle, and 49 for CQC. We read this, without having traced it, as a few
+  lost grant slots (replays, wake-ups or idle cycles for the data write
+  queue) each leaving a backlog that one request per cycle never lets
+  drain, so that a request is refused in almost every later cycle. The
+  short runs of `make test` meet the target.
 - A double-bit error in a clean line drops the line, but the request that
   found it is answered ST_POISONED instead of going to the retry queue for a
   refetch. The next request to the line refetches it.
@@ -172,16 +204,18 @@ apart.
 - The netlist misses 3.0 ns before buffering (-1,963 ps, QPC release PID
   select to the line RAM address; QPC S3 to the data bank address). The
   layout estimate meets the clock, but nothing has been placed and routed.
-- A client that holds response ready low with two or more requests in the
-  retry queue and a release of its own can still delay one of its later
-  replays, and through it other clients. Found by reasoning, not by a test.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
   the tag pipeline. That a locked way holds its record's line and is locked
   for that client is proved there but has no simulator assertion. abc pdr
   does not converge on the build with locks within 15 minutes, so that build
-  is proved by induction alone. The coverage and formal targets are not yet
-  part of `make ci`.
+  is proved by induction alone.
+- `make coverage` fails, because no test reaches the cover bin of a DECERR
+  fill with nine or more waiters (`top.fill.resp_x_depth`). The bin can be
+  hit, so it is not excluded.
+- `make coverage` takes about 55 minutes from scratch on a loaded machine
+  (26 for the top-level build, 22 for the top-level run, 7 for the unit
+  suites), well over the half hour that CI aims at.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
