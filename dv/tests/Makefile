@@ -4,7 +4,7 @@ SB_ROOT := $(abspath ../..)
 SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 
-.PHONY: test model-check suite-a suite-b suite-x known-issues figures coverage targets clean
+.PHONY: test model-check suite-a suite-b suite-c suite-d suite-x known-issues figures coverage targets clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -14,21 +14,17 @@ PY_DIRS   := . ../tb
 # Every run starts from random register and memory contents
 SIM_RANDOM_START := sb_top
 
-# Two runs share the suite so that it fits two cores
-SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_locks,test_lock_design
+# Four runs share the suite, as many at once as there are cores (up to
+# five, with the X run)
+SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_isolation
+SUITE_B := test_host_port,test_random
+SUITE_C := test_locks,test_lock_design,test_ecc,test_counters
+SUITE_D := test_targets,test_xlate,test_prefetch,test_maint
+SUITE_ALL := $(SUITE_A),$(SUITE_B),$(SUITE_C),$(SUITE_D)
+SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
-# Client isolation through the retry queue
-SUITE_A := $(SUITE_A),test_isolation
-SUITE_B := test_host_port,test_random,test_targets
-
-# Translation unit and prefetcher
-SUITE_B := $(SUITE_B),test_xlate,test_prefetch
-
-# ECC, scrubber, error records and counters
-SUITE_A := $(SUITE_A),test_ecc,test_counters
-
-# Maintenance engine
-SUITE_B := $(SUITE_B),test_maint
+# A whole run takes minutes, more on a loaded machine
+SIM_TIMEOUT := 3600
 
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
@@ -45,12 +41,12 @@ _space := $(_empty) $(_empty)
 KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
 
 ifneq ($(KNOWN_REGEX),)
-suite-a suite-b suite-x coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
+suite-a suite-b suite-c suite-d suite-x coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
 known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
 endif
 
 test: model-check
-	@$(MAKE) --no-print-directory -k -j2 suite-a suite-b suite-x; status=$$?; \
+	@$(MAKE) --no-print-directory -k -j$(SUITE_JOBS) suite-a suite-b suite-c suite-d suite-x; status=$$?; \
 	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
 	$(MAKE) --no-print-directory figures; \
 	exit $$status
@@ -69,6 +65,14 @@ suite-b:
 	@rm -f $(DV_BUILD)/suite_b/figures.jsonl $(DV_BUILD)/suite_b/coverage.yml
 	$(call sim_cocotb,$(DV_BUILD)/suite_b,$(FILELIST),$(TOPLEVEL),$(SUITE_B),$(PY_DIRS),)
 
+suite-c:
+	@rm -f $(DV_BUILD)/suite_c/figures.jsonl $(DV_BUILD)/suite_c/coverage.yml
+	$(call sim_cocotb,$(DV_BUILD)/suite_c,$(FILELIST),$(TOPLEVEL),$(SUITE_C),$(PY_DIRS),)
+
+suite-d:
+	@rm -f $(DV_BUILD)/suite_d/figures.jsonl $(DV_BUILD)/suite_d/coverage.yml
+	$(call sim_cocotb,$(DV_BUILD)/suite_d,$(FILELIST),$(TOPLEVEL),$(SUITE_D),$(PY_DIRS),)
+
 suite-x: SIM_RANDOM_START :=
 suite-x:
 	@rm -f $(DV_BUILD)/suite_x/figures.jsonl $(DV_BUILD)/suite_x/coverage.yml
@@ -80,7 +84,7 @@ ifeq ($(KNOWN_REGEX),)
 	@echo "known issues: none listed"
 else
 	@rm -f $(DV_BUILD)/known/figures.jsonl $(DV_BUILD)/known/coverage.yml
-	-$(call sim_cocotb,$(DV_BUILD)/known,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
+	-$(call sim_cocotb,$(DV_BUILD)/known,$(FILELIST),$(TOPLEVEL),$(SUITE_ALL),$(PY_DIRS),)
 	@$(SB_PYTHON) report.py known $(KNOWN_LIST) $(DV_BUILD)/known/results.xml
 endif
 
@@ -100,7 +104,7 @@ targets:
 
 # Line and branch coverage on Verilator, outside the test target (its build takes minutes)
 coverage:
-	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_A)$(_sim_comma)$(SUITE_B),$(PY_DIRS),)
+	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_ALL),$(PY_DIRS),)
 
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_c $(DV_BUILD)/suite_d $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
