@@ -315,3 +315,16 @@ building and testing locks, and row 25 from a review of client isolation.
        in the queue, replays or binds ahead of it and leaves a hole. The rule
        is in the Isolation section of the specification.
      - test_slow_client_replays, test_retry_pass_stuck_head
+   * - 26
+     - The response FIFOs move into RAMs with one read port each. Two client
+       ports whose FIFOs both hold two or more responses need a head from the
+       same RAM in one cycle, so one of them shows its next response a cycle
+       late, and a released response queued there misses the ``f+n+3``
+       bound.
+     - requirement at risk
+     - None in the RTL. The Chain release section counts the bound only for
+       responses that reach a port holding at most one queued response, which
+       already excludes ports that carry other responses. The late
+       port-cycles were counted in the router's unit testbench (32 in 3,000
+       cycles under heavy back-pressure, none with ready clients).
+     - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound
