@@ -311,6 +311,8 @@ test_host_port       test_fill_error_split_burst            SLVERR on the first 
 test_host_port       test_interleaved_beats                 120 requests per cache, interleaved beats, every channel
                                                             stalled at random
 test_host_port       test_decerr_one_beat_fill              DECERR on a one-beat fill with three chained writes
+test_host_port       test_decerr_fill_long_chain            DECERR on an MPT fill with ten entries chained from
+                                                            every client, then a read that fetches the line again
 test_host_port       test_writeback_error_poisons           SLVERR on a B with a chained write and read, and later
                                                             requests
 test_host_port       test_writeback_split_b_error           DECERR on the second piece of a split write-back, with a
@@ -779,7 +781,8 @@ The opcode bin "other" holds the lock opcodes as well as the unsupported
 ones, so it takes every status. Combinations that cannot happen (a read or
 write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
 suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
-bins. The bin never hit is a DECERR fill with nine or more waiters.
+bins. The bin never hit was a DECERR fill with nine or more waiters, which
+test_decerr_fill_long_chain has hit since.
 
 ``make coverage`` gates the cover points on the cover point file of its own
 top-level run. Every cover point named in the table above must have been
@@ -815,7 +818,9 @@ build/coverage/rtl.txt.
 The last run of ``make coverage`` passed all 106 top-level tests and the 22
 unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
 branches (93.0%), so the line and branch gates pass. The cover point gate
-fails on the DECERR fill with nine or more waiters (below). The unit runs
+failed on the DECERR fill with nine or more waiters (below), which
+test_decerr_fill_long_chain was then written to reach. ``make coverage`` has
+not been run again since, nor on the maintenance engine, ECC and counters. The unit runs
 added no line that the top-level run missed, only their own branch points.
 These files are below 95% of lines or branches (the report lists the
 branches missed, line by line):
