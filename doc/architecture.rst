@@ -48,11 +48,13 @@ Engine                         rtl/cache/sb_cache.sv           wiring of the uni
 Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
 Tag and state pipeline         sb_tag_pipe, sb_dwq             S1 to S5, S3 resolution, data write queue
 Replacement                    sb_replace                      PLRU and victim choice
-Array wrapper                  sb_array                        tag RAM, data banks
+Array wrapper                  sb_array                        tag RAM, data banks, SECDED
+SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder
+Scrubber                       sb_scrubber                     interval, set walk, scrub checks
 Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
                                                                payload RAM, line RAM, wait queue
-Retry queue                    sb_retry_queue                  whole requests, head-only replay,
-                                                               owner entries
+Retry queue                    sb_retry_queue                  whole requests, in-order replay,
+                                                               owner entries, passing a stuck head
 Lock table                     sb_lock_table                   QPC lock records, owner compares
 PID pool                       sb_pid_pool                     free bitmap and reserve
 Response router                sb_rsp_router                   FIFOs, credits, spill, port booking
@@ -68,18 +70,20 @@ Translation unit               rtl/xlate/sb_xlate.sv           walk slots, intak
                                sb_xlate_leaf                   MTT stage
                                sb_xlate_hold                   cache request and response registers
                                sb_xlate_pkg                    slot phases, slot update, wide add
+Maintenance engine             rtl/top/sb_maint.sv             command queue, line cursor, "again"
+                                                               queue, requester 8 of every cache
 Top level                      rtl/top/sb_top.sv               five engines, master, CSR
 =============================  ==============================  =========================================
 
 The translation unit (``sb_xlate``) is requester 6 of MPT and MTT and the
 prefetcher (``sb_prefetch``) requester 7 of QPC and MTT. Each has its own
-section below. The maintenance engine (``sb_maint``) comes later as
-requester 8 of all five caches. Each internal requester reaches an engine
-only through its requester port, like a client, so the engine needs no
-change for them. ECC adds encoders and decoders (``sb_secded_enc``, ``sb_secded_dec``)
-inside ``sb_array`` and a scrubber (``sb_scrubber``) per engine. The array
-already stores a field per tag and per 64-bit granule, so the check bits go
-in without changing its ports.
+section below. The maintenance engine (``sb_maint``) is requester 8 of all
+five caches. Each internal requester reaches an engine only through its
+requester port, like a client. The translation unit and the prefetcher need
+no change in the engine, while the maintenance commands have S3 outcomes of
+their own (see Maintenance engine below). ECC adds encoders and decoders (``sb_secded_enc``,
+``sb_secded_dec``) inside ``sb_array`` and a scrubber (``sb_scrubber``) per
+engine (see ECC below).
 
 Pipeline
 --------
@@ -93,11 +97,13 @@ Cycle  Stage   Work
 =====  ======  ================================================================
 t      grant   arbitration, parse, credit, write-queue and retry-slot checks
 t+1    S1      tag RAM read issued for the set
-t+2    S2      tag words out, way compare against the RAM tags
+t+2    S2      tag words out, SECDED check and correction of every way,
+               way compare against the corrected tags
 t+3    S3      tag forwarding from S4 and S5, resolution, state and PLRU update,
                data bank read of the hit or victim way, PID and slot allocation
-t+4    S4      bank data out, forwarding from S5 and the data write queue,
-               byte-masked merge, victim data into the write-back buffer
+t+4    S4      bank data out and corrected per granule, forwarding from S5
+               and the data write queue, byte-masked merge, victim data into
+               the write-back buffer
 t+5    S5      response register at the port, merged line into the write queue
 =====  ======  ================================================================
 
@@ -118,7 +124,8 @@ S3 outcome order
 
 1. Early status (index beyond the table size, opcode the cache does not
    support): answered at S5 with no lookup.
-2. Lock rules and lock owner (QPC only). A read-lock from a client whose
+2. Maintenance (requester 8 only): answered at S5, never queued, see
+   Maintenance engine. Then the lock rules and lock owner (QPC only). A read-lock from a client whose
    record is set, and a write-unlock from a client that does not hold the
    line, are answered ST_LOCK_ERR at S5. A read, write or write-unlock of the
    client holding the line is applied to the locked way like a hit, unless
@@ -168,7 +175,10 @@ a. A chain head's PID goes back to the pool only when its own response has
 b. A line whose write-back awaits its B response is neither evicted nor
    written back again until that B returns, so its way is not evictable. Two
    write-backs of one line are then never in flight together, since AXI does
-   not order them.
+   not order them. An evicted line leaves the cache, and its refetch waits
+   for the B. A line that write back all leaves cached carries a way mark
+   (``MARK_FLIGHT``) until its B, and a marked way is neither a victim nor
+   written back again.
 c. When a read-lock in a chain takes the lock, the release goes on through
    the chain and serves the new owner's own entries in order. Other clients'
    entries stay linked behind the lock. Stopping the walk at the read-lock
@@ -182,8 +192,10 @@ d. Each QPC client has a separate request lane for write-unlock, exempt from
    ordinary port would wait behind the very requests that wait for it.
 e. Forced unlock, and an invalidate of an index whose write-back slot is
    poisoned, are exempt from the retry-slot check and are resolved at S3
-   with the lock owner's requests (step 2), ahead of the retry-queue and CAM
-   matches. Both exist to clear requests that would otherwise block them.
+   ahead of the lock owner's requests, the retry-queue and CAM matches (step
+   2). Both exist to clear requests that would otherwise block them. Every
+   maintenance request is in fact exempt, because none enters the retry
+   queue.
 f. A miss that lacks only a PID never takes a second grant slot. It claims
    its way at S3 (outcome 7) and waits in the retry queue. A claimed entry
    is never replayed through the pipeline. When it is the head and a PID
@@ -370,6 +382,41 @@ come out after the owner's unlock, so we treat them apart.
 * If the read-lock ends with an error instead, its client's owner entries
   become ordinary entries (``own_clear_i``).
 
+Passing a stuck head
+~~~~~~~~~~~~~~~~~~~~
+
+A replay that may answer at S5 needs room in its client's FIFO
+(``replay_room_o`` of the router), because released responses can take the
+slot that its kept credit stands for. A client that holds ready low can
+therefore leave its own entry at the head of the retry queue unable to go,
+and in a queue that replays only its head every entry behind it, other
+clients' included, would wait too. So the head counts as stuck when it is
+valid, not claimed, not a held owner entry, and its client has no room.
+While it is stuck, the queue serves a later entry through the path that
+owner entries use.
+
+* An entry may pass when it is valid, not an owner entry, a PID is free, and
+  it is claimed or its client has room and a write-back slot is free. It
+  must also have no older entry of its line left in the queue.
+* Each slot keeps a row of older entries of its line (``older_q``), written
+  at the push from the S3 line compare that already feeds ``lookup_hit_o``,
+  registered once and masked with the slots that leave in between. A slot
+  that leaves is cleared from every row, so a reused slot is never taken for
+  an older entry. This costs 256 flops and no compare at replay time.
+* The pick is round-robin from the head, shared with the owner entries. It
+  is read from the queue RAM in one cycle and offered in the next, as a bind
+  if it is claimed (the bind takes its write data from the RAM as well) and
+  as a replay otherwise. It is dropped again if it loses its room or its PID
+  before it is taken, so it never becomes a second stuck entry.
+* A pass that leaves, by a replay that is not sent back or by a bind, leaves
+  a hole that the head pops when it gets there, as for owner entries. A
+  replay sent back stays where it is.
+
+Heads that wait for a PID, a write-back slot or the write queue are not
+stuck in this sense, since those are shared, and the queue stays in order
+behind them. The number of replays is unchanged, because an entry still
+replays once for each time it is sent back.
+
 Front end
 ~~~~~~~~~
 
@@ -385,18 +432,22 @@ unlock never passes it.
 Forced unlock
 ~~~~~~~~~~~~~
 
-The forced unlock (OP_FORCE_UNLOCK from requester 8) is refused with
-ST_UNSUPPORTED in ``sb_ctx_adapter`` until the maintenance engine lands. Its
-S3 entry is a small addition to what is built. The lock table gets one more
-compare, ``s3_line_owner_o``, the held record (if any) that names the S3 line,
-and a clear by that record. At step 2 the forced unlock then behaves as the
-owner's write-unlock with an empty mask: with no chain the way becomes dirty
-and the set is woken, with a chain the way becomes fill-pending and the line
-goes to the release engine at S4, and the record is cleared, so the owner's
-later unlock gets ST_LOCK_ERR. It finds no lock and changes nothing when the
-line is not locked, including when a read-lock of it still waits in a chain.
-The front end already counts requester 8 like any requester, so the only
-change there is to add it to the retry-slot exemption.
+The forced unlock (OP_FORCE_UNLOCK from requester 8) is resolved at the top
+of S3 with the other maintenance requests. The lock table compares the S3
+line with every held record (``s3_line_held_o``), and when one names it the
+request acts as that owner's write-unlock with an empty mask
+(``s3_force_hit`` in ``sb_tag_pipe``). With no chain the way becomes dirty
+and the set is woken, with a chain the way becomes fill-pending and the bank
+line goes to the release engine at S4, and the record is cleared
+(``s3_force_clear_i``), so the owner's later unlock gets ST_LOCK_ERR. It
+finds no lock and changes nothing when the line is not locked, including
+when a read-lock of it still waits in a chain.
+
+Two grant checks follow from using the unlock path. A forced unlock is
+granted only while the MSHR's unlock stage has room, and it is counted with
+the unlock lanes in S1 to S4. While one is in S1 to S3, no owner request is
+exempt from the retry-slot check (``force_flight`` in ``sb_cache``), since it
+may find its lock gone at S3.
 
 RAMs
 ----
@@ -407,8 +458,7 @@ the reference PDK's macros in the layout flow: single-port SRAM macros for
 ``sb_ram_1rw`` and register-file macros, at most 128 words of 64 bits each,
 tiled for ``sb_ram_1r1w``. Smaller arrays, queues and tables stay in flops.
 The sizes below include SECDED check bits where ECC applies (tags 6 check
-bits per way, 5 for MTT, data 8 per 64-bit granule). Until ECC lands the
-arrays are built without the check bits.
+bits per way, 5 for MTT, data 8 per 64-bit granule).
 
 ==================  ======  =========  =================  ==============  =============================
 Array               Cache   Kind       Words x bits       Bits            Use
@@ -565,6 +615,91 @@ payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
 with one entry placed in it, and storing only the 8-byte entry would save
 8 KB. None of the PID-indexed arrays, the retry queue or the write-back data
 carry ECC.
+
+ECC
+---
+
+Every tag field and every 64-bit data granule is stored with SECDED check
+bits, an extended Hamming code (``sb_secded_pkg``): data bit ``d`` takes the
+``d``\ th codeword position that is not a power of two, check bit ``i``
+covers the positions with bit ``i`` set, and a last bit holds the parity of
+the whole word. The check field is stored above its data, so the tag RAM
+word holds way ``w`` at bits ``[w*F +: F]`` with the tag in the low bits of
+the field, and a bank word holds granule ``g`` at ``[g*72 +: 72]`` with the
+data in the low 64 bits. ``sb_array`` encodes on every write, so the data
+write queue, installs and the tag write carry plain data, and decodes on
+every read. Tags are decoded on the RAM output at S2, before the compare.
+Data is decoded on the output of each bank at S4, so the pipeline uses the
+decoder of the bank it read and the scrubber all four.
+
+A single-bit error is corrected in the word that the pipeline uses, and the
+word goes back to the array: the tag word is rewritten at S3 by the request
+that found it (the tag write port is free unless the request takes a way,
+and then the word it writes is the corrected one), and a read hit's line
+goes into the data write queue at S5 when the queue has room without the
+install's spare. A write hit needs nothing extra, because its merged line is
+queued anyway.
+
+The tag RAM's write word is encoded field by field before the S3 outcome
+is known: the new tag of a miss and the fields of the word as read are
+encoded side by side, and the outcome only picks between them for the way
+that the miss takes. Double-bit errors change the way state. A tag error drops a clean or dirty
+way at S3, and the same request may take that way as an invalid one. A
+data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and a
+clean way invalid, and the hit is answered ST_POISONED. Both changes are
+written before the S3 request's own state write and the install, so those
+win on the same way. A poisoned way is neither usable nor evictable, and
+S3 answers every request that matches it with ST_POISONED at the same
+priority as a poisoned write-back slot. A line with a double-bit error is
+never queued for its bank. A dirty victim with a double-bit error goes
+into its write-back slot as usual, but the slot is marked poisoned at S4
+instead of joining the AW queue, so the line is never written to the host
+and later requests find the poisoned slot. The S5 flag ``s5_double_q`` goes with the line,
+so a request right behind, which takes the line from S5, finds the error
+too.
+
+The refetch of a clean line after a double-bit error is not built. The
+request would have to enter the retry queue at S4, a stage after the queue
+takes its pushes, ahead of the requests to the line granted after it. We
+answer it ST_POISONED and drop the line, so the next request refetches.
+
+Scrubber
+~~~~~~~~
+
+``sb_scrubber`` counts cycles up to the interval in ``SCRUB_INTERVAL`` and
+then asks the front end for one cycle with no grant, on the input that the
+data write queue uses for its drain, and never in a cycle in which the
+queue asks. The empty slot walks down the pipeline as a scrub of one set:
+
+=====  ============================================================
+Stage  Scrub work
+=====  ============================================================
+S1     tag RAM read of the set (the port is idle in the empty slot)
+S2     tag check
+S3     way states, tag rewrite or way drop, read of all four banks
+       (the write queue drains to none of them in that cycle)
+S4     data check of clean, dirty and locked ways, drops and poisons
+S5     one corrected line into the data write queue
+=====  ============================================================
+
+The tag pipeline takes the scrubber's tag write into its S4 and S5
+forwarding registers like its own. A corrected line is queued only when the
+queue is empty and no write or hit sits in S4 or S5 at the scrub's S3,
+because then the bank held the latest copy of every way. Lines that are
+not corrected that way stay as they are until the next pass or the next
+read. The scrubber reads one set at most every six cycles.
+
+Counters
+~~~~~~~~
+
+The tag pipeline flags the S3 outcomes that count (hit, miss, merge,
+eviction, prefetch drop) and the words in error at S3 (tags) and S4
+(data), and the scrubber adds its own. ``sb_cache`` registers the flags, counts
+them in the next cycle and registers one vector of seven 8-bit increments, and ``sb_csr`` registers it again and
+adds it into the 32-bit counters, with the prefetcher's hint drops on the
+QPC counter and its MTT drops on the MTT counter. The error record takes
+four ECC sources per cache (request tag and data, scrub tag and data) next
+to the fill and write-back sources.
 
 Budgets
 -------
@@ -815,7 +950,9 @@ Retry queue
    otherwise, so a claimed entry never passes through the pipeline again.
    A head that was sent back for want of a write-back slot also waits for
    ``wb_free_i``, so slots that stay poisoned hold up only the requests
-   that need one.
+   that need one. ``room_i`` (the router's ``replay_room_o``) tells the
+   queue which clients have room for a replay's response, so that entries
+   can pass a head that lacks it (see Passing a stuck head).
 
 Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
@@ -943,6 +1080,109 @@ Port                Dir    Type
 ``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
 ``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
 ==================  =====  ================================================
+
+Maintenance engine
+------------------
+
+``sb_maint`` takes the driver's commands from the register block into a
+four-entry queue and runs them one at a time. A command becomes a run of
+line requests to one cache on requester 8: one for an invalidate, one per
+line for a range, and one per way of the cache for write back all and flush
+(2,048 for QPC). The engine offers a new line in every cycle that the
+arbiter grants the previous one, so a whole-cache command runs at the
+arbiter's rate, not at the round trip of a line.
+
+Naming a way
+~~~~~~~~~~~~
+
+Write back all and flush must reach every cached line without knowing its
+tag. Their requests carry the way and set in the index, as the line index
+``{way, set}``, and skip the range check. S2 turns the way bits into a
+one-hot match in place of the tag compare (``s2_walk`` in ``sb_tag_pipe``),
+so S3 sees the named way as the hit way, reads its bank like a hit, and takes
+its tag from the tag word for the write-back address. A walk request never
+uses the CAM, retry-queue or write-back buffer compares, whose line is
+meaningless for it. An invalidate names its index and compares tags as
+usual.
+
+Outcomes
+~~~~~~~~
+
+Every maintenance request is answered at S5 and never waits in the engine.
+When the line cannot be finished yet, the answer carries an "again" flag, and
+``sb_maint`` offers the line once more from its "again" queue, ahead of the
+cursor. The answers leave the engine beside the response router
+(``maint_rsp_valid_o``), so requester 8 needs no credits, and the engine
+takes a line only while every line in flight could come back and still find
+room in that queue.
+
+========================================  =====================================  ======================
+Line at S3                                Invalidate                             Write back all / flush
+========================================  =====================================  ======================
+write-back slot poisoned (CAM line)       slot freed, cached copy dropped        (not compared)
+poisoned by ECC                           dropped                                skipped / dropped
+installed by a hidden chain               written back if dirty, dropped         skipped / the same
+fill-pending with a CAM head              chain hidden, again                    skipped / again
+other CAM head (lock chain, parked)       again                                  (not compared)
+locked                                    again                                  written back / again
+write-back mark in flight                 again                                  again
+dirty                                     written back, dropped                  written back, clean /
+                                                                                 written back, dropped
+clean                                     dropped                                skipped / dropped
+not cached                                nothing                                nothing
+========================================  =====================================  ======================
+
+Every write-back needs a free slot, and without one the answer is again. An
+invalidate or flush that empties a way wakes its set, like an unlock.
+
+Way marks
+~~~~~~~~~
+
+Beside the line state each way has a two-bit mark (``wb_mark_e``), held in
+flops like the states. Write back all leaves its line cached, so its slot
+records the way (``keep_q`` and ``way_q`` in ``sb_wb_buffer``) and the way is
+marked ``MARK_FLIGHT`` until the B. The B clears the mark, or turns it into
+``MARK_LOST`` when it failed, and wakes the set in the MSHR. A line whose data
+shows a double-bit error at S4 is kept poisoned in its slot and never sent,
+so its mark becomes ``MARK_LOST`` at once. A marked way is
+never a victim (hazard rule b). A lost line stays in its way and is answered
+ST_POISONED through its poisoned slot until the driver's invalidate frees
+both.
+
+Example. Write back all writes X=1 back and leaves X clean and marked. A
+client writes X=2 before the B, so X is dirty and still marked. A miss in the
+same set cannot take X's way and takes another, or parks if there is none.
+When the B returns the mark clears, the parked miss is woken, and the next
+eviction of X writes X=2 with no other write-back of X in flight.
+
+Hidden chains
+~~~~~~~~~~~~~
+
+An invalidate that meets a fill-pending chain hides it: the MSHR drops the
+head from the CAM compare (``hidden_q``), so later requests are neither
+appended to it nor answered from its fill. They see the pending way with no
+CAM entry and wait in the retry queue. The walk still serves every entry of
+the chain. At the close the line is installed as usual but marked
+``MARK_HIDDEN``, which keeps it out of every other request's reach and out of
+the victims. The invalidate, still being offered again, then finds the hidden
+way, writes it back if the chain dirtied it and drops it. The waiting
+requests replay, find the line in the write-back buffer, and open a new
+chain whose fetch waits for the B.
+
+A read never takes its data from a slot that maintenance filled
+(``lookup_maint_o``), because requests after an invalidate must form a new
+chain. Only the slots of evictions serve reads.
+
+Completion
+~~~~~~~~~~
+
+The write-back buffer marks the slots that maintenance filled and reports
+whether any of them still awaits its B (``maint_wb_busy_o``) and a failed B on
+one (``maint_wb_err_o``). A command completes once its last line has been
+answered without again and no such slot is busy. The completion status is
+HOST_ERR if any of its B responses failed, and a command to a cache with a
+zero table size completes at once as NOT_CONFIGURED. Reset empties the
+queue and abandons the running command with everything else.
 
 Translation unit
 ----------------
@@ -1185,8 +1425,8 @@ MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
 All control state resets, and both request valids are also gated by the
 reset, because a simulation that starts in reset sees the queue flops
 unknown until the first clock edge. The hint and MTT drops are internal
-signals (``hint_drop``, ``mtt_drop``) that the event counters will take when
-they are built. The table stage holds the longest path of the unit, from
+signals (``hint_drop``, ``mtt_drop``), and leave the unit as
+``hint_drop_o`` and ``mtt_drop_o`` for the event counters. The table stage holds the longest path of the unit, from
 the read register through the 21-bit increment and decrement and the table
 compares to the candidate register. Synthesized alone at the slow corner
 (``make synth-prefetch``, sources at fa9332e) that path has 1,314 ps of

@@ -10,8 +10,8 @@ Hazard rules).
 The last column names the test or run that covers the case. A name marked
 "planned" belongs to a feature that is not yet built, and its test is listed
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests, and rows 21 to 24 came from
-building and testing locks.
+the protocol models and the top-level tests, rows 21 to 24 came from
+building and testing locks, and row 25 from a review of client isolation.
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +84,8 @@ building and testing locks.
      - data corruption
      - The chain of requests granted after an invalidate fetches only after
        the old chain has closed and, if it wrote back, after that B.
-     - message model; test_invalidate_five_deep_chain planned
+     - message model; test_invalidate_five_deep_chain,
+       test_requests_after_invalidate
    * - 8
      - A holds L with B's write chained behind it and the set's other ways
        pending. The unlock makes L evictable while B's write is being merged,
@@ -153,7 +154,7 @@ building and testing locks.
      - data corruption
      - A line whose write-back awaits B is not evictable and is not written
        back again until the B returns.
-     - message model; test_writeback_all_then_evict planned
+     - message model; test_writeback_all_then_evict
    * - c
      - A read-lock in a chain takes the lock and the walk stops there. The
        owner's own later entries in that chain stay behind its own lock, and
@@ -180,8 +181,8 @@ building and testing locks.
      - hang
      - Both are exempt from the retry-slot check and are resolved at S3 ahead
        of the retry-queue and CAM matches.
-     - message model; test_force_unlock_with_waiters and
-       test_invalidate_poisoned_slot planned
+     - message model; test_force_unlock_with_waiters,
+       test_invalidate_poisoned_slot
    * - f
      - Replays from the retry queue take grant slots. At one request per cycle
        with the PID pool empty each replay refuses a new request, about one
@@ -200,9 +201,9 @@ building and testing locks.
        request ports.
      - hang
      - A replay or wake waits for a free slot only when S3 sent it back for
-       want of one. Poisoned slots stay until the maintenance engine frees
-       them, which is listed as a known limit.
-     - test_all_writeback_slots_poisoned
+       want of one. A poisoned slot stays until a driver invalidate of its
+       index frees it.
+     - test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot
    * - 15
      - Every line of a small working set sits in way 0, so hits read bank 0
        every cycle. Queued writes and installs for bank 0 never drain, the
@@ -301,3 +302,29 @@ building and testing locks.
        walk that answers their chain.
      - test_lock_waiting_on_failed_writeback,
        test_random_mix_locks_hot_errors
+   * - 25
+     - A client holds response ready low with two reads in the retry queue,
+       two hits in its FIFO and a release of its own. The release takes the
+       FIFO slot kept for the second read, the first read replays as a hit
+       into the last slot, and the second read sits at the head with no room.
+       Every other client's retried request behind it waits until that client
+       takes a response.
+     - requirement missed
+     - While the head waits only for its own client's room, a later entry
+       whose client has room, with a PID free and no older entry of its line
+       in the queue, replays or binds ahead of it and leaves a hole. The rule
+       is in the Isolation section of the specification.
+     - test_slow_client_replays, test_retry_pass_stuck_head
+   * - 26
+     - The response FIFOs move into RAMs with one read port each. Two client
+       ports whose FIFOs both hold two or more responses need a head from the
+       same RAM in one cycle, so one of them shows its next response a cycle
+       late, and a released response queued there misses the ``f+n+3``
+       bound.
+     - requirement at risk
+     - None in the RTL. The Chain release section counts the bound only for
+       responses that reach a port holding at most one queued response, which
+       already excludes ports that carry other responses. The late
+       port-cycles were counted in the router's unit testbench (32 in 3,000
+       cycles under heavy back-pressure, none with ready clients).
+     - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound

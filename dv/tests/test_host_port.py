@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from counters import check_counters
 from env import default_bases
 from scenarios import bring_up, conflict_lines, fill_set_dirty, full_mask, random_entry, random_traffic
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
@@ -78,6 +79,7 @@ async def test_interleaved_beats(dut):
     await env.wait_done(pendings, 8000, "the interleaved traffic")
     assert env.axi.stats["interleaved_beats"] > 0, "no beats of different IDs were interleaved"
     await env.final_check()
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -100,6 +102,35 @@ async def test_decerr_one_beat_fill(dut):
         after = env.read(cache, 5, (line << cfg.offset_bits) | 1 % cfg.entries_per_line)
         await env.wait_done([after], 1000)
         assert after.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_decerr_fill_long_chain(dut):
+    """DECERR on a fill with ten entries chained answers every one ST_HOST_ERR, and a later read refetches."""
+    env = await bring_up(dut, "test_decerr_fill_long_chain", seed=45, watchdog=3000, strict_chains=True)
+    rng = random.Random(45)
+    env.core.set_fixed_latency(300)
+    cache = "mpt"
+    cfg = CONFIGS[cache]
+    line = cfg.line_from(11, 2)
+    env.core.inject("read", AXI_DECERR, env.line_matcher(cache, line))
+    start = env.cycle + 4
+    chain = [env.read(cache, 0, line << cfg.offset_bits, not_before=start)]
+    for n in range(1, 10):
+        client = n % NUM_CLIENTS
+        if n % 2:
+            chain.append(env.write(cache, client, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache),
+                                   not_before=start + 2 + n))
+        else:
+            chain.append(env.read(cache, client, line << cfg.offset_bits, not_before=start + 2 + n))
+    await env.wait_done(chain, 1500, "ten entries on a DECERR fill")
+    assert [p.status for p in chain] == [ST_HOST_ERR] * 10, [p.status for p in chain]
+    assert len(fills_of(env, cache, line)) == 1, "one host read for the whole chain"
+    after = env.read(cache, 3, line << cfg.offset_bits)
+    await env.wait_done([after], 1500)
+    assert after.status == ST_OK
+    assert len(fills_of(env, cache, line)) == 2, "the later read fetches the line again"
     await env.final_check()
 
 
@@ -170,7 +201,7 @@ async def test_error_record_and_irq(dut):
     rng = random.Random(47)
     assert await regs.read("SB_ID") == (regs.address("SB_ID_MAGIC_VALUE") << 16) | 0x0100
     await regs.read_at(regs.table("qpc", 0) + 0xC, error_expected=True)
-    await regs.read_at(regs.address("SB_MAINT_FIRST"), error_expected=True)
+    await regs.read_at(regs.address("SB_MAINT_ERROR") + 4, error_expected=True)
     await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_FILL") | regs.address("SB_CLASS_WRITE_BACK"))
     assert int(dut.irq_o.value) == 0
 
