@@ -499,6 +499,10 @@ lock alone), which the RTL does not do. It is run by hand with
      - 388,860
      - 43
      - fails, response ahead of its turn behind a lock
+   * - msg_errlock (by hand)
+     - 5,727,380
+     - 396
+     - no error, every cover hit, past the limit under load
    * - msg_own
      - 1,604,401
      - 76
