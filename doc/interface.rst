@@ -607,11 +607,21 @@ and tests must not do it.
 A client may send requests to the line while its read-lock still waits.
 They take effect in grant order after the read-lock, as the owner's, and
 their latency is not fixed. Those that wait in the retry queue (for want of
-a PID) are applied once the lock is taken, and the read-lock's response
-waits until they have been, so the unlock that follows it cannot pass them. A request of the owner that is granted
+a PID) are applied once the lock is taken. A read-lock answered at the close
+of a walk holds its response until they have been applied. A read-lock that
+itself waited in the retry queue and hits on its replay is answered at
+``t+5`` of that replay, possibly before them. In both cases the owner's
+unlock lane is not granted while any of them waits, so the unlock that
+follows cannot pass them. A request of the owner that is granted
 before the read-lock's response has left may also wait in the retry queue
 behind such requests, and is then not answered at ``t+5``. Requests of the
 owner granted after that response are answered at ``t+5``.
+
+A request of another client to a locked line whose write-back has failed
+is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
+lock. Its answer could not change while the lock is held, because the
+invalidate that clears the poison waits behind the lock too. The owner's own
+requests to the line are applied as usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
