@@ -619,9 +619,8 @@ owner granted after that response are answered at ``t+5``.
 
 A request of another client to a locked line whose write-back has failed
 is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
-lock. Its answer could not change while the lock is held, because the
-invalidate that clears the poison waits behind the lock too. The owner's own
-requests to the line are applied as usual.
+lock, so it can leave ahead of requests granted before it that wait there.
+The owner's own requests to the line are applied as usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
