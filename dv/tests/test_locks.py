@@ -615,3 +615,41 @@ async def test_lock_waiting_on_failed_writeback(dut):
         unlock = unlock_after(env, lock, random_entry(rng, "qpc"))
         await env.wait_done([unlock], 100)
     await env.final_check()
+
+
+@cocotb.test()
+async def test_lock_walk_owner_fifo_full(dut):
+    """A read-lock taken by a walk while its client's FIFO is full; another client's miss is answered meanwhile.
+
+    Client 0 holds its QPC response ready low and has three hits waiting, so
+    the release engine finds no room for the read-lock's answer. The walk
+    must park it in the line RAM and close, because the engine never waits
+    for a client, and client 1's later miss is then released while client 0
+    still takes nothing.
+    """
+    env = await start(dut, "test_lock_walk_owner_fifo_full", 420)
+    rng = random.Random(420)
+    env.core.set_fixed_latency(100)
+    warm = [index(250 + n, 0) for n in range(3)]
+    await env.warm("qpc", warm)
+    for number in range(3):
+        target, other = index(253 + number, 1), index(253 + number, 2)
+        env.set_response_ready("qpc", 0, 0.0)
+        begin = env.cycle + 2
+        lock = env.read_lock(0, target, not_before=begin)
+        hits = [env.read("qpc", 0, line, not_before=begin + 2 + n) for n, line in enumerate(warm)]
+        miss = env.read("qpc", 1, other, not_before=begin + 20 + 10 * number)
+
+        # Client 1's fill lands about 20 cycles after the read-lock's
+        await env.wait_done([miss], 600, "client 1's miss while client 0 takes nothing")
+        assert miss.status == ST_OK
+        assert not lock.done and not any(p.done for p in hits), "client 0 took a response with its ready low"
+        await env.cycles(20)
+
+        env.set_response_ready("qpc", 0, 1.0)
+        await env.wait_done([lock] + hits, 200, "client 0's responses once it takes them again")
+        assert lock.status == ST_OK and all(p.status == ST_OK for p in hits)
+        unlock = unlock_after(env, lock, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        await env.wait_done([unlock], 100)
+        assert unlock.status == ST_OK
+    await env.final_check()

@@ -4,8 +4,8 @@ ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal/mutants
 PROVE := python3 prove.py --work $(WORK)
 
-PROVED   := M026 M028
-CONTROLS := M032 M009
+PROVED   := M026 M028 M034
+CONTROLS := M032 M037 M009
 
 .PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
 

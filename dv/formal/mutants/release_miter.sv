@@ -15,7 +15,7 @@ module release_miter
         wb_slots: 2,
         rsp_fifo_depth: 2,
         dwq_depth: 2,
-        lock_en: 1'b0
+        lock_en: 1'b1
     },
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
@@ -33,6 +33,7 @@ module release_miter
     input status_e [          NumPids-1:0]       head_status_i,
     input logic    [          NumPids-1:0][LineIdxBits-1:0] head_line_i,
     input logic    [          NumPids-1:0][WayBits-1:0] head_way_i,
+    input logic    [          NumPids-1:0]       head_lock_i,
     input logic                                  append_valid_i,
     input logic    [         PidWidth-1:0]       append_head_i,
     input logic                                  beat_busy_i,
@@ -40,7 +41,9 @@ module release_miter
     input logic    [         LineBits-1:0]       payload_data_i,
     input logic    [        LineBytes-1:0]       payload_mask_i,
     input logic                                  rel_accept_i,
-    input logic                                  inst_room_i
+    input logic                                  inst_room_i,
+    input logic    [       NumClients-1:0]       own_wait_i,
+    input logic    [       NumClients-1:0]       own_hold_i
 );
 
   // Outputs of both copies
@@ -69,9 +72,21 @@ module release_miter
     logic [WayBits-1:0]     inst_way;
     logic                   inst_dirty;
     logic                   inst_fail;
+    logic                   inst_lock;
+    logic [RequesterWidth-1:0] inst_owner;
     logic [LineBits-1:0]    inst_data;
     logic                   close_valid;
     logic [PidWidth-1:0]    close_head;
+    logic                   link_valid;
+    logic [PidWidth-1:0]    link_from;
+    logic [PidWidth-1:0]    link_to;
+    logic                   cut_valid;
+    logic [PidWidth-1:0]    cut_pid;
+    logic                   relink_valid;
+    logic [PidWidth-1:0]    relink_head;
+    logic [PidWidth-1:0]    relink_tail;
+    logic                   rsp_done_valid;
+    logic [PidWidth-1:0]    rsp_done_pid;
     logic                   keep_valid;
     logic [PidWidth-1:0]    keep_pid;
   } side_t;
@@ -88,7 +103,7 @@ module release_miter
   ) u_original (
       .clk_i, .rst_ni, .ready_valid_i, .ready_pid_i,
       .ready_pop_o       (a.ready_pop),
-      .has_next_i, .next_pid_i, .ctl_i, .head_status_i, .head_line_i, .head_way_i,
+      .has_next_i, .next_pid_i, .ctl_i, .head_status_i, .head_line_i, .head_way_i, .head_lock_i,
       .append_valid_i, .append_head_i, .beat_busy_i,
       .line_rd_valid_o   (a.line_rd_valid),
       .line_rd_pid_o     (a.line_rd_pid),
@@ -116,9 +131,22 @@ module release_miter
       .inst_way_o        (a.inst_way),
       .inst_dirty_o      (a.inst_dirty),
       .inst_fail_o       (a.inst_fail),
+      .inst_lock_o       (a.inst_lock),
+      .inst_owner_o      (a.inst_owner),
       .inst_data_o       (a.inst_data),
       .close_valid_o     (a.close_valid),
       .close_head_o      (a.close_head),
+      .link_valid_o      (a.link_valid),
+      .link_from_o       (a.link_from),
+      .link_to_o         (a.link_to),
+      .cut_valid_o       (a.cut_valid),
+      .cut_pid_o         (a.cut_pid),
+      .relink_valid_o    (a.relink_valid),
+      .relink_head_o     (a.relink_head),
+      .relink_tail_o     (a.relink_tail),
+      .own_wait_i, .own_hold_i,
+      .rsp_done_valid_o  (a.rsp_done_valid),
+      .rsp_done_pid_o    (a.rsp_done_pid),
       .keep_valid_o      (a.keep_valid),
       .keep_pid_o        (a.keep_pid)
   );
@@ -128,7 +156,7 @@ module release_miter
   ) u_mutant (
       .clk_i, .rst_ni, .ready_valid_i, .ready_pid_i,
       .ready_pop_o       (b.ready_pop),
-      .has_next_i, .next_pid_i, .ctl_i, .head_status_i, .head_line_i, .head_way_i,
+      .has_next_i, .next_pid_i, .ctl_i, .head_status_i, .head_line_i, .head_way_i, .head_lock_i,
       .append_valid_i, .append_head_i, .beat_busy_i,
       .line_rd_valid_o   (b.line_rd_valid),
       .line_rd_pid_o     (b.line_rd_pid),
@@ -156,9 +184,22 @@ module release_miter
       .inst_way_o        (b.inst_way),
       .inst_dirty_o      (b.inst_dirty),
       .inst_fail_o       (b.inst_fail),
+      .inst_lock_o       (b.inst_lock),
+      .inst_owner_o      (b.inst_owner),
       .inst_data_o       (b.inst_data),
       .close_valid_o     (b.close_valid),
       .close_head_o      (b.close_head),
+      .link_valid_o      (b.link_valid),
+      .link_from_o       (b.link_from),
+      .link_to_o         (b.link_to),
+      .cut_valid_o       (b.cut_valid),
+      .cut_pid_o         (b.cut_pid),
+      .relink_valid_o    (b.relink_valid),
+      .relink_head_o     (b.relink_head),
+      .relink_tail_o     (b.relink_tail),
+      .own_wait_i, .own_hold_i,
+      .rsp_done_valid_o  (b.rsp_done_valid),
+      .rsp_done_pid_o    (b.rsp_done_pid),
       .keep_valid_o      (b.keep_valid),
       .keep_pid_o        (b.keep_pid)
   );
@@ -191,9 +232,21 @@ module release_miter
       v.inst_way   = '0;
       v.inst_dirty = 1'b0;
       v.inst_fail  = 1'b0;
+      v.inst_lock  = 1'b0;
+      v.inst_owner = '0;
       v.inst_data  = '0;
     end
     if (!s.close_valid) v.close_head = '0;
+    if (!s.link_valid) begin
+      v.link_from = '0;
+      v.link_to   = '0;
+    end
+    if (!s.cut_valid) v.cut_pid = '0;
+    if (!s.relink_valid) begin
+      v.relink_head = '0;
+      v.relink_tail = '0;
+    end
+    if (!s.rsp_done_valid) v.rsp_done_pid = '0;
     if (!s.keep_valid) v.keep_pid = '0;
     return v;
   endfunction
