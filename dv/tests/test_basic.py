@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from env import Env
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry
@@ -292,4 +293,155 @@ async def test_lock_opcodes_unsupported(dut):
         touched = [read for read in env.fill_log if read.cache == cache
                    and read.line in {cfg.line_of(index) for index in fresh}]
         assert not touched, f"{cache}: a lock opcode fetched line {touched[0].line:#x}"
+    await env.final_check()
+
+
+class QueueCandidates:
+    """Checks the QPC write queue's drain candidate in the cycle before each idle S3 it asked for.
+
+    Ages are counted here from the queue's port events, as cycles since the
+    entry's last write or read back. Only the RAM membership, the entry keys
+    and the candidate read are taken from inside the queue.
+    """
+
+    SET_BITS = 9
+    WAY_BITS = 2
+    ENTRY_BITS = 3
+    DEPTH = 8
+
+    def __init__(self, env):
+        self.env = env
+        self.queue = env.dut.u_qpc.u_dwq
+        self.rams = self.queue.g_rams
+        self.ages = {}
+        self.requests = []
+        self.pending = None
+        self.checked = 0
+        self.contested = 0
+        self.failures = []
+
+    @staticmethod
+    def field(word, index, width):
+        return (word >> (index * width)) & ((1 << width) - 1)
+
+    def value(self, handle):
+        return int(handle.value)
+
+    async def run(self):
+        clock = self.env.dut.clk_i
+        while True:
+            await FallingEdge(clock)
+            await ReadOnly()
+            self.sample()
+
+    def entries(self):
+        valid = self.value(self.queue.valid_q)
+        sets = self.value(self.queue.set_q)
+        ways = self.value(self.queue.way_q)
+        second = self.value(self.rams.in_second_q)
+        staged = self.value(self.rams.stage_valid_q)
+        staged_index = self.value(self.rams.stage_index_q)
+        found = {}
+        for entry in range(self.DEPTH):
+            if not (valid >> entry) & 1 or (staged and staged_index == entry):
+                continue
+            key = (self.field(sets, entry, self.SET_BITS), self.field(ways, entry, self.WAY_BITS))
+            found[entry] = (key, (second >> entry) & 1)
+        return found
+
+    def sample(self):
+        queue = self.queue
+        cycle = self.env.cycle
+
+        # Candidate read in the cycle before, against the ages seen then
+        if self.pending is not None:
+            held, expect = self.pending
+            self.pending = None
+            cand_valid = self.value(self.rams.cand_valid_q)
+            cand_index = self.value(self.rams.cand_index_q)
+            for ram in expect:
+                entry = self.field(cand_index, ram, self.ENTRY_BITS)
+                age = held[entry][1] if entry in held and held[entry][0] == ram else None
+                if not (cand_valid >> ram) & 1 or age is None or age < 7:
+                    self.failures.append(f"cycle {cycle - 1}: RAM {ram} read entry {entry} (age {age}) before "
+                                         f"the idle S3, though it held entries aged {sorted(expect[ram])}")
+
+        # The cycle before the idle S3 asked for two cycles ago
+        probe_hit = self.value(queue.probe_valid_i) and self.value(queue.probe_hit_o)
+        probe_key = (self.value(queue.probe_set_i), self.value(queue.probe_way_i))
+        if self.requests and self.requests[0] == cycle - 2:
+            self.requests.pop(0)
+            entries = self.entries()
+            held = {entry: (ram, self.ages.get(key, 0)) for entry, (key, ram) in entries.items()}
+            read_back = {ram for key, ram in entries.values() if probe_hit and key == probe_key}
+            expect = {}
+            for ram in (0, 1):
+                ages = [age for holder, age in held.values() if holder == ram]
+                if ram in read_back or not any(age >= 9 for age in ages):
+                    continue
+                expect[ram] = [age for age in ages if age >= 9]
+                self.checked += 1
+                if any(age < 7 for age in ages):
+                    self.contested += 1
+            if expect:
+                self.pending = (held, expect)
+        if self.value(queue.drain_req_o):
+            self.requests.append(cycle)
+
+        # Ages move at the edge that ends this cycle
+        drained = set()
+        drain_valid = self.value(queue.drain_valid_o)
+        drain_sets = self.value(queue.drain_set_o)
+        for bank in range(4):
+            if (drain_valid >> bank) & 1:
+                set_index = self.field(drain_sets, bank, self.SET_BITS)
+                drained.add((set_index, (bank - set_index) % 4))
+        for key in list(self.ages):
+            if key in drained:
+                del self.ages[key]
+            else:
+                self.ages[key] += 1
+        if self.value(queue.push_valid_i):
+            self.ages[(self.value(queue.push_set_i), self.value(queue.push_way_i))] = 0
+        if self.value(queue.inst_valid_i):
+            self.ages[(self.value(queue.inst_set_i), self.value(queue.inst_way_i))] = 0
+        if probe_hit and probe_key in self.ages:
+            self.ages[probe_key] = 0
+
+
+@cocotb.test()
+async def test_write_queue_idle_candidate(dut):
+    """Reads hold one QPC bank while writes to it queue; each idle S3 the queue asks for drains an aged entry.
+
+    Every line used sits in way 0 of a set that is a multiple of four, so in
+    bank 0. In the cycle before the idle S3 each RAM that holds an entry
+    queued nine cycles or more, and is not read back at S3, must read an
+    entry queued seven cycles or more (the oldest, with a cycle's slack on
+    the age count either side).
+    """
+    env = await bring_up(dut, "test_write_queue_idle_candidate", seed=47, watchdog=4000)
+    rng = random.Random(47)
+    cfg = CONFIGS["qpc"]
+    hot = [env.index_of("qpc", 4 * n, 1) for n in range(1, 9)]
+    written = [env.index_of("qpc", 4 * n, 1) for n in range(10, 26)]
+    await env.warm("qpc", hot + written)
+    assert {cfg.set_of_line(line) % 4 for line in hot + written} == {0}
+
+    monitor = QueueCandidates(env)
+    task = cocotb.start_soon(monitor.run())
+    begin = env.cycle + 4
+    span = 1500
+    pendings = [env.read("qpc", 1 + n % 4, rng.choice(hot), not_before=begin + n) for n in range(span)]
+    when = begin
+    while when < begin + span:
+        when += rng.randint(3, 9)
+        pendings.append(env.write("qpc", 0, rng.choice(written), random_entry(rng, "qpc"), full_mask("qpc"),
+                                  not_before=when))
+    await env.wait_done(pendings, span + 3000, "the reads and writes on bank 0")
+    task.cancel()
+    dut._log.info(f"idle S3 candidates checked {monitor.checked}, with a young entry in the same RAM "
+                  f"{monitor.contested}")
+    assert not monitor.failures, monitor.failures[:5]
+    assert monitor.checked >= 20 and monitor.contested >= 5, \
+        f"only {monitor.checked} candidates checked, {monitor.contested} with a young entry beside the aged one"
     await env.final_check()
