@@ -4,8 +4,8 @@ ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal/mutants
 PROVE := python3 prove.py --work $(WORK)
 
-PROVED   := M026 M028 M034
-CONTROLS := M032 M037 M009
+PROVED   := M026 M028 M034 M038 M040
+CONTROLS := M032 M037 M009 M003 M027
 
 .PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
 
@@ -16,9 +16,11 @@ proofs: $(PROVED)
 $(PROVED):
 	@$(PROVE) $@
 
-# A fault in the same module, and a proved row with every payload compared
+# A fault in the same module, a proved row with every payload compared, and
+# a paired row with the copies started apart
 controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
+	@$(PROVE) M038 --unmasked --expect FAIL
 
 $(addsuffix _control,$(CONTROLS)):
 	@$(PROVE) $(@:_control=) --expect FAIL

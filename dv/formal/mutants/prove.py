@@ -2,6 +2,8 @@
 """Prove a mutant row equivalent to the design with a miter, or show that a control row is not."""
 
 import argparse
+import json
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -17,6 +19,20 @@ MITERS = {
     "sb_ctx_adapter": "ctx_adapter_miter",
     "sb_release": "release_miter",
 }
+
+# Modules paired by the miter pass, each copy built with a small
+# configuration. Both copies start from the same state, which is free, and
+# take the reset in the first step only.
+PAIRED = {
+    "sb_tag_pipe": ["rtl/cache/sb_s3_resolve.sv"],
+    "sb_retry_queue": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
+}
+
+SMALL_CFG = (
+    "'{ctx: sb_pkg::CTX_QPC, sets: 4, ways: 4, line_bytes: 2, entry_bytes: 2, pids: 4, retry_depth: 2, "
+    "wb_slots: 2, rsp_fifo_depth: 2, dwq_depth: 2, lock_en: 1'b1}"
+)
+CFG_DEFAULT = re.compile(r"(parameter\s+cfg_t\s+CFG\s*=\s*)CfgQpc\b")
 
 SBY = """[options]
 mode prove
@@ -36,13 +52,81 @@ prep -top {top}
 {miter}
 """
 
+PAIR = """plugin -i slang
+read_slang -DSYNTHESIS --top {module} --top {module}_mutant {package} {others} {work}/original.sv {work}/mutant.sv
+proc
+memory -nomap
+memory_map
+opt_clean
+miter -equiv -flatten -make_outputs -ignore_gold_x {module} {module}_mutant pair
+hierarchy -top pair
+expose -dff pair
+write_rtlil {work}/pair.il
+write_json {work}/pair.json
+"""
+
+SBY_PAIRED = """[options]
+mode prove
+aigsmt none
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil pair.il
+read_verilog -sv -formal pair_miter.sv
+prep -top pair_miter
+
+[files]
+{work}/pair.il
+{work}/pair_miter.sv
+"""
+
+
+def pair_miter(ports, equal_start):
+    """Top of a pair: every input free and shared, and each register equal in both copies at the start.
+
+    Without the equal start the copies' registers start apart, a control that
+    must fail wherever state without a reset reaches an output.
+    """
+    inputs = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "input" and name not in ("in_clk_i", "in_rst_ni")]
+    states = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "output" and name.startswith("gold.")]
+    gate = {name for name, port in ports.items() if port["direction"] == "output" and name.startswith("gate.")}
+    lines = ["module pair_miter (", "    input clk_i,", "    input rst_ni,"]
+    lines += [f"    input [{width - 1}:0] {name}," for name, width in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", "  wire trigger;"]
+    pairs = []
+    for number, (name, width) in enumerate(states):
+        twin = "gate." + name[len("gold."):]
+        if twin not in gate:
+            continue
+        lines += [f"  wire [{width - 1}:0] gold_{number};", f"  wire [{width - 1}:0] gate_{number};"]
+        pairs.append((number, name, twin))
+    lines += ["  pair u_pair (", "      .in_clk_i(clk_i),", "      .in_rst_ni(rst_ni),"]
+    lines += [f"      .{name}({name})," for name, _ in inputs]
+    for number, name, twin in pairs:
+        lines += [f"      .\\{name} (gold_{number}),", f"      .\\{twin} (gate_{number}),"]
+    lines += ["      .trigger(trigger)", "  );", "  reg first_q = 1'b1;",
+              "  always @(posedge clk_i) first_q <= 1'b0;",
+              "  always @* begin",
+              "    if (first_q) assume (!rst_ni);",
+              "    else assume (rst_ni);",
+              "    if (!first_q) assert (!trigger);"]
+    if equal_start:
+        lines += [f"    if (first_q) assume (gold_{number} == gate_{number});" for number, _, _ in pairs]
+    lines += ["  end", "endmodule", ""]
+    return "\n".join(lines), len(pairs)
+
 
 def prove(row, work, masked, timeout):
     """Run the miter of one row. Returns PASS, FAIL, or why there is no answer."""
     module = Path(row["file"]).stem
-    if module not in MITERS:
+    if module not in MITERS and module not in PAIRED:
         return f"no miter for {module}"
-    top = MITERS[module]
+    top = MITERS.get(module, "pair_miter")
 
     planted = subprocess.run(
         [sys.executable, str(HERE / "plant.py"), row["id"], str(work), "--table", str(ROOT / "dv/mutants/mutants.csv")],
@@ -53,15 +137,38 @@ def prove(row, work, masked, timeout):
         return planted.stdout.strip() or "plant failed"
 
     job = work / "miter.sby"
-    job.write_text(
-        SBY.format(
-            top=top,
-            masked=int(masked),
+    if module in PAIRED:
+        for name in ("original.sv", "mutant.sv"):
+            text, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, (work / name).read_text())
+            if count != 1:
+                return f"configuration of {module} not found"
+            (work / name).write_text(text)
+        script = PAIR.format(
+            module=module,
             package=ROOT / "rtl/common/sb_pkg.sv",
+            others=" ".join(str(ROOT / name) for name in PAIRED[module]),
             work=work,
-            miter=HERE / f"{top}.sv",
         )
-    )
+        paired = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+        (work / "pair.log").write_text(paired.stdout + paired.stderr)
+        if paired.returncode != 0:
+            return "pairing failed"
+        ports = json.loads((work / "pair.json").read_text())["modules"]["pair"]["ports"]
+        text, count = pair_miter(ports, masked)
+        if count == 0:
+            return "no registers paired"
+        (work / "pair_miter.sv").write_text(text)
+        job.write_text(SBY_PAIRED.format(work=work))
+    else:
+        job.write_text(
+            SBY.format(
+                top=top,
+                masked=int(masked),
+                package=ROOT / "rtl/common/sb_pkg.sv",
+                work=work,
+                miter=HERE / f"{top}.sv",
+            )
+        )
     try:
         result = subprocess.run(
             ["sby", "-f", "-d", str(work / "miter"), str(job)], capture_output=True, text=True, timeout=timeout
@@ -80,7 +187,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
     parser.add_argument("--expect", choices=["PASS", "FAIL"], default="PASS")
-    parser.add_argument("--unmasked", action="store_true", help="compare payloads in every cycle")
+    parser.add_argument("--unmasked", action="store_true",
+                        help="compare payloads in every cycle, or start a pair's registers apart")
     parser.add_argument("--work", default=str(ROOT / "build/formal/mutants"))
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds")
     args = parser.parse_args()
