@@ -257,6 +257,10 @@ test_hazards         test_pid_exhaustion_one_target         PIDs plus 24 request
 test_hazards         test_fill_error_with_waiters           SLVERR on a fill with five waiters, chain answered
                                                             ST_HOST_ERR
 test_hazards         test_rsp_backpressure_isolation        one client stops taking responses, the others complete
+test_isolation       test_slow_client_replays               CQC client 0 holds ready low with two replays at the retry
+                                                            queue's head and a full FIFO, client 1's claimed miss and
+                                                            merge behind them are answered within three host round
+                                                            trips (Isolation in the Interface document)
 test_hazards         test_release_no_starvation             a client with a hit every cycle still gets its released
                                                             responses
 test_hazards         test_evict_then_read_back_to_back      read of dirty victim V granted 0 to 3 cycles after the miss
@@ -326,6 +330,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             80% misses, keeps every PID busy, with fill and write-back
                                                             errors
 test_targets         (three tests)                          the targets, below
+test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
 test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
@@ -692,6 +697,33 @@ test_lock_unlock_with_waiters)
 
 The release figures behind a write-unlock were measured with ``make
 suite-a`` in dv/tests, the others with ``make test``.
+
+``make targets`` measures the same targets at full length and writes them
+to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
+release rather than in CI. These are from its run at ba9d4de.
+
+===============================================  ========================  ============  ======
+Target (the Interface document)                  Measured                  Target        Result
+===============================================  ========================  ============  ======
+Hits at ``t+5`` over a 50% miss mix, at least    all 27,326 hits, 5,411    all           pass
+5,000 per cache, every PID in use                to 5,517 per cache
+(test_hit_latency_long)
+Chain of 1 to PID-count entries, clients ready,  ``f+n+3`` for every n,    ``f+n+3``     pass
+response by ``f+n+3`` (test_chain_release_long)  every cache
+The same over a 50%-miss background, each        within the bound for      ``f+n+3``     pass
+bound moved out by the cycles in which its       every n, every cache      plus those
+client's port carried another response                                     cycles
+Refused request cycles at the target load,       QPC 19,420, CQC 85,       0             miss
+20,000 requests after 2,000 of warm-up, reads    others 0
+only (test_throughput_long)
+The same with 30% writes                         QPC 20,004, MPT 15,351,   0             miss
+                                                 MTT 9,118, others 0
+===============================================  ========================  ============  ======
+
+The background of the long chain test starts once the chain holds every
+PID, so its misses wait in the retry queue and no other fill completes near
+``f``, and its hits and replays take the chain's ports. The throughput misses
+are discussed in the README's known issues.
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500

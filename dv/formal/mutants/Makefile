@@ -4,7 +4,7 @@ ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal/mutants
 PROVE := python3 prove.py --work $(WORK)
 
-PROVED   := M026 M028 M034 M038 M040
+PROVED   := M026 M028 M034 M040
 CONTROLS := M032 M037 M009 M003 M027
 
 .PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
@@ -20,7 +20,7 @@ $(PROVED):
 # a paired row with the copies started apart
 controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
-	@$(PROVE) M038 --unmasked --expect FAIL
+	@$(PROVE) M040 --unmasked --expect FAIL
 
 $(addsuffix _control,$(CONTROLS)):
 	@$(PROVE) $(@:_control=) --expect FAIL

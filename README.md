@@ -91,6 +91,7 @@ venv in place, the targets can be run one at a time:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on one engine |
 | `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
+| `make targets SB_VENV=build/venv` | the specification's targets at full length (outside CI, before a release) |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
@@ -100,6 +101,15 @@ venv in place, the targets can be run one at a time:
 
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
+
+`make test` measures the targets over short runs (1,500 offered requests per
+throughput mix, chains of nine, about 250 hits per cache) so that CI stays
+near ten minutes. `make targets` measures them at full length and takes about
+25 minutes, so it is run before a release and not in CI: at least 20,000
+offered requests per throughput mix after 2,000 of warm-up, chains of every
+length from 1 to the cache's PID count with clients ready and again over a
+50%-miss background, and at least 5,000 hits per cache with every PID busy.
+Its figures are written to `build/dv/targets_long.rst`.
 
 ## Measured results
 
@@ -116,7 +126,12 @@ below), so the time of the whole `make ci` has not been measured.
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), reads only | 0 | 0 on every cache | pass | `make test` |
 | The same with 30% writes | 0 | 0 on every cache | pass | `make test` |
-| Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
+| Hit latency over a 50% miss mix, every PID in use, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache), every cache at all its PIDs | pass | `make targets` (at ba9d4de) |
+| nth chained response after the last fill beat, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at ba9d4de) |
+| The same over a 50%-miss background on other lines, the bound moved out by each cycle the client's port carried another response | within n+3 cycles plus those cycles | within the bound for every n on every cache | pass | `make targets` (at ba9d4de) |
+| Refused request cycles at the target load over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
+| The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
+| Top-level and unit tests | all pass | 147 passed, none failed (at 7c14503, before the merge that added test_decerr_fill_long_chain) | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
@@ -136,6 +151,16 @@ This is the one list of known issues. No test fails at present. A test that
 fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
 which the suite runs it apart.
 
+- The throughput target is missed at full length (`make targets`): refused
+  request cycles over 20,000 offered requests are QPC 19,420 (reads only)
+  and 20,004 (30% writes), CQC 85 (reads only), MPT 15,351 and MTT 9,118
+  (30% writes). The cycles in which a request was offered and no client was
+  granted number only 5, 7, 1 and 1 in the four mixes at one request per
+  cycle, and 49 for CQC. We read this, without having traced it, as a few
+  lost grant slots (replays, wake-ups or idle cycles for the data write
+  queue) each leaving a backlog that one request per cycle never lets
+  drain, so that a request is refused in almost every later cycle. The
+  short runs of `make test` meet the target.
 - The forced unlock is not yet built and is answered ST_UNSUPPORTED. It
   comes with the maintenance engine.
 - The translation unit, the prefetcher, the maintenance engine, ECC with the
@@ -151,9 +176,6 @@ which the suite runs it apart.
 - The netlist misses 3.0 ns before buffering (-1,963 ps, QPC release PID
   select to the line RAM address; QPC S3 to the data bank address). The
   layout estimate meets the clock, but nothing has been placed and routed.
-- A client that holds response ready low with two or more requests in the
-  retry queue and a release of its own can still delay one of its later
-  replays, and through it other clients. Found by reasoning, not by a test.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
