@@ -58,6 +58,8 @@ env.py                 clock, reset, client drivers, response monitors, AXI chan
 registers.py           register access by the names of the C register header
 sb_coverage.py         cover points (cocotb-coverage)
 scenarios.py           stimulus shared by the tests
+maint_driver.py        the maintenance command queue seen from the driver, and the probe
+                       that dates an invalidate's grant (Maintenance)
 =====================  =================================================================
 
 Clients
@@ -309,6 +311,8 @@ test_host_port       test_fill_error_split_burst            SLVERR on the first 
 test_host_port       test_interleaved_beats                 120 requests per cache, interleaved beats, every channel
                                                             stalled at random
 test_host_port       test_decerr_one_beat_fill              DECERR on a one-beat fill with three chained writes
+test_host_port       test_decerr_fill_long_chain            DECERR on an MPT fill with ten entries chained from
+                                                            every client, then a read that fetches the line again
 test_host_port       test_writeback_error_poisons           SLVERR on a B with a chained write and read, and later
                                                             requests
 test_host_port       test_writeback_split_b_error           DECERR on the second piece of a split write-back, with a
@@ -400,8 +404,9 @@ The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
 in the write-back buffer (test_miss_to_writeback_line), PID exhaustion with
 every miss chained to one target (test_pid_exhaustion_one_target), and SLVERR
-on a fill with waiters (test_fill_error_with_waiters). The invalidate with a
-five-deep chain is planned with the maintenance engine.
+on a fill with waiters (test_fill_error_with_waiters), and an invalidate of a
+line with a five-deep chain pending (test_invalidate_five_deep_chain, under
+Maintenance).
 
 Design review
 ~~~~~~~~~~~~~
@@ -417,6 +422,7 @@ Row    Test                                                                     
        last fill beat is reported)                                                throughput see below
 5      test_fill_error_split_burst                                                pass
 6      test_writeback_error_poisons                                               pass
+7      test_invalidate_five_deep_chain, test_requests_after_invalidate            pass
 8      test_unlock_chained_write_set_full                                         pass
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
@@ -425,10 +431,11 @@ Row    Test                                                                     
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
+b      test_writeback_all_then_evict                                              pass
 c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
 d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
-e      test_force_unlock_with_waiters                                             planned (maintenance)
-14     test_all_writeback_slots_poisoned                                          pass
+e      test_force_unlock_with_waiters, test_invalidate_poisoned_slot              pass
+14     test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot           pass
 15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
 16     test_rsp_backpressure_isolation                                            pass
 21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
@@ -442,8 +449,9 @@ Protocol-model counterexamples
 
 Each counterexample of the Protocol models document (Counterexamples and
 their tests) is a directed test in test_protocol_cases, once its features are
-built. Forced unlock comes with the maintenance engine, so model_inv_locked
-waits for it.
+built. The invalidate in these tests is the second line of a range whose first
+line is resident and clean (Maintenance, below), so the test knows that it
+has been granted.
 
 For model_lock_resp the Protocol models document first expected the lock's
 response to leave only after the other client's write had been answered.
@@ -464,10 +472,13 @@ model_lock_resp        test_model_lock_resp: the write granted behind a missing 
                        read-lock, the unlock presented in the cycle after the lock's
                        response, three spacings of the write
 model_fill_err_lock    test_model_fill_err_lock                                        pass
-model_wb_read_inv      test_model_wb_read_inv                                          planned (maintenance)
-model_inv_locked       test_model_inv_locked                                           planned (locks,
-                                                                                       maintenance)
-model_poison_waiter    test_model_poison_waiter                                        planned (maintenance)
+model_wb_read_inv      test_model_wb_read_inv: the write waits for the eviction's B,   pass
+                       the read after the invalidate for the chain's B (CQC, QPC,
+                       MTT)
+model_inv_locked       test_model_inv_locked: forced unlock once the read-lock is      pass
+                       answered, then the invalidate
+model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
+                       soon as the failed B is seen (CQC, MPT, QPC)
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
 model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
 =====================  ==============================================================  ======================
@@ -770,7 +781,8 @@ The opcode bin "other" holds the lock opcodes as well as the unsupported
 ones, so it takes every status. Combinations that cannot happen (a read or
 write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
 suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
-bins. The bin never hit is a DECERR fill with nine or more waiters.
+bins. The bin never hit was a DECERR fill with nine or more waiters, which
+test_decerr_fill_long_chain has hit since.
 
 ``make coverage`` gates the cover points on the cover point file of its own
 top-level run. Every cover point named in the table above must have been
@@ -806,7 +818,9 @@ build/coverage/rtl.txt.
 The last run of ``make coverage`` passed all 106 top-level tests and the 22
 unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
 branches (93.0%), so the line and branch gates pass. The cover point gate
-fails on the DECERR fill with nine or more waiters (below). The unit runs
+failed on the DECERR fill with nine or more waiters (below), which
+test_decerr_fill_long_chain was then written to reach. ``make coverage`` has
+not been run again since, nor on the maintenance engine, ECC and counters. The unit runs
 added no line that the top-level run missed, only their own branch points.
 These files are below 95% of lines or branches (the report lists the
 branches missed, line by line):
@@ -1058,13 +1072,6 @@ These tests wait for their features (Interface document, Build status).
 ==========================================  ===============================================
 Feature                                     Tests
 ==========================================  ===============================================
-Maintenance engine                          test_invalidate_five_deep_chain,
-                                            test_writeback_all_then_evict,
-                                            test_force_unlock_with_waiters,
-                                            test_invalidate_poisoned_slot, flush-all,
-                                            test_model_inv_locked, forced unlock of a
-                                            lock with waiters and the owner's later
-                                            write-unlock
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
@@ -1076,12 +1083,395 @@ Event counters                              hit, miss, merge and eviction counts
 When the prefetcher lands, the rule that a host read needs a waiting request
 must allow prefetch reads of QPC and MTT lines.
 
+ECC, error records and counters
+-------------------------------
+
+Errors are injected by flipping stored bits in the simulation models of the
+RAM wrappers. The testbench deposits into ``mem_q`` of the tag RAM and of the
+data banks between clock edges, so that no RAM write of the same edge is
+lost. A tag word holds the four ways side by side, each as the tag with its
+check bits above it, and a data word holds one 72-bit codeword per 64-bit
+granule, data below and check bits above. Way ``w`` of set ``s`` sits in
+bank ``(w + s) mod 4`` (Architecture, RAMs). The testbench has its own
+extended Hamming encoder (dv/tb/secded.py), checked in the model unit tests,
+which decides what one or two flips in a codeword must do. The expected data
+is always the model's image of the line, so no check needs the design's
+check-bit matrix.
+
+=====================  =================================================================
+File (dv/tb)           Role
+=====================  =================================================================
+secded.py              extended Hamming code, and the class (single, double) of a flip set
+ecc_inject.py          reads and flips stored tag fields and data granules by cache, set,
+                       way and granule
+ecc_scenarios.py       error record access, scrubber interval, shared ECC stimulus
+counters.py            counter registers, and the comparison with the model at the end
+=====================  =================================================================
+
+ECC outcomes in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A single-bit error changes nothing the model sees except the counters and
+the record. For a double-bit error on a clean line the model accepts the
+extra host read, since the request is still waiting. For a dirty line the
+test tells the model the cycle from which the line is poisoned, and every
+request granted after it must be answered ST_POISONED at ``t+5`` and never
+written back. For a double-bit tag error on a dirty way the test tells the
+model that the line's data is lost, and the host copy becomes the line's
+next version, so the refetch must return it and the lost data must never be
+written back.
+
+Counting events
+~~~~~~~~~~~~~~~
+
+Which class a request falls in (hit, miss, merge) is internal, so the model
+keeps a range per counter and checks it at the end of every random test and
+of every ECC and counter test, with the cache idle. The ranges are:
+
+==================  ==============================================================
+Counter             What the model expects
+==================  ==============================================================
+miss                the number of host reads of the cache, counting the pieces of
+                    a split read once, plus at most the requests answered
+                    ST_POISONED later than ``t+5`` (a chain head waiting for a
+                    failed write-back opens a chain with no read)
+hit + merge + miss  at least the client requests answered with neither an early
+                    status (range, opcode) nor ST_LOCK_ERR or ST_POISONED, at most
+                    that plus the ST_LOCK_ERR answers and the ST_POISONED answers
+                    later than ``t+5``, plus one MPT and two MTT reads per
+                    translation, plus one prefetch per doorbell hint (QPC) and per
+                    granted MTT read
+hit                 at least the requests answered ST_OK at exactly ``t+5``
+merge               at most the sum above less the misses and the known hits
+eviction            per set, at least the write-backs and the misses beyond four
+                    less the ways freed by failed fills and ECC drops, at most the
+                    misses beyond four (only the upper bound once a maintenance
+                    command has been queued to the cache)
+ECC corrected,      exactly the errors a test made sure are found, plus at most
+ECC uncorrected     one for each flip that may or may not be found
+prefetch drop       zero for CQC, SRQC and MPT, at most the doorbell hints for QPC,
+                    at most the granted MTT reads and walk reads for MTT
+==================  ==============================================================
+
+Counter values are compared modulo 2\ :sup:`32`. Requests answered
+ST_POISONED at ``t+5`` count in none of the first four (Interface, Counters).
+A later ST_POISONED answer may come to a request that waited in a chain for a
+failed write-back, which counts, or to a replay answered at its own ``t+5``,
+which does not, so those widen the range. Whether an
+ST_LOCK_ERR answer counts as a hit is not fixed by the specification, so those
+requests widen the range. The directed counter tests avoid all of these and
+compare every counter exactly as well as against the hand count.
+
+A single-bit error whose correction write is skipped, because the data write
+queue is busy, is counted again by the next read that finds it (Interface,
+ECC and scrubber). In the random mix the upper bound of ECC corrected
+therefore allows every later read of the cache to count each flip again.
+
+ECC and counter tests
+~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====================================  ==================================================
+Module         Test                                   What it checks
+=============  =====================================  ==================================================
+test_ecc       test_single_bit_tag                    one flipped bit (tag or check) in a valid way of
+                                                      each cache, clean and dirty: hit at ``t+5``, field
+                                                      restored in the tag RAM, record ERR_ECC_SINGLE
+                                                      with the set number, IRQ_STATUS bit 2
+test_ecc       test_single_bit_data                   one flipped bit in a granule of each cache, clean
+                                                      and dirty: data correct at ``t+5``, granule
+                                                      restored in the bank, record with the entry index
+test_ecc       test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
+                                                      more host read, record ERR_ECC_DOUBLE, then a hit
+test_ecc       test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
+                                                      ST_POISONED at ``t+5``, eight later misses to the
+                                                      set leave it in place, it is never written back,
+                                                      and later requests add no error
+test_ecc       test_double_bit_dirty_miss_behind      a miss to a full set (the other ways fill-pending)
+                                                      granted one, two and three cycles after the read
+                                                      that poisons a dirty line: the line stays, is never
+                                                      written back and answers ST_POISONED
+test_ecc       test_double_bit_dirty_victim           two flips in a dirty line first read as the victim of
+                                                      a miss: recorded, never written back, and later
+                                                      requests to it get ST_POISONED at ``t+5``
+test_ecc       test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
+                                                      dropped, the line is read from the host again (the
+                                                      dirty data lost), record with the set number, the
+                                                      other ways still hit at ``t+5``
+test_ecc       test_error_beside_pending_chain        single tag and data flips, then a double tag flip,
+                                                      in way 0 while a chain with a masked write waits
+                                                      in way 1: the chain is answered from its fill and
+                                                      the installed line hits at ``t+5``
+test_ecc       test_single_bit_masked_merge           a byte-masked write hit on a flipped granule merges
+                                                      into the corrected data, and the bank ends holding
+                                                      the model's line
+test_ecc       test_single_bit_several_granules       one flip in each of 9 QPC and all 8 MPT granules:
+                                                      one hit corrects all, each counted
+test_ecc       test_hit_latency_with_errors           six clients hit six lines in one cycle, each with a
+                                                      corrected error: all at ``t+5``
+test_ecc       test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
+                                                      clean line with no request: the dirty line answers
+                                                      ST_POISONED at ``t+5``, the clean one is read again
+test_ecc       test_scrubber_locked_line              the scrubber corrects a tag and a data flip in a
+                                                      locked QPC line, in the tag RAM and the bank, and
+                                                      the owner's write and unlock follow as usual
+test_ecc       test_scrub_interval                    SCRUB_INTERVAL resets to 0, 0 finds nothing in 3,072
+                                                      cycles, and at 6 two flipped sets are found about
+                                                      6 cycles per set apart and corrected in the bank
+test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC and MTT with a flip in a
+                                                      random tag field or granule of the crowded sets
+                                                      about every 30 cycles and the scrubber at 24, then
+                                                      full scrubber sweeps of the idle block until one
+                                                      finds nothing new (at most eight)
+test_ecc       test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
+                                                      double-bit tag error in QPC and SRQC, then the
+                                                      random mix over their sets with the scrubber at 24
+test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
+                                                      mid-traffic, the spare word answers PSLVERR
+test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
+                                                      counted by hand on each cache
+test_counters  test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
+                                                      counted, and nothing is read
+test_counters  test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
+                                                      2\ :sup:`32` - 1 wrap on the next events
+test_counters  test_error_classes                     each of the four classes: disabled (no record, no
+                                                      status), recorded with irq_o masked, irq_o raised
+                                                      by the enable, W1C of zero ignored, W1C of one
+                                                      clears
+test_counters  test_error_record_first_and_overflow   the first error stays, two later ones set OVERFLOW,
+                                                      the clear empties the record for the next, and the
+                                                      DECERR kinds of a fill and a write-back
+test_counters  test_error_wins_over_clear             a corrected error timed one cycle before, in and one
+                                                      cycle after the cycle of its W1C clear leaves the
+                                                      bit clear, set and set
+=============  =====================================  ==================================================
+
+Every random test of test_random, test_targets, test_interleaved_beats and
+the two mid-traffic reset tests also reads all 35 counters at its end and
+compares them with the model.
+
+The last run, of ``make model-check``, ``make suite-a``, ``make suite-b``,
+``make suite-x``, ``make known-issues`` and ``make figures`` in dv/tests with
+ECC, the counters and the maintenance engine built, passed 95 tests in suite
+A, 55 in suite B and 1 in suite X. The one known issue below failed as
+listed. The ECC, error and counter cover points were all hit.
+
+The cycle of the clear and of the error cannot be seen directly, so
+test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
+from a corrected hit's grant to ``irq_o`` rising, and from the start of the
+APB write to ``irq_o`` falling, and then times the hit so that both would
+move ``irq_o`` in the same cycle.
+
+ECC and counter cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.ecc                        cache, tag or data, single or double, found by a request or the
+                               scrubber, clean or dirty line, and the crosses where x kind x
+                               line state and kind x finder
+top.ecc.case                   chain on a neighbouring way, masked merge, several granules, hit
+                               at ``t+5``, random mix, scrubber stopped, scrubber interval
+top.error                      record kind 0 to 5, overflow 0 and 1
+top.irq                        class 0 to 3 x interrupt enabled, class x recorded
+top.irq.clear_race             error one cycle before, in, and one cycle after the clear
+top.counter                    each counter checked, exactly and within a range
+top.counter.wrapped            hit and miss passing 2\ :sup:`32` - 1
+=============================  ==============================================================
+
+Limits of the ECC and counter checks:
+
+* Only single-bit flips are injected during the random mix. Double-bit flips
+  go only into lines the test has just made dirty, and are found by a read
+  before the mix starts, since the testbench cannot see whether a way is
+  valid or dirty.
+* A flip in the random mix may be overwritten by an install or never read,
+  and may be counted more than once, so the ECC counters are checked there
+  only against an upper bound, and the sweeps of the idle block only for
+  coming to an end.
+* The scrubber interval is measured only at 6 cycles, over 60 sets of SRQC.
+* The hit and merge counters are checked in the random tests only through
+  the ranges above, which are wide when responses wait for their port. A
+  prefetch that finds its line present may count as a hit or in none, and the
+  MTT prefetches cannot be counted, which widens the MTT ranges further.
+* The fifth interrupt class (a completed maintenance command) is tested in
+  test_maint (Maintenance, below).
+
+Maintenance
+-----------
+
+The driver side lives in dv/tb/maint_driver.py. A command is queued by
+writing MAINT_FIRST, MAINT_LAST and then MAINT_CMD, and is followed through
+MAINT_STATUS. The driver counts the commands it has queued since reset, so a
+command has completed once DONE has moved past its number. LAST belongs to
+the newest completion only, so a command's status is known when no later
+command completed before the poll that saw it. Tests that check a status run
+one command at a time.
+
+The maintenance grant is internal, so the model places a command at the
+start of the MAINT_CMD write and takes its completion at the poll that saw
+it. Requests granted between the two may take effect on either side of it.
+
+A test that needs requests granted after an invalidate of line L dates the
+invalidate with a probe. It makes line L-1 resident and clean, queues the
+range L-1 to L, and reads L-1 from one client until a read misses. That read
+was granted after the invalidate of L-1, and the range issues L at the
+engine's next grant, so requests sent ten cycles later are after both.
+
+=====================  ==============================================================
+Command                What the model does
+=====================  ==============================================================
+Invalidate, range,     Nothing to the line images, so every later read must return
+flush all              the latest write, which checks that no dirty data is lost. An
+                       invalidate drops a line poisoned by a failed write-back or a
+                       double-bit error, and the host copy becomes its next version. A
+                       request granted before the completion was seen may still be
+                       answered ST_POISONED. After a flush the model accepts the drop
+                       or a poisoned answer (see the limits below).
+Write back all,        After the completion the host must hold every line at the
+flush all              version of the newest write granted before the command, or a
+                       newer one. Write back all checks only the lines with no request
+                       in flight when it was queued.
+Force unlock           Applied when queued, as a write-unlock with an empty mask: the
+                       line gets a new version with the same bytes (it is dirty), the
+                       owner's record is cleared and the queue behind the lock is
+                       replayed, so a read-lock in it becomes the owner.
+Completion             OK or HOST_ERR, and HOST_ERR only if a write-back of one of the
+                       command's lines failed between queueing and completion.
+                       NOT_CONFIGURED exactly when the table size was zero.
+=====================  ==============================================================
+
+The host memory can apply writes of different IDs youngest first
+(``write_order = "newest"``) or in any order among those due (``"random"``).
+With either, two write-backs of one line in flight together would leave the
+host with the older data, and the host-port checker also flags the second AW
+of a line before the first one's B, and a read of a line while its
+write-back awaits B.
+
+Maintenance tests
+~~~~~~~~~~~~~~~~~
+
+=====================  =======================================  ==================================================
+Module                 Test                                     What it checks
+=====================  =======================================  ==================================================
+test_maint             test_invalidate_index                    a clean line dropped with no write-back, a dirty one
+                                                                written back once with the model's data, an absent
+                                                                one with no host traffic, on every cache, each
+                                                                fetched again afterwards; an invalidate of a locked
+                                                                QPC line waits until the unlock
+test_maint             test_invalidate_range                    a range from inside a line to beyond TABLE_SIZE on
+                                                                every cache (MTT size not a multiple of eight):
+                                                                the dirty lines are written back, every line is
+                                                                fetched again, and a range with LAST below FIRST
+                                                                changes nothing
+test_maint             test_writeback_all                       every dirty line written back once and equal on the
+                                                                host, the lines still hit at ``t+5``, evicting them
+                                                                writes nothing back, a locked QPC line written back
+                                                                and still locked
+test_maint             test_flush_all                           after the flush the host equals the model for every
+                                                                line, and every line is fetched again
+test_maint             test_force_unlock_with_waiters           a lock taken by a hit and by a miss, with waiters
+                                                                and a read-lock in the chain: the waiters are
+                                                                released, the read-lock takes the lock, the old
+                                                                owner's unlock gets ST_LOCK_ERR at ``t+5``; a forced
+                                                                unlock of an unlocked line does nothing
+test_maint             test_command_queue_full                  four commands fill the queue (FULL, COUNT 4), the
+                                                                fifth and seven bad encodings answer PSLVERR and
+                                                                queue nothing, DONE counts only the accepted ones
+test_maint             test_command_to_unconfigured_cache       invalidate index and range, write back all and flush
+                                                                of a cache with size zero complete at once as
+                                                                NOT_CONFIGURED with MAINT_ERROR and the interrupt,
+                                                                and touch the host not
+test_maint             test_completion_status_and_irq           bit 4 of IRQ_STATUS with the enable off and on, its
+                                                                clear, and a completion only after the B
+test_maint             test_invalidate_meets_pending_fill       waiters served from the fill, the line not installed,
+                                                                written back instead when the chain wrote it
+test_maint             test_requests_after_invalidate           requests granted after the invalidate (dated by the
+                                                                probe) of a dirty chain wait, with no host read,
+                                                                until its write-back has its B (held by the host),
+                                                                then see its data
+test_maint             test_invalidate_five_deep_chain          five clients, reads and writes, pending on a fill,
+                                                                then the invalidate (dated by the probe) and two or
+                                                                three requests after it, which fetch again only
+                                                                after the chain's write-back
+test_maint             test_writeback_all_then_evict            write back all sends X, a write makes X dirty before
+                                                                the B, misses fill the set: no second write-back of
+                                                                X before the B, the host (youngest first) ends with
+                                                                the second value
+test_maint             test_invalidate_poisoned_slot            every CQC write-back slot poisoned, a flush leaves
+                                                                them (reads get ST_POISONED at ``t+5``), 24 misses
+                                                                with dirty victims stuck for 800 cycles; three
+                                                                invalidates and a range free the slots and every
+                                                                miss completes
+test_maint             test_command_writeback_failure           invalidate, write back all and flush whose write-back
+                                                                fails: HOST_ERR, ST_POISONED at ``t+5``, a second
+                                                                invalidate drops the line, the host copy returns
+test_reset             test_reset_during_command                a reset during a flush with a command behind it:
+                                                                MAINT_STATUS, MAINT_ERROR and IRQ_STATUS zero, the
+                                                                next command counted as the first
+test_reset             test_command_in_first_cycle              a MAINT_CMD write held through reset is taken in
+                                                                cycle ``r`` and completes NOT_CONFIGURED
+test_protocol_cases    test_model_wb_read_inv                   Protocol models, model_wb_read_inv
+test_protocol_cases    test_model_inv_locked                    model_inv_locked, with the driver sequence of forced
+                                                                unlock, then invalidate
+test_protocol_cases    test_model_poison_waiter                 model_poison_waiter, the driver's second invalidate
+                                                                queued as soon as the failed B is seen
+test_random            test_random_mix_maintenance              25 commands on random caches under random traffic on
+                                                                all five, host writes in random order, then a flush
+                                                                of every cache
+test_random            test_random_mix_maintenance_errors       the same with SLVERR on 3% of write-backs
+test_targets           test_maintenance_cycles_per_line         the figures below
+=====================  =======================================  ==================================================
+
+The cycles per line of write back all and flush all are measured over a full
+QPC (2,048 lines) with a fixed host latency of 333 cycles and no client
+traffic, from the start of the MAINT_CMD write to the poll that sees the
+completion. The specification gives no figure. A clean line costs a grant
+and no round trip, so the clean runs must stay below five cycles per line,
+the length of the pipeline. The dirty runs are reported.
+
+Maintenance cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.maint                      cache x command kind (force unlock on QPC only), and kind x
+                               whether any of its lines had requests in flight when queued
+top.maint.result               kind x completion status (OK, HOST_ERR, NOT_CONFIGURED, or not
+                               known because a later command completed first)
+top.maint.case                 pending fill with a clean or dirty chain, locked line, poisoned
+                               slot, write-back awaiting B, queue full, refused command, reset
+                               while running, first cycle after reset, forced unlock with
+                               waiters or of an unlocked line, random traffic
+=============================  ==============================================================
+
+Limits of the maintenance checks:
+
+* A forced unlock is applied in the model when it is queued. The tests send
+  no request to the line between the write and the completion except those
+  the unlock is meant to release, because an owner's request in that window
+  could fall on either side.
+* The random mix has no locks and no forced unlocks, and it checks the
+  completion status only without host errors.
+* Write back all is checked on the host only for lines that had no request
+  in flight when it was queued.
+* Flush all drops a poisoned line that is still in the cache but not the
+  poisoned write-back slot of a line that was evicted (Interface,
+  Maintenance). The model does not know which of the two a poisoned line is,
+  so after a flush it accepts a poisoned answer or the host copy for such a
+  line. Invalidate index and range must drop it.
+
 Known issues
 ------------
 
-No test fails at present, and dv/tests/known_issues.txt lists none. A test
-that fails for a known reason is added there with its reason, runs in a
-simulation of its own, and is listed here.
+A test that fails for a known reason is added to dv/tests/known_issues.txt
+with its reason, runs in a simulation of its own, and is listed here. One
+test fails at present:
+
+* test_double_bit_data_clean. The refetch after a double-bit error in a
+  clean line is not built, so the line is dropped and the request is
+  answered ST_POISONED (Interface, Build status).
 
 Known weaknesses of the testbench:
 
@@ -1097,9 +1487,9 @@ Known weaknesses of the testbench:
   at all (Locks, above).
 * Requests of a lock owner granted before its read-lock's response are held
   to the five-cycle minimum only, because a walk may still serve them.
-* Forced unlock is not tested, since the maintenance engine that issues it is
-  not built. No test client abandons a lock, because only the forced unlock
-  could recover it.
+* No random test client abandons a lock. The forced unlock that recovers
+  one is tested in directed tests only (test_force_unlock_with_waiters,
+  test_model_inv_locked).
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from sb_types import (
     CONFIGS, NUM_CLIENTS, STATUS_NAMES,
-    OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK,
+    OP_READ, OP_WRITE, OP_READ_LOCK, OP_WRITE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH, OP_FORCE_UNLOCK,
     ST_OK, ST_HOST_ERR, ST_RANGE_ERR, ST_LOCK_ERR, ST_POISONED, ST_UNSUPPORTED,
 )
 
@@ -31,6 +31,9 @@ UNLOCK_RELEASE_START = 4
 
 # Locks are built in this release
 LOCKS_BUILT = True
+
+# The event counters are built
+COUNTERS_BUILT = True
 
 
 class ModelError(Exception):
@@ -73,6 +76,35 @@ class WriteBack:
     error: bool
 
 
+# Completion of a command to a cache whose table size is zero
+NOT_CONFIGURED = "not configured"
+
+COMMAND_NAMES = {OP_INVALIDATE: "invalidate", OP_WRITEBACK: "write back all", OP_FLUSH: "flush all",
+                 OP_FORCE_UNLOCK: "force unlock"}
+
+
+@dataclass
+class Command:
+    cache: str
+    op: int
+    first: int
+    last: int
+    queued: int
+    completed: int = None
+    status: int = None
+    lines: list = field(default_factory=list)
+    settled: set = field(default_factory=set)
+    configured: bool = True
+
+    def describe(self):
+        what = COMMAND_NAMES.get(self.op, str(self.op))
+        if self.op == OP_INVALIDATE:
+            what += f" {self.first:#x} to {self.last:#x}"
+        elif self.op == OP_FORCE_UNLOCK:
+            what += f" {self.first:#x}"
+        return f"{self.cache} {what} queued in cycle {self.queued}"
+
+
 @dataclass
 class LineState:
     versions: list
@@ -90,6 +122,11 @@ class LineState:
     last_judged: tuple = None
     claimed_failures: set = field(default_factory=set)
     internal_reads: set = field(default_factory=set)
+    version_grants: dict = field(default_factory=dict)
+    poison_drop: list = None
+    flush_drop: int = None
+    failed_writebacks: list = field(default_factory=list)
+    ecc_poison_cycle: int = None
 
     @property
     def value(self):
@@ -119,8 +156,10 @@ class CacheModel:
         self.completed = []
         self.unlocks = []
         self.lock_listeners = getattr(self, "lock_listeners", [])
+        self.commands = []
         self.table_base = 0
         self.table_size = 0
+        self.events = CacheEvents(self.cfg)
 
     def configure(self, base, size):
         self.table_base = base
@@ -190,6 +229,7 @@ class CacheModel:
         txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle)
         self.outstanding[client][tag] = txn
         txn.early = self.early_status(port, client, op, index)
+        self.events.granted(txn)
         if txn.early is not None:
             txn.fixed_latency = True
             return txn
@@ -200,7 +240,10 @@ class CacheModel:
         if op == OP_READ:
             self.read_lines.add(txn.line)
         state = self.line_state(txn.line)
-        if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE:
+        if state.wb_error_cycle is not None and cycle >= state.wb_error_cycle + POISON_SETTLE \
+                and state.flush_drop is None:
+            txn.fixed_latency = True
+        if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
 
         if op == OP_READ_LOCK:
@@ -317,9 +360,17 @@ class CacheModel:
     def _judge(self, state, txn):
         status = txn.status
         name = STATUS_NAMES.get(status, str(status))
+        if status == ST_POISONED and self._before_poison_drop(state, txn):
+            return
+        if status == ST_OK and state.flush_drop is not None and txn.grant >= state.flush_drop:
+            self._drop_poisoned(state, txn.line, state.flush_drop)
+            state.poison_drop[1] = txn.grant
         if status == ST_OK:
             if state.poisoned:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
+            if self._ecc_poisoned(state, txn.grant):
+                raise ModelError(f"{txn.describe()}: ST_OK, but the line was poisoned by a double-bit error "
+                                 f"on its dirty data from cycle {state.ecc_poison_cycle}")
             if state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE:
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
                                  f"cycle {state.wb_error_cycle}")
@@ -330,6 +381,7 @@ class CacheModel:
                                          f"fill read in cycle {failure[0]} was outstanding")
             if txn.op in (OP_WRITE, OP_WRITE_UNLOCK):
                 state.versions.append(self.merged(state.value, txn.offset, txn.data, txn.mask))
+                state.version_grants[len(state.versions) - 1] = txn.grant
             txn.expected = self.entry(state.value, txn.offset)
             if txn.rsp_data != txn.expected:
                 raise ModelError(f"{txn.describe()}: data {txn.rsp_data:#x}, expected {txn.expected:#x}")
@@ -343,6 +395,10 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         if status == ST_POISONED:
+            if self._ecc_poisoned(state, txn.grant):
+                state.poisoned = True
+                self._drop_lock(state, txn)
+                return
             if state.wb_error_cycle is None or txn.rsp_cycle < state.wb_error_cycle:
                 raise ModelError(f"{txn.describe()}: ST_POISONED with no failed write-back of the line")
             state.poisoned = True
@@ -379,6 +435,7 @@ class CacheModel:
 
     # host events
     def fill_done(self, line, first_cycle, last_cycle, error):
+        self.events.fill(line, error)
         if error:
             self.line_state(line).fill_failures.append((first_cycle, last_cycle))
 
@@ -386,9 +443,15 @@ class CacheModel:
         state = self.lines.get(line)
         if state is None:
             raise ModelError(f"{self.name}: write-back of line {line:#x}, which no client has touched")
+        self.events.writeback(line)
+        if state.ecc_poison_cycle is not None:
+            raise ModelError(f"{self.name}: write-back of line {line:#x} in cycle {cycle}, which a double-bit "
+                             f"error poisoned in cycle {state.ecc_poison_cycle}")
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
+        if error:
+            state.failed_writebacks.append(cycle)
         self._match_writebacks(state, final=False)
 
     def _match_writebacks(self, state, final, extra_versions=()):
@@ -445,6 +508,153 @@ class CacheModel:
             last[txn.client] = txn.rsp_cycle
         return None
 
+    # maintenance commands
+    def command_queued(self, op, first, last, cycle):
+        """A driver command written to the queue in cycle, placed in the line order at some time after it."""
+        command = Command(self.name, op, first, last, cycle)
+        command.configured = self.table_size != 0
+        if not command.configured:
+            return command
+        if op == OP_FORCE_UNLOCK:
+            command.lines = [first] if first < self.table_size else []
+            for line in command.lines:
+                self._force_unlock(line, cycle)
+            return command
+        if op == OP_INVALIDATE:
+            top = min(last, self.table_size - 1)
+            command.lines = sorted({self.cfg.line_of(index) for index in range(first, top + 1)})
+        else:
+            command.lines = sorted(self.lines)
+        for line in command.lines:
+            state = self.lines.get(line)
+            if state is None:
+                continue
+            if not state.effect and not state.deferred:
+                command.settled.add(line)
+            if state.wb_error_cycle is None and state.ecc_poison_cycle is None:
+                continue
+            if op == OP_INVALIDATE:
+                self._drop_poisoned(state, line, cycle)
+            elif op == OP_FLUSH:
+                # A flush drops a poisoned line still in a way but not the slot of an evicted one, which
+                # the model cannot tell apart, so either outcome is accepted
+                state.flush_drop = cycle
+        self.commands.append(command)
+        return command
+
+    def _force_unlock(self, line, cycle):
+        # Released like a write-unlock with an empty mask, which changes no byte but leaves the line dirty
+        state = self.lines.get(line)
+        if state is None or state.owner is None:
+            return
+        state.versions.append(state.value)
+        state.version_grants[len(state.versions) - 1] = cycle
+        owner = state.owner
+        if self.lock_record[owner] == line:
+            self.lock_record[owner] = None
+        state.owner = None
+        state.lock_txn = None
+        state.holder = None
+        self._replay_deferred(state)
+
+    def _drop_poisoned(self, state, line, cycle):
+        # The dropped write is lost for good, so the host copy becomes the line's latest version
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        error = state.wb_error_cycle if state.wb_error_cycle is not None else state.ecc_poison_cycle
+        state.poison_drop = [cycle, None, error]
+        state.ecc_poison_cycle = None
+        state.versions.append(held)
+        state.last_wb_version = len(state.versions) - 1
+        state.host_version = state.last_wb_version
+        state.wb_error_cycle = None
+        state.poisoned = False
+        state.flush_drop = None
+        state.writebacks.clear()
+
+    def _before_poison_drop(self, state, txn):
+        """A request granted before the dropping command completed may still find the poisoned line."""
+        drop = state.poison_drop
+        if drop is None:
+            return False
+        return drop[2] is not None and (drop[1] is None or txn.grant <= drop[1])
+
+    def command_done(self, command, status, cycle):
+        """The driver saw the command complete by cycle. Returns the problems found."""
+        command.completed = cycle
+        command.status = status
+        problems = []
+        for line in command.lines:
+            state = self.lines.get(line)
+            if state is not None and state.poison_drop is not None and state.poison_drop[1] is None:
+                state.poison_drop[1] = cycle
+        if not command.configured:
+            if status != NOT_CONFIGURED:
+                problems.append(f"{command.describe()}: completion status {status}, expected {NOT_CONFIGURED} "
+                                f"because the table size is zero")
+            return problems
+        if status not in (ST_OK, ST_HOST_ERR, None):
+            problems.append(f"{command.describe()}: completion status {status}, expected OK or host error")
+        if status == ST_HOST_ERR and command.op != OP_FORCE_UNLOCK:
+            failed = [record for line in command.lines if line in self.lines
+                      for record in self.lines[line].failed_writebacks
+                      if command.queued <= record <= cycle]
+            if not failed:
+                problems.append(f"{command.describe()}: host error, but no write-back of its lines failed "
+                                f"between cycles {command.queued} and {cycle}")
+        if status == ST_HOST_ERR and command.op == OP_FORCE_UNLOCK:
+            problems.append(f"{command.describe()}: host error from a forced unlock, which writes nothing back")
+        return problems
+
+    def floor_version(self, state, cycle):
+        """The newest version of a line written by a request granted before cycle."""
+        floor = 0
+        for number in range(len(state.versions)):
+            if state.version_grants.get(number, -1) < cycle:
+                floor = number
+        return floor
+
+    def host_problems(self, command, read_host=None):
+        """After a write back all or flush, the host must hold each line as of the command or newer."""
+        read_host = read_host or self.read_host
+        problems = []
+        lines = command.lines if command.op == OP_FLUSH else sorted(command.settled)
+        for line in lines:
+            state = self.lines.get(line)
+            if state is None or state.poisoned or state.wb_error_cycle is not None:
+                continue
+            if state.poison_drop is not None and state.poison_drop[0] >= command.queued:
+                continue
+            held = bytes(read_host(self.line_address(line), self.cfg.line_bytes))
+            floor = self.floor_version(state, command.queued)
+            if held not in state.versions[floor:]:
+                older = [number for number, value in enumerate(state.versions) if value == held]
+                problems.append(f"{command.describe()}: host holds {self.name} line {line:#x} as version "
+                                f"{older or 'none'}, expected version {floor} or newer of "
+                                f"{len(state.versions) - 1}")
+        return problems
+    # ECC outcomes the tests cause
+    def _ecc_poisoned(self, state, cycle):
+        return state.ecc_poison_cycle is not None and cycle >= state.ecc_poison_cycle
+
+    def ecc_poison(self, line, cycle):
+        """A double-bit error in the line's dirty data, found by a request granted in cycle or by the scrubber."""
+        state = self.line_state(line)
+        if state.ecc_poison_cycle is None or cycle < state.ecc_poison_cycle:
+            state.ecc_poison_cycle = cycle
+
+    def ecc_drop_dirty(self, line):
+        """A double-bit tag error dropped the line's dirty way, so the host copy is current again.
+
+        Call it only while no request of the line is in flight.
+        """
+        state = self.line_state(line)
+        if state.effect or state.deferred:
+            raise ModelError(f"{self.name} line {line:#x}: dropped by a tag error while requests wait on it")
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        state.versions.append(held)
+        state.last_wb_version = len(state.versions) - 1
+        state.host_version = state.last_wb_version
+
     def has_waiters(self, line):
         state = self.lines.get(line)
         return state is not None and (bool(state.effect) or bool(state.deferred))
@@ -456,6 +666,8 @@ class CacheModel:
         """Bytes the host must hold for a line once every dirty line is written back."""
         state = self.lines.get(line)
         if state is None or state.poisoned or state.wb_error_cycle is not None:
+            return None
+        if state.ecc_poison_cycle is not None:
             return None
         return state.value
 
@@ -521,6 +733,154 @@ class SubsystemModel:
         problems = []
         for cache in self.caches.values():
             problems += cache.check_idle()
+        return problems
+
+
+# Event counters, in register order
+COUNTERS = ("hit", "miss", "merge", "eviction", "ecc_corrected", "ecc_uncorrected", "prefetch_drop")
+COUNTER_WRAP = 1 << 32
+
+# The translation unit reads at most one MPT entry and two MTT entries per walk
+WALK_READS = {"mpt": 1, "mtt": 2}
+
+
+class CacheEvents:
+    """What the ports show of one cache's counted events, kept as a range per counter.
+
+    A request's class (hit, miss, merge) is internal, so the ports fix only
+    some sums: every read on the host port is one miss, and every request
+    that is not answered with an early status is one hit, miss or merge.
+    Prefetches are not seen at all, and ECC errors are seen only as far as
+    the tests that inject them can tell.
+    """
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.requests = []
+        self.reads = 0
+        self.reads_by_set = {}
+        self.failed_by_set = {}
+        self.writebacks_by_set = {}
+        self.dropped_by_set = {}
+        self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
+        self.base = dict.fromkeys(COUNTERS, 0)
+
+    # port events
+    def granted(self, txn):
+        self.requests.append(txn)
+
+    def fill(self, line, error):
+        set_index = self.cfg.set_of_line(line)
+        self.reads += 1
+        self.reads_by_set[set_index] = self.reads_by_set.get(set_index, 0) + 1
+        if error:
+            self.failed_by_set[set_index] = self.failed_by_set.get(set_index, 0) + 1
+
+    def writeback(self, line):
+        set_index = self.cfg.set_of_line(line)
+        self.writebacks_by_set[set_index] = self.writebacks_by_set.get(set_index, 0) + 1
+
+    # what the tests know of injected errors
+    def ecc_found(self, counter, count=1):
+        """Errors a test has made certain to be found and counted."""
+        self.ecc[counter][0] += count
+        self.ecc[counter][1] += count
+
+    def ecc_possible(self, counter, count=1):
+        """Errors that may or may not be found before the end of the test."""
+        self.ecc[counter][1] += count
+
+    def way_dropped(self, set_index, count=1):
+        """Ways a test has made invalid by an error, so a later miss may take them without an eviction."""
+        self.dropped_by_set[set_index] = self.dropped_by_set.get(set_index, 0) + count
+
+    def preset(self, counter, value):
+        """The counter was written to value while the cache was idle."""
+        self.base[counter] = value - self._exact_so_far(counter)
+
+    def _exact_so_far(self, counter):
+        low, high = self.ranges()[counter]
+        if low != high:
+            raise ModelError(f"{self.cfg.name} {counter} counter preset while its count is not exact")
+        return low
+
+    # expected counts
+    def _classes(self):
+        sure = ambiguous = fixed_ok = 0
+        self.late_poisoned = 0
+        for txn in self.requests:
+            if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
+                continue
+
+            # ST_POISONED at t+5 counts in none. A later one either waited in a chain for a failed
+            # write-back, a miss or merge whose head may have had no read, or was a replay answered at its t+5.
+            if txn.status == ST_POISONED:
+                if txn.rsp_cycle > txn.grant + HIT_LATENCY:
+                    ambiguous += 1
+                    self.late_poisoned += 1
+                continue
+            if txn.early is not None or txn.status == ST_LOCK_ERR:
+                ambiguous += 1
+                continue
+            sure += 1
+            if txn.status == ST_OK and txn.rsp_cycle == txn.grant + HIT_LATENCY:
+                fixed_ok += 1
+        return sure, ambiguous, fixed_ok
+
+    def ranges(self, hints=0, translations=0, maintained=False):
+        """(low, high) of each counter, before wrapping, for an idle cache.
+
+        Maintenance commands free ways and write lines back without a miss, so
+        with any of them the evictions keep only their upper bound.
+        """
+        sure, ambiguous, fixed_ok = self._classes()
+        internal = translations * WALK_READS.get(self.cfg.name, 0)
+        prefetches = 0
+        if self.cfg.name == "qpc":
+            prefetches = hints
+        elif self.cfg.name == "mtt":
+            prefetches = sum(1 for txn in self.requests if txn.early is None and txn.op == OP_READ)
+            prefetches += internal
+        miss = self.reads
+        total = (sure, sure + ambiguous + internal + prefetches)
+        eviction_low = eviction_high = 0
+        for set_index, misses in self.reads_by_set.items():
+            freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
+            eviction_high += max(0, misses - self.cfg.ways)
+            if not maintained:
+                eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
+        ranges = {
+            "miss": (miss, miss + self.late_poisoned),
+            "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
+            "merge": (0, max(0, total[1] - miss - fixed_ok)),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned),
+            "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
+            "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
+            "prefetch_drop": (0, prefetches),
+        }
+        ranges["hit_merge_miss"] = total
+        return ranges
+
+    def compare(self, read, hints=0, translations=0, maintained=False):
+        """Problems with the counter values read, a dict by counter name."""
+        problems = []
+        ranges = self.ranges(hints, translations, maintained)
+        for counter in COUNTERS:
+            low, high = (value + self.base[counter] for value in ranges[counter])
+            seen = read[counter]
+            if high - low >= COUNTER_WRAP:
+                continue
+            if (seen - low) % COUNTER_WRAP > high - low:
+                where = f"exactly {low % COUNTER_WRAP}" if low == high else \
+                    f"between {low % COUNTER_WRAP} and {high % COUNTER_WRAP}"
+                problems.append(f"{self.cfg.name} {counter} counter reads {seen}, expected {where}")
+        low, high = ranges["hit_merge_miss"]
+        low += self.base["hit"] + self.base["merge"] + self.base["miss"]
+        high += self.base["hit"] + self.base["merge"] + self.base["miss"]
+        seen = read["hit"] + read["merge"] + read["miss"]
+        if (seen - low) % COUNTER_WRAP > high - low:
+            problems.append(f"{self.cfg.name} hit + merge + miss counters sum to {seen % COUNTER_WRAP}, "
+                            f"expected between {low % COUNTER_WRAP} and {high % COUNTER_WRAP}")
         return problems
 
 

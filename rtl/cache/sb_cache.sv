@@ -66,7 +66,19 @@ module sb_cache
     input  logic      [              7:0]                  pid_reserve_i,
     output logic      [NumErrSources-1:0]                  err_valid_o,
     output err_kind_e [NumErrSources-1:0]                  err_kind_o,
-    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o
+    output logic      [NumErrSources-1:0][ IndexWidth-1:0] err_index_o,
+
+    // Maintenance engine: its answers leave at S5 apart from the response
+    // router, with the "again" flag, and its write-backs report apart
+    output logic                  maint_rsp_valid_o,
+    output logic                  maint_rsp_again_o,
+    output logic [IndexWidth-1:0] maint_rsp_index_o,
+    output logic                  maint_wb_busy_o,
+    output logic                  maint_wb_err_o,
+
+    // Scrubber interval and event counter increments
+    input  logic [           15:0]                   scrub_interval_i,
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
 );
 
   localparam int unsigned Ways = CFG.ways;
@@ -91,6 +103,8 @@ module sb_cache
   // it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0]                  lock_owner_req;
+  logic [              2:0]                  force_stage_q;
+  logic                                      force_flight;
   logic [   NumClients-1:0]                  lock_owner_unlock;
   logic [   NumClients-1:0]                  lock_req_owner;
   logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
@@ -116,11 +130,19 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
+          && !force_flight
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
+    // Maintenance requests are answered at S5 and never enter the retry
+    // queue, so they need no retry slot. This also keeps an invalidate of a
+    // poisoned slot from waiting behind the misses that the slot blocks.
+    lock_owner_req[ReqMaint] = 1'b1;
   end
 
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
+
+  // A forced unlock in S1 to S3 may release any client's lock
+  assign force_flight = |force_stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,6 +153,9 @@ module sb_cache
       unlock_stage_q[0] <= unlock_ready_o & unlock_valid_i;
     end
   end
+
+  // Scrub slot
+  logic                      scrub_slot_req;
 
   // Front end
   logic                      grant_valid;
@@ -181,7 +206,7 @@ module sb_cache
       .skip_grant_i       (skip_grant),
       .retry_free_i       (retry_free),
       .dwq_free_i         (dwq_free),
-      .dwq_drain_i        (dwq_drain),
+      .dwq_drain_i        (dwq_drain || scrub_slot_req),
       .unlock_stage_free_i(unlock_stage_free),
       .unlock_wait_i      (own_wait),
       .lock_owner_req_i   (lock_owner_req),
@@ -192,6 +217,17 @@ module sb_cache
       .grant_mask_o       (grant_mask),
       .grant_requester_o  (grant_requester)
   );
+
+  // Forced unlocks in flight
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_stage_q <= '0;
+    end else begin
+      force_stage_q <= {force_stage_q[1:0], CFG.lock_en && grant_valid
+          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK};
+    end
+  end
 
   // Tag pipeline
   logic                                            tag_rd_en;
@@ -289,6 +325,8 @@ module sb_cache
   logic                                            lock_take;
   logic      [       WayBits-1:0]                  lock_take_way;
   logic                                            lock_clear;
+  logic                                            lock_line_held;
+  logic                                            lock_force_clear;
   logic                                            unlock_rel_valid;
   logic      [      PidWidth-1:0]                  unlock_rel_pid;
   logic      [      LineBits-1:0]                  unlock_rel_line;
@@ -320,6 +358,7 @@ module sb_cache
   logic      [      SlotBits-1:0]                  wb_alloc_slot;
   logic                                            wb_vdata_valid;
   logic      [      LineBits-1:0]                  wb_vdata;
+  logic                                            wb_vdata_poison;
   logic                                            wb_hit;
   logic      [      SlotBits-1:0]                  wb_slot;
   logic                                            wb_poisoned;
@@ -331,12 +370,75 @@ module sb_cache
   logic      [         Slots-1:0]                  wb_poisoned_slots;
   logic      [         Slots-1:0][LineIdxBits-1:0] wb_lines;
   logic                                            s5_valid;
+  logic                                            s5_again;
+  logic                                            mshr_hidden;
+  logic                                            wb_maint;
+  logic                                            hide_valid;
+  logic                                            inst_hidden;
+  logic                                            b_error;
+  logic                                            wb_alloc_maint;
+  logic                                            wb_alloc_keep;
+  logic      [       WayBits-1:0]                  wb_alloc_way;
+  logic                                            wb_release_valid;
+  logic      [      SlotBits-1:0]                  wb_release_slot;
+  logic                                            mark_b_valid;
+  logic      [   LineIdxBits-1:0]                  mark_b_line;
+  logic      [       WayBits-1:0]                  mark_b_way;
   ctl_t                                            s5_ctl;
   status_e                                         s5_status;
   logic      [      LineBits-1:0]                  s5_line;
   logic                                            credit_ret_valid;
   logic      [RequesterWidth-1:0]                  credit_ret_requester;
   logic                                            credit_hold_valid;
+
+  // ECC flags, scrub slot and events
+  logic      [          Ways-1:0]                  tag_wr_take;
+  logic      [       TagBits-1:0]                  tag_wr_tag;
+  localparam int unsigned Granules = LineBits / 64;
+
+  logic        [        Ways-1:0]               tag_rd_single;
+  logic        [        Ways-1:0]               tag_rd_double;
+  logic        [    Granules-1:0]               data_rd_single;
+  logic        [    Granules-1:0]               data_rd_double;
+  logic                                         scrub_s1;
+  logic                                         scrub_s3;
+  logic                                         scrub_s4;
+  logic        [     SetBits-1:0]               scrub_set;
+  line_state_e [        Ways-1:0]               scrub_state;
+  logic                                         scrub_tag_fwd;
+  logic                                         scrub_pipe_busy;
+  logic                                         scrub_tag_wr;
+  logic        [        Ways-1:0]               scrub_tag_drop;
+  logic        [        Ways-1:0][ TagBits-1:0] scrub_tag_word;
+  logic        [        Ways-1:0][LineBits-1:0] scrub_line;
+  logic        [        Ways-1:0][Granules-1:0] scrub_single;
+  logic        [        Ways-1:0][Granules-1:0] scrub_double_flags;
+  logic        [        Ways-1:0]               scrub_double;
+  logic                                         scrub_push_valid;
+  logic        [     WayBits-1:0]               scrub_push_way;
+  logic        [ LineIdxBits-1:0]               scrub_push_line;
+  logic        [    LineBits-1:0]               scrub_push_data;
+  logic                                         scrub_tag_err_valid;
+  logic                                         scrub_tag_err_double;
+  logic        [     SetBits-1:0]               scrub_tag_err_set;
+  logic                                         scrub_data_err_valid;
+  logic                                         scrub_data_err_double;
+  logic        [ LineIdxBits-1:0]               scrub_data_err_line;
+  logic        [CountIncBits-1:0]               scrub_corrected;
+  logic        [CountIncBits-1:0]               scrub_uncorrected;
+  logic                                         ecc_tag_valid;
+  logic        [        Ways-1:0]               ecc_tag_single;
+  logic        [        Ways-1:0]               ecc_tag_double;
+  logic        [     SetBits-1:0]               ecc_tag_set;
+  logic                                         ecc_data_valid;
+  logic        [    Granules-1:0]               ecc_data_single;
+  logic        [    Granules-1:0]               ecc_data_double;
+  logic        [ LineIdxBits-1:0]               ecc_data_line;
+  logic                                         count_hit;
+  logic                                         count_miss;
+  logic                                         count_merge;
+  logic                                         count_eviction;
+  logic                                         count_drop;
 
   sb_tag_pipe #(
       .CFG(CFG)
@@ -353,6 +455,8 @@ module sb_cache
       .tag_wr_en_o           (tag_wr_en),
       .tag_wr_set_o          (tag_wr_set),
       .tag_wr_word_o         (tag_wr_word),
+      .tag_wr_take_o         (tag_wr_take),
+      .tag_wr_tag_o          (tag_wr_tag),
       .data_rd_valid_o       (data_rd_valid),
       .data_rd_set_o         (data_rd_set),
       .data_rd_way_o         (data_rd_way),
@@ -413,6 +517,7 @@ module sb_cache
       .inst_dirty_i          (inst_dirty),
       .inst_fail_i           (inst_fail),
       .inst_lock_i           (inst_lock),
+      .inst_hidden_i         (inst_hidden),
       .inst_data_i           (inst_data),
       .lock_record_i         (lock_record),
       .lock_line_record_i    (lock_line_record),
@@ -422,6 +527,8 @@ module sb_cache
       .lock_take_o           (lock_take),
       .lock_take_way_o       (lock_take_way),
       .lock_clear_o          (lock_clear),
+      .lock_line_held_i      (lock_line_held),
+      .lock_force_clear_o    (lock_force_clear),
       .unlock_rel_valid_o    (unlock_rel_valid),
       .unlock_rel_pid_o      (unlock_rel_pid),
       .unlock_rel_line_o     (unlock_rel_line),
@@ -447,9 +554,11 @@ module sb_cache
       .wb_free_i             (wb_free),
       .wb_vdata_valid_o      (wb_vdata_valid),
       .wb_vdata_o            (wb_vdata),
+      .wb_vdata_poison_o     (wb_vdata_poison),
       .wb_hit_i              (wb_hit),
       .wb_slot_i             (wb_slot),
       .wb_poisoned_i         (wb_poisoned),
+      .wb_maint_i            (wb_maint),
       .wb_fresh_i            (wb_fresh),
       .wb_rd_valid_o         (wb_rd_valid),
       .wb_rd_slot_o          (wb_rd_slot),
@@ -460,7 +569,50 @@ module sb_cache
       .s5_line_o             (s5_line),
       .credit_ret_valid_o    (credit_ret_valid),
       .credit_ret_requester_o(credit_ret_requester),
-      .credit_hold_valid_o   (credit_hold_valid)
+      .credit_hold_valid_o   (credit_hold_valid),
+      .tag_rd_single_i       (tag_rd_single),
+      .tag_rd_double_i       (tag_rd_double),
+      .data_rd_single_i      (data_rd_single),
+      .data_rd_double_i      (data_rd_double),
+      .scrub_s3_i            (scrub_s3),
+      .scrub_s4_i            (scrub_s4),
+      .scrub_set_i           (scrub_set),
+      .scrub_state_o         (scrub_state),
+      .scrub_tag_fwd_o       (scrub_tag_fwd),
+      .scrub_dwq_busy_o      (scrub_pipe_busy),
+      .scrub_tag_wr_i        (scrub_tag_wr),
+      .scrub_tag_drop_i      (scrub_tag_drop),
+      .scrub_tag_word_i      (scrub_tag_word),
+      .scrub_double_i        (scrub_double),
+      .scrub_push_valid_i    (scrub_push_valid),
+      .scrub_push_way_i      (scrub_push_way),
+      .scrub_push_line_i     (scrub_push_line),
+      .scrub_push_data_i     (scrub_push_data),
+      .ecc_tag_valid_o       (ecc_tag_valid),
+      .ecc_tag_single_o      (ecc_tag_single),
+      .ecc_tag_double_o      (ecc_tag_double),
+      .ecc_tag_set_o         (ecc_tag_set),
+      .ecc_data_valid_o      (ecc_data_valid),
+      .ecc_data_single_o     (ecc_data_single),
+      .ecc_data_double_o     (ecc_data_double),
+      .ecc_data_line_o       (ecc_data_line),
+      .count_hit_o           (count_hit),
+      .count_miss_o          (count_miss),
+      .count_merge_o         (count_merge),
+      .count_eviction_o      (count_eviction),
+      .count_drop_o          (count_drop),
+      .s5_again_o            (s5_again),
+      .wb_alloc_maint_o      (wb_alloc_maint),
+      .wb_alloc_keep_o       (wb_alloc_keep),
+      .wb_alloc_way_o        (wb_alloc_way),
+      .wb_release_valid_o    (wb_release_valid),
+      .wb_release_slot_o     (wb_release_slot),
+      .mark_b_valid_i        (mark_b_valid),
+      .mark_b_line_i         (mark_b_line),
+      .mark_b_way_i          (mark_b_way),
+      .mark_b_err_i          (b_error),
+      .hidden_hit_i          (mshr_hidden),
+      .hide_valid_o          (hide_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -527,25 +679,75 @@ module sb_cache
   sb_array #(
       .CFG(CFG)
   ) u_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tag_rd_en_i    (tag_rd_en),
-      .tag_rd_set_i   (tag_rd_set),
-      .tag_rd_word_o  (tag_rd_word),
-      .tag_wr_en_i    (tag_wr_en),
-      .tag_wr_set_i   (tag_wr_set),
-      .tag_wr_word_i  (tag_wr_word),
-      .data_rd_valid_i(data_rd_valid),
-      .data_rd_set_i  (data_rd_set),
-      .data_rd_way_i  (data_rd_way),
-      .data_rd_line_o (data_rd_line),
-      .data_wr_valid_i(dwq_drain_valid),
-      .data_wr_set_i  (dwq_drain_set),
-      .data_wr_line_i (dwq_drain_data)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tag_rd_en_i     (tag_rd_en || scrub_s1),
+      .tag_rd_set_i    (scrub_s1 ? scrub_set : tag_rd_set),
+      .tag_rd_word_o   (tag_rd_word),
+      .tag_rd_single_o (tag_rd_single),
+      .tag_rd_double_o (tag_rd_double),
+      .tag_wr_en_i     (tag_wr_en),
+      .tag_wr_set_i    (tag_wr_set),
+      .tag_wr_word_i   (tag_wr_word),
+      .tag_wr_take_i   (tag_wr_take),
+      .tag_wr_tag_i    (tag_wr_tag),
+      .data_rd_valid_i (data_rd_valid),
+      .data_rd_set_i   (data_rd_set),
+      .data_rd_way_i   (data_rd_way),
+      .data_rd_line_o  (data_rd_line),
+      .data_rd_single_o(data_rd_single),
+      .data_rd_double_o(data_rd_double),
+      .scrub_rd_valid_i(scrub_s3),
+      .scrub_rd_set_i  (scrub_set),
+      .scrub_line_o    (scrub_line),
+      .scrub_single_o  (scrub_single),
+      .scrub_double_o  (scrub_double_flags),
+      .data_wr_valid_i (dwq_drain_valid),
+      .data_wr_set_i   (dwq_drain_set),
+      .data_wr_line_i  (dwq_drain_data)
+  );
+
+  // Scrubber
+  sb_scrubber #(
+      .CFG(CFG)
+  ) u_scrubber (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .interval_i       (scrub_interval_i),
+      .slot_block_i     (dwq_drain),
+      .slot_req_o       (scrub_slot_req),
+      .s1_o             (scrub_s1),
+      .s3_o             (scrub_s3),
+      .s4_o             (scrub_s4),
+      .set_o            (scrub_set),
+      .tag_word_i       (tag_rd_word),
+      .tag_single_i     (tag_rd_single),
+      .tag_double_i     (tag_rd_double),
+      .state_i          (scrub_state),
+      .tag_fwd_i        (scrub_tag_fwd),
+      .dwq_busy_i       (scrub_pipe_busy || dwq_count != '0),
+      .tag_wr_o         (scrub_tag_wr),
+      .tag_drop_o       (scrub_tag_drop),
+      .tag_word_o       (scrub_tag_word),
+      .line_i           (scrub_line),
+      .single_i         (scrub_single),
+      .double_i         (scrub_double_flags),
+      .double_o         (scrub_double),
+      .push_valid_o     (scrub_push_valid),
+      .push_way_o       (scrub_push_way),
+      .push_line_o      (scrub_push_line),
+      .push_data_o      (scrub_push_data),
+      .tag_err_valid_o  (scrub_tag_err_valid),
+      .tag_err_double_o (scrub_tag_err_double),
+      .tag_err_set_o    (scrub_tag_err_set),
+      .data_err_valid_o (scrub_data_err_valid),
+      .data_err_double_o(scrub_data_err_double),
+      .data_err_line_o  (scrub_data_err_line),
+      .corrected_o      (scrub_corrected),
+      .uncorrected_o    (scrub_uncorrected)
   );
 
   // Write-back buffer
-  logic                   b_error;
   logic [   SlotBits-1:0] wb_aw_slot;
   logic [LineIdxBits-1:0] wb_aw_line;
 
@@ -561,11 +763,13 @@ module sb_cache
       .alloc_slot_o     (wb_alloc_slot),
       .vdata_valid_i    (wb_vdata_valid),
       .vdata_i          (wb_vdata),
+      .vdata_poison_i   (wb_vdata_poison),
       .lookup_line_i    (s3_line),
       .lookup_hit_o     (wb_hit),
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
       .lookup_fresh_o   (wb_fresh),
+      .lookup_maint_o   (wb_maint),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
       .rd_data_o        (wb_rd_data),
@@ -583,7 +787,17 @@ module sb_cache
       .wb_busy_o        (wb_busy),
       .wb_poisoned_o    (wb_poisoned_slots),
       .wb_line_o        (wb_lines),
-      .free_o           (wb_free)
+      .free_o           (wb_free),
+      .alloc_maint_i    (wb_alloc_maint),
+      .alloc_keep_i     (wb_alloc_keep),
+      .alloc_way_i      (wb_alloc_way),
+      .release_valid_i  (wb_release_valid),
+      .release_slot_i   (wb_release_slot),
+      .mark_b_valid_o   (mark_b_valid),
+      .mark_b_line_o    (mark_b_line),
+      .mark_b_way_o     (mark_b_way),
+      .maint_busy_o     (maint_wb_busy_o),
+      .maint_err_o      (maint_wb_err_o)
   );
 
   assign aw_slot_o = PidWidth'(wb_aw_slot);
@@ -667,6 +881,10 @@ module sb_cache
       .lookup_hit_o       (mshr_hit),
       .lookup_pid_o       (mshr_pid),
       .lookup_parked_o    (mshr_parked),
+      .lookup_hidden_o    (mshr_hidden),
+      .hide_valid_i       (hide_valid),
+      .hide_pid_i         (mshr_pid),
+      .inst_hidden_o      (inst_hidden),
       .cmd_valid_i        (cmd_valid),
       .cmd_i              (cmd),
       .cmd_pid_i          (cmd_pid),
@@ -696,6 +914,8 @@ module sb_cache
       .own_hold_i         (own_hold),
       .unlock_wake_valid_i(unlock_wake_valid),
       .unlock_wake_set_i  (s3_line[SetBits-1:0]),
+      .mark_wake_valid_i  (mark_b_valid),
+      .mark_wake_set_i    (mark_b_line[SetBits-1:0]),
       .wb_busy_i          (wb_busy),
       .wb_poisoned_i      (wb_poisoned_slots),
       .wb_line_i          (wb_lines),
@@ -811,10 +1031,12 @@ module sb_cache
         .s3_record_o      (lock_record),
         .s3_line_record_o (lock_line_record),
         .s3_owner_o       (lock_owner),
+        .s3_line_held_o   (lock_line_held),
         .s3_pend_i        (lock_pend),
         .s3_take_i        (lock_take),
         .s3_take_way_i    (lock_take_way),
         .s3_clear_i       (lock_clear),
+        .s3_force_clear_i (lock_force_clear),
         .close_take_i     (lock_close),
         .close_requester_i(inst_owner),
         .close_line_i     (inst_line),
@@ -831,6 +1053,7 @@ module sb_cache
     assign lock_record      = 1'b0;
     assign lock_line_record = 1'b0;
     assign lock_owner       = 1'b0;
+    assign lock_line_held   = 1'b0;
     assign lock_records     = '0;
     assign lock_held        = '0;
     assign lock_lines       = '0;
@@ -840,6 +1063,7 @@ module sb_cache
     // verilator lint_off UNUSEDSIGNAL
     logic unused_lock;
     assign unused_lock = ^{lock_pend, lock_take, lock_take_way, lock_clear, lock_close, lock_fail,
+        lock_force_clear,
         inst_owner, s3_requester, lock_req_line, lock_held, lock_lines, lock_ways};
     // verilator lint_on UNUSEDSIGNAL
   end
@@ -892,6 +1116,18 @@ module sb_cache
       .rsp_o   (spill_rd_rsp)
   );
 
+  // Requester 8 bypasses the router, which then keeps its credits full
+  logic router_grant_valid;
+  logic router_s5_valid;
+  logic s5_maint;
+
+  assign s5_maint           = s5_ctl.requester == RequesterWidth'(ReqMaint);
+  assign router_grant_valid = grant_valid && grant_requester != RequesterWidth'(ReqMaint);
+  assign router_s5_valid    = s5_valid && !s5_maint;
+  assign maint_rsp_valid_o  = s5_valid && s5_maint;
+  assign maint_rsp_again_o  = s5_again;
+  assign maint_rsp_index_o  = s5_ctl.index;
+
   // Only the clients, and the translation unit in MPT and MTT, receive entries
   localparam logic [NumRequesters-1:0] RspDataMask =
       (CFG.ctx == CTX_MPT || CFG.ctx == CTX_MTT) ? NumRequesters'(1 << (ReqXlate + 1)) - 1'b1
@@ -904,7 +1140,7 @@ module sb_cache
   ) u_rsp_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .grant_valid_i         (grant_valid),
+      .grant_valid_i         (router_grant_valid),
       .grant_requester_i     (grant_requester),
       .grant_held_i          (grant_ctl.replay),
       .credit_ret_valid_i    (credit_ret_valid),
@@ -912,7 +1148,7 @@ module sb_cache
       .credit_hold_valid_i   (credit_hold_valid),
       .bind_valid_i          (bind_take),
       .bind_requester_i      (bind_ctl.requester),
-      .s5_valid_i            (s5_valid),
+      .s5_valid_i            (router_s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),
       .rel_valid_i           (rel_valid),
@@ -945,6 +1181,99 @@ module sb_cache
   assign err_kind_o[ErrSourceWriteBack] = (b_resp_i == AxiRespDecErr) ? ERR_WB_DECERR
                                                                       : ERR_WB_SLVERR;
   assign err_index_o[ErrSourceWriteBack] = {wb_lines[SlotBits'(b_slot_i)], {OffsetBits{1'b0}}};
+
+  // ECC events, registered on their way to the record and the counters. A
+  // tag error found at S3 waits one cycle more, so that it reaches the record
+  // after the data error of the request ahead, found at S4 in the same cycle.
+  logic                    ecc_tag_valid_s4_q;
+  logic                    ecc_tag_double_s4_q;
+  logic [     SetBits-1:0] ecc_tag_set_s4_q;
+  logic                    ecc_tag_valid_q;
+  logic                    ecc_tag_double_q;
+  logic [     SetBits-1:0] ecc_tag_set_q;
+  logic                    ecc_data_valid_q;
+  logic                    ecc_data_double_q;
+  logic [ LineIdxBits-1:0] ecc_data_line_q;
+  logic [CountIncBits-1:0] ecc_corrected;
+  logic [CountIncBits-1:0] ecc_uncorrected;
+  logic [        Ways-1:0] count_tag_single_q;
+  logic [        Ways-1:0] count_tag_double_q;
+  logic [    Granules-1:0] count_data_single_q;
+  logic [    Granules-1:0] count_data_double_q;
+  logic [CountIncBits-1:0] scrub_corrected_q;
+  logic [CountIncBits-1:0] scrub_uncorrected_q;
+
+  // The flags are registered before they are counted, to keep the decoders
+  // off the adders
+  always_comb begin
+    ecc_corrected   = scrub_corrected_q;
+    ecc_uncorrected = scrub_uncorrected_q;
+    for (int w = 0; w < Ways; w++) begin
+      ecc_corrected   = ecc_corrected + CountIncBits'(count_tag_single_q[w]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(count_tag_double_q[w]);
+    end
+    for (int g = 0; g < Granules; g++) begin
+      ecc_corrected   = ecc_corrected + CountIncBits'(count_data_single_q[g]);
+      ecc_uncorrected = ecc_uncorrected + CountIncBits'(count_data_double_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_tag_valid_s4_q  <= 1'b0;
+      ecc_tag_double_s4_q <= 1'b0;
+      ecc_tag_set_s4_q    <= '0;
+      count_tag_single_q  <= '0;
+      count_tag_double_q  <= '0;
+      count_data_single_q <= '0;
+      count_data_double_q <= '0;
+      scrub_corrected_q   <= '0;
+      scrub_uncorrected_q <= '0;
+      ecc_tag_valid_q     <= 1'b0;
+      ecc_tag_double_q    <= 1'b0;
+      ecc_tag_set_q       <= '0;
+      ecc_data_valid_q    <= 1'b0;
+      ecc_data_double_q   <= 1'b0;
+      ecc_data_line_q     <= '0;
+      count_o             <= '0;
+    end else begin
+      count_tag_single_q         <= ecc_tag_single;
+      count_tag_double_q         <= ecc_tag_double;
+      count_data_single_q        <= ecc_data_single;
+      count_data_double_q        <= ecc_data_double;
+      scrub_corrected_q          <= scrub_corrected;
+      scrub_uncorrected_q        <= scrub_uncorrected;
+      ecc_tag_valid_s4_q         <= ecc_tag_valid;
+      ecc_tag_double_s4_q        <= |ecc_tag_double;
+      ecc_tag_set_s4_q           <= ecc_tag_set;
+      ecc_tag_valid_q            <= ecc_tag_valid_s4_q;
+      ecc_tag_double_q           <= ecc_tag_double_s4_q;
+      ecc_tag_set_q              <= ecc_tag_set_s4_q;
+      ecc_data_valid_q           <= ecc_data_valid;
+      ecc_data_double_q          <= |ecc_data_double;
+      ecc_data_line_q            <= ecc_data_line;
+      count_o[CntHit]            <= CountIncBits'(count_hit);
+      count_o[CntMiss]           <= CountIncBits'(count_miss);
+      count_o[CntMerge]          <= CountIncBits'(count_merge);
+      count_o[CntEviction]       <= CountIncBits'(count_eviction);
+      count_o[CntEccCorrected]   <= ecc_corrected;
+      count_o[CntEccUncorrected] <= ecc_uncorrected;
+      count_o[CntPrefetchDrop]   <= CountIncBits'(count_drop);
+    end
+  end
+
+  assign err_valid_o[ErrSourceEccTag]    = ecc_tag_valid_q;
+  assign err_kind_o[ErrSourceEccTag]     = ecc_tag_double_q ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceEccTag]    = IndexWidth'(ecc_tag_set_q);
+  assign err_valid_o[ErrSourceEccData]   = ecc_data_valid_q;
+  assign err_kind_o[ErrSourceEccData]    = ecc_data_double_q ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceEccData]   = {ecc_data_line_q, {OffsetBits{1'b0}}};
+  assign err_valid_o[ErrSourceScrubTag]  = scrub_tag_err_valid;
+  assign err_kind_o[ErrSourceScrubTag]   = scrub_tag_err_double ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceScrubTag]  = IndexWidth'(scrub_tag_err_set);
+  assign err_valid_o[ErrSourceScrubData] = scrub_data_err_valid;
+  assign err_kind_o[ErrSourceScrubData]  = scrub_data_err_double ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
+  assign err_index_o[ErrSourceScrubData] = {scrub_data_err_line, {OffsetBits{1'b0}}};
 
   // Engine checks
 `ifndef SYNTHESIS

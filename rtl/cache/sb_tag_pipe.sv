@@ -21,7 +21,8 @@ module sb_tag_pipe
     localparam int unsigned LineIdxBits  = IndexWidth - OffsetBits,
     localparam int unsigned TagBits      = LineIdxBits - SetBits,
     localparam int unsigned SlotBits     = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
-    localparam int unsigned FlightStages = 5
+    localparam int unsigned FlightStages = 5,
+    localparam int unsigned Granules     = LineBits / 64
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -42,6 +43,8 @@ module sb_tag_pipe
     output logic                            tag_wr_en_o,
     output logic [SetBits-1:0]              tag_wr_set_o,
     output logic [   Ways-1:0][TagBits-1:0] tag_wr_word_o,
+    output logic [   Ways-1:0]              tag_wr_take_o,
+    output logic [TagBits-1:0]              tag_wr_tag_o,
 
     // Data banks
     output logic                data_rd_valid_o,
@@ -115,6 +118,7 @@ module sb_tag_pipe
     input  logic                   inst_dirty_i,
     input  logic                   inst_fail_i,
     input  logic                   inst_lock_i,
+    input  logic                   inst_hidden_i,
     input  logic [   LineBits-1:0] inst_data_i,
 
     // Lock records of the S3 requester, and their updates
@@ -126,6 +130,8 @@ module sb_tag_pipe
     output logic               lock_take_o,
     output logic [WayBits-1:0] lock_take_way_o,
     output logic               lock_clear_o,
+    input  logic               lock_line_held_i,
+    output logic               lock_force_clear_o,
 
     // Write-unlock with waiters: the merged line at S4 starts their release
     output logic                unlock_rel_valid_o,
@@ -159,10 +165,12 @@ module sb_tag_pipe
     input  logic                   wb_free_i,
     output logic                   wb_vdata_valid_o,
     output logic [   LineBits-1:0] wb_vdata_o,
+    output logic                   wb_vdata_poison_o,
     input  logic                   wb_fresh_i,
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
+    input  logic                   wb_maint_i,
     output logic                   wb_rd_valid_o,
     output logic [   SlotBits-1:0] wb_rd_slot_o,
     input  logic [   LineBits-1:0] wb_rd_data_i,
@@ -174,7 +182,61 @@ module sb_tag_pipe
     output logic    [      LineBits-1:0] s5_line_o,
     output logic                         credit_ret_valid_o,
     output logic    [RequesterWidth-1:0] credit_ret_requester_o,
-    output logic                         credit_hold_valid_o
+    output logic                         credit_hold_valid_o,
+
+    // Maintenance: the "again" flag of the S5 response, write-backs that
+    // leave their line cached, the poisoned slot an invalidate frees, and the
+    // B response of a write-back that marked its way
+    output logic                   s5_again_o,
+    output logic                   wb_alloc_maint_o,
+    output logic                   wb_alloc_keep_o,
+    output logic [    WayBits-1:0] wb_alloc_way_o,
+    output logic                   wb_release_valid_o,
+    output logic [   SlotBits-1:0] wb_release_slot_o,
+    input  logic                   mark_b_valid_i,
+    input  logic [LineIdxBits-1:0] mark_b_line_i,
+    input  logic [    WayBits-1:0] mark_b_way_i,
+    input  logic                   mark_b_err_i,
+    input  logic                   hidden_hit_i,
+    output logic                   hide_valid_o,
+
+    // ECC flags of the tag word at S2 and of the bank line at S4
+    input logic [    Ways-1:0] tag_rd_single_i,
+    input logic [    Ways-1:0] tag_rd_double_i,
+    input logic [Granules-1:0] data_rd_single_i,
+    input logic [Granules-1:0] data_rd_double_i,
+
+    // Scrub slot: state of its set at S3, its tag and state updates and its
+    // corrected line for the write queue
+    input  logic                                       scrub_s3_i,
+    input  logic                                       scrub_s4_i,
+    input  logic        [    SetBits-1:0]              scrub_set_i,
+    output line_state_e [       Ways-1:0]              scrub_state_o,
+    output logic                                       scrub_tag_fwd_o,
+    output logic                                       scrub_dwq_busy_o,
+    input  logic                                       scrub_tag_wr_i,
+    input  logic        [       Ways-1:0]              scrub_tag_drop_i,
+    input  logic        [       Ways-1:0][TagBits-1:0] scrub_tag_word_i,
+    input  logic        [       Ways-1:0]              scrub_double_i,
+    input  logic                                       scrub_push_valid_i,
+    input  logic        [    WayBits-1:0]              scrub_push_way_i,
+    input  logic        [LineIdxBits-1:0]              scrub_push_line_i,
+    input  logic        [   LineBits-1:0]              scrub_push_data_i,
+
+    // Events for the error record and the counters
+    output logic                   ecc_tag_valid_o,
+    output logic [       Ways-1:0] ecc_tag_single_o,
+    output logic [       Ways-1:0] ecc_tag_double_o,
+    output logic [    SetBits-1:0] ecc_tag_set_o,
+    output logic                   ecc_data_valid_o,
+    output logic [   Granules-1:0] ecc_data_single_o,
+    output logic [   Granules-1:0] ecc_data_double_o,
+    output logic [LineIdxBits-1:0] ecc_data_line_o,
+    output logic                   count_hit_o,
+    output logic                   count_miss_o,
+    output logic                   count_merge_o,
+    output logic                   count_eviction_o,
+    output logic                   count_drop_o
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
@@ -224,6 +286,10 @@ module sb_tag_pipe
   logic        [  LineBytes-1:0] s3_mask_q;
   tag_word_t                     s3_ram_word_q;
   logic        [       Ways-1:0] s3_ram_match_q;
+  logic        [       Ways-1:0] s3_tag_single_q;
+  logic        [       Ways-1:0] s3_tag_double_q;
+  logic                          s3_walk_q;
+  logic                          s3_maint_q;
 
   // S4 registers
   logic                          s4_valid_q;
@@ -238,15 +304,19 @@ module sb_tag_pipe
   logic        [   PidWidth-1:0] s4_unlock_pid_q;
   logic                          s4_write_q;
   logic                          s4_rsp_q;
+  logic                          s4_again_q;
+  logic                          s4_keep_q;
   status_e                       s4_status_q;
   line_src_e                     s4_src_q;
   logic                          s4_victim_q;
   logic                          s4_tag_valid_q;
   logic        [    SetBits-1:0] s4_tag_set_q;
   tag_word_t                     s4_tag_word_q;
+  logic        [LineIdxBits-1:0] s4_victim_line_q;
 
   // S5 registers
   logic                          s5_rsp_q;
+  logic                          s5_again_q;
   ctl_t                          s5_ctl_q;
   status_e                       s5_status_q;
   logic        [   LineBits-1:0] s5_line_q;
@@ -257,9 +327,13 @@ module sb_tag_pipe
   logic                          s5_tag_valid_q;
   logic        [    SetBits-1:0] s5_tag_set_q;
   tag_word_t                     s5_tag_word_q;
+  logic                          s5_double_q;
+  logic                          s5_fix_q;
+  logic                          s5_pushes;
 
-  // Way states
+  // Way states and write-back marks
   line_state_e [       Ways-1:0] state_q         [CFG.sets];
+  wb_mark_e    [       Ways-1:0] mark_q          [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -289,9 +363,23 @@ module sb_tag_pipe
   // S2: tag compare against the RAM word
   logic [Ways-1:0] s2_match;
 
+  // Write back all and flush name their way above the set bits, so the walk
+  // reaches every way without a tag
+  logic               s2_walk;
+  logic               s2_maint;
+  logic [WayBits-1:0] s2_walk_way;
+  logic [LineIdxBits-1:0] s2_line;
+
+  assign s2_line     = line_of(s2_ctl_q);
+  assign s2_walk     = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
+  assign s2_maint    = s2_ctl_q.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
+      && !s2_ctl_q.early_valid;
+  assign s2_walk_way = s2_line[SetBits+:WayBits];
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_match[w] = (tag_rd_word_i[w] == tag_of(line_of(s2_ctl_q)));
+      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w))
+                            : (tag_rd_word_i[w] == tag_of(s2_line));
     end
   end
 
@@ -304,6 +392,20 @@ module sb_tag_pipe
       s3_valid_q     <= s2_valid_q;
       s3_ctl_q       <= s2_ctl_q;
       s3_ram_match_q <= s2_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_tag_single_q <= '0;
+      s3_tag_double_q <= '0;
+      s3_walk_q       <= 1'b0;
+      s3_maint_q      <= 1'b0;
+    end else begin
+      s3_walk_q       <= s2_walk;
+      s3_maint_q      <= s2_maint;
+      s3_tag_single_q <= tag_rd_single_i;
+      s3_tag_double_q <= tag_rd_double_i;
     end
   end
 
@@ -321,6 +423,7 @@ module sb_tag_pipe
   logic                        s3_tag_from_s5;
   tag_word_t                   s3_word;
   logic      [       Ways-1:0] s3_match;
+  logic      [       Ways-1:0] s3_tag_drop;
 
   assign s3_line        = line_of(s3_ctl_q);
   assign s3_set         = set_of(s3_line);
@@ -339,7 +442,8 @@ module sb_tag_pipe
       s3_word = s3_ram_word_q;
     end
     for (int w = 0; w < Ways; w++) begin
-      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) ? (s3_word[w] == s3_tag) : s3_ram_match_q[w];
+      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) && !s3_walk_q ? (s3_word[w] == s3_tag)
+          : s3_ram_match_q[w] && !s3_tag_drop[w];
     end
   end
 
@@ -351,17 +455,46 @@ module sb_tag_pipe
 
   assign s3_state = state_q[s3_set];
 
+  // S3: tag errors. Only live ways of a word read from the RAM are checked,
+  // since forwarded words are fresh and invalid ways may hold anything. A
+  // clean or dirty way with a double-bit error is dropped, and the miss may
+  // take it as an invalid way.
+  logic            s3_tag_check;
+  logic [Ways-1:0] s3_tag_single;
+  logic [Ways-1:0] s3_tag_double;
+  logic            s3_tag_fix;
+
+  assign s3_tag_check = s3_valid_q && !s3_ctl_q.early_valid && !s3_tag_from_s4 && !s3_tag_from_s5;
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w]   = (s3_state[w] == LINE_INVALID);
-      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY};
+      s3_tag_single[w] = s3_tag_check && s3_tag_single_q[w] && s3_state[w] != LINE_INVALID;
+      s3_tag_double[w] = s3_tag_check && s3_tag_double_q[w] && s3_state[w] != LINE_INVALID;
+      s3_tag_drop[w]   = s3_tag_double[w] && s3_state[w] inside {LINE_CLEAN, LINE_DIRTY};
     end
   end
 
-  assign repl_set_o       = s3_set;
-  assign repl_invalid_o   = s3_invalid;
+  assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
+
+  // A way whose line has a write-back awaiting B, or lost in a failed one,
+  // is not a victim, so two write-backs of one line are never in flight
+  wb_mark_e [Ways-1:0] s3_mark;
+
+  assign s3_mark = mark_q[s3_set];
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_invalid[w]   = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
+      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY}
+          && s3_mark[w] == MARK_NONE;
+    end
+  end
+
+  assign repl_set_o = s3_set;
+  assign repl_invalid_o = s3_invalid;
   assign repl_evictable_o = s3_evictable;
-  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY);
+  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY)
+      && !s3_tag_drop[repl_victim_way_i];
 
   // S3: outcome
   logic                  out_early;
@@ -377,6 +510,14 @@ module sb_tag_pipe
   logic                  out_drop;
   logic                  out_lock_wait;
   logic                  out_lock_err;
+  logic                  out_maint;
+  logic                  out_maint_again;
+  logic                  out_maint_wb;
+  logic                  out_maint_inv;
+  logic                  out_maint_clean;
+  logic                  out_maint_unpoison;
+  logic                  out_maint_mark_set;
+  logic                  out_maint_mark_clear;
   status_e               early_status;
   logic    [WayBits-1:0] hit_way;
 
@@ -394,6 +535,7 @@ module sb_tag_pipe
       .retry_hit_i        (retry_hit_i),
       .wb_hit_i           (wb_hit_i),
       .wb_poisoned_i      (wb_poisoned_i),
+      .wb_maint_i         (wb_maint_i),
       .pid_avail_i        (pid_avail_i),
       .pid_above_reserve_i(pid_above_reserve_i),
       .victim_valid_i     (repl_victim_valid_i),
@@ -415,6 +557,18 @@ module sb_tag_pipe
       .drop_o             (out_drop),
       .lock_wait_o        (out_lock_wait),
       .lock_err_o         (out_lock_err),
+      .walk_i             (s3_walk_q),
+      .hidden_hit_i       (hidden_hit_i),
+      .maint_hide_o       (hide_valid_o),
+      .way_mark_i         (s3_mark),
+      .maint_o            (out_maint),
+      .maint_again_o      (out_maint_again),
+      .maint_wb_o         (out_maint_wb),
+      .maint_inv_o        (out_maint_inv),
+      .maint_clean_o      (out_maint_clean),
+      .maint_unpoison_o   (out_maint_unpoison),
+      .maint_mark_set_o   (out_maint_mark_set),
+      .maint_mark_clear_o (out_maint_mark_clear),
       .early_status_o     (early_status),
       .hit_way_o          (hit_way)
   );
@@ -429,8 +583,15 @@ module sb_tag_pipe
   line_src_e               s3_src;
 
   assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
-  assign s3_victim     = (out_miss || out_claim) && s3_victim_dirty;
-  assign s3_needs_line = out_hit || s3_victim;
+  assign s3_victim     = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
+  // A forced unlock of a held lock acts as its owner's write-unlock with an
+  // empty mask, so the locked way's line goes to the chain behind the lock
+  logic s3_force_hit;
+
+  assign s3_force_hit = out_maint && CFG.lock_en && s3_ctl_q.op == OP_FORCE_UNLOCK
+      && lock_line_held_i;
+  assign lock_force_clear_o = s3_force_hit;
+  assign s3_needs_line = out_hit || s3_victim || s3_force_hit;
 
   // The bank read and the queue probe go ahead on the tag match and the
   // victim alone, before the CAM, retry queue and write-back buffer have had
@@ -448,12 +609,12 @@ module sb_tag_pipe
   end
 
   assign s3_read_ahead = s3_valid_q && (|s3_usable || (repl_victim_valid_i && s3_victim_dirty));
-  assign s3_way        = (|s3_usable) ? hit_way : repl_victim_way_i;
+  assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : repl_victim_way_i;
 
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
   assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
-  assign s3_from_s5    = s5_write_q && (s5_set_q == s3_set) && (s5_way_q == s3_way);
+  assign s3_from_s5    = s5_pushes && (s5_set_q == s3_set) && (s5_way_q == s3_way);
 
   line_src_e s3_src_base;
 
@@ -491,25 +652,36 @@ module sb_tag_pipe
   always_comb begin
     dwq_bank_read_o = '0;
     if (data_rd_valid_o) dwq_bank_read_o[s3_way+s3_set[WayBits-1:0]] = 1'b1;
+    if (scrub_s3_i) dwq_bank_read_o = '1;
   end
 
   // S3: tag, state and PLRU updates
   tag_word_t   s3_new_word;
+  logic        s3_takes_way;
   logic        s3_state_we;
   line_state_e s3_new_state;
 
   always_comb begin
-    s3_new_word                    = s3_word;
-    s3_new_word[repl_victim_way_i] = s3_tag;
+    s3_new_word = s3_word;
+    if (scrub_tag_wr_i) begin
+      s3_new_word = scrub_tag_word_i;
+    end else if (s3_takes_way) begin
+      s3_new_word[repl_victim_way_i] = s3_tag;
+    end
   end
 
   // A claim takes its way like a miss and binds its PID later
-  logic s3_takes_way;
 
-  assign s3_takes_way       = out_miss || out_claim;
-  assign tag_wr_en_o        = s3_takes_way;
-  assign tag_wr_set_o       = s3_set;
-  assign tag_wr_word_o      = s3_new_word;
+  assign s3_takes_way  = out_miss || out_claim;
+  assign tag_wr_en_o   = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
+  assign tag_wr_set_o  = scrub_s3_i ? scrub_set_i : s3_set;
+  assign tag_wr_word_o = scrub_tag_wr_i ? scrub_tag_word_i : s3_word;
+  assign tag_wr_tag_o  = s3_tag;
+
+  always_comb begin
+    tag_wr_take_o = '0;
+    if (s3_takes_way && !scrub_tag_wr_i) tag_wr_take_o[repl_victim_way_i] = 1'b1;
+  end
   assign dwq_evict_valid_o  = s3_takes_way;
   assign dwq_evict_set_o    = s3_set;
   assign dwq_evict_way_o    = repl_victim_way_i;
@@ -524,12 +696,16 @@ module sb_tag_pipe
   logic s3_unlock_hit;
 
   assign s3_lock_hit = out_hit && s3_ctl_q.op == OP_READ_LOCK;
-  assign s3_unlock_hit = out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK;
+  assign s3_unlock_hit = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK) || s3_force_hit;
   assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
-      || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED);
+      || (s3_write_hit && s3_state[hit_way] != LINE_LOCKED) || out_maint_inv || out_maint_clean;
 
   always_comb begin
-    if (s3_takes_way) begin
+    if (out_maint_inv) begin
+      s3_new_state = LINE_INVALID;
+    end else if (out_maint_clean) begin
+      s3_new_state = LINE_CLEAN;
+    end else if (s3_takes_way) begin
       s3_new_state = LINE_PENDING;
     end else if (s3_lock_hit) begin
       s3_new_state = LINE_LOCKED;
@@ -548,9 +724,11 @@ module sb_tag_pipe
   assign lock_pend_o = s3_read_lock_new && !(out_early || out_hit || out_poisoned);
   assign lock_take_o = s3_lock_hit;
   assign lock_take_way_o = hit_way;
-  assign lock_clear_o = s3_unlock_hit
+  assign lock_clear_o = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK)
       || (out_poisoned && s3_ctl_q.op == OP_READ_LOCK && lock_record_i);
-  assign unlock_wake_valid_o = s3_unlock_hit && !mshr_hit_i;
+  // An invalidate that empties a way wakes its set like an unlock, since
+  // the way may have been out of the victims' reach
+  assign unlock_wake_valid_o = (s3_unlock_hit && !mshr_hit_i) || out_maint_inv;
 
   // S3: outstanding manager
   logic [PidWidth-1:0] s3_pid;
@@ -603,7 +781,14 @@ module sb_tag_pipe
   assign retry_resolve_keep_o = out_retry;
   assign retry_resolve_wb_o = out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
-  assign wb_alloc_line_o = {s3_word[repl_victim_way_i], s3_set};
+  // A maintenance request always writes back the way it names, so the way
+  // select waits for no outcome
+  assign wb_alloc_line_o = {s3_word[s3_maint_q ? hit_way : repl_victim_way_i], s3_set};
+  assign wb_alloc_maint_o = out_maint_wb;
+  assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
+  assign wb_alloc_way_o = hit_way;
+  assign wb_release_valid_o = out_maint_unpoison;
+  assign wb_release_slot_o = wb_slot_i;
   assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait;
   assign credit_ret_requester_o = s3_ctl_q.requester;
   assign credit_hold_valid_o = out_retry || out_claim;
@@ -612,7 +797,7 @@ module sb_tag_pipe
   logic    s3_rsp;
   status_e s3_status;
 
-  assign s3_rsp = out_early || out_hit || out_wb_read || out_poisoned;
+  assign s3_rsp = out_early || out_hit || out_wb_read || out_poisoned || out_maint;
 
   always_comb begin
     if (out_early) begin
@@ -636,6 +821,8 @@ module sb_tag_pipe
       s4_unlock_pid_q <= '0;
       s4_write_q      <= 1'b0;
       s4_rsp_q        <= 1'b0;
+      s4_again_q      <= 1'b0;
+      s4_keep_q       <= 1'b0;
       s4_status_q     <= ST_OK;
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
@@ -652,19 +839,36 @@ module sb_tag_pipe
       s4_unlock_pid_q <= mshr_pid_i;
       s4_write_q      <= s3_write_hit;
       s4_rsp_q        <= s3_rsp;
+      s4_again_q      <= out_maint_again;
+      s4_keep_q       <= wb_alloc_keep_o;
       s4_status_q     <= s3_status;
       s4_src_q        <= s3_src;
       s4_victim_q     <= s3_victim;
       s4_tag_valid_q  <= tag_wr_en_o;
-      s4_tag_set_q    <= s3_set;
+      s4_tag_set_q    <= tag_wr_set_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s4_data_q     <= s3_data_q;
-    s4_mask_q     <= s3_mask_q;
-    s4_tag_word_q <= s3_new_word;
+    s4_data_q        <= s3_data_q;
+    s4_mask_q        <= s3_mask_q;
+    s4_tag_word_q    <= s3_new_word;
+    s4_victim_line_q <= wb_alloc_line_o;
   end
+
+  // S4: data errors of a line taken from its bank for a hit or a dirty
+  // victim. A line forwarded from S5 carries the error of the request ahead.
+  logic s4_data_check;
+  logic s4_own_double;
+  logic s4_double;
+  logic s4_hit_double;
+  logic s4_fix;
+
+  assign s4_data_check = s4_valid_q && s4_src_q == SRC_BANK && (s4_hit_q || s4_victim_q);
+  assign s4_own_double = s4_data_check && |data_rd_double_i;
+  assign s4_double = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
+  assign s4_hit_double = s4_hit_q && s4_double;
+  assign s4_fix = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i && !s4_own_double;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;
@@ -695,10 +899,12 @@ module sb_tag_pipe
   assign dwq_fwd_way_o      = s4_way_q;
   assign wb_vdata_valid_o   = s4_victim_q;
   assign wb_vdata_o         = s4_base;
+  assign wb_vdata_poison_o  = s4_double;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_rsp_q       <= 1'b0;
+      s5_again_q     <= 1'b0;
       s5_ctl_q       <= '0;
       s5_status_q    <= ST_OK;
       s5_write_q     <= 1'b0;
@@ -707,10 +913,15 @@ module sb_tag_pipe
       s5_line_idx_q  <= '0;
       s5_tag_valid_q <= 1'b0;
       s5_tag_set_q   <= '0;
+      s5_double_q    <= 1'b0;
+      s5_fix_q       <= 1'b0;
     end else begin
       s5_rsp_q       <= s4_valid_q && s4_rsp_q;
+      s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
-      s5_status_q    <= s4_status_q;
+      s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
+      s5_double_q    <= s4_valid_q && s4_double;
+      s5_fix_q       <= s4_fix;
       s5_write_q     <= s4_valid_q && s4_write_q;
       s5_set_q       <= s4_set_q;
       s5_way_q       <= s4_way_q;
@@ -727,14 +938,19 @@ module sb_tag_pipe
 
   // S5: response and write into the queue
   assign s5_valid_o       = s5_rsp_q;
+  assign s5_again_o       = s5_again_q;
   assign s5_ctl_o         = s5_ctl_q;
   assign s5_status_o      = s5_status_q;
   assign s5_line_o        = s5_line_q;
-  assign dwq_push_valid_o = s5_write_q;
-  assign dwq_push_set_o   = s5_set_q;
-  assign dwq_push_way_o   = s5_way_q;
-  assign dwq_push_line_o  = s5_line_idx_q;
-  assign dwq_push_data_o  = s5_line_q;
+  // A write merged into a line with a double-bit error is not queued, and a
+  // corrected line goes back only when the queue has room for it without the
+  // install's spare entry.
+  assign s5_pushes        = (s5_write_q && !s5_double_q) || (s5_fix_q && dwq_inst_room_i);
+  assign dwq_push_valid_o = s5_pushes || (scrub_push_valid_i && dwq_inst_room_i);
+  assign dwq_push_set_o   = scrub_push_valid_i ? scrub_set_i : s5_set_q;
+  assign dwq_push_way_o   = scrub_push_valid_i ? scrub_push_way_i : s5_way_q;
+  assign dwq_push_line_o  = scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q;
+  assign dwq_push_data_o  = scrub_push_valid_i ? scrub_push_data_i : s5_line_q;
 
   // Writes in flight for the queue's room
   // verilator lint_off UNUSEDSIGNAL
@@ -744,14 +960,18 @@ module sb_tag_pipe
   // verilator lint_on UNUSEDSIGNAL
 
   assign dwq_flight_valid_o = {
-    s5_write_q,
+    s5_write_q || s5_fix_q || scrub_push_valid_i,
     s4_valid_q && s4_write_q,
     may_write(s3_valid_q, s3_ctl_q),
     may_write(s2_valid_q, s2_ctl_q),
     may_write(s1_valid_q, s1_ctl_q)
   };
   assign dwq_flight_line_o = {
-    s5_line_idx_q, s4_line_q, s3_line, line_of(s2_ctl_q), line_of(s1_ctl_q)
+    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q,
+    s4_line_q,
+    s3_line,
+    line_of(s2_ctl_q),
+    line_of(s1_ctl_q)
   };
 
   // Install from the release engine
@@ -778,6 +998,27 @@ module sb_tag_pipe
   assign dwq_inst_line_o  = inst_line_i;
   assign dwq_inst_data_o  = inst_data_i;
 
+  // ECC state changes. A double-bit tag error drops its way at S3, and a
+  // double-bit data error poisons a dirty line or drops a clean one at S4.
+  // The request at S3 and an install write after them, so they win on the
+  // same way.
+  logic [   Ways-1:0] ecc_drop;
+  logic [SetBits-1:0] ecc_drop_set;
+  logic [   Ways-1:0] ecc_bad;
+  logic [SetBits-1:0] ecc_bad_set;
+
+  always_comb begin
+    ecc_drop     = scrub_s3_i ? scrub_tag_drop_i : s3_tag_drop;
+    ecc_drop_set = scrub_s3_i ? scrub_set_i : s3_set;
+    ecc_bad_set  = scrub_s4_i ? scrub_set_i : s4_set_q;
+    ecc_bad      = '0;
+    if (scrub_s4_i) begin
+      ecc_bad = scrub_double_i;
+    end else if (s4_valid_q && s4_hit_double) begin
+      ecc_bad[s4_way_q] = 1'b1;
+    end
+  end
+
   // Way state flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -787,6 +1028,13 @@ module sb_tag_pipe
         end
       end
     end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (ecc_drop[w]) state_q[ecc_drop_set][w] <= LINE_INVALID;
+        if (ecc_bad[w]) begin
+          if (state_q[ecc_bad_set][w] == LINE_DIRTY) state_q[ecc_bad_set][w] <= LINE_POISONED;
+          if (state_q[ecc_bad_set][w] == LINE_CLEAN) state_q[ecc_bad_set][w] <= LINE_INVALID;
+        end
+      end
       if (s3_state_we) begin
         state_q[s3_set][s3_way] <= s3_new_state;
       end
@@ -795,6 +1043,81 @@ module sb_tag_pipe
       end
     end
   end
+
+  // Write-back marks. A write-back that leaves its line cached marks the
+  // way until its B response, and a failed one leaves the mark until the
+  // driver's invalidate or a flush drops the line. S3 touches only unmarked
+  // or lost marks, and the B only marks in flight, so the two never meet.
+  logic [SetBits-1:0] mark_b_set;
+
+  assign mark_b_set = set_of(mark_b_line_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < CFG.sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          mark_q[s][w] <= MARK_NONE;
+        end
+      end
+    end else begin
+      if (mark_b_valid_i) begin
+        mark_q[mark_b_set][mark_b_way_i] <= mark_b_err_i ? MARK_LOST : MARK_NONE;
+      end
+      if (inst_take && inst_hidden_i && !inst_fail_i) begin
+        mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
+      end
+      // A line that stays cached and whose write-back found a double-bit
+      // error is never sent, so no B will clear its mark
+      if (s4_valid_q && s4_keep_q && s4_double) begin
+        mark_q[s4_set_q][s4_way_q] <= MARK_LOST;
+      end
+      if (out_maint_mark_set) begin
+        mark_q[s3_set][s3_way] <= MARK_FLIGHT;
+      end else if (out_maint_mark_clear) begin
+        mark_q[s3_set][s3_way] <= MARK_NONE;
+      end
+    end
+  end
+
+  // Scrub slot
+  assign scrub_state_o = state_q[scrub_set_i];
+  assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
+      || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
+  assign scrub_dwq_busy_o = (s4_valid_q && (s4_hit_q || s4_write_q)) || s5_write_q || s5_fix_q;
+
+  // Events. Early statuses and the maintenance engine count in none.
+  logic s3_counted;
+
+  assign s3_counted        = s3_valid_q && !s3_ctl_q.early_valid
+      && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
+  // A hit that finds a double-bit error at S4 is answered ST_POISONED and
+  // is not counted, so hits are counted from S4
+  logic s4_count_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_count_hit_q <= 1'b0;
+    end else begin
+      s4_count_hit_q <= s3_counted && (out_hit || out_wb_read);
+    end
+  end
+
+  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_double;
+  assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
+  assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
+  assign count_eviction_o  = s3_counted && s3_takes_way
+      && s3_state[repl_victim_way_i] inside {LINE_CLEAN, LINE_DIRTY}
+      && !s3_tag_drop[repl_victim_way_i];
+  assign count_drop_o = s3_counted && out_drop;
+
+  assign ecc_tag_valid_o = s3_tag_fix;
+  assign ecc_tag_single_o = s3_tag_single;
+  assign ecc_tag_double_o = s3_tag_double;
+  assign ecc_tag_set_o = s3_set;
+  assign ecc_data_valid_o = s4_data_check && |{data_rd_single_i, data_rd_double_i};
+  assign ecc_data_single_o = s4_data_check ? data_rd_single_i : '0;
+  assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
+  assign ecc_data_line_o = s4_hit_q ? s4_line_q : s4_victim_line_q;
 
   // Pipeline checks
 `ifndef SYNTHESIS
@@ -835,6 +1158,16 @@ module sb_tag_pipe
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_mark_b_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
+  a_mark_updates_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_b_valid_i && (out_maint_mark_set || out_maint_mark_clear)
+      |-> !(mark_b_set == s3_set && mark_b_way_i == s3_way));
+  a_maint_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_maint |-> s3_rsp && !cmd_valid_o
+      && !pid_alloc_o && !retry_push_valid_o && !s3_takes_way);
   a_lock_err_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_lock_err |-> !lock_pend_o && !lock_take_o && !lock_clear_o && !s3_state_we);
@@ -850,6 +1183,15 @@ module sb_tag_pipe
   a_no_retry_push_for_wake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retry_push_valid_o |-> !s3_ctl_q.wake && !s3_ctl_q.early_valid);
+  a_scrub_slot_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (scrub_s3_i |-> !s3_valid_q) and (scrub_s4_i |-> !s4_valid_q));
+  a_scrub_push_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_push_valid_i |-> !s5_write_q && !s5_fix_q);
+  a_poisoned_not_evicted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way |-> s3_state[repl_victim_way_i] != LINE_POISONED);
   a_grant_index_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
       grant_ctl_i.index

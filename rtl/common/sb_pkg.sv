@@ -65,7 +65,8 @@ package sb_pkg;
     LINE_CLEAN   = 3'd1,
     LINE_DIRTY   = 3'd2,
     LINE_PENDING = 3'd3,
-    LINE_LOCKED  = 3'd4
+    LINE_LOCKED  = 3'd4,
+    LINE_POISONED = 3'd5
   } line_state_e;
 
   // Engine configuration
@@ -351,9 +352,53 @@ package sb_pkg;
   } err_kind_e;
 
   // Error event sources of one engine, the fill first
-  localparam int unsigned NumErrSources = 2;
+  localparam int unsigned NumErrSources = 6;
   localparam int unsigned ErrSourceFill = 0;
   localparam int unsigned ErrSourceWriteBack = 1;
+  localparam int unsigned ErrSourceEccTag = 2;
+  localparam int unsigned ErrSourceEccData = 3;
+  localparam int unsigned ErrSourceScrubTag = 4;
+  localparam int unsigned ErrSourceScrubData = 5;
+
+  // Event counters of one cache, and the increments an engine sends per cycle
+  localparam int unsigned NumCounters = 7;
+  localparam int unsigned CntHit = 0;
+  localparam int unsigned CntMiss = 1;
+  localparam int unsigned CntMerge = 2;
+  localparam int unsigned CntEviction = 3;
+  localparam int unsigned CntEccCorrected = 4;
+  localparam int unsigned CntEccUncorrected = 5;
+  localparam int unsigned CntPrefetchDrop = 6;
+  localparam int unsigned CountIncBits = 8;
+
+  // Maintenance commands as the driver queues them, and their completion
+  localparam int unsigned MaintQueueDepth = 4;
+  localparam int unsigned MaintCountBits = 3;
+
+  typedef enum logic [2:0] {
+    MAINT_NONE             = 3'd0,
+    MAINT_INVALIDATE       = 3'd1,
+    MAINT_INVALIDATE_RANGE = 3'd2,
+    MAINT_WRITE_BACK_ALL   = 3'd3,
+    MAINT_FLUSH_ALL        = 3'd4,
+    MAINT_FORCE_UNLOCK     = 3'd5
+  } maint_op_e;
+
+  typedef enum logic [1:0] {
+    MAINT_OK             = 2'd0,
+    MAINT_HOST_ERR       = 2'd1,
+    MAINT_NOT_CONFIGURED = 2'd2
+  } maint_status_e;
+
+  // Mark of a cached way: a write-back of its line awaits B, that
+  // write-back failed and its slot is poisoned, or the line was installed by
+  // a chain that an invalidate hid and waits for that invalidate
+  typedef enum logic [1:0] {
+    MARK_NONE   = 2'd0,
+    MARK_FLIGHT = 2'd1,
+    MARK_LOST   = 2'd2,
+    MARK_HIDDEN = 2'd3
+  } wb_mark_e;
 
   // AXI response codes
   localparam int unsigned AxiRespWidth = 2;

@@ -50,12 +50,16 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupt, and a C register header in `sw/include/sb_regs.h`.
+- SECDED on every tag field and 64-bit data granule, corrected on the fly
+  within the five-cycle hit, a background scrubber per cache, and seven
+  32-bit event counters per cache.
 
 QPC locks (read-lock and write-unlock, each client with its own unlock lane)
-are built. The forced unlock, the translation unit, the prefetcher, the
-maintenance engine, ECC with the scrubber, and the event counters are
-specified in `doc/interface.rst` but not yet built. Their ports behave as that document's build-status section
-says.
+are built, and so is the maintenance engine: a four-deep command queue in the
+registers for invalidate, invalidate range, write back all, flush all and
+forced unlock, issued into each cache as requester 8 at one line per granted
+cycle. The build-status section of `doc/interface.rst` says which other
+features are built.
 
 ## Layout
 
@@ -132,6 +136,9 @@ below), so the time of the whole `make ci` has not been measured.
 | Refused request cycles at the target load over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
 | The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
 | Top-level and unit tests | all pass | 147 passed, none failed (at 7c14503, before the merge that added test_decerr_fill_long_chain) | pass | `make test` |
+| Write back all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5); dirty reported | 1.01 / 10.88 | pass | `make test` |
+| Flush all over a full QPC, cycles per line, clean / all dirty | the same | 1.01 / 10.88 | pass | `make test` |
+| Top-level and unit tests | all pass | 74 passed, none failed | pass | `make test` |
 | Planted faults, 30 rows | every row killed, or proved equivalent, at most two waived | 25 killed, 3 proved, 2 waived | pass | `make mutants` |
 | Cover points of the test plan | reported | 26 cover points, bins never hit listed in `build/dv/cover_points.txt` | reported | `make test` |
 | Clock, full-size synthesis, slow corner, layout estimate | 3.0 ns, no negative slack | +104 ps (whole design at 83c4eca); QPC engine +35 ps at the release commit | pass | `make synth`, `make synth-engine ENGINE=qpc` |
@@ -141,15 +148,20 @@ below), so the time of the whole `make ci` has not been measured.
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, and three cover tasks), from a clean clone with an empty HOME; 9 minutes in all with the machine loaded, tasks of 3 to 228 s | pass | `make formal` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | four runs of the message and pipeline models, 5.4 to 27.5 million states, 13 to 167 s each, no error, every cover hit | pass | `make model` |
 
+The maintenance figures are from the write to MAINT_CMD to the completion
+seen in MAINT_STATUS, with the host answering every write after 333 cycles.
+All dirty, the rate is set by the 32 write-back slots of QPC (about 350
+cycles for every 32 lines), not by the engine.
+
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
 synthesis figures per engine and the worst paths.
 
 ## Known issues
 
-This is the one list of known issues. No test fails at present. A test that
-fails for a known reason is also listed in `dv/tests/known_issues.txt`, from
-which the suite runs it apart.
+This is the one list of known issues. A test that fails for a known reason
+is also listed in `dv/tests/known_issues.txt`, from which the suite runs it
+apart.
 
 - The throughput target is missed at full length (`make targets`): refused
   request cycles over 20,000 offered requests are QPC 19,420 (reads only)
@@ -169,6 +181,31 @@ which the suite runs it apart.
 - A poisoned write-back slot is never freed, because the driver invalidate
   that frees it comes with the maintenance engine. Once every slot of a cache
   is poisoned, a miss with a dirty victim waits for good.
+- A double-bit error in a clean line drops the line, but the request that
+  found it is answered ST_POISONED instead of going to the retry queue for a
+  refetch. The next request to the line refetches it.
+- A read-lock hit that finds a double-bit data error at S4 has already
+  taken the lock at S3, so it is answered ST_POISONED while holding the
+  lock, against rule 8 of the protocol models. Found by reasoning, not by
+  a test.
+- For a few cycles around a scrub of a set, a request and the scrubber can
+  both correct, and both count, the same single-bit error. Found by
+  reasoning, not by a test.
+- Requests granted after an invalidate that met a fill-pending chain wait at
+  the head of the retry queue until the invalidate has dropped the line, and
+  replay there every few cycles, so other retried requests wait behind them.
+  Correct, but slow under load.
+- Flush all waits on every fill-pending or locked way it meets, so under
+  steady traffic to one set it can take long, and a lock that is never
+  released stalls it (and the queue behind it) for good. The driver should
+  force-unlock first, as the specification says.
+- A double-bit tag error that drops a way whose line has a maintenance
+  write-back in flight leaves the way marked until the B, and one whose
+  write-back failed keeps its mark until a flush visits the way. Found by
+  reasoning, not by a test.
+- The maintenance changes in S3 (way marks in the victim choice, the walk's
+  way select, the forced unlock on the unlock path) have not been through
+  synthesis, so the 3.0 ns figures below predate them.
 - The response FIFOs of the response router (QPC: nine requesters of four
   2,060-bit entries) and the data write queue (eight whole lines) are flop
   arrays above the 4,096-bit size at which arrays go to macros. Synthesis
