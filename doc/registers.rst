@@ -269,15 +269,15 @@ time in queue order, and each completes as the Maintenance section of the
 interface specification says. At completion the engine updates MAINT_STATUS,
 and sets bit 4 (MAINT) of IRQ_STATUS.
 
-========  ===============  ======================  ==================================
-OP        Command          MAINT_FIRST             MAINT_LAST
-========  ===============  ======================  ==================================
-1         Invalidate       entry index             not used
-2         Invalidate range first entry index       last entry index
-3         Write back all   not used                not used
-4         Flush all        not used                not used
-5         Force unlock     QP number (QPC only)    not used
-========  ===============  ======================  ==================================
+========  ================  ======================  ==================================
+OP        Command           MAINT_FIRST             MAINT_LAST
+========  ================  ======================  ==================================
+1         Invalidate        entry index             not used
+2         Invalidate range  first entry index       last entry index
+3         Write back all    not used                not used
+4         Flush all         not used                not used
+5         Force unlock      QP number (QPC only)    not used
+========  ================  ======================  ==================================
 
 A range covers every line that holds an entry from MAINT_FIRST to MAINT_LAST,
 so for MTT it works on whole lines of eight entries. Entries at or above the

@@ -20,14 +20,14 @@ Running
 -------
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
-calls it. The tests are split over two two-state simulations and a short
-four-state one, two at a time.
+calls it. The tests are split over four two-state simulations and a short
+four-state one, as many at once as the machine has cores (up to five).
 
 ==========================  ====================================================================
 Output (under build/dv)     Contents
 ==========================  ====================================================================
 model_unit.log              plain-Python checks of the model, the host memory and the port rules
-suite_a, suite_b            the two two-state simulations, each with sim.log and results.xml
+suite_a to suite_d          the four two-state simulations, each with sim.log and results.xml
 suite_x                     the four-state simulation of test_x_start
 known                       the known-issue tests, run on their own
 targets.rst                 the target figures of the last run, as a table
