@@ -155,7 +155,7 @@ minutes.
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
 | Top-level and unit tests | all pass | 204 passed, none failed; one test listed as a known issue fails as listed | pass | `make test` |
 | Cover points of the test plan | reported | 69 cover points, 99.43% of bins; never hit: flush all with requests in flight, forced unlock to an unconfigured cache | reported | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | MUTANTS_RESULT | MUTANTS_VERDICT | `make mutants` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 52 rows: 44 killed, 4 proved equivalent (M026, M028, M034, M040), 2 waived (M004, M024), 2 open (M050 in the maintenance engine, M055 in the scrubber, whose units are not yet in CI); 14 minutes for the 44 rows then in CI, on two jobs | miss (two open rows) | `make mutants` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, three cover tasks), from a clean clone with an empty HOME, 9 minutes with the machine loaded | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
@@ -245,7 +245,11 @@ Targets and sign-off
   in flops, and they hold more bits than the old FIFOs.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
-  MUTANT_OPEN
+- Mutants M050 (the maintenance engine's response valid set by default,
+  probably equivalent because the command's cache field never leaves 0 to 4)
+  and M055 (the scrubber's corrected count skipping granule 0, which needs a
+  scrubber test with a single-bit error in granule 0) survive, so the
+  `maint` and `scrubber` units are not yet in `MUTANT_UNITS`.
 - The SECDED codec modules are combinational and carry no concurrent
   assertions; their unit testbench checks every single-bit and sampled
   double-bit error.
