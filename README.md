@@ -155,7 +155,7 @@ minutes.
 | Top-level and unit tests | all pass | 204 passed, none failed; one test listed as a known issue fails as listed | pass | `make test` |
 | Cover points of the test plan | reported | 69 cover points, 99.43% of bins; never hit: flush all with requests in flight, forced unlock to an unconfigured cache | reported | `make test` |
 | Planted faults | every row killed, or proved equivalent, at most two waived | 52 rows: 44 killed, 4 proved equivalent (M026, M028, M034, M040), 2 waived (M004, M024), 2 open (M050 in the maintenance engine, M055 in the scrubber, whose units are not yet in CI); 14 minutes for the 44 rows then in CI, on two jobs | miss (two open rows) | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | at the lock merge (a1b8ef9): all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, three cover tasks), from a clean clone with an empty HOME. At the release commit: the induction of property 3 (one CAM head per line) fails, cause not traced | fail | `make formal` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | at the lock merge (a1b8ef9): all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, three cover tasks), from a clean clone with an empty HOME. At the release commit: the chain and lock-table inductions fail and abc pdr finds a lock-exclusion counterexample, causes not traced | fail | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +7 ps at 41067ab (ECC and maintenance in, the isolation change not) | pass | `make synth-engine ENGINE=qpc` |
@@ -234,8 +234,11 @@ Targets and sign-off
   before the maintenance engine and the isolation change, and a full
   `make faults` was not rerun.
 - `make formal` fails at the release commit and is kept out of `make ci`.
-  The induction of property 3 (one CAM head per line) fails in the first
-  task. We have not traced the counterexample; the likely cause is that the
+  In the last run the inductions of the chain properties (with and without
+  locks) and of lock exclusion fail, and abc pdr finds a counterexample to
+  lock exclusion in the lock table harness, which the maintenance engine's
+  forced unlock changed. We have not traced the counterexamples; one likely
+  cause is that the
   maintenance engine lets an invalidate hide a fill-pending chain from the
   CAM while a new chain for the same line opens, which the harness and the
   property do not know. The proofs passed at the lock merge, before the
