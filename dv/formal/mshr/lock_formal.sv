@@ -31,6 +31,7 @@ module lock_formal
     input logic                      s3_take_i,
     input logic [       WayBits-1:0] s3_take_way_i,
     input logic                      s3_clear_i,
+    input logic                      force_unlock_i,
     input logic                      unlock_chain_i,
 
     // Release engine
@@ -65,6 +66,8 @@ module lock_formal
   logic                                   s3_record;
   logic                                   s3_line_record;
   logic                                   s3_owner;
+  logic                                   s3_line_held;
+  logic                                   force_clear;
   logic [NumClients-1:0]                  record;
   logic [NumClients-1:0]                  held;
   logic [NumClients-1:0][LineIdxBits-1:0] line;
@@ -90,10 +93,12 @@ module lock_formal
       .s3_record_o      (s3_record),
       .s3_line_record_o (s3_line_record),
       .s3_owner_o       (s3_owner),
+      .s3_line_held_o   (s3_line_held),
       .s3_pend_i        (s3_pend_i),
       .s3_take_i        (s3_take_i),
       .s3_take_way_i    (s3_take_way_i),
       .s3_clear_i       (s3_clear_i),
+      .s3_force_clear_i (force_clear),
       .close_take_i     (close_take_i),
       .close_requester_i(close_requester_i),
       .close_line_i     (close_line),
@@ -137,8 +142,11 @@ module lock_formal
     end
   end
 
+  // A forced unlock at S3 clears whichever record holds its line, and the
+  // way then goes the way of a write-unlock (sb_tag_pipe, s3_force_hit)
   logic unlock;
-  assign unlock = s3_clear_i && s3_owner;
+  assign force_clear = force_unlock_i && s3_line_held;
+  assign unlock = (s3_clear_i && s3_owner) || force_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,6 +190,7 @@ module lock_formal
   logic                  a_install;     // a close without a lock ends a fill-pending way
   logic                  a_alloc;       // a miss takes a clean, dirty or invalid way
   logic                  a_apart;       // release updates touch no client of S3
+  logic                  a_force;       // a forced unlock is the maintenance request at S3
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
@@ -206,13 +215,16 @@ module lock_formal
       && !(close_take_i && close_requester_i == fail_requester_i));
   assign a_install = !install_i || (!close_take_i
       && state_q[install_set_i][install_way_i] == WAY_PENDING);
-  assign a_alloc = !alloc_i || (!s3_take_i && !s3_clear_i
+  assign a_alloc = !alloc_i || (!s3_take_i && !s3_clear_i && !force_unlock_i
       && state_q[set_of(alloc_line)][alloc_way_i] inside {WAY_INVALID, WAY_VALID}
       && !(state_q[set_of(alloc_line)][0] != WAY_INVALID && tag_q[set_of(alloc_line)][0] == alloc_line)
       && !(state_q[set_of(alloc_line)][1] != WAY_INVALID && tag_q[set_of(alloc_line)][1] == alloc_line));
   assign a_apart = !((s3_pend_i || s3_take_i || s3_clear_i)
       && ((close_take_i && close_requester_i == s3_requester_i)
           || (fail_i && fail_requester_i == s3_requester_i)));
+
+  assign a_force = !force_unlock_i || (s3_requester_i == RequesterWidth'(ReqMaint)
+      && !(s3_pend_i || s3_take_i || s3_clear_i));
 
   // Properties
   logic [NumClients-1:0] p_held_record;   // a held record is a valid record
@@ -268,6 +280,8 @@ module lock_formal
   logic c_close_take;   // a walk takes a lock
   logic c_unlock_chain; // an unlock hands its way to a chain
   logic c_relock;       // a line locked again after its unlock
+  logic c_force;        // a forced unlock releases a held lock
+  logic c_force_chain;  // a forced unlock hands its way to a chain
 
   logic [NumSets-1:0][NumWays-1:0] unlocked_once;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,6 +289,8 @@ module lock_formal
     else if (unlock) unlocked_once[set_of(s3_line)][s3_hit_way] <= 1'b1;
   end
 
+  assign c_force        = force_clear;
+  assign c_force_chain  = force_clear && unlock_chain_i;
   assign c_two_held     = held[0] && held[1] && set_of(line[0]) == set_of(line[1]);
   assign c_close_take   = close_take_i;
   assign c_unlock_chain = unlock && unlock_chain_i;
@@ -315,6 +331,10 @@ module lock_formal
       assume (a_alloc);
       // The release engine never updates the client S3 updates
       assume (a_apart);
+      // A forced unlock is requester 8's request at S3, so no client's
+      // record update comes with it (sb_tag_pipe, lock_pend_o, lock_take_o
+      // and lock_clear_o need a client opcode)
+      assume (a_force);
     end
   end
 
@@ -335,6 +355,8 @@ module lock_formal
       cv_close_take : cover (c_close_take);
       cv_unlock_chain : cover (c_unlock_chain);
       cv_relock : cover (c_relock);
+      cv_force : cover (c_force);
+      cv_force_chain : cover (c_force_chain);
     end
   end
 

@@ -35,7 +35,11 @@ module mshr_formal
     input logic clk_i,
     input logic rst_ni,
 
-    // S3 command
+    // S3 line and the maintenance hide of its chain
+    input logic [     LineSel-1:0] s3_line_i,
+    input logic                    hide_valid_i,
+
+    // S3 command, or the bind of a claimed retry head
     input logic                    cmd_valid_i,
     input logic [             2:0] cmd_i,
     input logic [    PidWidth-1:0] cmd_pid_i,
@@ -75,7 +79,9 @@ module mshr_formal
     input logic [NumClients-1:0] own_wait_i,
     input logic [NumClients-1:0] own_hold_i,
     input logic                  unlock_wake_valid_i,
-    input logic                  unlock_wake_set_i
+    input logic                  unlock_wake_set_i,
+    input logic                  mark_wake_valid_i,
+    input logic                  mark_wake_set_i
 );
 
   // DUT
@@ -97,9 +103,11 @@ module mshr_formal
   logic      [   PidWidth-1:0] pool_pid;
   logic                        pool_avail;
 
+  logic [LineIdxBits-1:0] s3_line;
   logic [LineIdxBits-1:0] cmd_line;
   logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line;
 
+  assign s3_line  = LineIdxBits'(s3_line_i);
   assign cmd_line = LineIdxBits'(cmd_line_i);
   for (genvar s = 0; s < CFG.wb_slots; s++) begin : g_wb_line
     assign wb_line[s] = LineIdxBits'(wb_line_i[s]);
@@ -125,16 +133,20 @@ module mshr_formal
       .free_mask_i    (free_mask)
   );
 
-  // S3 looks up the line of the request it commands
+  // S3 looks up its own line, which a bind in the same cycle does not share
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .lookup_line_i    (cmd_line),
+      .lookup_line_i    (s3_line),
       .lookup_hit_o     (lookup_hit),
       .lookup_pid_o     (lookup_pid),
       .lookup_parked_o  (lookup_parked),
+      .lookup_hidden_o  (),
+      .hide_valid_i     (hide_valid_i),
+      .hide_pid_i       (lookup_pid),
+      .inst_hidden_o    (),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_i            (cmd),
       .cmd_pid_i        (cmd_pid_i),
@@ -164,6 +176,8 @@ module mshr_formal
       .own_hold_i       (own_hold_i),
       .unlock_wake_valid_i(unlock_wake_valid_i),
       .unlock_wake_set_i(unlock_wake_set_i),
+      .mark_wake_valid_i(mark_wake_valid_i),
+      .mark_wake_set_i  (mark_wake_set_i),
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
       .wb_line_i        (wb_line),
@@ -627,7 +641,9 @@ module mshr_formal
   // Input rules, one term each
   logic a_cmd_legal;    // opcode in range; reads, writes, prefetches
   logic a_new_pid;      // new entry takes the pool's free PID
-  logic a_new_head;     // miss or park only when the CAM misses
+  logic a_s3_line;      // S3 commands name the S3 line
+  logic a_new_head;     // miss, park or lock only for a line with no head
+  logic a_hide;         // hide only the visible head of the S3 line
   logic a_append;       // append to the head the CAM names now
   logic a_wake;         // unpark or repark only a woken head in flight
   logic a_beat;         // beat only for a PID whose AR was taken
@@ -635,13 +651,23 @@ module mshr_formal
   logic a_spill_done;   // done only after its drain read
   logic a_unlock;       // unlock line only for a chain behind a lock, once
   logic a_stage_room;   // unlock granted only with room in the stage
+  logic line_open;      // a head, hidden or not, holds the command's line
+
+  always_comb begin
+    line_open = 1'b0;
+    for (int p = 0; p < NumPids; p++) begin
+      if (cam[p] && line[p] == cmd_line) line_open = 1'b1;
+    end
+  end
 
   assign a_cmd_legal = !cmd_valid_i || (Locks ? (cmd_i <= 3'd5
       && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH, OP_READ_LOCK, OP_WRITE_UNLOCK})
       : (cmd_i <= 3'd4 && cmd_ctl.op inside {OP_READ, OP_WRITE, OP_PREFETCH}));
   assign a_new_pid = !new_entry || (pool_avail && cmd_pid_i == pool_pid);
-  assign a_new_head = !new_head || !lookup_hit;
+  assign a_s3_line = !(cmd_valid_i && cmd != CMD_MISS) || cmd_line == s3_line;
+  assign a_new_head = !new_head || !line_open;
   assign a_append = !append || (lookup_hit && cmd_head_i == lookup_pid);
+  assign a_hide = !hide_valid_i || (lookup_hit && !(cmd_valid_i && cmd != CMD_MISS));
   assign a_wake = !wake_resolve || (in_range(cmd_pid_i) && woken_t[idx(cmd_pid_i)]);
   assign a_beat = !rbeat_valid_i || (in_range(rbeat_pid_i) && fetched_t[idx(rbeat_pid_i)]);
   assign a_spill_rd = !spill_rd_valid_i
@@ -681,6 +707,9 @@ module mshr_formal
   logic c_unpark;        // parked head woken and given a way
   logic c_hold_append;   // append lands on a held tail
   logic c_squash;        // head started while a close waits
+  logic c_hide;          // an invalidate hides a fetched chain
+  logic c_hidden_close;  // a hidden chain closes
+  logic c_reopen;        // a new head for the line of a hidden chain still in use
   logic c_take;          // the walk takes a lock
   logic c_link;          // a kept entry linked behind another
   logic c_cut;           // a served entry cuts a kept entry's link
@@ -710,8 +739,19 @@ module mshr_formal
   assign c_cut          = u_mshr.cut_valid;
   assign c_relink       = u_mshr.relink_valid;
   assign c_late         = u_mshr.u_release.late_set;
+  assign c_hide         = hide_valid_i && fetched[idx(lookup_pid)];
+  assign c_hidden_close = close_valid && u_mshr.hidden_q[idx(close_head)];
   assign c_unlock_stage = u_mshr.stage_push;
   assign c_unlock_walk  = walk_first && lock_chain[idx(w1_pid)];
+
+  always_comb begin
+    c_reopen = 1'b0;
+    for (int p = 0; p < NumPids; p++) begin
+      if (new_head && busy[p] && !cam[p] && u_mshr.hidden_q[p] && line[p] == cmd_line) begin
+        c_reopen = 1'b1;
+      end
+    end
+  end
 
   logic [NumPids-1:0] freed_once;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -736,10 +776,23 @@ module mshr_formal
       assume (a_cmd_legal);
       // S3 and the bind allocate from the pool, which names a free PID
       assume (a_new_pid);
-      // S3 opens a head only when the CAM lookup of its line misses
+      // Every command but the bind's miss comes from S3 for its own line
+      // (sb_tag_pipe, cmd_line_o = s3_line; sb_cache, the bind's command)
+      assume (a_s3_line);
+      // S3 opens a head only when the CAM lookup of its line misses. A
+      // hidden head still holds its way fill-pending, and S3 sends every
+      // request that matches a pending way to the retry queue
+      // (sb_s3_resolve, blocked_match), so no head opens beside it either.
+      // The bind opens a head for a claimed way, which S3 took only with no
+      // head on the line (sb_s3_resolve, claim after the CAM and blocked
+      // branches).
       assume (a_new_head);
       // S3 appends to the head that the CAM names for the line
       assume (a_append);
+      // An invalidate hides the head that the CAM names for its line, and
+      // is a maintenance request, which issues no command (sb_s3_resolve,
+      // maint_hide_o; sb_cache, hide_pid_i is the lookup PID)
+      assume (a_hide);
       // Only a wake that the front end took comes back from S3
       assume (a_wake);
       // The host answers only ARs that it took, one beat each
@@ -806,6 +859,9 @@ module mshr_formal
       cv_unpark : cover (c_unpark);
       cv_hold_append : cover (c_hold_append);
       cv_squash : cover (c_squash);
+      cv_hide : cover (c_hide);
+      cv_hidden_close : cover (c_hidden_close);
+      cv_reopen : cover (c_reopen);
       if (Locks) begin
         cv_take : cover (c_take);
         cv_link : cover (c_link);
