@@ -916,11 +916,6 @@ module sb_mshr
         tail_q[pid]
     )]);
   end
-
-  a_hide_pending_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hide_valid_i |-> cam_q[pid_index(hide_pid_i)] && !parked_q[pid_index(hide_pid_i)]
-      && !lock_chain_q[pid_index(hide_pid_i)]);
 `endif
 
   // Chain proofs, the same properties and invariants as the formal harness
@@ -1145,8 +1140,16 @@ module sb_mshr
     end
   end
 
-  // Two open heads on one line
+  // Two open heads on one line, and a head on the command's line
   logic [NumPids-1:0] head_shares_line;
+  logic               cmd_line_open;
+
+  always_comb begin
+    cmd_line_open = 1'b0;
+    for (int pid = 0; pid < NumPids; pid++) begin
+      if (cam_q[pid] && line_q[pid] == cmd_line_i) cmd_line_open = 1'b1;
+    end
+  end
 
   always_comb begin
     head_shares_line = '0;
@@ -1173,6 +1176,7 @@ module sb_mshr
   logic [PidIndexBits-1:0]                   spill_read_index;
   logic [PidIndexBits-1:0]                   spill_done_index;
   logic [PidIndexBits-1:0]                   unlock_index;
+  logic [PidIndexBits-1:0]                   hide_index;
   logic [     NumPids-1:0][PidIndexBits-1:0] next_index;
   logic [     NumPids-1:0][PidIndexBits-1:0] tail_index;
   logic [     NumPids-1:0]                   next_in_range;
@@ -1210,6 +1214,7 @@ module sb_mshr
   assign spill_read_index = pid_index(spill_rd_pid_i);
   assign spill_done_index = pid_index(spill_done_pid_i);
   assign unlock_index = pid_index(unlock_rel_pid_i);
+  assign hide_index = pid_index(hide_pid_i);
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
@@ -1308,6 +1313,25 @@ module sb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) unlock_rel_valid_i |-> pid_in_range(
       unlock_rel_pid_i
   ) && locked_q[unlock_index]);
+  // A hidden head still holds the line, so no new head opens beside it
+  a_new_head_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_head |-> !cmd_line_open);
+  a_hide_visible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hide_valid_i |-> cam_q[hide_index] && !hidden_q[hide_index]
+      && !(cmd_valid_i && cmd_i != CMD_MISS));
+  // A chain behind a lock may be hidden once its unlock has left S3, since
+  // its way is then fill-pending like a fetch's, and the unlock at S4 names
+  // its PID without a lookup. Hidden earlier, the unlock would miss it in
+  // the CAM and never release it.
+  a_hide_pending_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hide_valid_i |-> !parked_q[hide_index]
+      && (!locked_q[hide_index] || (unlock_rel_valid_i && unlock_index == hide_index)));
+  // Only the bind's miss names a line other than the one S3 looks up
+  a_cmd_on_lookup_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i != CMD_MISS |-> cmd_line_i == lookup_line_i);
 
   for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_proofs
     // Entry flags and head states

@@ -717,6 +717,7 @@ module mshr_formal
   logic c_late;          // the lock answer held past the close
   logic c_unlock_stage;  // an unlock line meets a fill beat
   logic c_unlock_walk;   // the chain behind a lock is walked
+  logic c_hide_unlock;   // an invalidate hides a chain its unlock released
 
   always_comb begin
     c_chain3 = 1'b0;
@@ -743,6 +744,7 @@ module mshr_formal
   assign c_hidden_close = close_valid && u_mshr.hidden_q[idx(close_head)];
   assign c_unlock_stage = u_mshr.stage_push;
   assign c_unlock_walk  = walk_first && lock_chain[idx(w1_pid)];
+  assign c_hide_unlock  = hide_valid_i && lock_chain[idx(lookup_pid)] && !locked_t[idx(lookup_pid)];
 
   always_comb begin
     c_reopen = 1'b0;
@@ -870,6 +872,7 @@ module mshr_formal
         cv_late : cover (c_late);
         cv_unlock_stage : cover (c_unlock_stage);
         cv_unlock_walk : cover (c_unlock_walk);
+        cv_hide_unlock : cover (c_hide_unlock);
       end
     end
   end
