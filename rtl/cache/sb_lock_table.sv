@@ -158,6 +158,10 @@ module sb_lock_table
   a_force_clear_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_force_clear_i |-> $onehot(held_q & s3_match) && !(|(s3_client & record_q)));
+  a_force_from_maint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_force_clear_i |-> s3_requester_i == RequesterWidth'(ReqMaint)
+      && !(s3_pend_i || s3_take_i || s3_clear_i));
 `endif
 
 endmodule

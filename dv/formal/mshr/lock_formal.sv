@@ -331,9 +331,10 @@ module lock_formal
       assume (a_alloc);
       // The release engine never updates the client S3 updates
       assume (a_apart);
-      // A forced unlock is requester 8's request at S3, so no client's
-      // record update comes with it (sb_tag_pipe, lock_pend_o, lock_take_o
-      // and lock_clear_o need a client opcode)
+      // A forced unlock is requester 8's request at S3 (sb_ctx_adapter takes
+      // the opcode from no one else), so no client's record update comes
+      // with it (sb_tag_pipe, lock_pend_o, lock_take_o and lock_clear_o need
+      // a client opcode)
       assume (a_force);
     end
   end
