@@ -241,11 +241,15 @@ Port                                        Dir  Meaning
 ``s3_record_o``                             out  the S3 requester has a record
 ``s3_line_record_o``                        out  that record names the S3 line
 ``s3_owner_o``                              out  that record holds the lock on the S3 line
+``s3_line_held_o``                          out  some client's record holds the lock on the S3 line
+                                                 (for the forced unlock)
 ``s3_pend_i``                               in   set the record, lock not yet taken (a new read-lock
                                                  at S3 that does not hit)
 ``s3_take_i``, ``s3_take_way_i``            in   set the record as held in that way (read-lock hit)
 ``s3_clear_i``                              in   clear the record (write-unlock of the owner, or a
                                                  replayed read-lock answered ST_POISONED at S3)
+``s3_force_clear_i``                        in   clear the record that holds the S3 line (forced
+                                                 unlock from requester 8)
 ``close_take_i``                            in   a walk closed with the line locked
 ``close_requester_i``, ``close_line_i``     in   the new owner and the locked line
 ``close_way_i``                             in   the way of that line

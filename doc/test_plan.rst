@@ -882,8 +882,7 @@ is in ``MUTANT_UNITS``.
 Formal
 ------
 
-``make formal``, which is part of ``make ci``, runs SymbiYosys on two
-harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
+``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
 undecided or runs past the 15-minute limit of the Makefile fails the run.
 
 The first harness, ``mshr_formal``, holds ``sb_mshr`` (with ``sb_release``,
@@ -896,14 +895,23 @@ what the engine guarantees to the outstanding manager:
 * S3 issues only the MSHR commands, for reads, writes and prefetches, and with
   locks also ``CMD_LOCK``, read-locks and write-unlocks.
 * A new entry takes the pool's PID when one is free.
-* A miss, park or lock head is opened only when the CAM misses on its line,
-  and an append goes to the head the CAM names in that cycle.
+* Every command except the bind's miss is for the line that S3 looks up. A
+  miss, park or lock head is opened only for a line that no head holds, a
+  hidden one included, and an append goes to the head the CAM names in that
+  cycle. A hidden head keeps its way fill-pending until it closes, and S3
+  sends every request that matches a fill-pending way to the retry queue.
+* An invalidate hides only the head that the CAM names for the S3 line, in a
+  cycle in which S3 issues no command (a bind may issue one). Any such head
+  may be hidden, a chain behind a lock that is still waiting for its unlock
+  included, so the proof covers more than the engine does.
 * An unpark or repark comes only for a head whose wake was taken.
 * Fill beats come only for a PID whose AR was taken, and spill reads only for
   refused responses, with the done after the read.
 * With locks, a write-unlock hands its line once to the head of a chain behind
-  the lock, and only while the unlock stage has room. ``own_wait_i`` and
-  ``own_hold_i`` are free.
+  the lock, and only while the unlock stage has room. A forced unlock takes
+  the same path and is held to the same rule. ``own_wait_i``, ``own_hold_i``
+  and the wakes of a set by an unlock or by a B response that unmarks a way
+  are free.
 
 The second harness, ``lock_formal``, holds ``sb_lock_table`` next to a model
 of the way states of a 2-set, 2-way cache (invalid, clean or dirty,
@@ -912,7 +920,10 @@ follows the tag array's rules: a read-lock hit takes a clean or dirty way of
 its line, a miss takes a victim that is neither fill-pending nor locked for a
 line that no way of the set holds, a walk that takes a lock installs it in the
 fill-pending way of its line, and the holder's write-unlock leaves the way
-clean, dirty or fill-pending. The table's input rules that ``sb_lock_table``
+clean, dirty or fill-pending. A forced unlock is requester 8's request at S3:
+it clears the record that holds its line, if one does, and leaves the way as
+the holder's write-unlock would, and no client's record is updated from S3
+in that cycle. The table's input rules that ``sb_lock_table``
 asserts are assumed: one S3 update a cycle for a QPC client, a record set only
 when free and held at S3 only when not held already, a close only for a
 waiting record of its line, a failure only of a waiting record, and release
@@ -927,7 +938,10 @@ their strengthening invariants are also concurrent assertions at the end of
 simulation of the engine in ``make test``. There, the harness's rules on S3,
 the host, the router and the unlock are checked as assertions too
 (``a_new_pid_free``, ``a_beat_after_ar``, ``a_spill_read_refused``,
-``a_spill_done_drained``, ``a_unlock_once``).
+``a_spill_done_drained``, ``a_unlock_once``, ``a_new_head_alone``,
+``a_hide_visible``, ``a_cmd_on_lookup_line``). ``a_hide_pending_head`` is
+stricter than the harness: in the engine a hidden head is never parked, and a
+chain behind a lock is hidden only once its unlock has left S3.
 
 ==========================================================  ===========================
 Property                                                    Result
@@ -937,7 +951,7 @@ Property                                                    Result
 2. An open link names an open entry; no cycle; at most one  proved, unbounded
    link into an entry; an open head's tail is in use and
    has no next
-3. At most one CAM head per line                            proved, unbounded
+3. At most one CAM head per line, hidden heads included     proved, unbounded
 4. An open head's PID is in use and not returned            proved, unbounded
 5a. An owed entry stays in use and unapplied                proved, unbounded
 5b. No entry is released twice or without being taken       proved, unbounded
@@ -956,8 +970,11 @@ L4. A locked way has the record of its client, and there    proved, unbounded
 Properties 1 to 5c are proved in both builds of the first harness, L1 to L4 in
 the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
 properties together with the invariants below hold after reset and are kept
-by every legal step. abc pdr proves the same sets as a second engine for the
-lock table and for the build without locks.
+by every legal step. abc pdr proves the same set as a second engine for the
+lock table in ``make formal``, and for the build without locks in
+``make -C dv/formal/mshr cross``. Besides the properties, the first harness
+asserts 21 strengthening invariants (the table below, several of them one
+term per PID) and the second asserts one.
 
 =================================================  ==========================================
 Strengthening invariant                            Relation
@@ -1016,27 +1033,32 @@ Model tags (lock harness)                          no two ways of a set with one
 Covers reached within 7 cycles of reset: a chain of three, an append in the
 cycle its tail would close, a fill completing, a chain of two closing, every
 PID in use, a freed PID taken again, a spill drained, an unpark, an append on
-a held tail, a head squashed during a held close, and with locks a lock taken
-by the walk, a kept entry linked and one cut, a relink, a late lock answer, an
-unlock line meeting a fill beat and a walk of the chain behind a lock. In the
-lock harness: two locks held in one set, a lock taken by a walk, an unlock
-that hands its way to a chain, and a way locked again after its unlock.
+a held tail, a head squashed during a held close, a fetched chain hidden by an
+invalidate, a hidden chain closing, a new head opened for the line of a hidden
+chain whose entries are still in use, and with locks a lock taken by the
+walk, a kept entry linked and one cut, a relink, a late lock answer, an
+unlock line meeting a fill beat, a walk of the chain behind a lock and the
+hide of a chain that its unlock released. In the lock harness: two locks held
+in one set, a lock taken by a walk, an unlock that hands its way to a chain,
+a way locked again after its unlock, and a forced unlock with and without a
+chain behind the lock.
 
-The tasks and their wall-clock times in one run, with the machine's eight
-cores loaded by other jobs (load average about 10). ``make formal`` runs the
-first seven and took about three minutes. ``make -C dv/formal/mshr cross``
-runs the eighth.
+The tasks and their wall-clock times in one run of ``make formal``, with the
+machine's eight cores loaded by other jobs (load average 13 to 23). The seven
+tasks ran one after the other in 219 s. ``make -C dv/formal/mshr cross`` runs
+the eighth, whose time is from an earlier run, before the maintenance
+engine.
 
 =============  ===============================  ==============================  ========
 Task           Harness                          Engine                          Time
 =============  ===============================  ==============================  ========
-chain_ind      outstanding manager, no locks    smtbmc yices, k-induction k=1   25 s
-chain_cover    outstanding manager, no locks    smtbmc yices, depth 24          10 s
-qpc_ind        outstanding manager, QPC locks   smtbmc yices, k-induction k=1   63 s
-qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          14 s
-lock_ind       lock table                       smtbmc yices, k-induction k=1   48 s
-lock_pdr       lock table                       abc pdr                         23 s
-lock_cover     lock table                       smtbmc yices, depth 24          2 s
+chain_ind      outstanding manager, no locks    smtbmc yices, k-induction k=1   36 s
+chain_cover    outstanding manager, no locks    smtbmc yices, depth 24          15 s
+qpc_ind        outstanding manager, QPC locks   smtbmc yices, k-induction k=1   46 s
+qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          23 s
+lock_ind       lock table                       smtbmc yices, k-induction k=1   54 s
+lock_pdr       lock table                       abc pdr                         42 s
+lock_cover     lock table                       smtbmc yices, depth 24          3 s
 chain_pdr      outstanding manager, no locks    abc pdr                         628 s
 =============  ===============================  ==============================  ========
 
@@ -1057,7 +1079,11 @@ Not proved: the proofs are at 4 PIDs, 2 sets and 2 ways, not at the engines'
 sizes, and fills of two beats where QPC has four. That every entry is
 eventually released is a liveness property and is not checked, only that
 none is dropped (5c). The lock harness proves the table against a model of
-the tag array's lock rules, not against ``sb_tag_pipe``. In simulation,
+the tag array's lock rules, not against ``sb_tag_pipe``. The rule that no
+head opens beside a hidden one rests on the hidden head's way still matching
+its line. A double-bit tag error in that way, which the engine counts but
+does not act on, could break it, and ``a_new_head_alone`` would then fire. We
+found this by reasoning and have no test for it. In simulation,
 L1, L2 and the locked state and count of L3 and L4 are checked by
 ``a_held_has_record``, ``a_one_holder_per_line`` and ``a_one_holder_per_way``
 in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
@@ -1421,6 +1447,12 @@ test_random            test_random_mix_maintenance              25 commands on r
                                                                 of every cache
 test_random            test_random_mix_maintenance_errors       the same with SLVERR on 3% of write-backs
 test_targets           test_maintenance_cycles_per_line         the figures below
+test_formal_cases      test_invalidate_meets_unlock_release     an invalidate waiting on a locked line with five
+                                                                waiters meets the chain the write-unlock releases
+                                                                (the unlock stepped over eight cycles): waiters
+                                                                ST_OK, one write-back, the next read fetches again,
+                                                                and the outstanding manager's assertions on hidden
+                                                                heads hold
 =====================  =======================================  ==================================================
 
 The cycles per line of write back all and flush all are measured over a full
