@@ -971,8 +971,10 @@ Properties 1 to 5c are proved in both builds of the first harness, L1 to L4 in
 the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
 properties together with the invariants below hold after reset and are kept
 by every legal step. abc pdr proves the same set as a second engine for the
-lock table in ``make formal``, and for the build without locks in
-``make -C dv/formal/mshr cross``. Besides the properties, the first harness
+lock table in ``make formal``. For the build without locks it runs in
+``make -C dv/formal/mshr cross``, outside ``make formal``, and no longer
+decides within the 15-minute limit since the harness drives the invalidate's
+hide (11 of the outputs proved when it timed out). Besides the properties, the first harness
 asserts 21 strengthening invariants (the table below, several of them one
 term per PID) and the second asserts one.
 
@@ -1046,8 +1048,7 @@ chain behind the lock.
 The tasks and their wall-clock times in one run of ``make formal``, with the
 machine's eight cores loaded by other jobs (load average 13 to 23). The seven
 tasks ran one after the other in 219 s. ``make -C dv/formal/mshr cross`` runs
-the eighth, whose time is from an earlier run, before the maintenance
-engine.
+the eighth on its own.
 
 =============  ===============================  ==============================  ========
 Task           Harness                          Engine                          Time
@@ -1059,7 +1060,7 @@ qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          
 lock_ind       lock table                       smtbmc yices, k-induction k=1   54 s
 lock_pdr       lock table                       abc pdr                         42 s
 lock_cover     lock table                       smtbmc yices, depth 24          3 s
-chain_pdr      outstanding manager, no locks    abc pdr                         628 s
+chain_pdr      outstanding manager, no locks    abc pdr                         undecided, 900 s
 =============  ===============================  ==============================  ========
 
 abc pdr did not converge on the build with locks within the 15-minute limit,
