@@ -49,12 +49,10 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 # Fail unless a file exists
 need = @test -f $(1) || { echo "$@: $(1) is missing, $(2)"; exit 1; }
 
-ci: lint test elab
+ci: lint test elab formal
 ifneq ($(strip $(MUTANT_UNITS)),)
 ci: mutants
 endif
-# formal joins ci once its harness follows the maintenance engine's hidden
-# chains (see the README's known issues)
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
