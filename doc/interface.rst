@@ -1007,11 +1007,12 @@ Invalidate meeting other requests
   waits on fill-pending and locked lines like an invalidate.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
-* The driver must not invalidate a QPC line, or flush QPC, while a QP that
-  can lock the line is still sending (Protocol models, rule 7). It forces
-  the unlock and quiesces the QP first. An invalidate that met a pending
-  chain holding a waiting read-lock would leave the line locked in one way
-  while requests granted after the invalidate fetch it into another.
+* The driver must not invalidate a QPC line, or flush QPC, while a read-lock
+  of the line may still be in flight (Protocol models, rule 7). It forces
+  the unlock and stops the QP's lock traffic first. Plain reads and writes
+  of the line may go on. An invalidate that met a pending chain holding a
+  waiting read-lock would leave the line locked in one way while requests
+  granted after the invalidate fetch it into another.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
   unlock, are resolved at S3 ahead of the retry-queue and CAM matches and are
   exempt from the retry-slot check, so they cannot wait behind the requests
