@@ -620,7 +620,10 @@ owner granted after that response are answered at ``t+5``.
 A request of another client to a locked line whose write-back has failed
 is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
 lock, so it can leave ahead of requests granted before it that wait there.
-The owner's own requests to the line are applied as usual.
+Requests of other clients that were already waiting behind the lock when
+the write-back failed are answered ST_POISONED when the unlock releases
+them, because only the owner's requests may reach the cached copy of a
+poisoned line. The owner's own requests to the line are applied as usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
