@@ -32,9 +32,7 @@ Locks (QPC read-lock and write-unlock)         in this release, forced unlock in
 Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
 Maintenance engine                             in this release
-ECC and scrubber                               in this release (the refetch after a
-                                               double-bit error in a clean line is not
-                                               built, see the known-issues list)
+ECC and scrubber                               in this release
 Event counters                                 in this release
 =============================================  ====================================
 
@@ -328,6 +326,10 @@ the client's response ready is high in that cycle:
   requests granted earlier),
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR,
 * ST_POISONED for a line that is already poisoned.
+
+A hit that finds a double-bit data error in a clean line is the exception.
+It is sent to the retry queue instead and answered after a refetch (see ECC
+and scrubber).
 
 This holds whatever else the cache is doing, including while every PID is in
 use and while other clients' chains are being released. If ready is low in
@@ -1086,12 +1088,64 @@ so the other ways are counted on the pass that corrects them. Every
 double-bit error it finds is counted.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
-data error in a locked line, are counted and recorded but change no way
-state. A request that finds the data error in a locked line is answered
-ST_POISONED. A dirty victim with a double-bit data error is not written
+data error in a line locked before the request, are counted and recorded but
+change no way state. A request that finds the data error in a locked line is
+answered ST_POISONED. A dirty victim with a double-bit data error is not written
 back. Its write-back slot is kept poisoned, as after a failed write-back,
 so every request to the line is answered ST_POISONED until a driver
 invalidate frees the slot.
+
+Refetch of a clean line
+
+The data check comes at S4, a cycle after S3 has resolved the request as a
+hit. A hit that finds a double-bit data error in a line that was clean at its
+S3 drops the line at S4 and goes to the retry queue from there. Its response
+at ``t+5`` is cancelled, and it keeps its response credit in the retry queue
+like a request sent there at S3. Its replay misses, opens a chain with a new
+host read (or merges onto one opened meanwhile) and is answered ST_OK with
+the host's data. A write is applied under its mask to the refetched line, so
+its response and the line show the host's data merged with the write. The
+grant keeps a retry slot for every request in S1 to S4, so the push always
+finds room.
+
+Example. QPC line 0x41e is clean in its way and two bits of one granule are
+flipped. Client 2 reads index 0x41e, granted in cycle 400. At S4 (cycle 404)
+the data check finds the double-bit error, the way is invalidated and the
+read enters the retry queue, and nothing is answered in cycle 405. The replay
+misses, and client 2 gets ST_OK with the host's entry one host round trip
+later. ECC uncorrected counts one, the error record shows ERR_ECC_DOUBLE for
+index 0x41e, and the read counts as a miss when its replay resolves.
+
+The requests around it see the following:
+
+* A request right behind it on the same way has taken its line at S3 and
+  goes to the retry queue at its own S4 too, behind it, whatever its client.
+  The same holds for the next request behind that one, and so on. Their
+  writes are not applied before the refetch, and the refetched line is
+  installed dirty only if one of them writes.
+* A request to the line whose S3 comes after the push finds the way invalid
+  and the line in the retry queue, and goes to the retry queue behind it. So
+  requests to the line still take effect in grant order.
+* A request that took the way at S3 in the cycle of the invalidation, a miss
+  to another line of the set or a claim, keeps it, because the S3 state write
+  wins. The dropped line counts as an eviction.
+* A hit that itself was a replay keeps its place in the retry queue and is
+  replayed again from there.
+* A translation-unit request is refetched like a client's. A prefetch never
+  hits and maintenance commands do not read a clean line, so neither meets
+  the error at S4. When the scrubber finds the same error first, it drops the
+  line and the request misses. When both find it, both count it.
+
+A read-lock hit takes its lock at S3, so a read-lock that finds a double-bit
+error at S4 gives the lock back at once. On a clean line it goes to the
+retry queue like a read, with its lock record left pending, and takes the
+lock when its replay is answered ST_OK after the refetch. On a dirty line
+the line is poisoned and the read-lock is answered ST_POISONED at ``t+5``
+and takes no lock, as for a line poisoned earlier. Requests of the owner
+right behind it take the line from it and share its outcome. A request of
+another client whose S3 comes in the read-lock's S4 cycle, on that line's
+way, goes to the retry queue instead of waiting behind the new lock, and
+waits behind the lock on its replay if the lock was kept.
 
 Counters, error records and interrupts
 --------------------------------------
@@ -1111,11 +1165,13 @@ ECC uncorrected  double-bit errors
 prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
-A request sent to the retry queue is counted when its replay resolves. A
+A request sent to the retry queue, at S3 or at S4, is counted when its
+replay resolves. A
 miss that claims its way counts as a miss at once, and a woken parked miss
 does not count again. Early statuses and maintenance requests count in none
 of them. A request answered ST_POISONED at ``t+5`` counts in none of the
-first four, also when a hit finds a double-bit error at S4. A request that
+first four, also when a hit finds a double-bit error in a dirty line at S4.
+A request that
 opened or joined a chain counts as a miss or a merge whatever status the
 chain ends with.
 
