@@ -96,11 +96,11 @@ module sb_cache
   localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
 
-  // Lock owner flags for the retry-slot check. An owner's request to its
+    // Lock owner flags for the retry-slot check. An owner's request to its
   // locked line never enters the retry queue, unless an unlock of that client
   // in S1 to S3 releases the line before the request reaches S3, or older
-  // requests of the owner to the line still wait there, so we do not exempt
-  // it then. The unlock lanes never enter the retry queue. An unlock waits
+  // requests of the owner to the line still wait there, or the read-lock at
+  // S4 may still give the lock back, so we do not exempt it then. The unlock lanes never enter the retry queue. An unlock waits
   // while its client has such requests in the retry queue.
   logic [NumRequesters-1:0]                  lock_owner_req;
   logic [              2:0]                  force_stage_q;
@@ -115,6 +115,10 @@ module sb_cache
   logic [   NumClients-1:0]                  own_hold;
   logic [   NumClients-1:0]                  own_clear;
   logic                                      own_wait_s3;
+  logic                                      lock_young;
+  logic                                      lock_drop;
+  logic                                      lock_drop_keep;
+  logic [RequesterWidth-1:0]                 lock_drop_requester;
   logic                                      lock_close;
   logic                                      lock_fail;
   logic [   NumClients-1:0]                  lock_records;
@@ -130,7 +134,7 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
-          && !force_flight
+          && !force_flight && !(lock_young && lock_drop_requester == RequesterWidth'(c))
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
     // Maintenance requests are answered at S5 and never enter the retry
@@ -342,8 +346,13 @@ module sb_cache
   ctl_t                                            bind_ctl;
   logic      [       WayBits-1:0]                  bind_way;
   ctl_t                                            retry_push_ctl;
-  logic      [      LineBits-1:0]                  retry_push_data;
-  logic      [     LineBytes-1:0]                  retry_push_mask;
+  logic      [      LineBits-1:0]                  retry_s4_data;
+  logic      [     LineBytes-1:0]                  retry_s4_mask;
+  logic                                            retry_late_stage;
+  logic                                            retry_late_valid;
+  logic                                            retry_late_own;
+  ctl_t                                            retry_late_ctl;
+  logic                                            retry_flight_leave;
   logic                                            retry_resolve_valid;
   logic                                            retry_resolve_keep;
   logic                                            retry_resolve_wb;
@@ -390,6 +399,8 @@ module sb_cache
   logic                                            credit_ret_valid;
   logic      [RequesterWidth-1:0]                  credit_ret_requester;
   logic                                            credit_hold_valid;
+  logic                                            credit_late_hold;
+  logic      [RequesterWidth-1:0]                  credit_late_requester;
 
   // ECC flags, scrub slot and events
   logic      [          Ways-1:0]                  tag_wr_take;
@@ -529,6 +540,10 @@ module sb_cache
       .lock_clear_o          (lock_clear),
       .lock_line_held_i      (lock_line_held),
       .lock_force_clear_o    (lock_force_clear),
+      .lock_young_o          (lock_young),
+      .lock_drop_o           (lock_drop),
+      .lock_drop_keep_o      (lock_drop_keep),
+      .lock_drop_requester_o (lock_drop_requester),
       .unlock_rel_valid_o    (unlock_rel_valid),
       .unlock_rel_pid_o      (unlock_rel_pid),
       .unlock_rel_line_o     (unlock_rel_line),
@@ -540,11 +555,16 @@ module sb_cache
       .retry_push_own_o      (retry_push_own),
       .retry_push_way_o      (retry_push_way),
       .retry_push_ctl_o      (retry_push_ctl),
-      .retry_push_data_o     (retry_push_data),
-      .retry_push_mask_o     (retry_push_mask),
       .retry_resolve_valid_o (retry_resolve_valid),
       .retry_resolve_keep_o  (retry_resolve_keep),
       .retry_resolve_wb_o    (retry_resolve_wb),
+      .retry_s4_data_o       (retry_s4_data),
+      .retry_s4_mask_o       (retry_s4_mask),
+      .retry_late_stage_o    (retry_late_stage),
+      .retry_late_valid_o    (retry_late_valid),
+      .retry_late_own_o      (retry_late_own),
+      .retry_late_ctl_o      (retry_late_ctl),
+      .retry_flight_leave_o  (retry_flight_leave),
       .pid_alloc_o           (s3_pid_alloc),
       .pid_i                 (pid_next),
       .pid_avail_i           (pid_avail),
@@ -570,6 +590,8 @@ module sb_cache
       .credit_ret_valid_o    (credit_ret_valid),
       .credit_ret_requester_o(credit_ret_requester),
       .credit_hold_valid_o   (credit_hold_valid),
+      .credit_late_hold_o    (credit_late_hold),
+      .credit_late_requester_o(credit_late_requester),
       .tag_rd_single_i       (tag_rd_single),
       .tag_rd_double_i       (tag_rd_double),
       .data_rd_single_i      (data_rd_single),
@@ -973,8 +995,13 @@ module sb_cache
       .push_own_i     (retry_push_own),
       .push_way_i     (retry_push_way),
       .push_ctl_i     (retry_push_ctl),
-      .push_data_i    (retry_push_data),
-      .push_mask_i    (retry_push_mask),
+      .s4_data_i      (retry_s4_data),
+      .s4_mask_i      (retry_s4_mask),
+      .late_stage_i   (retry_late_stage),
+      .late_valid_i   (retry_late_valid),
+      .late_own_i     (retry_late_own),
+      .late_ctl_i     (retry_late_ctl),
+      .flight_leave_i (retry_flight_leave),
       .lookup_line_i  (s3_line),
       .lookup_hit_o   (retry_hit),
       .replay_valid_o (replay_valid),
@@ -1013,7 +1040,8 @@ module sb_cache
     for (int c = 0; c < NumClients; c++) begin
       if (s3_requester == RequesterWidth'(c)) own_wait_s3 = own_wait[c];
       own_clear[c] = (lock_fail && rel_requester == RequesterWidth'(c))
-          || (lock_clear && s3_requester == RequesterWidth'(c));
+          || (lock_clear && s3_requester == RequesterWidth'(c))
+          || (lock_drop && !lock_drop_keep && lock_drop_requester == RequesterWidth'(c));
       own_hold[c] = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
     end
   end
@@ -1037,6 +1065,9 @@ module sb_cache
         .s3_take_way_i    (lock_take_way),
         .s3_clear_i       (lock_clear),
         .s3_force_clear_i (lock_force_clear),
+        .s4_drop_i          (lock_drop),
+        .s4_drop_keep_i     (lock_drop_keep),
+        .s4_drop_requester_i(lock_drop_requester),
         .close_take_i     (lock_close),
         .close_requester_i(inst_owner),
         .close_line_i     (inst_line),
@@ -1146,6 +1177,8 @@ module sb_cache
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
       .credit_hold_valid_i   (credit_hold_valid),
+      .late_hold_valid_i     (credit_late_hold),
+      .late_hold_requester_i (credit_late_requester),
       .bind_valid_i          (bind_take),
       .bind_requester_i      (bind_ctl.requester),
       .s5_valid_i            (router_s5_valid),

@@ -4,7 +4,9 @@
 // replayed, one at a time, and it leaves only when its replay resolves without
 // being sent back, so two requests to one line never swap. The S3 push and
 // resolve are registered here and take effect a cycle later, and the lookup
-// counts a registered push so that the request right behind it sees it. A
+// counts a registered push so that the request right behind it sees it. A hit
+// that finds a double-bit error in a clean line is pushed from S4, into the
+// slot ahead of an S3 push of the same cycle, which is always of another line. A
 // claimed entry (a miss that took its way at S3 and lacked only a PID) is
 // never replayed: at the head it binds a PID and leaves without the pipeline.
 // An owner entry (a QPC client's request to the line its read-lock names)
@@ -35,8 +37,17 @@ module sb_retry_queue
     input logic                 push_own_i,
     input logic [  WayBits-1:0] push_way_i,
     input ctl_t                 push_ctl_i,
-    input logic [ LineBits-1:0] push_data_i,
-    input logic [LineBytes-1:0] push_mask_i,
+
+    // S4: payload of the request there, which a push at S3 left behind, and
+    // the push of a hit that found a double-bit error in a clean line
+    input logic [ LineBits-1:0] s4_data_i,
+    input logic [LineBytes-1:0] s4_mask_i,
+    input logic                 late_stage_i,
+    input logic                 late_valid_i,
+    input logic                 late_own_i,
+    input ctl_t                 late_ctl_i,
+    // The replay in flight resolved as such a hit, so it leaves unless kept
+    input logic                 flight_leave_i,
 
     // Line compare at S3, for the request that push_ctl_i carries
     input  logic [LineIdxBits-1:0] lookup_line_i,
@@ -98,6 +109,15 @@ module sb_retry_queue
   logic                     head_ready_q;
   logic                     head_wb_q;
   logic                     push_q;
+  logic     [QueueBits-1:0] push_slot_q;
+  logic                     late_q;
+  logic     [QueueBits-1:0] late_slot_q;
+  logic                     late_own_q;
+  logic     [QueueBits-1:0] stage_slot;
+  logic                     room_next;
+  logic                     pay_write;
+  logic     [QueueBits-1:0] pay_slot;
+  logic     [    Depth-1:0] pending_own;
   logic                     resolve_q;
   logic                     resolve_keep_q;
   logic                     resolve_wb_q;
@@ -128,6 +148,10 @@ module sb_retry_queue
     if (!rst_ni) begin
       push_q         <= 1'b0;
       push_own_q     <= 1'b0;
+      push_slot_q    <= '0;
+      late_q         <= 1'b0;
+      late_slot_q    <= '0;
+      late_own_q     <= 1'b0;
       resolve_q      <= 1'b0;
       resolve_keep_q <= 1'b0;
       resolve_wb_q   <= 1'b0;
@@ -137,6 +161,10 @@ module sb_retry_queue
     end else begin
       push_q         <= push_valid_i;
       push_own_q     <= push_valid_i && push_own_i;
+      push_slot_q    <= stage_slot;
+      late_q         <= late_valid_i;
+      late_slot_q    <= write_slot_q;
+      late_own_q     <= late_valid_i && late_own_i;
       resolve_q      <= resolve_valid_i;
       resolve_keep_q <= resolve_keep_i;
       resolve_wb_q   <= resolve_wb_i;
@@ -218,28 +246,47 @@ module sb_retry_queue
   // the CAM entry and the queue entry overlap and the line is never unmatched
   assign pop = (resolve_q && !resolve_keep_q && !side_leave) || (bind_q && !bind_hole_q) || hole_pop;
   assign head_d = pop ? next_slot(head_q) : head_q;
-  assign count_d = count_q + CountBits'(push_q) - CountBits'(pop);
+  assign count_d = count_q + CountBits'(push_q) + CountBits'(late_q) - CountBits'(pop);
 
-  // The request at S3 is written to the slot behind the registered push
-  // before its outcome is known. That slot is free, or is the head leaving at
-  // this edge, unless the queue is full, and the front end grants nothing that
-  // could push into a full queue. The slot and the full flag are kept in
-  // registers so that the write enables hang off flops alone.
-  logic write_full_q;
+  // The control word of the request at S3 is written to the slot behind the
+  // registered pushes before its outcome is known, and its payload a cycle
+  // later from S4 if it was pushed. That slot is free, or is the head leaving
+  // at this edge, unless the queue is full, and the front end grants nothing
+  // that could push into a full queue. A push from S4 takes that slot and
+  // moves the S3 request one on. The slot and the full flags are kept in
+  // registers so that the payload RAM's pins hang off flops alone.
+  logic                 write_full_q;
+  logic                 write_near_q;
+  logic [CountBits:0]   fill_next;
+
+  assign fill_next = (CountBits + 1)'(count_d) + (CountBits + 1)'(push_valid_i)
+      + (CountBits + 1)'(late_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_slot_q <= '0;
       write_full_q <= 1'b0;
+      write_near_q <= 1'b0;
     end else begin
-      if (push_valid_i) write_slot_q <= next_slot(write_slot_q);
-      write_full_q <= (count_d == CountBits'(Depth)) ||
-          (push_valid_i && count_d == CountBits'(Depth - 1));
+      if (push_valid_i && late_valid_i) begin
+        write_slot_q <= next_slot(next_slot(write_slot_q));
+      end else if (push_valid_i || late_valid_i) begin
+        write_slot_q <= next_slot(write_slot_q);
+      end
+      write_full_q <= fill_next >= (CountBits + 1)'(Depth);
+      write_near_q <= fill_next >= (CountBits + 1)'(Depth - 1);
     end
   end
 
   assign room        = !write_full_q || pop;
-  assign stage_write = stage_valid_i && room;
+  assign room_next   = !write_near_q || (!write_full_q && pop);
+  assign stage_slot  = late_valid_i ? next_slot(write_slot_q) : write_slot_q;
+  assign stage_write = stage_valid_i && (late_valid_i ? room_next : room);
+
+  // Payload of an S3 push, or of a hit at S4 that may yet be pushed from
+  // there into the free slot
+  assign pay_write   = push_q || (late_stage_i && room);
+  assign pay_slot    = push_q ? push_slot_q : write_slot_q;
 
   // Pointers, valid bits and replay state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,14 +299,19 @@ module sb_retry_queue
       head_ready_q <= 1'b0;
       head_wb_q    <= 1'b0;
     end else begin
-      if (push_q) tail_q <= next_slot(tail_q);
+      if (push_q && late_q) begin
+        tail_q <= next_slot(next_slot(tail_q));
+      end else if (push_q || late_q) begin
+        tail_q <= next_slot(tail_q);
+      end
       head_q  <= head_d;
       count_q <= count_d;
 
       if (pop) valid_q[head_q] <= 1'b0;
       if (side_leave) valid_q[flight_slot_q] <= 1'b0;
       if (bind_q && bind_hole_q) valid_q[bind_slot_q] <= 1'b0;
-      if (push_q) valid_q[tail_q] <= 1'b1;
+      if (push_q) valid_q[push_slot_q] <= 1'b1;
+      if (late_q) valid_q[late_slot_q] <= 1'b1;
 
       if (resolve_q) begin
         in_flight_q <= 1'b0;
@@ -274,15 +326,19 @@ module sb_retry_queue
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write, and
       // not after a cycle in which the RAM read an owner entry.
-      head_ready_q <= count_d != '0 && !(stage_write && write_slot_q == head_d) && !side_reading;
+      head_ready_q <= count_d != '0 && !(pay_write && pay_slot == head_d) && !side_reading;
     end
   end
 
   // Control words
   always_ff @(posedge clk_i) begin
     if (stage_write) begin
-      ctl_q[write_slot_q] <= push_ctl_i;
-      way_q[write_slot_q] <= push_way_i;
+      ctl_q[stage_slot] <= push_ctl_i;
+      way_q[stage_slot] <= push_way_i;
+    end
+    if (late_valid_i) begin
+      ctl_q[write_slot_q] <= late_ctl_i;
+      way_q[write_slot_q] <= '0;
     end
   end
 
@@ -293,8 +349,12 @@ module sb_retry_queue
       own_q     <= '0;
     end else begin
       if (stage_write) begin
-        claimed_q[write_slot_q] <= push_claim_i;
-        own_q[write_slot_q]     <= push_own_i;
+        claimed_q[stage_slot] <= push_claim_i;
+        own_q[stage_slot]     <= push_own_i;
+      end
+      if (late_valid_i) begin
+        claimed_q[write_slot_q] <= 1'b0;
+        own_q[write_slot_q]     <= late_own_i;
       end
       for (int slot = 0; slot < Depth; slot++) begin
         if (own_clear_padded[ctl_q[slot].requester]) own_q[slot] <= 1'b0;
@@ -307,7 +367,7 @@ module sb_retry_queue
     own_wait_o = '0;
     for (int c = 0; c < NumClients; c++) begin
       for (int slot = 0; slot < Depth; slot++) begin
-        if (((valid_q[slot] && own_q[slot]) || (pending[slot] && push_own_q))
+        if (((valid_q[slot] && own_q[slot]) || pending_own[slot])
             && ctl_q[slot].requester == RequesterWidth'(c)) begin
           own_wait_o[c] = 1'b1;
         end
@@ -361,21 +421,24 @@ module sb_retry_queue
     end else begin
       match_q <= line_match;
       for (int slot = 0; slot < Depth; slot++) older_q[slot] <= older_q[slot] & ~gone;
-      if (push_q) older_q[tail_q] <= match_q & ~gone;
+      if (push_q) older_q[push_slot_q] <= match_q & ~gone;
+      // A push from S4 has no lookup of its own, so it takes every entry
+      // already in the queue as older and never passes one
+      if (late_q) older_q[late_slot_q] <= valid_q & ~gone;
     end
   end
 
   // Line data and mask
-  assign push_payload.mask = push_mask_i;
-  assign push_payload.data = push_data_i;
+  assign push_payload.mask = s4_mask_i;
+  assign push_payload.data = s4_data_i;
 
   sb_ram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(PayloadBits)
   ) u_payload_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (stage_write),
-      .wr_addr_i(write_slot_q),
+      .wr_en_i  (pay_write),
+      .wr_addr_i(pay_slot),
       .wr_data_i(push_payload),
       .rd_en_i  (1'b1),
       .rd_addr_i(read_slot),
@@ -385,13 +448,26 @@ module sb_retry_queue
   // Line compare for new requests, with the registered push counted and an
   // entry that has just left not, wherever it was
   always_comb begin
-    pending = '0;
-    if (push_q) pending[tail_q] = 1'b1;
+    pending     = '0;
+    pending_own = '0;
+    if (push_q) pending[push_slot_q] = 1'b1;
+    if (late_q) pending[late_slot_q] = 1'b1;
+    if (push_q && push_own_q) pending_own[push_slot_q] = 1'b1;
+    if (late_q && late_own_q) pending_own[late_slot_q] = 1'b1;
+  end
+
+  // The replay in flight that resolved as a hit is out of the lookup in the
+  // cycle before its resolve lands, as it was when hits resolved at S3
+  logic [Depth-1:0] leaving;
+
+  always_comb begin
+    leaving = '0;
+    if (flight_leave_i) leaving[flight_slot_q] = 1'b1;
   end
 
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      line_match[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
+      line_match[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] && !leaving[slot] &&
           ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i;
     end
   end
@@ -434,9 +510,24 @@ module sb_retry_queue
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
   a_write_slot_behind_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot_q == (push_q ? next_slot(
-      tail_q
-  ) : tail_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_slot_q == (push_q && late_q ? next_slot(next_slot(tail_q))
+      : push_q || late_q ? next_slot(tail_q) : tail_q));
+  a_late_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> room);
+  a_late_at_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> late_slot_q == tail_q);
+  a_push_behind_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_q |-> push_slot_q == (late_q ? next_slot(tail_q) : tail_q));
+  a_late_is_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> late_stage_i);
+  a_payload_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_q && late_stage_i));
+  a_late_not_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> !late_ctl_i.replay);
+  a_leave_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_leave_i |-> in_flight_q && !resolve_q);
   a_resolve_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_valid_i |-> in_flight_q);
   a_one_replay :

@@ -31,6 +31,10 @@ module sb_rsp_router
     input logic                      credit_ret_valid_i,
     input logic [RequesterWidth-1:0] credit_ret_requester_i,
     input logic                      credit_hold_valid_i,
+    // A hit sent to the retry queue from S4 keeps its credit there and has
+    // no S5 response
+    input logic                      late_hold_valid_i,
+    input logic [RequesterWidth-1:0] late_hold_requester_i,
     // A claimed miss bound from the retry queue returns its kept credit
     input logic                      bind_valid_i,
     input logic [RequesterWidth-1:0] bind_requester_i,
@@ -126,13 +130,15 @@ module sb_rsp_router
   // Credit counters, with the credits kept by requests in the retry queue
   logic [NumRequesters-1:0] held_grant;
   logic [NumRequesters-1:0] hold_hit;
+  logic [NumRequesters-1:0] late_hold_hit;
   logic [NumRequesters-1:0] bind_hit;
   logic [   CreditBits-1:0] used_q     [NumRequesters];
   logic [   CreditBits-1:0] held_q     [NumRequesters];
   logic [   CreditBits-1:0] active     [NumRequesters];
 
   assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
-  assign hold_hit   = decode(credit_hold_valid_i, credit_ret_requester_i);
+  assign hold_hit      = decode(credit_hold_valid_i, credit_ret_requester_i);
+  assign late_hold_hit = decode(late_hold_valid_i, late_hold_requester_i);
   assign bind_hit   = decode(bind_valid_i, bind_requester_i);
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_credit
@@ -151,8 +157,8 @@ module sb_rsp_router
         used_q[r] <= used_q[r] + CreditBits'(grant_hit[r]) + CreditBits'(rel_take[r])
             + CreditBits'(drain_take[r]) - CreditBits'(leave[r]) - CreditBits'(credit_ret_hit[r])
             - CreditBits'(bind_hit[r]);
-        held_q[r] <= held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r])
-            - CreditBits'(bind_hit[r]);
+        held_q[r] <= held_q[r] + CreditBits'(hold_hit[r]) + CreditBits'(late_hold_hit[r])
+            - CreditBits'(held_grant[r]) - CreditBits'(bind_hit[r]);
       end
     end
   end
@@ -704,7 +710,7 @@ module sb_rsp_router
       in_s2_q     <= in_s1_q;
       in_s3_q     <= in_s2_q;
       answer_s4_q <= in_s3_q & ~credit_ret_hit & ~hold_hit;
-      answer_s5_q <= answer_s4_q;
+      answer_s5_q <= answer_s4_q & ~late_hold_hit;
     end
   end
 
@@ -713,6 +719,8 @@ module sb_rsp_router
       ((credit_ret_hit | hold_hit) & ~in_s3_q) == '0);
   a_return_or_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(credit_ret_valid_i && credit_hold_valid_i));
+    a_late_hold_at_s4 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (late_hold_hit & ~answer_s4_q) == '0);
   a_answer_at_s5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s5_here == answer_s5_q);
 

@@ -45,6 +45,9 @@ module sb_s3_resolve
     input  logic                       lock_record_i,
     input  logic                       lock_owner_i,
     input  logic                       lock_own_wait_i,
+    // The lock of the line was taken by a read-lock now at S4, which may
+    // still give it back
+    input  logic                       lock_young_i,
     // Outcome, one-hot while valid_i
     output logic                       early_o,
     output logic                       hit_o,
@@ -201,8 +204,8 @@ module sb_s3_resolve
       drop_o = is_prefetch;
     end else if (|locked_match) begin
       // Another client's lock: the first waiter opens the chain behind it
-      lock_wait_o = !is_prefetch && pid_ok;
-      retry_o     = !is_prefetch && !pid_ok;
+      lock_wait_o = !is_prefetch && pid_ok && !lock_young_i;
+      retry_o     = !is_prefetch && (!pid_ok || lock_young_i);
       drop_o      = is_prefetch;
     end else if (|blocked_match) begin
       // A pending way without a CAM entry or a claim cannot occur

@@ -132,6 +132,11 @@ module sb_tag_pipe
     output logic               lock_clear_o,
     input  logic               lock_line_held_i,
     output logic               lock_force_clear_o,
+    // A read-lock hit that finds a double-bit error at S4 gives its lock back
+    output logic                      lock_young_o,
+    output logic                      lock_drop_o,
+    output logic                      lock_drop_keep_o,
+    output logic [RequesterWidth-1:0] lock_drop_requester_o,
 
     // Write-unlock with waiters: the merged line at S4 starts their release
     output logic                unlock_rel_valid_o,
@@ -147,11 +152,18 @@ module sb_tag_pipe
     output logic                 retry_push_own_o,
     output logic [  WayBits-1:0] retry_push_way_o,
     output ctl_t                 retry_push_ctl_o,
-    output logic [ LineBits-1:0] retry_push_data_o,
-    output logic [LineBytes-1:0] retry_push_mask_o,
     output logic                 retry_resolve_valid_o,
     output logic                 retry_resolve_keep_o,
     output logic                 retry_resolve_wb_o,
+    // S4: payload of the request there, and the push of a hit that found a
+    // double-bit error in a clean line
+    output logic [ LineBits-1:0] retry_s4_data_o,
+    output logic [LineBytes-1:0] retry_s4_mask_o,
+    output logic                 retry_late_stage_o,
+    output logic                 retry_late_valid_o,
+    output logic                 retry_late_own_o,
+    output ctl_t                 retry_late_ctl_o,
+    output logic                 retry_flight_leave_o,
 
     // PID pool
     output logic                pid_alloc_o,
@@ -183,6 +195,8 @@ module sb_tag_pipe
     output logic                         credit_ret_valid_o,
     output logic    [RequesterWidth-1:0] credit_ret_requester_o,
     output logic                         credit_hold_valid_o,
+    output logic                         credit_late_hold_o,
+    output logic    [RequesterWidth-1:0] credit_late_requester_o,
 
     // Maintenance: the "again" flag of the S5 response, write-backs that
     // leave their line cached, the poisoned slot an invalidate frees, and the
@@ -313,6 +327,11 @@ module sb_tag_pipe
   logic        [    SetBits-1:0] s4_tag_set_q;
   tag_word_t                     s4_tag_word_q;
   logic        [LineIdxBits-1:0] s4_victim_line_q;
+  logic                          s4_refetch_q;
+  logic                          s4_lock_take_q;
+  logic                          s4_own_q;
+  logic                          s4_late;
+  logic                          s4_lock_drop;
 
   // S5 registers
   logic                          s5_rsp_q;
@@ -521,6 +540,12 @@ module sb_tag_pipe
   status_e               early_status;
   logic    [WayBits-1:0] hit_way;
 
+  // A read-lock at S4 may still give its lock back, so another client's
+  // request to its way must not open a chain behind that lock
+  logic                  s3_lock_young;
+
+  assign s3_lock_young = s4_valid_q && s4_lock_take_q && s4_set_q == s3_set && s3_match[s4_way_q];
+
   sb_s3_resolve #(
       .CFG(CFG)
   ) u_resolve (
@@ -544,6 +569,7 @@ module sb_tag_pipe
       .lock_record_i      (lock_record_i),
       .lock_owner_i       (lock_owner_i),
       .lock_own_wait_i    (lock_own_wait_i),
+      .lock_young_i       (s3_lock_young),
       .early_o            (out_early),
       .hit_o              (out_hit),
       .wb_read_o          (out_wb_read),
@@ -638,6 +664,14 @@ module sb_tag_pipe
   // will be next cycle. The RAM read still goes ahead and is ignored, which
   // keeps this compare off the RAM and bank enables.
   assign s3_src            = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
+
+  // A hit that may still be sent back for a refetch at S4: its line comes
+  // from the bank of a clean way, or from a hit ahead that may refetch
+  logic s3_refetch;
+
+  assign s3_refetch = out_hit && s3_ctl_q.op inside {OP_READ, OP_WRITE, OP_READ_LOCK}
+      && ((s3_src == SRC_BANK && s3_state[hit_way] == LINE_CLEAN)
+      || (s3_src == SRC_S5 && s4_refetch_q));
 
   assign dwq_probe_valid_o = s3_read_ahead;
   assign dwq_probe_set_o   = s3_set;
@@ -775,11 +809,17 @@ module sb_tag_pipe
   assign retry_push_own_o = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
   assign retry_push_way_o = repl_victim_way_i;
   assign retry_push_ctl_o = s3_ctl_q;
-  assign retry_push_data_o = s3_data_q;
-  assign retry_push_mask_o = s3_mask_q;
-  assign retry_resolve_valid_o = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
-  assign retry_resolve_keep_o = out_retry;
-  assign retry_resolve_wb_o = out_retry_wb;
+  // A replay that may refetch resolves from S4, where its keep is known
+  logic s3_replay;
+  logic s3_resolve;
+  logic s4_resolve;
+
+  assign s3_replay = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
+  assign s3_resolve = s3_replay && !s3_refetch;
+  assign s4_resolve = s4_valid_q && s4_refetch_q && s4_ctl_q.replay;
+  assign retry_resolve_valid_o = s3_resolve || s4_resolve;
+  assign retry_resolve_keep_o = s3_resolve ? out_retry : s4_late;
+  assign retry_resolve_wb_o = s3_resolve && out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
   // A maintenance request always writes back the way it names, so the way
   // select waits for no outcome
@@ -827,7 +867,10 @@ module sb_tag_pipe
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
       s4_tag_valid_q  <= 1'b0;
-      s4_tag_set_q    <= '0;
+            s4_tag_set_q    <= '0;
+      s4_refetch_q    <= 1'b0;
+      s4_lock_take_q  <= 1'b0;
+      s4_own_q        <= 1'b0;
     end else begin
       s4_valid_q      <= s3_valid_q;
       s4_ctl_q        <= s3_ctl_q;
@@ -846,6 +889,9 @@ module sb_tag_pipe
       s4_victim_q     <= s3_victim;
       s4_tag_valid_q  <= tag_wr_en_o;
       s4_tag_set_q    <= tag_wr_set_o;
+      s4_refetch_q    <= s3_valid_q && s3_refetch;
+      s4_lock_take_q  <= s3_lock_hit && s3_src inside {SRC_BANK, SRC_S5};
+      s4_own_q        <= retry_push_own_o;
     end
   end
 
@@ -869,6 +915,24 @@ module sb_tag_pipe
   assign s4_double = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
   assign s4_hit_double = s4_hit_q && s4_double;
   assign s4_fix = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i && !s4_own_double;
+
+  // S4: refetch. The hit drops its way, keeps its credit and goes to the
+  // retry queue instead of answering at S5. A replay stays in its slot.
+    assign s4_late                 = s4_valid_q && s4_refetch_q && s4_double;
+  assign s4_lock_drop            = s4_valid_q && s4_lock_take_q && s4_double;
+  assign retry_s4_data_o         = s4_data_q;
+  assign retry_s4_mask_o         = s4_mask_q;
+  assign retry_late_stage_o      = s4_valid_q && s4_refetch_q && !s4_ctl_q.replay;
+  assign retry_late_valid_o      = s4_late && !s4_ctl_q.replay;
+  assign retry_late_own_o        = s4_own_q;
+  assign retry_late_ctl_o        = s4_ctl_q;
+  assign retry_flight_leave_o    = s4_resolve;
+  assign credit_late_hold_o      = s4_late;
+  assign credit_late_requester_o = s4_ctl_q.requester;
+  assign lock_young_o            = s4_valid_q && s4_lock_take_q;
+  assign lock_drop_o             = s4_lock_drop;
+  assign lock_drop_keep_o        = s4_refetch_q;
+  assign lock_drop_requester_o   = s4_ctl_q.requester;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;
@@ -916,7 +980,7 @@ module sb_tag_pipe
       s5_double_q    <= 1'b0;
       s5_fix_q       <= 1'b0;
     end else begin
-      s5_rsp_q       <= s4_valid_q && s4_rsp_q;
+      s5_rsp_q       <= s4_valid_q && s4_rsp_q && !s4_late;
       s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
       s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
@@ -1014,10 +1078,17 @@ module sb_tag_pipe
     ecc_bad      = '0;
     if (scrub_s4_i) begin
       ecc_bad = scrub_double_i;
-    end else if (s4_valid_q && s4_hit_double) begin
+    end else if (s4_valid_q && s4_hit_double && !s4_late) begin
       ecc_bad[s4_way_q] = 1'b1;
     end
   end
+
+  // A refetch drops its way, which its own or the hits' ahead writes and
+  // read-locks may have left dirty or locked, since none of them took effect.
+  // A read-lock that finds the error in a dirty line poisons it.
+  line_state_e s4_state;
+
+  assign s4_state = state_q[s4_set_q][s4_way_q];
 
   // Way state flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1034,6 +1105,13 @@ module sb_tag_pipe
           if (state_q[ecc_bad_set][w] == LINE_DIRTY) state_q[ecc_bad_set][w] <= LINE_POISONED;
           if (state_q[ecc_bad_set][w] == LINE_CLEAN) state_q[ecc_bad_set][w] <= LINE_INVALID;
         end
+      end
+      if (s4_late && (s4_state inside {LINE_CLEAN, LINE_DIRTY}
+          || (s4_lock_take_q && s4_state == LINE_LOCKED))) begin
+        state_q[s4_set_q][s4_way_q] <= LINE_INVALID;
+      end
+      if (s4_lock_drop && !s4_late && s4_state == LINE_LOCKED) begin
+        state_q[s4_set_q][s4_way_q] <= LINE_POISONED;
       end
       if (s3_state_we) begin
         state_q[s3_set][s3_way] <= s3_new_state;
@@ -1128,7 +1206,22 @@ module sb_tag_pipe
       grant_ctl_i, 5
   ));
   a_answered_at_s5 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_rsp |-> ##2 s5_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_rsp |=> s4_late or ##1 s5_valid_o);
+  a_refetch_from_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_late |-> s4_hit_q && s4_rsp_q && s4_status_q == ST_OK && !s4_ctl_q.wake);
+  a_refetch_answers_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_valid_o);
+  a_refetch_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_pushes);
+  a_one_resolve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s3_resolve && s4_resolve));
+  a_lock_drop_by_read_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_drop_o |-> s4_ctl_q.op == OP_READ_LOCK && s4_hit_q);
+  a_young_lock_no_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_lock_young |-> !out_lock_wait);
   a_hit_reads_live_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
