@@ -331,7 +331,7 @@ def _sample_ecc(cache, where, kind, finder, state):
 
 @CoverPoint("top.ecc.case", xf=lambda case: case,
             bins=["chain on neighbour way", "masked merge", "several granules", "hit at t+5", "random mix",
-                  "scrubber stopped", "scrubber interval"])
+                  "scrubber stopped", "scrubber interval", "scrubbed first and last granule"])
 def _sample_ecc_case(case):
     pass
 

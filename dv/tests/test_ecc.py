@@ -672,3 +672,49 @@ async def test_ecc_random_mix_double(dut):
         assert statuses and set(statuses) == {ST_POISONED}, f"{cache} poisoned line answered {statuses}"
     coverage.ecc_case_event("random mix")
     await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_scrubber_first_and_last_granule(dut):
+    """The scrubber alone corrects one flip in granule 0, one in the last granule and one in each, counting each."""
+    env, inject = await ecc_bring_up(dut, "test_scrubber_first_and_last_granule", seed=218)
+    rng = random.Random(218)
+    interval = 4
+    for number, cache in enumerate(("srqc", "qpc")):
+        cfg = CONFIGS[cache]
+        last = granules(cache) - 1
+        for step, chosen in enumerate(((0,), (last,), (0, last))):
+            set_index = 40 + 3 * number + step
+            dirty = step == 1
+            line = await make_resident(env, cache, set_index, 1, dirty=dirty, rng=rng)
+            before = {granule: inject.granule_codeword(cache, set_index, 0, granule) for granule in chosen}
+            counted = await read_counters(env, cache)
+            await at_falling_edge(env)
+            for granule in chosen:
+                inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 1))
+
+            # A second sweep after the first finding must add nothing, since the first wrote the line back
+            await set_scrub_interval(env, interval)
+            seen = await wait_record(env, cfg.sets * interval * 2 + 200, poll=8)
+            assert seen is not None, f"{cache} granules {chosen}: the scrubber found nothing in two sweeps"
+            await idle(env, cfg.sets * interval + 50)
+            await set_scrub_interval(env, 0)
+            await idle(env, SETTLE)
+
+            env.model[cache].events.ecc_found("ecc_corrected", len(chosen))
+            counts = await read_counters(env, cache)
+            assert counts["ecc_corrected"] - counted["ecc_corrected"] == len(chosen), \
+                f"{cache} line {line:#x} granules {chosen}: ECC corrected went from {counted['ecc_corrected']} " \
+                f"to {counts['ecc_corrected']}, expected {len(chosen)} more"
+            assert counts["ecc_uncorrected"] == counted["ecc_uncorrected"], \
+                f"{cache} granules {chosen}: ECC uncorrected moved to {counts['ecc_uncorrected']}"
+            for granule in chosen:
+                assert inject.granule_codeword(cache, set_index, 0, granule) == before[granule], \
+                    f"{cache} line {line:#x} granule {granule} not corrected in the bank by the scrubber"
+            await expect_record(env, cache, ERR_ECC_SINGLE, line << cfg.offset_bits,
+                                overflow=0 if len(chosen) == 1 else None,
+                                what=f"{cache} scrubbed granules {chosen}")
+            await clear_errors(env)
+            coverage.ecc_event(cache, "data", "single", "scrubber", "dirty" if dirty else "clean")
+        coverage.ecc_case_event("scrubbed first and last granule")
+    await settle_and_check(env)
