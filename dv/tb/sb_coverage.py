@@ -331,7 +331,9 @@ def _sample_ecc(cache, where, kind, finder, state):
 
 @CoverPoint("top.ecc.case", xf=lambda case: case,
             bins=["chain on neighbour way", "masked merge", "several granules", "hit at t+5", "random mix",
-                  "scrubber stopped", "scrubber interval", "scrubbed first and last granule"])
+                  "scrubber stopped", "scrubber interval", "scrubbed first and last granule",
+                  "refetch read", "refetch masked write", "refetch request behind", "refetch many readers",
+                  "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix"])
 def _sample_ecc_case(case):
     pass
 

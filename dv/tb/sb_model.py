@@ -642,6 +642,23 @@ class CacheModel:
         if state.ecc_poison_cycle is None or cycle < state.ecc_poison_cycle:
             state.ecc_poison_cycle = cycle
 
+    def ecc_refetch(self, line, found=1, possible=0):
+        """A double-bit data error in a clean line: the way is dropped and the line read again.
+
+        The host holds the line's value, so responses need nothing new. A
+        request that found the error is answered ST_OK after the refetch, at
+        no fixed latency, and only the counters see it.
+        """
+        state = self.line_state(line)
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        if held != state.value:
+            raise ModelError(f"{self.name} line {line:#x}: a clean-line error injected into a line the host "
+                             f"does not hold as the model does")
+        self.events.way_dropped(self.cfg.set_of_line(line))
+        self.events.ecc_found("ecc_uncorrected", found)
+        if possible:
+            self.events.ecc_possible("ecc_uncorrected", possible)
+
     def ecc_drop_dirty(self, line):
         """A double-bit tag error dropped the line's dirty way, so the host copy is current again.
 

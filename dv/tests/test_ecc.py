@@ -13,6 +13,8 @@ from ecc_scenarios import (
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
 from counters import read_counters
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
+from xlate_model import XL_OK
+from xlate_scenarios import Region
 
 SETTLE = 40
 CONFIG_SETS = {name: cfg.sets for name, cfg in CONFIGS.items()}
@@ -48,6 +50,24 @@ def reads_of(env, cache, line):
 
 def pick(rng, width, count):
     return rng.sample(range(width), count)
+
+
+async def clean_with_double(env, inject, rng, cache, set_index, tag=1, client=0):
+    """A clean line in way 0 of an empty set, with two bits flipped in one granule."""
+    line = await make_resident(env, cache, set_index, tag, dirty=False, rng=rng, client=client)
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+    return line
+
+
+def expect_refetch(env, cache, line, log_start, finders, what):
+    """Exactly one more host read of the line, and each request that met the error answered ST_OK after it."""
+    reads = [read for read in env.fill_log[log_start:] if read.cache == cache and read.line == line]
+    assert len(reads) == 1, f"{what}: {len(reads)} host reads of {cache} line {line:#x}, expected one refetch"
+    for pending in finders:
+        assert pending.status == ST_OK, f"{what}: status {pending.status}, expected ST_OK after a refetch"
+        assert pending.rsp_cycle > reads[0].last_cycle, \
+            f"{what}: answered in cycle {pending.rsp_cycle}, before the refetch's last beat in {reads[0].last_cycle}"
 
 
 @cocotb.test()
@@ -116,17 +136,14 @@ async def test_double_bit_data_clean(dut):
     for number, cache in enumerate(("qpc", "cqc", "mtt")):
         cfg = CONFIGS[cache]
         set_index = 30 + number
-        line = await make_resident(env, cache, set_index, 2, dirty=False, rng=rng)
-        granule = rng.randrange(granules(cache))
-        await at_falling_edge(env)
-        inject.flip_data(cache, set_index, 0, granule, pick(rng, DATA_LAYOUT.width, 2))
-        reads = reads_of(env, cache, line)
+        line = await clean_with_double(env, inject, rng, cache, set_index)
+        env.model[cache].ecc_refetch(line)
+        log_start = len(env.fill_log)
         pending = env.read(cache, 2, line << cfg.offset_bits)
         await env.wait_done([pending], 3000, f"{cache} read of a clean line with a double-bit error")
-        assert pending.status == ST_OK, f"{cache}: status {pending.status}"
-        assert reads_of(env, cache, line) == reads + 1, f"{cache} line {line:#x} was not fetched again"
-        env.model[cache].events.ecc_found("ecc_uncorrected")
+        expect_refetch(env, cache, line, log_start, [pending], f"{cache} read")
         coverage.ecc_event(cache, "data", "double", "request", "clean")
+        coverage.ecc_case_event("refetch read")
         await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
                             what=f"{cache} double-bit clean data")
         assert await env.registers.read("SB_IRQ_STATUS") == env.registers.address("SB_CLASS_ECC_DOUBLE")
@@ -717,4 +734,262 @@ async def test_scrubber_first_and_last_granule(dut):
             await clear_errors(env)
             coverage.ecc_event(cache, "data", "single", "scrubber", "dirty" if dirty else "clean")
         coverage.ecc_case_event("scrubbed first and last granule")
+    await settle_and_check(env)
+
+
+def partial_mask(rng, cache):
+    """A byte mask that writes some bytes of the entry and keeps others."""
+    return (rng.getrandbits(CONFIGS[cache].entry_bytes) | 1) & ~2
+
+
+@cocotb.test()
+async def test_double_bit_clean_masked_write(dut):
+    """A byte-masked write hit on a clean line with a double-bit error is applied to the refetched line."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_masked_write", seed=219)
+    rng = random.Random(219)
+    for number, cache in enumerate(("qpc", "srqc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 120 + number
+        line = await clean_with_double(env, inject, rng, cache, set_index)
+        env.model[cache].ecc_refetch(line)
+        log_start = len(env.fill_log)
+        index = (line << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        write = env.write(cache, 1, index, random_entry(rng, cache), partial_mask(rng, cache))
+        await env.wait_done([write], 3000, f"{cache} masked write on a clean line with a double-bit error")
+        expect_refetch(env, cache, line, log_start, [write], f"{cache} masked write")
+        coverage.ecc_event(cache, "data", "double", "request", "clean")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"{cache} double-bit error under a masked write")
+        await clear_errors(env)
+
+        # The refetch took the lowest invalid way, which is the dropped way 0
+        await hit(env, cache, index, client=3, what=f"{cache} read of the merged entry")
+        await env.cycles(SETTLE)
+        assert inject.stored_line(cache, set_index, 0) == env.model[cache].lines[line].value, \
+            f"{cache} line {line:#x}: the bank does not hold the host line merged with the write"
+    coverage.ecc_case_event("refetch masked write")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_clean_request_behind(dut):
+    """A write one to three cycles behind the read that finds a clean line's double-bit error, then a hit beside it."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_request_behind", seed=220)
+    rng = random.Random(220)
+    for cache in ("qpc", "mpt"):
+        cfg = CONFIGS[cache]
+        for number, gap in enumerate((1, 2, 3)):
+            set_index = 130 + number
+            line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+            neighbour = await make_resident(env, cache, set_index, 2, dirty=False, rng=rng)
+            await at_falling_edge(env)
+            inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+
+            # A request right behind takes the hit's line with its error, so it may count it too
+            env.model[cache].ecc_refetch(line, possible=2)
+            log_start = len(env.fill_log)
+            start = env.cycle + 4
+            index = line << cfg.offset_bits
+            first = env.read(cache, 0, index, not_before=start)
+            behind = env.write(cache, 1, index, random_entry(rng, cache), partial_mask(rng, cache),
+                               not_before=start + gap)
+            beside = env.read(cache, 2, neighbour << cfg.offset_bits, not_before=start + gap + 1, expect_fixed=True)
+            later = env.read(cache, 3, index, not_before=start + gap + 2)
+            await env.wait_done([first, behind, beside, later], 3000, f"{cache} gap {gap}")
+            assert behind.grant - first.grant == gap, \
+                f"{cache}: the write was granted {behind.grant - first.grant} cycles after the read, not {gap}"
+            assert beside.status == ST_OK and beside.latency == 5, \
+                f"{cache} gap {gap}: hit on way 1 beside the error answered {beside.status} at t+{beside.latency}"
+            expect_refetch(env, cache, line, log_start, [first, behind, later], f"{cache} gap {gap}")
+            coverage.ecc_event(cache, "data", "double", "request", "clean")
+            await expect_record(env, cache, ERR_ECC_DOUBLE, index, what=f"{cache} gap {gap}")
+            await clear_errors(env)
+    coverage.ecc_case_event("refetch request behind")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_clean_many_readers(dut):
+    """Six clients read a clean line with a double-bit error in consecutive cycles, and one refetch answers all."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_many_readers", seed=221)
+    rng = random.Random(221)
+    for cache in ("qpc", "mtt"):
+        cfg = CONFIGS[cache]
+        line = await clean_with_double(env, inject, rng, cache, 140)
+        env.model[cache].ecc_refetch(line, possible=NUM_CLIENTS - 1)
+        log_start = len(env.fill_log)
+        start = env.cycle + 4
+        readers = [env.read(cache, n, (line << cfg.offset_bits) | (n % cfg.entries_per_line), not_before=start)
+                   for n in range(NUM_CLIENTS)]
+        await env.wait_done(readers, 3000, f"{cache} six readers")
+        grants = sorted(p.grant for p in readers)
+        assert grants == list(range(grants[0], grants[0] + NUM_CLIENTS)), f"{cache}: grants in cycles {grants}"
+        expect_refetch(env, cache, line, log_start, readers, f"{cache} six readers")
+        coverage.ecc_event(cache, "data", "double", "request", "clean")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} six readers")
+        await clear_errors(env)
+        await hit(env, cache, line << cfg.offset_bits, what=f"{cache} hit after the refetch")
+    coverage.ecc_case_event("refetch many readers")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_clean_read_lock(dut):
+    """A read-lock hit on a clean QPC line with a double-bit error is answered ST_OK after a refetch and holds the lock."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_read_lock", seed=222)
+    rng = random.Random(222)
+    cache = "qpc"
+    line = await clean_with_double(env, inject, rng, cache, 150)
+    env.model[cache].ecc_refetch(line)
+    log_start = len(env.fill_log)
+    lock = env.read_lock(1, line)
+    other = env.write(cache, 2, line, random_entry(rng, cache), partial_mask(rng, cache), not_before=env.cycle + 4)
+    await env.wait_done([lock], 3000, "the read-lock")
+    expect_refetch(env, cache, line, log_start, [lock], "read-lock")
+    assert other.grant is not None and other.grant > lock.grant, "the other client's write was not granted after it"
+    assert not other.done, f"client 2's write was answered {other.status} while client 1 held the lock"
+    coverage.ecc_event(cache, "data", "double", "request", "clean")
+    await expect_record(env, cache, ERR_ECC_DOUBLE, line, overflow=0, what="read-lock on a clean line")
+    await clear_errors(env)
+
+    owner = env.write(cache, 1, line, random_entry(rng, cache), partial_mask(rng, cache), expect_fixed=True)
+    await env.wait_done([owner], 200, "the owner's write")
+    assert owner.status == ST_OK and owner.latency == 5, f"owner's write {owner.status} at t+{owner.latency}"
+    unlock = env.write_unlock(1, line, random_entry(rng, cache), partial_mask(rng, cache))
+    await env.wait_done([unlock, other], 600, "the unlock and the write behind the lock")
+    assert unlock.status == ST_OK and other.status == ST_OK, (unlock.status, other.status)
+    assert other.rsp_cycle > unlock.grant, "the write behind the lock was answered before the unlock"
+    coverage.ecc_case_event("refetch read-lock")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_clean_walk(dut):
+    """Translations whose MPT read, then whose MTT leaf read, finds a double-bit error in a clean line."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_walk", seed=223)
+    xl = env.translation()
+    rng = random.Random(223)
+    region = Region(env, 300, 1, mtt_index=640 << 3, pages=8)
+    offsets = [0x100, 0x5123]
+    for client, offset in enumerate(offsets):
+        first = region.translate(client, offset)
+        await env.wait_done([first], 3000, "the first walk")
+        assert (first.status, first.phys_addr) == (XL_OK, region.expected(offset)), first.describe()
+    await env.cycles(SETTLE)
+
+    for cache, line in (("mpt", region.mpt_index), ("mtt", region.mtt_index >> 3)):
+        cfg = CONFIGS[cache]
+        await at_falling_edge(env)
+        inject.flip_data(cache, cfg.set_of_line(line), 0, rng.randrange(granules(cache)),
+                         pick(rng, DATA_LAYOUT.width, 2))
+        env.model[cache].ecc_refetch(line)
+        log_start = len(env.fill_log)
+        walks = [region.translate(client, offset) for client, offset in enumerate(offsets)]
+        await env.wait_done(walks, 3000, f"walks over the {cache} error")
+        for walk, offset in zip(walks, offsets):
+            assert (walk.status, walk.phys_addr) == (XL_OK, region.expected(offset)), \
+                f"{walk.describe()}: status {walk.status} address {walk.phys_addr:#x}"
+        reads = [read for read in env.fill_log[log_start:] if read.cache == cache and read.line == line]
+        assert len(reads) == 1, f"{len(reads)} host reads of {cache} line {line:#x}, expected one refetch"
+        assert walks[0].rsp_cycle > reads[0].last_cycle, "the walk that met the error ended before the refetch"
+        coverage.ecc_event(cache, "data", "double", "request", "clean")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"walk read of {cache}")
+        await clear_errors(env)
+    coverage.ecc_case_event("refetch walk read")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_clean_during_release(dut):
+    """Reads of a clean line with a double-bit error granted while a nine-entry chain of its set is released."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_clean_during_release", seed=224)
+    rng = random.Random(224)
+    for cache in ("cqc", "mpt"):
+        cfg = CONFIGS[cache]
+        set_index = 160
+        line = await clean_with_double(env, inject, rng, cache, set_index)
+        env.model[cache].ecc_refetch(line, possible=1)
+        chained = cfg.line_from(set_index, 2)
+        env.core.delay_reads(env.line_matcher(cache, chained), 400)
+        log_start = len(env.fill_log)
+        chain = []
+        for n in range(9):
+            index = chained << cfg.offset_bits
+            if n == 4:
+                chain.append(env.write(cache, n % NUM_CLIENTS, index, random_entry(rng, cache),
+                                       partial_mask(rng, cache)))
+            else:
+                chain.append(env.read(cache, n % NUM_CLIENTS, index))
+        await env.wait_for(lambda: any(read.cache == cache and read.line == chained
+                                       for read in env.fill_log[log_start:]), 3000, f"{cache} the chain's fill")
+        fill = next(read for read in env.fill_log[log_start:] if read.cache == cache and read.line == chained)
+        finders = [env.read(cache, 0, line << cfg.offset_bits), env.read(cache, 3, line << cfg.offset_bits)]
+        await env.wait_done(chain + finders, 3000, f"{cache} chain and the reads beside it")
+        assert max(p.grant for p in chain) < fill.first_cycle, "the chain was not complete before its fill"
+        assert finders[0].grant <= fill.last_cycle + 6, \
+            f"{cache}: the read was granted {finders[0].grant - fill.last_cycle} cycles after the fill, past the walk"
+        assert all(p.status == ST_OK for p in chain), [p.status for p in chain]
+        expect_refetch(env, cache, line, log_start, finders, f"{cache} reads during the release")
+        coverage.ecc_event(cache, "data", "double", "request", "clean")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} during the release")
+        await clear_errors(env)
+    coverage.ecc_case_event("refetch during release")
+    await settle_and_check(env)
+
+
+async def inject_double_clean(env, inject, rng, targets, period, stop):
+    """Flip two bits of a random tag field or data granule in sets that only ever hold clean lines."""
+    flips = {cache: 0 for cache in targets}
+    while not stop():
+        await env.cycles(rng.randint(period // 2, period + period // 2))
+        cache = rng.choice(list(targets))
+        set_index = rng.choice(targets[cache])
+        way = rng.randrange(WAYS)
+        await at_falling_edge(env)
+        if rng.random() < 0.3:
+            inject.flip_tag(cache, set_index, way, pick(rng, tag_layout(cache).width, 2))
+        else:
+            inject.flip_data(cache, set_index, way, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+
+        # The way may be invalid or pending, and requests right behind the finder may count it again
+        events = env.model[cache].events
+        events.way_dropped(set_index)
+        events.ecc_possible("ecc_uncorrected", 6)
+        flips[cache] += 1
+    return flips
+
+
+@cocotb.test()
+async def test_ecc_random_mix_refetch(dut):
+    """The random mix with double-bit flips in sets of read-only lines, so every one found is refetched."""
+    interval = 24
+    env, inject = await ecc_bring_up(dut, "test_ecc_random_mix_refetch", seed=225, interval=interval)
+    rng = random.Random(225)
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.8)
+    targets = {}
+    pendings = []
+    for cache in ("qpc", "cqc", "mtt"):
+        first_set = 8 + rng.randrange(16)
+        clean = conflict_lines(cache, 3, 6, first_set=first_set)
+        written = conflict_lines(cache, 3, 6, first_set=first_set + 3)
+        targets[cache] = sorted({CONFIGS[cache].set_of_line(line) for line in clean})
+        pendings += random_traffic(env, cache, rng, 200, clean, write_ratio=0, gap=(0, 4))
+        pendings += random_traffic(env, cache, rng, 120, written, write_ratio=0.45, gap=(0, 6))
+    task = cocotb.start_soon(inject_double_clean(env, inject, random.Random(226), targets, 40,
+                                                 lambda: all(p.done for p in pendings)))
+    await env.wait_done(pendings, 40000, "the mix")
+    flips = await task
+    await env.drain()
+    await set_scrub_interval(env, 0)
+    env.dut._log.info(f"double-bit flips injected in clean sets: {flips}")
+    assert sum(flips.values()) >= 20, f"only {flips} flips were injected"
+    wrong = [p for p in pendings if p.status != ST_OK]
+    assert not wrong, f"{len(wrong)} requests not answered ST_OK, the first {wrong[0].cache} index " \
+                      f"{wrong[0].index:#x} status {wrong[0].status}"
+    for cache in targets:
+        counts = await read_counters(env, cache)
+        env.dut._log.info(f"{cache}: ECC uncorrected {counts['ecc_uncorrected']} after {flips[cache]} flips")
+    coverage.ecc_case_event("refetch random mix")
+    await clear_errors(env)
     await settle_and_check(env)
