@@ -333,7 +333,8 @@ def _sample_ecc(cache, where, kind, finder, state):
             bins=["chain on neighbour way", "masked merge", "several granules", "hit at t+5", "random mix",
                   "scrubber stopped", "scrubber interval", "scrubbed first and last granule",
                   "refetch read", "refetch masked write", "refetch request behind", "refetch many readers",
-                  "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix"])
+                  "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix",
+                  "scrub and request race"])
 def _sample_ecc_case(case):
     pass
 

@@ -11,7 +11,7 @@ from ecc_scenarios import (
     idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
-from counters import read_counters
+from counters import counter_address, read_counters
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
 from xlate_model import XL_OK
 from xlate_scenarios import Region
@@ -991,5 +991,87 @@ async def test_ecc_random_mix_refetch(dut):
         counts = await read_counters(env, cache)
         env.dut._log.info(f"{cache}: ECC uncorrected {counts['ecc_uncorrected']} after {flips[cache]} flips")
     coverage.ecc_case_event("refetch random mix")
+    await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_scrub_and_request_race(dut):
+    """A hit on a single-bit error a few cycles before or after the scrubber reads its set: the error counts once."""
+    env, inject = await ecc_bring_up(dut, "test_scrub_and_request_race", seed=227)
+    rng = random.Random(227)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    interval = 16
+    sweep = cfg.sets * interval
+    set_index = 20
+    line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+    busy_line = await make_resident(env, cache, set_index + 1, 1, dirty=False, rng=rng)
+    clean_word = inject.granule_codeword(cache, set_index, 0, 0)
+    corrected_address = counter_address(env, cache, "ecc_corrected")
+
+    # Two clients keep a read valid in every cycle, so the scrubber's cycles show as cycles with no grant
+    grants = set()
+    env.grant_listeners.append(lambda name, pending: grants.add(pending.grant) if name == cache else None)
+    streaming = [True]
+
+    async def feed():
+        while streaming[0]:
+            for client in (4, 5):
+                if len(env.requests[cache].queues[client]) < 2:
+                    env.read(cache, client, busy_line << cfg.offset_bits, expect_fixed=True)
+            await env.cycles(1)
+
+    def quiet_cycles(first, last):
+        return [cycle for cycle in range(first, last + 1) if cycle not in grants]
+
+    feeder = cocotb.start_soon(feed())
+    await env.cycles(20)
+
+    # Find the cycle in which the scrubber reads the set from the cycle its correction lands
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 0, 0, pick(rng, DATA_LAYOUT.width, 1))
+    await set_scrub_interval(env, interval)
+    start = env.cycle
+    while inject.granule_codeword(cache, set_index, 0, 0) != clean_word:
+        await env.cycles(1)
+        assert env.cycle - start < sweep + 200, "the scrubber did not correct the flip in one sweep"
+    quiet = quiet_cycles(env.cycle - interval, env.cycle - 1)
+    assert len(quiet) == 1, f"cycles with no grant before the correction in cycle {env.cycle}: {quiet}"
+    slot = quiet[0]
+    env.model[cache].events.ecc_found("ecc_corrected")
+    await expect_record(env, cache, ERR_ECC_SINGLE, line << cfg.offset_bits, overflow=0, what="first scrub")
+    await clear_errors(env)
+
+    # One sweep per offset, the request granted near the scrubber's next read of the set
+    results = []
+    for delta in range(-7, 6):
+        predicted = slot + sweep
+        await env.cycles(max(0, slot + 3 * interval - env.cycle))
+        assert inject.granule_codeword(cache, set_index, 0, 0) == clean_word, "the last flip is still in the bank"
+        before = await env.registers.read_at(corrected_address)
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, 0, pick(rng, DATA_LAYOUT.width, 1))
+        probe = env.read(cache, 0, line << cfg.offset_bits, not_before=predicted + delta, expect_fixed=True)
+        await env.cycles(max(0, predicted + max(delta, 0) + 3 * interval - env.cycle))
+        assert probe.status == ST_OK and probe.latency == 5, f"probe {probe.status} at t+{probe.latency}"
+        quiet = [cycle for cycle in quiet_cycles(predicted - 3, predicted + 3) if cycle != probe.grant]
+        assert len(quiet) == 1, f"cycles with no grant near cycle {predicted}: {quiet}"
+        slot = quiet[0]
+        assert inject.granule_codeword(cache, set_index, 0, 0) == clean_word, \
+            f"offset {probe.grant - slot}: the flip was not corrected in the bank"
+        await env.cycles(10)
+        after = await env.registers.read_at(corrected_address)
+        results.append((probe.grant - slot, after - before))
+        env.model[cache].events.ecc_found("ecc_corrected")
+    streaming[0] = False
+    await feeder
+    await set_scrub_interval(env, 0)
+    env.dut._log.info(f"request grant less scrub cycle, and ECC corrected counted: {results}")
+    coverage.ecc_event(cache, "data", "single", "scrubber", "clean")
+    coverage.ecc_case_event("scrub and request race")
+    twice = [offset for offset, counted in results if counted != 1]
+    assert not twice, f"one single-bit error counted other than once with the request at offsets {twice} " \
+                      f"from the scrub (offset, count): {results}"
     await clear_errors(env)
     await settle_and_check(env)
