@@ -1073,6 +1073,7 @@ Which words are checked
   or a dirty victim. Lines taken from the data write queue, the pipeline or
   the write-back buffer are not checked. A request right behind a hit on the
   same way takes that hit's line, and with it a double-bit error found in it.
+  It neither counts nor records that error again.
 * The scrubber checks tag fields as a request does, and the data of clean,
   dirty and locked ways.
 
@@ -1143,9 +1144,11 @@ lock when its replay is answered ST_OK after the refetch. On a dirty line
 the line is poisoned and the read-lock is answered ST_POISONED at ``t+5``
 and takes no lock, as for a line poisoned earlier. Requests of the owner
 right behind it take the line from it and share its outcome. A request of
-another client whose S3 comes in the read-lock's S4 cycle, on that line's
-way, goes to the retry queue instead of waiting behind the new lock, and
-waits behind the lock on its replay if the lock was kept.
+another client whose S3 comes in the read-lock's S4 cycle (granted one cycle
+after the read-lock), on that line's way, goes to the retry queue instead of
+waiting behind the new lock. On its replay it waits behind the lock if the
+lock was kept, or is answered ST_POISONED if the line was poisoned, so in
+that case it is not answered at ``t+5``.
 
 Counters, error records and interrupts
 --------------------------------------
