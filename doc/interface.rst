@@ -1084,9 +1084,17 @@ the data write queue when the queue has room beyond the install's spare
 entry. Otherwise the error stays and is corrected, and counted, again by
 the next read. The scrubber writes back at most one way per set read, the
 lowest with single-bit errors only, and only when no write to the cache is
-queued or in S4 or S5. It counts the corrected granules of that way alone,
-so the other ways are counted on the pass that corrects them. Every
-double-bit error it finds is counted.
+queued or in S4 or S5 and no hit on the same set is in S4. It counts the
+corrected granules of that way alone, so the other ways are counted on the
+pass that corrects them. Every double-bit error it finds is counted.
+
+A single-bit data error that a request and the scrubber both read before
+either correction reaches the bank is counted once. A request ahead of the
+scrub holds the scrubber's write-back and count as above. The two requests
+right behind the scrub read the word before the scrubber's corrected line
+has left S5, so they do not count single-bit errors in the way the scrubber
+corrects. A single-bit error whose correction was skipped is still counted
+again by a later read.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
 data error in a line locked before the request, are counted and recorded but
