@@ -1161,7 +1161,33 @@ module sb_tag_pipe
   assign scrub_state_o = state_q[scrub_set_i];
   assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
       || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
-  assign scrub_dwq_busy_o = (s4_valid_q && (s4_hit_q || s4_write_q)) || s5_write_q || s5_fix_q;
+  // A read hit at S4 holds the scrubber's write-back only in its own set,
+  // where it may correct the same word a cycle earlier
+  assign scrub_dwq_busy_o = (s4_valid_q && (s4_write_q || (s4_hit_q && s4_set_q == scrub_set_i)))
+      || s5_write_q || s5_fix_q;
+
+  // A request right behind the scrub slot reads a word from its bank before
+  // the scrubber's correction of it has left S5, so we do not count its
+  // single-bit errors again
+  logic               scrub_fix_q;
+  logic [SetBits-1:0] scrub_fix_set_q;
+  logic [WayBits-1:0] scrub_fix_way_q;
+  logic               s4_scrub_fixed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_fix_q     <= 1'b0;
+      scrub_fix_set_q <= '0;
+      scrub_fix_way_q <= '0;
+    end else begin
+      scrub_fix_q     <= scrub_push_valid_i;
+      scrub_fix_set_q <= scrub_set_i;
+      scrub_fix_way_q <= scrub_push_way_i;
+    end
+  end
+
+  assign s4_scrub_fixed = (scrub_push_valid_i && scrub_set_i == s4_set_q && scrub_push_way_i == s4_way_q)
+      || (scrub_fix_q && scrub_fix_set_q == s4_set_q && scrub_fix_way_q == s4_way_q);
 
   // Events. Early statuses and the maintenance engine count in none.
   logic s3_counted;
@@ -1192,8 +1218,9 @@ module sb_tag_pipe
   assign ecc_tag_single_o = s3_tag_single;
   assign ecc_tag_double_o = s3_tag_double;
   assign ecc_tag_set_o = s3_set;
-  assign ecc_data_valid_o = s4_data_check && |{data_rd_single_i, data_rd_double_i};
-  assign ecc_data_single_o = s4_data_check ? data_rd_single_i : '0;
+  assign ecc_data_valid_o = s4_data_check
+      && |{s4_scrub_fixed ? '0 : data_rd_single_i, data_rd_double_i};
+  assign ecc_data_single_o = s4_data_check && !s4_scrub_fixed ? data_rd_single_i : '0;
   assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
   assign ecc_data_line_o = s4_hit_q ? s4_line_q : s4_victim_line_q;
 
