@@ -76,6 +76,7 @@ module sb_array #(
   sb_secded_enc #(
       .DataBits(TagBits)
   ) u_tag_new_enc (
+      .clk_i  (clk_i),
       .data_i (tag_wr_tag_i),
       .check_o(tag_new_check)
   );
@@ -86,6 +87,7 @@ module sb_array #(
     sb_secded_enc #(
         .DataBits(TagBits)
     ) u_tag_enc (
+      .clk_i  (clk_i),
         .data_i (tag_wr_word_i[w]),
         .check_o(check)
     );
@@ -96,6 +98,7 @@ module sb_array #(
     sb_secded_dec #(
         .DataBits(TagBits)
     ) u_tag_dec (
+      .clk_i  (clk_i),
         .data_i  (tag_stored_rd[w*TagFieldBits+:TagBits]),
         .check_i (tag_stored_rd[w*TagFieldBits+TagBits+:TagCheckBits]),
         .data_o  (tag_rd_word_o[w]),
@@ -151,6 +154,7 @@ module sb_array #(
       sb_secded_enc #(
           .DataBits(DataGranuleBits)
       ) u_enc (
+      .clk_i  (clk_i),
           .data_i (data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits]),
           .check_o(wdata[g*DataFieldBits+DataGranuleBits+:DataCheckBits])
       );
@@ -158,6 +162,7 @@ module sb_array #(
       sb_secded_dec #(
           .DataBits(DataGranuleBits)
       ) u_dec (
+      .clk_i  (clk_i),
           .data_i  (bank_rdata[w][g*DataFieldBits+:DataGranuleBits]),
           .check_i (bank_rdata[w][g*DataFieldBits+DataGranuleBits+:DataCheckBits]),
           .data_o  (bank_line[w][g*DataGranuleBits+:DataGranuleBits]),

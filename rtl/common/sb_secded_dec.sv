@@ -8,6 +8,10 @@ module sb_secded_dec #(
     localparam int unsigned HamBits   = sb_secded_pkg::hamming_bits(DataBits),
     localparam int unsigned CheckBits = HamBits + 1
 ) (
+    // Only the assertions use the clock
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                 clk_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [ DataBits-1:0] data_i,
     input  logic [CheckBits-1:0] check_i,
     output logic [ DataBits-1:0] data_o,
@@ -41,5 +45,35 @@ module sb_secded_dec #(
 
   assign single_o = parity && known_position;
   assign double_o = (!parity && syndrome != '0) || (parity && !known_position);
+
+  // Decode checks. Without a double-bit flag the corrected word re-encodes to
+  // a codeword at distance zero or one from the stored word, one exactly when
+  // the single-bit flag is set.
+`ifndef SYNTHESIS
+  function automatic logic [CheckBits-1:0] encode(logic [DataBits-1:0] data);
+    logic [HamBits-1:0] hamming;
+    for (int i = 0; i < HamBits; i++) begin
+      hamming[i] = 1'b0;
+      for (int d = 0; d < DataBits; d++) begin
+        if (Position[d][i]) hamming[i] ^= data[d];
+      end
+    end
+    return {^{data, hamming}, hamming};
+  endfunction
+
+  logic known_input;
+  int   distance;
+
+  assign known_input = !$isunknown({data_i, check_i});
+  assign distance    = $countones({data_o ^ data_i, encode(data_o) ^ check_i});
+
+  a_one_flag :
+  assert property (@(posedge clk_i) known_input |-> !(single_o && double_o));
+  a_clean_unchanged :
+  assert property (@(posedge clk_i) known_input && !single_o && !double_o
+      |-> data_o == data_i && distance == 0);
+  a_single_one_bit :
+  assert property (@(posedge clk_i) known_input && single_o |-> distance == 1);
+`endif
 
 endmodule

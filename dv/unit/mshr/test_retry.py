@@ -25,6 +25,7 @@ class RetryEnv:
         self.replays = 0
         self.pushes = 0
         self.cycle = 0
+        self.last_push = None
 
     async def start(self):
         dut = self.dut
@@ -32,7 +33,8 @@ class RetryEnv:
         for name in ("stage_valid_i", "push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
                      "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
-                     "push_own_i", "lock_held_i", "own_clear_i"):
+                     "push_own_i", "lock_held_i", "own_clear_i", "s4_data_i", "s4_mask_i", "late_stage_i",
+                     "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i"):
             getattr(dut, name).value = 0
         # Every client has room, so the head never waits for its own and no entry passes it
         dut.room_i.value = (1 << 9) - 1
@@ -41,6 +43,14 @@ class RetryEnv:
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+
+    def drive_payload(self, push):
+        """The payload follows its push by a cycle, from S4, and is random while no push is there."""
+        dut = self.dut
+        last = self.last_push
+        dut.s4_data_i.value = last["data"] if last else self.rng.getrandbits(self.line_bytes * 8)
+        dut.s4_mask_i.value = last["mask"] if last else self.rng.getrandbits(self.line_bytes)
+        self.last_push = push
 
     async def step(self, push_p, ready_p, keep_p, lines):
         dut = self.dut
@@ -62,13 +72,10 @@ class RetryEnv:
         dut.push_valid_i.value = int(push is not None)
         if push is not None:
             dut.push_ctl_i.value = push["ctl"]
-            dut.push_data_i.value = push["data"]
-            dut.push_mask_i.value = push["mask"]
         elif stage:
             index = self.rng.choice(lines) << self.cfg["offset_bits"]
             dut.push_ctl_i.value = pack_ctl(index=index, tag=self.rng.getrandbits(8))
-            dut.push_data_i.value = self.rng.getrandbits(self.line_bytes * 8)
-            dut.push_mask_i.value = self.rng.getrandbits(self.line_bytes)
+        self.drive_payload(push)
         # The line compare at S3 is always for the request that may be pushed
         lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup

@@ -44,8 +44,7 @@ class PassEnv(RetryEnv):
         dut.push_valid_i.value = int(push is not None)
         if push is not None:
             dut.push_ctl_i.value = push["ctl"]
-            dut.push_data_i.value = push["data"]
-            dut.push_mask_i.value = push["mask"]
+        self.drive_payload(push)
         # The line compare at S3 is always for the request that may be pushed
         lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup

@@ -83,6 +83,8 @@ module tb_rsp_router
       .credit_ret_valid_i    (credit_ret_valid_i),
       .credit_ret_requester_i(credit_ret_requester_i),
       .credit_hold_valid_i   (1'b0),
+      .late_hold_valid_i     (1'b0),
+      .late_hold_requester_i ('0),
       .bind_valid_i          (1'b0),
       .bind_requester_i      ('0),
       .s5_valid_i            (s5_valid_i),

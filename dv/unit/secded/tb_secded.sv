@@ -3,6 +3,7 @@ module tb_secded #(
     parameter  int unsigned DATA_BITS = 64,
     localparam int unsigned CheckBits = sb_secded_pkg::check_bits(DATA_BITS)
 ) (
+    input  logic                 clk_i,
     input  logic [DATA_BITS-1:0] data_i,
     input  logic [DATA_BITS-1:0] data_flip_i,
     input  logic [CheckBits-1:0] check_flip_i,
@@ -15,6 +16,7 @@ module tb_secded #(
   sb_secded_enc #(
       .DataBits(DATA_BITS)
   ) u_enc (
+      .clk_i  (clk_i),
       .data_i (data_i),
       .check_o(check_o)
   );
@@ -22,6 +24,7 @@ module tb_secded #(
   sb_secded_dec #(
       .DataBits(DATA_BITS)
   ) u_dec (
+      .clk_i   (clk_i),
       .data_i  (data_i ^ data_flip_i),
       .check_i (check_o ^ check_flip_i),
       .data_o  (data_o),

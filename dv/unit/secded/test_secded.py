@@ -41,9 +41,13 @@ def codeword_position(data_flip, check_flip):
 
 
 async def apply(dut, data, data_flip, check_flip):
+    """Drive one stored word, then clock the codec's assertions on it."""
+    dut.clk_i.value = 0
     dut.data_i.value = data
     dut.data_flip_i.value = data_flip
     dut.check_flip_i.value = check_flip
+    await Timer(1, unit="ns")
+    dut.clk_i.value = 1
     await Timer(1, unit="ns")
 
 
