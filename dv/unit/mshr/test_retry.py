@@ -30,7 +30,7 @@ class RetryEnv:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-        for name in ("stage_valid_i", "push_valid_i", "push_ctl_i", "push_data_i", "push_mask_i", "lookup_line_i",
+        for name in ("stage_valid_i", "push_valid_i", "push_ctl_i", "lookup_line_i",
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
                      "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
                      "push_own_i", "lock_held_i", "own_clear_i", "s4_data_i", "s4_mask_i", "late_stage_i",
