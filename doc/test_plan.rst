@@ -427,7 +427,7 @@ Row    Test                                                                     
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
 11     test_pid_exhaustion_full_rate                                              pass
-11     test_ecc_double_clean_full_pipe                                            planned (ECC)
+11     test_ecc_double_clean_full_pipe                                            known issue (refetch)
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
@@ -480,7 +480,7 @@ model_inv_locked       test_model_inv_locked: forced unlock once the read-lock i
 model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
                        soon as the failed B is seen (CQC, MPT, QPC)
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
-model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
+model_dbe_s3           test_ecc.test_double_bit_clean_request_behind                   known issue (refetch)
 =====================  ==============================================================  ======================
 
 Translation and prefetch
@@ -1075,8 +1075,8 @@ Feature                                     Tests
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
-ECC and scrubber                            test_ecc_double_clean_full_pipe, single and
-                                            double-bit errors on clean and dirty lines
+ECC and scrubber                            the refetch after a double-bit error in a
+                                            clean line (test_ecc, listed as known issues)
 Event counters                              hit, miss, merge and eviction counts
 ==========================================  ===============================================
 
@@ -1112,8 +1112,14 @@ ECC outcomes in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A single-bit error changes nothing the model sees except the counters and
-the record. For a double-bit error on a clean line the model accepts the
-extra host read, since the request is still waiting. For a dirty line the
+the record. A double-bit error on a clean line changes nothing either,
+because the host holds the line's value. The request that finds it is
+answered at no fixed latency, so the model takes its ST_OK with the host's
+data (merged with the request's own write, if it writes) whenever it comes.
+The test tells the model of the error with ``ecc_refetch``, which checks
+that the host does hold the model's value and widens the counter ranges.
+The tests themselves check that exactly one more host read of the line was
+made and that the request was answered after its last beat. For a dirty line the
 test tells the model the cycle from which the line is poisoned, and every
 request granted after it must be answered ST_POISONED at ``t+5`` and never
 written back. For a double-bit tag error on a dirty way the test tells the
@@ -1145,7 +1151,8 @@ hit                 at least the requests answered ST_OK at exactly ``t+5``
 merge               at most the sum above less the misses and the known hits
 eviction            per set, at least the write-backs and the misses beyond four
                     less the ways freed by failed fills and ECC drops, at most the
-                    misses beyond four (only the upper bound once a maintenance
+                    misses beyond four plus one for each clean line dropped
+                    for a refetch (only the upper bound once a maintenance
                     command has been queued to the cache)
 ECC corrected,      exactly the errors a test made sure are found, plus at most
 ECC uncorrected     one for each flip that may or may not be found
@@ -1181,7 +1188,33 @@ test_ecc       test_single_bit_data                   one flipped bit in a granu
                                                       and dirty: data correct at ``t+5``, granule
                                                       restored in the bank, record with the entry index
 test_ecc       test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
-                                                      more host read, record ERR_ECC_DOUBLE, then a hit
+                                                      more host read and after its last beat, record
+                                                      ERR_ECC_DOUBLE, then a hit at ``t+5``
+test_ecc       test_double_bit_clean_masked_write     a byte-masked write hit on a clean line with two
+                                                      flips (QPC, SRQC, MTT): ST_OK after one refetch
+                                                      with the host's entry merged with the write, and
+                                                      the bank ends holding the merged line
+test_ecc       test_double_bit_clean_request_behind   a masked write one, two and three cycles behind
+                                                      the read that finds the error (QPC, MPT), a hit
+                                                      on way 1 of the set and a later read: the hit at
+                                                      ``t+5``, the rest ST_OK after one refetch, the
+                                                      write after the read in grant order
+test_ecc       test_double_bit_clean_many_readers     six clients read the line in six consecutive
+                                                      cycles (QPC, MTT): all ST_OK after one refetch
+test_ecc       test_double_bit_clean_read_lock        a read-lock hit on a clean QPC line with two flips:
+                                                      ST_OK after one refetch, a write of another client
+                                                      granted four cycles later waits behind the lock,
+                                                      the owner's write at ``t+5``, then the unlock
+test_ecc       test_double_bit_clean_walk             a translation whose MPT read, and then one whose
+                                                      MTT leaf read, finds the error: XL_OK with the
+                                                      region's address after one refetch of the line
+test_ecc       test_double_bit_clean_during_release   reads of the line granted within six cycles of the
+                                                      last fill beat of a nine-entry chain in the same
+                                                      set (CQC, MPT): chain and reads all ST_OK, one
+                                                      refetch
+test_ecc       test_ecc_double_clean_full_pipe        six hits on the line while misses hold every CQC
+                                                      PID and all but two retry slots: none lost, all
+                                                      ST_OK after one refetch
 test_ecc       test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
                                                       ST_POISONED at ``t+5``, eight later misses to the
                                                       set leave it in place, it is never written back,
@@ -1225,6 +1258,19 @@ test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC
 test_ecc       test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
                                                       double-bit tag error in QPC and SRQC, then the
                                                       random mix over their sets with the scrubber at 24
+test_ecc       test_ecc_random_mix_refetch            random traffic on QPC, CQC and MTT with two flips
+                                                      in a tag field or granule of a set of read-only
+                                                      lines about every 40 cycles and the scrubber at
+                                                      24: every request ST_OK
+test_ecc       test_scrubber_first_and_last_granule   the scrubber alone finds one flip in granule 0,
+                                                      one in the last granule and one in each (SRQC,
+                                                      QPC, clean and dirty): ECC corrected rises by
+                                                      exactly the flips, the bank is corrected and the
+                                                      record holds the line's first entry
+test_ecc       test_scrub_and_request_race            a hit on a single-bit error granted from seven
+                                                      cycles before to five after the scrubber reads
+                                                      its set, one sweep per offset (SRQC, interval
+                                                      16): the error counts once at every offset
 test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
@@ -1271,7 +1317,11 @@ top.ecc                        cache, tag or data, single or double, found by a 
                                scrubber, clean or dirty line, and the crosses where x kind x
                                line state and kind x finder
 top.ecc.case                   chain on a neighbouring way, masked merge, several granules, hit
-                               at ``t+5``, random mix, scrubber stopped, scrubber interval
+                               at ``t+5``, random mix, scrubber stopped, scrubber interval,
+                               scrubbed first and last granule, scrub and request race, and
+                               the refetch of a read, a masked write, a request behind, many
+                               readers, a read-lock, a walk read, during a release, with a full
+                               retry queue and in the random mix
 top.error                      record kind 0 to 5, overflow 0 and 1
 top.irq                        class 0 to 3 x interrupt enabled, class x recorded
 top.irq.clear_race             error one cycle before, in, and one cycle after the clear
@@ -1281,10 +1331,18 @@ top.counter.wrapped            hit and miss passing 2\ :sup:`32` - 1
 
 Limits of the ECC and counter checks:
 
-* Only single-bit flips are injected during the random mix. Double-bit flips
-  go only into lines the test has just made dirty, and are found by a read
-  before the mix starts, since the testbench cannot see whether a way is
-  valid or dirty.
+* Double-bit flips go into a random mix only in test_ecc_random_mix_refetch,
+  and there only into sets whose lines are never written, so that every way
+  they can hit is clean, invalid or pending. Elsewhere they go only into
+  lines the test has just made dirty or clean, because the testbench cannot
+  see whether a way is valid or dirty.
+* Whether a request right behind the one that finds a double-bit error on
+  the same way also counts it is not stated by the Interface document, so
+  those tests allow ECC uncorrected to count each such request.
+* The scrubber and request race expects each single-bit error to count once,
+  which is our reading of the Counters table. The ECC and scrubber section
+  does not state the count for a request and a scrub that read the word in
+  the same few cycles.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for

@@ -654,7 +654,7 @@ class CacheModel:
         if held != state.value:
             raise ModelError(f"{self.name} line {line:#x}: a clean-line error injected into a line the host "
                              f"does not hold as the model does")
-        self.events.way_dropped(self.cfg.set_of_line(line))
+        self.events.refetch_dropped(self.cfg.set_of_line(line))
         self.events.ecc_found("ecc_uncorrected", found)
         if possible:
             self.events.ecc_possible("ecc_uncorrected", possible)
@@ -780,6 +780,7 @@ class CacheEvents:
         self.writebacks_by_set = {}
         self.dropped_by_set = {}
         self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
+        self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
 
     # port events
@@ -810,6 +811,11 @@ class CacheEvents:
     def way_dropped(self, set_index, count=1):
         """Ways a test has made invalid by an error, so a later miss may take them without an eviction."""
         self.dropped_by_set[set_index] = self.dropped_by_set.get(set_index, 0) + count
+
+    def refetch_dropped(self, set_index, count=1):
+        """Clean lines dropped at S4. A miss that took the way at S3 in that cycle keeps it and counts an eviction."""
+        self.way_dropped(set_index, count)
+        self.ecc_evictions += count
 
     def preset(self, counter, value):
         """The counter was written to value while the cache was idle."""
@@ -870,7 +876,7 @@ class CacheEvents:
             "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
             "merge": (0, max(0, total[1] - miss - fixed_ok)),
-            "eviction": (eviction_low, eviction_high + self.late_poisoned),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned + self.ecc_evictions),
             "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
             "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
             "prefetch_drop": (0, prefetches),

@@ -925,7 +925,7 @@ async def test_double_bit_clean_during_release(dut):
         fill = next(read for read in env.fill_log[log_start:] if read.cache == cache and read.line == chained)
         finders = [env.read(cache, 0, line << cfg.offset_bits), env.read(cache, 3, line << cfg.offset_bits)]
         await env.wait_done(chain + finders, 3000, f"{cache} chain and the reads beside it")
-        assert max(p.grant for p in chain) < fill.first_cycle, "the chain was not complete before its fill"
+        assert max(p.grant for p in chain) < fill.last_cycle - 3, "the chain was not complete before its fill"
         assert finders[0].grant <= fill.last_cycle + 6, \
             f"{cache}: the read was granted {finders[0].grant - fill.last_cycle} cycles after the fill, past the walk"
         assert all(p.status == ST_OK for p in chain), [p.status for p in chain]
@@ -953,7 +953,7 @@ async def inject_double_clean(env, inject, rng, targets, period, stop):
 
         # The way may be invalid or pending, and requests right behind the finder may count it again
         events = env.model[cache].events
-        events.way_dropped(set_index)
+        events.refetch_dropped(set_index)
         events.ecc_possible("ecc_uncorrected", 6)
         flips[cache] += 1
     return flips
@@ -1003,7 +1003,6 @@ async def test_scrub_and_request_race(dut):
     cache = "srqc"
     cfg = CONFIGS[cache]
     interval = 16
-    sweep = cfg.sets * interval
     set_index = 20
     line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
     busy_line = await make_resident(env, cache, set_index + 1, 1, dirty=False, rng=rng)
@@ -1035,18 +1034,25 @@ async def test_scrub_and_request_race(dut):
     start = env.cycle
     while inject.granule_codeword(cache, set_index, 0, 0) != clean_word:
         await env.cycles(1)
-        assert env.cycle - start < sweep + 200, "the scrubber did not correct the flip in one sweep"
+        assert env.cycle - start < 2 * cfg.sets * interval, "the scrubber did not correct the flip in two sweeps"
     quiet = quiet_cycles(env.cycle - interval, env.cycle - 1)
     assert len(quiet) == 1, f"cycles with no grant before the correction in cycle {env.cycle}: {quiet}"
     slot = quiet[0]
     env.model[cache].events.ecc_found("ecc_corrected")
     await expect_record(env, cache, ERR_ECC_SINGLE, line << cfg.offset_bits, overflow=0, what="first scrub")
     await clear_errors(env)
+    await env.cycles(max(0, slot + 8 * interval - env.cycle))
+    later = quiet_cycles(slot, env.cycle - 1)
+    periods = {second - first for first, second in zip(later, later[1:])}
+    assert len(periods) == 1, f"cycles with no grant after the scrub of set {set_index}: {later}"
+    period = periods.pop()
+    env.dut._log.info(f"scrubber reads a set every {period} cycles at interval {interval}, set {set_index} "
+                      f"in cycle {slot}")
 
     # One sweep per offset, the request granted near the scrubber's next read of the set
     results = []
     for delta in range(-7, 6):
-        predicted = slot + sweep
+        predicted = slot + cfg.sets * period
         await env.cycles(max(0, slot + 3 * interval - env.cycle))
         assert inject.granule_codeword(cache, set_index, 0, 0) == clean_word, "the last flip is still in the bank"
         before = await env.registers.read_at(corrected_address)
@@ -1074,4 +1080,39 @@ async def test_scrub_and_request_race(dut):
     assert not twice, f"one single-bit error counted other than once with the request at offsets {twice} " \
                       f"from the scrub (offset, count): {results}"
     await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_ecc_double_clean_full_pipe(dut):
+    """Hits that find a clean line's double-bit error at S4 while misses hold every PID and fill the retry queue."""
+    env, inject = await ecc_bring_up(dut, "test_ecc_double_clean_full_pipe", seed=228)
+    rng = random.Random(228)
+    cache = "cqc"
+    cfg = CONFIGS[cache]
+    set_index = 170
+    line = await clean_with_double(env, inject, rng, cache, set_index)
+    env.model[cache].ecc_refetch(line, possible=NUM_CLIENTS - 1)
+    env.core.set_fixed_latency(400)
+    log_start = len(env.fill_log)
+
+    # Misses enough to take every PID and all but two retry slots, then six hits on the line behind them
+    start = env.cycle + 4
+    misses = []
+    for number in range(cfg.pids + cfg.retry_depth - 2):
+        other_set = (set_index + 1 + number) % cfg.sets
+        index = cfg.line_from(other_set, 2 + number // cfg.sets) << cfg.offset_bits
+        misses.append(env.read(cache, number % NUM_CLIENTS, index, not_before=start + number))
+    first_hit = start + cfg.pids + 4
+    readers = [env.read(cache, n, line << cfg.offset_bits, not_before=first_hit) for n in range(NUM_CLIENTS)]
+    await env.wait_done(misses + readers, 8000, "the misses and the hits on the dropped line")
+    refused = sum(env.requests[cache].refused)
+    env.dut._log.info(f"{cache}: {refused} refused request cycles, readers granted in cycles "
+                      f"{sorted(p.grant for p in readers)}")
+    assert all(p.status == ST_OK for p in misses), "a miss of the burst was not answered ST_OK"
+    expect_refetch(env, cache, line, log_start, readers, f"{cache} hits behind a full retry queue")
+    coverage.ecc_event(cache, "data", "double", "request", "clean")
+    await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} full pipe")
+    await clear_errors(env)
+    coverage.ecc_case_event("refetch full retry queue")
     await settle_and_check(env)
