@@ -1005,11 +1005,12 @@ async def test_scrub_and_request_race(dut):
     interval = 16
     set_index = 20
     line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
-    busy_line = await make_resident(env, cache, set_index + 1, 1, dirty=False, rng=rng)
     clean_word = inject.granule_codeword(cache, set_index, 0, 0)
     corrected_address = counter_address(env, cache, "ecc_corrected")
 
-    # Two clients keep a read valid in every cycle, so the scrubber's cycles show as cycles with no grant
+    # Two clients keep a read valid in every cycle, so the scrubber's cycles show as cycles with no grant.
+    # The reads are out of range because the scrubber holds its write-back while a hit is at S4.
+    outside = env.model[cache].table_size
     grants = set()
     env.grant_listeners.append(lambda name, pending: grants.add(pending.grant) if name == cache else None)
     streaming = [True]
@@ -1018,7 +1019,7 @@ async def test_scrub_and_request_race(dut):
         while streaming[0]:
             for client in (4, 5):
                 if len(env.requests[cache].queues[client]) < 2:
-                    env.read(cache, client, busy_line << cfg.offset_bits, expect_fixed=True)
+                    env.read(cache, client, outside, expect_fixed=True)
             await env.cycles(1)
 
     def quiet_cycles(first, last):
