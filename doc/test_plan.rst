@@ -427,7 +427,7 @@ Row    Test                                                                     
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
 11     test_pid_exhaustion_full_rate                                              pass
-11     test_ecc_double_clean_full_pipe                                            known issue (refetch)
+11     test_ecc_double_clean_full_pipe                                            pass
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
@@ -480,7 +480,7 @@ model_inv_locked       test_model_inv_locked: forced unlock once the read-lock i
 model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
                        soon as the failed B is seen (CQC, MPT, QPC)
 model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
-model_dbe_s3           test_ecc.test_double_bit_clean_request_behind                   known issue (refetch)
+model_dbe_s3           test_ecc.test_double_bit_clean_request_behind                   pass
 =====================  ==============================================================  ======================
 
 Translation and prefetch
@@ -1075,8 +1075,6 @@ Feature                                     Tests
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
-ECC and scrubber                            the refetch after a double-bit error in a
-                                            clean line (test_ecc, listed as known issues)
 Event counters                              hit, miss, merge and eviction counts
 ==========================================  ===============================================
 
@@ -1301,6 +1299,11 @@ ECC, the counters and the maintenance engine built, passed 95 tests in suite
 A, 55 in suite B and 1 in suite X. The one known issue below failed as
 listed. The ECC, error and counter cover points were all hit.
 
+After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to test_ecc
+and test_counters passed 32 tests, with test_scrub_and_request_race run
+apart as a known issue, where it failed as listed. The other suites were
+not run again for it.
+
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
 from a corrected hit's grant to ``irq_o`` rising, and from the start of the
@@ -1342,7 +1345,11 @@ Limits of the ECC and counter checks:
 * The scrubber and request race expects each single-bit error to count once,
   which is our reading of the Counters table. The ECC and scrubber section
   does not state the count for a request and a scrub that read the word in
-  the same few cycles.
+  the same few cycles. In the last run a hit granted one or two cycles after
+  the scrub read counted the error twice, so the test is listed as a known
+  issue.
+* model_dbe_replay (a double-bit error met by a replay from the retry
+  queue) has no test yet.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
