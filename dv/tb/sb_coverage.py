@@ -334,7 +334,8 @@ def _sample_ecc(cache, where, kind, finder, state):
                   "scrubber stopped", "scrubber interval", "scrubbed first and last granule",
                   "refetch read", "refetch masked write", "refetch request behind", "refetch many readers",
                   "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix",
-                  "scrub and request race", "refetch full retry queue"])
+                  "scrub and request race", "refetch full retry queue",
+                  "poisoned read-lock"])
 def _sample_ecc_case(case):
     pass
 

@@ -246,6 +246,12 @@ class CacheModel:
         if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
 
+            # Another client's request one cycle behind a read-lock of the line goes to the retry queue,
+            # because the read-lock may give its lock back at S4
+            lock = state.lock_txn
+            if lock is not None and lock.client != client and lock.grant == cycle - 1:
+                txn.fixed_latency = False
+
         if op == OP_READ_LOCK:
             self.lock_record[client] = txn.line
         if op == OP_WRITE_UNLOCK:

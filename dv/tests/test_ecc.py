@@ -785,8 +785,8 @@ async def test_double_bit_clean_request_behind(dut):
             await at_falling_edge(env)
             inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
 
-            # A request right behind takes the hit's line with its error, so it may count it too
-            env.model[cache].ecc_refetch(line, possible=2)
+            # Requests right behind take the line from the pipeline and do not count the error again
+            env.model[cache].ecc_refetch(line)
             log_start = len(env.fill_log)
             start = env.cycle + 4
             index = line << cfg.offset_bits
@@ -802,7 +802,7 @@ async def test_double_bit_clean_request_behind(dut):
                 f"{cache} gap {gap}: hit on way 1 beside the error answered {beside.status} at t+{beside.latency}"
             expect_refetch(env, cache, line, log_start, [first, behind, later], f"{cache} gap {gap}")
             coverage.ecc_event(cache, "data", "double", "request", "clean")
-            await expect_record(env, cache, ERR_ECC_DOUBLE, index, what=f"{cache} gap {gap}")
+            await expect_record(env, cache, ERR_ECC_DOUBLE, index, overflow=0, what=f"{cache} gap {gap}")
             await clear_errors(env)
     coverage.ecc_case_event("refetch request behind")
     await settle_and_check(env)
@@ -816,7 +816,7 @@ async def test_double_bit_clean_many_readers(dut):
     for cache in ("qpc", "mtt"):
         cfg = CONFIGS[cache]
         line = await clean_with_double(env, inject, rng, cache, 140)
-        env.model[cache].ecc_refetch(line, possible=NUM_CLIENTS - 1)
+        env.model[cache].ecc_refetch(line)
         log_start = len(env.fill_log)
         start = env.cycle + 4
         readers = [env.read(cache, n, (line << cfg.offset_bits) | (n % cfg.entries_per_line), not_before=start)
@@ -826,7 +826,8 @@ async def test_double_bit_clean_many_readers(dut):
         assert grants == list(range(grants[0], grants[0] + NUM_CLIENTS)), f"{cache}: grants in cycles {grants}"
         expect_refetch(env, cache, line, log_start, readers, f"{cache} six readers")
         coverage.ecc_event(cache, "data", "double", "request", "clean")
-        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} six readers")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"{cache} six readers")
         await clear_errors(env)
         await hit(env, cache, line << cfg.offset_bits, what=f"{cache} hit after the refetch")
     coverage.ecc_case_event("refetch many readers")
@@ -893,7 +894,8 @@ async def test_double_bit_clean_walk(dut):
         assert len(reads) == 1, f"{len(reads)} host reads of {cache} line {line:#x}, expected one refetch"
         assert walks[0].rsp_cycle > reads[0].last_cycle, "the walk that met the error ended before the refetch"
         coverage.ecc_event(cache, "data", "double", "request", "clean")
-        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"walk read of {cache}")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"walk read of {cache}")
         await clear_errors(env)
     coverage.ecc_case_event("refetch walk read")
     await settle_and_check(env)
@@ -908,7 +910,7 @@ async def test_double_bit_clean_during_release(dut):
         cfg = CONFIGS[cache]
         set_index = 160
         line = await clean_with_double(env, inject, rng, cache, set_index)
-        env.model[cache].ecc_refetch(line, possible=1)
+        env.model[cache].ecc_refetch(line)
         chained = cfg.line_from(set_index, 2)
         env.core.delay_reads(env.line_matcher(cache, chained), 400)
         log_start = len(env.fill_log)
@@ -931,7 +933,8 @@ async def test_double_bit_clean_during_release(dut):
         assert all(p.status == ST_OK for p in chain), [p.status for p in chain]
         expect_refetch(env, cache, line, log_start, finders, f"{cache} reads during the release")
         coverage.ecc_event(cache, "data", "double", "request", "clean")
-        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} during the release")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0,
+                            what=f"{cache} during the release")
         await clear_errors(env)
     coverage.ecc_case_event("refetch during release")
     await settle_and_check(env)
@@ -940,6 +943,7 @@ async def test_double_bit_clean_during_release(dut):
 async def inject_double_clean(env, inject, rng, targets, period, stop):
     """Flip two bits of a random tag field or data granule in sets that only ever hold clean lines."""
     flips = {cache: 0 for cache in targets}
+    tag_flips = []
     while not stop():
         await env.cycles(rng.randint(period // 2, period + period // 2))
         cache = rng.choice(list(targets))
@@ -948,15 +952,26 @@ async def inject_double_clean(env, inject, rng, targets, period, stop):
         await at_falling_edge(env)
         if rng.random() < 0.3:
             inject.flip_tag(cache, set_index, way, pick(rng, tag_layout(cache).width, 2))
+            tag_flips.append((cache, set_index, env.cycle))
         else:
             inject.flip_data(cache, set_index, way, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
 
-        # The way may be invalid or pending, and requests right behind the finder may count it again
+        # A data error is counted by the request that drops the line, by the scrubber, or by both
         events = env.model[cache].events
         events.refetch_dropped(set_index)
-        events.ecc_possible("ecc_uncorrected", 6)
+        events.ecc_possible("ecc_uncorrected", 2)
         flips[cache] += 1
-    return flips
+    return flips, tag_flips
+
+
+def pending_tag_allowance(env, pendings, tag_flips, interval):
+    """A double-bit tag error in a fill-pending way changes nothing, so every read of its set may count it."""
+    for cache, set_index, cycle in tag_flips:
+        cfg = CONFIGS[cache]
+        reads = sum(1 for p in pendings if p.cache == cache and p.grant is not None and p.grant >= cycle
+                    and cfg.set_of_line(cfg.line_of(p.index)) == set_index)
+        passes = (env.cycle - cycle) // (cfg.sets * interval) + 1
+        env.model[cache].events.ecc_possible("ecc_uncorrected", reads + passes)
 
 
 @cocotb.test()
@@ -979,10 +994,11 @@ async def test_ecc_random_mix_refetch(dut):
     task = cocotb.start_soon(inject_double_clean(env, inject, random.Random(226), targets, 40,
                                                  lambda: all(p.done for p in pendings)))
     await env.wait_done(pendings, 40000, "the mix")
-    flips = await task
+    flips, tag_flips = await task
     await env.drain()
     await set_scrub_interval(env, 0)
-    env.dut._log.info(f"double-bit flips injected in clean sets: {flips}")
+    pending_tag_allowance(env, pendings, tag_flips, interval)
+    env.dut._log.info(f"double-bit flips injected in clean sets: {flips}, {len(tag_flips)} of them in tags")
     assert sum(flips.values()) >= 20, f"only {flips} flips were injected"
     wrong = [p for p in pendings if p.status != ST_OK]
     assert not wrong, f"{len(wrong)} requests not answered ST_OK, the first {wrong[0].cache} index " \
@@ -1093,7 +1109,7 @@ async def test_ecc_double_clean_full_pipe(dut):
     cfg = CONFIGS[cache]
     set_index = 170
     line = await clean_with_double(env, inject, rng, cache, set_index)
-    env.model[cache].ecc_refetch(line, possible=NUM_CLIENTS - 1)
+    env.model[cache].ecc_refetch(line)
     env.core.set_fixed_latency(400)
     log_start = len(env.fill_log)
 
@@ -1113,7 +1129,46 @@ async def test_ecc_double_clean_full_pipe(dut):
     assert all(p.status == ST_OK for p in misses), "a miss of the burst was not answered ST_OK"
     expect_refetch(env, cache, line, log_start, readers, f"{cache} hits behind a full retry queue")
     coverage.ecc_event(cache, "data", "double", "request", "clean")
-    await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, what=f"{cache} full pipe")
+    await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0, what=f"{cache} full pipe")
     await clear_errors(env)
     coverage.ecc_case_event("refetch full retry queue")
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_double_bit_dirty_read_lock(dut):
+    """A read-lock hit on a dirty QPC line with a double-bit error gets ST_POISONED at t+5 and takes no lock."""
+    env, inject = await ecc_bring_up(dut, "test_double_bit_dirty_read_lock", seed=229)
+    rng = random.Random(229)
+    cache = "qpc"
+    line = await make_resident(env, cache, 155, 1, dirty=True, rng=rng)
+    spare = await make_resident(env, cache, 156, 1, dirty=False, rng=rng)
+    await at_falling_edge(env)
+    inject.flip_data(cache, 155, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+    env.model[cache].ecc_poison(line, env.cycle + 1)
+    env.model[cache].events.ecc_found("ecc_uncorrected")
+    start = env.cycle + 4
+    lock = env.read_lock(1, line, not_before=start, expect_fixed=True)
+
+    # A request one cycle behind goes to the retry queue and is answered from its replay
+    adjacent = env.read(cache, 3, line, not_before=start + 1)
+    behind = env.write(cache, 2, line, random_entry(rng, cache), partial_mask(rng, cache),
+                       not_before=start + 12, expect_fixed=True)
+    await env.wait_done([lock, adjacent, behind], 300, "the read-lock and the requests after it")
+    assert adjacent.grant - lock.grant == 1, f"the read was granted {adjacent.grant - lock.grant} cycles behind"
+    assert (lock.status, lock.latency) == (ST_POISONED, 5), f"read-lock {lock.status} at t+{lock.latency}"
+    assert adjacent.status == ST_POISONED, f"read right behind the read-lock {adjacent.status}"
+    assert (behind.status, behind.latency) == (ST_POISONED, 5), f"write {behind.status} at t+{behind.latency}"
+    coverage.ecc_event(cache, "data", "double", "request", "dirty")
+    await expect_record(env, cache, ERR_ECC_DOUBLE, line, overflow=0, what="read-lock on a dirty line")
+    await clear_errors(env)
+
+    # The error answer cleared the client's lock record, so it can lock another line
+    relock = env.read_lock(1, spare, expect_fixed=True)
+    await env.wait_done([relock], 200, "a read-lock of another line")
+    assert (relock.status, relock.latency) == (ST_OK, 5), f"second read-lock {relock.status} at t+{relock.latency}"
+    unlock = env.write_unlock(1, spare, random_entry(rng, cache), partial_mask(rng, cache))
+    await env.wait_done([unlock], 200, "the unlock")
+    assert unlock.status == ST_OK
+    coverage.ecc_case_event("poisoned read-lock")
     await settle_and_check(env)
