@@ -87,7 +87,7 @@ module sb_array #(
     sb_secded_enc #(
         .DataBits(TagBits)
     ) u_tag_enc (
-      .clk_i  (clk_i),
+        .clk_i  (clk_i),
         .data_i (tag_wr_word_i[w]),
         .check_o(check)
     );
@@ -98,10 +98,10 @@ module sb_array #(
     sb_secded_dec #(
         .DataBits(TagBits)
     ) u_tag_dec (
-      .clk_i  (clk_i),
-        .data_i  (tag_stored_rd[w*TagFieldBits+:TagBits]),
-        .check_i (tag_stored_rd[w*TagFieldBits+TagBits+:TagCheckBits]),
-        .data_o  (tag_rd_word_o[w]),
+        .clk_i(clk_i),
+        .data_i(tag_stored_rd[w*TagFieldBits+:TagBits]),
+        .check_i(tag_stored_rd[w*TagFieldBits+TagBits+:TagCheckBits]),
+        .data_o(tag_rd_word_o[w]),
         .single_o(tag_rd_single_o[w]),
         .double_o(tag_rd_double_o[w])
     );
@@ -154,7 +154,7 @@ module sb_array #(
       sb_secded_enc #(
           .DataBits(DataGranuleBits)
       ) u_enc (
-      .clk_i  (clk_i),
+          .clk_i  (clk_i),
           .data_i (data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits]),
           .check_o(wdata[g*DataFieldBits+DataGranuleBits+:DataCheckBits])
       );
@@ -162,10 +162,10 @@ module sb_array #(
       sb_secded_dec #(
           .DataBits(DataGranuleBits)
       ) u_dec (
-      .clk_i  (clk_i),
-          .data_i  (bank_rdata[w][g*DataFieldBits+:DataGranuleBits]),
-          .check_i (bank_rdata[w][g*DataFieldBits+DataGranuleBits+:DataCheckBits]),
-          .data_o  (bank_line[w][g*DataGranuleBits+:DataGranuleBits]),
+          .clk_i(clk_i),
+          .data_i(bank_rdata[w][g*DataFieldBits+:DataGranuleBits]),
+          .check_i(bank_rdata[w][g*DataFieldBits+DataGranuleBits+:DataCheckBits]),
+          .data_o(bank_line[w][g*DataGranuleBits+:DataGranuleBits]),
           .single_o(bank_single[w][g]),
           .double_o(bank_double[w][g])
       );

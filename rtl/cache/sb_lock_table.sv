@@ -143,7 +143,7 @@ module sb_lock_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         close_take_i && close_requester_i == RequesterWidth'(c)
         |-> record_q[c] && !held_q[c] && line_q[c] == close_line_i);
-        a_drop_held :
+    a_drop_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         s4_drop_i && s4_drop_requester_i == RequesterWidth'(c) |-> held_q[c]);
     a_fail_clears_pending :
@@ -175,8 +175,9 @@ module sb_lock_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_drop_i && (s3_pend_i || s3_take_i || s3_clear_i) |-> s3_requester_i != s4_drop_requester_i);
   a_force_clear_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_force_clear_i |-> $onehot(held_q & s3_match) && !(|(s3_client & record_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_force_clear_i |-> $onehot(
+      held_q & s3_match
+  ) && !(|(s3_client & record_q)));
 `endif
 
 endmodule

@@ -31,12 +31,12 @@ module sb_retry_queue
     // verilator lint_on SYNCASYNCNET
 
     // Request at S3 that may be pushed, written to the free slot
-    input logic                 stage_valid_i,
-    input logic                 push_valid_i,
-    input logic                 push_claim_i,
-    input logic                 push_own_i,
-    input logic [  WayBits-1:0] push_way_i,
-    input ctl_t                 push_ctl_i,
+    input logic               stage_valid_i,
+    input logic               push_valid_i,
+    input logic               push_claim_i,
+    input logic               push_own_i,
+    input logic [WayBits-1:0] push_way_i,
+    input ctl_t               push_ctl_i,
 
     // S4: payload of the request there, which a push at S3 left behind, and
     // the push of a hit that found a double-bit error in a clean line
@@ -255,9 +255,9 @@ module sb_retry_queue
   // that could push into a full queue. A push from S4 takes that slot and
   // moves the S3 request one on. The slot and the full flags are kept in
   // registers so that the payload RAM's pins hang off flops alone.
-  logic                 write_full_q;
-  logic                 write_near_q;
-  logic [CountBits:0]   fill_next;
+  logic               write_full_q;
+  logic               write_near_q;
+  logic [CountBits:0] fill_next;
 
   assign fill_next = (CountBits + 1)'(count_d) + (CountBits + 1)'(push_valid_i)
       + (CountBits + 1)'(late_valid_i);
@@ -511,15 +511,20 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
   a_write_slot_behind_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_slot_q == (push_q && late_q ? next_slot(next_slot(tail_q))
-      : push_q || late_q ? next_slot(tail_q) : tail_q));
+      write_slot_q == (push_q && late_q ? next_slot(
+      next_slot(tail_q)
+  ) : push_q || late_q ? next_slot(
+      tail_q
+  ) : tail_q));
   a_late_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> room);
   a_late_at_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> late_slot_q == tail_q);
   a_push_behind_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_q |-> push_slot_q == (late_q ? next_slot(tail_q) : tail_q));
+      push_q |-> push_slot_q == (late_q ? next_slot(
+      tail_q
+  ) : tail_q));
   a_late_is_staged :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> late_stage_i);
   a_payload_one_writer :

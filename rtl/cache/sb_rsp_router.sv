@@ -132,14 +132,14 @@ module sb_rsp_router
   logic [NumRequesters-1:0] hold_hit;
   logic [NumRequesters-1:0] late_hold_hit;
   logic [NumRequesters-1:0] bind_hit;
-  logic [   CreditBits-1:0] used_q     [NumRequesters];
-  logic [   CreditBits-1:0] held_q     [NumRequesters];
-  logic [   CreditBits-1:0] active     [NumRequesters];
+  logic [   CreditBits-1:0] used_q        [NumRequesters];
+  logic [   CreditBits-1:0] held_q        [NumRequesters];
+  logic [   CreditBits-1:0] active        [NumRequesters];
 
-  assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
+  assign held_grant    = decode(grant_valid_i && grant_held_i, grant_requester_i);
   assign hold_hit      = decode(credit_hold_valid_i, credit_ret_requester_i);
   assign late_hold_hit = decode(late_hold_valid_i, late_hold_requester_i);
-  assign bind_hit   = decode(bind_valid_i, bind_requester_i);
+  assign bind_hit      = decode(bind_valid_i, bind_requester_i);
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_credit
     assign active[r] = used_q[r] - held_q[r];
@@ -719,7 +719,7 @@ module sb_rsp_router
       ((credit_ret_hit | hold_hit) & ~in_s3_q) == '0);
   a_return_or_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(credit_ret_valid_i && credit_hold_valid_i));
-    a_late_hold_at_s4 :
+  a_late_hold_at_s4 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (late_hold_hit & ~answer_s4_q) == '0);
   a_answer_at_s5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s5_here == answer_s5_q);

@@ -122,16 +122,16 @@ module sb_tag_pipe
     input  logic [   LineBits-1:0] inst_data_i,
 
     // Lock records of the S3 requester, and their updates
-    input  logic               lock_record_i,
-    input  logic               lock_line_record_i,
-    input  logic               lock_owner_i,
-    input  logic               lock_own_wait_i,
-    output logic               lock_pend_o,
-    output logic               lock_take_o,
-    output logic [WayBits-1:0] lock_take_way_o,
-    output logic               lock_clear_o,
-    input  logic               lock_line_held_i,
-    output logic               lock_force_clear_o,
+    input  logic                      lock_record_i,
+    input  logic                      lock_line_record_i,
+    input  logic                      lock_owner_i,
+    input  logic                      lock_own_wait_i,
+    output logic                      lock_pend_o,
+    output logic                      lock_take_o,
+    output logic [       WayBits-1:0] lock_take_way_o,
+    output logic                      lock_clear_o,
+    input  logic                      lock_line_held_i,
+    output logic                      lock_force_clear_o,
     // A read-lock hit that finds a double-bit error at S4 gives its lock back
     output logic                      lock_young_o,
     output logic                      lock_drop_o,
@@ -351,8 +351,8 @@ module sb_tag_pipe
   logic                          s5_pushes;
 
   // Way states and write-back marks
-  line_state_e [       Ways-1:0] state_q         [CFG.sets];
-  wb_mark_e    [       Ways-1:0] mark_q          [CFG.sets];
+  line_state_e [       Ways-1:0] state_q          [CFG.sets];
+  wb_mark_e    [       Ways-1:0] mark_q           [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -380,25 +380,24 @@ module sb_tag_pipe
   end
 
   // S2: tag compare against the RAM word
-  logic [Ways-1:0] s2_match;
+  logic [       Ways-1:0] s2_match;
 
   // Write back all and flush name their way above the set bits, so the walk
   // reaches every way without a tag
-  logic               s2_walk;
-  logic               s2_maint;
-  logic [WayBits-1:0] s2_walk_way;
+  logic                   s2_walk;
+  logic                   s2_maint;
+  logic [    WayBits-1:0] s2_walk_way;
   logic [LineIdxBits-1:0] s2_line;
 
-  assign s2_line     = line_of(s2_ctl_q);
-  assign s2_walk     = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
+  assign s2_line = line_of(s2_ctl_q);
+  assign s2_walk = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
   assign s2_maint    = s2_ctl_q.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
       && !s2_ctl_q.early_valid;
   assign s2_walk_way = s2_line[SetBits+:WayBits];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w))
-                            : (tag_rd_word_i[w] == tag_of(s2_line));
+      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w)) : (tag_rd_word_i[w] == tag_of(s2_line));
     end
   end
 
@@ -503,7 +502,7 @@ module sb_tag_pipe
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w]   = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
+      s3_invalid[w] = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
       s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY}
           && s3_mark[w] == MARK_NONE;
     end
@@ -608,8 +607,8 @@ module sb_tag_pipe
   logic                    s3_from_s5;
   line_src_e               s3_src;
 
-  assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
-  assign s3_victim     = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
+  assign s3_write_hit = out_hit && is_write(s3_ctl_q.op);
+  assign s3_victim    = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
   // A forced unlock of a held lock acts as its owner's write-unlock with an
   // empty mask, so the locked way's line goes to the chain behind the lock
   logic s3_force_hit;
@@ -663,7 +662,7 @@ module sb_tag_pipe
   // this cycle is not in the RAM yet, so we take it from S5 instead, where it
   // will be next cycle. The RAM read still goes ahead and is ignored, which
   // keeps this compare off the RAM and bank enables.
-  assign s3_src            = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
+  assign s3_src = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
 
   // A hit that may still be sent back for a refetch at S4: its line comes
   // from the bank of a clean way, or from a hit ahead that may refetch
@@ -674,13 +673,13 @@ module sb_tag_pipe
       || (s3_src == SRC_S5 && s4_refetch_q));
 
   assign dwq_probe_valid_o = s3_read_ahead;
-  assign dwq_probe_set_o   = s3_set;
-  assign dwq_probe_way_o   = s3_way;
-  assign data_rd_valid_o   = s3_read_ahead && !s3_from_s4 && !s3_from_s5 && !dwq_probe_hit_i;
-  assign wb_rd_valid_o     = s3_valid_q && wb_hit_i && !wb_poisoned_i && s3_ctl_q.op == OP_READ;
-  assign wb_rd_slot_o      = wb_slot_i;
-  assign data_rd_set_o     = s3_set;
-  assign data_rd_way_o     = s3_way;
+  assign dwq_probe_set_o = s3_set;
+  assign dwq_probe_way_o = s3_way;
+  assign data_rd_valid_o = s3_read_ahead && !s3_from_s4 && !s3_from_s5 && !dwq_probe_hit_i;
+  assign wb_rd_valid_o = s3_valid_q && wb_hit_i && !wb_poisoned_i && s3_ctl_q.op == OP_READ;
+  assign wb_rd_slot_o = wb_slot_i;
+  assign data_rd_set_o = s3_set;
+  assign data_rd_way_o = s3_way;
 
   // Way w of set s sits in bank (w + s) mod Ways
   always_comb begin
@@ -823,7 +822,7 @@ module sb_tag_pipe
   assign wb_alloc_valid_o = s3_victim;
   // A maintenance request always writes back the way it names, so the way
   // select waits for no outcome
-  assign wb_alloc_line_o = {s3_word[s3_maint_q ? hit_way : repl_victim_way_i], s3_set};
+  assign wb_alloc_line_o = {s3_word[s3_maint_q?hit_way : repl_victim_way_i], s3_set};
   assign wb_alloc_maint_o = out_maint_wb;
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
@@ -867,7 +866,7 @@ module sb_tag_pipe
       s4_src_q        <= SRC_NONE;
       s4_victim_q     <= 1'b0;
       s4_tag_valid_q  <= 1'b0;
-            s4_tag_set_q    <= '0;
+      s4_tag_set_q    <= '0;
       s4_refetch_q    <= 1'b0;
       s4_lock_take_q  <= 1'b0;
       s4_own_q        <= 1'b0;
@@ -918,21 +917,21 @@ module sb_tag_pipe
 
   // S4: refetch. The hit drops its way, keeps its credit and goes to the
   // retry queue instead of answering at S5. A replay stays in its slot.
-    assign s4_late                 = s4_valid_q && s4_refetch_q && s4_double;
-  assign s4_lock_drop            = s4_valid_q && s4_lock_take_q && s4_double;
-  assign retry_s4_data_o         = s4_data_q;
-  assign retry_s4_mask_o         = s4_mask_q;
-  assign retry_late_stage_o      = s4_valid_q && s4_refetch_q && !s4_ctl_q.replay;
-  assign retry_late_valid_o      = s4_late && !s4_ctl_q.replay;
-  assign retry_late_own_o        = s4_own_q;
-  assign retry_late_ctl_o        = s4_ctl_q;
-  assign retry_flight_leave_o    = s4_resolve;
-  assign credit_late_hold_o      = s4_late;
+  assign s4_late = s4_valid_q && s4_refetch_q && s4_double;
+  assign s4_lock_drop = s4_valid_q && s4_lock_take_q && s4_double;
+  assign retry_s4_data_o = s4_data_q;
+  assign retry_s4_mask_o = s4_mask_q;
+  assign retry_late_stage_o = s4_valid_q && s4_refetch_q && !s4_ctl_q.replay;
+  assign retry_late_valid_o = s4_late && !s4_ctl_q.replay;
+  assign retry_late_own_o = s4_own_q;
+  assign retry_late_ctl_o = s4_ctl_q;
+  assign retry_flight_leave_o = s4_resolve;
+  assign credit_late_hold_o = s4_late;
   assign credit_late_requester_o = s4_ctl_q.requester;
-  assign lock_young_o            = s4_valid_q && s4_lock_take_q;
-  assign lock_drop_o             = s4_lock_drop;
-  assign lock_drop_keep_o        = s4_refetch_q;
-  assign lock_drop_requester_o   = s4_ctl_q.requester;
+  assign lock_young_o = s4_valid_q && s4_lock_take_q;
+  assign lock_drop_o = s4_lock_drop;
+  assign lock_drop_keep_o = s4_refetch_q;
+  assign lock_drop_requester_o = s4_ctl_q.requester;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;

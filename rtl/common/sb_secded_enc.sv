@@ -29,7 +29,7 @@ module sb_secded_enc #(
   localparam sb_secded_pkg::position_table_t Position = sb_secded_pkg::positions(DataBits);
 
   function automatic logic [HamBits-1:0] syndrome_of(logic [DataBits-1:0] data,
-                                                    logic [HamBits-1:0] checks);
+                                                     logic [HamBits-1:0] checks);
     logic [HamBits-1:0] syndrome;
     syndrome = checks;
     for (int d = 0; d < DataBits; d++) begin
@@ -39,8 +39,11 @@ module sb_secded_enc #(
   endfunction
 
   a_zero_syndrome :
-  assert property (@(posedge clk_i) !$isunknown(data_i)
-      |-> syndrome_of(data_i, check_o[HamBits-1:0]) == '0);
+  assert property (@(posedge clk_i) !$isunknown(
+      data_i
+  ) |-> syndrome_of(
+      data_i, check_o[HamBits-1:0]
+  ) == '0);
   a_even_parity :
   assert property (@(posedge clk_i) !$isunknown(data_i) |-> !(^{data_i, check_o}));
 `endif
