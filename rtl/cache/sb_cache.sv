@@ -100,8 +100,9 @@ module sb_cache
   // locked line never enters the retry queue, unless an unlock of that client
   // in S1 to S3 releases the line before the request reaches S3, or older
   // requests of the owner to the line still wait there, or the read-lock at
-  // S4 may still give the lock back, so we do not exempt it then. The unlock lanes never enter the retry queue. An unlock waits
-  // while its client has such requests in the retry queue.
+  // S4 may still give the lock back, so we do not exempt it then. The unlock
+  // lanes never enter the retry queue. An unlock waits while its client has
+  // such requests in the retry queue.
   logic [ NumRequesters-1:0]                  lock_owner_req;
   logic [               2:0]                  force_stage_q;
   logic                                       force_flight;

@@ -1185,7 +1185,8 @@ module sb_tag_pipe
     end
   end
 
-  assign s4_scrub_fixed = (scrub_push_valid_i && scrub_set_i == s4_set_q && scrub_push_way_i == s4_way_q)
+  assign s4_scrub_fixed = (scrub_push_valid_i && scrub_set_i == s4_set_q
+      && scrub_push_way_i == s4_way_q)
       || (scrub_fix_q && scrub_fix_set_q == s4_set_q && scrub_fix_way_q == s4_way_q);
 
   // Events. Early statuses and the maintenance engine count in none.
