@@ -645,23 +645,38 @@ is known: the new tag of a miss and the fields of the word as read are
 encoded side by side, and the outcome only picks between them for the way
 that the miss takes. Double-bit errors change the way state. A tag error drops a clean or dirty
 way at S3, and the same request may take that way as an invalid one. A
-data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and a
-clean way invalid, and the hit is answered ST_POISONED. Both changes are
-written before the S3 request's own state write and the install, so those
-win on the same way. A poisoned way is neither usable nor evictable, and
-S3 answers every request that matches it with ST_POISONED at the same
-priority as a poisoned write-back slot. A line with a double-bit error is
-never queued for its bank. A dirty victim with a double-bit error goes
-into its write-back slot as usual, but the slot is marked poisoned at S4
-instead of joining the AW queue, so the line is never written to the host
-and later requests find the poisoned slot. The S5 flag ``s5_double_q`` goes with the line,
-so a request right behind, which takes the line from S5, finds the error
-too.
+data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and the
+hit is answered ST_POISONED. Both changes are written before the S3
+request's own state write and the install, so those win on the same way. A
+poisoned way is neither usable nor evictable, and S3 answers every request
+that matches it with ST_POISONED at the same priority as a poisoned
+write-back slot. A line with a double-bit error is never queued for its
+bank. A dirty victim with a double-bit error goes into its write-back slot
+as usual, but the slot is marked poisoned at S4 instead of joining the AW
+queue, so the line is never written to the host and later requests find
+the poisoned slot. The S5 flag ``s5_double_q`` goes with the line, so a
+request right behind, which takes the line from S5, finds the error too.
 
-The refetch of a clean line after a double-bit error is not built. The
-request would have to enter the retry queue at S4, a stage after the queue
-takes its pushes, ahead of the requests to the line granted after it. We
-answer it ST_POISONED and drop the line, so the next request refetches.
+A hit on a clean line refetches it instead. S3 marks a hit as a refetch
+candidate (``s4_refetch_q``) when it reads a clean way's bank, or takes its
+line from S5 behind a candidate. A candidate that finds the error at S4
+invalidates its way, even if its own write or read-lock or those of the
+hits ahead of it made the way dirty or locked at S3, because none of them
+took effect. It cancels its S5 response, turns its credit into one held
+for the retry queue (``late_hold_valid_i`` of ``sb_rsp_router``) and is
+pushed into the retry queue from S4 (``late_valid_i``). The queue writes
+every request's payload from S4, a cycle after the control word, so the S4
+push and an S3 push of the same cycle fill two slots with one RAM port: the
+S4 push takes the free slot, whose payload the candidate wrote
+speculatively, and the S3 request moves one slot on. The grant reserves a
+retry slot for every request in S1 to S4, which covers the S4 push. A
+replay that is a candidate resolves from S4 rather than S3
+(``s4_resolve``), so if it refetches it keeps its slot ahead of later
+entries of its line. A read-lock candidate gives its lock back at S4
+(``s4_drop_i`` of ``sb_lock_table``), keeping a pending record on a clean
+line and dropping it on a dirty one, and another client's request whose S3
+falls in that cycle goes to the retry queue instead of opening a lock
+chain (``lock_young_i`` of ``sb_s3_resolve``).
 
 Scrubber
 ~~~~~~~~
