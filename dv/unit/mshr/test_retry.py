@@ -26,6 +26,7 @@ class RetryEnv:
         self.pushes = 0
         self.cycle = 0
         self.last_push = None
+        self.lates = 0
 
     async def start(self):
         dut = self.dut
@@ -52,12 +53,28 @@ class RetryEnv:
         dut.s4_mask_i.value = last["mask"] if last else self.rng.getrandbits(self.line_bytes)
         self.last_push = push
 
-    async def step(self, push_p, ready_p, keep_p, lines):
+    async def step(self, push_p, ready_p, keep_p, lines, late_p=0.0):
         dut = self.dut
         await FallingEdge(dut.clk_i)
-        push = None
-        if len(self.queue) < DEPTH and self.rng.random() < push_p:
+
+        # A hit at S4 that is pushed after its double-bit error, only when no
+        # S3 push sits at S4 and there is room for it
+        late = None
+        if self.last_push is None and len(self.queue) < DEPTH and self.rng.random() < late_p:
             line = self.rng.choice(lines)
+            late = dict(
+                ctl=pack_ctl(op=self.rng.randrange(2), requester=self.rng.randrange(9),
+                             tag=self.rng.getrandbits(8), index=line << self.cfg["offset_bits"],
+                             pid=self.rng.getrandbits(7)),
+                data=self.rng.getrandbits(self.line_bytes * 8),
+                mask=self.rng.getrandbits(self.line_bytes),
+                line=line)
+        room = DEPTH - len(self.queue) - (late is not None)
+        push = None
+        if room > 0 and self.rng.random() < push_p:
+            # An S3 push beside a push from S4 is always of another line
+            choices = [line for line in lines if late is None or line != late["line"]]
+            line = self.rng.choice(choices)
             push = dict(
                 ctl=pack_ctl(op=self.rng.randrange(5), requester=self.rng.randrange(9),
                              tag=self.rng.getrandbits(8), index=line << self.cfg["offset_bits"],
@@ -75,7 +92,18 @@ class RetryEnv:
         elif stage:
             index = self.rng.choice(lines) << self.cfg["offset_bits"]
             dut.push_ctl_i.value = pack_ctl(index=index, tag=self.rng.getrandbits(8))
-        self.drive_payload(push)
+        if late is not None:
+            dut.late_valid_i.value = 1
+            dut.late_stage_i.value = 1
+            dut.late_ctl_i.value = late["ctl"]
+            dut.s4_data_i.value = late["data"]
+            dut.s4_mask_i.value = late["mask"]
+            self.last_push = push
+        else:
+            dut.late_valid_i.value = 0
+            # A candidate that finds no error still writes its payload to the free slot
+            dut.late_stage_i.value = int(self.last_push is None and late_p > 0 and self.rng.random() < 0.5)
+            self.drive_payload(push)
         # The line compare at S3 is always for the request that may be pushed
         lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup
@@ -114,6 +142,9 @@ class RetryEnv:
             self.head_wb = keep and wb
             if not keep:
                 self.queue.pop(0)
+        if late is not None:
+            self.queue.append(late)
+            self.lates += 1
         if push is not None:
             self.queue.append(push)
             self.pushes += 1
@@ -137,6 +168,25 @@ async def test_retry_order(dut):
     assert not env.queue, "queue did not drain"
     assert env.pushes > 200 and env.replays > 200
     dut._log.info("pushes %d, replays %d", env.pushes, env.replays)
+
+
+@cocotb.test()
+async def test_retry_late_push(dut):
+    """Pushes from S4, alone and beside an S3 push of another line, keep their place and their payload."""
+    env = RetryEnv(dut, seed=13)
+    await env.start()
+    lines = [0x20 + 5 * n for n in range(6)]
+    for phase in range(4):
+        for _ in range(500):
+            await env.step(push_p=0.6 if phase % 2 == 0 else 0.2, ready_p=0.5, keep_p=0.3, lines=lines,
+                           late_p=0.3)
+    for _ in range(3000):
+        if not env.queue and env.in_flight is None:
+            break
+        await env.step(push_p=0.0, ready_p=1.0, keep_p=0.0, lines=lines)
+    assert not env.queue, "queue did not drain"
+    assert env.lates > 100 and env.pushes > 100 and env.replays > 200
+    dut._log.info("pushes %d, pushes from S4 %d, replays %d", env.pushes, env.lates, env.replays)
 
 
 @cocotb.test()
