@@ -99,28 +99,33 @@ module sb_cache
   // Lock owner flags for the retry-slot check. An owner's request to its
   // locked line never enters the retry queue, unless an unlock of that client
   // in S1 to S3 releases the line before the request reaches S3, or older
-  // requests of the owner to the line still wait there, so we do not exempt
-  // it then. The unlock lanes never enter the retry queue. An unlock waits
-  // while its client has such requests in the retry queue.
-  logic [NumRequesters-1:0]                  lock_owner_req;
-  logic [              2:0]                  force_stage_q;
-  logic                                      force_flight;
-  logic [   NumClients-1:0]                  lock_owner_unlock;
-  logic [   NumClients-1:0]                  lock_req_owner;
-  logic [   NumClients-1:0][LineIdxBits-1:0] lock_req_line;
-  logic [   NumClients-1:0]                  unlock_flight;
-  logic [              2:0][ NumClients-1:0] unlock_stage_q;
-  logic [              1:0]                  unlock_stage_free;
-  logic [   NumClients-1:0]                  own_wait;
-  logic [   NumClients-1:0]                  own_hold;
-  logic [   NumClients-1:0]                  own_clear;
-  logic                                      own_wait_s3;
-  logic                                      lock_close;
-  logic                                      lock_fail;
-  logic [   NumClients-1:0]                  lock_records;
-  logic [   NumClients-1:0]                  lock_held;
-  logic [   NumClients-1:0][LineIdxBits-1:0] lock_lines;
-  logic [   NumClients-1:0][    WayBits-1:0] lock_ways;
+  // requests of the owner to the line still wait there, or the read-lock at
+  // S4 may still give the lock back, so we do not exempt it then. The unlock
+  // lanes never enter the retry queue. An unlock waits while its client has
+  // such requests in the retry queue.
+  logic [ NumRequesters-1:0]                  lock_owner_req;
+  logic [               2:0]                  force_stage_q;
+  logic                                       force_flight;
+  logic [    NumClients-1:0]                  lock_owner_unlock;
+  logic [    NumClients-1:0]                  lock_req_owner;
+  logic [    NumClients-1:0][LineIdxBits-1:0] lock_req_line;
+  logic [    NumClients-1:0]                  unlock_flight;
+  logic [               2:0][ NumClients-1:0] unlock_stage_q;
+  logic [               1:0]                  unlock_stage_free;
+  logic [    NumClients-1:0]                  own_wait;
+  logic [    NumClients-1:0]                  own_hold;
+  logic [    NumClients-1:0]                  own_clear;
+  logic                                       own_wait_s3;
+  logic                                       lock_young;
+  logic                                       lock_drop;
+  logic                                       lock_drop_keep;
+  logic [RequesterWidth-1:0]                  lock_drop_requester;
+  logic                                       lock_close;
+  logic                                       lock_fail;
+  logic [    NumClients-1:0]                  lock_records;
+  logic [    NumClients-1:0]                  lock_held;
+  logic [    NumClients-1:0][LineIdxBits-1:0] lock_lines;
+  logic [    NumClients-1:0][    WayBits-1:0] lock_ways;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
@@ -130,7 +135,7 @@ module sb_cache
     lock_owner_req = '0;
     for (int c = 0; c < NumClients; c++) begin
       lock_owner_req[c] = CFG.lock_en && lock_req_owner[c] && !unlock_flight[c] && !own_wait[c]
-          && !force_flight
+          && !force_flight && !(lock_young && lock_drop_requester == RequesterWidth'(c))
           && req_i[c].op inside {OP_READ, OP_WRITE};
     end
     // Maintenance requests are answered at S5 and never enter the retry
@@ -224,8 +229,11 @@ module sb_cache
     if (!rst_ni) begin
       force_stage_q <= '0;
     end else begin
-      force_stage_q <= {force_stage_q[1:0], CFG.lock_en && grant_valid
-          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK};
+      force_stage_q <= {
+        force_stage_q[1:0],
+        CFG.lock_en && grant_valid
+          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK
+      };
     end
   end
 
@@ -342,8 +350,13 @@ module sb_cache
   ctl_t                                            bind_ctl;
   logic      [       WayBits-1:0]                  bind_way;
   ctl_t                                            retry_push_ctl;
-  logic      [      LineBits-1:0]                  retry_push_data;
-  logic      [     LineBytes-1:0]                  retry_push_mask;
+  logic      [      LineBits-1:0]                  retry_s4_data;
+  logic      [     LineBytes-1:0]                  retry_s4_mask;
+  logic                                            retry_late_stage;
+  logic                                            retry_late_valid;
+  logic                                            retry_late_own;
+  ctl_t                                            retry_late_ctl;
+  logic                                            retry_flight_leave;
   logic                                            retry_resolve_valid;
   logic                                            retry_resolve_keep;
   logic                                            retry_resolve_wb;
@@ -390,6 +403,8 @@ module sb_cache
   logic                                            credit_ret_valid;
   logic      [RequesterWidth-1:0]                  credit_ret_requester;
   logic                                            credit_hold_valid;
+  logic                                            credit_late_hold;
+  logic      [RequesterWidth-1:0]                  credit_late_requester;
 
   // ECC flags, scrub slot and events
   logic      [          Ways-1:0]                  tag_wr_take;
@@ -443,176 +458,187 @@ module sb_cache
   sb_tag_pipe #(
       .CFG(CFG)
   ) u_tag_pipe (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .grant_valid_i         (grant_valid),
-      .grant_ctl_i           (grant_ctl),
-      .grant_data_i          (grant_data),
-      .grant_mask_i          (grant_mask),
-      .tag_rd_en_o           (tag_rd_en),
-      .tag_rd_set_o          (tag_rd_set),
-      .tag_rd_word_i         (tag_rd_word),
-      .tag_wr_en_o           (tag_wr_en),
-      .tag_wr_set_o          (tag_wr_set),
-      .tag_wr_word_o         (tag_wr_word),
-      .tag_wr_take_o         (tag_wr_take),
-      .tag_wr_tag_o          (tag_wr_tag),
-      .data_rd_valid_o       (data_rd_valid),
-      .data_rd_set_o         (data_rd_set),
-      .data_rd_way_o         (data_rd_way),
-      .data_rd_line_i        (data_rd_line),
-      .dwq_push_valid_o      (dwq_push_valid),
-      .dwq_push_set_o        (dwq_push_set),
-      .dwq_push_way_o        (dwq_push_way),
-      .dwq_push_line_o       (dwq_push_line),
-      .dwq_push_data_o       (dwq_push_data),
-      .dwq_inst_valid_o      (dwq_inst_valid),
-      .dwq_inst_set_o        (dwq_inst_set),
-      .dwq_inst_way_o        (dwq_inst_way),
-      .dwq_inst_line_o       (dwq_inst_line),
-      .dwq_inst_data_o       (dwq_inst_data),
-      .dwq_probe_valid_o     (dwq_probe_valid),
-      .dwq_probe_set_o       (dwq_probe_set),
-      .dwq_probe_way_o       (dwq_probe_way),
-      .dwq_probe_hit_i       (dwq_probe_hit),
-      .dwq_evict_valid_o     (dwq_evict_valid),
-      .dwq_evict_set_o       (dwq_evict_set),
-      .dwq_evict_way_o       (dwq_evict_way),
-      .dwq_fwd_set_o         (dwq_fwd_set),
-      .dwq_fwd_way_o         (dwq_fwd_way),
-      .dwq_fwd_hit_i         (dwq_fwd_hit),
-      .dwq_fwd_data_i        (dwq_fwd_data),
-      .dwq_bank_read_o       (dwq_bank_read),
-      .dwq_flight_valid_o    (dwq_flight_valid),
-      .dwq_flight_line_o     (dwq_flight_line),
-      .dwq_inst_room_i       (dwq_inst_room),
-      .repl_set_o            (repl_set),
-      .repl_invalid_o        (repl_invalid),
-      .repl_evictable_o      (repl_evictable),
-      .repl_victim_valid_i   (repl_victim_valid),
-      .repl_victim_way_i     (repl_victim_way),
-      .repl_touch_valid_o    (repl_touch_valid),
-      .repl_touch_set_o      (repl_touch_set),
-      .repl_touch_way_o      (repl_touch_way),
-      .s3_line_o             (s3_line),
-      .s3_requester_o        (s3_requester),
-      .mshr_hit_i            (mshr_hit),
-      .mshr_pid_i            (mshr_pid),
-      .cmd_valid_o           (s3_cmd_valid),
-      .cmd_o                 (s3_cmd),
-      .cmd_pid_o             (s3_cmd_pid),
-      .cmd_head_o            (s3_cmd_head),
-      .cmd_line_o            (s3_cmd_line),
-      .cmd_way_o             (s3_cmd_way),
-      .cmd_ctl_o             (s3_cmd_ctl),
-      .cmd_wb_wait_o         (s3_cmd_wb_wait),
-      .cmd_wb_slot_o         (s3_cmd_wb_slot),
-      .cmd_keep_wake_o       (s3_cmd_keep_wake),
-      .cmd_data_o            (s3_cmd_data),
-      .cmd_mask_o            (s3_cmd_mask),
-      .inst_valid_i          (inst_valid),
-      .inst_ready_o          (inst_ready),
-      .inst_line_i           (inst_line),
-      .inst_way_i            (inst_way),
-      .inst_dirty_i          (inst_dirty),
-      .inst_fail_i           (inst_fail),
-      .inst_lock_i           (inst_lock),
-      .inst_hidden_i         (inst_hidden),
-      .inst_data_i           (inst_data),
-      .lock_record_i         (lock_record),
-      .lock_line_record_i    (lock_line_record),
-      .lock_owner_i          (lock_owner),
-      .lock_own_wait_i       (own_wait_s3),
-      .lock_pend_o           (lock_pend),
-      .lock_take_o           (lock_take),
-      .lock_take_way_o       (lock_take_way),
-      .lock_clear_o          (lock_clear),
-      .lock_line_held_i      (lock_line_held),
-      .lock_force_clear_o    (lock_force_clear),
-      .unlock_rel_valid_o    (unlock_rel_valid),
-      .unlock_rel_pid_o      (unlock_rel_pid),
-      .unlock_rel_line_o     (unlock_rel_line),
-      .unlock_wake_valid_o   (unlock_wake_valid),
-      .retry_hit_i           (retry_hit),
-      .retry_stage_valid_o   (retry_stage_valid),
-      .retry_push_valid_o    (retry_push_valid),
-      .retry_push_claim_o    (retry_push_claim),
-      .retry_push_own_o      (retry_push_own),
-      .retry_push_way_o      (retry_push_way),
-      .retry_push_ctl_o      (retry_push_ctl),
-      .retry_push_data_o     (retry_push_data),
-      .retry_push_mask_o     (retry_push_mask),
-      .retry_resolve_valid_o (retry_resolve_valid),
-      .retry_resolve_keep_o  (retry_resolve_keep),
-      .retry_resolve_wb_o    (retry_resolve_wb),
-      .pid_alloc_o           (s3_pid_alloc),
-      .pid_i                 (pid_next),
-      .pid_avail_i           (pid_avail),
-      .pid_above_reserve_i   (pid_above_reserve),
-      .wb_alloc_valid_o      (wb_alloc_valid),
-      .wb_alloc_line_o       (wb_alloc_line),
-      .wb_free_i             (wb_free),
-      .wb_vdata_valid_o      (wb_vdata_valid),
-      .wb_vdata_o            (wb_vdata),
-      .wb_vdata_poison_o     (wb_vdata_poison),
-      .wb_hit_i              (wb_hit),
-      .wb_slot_i             (wb_slot),
-      .wb_poisoned_i         (wb_poisoned),
-      .wb_maint_i            (wb_maint),
-      .wb_fresh_i            (wb_fresh),
-      .wb_rd_valid_o         (wb_rd_valid),
-      .wb_rd_slot_o          (wb_rd_slot),
-      .wb_rd_data_i          (wb_rd_data),
-      .s5_valid_o            (s5_valid),
-      .s5_ctl_o              (s5_ctl),
-      .s5_status_o           (s5_status),
-      .s5_line_o             (s5_line),
-      .credit_ret_valid_o    (credit_ret_valid),
-      .credit_ret_requester_o(credit_ret_requester),
-      .credit_hold_valid_o   (credit_hold_valid),
-      .tag_rd_single_i       (tag_rd_single),
-      .tag_rd_double_i       (tag_rd_double),
-      .data_rd_single_i      (data_rd_single),
-      .data_rd_double_i      (data_rd_double),
-      .scrub_s3_i            (scrub_s3),
-      .scrub_s4_i            (scrub_s4),
-      .scrub_set_i           (scrub_set),
-      .scrub_state_o         (scrub_state),
-      .scrub_tag_fwd_o       (scrub_tag_fwd),
-      .scrub_dwq_busy_o      (scrub_pipe_busy),
-      .scrub_tag_wr_i        (scrub_tag_wr),
-      .scrub_tag_drop_i      (scrub_tag_drop),
-      .scrub_tag_word_i      (scrub_tag_word),
-      .scrub_double_i        (scrub_double),
-      .scrub_push_valid_i    (scrub_push_valid),
-      .scrub_push_way_i      (scrub_push_way),
-      .scrub_push_line_i     (scrub_push_line),
-      .scrub_push_data_i     (scrub_push_data),
-      .ecc_tag_valid_o       (ecc_tag_valid),
-      .ecc_tag_single_o      (ecc_tag_single),
-      .ecc_tag_double_o      (ecc_tag_double),
-      .ecc_tag_set_o         (ecc_tag_set),
-      .ecc_data_valid_o      (ecc_data_valid),
-      .ecc_data_single_o     (ecc_data_single),
-      .ecc_data_double_o     (ecc_data_double),
-      .ecc_data_line_o       (ecc_data_line),
-      .count_hit_o           (count_hit),
-      .count_miss_o          (count_miss),
-      .count_merge_o         (count_merge),
-      .count_eviction_o      (count_eviction),
-      .count_drop_o          (count_drop),
-      .s5_again_o            (s5_again),
-      .wb_alloc_maint_o      (wb_alloc_maint),
-      .wb_alloc_keep_o       (wb_alloc_keep),
-      .wb_alloc_way_o        (wb_alloc_way),
-      .wb_release_valid_o    (wb_release_valid),
-      .wb_release_slot_o     (wb_release_slot),
-      .mark_b_valid_i        (mark_b_valid),
-      .mark_b_line_i         (mark_b_line),
-      .mark_b_way_i          (mark_b_way),
-      .mark_b_err_i          (b_error),
-      .hidden_hit_i          (mshr_hidden),
-      .hide_valid_o          (hide_valid)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .grant_valid_i          (grant_valid),
+      .grant_ctl_i            (grant_ctl),
+      .grant_data_i           (grant_data),
+      .grant_mask_i           (grant_mask),
+      .tag_rd_en_o            (tag_rd_en),
+      .tag_rd_set_o           (tag_rd_set),
+      .tag_rd_word_i          (tag_rd_word),
+      .tag_wr_en_o            (tag_wr_en),
+      .tag_wr_set_o           (tag_wr_set),
+      .tag_wr_word_o          (tag_wr_word),
+      .tag_wr_take_o          (tag_wr_take),
+      .tag_wr_tag_o           (tag_wr_tag),
+      .data_rd_valid_o        (data_rd_valid),
+      .data_rd_set_o          (data_rd_set),
+      .data_rd_way_o          (data_rd_way),
+      .data_rd_line_i         (data_rd_line),
+      .dwq_push_valid_o       (dwq_push_valid),
+      .dwq_push_set_o         (dwq_push_set),
+      .dwq_push_way_o         (dwq_push_way),
+      .dwq_push_line_o        (dwq_push_line),
+      .dwq_push_data_o        (dwq_push_data),
+      .dwq_inst_valid_o       (dwq_inst_valid),
+      .dwq_inst_set_o         (dwq_inst_set),
+      .dwq_inst_way_o         (dwq_inst_way),
+      .dwq_inst_line_o        (dwq_inst_line),
+      .dwq_inst_data_o        (dwq_inst_data),
+      .dwq_probe_valid_o      (dwq_probe_valid),
+      .dwq_probe_set_o        (dwq_probe_set),
+      .dwq_probe_way_o        (dwq_probe_way),
+      .dwq_probe_hit_i        (dwq_probe_hit),
+      .dwq_evict_valid_o      (dwq_evict_valid),
+      .dwq_evict_set_o        (dwq_evict_set),
+      .dwq_evict_way_o        (dwq_evict_way),
+      .dwq_fwd_set_o          (dwq_fwd_set),
+      .dwq_fwd_way_o          (dwq_fwd_way),
+      .dwq_fwd_hit_i          (dwq_fwd_hit),
+      .dwq_fwd_data_i         (dwq_fwd_data),
+      .dwq_bank_read_o        (dwq_bank_read),
+      .dwq_flight_valid_o     (dwq_flight_valid),
+      .dwq_flight_line_o      (dwq_flight_line),
+      .dwq_inst_room_i        (dwq_inst_room),
+      .repl_set_o             (repl_set),
+      .repl_invalid_o         (repl_invalid),
+      .repl_evictable_o       (repl_evictable),
+      .repl_victim_valid_i    (repl_victim_valid),
+      .repl_victim_way_i      (repl_victim_way),
+      .repl_touch_valid_o     (repl_touch_valid),
+      .repl_touch_set_o       (repl_touch_set),
+      .repl_touch_way_o       (repl_touch_way),
+      .s3_line_o              (s3_line),
+      .s3_requester_o         (s3_requester),
+      .mshr_hit_i             (mshr_hit),
+      .mshr_pid_i             (mshr_pid),
+      .cmd_valid_o            (s3_cmd_valid),
+      .cmd_o                  (s3_cmd),
+      .cmd_pid_o              (s3_cmd_pid),
+      .cmd_head_o             (s3_cmd_head),
+      .cmd_line_o             (s3_cmd_line),
+      .cmd_way_o              (s3_cmd_way),
+      .cmd_ctl_o              (s3_cmd_ctl),
+      .cmd_wb_wait_o          (s3_cmd_wb_wait),
+      .cmd_wb_slot_o          (s3_cmd_wb_slot),
+      .cmd_keep_wake_o        (s3_cmd_keep_wake),
+      .cmd_data_o             (s3_cmd_data),
+      .cmd_mask_o             (s3_cmd_mask),
+      .inst_valid_i           (inst_valid),
+      .inst_ready_o           (inst_ready),
+      .inst_line_i            (inst_line),
+      .inst_way_i             (inst_way),
+      .inst_dirty_i           (inst_dirty),
+      .inst_fail_i            (inst_fail),
+      .inst_lock_i            (inst_lock),
+      .inst_hidden_i          (inst_hidden),
+      .inst_data_i            (inst_data),
+      .lock_record_i          (lock_record),
+      .lock_line_record_i     (lock_line_record),
+      .lock_owner_i           (lock_owner),
+      .lock_own_wait_i        (own_wait_s3),
+      .lock_pend_o            (lock_pend),
+      .lock_take_o            (lock_take),
+      .lock_take_way_o        (lock_take_way),
+      .lock_clear_o           (lock_clear),
+      .lock_line_held_i       (lock_line_held),
+      .lock_force_clear_o     (lock_force_clear),
+      .lock_young_o           (lock_young),
+      .lock_drop_o            (lock_drop),
+      .lock_drop_keep_o       (lock_drop_keep),
+      .lock_drop_requester_o  (lock_drop_requester),
+      .unlock_rel_valid_o     (unlock_rel_valid),
+      .unlock_rel_pid_o       (unlock_rel_pid),
+      .unlock_rel_line_o      (unlock_rel_line),
+      .unlock_wake_valid_o    (unlock_wake_valid),
+      .retry_hit_i            (retry_hit),
+      .retry_stage_valid_o    (retry_stage_valid),
+      .retry_push_valid_o     (retry_push_valid),
+      .retry_push_claim_o     (retry_push_claim),
+      .retry_push_own_o       (retry_push_own),
+      .retry_push_way_o       (retry_push_way),
+      .retry_push_ctl_o       (retry_push_ctl),
+      .retry_resolve_valid_o  (retry_resolve_valid),
+      .retry_resolve_keep_o   (retry_resolve_keep),
+      .retry_resolve_wb_o     (retry_resolve_wb),
+      .retry_s4_data_o        (retry_s4_data),
+      .retry_s4_mask_o        (retry_s4_mask),
+      .retry_late_stage_o     (retry_late_stage),
+      .retry_late_valid_o     (retry_late_valid),
+      .retry_late_own_o       (retry_late_own),
+      .retry_late_ctl_o       (retry_late_ctl),
+      .retry_flight_leave_o   (retry_flight_leave),
+      .pid_alloc_o            (s3_pid_alloc),
+      .pid_i                  (pid_next),
+      .pid_avail_i            (pid_avail),
+      .pid_above_reserve_i    (pid_above_reserve),
+      .wb_alloc_valid_o       (wb_alloc_valid),
+      .wb_alloc_line_o        (wb_alloc_line),
+      .wb_free_i              (wb_free),
+      .wb_vdata_valid_o       (wb_vdata_valid),
+      .wb_vdata_o             (wb_vdata),
+      .wb_vdata_poison_o      (wb_vdata_poison),
+      .wb_hit_i               (wb_hit),
+      .wb_slot_i              (wb_slot),
+      .wb_poisoned_i          (wb_poisoned),
+      .wb_maint_i             (wb_maint),
+      .wb_fresh_i             (wb_fresh),
+      .wb_rd_valid_o          (wb_rd_valid),
+      .wb_rd_slot_o           (wb_rd_slot),
+      .wb_rd_data_i           (wb_rd_data),
+      .s5_valid_o             (s5_valid),
+      .s5_ctl_o               (s5_ctl),
+      .s5_status_o            (s5_status),
+      .s5_line_o              (s5_line),
+      .credit_ret_valid_o     (credit_ret_valid),
+      .credit_ret_requester_o (credit_ret_requester),
+      .credit_hold_valid_o    (credit_hold_valid),
+      .credit_late_hold_o     (credit_late_hold),
+      .credit_late_requester_o(credit_late_requester),
+      .tag_rd_single_i        (tag_rd_single),
+      .tag_rd_double_i        (tag_rd_double),
+      .data_rd_single_i       (data_rd_single),
+      .data_rd_double_i       (data_rd_double),
+      .scrub_s3_i             (scrub_s3),
+      .scrub_s4_i             (scrub_s4),
+      .scrub_set_i            (scrub_set),
+      .scrub_state_o          (scrub_state),
+      .scrub_tag_fwd_o        (scrub_tag_fwd),
+      .scrub_dwq_busy_o       (scrub_pipe_busy),
+      .scrub_tag_wr_i         (scrub_tag_wr),
+      .scrub_tag_drop_i       (scrub_tag_drop),
+      .scrub_tag_word_i       (scrub_tag_word),
+      .scrub_double_i         (scrub_double),
+      .scrub_push_valid_i     (scrub_push_valid),
+      .scrub_push_way_i       (scrub_push_way),
+      .scrub_push_line_i      (scrub_push_line),
+      .scrub_push_data_i      (scrub_push_data),
+      .ecc_tag_valid_o        (ecc_tag_valid),
+      .ecc_tag_single_o       (ecc_tag_single),
+      .ecc_tag_double_o       (ecc_tag_double),
+      .ecc_tag_set_o          (ecc_tag_set),
+      .ecc_data_valid_o       (ecc_data_valid),
+      .ecc_data_single_o      (ecc_data_single),
+      .ecc_data_double_o      (ecc_data_double),
+      .ecc_data_line_o        (ecc_data_line),
+      .count_hit_o            (count_hit),
+      .count_miss_o           (count_miss),
+      .count_merge_o          (count_merge),
+      .count_eviction_o       (count_eviction),
+      .count_drop_o           (count_drop),
+      .s5_again_o             (s5_again),
+      .wb_alloc_maint_o       (wb_alloc_maint),
+      .wb_alloc_keep_o        (wb_alloc_keep),
+      .wb_alloc_way_o         (wb_alloc_way),
+      .wb_release_valid_o     (wb_release_valid),
+      .wb_release_slot_o      (wb_release_slot),
+      .mark_b_valid_i         (mark_b_valid),
+      .mark_b_line_i          (mark_b_line),
+      .mark_b_way_i           (mark_b_way),
+      .mark_b_err_i           (b_error),
+      .hidden_hit_i           (mshr_hidden),
+      .hide_valid_o           (hide_valid)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -973,8 +999,13 @@ module sb_cache
       .push_own_i     (retry_push_own),
       .push_way_i     (retry_push_way),
       .push_ctl_i     (retry_push_ctl),
-      .push_data_i    (retry_push_data),
-      .push_mask_i    (retry_push_mask),
+      .s4_data_i      (retry_s4_data),
+      .s4_mask_i      (retry_s4_mask),
+      .late_stage_i   (retry_late_stage),
+      .late_valid_i   (retry_late_valid),
+      .late_own_i     (retry_late_own),
+      .late_ctl_i     (retry_late_ctl),
+      .flight_leave_i (retry_flight_leave),
       .lookup_line_i  (s3_line),
       .lookup_hit_o   (retry_hit),
       .replay_valid_o (replay_valid),
@@ -1013,7 +1044,8 @@ module sb_cache
     for (int c = 0; c < NumClients; c++) begin
       if (s3_requester == RequesterWidth'(c)) own_wait_s3 = own_wait[c];
       own_clear[c] = (lock_fail && rel_requester == RequesterWidth'(c))
-          || (lock_clear && s3_requester == RequesterWidth'(c));
+          || (lock_clear && s3_requester == RequesterWidth'(c))
+          || (lock_drop && !lock_drop_keep && lock_drop_requester == RequesterWidth'(c));
       own_hold[c] = own_wait[c] || (s3_requester == RequesterWidth'(c) && s3_line == inst_line);
     end
   end
@@ -1022,31 +1054,34 @@ module sb_cache
     sb_lock_table #(
         .CFG(CFG)
     ) u_lock_table (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .req_line_i       (lock_req_line),
-        .req_owner_o      (lock_req_owner),
-        .s3_requester_i   (s3_requester),
-        .s3_line_i        (s3_line),
-        .s3_record_o      (lock_record),
-        .s3_line_record_o (lock_line_record),
-        .s3_owner_o       (lock_owner),
-        .s3_line_held_o   (lock_line_held),
-        .s3_pend_i        (lock_pend),
-        .s3_take_i        (lock_take),
-        .s3_take_way_i    (lock_take_way),
-        .s3_clear_i       (lock_clear),
-        .s3_force_clear_i (lock_force_clear),
-        .close_take_i     (lock_close),
-        .close_requester_i(inst_owner),
-        .close_line_i     (inst_line),
-        .close_way_i      (inst_way),
-        .fail_i           (lock_fail),
-        .fail_requester_i (rel_requester),
-        .record_o         (lock_records),
-        .held_o           (lock_held),
-        .line_o           (lock_lines),
-        .way_o            (lock_ways)
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .req_line_i         (lock_req_line),
+        .req_owner_o        (lock_req_owner),
+        .s3_requester_i     (s3_requester),
+        .s3_line_i          (s3_line),
+        .s3_record_o        (lock_record),
+        .s3_line_record_o   (lock_line_record),
+        .s3_owner_o         (lock_owner),
+        .s3_line_held_o     (lock_line_held),
+        .s3_pend_i          (lock_pend),
+        .s3_take_i          (lock_take),
+        .s3_take_way_i      (lock_take_way),
+        .s3_clear_i         (lock_clear),
+        .s3_force_clear_i   (lock_force_clear),
+        .s4_drop_i          (lock_drop),
+        .s4_drop_keep_i     (lock_drop_keep),
+        .s4_drop_requester_i(lock_drop_requester),
+        .close_take_i       (lock_close),
+        .close_requester_i  (inst_owner),
+        .close_line_i       (inst_line),
+        .close_way_i        (inst_way),
+        .fail_i             (lock_fail),
+        .fail_requester_i   (rel_requester),
+        .record_o           (lock_records),
+        .held_o             (lock_held),
+        .line_o             (lock_lines),
+        .way_o              (lock_ways)
     );
   end else begin : g_no_lock_table
     assign lock_req_owner   = '0;
@@ -1146,6 +1181,8 @@ module sb_cache
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
       .credit_hold_valid_i   (credit_hold_valid),
+      .late_hold_valid_i     (credit_late_hold),
+      .late_hold_requester_i (credit_late_requester),
       .bind_valid_i          (bind_take),
       .bind_requester_i      (bind_ctl.requester),
       .s5_valid_i            (router_s5_valid),
