@@ -1073,6 +1073,7 @@ Which words are checked
   or a dirty victim. Lines taken from the data write queue, the pipeline or
   the write-back buffer are not checked. A request right behind a hit on the
   same way takes that hit's line, and with it a double-bit error found in it.
+  It neither counts nor records that error again.
 * The scrubber checks tag fields as a request does, and the data of clean,
   dirty and locked ways.
 
@@ -1083,9 +1084,17 @@ the data write queue when the queue has room beyond the install's spare
 entry. Otherwise the error stays and is corrected, and counted, again by
 the next read. The scrubber writes back at most one way per set read, the
 lowest with single-bit errors only, and only when no write to the cache is
-queued or in S4 or S5. It counts the corrected granules of that way alone,
-so the other ways are counted on the pass that corrects them. Every
-double-bit error it finds is counted.
+queued or in S4 or S5 and no hit on the same set is in S4. It counts the
+corrected granules of that way alone, so the other ways are counted on the
+pass that corrects them. Every double-bit error it finds is counted.
+
+A single-bit data error that a request and the scrubber both read before
+either correction reaches the bank is counted once. A request ahead of the
+scrub holds the scrubber's write-back and count as above. The two requests
+right behind the scrub read the word before the scrubber's corrected line
+has left S5, so they do not count single-bit errors in the way the scrubber
+corrects. A single-bit error whose correction was skipped is still counted
+again by a later read.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
 data error in a line locked before the request, are counted and recorded but
@@ -1143,9 +1152,11 @@ lock when its replay is answered ST_OK after the refetch. On a dirty line
 the line is poisoned and the read-lock is answered ST_POISONED at ``t+5``
 and takes no lock, as for a line poisoned earlier. Requests of the owner
 right behind it take the line from it and share its outcome. A request of
-another client whose S3 comes in the read-lock's S4 cycle, on that line's
-way, goes to the retry queue instead of waiting behind the new lock, and
-waits behind the lock on its replay if the lock was kept.
+another client whose S3 comes in the read-lock's S4 cycle (granted one cycle
+after the read-lock), on that line's way, goes to the retry queue instead of
+waiting behind the new lock. On its replay it waits behind the lock if the
+lock was kept, or is answered ST_POISONED if the line was poisoned, so in
+that case it is not answered at ``t+5``.
 
 Counters, error records and interrupts
 --------------------------------------
