@@ -1117,7 +1117,17 @@ data (merged with the request's own write, if it writes) whenever it comes.
 The test tells the model of the error with ``ecc_refetch``, which checks
 that the host does hold the model's value and widens the counter ranges.
 The tests themselves check that exactly one more host read of the line was
-made and that the request was answered after its last beat. For a dirty line the
+made and that the request was answered after its last beat. Only the request
+that reads the bank counts the error, so the directed refetch tests expect
+ECC uncorrected to rise by exactly one and the record's overflow bit to stay
+clear, however many requests follow the finder. A dropped clean line may
+also count as an eviction, when a miss took its way at S3 in the cycle it
+was dropped, so each refetch raises the eviction bound by one.
+
+A request of another client granted one cycle after a read-lock of the same
+line goes to the retry queue, so on a line poisoned by the read-lock's own
+double-bit error it is answered ST_POISONED from its replay, and the model
+does not hold it to ``t+5``. For a dirty line the
 test tells the model the cycle from which the line is poisoned, and every
 request granted after it must be answered ST_POISONED at ``t+5`` and never
 written back. For a double-bit tag error on a dirty way the test tells the
@@ -1203,6 +1213,11 @@ test_ecc       test_double_bit_clean_read_lock        a read-lock hit on a clean
                                                       ST_OK after one refetch, a write of another client
                                                       granted four cycles later waits behind the lock,
                                                       the owner's write at ``t+5``, then the unlock
+test_ecc       test_double_bit_dirty_read_lock        a read-lock hit on a dirty QPC line with two flips:
+                                                      ST_POISONED at ``t+5`` and no lock taken (the client
+                                                      then locks another line), a read of another client
+                                                      one cycle behind answered ST_POISONED from its
+                                                      replay, a write twelve cycles behind at ``t+5``
 test_ecc       test_double_bit_clean_walk             a translation whose MPT read, and then one whose
                                                       MTT leaf read, finds the error: XL_OK with the
                                                       region's address after one refetch of the line
@@ -1299,10 +1314,9 @@ ECC, the counters and the maintenance engine built, passed 95 tests in suite
 A, 55 in suite B and 1 in suite X. The one known issue below failed as
 listed. The ECC, error and counter cover points were all hit.
 
-After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to test_ecc
-and test_counters passed 32 tests, with test_scrub_and_request_race run
-apart as a known issue, where it failed as listed. The other suites were
-not run again for it.
+After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to
+test_ecc, test_ecc_design and test_counters passed 39 tests with none
+listed as a known issue. The other suites were not run again for it.
 
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
@@ -1321,7 +1335,8 @@ top.ecc                        cache, tag or data, single or double, found by a 
                                line state and kind x finder
 top.ecc.case                   chain on a neighbouring way, masked merge, several granules, hit
                                at ``t+5``, random mix, scrubber stopped, scrubber interval,
-                               scrubbed first and last granule, scrub and request race, and
+                               scrubbed first and last granule, scrub and request race, a
+                               read-lock on a poisoned line, and
                                the refetch of a read, a masked write, a request behind, many
                                readers, a read-lock, a walk read, during a release, with a full
                                retry queue and in the random mix
@@ -1339,15 +1354,11 @@ Limits of the ECC and counter checks:
   they can hit is clean, invalid or pending. Elsewhere they go only into
   lines the test has just made dirty or clean, because the testbench cannot
   see whether a way is valid or dirty.
-* Whether a request right behind the one that finds a double-bit error on
-  the same way also counts it is not stated by the Interface document, so
-  those tests allow ECC uncorrected to count each such request.
-* The scrubber and request race expects each single-bit error to count once,
-  which is our reading of the Counters table. The ECC and scrubber section
-  does not state the count for a request and a scrub that read the word in
-  the same few cycles. In the last run a hit granted one or two cycles after
-  the scrub read counted the error twice, so the test is listed as a known
-  issue.
+* In test_ecc_random_mix_refetch a double-bit tag error in a fill-pending
+  way is counted by every request to its set and every scrub of it until the
+  fill rewrites the field, so ECC uncorrected is checked there only against
+  that bound, and each data flip against two (the request and the scrubber
+  may both find it).
 * model_dbe_replay (a double-bit error met by a replay from the retry
   queue) has no test yet.
 * A flip in the random mix may be overwritten by an install or never read,
