@@ -363,3 +363,37 @@ async def test_error_wins_over_clear(dut):
     await clear_errors(env)
     await env.final_check()
     await check_counters(env, built=True)
+
+
+@cocotb.test()
+async def test_counters_refetch(dut):
+    """A clean line's double-bit error sends a read and the write behind it to a refetch: a miss, a merge, no hit."""
+    env, inject = await ecc_bring_up(dut, "test_counters_refetch", seed=309)
+    rng = random.Random(309)
+    for cache in ("qpc", "mtt"):
+        cfg = CONFIGS[cache]
+        set_index = 12
+        await resident(env, cache, set_index, 1, rng=rng)
+        line = cfg.line_from(set_index, 1)
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), rng.sample(range(DATA_LAYOUT.width), 2))
+        env.model[cache].ecc_refetch(line)
+        await expect_counts(env, cache, {"miss": 1, "hit": 0, "merge": 0}, "after the fill")
+
+        # The write right behind follows the read to the retry queue and merges onto its refetch
+        start = env.cycle + 3
+        read = env.read(cache, 1, line << cfg.offset_bits, not_before=start)
+        write = env.write(cache, 2, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache),
+                          not_before=start + 1)
+        await env.wait_done([read, write], 3000, f"{cache} read and write on the refetched line")
+        assert write.grant - read.grant == 1 and read.status == ST_OK and write.status == ST_OK
+        await env.wait_done([env.read(cache, 3, line << cfg.offset_bits, expect_fixed=True)], 100)
+        await env.drain()
+        await expect_counts(env, cache, {"miss": 2, "hit": 1, "merge": 1, "eviction": 0, "ecc_corrected": 0,
+                                         "ecc_uncorrected": 1}, "after the refetch")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0, what=f"{cache} refetch")
+        await clear_errors(env)
+        coverage.ecc_case_event("refetch read")
+    await check_counters(env, built=True)
+    await env.final_check()
+    await check_counters(env, built=True)
