@@ -4,7 +4,7 @@ ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal/mutants
 PROVE := python3 prove.py --work $(WORK)
 
-PROVED   := M026 M028 M034 M040
+PROVED   := M026 M028 M034 M040 M050
 CONTROLS := M032 M037 M009 M003 M027
 
 .PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
@@ -16,11 +16,13 @@ proofs: $(PROVED)
 $(PROVED):
 	@$(PROVE) $@
 
-# A fault in the same module, a proved row with every payload compared, and
-# a paired row with the copies started apart
+# A fault in the same module, a proved row with every payload compared, a
+# paired row with the copies started apart, and the maintenance engine's row
+# with its commands queued past the register block
 controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
 	@$(PROVE) M040 --unmasked --expect FAIL
+	@$(PROVE) M050 --unmasked --expect FAIL
 
 $(addsuffix _control,$(CONTROLS)):
 	@$(PROVE) $(@:_control=) --expect FAIL

@@ -28,6 +28,17 @@ PAIRED = {
     "sb_retry_queue": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
 }
 
+# Modules paired inside a wrapper of their own (dv/formal/mutants/<wrapper>.sv)
+# with the unchanged files the wrapper needs. The mutant side's wrapper
+# instantiates the mutant module.
+WRAPPED = {
+    "sb_maint": ("maint_pair", ["rtl/common/sb_fifo.sv", "rtl/top/sb_csr.sv"]),
+}
+
+# The slang reader of yosys does not take $onehot0 outside assertions, so the
+# copies of the unchanged files spell it out: at most one bit set.
+ONEHOT0 = re.compile(r"\$onehot0\((\w+)\)")
+
 SMALL_CFG = (
     "'{ctx: sb_pkg::CTX_QPC, sets: 4, ways: 4, line_bytes: 2, entry_bytes: 2, pids: 4, retry_depth: 2, "
     "wb_slots: 2, rsp_fifo_depth: 2, dwq_depth: 2, lock_en: 1'b1}"
@@ -53,7 +64,7 @@ prep -top {top}
 """
 
 PAIR = """plugin -i slang
-read_slang -DSYNTHESIS --top {module} --top {module}_mutant {package} {others} {work}/original.sv {work}/mutant.sv
+read_slang -DSYNTHESIS --top {module} --top {module}_mutant {params}{package} {others} {work}/original.sv {work}/mutant.sv
 proc
 memory -nomap
 memory_map
@@ -83,11 +94,52 @@ prep -top pair_miter
 """
 
 
-def pair_miter(ports, equal_start):
+def spelled_out(source):
+    return ONEHOT0.sub(r"(((\1) & ((\1) - 1'b1)) == '0)", source)
+
+
+def maint_lemmas(ports, wire):
+    """Invariants of the register block and the engine's command queue, asserted on the original side.
+
+    The register block pushes only cache numbers below five, and the queue
+    holds count entries from its read pointer on, so every queued and
+    running command names a cache below five. The mutant differs only for
+    a cache of five or more, so with these the equality of the two sides is
+    inductive.
+    """
+    engine = "gold.u_engine."
+    command = len(ports[engine + "cmd_q"]["bits"])
+    index = (command - 6) // 2
+    cache = f"[{2 * index + 2}:{2 * index}]"
+    count, read, write = (wire(engine + "u_queue." + name) for name in ("count_q", "read_ptr_q", "write_ptr_q"))
+    lines = ["    if (!first_q) begin",
+             f"      assert ({count} <= 3'd4);",
+             f"      assert ({write} == queue_tail);",
+             f"      assert ({wire(engine + 'cmd_q')}{cache} < 3'd5);"]
+    wires = [f"  wire [1:0] queue_tail = {read} + {count}[1:0];"]
+    slot = 0
+    while engine + f"u_queue.storage_q[{slot}]" in ports:
+        wires.append(f"  wire [1:0] queue_age_{slot} = 2'd{slot} - {read};")
+        lines.append(f"      assert (queue_age_{slot} >= {count} || "
+                     f"{wire(engine + f'u_queue.storage_q[{slot}]')}{cache} < 3'd5);")
+        slot += 1
+    lines.append("    end")
+    return wires, lines
+
+
+# Invariants that make a wrapped pair's proof inductive
+LEMMAS = {
+    "maint_pair": maint_lemmas,
+}
+
+
+def pair_miter(ports, equal_start, lemmas=None):
     """Top of a pair: every input free and shared, and each register equal in both copies at the start.
 
     Without the equal start the copies' registers start apart, a control that
-    must fail wherever state without a reset reaches an output.
+    must fail wherever state without a reset reaches an output. With lemmas,
+    the two copies' registers are also asserted equal in every later step,
+    beside the lemmas' own invariants.
     """
     inputs = [(name, len(port["bits"])) for name, port in ports.items()
               if port["direction"] == "input" and name not in ("in_clk_i", "in_rst_ni")]
@@ -105,6 +157,9 @@ def pair_miter(ports, equal_start):
             continue
         lines += [f"  wire [{width - 1}:0] gold_{number};", f"  wire [{width - 1}:0] gate_{number};"]
         pairs.append((number, name, twin))
+    wires = {name: f"gold_{number}" for number, name, _ in pairs}
+    extra_wires, extra_lines = lemmas(ports, wires.__getitem__) if lemmas else ([], [])
+    lines += extra_wires
     lines += ["  pair u_pair (", "      .in_clk_i(clk_i),", "      .in_rst_ni(rst_ni),"]
     lines += [f"      .{name}({name})," for name, _ in inputs]
     for number, name, twin in pairs:
@@ -117,6 +172,9 @@ def pair_miter(ports, equal_start):
               "    if (!first_q) assert (!trigger);"]
     if equal_start:
         lines += [f"    if (first_q) assume (gold_{number} == gate_{number});" for number, _, _ in pairs]
+    if lemmas:
+        lines += [f"    if (!first_q) assert (gold_{number} == gate_{number});" for number, _, _ in pairs]
+    lines += extra_lines
     lines += ["  end", "endmodule", ""]
     return "\n".join(lines), len(pairs)
 
@@ -124,7 +182,7 @@ def pair_miter(ports, equal_start):
 def prove(row, work, masked, timeout):
     """Run the miter of one row. Returns PASS, FAIL, or why there is no answer."""
     module = Path(row["file"]).stem
-    if module not in MITERS and module not in PAIRED:
+    if module not in MITERS and module not in PAIRED and module not in WRAPPED:
         return f"no miter for {module}"
     top = MITERS.get(module, "pair_miter")
 
@@ -137,7 +195,30 @@ def prove(row, work, masked, timeout):
         return planted.stdout.strip() or "plant failed"
 
     job = work / "miter.sby"
-    if module in PAIRED:
+    lemmas = None
+    if module in WRAPPED:
+        wrapper, needed = WRAPPED[module]
+        others = []
+        for name in needed:
+            others.append(work / Path(name).name)
+            others[-1].write_text(spelled_out((ROOT / name).read_text()))
+        text = (HERE / f"{wrapper}.sv").read_text()
+        twin, renamed = re.subn(rf"^module\s+{wrapper}\b", f"module {wrapper}_mutant", text, flags=re.M)
+        twin, placed = re.subn(rf"^(\s*){module}(\s+u_)", rf"\g<1>{module}_mutant\g<2>", twin, flags=re.M)
+        if renamed != 1 or placed != 1:
+            return f"wrapper {wrapper} does not hold {module} once"
+        (work / f"{wrapper}.sv").write_text(text)
+        (work / f"{wrapper}_mutant.sv").write_text(twin)
+        others += [work / f"{wrapper}.sv", work / f"{wrapper}_mutant.sv"]
+        script = PAIR.format(
+            module=wrapper,
+            params="" if masked else "-G Bypass=1 ",
+            package=ROOT / "rtl/common/sb_pkg.sv",
+            others=" ".join(str(path) for path in others),
+            work=work,
+        )
+        lemmas = LEMMAS.get(wrapper) if masked else None
+    elif module in PAIRED:
         for name in ("original.sv", "mutant.sv"):
             text, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, (work / name).read_text())
             if count != 1:
@@ -145,16 +226,20 @@ def prove(row, work, masked, timeout):
             (work / name).write_text(text)
         script = PAIR.format(
             module=module,
+            params="",
             package=ROOT / "rtl/common/sb_pkg.sv",
             others=" ".join(str(ROOT / name) for name in PAIRED[module]),
             work=work,
         )
+    if module in WRAPPED or module in PAIRED:
         paired = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
         (work / "pair.log").write_text(paired.stdout + paired.stderr)
         if paired.returncode != 0:
             return "pairing failed"
         ports = json.loads((work / "pair.json").read_text())["modules"]["pair"]["ports"]
-        text, count = pair_miter(ports, masked)
+
+        # A wrapped pair always starts equal, and its control is the bypass
+        text, count = pair_miter(ports, masked or module in WRAPPED, lemmas)
         if count == 0:
             return "no registers paired"
         (work / "pair_miter.sv").write_text(text)
@@ -188,7 +273,8 @@ def main():
     parser.add_argument("id")
     parser.add_argument("--expect", choices=["PASS", "FAIL"], default="PASS")
     parser.add_argument("--unmasked", action="store_true",
-                        help="compare payloads in every cycle, or start a pair's registers apart")
+                        help="compare payloads in every cycle, start a pair's registers apart, or queue a "
+                        "wrapped pair's commands past the register block")
     parser.add_argument("--work", default=str(ROOT / "build/formal/mutants"))
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds")
     args = parser.parse_args()
