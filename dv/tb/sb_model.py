@@ -547,6 +547,17 @@ class CacheModel:
         state = self.lines.get(line)
         if state is None or state.owner is None:
             return
+
+        # A read-lock still waiting in a chain holds nothing yet and takes the lock later. A hit is
+        # answered at t+5, so one granted longer ago and not answered is still waiting. Closer than
+        # that the command may fall on either side of the lock's S3, which tests must avoid.
+        lock = state.lock_txn
+        if lock is not None and lock.rsp_cycle is None:
+            if cycle > lock.grant + HIT_LATENCY:
+                return
+            raise ModelError(f"{self.name} force unlock of line {line:#x} queued in cycle {cycle}, within "
+                             f"{HIT_LATENCY} cycles of the read-lock {lock.describe()}, so the lock may or may "
+                             f"not be held when the command reaches the line")
         state.versions.append(state.value)
         state.version_grants[len(state.versions) - 1] = cycle
         owner = state.owner

@@ -5,6 +5,7 @@ import random
 import cocotb
 
 import sb_coverage as coverage
+from env import default_sizes
 from maint_driver import MaintDriver, invalidate_with_probe
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
 from sb_model import NOT_CONFIGURED
@@ -641,3 +642,298 @@ async def test_command_writeback_failure(dut):
         assert host_line(env, cache, line) == host, "the failed write reached the host"
     await env.final_check()
 
+
+
+@cocotb.test()
+async def test_flush_with_requests_in_flight(dut):
+    """Flush all queued while clean and dirty chains wait on their fills and clients keep reading resident lines."""
+    env, maint, rng = await start(dut, "test_flush_with_requests_in_flight", 715, watchdog=8000)
+    env.core.set_fixed_latency(300)
+    for cache in CACHES:
+        cfg = CONFIGS[cache]
+        dirty = [cfg.line_from(160 + n, 1) for n in range(4)]
+        clean = [cfg.line_from(165 + n, 1) for n in range(4)]
+        writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                            random_mask(rng, cache)) for n, line in enumerate(dirty)]
+        await env.wait_done(writes, 2000)
+        await env.warm(cache, [first_index(cache, line) for line in clean])
+
+        # Two chains wait on their fills when the flush is queued, one clean and one that writes its line
+        clean_chain_line, dirty_chain_line = cfg.line_from(170, 2), cfg.line_from(171, 2)
+        clean_chain = [env.read(cache, client, first_index(cache, clean_chain_line)) for client in range(3)]
+        dirty_chain = [env.read(cache, 3, first_index(cache, dirty_chain_line))]
+        dirty_chain += [env.write(cache, client, last_index(cache, dirty_chain_line), random_entry(rng, cache),
+                                  random_mask(rng, cache, 0), not_before=env.cycle + 2 * client)
+                        for client in (4, 5)]
+        await env.wait_for(lambda: all((cache, line) in env.axi.reads_by_line
+                                       for line in (clean_chain_line, dirty_chain_line)), 200, "both fills to start")
+        await env.cycles(10)
+        command = await maint.flush_all(cache)
+        assert all((cache, line) in env.axi.reads_by_line for line in (clean_chain_line, dirty_chain_line)), \
+            f"{cache}: a fill ended before the flush was queued"
+        assert not any(p.done for p in clean_chain + dirty_chain)
+
+        # Clients go on reading two of the lines while the flush runs, so those may be fetched again
+        during = [env.read(cache, n % NUM_CLIENTS, first_index(cache, clean[n % 2]), not_before=env.cycle + 7 * n)
+                  for n in range(12)]
+        await env.wait_done(clean_chain + dirty_chain + during, 3000, f"{cache} requests around the flush")
+        await run(env, maint, command)
+        assert all(p.status == ST_OK for p in clean_chain + dirty_chain + during)
+
+        # The flush waited for both fills and for its write-backs' B responses
+        fill_ends = [fills_of(env, cache, line)[0].last_cycle for line in (clean_chain_line, dirty_chain_line)]
+        assert command.done_cycle > max(fill_ends), f"{cache}: flush complete in cycle {command.done_cycle}, " \
+            f"fills ended in cycles {fill_ends}"
+        assert not writebacks_of(env, cache, clean_chain_line), f"{cache}: the clean chain's line was written back"
+        for line in dirty + [dirty_chain_line]:
+            backs = writebacks_of(env, cache, line)
+            assert len(backs) == 1, f"{cache} line {line:#x}: written back {len(backs)} times"
+            assert command.done_cycle > backs[0].last_cycle
+        problems = maint.host_problems(command)
+        assert not problems, problems[0]
+
+        # Nothing else survives the flush
+        lines = dirty + clean[2:] + [clean_chain_line, dirty_chain_line]
+        before = {line: len(fills_of(env, cache, line)) for line in lines}
+        again = [env.read(cache, 1, first_index(cache, line)) for line in lines]
+        await env.wait_done(again, 3000)
+        assert all(len(fills_of(env, cache, line)) == before[line] + 1 for line in lines), \
+            f"{cache}: a line survived the flush"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_force_unlock_unconfigured_cache(dut):
+    """A forced unlock while the QPC table size is zero completes NOT_CONFIGURED and leaves a held lock alone."""
+    sizes = dict(default_sizes(), qpc=0)
+    env, maint, rng = await start(dut, "test_force_unlock_unconfigured_cache", 716, sizes=sizes)
+    env.core.set_fixed_latency(150)
+    regs = env.registers
+    await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_MAINT"))
+
+    async def force_not_configured(qpn):
+        command = await maint.force_unlock(qpn)
+        await run(env, maint, command, limit=200, expected=NOT_CONFIGURED)
+        assert command.done_cycle - command.written < 60
+        status = await maint.status()
+        assert status["last"] == regs.address("SB_MAINT_LAST_NOT_CONFIGURED") and not status["busy"]
+        assert await regs.read("SB_MAINT_ERROR") == regs.address("SB_MAINT_ERROR_NOT_CONFIGURED")
+        assert await regs.read("SB_IRQ_STATUS") == regs.address("SB_CLASS_MAINT") and int(dut.irq_o.value) == 1
+        await regs.write("SB_MAINT_ERROR", regs.address("SB_MAINT_ERROR_NOT_CONFIGURED"))
+        await regs.write("SB_IRQ_STATUS", regs.address("SB_CLASS_MAINT"))
+        assert await regs.read("SB_MAINT_ERROR") == 0 and int(dut.irq_o.value) == 0
+
+    # Never configured
+    await force_not_configured(5)
+    await force_not_configured(0xFF_FFFF)
+    assert not env.fill_log and not env.writeback_log
+
+    # Configured, locked, then the size set to zero with no request in flight: the command is not run
+    base, size = env.model["qpc"].table_base, 1 << 12
+    await regs.set_table("qpc", base, size)
+    env.model["qpc"].configure(base, size)
+    target = CONFIGS["qpc"].line_from(50, 1)
+    lock = env.read_lock(0, target)
+    await env.wait_done([lock], 1000)
+    assert lock.status == ST_OK
+    await env.drain(1000)
+    await regs.write_at(regs.table("qpc", 2), 0)
+    env.model["qpc"].configure(base, 0)
+    await force_not_configured(target)
+    await regs.write_at(regs.table("qpc", 2), size)
+    env.model["qpc"].configure(base, size)
+
+    waiter = env.read("qpc", 1, target)
+    await env.cycles(100)
+    assert not waiter.done, "another client's read was answered, so the lock was released"
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([unlock, waiter], 300)
+    assert unlock.status == ST_OK and unlock.latency == 5, f"the owner's unlock got {unlock.status}"
+    assert waiter.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_force_unlock_every_pid_waiting(dut):
+    """Every QPC PID and retry slot held by requests behind a lock: the forced unlock still gets through."""
+    env, maint, rng = await start(dut, "test_force_unlock_every_pid_waiting", 717, watchdog=6000)
+    env.core.set_fixed_latency(600)
+    cfg = CONFIGS["qpc"]
+    target = cfg.line_from(44, 3)
+    lock = env.read_lock(0, target)
+    begin = env.cycle + 6
+    waiting = []
+    for n in range(cfg.pids + cfg.retry_depth + 30):
+        client = 1 + n % 5
+        if n % 4 == 1:
+            waiting.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                     not_before=begin + n))
+        else:
+            waiting.append(env.read("qpc", client, target, not_before=begin + n))
+    await env.wait_done([lock], 2000, "the read-lock")
+    assert lock.status == ST_OK
+    port = env.requests["qpc"]
+    stalled = port.refused_cycles
+    await env.cycles(40)
+    assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
+    assert not any(p.done for p in waiting), "a request was answered while the lock was held"
+
+    command = await maint.force_unlock(target)
+    coverage.maint_case_event("forced unlock with waiters")
+    await env.wait_done(waiting, 6000, "the requests behind the forced unlock")
+    await run(env, maint, command)
+    assert all(p.status == ST_OK for p in waiting)
+    stale = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([stale], 100)
+    assert stale.status == ST_LOCK_ERR and stale.latency == 5
+    assert len(fills_of(env, "qpc", target)) == 1
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_force_unlock_read_lock_on_fill(dut):
+    """A forced unlock while the read-lock still waits on its fill does nothing; the read-lock takes the lock later."""
+    env, maint, rng = await start(dut, "test_force_unlock_read_lock_on_fill", 718)
+    env.core.set_fixed_latency(400)
+    target = CONFIGS["qpc"].line_from(46, 2)
+    lock = env.read_lock(0, target)
+    await env.wait_for(lambda: ("qpc", target) in env.axi.reads_by_line, 200, "the read-lock's fill")
+    await env.cycles(10)
+
+    # Resolved ahead of the chain, so it completes while the fill is out
+    command = await maint.force_unlock(target)
+    await run(env, maint, command, limit=300)
+    assert not lock.done and ("qpc", target) in env.axi.reads_by_line, \
+        f"the forced unlock completed in cycle {command.done_cycle}, after the fill it should not wait for"
+
+    waiter = env.read("qpc", 1, target)
+    await env.wait_done([lock], 1000)
+    assert lock.status == ST_OK, "the read-lock waiting in the chain did not take the lock"
+    await env.cycles(60)
+    assert not waiter.done, "another client's read was answered while the read-lock's client held the line"
+    unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+    await env.wait_done([unlock, waiter], 300)
+    assert unlock.status == ST_OK and unlock.latency == 5 and waiter.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_flush_locked_line(dut):
+    """Flush all waits on a locked QPC line until its unlock; after a forced unlock it runs through."""
+    env, maint, rng = await start(dut, "test_flush_locked_line", 719, watchdog=8000)
+    env.core.set_fixed_latency(150)
+    cfg = CONFIGS["qpc"]
+    for variant, set_index in (("unlocked by its owner", 52), ("forced unlock first", 53)):
+        target = cfg.line_from(set_index, 1)
+        lock = env.read_lock(0, target)
+        await env.wait_done([lock], 1000)
+        assert lock.status == ST_OK
+        owner = env.write("qpc", 0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc", 0))
+        await env.wait_done([owner], 100)
+        if variant == "forced unlock first":
+            await run(env, maint, await maint.force_unlock(target))
+        command = await maint.flush_all("qpc")
+        coverage.maint_case_event("locked line")
+
+        if variant == "unlocked by its owner":
+            # A flush of every QPC way takes about 2,100 cycles, so 3,000 leave it waiting on the lock alone
+            await env.cycles(3000)
+            done, status = await maint.completed(command)
+            assert not done, f"the flush completed while the line was locked (MAINT_STATUS {status['raw']:#010x})"
+            assert not writebacks_of(env, "qpc", target), "the locked line was written back while locked"
+            unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+            await env.wait_done([unlock], 100)
+            assert unlock.status == ST_OK
+        await run(env, maint, command)
+        backs = writebacks_of(env, "qpc", target)
+        assert len(backs) == 1, f"{variant}: the line was written back {len(backs)} times"
+        assert host_line(env, "qpc", target) == env.model["qpc"].lines[target].value
+        problems = maint.host_problems(command)
+        assert not problems, problems[0]
+        if variant == "forced unlock first":
+            stale = env.write_unlock(0, target, random_entry(rng, "qpc"))
+            await env.wait_done([stale], 100)
+            assert stale.status == ST_LOCK_ERR
+        later = env.read("qpc", 2, target)
+        await env.wait_done([later], 1000)
+        assert len(fills_of(env, "qpc", target)) == 2, f"{variant}: the line survived the flush"
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_writeback_all_skips_pending_fill(dut):
+    """Write back all completes without waiting for a fill-pending line, whose chain then installs it dirty."""
+    env, maint, rng = await start(dut, "test_writeback_all_skips_pending_fill", 720, watchdog=8000)
+    env.core.set_fixed_latency(150)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    line = cfg.line_from(50, 2)
+    others = [cfg.line_from(60 + n, 1) for n in range(3)]
+    writes = [env.write(cache, n, first_index(cache, other), random_entry(rng, cache), full_mask(cache))
+              for n, other in enumerate(others)]
+    await env.wait_done(writes, 1000)
+
+    env.core.delay_reads(env.line_matcher(cache, line), 3000)
+    chain = [env.read(cache, 0, first_index(cache, line)),
+             env.write(cache, 1, first_index(cache, line), random_entry(rng, cache), random_mask(rng, cache, 0)),
+             env.write(cache, 2, first_index(cache, line), random_entry(rng, cache), random_mask(rng, cache, 0))]
+    await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+    await env.cycles(10)
+    command = await maint.writeback_all(cache)
+    await run(env, maint, command, limit=2500)
+    assert (cache, line) in env.axi.reads_by_line and not any(p.done for p in chain), \
+        f"write back all completed in cycle {command.done_cycle}, after the fill it should skip"
+    assert not writebacks_of(env, cache, line)
+    assert all(len(writebacks_of(env, cache, other)) == 1 for other in others)
+
+    # The chain installs the line dirty: it hits, and the next write back all sends it
+    await env.wait_done(chain, 4000)
+    hit = env.read(cache, 3, first_index(cache, line), expect_fixed=True)
+    await env.wait_done([hit], 100)
+    assert len(fills_of(env, cache, line)) == 1
+    await run(env, maint, await maint.writeback_all(cache))
+    assert len(writebacks_of(env, cache, line)) == 1
+    assert host_line(env, cache, line) == env.model[cache].lines[line].value
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_commands_in_queue_order(dut):
+    """A queued range keeps the FIRST and LAST it was written with and runs only after the flush ahead of it."""
+    env, maint, rng = await start(dut, "test_commands_in_queue_order", 721, watchdog=8000)
+    env.core.set_fixed_latency(300)
+    regs = env.registers
+    mpt = [CONFIGS["mpt"].line_from(300 + n, 1) for n in range(30)]
+    writes = [env.write("mpt", n % NUM_CLIENTS, line, random_entry(rng, "mpt"), full_mask("mpt"))
+              for n, line in enumerate(mpt)]
+    cfg = CONFIGS["cqc"]
+    kept = [cfg.line_from(20 + n, 1) for n in range(4)]
+    dropped = [cfg.line_from(40 + n, 1) for n in range(4)]
+    writes += [env.write("cqc", n % NUM_CLIENTS, line, random_entry(rng, "cqc"), full_mask("cqc"))
+               for n, line in enumerate(kept + dropped)]
+    await env.wait_done(writes, 3000)
+
+    flush = await maint.flush_all("mpt")
+    invalidate = await maint.invalidate("cqc", dropped[0], dropped[-1])
+    await regs.write("SB_MAINT_FIRST", kept[0])
+    await regs.write("SB_MAINT_LAST", kept[-1])
+    status = await maint.status()
+    assert status["count"] == 2, f"MAINT_STATUS {status['raw']:#010x} with the flush running and one queued"
+    await maint.wait(flush)
+    await maint.wait(invalidate)
+    status = await maint.status()
+    assert status["done"] == 2 and status["last"] == regs.address("SB_MAINT_LAST_OK")
+    assert await regs.read("SB_MAINT_ERROR") == 0
+    assert await regs.read("SB_MAINT_FIRST") == kept[0] and await regs.read("SB_MAINT_LAST") == kept[-1]
+
+    flush_end = max(w.last_cycle for line in mpt for w in writebacks_of(env, "mpt", line))
+    for line in dropped:
+        backs = writebacks_of(env, "cqc", line)
+        assert len(backs) == 1, f"cqc line {line:#x}: written back {len(backs)} times"
+        assert backs[0].first_cycle > flush_end, f"cqc line {line:#x} written back from cycle " \
+            f"{backs[0].first_cycle}, before the flush ahead of it had its last B in cycle {flush_end}"
+    assert not any(writebacks_of(env, "cqc", line) for line in kept), "the range took the later FIRST and LAST"
+    hits = [env.read("cqc", 1, line, expect_fixed=True) for line in kept]
+    misses = [env.read("cqc", 2, line) for line in dropped]
+    await env.wait_done(hits + misses, 2000)
+    assert all(len(fills_of(env, "cqc", line)) == 2 for line in dropped)
+    await env.final_check()
