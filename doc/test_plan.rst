@@ -1335,7 +1335,11 @@ flush all              version of the newest write granted before the command, o
 Force unlock           Applied when queued, as a write-unlock with an empty mask: the
                        line gets a new version with the same bytes (it is dirty), the
                        owner's record is cleared and the queue behind the lock is
-                       replayed, so a read-lock in it becomes the owner.
+                       replayed, so a read-lock in it becomes the owner. A read-lock
+                       that is not answered and was granted more than five cycles
+                       before still waits in a chain, holds nothing and is left
+                       alone. One granted within five cycles may or may not hold the
+                       lock, so the model stops the test with an error.
 Completion             OK or HOST_ERR, and HOST_ERR only if a write-back of one of the
                        command's lines failed between queueing and completion.
                        NOT_CONFIGURED exactly when the table size was zero.
@@ -1420,6 +1424,51 @@ test_random            test_random_mix_maintenance              25 commands on r
                                                                 all five, host writes in random order, then a flush
                                                                 of every cache
 test_random            test_random_mix_maintenance_errors       the same with SLVERR on 3% of write-backs
+test_random            test_random_mix_forced_unlocks           random traffic on all five caches and six QPC
+                                                                clients locking ten crowded lines, while the
+                                                                driver queues about 30 commands: forced unlocks,
+                                                                most of them taking a held lock away, invalidates
+                                                                and ranges, write back all and flush all (lock
+                                                                lines quiet first, see the limits below); every
+                                                                command OK, the host checked after each write back
+                                                                all and flush, each owner whose lock was forced
+                                                                gets ST_LOCK_ERR at ``t+5`` on its unlock, no
+                                                                client takes a lock another holds, and after a
+                                                                final flush of every cache the host equals the
+                                                                model line by line
+test_random            test_random_mix_forced_unlocks_errors    the same on another seed with SLVERR on 2% of
+                                                                write-backs
+test_maint             test_flush_with_requests_in_flight       flush all queued while a clean and a dirty chain
+                                                                wait on their fills, with reads of resident lines
+                                                                during it, on every cache: completion after both
+                                                                fills and after every write-back's B, the clean
+                                                                chain's line not written back, the dirty lines
+                                                                once each, the host equal to the model, and every
+                                                                line not read during the flush fetched again
+test_maint             test_force_unlock_unconfigured_cache     forced unlocks while the QPC table size is zero
+                                                                complete within 60 cycles as NOT_CONFIGURED with
+                                                                MAINT_ERROR and the interrupt; with a lock held and
+                                                                the size set to zero, the command leaves the lock
+                                                                alone and the owner's unlock gets ST_OK
+test_maint             test_force_unlock_every_pid_waiting      every QPC PID and retry slot held by requests
+                                                                behind a lock, the request ports refused: the
+                                                                forced unlock completes and releases them all, and
+                                                                the old owner's unlock gets ST_LOCK_ERR
+test_maint             test_force_unlock_read_lock_on_fill      a forced unlock while the read-lock waits on its
+                                                                fill completes before the fill and does nothing;
+                                                                the read-lock then takes the lock and its unlock
+                                                                gets ST_OK
+test_maint             test_flush_locked_line                   flush all waits on a locked line until its unlock,
+                                                                then writes it back once; after a forced unlock it
+                                                                runs through, and the old owner's unlock gets
+                                                                ST_LOCK_ERR
+test_maint             test_writeback_all_skips_pending_fill    write back all of SRQC completes while a fill is
+                                                                held for 3,000 cycles, without writing that line;
+                                                                the chain then installs it dirty (a hit at
+                                                                ``t+5``) and the next write back all sends it
+test_maint             test_commands_in_queue_order             a range queued behind a flush keeps the FIRST and
+                                                                LAST it was written with after both are rewritten,
+                                                                and its write-backs start after the flush's last B
 test_targets           test_maintenance_cycles_per_line         the figures below
 =====================  =======================================  ==================================================
 
@@ -1446,14 +1495,29 @@ top.maint.case                 pending fill with a clean or dirty chain, locked 
                                waiters or of an unlocked line, random traffic
 =============================  ==============================================================
 
+Flush all with lines in flight is hit by test_flush_with_requests_in_flight,
+and a forced unlock completing NOT_CONFIGURED by
+test_force_unlock_unconfigured_cache.
+
 Limits of the maintenance checks:
 
 * A forced unlock is applied in the model when it is queued. The tests send
   no request to the line between the write and the completion except those
   the unlock is meant to release, because an owner's request in that window
   could fall on either side.
-* The random mix has no locks and no forced unlocks, and it checks the
-  completion status only without host errors.
+* In the random mix with locks, the driver takes a held lock away only
+  while its owner has nothing of that line in flight, and the owner then
+  sends nothing to the line until the command has completed. Other clients
+  go on using the line. A forced unlock of a line nobody holds is queued
+  only while no read-lock of the line is in flight, and none is sent until
+  it completes. The random mixes check the completion status only without
+  host errors.
+* The driver must not invalidate a QPC line while its QP can still lock it
+  (Protocol models, rule 7). Before an invalidate of a lock line, and before
+  a flush of QPC, the random mix keeps the lock clients off the lines and
+  waits until no lock is held or asked for there, forcing most of the held
+  ones open. So no invalidate or flush meets a lock in that mix, and write
+  back all is the one command that does.
 * Write back all is checked on the host only for lines that had no request
   in flight when it was queued.
 * Flush all drops a poisoned line that is still in the cache but not the
@@ -1487,9 +1551,11 @@ Known weaknesses of the testbench:
   at all (Locks, above).
 * Requests of a lock owner granted before its read-lock's response are held
   to the five-cycle minimum only, because a walk may still serve them.
-* No random test client abandons a lock. The forced unlock that recovers
-  one is tested in directed tests only (test_force_unlock_with_waiters,
-  test_model_inv_locked).
+* No random test client abandons a lock. The random mix with locks forces
+  locks open while their owners wait, but the owner would have unlocked in
+  the end. The forced unlock that recovers a lock held for good is tested
+  in directed tests only (test_force_unlock_with_waiters,
+  test_force_unlock_every_pid_waiting, test_model_inv_locked).
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.
