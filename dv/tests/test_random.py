@@ -8,8 +8,10 @@ import xlate_scenarios
 from counters import check_counters
 import sb_coverage as coverage
 from maint_driver import MaintDriver
-from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_traffic
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_WRITEBACK, ST_OK
+from scenarios import bring_up, conflict_lines, live_traffic, lock_client, random_entry, random_mask, random_traffic
+from sb_types import (
+    AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_FORCE_UNLOCK, OP_WRITEBACK, ST_LOCK_ERR, ST_OK,
+)
 
 CACHES = list(CONFIGS)
 
@@ -227,3 +229,293 @@ async def test_random_mix_maintenance(dut):
 async def test_random_mix_maintenance_errors(dut):
     """The maintenance mix with SLVERR on some write-backs, so commands complete HOST_ERR and drop poisoned lines."""
     await maintenance_mix(dut, "test_random_mix_maintenance_errors", 707, 250, 25, errors=True)
+
+
+class LockBoard:
+    """Locks the clients hold and the forced unlock the driver has in flight, shared so that neither races the other.
+
+    A forced unlock is placed in the model when it is queued, so the owner
+    must send nothing to its line until the command has completed, and no
+    read-lock may reach a line whose forced unlock finds it unlocked.
+    """
+
+    def __init__(self):
+        self.held = {}
+        self.locking = {}
+        self.forcing = None
+        self.forced = {}
+        self.stale_unlocks = []
+        self.releases = 0
+        self.quiet = set()
+        self.stop = False
+
+    def describe(self, env, line):
+        qpc = env.model["qpc"]
+        state = qpc.lines.get(line)
+        text = f"held {self.held}, locking {self.locking}, forcing {self.forcing}"
+        if state is not None:
+            text += (f"; model owner {state.owner}, holder {state.holder}, lock "
+                     f"{state.lock_txn.describe() if state.lock_txn else None}, "
+                     f"{len(state.deferred)} deferred, {len(state.effect)} unresolved")
+        unlocks = [(client, pending.index, pending.grant) for client in range(NUM_CLIENTS)
+                   for pending in list(env.unlocks.queues[client]) + [env.unlocks.current[client]]
+                   if pending is not None]
+        stuck = sorted((txn for tags in qpc.outstanding for txn in tags.values()), key=lambda txn: txn.grant)
+        return text + (f"; unlocks waiting {unlocks}, lock records {qpc.lock_record}; {len(stuck)} qpc requests "
+                       f"unanswered, the oldest {[txn.describe() for txn in stuck[:6]]}")
+
+    def frozen(self, client, line):
+        return self.forcing is not None and self.forcing[0] == line and self.forcing[1] in (client, None)
+
+
+async def guarded_traffic(env, board, cache, rng, lines, write_ratio=0.45, gap=(0, 4)):
+    """Live random reads and writes, until the driver is done, that leave alone a line being forced from its owner.
+
+    A client with two requests already waiting for their grant skips its
+    turn, so that a read-lock handed to it later is not held behind a backlog
+    while the locks slow the cache down.
+    """
+    cfg = CONFIGS[cache]
+    port = env.requests[cache]
+    pendings = []
+    while not board.stop:
+        await env.cycles(rng.randint(*gap) + 1)
+        client = rng.randrange(NUM_CLIENTS)
+        line = rng.choice(lines)
+        if len(port.queues[client]) >= 2:
+            continue
+        if cache == "qpc" and board.forcing is not None and board.forcing[0] == line and board.forcing[1] == client:
+            continue
+        index = (line << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
+        if rng.random() < write_ratio:
+            pendings.append(env.write(cache, client, index, random_entry(rng, cache), random_mask(rng, cache)))
+        else:
+            pendings.append(env.read(cache, client, index))
+    return pendings
+
+
+async def board_lock_client(env, board, client, lines, rng, gap=(0, 40), hold=(5, 50), owner_ops=0.5, limit=20000):
+    """A QPC client that locks, changes and unlocks lines until the driver is done, and sees its lock taken away."""
+    done = []
+    while not board.stop:
+        await env.cycles(rng.randint(*gap))
+        choices = [line for line in lines if line not in board.quiet
+                   and (board.forcing is None or board.forcing[0] != line)]
+        if not choices:
+            await env.cycles(1)
+            continue
+        target = rng.choice(choices)
+        board.locking[client] = target
+        lock = env.read_lock(client, target)
+        start = env.cycle
+        while not lock.done:
+            await env.cycles(1)
+            if env.cycle - start > limit:
+                env.fail(f"qpc client {client}'s read-lock of {target:#x} granted in cycle {lock.grant} was not "
+                         f"answered within {limit} cycles; {board.describe(env, target)}")
+        del board.locking[client]
+        done.append(lock)
+        if lock.status != ST_OK:
+            continue
+        assert target not in board.held, f"qpc client {client} took the lock of line {target:#x} in cycle " \
+            f"{lock.rsp_cycle} while client {board.held.get(target)} held it"
+        board.held[target] = client
+        if rng.random() < owner_ops:
+            if rng.random() < 0.5:
+                done.append(env.read("qpc", client, target))
+            else:
+                done.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc")))
+        await env.cycles(rng.randint(*hold))
+        await env.wait_for(lambda: not board.frozen(client, target), limit,
+                           f"the forced unlock of qpc line {target:#x} held by client {client}")
+
+        # A lock the driver took away: the write-unlock must be refused
+        if board.forced.get(client) == target:
+            del board.forced[client]
+            stale = env.write_unlock(client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+            await env.wait_done([stale], limit, f"qpc client {client}'s unlock after a forced unlock")
+            # The response port checks the t+5 timing itself, counting the cycles the client's ready was low
+            assert stale.status == ST_LOCK_ERR, f"qpc client {client}: write-unlock of line {target:#x} after " \
+                f"its forced unlock answered {stale.status}"
+            board.stale_unlocks.append(stale)
+            done.append(stale)
+            continue
+        del board.held[target]
+        unlock = env.write_unlock(client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
+        done.append(unlock)
+        await env.wait_for(lambda: unlock.grant is not None, limit, f"qpc client {client}'s write-unlock grant")
+    return done
+
+
+def owner_idle(env, client, line):
+    """The client has no request of the line in flight or waiting for its grant, and no unlock waiting."""
+    qpc = env.model["qpc"]
+    port, lane = env.requests["qpc"], env.unlocks
+    if any(txn.early is None and txn.line == line for txn in qpc.outstanding[client].values()):
+        return False
+    waiting = list(port.queues[client]) + [port.current[client]] + list(lane.queues[client])
+    if any(pending is not None and pending.index >> qpc.cfg.offset_bits == line for pending in waiting):
+        return False
+    return lane.current[client] is None
+
+
+def pick_force_target(env, board, rng, lines, free_line):
+    """A held lock whose owner has nothing of its line in flight, or a line nobody holds or asks for."""
+    qpc = env.model["qpc"]
+    held = [(line, client) for line, client in sorted(board.held.items())
+            if line in lines and owner_idle(env, client, line)]
+    if held and not free_line:
+        line, client = rng.choice(held)
+        del board.held[line]
+        board.forcing = (line, client)
+        return line
+    if not free_line:
+        return None
+    free = [line for line in lines if line not in board.held and line not in board.locking.values()
+            and (line not in qpc.lines or qpc.lines[line].owner is None)]
+    if not free:
+        return None
+    line = rng.choice(free)
+    board.forcing = (line, None)
+    return line
+
+
+async def force_unlock(env, maint, board, rng, lines, free_line=False, limit=400):
+    """Take a held lock away, waiting a while for one whose owner is idle, or force a line nobody holds."""
+    target = pick_force_target(env, board, rng, lines, free_line)
+    for _ in range(limit):
+        if target is not None:
+            break
+        await env.cycles(1)
+        target = pick_force_target(env, board, rng, lines, free_line)
+    if target is None:
+        return None
+    owner = board.forcing[1]
+    command = await maint.force_unlock(target)
+    coverage.maint_case_event("under random traffic")
+    await maint.wait(command, limit=30000, poll=8)
+    if owner is not None:
+        board.forced[owner] = target
+        board.releases += 1
+    board.forcing = None
+    return command
+
+
+async def quiesce(env, maint, board, rng, lines, limit=20000):
+    """Keep the lock clients off the lines and release every lock on them, mostly by forced unlocks.
+
+    The driver must not invalidate a QPC line while its QP can still lock it
+    (Protocol models, rule 7), and flush all invalidates every line.
+    """
+    qpc = env.model["qpc"]
+    board.quiet |= set(lines)
+    start = env.cycle
+    while True:
+        busy = [line for line in lines if line in board.locking.values() or line in board.held
+                or (line in qpc.lines and qpc.lines[line].owner is not None)]
+        if not busy:
+            return
+        if env.cycle - start > limit:
+            env.fail(f"qpc lines {[hex(line) for line in busy]} still locked {limit} cycles after the driver "
+                     f"stopped locking them; {board.describe(env, busy[0])}")
+        held = [line for line in busy if line in board.held and owner_idle(env, board.held[line], line)]
+        if held and rng.random() < 0.7:
+            await force_unlock(env, maint, board, rng, held)
+        else:
+            await env.cycles(1)
+
+
+async def maintenance_lock_mix(dut, name, seed, commands, errors=False):
+    """The maintenance mix with QPC clients locking crowded lines and the driver forcing some locks open."""
+    env = await bring_up(dut, name, seed=seed, watchdog=12000, locks_built=True)
+    maint = MaintDriver(env)
+    rng = random.Random(seed)
+    board = LockBoard()
+    env.host.set_backpressure(0.2)
+    env.set_all_response_ready(0.7)
+    env.core.write_order = "random"
+    if errors:
+        env.core.inject("write", AXI_SLVERR, lambda burst: rng.random() < 0.02, count=1000)
+    crowded = {}
+    tasks = []
+    for cache in CACHES:
+        crowded[cache] = conflict_lines(cache, 4, 7, first_set=rng.randrange(8))
+        tasks.append(cocotb.start_soon(guarded_traffic(env, board, cache, random.Random(rng.random()),
+                                                       crowded[cache])))
+    lock_lines = crowded["qpc"][:10]
+    tasks += [cocotb.start_soon(board_lock_client(env, board, client, lock_lines, random.Random(seed * 7 + client)))
+              for client in range(NUM_CLIENTS)]
+
+    for _ in range(commands):
+        await env.cycles(rng.randrange(20, 200))
+        kind = rng.random()
+        if kind < 0.35:
+            await force_unlock(env, maint, board, rng, lock_lines, free_line=rng.random() < 0.15)
+            continue
+        cache = "qpc" if kind < 0.6 else rng.choice(CACHES)
+        cfg = CONFIGS[cache]
+        if kind < 0.7:
+            lines = [rng.choice(crowded[cache])]
+        elif kind < 0.8:
+            lines = sorted(rng.sample(crowded[cache], 2))
+            lines = [line for line in crowded[cache] if lines[0] <= line <= lines[1]]
+        else:
+            lines = None
+        # Write back all leaves locks alone, an invalidate or a flush of a lock line needs it quiet
+        quiet = []
+        if cache == "qpc" and (lines is not None or kind >= 0.9):
+            quiet = [line for line in lock_lines if lines is None or line in lines]
+        if quiet:
+            await quiesce(env, maint, board, rng, quiet)
+        if lines is not None:
+            command = await maint.invalidate(cache, lines[0] << cfg.offset_bits,
+                                             (lines[-1] << cfg.offset_bits) + cfg.entries_per_line - 1)
+        elif kind < 0.9:
+            command = await maint.writeback_all(cache)
+        else:
+            command = await maint.flush_all(cache)
+        coverage.maint_case_event("under random traffic")
+        dut._log.info(f"{command.command.describe()}, {len(command.command.lines)} lines known to the model, "
+                      f"{len(quiet)} lock lines quiesced")
+        status = await maint.wait(command, limit=30000, poll=8)
+        board.quiet.clear()
+        if not errors:
+            assert status == ST_OK, f"{command.command.describe()}: status {status}"
+        problems = maint.host_problems(command) if command.op in (OP_WRITEBACK, OP_FLUSH) else []
+        assert not problems, problems[0]
+    board.stop = True
+    for task in tasks:
+        await task
+    assert board.releases and board.stale_unlocks, \
+        f"{board.releases} forced unlocks took a lock away and {len(board.stale_unlocks)} stale unlocks followed"
+    dut._log.info(f"{board.releases} locks forced open, {len(board.stale_unlocks)} stale unlocks refused")
+
+    # Quiet, then a flush of every cache must leave the host equal to the model, line by line
+    await env.drain(30000)
+    for cache in CACHES:
+        model = env.model[cache]
+        command = await maint.flush_all(cache)
+        await maint.wait(command, limit=30000)
+        problems = maint.host_problems(command)
+        assert not problems, problems[0]
+        for line in sorted(model.lines):
+            expected = model.expected_host(line)
+            if expected is None:
+                continue
+            held = bytes(env.core.memory.read(model.line_address(line), model.cfg.line_bytes))
+            assert held == expected, f"{cache} line {line:#x}: the host differs from the model after the last flush"
+    await env.final_check()
+    await check_counters(env)
+    return env
+
+
+@cocotb.test()
+async def test_random_mix_forced_unlocks(dut):
+    """Random traffic, six QPC clients locking crowded lines, and the driver's commands with forced unlocks among them."""
+    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks", 808, 30)
+
+
+@cocotb.test()
+async def test_random_mix_forced_unlocks_errors(dut):
+    """The same on another seed with SLVERR on 2% of write-backs, so some commands complete HOST_ERR."""
+    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks_errors", 909, 30, errors=True)
