@@ -143,7 +143,7 @@ module sb_lock_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         close_take_i && close_requester_i == RequesterWidth'(c)
         |-> record_q[c] && !held_q[c] && line_q[c] == close_line_i);
-        a_drop_held :
+    a_drop_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         s4_drop_i && s4_drop_requester_i == RequesterWidth'(c) |-> held_q[c]);
     a_fail_clears_pending :
