@@ -1315,6 +1315,10 @@ test_counters  test_counters_after_reset              every counter zero after r
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
                                                       counted by hand on each cache
+test_counters  test_counters_refetch                  a read that finds a double-bit error in a clean
+                                                      line (QPC, MTT) and a write one cycle behind it:
+                                                      by hand, miss 2, merge 1, hit 0, then a hit, ECC
+                                                      uncorrected 1, no eviction
 test_counters  test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
                                                       counted, and nothing is read
 test_counters  test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
@@ -1342,7 +1346,7 @@ A, 55 in suite B and 1 in suite X. The one known issue below failed as
 listed. The ECC, error and counter cover points were all hit.
 
 After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to
-test_ecc, test_ecc_design and test_counters passed 39 tests with none
+test_ecc, test_ecc_design and test_counters passed 40 tests with none
 listed as a known issue. The other suites were not run again for it.
 
 The cycle of the clear and of the error cannot be seen directly, so
