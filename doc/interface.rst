@@ -402,7 +402,11 @@ back on the same port.
 A request in the retry queue keeps the credit of its first grant. Released
 responses may still fill the client's FIFO in the meantime, so a replay that
 would answer at S5 is granted only while its client's FIFO and pipeline hold
-fewer than ``CFG.rsp_fifo_depth`` responses.
+fewer than ``CFG.rsp_fifo_depth`` responses. A miss that has claimed its way
+and waits only for a PID is the exception. It never passes S5 again, and its
+response is released like a chain's, so it gives its credit back at S3 like
+any other miss. Otherwise a client whose misses wait for PIDs would find its
+credits taken and its hits refused.
 
 Isolation
 ~~~~~~~~~
