@@ -1146,8 +1146,6 @@ module sb_cache
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
       .credit_hold_valid_i   (credit_hold_valid),
-      .bind_valid_i          (bind_take),
-      .bind_requester_i      (bind_ctl.requester),
       .s5_valid_i            (router_s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),

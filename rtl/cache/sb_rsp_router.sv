@@ -31,9 +31,6 @@ module sb_rsp_router
     input logic                      credit_ret_valid_i,
     input logic [RequesterWidth-1:0] credit_ret_requester_i,
     input logic                      credit_hold_valid_i,
-    // A claimed miss bound from the retry queue returns its kept credit
-    input logic                      bind_valid_i,
-    input logic [RequesterWidth-1:0] bind_requester_i,
 
     // S5 response
     input logic                      s5_valid_i,
@@ -126,14 +123,12 @@ module sb_rsp_router
   // Credit counters, with the credits kept by requests in the retry queue
   logic [NumRequesters-1:0] held_grant;
   logic [NumRequesters-1:0] hold_hit;
-  logic [NumRequesters-1:0] bind_hit;
   logic [   CreditBits-1:0] used_q     [NumRequesters];
   logic [   CreditBits-1:0] held_q     [NumRequesters];
   logic [   CreditBits-1:0] active     [NumRequesters];
 
   assign held_grant = decode(grant_valid_i && grant_held_i, grant_requester_i);
   assign hold_hit   = decode(credit_hold_valid_i, credit_ret_requester_i);
-  assign bind_hit   = decode(bind_valid_i, bind_requester_i);
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_credit
     assign active[r] = used_q[r] - held_q[r];
@@ -149,10 +144,8 @@ module sb_rsp_router
         held_q[r] <= '0;
       end else begin
         used_q[r] <= used_q[r] + CreditBits'(grant_hit[r]) + CreditBits'(rel_take[r])
-            + CreditBits'(drain_take[r]) - CreditBits'(leave[r]) - CreditBits'(credit_ret_hit[r])
-            - CreditBits'(bind_hit[r]);
-        held_q[r] <= held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r])
-            - CreditBits'(bind_hit[r]);
+            + CreditBits'(drain_take[r]) - CreditBits'(leave[r]) - CreditBits'(credit_ret_hit[r]);
+        held_q[r] <= held_q[r] + CreditBits'(hold_hit[r]) - CreditBits'(held_grant[r]);
       end
     end
   end
@@ -719,12 +712,9 @@ module sb_rsp_router
   for (genvar r = 0; r < NumRequesters; r++) begin : g_checks
     a_credit_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(leave[r]) + 32'(credit_ret_hit[r]) + 32'(bind_hit[r]) <= 32'(used_q[r]) + 32'(grant_hit[r]));
+        32'(leave[r]) + 32'(credit_ret_hit[r]) <= 32'(used_q[r]) + 32'(grant_hit[r]));
     a_replay_holds_credit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) held_grant[r] |-> held_q[r] != '0);
-    a_bind_holds_credit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bind_hit[r] |-> held_q[r] > CreditBits'(held_grant[r]));
     a_fifo_within_active :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(g_fifo[r].count_q) <= 32'(active[r]) && 32'(active[r]) <= Depth + 8);

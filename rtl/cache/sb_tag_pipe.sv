@@ -789,9 +789,10 @@ module sb_tag_pipe
   assign wb_alloc_way_o = hit_way;
   assign wb_release_valid_o = out_maint_unpoison;
   assign wb_release_slot_o = wb_slot_i;
-  assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait;
+  // A claimed miss never passes S5 again, so it gives its credit back like any miss
+  assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait || out_claim;
   assign credit_ret_requester_o = s3_ctl_q.requester;
-  assign credit_hold_valid_o = out_retry || out_claim;
+  assign credit_hold_valid_o = out_retry;
 
   // S3 to S4
   logic    s3_rsp;

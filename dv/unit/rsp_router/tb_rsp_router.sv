@@ -65,7 +65,7 @@ module tb_rsp_router
   assign rel_rsp   = '{tag: rel_tag_i, status: status_e'(rel_status_i), data: rel_data_i};
   assign spill_rsp = '{tag: spill_tag_i, status: status_e'(spill_status_i), data: spill_data_i};
 
-  // Retry queue credits and binds are not driven here
+  // Retry queue credits are not driven here
   // verilator lint_off UNUSEDSIGNAL
   logic [NumRequesters-1:0] replay_room;
   // verilator lint_on UNUSEDSIGNAL
@@ -83,8 +83,6 @@ module tb_rsp_router
       .credit_ret_valid_i    (credit_ret_valid_i),
       .credit_ret_requester_i(credit_ret_requester_i),
       .credit_hold_valid_i   (1'b0),
-      .bind_valid_i          (1'b0),
-      .bind_requester_i      ('0),
       .s5_valid_i            (s5_valid_i),
       .s5_requester_i        (s5_requester_i),
       .s5_rsp_i              (s5_rsp),
