@@ -1,9 +1,12 @@
 """The specification's targets over long runs, for a release rather than for every change."""
 
+import os
 import random
+from collections import Counter
 from statistics import mean
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from scenarios import bring_up, fresh_lines, offered_stream
 from sb_types import CONFIGS, NUM_CLIENTS
@@ -15,6 +18,152 @@ CACHES = list(CONFIGS)
 MEASURED_REQUESTS = 20000
 WARMUP_REQUESTS = 2000
 HITS_PER_CACHE = 5000
+
+# A short throughput run of chosen caches and mixes, for tracing, is asked for with
+# SB_TARGETS_CACHES=qpc,mpt SB_TARGETS_WRITES=0,30 SB_TARGETS_REQUESTS=n SB_TARGETS_TRACE=1.
+# Such a run records its figures like the full one, with its length in the note.
+THROUGHPUT_CACHES = [c for c in os.environ.get("SB_TARGETS_CACHES", ",".join(CACHES)).split(",") if c]
+THROUGHPUT_WRITES = [int(w) / 100 for w in os.environ.get("SB_TARGETS_WRITES", "0,30").split(",") if w]
+THROUGHPUT_REQUESTS = int(os.environ.get("SB_TARGETS_REQUESTS", MEASURED_REQUESTS))
+TRACE_LIMIT = int(os.environ.get("SB_TARGETS_TRACE", "0"))
+
+# Fields of ctl_t, from the least significant bit
+CTL_REQUESTER = (46, 4)
+CTL_TAG = (38, 8)
+
+
+def ctl_field(word, field):
+    low, width = field
+    return (word >> low) & ((1 << width) - 1)
+
+
+class GrantTrace:
+    """Why an offered request was not granted, cycle by cycle, read from the cache's front end.
+
+    A cycle with a client request valid and none granted is a lost slot, and
+    its cause is taken from the front end's own decision. A cycle with one
+    client granted and another refused is counted apart, since at one request
+    per cycle it is the backlog that a lost slot leaves. Requests pushed into
+    the retry queue are recorded with the S3 outcome that sent them there, so
+    a replay is named by the reason it waited.
+    """
+
+    def __init__(self, env, cache, limit):
+        self.env = env
+        self.cache = cache
+        self.limit = limit
+        engine = getattr(env.dut, f"u_{cache}")
+        self.front = engine.u_frontend
+        self.resolve = engine.u_tag_pipe.u_resolve
+        self.engine = engine
+        self.causes = Counter()
+        self.pushes = Counter()
+        self.why = {}
+        self.events = []
+        self.in_use = Counter()
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+
+    @staticmethod
+    def bits(handle):
+        return int(handle.value)
+
+    def push_reason(self):
+        r = self.resolve
+        if self.bits(r.retry_wb_o):
+            return "no write-back slot"
+        if self.bits(r.retry_hit_i):
+            return "line already in the retry queue"
+        if self.bits(r.cam_hit_i):
+            return "merge with no PID"
+        if not self.bits(r.pid_ok):
+            return "miss with no PID, way not claimed"
+        return "other retry"
+
+    def lost_cause(self):
+        f = self.front
+        if not self.bits(f.open):
+            if self.bits(self.engine.scrub_slot_req):
+                return "scrub slot"
+            return "data write queue drain"
+        if self.bits(f.take_replay):
+            ctl = self.bits(f.replay_ctl_i)
+            key = (ctl_field(ctl, CTL_REQUESTER), ctl_field(ctl, CTL_TAG))
+            waited = "after yielding" if self.bits(f.replay_waited_q) else "first try"
+            return f"replay ({self.why.get(key, 'reason not seen')}, {waited})"
+        if self.bits(f.take_wake):
+            return "wake-up of a parked miss"
+        if self.bits(f.take_unlock):
+            return "unlock lane"
+        valid = self.bits(f.req_valid_i)
+        reasons = []
+        credit = self.bits(f.credit_ok_i)
+        skip = self.bits(f.skip_grant_i)
+        for r in range(9):
+            if not (valid >> r) & 1:
+                continue
+            if not (credit >> r) & 1:
+                reasons.append("response credit")
+            elif (skip >> r) & 1:
+                reasons.append("released response on the port")
+            elif not self.bits(f.retry_room):
+                reasons.append(f"retry slots (free {self.bits(f.retry_free_i)}, "
+                               f"grants that may push {self.bits(f.push_count)}, "
+                               f"free PIDs {self.bits(self.engine.pid_free_count)})")
+            elif not self.bits(f.dwq_room):
+                queue = self.engine.u_dwq
+                reasons.append(f"data write queue room (queued {self.bits(queue.count_o)}, "
+                               f"writes in S1 to S5 {self.bits(queue.flight_valid_i):05b}, "
+                               f"new lines {self.bits(queue.flight_new):05b})")
+            else:
+                reasons.append("other")
+        return "refused: " + ", ".join(sorted(set(reasons)))
+
+    async def run(self):
+        edge = RisingEdge(self.env.dut.clk_i)
+        while True:
+            await edge
+            if self.bits(self.resolve.valid_i) and self.bits(self.resolve.retry_o):
+                ctl = self.bits(self.resolve.ctl_i)
+                reason = self.push_reason()
+                self.why[(ctl_field(ctl, CTL_REQUESTER), ctl_field(ctl, CTL_TAG))] = reason
+                self.pushes[reason] += 1
+            for name in ("park_o", "claim_o"):
+                if self.bits(self.resolve.valid_i) and self.bits(getattr(self.resolve, name)):
+                    self.pushes[name[:-2]] += 1
+            self.in_use[CONFIGS[self.cache].pids - self.bits(self.engine.pid_free_count)] += 1
+            valid = self.bits(self.front.req_valid_i)
+            ready = self.bits(self.front.req_ready_o)
+            if not valid & ~ready:
+                continue
+            if ready:
+                self.causes["another client granted"] += 1
+                continue
+            cause = self.lost_cause()
+            self.causes[cause] += 1
+            if len(self.events) < self.limit:
+                self.events.append(f"cycle {self.env.cycle + 1}: {cause}, valid {valid:09b}")
+
+    def report(self):
+        lines = [f"{self.cache} refused cycles by cause:"]
+        lines += [f"  {count:7d}  {cause}" for cause, count in self.causes.most_common()]
+        lines.append(f"{self.cache} S3 outcomes that wait (retry pushes by reason, parks, claims):")
+        lines += [f"  {count:7d}  {cause}" for cause, count in self.pushes.most_common()]
+        cycles = sum(self.in_use.values())
+        if cycles:
+            pids = CONFIGS[self.cache].pids
+            average = sum(k * v for k, v in self.in_use.items()) / cycles
+            full = sum(v for k, v in self.in_use.items() if k >= pids)
+            lines.append(f"{self.cache} PIDs in use: mean {average:.1f} of {pids}, all in use in {full} of "
+                         f"{cycles} cycles")
+        lines += ["  " + event for event in self.events]
+        return "\n".join(lines)
 
 # The nth chain entry is due at its port by f+n+3
 RELEASE_SLACK = 3
@@ -82,23 +231,34 @@ async def test_throughput_long(dut):
     rng = random.Random(162)
     env.core.set_fixed_latency(HOST_LATENCY)
     env.core.interleave = False
-    for cache in CACHES:
+    for cache in THROUGHPUT_CACHES:
         period, miss_rate = LOADS[cache]
         hot = hot_lines(cache, sets=4)
         await env.warm(cache, [line << CONFIGS[cache].offset_bits for line in hot])
         fresh = fresh_lines(cache, 4)
-        for write_ratio in (0.0, 0.3):
+        for write_ratio in THROUGHPUT_WRITES:
             port = env.requests[cache]
             start = env.cycle + 4
-            count = WARMUP_REQUESTS + MEASURED_REQUESTS
+            count = WARMUP_REQUESTS + THROUGHPUT_REQUESTS
+            trace = GrantTrace(env, cache, TRACE_LIMIT) if TRACE_LIMIT else None
             stream = offered_stream(env, cache, rng, count, period, miss_rate, hot, fresh, start,
                                     write_ratio=write_ratio)
+
+            # Traced from the first offer, since a slot lost in the warm-up leaves its backlog
+            if trace:
+                trace.start()
 
             # Counted from the first measured request's offer
             measured_from = start + WARMUP_REQUESTS * period
             await env.wait_for(lambda: env.cycle >= measured_from, count * period + 100, "the end of the warm-up")
             refused_before, idle_before = port.refused_cycles, port.idle_cycles
             await wait_all(env, stream, count * period + 5000, f"{cache} throughput stream")
+            if trace:
+                trace.stop()
+                spans = [read.last_cycle - read.first_cycle for read in env.fill_log
+                         if read.cache == cache and read.first_cycle >= start]
+                dut._log.info(f"{int(write_ratio * 100)}% writes, {len(spans)} fills, first to last beat "
+                              f"mean {mean(spans) if spans else 0:.1f}\n" + trace.report())
             refused = port.refused_cycles - refused_before
             lost = port.idle_cycles - idle_before
             measured = stream[WARMUP_REQUESTS:]
