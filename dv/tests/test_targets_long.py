@@ -264,8 +264,10 @@ async def test_throughput_long(dut):
             measured = stream[WARMUP_REQUESTS:]
             misses = sum(1 for p in measured if not p.hot)
             mix = f"{int(write_ratio * 100)}% writes"
+            window = round_trip_window(stream, period)
             note = (f"{len(measured)} requests after {WARMUP_REQUESTS} of warm-up, 1 per {period} cycles, "
-                    f"{misses} misses ({100 * misses / len(measured):.1f}%), {mix}")
+                    f"{misses} misses ({100 * misses / len(measured):.1f}%, at most {window:.1f}% in any "
+                    f"host round trip), {mix}")
             env.record_figure(f"{cache} refused request cycles, {mix}, long run", refused, 0, "cycles",
                               refused == 0, note=note)
             env.record_figure(f"{cache} cycles offered but no grant, {mix}, long run", lost, "reported", "cycles",
@@ -283,6 +285,24 @@ async def test_throughput_long(dut):
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
+
+
+def round_trip_window(stream, period):
+    """Highest share of misses, in percent, among the requests offered in any window of one host round trip.
+
+    The misses are drawn one by one, so over the time a PID is held their
+    share can run well above the average that the specification names.
+    """
+    size = max(1, (HOST_LATENCY + 16) // period)
+    flags = [0 if p.hot else 1 for p in stream]
+    if len(flags) < size:
+        return 100 * sum(flags) / max(1, len(flags))
+    running = sum(flags[:size])
+    peak = running
+    for i in range(size, len(flags)):
+        running += flags[i] - flags[i - size]
+        peak = max(peak, running)
+    return 100 * peak / size
 
 
 async def wait_all(env, pendings, limit, what):
