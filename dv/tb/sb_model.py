@@ -246,6 +246,12 @@ class CacheModel:
         if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
 
+            # Another client's request one cycle behind a read-lock of the line goes to the retry queue,
+            # because the read-lock may give its lock back at S4
+            lock = state.lock_txn
+            if lock is not None and lock.client != client and lock.grant == cycle - 1:
+                txn.fixed_latency = False
+
         if op == OP_READ_LOCK:
             self.lock_record[client] = txn.line
         if op == OP_WRITE_UNLOCK:
@@ -642,6 +648,23 @@ class CacheModel:
         if state.ecc_poison_cycle is None or cycle < state.ecc_poison_cycle:
             state.ecc_poison_cycle = cycle
 
+    def ecc_refetch(self, line, found=1, possible=0):
+        """A double-bit data error in a clean line: the way is dropped and the line read again.
+
+        The host holds the line's value, so responses need nothing new. A
+        request that found the error is answered ST_OK after the refetch, at
+        no fixed latency, and only the counters see it.
+        """
+        state = self.line_state(line)
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        if held != state.value:
+            raise ModelError(f"{self.name} line {line:#x}: a clean-line error injected into a line the host "
+                             f"does not hold as the model does")
+        self.events.refetch_dropped(self.cfg.set_of_line(line))
+        self.events.ecc_found("ecc_uncorrected", found)
+        if possible:
+            self.events.ecc_possible("ecc_uncorrected", possible)
+
     def ecc_drop_dirty(self, line):
         """A double-bit tag error dropped the line's dirty way, so the host copy is current again.
 
@@ -763,6 +786,7 @@ class CacheEvents:
         self.writebacks_by_set = {}
         self.dropped_by_set = {}
         self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
+        self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
 
     # port events
@@ -793,6 +817,11 @@ class CacheEvents:
     def way_dropped(self, set_index, count=1):
         """Ways a test has made invalid by an error, so a later miss may take them without an eviction."""
         self.dropped_by_set[set_index] = self.dropped_by_set.get(set_index, 0) + count
+
+    def refetch_dropped(self, set_index, count=1):
+        """Clean lines dropped at S4. A miss that took the way at S3 in that cycle keeps it and counts an eviction."""
+        self.way_dropped(set_index, count)
+        self.ecc_evictions += count
 
     def preset(self, counter, value):
         """The counter was written to value while the cache was idle."""
@@ -853,7 +882,7 @@ class CacheEvents:
             "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
             "merge": (0, max(0, total[1] - miss - fixed_ok)),
-            "eviction": (eviction_low, eviction_high + self.late_poisoned),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned + self.ecc_evictions),
             "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
             "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
             "prefetch_drop": (0, prefetches),
