@@ -237,8 +237,6 @@ module tb_mshr
       .grant_requester_i     (grant_requester_i),
       .credit_ret_valid_i    (credit_ret_valid_i),
       .credit_ret_requester_i(credit_ret_requester_i),
-      .bind_valid_i          (1'b0),
-      .bind_requester_i      ('0),
       .s5_valid_i            (s5_valid_i),
       .s5_requester_i        (s5_requester_i),
       .s5_rsp_i              (s5_rsp),
