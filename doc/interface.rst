@@ -1214,6 +1214,12 @@ time: one request per cycle for QPC, MPT and MTT and one per two cycles for
 CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
 is the number of cycles in which an offered request was refused.
 
+A refused request stays valid, and its client's later requests wait behind
+it. At one request per cycle the cache has no spare grant, so a single
+cycle without a client grant leaves one request behind for the rest of the
+run, and that request is refused in every later cycle. The figure counts
+every such cycle.
+
 A miss that finds no free PID but has its way keeps the way and waits in
 the retry queue for a PID, which it takes without a second pass through the
 pipeline, so it costs no grant slot. Replays of other retried requests
