@@ -1155,14 +1155,16 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2, 8 and 9, and the rules on
-invalidates 3 to 7 and 12. Rules 10 and 11 differ, because this page decides:
-write back all writes locked lines back (Maintenance, the command table), and
-a line whose write-back by write back all failed is poisoned like any other
-(Errors), so hits are not served from its cached copy. Of the rest, the RTL reads
-write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
-and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
-the Protocol models document explains.
+and ECC. The RTL follows the lock rules 1, 2, 8 and 9, except that a read-lock
+hit that finds a double-bit data error keeps its lock (see the known issues),
+and the rules on invalidates 3 to 7 and 12. Rules 10 and 11 follow this page.
+Write back all writes locked lines back and leaves them locked (Maintenance,
+the command table), and a line whose write-back by write back all failed is
+poisoned like any other (Errors), so only its owner's requests reach its
+cached copy. Of the rest, the RTL reads write-back buffer data at S3 (rule 15)
+and counts queued and in-flight writes and a pending install at the grant
+(rule 16). Rule 13 differs in the RTL as the Protocol models document
+explains.
 
 Registers
 ---------

@@ -311,16 +311,18 @@ specification must carry, and the RTL must follow it.
    not been issued.
 #. A forced unlock is for a lock that was granted. One that finds no lock
    does nothing, and a read-lock granted later is not affected.
-#. Write-back-all skips fill-pending lines, and waits on a dirty line whose
-   earlier write-back has not had its B response. The interface (Maintenance)
-   has locked lines written back and left locked. The message model still
-   skips locked lines, so that case is not checked.
+#. Write-back-all skips fill-pending lines, writes a locked line back as it
+   stands and leaves it locked, and waits on a dirty line whose earlier
+   write-back has not had its B response.
 #. A B error on a write-back of a line that is still cached (after
    write-back-all) leaves the line poisoned, as the interface says for any
    failed write-back. The poisoned step comes ahead of the tag hit, so only
    the lock owner's requests reach the cached copy, and every other request
    to the line is answered ST_POISONED at S3 until the driver's invalidate
-   frees the slot.
+   frees the slot. That includes another client's request while the owner
+   holds its lock. The requests of other clients that were already waiting
+   behind the lock when the B failed are not answered at the B. They wait
+   for the unlock like any request granted before the error.
 #. A set is woken by each of: a chain close, an unlock, an invalidate or
    double-bit error that empties a way, and a B response. A woken head that
    still finds no victim, or a dirty victim and no free write-back slot, parks
