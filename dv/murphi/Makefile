@@ -6,35 +6,45 @@ RUMURFLAGS := --deadlock-detection stuttering --pack-state off
 TIME_LIMIT ?= 300
 BUILD := build
 
-# the message model runs in two configurations to stay under the time limit
-CONFIG_msg_cap := -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/'
-CONFIG_msg_err := -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
+# the message model runs in several configurations to stay under the time limit
+off = $(foreach budget,$(1),-e 's/^  $(budget)_BUDGET: 1;/  $(budget)_BUDGET: 0;/')
+noprefetch := -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
+CONFIG_msg_cap := $(call off,RERR BERR DIE DBE)
+CONFIG_msg_die := $(call off,RERR BERR FOREIGN DBE) $(noprefetch)
+CONFIG_msg_rerr := $(call off,BERR FOREIGN DIE DBE) $(noprefetch)
+CONFIG_msg_berr := $(call off,RERR FOREIGN DIE DBE) $(noprefetch)
+CONFIG_msg_ecc := -e 's/^  REQ_BUDGET: 3;/  REQ_BUDGET: 2;/' $(call off,RERR BERR DIE) $(noprefetch)
+CONFIG_msg_maint := -e 's/^  REQ_BUDGET: 3;/  REQ_BUDGET: 2;/' -e 's/^  DRV_BUDGET: 1;/  DRV_BUDGET: 2;/' \
+                    $(call off,RERR BERR FOREIGN DIE DBE) $(noprefetch)
 CONFIG_msg_own := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NTAG: 2;/  NTAG: 3;/' -e 's/^  NRETRY: 1;/  NRETRY: 2;/' \
-                  -e 's/^  RERR_BUDGET: 1;/  RERR_BUDGET: 0;/' -e 's/^  BERR_BUDGET: 1;/  BERR_BUDGET: 0;/' \
-                  -e 's/^  FOREIGN_BUDGET: 1;/  FOREIGN_BUDGET: 0;/' -e 's/^  DIE_BUDGET: 1;/  DIE_BUDGET: 0;/'
-# msg_err with a poisoned line's requests left behind another client's lock,
-# which the RTL does not do; run by hand, not part of make model
-CONFIG_msg_errlock := $(CONFIG_msg_err) -e 's/^  POISON_PASSES_LOCK: true;/  POISON_PASSES_LOCK: false;/'
-SOURCE_msg_errlock := cache_msg.m
+                  $(call off,RERR BERR FOREIGN DIE DBE)
 SOURCE_msg_cap := cache_msg.m
-SOURCE_msg_err := cache_msg.m
+SOURCE_msg_die := cache_msg.m
+SOURCE_msg_rerr := cache_msg.m
+SOURCE_msg_berr := cache_msg.m
+SOURCE_msg_ecc := cache_msg.m
+SOURCE_msg_maint := cache_msg.m
 SOURCE_msg_own := cache_msg.m
 CONFIG_pipe_r1 := -e 's/^  NPID: 2;/  NPID: 1;/' -e 's/^  NRETRY: 2;/  NRETRY: 1;/'
 SOURCE_pipe := cache_pipe.m
 SOURCE_pipe_r1 := cache_pipe.m
-RUNS := msg_cap msg_err msg_own pipe pipe_r1
+RUNS := msg_cap msg_die msg_rerr msg_berr msg_ecc msg_maint msg_own pipe pipe_r1
 
 # each fix off must make its run fail: run-FIX, or run-FIX-FIX for a pair
 # that guards one case twice
 FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UNTIL_CLOSE \
           msg_cap-FIX_WAKE_OWN_ENTRY msg_cap-FIX_HEAD_PID \
-          msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_cap-FIX_MAINT_EXEMPT \
+          msg_cap-FIX_WB_NOT_EVICTABLE msg_cap-FIX_OWNER_WALK msg_die-FIX_MAINT_EXEMPT \
           msg_cap-FIX_WB_READ_SEES_OLD_CHAIN \
-          msg_err-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S4 \
+          msg_berr-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S4 \
           pipe-FIX_REPLAY_OLDER pipe-FIX_RETRY_LEAVES_AT_S4 \
           msg_own-FIX_OWN_LEAVES_FIRST msg_own-FIX_OWNER_JOINS \
           msg_own-FIX_UNLOCK_WAITS_OWN \
-          msg_own-FIX_UNLOCK_HOLDS_PORT msg_err-FIX_POISON_FIRST
+          msg_own-FIX_UNLOCK_HOLDS_PORT msg_berr-FIX_POISON_FIRST \
+          msg_berr-FIX_POISON_PASSES_LOCK msg_berr-FIX_B_SPARES_LOCK_WAITERS \
+          msg_maint-FIX_INV_WAITS_B \
+          msg_ecc-FIX_DBE_CLEAN_REFETCH msg_ecc-FIX_DBE_DIRTY_POISONS \
+          msg_ecc-FIX_DBE_LOCK_REFUSED msg_ecc-FIX_POISON_LINE_KEPT
 
 .PHONY: model faults clean
 .SECONDARY:

@@ -21,6 +21,8 @@ const
   BERR_BUDGET: 1;
   FOREIGN_BUDGET: 1;
   DIE_BUDGET: 1;
+  DBE_BUDGET: 1;
+  PREFETCH: true;
 
   -- fixes under test, each one switched off by the fault runs
   FIX_LOCK_FIRST: true;
@@ -40,9 +42,13 @@ const
   FIX_OWNER_JOINS: true;
   FIX_UNLOCK_HOLDS_PORT: true;
   FIX_POISON_FIRST: true;
-
-  -- as built, the poisoned step also answers another client's request to a locked line
-  POISON_PASSES_LOCK: true;
+  FIX_POISON_PASSES_LOCK: true;
+  FIX_B_SPARES_LOCK_WAITERS: true;
+  FIX_INV_WAITS_B: true;
+  FIX_DBE_CLEAN_REFETCH: true;
+  FIX_DBE_DIRTY_POISONS: true;
+  FIX_DBE_LOCK_REFUSED: true;
+  FIX_POISON_LINE_KEPT: true;
 
 type
   Client: scalarset(NCLIENT);
@@ -56,7 +62,7 @@ type
 
   Op: enum { RD, WR, RL, WU, PF, INV, FUL, WBALL };
   Status: enum { OK, HOSTERR, POISON, NOTHELD };
-  WayState: enum { W_INV, W_CLEAN, W_DIRTY, W_PEND, W_LOCKED, W_OTHER, W_WBQ };
+  WayState: enum { W_INV, W_CLEAN, W_DIRTY, W_PEND, W_LOCKED, W_OTHER, W_WBQ, W_POISON };
   HeadState: enum { H_PARKED, H_WAITWB, H_FETCH, H_READY, H_WALK, H_LOCKQ, H_STAGE };
   Mode: enum { M_DATA, M_ERR, M_POISON };
   WbState: enum { WB_FREE, WB_BUSY, WB_POISON };
@@ -90,6 +96,7 @@ type
     inv: boolean;
     invCmd: DrvTag;
     poison: boolean;
+    rank: 0..NPID;
   end;
 
   WayRec: record
@@ -204,6 +211,9 @@ var
   berrBudget: 0..BERR_BUDGET;
   foreignBudget: 0..FOREIGN_BUDGET;
   dieBudget: 0..DIE_BUDGET;
+  dbeBudget: 0..DBE_BUDGET;
+  dbeArmed: boolean;
+  dbeRetried: boolean;
 
 -------------------------------------------------------------------------------
 -- helpers
@@ -242,6 +252,7 @@ end;
 function Evictable(w: Way): boolean;
 begin
   if way[w].st = W_INV | way[w].st = W_OTHER then return true; endif;
+  if way[w].st = W_POISON then return !FIX_POISON_LINE_KEPT; endif;
   if way[w].st = W_CLEAN | way[w].st = W_DIRTY then
     return !(FIX_WB_NOT_EVICTABLE & WbInFlight(way[w].line));
   endif;
@@ -273,6 +284,16 @@ function PoisonSlotFor(l: Line): boolean;
 begin
   for s: Slot do
     if wb[s].st = WB_POISON & wb[s].line = l then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- a failed write-back, or a double-bit error in a dirty line
+function LinePoisoned(l: Line): boolean;
+begin
+  if PoisonSlotFor(l) then return true; endif;
+  for w: Way do
+    if way[w].st = W_POISON & way[w].line = l then return true; endif;
   endfor;
   return false;
 end;
@@ -390,7 +411,7 @@ begin
   if r.drv then
     if r.op = FUL then
       undefine gLock[l];
-    elsif r.op = INV & PoisonSlotFor(l) then
+    elsif r.op = INV & LinePoisoned(l) then
       undefine gVal[l];
     endif;
   else
@@ -466,7 +487,11 @@ var l: Line;
 begin
   l := r.line;
   if r.op = WBALL then return; endif;
-  if !r.drv & !isundefined(gLock[l]) & gLock[l] != r.c & r.op != WU then
+  if !r.drv & !isundefined(gLock[l]) & gLock[l] != r.c & r.op != WU & r.op != PF
+     & LinePoisoned(l) then
+    -- answered ST_POISONED at t+5 instead of waiting behind the lock
+    cl[r.c].out[r.tag].done := true;
+  elsif !r.drv & !isundefined(gLock[l]) & gLock[l] != r.c & r.op != WU then
     assert gNDefer[l] < NDEFER "reference deferral list overflow";
     gDefer[l][gNDefer[l]] := r;
     gNDefer[l] := gNDefer[l] + 1;
@@ -478,6 +503,40 @@ end;
 
 -------------------------------------------------------------------------------
 -- responses
+
+-- the client takes every response as soon as it is sent, and checks it
+-- against the reference order then
+procedure TakeResponse(c: Client; t: Tag);
+var o: Outstanding; rs: Resp;
+begin
+  o := cl[c].out[t];
+  rs := cl[c].resp[t];
+  assert o.busy "response with no request";
+  assert o.done "response ahead of its turn behind a lock";
+  if rs.st = OK then
+    if (o.op = RD | o.op = RL) & !isundefined(o.expVal) then
+      assert rs.val = o.expVal "read does not return the latest write";
+    endif;
+    if o.op = WU then assert !o.expNotHeld "unlock accepted from a non-owner"; endif;
+  elsif rs.st = NOTHELD then
+    assert o.op = WU & o.expNotHeld "unexpected not-held status";
+  else
+    assert gErr[o.line] "error status with no host or ECC error";
+  endif;
+  if o.op = RL then
+    cl[c].lockPend := false;
+    if rs.st = OK then cl[c].holds := true; cl[c].lockLine := o.line; endif;
+  endif;
+  if o.op = WU then
+    cl[c].holds := false;
+    undefine cl[c].lockLine;
+    cl[c].unlockSent := false;
+  endif;
+  undefine cl[c].out[t];
+  cl[c].out[t].busy := false;
+  undefine cl[c].resp[t];
+  cl[c].resp[t].valid := false;
+end;
 
 procedure Respond(r: Req; st: Status; v: Val);
 begin
@@ -496,7 +555,6 @@ begin
     cl[r.c].resp[r.tag].val := v;
   endif;
   if st = HOSTERR | st = POISON then
-    gErr[r.line] := true;
     if r.op = WR then
       -- the failed write never happened, so reads ordered after it are not checked
       undefine gVal[r.line];
@@ -519,6 +577,7 @@ begin
       GDrain(r.line);
     endif;
   endif;
+  TakeResponse(r.c, r.tag);
 end;
 
 -------------------------------------------------------------------------------
@@ -544,8 +603,15 @@ begin
 end;
 
 procedure NewHead(p: Pid; r: Req; l: Line);
+var rank: 0..NPID;
 begin
+  -- a chain opened behind hidden chains of its line fetches after all of them
+  rank := 0;
+  for q: Pid do
+    if mshr[q].cam & mshr[q].line = l & mshr[q].rank >= rank then rank := mshr[q].rank + 1; endif;
+  endfor;
   NewEntry(p, r);
+  mshr[p].rank := rank;
   mshr[p].head := true;
   mshr[p].cam := true;
   mshr[p].line := l;
@@ -673,6 +739,14 @@ begin
         wakeEv := true;
       endif;
     endfor;
+    for w: Way do
+      if way[w].st = W_POISON & way[w].line = l then
+        undefine way[w];
+        way[w].st := W_INV;
+        freed := true;
+        wakeEv := true;
+      endif;
+    endfor;
     if !freed & CamOpen(l) then
       -- mark the open chain: its waiters are served, the line is not installed
       for h: Pid do
@@ -687,7 +761,7 @@ begin
       for w: Way do
         if (way[w].st = W_CLEAN | way[w].st = W_DIRTY) & way[w].line = l then
           if way[w].st = W_DIRTY & !freed then
-            if wb[s].st != WB_FREE then
+            if wb[s].st != WB_FREE | (FIX_INV_WAITS_B & WbInFlight(l)) then
               toRetry := true;
               return;
             endif;
@@ -739,8 +813,8 @@ begin
   endif;
 
   -- poisoned write-back slot, ahead of the retry-queue and CAM matches
-  if FIX_POISON_FIRST & !selfValid & !r.drv & PoisonSlotFor(l)
-     & (POISON_PASSES_LOCK | !WayOf(l, W_LOCKED)) then
+  if FIX_POISON_FIRST & !selfValid & !r.drv & LinePoisoned(l)
+     & (FIX_POISON_PASSES_LOCK | !WayOf(l, W_LOCKED)) then
     if r.op != PF then Respond(r, POISON, 0); endif;
     return;
   endif;
@@ -809,6 +883,33 @@ begin
       mshr[p].hs := H_LOCKQ;
       return;
     endif;
+    if dbeArmed & !selfValid & r.op != PF then
+      -- double-bit data error found by this hit
+      dbeArmed := false;
+      if way[lw].st = W_DIRTY & FIX_DBE_DIRTY_POISONS then
+        gErr[l] := true;
+        if r.op = RL & !FIX_DBE_LOCK_REFUSED then
+          lockOf[r.c] := l;
+          way[lw].ldirty := true;
+          way[lw].st := W_LOCKED;
+          way[lw].owner := r.c;
+        else
+          way[lw].st := W_POISON;
+        endif;
+        Respond(r, POISON, 0);
+        return;
+      endif;
+      undefine way[lw];
+      way[lw].st := W_INV;
+      wakeEv := true;
+      if FIX_DBE_CLEAN_REFETCH then
+        dbeRetried := true;
+        toRetry := true;
+      else
+        Respond(r, POISON, 0);
+      endif;
+      return;
+    endif;
     switch r.op
     case RD:
       Respond(r, OK, way[lw].val);
@@ -828,15 +929,15 @@ begin
   endif;
 
   -- 5. write-back buffer
-  for t: Slot do
-    if wb[t].st = WB_POISON & wb[t].line = l & !selfValid then
-      Respond(r, POISON, 0);
-      return;
-    endif;
-  endfor;
-  -- an invalidated chain still open for the line holds newer data than the slot
+  if LinePoisoned(l) & !selfValid then
+    Respond(r, POISON, 0);
+    return;
+  endif;
+  -- an invalidated chain still open for the line holds newer data than the
+  -- slot, and a write-back caused by an invalidate never serves reads
   for t: Slot do
     if wb[t].st = WB_BUSY & wb[t].line = l & r.op = RD & !selfValid
+       & isundefined(wb[t].cmd)
        & (!FIX_WB_READ_SEES_OLD_CHAIN | !InvChainOpen(l)) then
       Respond(r, OK, wb[t].val);
       return;
@@ -947,6 +1048,9 @@ begin
   berrBudget := BERR_BUDGET;
   foreignBudget := FOREIGN_BUDGET;
   dieBudget := DIE_BUDGET;
+  dbeBudget := DBE_BUDGET;
+  dbeArmed := false;
+  dbeRetried := false;
 end;
 
 function DrvFree(): boolean;
@@ -1047,7 +1151,7 @@ ruleset c: Client; l: Line; v: Val do
   ==> begin budget := budget - 1; Issue(c, WR, l, v, false); end;
 
   rule "client prefetch"
-    budget > 0 & !cl[c].dead & !cl[c].laneFull & v = 0
+    PREFETCH & budget > 0 & !cl[c].dead & !cl[c].laneFull & v = 0
   ==> begin budget := budget - 1; Issue(c, PF, l, v, false); end;
 
   rule "client read-lock"
@@ -1067,40 +1171,6 @@ ruleset c: Client do
   ==> begin dieBudget := dieBudget - 1; cl[c].dead := true; end;
 endruleset;
 
-ruleset c: Client; t: Tag do
-  rule "client takes response"
-    cl[c].resp[t].valid
-  ==> var o: Outstanding; rs: Resp;
-  begin
-    o := cl[c].out[t];
-    rs := cl[c].resp[t];
-    assert o.busy "response with no request";
-    assert o.done "response ahead of its turn behind a lock";
-    if rs.st = OK then
-      if (o.op = RD | o.op = RL) & !isundefined(o.expVal) then
-        assert rs.val = o.expVal "read does not return the latest write";
-      endif;
-      if o.op = WU then assert !o.expNotHeld "unlock accepted from a non-owner"; endif;
-    elsif rs.st = NOTHELD then
-      assert o.op = WU & o.expNotHeld "unexpected not-held status";
-    else
-      assert gErr[o.line] "error status with no host error";
-    endif;
-    if o.op = RL then
-      cl[c].lockPend := false;
-      if rs.st = OK then cl[c].holds := true; cl[c].lockLine := o.line; endif;
-    endif;
-    if o.op = WU then
-      cl[c].holds := false;
-      undefine cl[c].lockLine;
-      cl[c].unlockSent := false;
-    endif;
-    undefine cl[c].out[t];
-    cl[c].out[t].busy := false;
-    undefine cl[c].resp[t];
-    cl[c].resp[t].valid := false;
-  end;
-endruleset;
 
 -------------------------------------------------------------------------------
 -- driver
@@ -1128,7 +1198,7 @@ ruleset l: Line do
   ==> begin drvBudget := drvBudget - 1; DrvIssue(INV, l); end;
 
   rule "driver frees poisoned slot"
-    PoisonSlotFor(l) & !drvLaneFull & DrvFree() & !DrvPending(INV, l) & !LockActivity(l)
+    LinePoisoned(l) & !drvLaneFull & DrvFree() & !DrvPending(INV, l) & !LockActivity(l)
   ==> begin DrvIssue(INV, l); end;
 
   rule "driver forces unlock of an abandoned lock"
@@ -1174,14 +1244,13 @@ end;
 -- the interface answers a request to a poisoned line at t+5
 function AnsweredAtS3(r: Req): boolean;
 begin
-  return !r.drv & r.op != PF & PoisonSlotFor(r.line) & !OwnerLocked(r)
-         & (POISON_PASSES_LOCK | !WayOf(r.line, W_LOCKED));
+  return !r.drv & r.op != PF & LinePoisoned(r.line) & !OwnerLocked(r);
 end;
 
 procedure CheckAnswered(r: Req; due: boolean);
 begin
   if due then
-    assert cl[r.c].resp[r.tag].valid "request to a poisoned line not answered at S3";
+    assert !cl[r.c].out[r.tag].busy "request to a poisoned line not answered at S3";
   endif;
 end;
 
@@ -1324,17 +1393,27 @@ rule "grant write-back-all"
   drvLaneFull := false;
 end;
 
+-- a locked line is written back as it stands and stays locked
+function WbaNeeds(w: Way): boolean;
+begin
+  return way[w].st = W_DIRTY | (way[w].st = W_LOCKED & way[w].ldirty);
+end;
+
 ruleset w: Way; s: Slot do
   rule "write-back-all visits a way"
     wbaActive & !wbaVisited[w]
-    & (way[w].st != W_DIRTY | (wb[s].st = WB_FREE
+    & (!WbaNeeds(w) | (wb[s].st = WB_FREE
        & !(FIX_WB_NOT_EVICTABLE & WbInFlight(way[w].line))))
   ==> begin
     wbaVisited[w] := true;
-    if way[w].st = W_DIRTY then
+    if WbaNeeds(w) then
       WriteBack(s, way[w].line, way[w].val);
       wb[s].byWball := true;
-      way[w].st := W_CLEAN;
+      if way[w].st = W_DIRTY then
+        way[w].st := W_CLEAN;
+      else
+        way[w].ldirty := false;
+      endif;
     endif;
   end;
 endruleset;
@@ -1354,6 +1433,31 @@ begin
   for w: Way do wbaVisited[w] := false; endfor;
 end;
 
+-- double-bit data error: the next hit on a clean or dirty way finds it
+rule "double-bit error waits for the next hit"
+  dbeBudget > 0 & !dbeArmed
+  & exists w: Way do way[w].st = W_CLEAN | way[w].st = W_DIRTY endexists
+==> begin
+  dbeBudget := dbeBudget - 1;
+  dbeArmed := true;
+end;
+
+ruleset w: Way do
+  rule "scrubber finds a double-bit error"
+    dbeBudget > 0 & !dbeArmed & (way[w].st = W_CLEAN | way[w].st = W_DIRTY)
+  ==> begin
+    dbeBudget := dbeBudget - 1;
+    if way[w].st = W_DIRTY & FIX_DBE_DIRTY_POISONS then
+      gErr[way[w].line] := true;
+      way[w].st := W_POISON;
+    else
+      undefine way[w];
+      way[w].st := W_INV;
+      wakeEv := true;
+    endif;
+  end;
+endruleset;
+
 -- a miss to a line outside the model takes an evictable way
 ruleset w: Way; s: Slot do
   rule "foreign miss evicts a way"
@@ -1372,7 +1476,9 @@ endruleset;
 function OldChainOpen(h: Pid; l: Line): boolean;
 begin
   for q: Pid do
-    if q != h & mshr[q].cam & mshr[q].line = l & mshr[q].inv then return true; endif;
+    if q != h & mshr[q].cam & mshr[q].line = l & mshr[q].inv & mshr[q].rank < mshr[h].rank then
+      return true;
+    endif;
   endfor;
   return WayOf(l, W_WBQ);
 end;
@@ -1411,6 +1517,7 @@ ruleset h: Pid do
   ==> begin
     assert mshr[h].hs = H_FETCH "R for a PID that is not fetching";
     rerrBudget := rerrBudget - 1;
+    gErr[mshr[h].line] := true;
     arFlight[h] := false;
     mshr[h].hs := H_READY;
     mshr[h].mode := M_ERR;
@@ -1597,6 +1704,26 @@ ruleset w: Way; s: Slot do
   end;
 endruleset;
 
+-- answers every request waiting behind a lock at once (a fault, never on)
+procedure PoisonLockChain(h: Pid);
+var e: Pid; nxt: Pid; last: boolean;
+begin
+  e := mshr[h].first;
+  last := false;
+  for i: 0..NPID-1 do
+    if !last then
+      last := (e = mshr[h].tail);
+      if !last then nxt := mshr[e].next; endif;
+      mshr[e].pend := false;
+      Respond(mshr[e].r, POISON, 0);
+      if e != h then FreePid(e); endif;
+      if !last then e := nxt; endif;
+    endif;
+  endfor;
+  mshr[h].cam := false;
+  if !mshr[h].pend then FreePid(h); endif;
+end;
+
 ruleset s: Slot do
   rule "host applies a write"
     wb[s].st = WB_BUSY & !wb[s].applied
@@ -1629,6 +1756,13 @@ ruleset s: Slot do
         endif;
       endfor;
     endif;
+    if !FIX_B_SPARES_LOCK_WAITERS then
+      for h: Pid do
+        if mshr[h].cam & mshr[h].hs = H_LOCKQ & mshr[h].line = wb[s].line then
+          PoisonLockChain(h);
+        endif;
+      endfor;
+    endif;
     wb[s].st := WB_POISON;
     undefine wb[s].cmd;
     wb[s].byWball := false;
@@ -1650,7 +1784,9 @@ begin
     if wb[s].st != WB_FREE then return false; endif;
   endfor;
   for w: Way do
-    if way[w].st = W_LOCKED | way[w].st = W_WBQ | way[w].st = W_PEND then return false; endif;
+    if way[w].st = W_LOCKED | way[w].st = W_WBQ | way[w].st = W_PEND | way[w].st = W_POISON then
+      return false;
+    endif;
   endfor;
   for k: DrvTag do
     if drv[k].busy then return false; endif;
@@ -1747,7 +1883,7 @@ cover "unlock walk in progress with a miss waiting for a victim"
   eng.busy & eng.mode = M_DATA & exists c: Client do cl[c].laneFull endexists
   & (exists w: Way do way[w].st = W_PEND endexists);
 cover "woken head finds its own CAM entry"
-  wakeEv & nwait > 0;
+  REQ_BUDGET < 3 | wakeEv & nwait > 0;
 cover "head PID answered while its chain walks on"
   NPID = 1 | eng.busy & !mshr[eng.pid].pend & eng.pos != eng.pid;
 cover "write-back of a line still cached and dirty again"
@@ -1777,3 +1913,16 @@ cover "unlock waits in the unlock stage"
 cover "request to a poisoned line while its chain is open"
   BERR_BUDGET = 0 | (exists c: Client do cl[c].laneFull & PoisonSlotFor(cl[c].lane.line)
     & CamOpen(cl[c].lane.line) endexists);
+cover "request to a poisoned line while another client holds its lock"
+  BERR_BUDGET = 0 | (exists c: Client do cl[c].laneFull & PoisonSlotFor(cl[c].lane.line)
+    & exists w: Way do way[w].st = W_LOCKED & way[w].line = cl[c].lane.line
+      & way[w].owner != c endexists endexists);
+cover "write-back-all writes back a locked line"
+  exists s: Slot do wb[s].st = WB_BUSY & wb[s].byWball & WayOf(wb[s].line, W_LOCKED) endexists;
+cover "invalidate waits for the line's write-back"
+  DRV_BUDGET < 2 | (exists i: 0..NRETRY-1 do i < nretry & retry[i].drv & retry[i].op = INV
+    & WbInFlight(retry[i].line) endexists);
+cover "double-bit error on a clean line sends its request for a refetch"
+  DBE_BUDGET = 0 | (dbeRetried & nretry > 0);
+cover "line poisoned by a double-bit error"
+  DBE_BUDGET = 0 | (exists w: Way do way[w].st = W_POISON endexists);
