@@ -1545,9 +1545,10 @@ Limits of the maintenance checks:
   only while no read-lock of the line is in flight, and none is sent until
   it completes. The random mixes check the completion status only without
   host errors.
-* The driver must not invalidate a QPC line while its QP can still lock it
-  (Protocol models, rule 7). Before an invalidate of a lock line, and before
-  a flush of QPC, the random mix keeps the lock clients off the lines and
+* The driver must not invalidate a QPC line, or flush QPC, while a QP that
+  can lock the line is still sending (Interface, Maintenance, and Protocol
+  models, rule 7). Before an invalidate of a lock line, and before a flush
+  of QPC, the random mix keeps the lock clients off the lines and
   waits until no lock is held or asked for there, forcing most of the held
   ones open. So no invalidate or flush meets a lock in that mix, and write
   back all is the one command that does.

@@ -402,11 +402,7 @@ async def force_unlock(env, maint, board, rng, lines, free_line=False, limit=400
 
 
 async def quiesce(env, maint, board, rng, lines, limit=20000):
-    """Keep the lock clients off the lines and release every lock on them, mostly by forced unlocks.
-
-    The driver must not invalidate a QPC line while its QP can still lock it
-    (Protocol models, rule 7), and flush all invalidates every line.
-    """
+    """Keep the lock clients off the lines and release every lock on them, mostly by forced unlocks."""
     qpc = env.model["qpc"]
     board.quiet |= set(lines)
     start = env.cycle
@@ -426,7 +422,13 @@ async def quiesce(env, maint, board, rng, lines, limit=20000):
 
 
 async def maintenance_lock_mix(dut, name, seed, commands, errors=False):
-    """The maintenance mix with QPC clients locking crowded lines and the driver forcing some locks open."""
+    """The maintenance mix with QPC clients locking crowded lines and the driver forcing some locks open.
+
+    The driver must force the unlocks and quiesce the lock traffic of a QPC
+    line before it invalidates the line or flushes QPC (Interface,
+    Maintenance), so it makes the lock lines quiet first. Plain reads and
+    writes to them go on.
+    """
     env = await bring_up(dut, name, seed=seed, watchdog=12000, locks_built=True)
     maint = MaintDriver(env)
     rng = random.Random(seed)
