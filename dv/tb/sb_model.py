@@ -372,12 +372,14 @@ class CacheModel:
             self._drop_poisoned(state, txn.line, state.flush_drop)
             state.poison_drop[1] = txn.grant
         if status == ST_OK:
-            if state.poisoned:
+            owner_kept = self._owner_on_failed_line(state, txn)
+            if state.poisoned and not owner_kept:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
             if self._ecc_poisoned(state, txn.grant):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line was poisoned by a double-bit error "
                                  f"on its dirty data from cycle {state.ecc_poison_cycle}")
-            if state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE:
+            if (state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE
+                    and not owner_kept):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
                                  f"cycle {state.wb_error_cycle}")
             if self.strict_chains:
@@ -411,6 +413,12 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _owner_on_failed_line(self, state, txn):
+        # The lock owner keeps using its locked line after the line's write-back failed
+        if state.wb_error_cycle is None or state.ecc_poison_cycle is not None:
+            return False
+        return txn.op == OP_WRITE_UNLOCK or txn.owner_request
 
     def _joins_failed_chain(self, state, txn):
         # Later entry: the previous request of the line in grant order failed, and its

@@ -296,6 +296,22 @@ class ModelLockTest(unittest.TestCase):
         model.response(1, 2, ST_OK, expected, 28)
         self.assertEqual(model.check_idle(), [])
 
+    def test_owner_keeps_a_line_whose_writeback_failed(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_WRITE, 5, 1, full, 1, 10)
+        model.response(0, 1, ST_OK, 1, 300)
+        model.grant(0, OP_READ_LOCK, 5, 2, 0, 0, 310)
+        model.response(0, 2, ST_OK, 1, 315)
+        model.writeback_done(5, (1).to_bytes(256, "little"), 900, error=True)
+        model.grant(0, OP_WRITE, 5, 3, full, 2, 910)
+        model.response(0, 3, ST_OK, 2, 915)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 920, port="unlock")
+        model.response(0, 4, ST_OK, 3, 925)
+        model.grant(1, OP_READ, 5, 5, 0, 0, 930)
+        with self.assertRaises(ModelError):
+            model.response(1, 5, ST_OK, 3, 935)
+
     def test_lock_rules(self):
         core, model = make_model("qpc", size=64)
         model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)
