@@ -459,6 +459,23 @@ rule that fixes it. Each is a directed top-level test for the test plan.
        The B response has SLVERR. A read of L follows before the chain is
        released.
      - The read is answered ST_POISONED at ``t+5``, not from the chain.
+   * - model_poison_lock_waiter
+     - Client A writes QPC line L (miss, installed dirty) and read-locks it
+       (hit). Client B reads L and waits behind the lock. Write back all
+       writes L back and the B response has SLVERR. A then write-unlocks L.
+     - B's read is not answered before the unlock (Locks). The line is then
+       poisoned and only its owner reaches the cached copy (Interface, Rules
+       from the protocol models), so B gets ST_POISONED. The RTL holds the
+       read until the unlock but answers it ST_OK with the unlock's entry, so
+       test_model_poison_lock_waiter fails and is listed as a known issue.
+   * - model_inv_wb_open
+     - Client A writes L (miss, installed dirty). Write back all writes L
+       back with its B held open by the host model. A writes L again (hit)
+       and the driver invalidates L.
+     - No second AW for L before the first B. The invalidate writes A's
+       second value back after that B and completes after the second B. A
+       later read and host memory hold the second value.
+       test_model_inv_wb_open passes on QPC and CQC.
 
 Run results
 -----------

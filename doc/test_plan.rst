@@ -116,7 +116,9 @@ to the line has been answered. The rules are these:
   after the failed B must get ST_POISONED at ``t+5``, because the line is
   then already poisoned. Requests granted up to the cycle of the B may get
   ST_OK (a hit, or a read from the write-back buffer) or ST_POISONED (a chain
-  that waited for the B, answered at release).
+  that waited for the B, answered at release). The owner of a locked line is
+  the exception. Its own requests and its write-unlock are still answered
+  ST_OK with the line's data after the failed B (Interface, Locks).
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR are worked out at the grant,
   in the Interface document's order, and must come at ``t+5``.
 * Every status other than ST_OK carries zero data, and no response comes
@@ -335,7 +337,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
+test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
                                                             comes, a forgotten request), each test marked as expected to
@@ -460,28 +462,34 @@ so it is answered after the write-unlock, and the Protocol models document
 now says the same. A later read returns the unlock's data with the write's
 bytes over it.
 
-=====================  ==============================================================  ======================
-Counterexample         Test                                                            Status
-=====================  ==============================================================  ======================
-model_wb_read_b        test_model_wb_read_b: B released from three cycles before to    pass
-                       eight after the read's grant, on CQC and QPC
-model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
-                       and read hits to two other lines of the set pass (QPC, MPT
-                       and MTT)
-model_lock_resp        test_model_lock_resp: the write granted behind a missing          pass
-                       read-lock, the unlock presented in the cycle after the lock's
-                       response, three spacings of the write
-model_fill_err_lock    test_model_fill_err_lock                                        pass
-model_wb_read_inv      test_model_wb_read_inv: the write waits for the eviction's B,   pass
-                       the read after the invalidate for the chain's B (CQC, QPC,
-                       MTT)
-model_inv_locked       test_model_inv_locked: forced unlock once the read-lock is      pass
-                       answered, then the invalidate
-model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
-                       soon as the failed B is seen (CQC, MPT, QPC)
-model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
-model_dbe_s3           test_ecc.test_double_bit_clean_request_behind                   pass
-=====================  ==============================================================  ======================
+=========================  ==============================================================  ======================
+Counterexample             Test                                                            Status
+=========================  ==============================================================  ======================
+model_wb_read_b            test_model_wb_read_b: B released from three cycles before to    pass
+                           eight after the read's grant, on CQC and QPC
+model_dwq_full             test_model_dwq_full: two chained writes install while 40 write  pass
+                           and read hits to two other lines of the set pass (QPC, MPT
+                           and MTT)
+model_lock_resp            test_model_lock_resp: the write granted behind a missing          pass
+                           read-lock, the unlock presented in the cycle after the lock's
+                           response, three spacings of the write
+model_fill_err_lock        test_model_fill_err_lock                                        pass
+model_wb_read_inv          test_model_wb_read_inv: the write waits for the eviction's B,   pass
+                           the read after the invalidate for the chain's B (CQC, QPC,
+                           MTT)
+model_inv_locked           test_model_inv_locked: forced unlock once the read-lock is      pass
+                           answered, then the invalidate
+model_poison_waiter        test_model_poison_waiter: the second invalidate queued as       pass
+                           soon as the failed B is seen (CQC, MPT, QPC)
+model_poison_lock_waiter   test_model_poison_lock_waiter: B's read is checked unanswered   fails, known issue
+                           200 cycles after the failed B of write back all, then must be
+                           answered after the unlock's grant with ST_POISONED
+model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomplete       pass
+                           while the B is held and until the second write-back's B, both
+                           write-backs' data and the host checked (QPC, CQC)
+model_dbe_replay           test_model_dbe_replay                                           planned (ECC)
+model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
+=========================  ==============================================================  ======================
 
 Translation and prefetch
 ------------------------
@@ -1527,6 +1535,10 @@ test_protocol_cases    test_model_inv_locked                    model_inv_locked
                                                                 unlock, then invalidate
 test_protocol_cases    test_model_poison_waiter                 model_poison_waiter, the driver's second invalidate
                                                                 queued as soon as the failed B is seen
+test_protocol_cases    test_model_poison_lock_waiter            model_poison_lock_waiter, write back all fails on a
+                                                                locked line with another client's read behind it
+test_protocol_cases    test_model_inv_wb_open                   model_inv_wb_open, an invalidate queued while write
+                                                                back all's B is held and the line is dirty again
 test_random            test_random_mix_maintenance              25 commands on random caches under random traffic on
                                                                 all five, host writes in random order, then a flush
                                                                 of every cache

@@ -209,3 +209,121 @@ async def test_model_poison_waiter(dut):
         await env.wait_done([later], 1000)
         assert later.status == ST_OK
     await env.final_check()
+
+
+@cocotb.test()
+async def test_model_poison_lock_waiter(dut):
+    """B's read waits behind A's lock while write back all fails on the line, and is answered only after the unlock."""
+    env = await bring_up(dut, "test_model_poison_lock_waiter", seed=88, watchdog=3000, locks_built=True)
+    maint = MaintDriver(env)
+    rng = random.Random(88)
+    env.core.set_fixed_latency(150)
+    cfg = CONFIGS["qpc"]
+    line = cfg.line_from(70, 3)
+    index = line << cfg.offset_bits
+
+    # Dirty the line and lock it
+    write = env.write("qpc", 0, index, random_entry(rng, "qpc"), full_mask("qpc"))
+    await env.wait_done([write], 1000)
+    assert write.status == ST_OK
+    lock = env.read_lock(0, index)
+    await env.wait_done([lock], 100)
+    assert lock.status == ST_OK and lock.rsp_cycle == lock.grant + 5, \
+        f"the read-lock hit was answered {lock.status} in cycle {lock.rsp_cycle}, granted in {lock.grant}"
+
+    # B waits behind the lock
+    waiter = env.read("qpc", 1, index)
+    await env.wait_for(lambda: waiter.grant is not None, 100, "the waiting read's grant")
+    await env.cycles(20)
+    assert not waiter.done, f"the read granted in cycle {waiter.grant} passed the lock"
+
+    # Write back all fails on the locked line
+    env.core.inject("write", AXI_SLVERR, env.line_matcher("qpc", line))
+    command = await maint.writeback_all("qpc")
+    assert await maint.wait(command) == ST_HOST_ERR
+    failed = [w for w in env.writeback_log if w.cache == "qpc" and w.line == line]
+    assert len(failed) == 1 and failed[0].error, f"write-backs of the line: {failed}"
+    await env.cycles(200)
+    assert not waiter.done, f"the read granted in cycle {waiter.grant} behind the lock was answered " \
+        f"{waiter.status} in cycle {waiter.rsp_cycle}, after the failed B in cycle {failed[0].last_cycle} " \
+        f"and before the owner's unlock"
+
+    # The owner's unlock releases the waiter
+    unlock = env.write_unlock(0, index, random_entry(rng, "qpc"), random_mask(rng, "qpc", zero_mask=0))
+    await env.wait_done([unlock, waiter], 1000)
+    assert unlock.status == ST_OK and unlock.rsp_cycle == unlock.grant + 5, \
+        f"the owner's unlock was answered {unlock.status} in cycle {unlock.rsp_cycle}, granted in {unlock.grant}"
+    assert waiter.rsp_cycle > unlock.grant, f"the waiting read was answered in cycle {waiter.rsp_cycle}, " \
+        f"before the unlock's grant in cycle {unlock.grant}"
+    carried = "with" if waiter.rsp_data == unlock.rsp_data else "without"
+    assert waiter.status == ST_POISONED, f"the read granted in cycle {waiter.grant} behind the lock was " \
+        f"answered {waiter.status} {carried} the unlock's entry in cycle {waiter.rsp_cycle}, after the failed B " \
+        f"in cycle {failed[0].last_cycle} and the unlock granted in cycle {unlock.grant}"
+
+    # Drop the poisoned line, then the host copy comes back
+    assert await maint.wait(await maint.invalidate("qpc", index)) == ST_OK
+    assert len([w for w in env.writeback_log if w.cache == "qpc" and w.line == line]) == 1
+    later = env.read("qpc", 2, index)
+    await env.wait_done([later], 1000)
+    assert later.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_inv_wb_open(dut):
+    """An invalidate of a line rewritten while its write back all awaits B writes the new data back after that B."""
+    env = await bring_up(dut, "test_model_inv_wb_open", seed=89, watchdog=3000)
+    maint = MaintDriver(env)
+    rng = random.Random(89)
+    env.core.set_fixed_latency(150)
+    for number, cache in enumerate(("qpc", "cqc")):
+        cfg = CONFIGS[cache]
+        line = cfg.line_from(75 + number, 2)
+        index = line << cfg.offset_bits
+        model = env.model[cache]
+
+        first = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([first], 1000)
+        assert first.status == ST_OK
+
+        # Write back all with its B held
+        hold = env.core.hold_writes(env.line_matcher(cache, line))
+        write_back = await maint.writeback_all(cache)
+        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 1000, "the write-back's AW")
+        second_value = random_entry(rng, cache)
+        second = env.write(cache, 0, index, second_value, full_mask(cache))
+        await env.wait_done([second], 100)
+        assert second.status == ST_OK and second.rsp_data == second_value
+        invalidate = await maint.invalidate(cache, index)
+
+        # Nothing more for the line while the B is held
+        await env.cycles(300)
+        backs = [w for w in env.writeback_log if w.cache == cache and w.line == line]
+        assert (cache, line) in env.axi.writes_by_line and not backs
+        done, _ = await maint.completed(invalidate)
+        assert not done, f"{cache}: the invalidate completed while the line's write-back awaited B"
+
+        # The second write-back follows the B, and the invalidate completes after its own B
+        env.core.release(hold)
+        await env.wait_for(lambda: any(w.cache == cache and w.line == line for w in env.writeback_log), 500,
+                           "the first B")
+        assert await maint.wait(write_back) == ST_OK
+        while len([w for w in env.writeback_log if w.cache == cache and w.line == line]) < 2:
+            done, _ = await maint.completed(invalidate)
+            assert not done, f"{cache}: the invalidate completed in cycle {env.cycle} before the B of its write-back"
+            if env.cycle > write_back.done_cycle + 1000:
+                env.fail(f"{cache}: no second write-back of line {line:#x}")
+        assert await maint.wait(invalidate) == ST_OK
+        backs = [w for w in env.writeback_log if w.cache == cache and w.line == line]
+        assert len(backs) == 2 and backs[1].first_cycle > backs[0].last_cycle, \
+            f"{cache}: write-backs AW/B {[(w.first_cycle, w.last_cycle) for w in backs]}"
+        assert model.entry(b"".join(backs[0].data), 0) == first.data
+        assert model.entry(b"".join(backs[1].data), 0) == second_value
+        held = bytes(env.core.memory.read(model.line_address(line), cfg.line_bytes))
+        assert model.entry(held, 0) == second_value
+
+        later = env.read(cache, 3, index)
+        await env.wait_done([later], 1000)
+        assert later.status == ST_OK and later.rsp_data == second_value
+        assert len([r for r in env.fill_log if r.cache == cache and r.line == line]) == 2
+    await env.final_check()
