@@ -32,9 +32,7 @@ Locks (QPC read-lock and write-unlock)         in this release, forced unlock in
 Translation unit                               in this release
 Prefetcher and doorbell port                   in this release
 Maintenance engine                             in this release
-ECC and scrubber                               in this release (the refetch after a
-                                               double-bit error in a clean line is not
-                                               built, see the known-issues list)
+ECC and scrubber                               in this release
 Event counters                                 in this release
 =============================================  ====================================
 
@@ -329,6 +327,10 @@ the client's response ready is high in that cycle:
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR,
 * ST_POISONED for a line that is already poisoned.
 
+A hit that finds a double-bit data error in a clean line is the exception.
+It is sent to the retry queue instead and answered after a refetch (see ECC
+and scrubber).
+
 This holds whatever else the cache is doing, including while every PID is in
 use and while other clients' chains are being released. If ready is low in
 ``t+5`` the response joins the client's response FIFO and leaves from there.
@@ -402,7 +404,11 @@ back on the same port.
 A request in the retry queue keeps the credit of its first grant. Released
 responses may still fill the client's FIFO in the meantime, so a replay that
 would answer at S5 is granted only while its client's FIFO and pipeline hold
-fewer than ``CFG.rsp_fifo_depth`` responses.
+fewer than ``CFG.rsp_fifo_depth`` responses. A miss that has claimed its way
+and waits only for a PID is the exception. It never passes S5 again, and its
+response is released like a chain's, so it gives its credit back at S3 like
+any other miss. Otherwise a client whose misses wait for PIDs would find its
+credits taken and its hits refused.
 
 Isolation
 ~~~~~~~~~
@@ -1080,6 +1086,7 @@ Which words are checked
   or a dirty victim. Lines taken from the data write queue, the pipeline or
   the write-back buffer are not checked. A request right behind a hit on the
   same way takes that hit's line, and with it a double-bit error found in it.
+  It neither counts nor records that error again.
 * The scrubber checks tag fields as a request does, and the data of clean,
   dirty and locked ways.
 
@@ -1090,17 +1097,79 @@ the data write queue when the queue has room beyond the install's spare
 entry. Otherwise the error stays and is corrected, and counted, again by
 the next read. The scrubber writes back at most one way per set read, the
 lowest with single-bit errors only, and only when no write to the cache is
-queued or in S4 or S5. It counts the corrected granules of that way alone,
-so the other ways are counted on the pass that corrects them. Every
-double-bit error it finds is counted.
+queued or in S4 or S5 and no hit on the same set is in S4. It counts the
+corrected granules of that way alone, so the other ways are counted on the
+pass that corrects them. Every double-bit error it finds is counted.
+
+A single-bit data error that a request and the scrubber both read before
+either correction reaches the bank is counted once. A request ahead of the
+scrub holds the scrubber's write-back and count as above. The two requests
+right behind the scrub read the word before the scrubber's corrected line
+has left S5, so they do not count single-bit errors in the way the scrubber
+corrects. A single-bit error whose correction was skipped is still counted
+again by a later read.
 
 A double-bit tag error in a fill-pending or locked way, and a double-bit
-data error in a locked line, are counted and recorded but change no way
-state. A request that finds the data error in a locked line is answered
-ST_POISONED. A dirty victim with a double-bit data error is not written
+data error in a line locked before the request, are counted and recorded but
+change no way state. A request that finds the data error in a locked line is
+answered ST_POISONED. A dirty victim with a double-bit data error is not written
 back. Its write-back slot is kept poisoned, as after a failed write-back,
 so every request to the line is answered ST_POISONED until a driver
 invalidate frees the slot.
+
+Refetch of a clean line
+
+The data check comes at S4, a cycle after S3 has resolved the request as a
+hit. A hit that finds a double-bit data error in a line that was clean at its
+S3 drops the line at S4 and goes to the retry queue from there. Its response
+at ``t+5`` is cancelled, and it keeps its response credit in the retry queue
+like a request sent there at S3. Its replay misses, opens a chain with a new
+host read (or merges onto one opened meanwhile) and is answered ST_OK with
+the host's data. A write is applied under its mask to the refetched line, so
+its response and the line show the host's data merged with the write. The
+grant keeps a retry slot for every request in S1 to S4, so the push always
+finds room.
+
+Example. QPC line 0x41e is clean in its way and two bits of one granule are
+flipped. Client 2 reads index 0x41e, granted in cycle 400. At S4 (cycle 404)
+the data check finds the double-bit error, the way is invalidated and the
+read enters the retry queue, and nothing is answered in cycle 405. The replay
+misses, and client 2 gets ST_OK with the host's entry one host round trip
+later. ECC uncorrected counts one, the error record shows ERR_ECC_DOUBLE for
+index 0x41e, and the read counts as a miss when its replay resolves.
+
+The requests around it see the following:
+
+* A request right behind it on the same way has taken its line at S3 and
+  goes to the retry queue at its own S4 too, behind it, whatever its client.
+  The same holds for the next request behind that one, and so on. Their
+  writes are not applied before the refetch, and the refetched line is
+  installed dirty only if one of them writes.
+* A request to the line whose S3 comes after the push finds the way invalid
+  and the line in the retry queue, and goes to the retry queue behind it. So
+  requests to the line still take effect in grant order.
+* A request that took the way at S3 in the cycle of the invalidation, a miss
+  to another line of the set or a claim, keeps it, because the S3 state write
+  wins. The dropped line counts as an eviction.
+* A hit that itself was a replay keeps its place in the retry queue and is
+  replayed again from there.
+* A translation-unit request is refetched like a client's. A prefetch never
+  hits and maintenance commands do not read a clean line, so neither meets
+  the error at S4. When the scrubber finds the same error first, it drops the
+  line and the request misses. When both find it, both count it.
+
+A read-lock hit takes its lock at S3, so a read-lock that finds a double-bit
+error at S4 gives the lock back at once. On a clean line it goes to the
+retry queue like a read, with its lock record left pending, and takes the
+lock when its replay is answered ST_OK after the refetch. On a dirty line
+the line is poisoned and the read-lock is answered ST_POISONED at ``t+5``
+and takes no lock, as for a line poisoned earlier. Requests of the owner
+right behind it take the line from it and share its outcome. A request of
+another client whose S3 comes in the read-lock's S4 cycle (granted one cycle
+after the read-lock), on that line's way, goes to the retry queue instead of
+waiting behind the new lock. On its replay it waits behind the lock if the
+lock was kept, or is answered ST_POISONED if the line was poisoned, so in
+that case it is not answered at ``t+5``.
 
 Counters, error records and interrupts
 --------------------------------------
@@ -1120,11 +1189,13 @@ ECC uncorrected  double-bit errors
 prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
-A request sent to the retry queue is counted when its replay resolves. A
+A request sent to the retry queue, at S3 or at S4, is counted when its
+replay resolves. A
 miss that claims its way counts as a miss at once, and a woken parked miss
 does not count again. Early statuses and maintenance requests count in none
 of them. A request answered ST_POISONED at ``t+5`` counts in none of the
-first four, also when a hit finds a double-bit error at S4. A request that
+first four, also when a hit finds a double-bit error in a dirty line at S4.
+A request that
 opened or joined a chain counts as a miss or a merge whatever status the
 chain ends with.
 
@@ -1152,6 +1223,12 @@ time: one request per cycle for QPC, MPT and MTT and one per two cycles for
 CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
 is the number of cycles in which an offered request was refused.
 
+A refused request stays valid, and its client's later requests wait behind
+it. At one request per cycle the cache has no spare grant, so a single
+cycle without a client grant leaves one request behind for the rest of the
+run, and that request is refused in every later cycle. The figure counts
+every such cycle.
+
 A miss that finds no free PID but has its way keeps the way and waits in
 the retry queue for a PID, which it takes without a second pass through the
 pipeline, so it costs no grant slot. Replays of other retried requests
@@ -1164,14 +1241,16 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2, 8 and 9, and the rules on
-invalidates 3 to 7 and 12. Rules 10 and 11 differ, because this page decides:
-write back all writes locked lines back (Maintenance, the command table), and
-a line whose write-back by write back all failed is poisoned like any other
-(Errors), so hits are not served from its cached copy. Of the rest, the RTL reads
-write-back buffer data at S3 (rule 15) and counts queued and in-flight writes
-and a pending install at the grant (rule 16). Rule 13 differs in the RTL as
-the Protocol models document explains.
+and ECC. The RTL follows the lock rules 1, 2, 8 and 9, except that a read-lock
+hit that finds a double-bit data error keeps its lock (see the known issues),
+and the rules on invalidates 3 to 7 and 12. Rules 10 and 11 follow this page.
+Write back all writes locked lines back and leaves them locked (Maintenance,
+the command table), and a line whose write-back by write back all failed is
+poisoned like any other (Errors), so only its owner's requests reach its
+cached copy. Of the rest, the RTL reads write-back buffer data at S3 (rule 15)
+and counts queued and in-flight writes and a pending install at the grant
+(rule 16). Rule 13 differs in the RTL as the Protocol models document
+explains.
 
 Registers
 ---------

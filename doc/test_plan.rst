@@ -116,7 +116,9 @@ to the line has been answered. The rules are these:
   after the failed B must get ST_POISONED at ``t+5``, because the line is
   then already poisoned. Requests granted up to the cycle of the B may get
   ST_OK (a hit, or a read from the write-back buffer) or ST_POISONED (a chain
-  that waited for the B, answered at release).
+  that waited for the B, answered at release). The owner of a locked line is
+  the exception. Its own requests and its write-unlock are still answered
+  ST_OK with the line's data after the failed B (Interface, Locks).
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR are worked out at the grant,
   in the Interface document's order, and must come at ``t+5``.
 * Every status other than ST_OK carries zero data, and no response comes
@@ -335,7 +337,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_protocol_cases  (four tests)                           the protocol models' counterexamples, below
+test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
                                                             comes, a forgotten request), each test marked as expected to
@@ -427,7 +429,7 @@ Row    Test                                                                     
 9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
 10     test_retry_same_line_pair, test_wait_queue_wake                            pass
 11     test_pid_exhaustion_full_rate                                              pass
-11     test_ecc_double_clean_full_pipe                                            planned (ECC)
+11     test_ecc_double_clean_full_pipe                                            pass
 12     test_throughput_per_cache                                                  see Targets
 13     test_hot_line_write_stream                                                 pass
 a      test_chain_head_pid_reuse                                                  pass
@@ -460,28 +462,34 @@ so it is answered after the write-unlock, and the Protocol models document
 now says the same. A later read returns the unlock's data with the write's
 bytes over it.
 
-=====================  ==============================================================  ======================
-Counterexample         Test                                                            Status
-=====================  ==============================================================  ======================
-model_wb_read_b        test_model_wb_read_b: B released from three cycles before to    pass
-                       eight after the read's grant, on CQC and QPC
-model_dwq_full         test_model_dwq_full: two chained writes install while 40 write  pass
-                       and read hits to two other lines of the set pass (QPC, MPT
-                       and MTT)
-model_lock_resp        test_model_lock_resp: the write granted behind a missing          pass
-                       read-lock, the unlock presented in the cycle after the lock's
-                       response, three spacings of the write
-model_fill_err_lock    test_model_fill_err_lock                                        pass
-model_wb_read_inv      test_model_wb_read_inv: the write waits for the eviction's B,   pass
-                       the read after the invalidate for the chain's B (CQC, QPC,
-                       MTT)
-model_inv_locked       test_model_inv_locked: forced unlock once the read-lock is      pass
-                       answered, then the invalidate
-model_poison_waiter    test_model_poison_waiter: the second invalidate queued as       pass
-                       soon as the failed B is seen (CQC, MPT, QPC)
-model_dbe_replay       test_model_dbe_replay                                           planned (ECC)
-model_dbe_s3           test_model_dbe_s3                                               planned (ECC)
-=====================  ==============================================================  ======================
+=========================  ==============================================================  ======================
+Counterexample             Test                                                            Status
+=========================  ==============================================================  ======================
+model_wb_read_b            test_model_wb_read_b: B released from three cycles before to    pass
+                           eight after the read's grant, on CQC and QPC
+model_dwq_full             test_model_dwq_full: two chained writes install while 40 write  pass
+                           and read hits to two other lines of the set pass (QPC, MPT
+                           and MTT)
+model_lock_resp            test_model_lock_resp: the write granted behind a missing          pass
+                           read-lock, the unlock presented in the cycle after the lock's
+                           response, three spacings of the write
+model_fill_err_lock        test_model_fill_err_lock                                        pass
+model_wb_read_inv          test_model_wb_read_inv: the write waits for the eviction's B,   pass
+                           the read after the invalidate for the chain's B (CQC, QPC,
+                           MTT)
+model_inv_locked           test_model_inv_locked: forced unlock once the read-lock is      pass
+                           answered, then the invalidate
+model_poison_waiter        test_model_poison_waiter: the second invalidate queued as       pass
+                           soon as the failed B is seen (CQC, MPT, QPC)
+model_poison_lock_waiter   test_model_poison_lock_waiter: B's read is checked unanswered   fails, known issue
+                           200 cycles after the failed B of write back all, then must be
+                           answered after the unlock's grant with ST_POISONED
+model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomplete       pass
+                           while the B is held and until the second write-back's B, both
+                           write-backs' data and the host checked (QPC, CQC)
+model_dbe_replay           test_model_dbe_replay                                           planned (ECC)
+model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
+=========================  ==============================================================  ======================
 
 Translation and prefetch
 ------------------------
@@ -1102,8 +1110,6 @@ Feature                                     Tests
 Translation unit                            walk of zero, one and two levels, each check
                                             of the walk, host errors and poisoned entries
 Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
-ECC and scrubber                            test_ecc_double_clean_full_pipe, single and
-                                            double-bit errors on clean and dirty lines
 Event counters                              hit, miss, merge and eviction counts
 ==========================================  ===============================================
 
@@ -1139,8 +1145,24 @@ ECC outcomes in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A single-bit error changes nothing the model sees except the counters and
-the record. For a double-bit error on a clean line the model accepts the
-extra host read, since the request is still waiting. For a dirty line the
+the record. A double-bit error on a clean line changes nothing either,
+because the host holds the line's value. The request that finds it is
+answered at no fixed latency, so the model takes its ST_OK with the host's
+data (merged with the request's own write, if it writes) whenever it comes.
+The test tells the model of the error with ``ecc_refetch``, which checks
+that the host does hold the model's value and widens the counter ranges.
+The tests themselves check that exactly one more host read of the line was
+made and that the request was answered after its last beat. Only the request
+that reads the bank counts the error, so the directed refetch tests expect
+ECC uncorrected to rise by exactly one and the record's overflow bit to stay
+clear, however many requests follow the finder. A dropped clean line may
+also count as an eviction, when a miss took its way at S3 in the cycle it
+was dropped, so each refetch raises the eviction bound by one.
+
+A request of another client granted one cycle after a read-lock of the same
+line goes to the retry queue, so on a line poisoned by the read-lock's own
+double-bit error it is answered ST_POISONED from its replay, and the model
+does not hold it to ``t+5``. For a dirty line the
 test tells the model the cycle from which the line is poisoned, and every
 request granted after it must be answered ST_POISONED at ``t+5`` and never
 written back. For a double-bit tag error on a dirty way the test tells the
@@ -1172,7 +1194,8 @@ hit                 at least the requests answered ST_OK at exactly ``t+5``
 merge               at most the sum above less the misses and the known hits
 eviction            per set, at least the write-backs and the misses beyond four
                     less the ways freed by failed fills and ECC drops, at most the
-                    misses beyond four (only the upper bound once a maintenance
+                    misses beyond four plus one for each clean line dropped
+                    for a refetch (only the upper bound once a maintenance
                     command has been queued to the cache)
 ECC corrected,      exactly the errors a test made sure are found, plus at most
 ECC uncorrected     one for each flip that may or may not be found
@@ -1208,7 +1231,38 @@ test_ecc       test_single_bit_data                   one flipped bit in a granu
                                                       and dirty: data correct at ``t+5``, granule
                                                       restored in the bank, record with the entry index
 test_ecc       test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
-                                                      more host read, record ERR_ECC_DOUBLE, then a hit
+                                                      more host read and after its last beat, record
+                                                      ERR_ECC_DOUBLE, then a hit at ``t+5``
+test_ecc       test_double_bit_clean_masked_write     a byte-masked write hit on a clean line with two
+                                                      flips (QPC, SRQC, MTT): ST_OK after one refetch
+                                                      with the host's entry merged with the write, and
+                                                      the bank ends holding the merged line
+test_ecc       test_double_bit_clean_request_behind   a masked write one, two and three cycles behind
+                                                      the read that finds the error (QPC, MPT), a hit
+                                                      on way 1 of the set and a later read: the hit at
+                                                      ``t+5``, the rest ST_OK after one refetch, the
+                                                      write after the read in grant order
+test_ecc       test_double_bit_clean_many_readers     six clients read the line in six consecutive
+                                                      cycles (QPC, MTT): all ST_OK after one refetch
+test_ecc       test_double_bit_clean_read_lock        a read-lock hit on a clean QPC line with two flips:
+                                                      ST_OK after one refetch, a write of another client
+                                                      granted four cycles later waits behind the lock,
+                                                      the owner's write at ``t+5``, then the unlock
+test_ecc       test_double_bit_dirty_read_lock        a read-lock hit on a dirty QPC line with two flips:
+                                                      ST_POISONED at ``t+5`` and no lock taken (the client
+                                                      then locks another line), a read of another client
+                                                      one cycle behind answered ST_POISONED from its
+                                                      replay, a write twelve cycles behind at ``t+5``
+test_ecc       test_double_bit_clean_walk             a translation whose MPT read, and then one whose
+                                                      MTT leaf read, finds the error: XL_OK with the
+                                                      region's address after one refetch of the line
+test_ecc       test_double_bit_clean_during_release   reads of the line granted within six cycles of the
+                                                      last fill beat of a nine-entry chain in the same
+                                                      set (CQC, MPT): chain and reads all ST_OK, one
+                                                      refetch
+test_ecc       test_ecc_double_clean_full_pipe        six hits on the line while misses hold every CQC
+                                                      PID and all but two retry slots: none lost, all
+                                                      ST_OK after one refetch
 test_ecc       test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
                                                       ST_POISONED at ``t+5``, eight later misses to the
                                                       set leave it in place, it is never written back,
@@ -1252,10 +1306,27 @@ test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC
 test_ecc       test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
                                                       double-bit tag error in QPC and SRQC, then the
                                                       random mix over their sets with the scrubber at 24
+test_ecc       test_ecc_random_mix_refetch            random traffic on QPC, CQC and MTT with two flips
+                                                      in a tag field or granule of a set of read-only
+                                                      lines about every 40 cycles and the scrubber at
+                                                      24: every request ST_OK
+test_ecc       test_scrubber_first_and_last_granule   the scrubber alone finds one flip in granule 0,
+                                                      one in the last granule and one in each (SRQC,
+                                                      QPC, clean and dirty): ECC corrected rises by
+                                                      exactly the flips, the bank is corrected and the
+                                                      record holds the line's first entry
+test_ecc       test_scrub_and_request_race            a hit on a single-bit error granted from seven
+                                                      cycles before to five after the scrubber reads
+                                                      its set, one sweep per offset (SRQC, interval
+                                                      16): the error counts once at every offset
 test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
                                                       counted by hand on each cache
+test_counters  test_counters_refetch                  a read that finds a double-bit error in a clean
+                                                      line (QPC, MTT) and a write one cycle behind it:
+                                                      by hand, miss 2, merge 1, hit 0, then a hit, ECC
+                                                      uncorrected 1, no eviction
 test_counters  test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
                                                       counted, and nothing is read
 test_counters  test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
@@ -1282,6 +1353,10 @@ ECC, the counters and the maintenance engine built, passed 95 tests in suite
 A, 55 in suite B and 1 in suite X. The one known issue below failed as
 listed. The ECC, error and counter cover points were all hit.
 
+After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to
+test_ecc, test_ecc_design and test_counters passed 40 tests with none
+listed as a known issue. The other suites were not run again for it.
+
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
 from a corrected hit's grant to ``irq_o`` rising, and from the start of the
@@ -1298,7 +1373,12 @@ top.ecc                        cache, tag or data, single or double, found by a 
                                scrubber, clean or dirty line, and the crosses where x kind x
                                line state and kind x finder
 top.ecc.case                   chain on a neighbouring way, masked merge, several granules, hit
-                               at ``t+5``, random mix, scrubber stopped, scrubber interval
+                               at ``t+5``, random mix, scrubber stopped, scrubber interval,
+                               scrubbed first and last granule, scrub and request race, a
+                               read-lock on a poisoned line, and
+                               the refetch of a read, a masked write, a request behind, many
+                               readers, a read-lock, a walk read, during a release, with a full
+                               retry queue and in the random mix
 top.error                      record kind 0 to 5, overflow 0 and 1
 top.irq                        class 0 to 3 x interrupt enabled, class x recorded
 top.irq.clear_race             error one cycle before, in, and one cycle after the clear
@@ -1308,10 +1388,18 @@ top.counter.wrapped            hit and miss passing 2\ :sup:`32` - 1
 
 Limits of the ECC and counter checks:
 
-* Only single-bit flips are injected during the random mix. Double-bit flips
-  go only into lines the test has just made dirty, and are found by a read
-  before the mix starts, since the testbench cannot see whether a way is
-  valid or dirty.
+* Double-bit flips go into a random mix only in test_ecc_random_mix_refetch,
+  and there only into sets whose lines are never written, so that every way
+  they can hit is clean, invalid or pending. Elsewhere they go only into
+  lines the test has just made dirty or clean, because the testbench cannot
+  see whether a way is valid or dirty.
+* In test_ecc_random_mix_refetch a double-bit tag error in a fill-pending
+  way is counted by every request to its set and every scrub of it until the
+  fill rewrites the field, so ECC uncorrected is checked there only against
+  that bound, and each data flip against two (the request and the scrubber
+  may both find it).
+* model_dbe_replay (a double-bit error met by a replay from the retry
+  queue) has no test yet.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
@@ -1362,7 +1450,11 @@ flush all              version of the newest write granted before the command, o
 Force unlock           Applied when queued, as a write-unlock with an empty mask: the
                        line gets a new version with the same bytes (it is dirty), the
                        owner's record is cleared and the queue behind the lock is
-                       replayed, so a read-lock in it becomes the owner.
+                       replayed, so a read-lock in it becomes the owner. A read-lock
+                       that is not answered and was granted more than five cycles
+                       before still waits in a chain, holds nothing and is left
+                       alone. One granted within five cycles may or may not hold the
+                       lock, so the model stops the test with an error.
 Completion             OK or HOST_ERR, and HOST_ERR only if a write-back of one of the
                        command's lines failed between queueing and completion.
                        NOT_CONFIGURED exactly when the table size was zero.
@@ -1443,10 +1535,59 @@ test_protocol_cases    test_model_inv_locked                    model_inv_locked
                                                                 unlock, then invalidate
 test_protocol_cases    test_model_poison_waiter                 model_poison_waiter, the driver's second invalidate
                                                                 queued as soon as the failed B is seen
+test_protocol_cases    test_model_poison_lock_waiter            model_poison_lock_waiter, write back all fails on a
+                                                                locked line with another client's read behind it
+test_protocol_cases    test_model_inv_wb_open                   model_inv_wb_open, an invalidate queued while write
+                                                                back all's B is held and the line is dirty again
 test_random            test_random_mix_maintenance              25 commands on random caches under random traffic on
                                                                 all five, host writes in random order, then a flush
                                                                 of every cache
 test_random            test_random_mix_maintenance_errors       the same with SLVERR on 3% of write-backs
+test_random            test_random_mix_forced_unlocks           random traffic on all five caches and six QPC
+                                                                clients locking ten crowded lines, while the
+                                                                driver queues about 30 commands: forced unlocks,
+                                                                most of them taking a held lock away, invalidates
+                                                                and ranges, write back all and flush all (lock
+                                                                lines quiet first, see the limits below); every
+                                                                command OK, the host checked after each write back
+                                                                all and flush, each owner whose lock was forced
+                                                                gets ST_LOCK_ERR at ``t+5`` on its unlock, no
+                                                                client takes a lock another holds, and after a
+                                                                final flush of every cache the host equals the
+                                                                model line by line
+test_random            test_random_mix_forced_unlocks_errors    the same on another seed with SLVERR on 2% of
+                                                                write-backs
+test_maint             test_flush_with_requests_in_flight       flush all queued while a clean and a dirty chain
+                                                                wait on their fills, with reads of resident lines
+                                                                during it, on every cache: completion after both
+                                                                fills and after every write-back's B, the clean
+                                                                chain's line not written back, the dirty lines
+                                                                once each, the host equal to the model, and every
+                                                                line not read during the flush fetched again
+test_maint             test_force_unlock_unconfigured_cache     forced unlocks while the QPC table size is zero
+                                                                complete within 60 cycles as NOT_CONFIGURED with
+                                                                MAINT_ERROR and the interrupt; with a lock held and
+                                                                the size set to zero, the command leaves the lock
+                                                                alone and the owner's unlock gets ST_OK
+test_maint             test_force_unlock_every_pid_waiting      every QPC PID and retry slot held by requests
+                                                                behind a lock, the request ports refused: the
+                                                                forced unlock completes and releases them all, and
+                                                                the old owner's unlock gets ST_LOCK_ERR
+test_maint             test_force_unlock_read_lock_on_fill      a forced unlock while the read-lock waits on its
+                                                                fill completes before the fill and does nothing;
+                                                                the read-lock then takes the lock and its unlock
+                                                                gets ST_OK
+test_maint             test_flush_locked_line                   flush all waits on a locked line until its unlock,
+                                                                then writes it back once; after a forced unlock it
+                                                                runs through, and the old owner's unlock gets
+                                                                ST_LOCK_ERR
+test_maint             test_writeback_all_skips_pending_fill    write back all of SRQC completes while a fill is
+                                                                held for 3,000 cycles, without writing that line;
+                                                                the chain then installs it dirty (a hit at
+                                                                ``t+5``) and the next write back all sends it
+test_maint             test_commands_in_queue_order             a range queued behind a flush keeps the FIRST and
+                                                                LAST it was written with after both are rewritten,
+                                                                and its write-backs start after the flush's last B
 test_targets           test_maintenance_cycles_per_line         the figures below
 test_formal_cases      test_invalidate_meets_unlock_release     an invalidate waiting on a locked line with five
                                                                 waiters meets the chain the write-unlock releases
@@ -1479,14 +1620,30 @@ top.maint.case                 pending fill with a clean or dirty chain, locked 
                                waiters or of an unlocked line, random traffic
 =============================  ==============================================================
 
+Flush all with lines in flight is hit by test_flush_with_requests_in_flight,
+and a forced unlock completing NOT_CONFIGURED by
+test_force_unlock_unconfigured_cache.
+
 Limits of the maintenance checks:
 
 * A forced unlock is applied in the model when it is queued. The tests send
   no request to the line between the write and the completion except those
   the unlock is meant to release, because an owner's request in that window
   could fall on either side.
-* The random mix has no locks and no forced unlocks, and it checks the
-  completion status only without host errors.
+* In the random mix with locks, the driver takes a held lock away only
+  while its owner has nothing of that line in flight, and the owner then
+  sends nothing to the line until the command has completed. Other clients
+  go on using the line. A forced unlock of a line nobody holds is queued
+  only while no read-lock of the line is in flight, and none is sent until
+  it completes. The random mixes check the completion status only without
+  host errors.
+* The driver must not invalidate a QPC line, or flush QPC, while a QP that
+  can lock the line is still sending (Interface, Maintenance, and Protocol
+  models, rule 7). Before an invalidate of a lock line, and before a flush
+  of QPC, the random mix keeps the lock clients off the lines and
+  waits until no lock is held or asked for there, forcing most of the held
+  ones open. So no invalidate or flush meets a lock in that mix, and write
+  back all is the one command that does.
 * Write back all is checked on the host only for lines that had no request
   in flight when it was queued.
 * Flush all drops a poisoned line that is still in the cache but not the
@@ -1520,9 +1677,11 @@ Known weaknesses of the testbench:
   at all (Locks, above).
 * Requests of a lock owner granted before its read-lock's response are held
   to the five-cycle minimum only, because a walk may still serve them.
-* No random test client abandons a lock. The forced unlock that recovers
-  one is tested in directed tests only (test_force_unlock_with_waiters,
-  test_model_inv_locked).
+* No random test client abandons a lock. The random mix with locks forces
+  locks open while their owners wait, but the owner would have unlocked in
+  the end. The forced unlock that recovers a lock held for good is tested
+  in directed tests only (test_force_unlock_with_waiters,
+  test_force_unlock_every_pid_waiting, test_model_inv_locked).
 * Hit latency is checked exactly where the test knows a request hits (lines
   kept resident in sets no miss touches) and for every early status.
   Elsewhere only the five-cycle minimum is checked.

@@ -246,6 +246,12 @@ class CacheModel:
         if self._ecc_poisoned(state, cycle):
             txn.fixed_latency = True
 
+            # Another client's request one cycle behind a read-lock of the line goes to the retry queue,
+            # because the read-lock may give its lock back at S4
+            lock = state.lock_txn
+            if lock is not None and lock.client != client and lock.grant == cycle - 1:
+                txn.fixed_latency = False
+
         if op == OP_READ_LOCK:
             self.lock_record[client] = txn.line
         if op == OP_WRITE_UNLOCK:
@@ -366,12 +372,14 @@ class CacheModel:
             self._drop_poisoned(state, txn.line, state.flush_drop)
             state.poison_drop[1] = txn.grant
         if status == ST_OK:
-            if state.poisoned:
+            owner_kept = self._owner_on_failed_line(state, txn)
+            if state.poisoned and not owner_kept:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
             if self._ecc_poisoned(state, txn.grant):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line was poisoned by a double-bit error "
                                  f"on its dirty data from cycle {state.ecc_poison_cycle}")
-            if state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE:
+            if (state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE
+                    and not owner_kept):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
                                  f"cycle {state.wb_error_cycle}")
             if self.strict_chains:
@@ -405,6 +413,12 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _owner_on_failed_line(self, state, txn):
+        # The lock owner keeps using its locked line after the line's write-back failed
+        if state.wb_error_cycle is None or state.ecc_poison_cycle is not None:
+            return False
+        return txn.op == OP_WRITE_UNLOCK or txn.owner_request
 
     def _joins_failed_chain(self, state, txn):
         # Later entry: the previous request of the line in grant order failed, and its
@@ -547,6 +561,17 @@ class CacheModel:
         state = self.lines.get(line)
         if state is None or state.owner is None:
             return
+
+        # A read-lock still waiting in a chain holds nothing yet and takes the lock later. A hit is
+        # answered at t+5, so one granted longer ago and not answered is still waiting. Closer than
+        # that the command may fall on either side of the lock's S3, which tests must avoid.
+        lock = state.lock_txn
+        if lock is not None and lock.rsp_cycle is None:
+            if cycle > lock.grant + HIT_LATENCY:
+                return
+            raise ModelError(f"{self.name} force unlock of line {line:#x} queued in cycle {cycle}, within "
+                             f"{HIT_LATENCY} cycles of the read-lock {lock.describe()}, so the lock may or may "
+                             f"not be held when the command reaches the line")
         state.versions.append(state.value)
         state.version_grants[len(state.versions) - 1] = cycle
         owner = state.owner
@@ -641,6 +666,23 @@ class CacheModel:
         state = self.line_state(line)
         if state.ecc_poison_cycle is None or cycle < state.ecc_poison_cycle:
             state.ecc_poison_cycle = cycle
+
+    def ecc_refetch(self, line, found=1, possible=0):
+        """A double-bit data error in a clean line: the way is dropped and the line read again.
+
+        The host holds the line's value, so responses need nothing new. A
+        request that found the error is answered ST_OK after the refetch, at
+        no fixed latency, and only the counters see it.
+        """
+        state = self.line_state(line)
+        held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
+        if held != state.value:
+            raise ModelError(f"{self.name} line {line:#x}: a clean-line error injected into a line the host "
+                             f"does not hold as the model does")
+        self.events.refetch_dropped(self.cfg.set_of_line(line))
+        self.events.ecc_found("ecc_uncorrected", found)
+        if possible:
+            self.events.ecc_possible("ecc_uncorrected", possible)
 
     def ecc_drop_dirty(self, line):
         """A double-bit tag error dropped the line's dirty way, so the host copy is current again.
@@ -763,6 +805,7 @@ class CacheEvents:
         self.writebacks_by_set = {}
         self.dropped_by_set = {}
         self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
+        self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
 
     # port events
@@ -793,6 +836,11 @@ class CacheEvents:
     def way_dropped(self, set_index, count=1):
         """Ways a test has made invalid by an error, so a later miss may take them without an eviction."""
         self.dropped_by_set[set_index] = self.dropped_by_set.get(set_index, 0) + count
+
+    def refetch_dropped(self, set_index, count=1):
+        """Clean lines dropped at S4. A miss that took the way at S3 in that cycle keeps it and counts an eviction."""
+        self.way_dropped(set_index, count)
+        self.ecc_evictions += count
 
     def preset(self, counter, value):
         """The counter was written to value while the cache was idle."""
@@ -853,7 +901,7 @@ class CacheEvents:
             "miss": (miss, miss + self.late_poisoned),
             "hit": (fixed_ok, max(fixed_ok, total[1] - miss)),
             "merge": (0, max(0, total[1] - miss - fixed_ok)),
-            "eviction": (eviction_low, eviction_high + self.late_poisoned),
+            "eviction": (eviction_low, eviction_high + self.late_poisoned + self.ecc_evictions),
             "ecc_corrected": tuple(self.ecc["ecc_corrected"]),
             "ecc_uncorrected": tuple(self.ecc["ecc_uncorrected"]),
             "prefetch_drop": (0, prefetches),

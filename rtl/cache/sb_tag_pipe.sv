@@ -122,16 +122,21 @@ module sb_tag_pipe
     input  logic [   LineBits-1:0] inst_data_i,
 
     // Lock records of the S3 requester, and their updates
-    input  logic               lock_record_i,
-    input  logic               lock_line_record_i,
-    input  logic               lock_owner_i,
-    input  logic               lock_own_wait_i,
-    output logic               lock_pend_o,
-    output logic               lock_take_o,
-    output logic [WayBits-1:0] lock_take_way_o,
-    output logic               lock_clear_o,
-    input  logic               lock_line_held_i,
-    output logic               lock_force_clear_o,
+    input  logic                      lock_record_i,
+    input  logic                      lock_line_record_i,
+    input  logic                      lock_owner_i,
+    input  logic                      lock_own_wait_i,
+    output logic                      lock_pend_o,
+    output logic                      lock_take_o,
+    output logic [       WayBits-1:0] lock_take_way_o,
+    output logic                      lock_clear_o,
+    input  logic                      lock_line_held_i,
+    output logic                      lock_force_clear_o,
+    // A read-lock hit that finds a double-bit error at S4 gives its lock back
+    output logic                      lock_young_o,
+    output logic                      lock_drop_o,
+    output logic                      lock_drop_keep_o,
+    output logic [RequesterWidth-1:0] lock_drop_requester_o,
 
     // Write-unlock with waiters: the merged line at S4 starts their release
     output logic                unlock_rel_valid_o,
@@ -147,11 +152,18 @@ module sb_tag_pipe
     output logic                 retry_push_own_o,
     output logic [  WayBits-1:0] retry_push_way_o,
     output ctl_t                 retry_push_ctl_o,
-    output logic [ LineBits-1:0] retry_push_data_o,
-    output logic [LineBytes-1:0] retry_push_mask_o,
     output logic                 retry_resolve_valid_o,
     output logic                 retry_resolve_keep_o,
     output logic                 retry_resolve_wb_o,
+    // S4: payload of the request there, and the push of a hit that found a
+    // double-bit error in a clean line
+    output logic [ LineBits-1:0] retry_s4_data_o,
+    output logic [LineBytes-1:0] retry_s4_mask_o,
+    output logic                 retry_late_stage_o,
+    output logic                 retry_late_valid_o,
+    output logic                 retry_late_own_o,
+    output ctl_t                 retry_late_ctl_o,
+    output logic                 retry_flight_leave_o,
 
     // PID pool
     output logic                pid_alloc_o,
@@ -183,6 +195,8 @@ module sb_tag_pipe
     output logic                         credit_ret_valid_o,
     output logic    [RequesterWidth-1:0] credit_ret_requester_o,
     output logic                         credit_hold_valid_o,
+    output logic                         credit_late_hold_o,
+    output logic    [RequesterWidth-1:0] credit_late_requester_o,
 
     // Maintenance: the "again" flag of the S5 response, write-backs that
     // leave their line cached, the poisoned slot an invalidate frees, and the
@@ -313,6 +327,11 @@ module sb_tag_pipe
   logic        [    SetBits-1:0] s4_tag_set_q;
   tag_word_t                     s4_tag_word_q;
   logic        [LineIdxBits-1:0] s4_victim_line_q;
+  logic                          s4_refetch_q;
+  logic                          s4_lock_take_q;
+  logic                          s4_own_q;
+  logic                          s4_late;
+  logic                          s4_lock_drop;
 
   // S5 registers
   logic                          s5_rsp_q;
@@ -332,8 +351,8 @@ module sb_tag_pipe
   logic                          s5_pushes;
 
   // Way states and write-back marks
-  line_state_e [       Ways-1:0] state_q         [CFG.sets];
-  wb_mark_e    [       Ways-1:0] mark_q          [CFG.sets];
+  line_state_e [       Ways-1:0] state_q          [CFG.sets];
+  wb_mark_e    [       Ways-1:0] mark_q           [CFG.sets];
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -361,25 +380,24 @@ module sb_tag_pipe
   end
 
   // S2: tag compare against the RAM word
-  logic [Ways-1:0] s2_match;
+  logic [       Ways-1:0] s2_match;
 
   // Write back all and flush name their way above the set bits, so the walk
   // reaches every way without a tag
-  logic               s2_walk;
-  logic               s2_maint;
-  logic [WayBits-1:0] s2_walk_way;
+  logic                   s2_walk;
+  logic                   s2_maint;
+  logic [    WayBits-1:0] s2_walk_way;
   logic [LineIdxBits-1:0] s2_line;
 
-  assign s2_line     = line_of(s2_ctl_q);
-  assign s2_walk     = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
+  assign s2_line = line_of(s2_ctl_q);
+  assign s2_walk = s2_ctl_q.op inside {OP_WRITEBACK, OP_FLUSH} && !s2_ctl_q.early_valid;
   assign s2_maint    = s2_ctl_q.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
       && !s2_ctl_q.early_valid;
   assign s2_walk_way = s2_line[SetBits+:WayBits];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w))
-                            : (tag_rd_word_i[w] == tag_of(s2_line));
+      s2_match[w] = s2_walk ? (s2_walk_way == WayBits'(w)) : (tag_rd_word_i[w] == tag_of(s2_line));
     end
   end
 
@@ -484,7 +502,7 @@ module sb_tag_pipe
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w]   = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
+      s3_invalid[w] = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
       s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY}
           && s3_mark[w] == MARK_NONE;
     end
@@ -521,6 +539,12 @@ module sb_tag_pipe
   status_e               early_status;
   logic    [WayBits-1:0] hit_way;
 
+  // A read-lock at S4 may still give its lock back, so another client's
+  // request to its way must not open a chain behind that lock
+  logic                  s3_lock_young;
+
+  assign s3_lock_young = s4_valid_q && s4_lock_take_q && s4_set_q == s3_set && s3_match[s4_way_q];
+
   sb_s3_resolve #(
       .CFG(CFG)
   ) u_resolve (
@@ -544,6 +568,7 @@ module sb_tag_pipe
       .lock_record_i      (lock_record_i),
       .lock_owner_i       (lock_owner_i),
       .lock_own_wait_i    (lock_own_wait_i),
+      .lock_young_i       (s3_lock_young),
       .early_o            (out_early),
       .hit_o              (out_hit),
       .wb_read_o          (out_wb_read),
@@ -582,8 +607,8 @@ module sb_tag_pipe
   logic                    s3_from_s5;
   line_src_e               s3_src;
 
-  assign s3_write_hit  = out_hit && is_write(s3_ctl_q.op);
-  assign s3_victim     = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
+  assign s3_write_hit = out_hit && is_write(s3_ctl_q.op);
+  assign s3_victim    = ((out_miss || out_claim) && s3_victim_dirty) || out_maint_wb;
   // A forced unlock of a held lock acts as its owner's write-unlock with an
   // empty mask, so the locked way's line goes to the chain behind the lock
   logic s3_force_hit;
@@ -637,16 +662,24 @@ module sb_tag_pipe
   // this cycle is not in the RAM yet, so we take it from S5 instead, where it
   // will be next cycle. The RAM read still goes ahead and is ignored, which
   // keeps this compare off the RAM and bank enables.
-  assign s3_src            = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
+  assign s3_src = (s3_src_base == SRC_WB && wb_fresh_i) ? SRC_S5 : s3_src_base;
+
+  // A hit that may still be sent back for a refetch at S4: its line comes
+  // from the bank of a clean way, or from a hit ahead that may refetch
+  logic s3_refetch;
+
+  assign s3_refetch = out_hit && s3_ctl_q.op inside {OP_READ, OP_WRITE, OP_READ_LOCK}
+      && ((s3_src == SRC_BANK && s3_state[hit_way] == LINE_CLEAN)
+      || (s3_src == SRC_S5 && s4_refetch_q));
 
   assign dwq_probe_valid_o = s3_read_ahead;
-  assign dwq_probe_set_o   = s3_set;
-  assign dwq_probe_way_o   = s3_way;
-  assign data_rd_valid_o   = s3_read_ahead && !s3_from_s4 && !s3_from_s5 && !dwq_probe_hit_i;
-  assign wb_rd_valid_o     = s3_valid_q && wb_hit_i && !wb_poisoned_i && s3_ctl_q.op == OP_READ;
-  assign wb_rd_slot_o      = wb_slot_i;
-  assign data_rd_set_o     = s3_set;
-  assign data_rd_way_o     = s3_way;
+  assign dwq_probe_set_o = s3_set;
+  assign dwq_probe_way_o = s3_way;
+  assign data_rd_valid_o = s3_read_ahead && !s3_from_s4 && !s3_from_s5 && !dwq_probe_hit_i;
+  assign wb_rd_valid_o = s3_valid_q && wb_hit_i && !wb_poisoned_i && s3_ctl_q.op == OP_READ;
+  assign wb_rd_slot_o = wb_slot_i;
+  assign data_rd_set_o = s3_set;
+  assign data_rd_way_o = s3_way;
 
   // Way w of set s sits in bank (w + s) mod Ways
   always_comb begin
@@ -775,23 +808,30 @@ module sb_tag_pipe
   assign retry_push_own_o = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
   assign retry_push_way_o = repl_victim_way_i;
   assign retry_push_ctl_o = s3_ctl_q;
-  assign retry_push_data_o = s3_data_q;
-  assign retry_push_mask_o = s3_mask_q;
-  assign retry_resolve_valid_o = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
-  assign retry_resolve_keep_o = out_retry;
-  assign retry_resolve_wb_o = out_retry_wb;
+  // A replay that may refetch resolves from S4, where its keep is known
+  logic s3_replay;
+  logic s3_resolve;
+  logic s4_resolve;
+
+  assign s3_replay = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
+  assign s3_resolve = s3_replay && !s3_refetch;
+  assign s4_resolve = s4_valid_q && s4_refetch_q && s4_ctl_q.replay;
+  assign retry_resolve_valid_o = s3_resolve || s4_resolve;
+  assign retry_resolve_keep_o = s3_resolve ? out_retry : s4_late;
+  assign retry_resolve_wb_o = s3_resolve && out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
   // A maintenance request always writes back the way it names, so the way
   // select waits for no outcome
-  assign wb_alloc_line_o = {s3_word[s3_maint_q ? hit_way : repl_victim_way_i], s3_set};
+  assign wb_alloc_line_o = {s3_word[s3_maint_q?hit_way : repl_victim_way_i], s3_set};
   assign wb_alloc_maint_o = out_maint_wb;
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
   assign wb_release_valid_o = out_maint_unpoison;
   assign wb_release_slot_o = wb_slot_i;
-  assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait;
+  // A claimed miss never passes S5 again, so it gives its credit back like any miss
+  assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait || out_claim;
   assign credit_ret_requester_o = s3_ctl_q.requester;
-  assign credit_hold_valid_o = out_retry || out_claim;
+  assign credit_hold_valid_o = out_retry;
 
   // S3 to S4
   logic    s3_rsp;
@@ -828,6 +868,9 @@ module sb_tag_pipe
       s4_victim_q     <= 1'b0;
       s4_tag_valid_q  <= 1'b0;
       s4_tag_set_q    <= '0;
+      s4_refetch_q    <= 1'b0;
+      s4_lock_take_q  <= 1'b0;
+      s4_own_q        <= 1'b0;
     end else begin
       s4_valid_q      <= s3_valid_q;
       s4_ctl_q        <= s3_ctl_q;
@@ -846,6 +889,9 @@ module sb_tag_pipe
       s4_victim_q     <= s3_victim;
       s4_tag_valid_q  <= tag_wr_en_o;
       s4_tag_set_q    <= tag_wr_set_o;
+      s4_refetch_q    <= s3_valid_q && s3_refetch;
+      s4_lock_take_q  <= s3_lock_hit && s3_src inside {SRC_BANK, SRC_S5};
+      s4_own_q        <= retry_push_own_o;
     end
   end
 
@@ -869,6 +915,24 @@ module sb_tag_pipe
   assign s4_double = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
   assign s4_hit_double = s4_hit_q && s4_double;
   assign s4_fix = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i && !s4_own_double;
+
+  // S4: refetch. The hit drops its way, keeps its credit and goes to the
+  // retry queue instead of answering at S5. A replay stays in its slot.
+  assign s4_late = s4_valid_q && s4_refetch_q && s4_double;
+  assign s4_lock_drop = s4_valid_q && s4_lock_take_q && s4_double;
+  assign retry_s4_data_o = s4_data_q;
+  assign retry_s4_mask_o = s4_mask_q;
+  assign retry_late_stage_o = s4_valid_q && s4_refetch_q && !s4_ctl_q.replay;
+  assign retry_late_valid_o = s4_late && !s4_ctl_q.replay;
+  assign retry_late_own_o = s4_own_q;
+  assign retry_late_ctl_o = s4_ctl_q;
+  assign retry_flight_leave_o = s4_resolve;
+  assign credit_late_hold_o = s4_late;
+  assign credit_late_requester_o = s4_ctl_q.requester;
+  assign lock_young_o = s4_valid_q && s4_lock_take_q;
+  assign lock_drop_o = s4_lock_drop;
+  assign lock_drop_keep_o = s4_refetch_q;
+  assign lock_drop_requester_o = s4_ctl_q.requester;
 
   // S4: line select and byte merge
   logic [LineBits-1:0] s4_base;
@@ -916,7 +980,7 @@ module sb_tag_pipe
       s5_double_q    <= 1'b0;
       s5_fix_q       <= 1'b0;
     end else begin
-      s5_rsp_q       <= s4_valid_q && s4_rsp_q;
+      s5_rsp_q       <= s4_valid_q && s4_rsp_q && !s4_late;
       s5_again_q     <= s4_valid_q && s4_again_q;
       s5_ctl_q       <= s4_ctl_q;
       s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
@@ -1014,10 +1078,17 @@ module sb_tag_pipe
     ecc_bad      = '0;
     if (scrub_s4_i) begin
       ecc_bad = scrub_double_i;
-    end else if (s4_valid_q && s4_hit_double) begin
+    end else if (s4_valid_q && s4_hit_double && !s4_late) begin
       ecc_bad[s4_way_q] = 1'b1;
     end
   end
+
+  // A refetch drops its way, which its own or the hits' ahead writes and
+  // read-locks may have left dirty or locked, since none of them took effect.
+  // A read-lock that finds the error in a dirty line poisons it.
+  line_state_e s4_state;
+
+  assign s4_state = state_q[s4_set_q][s4_way_q];
 
   // Way state flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1034,6 +1105,13 @@ module sb_tag_pipe
           if (state_q[ecc_bad_set][w] == LINE_DIRTY) state_q[ecc_bad_set][w] <= LINE_POISONED;
           if (state_q[ecc_bad_set][w] == LINE_CLEAN) state_q[ecc_bad_set][w] <= LINE_INVALID;
         end
+      end
+      if (s4_late && (s4_state inside {LINE_CLEAN, LINE_DIRTY}
+          || (s4_lock_take_q && s4_state == LINE_LOCKED))) begin
+        state_q[s4_set_q][s4_way_q] <= LINE_INVALID;
+      end
+      if (s4_lock_drop && !s4_late && s4_state == LINE_LOCKED) begin
+        state_q[s4_set_q][s4_way_q] <= LINE_POISONED;
       end
       if (s3_state_we) begin
         state_q[s3_set][s3_way] <= s3_new_state;
@@ -1083,7 +1161,34 @@ module sb_tag_pipe
   assign scrub_state_o = state_q[scrub_set_i];
   assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
       || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
-  assign scrub_dwq_busy_o = (s4_valid_q && (s4_hit_q || s4_write_q)) || s5_write_q || s5_fix_q;
+  // A read hit at S4 holds the scrubber's write-back only in its own set,
+  // where it may correct the same word a cycle earlier
+  assign scrub_dwq_busy_o = (s4_valid_q && (s4_write_q || (s4_hit_q && s4_set_q == scrub_set_i)))
+      || s5_write_q || s5_fix_q;
+
+  // A request right behind the scrub slot reads a word from its bank before
+  // the scrubber's correction of it has left S5, so we do not count its
+  // single-bit errors again
+  logic               scrub_fix_q;
+  logic [SetBits-1:0] scrub_fix_set_q;
+  logic [WayBits-1:0] scrub_fix_way_q;
+  logic               s4_scrub_fixed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_fix_q     <= 1'b0;
+      scrub_fix_set_q <= '0;
+      scrub_fix_way_q <= '0;
+    end else begin
+      scrub_fix_q     <= scrub_push_valid_i;
+      scrub_fix_set_q <= scrub_set_i;
+      scrub_fix_way_q <= scrub_push_way_i;
+    end
+  end
+
+  assign s4_scrub_fixed = (scrub_push_valid_i && scrub_set_i == s4_set_q
+      && scrub_push_way_i == s4_way_q)
+      || (scrub_fix_q && scrub_fix_set_q == s4_set_q && scrub_fix_way_q == s4_way_q);
 
   // Events. Early statuses and the maintenance engine count in none.
   logic s3_counted;
@@ -1114,8 +1219,9 @@ module sb_tag_pipe
   assign ecc_tag_single_o = s3_tag_single;
   assign ecc_tag_double_o = s3_tag_double;
   assign ecc_tag_set_o = s3_set;
-  assign ecc_data_valid_o = s4_data_check && |{data_rd_single_i, data_rd_double_i};
-  assign ecc_data_single_o = s4_data_check ? data_rd_single_i : '0;
+  assign ecc_data_valid_o = s4_data_check
+      && |{s4_scrub_fixed ? '0 : data_rd_single_i, data_rd_double_i};
+  assign ecc_data_single_o = s4_data_check && !s4_scrub_fixed ? data_rd_single_i : '0;
   assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
   assign ecc_data_line_o = s4_hit_q ? s4_line_q : s4_victim_line_q;
 
@@ -1128,7 +1234,22 @@ module sb_tag_pipe
       grant_ctl_i, 5
   ));
   a_answered_at_s5 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_rsp |-> ##2 s5_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_rsp |=> s4_late or ##1 s5_valid_o);
+  a_refetch_from_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_late |-> s4_hit_q && s4_rsp_q && s4_status_q == ST_OK && !s4_ctl_q.wake);
+  a_refetch_answers_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_valid_o);
+  a_refetch_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_pushes);
+  a_one_resolve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s3_resolve && s4_resolve));
+  a_lock_drop_by_read_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_drop_o |-> s4_ctl_q.op == OP_READ_LOCK && s4_hit_q);
+  a_young_lock_no_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_lock_young |-> !out_lock_wait);
   a_hit_reads_live_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
