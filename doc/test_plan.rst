@@ -915,22 +915,38 @@ what the engine guarantees to the outstanding manager:
 
 The second harness, ``lock_formal``, holds ``sb_lock_table`` next to a model
 of the way states of a 2-set, 2-way cache (invalid, clean or dirty,
-fill-pending, locked, with the tag and the owner of a locked way). The model
-follows the tag array's rules: a read-lock hit takes a clean or dirty way of
-its line, a miss takes a victim that is neither fill-pending nor locked for a
-line that no way of the set holds, a walk that takes a lock installs it in the
-fill-pending way of its line, and the holder's write-unlock leaves the way
-clean, dirty or fill-pending. A forced unlock is requester 8's request at S3:
-it clears the record that holds its line, if one does, and leaves the way as
-the holder's write-unlock would, and no client's record is updated from S3
-in that cycle. The table's input rules that ``sb_lock_table``
-asserts are assumed: one S3 update a cycle for a QPC client, a record set only
-when free and held at S3 only when not held already, a close only for a
-waiting record of its line, a failure only of a waiting record, and release
-updates never for the client that S3 updates. Two more follow from the
-architecture and are assumed as well: only the holder's write-unlock or a
-replayed read-lock that waits on its own record clears a record, and a close
-and a failure never name one client in one cycle.
+fill-pending, locked, poisoned, with the tag and the owner of a locked way).
+The model follows the tag array's rules: a read-lock hit takes a clean or
+dirty way of its line, a miss takes a victim that is neither fill-pending,
+locked nor poisoned for a line that no way of the set holds, a walk that
+takes a lock installs it in the fill-pending way of its line, and the
+holder's write-unlock leaves the way clean, dirty or fill-pending. A forced
+unlock is requester 8's request at S3: it clears the record that holds its
+line, if one does, and leaves the way as the holder's write-unlock would, and
+no client's record is updated from S3 in that cycle. An invalidate is also
+requester 8's request and drops a clean, dirty or poisoned way, and ECC drops
+or poisons clean and dirty ways at any time.
+
+The harness carries the read-lock hit one stage on, as the tag pipeline does.
+In the next cycle it may find a double-bit data error and drop its lock
+(``s4_drop_i``) for its own client, set and way. Whether the line was clean
+at S3 is left free. A clean line keeps the record waiting for the refetch and
+the way is invalidated, and a dirty line clears the record and poisons the
+way. A state write from S3 or the install wins over the drop on the same way,
+as in the tag array. Taking the lock back after a refetch is an ordinary close
+or hit, which the rules below already cover.
+
+The table's input rules that ``sb_lock_table`` asserts are assumed: one S3
+update a cycle for a QPC client, a record set only when free and held at S3
+only when not held already, a close only for a waiting record of its line, a
+failure only of a waiting record, and release updates never for the client
+that S3 updates. Two more follow from the architecture and are assumed as
+well: only the holder's write-unlock or a replayed read-lock that waits on
+its own record clears a record, and a close and a failure never name one
+client in one cycle. The table also asserts that a drop never meets an S3
+update of its own client. That is not assumed, because the front end lets a
+client's write-unlock through one cycle after its read-lock, which the
+Interface (Locks) forbids the client to send. The proof holds with it.
 
 Each property is an immediate assert in the harness. The chain properties and
 their strengthening invariants are also concurrent assertions at the end of
@@ -976,7 +992,7 @@ lock table in ``make formal``. For the build without locks it runs in
 decides within the 15-minute limit since the harness drives the invalidate's
 hide (11 of the outputs proved when it timed out). Besides the properties, the first harness
 asserts 21 strengthening invariants (the table below, several of them one
-term per PID) and the second asserts one.
+term per PID) and the second asserts two.
 
 =================================================  ==========================================
 Strengthening invariant                            Relation
@@ -1030,6 +1046,8 @@ Unlock stage                                       in order and distinct
 Without locks                                      no lock walk, lock chain or staged unlock
 Model tags (lock harness)                          no two ways of a set with one tag, each tag
                                                    in its own set
+Lock at S4 (lock harness)                          a read-lock that took its lock at S3 still
+                                                   holds it at S4, for the line and way it took
 =================================================  ==========================================
 
 Covers reached within 7 cycles of reset: a chain of three, an append in the
@@ -1042,8 +1060,10 @@ walk, a kept entry linked and one cut, a relink, a late lock answer, an
 unlock line meeting a fill beat, a walk of the chain behind a lock and the
 hide of a chain that its unlock released. In the lock harness: two locks held
 in one set, a lock taken by a walk, an unlock that hands its way to a chain,
-a way locked again after its unlock, and a forced unlock with and without a
-chain behind the lock.
+a way locked again after its unlock, a forced unlock with and without a
+chain behind the lock, a lock dropped at S4 with its record kept and with the
+way poisoned, a kept record taking the lock at a walk's close, and an
+invalidate of a way that a drop poisoned.
 
 The tasks and their wall-clock times in one run of ``make formal``, with the
 machine's eight cores loaded by other jobs (load average 13 to 23). The seven
@@ -1072,15 +1092,17 @@ from the pool, a close that ignores an append in its cycle, an append linked
 behind the head instead of the tail and a squashed head started anyway (run
 before the lock walk was built), and no cut and no relink in the lock walk; in
 ``sb_lock_table`` a waiting record set as held, an unlock that leaves the
-record held and a close that records the wrong way. Each gave a
-counterexample by BMC within 7 cycles. These runs are not part of
-``make formal``.
+record held, a close that records the wrong way and a drop at S4 that leaves
+the record held. Each gave a counterexample by BMC within 7 cycles. These
+runs are not part of ``make formal``.
 
 Not proved: the proofs are at 4 PIDs, 2 sets and 2 ways, not at the engines'
 sizes, and fills of two beats where QPC has four. That every entry is
 eventually released is a liveness property and is not checked, only that
 none is dropped (5c). The lock harness proves the table against a model of
-the tag array's lock rules, not against ``sb_tag_pipe``. The rule that no
+the tag array's lock rules, not against ``sb_tag_pipe``, and takes from
+``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only at
+the S4 of the read-lock hit that took it. The rule that no
 head opens beside a hidden one rests on the hidden head's way still matching
 its line. A double-bit tag error in that way, which the engine counts but
 does not act on, could break it, and ``a_new_head_alone`` would then fire. We
