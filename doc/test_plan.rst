@@ -1066,20 +1066,22 @@ way poisoned, a kept record taking the lock at a walk's close, and an
 invalidate of a way that a drop poisoned.
 
 The tasks and their wall-clock times in one run of ``make formal``, with the
-machine's eight cores loaded by other jobs (load average 13 to 23). The seven
-tasks ran one after the other in 219 s. ``make -C dv/formal/mshr cross`` runs
-the eighth on its own.
+machine's eight cores loaded by other jobs (load average 15 to 20). The seven
+tasks ran one after the other in 505 s. The lock table's induction takes
+longer than it did before the harness modelled the drop at S4, poisoned ways,
+invalidates and ECC (54 s in the run before). ``make -C dv/formal/mshr cross``
+runs the eighth on its own.
 
 =============  ===============================  ==============================  ========
 Task           Harness                          Engine                          Time
 =============  ===============================  ==============================  ========
-chain_ind      outstanding manager, no locks    smtbmc yices, k-induction k=1   36 s
-chain_cover    outstanding manager, no locks    smtbmc yices, depth 24          15 s
-qpc_ind        outstanding manager, QPC locks   smtbmc yices, k-induction k=1   46 s
-qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          23 s
-lock_ind       lock table                       smtbmc yices, k-induction k=1   54 s
-lock_pdr       lock table                       abc pdr                         42 s
-lock_cover     lock table                       smtbmc yices, depth 24          3 s
+chain_ind      outstanding manager, no locks    smtbmc yices, k-induction k=1   53 s
+chain_cover    outstanding manager, no locks    smtbmc yices, depth 24          21 s
+qpc_ind        outstanding manager, QPC locks   smtbmc yices, k-induction k=1   64 s
+qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          29 s
+lock_ind       lock table                       smtbmc yices, k-induction k=1   243 s
+lock_pdr       lock table                       abc pdr                         89 s
+lock_cover     lock table                       smtbmc yices, depth 24          5 s
 chain_pdr      outstanding manager, no locks    abc pdr                         undecided, 900 s
 =============  ===============================  ==============================  ========
 
@@ -1102,7 +1104,12 @@ eventually released is a liveness property and is not checked, only that
 none is dropped (5c). The lock harness proves the table against a model of
 the tag array's lock rules, not against ``sb_tag_pipe``, and takes from
 ``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only at
-the S4 of the read-lock hit that took it. The rule that no
+the S4 of the read-lock hit that took it. The harness allows a forced unlock
+of the line at S3 in the drop's cycle, and exclusion holds with it. In the
+engine that forced unlock leaves the clean line dirty with its double-bit
+error still in the bank, so the read-lock's replay poisons it and is answered
+ST_POISONED instead of being refetched. We found this by reasoning and have
+no test for it. The rule that no
 head opens beside a hidden one rests on the hidden head's way still matching
 its line. A double-bit tag error in that way, which the engine counts but
 does not act on, could break it, and ``a_new_head_alone`` would then fire. We
