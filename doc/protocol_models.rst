@@ -12,9 +12,14 @@ not part of CI.
 Each model carries a reference order next to the design tables. A request
 takes its place in the reference order at its grant, except that a request
 from another client to a locked line waits in a per-line deferred list until
-the unlock, as the interface specification defines. Reads record their
-expected value when they take effect there, and the client checks each
-response against it.
+the unlock, as the interface specification defines. A request of another
+client to a locked line whose write-back has failed is the exception to the
+exception. It is answered ST_POISONED at ``t+5`` and changes nothing, so the
+reference order takes it as done at its grant and it may leave ahead of the
+deferred requests. Reads record their expected value when they take effect
+there, and the client checks each response against it. A response with an
+error status is accepted only for a line on which the host returned an error
+or a double-bit error was injected.
 
 Message model
 -------------
@@ -23,9 +28,11 @@ Message model
 (one of them reserved from prefetches), two write-back slots, one retry slot,
 and two tags per client. Clients issue read, write, read-lock, write-unlock
 (on its own lane) and prefetch. The driver issues one invalidate or one
-write-back-all, and also frees a poisoned slot and forces the unlock of an
-abandoned lock whenever those arise. A miss to a line outside the model may
-take an evictable way once, so that dirty lines are evicted.
+write-back-all (two in ``msg_maint``), and also drops a poisoned line and
+forces the unlock of an abandoned lock whenever those arise. It never
+invalidates a line that a client has locked or is about to lock. A miss to a
+line outside the model may take an evictable way once, so that dirty lines
+are evicted.
 
 Each grant is resolved at once, in the S3 order of the specification. The
 tables are the way states, the MSHR entries (CAM fields, head, tail, next),
@@ -56,6 +63,30 @@ check binds. A request to a line whose write-back slot is poisoned is
 answered ST_POISONED right after the lock steps, ahead of the retry-queue and
 CAM matches, and the model checks that every such request is answered at its
 S3 (the fixed latency that the interface gives for an already poisoned line).
+This includes another client's request to a line that its owner holds
+locked.
+
+The maintenance steps follow the interface's Maintenance section.
+Write-back-all writes back every dirty line, locked lines included, and a
+locked line stays locked. It skips fill-pending lines and waits on a line
+whose earlier write-back still awaits B. An invalidate that meets a
+fill-pending chain hides it from the CAM, and the chain's waiters are served
+from the fill without installing the line, or the line is written back if
+the chain dirtied it. A new chain for the line waits to fetch until the old
+chain has closed and its write-back has had its B. An invalidate of a dirty
+line whose write-back still awaits B waits in the retry queue until the B,
+so two write-backs of one line are never in flight. A write-back that an
+invalidate caused never serves a read from the buffer. An invalidate of a
+poisoned line frees the slot, drops the cached copy without a write-back,
+and makes the host copy current again.
+
+A double-bit data error can be injected once, and is found either by the
+next client hit on a clean or dirty way or by the scrubber. On a clean line
+the way is dropped, the request that found the error goes to the retry queue,
+and its replay refetches the line and answers ST_OK. On a dirty line the way
+becomes poisoned. It is never evicted or written back, every request to the
+line is answered ST_POISONED at its S3 (a read-lock that finds the error
+takes no lock), and the driver's invalidate drops it.
 
 Pipeline model
 --------------
@@ -81,21 +112,74 @@ What the models leave out
 
 The message model leaves out the pipeline timing, credits and response FIFOs,
 byte masks (a write replaces the line), flush-all (it is write-back-all
-followed by invalidates), range invalidates and the translation unit. Data
-values are 0 and 1. Each write stores the opposite of the latest value in
-grant order, so a stale or lost write shows in a later read.
+followed by invalidates), range invalidates (a run of single invalidates) and
+the translation unit. Of the ECC rules it has the double-bit data error only.
+A single-bit error changes no state, tag errors are not modelled, and neither
+is a double-bit error in a locked line, in a line that write-back-all or an
+invalidate reads, or in a dirty victim. Data values are 0 and 1. Each write
+stores the opposite of the latest value in grant order, so a stale or lost
+write shows in a later read.
 
-The message model was cut to stay under five minutes. A run has three client
-requests (write-unlocks and the driver's recovery commands come on top), and
-four ran past the limit. It is checked in three configurations. ``msg_cap``
-has the foreign eviction and the abandoned lock but no host errors.
-``msg_err`` has one SLVERR on R and one on B but no foreign eviction and no
-abandoned lock. ``msg_own`` has one PID, two retry slots and three tags per
-client, with no host errors, no foreign eviction and no abandoned lock, so
-that a client's requests sent behind its waiting read-lock reach the retry
-queue. So no run combines a host error with a forced unlock, with capacity
-eviction or with owner entries, and no run has a lock with two waiters behind
-it followed by the unlock.
+The message model is cut into configurations so that every run stays under
+five minutes on the shared machine. Every run has two clients, two lines in
+one set of two ways and two write-back slots, and three PIDs, one retry slot
+and two tags per client unless the table says otherwise. The driver's
+recovery commands and the write-unlocks come on top of the client requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Run
+     - Requests and events
+     - Left out
+   * - msg_cap
+     - three requests with prefetches, one driver command, one foreign
+       eviction
+     - host errors, abandoned lock, double-bit errors
+   * - msg_die
+     - three requests, one driver command, one abandoned lock and its forced
+       unlock
+     - prefetches, foreign eviction, host errors, double-bit errors
+   * - msg_rerr
+     - three requests, one driver command, one SLVERR on R
+     - prefetches, foreign eviction, abandoned lock, B errors, double-bit
+       errors
+   * - msg_berr
+     - three requests, one driver command, one SLVERR on B
+     - prefetches, foreign eviction, abandoned lock, R errors, double-bit
+       errors
+   * - msg_ecc
+     - two requests, one driver command, one double-bit error, one foreign
+       eviction
+     - prefetches, host errors, abandoned lock, a third request
+   * - msg_maint
+     - two requests, two driver commands
+     - prefetches, foreign eviction, abandoned lock, host and double-bit
+       errors, a third request
+   * - msg_own
+     - three requests with prefetches, one driver command, one PID, two
+       retry slots, three tags per client
+     - foreign eviction, abandoned lock, host and double-bit errors
+
+Before this cut ``msg_cap`` had the foreign eviction and the abandoned lock
+together and took 541 s on the shared machine, and ``msg_err`` had an R and a
+B error together. Each client now takes every response in the step that sends
+it, and the checks of the reference order are made there. The model has no
+credits or response FIFOs, so a client that takes a response later only
+issues its next request later, which the model also explores. This cut the
+state counts by about three (``msg_rerr`` went from 2,232,320 to 667,968
+states). Splitting the runs loses the runs that combine those events. No
+run has a forced unlock together with a capacity eviction, or an R error
+together with a B error, and no run combines a host error with a forced
+unlock, with capacity eviction, with a double-bit error or with owner
+entries. Prefetches are left in ``msg_cap`` and ``msg_own`` only, so rule 17 is
+checked without host errors and without maintenance runs of two commands. The
+double-bit error and the second driver command come with two client requests
+only, so a double-bit error never meets a third request behind its replay,
+and an invalidate waiting for a B never has another client's request queued
+behind it. No run has a lock with two waiters behind it followed by the
+unlock.
 
 Some of the new lock rules are not reached at these sizes. The unlock stage
 never holds two unlocks, because that needs two locks with waiters, which is
@@ -122,6 +206,17 @@ for a free write-back slot only when S3 sent them back for want of one, so
 that poisoned slots cannot stop misses that need none (design review row
 14). Rule 13 below describes the models, not the RTL, on that point. Both
 changes are covered by the top-level tests but not model-checked.
+
+The maintenance steps differ from the RTL in how a request waits, not in what
+it sees. The maintenance engine never puts a request in the retry queue. A
+line it cannot finish yet is answered with an "again" flag and offered once
+more (Architecture, Maintenance engine), where the model's invalidate waits
+in the retry queue. Requests granted after an invalidate that met a
+fill-pending chain wait in the retry queue in the RTL until the hidden chain
+has closed and its line has been written back, where the model opens their
+new chain at once and holds only its fetch. The RTL keeps a dirty line with a
+double-bit error in a poisoned write-back slot, where the model marks the way
+poisoned. Both answer every request to the line ST_POISONED at ``t+5``.
 
 Properties
 ----------
@@ -190,7 +285,8 @@ fail.
      - two host reads of one line in flight
    * - Review row 8, unlock walk and an eviction
      - msg_cap, ``FIX_PEND_UNTIL_CLOSE``
-     - the walk's install finds its way evicted
+     - the walk's install finds its way evicted (reported as a read of the
+       evicted way's undefined line in the install check)
    * - Review row 9, S1 compares
      - pipe, ``FIX_S3_COMPARE``
      - two host reads of one line in flight
@@ -213,8 +309,9 @@ fail.
      - msg_cap, ``FIX_OWNER_WALK``
      - a read does not return the latest write
    * - Second review 5, forced unlock
-     - msg_cap, ``FIX_MAINT_EXEMPT``
-     - the forced unlock is appended behind the lock's waiter
+     - msg_die, ``FIX_MAINT_EXEMPT``
+     - the forced unlock is appended behind the lock's waiter, so the cache
+       keeps a lock that the reference order has released
    * - Second review 4, unlock lane
      - all runs, always on
      - argued, not switched (see below)
@@ -237,20 +334,53 @@ fail.
      - msg_own, ``FIX_UNLOCK_HOLDS_PORT``
      - a read sent after the write-unlock is granted before it
    * - Poisoned line answered ahead of the matches
-     - msg_err, ``FIX_POISON_FIRST``
+     - msg_berr, ``FIX_POISON_FIRST``
      - a read granted after the failed B merges onto the chain that waits
        for that write-back and is not answered at its S3
+   * - Poisoned line answered ahead of another client's lock
+     - msg_berr, ``FIX_POISON_PASSES_LOCK``
+     - another client's read of a locked line whose write-back by
+       write-back-all failed waits behind the lock and is not answered at
+       its S3
+   * - Requests behind a lock wait for the unlock after a failed B
+     - msg_berr, ``FIX_B_SPARES_LOCK_WAITERS``
+     - another client's read, granted before the B error and waiting behind
+       the lock, is answered at the B, ahead of its turn
+   * - Invalidate waits for the line's write-back
+     - msg_maint, ``FIX_INV_WAITS_B``
+     - write-back-all writes a dirty line back, a client writes the line
+       again, and the invalidate starts a second write-back of the line
+       while the first awaits B
+   * - Clean line with a double-bit error refetched
+     - msg_ecc, ``FIX_DBE_CLEAN_REFETCH``
+     - the read that found the error is answered with an error status on a
+       line with no host or dirty-line error
+   * - Dirty line with a double-bit error poisoned
+     - msg_ecc, ``FIX_DBE_DIRTY_POISONS``
+     - the line is dropped with its dirty data and no error recorded, so
+       the last write is lost
+   * - Read-lock that finds a double-bit error takes no lock
+     - msg_ecc, ``FIX_DBE_LOCK_REFUSED``
+     - the way stays locked by a client whose read-lock was answered
+       ST_POISONED, so the cache holds a lock the reference order does not
+   * - Poisoned line never evicted
+     - msg_ecc, ``FIX_POISON_LINE_KEPT``
+     - the foreign miss evicts the poisoned line, and a later read returns
+       host data older than the latest write
 
 Some parts are not reached at these sizes. With three client requests and
-three PIDs the ``msg_cap`` and ``msg_err`` runs never fill their retry slot,
-and ``msg_own`` has no forced unlock or poisoned slot. Review row 10's replay case is
-therefore checked in the pipeline model only, and the retry-slot exemptions
-of second review case 5 (forced unlock and poisoned-slot invalidate) are not
+three PIDs the ``msg_cap``, ``msg_die``, ``msg_rerr`` and ``msg_berr`` runs
+never fill their retry slot, and ``msg_own`` has no forced unlock or
+poisoned slot. ``msg_ecc`` and ``msg_maint`` fill it (with the refetch of a
+double-bit error and with an invalidate that waits for a B) but have no
+forced unlock or poisoned slot. Review row 10's replay case is therefore
+checked in the pipeline model only, and the retry-slot exemptions of second
+review case 5 (forced unlock and poisoned-slot invalidate) are not
 exercised. Only the forced unlock's place ahead of the CAM match is.
 
 The fixes for the model's own findings (rules 3, 4 and 14 below) are
 switched the same way. Without ``FIX_WB_READ_SEES_OLD_CHAIN`` (msg_cap) or
-``FIX_POISON_WAITERS_AT_B`` (msg_err) a read returns data older than the
+``FIX_POISON_WAITERS_AT_B`` (msg_berr) a read returns data older than the
 latest write. Without ``FIX_RETRY_LEAVES_AT_S4`` (pipe) a read that met a
 double-bit error on replay returns a younger write's data. Without
 ``FIX_DBE_HOLDS_S3`` the pipe run finds no error. The same-line hold of rule
@@ -361,7 +491,9 @@ Counterexamples and their tests
 -------------------------------
 
 Each counterexample below was found while the models were written, with the
-rule that fixes it. Each is a directed top-level test for the test plan.
+rule that fixes it. Each is a directed top-level test for the test plan. The
+last two come from the maintenance rules' fault runs and are planned tests,
+not yet in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -452,38 +584,40 @@ rule that fixes it. Each is a directed top-level test for the test plan.
      - Client A writes L, write-back-all writes L back (held open by the
        host model), A read-locks L (hit), the B response has SLVERR, and
        client B reads L.
-     - Open. The interface's Locks section has B's read wait behind A's lock.
-       The RTL answers it ST_POISONED at ``t+5`` (see Run results).
+     - B's read is answered ST_POISONED at ``t+5`` while A still holds the
+       lock (Interface, Locks). A's later read of L returns A's data, and
+       A's write-unlock is accepted.
    * - model_poison_merge
      - Line L's write-back is outstanding with a chain for L waiting on it.
        The B response has SLVERR. A read of L follows before the chain is
        released.
      - The read is answered ST_POISONED at ``t+5``, not from the chain.
+   * - model_poison_lock_waiter
+     - Client A writes L, read-locks L (hit), and client B reads L, which
+       waits behind the lock. Write-back-all writes L back and the B
+       response has SLVERR. A then write-unlocks L.
+     - B's read is not answered before A's unlock. It is released behind
+       the unlock and answered ST_OK with A's unlock data, because the
+       Errors section poisons only the chain that waited for the B and the
+       requests granted after it. The model also accepts ST_POISONED there.
+   * - model_inv_wb_open
+     - Client A writes L (miss, installed dirty). Write-back-all writes L
+       back with the B held open by the host model. A writes L again (hit),
+       and the driver invalidates L.
+     - No second write on AW for L before the first B. The invalidate
+       completes after that B and the write-back of A's second write, and
+       a later read returns A's second value.
 
 Run results
 -----------
 
-Both models were run with ``make model`` on an 8-thread machine. Times grow on
-a smaller or busier machine, and ``TIME_LIMIT`` (seconds, default 300) can be
-raised. The message-model runs below were made after the lock rules were
-added, on the same machine while it was shared (load average 14 to 20), so
-their times are not comparable with the pipeline runs, which are from an idle
-machine and were not repeated because ``cache_pipe.m`` did not change.
-``msg_cap`` ran past the five-minute limit under that load and was run with
-``TIME_LIMIT=900``. Its state count grew by 7 per cent over the earlier run
-(5,802,964 states in 167 s on the idle machine), so it is expected to fit the
-limit on an idle machine, but that has not been measured, and it has not been
-cut.
-
-``msg_err`` fails. With the poisoned step ahead of the locked-way match, as
-the RTL has it, a read from client B of a line that client A has locked and
-whose write-back has failed is answered ST_POISONED at once, while the
-reference order still has it waiting behind A's lock (test
-model_poison_locked). The run stops at that counterexample, so the rest of
-its state space is not explored as built. ``msg_errlock`` is the same run
-with ``POISON_PASSES_LOCK`` off (the poisoned step leaves another client's
-lock alone), which the RTL does not do. It is run by hand with
-``make build/msg_errlock.pass`` and is not part of ``make model``.
+Both models were run with ``make model`` and then ``make faults``, each under
+``nice -n 5``, on an 8-thread machine shared with other jobs (load average
+near 20). Times grow on a smaller or busier machine, and ``TIME_LIMIT``
+(seconds, default 300) can be raised. The same runs took about half these
+times twenty minutes earlier at a similar load, so the margin below the limit
+depends on the other jobs. ``msg_cap`` has the least margin, and its
+prefetches would be the next part to move into a run of their own.
 
 .. list-table::
    :header-rows: 1
@@ -494,34 +628,56 @@ lock alone), which the RTL does not do. It is run by hand with
      - Time (s)
      - Result
    * - msg_cap
-     - 6,202,264
-     - 541
-     - no error, every cover hit, past the limit under load
-   * - msg_err
-     - 388,860
-     - 43
-     - fails, response ahead of its turn behind a lock
-   * - msg_errlock (by hand)
-     - 5,727,380
-     - 396
-     - no error, every cover hit, past the limit under load
-   * - msg_own
-     - 1,604,401
-     - 76
+     - 1,512,025
+     - 187
      - no error, every cover hit
-   * - pipe
-     - 27,497,657
-     - 79
+   * - msg_die
+     - 503,890
+     - 77
      - no error, every cover hit
-   * - pipe_r1
-     - 5,711,089
+   * - msg_rerr
+     - 667,968
+     - 102
+     - no error, every cover hit
+   * - msg_berr
+     - 488,245
+     - 77
+     - no error, every cover hit
+   * - msg_ecc
+     - 71,135
+     - 14
+     - no error, every cover hit
+   * - msg_maint
+     - 54,298
      - 13
      - no error, every cover hit
+   * - msg_own
+     - 404,002
+     - 32
+     - no error, every cover hit
+   * - pipe
+     - at least 13,350,000 of 27,497,657
+     - 300
+     - time-out under ``make model``, see below
+   * - pipe_r1
+     - 5,711,089
+     - 116
+     - no error, every cover hit
 
-``make faults`` (also outside CI) gave the failures listed above, each within
-the time limit. After the lock rules were added only the six new fault runs
-were repeated (``msg_own`` with ``FIX_OWN_LEAVES_FIRST``,
-``FIX_OWNER_JOINS``, ``FIX_UNLOCK_WAITS_OWN`` and ``FIX_UNLOCK_HOLDS_PORT``,
-and ``msg_err`` with ``FIX_POISON_FIRST``, each failing within 50 s, plus
-the pair of answer and unlock waits). The fourteen earlier fault runs were
-not repeated against the changed model.
+``cache_pipe.m`` did not change, but the pipeline run no longer fits the
+limit on the shared machine. Under ``make model`` it explored at least 13.35
+million states before the five-minute time-out, about half of the
+27,497,657 it explored in 79 s on an idle machine, so ``make model`` failed
+there and stopped. ``pipe_r1`` was then run on its own with
+``make build/pipe_r1.pass``, and ``pipe`` with ``TIME_LIMIT=900`` after the
+fault runs, where it passed with 27,497,657 states in 479 s. The pipeline run
+therefore needs an idle machine, or a cut of its own, to meet the limit.
+
+The build of the ``pipe`` run was also mended. With no configuration and no
+switch the Makefile called sed with no expression, so sed took the source's
+file name for its script and, run without a terminal, wrote an empty model
+that any verifier passes. A switch missing from the source now stops the
+build as well.
+
+``make faults`` ran all 26 fault runs in 366 s, and every one failed with the
+failure listed in the tables above.

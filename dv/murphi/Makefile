@@ -58,10 +58,12 @@ $(BUILD):
 
 # build/RUN.m, or build/RUN-FIX.m with that fix switched off
 .SECONDEXPANSION:
+# a switch that is not in the source fails the build, so no run checks the unchanged model
 $(BUILD)/%.m: $$(SOURCE_$$(firstword $$(subst -, ,$$*))) | $(BUILD)
-	sed $(CONFIG_$(firstword $(subst -, ,$*))) \
+	sed -e '' $(CONFIG_$(firstword $(subst -, ,$*))) \
 	    $(foreach fix,$(wordlist 2,9,$(subst -, ,$*)),-e 's/^  $(fix): true;/  $(fix): false;/') \
-	    $< > $@
+	    $< > $@.tmp
+	$(foreach fix,$(wordlist 2,9,$(subst -, ,$*)),grep -q '^  $(fix): false;' $@.tmp &&) mv $@.tmp $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
