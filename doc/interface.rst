@@ -620,7 +620,10 @@ owner granted after that response are answered at ``t+5``.
 A request of another client to a locked line whose write-back has failed
 is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
 lock, so it can leave ahead of requests granted before it that wait there.
-The owner's own requests to the line are applied as usual.
+Requests of other clients that were already waiting behind the lock when
+the write-back failed are answered ST_POISONED when the unlock releases
+them, because only the owner's requests may reach the cached copy of a
+poisoned line. The owner's own requests to the line are applied as usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
@@ -1007,6 +1010,12 @@ Invalidate meeting other requests
   waits on fill-pending and locked lines like an invalidate.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
+* The driver must not invalidate a QPC line, or flush QPC, while a read-lock
+  of the line may still be in flight (Protocol models, rule 7). It forces
+  the unlock and stops the QP's lock traffic first. Plain reads and writes
+  of the line may go on. An invalidate that met a pending chain holding a
+  waiting read-lock would leave the line locked in one way while requests
+  granted after the invalidate fetch it into another.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
   unlock, are resolved at S3 ahead of the retry-queue and CAM matches and are
   exempt from the retry-slot check, so they cannot wait behind the requests
