@@ -452,7 +452,7 @@ specification must carry, and the RTL must follow it.
    frees the slot. That includes another client's request while the owner
    holds its lock. The requests of other clients that were already waiting
    behind the lock when the B failed are not answered at the B. They wait
-   for the unlock like any request granted before the error.
+   for the unlock and are answered ST_POISONED when it releases them.
 #. A set is woken by each of: a chain close, an unlock, an invalidate or
    double-bit error that empties a way, and a B response. A woken head that
    still finds no victim, or a dirty victim and no free write-back slot, parks
@@ -596,10 +596,12 @@ not yet in the test plan.
      - Client A writes L, read-locks L (hit), and client B reads L, which
        waits behind the lock. Write-back-all writes L back and the B
        response has SLVERR. A then write-unlocks L.
-     - B's read is not answered before A's unlock. It is released behind
-       the unlock and answered ST_OK with A's unlock data, because the
-       Errors section poisons only the chain that waited for the B and the
-       requests granted after it. The model also accepts ST_POISONED there.
+     - B's read is not answered before A's unlock. It is answered
+       ST_POISONED when the unlock releases it (Interface, Locks). The
+       model checks only that it is not answered early, because its release
+       walk still serves such a read from the unlocked line and the client
+       check accepts either ST_OK with the reference value or an error
+       status on that line.
    * - model_inv_wb_open
      - Client A writes L (miss, installed dirty). Write-back-all writes L
        back with the B held open by the host model. A writes L again (hit),
