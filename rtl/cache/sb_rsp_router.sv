@@ -128,9 +128,9 @@ module sb_rsp_router
   logic [NumRequesters-1:0] held_grant;
   logic [NumRequesters-1:0] hold_hit;
   logic [NumRequesters-1:0] late_hold_hit;
-  logic [   CreditBits-1:0] used_q     [NumRequesters];
-  logic [   CreditBits-1:0] held_q     [NumRequesters];
-  logic [   CreditBits-1:0] active     [NumRequesters];
+  logic [   CreditBits-1:0] used_q        [NumRequesters];
+  logic [   CreditBits-1:0] held_q        [NumRequesters];
+  logic [   CreditBits-1:0] active        [NumRequesters];
 
   assign held_grant    = decode(grant_valid_i && grant_held_i, grant_requester_i);
   assign hold_hit      = decode(credit_hold_valid_i, credit_ret_requester_i);
