@@ -404,7 +404,11 @@ back on the same port.
 A request in the retry queue keeps the credit of its first grant. Released
 responses may still fill the client's FIFO in the meantime, so a replay that
 would answer at S5 is granted only while its client's FIFO and pipeline hold
-fewer than ``CFG.rsp_fifo_depth`` responses.
+fewer than ``CFG.rsp_fifo_depth`` responses. A miss that has claimed its way
+and waits only for a PID is the exception. It never passes S5 again, and its
+response is released like a chain's, so it gives its credit back at S3 like
+any other miss. Otherwise a client whose misses wait for PIDs would find its
+credits taken and its hits refused.
 
 Isolation
 ~~~~~~~~~
@@ -1218,6 +1222,12 @@ must accept every offered request at these loads, measured one cache at a
 time: one request per cycle for QPC, MPT and MTT and one per two cycles for
 CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
 is the number of cycles in which an offered request was refused.
+
+A refused request stays valid, and its client's later requests wait behind
+it. At one request per cycle the cache has no spare grant, so a single
+cycle without a client grant leaves one request behind for the rest of the
+run, and that request is refused in every later cycle. The figure counts
+every such cycle.
 
 A miss that finds no free PID but has its way keeps the way and waits in
 the retry queue for a PID, which it takes without a second pass through the
