@@ -278,7 +278,8 @@ module sb_s3_resolve
           maint_mark_clear_o = 1'b1;
         end else if (cam_hit_i) begin
           // A fill-pending chain is hidden from later requests and closes
-          // into a hidden way. Lock chains and parked misses are waited for.
+          // into a hidden way. Parked misses are waited for, and so is a lock
+          // chain until its unlock has left S3 and names the chain's PID.
           maint_hide_o  = maint_live && maint_state == LINE_PENDING;
           maint_again_o = 1'b1;
         end else if (!maint_live) begin
