@@ -15,7 +15,14 @@ module sb_ram_1r1w #(
 
   localparam int unsigned FlopBits = 4096;
 
-  if (DEPTH * WIDTH <= FlopBits) begin : g_flops
+  // An array of 32 words or more goes on the register files even when it is
+  // small enough for flops, because one 32 x 46 file holds 1,472 bits in the
+  // area of about 280 flops. Today this only moves the MTT response RAMs
+  // (32 x 76) onto macros.
+  localparam int unsigned MacroMinDepth = 32;
+  localparam bit InFlops = DEPTH * WIDTH <= FlopBits && DEPTH < MacroMinDepth;
+
+  if (InFlops) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
