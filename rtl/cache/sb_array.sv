@@ -6,9 +6,10 @@
 // drains into a bank that the pipeline leaves idle. Way w of set s lives in
 // bank (w + s) mod Ways at address s, so lines that fill the same way of
 // neighbouring sets land in different banks. Every tag field and every
-// 64-bit data granule is stored with its SECDED check bits, which are
-// computed here on write and checked on read: tags at S2, and data at S4 on
-// each bank's output, so the scrubber can check all four ways at once.
+// 64-bit data granule is stored with its SECDED check bits and checked on
+// read: tags at S2, and data at S4 on each bank's output, so the scrubber can
+// check all four ways at once. Tag check bits are computed here, and data
+// check bits come with the line from the data write queue.
 module sb_array #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
@@ -18,7 +19,8 @@ module sb_array #(
     localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
     localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
     localparam int unsigned  TagBits     = LineIdxBits - SetBits,
-    localparam int unsigned  Granules    = LineBits / 64
+    localparam int unsigned  Granules    = LineBits / 64,
+    localparam int unsigned  Checks      = Granules * sb_secded_pkg::check_bits(64)
 ) (
     input  logic                              clk_i,
     // Assertions sample the reset in their disable condition
@@ -53,7 +55,8 @@ module sb_array #(
     // Writes from the data write queue, one per bank
     input  logic [    Ways-1:0]               data_wr_valid_i,
     input  logic [    Ways-1:0][ SetBits-1:0] data_wr_set_i,
-    input  logic [    Ways-1:0][LineBits-1:0] data_wr_line_i
+    input  logic [    Ways-1:0][LineBits-1:0] data_wr_line_i,
+    input  logic [    Ways-1:0][  Checks-1:0] data_wr_check_i
 );
 
   // Stored word layout
@@ -150,14 +153,8 @@ module sb_array #(
     for (genvar g = 0; g < Granules; g++) begin : g_granule
       assign wdata[g*DataFieldBits+:DataGranuleBits] =
           data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits];
-
-      sb_secded_enc #(
-          .DataBits(DataGranuleBits)
-      ) u_enc (
-      .clk_i  (clk_i),
-          .data_i (data_wr_line_i[w][g*DataGranuleBits+:DataGranuleBits]),
-          .check_o(wdata[g*DataFieldBits+DataGranuleBits+:DataCheckBits])
-      );
+      assign wdata[g*DataFieldBits+DataGranuleBits+:DataCheckBits] =
+          data_wr_check_i[w][g*DataCheckBits+:DataCheckBits];
 
       sb_secded_dec #(
           .DataBits(DataGranuleBits)

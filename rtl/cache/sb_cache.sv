@@ -95,6 +95,7 @@ module sb_cache
   localparam int unsigned DwqFreeBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
+  localparam int unsigned LineChecks = LineBits / 64 * sb_secded_pkg::check_bits(64);
 
     // Lock owner flags for the retry-slot check. An owner's request to its
   // locked line never enters the retry queue, unless an unlock of that client
@@ -274,6 +275,7 @@ module sb_cache
   logic      [          Ways-1:0]                  dwq_drain_valid;
   logic      [          Ways-1:0][    SetBits-1:0] dwq_drain_set;
   logic      [          Ways-1:0][   LineBits-1:0] dwq_drain_data;
+  logic      [          Ways-1:0][ LineChecks-1:0] dwq_drain_check;
   logic      [       SetBits-1:0]                  repl_set;
   logic      [          Ways-1:0]                  repl_invalid;
   logic      [          Ways-1:0]                  repl_evictable;
@@ -673,6 +675,7 @@ module sb_cache
       .drain_valid_o (dwq_drain_valid),
       .drain_set_o   (dwq_drain_set),
       .drain_data_o  (dwq_drain_data),
+      .drain_check_o (dwq_drain_check),
       .flight_valid_i(dwq_flight_valid),
       .flight_line_i (dwq_flight_line),
       .room_o        (dwq_room),
@@ -726,7 +729,8 @@ module sb_cache
       .scrub_double_o  (scrub_double_flags),
       .data_wr_valid_i (dwq_drain_valid),
       .data_wr_set_i   (dwq_drain_set),
-      .data_wr_line_i  (dwq_drain_data)
+      .data_wr_line_i  (dwq_drain_data),
+      .data_wr_check_i (dwq_drain_check)
   );
 
   // Scrubber

@@ -26,7 +26,8 @@ module sb_dwq #(
     localparam int unsigned  LineIdxBits  = sb_pkg::IndexWidth - OffsetBits,
     localparam int unsigned  Depth        = CFG.dwq_depth,
     localparam int unsigned  CountBits    = $clog2(CFG.dwq_depth + 1),
-    localparam int unsigned  FlightStages = 5
+    localparam int unsigned  FlightStages = 5,
+    localparam int unsigned  Checks       = LineBits / 64 * sb_secded_pkg::check_bits(64)
 ) (
     input  logic                                     clk_i,
     // Assertions sample the reset in their disable condition
@@ -65,6 +66,7 @@ module sb_dwq #(
     output logic [        Ways-1:0]                  drain_valid_o,
     output logic [        Ways-1:0][    SetBits-1:0] drain_set_o,
     output logic [        Ways-1:0][   LineBits-1:0] drain_data_o,
+    output logic [        Ways-1:0][     Checks-1:0] drain_check_o,
     // Writes granted and in S1 to S5, S1 first
     input  logic [FlightStages-1:0]                  flight_valid_i,
     input  logic [FlightStages-1:0][LineIdxBits-1:0] flight_line_i,
@@ -80,6 +82,8 @@ module sb_dwq #(
   localparam int unsigned AgeBits = $clog2(AgeLimit + 1);
   localparam int unsigned HoldCycles = 5;
   localparam int unsigned HoldBits = $clog2(HoldCycles + 1);
+  localparam int unsigned Granules = LineBits / 64;
+  localparam int unsigned CheckBits = sb_secded_pkg::check_bits(64);
 
   localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned NumRams = 2;
@@ -214,6 +218,18 @@ module sb_dwq #(
           drain_set_o[bank[e]]   = set_q[e];
           drain_data_o[bank[e]]  = data_q[e];
         end
+      end
+    end
+
+    for (genvar w = 0; w < Ways; w++) begin : g_drain_check
+      for (genvar g = 0; g < Granules; g++) begin : g_granule
+        sb_secded_enc #(
+            .DataBits(64)
+        ) u_enc (
+            .clk_i  (clk_i),
+            .data_i (drain_data_o[w][g*64+:64]),
+            .check_o(drain_check_o[w][g*CheckBits+:CheckBits])
+        );
       end
     end
 
@@ -427,6 +443,22 @@ module sb_dwq #(
       end
     end
 
+    // Check bits of each RAM's line, computed ahead of the drain choice,
+    // which waits for the S3 compares, to keep the encoders off that path
+    logic [NumRams-1:0][Checks-1:0] rcheck;
+
+    for (genvar x = 0; x < NumRams; x++) begin : g_rcheck
+      for (genvar g = 0; g < Granules; g++) begin : g_granule
+        sb_secded_enc #(
+            .DataBits(64)
+        ) u_enc (
+            .clk_i  (clk_i),
+            .data_i (rdata[x][g*64+:64]),
+            .check_o(rcheck[x][g*CheckBits+:CheckBits])
+        );
+      end
+    end
+
     // Drains, one per idle bank, the first RAM's candidate first
     logic [Depth-1:0] cand_taken;
 
@@ -442,6 +474,7 @@ module sb_dwq #(
       drain_valid_o = '0;
       drain_set_o   = '0;
       drain_data_o  = '0;
+      drain_check_o = '0;
       for (int x = 0; x < NumRams; x++) begin
         for (int e = 0; e < Depth; e++) begin
           if (cand_valid_q[x] && !cand_stale_q[x] && cand_index_q[x] == EntryBits'(e) && valid_q[e]
@@ -451,6 +484,7 @@ module sb_dwq #(
             drain_valid_o[bank[e]] = 1'b1;
             drain_set_o[bank[e]]   = set_q[e];
             drain_data_o[bank[e]]  = rdata[x];
+            drain_check_o[bank[e]] = rcheck[x];
           end
         end
       end

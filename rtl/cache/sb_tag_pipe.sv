@@ -1023,6 +1023,20 @@ module sb_tag_pipe
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // The queue's room count reaches the request ready ports in the same
+  // cycle, and s3_ctl_q drives several hundred loads, so the count reads its
+  // own copy of the S3 line. The copy loads only for writes, which keeps
+  // synthesis from joining it with s3_ctl_q.
+  logic [LineIdxBits-1:0] s3_flight_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_flight_line_q <= '0;
+    end else if (may_write(s2_valid_q, s2_ctl_q)) begin
+      s3_flight_line_q <= line_of(s2_ctl_q);
+    end
+  end
+
   assign dwq_flight_valid_o = {
     s5_write_q || s5_fix_q || scrub_push_valid_i,
     s4_valid_q && s4_write_q,
@@ -1033,7 +1047,7 @@ module sb_tag_pipe
   assign dwq_flight_line_o = {
     scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q,
     s4_line_q,
-    s3_line,
+    s3_flight_line_q,
     line_of(s2_ctl_q),
     line_of(s1_ctl_q)
   };
@@ -1316,6 +1330,9 @@ module sb_tag_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
       grant_ctl_i.index
   )));
+  a_flight_line_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      may_write(s3_valid_q, s3_ctl_q) |-> s3_flight_line_q == s3_line);
 `endif
 
 endmodule
