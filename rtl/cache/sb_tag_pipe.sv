@@ -1026,15 +1026,12 @@ module sb_tag_pipe
   // The queue's room count reaches the request ready ports in the same
   // cycle, and s3_ctl_q drives several hundred loads, so the count reads its
   // own copy of the S3 line. The copy loads only for writes, which keeps
-  // synthesis from joining it with s3_ctl_q.
+  // synthesis from joining it with s3_ctl_q, and needs no reset because the
+  // queue reads it only while S3 holds a write.
   logic [LineIdxBits-1:0] s3_flight_line_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_flight_line_q <= '0;
-    end else if (may_write(s2_valid_q, s2_ctl_q)) begin
-      s3_flight_line_q <= line_of(s2_ctl_q);
-    end
+  always_ff @(posedge clk_i) begin
+    if (may_write(s2_valid_q, s2_ctl_q)) s3_flight_line_q <= line_of(s2_ctl_q);
   end
 
   assign dwq_flight_valid_o = {
