@@ -1183,8 +1183,6 @@ module sb_cache
       .credit_hold_valid_i   (credit_hold_valid),
       .late_hold_valid_i     (credit_late_hold),
       .late_hold_requester_i (credit_late_requester),
-      .bind_valid_i          (bind_take),
-      .bind_requester_i      (bind_ctl.requester),
       .s5_valid_i            (router_s5_valid),
       .s5_requester_i        (s5_ctl.requester),
       .s5_rsp_i              (s5_rsp),
