@@ -63,6 +63,14 @@ QPC     4facbcf  759,051    133,223    334,041     -1,824    -2,634,567   +39 ps
 QPC     a6b2baf  757,700    133,313    333,703     -1,808    -2,040,119   +104 ps   274
 QPC     1bfee30  498,278    63,794     311,996     -2,623    -17,021,372  -101 ps   923
 QPC     41067ab  498,706    63,956     311,972     -3,343    -21,620,513  +7 ps     661
+sb_top  ac24625  1,666,216  221,977    775,491     -2,940    -14,502,046  -199 ps   1,613
+QPC     ac24625  504,767    64,233     312,871     -3,939    -4,977,548   -18 ps    679
+CQC     ac24625  179,814    25,761     66,362      -184      -16,172      +15 ps    157
+SRQC    ac24625  163,062    22,825     63,404      -523      -16,588      +32 ps    146
+MPT     ac24625  282,315    37,063     116,288     -702      -559,302     +18 ps    258
+MTT     ac24625  497,222    61,787     210,673     -800      -884,664     +26 ps    655
+QPC     889f9d2  505,810    64,291     312,072     -3,750    -23,817,224  -4 ps     809
+MTT     889f9d2  493,792    55,340     209,847     -676      -848,225     +117 ps   845
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -148,6 +156,95 @@ Area includes the macros. The engines are timed with the top-level port
 delays on their own ports, which is pessimistic for ports that sit between
 registers inside ``sb_top`` (the AXI R channel, the table base).
 
+Whole design with locks, translation, maintenance and ECC
+---------------------------------------------------------
+
+``make synth`` at ac24625 was the first run of the whole design since
+519c57f. It has the locks, the translation unit and prefetcher, the
+maintenance engine, ECC with the scrubber, and the isolation change. The
+design has grown to 1.67 million cells and 221,977 registers, and the run
+took 27 minutes on two threads while the machine was busy (load near 20).
+The engines were run alone at the same commit with ``make synth-engines``.
+
+The layout estimate missed the clock by 199 ps, on two causes. Both are
+fixed in the RTL by commit 889f9d2.
+
+===============================  ========  ==================================================
+Cause                            Estimate  Example path
+===============================  ========  ==================================================
+S3 to a bank's write data        -199 ps   QPC ``s3_ctl_q`` to a data bank's ``wd_in``
+S3 line to request ready         -110 ps   MTT ``s3_ctl_q`` (line bits) to ``mtt_req_ready_o``
+S3 line to request ready         -84 ps    MPT ``s3_ctl_q`` (line bits) to ``mpt_req_ready_o``
+===============================  ========  ==================================================
+
+* S3 to a bank's write data. The write queue's drain choice waits for the
+  S3 probe and for the bank that S3 reads, and the array's granule encoders
+  came after that choice, so about 600 ps of XOR trees sat at the end of the
+  path. The queue now computes the check bits of each of its two RAM outputs
+  ahead of the choice and hands them to the array with the line. The queues
+  of CQC, SRQC, MPT and MTT keep their lines in flops and still encode after
+  the choice, where those engines have margin. In the QPC run at 889f9d2 the
+  path has left the estimate's list, and its worst register path is now the
+  release engine's ``w1_pid_q`` to the response router's read address
+  register, with 29 ps to spare.
+* S3 line to request ready. The write queue counts the distinct lines
+  written in S1 to S5 that have no entry yet, and that count decides
+  request ready in the same cycle. The S3 line bits reached the compares
+  through two inverters of 243 and 225 loads, because the same bits feed the
+  outstanding manager's CAM and the other S3 lookups. The count now reads
+  its own copy of the S3 line, loaded from S2 only for writes. Since it does
+  not load in every cycle, synthesis cannot join it with ``s3_ctl_q``.
+
+With one engine alone, the QPC estimate also missed by 18 ps at ac24625 and
+by 4 ps at 889f9d2, on the host address add from ``table_base_i`` to
+``aw_addr_o`` and ``ar_addr_o``. That path runs between two ports that each
+take 900 ps of port delay. Inside ``sb_top`` the table base comes from a
+register and the path is not among the estimate's worst, so it was left as
+it is.
+
+Netlist paths worse than -1 ns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist report lists the 1,000 worst end points. At ac24625 every one of
+them is worse than -1 ns, so more such end points lie beyond the list. They
+fall into four groups, all in QPC.
+
+=================================  =========  =====  ==========  ==================================================
+Group                              Netlist    Depth  End points  Start and end
+=================================  =========  =====  ==========  ==================================================
+Release to response RAM enable     -2,940 ps  47     90          retry queue ``valid_q`` or release ``w1_pid_q`` to
+                                                                 the ``wen_in`` of the router's 45 macros
+Release select to line RAM         -1,825 ps  31     192         the same start points to the line RAM's
+                                                                 ``raddr_in``
+Release to spill queue             -1,463 ps  44     395         the same start points to the router's
+                                                                 ``spill_next_q``, ``spill_head_q`` and
+                                                                 ``spill_count_q``
+S3 to the outstanding manager      -1,479 ps  49-56  323         ``s3_ctl_q`` to ``fill_resp_q``, ``beat_q``,
+                                                                 ``wake_pend_q``, ``ctl_q``, ``line_q``,
+                                                                 ``cam_q`` and the other PID-indexed state
+=================================  =========  =====  ==========  ==================================================
+
+None of the four is removed by a register or a copied driver, and all pass
+the estimate.
+
+* The first three groups are one loop. The router accepts a released
+  response when its requester has room, the release engine applies the
+  entry only once it is accepted (or the line RAM's write port is free),
+  and the apply decides the RAM write, the spill push and the next PID that
+  the select stage reads. The worst of them start at the retry queue's
+  ``valid_q``. The netlist's cells carry no names, and from the RTL we take
+  the way in to be the queue's owner flags (``own_wait``), which hold back a
+  read-lock's answer. Taking the loop apart needs a registered release with a bypass of the
+  response RAM, which changes the interface between the outstanding manager
+  and the router and was not attempted this late. The two macro groups end
+  on nets of 45 and 32 macro pins that are unbuffered in the netlist. The
+  estimate counts their buffering and passes.
+* S3 to the outstanding manager is the resolution of the request at S3 (the
+  CAM and tag compares, the victim and the command) writing the PID-indexed
+  state. A copy of the S3 line for the CAM would take one large fan-out
+  (about 300 ps) off these paths but leave them near -1.1 ns, so it was not
+  done.
+
 Response FIFOs and write queue in RAMs
 --------------------------------------
 
@@ -183,10 +280,18 @@ macros (321 against 96). CQC, SRQC and MPT lose about 15,000 registers each
 and gain 36 macros each. MTT gains 4,523 registers. Its responses are only 76
 bits wide, so its three response RAMs (32 x 76 bits each) are small enough to
 stay in flops, and together with the output registers they hold more bits
-than its nine flop FIFOs did (2,736). Keeping the MTT FIFOs in flops, as the
-write queue does below the flop limit, would take that back. It is not done.
-MTT's worst netlist path is the S3 control word to the data bank address, as
-before, now at a depth of 52.
+than its nine flop FIFOs did (2,736). MTT's worst netlist path is the S3
+control word to the data bank address, as before, now at a depth of 52.
+
+From commit 04960d5 the synthesis version of ``sb_ram_1r1w`` puts every array
+of 32 words or more on the register files, even below the flop limit,
+because one fakeregfile_32x46 holds 1,472 bits in the area of about 280
+flops. The MTT response RAMs are the only arrays this moves. Each now takes
+two fakeregfile_32x46, so the 7,296 bits of the three RAMs and their 228
+read registers leave the flops. ``make synth-engine ENGINE=mtt`` at 889f9d2
+gave 55,340 registers and 209,847 um2, against 61,787 registers and
+210,673 um2 at ac24625. That run also carries the ECC branch's changes
+merged at 8cdb17d, so the difference is not only the RAMs.
 
 The worst netlist paths of QPC at 519c57f are these. The QPC run at 54dd9b4,
 before the write queue of the smaller engines went back to flops, gave the
@@ -273,7 +378,7 @@ Retry payload, QPC       16 x 2304   1 x 51 fakeregfile_32x46
 Retry payload, others    16 x 576    1 x 13 fakeregfile_32x46
 Response RAMs, QPC       32 x 2060   1 x 45 fakeregfile_32x46, 3 RAMs
 Response RAMs, CQC-MPT   32 x 524    1 x 12 fakeregfile_32x46, 3 RAMs (CQC, SRQC, MPT)
-Response RAMs, MTT       32 x 76     flops (2,432 bits), 3 RAMs
+Response RAMs, MTT       32 x 76     1 x 2 fakeregfile_32x46, 3 RAMs (flops before 04960d5)
 Write queue, QPC         8 x 2048    1 x 45 fakeregfile_32x46, 2 RAMs, 24 of 32 words unused
 Write queue, others      8 x 512     flops (4,096 bits), 2 RAMs
 =======================  ==========  =====================================================
