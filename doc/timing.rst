@@ -71,6 +71,7 @@ MPT     ac24625  282,315    37,063     116,288     -702      -559,302     +18 ps
 MTT     ac24625  497,222    61,787     210,673     -800      -884,664     +26 ps    655
 QPC     889f9d2  505,810    64,291     312,072     -3,750    -23,817,224  -4 ps     809
 MTT     889f9d2  493,792    55,340     209,847     -676      -848,225     +117 ps   845
+sb_top  0fa0d09  1,649,263  215,757    772,453     -9,565    -18,911,506  +11 ps    2,052
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -202,6 +203,29 @@ take 900 ps of port delay. Inside ``sb_top`` the table base comes from a
 register and the path is not among the estimate's worst, so it was left as
 it is.
 
+The last row is ``make synth`` at 0fa0d09, the final figures of this
+release. It has both fixes and the ECC branch (at da8145f, with the refetch
+after a double-bit error) and the throughput branch (at 9209e7e) merged. It
+does not have the formal branch's change to ``sb_mshr`` and
+``sb_lock_table``, which reached the ECC branch later (880f1f2), because the
+run takes half an hour. The estimate meets the clock with 11 ps to spare.
+Its worst path is new and comes with the refetch: from a QPC bank's row
+register through the data decoders at S4 into the retry queue's owner flags
+(``own_q``). The paths to request ready, which missed at ac24625, now have
+86 ps or more. The design has 215,757 registers and uses 881 macros (168
+fakeram7_256x256, 47 fakeregfile_128x64, 573 fakeregfile_32x46 and 93
+fakeregfile_64x64), the six more register files being the MTT response
+RAMs. The run took 34 minutes on the busy machine.
+
+The netlist slack is -9,565 ps, from the release engine's ``w1_pid_q`` to
+the write address of the QPC response RAMs, at a depth of 41 over 130 end
+points. At ac24625 the same start and end were not among the worst, and the
+enable of those RAMs was the worst path (-2,940 ps, now -3,317 ps). The
+change came with the merged branches, and the path has not been traced yet.
+It passes the estimate, so most of it should be the buffering of the
+address nets of the 45 macros, but a slack this large needs a look before
+layout.
+
 Netlist paths worse than -1 ns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -224,8 +248,11 @@ S3 to the outstanding manager      -1,479 ps  49-56  323         ``s3_ctl_q`` to
                                                                  ``cam_q`` and the other PID-indexed state
 =================================  =========  =====  ==========  ==================================================
 
-None of the four is removed by a register or a copied driver, and all pass
-the estimate.
+At 0fa0d09 the 1,000 worst end points all belong to the three release
+groups, which now start at ``w1_pid_q`` and also reach the router's credit
+counters and drain registers, and the S3 group is not among them. None of
+the four is removed by a register or a copied driver, and all pass the
+estimate.
 
 * The first three groups are one loop. The router accepts a released
   response when its requester has room, the release engine applies the
