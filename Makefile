@@ -22,7 +22,7 @@ TOP_SUITE   := dv/tests
 UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
 # Units whose mutants run in CI (see dv/mutants/README.rst)
-MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber
+MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded
 MUTANT_JOBS  := 2
 
 # Coverage: the top-level suite and these unit suites

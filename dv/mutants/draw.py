@@ -14,7 +14,7 @@ from run import locate
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
-SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv", "rtl/xlate/*.sv"]
+SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv", "rtl/xlate/*.sv", "rtl/common/sb_secded_*.sv"]
 
 TABLE_NOTE = (
     "# These are deliberate test bugs. Rows are added by dv/mutants/draw.py, and each row is planted "
@@ -34,6 +34,8 @@ UNIT_OF_MODULE = {
     "sb_xlate_check": "xlate",
     "sb_xlate_hold": "xlate",
     "sb_xlate_leaf": "xlate",
+    "sb_secded_enc": "secded",
+    "sb_secded_dec": "secded",
 }
 
 DECLARATION = re.compile(
