@@ -382,8 +382,9 @@ Each client has a response FIFO of ``CFG.rsp_fifo_depth`` entries (4) in
 every cache, and the same number of credits. A request is granted only if
 its client has a credit in that cache. The credit is held from the grant
 until the response leaves the port, except that a request that turns out to
-need no fixed-latency response (miss, merge, wait behind a lock, retry)
-gives it back at S3, in time for a grant in ``t+4``. A released response
+need no fixed-latency response (miss, merge, wait behind a lock) gives it
+back at S3, in time for a grant in ``t+4``. A request sent to the retry
+queue keeps it, as described below. A released response
 takes a credit when it enters the FIFO. It enters only while at least two of
 the client's credits are free and nothing of the client waits in the line
 RAM, so one credit is always left for a new request. Otherwise it waits in
