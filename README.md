@@ -62,17 +62,16 @@ requests wait on it. It is written in SystemVerilog for one clock of
   invalidate, invalidate range, write back all, flush all and forced unlock,
   issued into each cache as requester 8 at one line per granted cycle.
 - SECDED on every tag field and 64-bit data granule, corrected on the fly
-  within the five-cycle hit, a background scrubber per cache, and seven
-  32-bit event counters per cache.
+  within the five-cycle hit. A double-bit error drops a clean line and the
+  request is refetched through the retry queue, and it poisons a dirty one.
+  A background scrubber per cache, and seven 32-bit event counters per
+  cache.
 - AXI4 master shared by the five caches: PID in the AXI ID, 4 KB burst
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupts, and a C register header in `sw/include/sb_regs.h`.
 - Response FIFOs and the QPC data write queue are held in RAMs behind the
   wrappers, so no storage array above 4,096 bits is built from flops.
-
-The refetch after a double-bit error in a clean line is the one feature of
-the first release that is not built (see Known issues).
 
 ## Layout
 
@@ -83,7 +82,7 @@ the first release that is not built (see Known issues).
 | `dv/unit/` | unit testbenches of the outstanding manager and retry queue (`mshr/`), the response router, the SECDED codec, the translation unit and the prefetcher |
 | `dv/mutants/` | planted-fault table and runner |
 | `dv/coverage/` | exclusions of `make coverage`, each with its reason |
-| `dv/formal/` | SymbiYosys harnesses (outstanding manager, lock table, mutant equivalence) |
+| `dv/formal/` | SymbiYosys harnesses (outstanding manager with the maintenance engine's hidden chains, lock table with the forced unlock and the read-lock's drop at S4, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
 | `syn/` | constraints, synthesis RAM mapping and engine tops |
@@ -101,8 +100,8 @@ bash .ci/run
 It installs the Python packages into `build/venv`, stops if a tool that
 comes with the machine is missing (the linters, the coverage reader,
 SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`,
-which is lint, test, elab and the enabled mutants. Coverage and formal are
-not part of it yet (see Known issues). With a venv in place, the targets can be run one at a time:
+which is lint, test, elab, formal and the enabled mutants. Coverage is not
+part of it yet (see Known issues). With a venv in place, the targets can be run one at a time:
 
 | Target | What it does |
 |---|---|
@@ -176,27 +175,34 @@ apart.
 
 Features and behaviour
 
-- A double-bit error in a clean line drops the line, but the request that
-  found it is answered ST_POISONED instead of going to the retry queue for a
-  refetch. The next request to the line refetches it. It needs a push into
-  the retry queue at S4 and a change to how the response router books the
-  port at t+5. test_ecc.test_double_bit_data_clean fails for this reason.
-- A read-lock hit that finds a double-bit data error at S4 has already taken
-  the lock at S3, so it is answered ST_POISONED while holding the lock,
-  against rule 8 of the protocol models. Found by reasoning, not by a test.
+- A request of another client that was already waiting behind a lock when
+  the line's write-back failed is answered ST_OK with the owner's data when
+  the unlock releases it. The Interface (Locks) says ST_POISONED.
+  test_protocol_cases.test_model_poison_lock_waiter fails for this reason.
+- A forced unlock that reaches S3 in the cycle a read-lock hit gives its
+  lock back at S4 (a double-bit error in a clean line) writes the way dirty
+  over the refetch's invalidate, so the read-lock's replay poisons the line
+  and is answered ST_POISONED instead of ST_OK after a refetch. Found by
+  reasoning while the lock proof was extended, not by a test.
+- A miss or write back all whose S3 falls in the S4 cycle of a write hit
+  that refetches takes the line from S5 as a dirty victim and poisons its
+  write-back slot, although the host copy is current. Found by reasoning.
 - A double-bit tag error in a fill-pending or locked way is counted and
   recorded but not acted on, and one that drops a way whose line has a
   maintenance write-back in flight leaves the way marked until the B (until a
-  flush visits the way, if that write-back failed). Found by reasoning.
-- For a few cycles around a scrub of a set, a request and the scrubber can
-  both correct, and both count, the same single-bit error. Found by
-  reasoning.
+  flush visits the way, if that write-back failed). A double-bit tag error
+  in the way of a hidden chain could also let a second chain open for its
+  line. Found by reasoning, not tested.
+- The front end does not stop a client's write-unlock granted one cycle
+  after its own read-lock, which the Interface forbids the client to send.
+  An assertion of the lock table then fires. Lock exclusion still holds in
+  the proof with that case left in.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
 - Flush all waits on every fill-pending or locked way it meets, so a lock
   that is never released stalls it and the commands behind it. The driver
-  should force-unlock first, as the specification says.
+  must force-unlock and stop lock traffic first, as the Interface says.
 - A flush leaves the poisoned write-back slot of a line already evicted;
   only an invalidate of that index frees it (the Interface says so).
 - An MTT prefetch is offered only after a cycle in which no other requester
@@ -204,61 +210,62 @@ Features and behaviour
   when it pauses. This keeps the MTT throughput target, and the specification
   leaves free whether and when a prefetch is issued.
 - The QPC data write queue drains at most two lines a cycle since it moved
-  into RAMs (four before). The throughput tests still pass, with less margin.
+  into RAMs (four before).
 
 Targets and sign-off
 
 - The throughput target is missed at full length (`make targets`), though
-  the short runs of `make test` meet it: refused request cycles over 20,000
-  offered requests are QPC 19,420 (reads only) and 20,004 (30% writes), CQC
-  85 (reads only), MPT 15,351 and MTT 9,118 (30% writes). The cycles in which
-  a request was offered and no client was granted number only 0 to 7 per mix
-  (49 for CQC). We read this, without having traced it, as a few lost grant
-  slots (replays, wake-ups or idle cycles for the data write queue), each
-  leaving a backlog that one request per cycle never lets drain.
-- Timing: the QPC engine's netlist before buffering misses 3.0 ns by
-  3,343 ps (retry queue to response router) and the layout estimate meets it
-  by 7 ps, at 41067ab. The whole design was last synthesized at 519c57f,
-  before locks, translation, maintenance, ECC and the isolation change, and
-  nothing has been placed and routed.
+  the short runs of `make test` meet it. Over 20,000 offered requests the
+  refused request cycles are QPC 19,407 (reads only) and 20,003 (30% writes)
+  and MTT 9,118 (30% writes); CQC, SRQC and MPT now reach 0 in both mixes.
+  Only 1 to 5 grant slots per failing mix are lost, but at one request per
+  cycle a lost slot leaves a request behind that is refused in every later
+  cycle (Interface, Throughput). The slots are lost to two grant checks of
+  the Interface (Arbitration): the retry-slot check, when more QPC misses
+  are outstanding than PIDs plus free retry slots, and the data write queue
+  room check. The misses are drawn at random at 15% (30% for MTT), and over
+  one host round trip their share reached 21.8% for QPC. Meeting the target
+  needs more PIDs or retry slots and a deeper write queue, or a bound on
+  misses per round trip in the specification. Two attempts were made (the
+  claimed miss that binds a PID without a second pass, and the claimed miss
+  that gives its credit back at S3), and the figures above are the best.
+- Timing: the whole design meets 3.0 ns on the layout estimate (+11 ps) but
+  its netlist before buffering misses by 9,565 ps, at 0fa0d09 (later
+  commits changed only assertions and comments in the RTL). It was -2,940 ps
+  at ac24625, before the refetch and the credit change, and we have not
+  traced what made it worse. The worst netlist paths run from the release engine's PID register to the QPC response RAM
+  write address. The release, the router's room and the RAM write form one
+  combinational loop that a register alone does not break (a registered
+  release with a bypass of the response RAM would), and the macro address
+  nets are unbuffered in the netlist. Every path worse than -1 ns is listed
+  in `doc/timing.rst`; none was removed by a register or a copied driver.
+  The QPC engine synthesized alone misses the estimate by 4 ps on the host
+  address add between two ports, a path that `sb_top` does not have.
+  Nothing has been placed and routed.
 - `make coverage` is not part of `make ci`: its Verilator build and run take
   about 55 minutes from scratch (26 for the build, 22 for the top-level run,
   7 for the unit suites), well over the half hour CI aims at. It was last
   run before the maintenance engine, ECC, counters and the isolation change.
-- `make model` fails: the message model's run msg_err finds a request to a
-  poisoned line answered while another client holds the lock. The Locks
-  section of the Interface now states that behaviour (the request is
-  answered ST_POISONED at t+5 instead of waiting behind the lock), but the
-  model's reference order was not updated to it. msg_cap ran past the
-  five-minute limit on the shared machine. The model follows the lock RTL
-  before the maintenance engine and the isolation change, and a full
-  `make faults` was not rerun.
-- `make formal` fails at the release commit and is kept out of `make ci`.
-  In the last run the inductions of the chain properties (with and without
-  locks) and of lock exclusion fail, and abc pdr finds a counterexample to
-  lock exclusion in the lock table harness, which the maintenance engine's
-  forced unlock changed. We have not traced the counterexamples; one likely
-  cause is that the
-  maintenance engine lets an invalidate hide a fill-pending chain from the
-  CAM while a new chain for the same line opens, which the harness and the
-  property do not know. The proofs passed at the lock merge, before the
-  maintenance engine, ECC and the isolation change.
+- `make model` fails on the shared machine only on time: the pipeline model
+  `pipe` timed out at 300 s and passed with 27,497,657 states in 479 s when
+  allowed 900 s (it took 79 s on a quiet machine). Every message-model run
+  passes, the slowest being msg_cap at 187 s, and `make faults` fails all 26
+  fault runs as it must. The message model is cut into seven configurations
+  that leave out combinations of events (Protocol models, What the models
+  leave out). It does not model flush all, range invalidates, tag errors, or
+  double-bit errors in locked lines or dirty victims, and it accepts ST_OK
+  for requests released from a lock after their line's write-back failed.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
-  the tag pipeline. abc pdr does not converge on the build with locks within
-  15 minutes, so that build is proved by induction alone. Liveness is not
-  checked.
-- The MTT engine has 4,523 more registers since the response FIFOs moved
-  into RAMs: its 76-bit responses make the router RAMs small enough to stay
-  in flops, and they hold more bits than the old FIFOs.
+  the tag pipeline. The harness takes from the tag pipeline, by its own
+  rules, that a lock is dropped only at the S4 of the hit that took it, and
+  it lets an invalidate hide any visible head, which covers more than the
+  engine does. abc pdr does not converge on the build with locks, so that
+  build is proved by induction alone, and on the build without locks
+  (`make -C dv/formal/mshr cross`, outside `make formal`) it no longer
+  decides within 15 minutes. Liveness is not checked.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
-- Mutants M050 (the maintenance engine's response valid set by default,
-  probably equivalent because the command's cache field never leaves 0 to 4)
-  and M055 (the scrubber's corrected count skipping granule 0, which needs a
-  scrubber test with a single-bit error in granule 0) survive, so the
-  `maint` and `scrubber` units are not yet in `MUTANT_UNITS`.
-- The SECDED codec modules are combinational and carry no concurrent
-  assertions; their unit testbench checks every single-bit and sampled
-  double-bit error.
+- The SECDED codec has six lines that can take a planted fault; two were
+  drawn.
