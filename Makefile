@@ -23,7 +23,7 @@ UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
 # Units whose mutants run in CI (see dv/mutants/README.rst)
 MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded
-MUTANT_JOBS  := 2
+MUTANT_JOBS  := 4
 
 # Coverage: the top-level suite and these unit suites
 COVERAGE_UNITS      := dv/unit/mshr dv/unit/prefetch dv/unit/xlate

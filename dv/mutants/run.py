@@ -183,11 +183,16 @@ def main():
 
     # The unplanted tree must pass every test used, or no kill means anything
     tests = sorted({row["test"] for row in selected} - {WAIVED, PROOF})
-    baseline = {}
-    for number, test in enumerate(tests):
+
+    def base(number_and_test):
+        number, test = number_and_test
         copy = work / f"baseline{number}"
         make_copy(copy)
-        baseline[test] = run_test(copy, test, venv, args.timeout)
+        return test, run_test(copy, test, venv, args.timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(pool.map(base, enumerate(tests)))
+    for test in tests:
         print(f"mutants: baseline {test}: {baseline[test]}")
 
     def one(row):
