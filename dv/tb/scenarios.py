@@ -180,3 +180,29 @@ def unlock_on_response(env, lock, data, mask=None):
 
     env.response_listeners.append(listener)
     return unlocks
+
+
+async def lock_with_every_pid_waiting(env, rng, target):
+    """Client 0 read-locks a QPC line and the other clients queue reads and writes of it until every PID and retry
+    slot is taken. Returns the read-lock and the waiting requests, after checking that none of them was answered
+    and that request ready dropped.
+    """
+    cfg = CONFIGS["qpc"]
+    lock = env.read_lock(0, target)
+    begin = env.cycle + 6
+    waiting = []
+    for n in range(cfg.pids + cfg.retry_depth + 30):
+        client = 1 + n % (NUM_CLIENTS - 1)
+        if n % 4 == 1:
+            waiting.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
+                                     not_before=begin + n))
+        else:
+            waiting.append(env.read("qpc", client, target, not_before=begin + n))
+    await env.wait_done([lock], 2000, "the read-lock")
+    assert lock.status == ST_OK
+    port = env.requests["qpc"]
+    stalled = port.refused_cycles
+    await env.cycles(40)
+    assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
+    assert not any(p.done for p in waiting), "a request was answered while the lock was held"
+    return lock, waiting

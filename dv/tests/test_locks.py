@@ -4,7 +4,16 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, fill_set_dirty, full_mask, lock_client, random_entry, random_mask, unlock_on_response
+from scenarios import (
+    bring_up,
+    fill_set_dirty,
+    full_mask,
+    lock_client,
+    lock_with_every_pid_waiting,
+    random_entry,
+    random_mask,
+    unlock_on_response,
+)
 from sb_types import (
     AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK,
     ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED, ST_RANGE_ERR, ST_UNSUPPORTED,
@@ -363,23 +372,7 @@ async def test_lock_pid_exhaustion(dut):
     rng = random.Random(411)
     env.core.set_fixed_latency(600)
     target = index(130, 5)
-    lock = env.read_lock(0, target)
-    begin = env.cycle + 6
-    waiting = []
-    for n in range(QPC.pids + QPC.retry_depth + 30):
-        client = 1 + n % 5
-        if n % 4 == 1:
-            waiting.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
-                                     not_before=begin + n))
-        else:
-            waiting.append(env.read("qpc", client, target, not_before=begin + n))
-    await env.wait_done([lock], 2000, "the read-lock")
-    assert lock.status == ST_OK
-    port = env.requests["qpc"]
-    stalled = port.refused_cycles
-    await env.cycles(40)
-    assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
-    assert not any(p.done for p in waiting), "a request was answered while the lock was held"
+    lock, waiting = await lock_with_every_pid_waiting(env, rng, target)
     unlock = env.write_unlock(0, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"))
     await env.wait_done(waiting + [unlock], 6000, "the requests behind the lock")
     assert unlock.latency == 5 and all(p.status == ST_OK for p in waiting)

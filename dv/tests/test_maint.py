@@ -7,7 +7,7 @@ import cocotb
 import sb_coverage as coverage
 from env import default_sizes
 from maint_driver import MaintDriver, invalidate_with_probe
-from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
+from scenarios import bring_up, fill_set_dirty, full_mask, lock_with_every_pid_waiting, random_entry, random_mask
 from sb_model import NOT_CONFIGURED
 from sb_types import (
     AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_LOCK_ERR, ST_OK,
@@ -758,25 +758,8 @@ async def test_force_unlock_every_pid_waiting(dut):
     """Every QPC PID and retry slot held by requests behind a lock: the forced unlock still gets through."""
     env, maint, rng = await start(dut, "test_force_unlock_every_pid_waiting", 717, watchdog=6000)
     env.core.set_fixed_latency(600)
-    cfg = CONFIGS["qpc"]
-    target = cfg.line_from(44, 3)
-    lock = env.read_lock(0, target)
-    begin = env.cycle + 6
-    waiting = []
-    for n in range(cfg.pids + cfg.retry_depth + 30):
-        client = 1 + n % 5
-        if n % 4 == 1:
-            waiting.append(env.write("qpc", client, target, random_entry(rng, "qpc"), random_mask(rng, "qpc"),
-                                     not_before=begin + n))
-        else:
-            waiting.append(env.read("qpc", client, target, not_before=begin + n))
-    await env.wait_done([lock], 2000, "the read-lock")
-    assert lock.status == ST_OK
-    port = env.requests["qpc"]
-    stalled = port.refused_cycles
-    await env.cycles(40)
-    assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
-    assert not any(p.done for p in waiting), "a request was answered while the lock was held"
+    target = CONFIGS["qpc"].line_from(44, 3)
+    _, waiting = await lock_with_every_pid_waiting(env, rng, target)
 
     command = await maint.force_unlock(target)
     coverage.maint_case_event("forced unlock with waiters")
