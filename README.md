@@ -139,27 +139,27 @@ minutes.
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
 | Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at ba9d4de) |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at dead448) |
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at ba9d4de) |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at ba9d4de) |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at dead448) |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at dead448) |
 | nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,420, CQC 85, SRQC, MPT and MTT 0 | miss | `make targets` (at ba9d4de) |
-| The same with 30% writes | 0 | QPC 20,004, MPT 15,351, MTT 9,118, CQC and SRQC 0 | miss | `make targets` (at ba9d4de) |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,407 (3 grant slots lost), CQC, SRQC, MPT and MTT 0 | miss | `make targets` (at dead448) |
+| The same with 30% writes | 0 | QPC 20,003 (5 grant slots lost), MTT 9,118 (1 slot lost), CQC, SRQC and MPT 0 | miss | `make targets` (at dead448) |
 | Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 714 | pass | `make test` |
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 204 passed, none failed; one test listed as a known issue fails as listed | pass | `make test` |
-| Cover points of the test plan | reported | 69 cover points, 99.43% of bins; never hit: flush all with requests in flight, forced unlock to an unconfigured cache | reported | `make test` |
+| Top-level and unit tests | all pass | 235 passed, none failed; two tests listed as known issues fail as listed | pass | `make test` |
+| Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
 | Planted faults | every row killed, or proved equivalent, at most two waived | 52 rows: 44 killed, 4 proved equivalent (M026, M028, M034, M040), 2 waived (M004, M024), 2 open (M050 in the maintenance engine, M055 in the scrubber, whose units are not yet in CI); 14 minutes for the 44 rows then in CI, on two jobs | miss (two open rows) | `make mutants` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | at the lock merge (a1b8ef9): all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, three cover tasks), from a clean clone with an empty HOME. At the release commit: the chain and lock-table inductions fail and abc pdr finds a lock-exclusion counterexample, causes not traced | fail | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
-| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +7 ps at 41067ab (ECC and maintenance in, the isolation change not) | pass | `make synth-engine ENGINE=qpc` |
-| The same, netlist before buffering | no negative slack | -3,343 ps at 41067ab (retry queue to response router) | miss | `make synth-engine ENGINE=qpc` |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +9 ps / -1,836 ps at 519c57f (response and write queue RAMs, before locks, translation, maintenance and ECC); 168,083 registers | pass / miss | `make synth` |
+| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +1 ps at eea0091 (refetch in); -4 ps at 889f9d2 after the whole-design fixes, on the host address add between two ports, a path `sb_top` does not have | miss (engine alone) | `make synth-engine ENGINE=qpc` |
+| The same, netlist before buffering | no negative slack | -3,635 ps at eea0091 (release engine to response RAM write address) | miss | `make synth-engine ENGINE=qpc` |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +11 ps / -9,565 ps at 0fa0d09 (every unit, the refetch and the credit change; later commits changed only RTL assertions and comments); 215,757 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | five runs: msg_own 1.6 million states in 76 s and msg_cap 6.2 million in 541 s (shared machine, past the limit), both clean; msg_err fails the ownership check (a poisoned line's request answered while another client holds the lock, see Protocol models, Run results); pipe and pipe_r1 unchanged from their earlier clean runs (27.5 and 5.7 million states, 79 and 13 s) | fail | `make model` |
 
