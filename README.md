@@ -154,14 +154,14 @@ minutes.
 | Top-level and unit tests | all pass | 235 passed, none failed; two tests listed as known issues fail as listed | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
 | Planted faults | every row killed, or proved equivalent, at most two waived | 52 rows: 44 killed, 4 proved equivalent (M026, M028, M034, M040), 2 waived (M004, M024), 2 open (M050 in the maintenance engine, M055 in the scrubber, whose units are not yet in CI); 14 minutes for the 44 rows then in CI, on two jobs | miss (two open rows) | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | at the lock merge (a1b8ef9): all seven tasks passed (1-induction of the chain properties with and without the QPC lock walk, the lock table by 1-induction and abc pdr, three cover tasks), from a clean clone with an empty HOME. At the release commit: the chain and lock-table inductions fail and abc pdr finds a lock-exclusion counterexample, causes not traced | fail | `make formal` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 309 s in all | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +1 ps at eea0091 (refetch in); -4 ps at 889f9d2 after the whole-design fixes, on the host address add between two ports, a path `sb_top` does not have | miss (engine alone) | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -3,635 ps at eea0091 (release engine to response RAM write address) | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +11 ps / -9,565 ps at 0fa0d09 (every unit, the refetch and the credit change; later commits changed only RTL assertions and comments); 215,757 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
-| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | five runs: msg_own 1.6 million states in 76 s and msg_cap 6.2 million in 541 s (shared machine, past the limit), both clean; msg_err fails the ownership check (a poisoned line's request answered while another client holds the lock, see Protocol models, Run results); pipe and pipe_r1 unchanged from their earlier clean runs (27.5 and 5.7 million states, 79 and 13 s) | fail | `make model` |
+| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch) | pass | `make model`, `make faults` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
@@ -253,15 +253,13 @@ Targets and sign-off
   about 55 minutes from scratch (26 for the build, 22 for the top-level run,
   7 for the unit suites), well over the half hour CI aims at. It was last
   run before the maintenance engine, ECC, counters and the isolation change.
-- `make model` fails on the shared machine only on time: the pipeline model
-  `pipe` timed out at 300 s and passed with 27,497,657 states in 479 s when
-  allowed 900 s (it took 79 s on a quiet machine). Every message-model run
-  passes, the slowest being msg_cap at 187 s, and `make faults` fails all 26
-  fault runs as it must. The message model is cut into seven configurations
-  that leave out combinations of events (Protocol models, What the models
-  leave out). It does not model flush all, range invalidates, tag errors, or
+- The message model (`make model`) is cut into seven configurations that
+  leave out combinations of events (Protocol models, What the models leave
+  out). It does not model flush all, range invalidates, tag errors, or
   double-bit errors in locked lines or dirty victims, and it accepts ST_OK
   for requests released from a lock after their line's write-back failed.
+  On a loaded machine the pipeline model has run past its five-minute limit
+  (479 s); it took 147 s on the release commit.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
