@@ -4,8 +4,8 @@ ROOT  := $(abspath ../../..)
 WORK  := $(ROOT)/build/formal/mutants
 PROVE := python3 prove.py --work $(WORK)
 
-PROVED   := M026 M028 M034 M040 M050
-CONTROLS := M032 M037 M009 M003 M027
+PROVED   := M026 M028 M034 M040 M050 M065 M066
+CONTROLS := M032 M037 M009 M003 M027 M004
 
 .PHONY: all proofs controls $(PROVED) $(addsuffix _control,$(CONTROLS)) clean
 
@@ -18,7 +18,9 @@ $(PROVED):
 
 # A fault in the same module, a proved row with every payload compared, a
 # paired row with the copies started apart, and the maintenance engine's row
-# with its commands queued past the register block
+# with its commands queued past the register block. M004 is a waived reset
+# fault of the tag pipeline, seen at the outputs in the first cycle, run with
+# the settled miter of M065 and M066.
 controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
 	@$(PROVE) M040 --unmasked --expect FAIL

@@ -26,6 +26,7 @@ MITERS = {
 PAIRED = {
     "sb_tag_pipe": ["rtl/cache/sb_s3_resolve.sv"],
     "sb_retry_queue": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
+    "sb_rsp_router": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
 }
 
 # Modules paired inside a wrapper of their own (dv/formal/mutants/<wrapper>.sv)
@@ -78,10 +79,11 @@ write_json {work}/pair.json
 
 SBY_PAIRED = """[options]
 mode prove
+depth {depth}
 aigsmt none
 
 [engines]
-abc pdr
+{engine}
 
 [script]
 read_rtlil pair.il
@@ -132,8 +134,59 @@ LEMMAS = {
     "maint_pair": maint_lemmas,
 }
 
+# Rows whose fault is in a reset branch only, with the registers it resets.
+# Both copies load every register by the same logic out of reset, so in the
+# first cycle after the reset only these registers may differ, and from the
+# second cycle every register is equal. The pair asserts both, which makes
+# the equality 1-inductive, and k-induction proves it in a few minutes where
+# abc pdr on the outputs alone ran past the time limit.
+SETTLED = {
+    "M065": ["scrub_fix_way_q"],
+    "M066": ["scrub_fix_q"],
+    "M004": ["s5_tag_valid_q"],
+    "M070": ["bank_re_q"],
+}
 
-def pair_miter(ports, equal_start, lemmas=None):
+
+def router_reads(ports, gold, gate):
+    """Bank read data of the response router, compared once the bank is read after the reset.
+
+    With a read enable set in the first cycle out of reset, a bank's read
+    register takes a word that the design never looks at, and keeps it up to
+    the bank's next read. A port reads that register only in the cycle after
+    a read it was granted, so we track which banks were read from the second
+    cycle on and assert that every arriving head comes from one of them. A
+    bank number past the last reads bank 0, as in the design.
+    """
+    banks = len(ports["gold.bank_re_q"]["bits"])
+    read_enable = gold("gold.bank_re_q")
+    wires = [f"  reg [{banks - 1}:0] loaded_q = '0;",
+             "  always @(posedge clk_i)",
+             f"    if (!first_q && !second_q) loaded_q <= loaded_q | {read_enable};"]
+    lines = ["    if (!first_q && !second_q) begin"]
+    for bank in range(banks):
+        data = f"gold.g_bank[{bank}].u_ram.rdata_q"
+        lines.append(f"      assert (!loaded_q[{bank}] || {gold(data)} == {gate(data.replace('gold.', 'gate.', 1))});")
+    port = 0
+    grants = gold("gold.read_grant_q")
+    while f"gold.g_fifo[{port}].g_data.arrive_q" in ports:
+        prefix = f"gold.g_fifo[{port}].g_data."
+        arrive_bank, read_bank = gold(prefix + "arrive_bank_q"), gold(prefix + "read_bank_q")
+        lines.append(f"      assert (!{gold(prefix + 'arrive_q')} || loaded_q[{arrive_bank} < {banks} ? {arrive_bank} : 0]);")
+        lines.append(f"      assert (!{grants}[{port}] || {read_bank} < {banks} && {read_enable}[{read_bank}]);")
+        port += 1
+    lines.append("    end")
+    return wires, lines, {"rdata_q"}
+
+
+# Registers of a settled pair that differ for a while after the reset, with
+# the invariants that say when the design reads them
+LATE_READS = {
+    "sb_rsp_router": router_reads,
+}
+
+
+def pair_miter(ports, equal_start, lemmas=None, settled=None, late_reads=None):
     """Top of a pair: every input free and shared, and each register equal in both copies at the start.
 
     Without the equal start the copies' registers start apart, a control that
@@ -159,6 +212,11 @@ def pair_miter(ports, equal_start, lemmas=None):
         pairs.append((number, name, twin))
     wires = {name: f"gold_{number}" for number, name, _ in pairs}
     extra_wires, extra_lines = lemmas(ports, wires.__getitem__) if lemmas else ([], [])
+    late = set()
+    if late_reads:
+        twins = {twin: f"gate_{number}" for number, _, twin in pairs}
+        late_wires, late_lines, late = late_reads(ports, wires.__getitem__, twins.__getitem__)
+        extra_lines = extra_lines + late_lines
     lines += extra_wires
     lines += ["  pair u_pair (", "      .in_clk_i(clk_i),", "      .in_rst_ni(rst_ni),"]
     lines += [f"      .{name}({name})," for name, _ in inputs]
@@ -166,7 +224,11 @@ def pair_miter(ports, equal_start, lemmas=None):
         lines += [f"      .\\{name} (gold_{number}),", f"      .\\{twin} (gate_{number}),"]
     lines += ["      .trigger(trigger)", "  );", "  reg first_q = 1'b1;",
               "  always @(posedge clk_i) first_q <= 1'b0;",
-              "  always @* begin",
+              "  reg second_q = 1'b0;",
+              "  always @(posedge clk_i) second_q <= first_q;"]
+    if late_reads:
+        lines += late_wires
+    lines += ["  always @* begin",
               "    if (first_q) assume (!rst_ni);",
               "    else assume (rst_ni);",
               "    if (!first_q) assert (!trigger);"]
@@ -175,6 +237,12 @@ def pair_miter(ports, equal_start, lemmas=None):
     if lemmas:
         lines += [f"    if (!first_q) assert (gold_{number} == gate_{number});" for number, _, _ in pairs]
     lines += extra_lines
+    if settled is not None:
+        for number, name, _ in pairs:
+            if name.split(".")[-1] not in settled:
+                lines.append(f"    if (second_q) assert (gold_{number} == gate_{number});")
+            if name.split(".")[-1] not in late:
+                lines.append(f"    if (!first_q && !second_q) assert (gold_{number} == gate_{number});")
     lines += ["  end", "endmodule", ""]
     return "\n".join(lines), len(pairs)
 
@@ -239,11 +307,14 @@ def prove(row, work, masked, timeout):
         ports = json.loads((work / "pair.json").read_text())["modules"]["pair"]["ports"]
 
         # A wrapped pair always starts equal, and its control is the bypass
-        text, count = pair_miter(ports, masked or module in WRAPPED, lemmas)
+        settled = SETTLED.get(row["id"]) if masked else None
+        late_reads = LATE_READS.get(module) if settled is not None else None
+        text, count = pair_miter(ports, masked or module in WRAPPED, lemmas, settled, late_reads)
         if count == 0:
             return "no registers paired"
         (work / "pair_miter.sv").write_text(text)
-        job.write_text(SBY_PAIRED.format(work=work))
+        engine = "smtbmc yices" if settled is not None else "abc pdr"
+        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=3 if settled is not None else 20))
     else:
         job.write_text(
             SBY.format(
