@@ -46,6 +46,14 @@ SMALL_CFG = (
 )
 CFG_DEFAULT = re.compile(r"(parameter\s+cfg_t\s+CFG\s*=\s*)CfgQpc\b")
 
+# The response router carries its response type as data and looks inside it
+# only at the tag and status, which lead every type, so its pair is built
+# with the MTT response, a type the cache is built with, in place of the
+# 2060-bit QPC one.
+NARROW_TYPE = {
+    "sb_rsp_router": (re.compile(r"(parameter\s+type\s+rsp_t\s*=\s*)qpc_rsp_t\b"), "mtt_rsp_t"),
+}
+
 SBY = """[options]
 mode prove
 
@@ -291,6 +299,11 @@ def prove(row, work, masked, timeout):
             text, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, (work / name).read_text())
             if count != 1:
                 return f"configuration of {module} not found"
+            if module in NARROW_TYPE:
+                pattern, narrow = NARROW_TYPE[module]
+                text, count = pattern.subn(r"\g<1>" + narrow, text)
+                if count != 1:
+                    return f"response type of {module} not found"
             (work / name).write_text(text)
         script = PAIR.format(
             module=module,
