@@ -47,11 +47,15 @@ SMALL_CFG = (
 CFG_DEFAULT = re.compile(r"(parameter\s+cfg_t\s+CFG\s*=\s*)CfgQpc\b")
 
 # The response router carries its response type as data and looks inside it
-# only at the tag and status, which lead every type, so its pair is built
-# with the MTT response, a type the cache is built with, in place of the
-# 2060-bit QPC one.
+# only at the tag and status, which lead every type, so its pair is built as
+# in the MTT cache: the MTT response in place of the 2060-bit QPC one, and
+# entries only for the clients and the translation unit, which gives a
+# 16-word bank RAM in place of 32.
 NARROW_TYPE = {
-    "sb_rsp_router": (re.compile(r"(parameter\s+type\s+rsp_t\s*=\s*)qpc_rsp_t\b"), "mtt_rsp_t"),
+    "sb_rsp_router": [
+        (re.compile(r"(parameter\s+type\s+rsp_t\s*=\s*)qpc_rsp_t\b"), "mtt_rsp_t"),
+        (re.compile(r"(parameter\s+logic\s+\[NumRequesters-1:0\]\s+DataMask\s*=\s*)'1"), "9'h07f"),
+    ],
 }
 
 SBY = """[options]
@@ -299,11 +303,10 @@ def prove(row, work, masked, timeout):
             text, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, (work / name).read_text())
             if count != 1:
                 return f"configuration of {module} not found"
-            if module in NARROW_TYPE:
-                pattern, narrow = NARROW_TYPE[module]
+            for pattern, narrow in NARROW_TYPE.get(module, []):
                 text, count = pattern.subn(r"\g<1>" + narrow, text)
                 if count != 1:
-                    return f"response type of {module} not found"
+                    return f"parameter of {module} not found: {pattern.pattern}"
             (work / name).write_text(text)
         script = PAIR.format(
             module=module,
