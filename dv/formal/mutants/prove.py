@@ -3,7 +3,9 @@
 
 import argparse
 import json
+import os
 import re
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -341,15 +343,24 @@ def prove(row, work, masked, timeout):
                 miter=HERE / f"{top}.sv",
             )
         )
+    # The solvers run in their own session, so that a time-out stops them all
     try:
-        result = subprocess.run(
-            ["sby", "-f", "-d", str(work / "miter"), str(job)], capture_output=True, text=True, timeout=timeout
+        process = subprocess.Popen(
+            ["sby", "-f", "-d", str(work / "miter"), str(job)],
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            start_new_session=True,
         )
     except FileNotFoundError:
         return "sby not found"
+    try:
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "timeout"
-    (work / "sby.log").write_text(result.stdout + result.stderr)
+    (work / "sby.log").write_text(output)
     status = (work / "miter" / "status")
     words = status.read_text().split() if status.is_file() else []
     return words[0] if words else "no status"
