@@ -1680,6 +1680,14 @@ Limits of the maintenance checks:
   Maintenance). The model does not know which of the two a poisoned line is,
   so after a flush it accepts a poisoned answer or the host copy for such a
   line. Invalidate index and range must drop it.
+* A write-back of a line that fails while an invalidate or flush covering
+  the line is still running may come before or after the command reaches
+  the line, so the model then accepts a poisoned answer or the host copy
+  for later requests to it, as the Interface allows for requests granted
+  between a command's queueing and its completion (Maintenance).
+  test_random_mix_forced_unlocks_errors found this gap in the model: an MTT
+  request granted after the B error was expected at t+5 with ST_POISONED,
+  while the running invalidate range had already dropped the line.
 
 Known issues
 ------------
@@ -1688,9 +1696,10 @@ A test that fails for a known reason is added to dv/tests/known_issues.txt
 with its reason, runs in a simulation of its own, and is listed here. One
 test fails at present:
 
-* test_double_bit_data_clean. The refetch after a double-bit error in a
-  clean line is not built, so the line is dropped and the request is
-  answered ST_POISONED (Interface, Build status).
+* test_model_poison_lock_waiter. A read that waited behind another client's
+  lock while the line's write-back failed is answered ST_OK with the
+  owner's data when the unlock releases it, where the Interface (Locks)
+  gives ST_POISONED.
 
 Known weaknesses of the testbench:
 

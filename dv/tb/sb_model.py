@@ -464,6 +464,12 @@ class CacheModel:
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
+
+            # An invalidate or flush of the line queued earlier and still running may reach the line before or
+            # after this B, so a later request may find it poisoned or dropped, and either is accepted
+            if any(command.completed is None and command.op in (OP_INVALIDATE, OP_FLUSH) and line in command.lines
+                   for command in self.commands):
+                state.flush_drop = cycle
         if error:
             state.failed_writebacks.append(cycle)
         self._match_writebacks(state, final=False)

@@ -179,13 +179,6 @@ Features and behaviour
   the line's write-back failed is answered ST_OK with the owner's data when
   the unlock releases it. The Interface (Locks) says ST_POISONED.
   test_protocol_cases.test_model_poison_lock_waiter fails for this reason.
-- In the random mix with locks, forced unlocks and write-back errors, an
-  MTT request granted while an invalidate range runs over its line, after a
-  write-back of the line failed, is not answered at t+5 where the model
-  expects ST_POISONED. We have not traced it. It may be the model's settle
-  time after a failed B rather than the RTL. The test passed on its own
-  branch before the refetch and the credit change were merged.
-  test_random.test_random_mix_forced_unlocks_errors fails for this reason.
 - A forced unlock that reaches S3 in the cycle a read-lock hit gives its
   lock back at S4 (a double-bit error in a clean line) writes the way dirty
   over the refetch's invalidate, so the read-lock's replay poisons the line
