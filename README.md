@@ -134,7 +134,7 @@ The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
 the share of writes. The last clean-clone `bash .ci/run` (lint, test, elab,
 formal and mutants, at 64151d9) took about an hour on a machine shared with
-other jobs, of which `make test` took about 17 minutes and the mutants about
+other jobs, of which `make test` took about 16 minutes and the mutants about
 30.
 
 | Figure | Target | Measured | Result | Make target |
