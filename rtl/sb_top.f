@@ -1,6 +1,7 @@
 rtl/common/sb_pkg.sv
 rtl/common/sb_secded_pkg.sv
 rtl/common/sb_secded_enc.sv
+rtl/common/sb_secded_line_enc.sv
 rtl/common/sb_secded_dec.sv
 rtl/common/sb_fifo.sv
 rtl/common/sb_ram_1rw.sv

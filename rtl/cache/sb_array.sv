@@ -19,8 +19,8 @@ module sb_array #(
     localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
     localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
     localparam int unsigned  TagBits     = LineIdxBits - SetBits,
-    localparam int unsigned  Granules    = LineBits / 64,
-    localparam int unsigned  Checks      = Granules * sb_secded_pkg::check_bits(64)
+    localparam int unsigned  Granules    = LineBits / sb_secded_pkg::GranuleBits,
+    localparam int unsigned  Checks      = sb_secded_pkg::line_check_bits(LineBits)
 ) (
     input  logic                              clk_i,
     // Assertions sample the reset in their disable condition
@@ -63,7 +63,7 @@ module sb_array #(
   localparam int unsigned TagCheckBits = sb_secded_pkg::check_bits(TagBits);
   localparam int unsigned TagFieldBits = TagBits + TagCheckBits;
   localparam int unsigned TagWordBits = Ways * TagFieldBits;
-  localparam int unsigned DataGranuleBits = 64;
+  localparam int unsigned DataGranuleBits = sb_secded_pkg::GranuleBits;
   localparam int unsigned DataCheckBits = sb_secded_pkg::check_bits(DataGranuleBits);
   localparam int unsigned DataFieldBits = DataGranuleBits + DataCheckBits;
   localparam int unsigned DataWordBits = Granules * DataFieldBits;

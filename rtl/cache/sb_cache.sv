@@ -95,7 +95,7 @@ module sb_cache
   localparam int unsigned DwqFreeBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned DwqCountBits = $clog2(CFG.dwq_depth + 1);
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
-  localparam int unsigned LineChecks = LineBits / 64 * sb_secded_pkg::check_bits(64);
+  localparam int unsigned LineChecks = sb_secded_pkg::line_check_bits(LineBits);
 
   // Lock owner flags for the retry-slot check. An owner's request to its
   // locked line never enters the retry queue, unless an unlock of that client

@@ -27,7 +27,7 @@ module sb_dwq #(
     localparam int unsigned  Depth        = CFG.dwq_depth,
     localparam int unsigned  CountBits    = $clog2(CFG.dwq_depth + 1),
     localparam int unsigned  FlightStages = 5,
-    localparam int unsigned  Checks       = LineBits / 64 * sb_secded_pkg::check_bits(64)
+    localparam int unsigned  Checks       = sb_secded_pkg::line_check_bits(LineBits)
 ) (
     input  logic                                     clk_i,
     // Assertions sample the reset in their disable condition
@@ -82,8 +82,6 @@ module sb_dwq #(
   localparam int unsigned AgeBits = $clog2(AgeLimit + 1);
   localparam int unsigned HoldCycles = 5;
   localparam int unsigned HoldBits = $clog2(HoldCycles + 1);
-  localparam int unsigned Granules = LineBits / 64;
-  localparam int unsigned CheckBits = sb_secded_pkg::check_bits(64);
 
   localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned NumRams = 2;
@@ -222,15 +220,13 @@ module sb_dwq #(
     end
 
     for (genvar w = 0; w < Ways; w++) begin : g_drain_check
-      for (genvar g = 0; g < Granules; g++) begin : g_granule
-        sb_secded_enc #(
-            .DataBits(64)
-        ) u_enc (
-            .clk_i  (clk_i),
-            .data_i (drain_data_o[w][g*64+:64]),
-            .check_o(drain_check_o[w][g*CheckBits+:CheckBits])
-        );
-      end
+      sb_secded_line_enc #(
+          .LineBits(LineBits)
+      ) u_enc (
+          .clk_i  (clk_i),
+          .line_i (drain_data_o[w]),
+          .check_o(drain_check_o[w])
+      );
     end
 
   end else begin : g_rams
@@ -448,15 +444,13 @@ module sb_dwq #(
     logic [NumRams-1:0][Checks-1:0] rcheck;
 
     for (genvar x = 0; x < NumRams; x++) begin : g_rcheck
-      for (genvar g = 0; g < Granules; g++) begin : g_granule
-        sb_secded_enc #(
-            .DataBits(64)
-        ) u_enc (
-            .clk_i  (clk_i),
-            .data_i (rdata[x][g*64+:64]),
-            .check_o(rcheck[x][g*CheckBits+:CheckBits])
-        );
-      end
+      sb_secded_line_enc #(
+          .LineBits(LineBits)
+      ) u_enc (
+          .clk_i  (clk_i),
+          .line_i (rdata[x]),
+          .check_o(rcheck[x])
+      );
     end
 
     // Drains, one per idle bank, the first RAM's candidate first

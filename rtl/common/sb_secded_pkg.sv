@@ -24,6 +24,13 @@ package sb_secded_pkg;
     return hamming_bits(data_bits) + 1;
   endfunction
 
+  // Cache lines are protected per data granule
+  localparam int unsigned GranuleBits = 64;
+
+  function automatic int unsigned line_check_bits(int unsigned line_bits);
+    return line_bits / GranuleBits * check_bits(GranuleBits);
+  endfunction
+
   // Codeword position of every data bit
   function automatic position_table_t positions(int unsigned data_bits);
     position_table_t table_out;
