@@ -231,6 +231,16 @@ def main():
             print(f"mutants: {row['id']} waived: {row['reason']}")
     good = sum(counts.get(result, 0) for result in ("killed", "proved", "waived"))
     others = len(results) - good
+
+    # Failed rows again, last, so that the tail of a long log names them
+    for row, result in results:
+        if result in ("killed", "proved", "waived"):
+            continue
+        print(f"mutants: failed {row['id']} {row['unit']} {result}")
+        proof_log = work / f"{row['id']}-proof.log"
+        if result == "proof_failed" and proof_log.exists():
+            for text in proof_log.read_text().splitlines()[-5:]:
+                print(f"mutants:   {text}")
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     print(f"mutants: {good} passed, {others} failed")
     return 0 if others == 0 else 1

@@ -148,17 +148,20 @@ LEMMAS = {
     "maint_pair": maint_lemmas,
 }
 
-# Rows whose fault is in a reset branch only, with the registers it resets.
-# Both copies load every register by the same logic out of reset, so in the
-# first cycle after the reset only these registers may differ, and from the
-# second cycle every register is equal. The pair asserts both, which makes
-# the equality 1-inductive, and k-induction proves it in a few minutes where
-# abc pdr on the outputs alone ran past the time limit.
+# Rows whose fault is in a reset branch only, with the registers that may
+# differ after the reset and for how many cycles. Both copies load every
+# register by the same logic out of reset, so the register the fault holds
+# differs only in the first cycle after the reset, and a register loaded from
+# it only in the cycle after that. The pair asserts every register equal once
+# its cycles are over, which makes the equality inductive, and k-induction
+# proves it in a few minutes where abc pdr on the outputs alone ran past the
+# time limit.
 SETTLED = {
-    "M065": ["scrub_fix_way_q"],
-    "M066": ["scrub_fix_q"],
-    "M004": ["s5_tag_valid_q"],
-    "M070": ["bank_re_q"],
+    "M040": {"s4_tag_set_q": 1, "s5_tag_set_q": 2},
+    "M065": {"scrub_fix_way_q": 1},
+    "M066": {"scrub_fix_q": 1},
+    "M004": {"s5_tag_valid_q": 1},
+    "M070": {"bank_re_q": 1},
 }
 
 
@@ -239,7 +242,9 @@ def pair_miter(ports, equal_start, lemmas=None, settled=None, late_reads=None):
     lines += ["      .trigger(trigger)", "  );", "  reg first_q = 1'b1;",
               "  always @(posedge clk_i) first_q <= 1'b0;",
               "  reg second_q = 1'b0;",
-              "  always @(posedge clk_i) second_q <= first_q;"]
+              "  always @(posedge clk_i) second_q <= first_q;",
+              "  reg [1:0] step_q = 2'd0;",
+              "  always @(posedge clk_i) if (step_q != 2'd3) step_q <= step_q + 2'd1;"]
     if late_reads:
         lines += late_wires
     lines += ["  always @* begin",
@@ -253,10 +258,11 @@ def pair_miter(ports, equal_start, lemmas=None, settled=None, late_reads=None):
     lines += extra_lines
     if settled is not None:
         for number, name, _ in pairs:
-            if name.split(".")[-1] not in settled:
+            cycles = settled.get(name.split(".")[-1], 0)
+            if cycles == 0:
                 lines.append(f"    if (second_q) assert (gold_{number} == gate_{number});")
             if name.split(".")[-1] not in late:
-                lines.append(f"    if (!first_q && !second_q) assert (gold_{number} == gate_{number});")
+                lines.append(f"    if (step_q >= 2'd{max(2, cycles + 1)}) assert (gold_{number} == gate_{number});")
     lines += ["  end", "endmodule", ""]
     return "\n".join(lines), len(pairs)
 
@@ -332,7 +338,7 @@ def prove(row, work, masked, timeout):
             return "no registers paired"
         (work / "pair_miter.sv").write_text(text)
         engine = "smtbmc yices" if settled is not None else "abc pdr"
-        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=3 if settled is not None else 20))
+        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=max(settled.values()) + 2 if settled is not None else 20))
     else:
         job.write_text(
             SBY.format(
