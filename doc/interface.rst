@@ -1242,8 +1242,8 @@ Rules from the protocol models
 
 The rules listed in the Protocol models document (Rules the models needed)
 belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2, 8 and 9, except that a read-lock
-hit that finds a double-bit data error keeps its lock (see the known issues),
+and ECC. The RTL follows the lock rules 1, 2, 8 and 9 (a read-lock hit that finds a
+double-bit data error gives its lock back at S4, as ECC and scrubber says)
 and the rules on invalidates 3 to 7 and 12. Rules 10 and 11 follow this page.
 Write back all writes locked lines back and leaves them locked (Maintenance,
 the command table), and a line whose write-back by write back all failed is
