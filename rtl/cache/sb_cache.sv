@@ -340,6 +340,7 @@ module sb_cache
   logic                                            unlock_rel_valid;
   logic      [      PidWidth-1:0]                  unlock_rel_pid;
   logic      [      LineBits-1:0]                  unlock_rel_line;
+  logic                                            unlock_rel_poison;
   logic                                            unlock_wake_valid;
   logic                                            retry_hit;
   logic                                            retry_stage_valid;
@@ -553,6 +554,7 @@ module sb_cache
       .unlock_rel_valid_o     (unlock_rel_valid),
       .unlock_rel_pid_o       (unlock_rel_pid),
       .unlock_rel_line_o      (unlock_rel_line),
+      .unlock_poison_o        (unlock_rel_poison),
       .unlock_wake_valid_o    (unlock_wake_valid),
       .retry_hit_i            (retry_hit),
       .retry_stage_valid_o    (retry_stage_valid),
@@ -939,6 +941,7 @@ module sb_cache
       .unlock_rel_valid_i (unlock_rel_valid),
       .unlock_rel_pid_i   (unlock_rel_pid),
       .unlock_rel_line_i  (unlock_rel_line),
+      .unlock_rel_poison_i(unlock_rel_poison),
       .unlock_stage_free_o(unlock_stage_free),
       .own_wait_i         (own_wait),
       .own_hold_i         (own_hold),

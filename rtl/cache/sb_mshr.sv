@@ -65,6 +65,7 @@ module sb_mshr
     input  logic                        unlock_rel_valid_i,
     input  logic [        PidWidth-1:0] unlock_rel_pid_i,
     input  logic [        LineBits-1:0] unlock_rel_line_i,
+    input  logic                        unlock_rel_poison_i,
     output logic [                 1:0] unlock_stage_free_o,
     input  logic [      NumClients-1:0] own_wait_i,
     input  logic [      NumClients-1:0] own_hold_i,
@@ -345,33 +346,43 @@ module sb_mshr
   // slot in a cycle with no fill beat, and the head then counts as filled. A
   // line that meets a beat waits in a two-entry stage, and the front end
   // grants an unlock only while the stage has room for every unlock in S1 to
-  // S4.
+  // S4. The chain of a line whose write-back has failed starts as poisoned,
+  // because only the owner may reach the cached copy of such a line.
   localparam int unsigned StageDepth = 2;
 
   logic [StageDepth-1:0]               stage_valid_q;
   logic [StageDepth-1:0][PidWidth-1:0] stage_pid_q;
   logic [StageDepth-1:0][LineBits-1:0] stage_line_q;
+  logic [StageDepth-1:0]               stage_poison_q;
   logic                                stage_pop;
   logic                                stage_push;
   logic [  PidWidth-1:0]               unlock_wr_pid;
   logic [  LineBits-1:0]               unlock_wr_line;
+  logic                                unlock_wr_poison;
 
-  assign unlock_wr      = !rbeat_valid_i && (stage_valid_q[0] || unlock_rel_valid_i);
-  assign unlock_wr_pid  = stage_valid_q[0] ? stage_pid_q[0] : unlock_rel_pid_i;
-  assign unlock_wr_line = stage_valid_q[0] ? stage_line_q[0] : unlock_rel_line_i;
-  assign stage_pop      = !rbeat_valid_i && stage_valid_q[0];
-  assign stage_push     = unlock_rel_valid_i && (rbeat_valid_i || stage_valid_q[0]);
+  assign unlock_wr        = !rbeat_valid_i && (stage_valid_q[0] || unlock_rel_valid_i);
+  assign unlock_wr_pid    = stage_valid_q[0] ? stage_pid_q[0] : unlock_rel_pid_i;
+  assign unlock_wr_line   = stage_valid_q[0] ? stage_line_q[0] : unlock_rel_line_i;
+  assign unlock_wr_poison = stage_valid_q[0] ? stage_poison_q[0] : unlock_rel_poison_i;
+  assign stage_pop        = !rbeat_valid_i && stage_valid_q[0];
+  assign stage_push       = unlock_rel_valid_i && (rbeat_valid_i || stage_valid_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
+      stage_valid_q  <= '0;
+      stage_poison_q <= '0;
     end else begin
-      if (stage_pop) stage_valid_q <= {1'b0, stage_valid_q[StageDepth-1:1]};
+      if (stage_pop) begin
+        stage_valid_q  <= {1'b0, stage_valid_q[StageDepth-1:1]};
+        stage_poison_q <= {1'b0, stage_poison_q[StageDepth-1:1]};
+      end
       if (stage_push) begin
         if (stage_valid_q[1] || (stage_valid_q[0] && !stage_pop)) begin
-          stage_valid_q[1] <= 1'b1;
+          stage_valid_q[1]  <= 1'b1;
+          stage_poison_q[1] <= unlock_rel_poison_i;
         end else begin
-          stage_valid_q[0] <= 1'b1;
+          stage_valid_q[0]  <= 1'b1;
+          stage_poison_q[0] <= unlock_rel_poison_i;
         end
       end
     end
@@ -803,6 +814,8 @@ module sb_mshr
     end
     if (fill_done) head_status_q[beat_index] <= fill_failed ? ST_HOST_ERR : ST_OK;
     if (poison_take) head_status_q[pid_index(poison_pick[PidWidth-1:0])] <= ST_POISONED;
+    if (unlock_wr)
+      head_status_q[pid_index(unlock_wr_pid)] <= unlock_wr_poison ? ST_POISONED : ST_OK;
     if (applied_valid) rsp_status_q[pid_index(applied_pid)] <= applied_status;
   end
 

@@ -290,7 +290,9 @@ module sb_release
   assign inst_line_o = head_line_i[pid_index(current_head)];
   assign inst_way_o = head_way_i[pid_index(current_head)];
   assign inst_dirty_o = dirty_now;
-  assign inst_fail_o = apply ? !w1_ok : (chain_status_q != ST_OK);
+  // A lock chain released as poisoned installs the unlock's line dirty, as
+  // it stood, and only a failed fill gives its way back
+  assign inst_fail_o = (apply ? !w1_ok : (chain_status_q != ST_OK)) && !dirty_now;
   assign inst_data_o = apply ? merged_line : work_q;
   assign close_valid_o = inst_valid_o && inst_ready_i;
   assign close_head_o = current_head;
@@ -483,6 +485,9 @@ module sb_release
   a_lock_walk_closes_in_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       close_valid_o && owner_now |-> hold_q && (lock_emit || late_set));
+  a_failed_entry_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply && !w1_ok |-> !w1_merge && !w1_take && !w1_keep);
   a_lock_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inst_valid_o && owner_now |-> !inst_fail_o);
   a_inst_data_known :

@@ -142,6 +142,7 @@ module sb_tag_pipe
     output logic                unlock_rel_valid_o,
     output logic [PidWidth-1:0] unlock_rel_pid_o,
     output logic [LineBits-1:0] unlock_rel_line_o,
+    output logic                unlock_poison_o,
     output logic                unlock_wake_valid_o,
 
     // Retry queue
@@ -316,6 +317,7 @@ module sb_tag_pipe
   logic                          s4_hit_q;
   logic                          s4_unlock_rel_q;
   logic        [   PidWidth-1:0] s4_unlock_pid_q;
+  logic                          s4_rel_poison_q;
   logic                          s4_write_q;
   logic                          s4_rsp_q;
   logic                          s4_again_q;
@@ -859,6 +861,7 @@ module sb_tag_pipe
       s4_hit_q        <= 1'b0;
       s4_unlock_rel_q <= 1'b0;
       s4_unlock_pid_q <= '0;
+      s4_rel_poison_q <= 1'b0;
       s4_write_q      <= 1'b0;
       s4_rsp_q        <= 1'b0;
       s4_again_q      <= 1'b0;
@@ -880,6 +883,7 @@ module sb_tag_pipe
       s4_hit_q        <= out_hit;
       s4_unlock_rel_q <= s3_unlock_hit && mshr_hit_i;
       s4_unlock_pid_q <= mshr_pid_i;
+      s4_rel_poison_q <= wb_hit_i && wb_poisoned_i;
       s4_write_q      <= s3_write_hit;
       s4_rsp_q        <= s3_rsp;
       s4_again_q      <= out_maint_again;
@@ -958,6 +962,9 @@ module sb_tag_pipe
   assign unlock_rel_valid_o = s4_valid_q && s4_unlock_rel_q;
   assign unlock_rel_pid_o   = s4_unlock_pid_q;
   assign unlock_rel_line_o  = s4_line;
+  // The requests behind the lock are answered ST_POISONED if the line's
+  // write-back failed before the unlock reached S3
+  assign unlock_poison_o    = s4_rel_poison_q;
 
   assign dwq_fwd_set_o      = s4_set_q;
   assign dwq_fwd_way_o      = s4_way_q;

@@ -76,6 +76,7 @@ module mshr_formal
     // Lock walk and unlock release
     input logic                  unlock_rel_valid_i,
     input logic [PidWidth-1:0]   unlock_rel_pid_i,
+    input logic                  unlock_rel_poison_i,
     input logic [NumClients-1:0] own_wait_i,
     input logic [NumClients-1:0] own_hold_i,
     input logic                  unlock_wake_valid_i,
@@ -171,6 +172,7 @@ module mshr_formal
       .unlock_rel_valid_i(unlock_rel_valid_i),
       .unlock_rel_pid_i (unlock_rel_pid_i),
       .unlock_rel_line_i('0),
+      .unlock_rel_poison_i(unlock_rel_poison_i),
       .unlock_stage_free_o(),
       .own_wait_i       (own_wait_i),
       .own_hold_i       (own_hold_i),

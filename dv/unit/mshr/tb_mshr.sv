@@ -170,6 +170,7 @@ module tb_mshr
       .unlock_rel_valid_i(1'b0),
       .unlock_rel_pid_i ('0),
       .unlock_rel_line_i('0),
+      .unlock_rel_poison_i(1'b0),
       .unlock_stage_free_o(),
       .own_wait_i       ('0),
       .own_hold_i       ('0),

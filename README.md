@@ -176,10 +176,6 @@ apart.
 
 Features and behaviour
 
-- A request of another client that was already waiting behind a lock when
-  the line's write-back failed is answered ST_OK with the owner's data when
-  the unlock releases it. The Interface (Locks) says ST_POISONED.
-  test_protocol_cases.test_model_poison_lock_waiter fails for this reason.
 - A forced unlock that reaches S3 in the cycle a read-lock hit gives its
   lock back at S4 (a double-bit error in a clean line) writes the way dirty
   over the refetch's invalidate, so the read-lock's replay poisons the line
