@@ -63,6 +63,7 @@ class Txn:
     released: list = None
     release_start: int = None
     release_position: int = None
+    poisoned_behind_lock: int = None
 
     def describe(self):
         return (f"{self.cache} client {self.client} tag {self.tag:#04x} op {self.op} "
@@ -378,6 +379,9 @@ class CacheModel:
             if self._ecc_poisoned(state, txn.grant):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line was poisoned by a double-bit error "
                                  f"on its dirty data from cycle {state.ecc_poison_cycle}")
+            if txn.poisoned_behind_lock is not None:
+                raise ModelError(f"{txn.describe()}: ST_OK, but it waited behind a lock when the line's "
+                                 f"write-back failed in cycle {txn.poisoned_behind_lock}")
             if (state.wb_error_cycle is not None and txn.grant >= state.wb_error_cycle + POISON_SETTLE
                     and not owner_kept):
                 raise ModelError(f"{txn.describe()}: ST_OK, but the line's write-back failed in "
@@ -472,6 +476,12 @@ class CacheModel:
                 state.flush_drop = cycle
         if error:
             state.failed_writebacks.append(cycle)
+
+            # Only the owner reaches the cached copy now, so the unlock must release the requests
+            # waiting behind the lock as poisoned
+            if state.flush_drop is None:
+                for txn in state.deferred:
+                    txn.poisoned_behind_lock = cycle
         self._match_writebacks(state, final=False)
 
     def _match_writebacks(self, state, final, extra_versions=()):
@@ -601,6 +611,8 @@ class CacheModel:
         state.poisoned = False
         state.flush_drop = None
         state.writebacks.clear()
+        for txn in state.deferred:
+            txn.poisoned_behind_lock = None
 
     def _before_poison_drop(self, state, txn):
         """A request granted before the dropping command completed may still find the poisoned line."""

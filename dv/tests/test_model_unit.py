@@ -312,6 +312,33 @@ class ModelLockTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.response(1, 5, ST_OK, 3, 935)
 
+    def lock_waiter_and_failed_writeback(self, b_cycle):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_WRITE, 5, 1, full, 1, 10)
+        model.response(0, 1, ST_OK, 1, 300)
+        model.grant(0, OP_READ_LOCK, 5, 2, 0, 0, 310)
+        model.response(0, 2, ST_OK, 1, 315)
+        model.grant(1, OP_READ, 5, 3, 0, 0, 320)
+        if b_cycle < 920:
+            model.writeback_done(5, (1).to_bytes(256, "little"), b_cycle, error=True)
+        model.grant(0, OP_WRITE_UNLOCK, 5, 4, full, 3, 920, port="unlock")
+        model.response(0, 4, ST_OK, 3, 925)
+        if b_cycle >= 920:
+            model.writeback_done(5, (1).to_bytes(256, "little"), b_cycle, error=True)
+        return model
+
+    def test_lock_waiter_of_a_failed_writeback_is_poisoned(self):
+        model = self.lock_waiter_and_failed_writeback(900)
+        with self.assertRaises(ModelError):
+            model.response(1, 3, ST_OK, 3, 927)
+        model = self.lock_waiter_and_failed_writeback(900)
+        model.response(1, 3, ST_POISONED, 0, 927)
+
+    def test_lock_waiter_released_before_the_failed_b_may_read(self):
+        model = self.lock_waiter_and_failed_writeback(921)
+        model.response(1, 3, ST_OK, 3, 927)
+
     def test_lock_rules(self):
         core, model = make_model("qpc", size=64)
         model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10)

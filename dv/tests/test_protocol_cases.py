@@ -4,9 +4,15 @@ import random
 
 import cocotb
 
+from counters import read_counters
+from ecc_inject import Injector
 from maint_driver import MaintDriver, invalidate_with_probe
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, unlock_on_response
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_LOCK_ERR, ST_OK, ST_POISONED
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_READ, OP_READ_LOCK, OP_WRITE, ST_HOST_ERR, ST_LOCK_ERR, \
+    ST_OK, ST_POISONED
+
+# Cycles after a chain's close before its line is read from the bank
+SETTLE = 40
 
 
 @cocotb.test()
@@ -266,6 +272,151 @@ async def test_model_poison_lock_waiter(dut):
     later = env.read("qpc", 2, index)
     await env.wait_done([later], 1000)
     assert later.status == ST_OK
+    await env.final_check()
+
+
+async def poisoned_lock_chain(env, maint, rng, index, waiters):
+    """Client 0 dirties and locks QPC index, waiters queue behind the lock, write back all fails, 0 unlocks.
+
+    waiters holds (client, op) pairs, submitted one a cycle. Returns the unlock, the waiters' requests, the
+    failed write-back and the QPC counters read before the waiters and after the release.
+    """
+    cfg = CONFIGS["qpc"]
+    line = cfg.line_of(index)
+    write = env.write("qpc", 0, index, random_entry(rng, "qpc"), full_mask("qpc"))
+    await env.wait_done([write], 1000)
+    assert write.status == ST_OK
+    lock = env.read_lock(0, index)
+    await env.wait_done([lock], 100)
+    assert lock.status == ST_OK and lock.rsp_cycle == lock.grant + 5, \
+        f"the read-lock hit was answered {lock.status} in cycle {lock.rsp_cycle}, granted in {lock.grant}"
+
+    # The waiters queue behind the lock
+    before = await read_counters(env, "qpc")
+    start = env.cycle + 2
+    chain = []
+    for number, (client, op) in enumerate(waiters):
+        if op == OP_WRITE:
+            chain.append(env.write("qpc", client, index, random_entry(rng, "qpc"), full_mask("qpc"),
+                                   not_before=start + number))
+        else:
+            chain.append(env.submit("qpc", client, op, index, not_before=start + number))
+    await env.wait_for(lambda: all(p.grant is not None for p in chain), 200, "the waiters' grants")
+    await env.cycles(20)
+    early = [p for p in chain if p.done]
+    assert not early, f"requests granted in cycles {[p.grant for p in early]} passed the lock"
+
+    # Write back all fails on the locked line
+    env.core.inject("write", AXI_SLVERR, env.line_matcher("qpc", line))
+    command = await maint.writeback_all("qpc")
+    assert await maint.wait(command) == ST_HOST_ERR
+    failed = [w for w in env.writeback_log if w.cache == "qpc" and w.line == line]
+    assert len(failed) == 1 and failed[0].error, f"write-backs of the line: {failed}"
+    await env.cycles(200)
+    early = [p for p in chain if p.done]
+    assert not early, f"requests granted in cycles {[p.grant for p in early]} behind the lock were answered " \
+        f"in cycles {[p.rsp_cycle for p in early]}, after the failed B in cycle {failed[0].last_cycle} and " \
+        f"before the owner's unlock"
+
+    # The owner's unlock releases the chain
+    unlock = env.write_unlock(0, index, random_entry(rng, "qpc"), random_mask(rng, "qpc", zero_mask=0))
+    await env.wait_done([unlock] + chain, 1000)
+    assert unlock.status == ST_OK and unlock.rsp_cycle == unlock.grant + 5, \
+        f"the owner's unlock was answered {unlock.status} in cycle {unlock.rsp_cycle}, granted in {unlock.grant}"
+    after = await read_counters(env, "qpc")
+    return unlock, chain, failed[0], before, after
+
+
+def check_poisoned_release(unlock, chain, failed):
+    """Every waiter ST_POISONED after the unlock, within the release bound, each client's in chain order."""
+    for position, pending in enumerate(chain, 1):
+        assert pending.status == ST_POISONED, f"entry {position} of the chain, client {pending.client} op " \
+            f"{pending.op} granted in cycle {pending.grant}, was answered {pending.status} in cycle " \
+            f"{pending.rsp_cycle}, after the failed B in cycle {failed.last_cycle} and the unlock granted in " \
+            f"cycle {unlock.grant}"
+        assert unlock.grant < pending.rsp_cycle <= unlock.grant + 4 + position + 3, \
+            f"entry {position} of the chain was answered in cycle {pending.rsp_cycle}, outside " \
+            f"{unlock.grant + 1} to {unlock.grant + 4 + position + 3} for the unlock granted in cycle {unlock.grant}"
+    for client in {p.client for p in chain}:
+        cycles = [p.rsp_cycle for p in chain if p.client == client]
+        assert cycles == sorted(cycles), f"client {client}'s responses left out of chain order: {cycles}"
+
+
+def check_chain_counted(before, after, chain):
+    """The waiters count as merges whatever their status, and the unlock as an owner hit (Counters)."""
+    delta = {name: (after[name] - before[name]) % (1 << 32) for name in ("hit", "miss", "merge")}
+    assert delta == {"hit": 1, "miss": 0, "merge": len(chain)}, \
+        f"QPC counters moved by {delta} over {len(chain)} waiters and one unlock"
+
+
+async def drop_poisoned_line(env, maint, index, client=3):
+    """The driver's invalidate frees the slot without a second write-back, and the host copy comes back."""
+    line = CONFIGS["qpc"].line_of(index)
+    assert await maint.wait(await maint.invalidate("qpc", index)) == ST_OK
+    assert len([w for w in env.writeback_log if w.cache == "qpc" and w.line == line]) == 1
+    later = env.read("qpc", client, index)
+    await env.wait_done([later], 1000)
+    assert later.status == ST_OK
+
+
+@cocotb.test()
+async def test_model_poison_lock_write_waiter(dut):
+    """B's write waits behind A's lock while write back all fails; it is poisoned and never reaches the line."""
+    env = await bring_up(dut, "test_model_poison_lock_write_waiter", seed=90, watchdog=3000, locks_built=True)
+    maint = MaintDriver(env)
+    inject = Injector(env)
+    rng = random.Random(90)
+    env.core.set_fixed_latency(150)
+    cfg = CONFIGS["qpc"]
+    set_index = 72
+    line = cfg.line_from(set_index, 3)
+    index = line << cfg.offset_bits
+
+    unlock, chain, failed, before, after = await poisoned_lock_chain(env, maint, rng, index, [(1, OP_WRITE)])
+    check_poisoned_release(unlock, chain, failed)
+    check_chain_counted(before, after, chain)
+
+    # The way holds the unlock's line as the model has it, without the waiter's bytes
+    await env.cycles(SETTLE)
+    model = env.model["qpc"]
+    expected = model.lines[line].value
+    waiter = chain[0]
+    with_waiter = model.merged(expected, cfg.offset_of(index), waiter.data, waiter.mask)
+    assert with_waiter != expected
+    stored = [inject.stored_line("qpc", set_index, way) for way in range(cfg.ways)]
+    assert expected in stored, f"no way of set {set_index} holds line {line:#x} as the unlock left it"
+    assert with_waiter not in stored, f"a way of set {set_index} holds the poisoned write's data"
+
+    await drop_poisoned_line(env, maint, index)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_model_poison_lock_two_waiters(dut):
+    """B and C wait behind A's lock while write back all fails; the unlock answers the whole chain ST_POISONED."""
+    env = await bring_up(dut, "test_model_poison_lock_two_waiters", seed=91, watchdog=3000, locks_built=True)
+    maint = MaintDriver(env)
+    rng = random.Random(91)
+    env.core.set_fixed_latency(150)
+    cfg = CONFIGS["qpc"]
+    index = cfg.line_from(74, 1) << cfg.offset_bits
+
+    # C's read-lock sits between two of B's requests, so a lock taken by the walk would keep B's write
+    waiters = [(1, OP_READ), (2, OP_READ_LOCK), (1, OP_WRITE)]
+    unlock, chain, failed, before, after = await poisoned_lock_chain(env, maint, rng, index, waiters)
+    check_poisoned_release(unlock, chain, failed)
+    check_chain_counted(before, after, chain)
+
+    # C's record went with its error answer, so C can lock another line
+    other = cfg.line_from(75, 1) << cfg.offset_bits
+    relock = env.read_lock(2, other)
+    await env.wait_done([relock], 1000)
+    assert relock.status == ST_OK, f"client 2's read-lock after its poisoned one was answered {relock.status}"
+    release = env.write_unlock(2, other, random_entry(rng, "qpc"), not_before=relock.rsp_cycle + 1)
+    await env.wait_done([release], 100)
+    assert release.status == ST_OK
+
+    await drop_poisoned_line(env, maint, index)
     await env.final_check()
 
 
