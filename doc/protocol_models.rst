@@ -64,7 +64,11 @@ answered ST_POISONED right after the lock steps, ahead of the retry-queue and
 CAM matches, and the model checks that every such request is answered at its
 S3 (the fixed latency that the interface gives for an already poisoned line).
 This includes another client's request to a line that its owner holds
-locked.
+locked. The requests that were already waiting behind that lock when the B
+failed are answered ST_POISONED when the unlock releases them, and the
+reference order marks them at the B so that the client checks the status.
+The walk then installs the unlock's line as it stood, with none of their
+writes.
 
 The maintenance steps follow the interface's Maintenance section.
 Write-back-all writes back every dirty line, locked lines included, and a
@@ -346,6 +350,11 @@ fail.
      - msg_berr, ``FIX_B_SPARES_LOCK_WAITERS``
      - another client's read, granted before the B error and waiting behind
        the lock, is answered at the B, ahead of its turn
+   * - Requests behind a lock released as poisoned after a failed B
+     - msg_berr, ``FIX_LOCK_WAITERS_POISONED``
+     - another client's read waits behind the lock while write-back-all
+       writes the line back and the B fails, and the unlock releases it
+       with ST_OK
    * - Invalidate waits for the line's write-back
      - msg_maint, ``FIX_INV_WAITS_B``
      - write-back-all writes a dirty line back, a client writes the line
@@ -597,11 +606,12 @@ not yet in the test plan.
        (hit). Client B reads L and waits behind the lock. Write back all
        writes L back and the B response has SLVERR. A then write-unlocks L.
      - B's read is not answered before the unlock. It is answered
-       ST_POISONED when the unlock releases it (Interface, Locks). The model
-       checks only that it is not answered early, because its release walk
-       still serves such a read from the unlocked line. The RTL holds the
-       read until the unlock but answers it ST_OK with the unlock's entry, so
-       test_model_poison_lock_waiter fails and is listed as a known issue.
+       ST_POISONED when the unlock releases it (Interface, Locks), and the
+       model checks both. test_model_poison_lock_waiter passes, and
+       test_model_poison_lock_write_waiter and
+       test_model_poison_lock_two_waiters repeat the case with a write
+       behind the lock and with a read, a read-lock and a write of two
+       clients.
    * - model_inv_wb_open
      - Client A writes L (miss, installed dirty). Write back all writes L
        back with its B held open by the host model. A writes L again (hit)
@@ -643,8 +653,8 @@ prefetches would be the next part to move into a run of their own.
      - 102
      - no error, every cover hit
    * - msg_berr
-     - 488,245
-     - 77
+     - 489,709
+     - 40
      - no error, every cover hit
    * - msg_ecc
      - 71,135
@@ -684,3 +694,9 @@ build as well.
 
 ``make faults`` ran all 26 fault runs in 366 s, and every one failed with the
 failure listed in the tables above.
+
+The msg_berr row is from a later run (``make build/msg_berr.pass``), made
+after the requests behind a lock were given ST_POISONED when the line's
+write-back has failed. The five msg_berr fault runs, ``FIX_LOCK_WAITERS_POISONED``
+included, were run again then and failed as listed. The other runs were not
+repeated for that change, which touches only what a B error does.

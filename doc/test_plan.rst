@@ -481,9 +481,15 @@ model_inv_locked           test_model_inv_locked: forced unlock once the read-lo
                            answered, then the invalidate
 model_poison_waiter        test_model_poison_waiter: the second invalidate queued as       pass
                            soon as the failed B is seen (CQC, MPT, QPC)
-model_poison_lock_waiter   test_model_poison_lock_waiter: B's read is checked unanswered   fails, known issue
+model_poison_lock_waiter   test_model_poison_lock_waiter: B's read is checked unanswered   pass
                            200 cycles after the failed B of write back all, then must be
                            answered after the unlock's grant with ST_POISONED
+model_poison_lock_waiter   test_model_poison_lock_write_waiter: the same with a write      pass
+                           behind the lock, which is ST_POISONED and whose bytes are in
+                           no way of the set, while one way holds the unlock's line
+model_poison_lock_waiter   test_model_poison_lock_two_waiters: a read, a read-lock and a   pass
+                           write of two clients, all ST_POISONED within the release
+                           bound, and the read-lock's client locks another line after
 model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomplete       pass
                            while the B is held and until the second write-back's B, both
                            write-backs' data and the host checked (QPC, CQC)
@@ -1566,6 +1572,11 @@ test_protocol_cases    test_model_poison_waiter                 model_poison_wai
                                                                 queued as soon as the failed B is seen
 test_protocol_cases    test_model_poison_lock_waiter            model_poison_lock_waiter, write back all fails on a
                                                                 locked line with another client's read behind it
+test_protocol_cases    test_model_poison_lock_write_waiter      the same with a write behind the lock: ST_POISONED,
+                                                                merges counted, the way holds the unlock's line
+test_protocol_cases    test_model_poison_lock_two_waiters       the same with three requests of two clients behind
+                                                                the lock, a read-lock among them: all ST_POISONED
+                                                                within t+4+n+3, each client's in chain order
 test_protocol_cases    test_model_inv_wb_open                   model_inv_wb_open, an invalidate queued while write
                                                                 back all's B is held and the line is dirty again
 test_random            test_random_mix_maintenance              25 commands on random caches under random traffic on
@@ -1693,13 +1704,8 @@ Known issues
 ------------
 
 A test that fails for a known reason is added to dv/tests/known_issues.txt
-with its reason, runs in a simulation of its own, and is listed here. One
-test fails at present:
-
-* test_model_poison_lock_waiter. A read that waited behind another client's
-  lock while the line's write-back failed is answered ST_OK with the
-  owner's data when the unlock releases it, where the Interface (Locks)
-  gives ST_POISONED.
+with its reason, runs in a simulation of its own, and is listed here. No
+test fails at present.
 
 Known weaknesses of the testbench:
 

@@ -42,6 +42,7 @@ FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UN
           msg_own-FIX_UNLOCK_WAITS_OWN \
           msg_own-FIX_UNLOCK_HOLDS_PORT msg_berr-FIX_POISON_FIRST \
           msg_berr-FIX_POISON_PASSES_LOCK msg_berr-FIX_B_SPARES_LOCK_WAITERS \
+          msg_berr-FIX_LOCK_WAITERS_POISONED \
           msg_maint-FIX_INV_WAITS_B \
           msg_ecc-FIX_DBE_CLEAN_REFETCH msg_ecc-FIX_DBE_DIRTY_POISONS \
           msg_ecc-FIX_DBE_LOCK_REFUSED msg_ecc-FIX_POISON_LINE_KEPT

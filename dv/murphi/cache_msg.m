@@ -44,6 +44,7 @@ const
   FIX_POISON_FIRST: true;
   FIX_POISON_PASSES_LOCK: true;
   FIX_B_SPARES_LOCK_WAITERS: true;
+  FIX_LOCK_WAITERS_POISONED: true;
   FIX_INV_WAITS_B: true;
   FIX_DBE_CLEAN_REFETCH: true;
   FIX_DBE_DIRTY_POISONS: true;
@@ -64,7 +65,7 @@ type
   Status: enum { OK, HOSTERR, POISON, NOTHELD };
   WayState: enum { W_INV, W_CLEAN, W_DIRTY, W_PEND, W_LOCKED, W_OTHER, W_WBQ, W_POISON };
   HeadState: enum { H_PARKED, H_WAITWB, H_FETCH, H_READY, H_WALK, H_LOCKQ, H_STAGE };
-  Mode: enum { M_DATA, M_ERR, M_POISON };
+  Mode: enum { M_DATA, M_ERR, M_POISON, M_POISON_KEEP };
   WbState: enum { WB_FREE, WB_BUSY, WB_POISON };
 
   Req: record
@@ -138,6 +139,7 @@ type
     done: boolean;
     expVal: Val;
     expNotHeld: boolean;
+    expPoison: boolean;
   end;
 
   Resp: record
@@ -513,6 +515,9 @@ begin
   rs := cl[c].resp[t];
   assert o.busy "response with no request";
   assert o.done "response ahead of its turn behind a lock";
+  if o.expPoison then
+    assert rs.st = POISON "request that waited behind a lock while the line's write-back failed not poisoned";
+  endif;
   if rs.st = OK then
     if (o.op = RD | o.op = RL) & !isundefined(o.expVal) then
       assert rs.val = o.expVal "read does not return the latest write";
@@ -674,7 +679,12 @@ begin
       else
         mshr[h].hs := H_READY;
       endif;
-      mshr[h].mode := M_DATA;
+      -- only the owner reaches the cached copy of a line whose write-back failed
+      if FIX_LOCK_WAITERS_POISONED & PoisonSlotFor(l) then
+        mshr[h].mode := M_POISON_KEEP;
+      else
+        mshr[h].mode := M_DATA;
+      endif;
       mshr[h].data := way[w].val;
       mshr[h].udirty := way[w].ldirty;
       if FIX_PEND_UNTIL_CLOSE then
@@ -1129,6 +1139,7 @@ begin
     cl[c].out[t].done := false;
     undefine cl[c].out[t].expVal;
     cl[c].out[t].expNotHeld := false;
+    cl[c].out[t].expPoison := false;
   endif;
   if unlockLane then
     cl[c].ulane := r;
@@ -1530,7 +1541,7 @@ ruleset h: Pid do
     eng.busy := true;
     eng.pid := h;
     eng.pos := mshr[h].first;
-    if mshr[h].mode = M_DATA then eng.val := mshr[h].data; endif;
+    if mshr[h].mode = M_DATA | mshr[h].mode = M_POISON_KEEP then eng.val := mshr[h].data; endif;
     eng.dirty := mshr[h].udirty;
     eng.mode := mshr[h].mode;
     mshr[h].hs := H_WALK;
@@ -1586,7 +1597,7 @@ begin
       way[w].val := eng.val;
       way[w].owner := eng.owner;
       way[w].ldirty := eng.dirty;
-    elsif eng.mode != M_DATA then
+    elsif eng.mode = M_ERR | eng.mode = M_POISON then
       undefine way[w];
       way[w].st := W_INV;
       if mshr[h].inv then DrvDone(mshr[h].invCmd); endif;
@@ -1647,7 +1658,7 @@ begin
     mshr[e].pend := false;
     if eng.mode = M_ERR then
       Respond(r, HOSTERR, 0);
-    elsif eng.mode = M_POISON then
+    elsif eng.mode = M_POISON | eng.mode = M_POISON_KEEP then
       Respond(r, POISON, 0);
     elsif r.drv then
       Respond(r, OK, 0);
@@ -1747,6 +1758,12 @@ ruleset s: Slot do
     berrBudget := berrBudget - 1;
     if !isundefined(wb[s].cmd) then DrvDone(wb[s].cmd); endif;
     gErr[wb[s].line] := true;
+    -- requests waiting behind a lock must be answered ST_POISONED when it is released
+    for i: 0..NDEFER-1 do
+      if i < gNDefer[wb[s].line] & !gDefer[wb[s].line][i].drv then
+        cl[gDefer[wb[s].line][i].c].out[gDefer[wb[s].line][i].tag].expPoison := true;
+      endif;
+    endfor;
     -- chains waiting on the slot are answered now, before an invalidate can free it
     if FIX_POISON_WAITERS_AT_B then
       for h: Pid do
@@ -1897,6 +1914,8 @@ cover "owner's write chained behind its own read-lock"
 cover "forced unlock meets waiters behind the lock"
   DIE_BUDGET = 0 | (drvLaneFull & drvLane.op = FUL
     & exists h: Pid do mshr[h].cam & mshr[h].hs = H_LOCKQ & mshr[h].line = drvLane.line endexists);
+cover "unlock releases waiters of a poisoned line"
+  BERR_BUDGET = 0 | (eng.busy & eng.mode = M_POISON_KEEP);
 cover "poisoned slot"
   BERR_BUDGET = 0 | (exists s: Slot do wb[s].st = WB_POISON endexists);
 cover "fill error with a waiter"

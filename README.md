@@ -162,7 +162,7 @@ other jobs, of which `make test` took about 16 minutes and the mutants about
 | The same, netlist before buffering | no negative slack | -3,635 ps at eea0091 (release engine to response RAM write address) | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +11 ps / -9,565 ps at 0fa0d09 (every unit, the refetch and the credit change; later commits changed only RTL assertions and comments); 215,757 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
-| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch) | pass | `make model`, `make faults` |
+| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
 Place and route, hold timing at the fast corner, the equivalence check of a
 netlist and the gate-level test have not been run. `doc/timing.rst` has the
@@ -246,8 +246,7 @@ Targets and sign-off
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
-  double-bit errors in locked lines or dirty victims, and it accepts ST_OK
-  for requests released from a lock after their line's write-back failed.
+  double-bit errors in locked lines or dirty victims.
   On a loaded machine the pipeline model has run past its five-minute limit
   (479 s); it took 147 s on the release commit.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
