@@ -1152,6 +1152,12 @@ The requests around it see the following:
 * A request that took the way at S3 in the cycle of the invalidation, a miss
   to another line of the set or a claim, keeps it, because the S3 state write
   wins. The dropped line counts as an eviction.
+* A miss or claim whose victim is that way, after a write among the hits
+  that refetch has made it dirty, does not take it in that cycle. It goes to
+  the retry queue and takes a way on its replay. A write back all, flush or
+  invalidate that would write the way back in that cycle comes back to it
+  later. Neither writes the line back nor poisons a write-back slot, because
+  the host copy is current.
 * A hit that itself was a replay keeps its place in the retry queue and is
   replayed again from there.
 * A translation-unit request is refetched like a client's. A prefetch never
@@ -1170,7 +1176,10 @@ another client whose S3 comes in the read-lock's S4 cycle (granted one cycle
 after the read-lock), on that line's way, goes to the retry queue instead of
 waiting behind the new lock. On its replay it waits behind the lock if the
 lock was kept, or is answered ST_POISONED if the line was poisoned, so in
-that case it is not answered at ``t+5``.
+that case it is not answered at ``t+5``. A forced unlock of the line whose
+S3 comes in that cycle finds no lock and does nothing, as if it had come
+before the read-lock. On a clean line the read-lock then takes the lock
+after the refetch, and its client's write-unlock is answered ST_OK.
 
 Counters, error records and interrupts
 --------------------------------------
