@@ -682,6 +682,17 @@ line and dropping it on a dirty one, and another client's request whose S3
 falls in that cycle goes to the retry queue instead of opening a lock
 chain (``lock_young_i`` of ``sb_s3_resolve``).
 
+A candidate's way may be dirty or locked only through writes and
+read-locks that have not taken effect, so S3 does not write it back while
+the candidate is at S4 (``s3_way_young``). The resolve sees no free
+write-back slot for it, so a miss or claim whose victim it is goes to the
+retry queue and a maintenance request is answered "again". This uses only
+the S4 registers and leaves the data check out of S3. A forced unlock that
+meets a read-lock candidate giving its lock back leaves the way to the S4
+update (``s3_force_yield``), just as the lock table lets the drop win over
+the forced clear, so the refetch finds an invalid way and the read-lock
+takes the lock on its replay.
+
 Scrubber
 ~~~~~~~~
 

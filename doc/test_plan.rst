@@ -1348,6 +1348,19 @@ test_ecc       test_scrub_and_request_race            a hit on a single-bit erro
                                                       cycles before to five after the scrubber reads
                                                       its set, one sweep per offset (SRQC, interval
                                                       16): the error counts once at every offset
+test_s4_races  test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
+                                                      that finds two flips in a clean QPC line, placed by
+                                                      measuring the internal grant: the read-lock gets
+                                                      ST_OK after a refetch and its unlock ST_OK
+test_s4_races  test_miss_beside_write_refetch         a write hit on a clean line with two flips and a
+                                                      miss behind it whose only victim is that way (CQC,
+                                                      QPC): the write gets ST_OK after a refetch and no
+                                                      write-back slot is poisoned
+test_s4_races  test_walk_beside_write_refetch         write back all of CQC with writes to eight clean
+                                                      lines with two flips presented one to eight sets
+                                                      ahead of the walk, at least one of them at S4 when
+                                                      the walk reaches its way: every write ST_OK, no
+                                                      slot poisoned
 test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
                                                       mid-traffic, the spare word answers PSLVERR
 test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses

@@ -545,6 +545,13 @@ module sb_tag_pipe
 
   assign s3_lock_young = s4_valid_q && s4_lock_take_q && s4_set_q == s3_set && s3_match[s4_way_q];
 
+  // A hit at S4 that may still refetch drops its way this cycle, so the way
+  // is not written back from S3 yet. If the hit's own or earlier writes left
+  // it dirty, the host copy is still current after a refetch. A miss then
+  // waits in the retry queue and maintenance is answered "again", as when no
+  // slot is free.
+  logic s3_way_young;
+
   sb_s3_resolve #(
       .CFG(CFG)
   ) u_resolve (
@@ -564,7 +571,7 @@ module sb_tag_pipe
       .pid_above_reserve_i(pid_above_reserve_i),
       .victim_valid_i     (repl_victim_valid_i),
       .victim_dirty_i     (s3_victim_dirty),
-      .wb_free_i          (wb_free_i),
+      .wb_free_i          (wb_free_i && !s3_way_young),
       .lock_record_i      (lock_record_i),
       .lock_owner_i       (lock_owner_i),
       .lock_own_wait_i    (lock_own_wait_i),
@@ -618,6 +625,12 @@ module sb_tag_pipe
   assign lock_force_clear_o = s3_force_hit;
   assign s3_needs_line = out_hit || s3_victim || s3_force_hit;
 
+  // A forced unlock that meets the read-lock giving its lock back at S4
+  // leaves the way to S4, since the lock table lets the drop win too
+  logic s3_force_yield;
+
+  assign s3_force_yield = s3_force_hit && s3_lock_young && s4_lock_drop;
+
   // The bank read and the queue probe go ahead on the tag match and the
   // victim alone, before the CAM, retry queue and write-back buffer have had
   // their say. A read that the outcome does not use only keeps one bank from
@@ -635,6 +648,7 @@ module sb_tag_pipe
 
   assign s3_read_ahead = s3_valid_q && (|s3_usable || (repl_victim_valid_i && s3_victim_dirty));
   assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : repl_victim_way_i;
+  assign s3_way_young  = s4_valid_q && s4_refetch_q && s4_set_q == s3_set && s4_way_q == s3_way;
 
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
@@ -1124,7 +1138,7 @@ module sb_tag_pipe
       if (s4_lock_drop && !s4_late && s4_state == LINE_LOCKED) begin
         state_q[s4_set_q][s4_way_q] <= LINE_POISONED;
       end
-      if (s3_state_we) begin
+      if (s3_state_we && !s3_force_yield) begin
         state_q[s3_set][s3_way] <= s3_new_state;
       end
       if (inst_take) begin
@@ -1259,6 +1273,8 @@ module sb_tag_pipe
   a_lock_drop_by_read_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lock_drop_o |-> s4_ctl_q.op == OP_READ_LOCK && s4_hit_q);
+  a_young_way_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_way_young |-> !wb_alloc_valid_o);
   a_young_lock_no_chain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_lock_young |-> !out_lock_wait);
   a_hit_reads_live_way :

@@ -1,0 +1,199 @@
+"""Requests at S3 in the cycle a hit ahead of them refetches at S4."""
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from ecc_inject import DATA_LAYOUT, granules
+from ecc_scenarios import ERR_ECC_DOUBLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, settle_and_check
+from maint_driver import MaintDriver
+from scenarios import random_entry
+from sb_types import CONFIGS, ST_OK
+from test_ecc import clean_with_double, expect_refetch, make_resident, partial_mask, pick
+from test_ecc_design import Probe, consecutive, late_push
+
+QPC = 0
+
+
+def bit(signal, number=0):
+    return (int(signal.value) >> number) & 1
+
+
+class Timeline:
+    """Edges at which a few conditions held, counted from when it started, to place one request against another."""
+
+    def __init__(self, env, conditions):
+        self.edges = {name: [] for name in conditions}
+        self.conditions = conditions
+        self.task = cocotb.start_soon(self._watch(env))
+
+    async def _watch(self, env):
+        edge = 0
+        while True:
+            await RisingEdge(env.dut.clk_i)
+            edge += 1
+            for name, condition in self.conditions.items():
+                if condition():
+                    self.edges[name].append(edge)
+
+    def stop(self):
+        self.task.cancel()
+        return self.edges
+
+
+def victim_poisoned(engine):
+    """A victim line is written into its write-back slot with the poison flag."""
+    pipe = engine.u_tag_pipe
+    return bit(pipe.wb_vdata_valid_o) and bit(pipe.wb_vdata_poison_o)
+
+
+def walk_beside_refetch(engine):
+    """A write back all at S3 names the way that a hit at S4 drops for a refetch."""
+    pipe = engine.u_tag_pipe
+    same_way = (int(pipe.s3_set.value) == int(pipe.s4_set_q.value)
+                and int(pipe.s3_way.value) == int(pipe.s4_way_q.value))
+    return bit(pipe.retry_late_valid_o) and bit(pipe.s3_maint_q) and same_way
+
+
+@cocotb.test()
+async def test_force_unlock_beside_lock_drop(dut):
+    """A forced unlock at S3 in the cycle a read-lock hit gives its lock back at S4 leaves the refetch alone."""
+    env, inject = await ecc_bring_up(dut, "test_force_unlock_beside_lock_drop", seed=331, watchdog=4000)
+    rng = random.Random(331)
+    maint = MaintDriver(env)
+    cache = "qpc"
+    pipe = dut.u_qpc.u_tag_pipe
+
+    # The forced unlock's grant is internal, so each try moves the read-lock by the distance the last one
+    # missed by. Both are dated at the tag pipeline: the maintenance grant, and the read-lock's S4.
+    lead = 12
+    reached = False
+    for attempt in range(6):
+        line = await clean_with_double(env, inject, rng, cache, 20 + attempt)
+        env.model[cache].ecc_refetch(line)
+        log_start = len(env.fill_log)
+        timeline = Timeline(env, {
+            "maint_grant": lambda: bit(dut.maint_req_valid, QPC) and bit(dut.maint_req_ready, QPC),
+            "lock_s4": lambda: bit(pipe.lock_young_o),
+            "both": lambda: bit(pipe.lock_drop_o) and bit(pipe.lock_force_clear_o),
+        })
+        command = await maint.force_unlock(line)
+        lock = env.read_lock(1, line, not_before=env.cycle + lead)
+        await env.wait_done([lock], 3000, f"try {attempt}: the read-lock")
+        status = await maint.wait(command, 2000)
+        edges = timeline.stop()
+        assert status == ST_OK, f"try {attempt}: forced unlock completed with {status}"
+        assert len(edges["maint_grant"]) == 1 and edges["lock_s4"], f"try {attempt}: grants not seen, {edges}"
+        distance = edges["maint_grant"][0] - (edges["lock_s4"][0] - 4)
+        hit_cycle = bool(edges["both"])
+        env.dut._log.info(f"try {attempt}: lead {lead}, forced unlock granted {distance} after the read-lock")
+        if hit_cycle:
+            assert distance == 1, f"try {attempt}: both seen at a distance of {distance}"
+
+        # The refetch answers ST_OK, and the line is locked by client 1 or free, never poisoned
+        expect_refetch(env, cache, line, log_start, [lock], f"try {attempt}: read-lock")
+        await expect_record(env, cache, ERR_ECC_DOUBLE, line, overflow=0, what=f"try {attempt}: read-lock")
+        await clear_errors(env)
+        unlock = env.write_unlock(1, line, random_entry(rng, cache), partial_mask(rng, cache))
+        await env.wait_done([unlock], 600, f"try {attempt}: client 1's unlock")
+        reader = env.read(cache, 3, line)
+        await env.wait_done([reader], 600, f"try {attempt}: a read after the unlock")
+        assert reader.status == ST_OK, f"try {attempt}: read after the unlock answered {reader.status}"
+        if hit_cycle:
+            reached = True
+            break
+        lead += distance - 1
+        assert lead >= 0, f"try {attempt}: the forced unlock was granted too soon to place the read-lock ahead"
+    assert reached, "the forced unlock never reached S3 in the read-lock's S4 cycle"
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_miss_beside_write_refetch(dut):
+    """A miss whose victim is the way a write hit dirtied at S3 and drops at S4 writes nothing back."""
+    env, inject = await ecc_bring_up(dut, "test_miss_beside_write_refetch", seed=332)
+    rng = random.Random(332)
+    for cache in ("cqc", "qpc"):
+        cfg = CONFIGS[cache]
+        set_index = 60
+        line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+
+        # Ways 1 to 3 wait for long fills, so way 0 is the only victim
+        held = []
+        for tag in (2, 3, 4):
+            env.core.delay_reads(env.line_matcher(cache, cfg.line_from(set_index, tag)), 500)
+            held.append(env.read(cache, 4, cfg.line_from(set_index, tag) << cfg.offset_bits))
+        await env.cycles(20)
+        await at_falling_edge(env)
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+        env.model[cache].ecc_refetch(line, found=1)
+        log_start = len(env.fill_log)
+        engine = getattr(dut, f"u_{cache}")
+        pushes = Probe(env, cache, late_push)
+        poisoned = Probe(env, cache, victim_poisoned)
+        start = env.cycle + 4
+        index = line << cfg.offset_bits
+        write = env.write(cache, 0, index, random_entry(rng, cache), partial_mask(rng, cache), not_before=start)
+        miss = env.read(cache, 1, cfg.line_from(set_index, 5) << cfg.offset_bits, not_before=start + 1)
+        await env.wait_done(held + [write, miss], 3000, f"{cache}: the refetching write and the miss beside it")
+        consecutive([write, miss], f"{cache} write and miss")
+        assert pushes.stop() == 1, f"{cache}: the write was not pushed from S4"
+        assert poisoned.stop() == 0, f"{cache}: a write-back slot was poisoned, though the host copy is current"
+        assert int(engine.u_wb_buffer.wb_poisoned_o.value) == 0, f"{cache}: a write-back slot is left poisoned"
+        assert miss.status == ST_OK, f"{cache}: miss {miss.status}"
+        expect_refetch(env, cache, line, log_start, [write], f"{cache} write refetched beside a miss")
+        assert all(p.status == ST_OK for p in held)
+        await expect_record(env, cache, ERR_ECC_DOUBLE, index, overflow=0, what=f"{cache} write hit")
+        await clear_errors(env)
+        later = env.read(cache, 2, index)
+        await env.wait_done([later], 3000, f"{cache}: a read of the written line")
+        assert later.status == ST_OK, f"{cache}: read of the written line answered {later.status}"
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_walk_beside_write_refetch(dut):
+    """Write back all reaches a way at S3 in the cycle a write hit that dirtied it refetches at S4."""
+    env, inject = await ecc_bring_up(dut, "test_walk_beside_write_refetch", seed=333, watchdog=6000)
+    rng = random.Random(333)
+    maint = MaintDriver(env)
+    cache = "cqc"
+    cfg = CONFIGS[cache]
+    engine = dut.u_cqc
+
+    # The walk visits way 0 of every set first, one set a grant. Each set below holds a clean line with a
+    # double-bit error in way 0, and its write is presented when the walk is a given number of sets short of
+    # it, so that one of them lands one cycle ahead of the walk.
+    first_set = 40
+    leads = list(range(1, 9))
+    lines = []
+    for number in range(len(leads)):
+        lines.append(await clean_with_double(env, inject, rng, cache, first_set + 16 * number))
+    for line in lines:
+        env.model[cache].ecc_refetch(line)
+    poisoned = Probe(env, cache, victim_poisoned)
+    beside = Probe(env, cache, walk_beside_refetch)
+
+    command = await maint.writeback_all(cache)
+    writes = []
+    for line, lead in zip(lines, leads):
+        target = cfg.set_of_line(line)
+        await env.wait_for(lambda: bit(dut.maint_req_valid, cfg.ctx)
+                           and int(dut.maint_req_index.value) >= target - lead, 6000, f"the walk near set {target}")
+        writes.append(env.write(cache, 0, line << cfg.offset_bits, random_entry(rng, cache),
+                                partial_mask(rng, cache)))
+    await env.wait_done(writes, 4000, "the writes beside the walk")
+    status = await maint.wait(command, 20000)
+    assert status == ST_OK, f"write back all completed with {status}"
+    met = beside.stop()
+    assert met >= 1, "no write refetched at S4 while the walk was at S3"
+    assert poisoned.stop() == 0, "a write-back slot was poisoned, though the host copy is current"
+    assert int(engine.u_wb_buffer.wb_poisoned_o.value) == 0, "a write-back slot is left poisoned"
+    for write in writes:
+        assert write.status == ST_OK, f"write of index {write.index:#x} answered {write.status}"
+    later = [env.read(cache, 2, line << cfg.offset_bits) for line in lines]
+    await env.wait_done(later, 4000, "reads of the written lines")
+    assert all(p.status == ST_OK for p in later), [p.status for p in later]
+    await settle_and_check(env)
+

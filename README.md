@@ -180,14 +180,6 @@ Features and behaviour
   the line's write-back failed is answered ST_OK with the owner's data when
   the unlock releases it. The Interface (Locks) says ST_POISONED.
   test_protocol_cases.test_model_poison_lock_waiter fails for this reason.
-- A forced unlock that reaches S3 in the cycle a read-lock hit gives its
-  lock back at S4 (a double-bit error in a clean line) writes the way dirty
-  over the refetch's invalidate, so the read-lock's replay poisons the line
-  and is answered ST_POISONED instead of ST_OK after a refetch. Found by
-  reasoning while the lock proof was extended, not by a test.
-- A miss or write back all whose S3 falls in the S4 cycle of a write hit
-  that refetches takes the line from S5 as a dirty victim and poisons its
-  write-back slot, although the host copy is current. Found by reasoning.
 - A double-bit tag error in a fill-pending or locked way is counted and
   recorded but not acted on, and one that drops a way whose line has a
   maintenance write-back in flight leaves the way marked until the B (until a
