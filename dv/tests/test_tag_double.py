@@ -1,0 +1,136 @@
+"""Double-bit tag errors in ways whose line has a write-back awaiting B or a chain hidden by an invalidate."""
+
+import random
+
+import cocotb
+
+from ecc_inject import tag_layout
+from ecc_scenarios import (
+    ERR_ECC_DOUBLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, settle_and_check,
+)
+from maint_driver import MaintDriver
+from scenarios import fill_set_dirty
+from sb_types import AXI_SLVERR, CONFIGS, ST_HOST_ERR, ST_OK, ST_POISONED
+
+SETTLE = 40
+
+
+def fills_of(env, cache, line):
+    return [read for read in env.fill_log if read.cache == cache and read.line == line]
+
+
+def high_tag_bits(cache):
+    # Two payload bits at the top of the tag, so the corrupted tag names no
+    # line inside the table and no request of the test compares equal to it
+    top = tag_layout(cache).payload_bits
+    return [top - 1, top - 2]
+
+
+async def hit(env, cache, index, client, what):
+    pending = env.read(cache, client, index, expect_fixed=True)
+    await env.wait_done([pending], 200, what)
+    assert pending.status == ST_OK and pending.latency == 5, \
+        f"{what}: status {pending.status} latency {pending.latency}, expected ST_OK at t+5"
+
+
+@cocotb.test()
+async def test_tag_double_in_flight_way(dut):
+    """A way dropped by a double-bit tag error while its write-back awaits a failing B is free again after the
+    driver's invalidate, so the next miss of the set takes it and evicts nothing."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_in_flight_way", seed=1601, watchdog=6000)
+    maint = MaintDriver(env)
+    env.core.set_fixed_latency(150)
+    regs = env.registers
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    set_index = 40
+    tags = [1, 2, 3, 4]
+    lines = [cfg.line_from(set_index, tag) for tag in tags]
+    lost = lines[0]
+
+    # Ways 0 to 3 hold tags 1 to 4, all dirty
+    await fill_set_dirty(env, cache, set_index, tags)
+    await env.cycles(SETTLE)
+
+    # Write back all leaves way 0 marked while its B is held, and that B fails
+    match = env.line_matcher(cache, lost)
+    env.core.inject("write", AXI_SLVERR, match)
+    hold = env.core.hold_writes(match)
+    command = await maint.writeback_all(cache)
+    await env.wait_for(lambda: (cache, lost) in env.axi.writes_by_line, 4000, "the write-back of way 0")
+
+    # The next read of the set drops way 0 with the B still outstanding
+    await at_falling_edge(env)
+    inject.flip_tag(cache, set_index, 0, high_tag_bits(cache))
+    env.model[cache].events.way_dropped(set_index)
+    env.model[cache].events.ecc_found("ecc_uncorrected")
+    await hit(env, cache, lines[1] << cfg.offset_bits, 1, "a hit beside the way with the double-bit tag")
+    await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0, what="double-bit tag of a marked way")
+    await clear_errors(env)
+
+    env.core.release(hold)
+    status = await maint.wait(command, 20000)
+    assert status == ST_HOST_ERR, f"write back all ended {status}, expected ST_HOST_ERR"
+    await regs.write("SB_MAINT_ERROR", regs.address("SB_MAINT_ERROR_HOST_ERR"))
+    poisoned = env.read(cache, 2, lost << cfg.offset_bits, expect_fixed=True)
+    await env.wait_done([poisoned], 200, "a read of the line whose write-back failed")
+    assert poisoned.status == ST_POISONED, f"status {poisoned.status}, expected ST_POISONED"
+
+    # The driver's invalidate frees the poisoned slot
+    invalidate = await maint.invalidate(cache, lost << cfg.offset_bits)
+    status = await maint.wait(invalidate, 4000)
+    assert status == ST_OK, f"invalidate ended {status}"
+
+    # Way 0 is invalid, so a new line takes it and tags 2 to 4 stay cached
+    newcomer = env.read(cache, 3, cfg.line_from(set_index, 5) << cfg.offset_bits)
+    await env.wait_done([newcomer], 2000, "a miss to the set")
+    assert newcomer.status == ST_OK
+    await env.cycles(SETTLE)
+    for client, line in enumerate(lines[1:]):
+        await hit(env, cache, line << cfg.offset_bits, client,
+                  f"tag {line >> (cfg.sets - 1).bit_length()} after the miss that should have taken way 0")
+    await settle_and_check(env, [cache])
+
+
+@cocotb.test()
+async def test_tag_double_hidden_chain(dut):
+    """A double-bit tag error in the way of a chain that an invalidate has hidden: a later read of the line
+    fetches only after the hidden chain has closed, and the invalidate completes."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_hidden_chain", seed=1602, watchdog=6000)
+    maint = MaintDriver(env)
+    env.core.set_fixed_latency(120)
+    for number, cache in enumerate(("qpc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 70 + number
+        line = cfg.line_from(set_index, 3)
+        index = line << cfg.offset_bits
+
+        # A clean chain in way 0 whose fill is held back
+        env.core.delay_reads(env.line_matcher(cache, line), 1200)
+        chain = [env.read(cache, 0, index), env.read(cache, 1, index)]
+        await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+        command = await maint.invalidate(cache, index)
+        await env.cycles(60)
+        assert (cache, line) in env.axi.reads_by_line, "the fill returned before the invalidate met it"
+
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 0, high_tag_bits(cache))
+        env.model[cache].events.way_dropped(set_index)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        after = env.read(cache, 2, index)
+        await env.wait_done(chain + [after], 4000, f"{cache} hidden chain and the read after it")
+        assert all(p.status == ST_OK for p in chain + [after]), [p.status for p in chain + [after]]
+        status = await maint.wait(command, 4000)
+        assert status == ST_OK, f"{cache} invalidate ended {status}"
+
+        fills = fills_of(env, cache, line)
+        assert len(fills) == 2, f"{cache}: {len(fills)} host reads of the line, expected the hidden chain's and one " \
+            f"after it"
+        assert fills[1].first_cycle > fills[0].last_cycle, f"{cache}: the read after the invalidate fetched in cycle " \
+            f"{fills[1].first_cycle}, before the hidden chain's fill ended in cycle {fills[0].last_cycle}"
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0,
+                            what=f"{cache} double-bit tag of a hidden chain's way")
+        await clear_errors(env)
+        await env.cycles(SETTLE)
+        await hit(env, cache, index, 3, f"{cache} hit on the line fetched after the invalidate")
+    await settle_and_check(env, ["qpc", "mtt"])
