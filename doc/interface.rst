@@ -1110,10 +1110,24 @@ has left S5, so they do not count single-bit errors in the way the scrubber
 corrects. A single-bit error whose correction was skipped is still counted
 again by a later read.
 
-A double-bit tag error in a fill-pending or locked way, and a double-bit
-data error in a line locked before the request, are counted and recorded but
-change no way state. A request that finds the data error in a locked line is
-answered ST_POISONED. A dirty victim with a double-bit data error is not written
+A double-bit tag error in a way whose line has something in flight is
+counted and recorded like any other, but the way is handled as follows:
+
+* A fill-pending way keeps its state, and so does one whose chain an
+  invalidate has hidden. Requests to the line that arrive before the fill
+  completes are handled as if there were no error, so no second chain opens
+  for the line. The chain is served from the fill, but its line is not
+  installed, because its tag is no longer known. Writes in the chain are lost
+  with it, as for a dirty way.
+* A locked way keeps its state.
+* A clean or dirty way whose write-back awaits its B response is invalidated
+  as usual, but no miss takes it until that B has returned. If the B fails,
+  the line is poisoned in its write-back slot as for any failed write-back,
+  and the way is free.
+
+A double-bit data error in a line locked before the request is counted and
+recorded but changes no way state. A request that finds it is answered
+ST_POISONED. A dirty victim with a double-bit data error is not written
 back. Its write-back slot is kept poisoned, as after a failed write-back,
 so every request to the line is answered ST_POISONED until a driver
 invalidate frees the slot.
