@@ -1110,10 +1110,24 @@ has left S5, so they do not count single-bit errors in the way the scrubber
 corrects. A single-bit error whose correction was skipped is still counted
 again by a later read.
 
-A double-bit tag error in a fill-pending or locked way, and a double-bit
-data error in a line locked before the request, are counted and recorded but
-change no way state. A request that finds the data error in a locked line is
-answered ST_POISONED. A dirty victim with a double-bit data error is not written
+A double-bit tag error in a way whose line has something in flight is
+counted and recorded like any other, but the way is handled as follows:
+
+* A fill-pending way keeps its state, and so does one whose chain an
+  invalidate has hidden. Requests to the line that arrive before the fill
+  completes are handled as if there were no error, so no second chain opens
+  for the line. The chain is served from the fill, but its line is not
+  installed, because its tag is no longer known. Writes in the chain are lost
+  with it, as for a dirty way.
+* A locked way keeps its state.
+* A clean or dirty way whose write-back awaits its B response is invalidated
+  as usual, but no miss takes it until that B has returned. If the B fails,
+  the line is poisoned in its write-back slot as for any failed write-back,
+  and the way is free.
+
+A double-bit data error in a line locked before the request is counted and
+recorded but changes no way state. A request that finds it is answered
+ST_POISONED. A dirty victim with a double-bit data error is not written
 back. Its write-back slot is kept poisoned, as after a failed write-back,
 so every request to the line is answered ST_POISONED until a driver
 invalidate frees the slot.
@@ -1152,6 +1166,12 @@ The requests around it see the following:
 * A request that took the way at S3 in the cycle of the invalidation, a miss
   to another line of the set or a claim, keeps it, because the S3 state write
   wins. The dropped line counts as an eviction.
+* A miss or claim whose victim is that way, after a write among the hits
+  that refetch has made it dirty, does not take it in that cycle. It goes to
+  the retry queue and takes a way on its replay. A write back all, flush or
+  invalidate that would write the way back in that cycle comes back to it
+  later. Neither writes the line back nor poisons a write-back slot, because
+  the host copy is current.
 * A hit that itself was a replay keeps its place in the retry queue and is
   replayed again from there.
 * A translation-unit request is refetched like a client's. A prefetch never
@@ -1170,7 +1190,10 @@ another client whose S3 comes in the read-lock's S4 cycle (granted one cycle
 after the read-lock), on that line's way, goes to the retry queue instead of
 waiting behind the new lock. On its replay it waits behind the lock if the
 lock was kept, or is answered ST_POISONED if the line was poisoned, so in
-that case it is not answered at ``t+5``.
+that case it is not answered at ``t+5``. A forced unlock of the line whose
+S3 comes in that cycle finds no lock and does nothing, as if it had come
+before the read-lock. On a clean line the read-lock then takes the lock
+after the refetch, and its client's write-unlock is answered ST_OK.
 
 Counters, error records and interrupts
 --------------------------------------
