@@ -133,4 +133,60 @@ async def test_tag_double_hidden_chain(dut):
         await clear_errors(env)
         await env.cycles(SETTLE)
         await hit(env, cache, index, 3, f"{cache} hit on the line fetched after the invalidate")
+
+        # Every way of the set is usable again: three more lines and the
+        # line itself all stay cached
+        others = [cfg.line_from(set_index, tag) for tag in (4, 5, 6)]
+        fetched = [env.read(cache, 4, other << cfg.offset_bits) for other in others]
+        await env.wait_done(fetched, 2000, f"{cache} three more lines of the set")
+        await env.cycles(SETTLE)
+        for other in others + [line]:
+            await hit(env, cache, other << cfg.offset_bits, 5, f"{cache} line {other:#x} with the set full")
     await settle_and_check(env, ["qpc", "mtt"])
+
+
+@cocotb.test()
+async def test_tag_double_pending_chain(dut):
+    """A double-bit tag error in a fill-pending way, found by a hit on the next way: the chain is served but its
+    line is not installed, so the index that the corrupted tag names reads its own entry from the host."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_pending_chain", seed=1603, watchdog=6000)
+    env.core.set_fixed_latency(120)
+    for number, cache in enumerate(("qpc", "cqc", "mtt")):
+        cfg = CONFIGS[cache]
+        set_index = 90 + number
+        resident = cfg.line_from(set_index, 5)
+        line = cfg.line_from(set_index, 4)
+        # Tag bits 0 and 1 flipped turn tag 4 into tag 7
+        named = cfg.line_from(set_index, 7)
+
+        first = env.read(cache, 0, resident << cfg.offset_bits)
+        await env.wait_done([first], 2000, f"{cache} resident line in way 0")
+        await env.cycles(SETTLE)
+        env.core.delay_reads(env.line_matcher(cache, line), 600)
+        chain = [env.read(cache, 1, line << cfg.offset_bits), env.read(cache, 2, line << cfg.offset_bits)]
+        await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+        await env.cycles(20)
+
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 1, [0, 1])
+        env.model[cache].events.way_dropped(set_index)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        await hit(env, cache, resident << cfg.offset_bits, 3, f"{cache} hit beside the pending way")
+        assert (cache, line) in env.axi.reads_by_line, "the fill returned before the error was found"
+        await env.wait_done(chain, 2000, f"{cache} chain of the way with the lost tag")
+        assert all(p.status == ST_OK for p in chain)
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0,
+                            what=f"{cache} double-bit tag of a fill-pending way")
+        await clear_errors(env)
+        await env.cycles(SETTLE)
+
+        reads = len(fills_of(env, cache, named))
+        wrong = env.read(cache, 4, named << cfg.offset_bits)
+        await env.wait_done([wrong], 2000, f"{cache} read of the index the corrupted tag names")
+        assert wrong.status == ST_OK
+        assert len(fills_of(env, cache, named)) == reads + 1, f"{cache}: line {named:#x} was not read from the host"
+        again = env.read(cache, 5, line << cfg.offset_bits)
+        await env.wait_done([again], 2000, f"{cache} read of the line after its chain")
+        assert again.status == ST_OK
+        assert len(fills_of(env, cache, line)) == 2, f"{cache}: the line was installed under its corrupted tag"
+    await settle_and_check(env, ["qpc", "cqc", "mtt"])

@@ -426,6 +426,7 @@ module sb_cache
   logic                                         scrub_pipe_busy;
   logic                                         scrub_tag_wr;
   logic        [        Ways-1:0]               scrub_tag_drop;
+  logic        [        Ways-1:0]               scrub_tag_double;
   logic        [        Ways-1:0][ TagBits-1:0] scrub_tag_word;
   logic        [        Ways-1:0][LineBits-1:0] scrub_line;
   logic        [        Ways-1:0][Granules-1:0] scrub_single;
@@ -610,6 +611,7 @@ module sb_cache
       .scrub_dwq_busy_o       (scrub_pipe_busy),
       .scrub_tag_wr_i         (scrub_tag_wr),
       .scrub_tag_drop_i       (scrub_tag_drop),
+      .scrub_tag_double_i     (scrub_tag_double),
       .scrub_tag_word_i       (scrub_tag_word),
       .scrub_double_i         (scrub_double),
       .scrub_push_valid_i     (scrub_push_valid),
@@ -758,6 +760,7 @@ module sb_cache
       .dwq_busy_i       (scrub_pipe_busy || dwq_count != '0),
       .tag_wr_o         (scrub_tag_wr),
       .tag_drop_o       (scrub_tag_drop),
+      .tag_double_o     (scrub_tag_double),
       .tag_word_o       (scrub_tag_word),
       .line_i           (scrub_line),
       .single_i         (scrub_single),

@@ -207,8 +207,9 @@ module sb_s3_resolve
       lock_wait_o = !is_prefetch && pid_ok && !lock_young_i;
       retry_o     = !is_prefetch && (!pid_ok || lock_young_i);
       drop_o      = is_prefetch;
-    end else if (|blocked_match) begin
-      // A pending way without a CAM entry or a claim cannot occur
+    end else if (|blocked_match || hidden_hit_i) begin
+      // A pending way without a CAM entry or a claim cannot occur. A hidden
+      // head holds its line even when a tag error hides its way.
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
     end else if (wb_hit_i && (wb_poisoned_i || is_prefetch || (is_read && !wb_maint_i))) begin
@@ -282,6 +283,8 @@ module sb_s3_resolve
           // chain until its unlock has left S3 and names the chain's PID.
           maint_hide_o  = maint_live && maint_state == LINE_PENDING;
           maint_again_o = 1'b1;
+        end else if (hidden_hit_i) begin
+          maint_again_o = 1'b1;
         end else if (!maint_live) begin
           maint_again_o = 1'b0;
         end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark != MARK_NONE) begin
@@ -348,7 +351,8 @@ module sb_s3_resolve
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       live_match[w]    = way_match_i[w] && way_state_i[w] != LINE_INVALID;
-      pending_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING;
+      pending_match[w] = way_match_i[w] && way_state_i[w] == LINE_PENDING
+          && way_mark_i[w] != MARK_HIDDEN;
     end
   end
 

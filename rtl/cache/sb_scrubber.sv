@@ -46,6 +46,7 @@ module sb_scrubber #(
     input  logic                                        dwq_busy_i,
     output logic                                        tag_wr_o,
     output logic                [Ways-1:0]              tag_drop_o,
+    output logic                [Ways-1:0]              tag_double_o,
     output logic                [Ways-1:0][TagBits-1:0] tag_word_o,
 
     // S4: lines and flags of every way
@@ -142,8 +143,9 @@ module sb_scrubber #(
     end
   end
 
-  assign tag_wr_o   = |{tag_single, tag_double};
-  assign tag_word_o = word_q;
+  assign tag_wr_o     = |{tag_single, tag_double};
+  assign tag_double_o = tag_double;
+  assign tag_word_o   = word_q;
 
   // S3 to S4
   logic [Ways-1:0] check_q;

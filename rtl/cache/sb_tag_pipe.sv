@@ -230,6 +230,7 @@ module sb_tag_pipe
     output logic                                       scrub_dwq_busy_o,
     input  logic                                       scrub_tag_wr_i,
     input  logic        [       Ways-1:0]              scrub_tag_drop_i,
+    input  logic        [       Ways-1:0]              scrub_tag_double_i,
     input  logic        [       Ways-1:0][TagBits-1:0] scrub_tag_word_i,
     input  logic        [       Ways-1:0]              scrub_double_i,
     input  logic                                       scrub_push_valid_i,
@@ -495,16 +496,39 @@ module sb_tag_pipe
   assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
 
   // A way whose line has a write-back awaiting B, or lost in a failed one,
-  // is not a victim, so two write-backs of one line are never in flight
+  // is not a victim, so two write-backs of one line are never in flight. An
+  // error may drop a marked way. It then stays out of reach until its B, which
+  // still names it, but a lost or hidden mark left on it means nothing.
   wb_mark_e [Ways-1:0] s3_mark;
 
   assign s3_mark = mark_q[s3_set];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s3_invalid[w] = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] == MARK_NONE;
-      s3_evictable[w] = s3_state[w] inside {LINE_INVALID, LINE_CLEAN, LINE_DIRTY}
-          && s3_mark[w] == MARK_NONE;
+      s3_invalid[w] = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] != MARK_FLIGHT;
+      s3_evictable[w] = s3_invalid[w]
+          || (s3_state[w] inside {LINE_CLEAN, LINE_DIRTY} && s3_mark[w] == MARK_NONE);
+    end
+  end
+
+  // A fill-pending way whose tag is lost keeps its state, and its install
+  // drops the line instead. No pending way is marked hidden otherwise, so
+  // the mark records the loss.
+  wb_mark_e [   Ways-1:0] scrub_mark;
+  logic     [   Ways-1:0] tag_lost;
+  logic     [SetBits-1:0] tag_lost_set;
+
+  assign scrub_mark   = mark_q[scrub_set_i];
+  assign tag_lost_set = scrub_s3_i ? scrub_set_i : s3_set;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      if (scrub_s3_i) begin
+        tag_lost[w] = scrub_tag_double_i[w] && scrub_state_o[w] == LINE_PENDING
+            && scrub_mark[w] == MARK_NONE;
+      end else begin
+        tag_lost[w] = s3_tag_double[w] && s3_state[w] == LINE_PENDING && s3_mark[w] == MARK_NONE;
+      end
     end
   end
 
@@ -1057,8 +1081,15 @@ module sb_tag_pipe
   assign inst_ready_o = inst_fail_i || dwq_inst_room_i;
   assign inst_take    = inst_valid_i && inst_ready_o;
   assign inst_set     = set_of(inst_line_i);
+  // A lock walk's read-lock holds its way, so only other installs drop a
+  // line whose tag was lost, in an earlier cycle or in this one
+  logic inst_lost;
+
+  assign inst_lost = (mark_q[inst_set][inst_way_i] == MARK_HIDDEN
+      || (tag_lost[inst_way_i] && tag_lost_set == inst_set)) && !inst_lock_i;
+
   always_comb begin
-    if (inst_fail_i) begin
+    if (inst_fail_i || inst_lost) begin
       inst_state = LINE_INVALID;
     end else if (inst_lock_i) begin
       inst_state = LINE_LOCKED;
@@ -1067,7 +1098,7 @@ module sb_tag_pipe
     end
   end
 
-  assign dwq_inst_valid_o = inst_take && !inst_fail_i;
+  assign dwq_inst_valid_o = inst_take && !inst_fail_i && !inst_lost;
   assign dwq_inst_set_o   = inst_set;
   assign dwq_inst_way_o   = inst_way_i;
   assign dwq_inst_line_o  = inst_line_i;
@@ -1152,7 +1183,15 @@ module sb_tag_pipe
       if (mark_b_valid_i) begin
         mark_q[mark_b_set][mark_b_way_i] <= mark_b_err_i ? MARK_LOST : MARK_NONE;
       end
-      if (inst_take && inst_hidden_i && !inst_fail_i) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (tag_lost[w]) mark_q[tag_lost_set][w] <= MARK_HIDDEN;
+      end
+      if (s3_takes_way) begin
+        mark_q[s3_set][repl_victim_way_i] <= MARK_NONE;
+      end
+      if (inst_take && inst_lost) begin
+        mark_q[inst_set][inst_way_i] <= MARK_NONE;
+      end else if (inst_take && inst_hidden_i && !inst_fail_i) begin
         mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
       end
       // A line that stays cached and whose write-back found a double-bit
@@ -1290,6 +1329,9 @@ module sb_tag_pipe
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_lost_tag_not_installed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take && inst_lost |=> state_q[$past(inst_set)][$past(inst_way_i)] == LINE_INVALID);
   a_mark_b_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
