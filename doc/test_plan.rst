@@ -1118,10 +1118,11 @@ engine that forced unlock leaves the clean line dirty with its double-bit
 error still in the bank, so the read-lock's replay poisons it and is answered
 ST_POISONED instead of being refetched. We found this by reasoning and have
 no test for it. The rule that no
-head opens beside a hidden one rests on the hidden head's way still matching
-its line. A double-bit tag error in that way, which the engine counts but
-does not act on, could break it, and ``a_new_head_alone`` would then fire. We
-found this by reasoning and have no test for it. In simulation,
+head opens beside a hidden one does not rest on the hidden head's way
+matching its line. S3 sends a request whose line has a hidden head to the
+retry queue even when a double-bit tag error has hidden that way
+(``hidden_hit_i`` of ``sb_s3_resolve``), which
+test_ecc_tags.test_tag_double_hidden_chain reaches. In simulation,
 L1, L2 and the locked state and count of L3 and L4 are checked by
 ``a_held_has_record``, ``a_one_holder_per_line`` and ``a_one_holder_per_way``
 in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
@@ -1348,6 +1349,20 @@ test_ecc       test_scrub_and_request_race            a hit on a single-bit erro
                                                       cycles before to five after the scrubber reads
                                                       its set, one sweep per offset (SRQC, interval
                                                       16): the error counts once at every offset
+test_ecc_tags  test_tag_double_in_flight_way          two flips in the tag of a way whose write-back from
+                                                      write back all awaits a B that fails (SRQC): the
+                                                      line is poisoned, and after the driver's invalidate
+                                                      a miss takes the way and the other three ways still
+                                                      hit at ``t+5``
+test_ecc_tags  test_tag_double_hidden_chain           two flips in the way of a chain that an invalidate
+                                                      has hidden (QPC, MTT): a read of the line fetches
+                                                      only after the hidden fill has ended, the
+                                                      invalidate completes OK, and all four ways of the
+                                                      set are usable afterwards
+test_ecc_tags  test_tag_double_pending_chain          two flips in a fill-pending way found by a hit on
+                                                      the next way (QPC, CQC, MTT): the chain is answered
+                                                      ST_OK, the line is not installed, and the index the
+                                                      corrupted tag names is read from the host
 test_s4_races  test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
                                                       that finds two flips in a clean QPC line, placed by
                                                       measuring the internal grant: the read-lock gets

@@ -180,12 +180,16 @@ Features and behaviour
   the line's write-back failed is answered ST_OK with the owner's data when
   the unlock releases it. The Interface (Locks) says ST_POISONED.
   test_protocol_cases.test_model_poison_lock_waiter fails for this reason.
-- A double-bit tag error in a fill-pending or locked way is counted and
-  recorded but not acted on, and one that drops a way whose line has a
-  maintenance write-back in flight leaves the way marked until the B (until a
-  flush visits the way, if that write-back failed). A double-bit tag error
-  in the way of a hidden chain could also let a second chain open for its
-  line. Found by reasoning, not tested.
+- A double-bit tag error in a locked way leaves it locked, as the Interface
+  says, but the lock's line can no longer be found by its tag. The owner's
+  later requests and its write-unlock then resolve on another way of the
+  set, other clients' requests to the line miss and fetch a second copy, and
+  a request to the index that the corrupted tag names can wait behind the
+  lock. The same follows when the error is in a fill-pending way whose chain
+  hands the lock to a waiting read-lock at its close, or in one that a
+  write-unlock released to its waiters after write back all had sent the
+  line (its B still due, or failed). Both are installed under the corrupted
+  tag. Found by reasoning, not tested.
 - The front end does not stop a client's write-unlock granted one cycle
   after its own read-lock, which the Interface forbids the client to send.
   An assertion of the lock table then fires. Lock exclusion still holds in
