@@ -1179,6 +1179,15 @@ never a victim (hazard rule b). A lost line stays in its way and is answered
 ST_POISONED through its poisoned slot until the driver's invalidate frees
 both.
 
+A double-bit tag error can drop a marked way. A way dropped with
+``MARK_FLIGHT`` stays out of the victims until its B, which still names the
+way. A lost or hidden mark left on a dropped way means nothing, and the miss
+that takes the way clears it. A fill-pending way whose tag shows a
+double-bit error keeps its state and is marked ``MARK_HIDDEN``, a mark that
+no pending way carries otherwise. Its install then leaves the way invalid
+instead of caching the line under the corrupted tag. A lock walk is the
+exception, since its read-lock already holds the way.
+
 Example. Write back all writes X=1 back and leaves X clean and marked. A
 client writes X=2 before the B, so X is dirty and still marked. A miss in the
 same set cannot take X's way and takes another, or parks if there is none.
@@ -1191,7 +1200,8 @@ Hidden chains
 An invalidate that meets a fill-pending chain hides it: the MSHR drops the
 head from the CAM compare (``hidden_q``), so later requests are neither
 appended to it nor answered from its fill. They see the pending way with no
-CAM entry and wait in the retry queue. The walk still serves every entry of
+CAM entry, or the hidden head itself (``lookup_hidden_o``) when a tag error
+has hidden the way, and wait in the retry queue. The walk still serves every entry of
 the chain. At the close the line is installed as usual but marked
 ``MARK_HIDDEN``, which keeps it out of every other request's reach and out of
 the victims. The invalidate, still being offered again, then finds the hidden
