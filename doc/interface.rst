@@ -604,12 +604,29 @@ Request                                             Outcome
 OP_READ_LOCK while the client's record is set       ST_LOCK_ERR at ``t+5``
 OP_WRITE_UNLOCK of a line the client does not own   ST_LOCK_ERR at ``t+5``
 OP_WRITE_UNLOCK with a different index              ST_LOCK_ERR at ``t+5``
+OP_WRITE_UNLOCK before the read-lock is answered    ST_LOCK_ERR at ``t+5``
 ==================================================  ==============================
 
 Ownership is judged at the request's S3, in grant order. A client must send
 its write-unlock only after it has taken the read-lock's ST_OK response. An
-unlock sent earlier gets ST_OK or ST_LOCK_ERR depending on internal timing,
-and tests must not do it.
+unlock granted while a read-lock of its client is unanswered is refused with
+ST_LOCK_ERR, even if that read-lock goes on to take the lock. The lock then
+stays held, and the client sends its unlock again. A read-lock is unanswered
+up to and including the first cycle in which its response can be at the
+port. That is ``t+5`` of its grant, or of its replay from the retry queue,
+for one answered at S5, and the cycle after the release engine sends the
+response for one that waited behind a fill or a lock. With response ready
+high and nothing else queued for the client, this is the cycle of the
+read-lock's handshake, so every unlock sent before the client has taken the
+response is refused. When the response waits in the client's FIFO, an
+unlock granted before the handshake may already be judged by ownership and
+answered ST_OK.
+
+For example, client 2 read-locks QPC index 9 (granted in cycle 40, a hit)
+and sends its write-unlock, granted in cycle 42. The unlock is answered
+ST_LOCK_ERR in cycle 47 and writes nothing, the read-lock is answered ST_OK
+in cycle 45, and client 2 holds the lock until an unlock granted in cycle 46
+or later.
 
 A client may send requests to the line while its read-lock still waits.
 They take effect in grant order after the read-lock, as the owner's, and
