@@ -99,6 +99,7 @@ class AxiRules:
         self.reads_by_id[axi_id] = read
         self.reads_by_line[key] = read
         self.stats["reads"] += 1
+        model.fill_started(line, cycle)
 
     def _internal_read(self, cache, line, cycle):
         """A read with no client waiting may be a prefetch, or a walk of the translation unit."""

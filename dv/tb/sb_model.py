@@ -126,6 +126,7 @@ class LineState:
     poison_drop: list = None
     flush_drop: int = None
     failed_writebacks: list = field(default_factory=list)
+    fill_started: int = None
     ecc_poison_cycle: int = None
 
     @property
@@ -197,7 +198,7 @@ class CacheModel:
         return bytes(merged)
 
     # requests
-    def early_status(self, port, client, op, index):
+    def early_status(self, port, client, op, index, cycle=None):
         # Until locks are built both lock opcodes are unsupported on every port
         if not self.locks_built and op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
             return ST_UNSUPPORTED
@@ -213,22 +214,47 @@ class CacheModel:
         if op == OP_WRITE_UNLOCK:
             line = self.cfg.line_of(index)
             state = self.lines.get(line)
-            if self.lock_record[client] is not None:
-                held = self.lines.get(self.lock_record[client])
-                if held is None or held.holder != client:
-                    raise ModelError(f"{self.name} client {client}: write-unlock of index {index:#x} sent before "
-                                     f"its read-lock of line {self.lock_record[client]:#x} was answered ST_OK, "
-                                     f"which the client obligations forbid")
+            unanswered = self._read_lock_unanswered(client, cycle)
+            if unanswered:
+                return ST_LOCK_ERR
+            if unanswered is None:
+                raise ModelError(f"{self.name} client {client}: write-unlock of index {index:#x} granted in cycle "
+                                 f"{cycle}, after the block may have answered its read-lock and before the client "
+                                 f"took the answer, so either ST_OK or ST_LOCK_ERR may follow (Interface, Locks)")
             if self.lock_record[client] != line or state is None or state.owner != client:
                 return ST_LOCK_ERR
         return None
+
+    def _read_lock_unanswered(self, client, cycle):
+        """True if a read-lock of the client is sure to be unanswered by the block in this cycle.
+
+        None if one may or may not be, when it waited and its response is not
+        taken yet, and False if every read-lock of the client has been taken.
+        Grants of a cycle are seen before its responses, so a read-lock taken in
+        this cycle still counts.
+        """
+        doubtful = False
+        for txn in self.outstanding[client].values():
+            if txn.op != OP_READ_LOCK:
+                continue
+            if cycle <= txn.grant + HIT_LATENCY:
+                return True
+            if txn.fixed_latency:
+                continue
+            state = self.lines.get(txn.line)
+            if state is not None and any(waiting is txn for waiting in state.deferred):
+                return True
+            if state is not None and state.fill_started is not None and state.fill_started > txn.grant:
+                return True
+            doubtful = True
+        return None if doubtful else False
 
     def grant(self, client, op, index, tag, mask, data, cycle, port="req"):
         if tag in self.outstanding[client]:
             raise ModelError(f"{self.name} client {client} reused tag {tag:#04x} while outstanding")
         txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle)
         self.outstanding[client][tag] = txn
-        txn.early = self.early_status(port, client, op, index)
+        txn.early = self.early_status(port, client, op, index, cycle)
         self.events.granted(txn)
         if txn.early is not None:
             txn.fixed_latency = True
@@ -448,8 +474,12 @@ class CacheModel:
         self._replay_deferred(state)
 
     # host events
+    def fill_started(self, line, cycle):
+        self.line_state(line).fill_started = cycle
+
     def fill_done(self, line, first_cycle, last_cycle, error):
         self.events.fill(line, error)
+        self.line_state(line).fill_started = None
         if error:
             self.line_state(line).fill_failures.append((first_cycle, last_cycle))
 

@@ -378,11 +378,28 @@ class ModelLockTest(unittest.TestCase):
         self.assertEqual(model.expected_host(7), (2).to_bytes(256, "little"))
         self.assertEqual(model.check_idle(), [])
 
-    def test_unlock_before_the_lock_response_breaks_the_obligations(self):
+    def test_unlock_before_the_lock_answer_is_refused(self):
+        core, model = make_model("qpc", size=64)
+        full = ALL_ONES["qpc"]
+        model.grant(0, OP_READ_LOCK, 7, 1, 0, 0, 10)
+        early = model.grant(0, OP_WRITE_UNLOCK, 7, 2, full, 5, 15, port="unlock")
+        self.assertEqual(early.early, ST_LOCK_ERR)
+        model.response(0, 1, ST_OK, self.host(core, model, 7), 15)
+        model.response(0, 2, ST_LOCK_ERR, 0, 20)
+        unlock = model.grant(0, OP_WRITE_UNLOCK, 7, 3, full, 6, 16, port="unlock")
+        self.assertIsNone(unlock.early)
+        model.response(0, 3, ST_OK, 6, 21)
+        self.assertEqual(model.check_idle(), [])
+
+    def test_unlock_while_the_lock_waits_for_its_fill_is_refused(self):
         core, model = make_model("qpc", size=64)
         model.grant(0, OP_READ_LOCK, 7, 1, 0, 0, 10)
+        model.fill_started(7, 14)
+        early = model.grant(0, OP_WRITE_UNLOCK, 7, 2, 0, 0, 30, port="unlock")
+        self.assertEqual(early.early, ST_LOCK_ERR)
+        model.fill_done(7, 14, 300, False)
         with self.assertRaises(ModelError):
-            model.grant(0, OP_WRITE_UNLOCK, 7, 2, 0, 0, 11, port="unlock")
+            model.grant(0, OP_WRITE_UNLOCK, 7, 3, 0, 0, 302, port="unlock")
 
     def test_read_lock_in_the_queue_takes_the_lock_and_others_stay(self):
         core, model = make_model("qpc", size=64)
