@@ -160,6 +160,12 @@ module sb_cache
     end
   end
 
+  // Read-lock answers, for the front end's count of unanswered read-locks
+  logic                      s5_lock_answer;
+  logic [RequesterWidth-1:0] s5_lock_client;
+  logic                      rel_lock_answer;
+  logic [RequesterWidth-1:0] rel_lock_client;
+
   // Scrub slot
   logic                      scrub_slot_req;
 
@@ -217,6 +223,10 @@ module sb_cache
       .unlock_wait_i      (own_wait),
       .lock_owner_req_i   (lock_owner_req),
       .lock_owner_unlock_i(lock_owner_unlock),
+      .s5_lock_answer_i   (s5_lock_answer),
+      .s5_lock_client_i   (s5_lock_client),
+      .rel_lock_answer_i  (rel_lock_answer),
+      .rel_lock_client_i  (rel_lock_client),
       .grant_valid_o      (grant_valid),
       .grant_ctl_o        (grant_ctl),
       .grant_data_o       (grant_data),
@@ -1121,6 +1131,12 @@ module sb_cache
       .above_reserve_o(pid_above_reserve),
       .free_mask_i    (pid_free_mask)
   );
+
+  // Read-lock answers to the front end
+  assign s5_lock_answer  = CFG.lock_en && s5_valid && s5_ctl.op == OP_READ_LOCK;
+  assign s5_lock_client  = s5_ctl.requester;
+  assign rel_lock_answer = CFG.lock_en && rel_valid && rel_ctl.op == OP_READ_LOCK;
+  assign rel_lock_client = rel_requester;
 
   // Responses
   rsp_t s5_rsp;

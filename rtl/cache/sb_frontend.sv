@@ -54,6 +54,12 @@ module sb_frontend
     input logic [NumRequesters-1:0] lock_owner_req_i,
     input logic [   NumClients-1:0] lock_owner_unlock_i,
 
+    // Read-lock answers, at S5 and from the release engine
+    input logic                      s5_lock_answer_i,
+    input logic [RequesterWidth-1:0] s5_lock_client_i,
+    input logic                      rel_lock_answer_i,
+    input logic [RequesterWidth-1:0] rel_lock_client_i,
+
     // Grant into S1
     output logic                        grant_valid_o,
     output ctl_t                        grant_ctl_o,
@@ -241,6 +247,78 @@ module sb_frontend
   assign replay_ready_o = take_replay;
   assign wake_ready_o   = take_wake;
 
+  // Read-locks not yet answered, per client. An unlock granted while its
+  // client has one is answered ST_LOCK_ERR and changes nothing, since the
+  // read-lock may still give its lock back at S4 or take it in a walk. Grants
+  // and released answers are counted a cycle late to keep the adder off the
+  // arbiter and the release engine. A released answer reaches the port a
+  // cycle after the release at the earliest, so the late count is still in
+  // time for it.
+  localparam int unsigned LockCountBits = $clog2(
+      CFG.rsp_fifo_depth + CFG.retry_depth + CFG.pids + 1
+  );
+
+  logic [NumClients-1:0] lock_open;
+
+  if (CFG.lock_en) begin : g_lock_open
+    logic [NumClients-1:0]                    lock_grant;
+    logic [NumClients-1:0]                    lock_grant_q;
+    logic [NumClients-1:0]                    s5_answer;
+    logic [NumClients-1:0]                    rel_answer;
+    logic [NumClients-1:0]                    rel_answer_q;
+    logic [NumClients-1:0][LockCountBits-1:0] lock_count_q;
+    logic [NumClients-1:0][LockCountBits-1:0] lock_count_d;
+    logic [NumClients-1:0]                    lock_open_q;
+
+    always_comb begin
+      for (int c = 0; c < NumClients; c++) begin
+        lock_grant[c] = arb_grant[c] && req_i[c].op == OP_READ_LOCK;
+        s5_answer[c] = s5_lock_answer_i && s5_lock_client_i == RequesterWidth'(c);
+        rel_answer[c] = rel_lock_answer_i && rel_lock_client_i == RequesterWidth'(c);
+        lock_count_d[c] = lock_count_q[c] + LockCountBits'(lock_grant_q[c])
+            - LockCountBits'(s5_answer[c]) - LockCountBits'(rel_answer_q[c]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_grant_q <= '0;
+        rel_answer_q <= '0;
+        lock_count_q <= '0;
+        lock_open_q  <= '0;
+      end else begin
+        lock_grant_q <= lock_grant;
+        rel_answer_q <= rel_answer;
+        lock_count_q <= lock_count_d;
+        for (int c = 0; c < NumClients; c++) lock_open_q[c] <= lock_count_d[c] != '0;
+      end
+    end
+
+    assign lock_open = lock_open_q | lock_grant_q;
+
+`ifndef SYNTHESIS
+    // No read-lock is answered within a cycle of its grant
+    for (genvar c = 0; c < NumClients; c++) begin : g_lock_count_checks
+      a_answer_counted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(s5_answer[c]) + 32'(rel_answer_q[c]) <= 32'(lock_count_q[c]));
+      a_count_room :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lock_grant_q[c] |-> lock_count_q[c] != '1);
+    end
+`endif
+  end else begin : g_no_lock_open
+    // The answers are tied off outside QPC
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_answers;
+    assign unused_answers = ^{
+      s5_lock_answer_i, s5_lock_client_i, rel_lock_answer_i, rel_lock_client_i
+    };
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign lock_open = '0;
+  end
+
   // Selected client request
   logic [       ReqBits-1:0] selected_bits;
   req_t                      selected_req;
@@ -261,6 +339,10 @@ module sb_frontend
   assign selected_requester = take_unlock ? RequesterWidth'(unlock_index) : arb_index;
   assign selected_owner = take_unlock ? owner_unlock_padded[unlock_index]
                                       : owner_req_padded[arb_index];
+
+  logic selected_lock_open;
+
+  assign selected_lock_open = |(unlock_ready_o & lock_open);
 
   // Parse
   ctl_t                 parsed_ctl;
@@ -295,6 +377,10 @@ module sb_frontend
       grant_ctl_o.wake = 1'b1;
       grant_data_o     = '0;
       grant_mask_o     = '0;
+    end else if (selected_lock_open && !parsed_ctl.early_valid) begin
+      grant_ctl_o.early_valid  = 1'b1;
+      grant_ctl_o.early_status = ST_LOCK_ERR;
+      grant_mask_o             = '0;
     end
   end
 

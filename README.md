@@ -194,10 +194,6 @@ Features and behaviour
   flush visits the way, if that write-back failed). A double-bit tag error
   in the way of a hidden chain could also let a second chain open for its
   line. Found by reasoning, not tested.
-- The front end does not stop a client's write-unlock granted one cycle
-  after its own read-lock, which the Interface forbids the client to send.
-  An assertion of the lock table then fires. Lock exclusion still holds in
-  the proof with that case left in.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
