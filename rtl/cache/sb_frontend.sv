@@ -271,12 +271,12 @@ module sb_frontend
     logic [NumClients-1:0]                    lock_open_q;
 
     always_comb begin
-      for (int c = 0; c < NumClients; c++) begin
-        lock_grant[c] = arb_grant[c] && req_i[c].op == OP_READ_LOCK;
-        s5_answer[c] = s5_lock_answer_i && s5_lock_client_i == RequesterWidth'(c);
-        rel_answer[c] = rel_lock_answer_i && rel_lock_client_i == RequesterWidth'(c);
-        lock_count_d[c] = lock_count_q[c] + LockCountBits'(lock_grant_q[c])
-            - LockCountBits'(s5_answer[c]) - LockCountBits'(rel_answer_q[c]);
+      for (int client = 0; client < NumClients; client++) begin
+        lock_grant[client] = arb_grant[client] && req_i[client].op == OP_READ_LOCK;
+        s5_answer[client] = s5_lock_answer_i && s5_lock_client_i == RequesterWidth'(client);
+        rel_answer[client] = rel_lock_answer_i && rel_lock_client_i == RequesterWidth'(client);
+        lock_count_d[client] = lock_count_q[client] + LockCountBits'(lock_grant_q[client])
+            - LockCountBits'(s5_answer[client]) - LockCountBits'(rel_answer_q[client]);
       end
     end
 
@@ -290,7 +290,9 @@ module sb_frontend
         lock_grant_q <= lock_grant;
         rel_answer_q <= rel_answer;
         lock_count_q <= lock_count_d;
-        for (int c = 0; c < NumClients; c++) lock_open_q[c] <= lock_count_d[c] != '0;
+        for (int client = 0; client < NumClients; client++) begin
+          lock_open_q[client] <= lock_count_d[client] != '0;
+        end
       end
     end
 
