@@ -143,6 +143,14 @@ module sb_retry_queue
     return (slot == QueueBits'(Depth - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  // A pointer moved past up to two pushes of one cycle
+  function automatic logic [QueueBits-1:0] advance(logic [QueueBits-1:0] slot, logic first,
+                                                   logic second);
+    if (first && second) return next_slot(next_slot(slot));
+    if (first || second) return next_slot(slot);
+    return slot;
+  endfunction
+
   // Registered push and resolve
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,11 +276,7 @@ module sb_retry_queue
       write_full_q <= 1'b0;
       write_near_q <= 1'b0;
     end else begin
-      if (push_valid_i && late_valid_i) begin
-        write_slot_q <= next_slot(next_slot(write_slot_q));
-      end else if (push_valid_i || late_valid_i) begin
-        write_slot_q <= next_slot(write_slot_q);
-      end
+      write_slot_q <= advance(write_slot_q, push_valid_i, late_valid_i);
       write_full_q <= fill_next >= (CountBits + 1)'(Depth);
       write_near_q <= fill_next >= (CountBits + 1)'(Depth - 1);
     end
@@ -299,11 +303,7 @@ module sb_retry_queue
       head_ready_q <= 1'b0;
       head_wb_q    <= 1'b0;
     end else begin
-      if (push_q && late_q) begin
-        tail_q <= next_slot(next_slot(tail_q));
-      end else if (push_q || late_q) begin
-        tail_q <= next_slot(tail_q);
-      end
+      tail_q  <= advance(tail_q, push_q, late_q);
       head_q  <= head_d;
       count_q <= count_d;
 
