@@ -1132,9 +1132,11 @@ module sb_cache
       .free_mask_i    (pid_free_mask)
   );
 
-  // Read-lock answers to the front end
-  assign s5_lock_answer  = CFG.lock_en && s5_valid && s5_ctl.op == OP_READ_LOCK;
-  assign s5_lock_client  = s5_ctl.requester;
+  // Read-lock answers to the front end. One sent on an unlock lane is
+  // answered ST_UNSUPPORTED and was never counted as a read-lock.
+  assign s5_lock_answer = CFG.lock_en && s5_valid && s5_ctl.op == OP_READ_LOCK
+      && s5_status != ST_UNSUPPORTED;
+  assign s5_lock_client = s5_ctl.requester;
   assign rel_lock_answer = CFG.lock_en && rel_valid && rel_ctl.op == OP_READ_LOCK;
   assign rel_lock_client = rel_requester;
 
