@@ -168,6 +168,13 @@ The lock checks are these:
   a write-unlock of another index than the one locked each expect it at
   ``t+5``. ST_UNSUPPORTED and ST_RANGE_ERR come first.
 * A write-unlock that holds the lock must be answered ST_OK at ``t+5``.
+* A write-unlock granted while a read-lock of its client is surely
+  unanswered expects ST_LOCK_ERR at ``t+5``. The model counts a read-lock as
+  surely unanswered up to ``t+5`` of its grant, while it waits in the
+  deferred queue, and while a host read of its line that started after its
+  grant is in flight. Otherwise an unlock granted before the client has taken
+  the read-lock's response may get either answer, and the model stops the
+  test.
 * A request of the owner to its locked line, granted after the read-lock's
   ST_OK response, must be answered at ``t+5``. Owner requests granted
   before that response may be served by a chain walk (Protocol models, rule
@@ -400,6 +407,15 @@ test_locks           test_lock_waiting_on_failed_writeback  a read-lock, with a 
                                                             line's write-back whose B fails, and all are answered
                                                             ST_POISONED, and a read and a read-lock granted after the B
                                                             get ST_POISONED at ``t+5``
+test_locks           test_early_unlock_hit                  a read-lock hit and its client's unlock granted one, two,
+                                                            three and five cycles later, among other clients' hits: the
+                                                            unlock gets ST_LOCK_ERR, the lock stays held for a waiter
+                                                            until a proper unlock
+test_locks           test_early_unlock_miss                 the same for a read-lock that misses, the unlock granted two
+                                                            and 20 cycles after it and before the fill
+test_locks           test_early_unlock_double_bit           the unlock one cycle after a read-lock hit that finds a
+                                                            double-bit error in a clean line and gives its lock back at
+                                                            S4
 ===================  =====================================  ============================================================
 
 The requirements' corner cases map as follows: a write to a line whose fill is
