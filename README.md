@@ -186,10 +186,6 @@ Features and behaviour
   write-unlock released to its waiters after write back all had sent the
   line (its B still due, or failed). Both are installed under the corrupted
   tag. Found by reasoning, not tested.
-- The front end does not stop a client's write-unlock granted one cycle
-  after its own read-lock, which the Interface forbids the client to send.
-  An assertion of the lock table then fires. Lock exclusion still holds in
-  the proof with that case left in.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
