@@ -435,13 +435,14 @@ unlock never passes it.
 
 The front end also counts each client's unanswered read-locks. A read-lock
 grant adds one, and its answer takes one away, at S5 or when the release
-engine sends it (``s5_lock_answer_i``, ``rel_lock_answer_i``). An unlock
-granted while its client's count is not zero is parsed with the early status
-ST_LOCK_ERR and an empty mask, so it reaches S3 as an early answer and never
-meets the lock table. Without this, an unlock one cycle behind its own
+engine sends it (``s5_lock_answer_i``, ``rel_lock_answer_i``). A read-lock
+sent on an unlock lane is answered ST_UNSUPPORTED and counts neither way. An
+unlock granted while its client's count is not zero is parsed with the early
+status ST_LOCK_ERR and an empty mask, so it reaches S3 as an early answer and
+never meets the lock table. Without this, an unlock one cycle behind its own
 read-lock hit would clear the record at S3 in the cycle the read-lock gives
-its lock back at S4 after a double-bit error. Grants and released answers are
-counted one cycle late to keep the adder off the arbiter and the release
+its lock back at S4 after a double-bit error. Grants and released answers
+are counted one cycle late to keep the adder off the arbiter and the release
 engine. The registered read-lock grant is checked on its own as well, so an
 unlock in the very next cycle is refused too. A released answer cannot be
 taken at the port before the next cycle, so the late count still lets a
