@@ -156,7 +156,7 @@ other jobs, of which `make test` took about 16 minutes and the mutants about
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
 | Planted faults | every row killed, or proved equivalent, at most two waived | 67 rows over every unit: 56 killed, 9 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070), 2 waived (M004, M024), none open; about 30 minutes on four jobs in the clean-clone run at 64151d9 | pass | `make mutants` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 309 s in all | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +1 ps at eea0091 (refetch in); -4 ps at 889f9d2 after the whole-design fixes, on the host address add between two ports, a path `sb_top` does not have | miss (engine alone) | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -3,635 ps at eea0091 (release engine to response RAM write address) | miss | `make synth-engine ENGINE=qpc` |
@@ -243,10 +243,18 @@ Targets and sign-off
   The QPC engine synthesized alone misses the estimate by 4 ps on the host
   address add between two ports, a path that `sb_top` does not have.
   Nothing has been placed and routed.
-- `make coverage` is not part of `make ci`: its Verilator build and run take
-  about 55 minutes from scratch (26 for the build, 22 for the top-level run,
-  7 for the unit suites), well over the half hour CI aims at. It was last
-  run before the maintenance engine, ECC, counters and the isolation change.
+- `make coverage` is not part of `make ci`, and at 5afcb1b it cannot finish.
+  The Verilator build with coverage took 20 minutes, and the top-level run
+  then simulated about 450 ns of design time per second on the loaded
+  machine. The top-level suite now simulates at least 2.6 ms (the test
+  times of earlier runs on the simulator, with six modules not counted),
+  so the run needs at least an hour and a half, against the 3,600 s that
+  `COVERAGE_TIMEOUT` gives it, and no coverage data is written unless the
+  run ends normally. We stopped the run after its first 14 tests. The last
+  whole run was at a1b8ef9, before the maintenance engine, ECC, counters
+  and the isolation change. The top-level run has to be split into parts
+  whose data are merged, or given a longer limit on a quieter machine,
+  before the figures can be brought up to date.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
