@@ -818,10 +818,28 @@ details). The target fails below 90% of lines or 90% of branches in total, on
 an RTL file with no data that is not excluded, and on an unreadable line of
 the data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
 lines | reason``, one line each, and a line without a reason, or one that
-excludes no point, fails the target. The only exclusion is sb_ctx_addr.sv,
-which is one continuous assignment and gets no coverage point. The report,
-per file and in total with the lines and branches missed, is written to
-build/coverage/rtl.txt.
+excludes no point, fails the target. The report, per file and in total
+with the lines and branches missed, is written to build/coverage/rtl.txt.
+These are the exclusions:
+
+==========================  ===========  ===================================================
+File                        Lines        Why no test can count them
+==========================  ===========  ===================================================
+sb_ctx_addr.sv              all          one continuous assignment, which gets no point
+sb_secded_line_enc.sv       all          encoder instances in a generate loop, no point
+sb_secded_pkg.sv            all          functions run only at elaboration, for localparams
+sb_mshr.sv                  1136-1137    a chain that loops back, which the module's
+                                         assertion forbids and formal property 2 rules out
+sb_maint.sv                 68-72        arms of a case that each return from a function
+sb_csr.sv                   102-105      the same, in the error class lookup
+==========================  ===========  ===================================================
+
+The last two are reached, but Verilator 5.052 never counts a point placed on
+a ``return`` inside a case arm of a function, although it counts the line of
+the ``case`` itself. The classes of sb_csr.sv are all checked by
+test_error_classes, and sb_maint.sv looks up the last way of the cache for
+every write back all and flush all. Without the secded exclusions the target
+fails on sb_secded_line_enc.sv having no data at all.
 
 The last run of ``make coverage`` passed all 106 top-level tests and the 22
 unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
@@ -860,6 +878,35 @@ the run, which reused it. The run of ``make coverage`` then took 29 minutes:
 builds. A run from scratch therefore takes about 55 minutes on a loaded
 machine, well over the half hour that CI aims at, and the top-level run is a
 single process, so more cores do not shorten it.
+
+At 5afcb1b ``make coverage`` could not finish. The coverage build took 20
+minutes, and the top-level run then simulated about 450 ns of design time per
+second, against the 2.6 ms or more that the suite now simulates, so it would
+have run past the 3,600 s of ``COVERAGE_TIMEOUT`` and left no data. It was
+stopped after 14 tests. To find the gaps of the new features we then ran
+the coverage target of dv/tests alone with ``SIM_ONLY`` set to test_locks,
+test_lock_design, test_ecc_design, test_counters and test_maint (60 tests,
+all passed, 33 minutes), and again with test_coverage_gaps. These runs leave
+out most of the suite, so their figures (with the exclusions above, 2,685 of
+2,783 lines and 11,802 of 13,124 branches) say nothing of the whole. Of the
+lines they missed in the maintenance and ECC paths, two groups were
+reachable by the Interface and untested:
+
+* an invalidate of a dirty line poisoned by a double-bit data error
+  (sb_s3_resolve.sv lines 271-272), now test_invalidate_line_poisoned_by_ecc,
+* write back all meeting a double-bit error in a dirty line, which must not
+  send it (sb_tag_pipe.sv line 1161), now
+  test_writeback_all_double_bit_dirty.
+
+Both pass, and both reach their lines in the coverage build. Write back all
+meeting a line whose earlier write-back still awaits B (sb_s3_resolve.sv
+line 303) was missed as well. We have not found a sequence the Interface
+allows that reaches it, since commands run one at a time and each waits for
+its own B responses, and it is neither tested nor excluded. The other lines
+missed by these runs lie in paths that the left-out modules exercise
+(registers, the scrubber, the translation unit, split bursts, the retry
+queue's passing entries), which those modules are written to reach, and
+were not checked further.
 
 Planted faults
 --------------
@@ -1624,6 +1671,15 @@ test_formal_cases      test_invalidate_meets_unlock_release     an invalidate wa
                                                                 ST_OK, one write-back, the next read fetches again,
                                                                 and the outstanding manager's assertions on hidden
                                                                 heads hold
+test_coverage_gaps     test_invalidate_line_poisoned_by_ecc     a dirty line poisoned by two flips (QPC, SRQC,
+                                                                MTT) answers ST_POISONED at ``t+5``, an invalidate
+                                                                drops it with no write-back and completes OK, and
+                                                                the next read fetches the host copy
+test_coverage_gaps     test_writeback_all_double_bit_dirty      write back all over a set with a good dirty line
+                                                                and one with two flips (QPC, CQC, MPT) completes
+                                                                OK, sends only the good line, records
+                                                                ERR_ECC_DOUBLE, and leaves the bad one answering
+                                                                ST_POISONED at ``t+5`` until an invalidate
 =====================  =======================================  ==================================================
 
 The cycles per line of write back all and flush all are measured over a full

@@ -254,7 +254,13 @@ Targets and sign-off
   whole run was at a1b8ef9, before the maintenance engine, ECC, counters
   and the isolation change. The top-level run has to be split into parts
   whose data are merged, or given a longer limit on a quieter machine,
-  before the figures can be brought up to date.
+  before the figures can be brought up to date. A coverage run of the lock,
+  ECC design, counter and maintenance modules alone (Test plan, Cover
+  points) found two untested ECC and maintenance paths, now covered by
+  test_coverage_gaps, and showed that the gate would also have failed on
+  `sb_secded_line_enc.sv`, which gets no coverage point. It and four more
+  groups of lines that no test can count are now listed in
+  `dv/coverage/rtl_exclusions.txt` with their reasons.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
