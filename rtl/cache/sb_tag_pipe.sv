@@ -1096,11 +1096,14 @@ module sb_tag_pipe
   assign inst_take    = inst_valid_i && inst_ready_o;
   assign inst_set     = set_of(inst_line_i);
   // A lock walk's read-lock holds its way, so only other installs drop a
-  // line whose tag was lost, in an earlier cycle or in this one
+  // line whose tag was lost, in an earlier cycle or in this one. Every
+  // install clears the mark of the loss.
+  logic inst_lost_mark;
   logic inst_lost;
 
-  assign inst_lost = (mark_q[inst_set][inst_way_i] == MARK_HIDDEN
-      || (tag_lost[inst_way_i] && tag_lost_set == inst_set)) && !inst_lock_i;
+  assign inst_lost_mark = mark_q[inst_set][inst_way_i] == MARK_HIDDEN
+      || (tag_lost[inst_way_i] && tag_lost_set == inst_set);
+  assign inst_lost = inst_lost_mark && !inst_lock_i;
 
   always_comb begin
     if (inst_fail_i || inst_lost) begin
@@ -1203,7 +1206,7 @@ module sb_tag_pipe
       if (s3_takes_way) begin
         mark_q[s3_set][repl_victim_way_i] <= MARK_NONE;
       end
-      if (inst_take && inst_lost) begin
+      if (inst_take && inst_lost_mark) begin
         mark_q[inst_set][inst_way_i] <= MARK_NONE;
       end else if (inst_take && inst_hidden_i && !inst_fail_i) begin
         mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
@@ -1345,6 +1348,9 @@ module sb_tag_pipe
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
+  a_lost_mark_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take && inst_lost_mark |=> mark_q[$past(inst_set)][$past(inst_way_i)] == MARK_NONE);
   a_lost_tag_not_installed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && inst_lost |=> state_q[$past(inst_set)][$past(inst_way_i)] == LINE_INVALID);
