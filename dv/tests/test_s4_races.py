@@ -11,10 +11,7 @@ from maint_driver import MaintDriver
 from scenarios import random_entry
 from sb_types import CONFIGS, ST_OK
 from test_ecc import clean_with_double, expect_refetch, make_resident, partial_mask, pick
-from test_ecc_design import Probe, consecutive, late_push
-
-QPC = 0
-
+from test_ecc_design import Probe, consecutive, late_and_s3_push, late_push
 
 def bit(signal, number=0):
     return (int(signal.value) >> number) & 1
@@ -64,6 +61,7 @@ async def test_force_unlock_beside_lock_drop(dut):
     maint = MaintDriver(env)
     cache = "qpc"
     pipe = dut.u_qpc.u_tag_pipe
+    ctx = CONFIGS[cache].ctx
 
     # The forced unlock's grant is internal, so each try moves the read-lock by the distance the last one
     # missed by. Both are dated at the tag pipeline: the maintenance grant, and the read-lock's S4.
@@ -74,7 +72,7 @@ async def test_force_unlock_beside_lock_drop(dut):
         env.model[cache].ecc_refetch(line)
         log_start = len(env.fill_log)
         timeline = Timeline(env, {
-            "maint_grant": lambda: bit(dut.maint_req_valid, QPC) and bit(dut.maint_req_ready, QPC),
+            "maint_grant": lambda: bit(dut.maint_req_valid, ctx) and bit(dut.maint_req_ready, ctx),
             "lock_s4": lambda: bit(pipe.lock_young_o),
             "both": lambda: bit(pipe.lock_drop_o) and bit(pipe.lock_force_clear_o),
         })
@@ -91,12 +89,14 @@ async def test_force_unlock_beside_lock_drop(dut):
         if hit_cycle:
             assert distance == 1, f"try {attempt}: both seen at a distance of {distance}"
 
-        # The refetch answers ST_OK, and the line is locked by client 1 or free, never poisoned
+        # The refetch answers ST_OK and the read-lock holds the line. A forced unlock in its S4 cycle finds
+        # no lock, and one before or after that finds none either, so the unlock is accepted.
         expect_refetch(env, cache, line, log_start, [lock], f"try {attempt}: read-lock")
         await expect_record(env, cache, ERR_ECC_DOUBLE, line, overflow=0, what=f"try {attempt}: read-lock")
         await clear_errors(env)
         unlock = env.write_unlock(1, line, random_entry(rng, cache), partial_mask(rng, cache))
         await env.wait_done([unlock], 600, f"try {attempt}: client 1's unlock")
+        assert unlock.status == ST_OK, f"try {attempt}: client 1's unlock answered {unlock.status}"
         reader = env.read(cache, 3, line)
         await env.wait_done([reader], 600, f"try {attempt}: a read after the unlock")
         assert reader.status == ST_OK, f"try {attempt}: read after the unlock answered {reader.status}"
@@ -132,6 +132,7 @@ async def test_miss_beside_write_refetch(dut):
         engine = getattr(dut, f"u_{cache}")
         pushes = Probe(env, cache, late_push)
         poisoned = Probe(env, cache, victim_poisoned)
+        beside = Probe(env, cache, late_and_s3_push)
         start = env.cycle + 4
         index = line << cfg.offset_bits
         write = env.write(cache, 0, index, random_entry(rng, cache), partial_mask(rng, cache), not_before=start)
@@ -139,6 +140,7 @@ async def test_miss_beside_write_refetch(dut):
         await env.wait_done(held + [write, miss], 3000, f"{cache}: the refetching write and the miss beside it")
         consecutive([write, miss], f"{cache} write and miss")
         assert pushes.stop() == 1, f"{cache}: the write was not pushed from S4"
+        assert beside.stop() == 1, f"{cache}: the miss did not go to the retry queue beside the write's push"
         assert poisoned.stop() == 0, f"{cache}: a write-back slot was poisoned, though the host copy is current"
         assert int(engine.u_wb_buffer.wb_poisoned_o.value) == 0, f"{cache}: a write-back slot is left poisoned"
         assert miss.status == ST_OK, f"{cache}: miss {miss.status}"
