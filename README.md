@@ -185,7 +185,13 @@ Features and behaviour
   hands the lock to a waiting read-lock at its close, or in one that a
   write-unlock released to its waiters after write back all had sent the
   line (its B still due, or failed). Both are installed under the corrupted
-  tag. Found by reasoning, not tested.
+  tag. Found by reasoning, not tested. Restoring the tag from the lock
+  table's record of the line would close it and was not attempted.
+- When the request that first finds a double-bit tag error in a
+  fill-pending way is itself to the index that the corrupted tag names, the
+  outcome is as the Interface says, but two simulation assertions can fire
+  (`a_pending_has_entry`, and `a_one_way_matches` if that index is also
+  cached in another way). Found by reasoning, not tested.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
