@@ -268,16 +268,20 @@ module sb_release
   logic                owner_now;
   logic                lock_pend_now;
 
-  assign current_head = apply ? w1_head : chain_head_q;
-  assign after_pid = apply ? w1_pid_q : last_q;
+  // The close fields pick the entry by w1_valid_q, not by apply, so that the
+  // router's accept stays off the table reads behind them. They differ only
+  // in a stall, where at_chain is low (no entry waits in a hold) and nothing
+  // reads them.
+  assign current_head = w1_valid_q ? w1_head : chain_head_q;
+  assign after_pid = w1_valid_q ? w1_pid_q : last_q;
   assign at_chain = apply || hold_q;
   assign tail_now = at_chain && !has_next_i[pid_index(after_pid)];
   assign append_now = append_valid_i && append_head_i == current_head;
-  assign dirty_now = apply ? ((w1_first_q ? head_lock_i[pid_index(
+  assign dirty_now = w1_valid_q ? ((w1_first_q ? head_lock_i[pid_index(
       w1_pid_q
   )] : chain_dirty_q) || w1_merge) : chain_dirty_q;
-  assign owner_now = apply ? (w1_take || (!w1_first_q && owner_valid_q)) : owner_valid_q;
-  assign lock_pend_now = apply ? (w1_take || (!w1_first_q && lock_pend_q)) : lock_pend_q;
+  assign owner_now = w1_valid_q ? (w1_take || (!w1_first_q && owner_valid_q)) : owner_valid_q;
+  assign lock_pend_now = w1_valid_q ? (w1_take || (!w1_first_q && lock_pend_q)) : lock_pend_q;
 
   // A walk that took a lock closes only from the hold cycle, where its
   // read-lock response is sent in the same cycle as the close
@@ -290,8 +294,8 @@ module sb_release
   assign inst_line_o = head_line_i[pid_index(current_head)];
   assign inst_way_o = head_way_i[pid_index(current_head)];
   assign inst_dirty_o = dirty_now;
-  assign inst_fail_o = apply ? !w1_ok : (chain_status_q != ST_OK);
-  assign inst_data_o = apply ? merged_line : work_q;
+  assign inst_fail_o = w1_valid_q ? !w1_ok : (chain_status_q != ST_OK);
+  assign inst_data_o = w1_valid_q ? merged_line : work_q;
   assign close_valid_o = inst_valid_o && inst_ready_i;
   assign close_head_o = current_head;
 

@@ -101,6 +101,7 @@ module sb_rsp_router
   logic [NumRequesters-1:0] credit_ret_hit;
   logic [NumRequesters-1:0] s5_here;
   logic [NumRequesters-1:0] rel_here;
+  logic [NumRequesters-1:0] rel_pick;
   logic [NumRequesters-1:0] rel_room;
   logic [NumRequesters-1:0] rel_take;
   logic [NumRequesters-1:0] rel_spill;
@@ -159,7 +160,8 @@ module sb_rsp_router
 
   // Releases, selected by the one-hot requester so no index runs past the ninth
   // Accept does not look at rel_valid_i, which the release engine derives from it
-  assign rel_accept_o = |(decode(1'b1, rel_requester_i) & rel_room);
+  assign rel_pick     = decode(1'b1, rel_requester_i);
+  assign rel_accept_o = |(rel_pick & rel_room);
   assign rel_take     = rel_here & rel_room;
   assign rel_spill    = rel_here & ~rel_room;
 
@@ -198,7 +200,6 @@ module sb_rsp_router
   // response, so the slot of a release never depends on response ready.
   logic [NumRequesters-1:0] push_s5;
   logic [NumRequesters-1:0] push_other;
-  logic [NumRequesters-1:0] s5_room;
 
   assign push_s5    = s5_here & ~rsp_ready_i;
   assign push_other = rel_take | drain_arrive;
@@ -217,9 +218,14 @@ module sb_rsp_router
   rsp_t [NumRequesters-1:0]                  head_rsp;
   logic [NumRequesters-1:0]                  head_ready;
 
-  // Bank addresses of the two slots a requester may write this cycle
+  // Bank addresses a requester may write this cycle. The S5 bank keeps its
+  // words in a ring of its own per requester, apart from the slot order, so
+  // that its write address and enable do not wait for the release or drain
+  // that goes into the FIFO ahead of the S5 response.
   logic [NumRequesters-1:0][RamAddrBits-1:0] other_addr;
   logic [NumRequesters-1:0][RamAddrBits-1:0] s5_addr;
+  logic [NumRequesters-1:0]                  s5_free;
+  logic [NumRequesters-1:0][   SlotBits-1:0] want_cell;
 
   for (genvar r = 0; r < NumRequesters; r++) begin : g_fifo
     logic [SlotBits-1:0] read_ptr_q;
@@ -228,9 +234,7 @@ module sb_rsp_router
     logic [SlotBits-1:0] s5_slot;
 
     assign s5_slot = push_other[r] ? next_slot(write_ptr_q) : write_ptr_q;
-    assign s5_room[r] = 32'(count_q) + 32'(push_other[r]) < Depth;
     assign other_addr[r] = ram_addr(r, write_ptr_q);
-    assign s5_addr[r] = ram_addr(r, s5_slot);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -258,6 +262,10 @@ module sb_rsp_router
       logic [BankBits-1:0]               arrive_bank_q;
       logic [BankBits-1:0]               read_bank_q;
       logic [   Depth-1:0][BankBits-1:0] slot_bank_q;
+      logic [   Depth-1:0][SlotBits-1:0] slot_cell_q;
+      logic [SlotBits-1:0]               cell_write_q;
+      logic [FillBits-1:0]               cell_count_q;
+      logic                              cell_pop;
       rsp_t                              first_push;
       logic [FillBits-1:0]               remaining;
       rsp_t                              arrived;
@@ -268,6 +276,7 @@ module sb_rsp_router
       logic                              out_valid_d;
       logic                              arrive_d;
       logic [   Depth-1:0][BankBits-1:0] slot_bank_d;
+      logic [   Depth-1:0][SlotBits-1:0] slot_cell_d;
 
       assign remaining = count_q - FillBits'(fifo_pop[r]);
 
@@ -308,9 +317,22 @@ module sb_rsp_router
         end
 
         slot_bank_d = slot_bank_q;
+        slot_cell_d = slot_cell_q;
         if (push_other[r]) slot_bank_d[write_ptr_q] = drain_arrive[r] ? BankDrain : BankRel;
-        if (push_s5[r]) slot_bank_d[s5_slot] = BankS5;
+        if (push_s5[r]) begin
+          slot_bank_d[s5_slot] = BankS5;
+          slot_cell_d[s5_slot] = cell_write_q;
+        end
       end
+
+      // S5 ring. Its words leave in the order they came, because the FIFO
+      // does, so a count is enough to know that the word at the write
+      // pointer is free. A word written for a response that leaves at the
+      // port at once stays free.
+      assign cell_pop = fifo_pop[r] && slot_bank_q[read_ptr_q] == BankS5;
+      assign s5_free[r] = 32'(cell_count_q) < Depth;
+      assign s5_addr[r] = ram_addr(r, cell_write_q);
+      assign want_cell[r] = slot_cell_d[want_slot[r]];
 
       // A missing head is fetched. The entry behind a head is read ahead, so
       // the port can drain one response a cycle as long as its bank is not
@@ -336,6 +358,18 @@ module sb_rsp_router
         end
       end
 
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_cell_q  <= '0;
+          cell_write_q <= '0;
+          cell_count_q <= '0;
+        end else begin
+          slot_cell_q  <= slot_cell_d;
+          cell_count_q <= cell_count_q + FillBits'(push_s5[r]) - FillBits'(cell_pop);
+          if (push_s5[r]) cell_write_q <= next_slot(cell_write_q);
+        end
+      end
+
       // The head register needs no reset because it is read only while valid
       always_ff @(posedge clk_i) begin
         if (remaining == '0 && (push_s5[r] || push_other[r])) begin
@@ -355,6 +389,10 @@ module sb_rsp_router
       a_read_counted_slot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           read_grant_q[r] |-> 32'(count_q) >= (head_ready[r] ? 2 : 1));
+      a_s5_push_written :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) push_s5[r] |-> s5_free[r]);
+      a_cells_within_fifo :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) cell_count_q <= count_q);
 `endif
     end else begin : g_status
       // Tag and status only
@@ -367,6 +405,9 @@ module sb_rsp_router
       assign ahead_req[r] = 1'b0;
       assign want_slot[r] = '0;
       assign want_bank[r] = '0;
+      assign want_cell[r] = '0;
+      assign s5_free[r] = 1'b0;
+      assign s5_addr[r] = '0;
       assign other_keep    = drain_arrive[r] ? spill_rd_rsp_i[RspBits-1-:KeepBits]
                                              : rel_rsp_i[RspBits-1-:KeepBits];
 
@@ -388,9 +429,9 @@ module sb_rsp_router
 `endif
   end
 
-  // Bank writes. The S5 response is written whenever its slot is free,
-  // whether or not it is taken at the port, so response ready stays off the
-  // write enable. A write never lands on a counted slot.
+  // Bank writes. The S5 response is written whenever its ring has a free
+  // word, whether or not it is taken at the port, so response ready stays off
+  // the write enable. A write never lands on a counted slot or a live word.
   logic [NumBanks-1:0]                  bank_we;
   logic [NumBanks-1:0][RamAddrBits-1:0] bank_waddr;
   rsp_t [NumBanks-1:0]                  bank_wdata;
@@ -401,14 +442,14 @@ module sb_rsp_router
     bank_wdata = '0;
     for (int r = 0; r < NumRequesters; r++) begin
       if (!DataMask[r]) continue;
-      if (s5_here[r] && s5_room[r]) begin
+      if (s5_here[r] && s5_free[r]) begin
         bank_we[BankS5]    = 1'b1;
         bank_waddr[BankS5] = s5_addr[r];
       end
-      if (rel_take[r]) begin
-        bank_we[BankRel]    = 1'b1;
-        bank_waddr[BankRel] = other_addr[r];
-      end
+      // The address follows the requester alone, so the accept and the
+      // release's valid reach only the enable
+      if (rel_take[r]) bank_we[BankRel] = 1'b1;
+      if (rel_pick[r]) bank_waddr[BankRel] = other_addr[r];
       if (drain_arrive[r]) begin
         bank_we[BankDrain]    = 1'b1;
         bank_waddr[BankDrain] = other_addr[r];
@@ -468,7 +509,9 @@ module sb_rsp_router
     always_comb begin
       raddr = '0;
       for (int r = 0; r < NumRequesters; r++) begin
-        if (DataMask[r] && pick == RequesterWidth'(r)) raddr = ram_addr(r, want_slot[r]);
+        if (DataMask[r] && pick == RequesterWidth'(r)) begin
+          raddr = ram_addr(r, (b == BankS5) ? want_cell[r] : want_slot[r]);
+        end
       end
     end
 
