@@ -19,6 +19,12 @@ SYNTH_THREADS ?= 2
 # to 4096 bits. A larger array elsewhere stops the run, unless this is raised
 # to look at timing while the RTL is being fixed.
 SYNTH_MEMORY_LIMIT ?= 4096
+
+# Tracing: modules kept as blocks, and pins (instance path/port) whose worst
+# path is reported in through_N.rpt. A run with SYNTH_KEEP is not comparable
+# with the flat runs, and its summary says so.
+SYNTH_KEEP    ?=
+SYNTH_THROUGH ?=
 SYNTH_SDC     := syn/constraints.sdc
 SYNTH_ENGINES := qpc cqc srqc mpt mtt
 ENGINE        ?= mpt
@@ -46,12 +52,15 @@ for ram in sb_ram_1rw sb_ram_1r1w; do \
 done; \
 echo "synth: $(2) from $$(cat $$run/commit), memory limit $(SYNTH_MEMORY_LIMIT) bits"; \
 echo "$(SYNTH_MEMORY_LIMIT)" > $$run/memory_limit; \
+if [ -n "$(strip $(SYNTH_KEEP))" ]; then echo "synth: tracing run, kept as blocks: $(SYNTH_KEEP)"; fi; \
 start=$$(date +%s); \
-( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
+( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+    SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_THROUGH='$(SYNTH_THROUGH)' $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
     $(2) ../files.f $(SYNTH_SDC) .. ) > $$run/synth.log 2>&1; status=$$?; \
 echo "$$(( $$(date +%s) - start ))" > $$run/seconds; \
 if [ $$status -ne 0 ]; then tail -n 20 $$run/synth.log; echo "synth: $(2) failed (status $$status), see $$run/synth.log"; exit 1; fi; \
 python3 $(SB_ROOT)/tools/synth_summary.py $$run $(2) > $$run/summary.rpt || { echo "synth: no summary for $(2)"; exit 1; }; \
+if [ -n "$(strip $(SYNTH_KEEP))" ]; then echo "Tracing run     kept as blocks: $(SYNTH_KEEP)" >> $$run/summary.rpt; fi; \
 cat $$run/summary.rpt
 endef
 

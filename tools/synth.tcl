@@ -66,6 +66,13 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 set_memory_limit $memory_limit
 
+# Modules kept as blocks with the ports of the text, so that a path report
+# names the ports that a path crosses. Such a run is for tracing only, since
+# nothing is optimised across the kept borders.
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
+
 link_design $top
 read_sdc $sdc
 
@@ -81,5 +88,17 @@ report_memories > $out_dir/memories.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
 report_checks -path_count 1000 -as_given > $out_dir/paths.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Worst path through each pin named, one report each
+if {[info exists ::env(SYNTH_THROUGH)]} {
+  set count 0
+  set index [open $out_dir/through.txt w]
+  foreach pin $::env(SYNTH_THROUGH) {
+    incr count
+    puts $index "$count $pin"
+    report_checks -through [list $pin] -as_given > $out_dir/through_$count.rpt
+  }
+  close $index
+}
 
 write_netlist $out_dir/$top.v
