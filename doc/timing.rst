@@ -72,6 +72,10 @@ MTT     ac24625  497,222    61,787     210,673     -800      -884,664     +26 ps
 QPC     889f9d2  505,810    64,291     312,072     -3,750    -23,817,224  -4 ps     809
 MTT     889f9d2  493,792    55,340     209,847     -676      -848,225     +117 ps   845
 sb_top  0fa0d09  1,649,263  215,757    772,453     -9,565    -18,911,506  +11 ps    2,052
+QPC     0fa0d09  505,865    64,291     312,155     -2,351    -18,267,797  +1 ps     493
+QPC     0a9ea8c  506,777    64,366     312,133     -1,834    -20,311,458  +10 ps    509
+QPC     a1ec9ea  503,957    64,369     311,989     -2,073    -4,326,684   +11 ps    844
+sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps    1,607
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -220,11 +224,9 @@ RAMs. The run took 34 minutes on the busy machine.
 The netlist slack is -9,565 ps, from the release engine's ``w1_pid_q`` to
 the write address of the QPC response RAMs, at a depth of 41 over 130 end
 points. At ac24625 the same start and end were not among the worst, and the
-enable of those RAMs was the worst path (-2,940 ps, now -3,317 ps). The
-change came with the merged branches, and the path has not been traced yet.
-It passes the estimate, so most of it should be the buffering of the
-address nets of the 45 macros, but a slack this large needs a look before
-layout.
+enable of those RAMs was the worst path (-2,940 ps, now -3,317 ps). It
+passes the estimate. The path is traced, and cut, in the section on the
+release path below.
 
 Netlist paths worse than -1 ns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,16 +263,121 @@ estimate.
   the select stage reads. The worst of them start at the retry queue's
   ``valid_q``. The netlist's cells carry no names, and from the RTL we take
   the way in to be the queue's owner flags (``own_wait``), which hold back a
-  read-lock's answer. Taking the loop apart needs a registered release with a bypass of the
-  response RAM, which changes the interface between the outstanding manager
-  and the router and was not attempted this late. The two macro groups end
-  on nets of 45 and 32 macro pins that are unbuffered in the netlist. The
-  estimate counts their buffering and passes.
+  read-lock's answer. We first took the loop to need a registered release
+  with a bypass of the response RAM. The trace below shows that it does not
+  close on itself, and that two selects which waited for the accept made
+  it long. The two macro groups end on nets of 45 and 32 macro pins that
+  are unbuffered in the netlist. The estimate counts their buffering and
+  passes.
 * S3 to the outstanding manager is the resolution of the request at S3 (the
   CAM and tag compares, the victim and the command) writing the PID-indexed
   state. A copy of the S3 line for the CAM would take one large fan-out
   (about 300 ps) off these paths but leave them near -1.1 ns, so it was not
   done.
+
+Release path to the response RAMs
+---------------------------------
+
+We traced this path with the QPC engine alone, which takes minutes where
+the whole design takes half an hour. ``make synth-engine ENGINE=qpc`` gives
+the same netlist at 0fa0d09 and at 5afcb1b, whose RTL differs only in
+assertions and comments: -2,351 ps, with the estimate met by 1 ps. Its
+worst end points are those of the whole design, ``w1_pid_q`` to the write
+enable (-2,351 ps, depth 49) and write address (-2,246 ps, depth 50) of the
+response RAMs, and to the line RAM's read address (-2,162 ps, depth 36).
+A second run of the same sources kept ``sb_release`` and ``sb_rsp_router``
+as blocks, so that the report names the ports a path crosses (tools/ has
+the settings). Without optimisation across those borders its worst slack is
+-3,086 ps, on the enable of the release bank. The path goes as follows.
+
+===========================================  ============  =======================================
+Step                                         Arrival (ps)  RTL
+===========================================  ============  =======================================
+Entry's requester                            951           ``ctl_i[w1_pid_q].requester``
+Router's accept                              1,164         ``rel_room`` of that requester
+Apply, then the close's head and tail        1,341         ``apply`` selects ``current_head``
+Head line                                    1,823         ``head_line_i[current_head]``
+Line compare behind own_hold (sb_cache)      2,070         ``s3_line == inst_line``
+Close and the held read-lock answer          2,326         ``owner_hold``, ``lock_emit``
+Release into the FIFO                        2,550         ``rel_valid_o``, ``rel_take``
+Release bank write enable                    6,036         two unbuffered nets, 46 and 45 loads
+===========================================  ============  =======================================
+
+So the path is long but not a loop. The accept decides ``apply``, and
+``apply`` chose which head and tail the close looked at. The close can send
+the held read-lock answer, which is itself a release, and so the accept
+came back into ``rel_valid_o``. The close fields only matter when an entry
+is applied or in the hold cycle, and no entry waits in the apply stage
+during a hold, so they can pick the entry by ``w1_valid_q`` instead, which
+takes the accept off the table reads. The write address path is the S5
+bank. The router wrote the S5 response at the slot after a release or drain
+of the same requester in the same cycle, so the S5 bank's address and
+enable waited for ``rel_take``.
+
+Commit 0a9ea8c makes both changes. The release engine's close fields
+(head, tail, line, way, dirty, fail and data) select on ``w1_valid_q``. The
+S5 bank keeps its words in a ring per requester, and each FIFO slot records
+the ring word it uses beside its bank, so the S5 write address and enable
+come from registers and ``s5_valid``. The release bank's address follows the
+requester alone, and only its enable waits for the release. No port, slot
+order or response cycle changes.
+
+===============================================  =========  =========  ========
+Run                                              Commit     Netlist    Estimate
+===============================================  =========  =========  ========
+``make synth-engine ENGINE=qpc``                 ac24625    -3,939 ps  -18 ps
+``make synth-engine ENGINE=qpc``                 0fa0d09    -2,351 ps  +1 ps
+``make synth-engine ENGINE=qpc``, before merge   0a9ea8c    -1,834 ps  +10 ps
+``make synth-engine ENGINE=qpc``                 a1ec9ea    -2,073 ps  +11 ps
+``make synth``                                   0fa0d09    -9,565 ps  +11 ps
+``make synth``                                   a1ec9ea    -1,660 ps  +21 ps
+===============================================  =========  =========  ========
+
+The run at ac24625 repeats the figures of the table above, and its worst
+path has the same start and end, the write address (-3,939 ps, depth 45)
+ahead of the enable (-3,270 ps). Alone, the engine's path got shorter from
+ac24625 to 0fa0d09. The commits on the four files of this path in that
+range are the refetch after a double-bit error (2f39ef4), the credit
+change (6f1c1da), their merges and a reformat. None of them touched the
+close or the S5 slot. The worse whole-design figure at 0fa0d09 therefore
+sits in the unbuffered macro nets rather than in the logic, because the
+delay of such a net depends on the cell that synthesis picks to drive it
+(an INVx1 and an OR4x1 took 1.6 and 1.9 ns in our runs). That netlist was
+not kept, so which cell it was is not known.
+
+The run at 0a9ea8c was made on the working tree before the commit
+(``SYNTH_REV=``) and holds the same RTL. With both changes the response RAMs
+left the 1,000 worst end points, which now reach down to -1,386 ps. The
+run at a1ec9ea adds the poisoned-lock change on top. Its worst
+path is the select stage's PID to the line RAM's read address (-2,073 ps,
+depth 28), whose logic arrives by about 2.0 ns and whose last 2.8 ns are two
+unbuffered nets of 38 and 32 macro pins. The release bank's enable comes
+next (-872 ps, depth 42), from the S3 lookups through the close, and the
+1,000 worst end points reach down to -569 ps. TNS went from -18.3 to -4.3
+million ps and the estimate from +1 ps to +11 ps. The line RAM path is 239 ps
+worse than at 0a9ea8c, where it started at the retry queue's ``late_q``.
+We have not checked whether the merged change or the run itself moved it.
+
+``make synth`` at a1ec9ea, the whole design with both changes and the
+poisoned-lock change, has a netlist slack of -1,660 ps where 0fa0d09 had
+-9,565 ps, and the estimate meets the clock with 21 ps to spare. The run
+took 27 minutes on two threads on a busy machine. Its worst path is the
+QPC release select to the line RAM's read address (-1,660 ps, depth 33).
+It starts at the retry queue's ``push_q``, which by the RTL reaches
+``apply`` through the owner flags (``own_wait``) and ``late_go``. The release bank of the response RAMs is no longer
+among the 1,000 worst end points, which reach down to -833 ps. The S5 bank's
+enable misses by 1,161 ps from ``s5_rsp_q`` at a depth of only 10, so
+nearly all of it is the unbuffered net to the 45 macros. The other groups are the
+same release select into the router's spill queue and credit counters
+(-1,229 ps to -930 ps), S3 to the data bank address (-1,146 ps) and S3 to
+the outstanding manager's PID-indexed state (-926 ps to -835 ps).
+
+What remains on the release path is the select stage itself, which reads
+the line RAM in the cycle that it picks the next PID, and the release
+bank's enable, which still waits for the apply and the close. Registering
+the requester and operation of the next entry at the select would take the
+table read off the accept. We have not done it, because the chain proofs
+would then need an invariant that ties those registers to the table.
 
 Response FIFOs and write queue in RAMs
 --------------------------------------

@@ -158,9 +158,9 @@ other jobs, of which `make test` took about 16 minutes and the mutants about
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 309 s in all | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; not run since | pass (at a1b8ef9) | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
-| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +1 ps at eea0091 (refetch in); -4 ps at 889f9d2 after the whole-design fixes, on the host address add between two ports, a path `sb_top` does not have | miss (engine alone) | `make synth-engine ENGINE=qpc` |
-| The same, netlist before buffering | no negative slack | -3,635 ps at eea0091 (release engine to response RAM write address) | miss | `make synth-engine ENGINE=qpc` |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +11 ps / -9,565 ps at 0fa0d09 (every unit, the refetch and the credit change; later commits changed only RTL assertions and comments); 215,757 registers | pass / miss | `make synth` |
+| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +11 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change merged); +1 ps at 0fa0d09 | pass | `make synth-engine ENGINE=qpc` |
+| The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -226,19 +226,25 @@ Targets and sign-off
   misses per round trip in the specification. Two attempts were made (the
   claimed miss that binds a PID without a second pass, and the claimed miss
   that gives its credit back at S3), and the figures above are the best.
-- Timing: the whole design meets 3.0 ns on the layout estimate (+11 ps) but
-  its netlist before buffering misses by 9,565 ps, at 0fa0d09 (later
-  commits changed only assertions and comments in the RTL). It was -2,940 ps
-  at ac24625, before the refetch and the credit change, and we have not
-  traced what made it worse. The worst netlist paths run from the release engine's PID register to the QPC response RAM
-  write address. The release, the router's room and the RAM write form one
-  combinational loop that a register alone does not break (a registered
-  release with a bypass of the response RAM would), and the macro address
-  nets are unbuffered in the netlist. Every path worse than -1 ns is listed
-  in `doc/timing.rst`; none was removed by a register or a copied driver.
-  The QPC engine synthesized alone misses the estimate by 4 ps on the host
-  address add between two ports, a path that `sb_top` does not have.
+- Timing: the whole design meets 3.0 ns on the layout estimate (+21 ps)
+  but its netlist before buffering misses by 1,660 ps, at a1ec9ea. The
+  worst netlist path is the QPC release engine's select to the line RAM's
+  read address, whose last 2.8 ns are unbuffered macro nets. The path from
+  the release engine's PID register into the QPC response RAMs, which was
+  -9,565 ps at 0fa0d09, is traced in `doc/timing.rst` (Release path to the
+  response RAMs). It was long, not a loop: the router's accept chose the
+  head that the release's close read, and a release or drain of the same
+  cycle chose the S5 bank's write slot. Commit 0a9ea8c takes both selects
+  off the release path with no change of cycle. The release bank's write
+  enable still waits for the release, and the macro address and enable
+  nets stay unbuffered in the netlist. The QPC engine synthesized alone,
+  which missed the estimate by 4 ps at 889f9d2 on the host address add
+  between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
   Nothing has been placed and routed.
+- The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
+  the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
+  load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
+  976 s, where the router before that change took 765 s beside it.
 - `make coverage` is not part of `make ci`: its Verilator build and run take
   about 55 minutes from scratch (26 for the build, 22 for the top-level run,
   7 for the unit suites), well over the half hour CI aims at. It was last
