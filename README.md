@@ -244,7 +244,9 @@ Targets and sign-off
 - The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
   the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
   load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
-  976 s, where the router before that change took 765 s beside it.
+  976 s, where the router before that change took 765 s beside it. In the
+  later mutant run of the router and outstanding manager rows at a1ec9ea
+  it passed in about 620 s.
 - `make coverage` is not part of `make ci`: its Verilator build and run take
   about 55 minutes from scratch (26 for the build, 22 for the top-level run,
   7 for the unit suites), well over the half hour CI aims at. It was last
