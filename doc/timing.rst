@@ -299,8 +299,8 @@ Apply, then the close's head and tail        1,341         ``apply`` selects ``c
 Head line                                    1,823         ``head_line_i[current_head]``
 Line compare behind own_hold (sb_cache)      2,070         ``s3_line == inst_line``
 Close and the held read-lock answer          2,326         ``owner_hold``, ``lock_emit``
-Release into the FIFO                        2,550         ``rel_valid_o``, ``rel_take``
-Release bank write enable                    6,036         two unbuffered nets, 46 and 45 loads
+Release into the FIFO and the bank enable    2,550         ``rel_valid_o``, ``rel_take``
+At the release bank's 45 macros              6,036         two unbuffered nets, 46 and 45 loads
 ===========================================  ============  =======================================
 
 So the path is long but not a loop. The accept decides ``apply``, and
@@ -338,12 +338,15 @@ path has the same start and end, the write address (-3,939 ps, depth 45)
 ahead of the enable (-3,270 ps). Alone, the engine's path got shorter from
 ac24625 to 0fa0d09. The commits on the four files of this path in that
 range are the refetch after a double-bit error (2f39ef4), the credit
-change (6f1c1da), their merges and a reformat. None of them touched the
-close or the S5 slot. The worse whole-design figure at 0fa0d09 therefore
-sits in the unbuffered macro nets rather than in the logic, because the
-delay of such a net depends on the cell that synthesis picks to drive it
-(an INVx1 and an OR4x1 took 1.6 and 1.9 ns in our runs). That netlist was
-not kept, so which cell it was is not known.
+change (6f1c1da), their merges and a reformat. The refetch added the
+retry queue's late pushes to its owner flags, which reach ``owner_hold``
+and ``late_go`` on this path, and the credit change touched the router's
+credit counters. Neither changed the close or the S5 slot. We take the
+worse whole-design figure at 0fa0d09 to sit in the unbuffered macro nets
+rather than in the logic, because the delay of such a net depends on the
+cell that synthesis picks to drive it (an INVx1 and an OR4x1 took 1.6 and
+1.9 ns in our runs). That netlist was not kept, so we could not confirm
+this.
 
 The run at 0a9ea8c was made on the working tree before the commit
 (``SYNTH_REV=``) and holds the same RTL. With both changes the response RAMs
@@ -364,11 +367,12 @@ poisoned-lock change, has a netlist slack of -1,660 ps where 0fa0d09 had
 took 27 minutes on two threads on a busy machine. Its worst path is the
 QPC release select to the line RAM's read address (-1,660 ps, depth 33).
 It starts at the retry queue's ``push_q``, which by the RTL reaches
-``apply`` through the owner flags (``own_wait``) and ``late_go``. The release bank of the response RAMs is no longer
-among the 1,000 worst end points, which reach down to -833 ps. The S5 bank's
-enable misses by 1,161 ps from ``s5_rsp_q`` at a depth of only 10, so
-nearly all of it is the unbuffered net to the 45 macros. The other groups are the
-same release select into the router's spill queue and credit counters
+``apply`` through the owner flags (``own_wait``) and ``late_go``. The
+release bank of the response RAMs is no longer among the 1,000 worst end
+points, which reach down to -833 ps. The S5 bank's enable misses by
+1,161 ps from ``s5_rsp_q`` at a depth of only 10, so nearly all of it is
+the unbuffered net to the 45 macros. The other groups are the same release
+select into the router's spill queue and credit counters
 (-1,229 ps to -930 ps), S3 to the data bank address (-1,146 ps) and S3 to
 the outstanding manager's PID-indexed state (-926 ps to -835 ps).
 
