@@ -380,7 +380,7 @@ def main():
                         help="compare payloads in every cycle, start a pair's registers apart, or queue a "
                         "wrapped pair's commands past the register block")
     parser.add_argument("--work", default=str(ROOT / "build/formal/mutants"))
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds")
     args = parser.parse_args()
 
     rows = [row for row in read_table(ROOT / "dv/mutants/mutants.csv") if row["id"] == args.id]

@@ -244,7 +244,9 @@ Targets and sign-off
   load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
   976 s, where the router before that change took 765 s beside it. In the
   later mutant run of the router and outstanding manager rows at a1ec9ea
-  it passed in about 620 s.
+  it passed in about 620 s. A proof's limit is now 1,800 s, so that a busy
+  CI machine does not fail a proof that passes, and a proof that reaches
+  it still fails the run.
 - `make coverage` is not part of `make ci`, and at 5afcb1b it cannot finish.
   The Verilator build with coverage took 20 minutes, and the top-level run
   then simulated about 450 ns of design time per second on the loaded
