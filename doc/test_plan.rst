@@ -1423,6 +1423,10 @@ test_ecc_tags  test_tag_double_in_flight_way          two flips in the tag of a 
                                                       line is poisoned, and after the driver's invalidate
                                                       a miss takes the way and the other three ways still
                                                       hit at ``t+5``
+test_ecc_tags  test_tag_double_failed_b_way_taken     the same drop (SRQC), with a miss taking the way
+                                                      before any invalidate: four more lines brought in
+                                                      one after another all hit again at ``t+5``, so the
+                                                      way the miss took can be evicted
 test_ecc_tags  test_tag_double_hidden_chain           two flips in the way of a chain that an invalidate
                                                       has hidden (QPC, MTT): a read of the line fetches
                                                       only after the hidden fill has ended, the

@@ -33,22 +33,15 @@ async def hit(env, cache, index, client, what):
         f"{what}: status {pending.status} latency {pending.latency}, expected ST_OK at t+5"
 
 
-@cocotb.test()
-async def test_tag_double_in_flight_way(dut):
-    """A way dropped by a double-bit tag error while its write-back awaits a failing B is free again after the
-    driver's invalidate, so the next miss of the set takes it and evicts nothing."""
-    env, inject = await ecc_bring_up(dut, "test_tag_double_in_flight_way", seed=1601, watchdog=6000)
-    maint = MaintDriver(env)
-    env.core.set_fixed_latency(150)
-    regs = env.registers
-    cache = "srqc"
+async def drop_way_before_failed_b(env, inject, maint, cache, set_index, tags):
+    """Fills ways 0 to 3 of the set with the tags, all dirty, then drops way 0 by a double-bit tag error while its
+    write-back from write back all awaits a B that fails."""
     cfg = CONFIGS[cache]
-    set_index = 40
-    tags = [1, 2, 3, 4]
+    regs = env.registers
     lines = [cfg.line_from(set_index, tag) for tag in tags]
     lost = lines[0]
 
-    # Ways 0 to 3 hold tags 1 to 4, all dirty
+    # Ways 0 to 3 hold the four tags, all dirty
     await fill_set_dirty(env, cache, set_index, tags)
     await env.cycles(SETTLE)
 
@@ -72,6 +65,23 @@ async def test_tag_double_in_flight_way(dut):
     status = await maint.wait(command, 20000)
     assert status == ST_HOST_ERR, f"write back all ended {status}, expected ST_HOST_ERR"
     await regs.write("SB_MAINT_ERROR", regs.address("SB_MAINT_ERROR_HOST_ERR"))
+
+
+@cocotb.test()
+async def test_tag_double_in_flight_way(dut):
+    """A way dropped by a double-bit tag error while its write-back awaits a failing B is free again after the
+    driver's invalidate, so the next miss of the set takes it and evicts nothing."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_in_flight_way", seed=1601, watchdog=6000)
+    maint = MaintDriver(env)
+    env.core.set_fixed_latency(150)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    set_index = 40
+    tags = [1, 2, 3, 4]
+    lines = [cfg.line_from(set_index, tag) for tag in tags]
+    lost = lines[0]
+
+    await drop_way_before_failed_b(env, inject, maint, cache, set_index, tags)
     poisoned = env.read(cache, 2, lost << cfg.offset_bits, expect_fixed=True)
     await env.wait_done([poisoned], 200, "a read of the line whose write-back failed")
     assert poisoned.status == ST_POISONED, f"status {poisoned.status}, expected ST_POISONED"
@@ -89,6 +99,44 @@ async def test_tag_double_in_flight_way(dut):
     for client, line in enumerate(lines[1:]):
         await hit(env, cache, line << cfg.offset_bits, client,
                   f"tag {line >> (cfg.sets - 1).bit_length()} after the miss that should have taken way 0")
+    await settle_and_check(env, [cache])
+
+
+@cocotb.test()
+async def test_tag_double_failed_b_way_taken(dut):
+    """A way dropped by a double-bit tag error while its write-back awaits a failing B is free once the B has
+    failed: a miss takes it before any invalidate, and afterwards all four ways of the set hold lines."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_failed_b_way_taken", seed=1604, watchdog=6000)
+    maint = MaintDriver(env)
+    env.core.set_fixed_latency(150)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    set_index = 41
+    lost = cfg.line_from(set_index, 1)
+    await drop_way_before_failed_b(env, inject, maint, cache, set_index, [1, 2, 3, 4])
+
+    # A miss takes the free way with the failed B's slot still poisoned
+    newcomer = env.read(cache, 3, cfg.line_from(set_index, 5) << cfg.offset_bits)
+    await env.wait_done([newcomer], 2000, "a miss to the set after the failed B")
+    assert newcomer.status == ST_OK, f"status {newcomer.status}, expected ST_OK"
+    await env.cycles(SETTLE)
+
+    # Four consecutive misses fill every way, so all four lines stay cached
+    others = [cfg.line_from(set_index, tag) for tag in (6, 7, 8, 9)]
+    for client, other in enumerate(others):
+        fetched = env.read(cache, client, other << cfg.offset_bits)
+        await env.wait_done([fetched], 2000, f"line {other:#x} into the set")
+        assert fetched.status == ST_OK, f"line {other:#x}: status {fetched.status}, expected ST_OK"
+    await env.cycles(SETTLE)
+    for client, other in enumerate(others):
+        await hit(env, cache, other << cfg.offset_bits, client, f"line {other:#x} with the set full")
+
+    poisoned = env.read(cache, 4, lost << cfg.offset_bits, expect_fixed=True)
+    await env.wait_done([poisoned], 200, "a read of the line whose write-back failed")
+    assert poisoned.status == ST_POISONED, f"status {poisoned.status}, expected ST_POISONED"
+    invalidate = await maint.invalidate(cache, lost << cfg.offset_bits)
+    status = await maint.wait(invalidate, 4000)
+    assert status == ST_OK, f"invalidate ended {status}"
     await settle_and_check(env, [cache])
 
 
