@@ -156,8 +156,13 @@ LEMMAS = {
 # its cycles are over, which makes the equality inductive, and k-induction
 # proves it in a few minutes where abc pdr on the outputs alone ran past the
 # time limit.
+#
+# A row whose fault changes only a value that no register and no output
+# reads is settled with no window: every register is equal in every cycle.
 SETTLED = {
     "M040": {"s4_tag_set_q": 1, "s5_tag_set_q": 2},
+    "M087": {},
+    "M088": {"slot_cell_q": 1},
     "M065": {"scrub_fix_way_q": 1},
     "M066": {"scrub_fix_q": 1},
     "M004": {"s5_tag_valid_q": 1},
@@ -196,10 +201,63 @@ def router_reads(ports, gold, gate):
     return wires, lines, {"rdata_q"}
 
 
+def router_cells(ports, gold, gate):
+    """S5 ring words of the response router, compared where the design reads them.
+
+    Each data FIFO slot records the ring word that holds its S5 response. A
+    slot's word is written by the S5 push that fills the slot, and read only
+    while the slot is counted and names the S5 bank, so we compare it only
+    then. A bank's registered read address is compared in the cycles it
+    reads. With the FIFO's pointer invariant (the write pointer is the
+    count past the read pointer), which is proved as well, this is
+    inductive.
+    """
+    lines = ["    if (!first_q) begin"]
+    port = 0
+    while f"gold.g_fifo[{port}].g_data.slot_cell_q" in ports:
+        prefix = f"gold.g_fifo[{port}]."
+        cells, banks = prefix + "g_data.slot_cell_q", prefix + "g_data.slot_bank_q"
+        count, read = gold(prefix + "count_q"), gold(prefix + "read_ptr_q")
+        depth = len(ports[banks]["bits"]) // 2
+        width = len(ports[cells]["bits"]) // depth
+        write = gold(prefix + "write_ptr_q")
+        lines.append(f"      assert ((32'({read}) + 32'({count})) % 32'd{depth} == 32'({write}));")
+        for slot in range(depth):
+            counted = f"((32'd{slot} + 32'd{depth} - 32'({read})) % 32'd{depth}) < 32'({count})"
+            field = f"[{width * (slot + 1) - 1}:{width * slot}]"
+            lines.append(f"      assert (!({counted} && {gold(banks)}[{2 * slot + 1}:{2 * slot}] == 2'd0) || "
+                         f"{gold(cells)}{field} == {gate(cells.replace('gold.', 'gate.', 1))}{field});")
+        port += 1
+    read_enable, address = gold("gold.bank_re_q"), "gold.bank_raddr_q"
+    banks = len(ports["gold.bank_re_q"]["bits"])
+    width = len(ports[address]["bits"]) // banks
+    for bank in range(banks):
+        field = f"[{width * (bank + 1) - 1}:{width * bank}]"
+        lines.append(f"      assert (!{read_enable}[{bank}] || "
+                     f"{gold(address)}{field} == {gate(address.replace('gold.', 'gate.', 1))}{field});")
+    lines.append("    end")
+    return [], lines, {"slot_cell_q", "bank_raddr_q"}
+
+
+def joined(*readers):
+    """Late reads of several kinds in one pair."""
+    def read(ports, gold, gate):
+        wires, lines, late = [], [], set()
+        for reader in readers:
+            more_wires, more_lines, more_late = reader(ports, gold, gate)
+            wires, lines, late = wires + more_wires, lines + more_lines, late | more_late
+        return wires, lines, late
+    return read
+
+
 # Registers of a settled pair that differ for a while after the reset, with
-# the invariants that say when the design reads them
+# the invariants that say when the design reads them, per module and, where
+# a row needs more, per row
 LATE_READS = {
     "sb_rsp_router": router_reads,
+}
+LATE_READS_ROW = {
+    "M088": joined(router_reads, router_cells),
 }
 
 
@@ -257,6 +315,9 @@ def pair_miter(ports, equal_start, lemmas=None, settled=None, late_reads=None):
         lines += [f"    if (!first_q) assert (gold_{number} == gate_{number});" for number, _, _ in pairs]
     lines += extra_lines
     if settled is not None:
+        # The step count agrees with the first two steps' flags, which
+        # k-induction does not know from a free start
+        lines += ["    assert (first_q == (step_q == 2'd0));", "    assert (second_q == (step_q == 2'd1));"]
         for number, name, _ in pairs:
             cycles = settled.get(name.split(".")[-1], 0)
             if cycles == 0:
@@ -332,13 +393,13 @@ def prove(row, work, masked, timeout):
 
         # A wrapped pair always starts equal, and its control is the bypass
         settled = SETTLED.get(row["id"]) if masked else None
-        late_reads = LATE_READS.get(module) if settled is not None else None
+        late_reads = LATE_READS_ROW.get(row["id"], LATE_READS.get(module)) if settled is not None else None
         text, count = pair_miter(ports, masked or module in WRAPPED, lemmas, settled, late_reads)
         if count == 0:
             return "no registers paired"
         (work / "pair_miter.sv").write_text(text)
         engine = "smtbmc yices" if settled is not None else "abc pdr"
-        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=max(settled.values()) + 2 if settled is not None else 20))
+        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=max(settled.values(), default=0) + 2 if settled is not None else 20))
     else:
         job.write_text(
             SBY.format(
