@@ -50,6 +50,17 @@ def consecutive(pendings, what):
     assert grants == list(range(grants[0], grants[0] + len(grants))), f"{what}: grants {grants} are not back to back"
 
 
+async def hold_other_ways(env, cache, set_index):
+    """Read three more lines of the set with long fills, so that way 0 is the only victim."""
+    cfg = CONFIGS[cache]
+    held = []
+    for tag in (2, 3, 4):
+        env.core.delay_reads(env.line_matcher(cache, cfg.line_from(set_index, tag)), 500)
+        held.append(env.read(cache, 4, cfg.line_from(set_index, tag) << cfg.offset_bits))
+    await env.cycles(20)
+    return held
+
+
 @cocotb.test()
 async def test_refetch_read_lock_dirty(dut):
     """A read-lock hit on a dirty line with a double-bit error is answered ST_POISONED and leaves no lock."""
@@ -128,12 +139,7 @@ async def test_refetch_way_taken_by_miss(dut):
         set_index = 90
         line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
 
-        # Ways 1 to 3 wait for long fills, so way 0 is the only victim
-        held = []
-        for tag in (2, 3, 4):
-            env.core.delay_reads(env.line_matcher(cache, cfg.line_from(set_index, tag)), 500)
-            held.append(env.read(cache, 4, cfg.line_from(set_index, tag) << cfg.offset_bits))
-        await env.cycles(20)
+        held = await hold_other_ways(env, cache, set_index)
         await at_falling_edge(env)
         inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
         env.model[cache].ecc_refetch(line, found=1)

@@ -11,7 +11,7 @@ from maint_driver import MaintDriver
 from scenarios import random_entry
 from sb_types import CONFIGS, ST_OK
 from test_ecc import clean_with_double, expect_refetch, make_resident, partial_mask, pick
-from test_ecc_design import Probe, consecutive, late_and_s3_push, late_push
+from test_ecc_design import Probe, consecutive, hold_other_ways, late_and_s3_push, late_push
 
 def bit(signal, number=0):
     return (int(signal.value) >> number) & 1
@@ -119,12 +119,7 @@ async def test_miss_beside_write_refetch(dut):
         set_index = 60
         line = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
 
-        # Ways 1 to 3 wait for long fills, so way 0 is the only victim
-        held = []
-        for tag in (2, 3, 4):
-            env.core.delay_reads(env.line_matcher(cache, cfg.line_from(set_index, tag)), 500)
-            held.append(env.read(cache, 4, cfg.line_from(set_index, tag) << cfg.offset_bits))
-        await env.cycles(20)
+        held = await hold_other_ways(env, cache, set_index)
         await at_falling_edge(env)
         inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
         env.model[cache].ecc_refetch(line, found=1)
