@@ -25,6 +25,8 @@ controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) $(firstword $(PROVED)) --unmasked --expect FAIL
 	@$(PROVE) M040 --unmasked --expect FAIL
 	@$(PROVE) M050 --unmasked --expect FAIL
+	@$(PROVE) M087 --unmasked --expect FAIL
+	@$(PROVE) M088 --unmasked --expect FAIL
 
 $(addsuffix _control,$(CONTROLS)):
 	@$(PROVE) $(@:_control=) --expect FAIL
