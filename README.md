@@ -133,9 +133,9 @@ Figures from the commit of this release, unless a row names another commit.
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
 the share of writes. The last clean-clone `bash .ci/run` (lint, test, elab,
-formal and mutants, at 64151d9) took about an hour on a machine shared with
-other jobs, of which `make test` took about 16 minutes and the mutants about
-30.
+formal and mutants, at 1f54b71) took about 70 minutes on a machine shared
+with other jobs, of which `make test` took about 22 minutes, formal 6 and
+the mutants about 40.
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -152,10 +152,10 @@ other jobs, of which `make test` took about 16 minutes and the mutants about
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 235 passed, none failed, at 64151d9 (clean clone, empty HOME); test_random_mix_forced_unlocks_errors, then listed as a known issue, passes since the reference model fix after it (suite B 22 of 22); one test listed as a known issue fails as listed | pass | `make test` |
+| Top-level and unit tests | all pass | 251 passed, none failed, at 1f54b71 (clean clone, empty HOME); no test is listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 67 rows over every unit: 56 killed, 9 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070), 2 waived (M004, M024), none open; about 30 minutes on four jobs in the clean-clone run at 64151d9 | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 309 s in all | pass | `make formal` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; about 40 minutes on four jobs in the clean-clone run at 1f54b71 | pass | `make mutants` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +11 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change merged); +1 ps at 0fa0d09 | pass | `make synth-engine ENGINE=qpc` |
