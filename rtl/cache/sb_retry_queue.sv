@@ -511,11 +511,7 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
   a_write_slot_behind_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_slot_q == (push_q && late_q ? next_slot(
-      next_slot(tail_q)
-  ) : push_q || late_q ? next_slot(
-      tail_q
-  ) : tail_q));
+      write_slot_q == advance(tail_q, push_q, late_q));
   a_late_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_i |-> room);
   a_late_at_tail :
