@@ -1,0 +1,167 @@
+"""Short throughput cases on one cache: a QPC miss burst and a write stream on one data bank."""
+
+import random
+
+import cocotb
+
+from ecc_inject import Injector, bank_of
+from scenarios import bring_up, random_entry, random_mask
+from sb_types import CONFIGS, NUM_CLIENTS, ST_OK
+
+HOST_LATENCY = 333
+QPC = CONFIGS["qpc"]
+
+
+def index_of(line):
+    return line << QPC.offset_bits
+
+
+def fills_of(env, line):
+    return [read for read in env.fill_log if read.cache == "qpc" and read.line == line]
+
+
+def is_miss(number, rate):
+    # Exactly rate of the stream, spread evenly
+    return int((number + 1) * rate) != int(number * rate)
+
+
+def late_grant(late, start):
+    if not late:
+        return "no request granted after the cycle it was presented"
+    first = min(late, key=lambda p: p.presented)
+    return (f"{len(late)} granted late, the first index {first.index:#x} presented in cycle {first.presented} "
+            f"(stream cycle {first.presented - start}) and granted in cycle {first.grant}")
+
+
+async def refused_during(env, stream, limit, what):
+    port = env.requests["qpc"]
+    before = port.refused_cycles
+    await env.wait_done(stream, limit, what)
+    return port.refused_cycles - before
+
+
+@cocotb.test()
+async def test_qpc_miss_burst(dut):
+    """Eighty QPC misses to distinct lines at one request per cycle, well inside one host round trip, then 240 hits.
+
+    Every offered request must be granted in the cycle it is offered, every hit
+    answered at t+5, every miss fetched once, and every response must match
+    the model.
+    """
+    env = await bring_up(dut, "test_qpc_miss_burst", seed=1701, watchdog=3000)
+    rng = random.Random(1701)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+
+    # Resident lines in sets 0 to 15, misses one per set from set 16
+    hot = [QPC.line_from(s, 0) for s in range(16)]
+    await env.warm("qpc", [index_of(line) for line in hot])
+    await env.cycles(20)
+    misses = [QPC.line_from(16 + n, 1) for n in range(80)]
+
+    start = env.cycle + 4
+    stream = []
+    for number, line in enumerate(misses):
+        client = number % NUM_CLIENTS
+        if number % 4 == 3:
+            stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                    random_mask(rng, "qpc", 0), not_before=start + number))
+        else:
+            stream.append(env.read("qpc", client, index_of(line), not_before=start + number))
+    hits = []
+    for number in range(240):
+        client = (len(misses) + number) % NUM_CLIENTS
+        line = hot[number % len(hot)]
+        offered = start + len(misses) + number
+        if number % 3 == 2:
+            hits.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                  random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
+        else:
+            hits.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
+
+    refused = await refused_during(env, stream + hits, 4000, "the miss burst and the hits behind it")
+    late = [p for p in hits if p.latency != 5]
+    env.record_figure("qpc refused request cycles, 80 misses then 240 hits", refused, 0, "cycles", refused == 0,
+                      note=f"1 request per cycle, host latency {HOST_LATENCY}")
+    offered_late = [p for p in stream + hits if p.grant != p.presented]
+    refetched = [line for line in misses if len(fills_of(env, line)) != 1]
+    await env.final_check()
+
+    assert refused == 0, f"{refused} cycles with a request refused, {late_grant(offered_late, start)}"
+    assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
+    assert all(p.status == ST_OK for p in stream + hits)
+    assert not refetched, f"lines not read exactly once: {[hex(line) for line in refetched[:4]]}"
+
+
+def bank_zero_lines():
+    """Resident lines, misses into invalid ways and the warm-up the misses need, all in data bank 0.
+
+    Way w of set s is in bank (w + s) mod 4 and a miss takes the lowest invalid
+    way. So a first line in a set with s mod 4 = 0 lands in way 0 of bank 0,
+    and a second line in a set with s mod 4 = 3 lands in way 1, also bank 0.
+    """
+    hot = [QPC.line_from(s, 0) for s in range(0, 64, 4)]
+    first = [QPC.line_from(s, 0) for s in range(64, QPC.sets, 4)]
+    second = [QPC.line_from(s, 1) for s in range(3, QPC.sets, 4)]
+    warm = [QPC.line_from(s, 0) for s in range(3, QPC.sets, 4)]
+    return hot, first + second, warm
+
+
+@cocotb.test()
+async def test_qpc_one_bank_writes(dut):
+    """1,200 QPC requests at one per cycle, 30% writes and 15% misses, every line in data bank 0.
+
+    The hits go to 16 resident lines in way 0 of sets 0, 4 and on, and every
+    miss installs into bank 0 too. The stream must be granted with no refused
+    cycle, and every response must match the model.
+    """
+    env = await bring_up(dut, "test_qpc_one_bank_writes", seed=1702, watchdog=3000)
+    rng = random.Random(1702)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    inject = Injector(env)
+    hot, fresh, warm = bank_zero_lines()
+
+    count = 1200
+    miss_rate = 0.15
+    needed = sum(1 for number in range(count) if is_miss(number, miss_rate))
+    first_count = len(fresh) - len(warm)
+    await env.warm("qpc", [index_of(line) for line in hot + warm[:max(0, needed - first_count)]], limit=8000)
+    await env.cycles(20)
+
+    start = env.cycle + 4
+    stream = []
+    placed = []
+    misses = iter(fresh)
+    for number in range(count):
+        client = number % NUM_CLIENTS
+        miss = is_miss(number, miss_rate)
+        line = next(misses) if miss else hot[rng.randrange(len(hot))]
+        if miss:
+            placed.append(line)
+        offered = start + number
+        if rng.random() < 0.3:
+            stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                    random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=not miss))
+        else:
+            stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=not miss))
+
+    refused = await refused_during(env, stream, count + 4000, "the one-bank stream")
+    env.record_figure("qpc refused request cycles, 30% writes and 15% misses on one data bank", refused, 0,
+                      "cycles", refused == 0, note=f"{count} requests, 1 per cycle, host latency {HOST_LATENCY}")
+
+    # The lines must sit where the replacement rules put them, or the stream
+    # did not load one bank
+    await env.cycles(20)
+    astray = []
+    for line in hot + placed:
+        set_index, tag = QPC.set_of_line(line), QPC.tag_of_line(line)
+        way = 0 if tag == 0 else 1
+        if bank_of(set_index, way) != 0 or inject.stored_tag("qpc", set_index, way) != tag:
+            astray.append(line)
+    offered_late = [p for p in stream if p.grant != p.presented]
+    await env.final_check()
+
+    assert not astray, f"{len(astray)} lines not in their bank-0 way, first {astray[0]:#x}"
+    assert refused == 0, f"{refused} cycles with a request refused, {late_grant(offered_late, start)}"
+    assert all(p.status == ST_OK for p in stream)
