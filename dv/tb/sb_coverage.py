@@ -335,7 +335,8 @@ def _sample_ecc(cache, where, kind, finder, state):
                   "refetch read", "refetch masked write", "refetch request behind", "refetch many readers",
                   "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix",
                   "scrub and request race", "refetch full retry queue",
-                  "poisoned read-lock"])
+                  "poisoned read-lock", "tag error in a locked way", "tag error in a lock handoff chain",
+                  "tag error beside a held B", "tag error found by the named index"])
 def _sample_ecc_case(case):
     pass
 
@@ -399,6 +400,16 @@ def counter_event(name, exact):
 
 def counter_wrap_event(name):
     _sample_counter_wrap(name)
+
+
+# Short throughput cases of one cache
+@CoverPoint("top.throughput.case", xf=lambda case: case, bins=["qpc miss burst", "qpc one data bank"])
+def _sample_throughput_case(case):
+    pass
+
+
+def throughput_case_event(case):
+    _sample_throughput_case(case)
 
 
 # Maintenance commands

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+import sb_coverage as coverage
 from ecc_inject import Injector, bank_of
 from scenarios import bring_up, random_entry, random_mask
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK
@@ -80,6 +81,7 @@ async def test_qpc_miss_burst(dut):
             hits.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
 
     refused = await refused_during(env, stream + hits, 4000, "the miss burst and the hits behind it")
+    coverage.throughput_case_event("qpc miss burst")
     late = [p for p in hits if p.latency != 5]
     env.record_figure("qpc refused request cycles, 80 misses then 240 hits", refused, 0, "cycles", refused == 0,
                       note=f"1 request per cycle, host latency {HOST_LATENCY}")
@@ -147,6 +149,7 @@ async def test_qpc_one_bank_writes(dut):
             stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=not miss))
 
     refused = await refused_during(env, stream, count + 4000, "the one-bank stream")
+    coverage.throughput_case_event("qpc one data bank")
     env.record_figure("qpc refused request cycles, 30% writes and 15% misses on one data bank", refused, 0,
                       "cycles", refused == 0, note=f"{count} requests, 1 per cycle, host latency {HOST_LATENCY}")
 
