@@ -17,8 +17,12 @@ def read_known(path):
     return reasons
 
 
-def known(list_path, results_path):
+def known(list_path, results_path, status_path=None):
     reasons = read_known(list_path)
+    run = "passed"
+    if status_path:
+        status = Path(status_path)
+        run = status.read_text().strip() if status.is_file() else "no status"
     outcomes = {}
     path = Path(results_path)
     if path.is_file():
@@ -33,6 +37,11 @@ def known(list_path, results_path):
     for name, reason in reasons.items():
         outcome = outcomes.get(name, "did not run to completion")
         note = "  (now passes, take it off the known-issue list)" if outcome == "passed" else ""
+
+        # A failed RTL assertion fails the run but no test in the results file
+        if outcome == "passed" and run != "passed":
+            outcome = f"passed in the results file, but the run ended {run}"
+            note = "  (see the run's log for assertions before taking it off the list)"
         print(f"known issue: {name}: {outcome}; {reason}{note}")
     return 0
 
@@ -92,7 +101,7 @@ def cover(out_path, inputs):
 
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "known":
-        return known(sys.argv[2], sys.argv[3])
+        return known(*sys.argv[2:5])
     if len(sys.argv) >= 3 and sys.argv[1] == "cover":
         return cover(sys.argv[2], sys.argv[3:])
     if len(sys.argv) >= 3 and sys.argv[1] == "figures":
@@ -104,7 +113,7 @@ def main():
             else:
                 inputs.append(word)
         return figures(sys.argv[2], inputs, **options)
-    print("usage: report.py known LIST RESULTS | figures OUT FIGURES... [--target T] [--tests M] | cover OUT COVERAGE...")
+    print("usage: report.py known LIST RESULTS [STATUS] | figures OUT FIGURES... [--target T] [--tests M] | cover OUT COVERAGE...")
     return 2
 
 
