@@ -197,8 +197,9 @@ async def test_tag_error_released_way_failed_b(dut):
     """A double-bit tag error in a way that a write-unlock released to its waiters while the write-back of write back
     all awaits a B, which then fails with SLVERR.
 
-    The finder of the error is granted 4 to 11 cycles after the unlock, over
-    the unlock's walk, and once after the waiters have their answers. As the Interface says, the line is
+    The hit that finds the error is presented 2 to 11 cycles after the
+    unlock's grant, over the unlock's walk, and once after the waiters have
+    their answers. As the Interface says, the line is
     poisoned once the B fails, until the driver's invalidate. Neither the line
     nor the index that the corrupted tag names may be installed under the
     corrupted tag: reads of both must come from the host, with the model's
@@ -207,7 +208,7 @@ async def test_tag_error_released_way_failed_b(dut):
     env, inject, rng = await start(dut, "test_tag_error_released_way_failed_b", 1803)
     maint = MaintDriver(env)
     regs = env.registers
-    for number, offset in enumerate(list(range(3, 11)) + [None]):
+    for number, offset in enumerate(list(range(1, 11)) + [None]):
         set_index = 220 + number
         line, neighbour, named = lines_of(set_index)
         what = "error after the walk" if offset is None else f"error {offset} cycles after the unlock"
