@@ -12,6 +12,8 @@ The last column names the test or run that covers the case. A name marked
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
 the protocol models and the top-level tests, rows 21 to 24 came from
 building and testing locks, and row 25 from a review of client isolation.
+Rows 27 to 32 came from directed tests of double-bit tag errors beside
+locks and of QPC capacity, and have no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -328,3 +330,67 @@ building and testing locks, and row 25 from a review of client isolation.
        port-cycles were counted in the router's unit testbench (32 in 3,000
        cycles under heavy back-pressure, none with ready clients).
      - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound
+   * - 27
+     - Client 0 holds the lock of a dirty QPC line, and a hit on another way
+       of the set finds two flipped bits in the locked way's tag. The
+       owner's next read, write and read are answered at ``t+5`` with data
+       that is not the locked line's. Three other clients' requests to the
+       line are answered ST_OK a host round trip later while the lock is
+       held, from a second copy read from the host. At the unlock
+       ``a_unlock_hit_on_locked_way`` and ``a_locked_ways_held`` fire, and a
+       read of the index the corrupted tag names is never answered. All but
+       the first symptom were seen with the testbench set to go on past its
+       first error.
+     - wrong data, hang
+     - None yet. The README's known issues suggest restoring the tag from the
+       lock table's record of the line.
+     - test_tag_error_locked_way (known issue)
+   * - 28
+     - The same after a fill-pending way's chain hands the lock to a waiting
+       read-lock at its close, the error found while the fill is pending.
+       The new owner's read is answered with data that is not the locked
+       line's, ``a_bank_read_ahead`` fires, and, past the first error, the
+       read of the named index is never answered.
+     - wrong data, hang
+     - None yet.
+     - test_tag_error_lock_handoff_chain (known issue)
+   * - 29
+     - A locked, dirty QPC line is sent by write back all and its B held. The
+       write-unlock releases four waiters, and a hit presented 2 to 5 cycles
+       after the unlock's grant finds two flipped bits in the line's tag.
+       After the B fails, a read of the index that the corrupted tag names
+       returns data that is not its own, so the line was installed under the
+       corrupted tag. With the hit presented 6 to 13 cycles after the
+       unlock, or after the waiters have their answers, the outcome is
+       correct. Presented 1 cycle after it, the hit
+       also trips ``a_install_pending_way``, ``a_bank_read_ahead`` and
+       ``a_locked_ways_held``. The cycle sweep was run with a copy of the
+       test that takes one offset per run.
+     - wrong data
+     - None yet.
+     - test_tag_error_released_way_failed_b (known issue)
+   * - 30
+     - The first request to find two flipped bits in a fill-pending way's
+       tag is a read of the index the corrupted tag names. Uncached, the read
+       is answered correctly but only after the pending line's fill, 752
+       cycles after its grant with a 150-cycle host, and
+       ``a_pending_has_entry`` fires. Cached and dirty in another way, the
+       read is answered ST_POISONED at ``t+5``, and ``a_one_way_matches``,
+       ``a_hit_reads_live_way`` and ``a_pending_has_entry`` fire.
+     - wrong status, assertion
+     - None yet.
+     - test_tag_error_found_by_named_index (known issue)
+   * - 31
+     - Eighty QPC misses to different lines at one request per cycle inside
+       one host round trip. The 80th is refused, and every request behind it
+       waits, 517 refused cycles in all.
+     - requirement missed
+     - None yet. The QPC engine has 64 PIDs and a 16-entry retry queue.
+     - test_qpc_miss_burst (known issue)
+   * - 32
+     - QPC requests at one per cycle with 30% writes and 15% misses, every
+       line in data bank 0. The first request is refused in cycle 17 of the
+       stream, 1,310 refused cycles over 1,200 requests.
+     - requirement missed
+     - None yet.
+     - test_qpc_one_bank_writes (known issue)

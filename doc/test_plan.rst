@@ -777,6 +777,48 @@ stream. The run also reports the cycles in which a request was offered and
 none was granted (none on any cache) and the response time after the last
 fill beat (a mean of 4.0 to 4.1 cycles, at most 5).
 
+Capacity cases
+~~~~~~~~~~~~~~
+
+test_capacity runs two short QPC streams at one request per cycle with a
+fixed host latency of 333 cycles and no other traffic. Every response is
+checked against the model, and the figure is the number of cycles in which
+an offered request was refused.
+
+test_qpc_miss_burst offers 80 misses to lines of 80 different sets in 80
+cycles, a quarter of them writes, and then 240 hits to 16 resident lines,
+all inside one host round trip. Every hit must be answered at ``t+5`` and
+every missed line read once. The Interface (Throughput) asks for no refused
+cycle at miss rates up to 15%, and a burst like this one is more than 64
+PIDs and a 16-entry retry queue can take, so the case holds the QPC engine
+to the larger sizing it needs.
+
+test_qpc_one_bank_writes offers 1,200 requests with 30% writes and exactly
+15% misses, all on data bank 0. Way ``w`` of set ``s`` is in bank
+``(w + s) mod 4`` (Architecture document, RAMs) and a miss takes the lowest invalid
+way (Interface document, Replacement), so the hits go to the first line of sets 0,
+4, up to 60, which sits in way 0, and the misses to the first line of sets
+64, 68 and on (way 0) and to the second line of sets 3, 7 and on (way 1),
+after a first line has been put in way 0. The test checks the stored tags
+afterwards, so a stream that did not load one bank fails.
+
+=========================================  ==============  ======  ======  =====================
+Case                                       Refused cycles  Target  Result  Make target
+=========================================  ==============  ======  ======  =====================
+QPC, 80 misses then 240 hits               517             0       miss    ``make known-issues``
+(test_qpc_miss_burst)
+QPC, 1,200 requests, 30% writes, 15%       1,310           0       miss    ``make known-issues``
+misses, one data bank
+(test_qpc_one_bank_writes)
+=========================================  ==============  ======  ======  =====================
+
+The figures are from the run at f31cadd in dv/tests, with ``SIM_ONLY`` set
+to test_capacity. In the burst the 80th miss is the first request refused,
+and every request behind it then waits, so the count grows with the rest of
+the stream. In the one-bank stream the first refusal comes in cycle 17 of
+the stream, a hit to a resident line, before any miss has been answered.
+Both tests are known issues.
+
 Cover points
 ------------
 
@@ -805,6 +847,8 @@ top.lock.unlock_waiters        requests released by a write-unlock (0, 1, 2 to 5
 top.lock.unlock_new_owner      a write-unlock whose release hands the lock to a queued
                                read-lock, and one that does not
 top.lock.reset_held            reset with a QPC lock held
+top.throughput.case            a short capacity stream run: the QPC miss burst and the QPC
+                               stream on one data bank
 =============================  ==============================================================
 
 The opcode bin "other" holds the lock opcodes as well as the unsupported
@@ -820,7 +864,8 @@ sampled, and every bin of every cover point in the file must be hit at least
 once. A bin that cannot be hit is listed in dv/coverage/cover_exclusions.txt
 as ``cover point | bin | reason``, one line each, and a line without a
 reason, or one that names a bin the file does not have, fails the target.
-The list is empty. A bin that can be hit but was not, such as the DECERR fill
+The list holds only the bins that tests on the known-issue list alone hit,
+since ``make coverage`` leaves those tests out. Each comes off with its test. A bin that can be hit but was not, such as the DECERR fill
 with nine or more waiters, fails the target until a test reaches it. The
 result is written to build/coverage/cover_points.txt.
 
@@ -1493,6 +1538,61 @@ from a corrected hit's grant to ``irq_o`` rising, and from the start of the
 APB write to ``irq_o`` falling, and then times the hit so that both would
 move ``irq_o`` in the same cycle.
 
+Double-bit tag errors beside locks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+test_tag_lock_errors flips two bits of the tag of a QPC way whose line is
+locked, is handed a lock by its chain, or was just released by a
+write-unlock. The flips are bits 0 and 1, so tag 4 reads as tag 7 of the same
+set, and the tests also read that named index. Another line of the set is
+resident, and a hit on it at ``t+5`` is the request that finds the error,
+except in the last test.
+
+The Interface (ECC and scrubber) says that a locked way keeps its state and
+that a fill-pending way's chain is served but its line not installed. It has
+no sentence for what the owner, the other clients and a read of the named
+index see next, so the first two tests expect the natural outcome. The
+locked line stays findable and single. The owner's requests and its
+write-unlock are answered at ``t+5`` with the model's data, other clients
+wait behind the lock and see the owner's data after the unlock, no host read
+of the line starts while it is locked, and the named index is a plain miss,
+read from the host without waiting for the lock. The final read-back of
+every touched entry expects the owner's writes to be kept.
+
+====================================  ============================================================
+Test                                  What it checks
+====================================  ============================================================
+test_tag_error_locked_way             the error in the way of a locked, dirty line (set 200): the
+                                      owner's read, write and read, three other clients' requests
+                                      and a read of the named index while it is locked, then the
+                                      unlock and reads of both indexes
+test_tag_error_lock_handoff_chain     the error in a fill-pending way (set 210) whose chain holds a
+                                      read and a read-lock of two clients and a read of a third,
+                                      with one more read joining after the error: the read-lock
+                                      takes the lock at the walk's close, the entries of other
+                                      clients stay behind it, and the same checks follow, with one
+                                      host read of the line in all
+test_tag_error_released_way_failed_b  a locked, dirty line with four waiters is sent by write back
+                                      all and its B held, the unlock releases the waiters, and the
+                                      hit that finds the error is presented 2 to 11 cycles after the
+                                      unlock's grant (sets 220 to 229) or after the waiters are
+                                      answered (set 230). The B then fails: write back all ends with
+                                      a host error, the line answers ST_POISONED at ``t+5``, the
+                                      named index is read from the host, and after the driver's
+                                      invalidate the line is read from the host again
+test_tag_error_found_by_named_index   the first request to find the error in a fill-pending way is
+                                      a read of the named index, uncached (set 230) and dirty in
+                                      another way (set 231): the chain is answered ST_OK, the named
+                                      index is a miss read from the host or a hit at ``t+5``, the
+                                      record holds the set, the next read of the line fetches it
+                                      again, and no simulation assertion fires
+====================================  ============================================================
+
+The tests do not check the ECC counters, because every request to the set
+finds the corrupted field again until it is rewritten. All four fail on the
+RTL at f31cadd (``make known-issues`` in dv/tests with ``SIM_ONLY`` set to
+test_tag_lock_errors) and are listed as known issues below.
+
 ECC and counter cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1508,7 +1608,9 @@ top.ecc.case                   chain on a neighbouring way, masked merge, severa
                                read-lock on a poisoned line, and
                                the refetch of a read, a masked write, a request behind, many
                                readers, a read-lock, a walk read, during a release, with a full
-                               retry queue and in the random mix
+                               retry queue and in the random mix, and a double-bit tag error in
+                               a locked way, in a lock handoff chain, beside a held B and found
+                               by the named index
 top.error                      record kind 0 to 5, overflow 0 and 1
 top.irq                        class 0 to 3 x interrupt enabled, class x recorded
 top.irq.clear_race             error one cycle before, in, and one cycle after the clear
@@ -1808,8 +1910,31 @@ Known issues
 ------------
 
 A test that fails for a known reason is added to dv/tests/known_issues.txt
-with its reason, runs in a simulation of its own, and is listed here. No
-test fails at present.
+with its reason, runs in a simulation of its own, and is listed here. A
+failed RTL assertion fails that simulation but no test in its results file,
+so ``make known-issues`` prints the run's outcome beside a test that passed
+there. These tests fail on the RTL at f31cadd:
+
+============================================  ==============================================
+Test                                          What goes wrong
+============================================  ==============================================
+test_tag_error_locked_way                     the owner's read after the error is answered
+                                              at ``t+5`` with data that is not the locked
+                                              line's, and ``a_bank_read_ahead`` fires
+test_tag_error_lock_handoff_chain             the same for the new owner after a lock
+                                              handoff
+test_tag_error_released_way_failed_b          with the error found in the first cycles of
+                                              the unlock's walk the line is installed
+                                              under the corrupted tag, so the read of the
+                                              named index returns other data
+test_tag_error_found_by_named_index           ``a_pending_has_entry`` fires, and with the
+                                              named index cached in another way its read
+                                              is answered ST_POISONED and
+                                              ``a_one_way_matches`` and
+                                              ``a_hit_reads_live_way`` fire
+test_qpc_miss_burst                           the 80th miss of the burst is refused
+test_qpc_one_bank_writes                      requests are refused in most cycles
+============================================  ==============================================
 
 Known weaknesses of the testbench:
 

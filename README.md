@@ -185,13 +185,19 @@ Features and behaviour
   hands the lock to a waiting read-lock at its close, or in one that a
   write-unlock released to its waiters after write back all had sent the
   line (its B still due, or failed). Both are installed under the corrupted
-  tag. Found by reasoning, not tested. Restoring the tag from the lock
-  table's record of the line would close it and was not attempted.
+  tag. test_tag_lock_errors shows the locked and the handed-over cases,
+  where the owner also reads data that is not its line's, and the released
+  case when the request that finds the error comes in the first cycles of
+  the unlock's walk (Design review, rows 27 to 29). Restoring the
+  tag from the lock table's record of the line would close it and was not
+  attempted.
 - When the request that first finds a double-bit tag error in a
   fill-pending way is itself to the index that the corrupted tag names, the
   outcome is as the Interface says, but two simulation assertions can fire
   (`a_pending_has_entry`, and `a_one_way_matches` if that index is also
-  cached in another way). Found by reasoning, not tested.
+  cached in another way). test_tag_error_found_by_named_index shows both,
+  and with the index cached in another way its read is answered
+  ST_POISONED (Design review, row 30).
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
@@ -209,6 +215,11 @@ Features and behaviour
 
 Targets and sign-off
 
+- Two short QPC capacity cases fail (test_capacity, known issues). A burst
+  of 80 misses at one request per cycle inside one host round trip has its
+  80th miss refused, since the engine has 64 PIDs and a 16-entry retry
+  queue, and a stream with 30% writes and 15% misses whose lines all sit in
+  one data bank is refused from its 17th cycle (Test plan, Capacity cases).
 - The throughput target is missed at full length (`make targets`), though
   the short runs of `make test` meet it. Over 20,000 offered requests the
   refused request cycles are QPC 19,407 (reads only) and 20,003 (30% writes)
