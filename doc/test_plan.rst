@@ -795,12 +795,12 @@ to the larger sizing it needs.
 
 test_qpc_one_bank_writes offers 1,200 requests with 30% writes and exactly
 15% misses, all on data bank 0. Way ``w`` of set ``s`` is in bank
-``(w + s) mod 4`` (Architecture document, RAMs) and a miss takes the lowest invalid
-way (Interface document, Replacement), so the hits go to the first line of sets 0,
-4, up to 60, which sits in way 0, and the misses to the first line of sets
-64, 68 and on (way 0) and to the second line of sets 3, 7 and on (way 1),
-after a first line has been put in way 0. The test checks the stored tags
-afterwards, so a stream that did not load one bank fails.
+``(w + s) mod 4`` (Architecture document, RAMs) and a miss takes the lowest
+invalid way (Interface document, Replacement). So the hits go to the first
+line of sets 0, 4, up to 60, which sits in way 0, and the misses to the
+first line of sets 64, 68 and on (way 0) and to the second line of sets 3,
+7 and on (way 1), after a first line has been put in way 0. The test checks
+the stored tags afterwards, so a stream that did not load one bank fails.
 
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
