@@ -186,18 +186,20 @@ Features and behaviour
   write-unlock released to its waiters after write back all had sent the
   line (its B still due, or failed). Both are installed under the corrupted
   tag. test_tag_lock_errors shows the locked and the handed-over cases,
-  where the owner also reads data that is not its line's, and the released
-  case when the request that finds the error comes in the first cycles of
-  the unlock's walk (Design review, rows 27 to 29). Restoring the
+  where the owner also reads data that is not its line's and the read of
+  the named index is never answered, even after the unlock. It shows the
+  released case when the request that finds the error comes in the first
+  cycles of the unlock's walk (Design review, rows 27 to 29). Restoring the
   tag from the lock table's record of the line would close it and was not
   attempted.
 - When the request that first finds a double-bit tag error in a
-  fill-pending way is itself to the index that the corrupted tag names, the
-  outcome is as the Interface says, but two simulation assertions can fire
-  (`a_pending_has_entry`, and `a_one_way_matches` if that index is also
-  cached in another way). test_tag_error_found_by_named_index shows both,
-  and with the index cached in another way its read is answered
-  ST_POISONED (Design review, row 30).
+  fill-pending way is itself to the index that the corrupted tag names, two
+  simulation assertions can fire (`a_pending_has_entry`, and
+  `a_one_way_matches` if that index is also cached in another way).
+  test_tag_error_found_by_named_index shows both. It also shows that with
+  the index cached in another way the read is answered ST_POISONED instead
+  of hitting, and that uncached it is answered only after the pending
+  line's fill (Design review, row 30).
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
