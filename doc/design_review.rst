@@ -390,7 +390,9 @@ locks and of QPC capacity, and have no fix yet.
    * - 32
      - QPC requests at one per cycle with 30% writes and 15% misses, every
        line in data bank 0. The first request is refused in cycle 17 of the
-       stream, 1,310 refused cycles over 1,200 requests.
+       stream, 1,310 refused cycles over 1,200 requests. With the hits
+       spread over all four banks and the misses as before, a copy of the
+       test had none.
      - requirement missed
      - None yet.
      - test_qpc_one_bank_writes (known issue)

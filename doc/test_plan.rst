@@ -817,7 +817,9 @@ to test_capacity. In the burst the 80th miss is the first request refused,
 and every request behind it then waits, so the count grows with the rest of
 the stream. In the one-bank stream the first refusal comes in cycle 17 of
 the stream, a hit to a resident line, before any miss has been answered.
-Both tests are known issues.
+A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
+over all four banks, and the misses as before, had no refused cycle. Both
+tests are known issues.
 
 Cover points
 ------------
