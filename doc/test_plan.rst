@@ -344,6 +344,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
+test_capacity        (two tests)                            short QPC capacity cases, under Targets below
 test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
