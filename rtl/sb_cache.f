@@ -22,6 +22,9 @@ rtl/cache/sb_scrubber.sv
 rtl/cache/sb_dwq.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
+rtl/cache/sb_mshr_table.sv
+rtl/cache/sb_mshr_fill.sv
+rtl/cache/sb_mshr_wait.sv
 rtl/cache/sb_mshr.sv
 rtl/cache/sb_wb_buffer.sv
 rtl/cache/sb_lock_table.sv

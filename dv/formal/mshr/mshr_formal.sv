@@ -257,18 +257,18 @@ module mshr_formal
   logic [1:0]                          stage_valid;
   logic [1:0][PidWidth-1:0]            stage_pid;
 
-  assign busy          = u_mshr.busy_q;
-  assign cam           = u_mshr.cam_q;
-  assign apply_pend    = u_mshr.apply_pend_q;
-  assign rsp_pend      = u_mshr.rsp_pend_q;
-  assign parked        = u_mshr.parked_q;
-  assign fetch_pend    = u_mshr.fetch_pend_q;
-  assign fetched       = u_mshr.fetched_q;
-  assign wake_flight   = u_mshr.wake_flight_q;
-  assign has_next      = u_mshr.has_next_q;
-  assign next          = u_mshr.next_q;
-  assign tail          = u_mshr.tail_q;
-  assign line          = u_mshr.line_q;
+  assign busy          = u_mshr.u_table.busy_q;
+  assign cam           = u_mshr.u_table.cam_q;
+  assign apply_pend    = u_mshr.u_table.apply_pend_q;
+  assign rsp_pend      = u_mshr.u_table.rsp_pend_q;
+  assign parked        = u_mshr.u_wait.parked_q;
+  assign fetch_pend    = u_mshr.u_fill.fetch_pend_q;
+  assign fetched       = u_mshr.u_fill.fetched_q;
+  assign wake_flight   = u_mshr.u_wait.wake_flight_q;
+  assign has_next      = u_mshr.u_table.has_next_q;
+  assign next          = u_mshr.u_table.next_q;
+  assign tail          = u_mshr.u_table.tail_q;
+  assign line          = u_mshr.u_table.line_q;
   assign pool_free     = u_pool.free_q;
   assign pool_ret      = u_pool.returned_q;
   assign close_valid   = u_mshr.close_valid;
@@ -283,7 +283,7 @@ module mshr_formal
   assign w1_pid        = u_mshr.u_release.w1_pid_q;
   assign squash_valid  = u_mshr.u_release.squash_valid_q;
   assign squash_pid    = u_mshr.u_release.squash_pid_q;
-  assign lock_chain    = u_mshr.lock_chain_q;
+  assign lock_chain    = u_mshr.u_table.lock_chain_q;
   assign owner_valid   = u_mshr.u_release.owner_valid_q;
   assign lock_pend     = u_mshr.u_release.lock_pend_q;
   assign lock_pid      = u_mshr.u_release.lock_pid_q;
@@ -292,11 +292,11 @@ module mshr_formal
   assign kept_tail     = u_mshr.u_release.kept_tail_q;
   assign late_valid    = u_mshr.u_release.late_valid_q;
   assign late_pid      = u_mshr.u_release.late_pid_q;
-  assign stage_valid   = u_mshr.stage_valid_q;
-  assign stage_pid     = u_mshr.stage_pid_q;
+  assign stage_valid   = u_mshr.u_fill.stage_valid_q;
+  assign stage_pid     = u_mshr.u_fill.stage_pid_q;
 
   for (genvar p = 0; p < NumPids; p++) begin : g_prefetch
-    assign prefetch[p] = u_mshr.ctl_q[p].op == OP_PREFETCH;
+    assign prefetch[p] = u_mshr.u_table.ctl_q[p].op == OP_PREFETCH;
   end
 
   function automatic logic [PidIndexBits-1:0] idx(logic [PidWidth-1:0] pid);
@@ -361,10 +361,10 @@ module mshr_formal
     in_ready     = '0;
     ready_ranged = 1'b1;
     for (int k = 0; k < NumPids; k++) begin
-      slot = u_mshr.u_ready_queue.read_ptr_q + PidIndexBits'(k);
-      if (32'(k) < 32'(u_mshr.u_ready_queue.count_q)) begin
-        in_ready[idx(u_mshr.u_ready_queue.storage_q[slot])] = 1'b1;
-        if (!in_range(u_mshr.u_ready_queue.storage_q[slot])) ready_ranged = 1'b0;
+      slot = u_mshr.u_fill.u_ready_queue.read_ptr_q + PidIndexBits'(k);
+      if (32'(k) < 32'(u_mshr.u_fill.u_ready_queue.count_q)) begin
+        in_ready[idx(u_mshr.u_fill.u_ready_queue.storage_q[slot])] = 1'b1;
+        if (!in_range(u_mshr.u_fill.u_ready_queue.storage_q[slot])) ready_ranged = 1'b0;
       end
     end
     ready_ones = '0;
@@ -556,17 +556,17 @@ module mshr_formal
     logic       member;
     logic       held_answer;
     i_ranges = in_range(w1_pid) && in_range(chain_head) && in_range(last) && in_range(squash_pid)
-        && in_range(u_mshr.fetch_pid_q) && in_range(u_mshr.wake_pid_q) && in_range(pool_pid)
+        && in_range(u_mshr.u_fill.fetch_pid_q) && in_range(u_mshr.u_wait.wake_pid_q) && in_range(pool_pid)
         && ready_ranged;
     i_pool = pool_avail == (pool_free != '0) && (!pool_avail || pool_free[idx(pool_pid)]);
-    i_ready_queue = u_mshr.u_ready_queue.count_q <= 3'(NumPids)
-        && ready_ones == u_mshr.u_ready_queue.count_q
-        && u_mshr.u_ready_queue.write_ptr_q
-           == PidIndexBits'(u_mshr.u_ready_queue.read_ptr_q + u_mshr.u_ready_queue.count_q);
-    i_fetch_issue = !u_mshr.fetch_valid_q || fetched[idx(u_mshr.fetch_pid_q)];
-    i_wake_offer = !u_mshr.wake_valid_q
-        || (parked[idx(u_mshr.wake_pid_q)] && !wake_flight[idx(u_mshr.wake_pid_q)]
-            && !u_mshr.wake_pend_q[idx(u_mshr.wake_pid_q)]);
+    i_ready_queue = u_mshr.u_fill.u_ready_queue.count_q <= 3'(NumPids)
+        && ready_ones == u_mshr.u_fill.u_ready_queue.count_q
+        && u_mshr.u_fill.u_ready_queue.write_ptr_q
+           == PidIndexBits'(u_mshr.u_fill.u_ready_queue.read_ptr_q + u_mshr.u_fill.u_ready_queue.count_q);
+    i_fetch_issue = !u_mshr.u_fill.fetch_valid_q || fetched[idx(u_mshr.u_fill.fetch_pid_q)];
+    i_wake_offer = !u_mshr.u_wait.wake_valid_q
+        || (parked[idx(u_mshr.u_wait.wake_pid_q)] && !wake_flight[idx(u_mshr.u_wait.wake_pid_q)]
+            && !u_mshr.u_wait.wake_pend_q[idx(u_mshr.u_wait.wake_pid_q)]);
     i_walk = !(hold && w1_valid) && (!squash_valid || walk_on)
         && (!walk_merge || (busy[idx(w1_pid)] && apply_pend[idx(w1_pid)] && !cam[idx(w1_pid)]))
         && (!hold || (busy[idx(last)]
@@ -678,7 +678,7 @@ module mshr_formal
       || (in_range(spill_done_pid_i) && drained_t[idx(spill_done_pid_i)]);
   assign a_unlock = !unlock_rel_valid_i
       || (Locks && in_range(unlock_rel_pid_i) && locked_t[idx(unlock_rel_pid_i)]);
-  assign a_stage_room = !u_mshr.stage_push || !stage_valid[1] || u_mshr.stage_pop;
+  assign a_stage_room = !u_mshr.u_fill.stage_push || !stage_valid[1] || u_mshr.u_fill.stage_pop;
 
   // Environment models against the table
   logic [NumPids-1:0] issue_pid;
@@ -687,14 +687,14 @@ module mshr_formal
 
   always_comb begin
     issue_pid = '0;
-    if (u_mshr.fetch_valid_q) issue_pid[idx(u_mshr.fetch_pid_q)] = 1'b1;
+    if (u_mshr.u_fill.fetch_valid_q) issue_pid[idx(u_mshr.u_fill.fetch_pid_q)] = 1'b1;
   end
 
   always_comb begin
     i_env = fetched_t == (fetched & ~issue_pid) && woken_t == wake_flight
         && (wake_flight & ~parked) == '0;
     for (int p = 0; p < NumPids; p++) begin
-      if (u_mshr.beat_q[p] != '0 && !fetched_t[p]) i_env = 1'b0;
+      if (u_mshr.u_fill.beat_q[p] != '0 && !fetched_t[p]) i_env = 1'b0;
     end
   end
 
@@ -743,15 +743,15 @@ module mshr_formal
   assign c_relink       = u_mshr.relink_valid;
   assign c_late         = u_mshr.u_release.late_set;
   assign c_hide         = hide_valid_i && fetched[idx(lookup_pid)];
-  assign c_hidden_close = close_valid && u_mshr.hidden_q[idx(close_head)];
-  assign c_unlock_stage = u_mshr.stage_push;
+  assign c_hidden_close = close_valid && u_mshr.u_table.hidden_q[idx(close_head)];
+  assign c_unlock_stage = u_mshr.u_fill.stage_push;
   assign c_unlock_walk  = walk_first && lock_chain[idx(w1_pid)];
   assign c_hide_unlock  = hide_valid_i && lock_chain[idx(lookup_pid)] && !locked_t[idx(lookup_pid)];
 
   always_comb begin
     c_reopen = 1'b0;
     for (int p = 0; p < NumPids; p++) begin
-      if (new_head && busy[p] && !cam[p] && u_mshr.hidden_q[p] && line[p] == cmd_line) begin
+      if (new_head && busy[p] && !cam[p] && u_mshr.u_table.hidden_q[p] && line[p] == cmd_line) begin
         c_reopen = 1'b1;
       end
     end
