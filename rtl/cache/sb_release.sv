@@ -347,9 +347,13 @@ module sb_release
 
   assign ready_pop_o        = sel_from_queue;
   assign line_rd_valid_o    = sel_valid && sel_first;
-  assign line_rd_pid_o      = sel_pid;
   assign payload_rd_valid_o = sel_valid;
   assign payload_rd_pid_o   = sel_pid;
+
+  // The line RAM is read only for a head, so its address picks among the
+  // heads alone and does not hang on the payload RAM's address net, which
+  // drives 36 macros. It matters only while line_rd_valid_o is high.
+  assign line_rd_pid_o      = stall ? w1_pid_q : (squash_valid_q ? squash_pid_q : ready_pid_i);
 
   // Stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,6 +481,8 @@ module sb_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(late_valid_q && lock_sel));
   a_spill_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_o |-> !beat_busy_i);
+  a_line_read_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_rd_valid_o |-> line_rd_pid_o == sel_pid);
   a_pop_only_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_o |-> ready_valid_i);
   a_squash_first :

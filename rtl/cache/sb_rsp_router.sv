@@ -446,9 +446,11 @@ module sb_rsp_router
         bank_we[BankS5]    = 1'b1;
         bank_waddr[BankS5] = s5_addr[r];
       end
-      // The address follows the requester alone, so the accept and the
-      // release's valid reach only the enable
-      if (rel_take[r]) bank_we[BankRel] = 1'b1;
+      // The release bank is written whenever the release engine's requester
+      // has room, taken or not, so the release's valid and the close behind
+      // it stay off the enable. With room the word at the write pointer
+      // belongs to no counted slot, and a write that is not taken is never read.
+      if (rel_pick[r] && rel_room[r]) bank_we[BankRel] = 1'b1;
       if (rel_pick[r]) bank_waddr[BankRel] = other_addr[r];
       if (drain_arrive[r]) begin
         bank_we[BankDrain]    = 1'b1;
