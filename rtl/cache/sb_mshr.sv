@@ -426,7 +426,9 @@ module sb_mshr
       .keep_pid_o        (keep_pid)
   );
 
-  // Line RAM: fill beats, spilled responses, engine and drain reads
+  // Line RAM: fill beats, spilled responses, engine and drain reads. Both
+  // RAMs read in every cycle, since a read that nobody takes is harmless,
+  // so that the release engine's select reaches only their addresses.
   logic                spill_rd_take;
   logic [PidWidth-1:0] spill_pid_q;
 
@@ -445,7 +447,7 @@ module sb_mshr
       .line_valid_i(spill_wr_valid || unlock_wr),
       .line_pid_i  (pid_index(unlock_wr ? unlock_wr_pid : spill_wr_pid)),
       .line_data_i (unlock_wr ? unlock_wr_line : spill_wr_data),
-      .rd_valid_i  (engine_line_rd || spill_rd_take),
+      .rd_valid_i  (1'b1),
       .rd_pid_i    (pid_index(engine_line_rd ? engine_line_pid : spill_rd_pid_i)),
       .rd_data_o   (line_rd_data)
   );
@@ -476,7 +478,7 @@ module sb_mshr
       .wr_en_i  (cmd_new_entry && is_write(cmd_ctl_i.op)),
       .wr_addr_i(cmd_index),
       .wr_data_i(payload_wr_data),
-      .rd_en_i  (payload_rd_valid),
+      .rd_en_i  (1'b1),
       .rd_addr_i(pid_index(payload_rd_pid)),
       .rd_data_o(payload_rd_data)
   );
@@ -955,6 +957,11 @@ module sb_mshr
         owed_q[pid] && cam[pid] |-> parked[pid] || u_fill.fetch_pend_q[pid] || u_fill.fetched_q[pid]
         || locked_q[pid] || at_stage[pid] || in_ready[pid] || at_squash[pid] || at_first[pid]);
   end
+
+  // Payload reads the release engine takes
+  a_payload_read_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      payload_rd_valid |-> 32'(payload_rd_pid) < NumPids);
 
   // Fill tracking and unlocks against the table
   a_beat_on_fetched_head :

@@ -134,6 +134,7 @@ module sb_release
   logic                         chain_dirty_q;
   logic    [      PidWidth-1:0] last_q;
   logic    [      LineBits-1:0] work_q;
+  logic                         first_held_q;
 
   // A new head whose start was cancelled by a failed close
   logic                         squash_valid_q;
@@ -190,7 +191,7 @@ module sb_release
   assign w1_take = LockEn && w1_ok && !(!w1_first_q && owner_valid_q) && w1_ctl.op == OP_READ_LOCK;
   assign w1_response = (w1_ctl.op != OP_PREFETCH) && !w1_keep && !w1_take;
   assign w1_merge = w1_write && w1_ok && !w1_keep;
-  assign base_line = w1_first_q ? line_rd_data_i : work_q;
+  assign base_line = (w1_first_q && !first_held_q) ? line_rd_data_i : work_q;
 
   always_comb begin
     merged_line = base_line;
@@ -327,7 +328,8 @@ module sb_release
     sel_first      = 1'b0;
     sel_from_queue = 1'b0;
     if (stall) begin
-      // Read the same entry again because the RAM outputs are not held.
+      // Read the payload again because the RAM outputs are not held. A
+      // head's line is kept in the working register instead.
       sel_valid = 1'b1;
       sel_first = w1_first_q;
     end else if (continue_valid) begin
@@ -350,10 +352,11 @@ module sb_release
   assign payload_rd_valid_o = sel_valid;
   assign payload_rd_pid_o   = sel_pid;
 
-  // The line RAM is read only for a head, so its address picks among the
-  // heads alone and does not hang on the payload RAM's address net, which
-  // drives 36 macros. It matters only while line_rd_valid_o is high.
-  assign line_rd_pid_o      = stall ? w1_pid_q : (squash_valid_q ? squash_pid_q : ready_pid_i);
+  // The line RAM is read only for a head that starts, so its address comes
+  // from registers and the ready queue and never waits for the select. A
+  // head that stalls is not read again, and its line waits in the working
+  // register, which no chain needs while a head is in the apply stage.
+  assign line_rd_pid_o      = squash_valid_q ? squash_pid_q : ready_pid_i;
 
   // Stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +402,19 @@ module sb_release
 
   // Working line
   always_ff @(posedge clk_i) begin
-    if (apply) work_q <= merged_line;
+    if (apply) begin
+      work_q <= merged_line;
+    end else if (stall && w1_first_q && !first_held_q) begin
+      work_q <= line_rd_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_held_q <= 1'b0;
+    end else begin
+      first_held_q <= stall && w1_first_q;
+    end
   end
 
   // Relinking. Each kept entry is linked behind the kept one before it, and
@@ -482,7 +497,10 @@ module sb_release
   a_spill_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_o |-> !beat_busy_i);
   a_line_read_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_rd_valid_o |-> line_rd_pid_o == sel_pid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_rd_valid_o && !stall |-> line_rd_pid_o == sel_pid);
+  a_line_held_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_held_q |-> w1_valid_q && w1_first_q);
   a_pop_only_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_o |-> ready_valid_i);
   a_squash_first :
