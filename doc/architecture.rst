@@ -51,8 +51,13 @@ Replacement                    sb_replace                      PLRU and victim c
 Array wrapper                  sb_array                        tag RAM, data banks, SECDED
 SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder
 Scrubber                       sb_scrubber                     interval, set walk, scrub checks
-Outstanding manager            sb_mshr                         table, CAM, chains, release engine,
-                                                               payload RAM, line RAM, wait queue
+Outstanding manager            sb_mshr                         wiring, payload RAM, line RAM port
+                               sb_mshr_table                   entry table, target CAM, chains, PID return
+                               sb_mshr_fill                    fetch issue, fill beats, unlock stage,
+                                                               ready queue
+                               sb_mshr_wait                    wait queue and wake offer
+                               sb_release                      release engine
+                               sb_line_ram                     line RAM banks
 Retry queue                    sb_retry_queue                  whole requests, in-order replay,
                                                                owner entries, passing a stuck head
 Lock table                     sb_lock_table                   QPC lock records, owner compares
@@ -555,6 +560,14 @@ released responses that found their client's FIFO full. A fill beat always
 wins, because R is never refused, and the release engine offers such a
 response only in a cycle with no fill beat for that cache. Its read port is
 shared by the release engine, which wins, and the router's spill drain.
+The release engine reads a line only for a head that starts, so the read
+address is the squashed head or the front of the ready queue, both from
+registers, and does not wait for the select of the next entry. A head that
+stalls in the apply stage is not read again. Its line is kept in the working
+register, which no chain needs while a head is in that stage. The line RAM
+and the payload RAM read in every cycle, and a word that nobody takes is
+dropped, so that the select reaches only their addresses and not their
+enables. The spill drain is refused in exactly the cycles it was before.
 
 The payload RAM is written once per chained write, at S3 of the request or
 at the bind of a claimed miss (one command a cycle, S3 first), and read
@@ -578,6 +591,11 @@ one requester, the release or drain takes the first slot and the S5 response
 the second, so the address of a release never waits for response ready. For
 the same reason the S5 response is written into its slot whenever the slot is
 free, and response ready only decides whether the pointer moves past it.
+The release RAM is written in the same way whenever the requester that the
+release engine names has room, which is the router's accept. The release's
+valid, and so the close and the held read-lock answer behind it, only decide
+whether the slot is counted. A word written without a release lies in a slot
+that is not counted and is written again before it is read.
 
 The head of each FIFO is kept in an output register per port. A response that
 enters an empty FIFO, or one whose head leaves in that cycle, goes straight
