@@ -76,6 +76,9 @@ QPC     0fa0d09  505,865    64,291     312,155     -2,351    -18,267,797  +1 ps 
 QPC     0a9ea8c  506,777    64,366     312,133     -1,834    -20,311,458  +10 ps    509
 QPC     a1ec9ea  503,957    64,369     311,989     -2,073    -4,326,684   +11 ps    844
 sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps    1,607
+QPC     cc8d88b  523,465    64,433     313,930     -1,841    -25,030,609  -9 ps     378
+QPC     114e69d  518,772    64,433     313,671     -2,512    -19,210,471  +30 ps    432
+QPC     b350b69  529,918    64,434     314,326     -1,416    -9,422,548   +37 ps    209
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -382,6 +385,107 @@ bank's enable, which still waits for the apply and the close. Registering
 the requester and operation of the next entry at the select would take the
 table read off the accept. We have not done it, because the chain proofs
 would then need an invariant that ties those registers to the table.
+
+Line RAM read and release RAM enable
+------------------------------------
+
+``make synth-engine ENGINE=qpc`` at cc8d88b misses the estimate by 9 ps and
+has a netlist slack of -1,841 ps. The 1,000 worst end points reach down to
+-1,070 ps and fall into these groups.
+
+=====================================  =========  =====  ==================================================
+Cause                                  Netlist    Depth  Example path
+=====================================  =========  =====  ==================================================
+Release select to line RAM             -1,841 ps  30     retry queue ``late_q`` to the line RAM read address
+S3 tag and victim to data bank         -1,585 ps  61     ``s3_ctl_q`` to a data bank's address
+Release requester to release RAM       -1,434 ps  20     retry queue ``late_q`` to the release RAM's write
+                                                         address
+S3 tag and victim to data bank         -1,290 ps  62     ``s3_ctl_q`` to a data bank's enable
+Release close to release RAM enable    -1,165 ps  47     ``s3_ctl_q`` to the release RAM's write enable
+S3 to the write queue                  -1,124 ps  42     ``s3_ctl_q`` to ``cand_valid_q``
+S3 to the outstanding manager          -1,113 ps  50     ``s3_ctl_q`` to ``head_status_q``, ``beat_q`` and
+                                                         ``fill_resp_q``
+S3 tag and victim to data bank         -1,070 ps  60     ``s3_ctl_q`` to a data bank's write data
+=====================================  =========  =====  ==================================================
+
+In the line RAM path the logic arrives at 1,991 ps. It then crosses two
+unbuffered nets in a row, the select's PID into the 36 payload RAM macros
+(1,302 ps) and the line RAM's address into its 32 macros (1,499 ps), because
+the line RAM's address was taken from the same select. In the S3 paths into
+the outstanding manager the command's PID first drives the payload RAM's
+write address (686 ps on 44 loads), and the decoders of the PID-indexed
+registers hang behind that net. In the release RAM's enable the S3 line
+compare behind ``own_hold`` reaches the close, the held read-lock answer and
+so ``rel_valid_o``, and the enable arrives at 2.5 ns before its own 45-macro
+net.
+
+Three changes, none of which moves a cycle, take these paths apart.
+
+* The release engine reads the line RAM only for a head that starts. Its
+  read address is now the squashed head or the front of the ready queue,
+  both from registers, and no longer the select's PID. A head that stalls
+  in the apply stage is not read again. Its line is kept in the working
+  register, which no chain needs while a head is in that stage (114e69d,
+  b350b69).
+* The line RAM and the payload RAM read in every cycle, so their enables
+  are constants and the select's valid no longer drives 36 macros. The
+  select's other decisions, the spill drain's ready among them, had been
+  built behind that net (b350b69).
+* The router writes the release RAM whenever the requester that the release
+  engine names has room, which is its accept, and the release's valid only
+  decides whether the slot is counted. With room, the word at the write
+  pointer belongs to no counted slot (114e69d).
+
+The run at 114e69d has the first and third changes with the line RAM's
+address still switched to the stalled head's PID. Synthesis then built that
+address, and the spill drain's ready, behind the payload RAM's enable net
+(1,326 ps on 38 loads), and the netlist slack fell to -2,512 ps, although
+the estimate rose to +30 ps. With the second change (b350b69) the netlist slack is
+-1,416 ps and TNS -9.4 million ps against -25.0 million, and the estimate
+meets the clock with 37 ps to spare. The line RAM, the release RAM's enable
+and the outstanding manager's PID-indexed registers have left the 1,000
+worst end points, which now reach down to -483 ps.
+
+=====================================  =========  =====  ==================================================
+Cause at b350b69                       Netlist    Depth  Example path
+=====================================  =========  =====  ==================================================
+Release requester to release RAM       -1,416 ps  23     retry queue ``late_slot_q`` to the release RAM's
+                                                         write address
+S3 tag and victim to data bank         -1,003 ps  68     ``s3_ctl_q`` to a data bank's address
+S3 tag and victim to data bank         -792 ps    69     ``s3_ctl_q`` to a data bank's enable
+S3 to the write queue                  -748 ps    37     ``s3_ctl_q`` to ``cand_index_q`` and ``cand_valid_q``
+S3 command to payload RAM enable       -738 ps    29     write-back buffer ``state_q`` to the payload RAM's
+                                                         write enable
+S4 victim to retry queue               -525 ps    14     ``s4_victim_q`` to ``own_q`` and ``ctl_q``
+S3 tag and victim to data bank         -511 ps    67     ``s3_ctl_q`` to a data bank's write data
+Release select to its PID register     -502 ps    36     retry queue ``late_slot_q`` to ``w1_pid_q``
+S2 to the write queue                  -501 ps    31     ``s2_ctl_q`` to the second queue RAM's write address
+=====================================  =========  =====  ==================================================
+
+Two of those left in our units are unbuffered macro nets in all but name,
+and we expect layout to close them.
+
+* Release requester to release RAM. The logic arrives at 1,301 ps, and the
+  last 3,065 ps are two unbuffered nets in a row: address bit 4 drives the
+  45 macros of the release RAM (846 ps), and synthesis derives bit 3 from
+  it (2,219 ps on the other 45 pins). The address is the requester's word
+  base plus its write pointer, so no register can stand in for it.
+* Release select to its PID register. The logic arrives at 1,943 ps, and the
+  register hangs on the payload RAM's read address net (1,279 ps, 36 macros
+  and the register).
+
+The payload RAM's write enable is not of that kind. Its logic arrives at
+2,380 ps, nearly all of it the S3 resolution in the tag pipeline, before
+1,308 ps of its 36-macro net. Registering the payload write would need a
+forward of the registered word to a read of the same PID in the next cycle,
+two 2,304-bit registers in QPC, and it was not done. The S3, S4 and S2
+groups are in the tag pipeline, the write queue, the array and the retry
+queue, and were not looked at here. End points between -483 ps and -300 ps
+fall outside the report's 1,000 and were not examined.
+
+The split of the outstanding manager into ``sb_mshr``, ``sb_mshr_table``,
+``sb_mshr_fill`` and ``sb_mshr_wait`` (1268242) moves no logic and was not
+synthesized on its own.
 
 Response FIFOs and write queue in RAMs
 --------------------------------------
