@@ -158,8 +158,8 @@ the mutants about 40.
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
-| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +11 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change merged); +1 ps at 0fa0d09 | pass | `make synth-engine ENGINE=qpc` |
-| The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
+| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
+| The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
@@ -224,21 +224,20 @@ Targets and sign-off
   misses per round trip in the specification. Two attempts were made (the
   claimed miss that binds a PID without a second pass, and the claimed miss
   that gives its credit back at S3), and the figures above are the best.
-- Timing: the whole design meets 3.0 ns on the layout estimate (+21 ps)
-  but its netlist before buffering misses by 1,660 ps, at a1ec9ea. The
-  worst netlist path is the QPC release engine's select to the line RAM's
-  read address, whose last 2.8 ns are unbuffered macro nets. The path from
-  the release engine's PID register into the QPC response RAMs, which was
-  -9,565 ps at 0fa0d09, is traced in `doc/timing.rst` (Release path to the
-  response RAMs). It was long, not a loop: the router's accept chose the
-  head that the release's close read, and a release or drain of the same
-  cycle chose the S5 bank's write slot. Commit 0a9ea8c takes both selects
-  off the release path with no change of cycle. The release bank's write
-  enable still waits for the release, and the macro address and enable
-  nets stay unbuffered in the netlist. The QPC engine synthesized alone,
-  which missed the estimate by 4 ps at 889f9d2 on the host address add
-  between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
-  Nothing has been placed and routed.
+- Timing: the QPC engine alone meets 3.0 ns on the layout estimate
+  (+37 ps at b350b69) but its netlist before buffering misses by 1,416 ps.
+  The release engine's select no longer reaches the line RAM's address or
+  the release RAM's enable, and the S3 command no longer reaches the
+  outstanding manager's registers through the payload RAM's address net.
+  What is left in those units is the release requester into the release
+  RAM's write address, whose last 3.1 ns are two unbuffered macro nets, the
+  select into its own PID register behind the payload RAM's address net,
+  and the S3 command into the payload RAM's write enable (-738 ps), whose
+  logic is mostly the S3 resolution. The groups from S3 into the data banks
+  and the write queue, and from S4 into the retry queue, remain
+  (`doc/timing.rst`, Line RAM read and release RAM enable). The whole
+  design was last measured at a1ec9ea (estimate +21 ps, netlist
+  -1,660 ps). Nothing has been placed and routed.
 - The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
   the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
   load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
