@@ -850,7 +850,7 @@ File                        Lines        Why no test can count them
 sb_ctx_addr.sv              all          one continuous assignment, which gets no point
 sb_secded_line_enc.sv       all          encoder instances in a generate loop, no point
 sb_secded_pkg.sv            all          functions run only at elaboration, for localparams
-sb_mshr.sv                  701-702      a chain that loops back, which the module's
+sb_mshr.sv                  705-706      a chain that loops back, which the module's
                                          assertion forbids and formal property 2 rules out
 sb_maint.sv                 68-72        arms of a case that each return from a function
 sb_csr.sv                   102-105      the same, in the error class lookup

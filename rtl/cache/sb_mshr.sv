@@ -6,6 +6,8 @@
 // and installs the line. Heads with no evictable way wait here until an install
 // in their set wakes them. Requests behind a QPC lock form a chain of the same
 // kind with no fetch, and the write-unlock hands it its line in place of a fill.
+// The table, the fill tracking and the wait queue are modules of their own,
+// and this one joins them to the release engine and the two PID-indexed RAMs.
 module sb_mshr
   import sb_pkg::*;
 #(
