@@ -393,6 +393,10 @@ module sb_rsp_router
       assert property (@(posedge clk_i) disable iff (!rst_ni) push_s5[r] |-> s5_free[r]);
       a_cells_within_fifo :
       assert property (@(posedge clk_i) disable iff (!rst_ni) cell_count_q <= count_q);
+      // The release RAM is written at the accept, taken or not
+      a_release_word_free :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rel_pick[r] && rel_room[r] |-> 32'(count_q) < Depth);
 `endif
     end else begin : g_status
       // Tag and status only
