@@ -317,7 +317,7 @@ fill-pending way and the open CAM entry and are appended, so the walk serves
 them too.
 
 The line RAM write port is shared with the fill beats, which always win. A
-merged line that meets a beat waits in a two-entry stage in ``sb_mshr`` and
+merged line that meets a beat waits in a two-entry stage in ``sb_mshr_fill`` and
 is written in the next cycle without a beat, older first, and its head joins
 the ready queue then. The front end grants an unlock lane only while the
 stage has a free entry for every unlock in S1 to S4 and this one

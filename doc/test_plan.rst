@@ -962,8 +962,8 @@ Formal
 ``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
 undecided or runs past the 15-minute limit of the Makefile fails the run.
 
-The first harness, ``mshr_formal``, holds ``sb_mshr`` (with ``sb_release``,
-``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,
+The first harness, ``mshr_formal``, holds ``sb_mshr`` (with its table, fill
+and wait modules, ``sb_release``, ``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,
 128-byte lines (two fill beats) and 2 write-back slots. Lines are drawn from 8
 values (2 sets x 4 tags). It is built twice: without locks, as every engine
 but QPC is, and with the QPC lock walk (``LOCKS``). Inputs are free except for
@@ -1027,10 +1027,11 @@ Interface (Locks) forbids the client to send. The proof holds with it.
 
 Each property is an immediate assert in the harness. The chain properties and
 their strengthening invariants are also concurrent assertions at the end of
-``sb_mshr`` (``g_chain_proofs`` and the block before it), which run in every
-simulation of the engine in ``make test``. There, the harness's rules on S3,
-the host, the router and the unlock are checked as assertions too
-(``a_new_pid_free``, ``a_beat_after_ar``, ``a_spill_read_refused``,
+``sb_mshr`` (``g_chain_proofs`` and the block before it) and, for the ones
+that concern one part alone, of ``sb_mshr_fill`` and ``sb_mshr_wait``. They
+run in every simulation of the engine in ``make test``. There, the harness's
+rules on S3, the host, the router and the unlock are checked as assertions
+too (``a_new_pid_free``, ``a_beat_after_ar`` in ``sb_mshr_fill``, ``a_spill_read_refused``,
 ``a_spill_done_drained``, ``a_unlock_once``, ``a_new_head_alone``,
 ``a_hide_visible``, ``a_cmd_on_lookup_line``). ``a_hide_pending_head`` is
 stricter than the harness: in the engine a hidden head is never parked, and a
