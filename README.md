@@ -238,6 +238,12 @@ Targets and sign-off
   (`doc/timing.rst`, Line RAM read and release RAM enable). The whole
   design was last measured at a1ec9ea (estimate +21 ps, netlist
   -1,660 ps). Nothing has been placed and routed.
+- Since b350b69 the outstanding manager's line RAM and payload RAM read in
+  every cycle, and the router writes the release RAM at every accept, taken
+  or not, so that the release engine's select and close reach only the
+  addresses of those macros. This costs dynamic power (in QPC up to 2,048
+  bits of line RAM, 2,304 bits of payload RAM and a 2,060-bit release RAM
+  word a cycle), which has not been estimated.
 - The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
   the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
   load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
