@@ -79,6 +79,7 @@ sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps
 QPC     cc8d88b  523,465    64,433     313,930     -1,841    -25,030,609  -9 ps     378
 QPC     114e69d  518,772    64,433     313,671     -2,512    -19,210,471  +30 ps    432
 QPC     b350b69  529,918    64,434     314,326     -1,416    -9,422,548   +37 ps    209
+sb_top  36326b6  1,753,173  217,295    783,509     -3,658    -12,430,743  +43 ps    742
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -486,6 +487,24 @@ fall outside the report's 1,000 and were not examined.
 The split of the outstanding manager into ``sb_mshr``, ``sb_mshr_table``,
 ``sb_mshr_fill`` and ``sb_mshr_wait`` (1268242) moves no logic and was not
 synthesized on its own.
+
+``make synth`` at 36326b6, which has the same RTL as b350b69 apart from
+assertions and comments, meets the estimate with 43 ps to spare (+21 ps at
+a1ec9ea), and TNS went from -14.9 to -12.4 million ps. Its netlist slack is
+-3,658 ps, worse than the -1,660 ps of a1ec9ea, on the release requester
+into the QPC release RAM's write address. The logic of that path arrives at
+1,253 ps. Its last 5,355 ps are the two macro nets described above, and
+synthesis drove the second of them, 45 macro pins, with an AOI21x1 that
+takes 4,524 ps alone. The next groups are the S5 response into the QPC S5
+RAM's enable (-1,166 ps at a depth of 11, of which 3,510 ps are two
+unbuffered nets of 46 and 45 pins), S3 into the QPC data banks and write
+queue (-951 ps to -617 ps), the S3 command into the QPC payload RAM's enable
+(-755 ps) and the QPC release select into its own PID register (-613 ps,
+1,354 ps of it the payload RAM's address net). The 1,000 worst end points
+reach down to -580 ps. The line RAM and the release RAM's enable are not
+among them. The run took 742 s on two threads. A first run at 0b1541d,
+with the same RTL, was stopped by the system at 6.6 GB of memory while
+other jobs shared the machine.
 
 Response FIFOs and write queue in RAMs
 --------------------------------------

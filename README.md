@@ -160,7 +160,7 @@ the mutants about 40.
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -236,8 +236,10 @@ Targets and sign-off
   logic is mostly the S3 resolution. The groups from S3 into the data banks
   and the write queue, and from S4 into the retry queue, remain
   (`doc/timing.rst`, Line RAM read and release RAM enable). The whole
-  design was last measured at a1ec9ea (estimate +21 ps, netlist
-  -1,660 ps). Nothing has been placed and routed.
+  design at 36326b6 meets the estimate by 43 ps, and its netlist misses by
+  3,658 ps on the release RAM's write address, whose second macro net
+  synthesis drives with an AOI21x1 (4.5 ns). Nothing has been placed and
+  routed.
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
   every cycle, and the router writes the release RAM at every accept, taken
   or not, so that the release engine's select and close reach only the
