@@ -1,9 +1,9 @@
-// Fill tracking of the outstanding manager. Heads that miss are fetched one
-// at a time through a registered issue, and once their write-back has left
-// the buffer. Beats are counted per PID, a failed beat marks the whole fill,
-// and a head whose write-back was poisoned ends without a fetch. A
-// write-unlock's merged line fills a lock chain in place of a fetch. Every
-// completed head goes into the ready queue for the release engine.
+// Fill tracking of the outstanding manager. A head that misses is fetched
+// through a registered issue once no write-back of its line is left in the
+// buffer, its beats are counted per PID, and a failed beat marks the whole
+// fill. A head whose write-back was poisoned ends without a fetch, and a
+// write-unlock's merged line fills a lock chain in place of one. Every
+// completed head joins the ready queue for the release engine.
 module sb_mshr_fill
   import sb_pkg::*;
 #(
