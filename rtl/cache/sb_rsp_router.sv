@@ -393,6 +393,10 @@ module sb_rsp_router
       assert property (@(posedge clk_i) disable iff (!rst_ni) push_s5[r] |-> s5_free[r]);
       a_cells_within_fifo :
       assert property (@(posedge clk_i) disable iff (!rst_ni) cell_count_q <= count_q);
+      // The release RAM is written at the accept, taken or not
+      a_release_word_free :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rel_pick[r] && rel_room[r] |-> 32'(count_q) < Depth);
 `endif
     end else begin : g_status
       // Tag and status only
@@ -446,9 +450,11 @@ module sb_rsp_router
         bank_we[BankS5]    = 1'b1;
         bank_waddr[BankS5] = s5_addr[r];
       end
-      // The address follows the requester alone, so the accept and the
-      // release's valid reach only the enable
-      if (rel_take[r]) bank_we[BankRel] = 1'b1;
+      // The release bank is written whenever the release engine's requester
+      // has room, taken or not, so the release's valid and the close behind
+      // it stay off the enable. With room the word at the write pointer
+      // belongs to no counted slot, and a write that is not taken is never read.
+      if (rel_pick[r] && rel_room[r]) bank_we[BankRel] = 1'b1;
       if (rel_pick[r]) bank_waddr[BankRel] = other_addr[r];
       if (drain_arrive[r]) begin
         bank_we[BankDrain]    = 1'b1;
