@@ -15,6 +15,7 @@ SIM_TIMEOUT      ?= 900
 SIM_SKIP_LIST    ?=
 SIM_ONLY         ?=
 SIM_STATUS_LOG   ?=
+SIM_STOP_AT_ERROR ?=
 COVERAGE         ?= 0
 
 _sim_empty :=
@@ -83,6 +84,7 @@ endef
 
 # Poppy options
 _sim_poppy_random = $(foreach m,$(SIM_RANDOM_START),--two-state=random:$(SIM_SEED) --two-state-module $(m))
+_sim_poppy_stop = $(if $(filter 1,$(SIM_STOP_AT_ERROR)),--stop-after-errors 1)
 _sim_poppy_args = --timescale 1ns/1ps -f $$build/files.f --top $(1) $(2)
 
 # Selection by SIM_ONLY, down to the named modules of a list
@@ -101,7 +103,7 @@ $(POPPY) sim --lint-only $(call _sim_poppy_args,$(3),$(6)) > $$build/build.log 2
 cd $$build && env -u COVERAGE $(call _sim_env,$$build,$(3),$(4),$(5)) \
   timeout --foreground --kill-after=30 $(SIM_TIMEOUT) $(POPPY) sim $(call _sim_poppy_args,$(3),$(6)) \
   -vpi $$($(SB_PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
-  --seed $(SIM_SEED) $(_sim_poppy_random) > $$build/sim.log 2>&1; status=$$?; \
+  --seed $(SIM_SEED) $(_sim_poppy_random) $(_sim_poppy_stop) > $$build/sim.log 2>&1; status=$$?; \
 $(call _sim_check,$(4))
 endef
 
@@ -110,6 +112,30 @@ _sim_vlt_cover = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 _sim_vlt_random_build = $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique)
 _sim_vlt_random_run = $(if $(SIM_RANDOM_START),+verilator+rand+reset+2 +verilator+seed+$(SIM_SEED))
 
+# Verilator model
+# $(call _sim_vlt_model,OBJ_DIR,TOPLEVEL,EXTRA_ARGS,LOG), run where $$build/files.f exists
+define _sim_vlt_model
+libdir=$$($(SB_PYTHON) -m cocotb_tools.config --lib-dir); \
+share=$$($(SB_PYTHON) -m cocotb_tools.config --share); \
+$(VERILATOR) -cc --exe --build -j $(SIM_BUILD_JOBS) -Mdir $(1) --top-module $(2) \
+  --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
+  --assert -Wno-fatal $(_sim_vlt_cover) $(_sim_vlt_random_build) \
+  -f $$build/files.f $(3) $$share/lib/verilator/verilator.cpp > $(4) 2>&1
+endef
+
+# Run of a built model
+# $(call _sim_vlt_run,OBJ_DIR,TOPLEVEL,TEST_MODULE,PYTHONPATH_DIRS)
+define _sim_vlt_run
+cd $$build && env -u COVERAGE $(call _sim_env,$$build,$(2),$(3),$(4)) \
+  timeout --foreground --kill-after=30 $(SIM_TIMEOUT) $(1)/Vtop $(_sim_vlt_random_run) \
+  +verilator+coverage+file+$$build/coverage.dat > $$build/sim.log 2>&1; status=$$?; \
+$(call _sim_check,$(3))
+endef
+
+# Compile jobs of one Verilator build
+SIM_BUILD_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+
 # cocotb on Verilator
 # $(call sim_cocotb_verilator,BUILD_DIR,FILELIST,TOPLEVEL,TEST_MODULE,PYTHONPATH_DIRS,EXTRA_ARGS)
 sim_cocotb_verilator = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_vlt,$(1),$(2),$(3),$(call _sim_modules,$(4)),$(5),$(6)),@echo "sim: $(4) not selected")
@@ -117,16 +143,29 @@ sim_cocotb_verilator = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_vlt,$(
 define _sim_cocotb_vlt
 @set -u; $(call _sim_prepare,$(1),$(2),$(4)); \
 echo "sim: $(4) on $(3) with Verilator, seed $(SIM_SEED), in $$build"; \
-libdir=$$($(SB_PYTHON) -m cocotb_tools.config --lib-dir); \
-share=$$($(SB_PYTHON) -m cocotb_tools.config --share); \
-$(VERILATOR) -cc --exe --build -j 0 -Mdir $$build/obj --top-module $(3) \
-  --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop \
-  -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
-  --assert -Wno-fatal $(_sim_vlt_cover) $(_sim_vlt_random_build) \
-  -f $$build/files.f $(6) $$share/lib/verilator/verilator.cpp > $$build/build.log 2>&1 || { \
+$(call _sim_vlt_model,$$build/obj,$(3),$(6),$$build/build.log) || { \
   tail -n 30 $$build/build.log; $(call _sim_outcome,build_error,Verilator build failed$(_sim_comma) see $$build/build.log); }; \
-cd $$build && env -u COVERAGE $(call _sim_env,$$build,$(3),$(4),$(5)) \
-  timeout --foreground --kill-after=30 $(SIM_TIMEOUT) $$build/obj/Vtop $(_sim_vlt_random_run) \
-  +verilator+coverage+file+$$build/coverage.dat > $$build/sim.log 2>&1; status=$$?; \
-$(call _sim_check,$(4))
+$(call _sim_vlt_run,$$build/obj,$(3),$(4),$(5))
+endef
+
+# One Verilator model for several runs
+# $(call sim_verilator_model,MODEL_DIR,FILELIST,TOPLEVEL,EXTRA_ARGS) builds
+# MODEL_DIR/obj/Vtop, and a failed build leaves no model.
+define sim_verilator_model
+@set -u; build=$(abspath $(1)); mkdir -p $$build; rm -rf $$build/obj/Vtop; \
+$(call _sim_filelist,$(2),$$build/files.f) || { echo "sim: cannot read file list $(2)"; exit 1; }; \
+echo "sim: Verilator model of $(3) in $$build"; \
+$(call _sim_vlt_model,$$build/obj,$(3),$(4),$$build/build.log) || { \
+  tail -n 30 $$build/build.log; echo "sim: Verilator build failed, see $$build/build.log"; exit 1; }
+endef
+
+# cocotb on a model that sim_verilator_model built
+# $(call sim_cocotb_verilator_run,BUILD_DIR,MODEL_DIR,TOPLEVEL,TEST_MODULE,PYTHONPATH_DIRS)
+sim_cocotb_verilator_run = $(if $(call _sim_selected,$(4)),$(call _sim_cocotb_vlt_run,$(1),$(2),$(3),$(call _sim_modules,$(4)),$(5)),@echo "sim: $(4) not selected")
+
+define _sim_cocotb_vlt_run
+@set -u; build=$(abspath $(1)); module=$(4); mkdir -p $$build; rm -f $$build/results.xml $$build/sim.status $$build/coverage.dat; \
+test -x $(abspath $(2))/obj/Vtop || $(call _sim_outcome,build_error,no Verilator model in $(abspath $(2))); \
+echo "sim: $(4) on $(3) with Verilator, seed $(SIM_SEED), in $$build"; \
+$(call _sim_vlt_run,$(abspath $(2))/obj,$(3),$(4),$(5))
 endef
