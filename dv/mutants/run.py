@@ -4,11 +4,13 @@
 import argparse
 import concurrent.futures
 import csv
+import io
 import os
 import shutil
 import signal
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -66,16 +68,33 @@ def locate(lines, row):
     return min(found, key=lambda candidate: abs(candidate - wanted))
 
 
+def moved(tree, row):
+    """The one RTL file other than the row's that holds its old text, or None.
+
+    Modules get split, so a row's line can move to a new file before its
+    file column is brought up to date.
+    """
+    holders = []
+    for path in sorted((tree / "rtl").rglob("*.sv")):
+        if path.relative_to(tree).as_posix() == row["file"]:
+            continue
+        if any(text.strip() == row["old"] for text in path.read_text().splitlines()):
+            holders.append(path)
+    return holders[0] if len(holders) == 1 else None
+
+
 def plant(copy, row):
     """Replace the row's line in the copy. Returns the line planted, or why it cannot be."""
     path = copy / row["file"]
-    if not path.is_file():
-        return "file gone"
-    lines = path.read_text().splitlines(keepends=True)
-
+    lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
     index = locate([text.rstrip("\n") for text in lines], row)
     if index is None:
-        return "line gone"
+        path = moved(copy, row)
+        if path is None:
+            return "line gone"
+        row["file"] = path.relative_to(copy).as_posix()
+        lines = path.read_text().splitlines(keepends=True)
+        index = locate([text.rstrip("\n") for text in lines], row)
     text = lines[index]
     indent = text[: len(text) - len(text.lstrip())]
     ending = "\n" if text.endswith("\n") else ""
@@ -84,9 +103,60 @@ def plant(copy, row):
     return index + 1
 
 
-def run_test(copy, test, venv, timeout):
-    """Run one test module of a suite in a copy. Returns the outcome word."""
-    suite, _, module = test.partition(":")
+def split_test(test):
+    """Suite, module and test name of a test column (SUITE:MODULE.TEST, or SUITE:MODULE for the whole module)."""
+    suite, _, named = test.partition(":")
+    module, _, name = named.partition(".")
+    return suite, module, name
+
+
+def first_failure(copy, builds):
+    """Name of the first test that failed in the runs of a copy, or None."""
+    for build in builds:
+        results = Path(build) / "results.xml"
+        if results.is_file():
+            try:
+                cases = list(ET.parse(results).getroot().iter("testcase"))
+            except ET.ParseError:
+                cases = []
+            for case in cases:
+                if any(child.tag in ("failure", "error") for child in case):
+                    return f"{case.get('classname')}.{case.get('name')}"
+
+        # A run stopped at its first error leaves no results, so take the
+        # test that was running then
+        log = Path(build) / "sim.log"
+        if log.is_file() and (Path(build) / "sim.status").read_text().strip() == "failed":
+            running = None
+            for line in log.read_text(errors="replace").splitlines():
+                if "cocotb.regression" in line and " running " in line:
+                    running = line.split(" running ", 1)[1].split()[0]
+            if running:
+                return running
+    return None
+
+
+def ran(builds, names):
+    """Test names (module.test) found in the results of the runs."""
+    found = set()
+    for build in builds:
+        results = Path(build) / "results.xml"
+        if results.is_file():
+            try:
+                cases = ET.parse(results).getroot().iter("testcase")
+                found |= {f"{case.get('classname')}.{case.get('name')}" for case in cases}
+            except ET.ParseError:
+                pass
+    return found & set(names)
+
+
+def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
+    """Run tests of one module of a suite in a copy.
+
+    With names, only those tests run (module.test each), else the whole
+    module. With stop_at_failure the run ends at its first failed test or
+    simulation error. Returns the outcome word and the first failed test.
+    """
     status_log = copy / "mutant-status.txt"
     status_log.unlink(missing_ok=True)
     command = [
@@ -99,27 +169,39 @@ def run_test(copy, test, venv, timeout):
         f"SIM_STATUS_LOG={status_log}",
         f"SB_VENV={venv}",
     ]
+    environment = dict(os.environ)
+    if names:
+        tests = "|".join(name.split(".", 1)[1] for name in sorted(names))
+        environment["COCOTB_TEST_FILTER"] = rf"^{module}\.({tests})$"
+    if stop_at_failure:
+        environment["COCOTB_MAX_FAILURES"] = "1"
+        command.append("SIM_STOP_AT_ERROR=1")
     with open(copy / "mutant-run.log", "w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
+        )
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "timeout"
+            return "timeout", None
 
-    words = []
+    words, builds = [], []
     if status_log.is_file():
         for line in status_log.read_text().splitlines():
             fields = line.split()
-            if len(fields) >= 2 and module in fields[0].split(","):
+            if len(fields) >= 3 and module in fields[0].split(","):
                 words.append(fields[1])
+                builds.append(fields[2])
     if not words:
-        return "no_run"
+        return "no_run", None
+    if names and ran(builds, names) != set(names) and "failed" not in words:
+        return "no_run", None
     for word in ("failed", "timeout", "build_error", "no_results"):
         if word in words:
-            return word
-    return "passed"
+            return word, first_failure(copy, builds) if word == "failed" else None
+    return "passed", None
 
 
 # Rows that are not simulated
@@ -134,7 +216,11 @@ def waived(row):
     path = ROOT / row["file"]
     index = locate(path.read_text().splitlines(), row) if path.is_file() else None
     if index is None:
-        return "line_gone"
+        path = moved(ROOT, row)
+        if path is None:
+            return "line_gone"
+        row["file"] = path.relative_to(ROOT).as_posix()
+        index = locate(path.read_text().splitlines(), row)
     row["planted"] = index + 1
     return "waived"
 
@@ -158,6 +244,25 @@ VERDICT = {
 }
 
 
+def record(table, found):
+    """Write the test that killed each row into the table's test column."""
+    path = Path(table)
+    lines = path.read_text().splitlines(keepends=True)
+    header = [line for line in lines if not line.startswith("#")][0]
+    fields = next(csv.reader([header]))
+    column = fields.index("test")
+    out = []
+    for line in lines:
+        cells = next(csv.reader([line])) if not line.startswith("#") else None
+        if cells and cells[0] in found:
+            cells[column] = found[cells[0]]
+            text = io.StringIO()
+            csv.writer(text, lineterminator="\n").writerow(cells)
+            line = text.getvalue()
+        out.append(line)
+    path.write_text("".join(out))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.csv"))
@@ -167,12 +272,23 @@ def main():
     parser.add_argument("--venv", default=str(ROOT / "build/venv"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a test")
+    parser.add_argument("--find", action="store_true",
+                        help="run each row's whole module, stop at its first failed test and report that test")
+    parser.add_argument("--module", default="",
+                        help="with --find, run SUITE:MODULE in place of the module the row names")
+    parser.add_argument("--record", action="store_true",
+                        help="with --find, write each killed row's first failed test into the table")
     args = parser.parse_args()
 
     rows = read_table(args.table)
     units = set(args.units.split())
     ids = {name for name in args.ids.split(",") if name}
     selected = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if args.find:
+        selected = [row for row in selected if row["test"] not in (WAIVED, PROOF)]
+        for row in selected:
+            suite, module, _ = split_test(args.module or row["test"])
+            row["test"] = f"{suite}:{module}"
     if not selected:
         print("mutants: no row selected")
         return 1
@@ -181,26 +297,40 @@ def main():
     venv = str(Path(args.venv).resolve())
     work.mkdir(parents=True, exist_ok=True)
 
-    # The unplanted tree must pass every test used, or no kill means anything
-    tests = sorted({row["test"] for row in selected} - {WAIVED, PROOF})
+    # The unplanted tree must pass every test used, or no kill means anything.
+    # Each module runs once, with only the tests that the rows name.
+    modules = {}
+    for row in selected:
+        if row["test"] in (WAIVED, PROOF):
+            continue
+        suite, module, name = split_test(row["test"])
+        names = modules.setdefault((suite, module), set())
+        if name:
+            names.add(f"{module}.{name}")
+        else:
+            names.add(None)
 
-    def base(number_and_test):
-        number, test = number_and_test
+    def base(number_and_module):
+        number, (suite, module) = number_and_module
+        names = modules[(suite, module)]
         copy = work / f"baseline{number}"
         make_copy(copy)
-        return test, run_test(copy, test, venv, args.timeout)
+        named = set() if None in names else names
+        return (suite, module), run_test(copy, suite, module, named, venv, args.timeout, False)[0]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(pool.map(base, enumerate(tests)))
-    for test in tests:
-        print(f"mutants: baseline {test}: {baseline[test]}")
+        baseline = dict(pool.map(base, enumerate(sorted(modules))))
+    for (suite, module), outcome in sorted(baseline.items()):
+        names = sorted(name for name in modules[(suite, module)] if name)
+        print(f"mutants: baseline {suite}:{module} ({len(names) or 'every'} tests): {outcome}")
 
     def one(row):
         if row["test"] == WAIVED:
             return row, waived(row)
         if row["test"] == PROOF:
             return row, proved(row, work)
-        if baseline[row["test"]] != "passed":
+        suite, module, name = split_test(row["test"])
+        if baseline[(suite, module)] != "passed":
             return row, "baseline_failed"
         copy = work / row["id"]
         make_copy(copy)
@@ -208,35 +338,47 @@ def main():
         if isinstance(planted, str):
             return row, planted.replace(" ", "_")
         row["planted"] = planted
-        return row, VERDICT[run_test(copy, row["test"], venv, args.timeout)]
+        names = {f"{module}.{name}"} if name else set()
+        outcome, failed = run_test(copy, suite, module, names, venv, args.timeout, True)
+        row["failed"] = failed or ""
+        return row, VERDICT[outcome]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(one, selected))
 
     with open(work / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "result"])
+        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "first_failed", "result"])
         for row, result in results:
-            writer.writerow(
-                [row["id"], row["unit"], row["file"], row["line"], row.get("planted", ""), row["test"], result]
-            )
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row.get("planted", ""),
+                             row["test"], row.get("failed", ""), result])
 
     counts = {}
     for row, result in results:
         counts[result] = counts.get(result, 0) + 1
         line = row.get("planted", row["line"])
-        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}")
+        failed = f" by {row['failed']}" if row.get("failed") else ""
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}{failed}")
     for row, result in results:
         if result == "waived":
             print(f"mutants: {row['id']} waived: {row['reason']}")
     good = sum(counts.get(result, 0) for result in ("killed", "proved", "waived"))
     others = len(results) - good
 
+    if args.find and args.record:
+        found = {}
+        for row, result in results:
+            if result == "killed" and row.get("failed"):
+                suite, _, _ = split_test(row["test"])
+                found[row["id"]] = f"{suite}:{row['failed']}"
+        record(args.table, found)
+        print(f"mutants: recorded the killing test of {len(found)} rows in {args.table}")
+
     # Failed rows again, last, so that the tail of a long log names them
     for row, result in results:
         if result in ("killed", "proved", "waived"):
             continue
-        print(f"mutants: failed {row['id']} {row['unit']} {result}")
+        print(f"mutants: failed {row['id']} {row['unit']} {row['test']} {result}")
         proof_log = work / f"{row['id']}-proof.log"
         if result == "proof_failed" and proof_log.exists():
             for text in proof_log.read_text().splitlines()[-5:]:

@@ -4,7 +4,7 @@ SB_ROOT := $(abspath ../..)
 SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 
-.PHONY: test model-check suite-a suite-b suite-c suite-d suite-x known-issues figures coverage targets clean
+.PHONY: test model-check suite-a suite-b suite-c suite-d suite-x known-issues figures coverage cover-model cover-a cover-b cover-c cover-d targets clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -23,6 +23,14 @@ SUITE_D := test_targets,test_xlate,test_prefetch,test_maint,test_formal_cases,te
 SUITE_ALL := $(SUITE_A),$(SUITE_B),$(SUITE_C),$(SUITE_D)
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
+# Coverage runs the same four parts on one Verilator model
+COVER_MODEL := $(DV_BUILD)/cover_model
+COVER_A := $(SUITE_A)
+COVER_B := $(SUITE_B)
+COVER_C := $(SUITE_C)
+COVER_D := $(SUITE_D)
+COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 4 ] && n=4; echo $$n)
+
 # A whole run takes minutes, more on a loaded machine
 SIM_TIMEOUT := 3600
 
@@ -40,9 +48,12 @@ _empty :=
 _space := $(_empty) $(_empty)
 KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
 
+# A filter given by the caller (the mutant runner names one test) stands
 ifneq ($(KNOWN_REGEX),)
-suite-a suite-b suite-c suite-d suite-x coverage: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
+ifneq ($(origin COCOTB_TEST_FILTER),environment)
+suite-a suite-b suite-c suite-d suite-x cover-a cover-b cover-c cover-d: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
 known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
+endif
 endif
 
 test: model-check
@@ -102,9 +113,29 @@ targets:
 	  --target "make targets" --tests test_targets_long
 	@test "$$(cat $(DV_BUILD)/long/sim.status 2> /dev/null)" = passed
 
-# Line and branch coverage on Verilator, outside the test target (its build takes minutes)
-coverage:
-	$(call sim_cocotb_verilator,$(DV_BUILD)/coverage,$(FILELIST),$(TOPLEVEL),$(SUITE_ALL),$(PY_DIRS),)
+# Line and branch coverage on Verilator, outside the test target. The model
+# takes many minutes to build, so it is built once and the parts run on it.
+coverage: cover-model
+	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) cover-a cover-b cover-c cover-d
+
+cover-model:
+	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
+
+cover-a:
+	@rm -f $(DV_BUILD)/cover_a/figures.jsonl $(DV_BUILD)/cover_a/coverage.yml
+	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_a,$(COVER_MODEL),$(TOPLEVEL),$(COVER_A),$(PY_DIRS))
+
+cover-b:
+	@rm -f $(DV_BUILD)/cover_b/figures.jsonl $(DV_BUILD)/cover_b/coverage.yml
+	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_b,$(COVER_MODEL),$(TOPLEVEL),$(COVER_B),$(PY_DIRS))
+
+cover-c:
+	@rm -f $(DV_BUILD)/cover_c/figures.jsonl $(DV_BUILD)/cover_c/coverage.yml
+	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_c,$(COVER_MODEL),$(TOPLEVEL),$(COVER_C),$(PY_DIRS))
+
+cover-d:
+	@rm -f $(DV_BUILD)/cover_d/figures.jsonl $(DV_BUILD)/cover_d/coverage.yml
+	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_d,$(COVER_MODEL),$(TOPLEVEL),$(COVER_D),$(PY_DIRS))
 
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_c $(DV_BUILD)/suite_d $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage
+	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_c $(DV_BUILD)/suite_d $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL) $(DV_BUILD)/cover_a $(DV_BUILD)/cover_b $(DV_BUILD)/cover_c $(DV_BUILD)/cover_d
