@@ -27,6 +27,7 @@ controls: $(addsuffix _control,$(CONTROLS))
 	@$(PROVE) M050 --unmasked --expect FAIL
 	@$(PROVE) M087 --unmasked --expect FAIL
 	@$(PROVE) M088 --unmasked --expect FAIL
+	@$(PROVE) M070 --unmasked --expect FAIL
 
 $(addsuffix _control,$(CONTROLS)):
 	@$(PROVE) $(@:_control=) --expect FAIL

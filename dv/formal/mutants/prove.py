@@ -49,13 +49,14 @@ SMALL_CFG = (
 CFG_DEFAULT = re.compile(r"(parameter\s+cfg_t\s+CFG\s*=\s*)CfgQpc\b")
 
 # The response router carries its response type as data and looks inside it
-# only at the tag and status, which lead every type, so its pair is built as
-# in the MTT cache: the MTT response in place of the 2060-bit QPC one, and
-# entries only for the clients and the translation unit, which gives a
-# 16-word bank RAM in place of 32.
+# only at the tag and status, which lead every type. Every other bit is moved
+# through the banks and FIFOs lane by lane, so its pair is built with a
+# response of the tag, the status and one data byte in place of the 2060-bit
+# QPC one, and with entries only for the clients and the translation unit as
+# in the MTT cache, which gives a 16-word bank RAM in place of 32.
 NARROW_TYPE = {
     "sb_rsp_router": [
-        (re.compile(r"(parameter\s+type\s+rsp_t\s*=\s*)qpc_rsp_t\b"), "mtt_rsp_t"),
+        (re.compile(r"(parameter\s+type\s+rsp_t\s*=\s*)qpc_rsp_t\b"), "logic [TagWidth + $bits(status_e) + 7:0]"),
         (re.compile(r"(parameter\s+logic\s+\[NumRequesters-1:0\]\s+DataMask\s*=\s*)'1"), "9'h07f"),
     ],
 }
