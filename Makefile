@@ -21,9 +21,12 @@ CACHE_MODULE   := sb_cache
 TOP_SUITE   := dv/tests
 UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
+# Parallel jobs of each step, one per core
+JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+
 # Units whose mutants run in CI (see dv/mutants/README.rst)
 MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded
-MUTANT_JOBS  := 4
+MUTANT_JOBS  := $(JOBS)
 
 # Coverage: the top-level suite and these unit suites
 COVERAGE_UNITS      := dv/unit/mshr dv/unit/prefetch dv/unit/xlate
@@ -49,10 +52,21 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 # Fail unless a file exists
 need = @test -f $(1) || { echo "$@: $(1) is missing, $(2)"; exit 1; }
 
-ci: lint test elab formal
-ifneq ($(strip $(MUTANT_UNITS)),)
-ci: mutants
-endif
+# CI steps, in order. Each runs to its end whatever the others gave, and the
+# run then prints the wall and CPU time of every step and each failure again.
+CI_STEPS := lint test elab coverage formal mutants
+CI_DIR   := $(SB_BUILD)/ci
+
+ci:
+	@test -x /usr/bin/time || { echo "ci: /usr/bin/time is not installed"; exit 1; }
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/*.time $(CI_DIR)/*.status $(CI_DIR)/*.log $(CI_DIR)/times.txt; \
+	for step in $(CI_STEPS); do \
+	  echo "ci: $$step"; \
+	  set -o pipefail; \
+	  /usr/bin/time -f "%e %U %S" -o $(CI_DIR)/$$step.time $(MAKE) --no-print-directory $$step 2>&1 | tee $(CI_DIR)/$$step.log; \
+	  echo $$? > $(CI_DIR)/$$step.status; \
+	done; \
+	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS)
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
@@ -170,7 +184,7 @@ coverage:
 
 # Formal proofs of the outstanding manager and the lock table
 formal:
-	$(MAKE) -C dv/formal/mshr
+	$(MAKE) --no-print-directory -j$(JOBS) -C dv/formal/mshr
 
 # Planted faults
 mutants:
