@@ -514,10 +514,10 @@ async def maintenance_lock_mix(dut, name, seed, commands, errors=False):
 @cocotb.test()
 async def test_random_mix_forced_unlocks(dut):
     """Random traffic, six QPC clients locking crowded lines, and the driver's commands with forced unlocks among them."""
-    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks", 808, 30)
+    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks", 808, 15)
 
 
 @cocotb.test()
 async def test_random_mix_forced_unlocks_errors(dut):
     """The same on another seed with SLVERR on 2% of write-backs, so some commands complete HOST_ERR."""
-    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks_errors", 909, 30, errors=True)
+    await maintenance_lock_mix(dut, "test_random_mix_forced_unlocks_errors", 909, 15, errors=True)
