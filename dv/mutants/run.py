@@ -150,6 +150,15 @@ def ran(builds, names):
     return found & set(names)
 
 
+def empty(build):
+    """True when a run's results file was written and holds no test."""
+    results = Path(build) / "results.xml"
+    try:
+        return results.is_file() and not list(ET.parse(results).getroot().iter("testcase"))
+    except ET.ParseError:
+        return False
+
+
 def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
     """Run tests of one module of a suite in a copy.
 
@@ -192,6 +201,9 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         for line in status_log.read_text().splitlines():
             fields = line.split()
             if len(fields) >= 3 and module in fields[0].split(","):
+                # A part of the suite that holds none of the named tests runs none
+                if names and fields[1] == "no_results" and empty(fields[2]):
+                    continue
                 words.append(fields[1])
                 builds.append(fields[2])
     if not words:

@@ -4,7 +4,9 @@ SB_ROOT := $(abspath ../..)
 SHELL   := /bin/bash
 include $(SB_ROOT)/tools/sim.mk
 
-.PHONY: test model-check suite-a suite-b suite-c suite-d suite-x known-issues figures coverage cover-model cover-a cover-b cover-c cover-d targets clean
+_upper = $(shell echo $(1) | tr a-z A-Z)
+
+.PHONY: test model-check $(foreach part,a b c d e,suite-$(part) cover-$(part)) suite-x known-issues figures coverage cover-model targets clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -14,22 +16,25 @@ PY_DIRS   := . ../tb
 # Every run starts from random register and memory contents
 SIM_RANDOM_START := sb_top
 
-# Four runs share the suite, as many at once as there are cores (up to
-# five, with the X run)
-SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_isolation
-SUITE_B := test_host_port,test_random
-SUITE_C := test_locks,test_lock_design,test_ecc,test_ecc_design,test_counters,test_s4_races,test_ecc_tags
-SUITE_D := test_targets,test_xlate,test_prefetch,test_maint,test_formal_cases,test_coverage_gaps
-SUITE_ALL := $(SUITE_A),$(SUITE_B),$(SUITE_C),$(SUITE_D)
-SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
+# Five runs share the suite, as many at once as there are cores (up to six,
+# with the X run). A part can take only some tests of a module, by a filter
+# of lookaheads on module.test. The two forced-unlock mixes of test_random
+# each take about as long as a part, so they run in parts of their own.
+SUITE_A := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks
+SUITE_B := test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_s4_races,test_ecc_design,test_formal_cases,test_checkers,test_isolation
+SUITE_B_TESTS := (?!test_random\.test_random_mix_forced_unlocks)
+SUITE_C := test_ecc,test_random
+SUITE_C_TESTS := (?!test_random\.(?!test_random_mix_forced_unlocks\Z))
+SUITE_D := test_targets,test_maint
+SUITE_E := test_random
+SUITE_E_TESTS := (?!test_random\.(?!test_random_mix_forced_unlocks_errors\Z))
+SUITE_PARTS := a b c d e
+SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_s4_races,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_ecc,test_targets,test_maint
+SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 
-# Coverage runs the same four parts on one Verilator model
+# Coverage runs the same parts on one Verilator model
 COVER_MODEL := $(DV_BUILD)/cover_model
-COVER_A := $(SUITE_A)
-COVER_B := $(SUITE_B)
-COVER_C := $(SUITE_C)
-COVER_D := $(SUITE_D)
-COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 4 ] && n=4; echo $$n)
+COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
 # A whole run takes minutes, more on a loaded machine
 SIM_TIMEOUT := 3600
@@ -48,16 +53,20 @@ _empty :=
 _space := $(_empty) $(_empty)
 KNOWN_REGEX := $(subst $(_space),|,$(strip $(KNOWN_TESTS)))
 
-# A filter given by the caller (the mutant runner names one test) stands
+# Test filter of a part: no known issue, the caller's filter if one is given
+# (the mutant runner names one test), and the part's own
+_known_filter = $(if $(KNOWN_REGEX),(?!($(KNOWN_REGEX))$$))
+_caller_filter = $(if $(filter environment,$(origin COCOTB_TEST_FILTER)),(?=$(value COCOTB_TEST_FILTER)))
+_part_filter = $(if $(_known_filter)$(_caller_filter)$(1),^$(_known_filter)$(_caller_filter)$(1))
+
+$(foreach part,$(SUITE_PARTS),$(eval suite-$(part) cover-$(part): export COCOTB_TEST_FILTER := $(subst $$,$$$$,$(call _part_filter,$(SUITE_$(call _upper,$(part))_TESTS)))))
 ifneq ($(KNOWN_REGEX),)
-ifneq ($(origin COCOTB_TEST_FILTER),environment)
-suite-a suite-b suite-c suite-d suite-x cover-a cover-b cover-c cover-d: export COCOTB_TEST_FILTER := ^(?!($(KNOWN_REGEX))$$)
-known-issues: export COCOTB_TEST_FILTER := ^($(KNOWN_REGEX))$$
-endif
+suite-x: export COCOTB_TEST_FILTER := $(call _part_filter,)
+known-issues: export COCOTB_TEST_FILTER := ^(?=$(if $(_caller_filter),$(value COCOTB_TEST_FILTER),.))($(KNOWN_REGEX))$$
 endif
 
 test: model-check
-	@$(MAKE) --no-print-directory -k -j$(SUITE_JOBS) suite-a suite-b suite-c suite-d suite-x; status=$$?; \
+	@$(MAKE) --no-print-directory -k -j$(SUITE_JOBS) $(addprefix suite-,$(SUITE_PARTS)) suite-x; status=$$?; \
 	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
 	$(MAKE) --no-print-directory figures; \
 	exit $$status
@@ -68,21 +77,16 @@ model-check:
 	@$(SB_PYTHON) -m unittest test_model_unit 2>&1 | tee $(DV_BUILD)/model_unit.log | tail -n 3; \
 	  test $${PIPESTATUS[0]} -eq 0
 
-suite-a:
-	@rm -f $(DV_BUILD)/suite_a/figures.jsonl $(DV_BUILD)/suite_a/coverage.yml
-	$(call sim_cocotb,$(DV_BUILD)/suite_a,$(FILELIST),$(TOPLEVEL),$(SUITE_A),$(PY_DIRS),)
+define suite_part
+suite-$(1):
+	@rm -f $(DV_BUILD)/suite_$(1)/figures.jsonl $(DV_BUILD)/suite_$(1)/coverage.yml
+	$$(call sim_cocotb,$(DV_BUILD)/suite_$(1),$(FILELIST),$(TOPLEVEL),$$(SUITE_$(call _upper,$(1))),$(PY_DIRS),)
 
-suite-b:
-	@rm -f $(DV_BUILD)/suite_b/figures.jsonl $(DV_BUILD)/suite_b/coverage.yml
-	$(call sim_cocotb,$(DV_BUILD)/suite_b,$(FILELIST),$(TOPLEVEL),$(SUITE_B),$(PY_DIRS),)
-
-suite-c:
-	@rm -f $(DV_BUILD)/suite_c/figures.jsonl $(DV_BUILD)/suite_c/coverage.yml
-	$(call sim_cocotb,$(DV_BUILD)/suite_c,$(FILELIST),$(TOPLEVEL),$(SUITE_C),$(PY_DIRS),)
-
-suite-d:
-	@rm -f $(DV_BUILD)/suite_d/figures.jsonl $(DV_BUILD)/suite_d/coverage.yml
-	$(call sim_cocotb,$(DV_BUILD)/suite_d,$(FILELIST),$(TOPLEVEL),$(SUITE_D),$(PY_DIRS),)
+cover-$(1):
+	@rm -f $(DV_BUILD)/cover_$(1)/figures.jsonl $(DV_BUILD)/cover_$(1)/coverage.yml
+	$$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_$(1),$(COVER_MODEL),$(TOPLEVEL),$$(SUITE_$(call _upper,$(1))),$(PY_DIRS))
+endef
+$(foreach part,$(SUITE_PARTS),$(eval $(call suite_part,$(part))))
 
 suite-x: SIM_RANDOM_START :=
 suite-x:
@@ -116,26 +120,10 @@ targets:
 # Line and branch coverage on Verilator, outside the test target. The model
 # takes many minutes to build, so it is built once and the parts run on it.
 coverage: cover-model
-	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) cover-a cover-b cover-c cover-d
+	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
 cover-model:
 	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
 
-cover-a:
-	@rm -f $(DV_BUILD)/cover_a/figures.jsonl $(DV_BUILD)/cover_a/coverage.yml
-	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_a,$(COVER_MODEL),$(TOPLEVEL),$(COVER_A),$(PY_DIRS))
-
-cover-b:
-	@rm -f $(DV_BUILD)/cover_b/figures.jsonl $(DV_BUILD)/cover_b/coverage.yml
-	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_b,$(COVER_MODEL),$(TOPLEVEL),$(COVER_B),$(PY_DIRS))
-
-cover-c:
-	@rm -f $(DV_BUILD)/cover_c/figures.jsonl $(DV_BUILD)/cover_c/coverage.yml
-	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_c,$(COVER_MODEL),$(TOPLEVEL),$(COVER_C),$(PY_DIRS))
-
-cover-d:
-	@rm -f $(DV_BUILD)/cover_d/figures.jsonl $(DV_BUILD)/cover_d/coverage.yml
-	$(call sim_cocotb_verilator_run,$(DV_BUILD)/cover_d,$(COVER_MODEL),$(TOPLEVEL),$(COVER_D),$(PY_DIRS))
-
 clean:
-	rm -rf $(DV_BUILD)/suite_a $(DV_BUILD)/suite_b $(DV_BUILD)/suite_c $(DV_BUILD)/suite_d $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL) $(DV_BUILD)/cover_a $(DV_BUILD)/cover_b $(DV_BUILD)/cover_c $(DV_BUILD)/cover_d
+	rm -rf $(foreach part,$(SUITE_PARTS),$(DV_BUILD)/suite_$(part) $(DV_BUILD)/cover_$(part)) $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL)
