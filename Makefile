@@ -52,21 +52,24 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 # Fail unless a file exists
 need = @test -f $(1) || { echo "$@: $(1) is missing, $(2)"; exit 1; }
 
-# CI steps, in order. Each runs to its end whatever the others gave, and the
-# run then prints the wall and CPU time of every step and each failure again.
-CI_STEPS := lint test elab coverage formal mutants
-CI_DIR   := $(SB_BUILD)/ci
+# CI steps. Coverage spends most of its time on one Verilator build and
+# simulations of its own, so it runs beside the other steps, which run in
+# order. Every step runs to its end whatever the others gave, and the run
+# then prints the wall and CPU time of each step and each failure again.
+CI_STEPS  := lint test elab formal mutants
+CI_BESIDE := coverage
+CI_DIR    := $(SB_BUILD)/ci
 
 ci:
 	@test -x /usr/bin/time || { echo "ci: /usr/bin/time is not installed"; exit 1; }
 	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/*.time $(CI_DIR)/*.status $(CI_DIR)/*.log $(CI_DIR)/times.txt; \
-	for step in $(CI_STEPS); do \
-	  echo "ci: $$step"; \
-	  set -o pipefail; \
-	  /usr/bin/time -f "%e %U %S" -o $(CI_DIR)/$$step.time $(MAKE) --no-print-directory $$step 2>&1 | tee $(CI_DIR)/$$step.log; \
-	  echo $$? > $(CI_DIR)/$$step.status; \
-	done; \
-	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS)
+	step() { /usr/bin/time -f "%e %U %S" -o $(CI_DIR)/$$1.time $(MAKE) --no-print-directory $$1 > $(CI_DIR)/$$1.log 2>&1; \
+	  echo $$? > $(CI_DIR)/$$1.status; }; \
+	for beside in $(CI_BESIDE); do echo "ci: $$beside, beside the other steps"; step $$beside & done; \
+	for name in $(CI_STEPS); do echo "ci: $$name"; step $$name; cat $(CI_DIR)/$$name.log; done; \
+	wait; \
+	for beside in $(CI_BESIDE); do echo "ci: $$beside"; cat $(CI_DIR)/$$beside.log; done; \
+	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS) $(CI_BESIDE)
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
