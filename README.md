@@ -99,9 +99,16 @@ bash .ci/run
 
 It installs the Python packages into `build/venv`, stops if a tool that
 comes with the machine is missing (the linters, the coverage reader,
-SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`,
-which is lint, test, elab, formal and the enabled mutants. Coverage is not
-part of it yet (see Known issues). With a venv in place, the targets can be run one at a time:
+SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`.
+That runs lint, test, elab, formal and the mutants of every unit one after
+another, and coverage beside them, because coverage spends most of its time
+in one long Verilator build. Each step runs to its end whatever the others
+gave, with as many parallel jobs as `nproc` gives. At the end the run prints
+the wall and CPU time of every step and lists every failed test, row or
+task again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
+`make ci` after 6,600 s, which is below the CI slot's 120 minutes and above
+the 80 or so minutes that two cores need (see CI times). With a venv in
+place, the targets can be run one at a time:
 
 | Target | What it does |
 |---|---|
@@ -109,9 +116,9 @@ part of it yet (see Known issues). With a venv in place, the targets can be run 
 | `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
 | `make targets SB_VENV=build/venv` | the specification's targets at full length (outside CI, before a release) |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
-| `make mutants SB_VENV=build/venv` | planted faults of the enabled units against their tests |
+| `make mutants SB_VENV=build/venv` | planted faults of every unit, each against the one test named for it |
 | `make model` | the two Murphi models (needs the `rumur` package; outside CI) |
-| `make coverage SB_VENV=build/venv` | top-level and unit suites with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit (report in `build/coverage/`) |
+| `make coverage SB_VENV=build/venv` | top-level and unit suites on Verilator with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit or excluded with a reason (report in `build/coverage/`) |
 | `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 
@@ -126,6 +133,39 @@ offered requests per throughput mix after 2,000 of warm-up, chains of every
 length from 1 to the cache's PID count with clients ready and again over a
 50%-miss background, and at least 5,000 hits per cache with every PID busy.
 Its figures are written to `build/dv/targets_long.rst`.
+
+### CI times
+
+The top-level suite runs as five parts at once (`SUITE_A` to `SUITE_E` in
+`dv/tests/Makefile`), with the X-start run beside them. The parts were
+balanced on the real time of each test module in one `make test` at
+cc8d88b (below). `test_random` alone took half of the suite's time, so its
+two forced-unlock mixes run in parts of their own, picked by a test
+filter. Those two mixes now issue 15 driver commands each in place of 30,
+which still forces 4 locks open in the first one and passes every check.
+Coverage runs the same five parts on one Verilator model.
+
+| Module | Tests | Real time (s) | Simulated time (us) |
+|---|---|---|---|
+| test_random | 14 | 511 | 768 |
+| test_targets | 4 | 130 | 377 |
+| test_ecc | 27 | 101 | 564 |
+| test_maint | 21 | 55 | 423 |
+| test_hazards | 15 | 45 | 310 |
+| test_locks | 21 | 42 | 186 |
+| test_reset | 12 | 42 | 163 |
+| test_basic | 11 | 27 | 154 |
+| test_host_port | 8 | 17 | 95 |
+| test_protocol_cases | 11 | 14 | 116 |
+| test_counters | 8 | 11 | 120 |
+| test_xlate | 9 | 9 | 75 |
+| the other ten | 39 | 34 | 238 |
+
+The real times were taken on a machine shared with other jobs, so they are
+a guide to the balance, not figures to compare. That `make test`, unit
+suites included, took 9.7 minutes and 18.5 minutes of CPU time.
+
+CI_TIMES_TABLE
 
 ## Measured results
 
@@ -154,7 +194,7 @@ the mutants about 40.
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
 | Top-level and unit tests | all pass | 251 passed, none failed, at 1f54b71 (clean clone, empty HOME); no test is listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; about 40 minutes on four jobs in the clean-clone run at 1f54b71 | pass | `make mutants` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, each by the one test its row names, run alone (57 in one run at d254be3, and M017, M051, M052, M053 and M061 again after the suite's test filter was fixed), 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; 13 minutes and 28 minutes of CPU time on two jobs | pass | `make mutants` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
@@ -239,14 +279,13 @@ Targets and sign-off
   which missed the estimate by 4 ps at 889f9d2 on the host address add
   between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
   Nothing has been placed and routed.
-- The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
-  the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
-  load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
-  976 s, where the router before that change took 765 s beside it. In the
-  later mutant run of the router and outstanding manager rows at a1ec9ea
-  it passed in about 620 s. A proof's limit is now 1,800 s, so that a busy
-  CI machine does not fail a proof that passes, and a proof that reaches
-  it still fails the run.
+- The proof of M070 (`make -C dv/formal/mutants M070`) had grown to between
+  620 and 1,000 s since the router's S5 bank keeps its own ring (0a9ea8c).
+  The router's pairs are now built with a response of the tag, the status
+  and one data byte, and M070 passed in 126 s on a loaded machine (M087 in
+  80 s, M088 in 116 s). The argument that one byte stands for any width is
+  given in `dv/mutants/README.rst` (Equivalence proofs). A proof's limit is
+  still 1,800 s.
 - `make coverage` is not part of `make ci`, and at 5afcb1b it cannot finish.
   The Verilator build with coverage took 20 minutes, and the top-level run
   then simulated about 450 ns of design time per second on the loaded
