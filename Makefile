@@ -62,14 +62,14 @@ CI_DIR    := $(SB_BUILD)/ci
 
 ci:
 	@test -x /usr/bin/time || { echo "ci: /usr/bin/time is not installed"; exit 1; }
-	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/*.time $(CI_DIR)/*.status $(CI_DIR)/*.log $(CI_DIR)/times.txt; \
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/*.time $(CI_DIR)/*.status $(CI_DIR)/*.log $(CI_DIR)/times.txt; started=$$(date +%s); \
 	step() { /usr/bin/time -f "%e %U %S" -o $(CI_DIR)/$$1.time $(MAKE) --no-print-directory $$1 > $(CI_DIR)/$$1.log 2>&1; \
 	  echo $$? > $(CI_DIR)/$$1.status; }; \
 	for beside in $(CI_BESIDE); do echo "ci: $$beside, beside the other steps"; step $$beside & done; \
 	for name in $(CI_STEPS); do echo "ci: $$name"; step $$name; cat $(CI_DIR)/$$name.log; done; \
 	wait; \
 	for beside in $(CI_BESIDE); do echo "ci: $$beside"; cat $(CI_DIR)/$$beside.log; done; \
-	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS) $(CI_BESIDE)
+	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS) $(CI_BESIDE) --wall $$(( $$(date +%s) - started ))
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.

@@ -31,11 +31,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", help="folder with STEP.time, STEP.log and STEP.status of each step")
     parser.add_argument("steps", nargs="+")
+    parser.add_argument("--wall", type=float, help="wall seconds of the whole run, whose steps may overlap")
     args = parser.parse_args()
     folder = Path(args.folder)
 
     rows, failed = [], []
-    total_wall = total_cpu = 0.0
+    total_cpu = 0.0
     for step in args.steps:
         status_file = folder / f"{step}.status"
         status = status_file.read_text().strip() if status_file.is_file() else "not run"
@@ -46,14 +47,14 @@ def main():
             rows.append(f"{step:10s} {'failed' if status != '0' else 'passed':8s} {'-':>8s} {'-':>8s}")
             continue
         wall, user, system = times
-        total_wall += wall
         total_cpu += user + system
         result = "passed" if status == "0" else "failed"
         rows.append(f"{step:10s} {result:8s} {minutes(wall):>8s} {minutes(user + system):>8s}")
 
     lines = ["ci: step       result   wall min  CPU min"]
     lines += [f"ci: {row}" for row in rows]
-    lines.append(f"ci: {'total':10s} {'':8s} {minutes(total_wall):>8s} {minutes(total_cpu):>8s}")
+    run_wall = minutes(args.wall) if args.wall is not None else "-"
+    lines.append(f"ci: {'make ci':10s} {'':8s} {run_wall:>8s} {minutes(total_cpu):>8s}")
     text = "\n".join(lines)
     print(text)
     (folder / "times.txt").write_text(text + "\n")
