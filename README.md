@@ -165,17 +165,48 @@ The real times were taken on a machine shared with other jobs, so they are
 a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
-CI_TIMES_TABLE
+The figures below are from one `make ci` at 90b0882 on an eight-core
+machine shared with five other jobs (load average 8 to 32), with the step
+times printed by the run itself. The earlier figures are from the last
+clean-clone `.ci/run` at 1f54b71, which had no coverage and recorded no CPU
+time.
+
+| Step | Wall before (min) | Wall (min) | CPU (min) |
+|---|---|---|---|
+| lint | not recorded | 6.7 | 2.5 |
+| test | about 22 | 28.4 | 23.6 |
+| elab | not recorded | 0.1 | 0.1 |
+| formal | 5.8 | 2.0 | 2.7 |
+| mutants | about 40 | 5.4 | 22.0 |
+| coverage, beside the steps above | not in CI | 61.6 | 95.2 |
+| `make ci` | about 70 | 61.6 | 146.0 |
+
+The run missed the specification's half hour on eight cores. Coverage
+set its length: the Verilator build of the top-level model took 36 minutes
+of it (2,147 s, compiling about 170 MB of C++), and its five parts then
+simulated the top-level suite at about 0.9 us of design time per CPU-second,
+against about 5.7 us on the simulator. The test step ran beside that build
+and the other jobs of the machine, and took 28 minutes for 24 minutes of
+CPU time in six parallel simulations. No run on an unshared machine was
+made. The summed CPU time of
+146 minutes is inside the aim of about 150, so two cores should need about
+75 to 80 minutes, below the 110 minutes (6,600 s) after which `.ci/run`
+stops. That is an estimate from the CPU time of this run, not a run on two
+cores, and CPU time on a loaded machine runs high.
+
+Coverage costs about 95 minutes of CPU time, of which the build is about
+30 and the top-level runs about 60. We measured the rate on `test_basic`
+alone first (154 us in 171 CPU-seconds) and estimated the whole suite at
+about 65 minutes, so the whole suite stays in CI, not a part of it.
 
 ## Measured results
 
 Figures from the commit of this release, unless a row names another commit.
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
-the share of writes. The last clean-clone `bash .ci/run` (lint, test, elab,
-formal and mutants, at 1f54b71) took about 70 minutes on a machine shared
-with other jobs, of which `make test` took about 22 minutes, formal 6 and
-the mutants about 40.
+the share of writes. One `make ci` at 90b0882 (lint, test, elab, formal and mutants, with
+coverage beside them) took 62 minutes and 146 minutes of CPU time on an
+eight-core machine shared with other jobs (see CI times).
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -192,12 +223,12 @@ the mutants about 40.
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 251 passed, none failed, at 1f54b71 (clean clone, empty HOME); no test is listed as a known issue | pass | `make test` |
+| Top-level and unit tests | all pass | 251 passed, none failed, in `make ci` at 90b0882 (not a clean clone); no test is listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, each by the one test its row names, run alone (57 in one run at d254be3, and M017, M051, M052, M053 and M061 again after the suite's test filter was fixed), 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; 13 minutes and 28 minutes of CPU time on two jobs | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; 5.4 minutes of wall time and 22 minutes of CPU time on eight jobs, in `make ci` at 90b0882 | pass | `make mutants` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.0 minutes of wall time and 2.7 minutes of CPU time with the tasks run at once, in `make ci` at 90b0882 | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.8% (2,836 of 2,843), branches 93.8% (14,121 of 15,049), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in `make ci` at 90b0882 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 365 of 365 bins hit, none excluded, in `make ci` at 90b0882 | pass | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +11 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change merged); +1 ps at 0fa0d09 | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
@@ -286,24 +317,15 @@ Targets and sign-off
   80 s, M088 in 116 s). The argument that one byte stands for any width is
   given in `dv/mutants/README.rst` (Equivalence proofs). A proof's limit is
   still 1,800 s.
-- `make coverage` is not part of `make ci`, and at 5afcb1b it cannot finish.
-  The Verilator build with coverage took 20 minutes, and the top-level run
-  then simulated about 450 ns of design time per second on the loaded
-  machine. The top-level suite now simulates at least 2.6 ms (the test
-  times of earlier runs on the simulator, with six modules not counted),
-  so the run needs at least an hour and a half, against the 3,600 s that
-  `COVERAGE_TIMEOUT` gives it, and no coverage data is written unless the
-  run ends normally. We stopped the run after its first 14 tests. The last
-  whole run was at a1b8ef9, before the maintenance engine, ECC, counters
-  and the isolation change. The top-level run has to be split into parts
-  whose data are merged, or given a longer limit on a quieter machine,
-  before the figures can be brought up to date. A coverage run of the lock,
-  ECC design, counter and maintenance modules alone (Test plan, Cover
-  points) found two untested ECC and maintenance paths, now covered by
-  test_coverage_gaps, and showed that the gate would also have failed on
-  `sb_secded_line_enc.sv`, which gets no coverage point. It and four more
-  groups of lines that no test can count are now listed in
-  `dv/coverage/rtl_exclusions.txt` with their reasons.
+- `make coverage` is now part of `make ci` and passes, but it is the
+  longest step: 62 minutes of wall time and 95 minutes of CPU time at
+  90b0882, of which the build of the top-level Verilator model took 36
+  minutes. That keeps `make ci` at about an hour on a shared eight-core
+  machine, against the specification's half hour. A smaller model (fewer
+  signals made public to the testbench, or a lower compiler optimization
+  for the fast path) was not tried. The model is built with every signal
+  public because the tests reach into the tag RAMs and pipelines to plant
+  errors.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
