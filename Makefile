@@ -21,9 +21,12 @@ CACHE_MODULE   := sb_cache
 TOP_SUITE   := dv/tests
 UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 
+# Parallel jobs of each step, one per core
+JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+
 # Units whose mutants run in CI (see dv/mutants/README.rst)
 MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded
-MUTANT_JOBS  := 4
+MUTANT_JOBS  := $(JOBS)
 
 # Coverage: the top-level suite and these unit suites
 COVERAGE_UNITS      := dv/unit/mshr dv/unit/prefetch dv/unit/xlate
@@ -49,10 +52,24 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 # Fail unless a file exists
 need = @test -f $(1) || { echo "$@: $(1) is missing, $(2)"; exit 1; }
 
-ci: lint test elab formal
-ifneq ($(strip $(MUTANT_UNITS)),)
-ci: mutants
-endif
+# CI steps. Coverage spends most of its time on one Verilator build and
+# simulations of its own, so it runs beside the other steps, which run in
+# order. Every step runs to its end whatever the others gave, and the run
+# then prints the wall and CPU time of each step and each failure again.
+CI_STEPS  := lint test elab formal mutants
+CI_BESIDE := coverage
+CI_DIR    := $(SB_BUILD)/ci
+
+ci:
+	@test -x /usr/bin/time || { echo "ci: /usr/bin/time is not installed"; exit 1; }
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/*.time $(CI_DIR)/*.status $(CI_DIR)/*.log $(CI_DIR)/times.txt; started=$$(date +%s); \
+	step() { /usr/bin/time -f "%e %U %S" -o $(CI_DIR)/$$1.time $(MAKE) --no-print-directory $$1 > $(CI_DIR)/$$1.log 2>&1; \
+	  echo $$? > $(CI_DIR)/$$1.status; }; \
+	for beside in $(CI_BESIDE); do echo "ci: $$beside, beside the other steps"; step $$beside & done; \
+	for name in $(CI_STEPS); do echo "ci: $$name"; step $$name; cat $(CI_DIR)/$$name.log; done; \
+	wait; \
+	for beside in $(CI_BESIDE); do echo "ci: $$beside"; cat $(CI_DIR)/$$beside.log; done; \
+	$(SB_PYTHON) dv/scripts/ci_times.py $(CI_DIR) $(CI_STEPS) $(CI_BESIDE) --wall $$(( $$(date +%s) - started ))
 
 # Lint
 # Every waiver line needs a comment line right above it that gives the reason.
@@ -170,7 +187,7 @@ coverage:
 
 # Formal proofs of the outstanding manager and the lock table
 formal:
-	$(MAKE) -C dv/formal/mshr
+	$(MAKE) --no-print-directory -j$(JOBS) -C dv/formal/mshr
 
 # Planted faults
 mutants:
