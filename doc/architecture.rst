@@ -502,8 +502,11 @@ Payload RAM         QPC     1R1W       64 x 2,304         147,456         PID-in
                     SRQC               32 x 576           18,432
                     MPT                64 x 576           36,864
                     MTT                128 x 576          73,728
-Retry queue data    QPC     1R1W       16 x 2,304         36,864          always reading the head
-                    others             16 x 576           9,216
+Retry queue data    QPC     1R1W       40 x 2,304         92,160          always reading the head
+                    CQC                40 x 576           23,040
+                    SRQC               40 x 576           23,040
+                    MPT                40 x 576           23,040
+                    MTT                48 x 576           27,648
 Write-back data     QPC     1R1W       32 x 2,048         65,536          slot-indexed, victims
                     CQC                16 x 512           8,192           until B
                     SRQC               16 x 512           8,192
@@ -514,8 +517,8 @@ Response FIFOs      QPC     1R1W x3    32 x 2,060         197,760         slot-i
                     SRQC               32 x 524           50,304          24 words used (28 in MPT
                     MPT                32 x 524           50,304          and MTT)
                     MTT                32 x 76            7,296
-Data write queue    QPC     1R1W x2    8 x 2,048          32,768          entry-indexed, lines waiting
-                    others  flops      8 x 512            4,096           for their bank
+Data write queue    QPC     1R1W x2    24 x 2,048         98,304          entry-indexed, lines waiting
+                    others  1R1W x2    24 x 512           24,576          for their bank
 ==================  ======  =========  =================  ==============  =============================
 
 The data banks are the only single-port arrays. Way ``w`` of set ``s`` is
@@ -523,7 +526,7 @@ stored in bank ``(w + s) mod 4`` at address ``s``, so the four ways of a set
 still sit in four banks, and lines that all filled way 0 (the lowest
 invalid way) of different sets spread over every bank. The pipeline's read
 at S3 always wins its bank, and every write (hit merges, installs, later
-scrub corrections) waits in the eight-entry data write queue until its bank
+scrub corrections) waits in the 24-entry data write queue until its bank
 is idle. The queue keeps one entry per set and way, so a second write to a
 queued line merges into it, and a read that finds its line in S4, S5 or the
 queue takes it from there and leaves the bank free.
@@ -539,14 +542,18 @@ fetch. An entry of the data write queue that is rewritten in a cycle may
 still drain its old line in that cycle, because the new line stays queued.
 
 A grant of a write needs room for itself and one entry more, and that entry
-is kept for an install, so client writes never hold an install back. When
-an entry has waited eight cycles for its bank without being rewritten or
-read back, or the queue is full, the
-queue asks the front end for one cycle with no grant (``dwq_drain_i``).
-Every bank is then idle at S3 three cycles later, and the queue asks again
-at most once in five cycles. For example, hits every cycle to lines that
-all sit in one bank cannot keep a write to that bank queued for more than
-about a dozen cycles.
+is kept for an install, so client writes never hold an install back. An
+entry that has waited 48 cycles for its bank without being rewritten or read
+back makes the queue take the next cycle in which the front end grants
+nothing. Every bank is idle at S3 three cycles after such a cycle. If none
+has come by the time the entry has waited 64 cycles, or the queue is full,
+the queue asks the front end for one cycle with no grant (``dwq_drain_i``).
+It takes or asks for such a cycle at most once in five cycles. At the
+target loads neither happens (Budgets, Data write queue), so the queue
+costs no grant slot there. Hits every cycle to lines that all sit in one
+bank, on the other hand, leave that bank idle only in the cycles the queue
+asks for, so a write to that bank drains about 70 cycles after it was
+queued and the queue costs one grant slot for each line it drains there.
 
 The line RAM is split into one bank per host beat, so a whole QPC line can
 be read in one cycle for the release engine while fill beats land one per
@@ -603,10 +610,9 @@ output registers in flops in place of 74,160 bits of FIFO storage.
 Data write queue
 ~~~~~~~~~~~~~~~~
 
-The queue keeps its keys, ages and flags in flops. Where its lines fit the
-flop limit (8 x 512 bits in every cache but QPC), they are in flops too, and
-every entry whose bank is idle drains, as described above. The QPC queue keeps
-its lines in two one-read one-write RAMs of eight words, addressed by entry.
+The queue keeps its keys, ages and flags in flops and its lines in two
+one-read one-write RAMs of 24 words, addressed by entry, in every cache (24
+lines of 512 bits are over the flop limit too).
 The S5 write and an install each go to the RAM that holds fewer lines, or one
 to each when both write in the same cycle, so the lines spread over both read
 ports. An install takes its entry at once but reaches its RAM a cycle later
@@ -623,11 +629,12 @@ idle, it is not probed, and it was not written in between. The candidate is
 the entry that has waited longest. The entry read in the cycle before is
 skipped, because it may just have drained, and the second RAM skips entries in
 the bank of the first RAM's choice, so that both can drain. Neither rule
-applies in the cycle before the idle S3 that the queue asked for, so an aged
-entry is its RAM's candidate then, unless S3 reads that RAM back in the same
-cycle. The QPC queue therefore drains up to two lines a cycle, where the flop
-version drains up to four, and a line waits at least two cycles from its write
-to its drain (three for an install).
+applies in the cycle before the idle S3 that the queue asked for or took, so
+an aged entry is its RAM's candidate then, unless S3 reads that RAM back in
+the same cycle. The queue therefore drains up to two lines a cycle, and a line
+waits at least two cycles from its write to its drain (three for an install). Two lines a cycle is several times
+the rate at which lines arrive at the target loads (Budgets, Data write
+queue), so we keep two RAMs rather than one per bank.
 
 The PID-indexed RAMs total 262,144 bits of line RAM and 294,912 bits of
 payload RAM, 68 KB over the five caches. MTT's payload holds a whole line
@@ -711,10 +718,15 @@ takes the lock on its replay.
 Scrubber
 ~~~~~~~~
 
-``sb_scrubber`` counts cycles up to the interval in ``SCRUB_INTERVAL`` and
-then asks the front end for one cycle with no grant, on the input that the
-data write queue uses for its drain, and never in a cycle in which the
-queue asks. The empty slot walks down the pipeline as a scrub of one set:
+``sb_scrubber`` reads one set in every period of ``SCRUB_INTERVAL`` cycles.
+It takes the first cycle of the period in which the front end grants nothing
+and the data write queue neither asks for nor takes the cycle
+(``idle_o`` of ``sb_frontend``). Only when the period ends without such a
+cycle does it ask the front end for one, on the input that the data write
+queue uses for its drain, and never in a cycle in which the queue asks. At
+one request per cycle it therefore asks once per period, and at lower loads
+it costs no grant slot at all. The empty slot walks down the pipeline as a
+scrub of one set:
 
 =====  ============================================================
 Stage  Scrub work
@@ -732,7 +744,9 @@ forwarding registers like its own. A corrected line is queued only when the
 queue is empty and no write or hit sits in S4 or S5 at the scrub's S3,
 because then the bank held the latest copy of every way. Lines that are
 not corrected that way stay as they are until the next pass or the next
-read. The scrubber reads one set at most every six cycles.
+read. The scrubber reads one set at most every six cycles. The periods follow
+one another without a gap, so the rate is one set per period whether a set
+read came early in its period or was asked for at its end.
 
 Counters
 ~~~~~~~~
@@ -749,9 +763,9 @@ to the fill and write-back sources.
 Budgets
 -------
 
-The figures below are targets and planning estimates from arithmetic. None
-of them is a measurement. Measured figures will name the make target that
-produced them.
+The figures below are targets and planning estimates from arithmetic. The
+miss lifetimes and occupancies that the retry queue is sized from are
+measurements and name the make target that produced them.
 
 Clock
    3.0 ns (333 MHz) at the ASAP7 slow corner. A 32-bit add takes about
@@ -791,45 +805,116 @@ Offered load
    merges included.
 
 Misses in flight
-   By Little's law the mean number of PIDs in use is ``N = q T`` with ``q``
-   the misses per cycle and ``T`` = 353. Taking one Bernoulli trial per
-   cycle, the standard deviation is ``sqrt(T q (1-q))``, and the Poisson
-   approximation gives the slightly larger ``sqrt(N)``.
+   A miss holds a PID, or a retry slot while it waits for one, from its
+   grant until its response has left and the PID is back in the pool. We
+   call that its lifetime ``T``. In shortened throughput runs of
+   ``make targets`` at cc8d88b (6,000 requests per cache after the warm-up,
+   30% writes) the grant-to-response time of a miss averaged 351.3
+   cycles in QPC (four beats) and 345.9 in MPT (one beat), with an SD of
+   under four cycles. Adding the cycle in which the PID returns, we size
+   with ``T`` = 352 for QPC and 347 for the other caches. Each request is a
+   miss with probability ``q``, so the misses in flight ``N`` are the misses
+   among the last ``T`` requests, binomial with mean ``q T`` and standard
+   deviation ``sqrt(T q (1-q))``.
 
-   =========  =====  =====  ====================  ==============  ============  ===========
-   Cache      q      PIDs   Mean N                SD (Bernoulli)  SD (Poisson)  P(N > PIDs)
-   =========  =====  =====  ====================  ==============  ============  ===========
-   QPC, MPT   0.15   64     0.15 x 353 = 53.0     6.7             7.3           6.0%
-   CQC, SRQC  0.075  32     0.075 x 353 = 26.5    4.9             5.1           12%
-   MTT        0.30   128    0.30 x 353 = 105.9    8.6             10.3          1.6%
-   =========  =====  =====  ====================  ==============  ============  ===========
+   =========  =====  =====  ===  ======  =====  ================  ===========
+   Cache      q      PIDs   T    Mean N  SD     Mean + 6 SD       P(N > PIDs)
+   =========  =====  =====  ===  ======  =====  ================  ===========
+   QPC        0.15   64     352  52.8    6.70   93.0              4.3%
+   MPT        0.15   64     347  52.1    6.65   92.0              3.3%
+   CQC, SRQC  0.075  32     347  26.0    4.91   55.5              9.6%
+   MTT        0.30   128    347  104.1   8.54   155.3             0.25%
+   =========  =====  =====  ===  ======  =====  ================  ===========
 
-   The last column is the Poisson tail.
+   The same runs sampled ``N`` every cycle: QPC mean 50.7, SD 7.5, MPT mean
+   54.2, SD 6.1, and SRQC mean 26.4, SD 4.9. QPC's SD is larger than the
+   binomial figure, so for QPC we size with 7.5.
 
    So the pool is empty a few percent of the time at these loads, and the
    misses that arrive then wait in the retry queue.
 
 Retry queue
-   16 entries per cache. The grant keeps a slot free for each of up to four
-   requests in S1 to S4, so 12 entries absorb misses beyond the pool before
-   request ready drops. Request ready then drops when ``N`` passes
-   ``PIDs + 12``, which is 3.2 standard deviations (Poisson) above the mean
-   for QPC and MPT (76 against 53.0), 3.4 for CQC and SRQC (44 against 26.5)
-   and 3.3 for MTT (140 against 105.9). The Poisson tails put that at
-   about 1.1e-3, 6.5e-4 and 6.5e-4 of the time. An M/M/c/K estimate with
-   ``c`` the PIDs and ``K`` = 12, which ignores that service times are
-   nearly fixed and so overstates the spread, gives 1.7e-3, 4.0e-3 and
-   4.2e-4.
+   A miss that finds the pool empty takes a retry slot, so a cache holds up
+   to ``PIDs + R`` misses with ``R`` retry slots. The grant keeps a slot free
+   for each of the four requests in S1 to S4 that may push, and the free
+   count it compares is a register that does not yet see an entry leaving
+   in that cycle, so request ready can drop once ``N`` reaches
+   ``C = PIDs + R - 5``. We size ``R`` so that ``C`` is at least six
+   standard deviations above the mean.
 
-   In the same estimate a miss finds the pool empty with probability 0.089
-   (QPC, MPT), 0.21 (CQC, SRQC) and 0.022 (MTT). Such a miss claims its way
-   and binds a PID later without a replay (rule f), so it takes no second
-   grant slot. Only merges that find no PID, requests behind a waiting
-   entry of their line and misses with no write-back slot are replayed,
-   and at one request per cycle each such replay is a refused request.
-   CQC and SRQC are offered one request per two cycles, and a replay that
-   meets a new request waits for the idle cycle after it, so at that load
-   a replay refuses no request.
+   =========  =====  ==  ===  ======================================
+   Cache      PIDs   R   C    C against the mean
+   =========  =====  ==  ===  ======================================
+   QPC        64     40  99   6.1 SD of 7.5 (6.9 of the binomial SD)
+   MPT        64     40  99   7.1 SD
+   CQC, SRQC  32     40  67   8.4 SD
+   MTT        128    48  171  7.8 SD
+   =========  =====  ==  ===  ======================================
+
+   CQC and SRQC need only ``R`` = 29 for six SD, and we give them 40 like
+   QPC and MPT, because their payloads are small. The earlier 16 slots left
+   ``C`` at about 3.3 SD for QPC, and full-length runs reached it. The
+   binomial tail at ``C`` is 9e-11 per cycle for QPC and smaller for the
+   others, so a run of 22,000 cycles reaches ``C`` with a chance of about
+   2e-6 per cache and mix.
+
+   The control words, ways and flags (about 60 bits a slot) and the older
+   entry matrix (``R`` x ``R`` bits) stay in flops, under 2,900 and 2,304
+   bits in MTT, and the payload is in the queue's RAM. The free count is
+   registered (``free_o``), so the grant compares a register with the count
+   of four stage flags.
+
+   A miss that finds the pool empty claims its way and binds a PID later
+   without a replay (rule f), so it takes no second grant slot. Only merges
+   that find no PID, requests behind a waiting entry of their line and
+   misses with no write-back slot are replayed, and at one request per
+   cycle each such replay is a refused request. The target mix has no
+   merges, since every miss is to a new line. CQC and SRQC are offered one
+   request per two cycles, and a replay that meets a new request waits for
+   the idle cycle after it, so at that load a replay refuses no request.
+
+Data write queue
+   Lines enter the queue from S5 (a write hit to a line not queued), from
+   the release engine (every install of a fill) and from the scrubber (at
+   most one corrected line per ``SCRUB_INTERVAL``, none at reset). With a
+   share ``w`` of writes, ``h`` of hits and ``p`` requests per cycle, new
+   entries arrive at no more than ``lambda = p (w h + q)`` per cycle, and a
+   write to a queued line merges into its entry. At 30% writes that is
+   0.405 for QPC and MPT, 0.51 for MTT and 0.20 for CQC and SRQC.
+
+   S3 reads at most one bank per request, so at one request a cycle with
+   lines spread over the banks each bank is idle in at least three cycles
+   of four. Each RAM offers one candidate a cycle, the oldest of its
+   entries, and the entry read in the cycle before is skipped, so the
+   oldest entry of a RAM is tried at least every other cycle. A try fails
+   when its bank is read in the next cycle (at most 1/4) or when the RAM
+   is taken by an S3 read back (at most 1/4), so with probability at most
+   1/2. The two RAMs drain at least one line per cycle on average, twice
+   ``lambda`` in MTT, so two candidates per cycle are not the limit.
+
+   Age. An entry that reaches 48 cycles has failed about 22 tries in a row,
+   with a chance of at most ``2^-22``, 2.4e-7, per entry. A full-length run
+   queues about 10,000 entries per cache and mix, so the queue takes a free
+   cycle (which costs nothing) in fewer than one run in 400, and asks for
+   one at 64 cycles (30 tries, ``2^-30`` per entry) in about one run in
+   100,000.
+
+   Depth. A grant of a write needs ``Q + F + 2 <= D``, with ``Q`` the
+   queued entries, ``F`` the new writes in S1 to S5 and ``D`` the depth. An
+   entry waits two cycles (three for an install) and then about two tries
+   of two cycles, so ``W`` is about 6 cycles and ``Q`` is near Poisson with
+   mean ``lambda W``. ``F`` is binomial over five stages with the write
+   share. For MTT, the worst case, ``Q`` has mean 3.1 and ``F`` mean 1.5
+   (SD 1.0), so ``Q + F`` has mean 4.6 and SD 2.0, and ``Q + F + 2`` is
+   18.7 at six SD. QPC and MPT give 17.1 and CQC and SRQC 12.1. We use
+   ``D`` = 24 in every cache, which puts the room check at 8.6 SD or more.
+   The estimate is pessimistic, because a write to a line already queued
+   or in flight needs no entry of its own. With the earlier eight entries,
+   which it puts under one SD, a QPC run of 10,000 cycles refused one grant
+   for room (``Q`` = 4 with three new writes in flight).
+
+   Twenty-four lines are over the flop limit in every cache, so every queue
+   keeps its lines in its two RAMs (24 x 512 bits, or 24 x 2,048 in QPC).
 
 Write-back slots
    A dirty victim holds its slot from S3 of its miss to the B response. That
@@ -882,8 +967,12 @@ Front end inputs
    the parked PID), ``weight_i`` [9][WeightWidth], ``table_size_i`` [32],
    ``credit_ok_i`` [9], ``replay_room_i`` [9] (the requester's FIFO and
    pipeline have a slot outside the retry queue's credits), ``skip_grant_i``
-   [9], ``retry_free_i`` (free retry slots), ``dwq_free_i`` (free
-   write-queue entries), ``dwq_drain_i`` (grant nothing this cycle). Priority: replay, wake, unlock lanes, then WRR
+   [9], ``retry_free_i`` (free retry slots, a register that counts the
+   pushes in flight and not the entry leaving this cycle), ``dwq_free_i``
+   (free write-queue entries), ``dwq_drain_i`` (grant nothing this cycle).
+   Its output ``idle_o`` is high in a cycle in which it could grant and
+   granted nothing, and the data write queue and the scrubber take such a
+   cycle in place of asking for one. Priority: replay, wake, unlock lanes, then WRR
    over the nine requesters, except that an offered replay gives way once
    to a new request (unlock lane or requester) when no wake is offered. The
    replay then goes ahead of every new request until it is granted, so new
@@ -988,8 +1077,8 @@ Retry queue
    ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
    entry stays at the head), ``resolve_wb_i`` (sent back for want of a
    write-back slot), ``free_o``. The push, the resolve and the bind are
-   registered and take effect one cycle later, and ``free_o`` already
-   counts them. One replay is in flight at a time, and the next is offered
+   registered and take effect one cycle later. ``free_o`` is a register
+   that already counts the pushes but sees an entry leave a cycle late. One replay is in flight at a time, and the next is offered
    at the earliest two cycles after the S3 of the last. The head is offered
    when a PID is free, as a bind if it is claimed and as a replay
    otherwise, so a claimed entry never passes through the pipeline again.

@@ -473,9 +473,13 @@ The last rule keeps queued responses from starving behind hits. The skipped
 grant leaves the client's port free five cycles later for the oldest waiting
 response. Among the unlock lanes the lowest-numbered client goes first.
 
-The block also grants nothing in a cycle where the data write queue asks
-for an idle cycle. It does so only when a queued write has waited eight
-cycles for its bank or the queue is full, and at most once in five cycles.
+The block also grants nothing in a cycle where the data write queue or the
+scrubber asks for an idle cycle. Both first take a cycle in which nothing
+was granted anyway, and ask only when none came in time. The queue asks
+only when a queued write has waited 64 cycles for its bank, with no cycle
+free of grants since it had waited 48, or when the queue is full, and at
+most once in five cycles. The scrubber asks only at the end of a period of
+``SCRUB_INTERVAL`` cycles in which no such cycle came (see Registers).
 
 The resource counts behind these checks are internal, so the model follows
 the grants it observes rather than predicting them. A requester that keeps
@@ -1276,6 +1280,29 @@ pipeline, so it costs no grant slot. Replays of other retried requests
 (merges and parked misses with no PID, misses with no free write-back slot)
 still take grant slots, and each one can refuse an offered request at one
 request per cycle.
+
+Misses wait for a PID in the retry queue, and a cache refuses a request for
+want of a retry slot only once the misses it holds, with a PID or waiting
+for one, reach its miss capacity. Other requests that wait in the retry
+queue (a request behind a waiting entry of its line, for example) count as
+misses here.
+
+=========  ====  ===========  ==============
+Cache      PIDs  Retry slots  Miss capacity
+=========  ====  ===========  ==============
+QPC        64    40           99
+CQC        32    40           67
+SRQC       32    40           67
+MPT        64    40           99
+MTT        128   48           171
+=========  ====  ===========  ==============
+
+For example, 99 QPC misses to distinct lines whose victims are clean,
+offered back to back with no other miss outstanding, are all granted at one
+request per cycle, however long the host takes to answer them. The capacity is six standard deviations
+or more above the mean number of misses in flight at the loads above. At
+those loads, with 30% writes and lines spread over the banks, the data write
+queue also never refuses a write for room and never asks for an idle cycle.
 
 Rules from the protocol models
 ------------------------------

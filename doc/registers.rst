@@ -224,15 +224,18 @@ SCRUB_INTERVAL (0x300)
 =======  =========  ======  =======  ==========================================
 Bits     Field      Access  Reset    Meaning
 =======  =========  ======  =======  ==========================================
-15:0     INTERVAL   RW      0        cycles from one set read to the next, 0
-                                     stops the scrubbers
+15:0     INTERVAL   RW      0        cycles per set read, 0 stops the
+                                     scrubbers
 =======  =========  ======  =======  ==========================================
 
-A scrubber asks for its cycle once INTERVAL cycles have passed since its
-last one. It waits while the data write queue asks for a cycle of its own,
-and it reads at most one set in six cycles, so values below 6 act as 6.
-For example, an INTERVAL of 1,000 takes one grant slot in a thousand and
-reads every QPC set in about half a million cycles (1.5 ms at 333 MHz).
+A scrubber reads one set in each period of INTERVAL cycles. It uses the
+first cycle of the period in which its front end grants nothing, and asks
+for a cycle with no grant only when the period ends without one. It waits
+while the data write queue asks for a cycle of its own, and it reads at most
+one set in six cycles, so values below 6 act as 6. For example, an INTERVAL
+of 1,000 reads every QPC set in about half a million cycles (1.5 ms at
+333 MHz) and takes at most one grant slot in a thousand, none when the
+cache has a cycle without a grant in each period.
 
 Event counters
 --------------
