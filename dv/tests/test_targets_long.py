@@ -3,6 +3,7 @@
 import os
 import random
 from collections import Counter
+from math import sqrt
 from statistics import mean
 
 import cocotb
@@ -26,6 +27,11 @@ THROUGHPUT_CACHES = [c for c in os.environ.get("SB_TARGETS_CACHES", ",".join(CAC
 THROUGHPUT_WRITES = [int(w) / 100 for w in os.environ.get("SB_TARGETS_WRITES", "0,30").split(",") if w]
 THROUGHPUT_REQUESTS = int(os.environ.get("SB_TARGETS_REQUESTS", MEASURED_REQUESTS))
 TRACE_LIMIT = int(os.environ.get("SB_TARGETS_TRACE", "0"))
+
+# Each lost grant slot is put under one of these causes, the front end's
+# reason for granting no client request in that cycle
+LOST_CAUSES = ("retry check", "queue room", "idle cycle", "replay", "wake-up", "credit", "port rule",
+               "unlock lane", "other")
 
 # Fields of ctl_t, from the least significant bit
 CTL_REQUESTER = (46, 4)
@@ -57,6 +63,7 @@ class GrantTrace:
         self.resolve = engine.u_tag_pipe.u_resolve
         self.engine = engine
         self.causes = Counter()
+        self.lost = Counter()
         self.pushes = Counter()
         self.why = {}
         self.events = []
@@ -85,6 +92,25 @@ class GrantTrace:
         if not self.bits(r.pid_ok):
             return "miss with no PID, way not claimed"
         return "other retry"
+
+    @staticmethod
+    def category(cause):
+        """The lost-slot cause of a cycle, from the reason lost_cause gives."""
+        if cause in ("scrub slot", "data write queue drain"):
+            return "idle cycle"
+        if cause.startswith("replay"):
+            return "replay"
+        if cause.startswith("wake-up"):
+            return "wake-up"
+        if cause.startswith("unlock lane"):
+            return "unlock lane"
+        found = []
+        for reason, name in (("response credit", "credit"), ("released response on the port", "port rule"),
+                             ("retry slots", "retry check"), ("data write queue room", "queue room"),
+                             ("other", "other")):
+            if reason in cause:
+                found.append(name)
+        return found[0] if found else "other"
 
     def lost_cause(self):
         f = self.front
@@ -147,6 +173,7 @@ class GrantTrace:
                 continue
             cause = self.lost_cause()
             self.causes[cause] += 1
+            self.lost[self.category(cause)] += 1
             if len(self.events) < self.limit:
                 self.events.append(f"cycle {self.env.cycle + 1}: {cause}, valid {valid:09b}")
 
@@ -240,21 +267,20 @@ async def test_throughput_long(dut):
             port = env.requests[cache]
             start = env.cycle + 4
             count = WARMUP_REQUESTS + THROUGHPUT_REQUESTS
-            trace = GrantTrace(env, cache, TRACE_LIMIT) if TRACE_LIMIT else None
+            trace = GrantTrace(env, cache, TRACE_LIMIT)
             stream = offered_stream(env, cache, rng, count, period, miss_rate, hot, fresh, start,
                                     write_ratio=write_ratio)
 
             # Traced from the first offer, since a slot lost in the warm-up leaves its backlog
-            if trace:
-                trace.start()
+            trace.start()
 
             # Counted from the first measured request's offer
             measured_from = start + WARMUP_REQUESTS * period
             await env.wait_for(lambda: env.cycle >= measured_from, count * period + 100, "the end of the warm-up")
             refused_before, idle_before = port.refused_cycles, port.idle_cycles
             await wait_all(env, stream, count * period + 5000, f"{cache} throughput stream")
-            if trace:
-                trace.stop()
+            trace.stop()
+            if TRACE_LIMIT:
                 spans = [read.last_cycle - read.first_cycle for read in env.fill_log
                          if read.cache == cache and read.first_cycle >= start]
                 dut._log.info(f"{int(write_ratio * 100)}% writes, {len(spans)} fills, first to last beat "
@@ -279,12 +305,50 @@ async def test_throughput_long(dut):
             if delays:
                 env.record_figure(f"{cache} response after last fill beat, {mix}, long run",
                                   f"mean {mean(delays):.1f} max {max(delays)}", "reported", "cycles", True)
+            for cause in LOST_CAUSES:
+                env.record_figure(f"{cache} grant slots lost to {cause}, {mix}, long run", trace.lost[cause],
+                                  "reported", "slots", True, note="from the first offer, warm-up included")
+            lifetime, in_flight = miss_occupancy(measured)
+            env.record_figure(f"{cache} miss lifetime, grant to response, {mix}, long run", lifetime, "reported",
+                              "cycles", True)
+            env.record_figure(f"{cache} misses in flight, {mix}, long run", in_flight, "reported", "", True,
+                              note="sampled every cycle once the warm-up's misses have left, up to the last measured grant")
             await env.cycles(20)
     # The read-back of every touched entry runs faster with a short host latency
     env.core.set_fixed_latency(20)
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
+
+
+def spread(values):
+    """Mean, standard deviation and largest value, as text."""
+    average = mean(values)
+    deviation = sqrt(sum((v - average) ** 2 for v in values) / len(values))
+    return f"mean {average:.1f} SD {deviation:.1f} max {max(values)}"
+
+
+def miss_occupancy(measured):
+    """Lifetime of each miss from grant to response, and the misses between those two points in each cycle."""
+    misses = [p for p in measured if not p.hot and p.grant is not None and p.rsp_cycle is not None]
+    if not misses:
+        return "no misses", "no misses"
+    first = min(p.grant for p in misses)
+    last = max(p.rsp_cycle for p in misses)
+    steps = [0] * (last - first + 2)
+    for p in misses:
+        steps[p.grant - first] += 1
+        steps[p.rsp_cycle - first] -= 1
+    counts = []
+    running = 0
+    for step in steps[:-1]:
+        running += step
+        counts.append(running)
+
+    # Only cycles in which every miss in flight was a measured one, and the stream still offered
+    lifetimes = [p.rsp_cycle - p.grant for p in misses]
+    settled = counts[max(lifetimes):max(p.grant for p in misses) - first]
+    return spread(lifetimes), spread(settled or counts)
 
 
 def round_trip_window(stream, period):
