@@ -406,7 +406,8 @@ owner entries use.
   at the push from the S3 line compare that already feeds ``lookup_hit_o``,
   registered once and masked with the slots that leave in between. A slot
   that leaves is cleared from every row, so a reused slot is never taken for
-  an older entry. This costs 256 flops and no compare at replay time.
+  an older entry. This costs ``R`` x ``R`` flops for ``R`` slots (1,600, or
+  2,304 in MTT) and no compare at replay time.
 * The pick is round-robin from the head, shared with the owner entries. It
   is read from the queue RAM in one cycle and offered in the next, as a bind
   if it is claimed (the bind takes its write data from the RAM as well) and
@@ -502,11 +503,8 @@ Payload RAM         QPC     1R1W       64 x 2,304         147,456         PID-in
                     SRQC               32 x 576           18,432
                     MPT                64 x 576           36,864
                     MTT                128 x 576          73,728
-Retry queue data    QPC     1R1W       40 x 2,304         92,160          always reading the head
-                    CQC                40 x 576           23,040
-                    SRQC               40 x 576           23,040
-                    MPT                40 x 576           23,040
-                    MTT                48 x 576           27,648
+Retry queue data    QPC     1R1W       64 x 2,304         147,456         always reading the head,
+                    others             64 x 576           36,864          40 words used (48 in MTT)
 Write-back data     QPC     1R1W       32 x 2,048         65,536          slot-indexed, victims
                     CQC                16 x 512           8,192           until B
                     SRQC               16 x 512           8,192
@@ -517,8 +515,8 @@ Response FIFOs      QPC     1R1W x3    32 x 2,060         197,760         slot-i
                     SRQC               32 x 524           50,304          24 words used (28 in MPT
                     MPT                32 x 524           50,304          and MTT)
                     MTT                32 x 76            7,296
-Data write queue    QPC     1R1W x2    24 x 2,048         98,304          entry-indexed, lines waiting
-                    others  1R1W x2    24 x 512           24,576          for their bank
+Data write queue    QPC     1R1W x2    32 x 2,048         131,072         entry-indexed, lines waiting
+                    others  1R1W x2    32 x 512           32,768          for their bank, 24 words used
 ==================  ======  =========  =================  ==============  =============================
 
 The data banks are the only single-port arrays. Way ``w`` of set ``s`` is
@@ -545,15 +543,21 @@ A grant of a write needs room for itself and one entry more, and that entry
 is kept for an install, so client writes never hold an install back. An
 entry that has waited 48 cycles for its bank without being rewritten or read
 back makes the queue take the next cycle in which the front end grants
-nothing. Every bank is idle at S3 three cycles after such a cycle. If none
-has come by the time the entry has waited 64 cycles, or the queue is full,
-the queue asks the front end for one cycle with no grant (``dwq_drain_i``).
-It takes or asks for such a cycle at most once in five cycles. At the
-target loads neither happens (Budgets, Data write queue), so the queue
-costs no grant slot there. Hits every cycle to lines that all sit in one
-bank, on the other hand, leave that bank idle only in the cycles the queue
-asks for, so a write to that bank drains about 70 cycles after it was
-queued and the queue costs one grant slot for each line it drains there.
+nothing. Every bank is idle at S3 three cycles after such a cycle. While an
+entry has waited 64 cycles or more, or the queue is full, the queue asks
+the front end for one cycle with no grant (``dwq_drain_i``), whatever free
+cycles came before. It takes or asks for such a cycle at most once in five
+cycles. At the target loads neither happens (Budgets, Data write queue), so
+the queue costs no grant slot there.
+
+Hits every cycle to lines that all sit in one bank, on the other hand,
+leave that bank idle only in the cycles the queue takes or asks for, and
+each such cycle drains at most one line of that bank. Up to about one write
+to that bank in eight cycles, a write drains some 70 cycles after it was
+queued and costs about one grant slot. Faster writes to one bank fill the
+queue, and from then on the queue asks once in five cycles and the room
+check refuses writes, so the cache grants about two requests in three
+cycles. This case is outside the throughput target.
 
 The line RAM is split into one bank per host beat, so a whole QPC line can
 be read in one cycle for the release engine while fill beats land one per
@@ -611,8 +615,10 @@ Data write queue
 ~~~~~~~~~~~~~~~~
 
 The queue keeps its keys, ages and flags in flops and its lines in two
-one-read one-write RAMs of 24 words, addressed by entry, in every cache (24
-lines of 512 bits are over the flop limit too).
+one-read one-write RAMs, addressed by entry, in every cache (24 lines of 512
+bits are over the flop limit too). Each RAM has 32 words, so that no entry
+number, not even a random one before reset, addresses past its end. The
+retry queue's payload RAM is rounded up to 64 words in the same way.
 The S5 write and an install each go to the RAM that holds fewer lines, or one
 to each when both write in the same cycle, so the lines spread over both read
 ports. An install takes its entry at once but reaches its RAM a cycle later
@@ -631,7 +637,8 @@ skipped, because it may just have drained, and the second RAM skips entries in
 the bank of the first RAM's choice, so that both can drain. Neither rule
 applies in the cycle before the idle S3 that the queue asked for or took, so
 an aged entry is its RAM's candidate then, unless S3 reads that RAM back in
-the same cycle. The queue therefore drains up to two lines a cycle, and a line
+the same cycle. If both candidates then sit in one bank, the first RAM's
+drains and the other stays queued, because a bank takes one line a cycle. The queue therefore drains up to two lines a cycle, and a line
 waits at least two cycles from its write to its drain (three for an install). Two lines a cycle is several times
 the rate at which lines arrive at the target loads (Budgets, Data write
 queue), so we keep two RAMs rather than one per bank.
@@ -744,9 +751,11 @@ forwarding registers like its own. A corrected line is queued only when the
 queue is empty and no write or hit sits in S4 or S5 at the scrub's S3,
 because then the bank held the latest copy of every way. Lines that are
 not corrected that way stay as they are until the next pass or the next
-read. The scrubber reads one set at most every six cycles. The periods follow
-one another without a gap, so the rate is one set per period whether a set
-read came early in its period or was asked for at its end.
+read. The scrubber reads one set at most every six cycles, so it takes a
+free cycle only six or more cycles after its last read, and an ask that has
+to wait for that or for the queue's own ask is made as soon as it may. The
+next period starts in the cycle after an ask, and otherwise periods follow
+one another without a gap, so the rate is one set per period.
 
 Counters
 ~~~~~~~~
@@ -794,9 +803,10 @@ PID hold time
    That is about 3 cycles to the AR handshake, 333 cycles of host latency,
    3 more beats for QPC, 4 cycles from the last beat to the port, and a
    cycle or two for the tail and the PID return, about 347 cycles for QPC.
-   We plan with 353 cycles (host latency plus 20), which also covers AR
-   arbitration between the caches and chains of a few entries. A merged
-   request holds its PID for less, from its S3 to its release.
+   Measured from the grant, the lifetime of a miss is 352 cycles in QPC and
+   347 in the other caches (see Misses in flight), and those are the
+   figures the budgets below use. A merged request holds its PID for less,
+   from its S3 to its release.
 
 Offered load
    One request per cycle for QPC, MPT and MTT and one per two cycles for
@@ -839,8 +849,9 @@ Retry queue
    for each of the four requests in S1 to S4 that may push, and the free
    count it compares is a register that does not yet see an entry leaving
    in that cycle, so request ready can drop once ``N`` reaches
-   ``C = PIDs + R - 5``. We size ``R`` so that ``C`` is at least six
-   standard deviations above the mean.
+   ``C = PIDs + R - 5``. A returned PID counts as held until a waiting miss
+   binds it, which takes one or two cycles per PID. We size ``R`` so that
+   ``C`` is at least six standard deviations above the mean.
 
    =========  =====  ==  ===  ======================================
    Cache      PIDs   R   C    C against the mean
@@ -851,12 +862,14 @@ Retry queue
    MTT        128    48  171  7.8 SD
    =========  =====  ==  ===  ======================================
 
-   CQC and SRQC need only ``R`` = 29 for six SD, and we give them 40 like
-   QPC and MPT, because their payloads are small. The earlier 16 slots left
-   ``C`` at about 3.3 SD for QPC, and full-length runs reached it. The
-   binomial tail at ``C`` is 9e-11 per cycle for QPC and smaller for the
-   others, so a run of 22,000 cycles reaches ``C`` with a chance of about
-   2e-6 per cache and mix.
+   CQC and SRQC get 40 like QPC and MPT, because their payloads are small.
+   The earlier 16 slots left ``C`` at about 3.3 SD for QPC, and full-length
+   runs reached it. The binomial leaves out that a miss waiting for a PID
+   lives longer. A queue model that carries the wait over one lifetime
+   puts ``N >= C`` at about 3e-8 of the cycles for QPC, 8e-9 for MPT and
+   7e-8 for CQC and SRQC, so a run of 22,000 cycles reaches ``C`` with a
+   chance of about 1e-3 per cache and mix. The long runs report the largest
+   ``N`` they saw.
 
    The control words, ways and flags (about 60 bits a slot) and the older
    entry matrix (``R`` x ``R`` bits) stay in flops, under 2,900 and 2,304
@@ -914,13 +927,14 @@ Data write queue
    for room (``Q`` = 4 with three new writes in flight).
 
    Twenty-four lines are over the flop limit in every cache, so every queue
-   keeps its lines in its two RAMs (24 x 512 bits, or 24 x 2,048 in QPC).
+   keeps its lines in two RAMs (see RAMs).
 
 Write-back slots
    A dirty victim holds its slot from S3 of its miss to the B response. That
    is about 333 cycles of host write latency plus the AW and W handshakes
    (one beat, or four for QPC), the B register and a few cycles of
-   arbitration, and we plan with 353 cycles as for PIDs. With 30% of the
+   arbitration, and we plan with 353 cycles, a little above the lifetime of
+   a miss (see Misses in flight). With 30% of the
    requests writes, about 0.4 of the victims are dirty, so the slots are
    taken at ``0.4 q`` per cycle and Little's law gives the mean in use.
 
@@ -968,11 +982,15 @@ Front end inputs
    ``credit_ok_i`` [9], ``replay_room_i`` [9] (the requester's FIFO and
    pipeline have a slot outside the retry queue's credits), ``skip_grant_i``
    [9], ``retry_free_i`` (free retry slots, a register that counts the
-   pushes in flight and not the entry leaving this cycle), ``dwq_free_i``
-   (free write-queue entries), ``dwq_drain_i`` (grant nothing this cycle).
+   pushes in flight and not the entry leaving this cycle, reset to the
+   depth), ``dwq_free_i`` (all ones when the queue's own room check passes
+   and zero when it does not, see below), ``dwq_drain_i`` (grant nothing
+   this cycle).
    Its output ``idle_o`` is high in a cycle in which it could grant and
    granted nothing, and the data write queue and the scrubber take such a
-   cycle in place of asking for one. Priority: replay, wake, unlock lanes, then WRR
+   cycle in place of asking for one. The queue takes it first
+   (``idle_take_o`` of ``sb_dwq``), and the scrubber's ``take_block_i``
+   keeps the scrubber off a cycle the queue took. Priority: replay, wake, unlock lanes, then WRR
    over the nine requesters, except that an offered replay gives way once
    to a new request (unlock lane or requester) when no wake is offered. The
    replay then goes ahead of every new request until it is granted, so new
@@ -980,7 +998,9 @@ Front end inputs
    granted requests that may push the retry queue and its own five-deep
    record of granted writes, and grants a new request only if
    ``retry_free_i`` exceeds the first count and ``dwq_free_i`` exceeds the
-   second. A replay or wake needs no retry slot. A replay also needs no
+   second. The write queue's room check is the rule of the data banks
+   above, ``Q + F + 2 <= D``, with ``F`` the writes in S1 to S5 to lines
+   that have no entry yet, so it keeps the install's entry. A replay or wake needs no retry slot. A replay also needs no
    credit and ignores ``skip_grant_i``, because the request kept the credit
    of its first grant while it waited. It waits only for ``replay_room_i``
    of its own requester. The outstanding manager offers a

@@ -12,6 +12,9 @@ The last column names the test or run that covers the case. A name marked
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
 the protocol models and the top-level tests, rows 21 to 24 came from
 building and testing locks, and row 25 from a review of client isolation.
+Rows 27 to 35 come from a review of the retry queue and write queue sizing
+for the throughput target, made from the specification before the RTL
+change.
 
 .. list-table::
    :header-rows: 1
@@ -328,3 +331,93 @@ building and testing locks, and row 25 from a review of client isolation.
        port-cycles were counted in the router's unit testbench (32 in 3,000
        cycles under heavy back-pressure, none with ready clients).
      - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound
+   * - 27
+     - QPC at one request per cycle, every request a hit to a different line
+       of bank 0, 30% writes. Each asked cycle drains one bank 0 line and the
+       queue asks at most once in five cycles, so 0.2 lines drain per cycle
+       while 0.3 arrive. The room check refuses writes from about cycle 70,
+       a third of all cycles grant nothing, and lines wait about 110 cycles,
+       where the text promised about 70 cycles and one slot per line.
+     - requirement at risk
+     - None in the RTL. The Architecture (RAMs) now states the one-bank
+       case: up to about one write to the bank in eight cycles a line waits
+       some 70 cycles and costs about one grant slot, and faster writes fill
+       the queue and leave about two grants in three cycles. The case is
+       outside the throughput target, which spreads lines over the banks.
+     - not run as a directed 10, 20 and 30% sweep; the one-bank stream of
+       test_capacity, written from the specification, is the nearest
+   * - 28
+     - Entries X and Y of one bank, oldest of the two RAMs, at an asked
+       cycle. Both RAMs drop the skip rules, read their oldest, and both meet
+       the drain condition, but the bank takes one write.
+     - data corruption, if both were freed
+     - The RTL drains one line per bank a cycle and keeps the other entry
+       queued (``drain_valid_o`` of its bank is taken). The Architecture now
+       says so.
+     - ``a_drain_line`` and ``a_one_entry_per_way`` in ``sb_dwq``;
+       test_write_queue_idle_candidate (two RAMs with bank 0 lines)
+   * - 29
+     - X reaches 48 cycles and a free cycle comes, but S3 reads X's RAM back
+       in the cycle before the idle S3. The text then forbade the ask at 64
+       because a free cycle had come, so with bank 0 read every cycle X could
+       stay queued for ever.
+     - requirement at risk
+     - The RTL asks at 64 cycles whatever came before, once in five cycles
+       while the entry waits. The Architecture and Interface text now say
+       that.
+     - test_write_queue_idle_candidate
+   * - 30
+     - The install's spare entry was stated twice with two values: the
+       Interface and the front end inputs read as ``Q + F + 1 <= D``, the
+       data bank text as ``Q + F + 2 <= D``. With the first, a client write
+       could take the entry an install needs.
+     - requirement at risk
+     - The RTL checks ``Q + F + 2 <= D`` and gives the front end all ones or
+       zero. The Interface now counts the install, and the front end inputs
+       describe ``dwq_free_i`` as the result of that check.
+     - test_model_dwq_full
+   * - 31
+     - Two PIDs return in one cycle. The claimed head binds one in the next
+       cycle and the other a cycle later, so for a cycle the cache holds
+       ``C - 1`` misses by the count of PIDs in use and still refuses.
+     - documentation
+     - A miss now counts until its PID is taken again (Interface,
+       Throughput; Architecture, Budgets).
+     - reasoning only; the long throughput runs report the largest number of
+       misses in flight
+   * - 32
+     - The tail figure at ``C`` was the binomial's and optimistic, because a
+       miss that waits for a PID lives longer. A queue model gives about
+       3e-8 of the cycles for QPC, 8e-9 for MPT and 7e-8 for CQC and SRQC,
+       and the claim that 29 slots would do for CQC and SRQC fails under it.
+     - documentation
+     - Budgets now quotes the queue model and drops the 29-slot sentence.
+       ``R`` = 40 still leaves 22 or more above the measured peaks.
+     - the long throughput runs (largest misses in flight per cache and mix)
+   * - 33
+     - The PID hold time was stated as 353 cycles beside the measured 352 and
+       347, and the older-entry matrix as 256 flops beside ``R`` x ``R``.
+     - documentation
+     - Both now give the measured lifetimes and ``R`` x ``R`` bits.
+     - document check
+   * - 34
+     - The ports list gave the scrubber only ``idle_o``. Wired that way, a
+       free cycle that the queue takes at 48 cycles would also be taken by
+       the scrubber, whose S3 reads all four banks where the queue drains.
+     - documentation
+     - The scrubber also takes the queue's ``idle_take_o`` as
+       ``take_block_i``, and the ports list now says so.
+     - test_ecc (scrubber tests); not run as a directed case with both in
+       one cycle
+   * - 35
+     - ``SCRUB_INTERVAL`` = 6 at one request per cycle: the read of a period
+       is asked in its last cycle, and the next cycle is free, but the
+       six-cycle rule forbids a read there. When the queue asks in a
+       period's last cycle, the scrubber's ask moves into the next period.
+       No rule settled when the read comes.
+     - documentation
+     - Architecture (Scrubber) and Registers now say that a free cycle is
+       taken only six or more cycles after the last read, that a deferred
+       ask is made as soon as it may, and that the next period starts in
+       the cycle after an ask.
+     - test_ecc (scrubber tests); not run at INTERVAL = 6

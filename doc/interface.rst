@@ -453,7 +453,8 @@ starts at requester 0 after reset and moves only on a round-robin grant.
 A request is granted only if all of the following hold in that cycle:
 
 * its client has a response credit,
-* the data write queue has room for every write in the pipeline and this one,
+* the data write queue has room for every write in the pipeline, this one
+  and one install,
 * the retry queue has a free slot for every request in S1 to S4 that might
   enter it and for this one (a lock owner's requests to its locked line,
   replays and wake-ups are exempt),
@@ -476,10 +477,10 @@ response. Among the unlock lanes the lowest-numbered client goes first.
 The block also grants nothing in a cycle where the data write queue or the
 scrubber asks for an idle cycle. Both first take a cycle in which nothing
 was granted anyway, and ask only when none came in time. The queue asks
-only when a queued write has waited 64 cycles for its bank, with no cycle
-free of grants since it had waited 48, or when the queue is full, and at
-most once in five cycles. The scrubber asks only at the end of a period of
-``SCRUB_INTERVAL`` cycles in which no such cycle came (see Registers).
+only while a queued write has waited 64 cycles or more for its bank, or
+while the queue is full, and at most once in five cycles. The scrubber asks
+only at the end of a period of ``SCRUB_INTERVAL`` cycles in which no such
+cycle came (see Registers).
 
 The resource counts behind these checks are internal, so the model follows
 the grants it observes rather than predicting them. A requester that keeps
@@ -1285,7 +1286,8 @@ Misses wait for a PID in the retry queue, and a cache refuses a request for
 want of a retry slot only once the misses it holds, with a PID or waiting
 for one, reach its miss capacity. Other requests that wait in the retry
 queue (a request behind a waiting entry of its line, for example) count as
-misses here.
+misses here, and a miss counts until its PID has been taken again, one or
+two cycles after its response has left.
 
 =========  ====  ===========  ==============
 Cache      PIDs  Retry slots  Miss capacity

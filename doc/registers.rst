@@ -231,8 +231,10 @@ Bits     Field      Access  Reset    Meaning
 A scrubber reads one set in each period of INTERVAL cycles. It uses the
 first cycle of the period in which its front end grants nothing, and asks
 for a cycle with no grant only when the period ends without one. It waits
-while the data write queue asks for a cycle of its own, and it reads at most
-one set in six cycles, so values below 6 act as 6. For example, an INTERVAL
+while the data write queue asks for or takes a cycle of its own, and it
+reads at most one set in six cycles, so values below 6 act as 6. An ask
+that has to wait is made as soon as it may, and the next period starts
+in the cycle after it. For example, an INTERVAL
 of 1,000 reads every QPC set in about half a million cycles (1.5 ms at
 333 MHz) and takes at most one grant slot in a thousand, none when the
 cache has a cycle without a grant in each period.
