@@ -100,11 +100,11 @@ class CacheConfig:
 
 # Mirrors CfgQpc .. CfgMtt of sb_pkg
 CONFIGS = {
-    "qpc": CacheConfig("qpc", 0, 512, 4, 256, 256, 64, 16, 32),
-    "cqc": CacheConfig("cqc", 1, 256, 4, 64, 64, 32, 16, 16),
-    "srqc": CacheConfig("srqc", 2, 128, 4, 64, 64, 32, 16, 16),
-    "mpt": CacheConfig("mpt", 3, 512, 4, 64, 64, 64, 16, 32),
-    "mtt": CacheConfig("mtt", 4, 1024, 4, 64, 8, 128, 16, 64),
+    "qpc": CacheConfig("qpc", 0, 512, 4, 256, 256, 64, 40, 32),
+    "cqc": CacheConfig("cqc", 1, 256, 4, 64, 64, 32, 40, 16),
+    "srqc": CacheConfig("srqc", 2, 128, 4, 64, 64, 32, 40, 16),
+    "mpt": CacheConfig("mpt", 3, 512, 4, 64, 64, 64, 40, 32),
+    "mtt": CacheConfig("mtt", 4, 1024, 4, 64, 8, 128, 48, 64),
 }
 
 CACHE_NAMES = list(CONFIGS)

@@ -90,6 +90,9 @@ module sb_retry_queue
   localparam int unsigned QueueBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned PayloadBits = LineBits + LineBytes;
+  // Rounded up to a power of two so that no slot number, even out of reset,
+  // addresses past the RAM's end
+  localparam int unsigned RamWords = 1 << QueueBits;
   localparam int unsigned ClientSlots = 1 << RequesterWidth;
 
   typedef struct packed {
@@ -263,9 +266,10 @@ module sb_retry_queue
   // that could push into a full queue. A push from S4 takes that slot and
   // moves the S3 request one on. The slot and the full flags are kept in
   // registers so that the payload RAM's pins hang off flops alone.
-  logic               write_full_q;
-  logic               write_near_q;
-  logic [CountBits:0] fill_next;
+  logic                 write_full_q;
+  logic                 write_near_q;
+  logic [  CountBits:0] fill_next;
+  logic [CountBits-1:0] free_q;
 
   assign fill_next = (CountBits + 1)'(count_d) + (CountBits + 1)'(push_valid_i)
       + (CountBits + 1)'(late_valid_i);
@@ -275,10 +279,12 @@ module sb_retry_queue
       write_slot_q <= '0;
       write_full_q <= 1'b0;
       write_near_q <= 1'b0;
+      free_q       <= CountBits'(Depth);
     end else begin
       write_slot_q <= advance(write_slot_q, push_valid_i, late_valid_i);
       write_full_q <= fill_next >= (CountBits + 1)'(Depth);
       write_near_q <= fill_next >= (CountBits + 1)'(Depth - 1);
+      free_q       <= CountBits'((CountBits + 1)'(Depth) - fill_next);
     end
   end
 
@@ -433,7 +439,7 @@ module sb_retry_queue
   assign push_payload.data = s4_data_i;
 
   sb_ram_1r1w #(
-      .DEPTH(Depth),
+      .DEPTH(RamWords),
       .WIDTH(PayloadBits)
   ) u_payload_ram (
       .clk_i    (clk_i),
@@ -502,8 +508,9 @@ module sb_retry_queue
   assign bind_ctl_o = ctl_q[bind_slot];
   assign bind_way_o = way_q[bind_slot];
 
-  // The free count already counts the registered push and resolve
-  assign free_o = CountBits'(Depth) - count_d;
+  // The free count is a register for the grant's sake. It counts every push
+  // already made and sees an entry leave a cycle late.
+  assign free_o = free_q;
 
   // Queue checks
 `ifndef SYNTHESIS
@@ -592,6 +599,9 @@ module sb_retry_queue
       push_valid_i |-> push_ctl_i.index[IndexWidth-1:OffsetBits] == lookup_line_i);
   a_claim_is_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_claim_i |-> push_valid_i);
+  a_free_conservative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_o) + 32'(count_d) <= Depth && 32'(free_o) + 32'(count_d) + 1 >= Depth);
   a_wb_only_when_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
 `endif

@@ -9,7 +9,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from test_mshr import CONFIGS, pack_ctl, unpack_ctl, value
 
-DEPTH = 16
+# retry_depth of CfgQpc
+DEPTH = 40
 
 
 class RetryEnv:
@@ -27,6 +28,7 @@ class RetryEnv:
         self.cycle = 0
         self.last_push = None
         self.lates = 0
+        self.left_last = 0
 
     async def start(self):
         dut = self.dut
@@ -120,7 +122,8 @@ class RetryEnv:
         await ReadOnly()
         expected_hit = any(entry["line"] == lookup for entry in self.queue)
         assert value(dut.lookup_hit_o) == int(expected_hit), f"lookup of line {lookup:#x}"
-        assert value(dut.free_o) == DEPTH - len(self.queue), "free slot count"
+        # The free count is a register that sees an entry leave a cycle late
+        assert value(dut.free_o) == DEPTH - len(self.queue) - self.left_last, "free slot count"
         offered = value(dut.replay_valid_o)
         if offered:
             assert self.queue and self.in_flight is None, "replay offered with nothing to replay"
@@ -137,6 +140,7 @@ class RetryEnv:
                 self.in_flight = head
                 self.resolve_at = self.cycle + 3
                 self.replays += 1
+        self.left_last = int(resolve and not keep)
         if resolve:
             self.in_flight = None
             self.head_wb = keep and wb
