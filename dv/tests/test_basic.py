@@ -297,7 +297,7 @@ async def test_lock_opcodes_unsupported(dut):
 
 
 class QueueCandidates:
-    """Checks the QPC write queue's drain candidate in the cycle before each idle S3 it asked for.
+    """Checks the QPC write queue's drain candidate in the cycle before each idle S3 it asked for or took.
 
     Ages are counted here from the queue's port events, as cycles since the
     entry's last write or read back. Only the RAM membership, the entry keys
@@ -306,8 +306,10 @@ class QueueCandidates:
 
     SET_BITS = 9
     WAY_BITS = 2
-    ENTRY_BITS = 3
-    DEPTH = 8
+    ENTRY_BITS = 5
+    DEPTH = 24
+    # Age at which the queue takes or asks for an idle cycle (Architecture, RAMs)
+    AGED = 48
 
     def __init__(self, env):
         self.env = env
@@ -362,7 +364,7 @@ class QueueCandidates:
             for ram in expect:
                 entry = self.field(cand_index, ram, self.ENTRY_BITS)
                 age = held[entry][1] if entry in held and held[entry][0] == ram else None
-                if not (cand_valid >> ram) & 1 or age is None or age < 7:
+                if not (cand_valid >> ram) & 1 or age is None or age < self.AGED - 1:
                     self.failures.append(f"cycle {cycle - 1}: RAM {ram} read entry {entry} (age {age}) before "
                                          f"the idle S3, though it held entries aged {sorted(expect[ram])}")
 
@@ -377,15 +379,15 @@ class QueueCandidates:
             expect = {}
             for ram in (0, 1):
                 ages = [age for holder, age in held.values() if holder == ram]
-                if ram in read_back or not any(age >= 9 for age in ages):
+                if ram in read_back or not any(age >= self.AGED + 1 for age in ages):
                     continue
-                expect[ram] = [age for age in ages if age >= 9]
+                expect[ram] = [age for age in ages if age >= self.AGED + 1]
                 self.checked += 1
-                if any(age < 7 for age in ages):
+                if any(age < self.AGED - 1 for age in ages):
                     self.contested += 1
             if expect:
                 self.pending = (held, expect)
-        if self.value(queue.drain_req_o):
+        if self.value(queue.drain_req_o) or self.value(queue.idle_take_o):
             self.requests.append(cycle)
 
         # Ages move at the edge that ends this cycle
@@ -415,8 +417,8 @@ async def test_write_queue_idle_candidate(dut):
 
     Every line used sits in way 0 of a set that is a multiple of four, so in
     bank 0. In the cycle before the idle S3 each RAM that holds an entry
-    queued nine cycles or more, and is not read back at S3, must read an
-    entry queued seven cycles or more (the oldest, with a cycle's slack on
+    queued 49 cycles or more, and is not read back at S3, must read an
+    entry queued 47 cycles or more (the oldest, with a cycle's slack on
     the age count either side).
     """
     env = await bring_up(dut, "test_write_queue_idle_candidate", seed=47, watchdog=4000)

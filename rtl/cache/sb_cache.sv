@@ -189,6 +189,8 @@ module sb_cache
   logic [ RetryFreeBits-1:0] retry_free;
   logic [   DwqFreeBits-1:0] dwq_free;
   logic                      dwq_drain;
+  logic                      grant_idle;
+  logic                      dwq_idle_take;
   logic                      wb_free;
 
   sb_frontend #(
@@ -231,7 +233,8 @@ module sb_cache
       .grant_ctl_o        (grant_ctl),
       .grant_data_o       (grant_data),
       .grant_mask_o       (grant_mask),
-      .grant_requester_o  (grant_requester)
+      .grant_requester_o  (grant_requester),
+      .idle_o             (grant_idle)
   );
 
   // Forced unlocks in flight
@@ -698,6 +701,8 @@ module sb_cache
       .flight_line_i (dwq_flight_line),
       .room_o        (dwq_room),
       .inst_room_o   (dwq_inst_room),
+      .idle_i        (grant_idle),
+      .idle_take_o   (dwq_idle_take),
       .drain_req_o   (dwq_drain),
       .count_o       (dwq_count)
   );
@@ -760,6 +765,8 @@ module sb_cache
       .interval_i       (scrub_interval_i),
       .slot_block_i     (dwq_drain),
       .slot_req_o       (scrub_slot_req),
+      .idle_i           (grant_idle),
+      .take_block_i     (dwq_idle_take),
       .s1_o             (scrub_s1),
       .s3_o             (scrub_s3),
       .s4_o             (scrub_s4),

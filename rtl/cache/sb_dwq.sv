@@ -7,9 +7,10 @@
 // does not drain in that cycle. We count the queued entries plus one for each
 // distinct line written in S1 to S5 that has no live entry yet. A grant
 // leaves one entry spare beyond its own, and that spare is the install's, so
-// client writes never hold an install back. When an entry has sat unused
-// for AgeLimit cycles, or the queue is full, we ask the front end for one
-// cycle with no grant, which leaves every bank idle at S3 three cycles later.
+// client writes never hold an install back. A cycle with no grant leaves
+// every bank idle at S3 three cycles later. Once an entry has sat unused for
+// WatchAge cycles we take the next such cycle that comes, and only at
+// AskAge cycles, or with the queue full, do we ask the front end for one.
 //
 // The lines sit in two RAMs with the keys in flops. S5 and an install, the
 // latter a cycle late, each write the RAM that holds fewer lines, or one each
@@ -72,18 +73,25 @@ module sb_dwq #(
     input  logic [FlightStages-1:0][LineIdxBits-1:0] flight_line_i,
     output logic                                     room_o,
     output logic                                     inst_room_o,
+    // Cycles with no grant, taken when they come and asked for when not
+    input  logic                                     idle_i,
+    output logic                                     idle_take_o,
     output logic                                     drain_req_o,
     output logic [   CountBits-1:0]                  count_o
 );
 
   localparam int unsigned FlightCountBits = $clog2(FlightStages + 1);
   localparam int unsigned RoomBits = CountBits + FlightCountBits + 1;
-  localparam int unsigned AgeLimit = 8;
-  localparam int unsigned AgeBits = $clog2(AgeLimit + 1);
+  localparam int unsigned WatchAge = 48;
+  localparam int unsigned AskAge = 64;
+  localparam int unsigned AgeBits = $clog2(AskAge + 1);
   localparam int unsigned HoldCycles = 5;
   localparam int unsigned HoldBits = $clog2(HoldCycles + 1);
 
   localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1;
+  // Rounded up to a power of two so that no entry number, even out of reset,
+  // addresses past a RAM's end
+  localparam int unsigned RamWords = 1 << EntryBits;
   localparam int unsigned NumRams = 2;
   localparam bit UseRams = Depth * LineBits > 4096;
   localparam int unsigned RamFirst = 0;
@@ -172,10 +180,12 @@ module sb_dwq #(
   // in RAMs, below.
   logic [Depth-1:0] drain_sel;
   logic [Depth-1:0] aged;
+  logic [Depth-1:0] starved;
   logic [HoldBits-1:0] hold_q;
 
   for (genvar e = 0; e < Depth; e++) begin : g_aged
-    assign aged[e] = valid_q[e] && age_q[e] == AgeBits'(AgeLimit);
+    assign aged[e]    = valid_q[e] && age_q[e] >= AgeBits'(WatchAge);
+    assign starved[e] = valid_q[e] && age_q[e] == AgeBits'(AskAge);
   end
 
   if (!UseRams) begin : g_flops
@@ -278,7 +288,7 @@ module sb_dwq #(
     assign first_wdata = stage_first ? stage_line_q : push_data_i;
 
     sb_ram_1r1w #(
-        .DEPTH(Depth),
+        .DEPTH(RamWords),
         .WIDTH(LineBits)
     ) u_first_ram (
         .clk_i    (clk_i),
@@ -291,7 +301,7 @@ module sb_dwq #(
     );
 
     sb_ram_1r1w #(
-        .DEPTH(Depth),
+        .DEPTH(RamWords),
         .WIDTH(LineBits)
     ) u_second_ram (
         .clk_i    (clk_i),
@@ -517,7 +527,7 @@ module sb_dwq #(
       age_q   <= '0;
     end else begin
       for (int e = 0; e < Depth; e++) begin
-        if (valid_q[e] && age_q[e] != AgeBits'(AgeLimit)) begin
+        if (valid_q[e] && age_q[e] != AgeBits'(AskAge)) begin
           age_q[e] <= age_q[e] + 1'b1;
         end
         if (drain_sel[e]) begin
@@ -577,13 +587,15 @@ module sb_dwq #(
   assign room_o      = (needed <= RoomBits'(Depth));
   assign inst_room_o = (needed <= RoomBits'(Depth + 1));
 
-  // Idle cycle for a starved or full queue, then a wait until it reaches S3
-  assign drain_req_o = hold_q == '0 && ((|aged) || (&valid_q));
+  // Idle cycle for an aged entry, taken or asked for, then a wait until it
+  // reaches S3
+  assign drain_req_o = hold_q == '0 && ((|starved) || (&valid_q));
+  assign idle_take_o = hold_q == '0 && (|aged) && idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (drain_req_o) begin
+    end else if (drain_req_o || idle_take_o) begin
       hold_q <= HoldBits'(HoldCycles);
     end else if (hold_q != '0) begin
       hold_q <= hold_q - 1'b1;
@@ -652,6 +664,8 @@ module sb_dwq #(
     inst_valid_i && evict_valid_i |-> !(inst_set_i == evict_set_i && inst_way_i == evict_way_i));
   a_drain_idle_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o & bank_read_i) == '0);
+  a_take_not_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(idle_take_o && drain_req_o));
   a_grant_leaves_install_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) room_o |-> inst_room_o);
   a_push_write_one_entry :

@@ -65,7 +65,10 @@ module sb_frontend
     output ctl_t                        grant_ctl_o,
     output logic [CFG.line_bytes*8-1:0] grant_data_o,
     output logic [  CFG.line_bytes-1:0] grant_mask_o,
-    output logic [  RequesterWidth-1:0] grant_requester_o
+    output logic [  RequesterWidth-1:0] grant_requester_o,
+
+    // A cycle open to grants in which nothing was granted
+    output logic idle_o
 );
 
   localparam int unsigned LineBits = CFG.line_bytes * 8;
@@ -388,6 +391,7 @@ module sb_frontend
 
   assign grant_valid_o     = take_replay || take_wake || take_unlock || arb_valid;
   assign grant_requester_o = grant_ctl_o.requester;
+  assign idle_o            = open && !grant_valid_o;
 
   // Stage records
   logic new_grant;
@@ -421,6 +425,8 @@ module sb_frontend
 `ifndef SYNTHESIS
   a_no_grant_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !grant_valid_o);
+  a_idle_no_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !grant_valid_o && !dwq_drain_i);
   a_no_grant_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dwq_drain_i |-> !grant_valid_o);
   a_replay_yields_once :

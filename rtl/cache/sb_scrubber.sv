@@ -1,7 +1,9 @@
 // Background scrubber of one cache engine
 //
-// Every programmed interval we ask the front end for one cycle with no grant
-// and walk that empty slot down the pipeline as a read of one set: the tag
+// We read one set in every period of the programmed interval. The first cycle
+// of the period in which the front end grants nothing is taken, and only if
+// none comes do we ask the front end for one at the period's end. The empty
+// slot walks down the pipeline as a read of one set: the tag
 // word at S1, the tag check at S2 and S3, all four banks at S3 and their
 // check at S4. Errors are handled as a request would handle them, except
 // that no one is answered. Sets are taken in increasing order from set 0.
@@ -24,9 +26,12 @@ module sb_scrubber #(
 
     input logic [15:0] interval_i,
 
-    // Slot request, held off while the write queue asks for its own
+    // Slot request, held off while the write queue asks for its own, and
+    // cycles with no grant, which the write queue may take first
     input  logic slot_block_i,
     output logic slot_req_o,
+    input  logic idle_i,
+    input  logic take_block_i,
 
     // Stage valids and the set being read
     output logic               s1_o,
@@ -76,28 +81,36 @@ module sb_scrubber #(
 
   localparam int unsigned Stages = 5;
 
-  // Interval and slot
+  // Period and slot. A set read asked for at the end of a period starts the
+  // next one, which may then take a free cycle of its own as early as six
+  // cycles later.
   logic [       15:0] wait_q;
   logic [ Stages-1:0] stage_q;
   logic [SetBits-1:0] set_q;
+  logic               done_q;
   logic               busy;
   logic               due;
+  logic               take;
 
   assign busy       = |stage_q;
   assign due        = interval_i != '0 && wait_q >= interval_i - 16'd1;
-  assign slot_req_o = due && !busy && !slot_block_i;
+  assign slot_req_o = due && !done_q && !busy && !slot_block_i;
+  assign take       = interval_i != '0 && !done_q && !busy && idle_i && !take_block_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q  <= '0;
       stage_q <= '0;
       set_q   <= '0;
+      done_q  <= 1'b0;
     end else begin
-      stage_q <= {stage_q[Stages-2:0], slot_req_o};
-      if (slot_req_o) begin
+      stage_q <= {stage_q[Stages-2:0], slot_req_o || take};
+      if (slot_req_o || (due && done_q)) begin
         wait_q <= '0;
-      end else if (!due) begin
-        wait_q <= wait_q + 16'd1;
+        done_q <= 1'b0;
+      end else begin
+        if (!due) wait_q <= wait_q + 16'd1;
+        if (take) done_q <= 1'b1;
       end
       if (stage_q[Stages-1]) set_q <= set_q + SetBits'(1);
     end
@@ -287,6 +300,8 @@ module sb_scrubber #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req_o |-> !busy);
   a_stopped_at_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) interval_i == '0 |-> !slot_req_o);
+  a_take_or_ask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(slot_req_o && take));
   a_no_slot_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req_o |-> !slot_block_i);
   a_fix_single_only :

@@ -94,7 +94,7 @@ package sb_pkg;
     retry_depth: 40,
     wb_slots: 32,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b1
   };
 
@@ -108,7 +108,7 @@ package sb_pkg;
     retry_depth: 40,
     wb_slots: 16,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -122,7 +122,7 @@ package sb_pkg;
     retry_depth: 40,
     wb_slots: 16,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -136,7 +136,7 @@ package sb_pkg;
     retry_depth: 40,
     wb_slots: 32,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -150,7 +150,7 @@ package sb_pkg;
     retry_depth: 48,
     wb_slots: 64,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
