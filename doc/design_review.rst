@@ -12,9 +12,10 @@ The last column names the test or run that covers the case. A name marked
 in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
 the protocol models and the top-level tests, rows 21 to 24 came from
 building and testing locks, and row 25 from a review of client isolation.
-Rows 27 to 35 come from a review of the retry queue and write queue sizing
-for the throughput target, made from the specification before the RTL
-change.
+Rows 27 to 32 came from directed tests of double-bit tag errors beside
+locks and of QPC capacity. Rows 33 to 41 come from a review of the retry
+queue and write queue sizing for the throughput target, made from the
+specification before the RTL change.
 
 .. list-table::
    :header-rows: 1
@@ -332,6 +333,72 @@ change.
        cycles under heavy back-pressure, none with ready clients).
      - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound
    * - 27
+     - Client 0 holds the lock of a dirty QPC line, and a hit on another way
+       of the set finds two flipped bits in the locked way's tag. The
+       owner's next read, write and read are answered at ``t+5`` with data
+       that is not the locked line's. Three other clients' requests to the
+       line are answered ST_OK a host round trip later while the lock is
+       held, from a second copy read from the host. At the unlock
+       ``a_unlock_hit_on_locked_way`` and ``a_locked_ways_held`` fire, and a
+       read of the index the corrupted tag names is never answered. All but
+       the first symptom were seen with the testbench set to go on past its
+       first error.
+     - wrong data, hang
+     - None yet. The README's known issues suggest restoring the tag from the
+       lock table's record of the line.
+     - test_tag_error_locked_way (known issue)
+   * - 28
+     - The same after a fill-pending way's chain hands the lock to a waiting
+       read-lock at its close, the error found while the fill is pending.
+       The new owner's read is answered with data that is not the locked
+       line's, ``a_bank_read_ahead`` fires, and, past the first error, the
+       read of the named index is never answered.
+     - wrong data, hang
+     - None yet.
+     - test_tag_error_lock_handoff_chain (known issue)
+   * - 29
+     - A locked, dirty QPC line is sent by write back all and its B held. The
+       write-unlock releases four waiters, and a hit presented 2 to 5 cycles
+       after the unlock's grant finds two flipped bits in the line's tag.
+       After the B fails, a read of the index that the corrupted tag names
+       returns data that is not its own, so the line was installed under the
+       corrupted tag. With the hit presented 6 to 13 cycles after the
+       unlock, or after the waiters have their answers, the outcome is
+       correct. Presented 1 cycle after it, the hit
+       also trips ``a_install_pending_way``, ``a_bank_read_ahead`` and
+       ``a_locked_ways_held``. The cycle sweep was run with a copy of the
+       test that takes one offset per run.
+     - wrong data
+     - None yet.
+     - test_tag_error_released_way_failed_b (known issue)
+   * - 30
+     - The first request to find two flipped bits in a fill-pending way's
+       tag is a read of the index the corrupted tag names. Uncached, the read
+       is answered correctly but only after the pending line's fill, 752
+       cycles after its grant with a 150-cycle host, and
+       ``a_pending_has_entry`` fires. Cached and dirty in another way, the
+       read is answered ST_POISONED at ``t+5``, and ``a_one_way_matches``,
+       ``a_hit_reads_live_way`` and ``a_pending_has_entry`` fire.
+     - wrong status, assertion
+     - None yet.
+     - test_tag_error_found_by_named_index (known issue)
+   * - 31
+     - Eighty QPC misses to different lines at one request per cycle inside
+       one host round trip. The 80th is refused, and every request behind it
+       waits, 517 refused cycles in all.
+     - requirement missed
+     - None yet. The QPC engine has 64 PIDs and a 16-entry retry queue.
+     - test_qpc_miss_burst (known issue)
+   * - 32
+     - QPC requests at one per cycle with 30% writes and 15% misses, every
+       line in data bank 0. The first request is refused in cycle 17 of the
+       stream, 1,310 refused cycles over 1,200 requests. With the hits
+       spread over all four banks and the misses as before, a copy of the
+       test had none.
+     - requirement missed
+     - None yet.
+     - test_qpc_one_bank_writes (known issue)
+   * - 33
      - QPC at one request per cycle, every request a hit to a different line
        of bank 0, 30% writes. Each asked cycle drains one bank 0 line and the
        queue asks at most once in five cycles, so 0.2 lines drain per cycle
@@ -346,7 +413,7 @@ change.
        outside the throughput target, which spreads lines over the banks.
      - not run as a directed 10, 20 and 30% sweep; the one-bank stream of
        test_capacity, written from the specification, is the nearest
-   * - 28
+   * - 34
      - Entries X and Y of one bank, oldest of the two RAMs, at an asked
        cycle. Both RAMs drop the skip rules, read their oldest, and both meet
        the drain condition, but the bank takes one write.
@@ -356,7 +423,7 @@ change.
        says so.
      - ``a_drain_line`` and ``a_one_entry_per_way`` in ``sb_dwq``;
        test_write_queue_idle_candidate (two RAMs with bank 0 lines)
-   * - 29
+   * - 35
      - X reaches 48 cycles and a free cycle comes, but S3 reads X's RAM back
        in the cycle before the idle S3. The text then forbade the ask at 64
        because a free cycle had come, so with bank 0 read every cycle X could
@@ -366,7 +433,7 @@ change.
        while the entry waits. The Architecture and Interface text now say
        that.
      - test_write_queue_idle_candidate
-   * - 30
+   * - 36
      - The install's spare entry was stated twice with two values: the
        Interface and the front end inputs read as ``Q + F + 1 <= D``, the
        data bank text as ``Q + F + 2 <= D``. With the first, a client write
@@ -376,7 +443,7 @@ change.
        zero. The Interface now counts the install, and the front end inputs
        describe ``dwq_free_i`` as the result of that check.
      - test_model_dwq_full
-   * - 31
+   * - 37
      - Two PIDs return in one cycle. The claimed head binds one in the next
        cycle and the other a cycle later, so for a cycle the cache holds
        ``C - 1`` misses by the count of PIDs in use and still refuses.
@@ -385,7 +452,7 @@ change.
        Throughput; Architecture, Budgets).
      - reasoning only; the long throughput runs report the largest number of
        misses in flight
-   * - 32
+   * - 38
      - The tail figure at ``C`` was the binomial's and optimistic, because a
        miss that waits for a PID lives longer. A queue model gives about
        3e-8 of the cycles for QPC, 8e-9 for MPT and 7e-8 for CQC and SRQC,
@@ -394,13 +461,13 @@ change.
      - Budgets now quotes the queue model and drops the 29-slot sentence.
        ``R`` = 40 still leaves 22 or more above the measured peaks.
      - the long throughput runs (largest misses in flight per cache and mix)
-   * - 33
+   * - 39
      - The PID hold time was stated as 353 cycles beside the measured 352 and
        347, and the older-entry matrix as 256 flops beside ``R`` x ``R``.
      - documentation
      - Both now give the measured lifetimes and ``R`` x ``R`` bits.
      - document check
-   * - 34
+   * - 40
      - The ports list gave the scrubber only ``idle_o``. Wired that way, a
        free cycle that the queue takes at 48 cycles would also be taken by
        the scrubber, whose S3 reads all four banks where the queue drains.
@@ -409,7 +476,7 @@ change.
        ``take_block_i``, and the ports list now says so.
      - test_ecc (scrubber tests); not run as a directed case with both in
        one cycle
-   * - 35
+   * - 41
      - ``SCRUB_INTERVAL`` = 6 at one request per cycle: the read of a period
        is asked in its last cycle, and the next cycle is free, but the
        six-cycle rule forbids a read there. When the queue asks in a
