@@ -473,6 +473,39 @@ module sb_dwq #(
       end
     end
 
+    // Each candidate's key is picked by its registered index, so only the
+    // bank check and the probe wait for S3. The candidates are compared with
+    // each other, not drained one entry after another, to keep the S3 bank
+    // reads off a long chain into the bank addresses.
+    logic [NumRams-1:0][  Depth-1:0] cand_onehot;
+    logic [NumRams-1:0]              cand_live;
+    logic [NumRams-1:0]              cand_probed;
+    logic [NumRams-1:0][WayBits-1:0] cand_bank;
+    logic [NumRams-1:0][SetBits-1:0] cand_set;
+    logic [NumRams-1:0]              cand_go;
+
+    always_comb begin
+      for (int x = 0; x < NumRams; x++) begin
+        cand_live[x]   = 1'b0;
+        cand_probed[x] = 1'b0;
+        cand_bank[x]   = '0;
+        cand_set[x]    = '0;
+        for (int e = 0; e < Depth; e++) begin
+          cand_onehot[x][e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
+          cand_live[x]      = cand_live[x] | (cand_onehot[x][e] & valid_q[e]);
+          cand_probed[x]    = cand_probed[x] | (cand_onehot[x][e] & probe_match[e]);
+          cand_bank[x]      = cand_bank[x] | (bank[e] & {WayBits{cand_onehot[x][e]}});
+          cand_set[x]       = cand_set[x] | (set_q[e] & {SetBits{cand_onehot[x][e]}});
+        end
+      end
+    end
+
+    assign cand_go[RamFirst] = cand_live[RamFirst] && !cand_stale_q[RamFirst]
+        && !bank_read_i[cand_bank[RamFirst]] && !(probe_valid_i && cand_probed[RamFirst]);
+    assign cand_go[RamSecond] = cand_live[RamSecond] && !cand_stale_q[RamSecond]
+        && !bank_read_i[cand_bank[RamSecond]] && !(probe_valid_i && cand_probed[RamSecond])
+        && !(cand_go[RamFirst] && cand_bank[RamFirst] == cand_bank[RamSecond]);
+
     always_comb begin
       drain_sel     = '0;
       drain_valid_o = '0;
@@ -480,15 +513,13 @@ module sb_dwq #(
       drain_data_o  = '0;
       drain_check_o = '0;
       for (int x = 0; x < NumRams; x++) begin
-        for (int e = 0; e < Depth; e++) begin
-          if (cand_valid_q[x] && !cand_stale_q[x] && cand_index_q[x] == EntryBits'(e) && valid_q[e]
-              && !bank_read_i[bank[e]] && !(probe_valid_i && probe_match[e])
-              && !drain_valid_o[bank[e]]) begin
-            drain_sel[e]           = 1'b1;
-            drain_valid_o[bank[e]] = 1'b1;
-            drain_set_o[bank[e]]   = set_q[e];
-            drain_data_o[bank[e]]  = rdata[x];
-            drain_check_o[bank[e]] = rcheck[x];
+        drain_sel = drain_sel | (cand_onehot[x] & {Depth{cand_go[x]}});
+        for (int b = 0; b < Ways; b++) begin
+          if (cand_go[x] && cand_bank[x] == WayBits'(b)) begin
+            drain_valid_o[b] = 1'b1;
+            drain_set_o[b]   = cand_set[x];
+            drain_data_o[b]  = rdata[x];
+            drain_check_o[b] = rcheck[x];
           end
         end
       end
