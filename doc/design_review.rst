@@ -387,8 +387,10 @@ specification before the RTL change.
        one host round trip. The 80th is refused, and every request behind it
        waits, 517 refused cycles in all.
      - requirement missed
-     - None yet. The QPC engine has 64 PIDs and a 16-entry retry queue.
-     - test_qpc_miss_burst (known issue)
+     - The retry queue has 40 slots (48 in MTT), so QPC takes 99 misses
+       before a refusal for retry slots (Interface, Throughput). The test
+       now passes with no refused cycle.
+     - test_qpc_miss_burst
    * - 32
      - QPC requests at one per cycle with 30% writes and 15% misses, every
        line in data bank 0. The first request is refused in cycle 17 of the
@@ -396,7 +398,12 @@ specification before the RTL change.
        spread over all four banks and the misses as before, a copy of the
        test had none.
      - requirement missed
-     - None yet.
+     - The write queue now has 24 entries and the one-bank case is stated
+       in the Architecture (RAMs) as outside the throughput target (row 33):
+       that bank is idle only in the cycles the queue asks for, one in five,
+       so 30% writes fill the queue. The test now sees 692 refused cycles,
+       the first in stream cycle 546. The test's zero expects more than the
+       specification gives for this stream.
      - test_qpc_one_bank_writes (known issue)
    * - 33
      - QPC at one request per cycle, every request a hit to a different line

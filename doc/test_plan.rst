@@ -792,7 +792,8 @@ all inside one host round trip. Every hit must be answered at ``t+5`` and
 every missed line read once. The Interface (Throughput) asks for no refused
 cycle at miss rates up to 15%, and a burst like this one is more than 64
 PIDs and a 16-entry retry queue can take, so the case holds the QPC engine
-to the larger sizing it needs.
+to the larger sizing it needs (a miss capacity of 99, Interface,
+Throughput).
 
 test_qpc_one_bank_writes offers 1,200 requests with 30% writes and exactly
 15% misses, all on data bank 0. Way ``w`` of set ``s`` is in bank
@@ -806,18 +807,23 @@ the stored tags afterwards, so a stream that did not load one bank fails.
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
 =========================================  ==============  ======  ======  =====================
-QPC, 80 misses then 240 hits               517             0       miss    ``make known-issues``
+QPC, 80 misses then 240 hits               0               0       pass    ``make test``
 (test_qpc_miss_burst)
-QPC, 1,200 requests, 30% writes, 15%       1,310           0       miss    ``make known-issues``
+QPC, 1,200 requests, 30% writes, 15%       692             0       miss    ``make known-issues``
 misses, one data bank
 (test_qpc_one_bank_writes)
 =========================================  ==============  ======  ======  =====================
 
-The figures are from the run at f31cadd in dv/tests, with ``SIM_ONLY`` set
-to test_capacity. In the burst the 80th miss is the first request refused,
-and every request behind it then waits, so the count grows with the rest of
-the stream. In the one-bank stream the first refusal comes in cycle 17 of
-the stream, a hit to a resident line, before any miss has been answered.
+The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
+to test_capacity, after the retry queue grew to 40 slots and the write queue
+to 24 entries. At f31cadd, before that, the burst had its 80th miss refused
+(517 cycles) and the one-bank stream 1,310 refused cycles from its cycle 17.
+In the one-bank stream the first refusal now comes in cycle 546 of the
+stream. With every request reading bank 0 that bank is idle only in the
+cycles the write queue asks for, one in five, so 30% writes fill the queue.
+The Architecture (RAMs) states this case and leaves it outside the
+throughput target, so the test's target of zero is above what the
+specification gives, and the test stays a known issue.
 A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
 over all four banks, and the misses as before, had no refused cycle. Both
 tests are known issues.
@@ -1935,8 +1941,7 @@ test_tag_error_found_by_named_index           ``a_pending_has_entry`` fires, and
                                               is answered ST_POISONED and
                                               ``a_one_way_matches`` and
                                               ``a_hit_reads_live_way`` fire
-test_qpc_miss_burst                           the 80th miss of the burst is refused
-test_qpc_one_bank_writes                      requests are refused in most cycles
+test_qpc_one_bank_writes                      requests are refused from stream cycle 546
 ============================================  ==============================================
 
 Known weaknesses of the testbench:
