@@ -70,7 +70,7 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupts, and a C register header in `sw/include/sb_regs.h`.
-- Response FIFOs and the QPC data write queue are held in RAMs behind the
+- Response FIFOs and the data write queues are held in RAMs behind the
   wrappers, so no storage array above 4,096 bits is built from flops.
 
 ## Layout
@@ -146,8 +146,10 @@ the mutants about 40.
 | The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at dead448) |
 | nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,407 (3 grant slots lost), CQC, SRQC, MPT and MTT 0 | miss | `make targets` (at dead448) |
-| The same with 30% writes | 0 | QPC 20,003 (5 grant slots lost), MTT 9,118 (1 slot lost), CQC, SRQC and MPT 0 | miss | `make targets` (at dead448) |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | 0 on every cache, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); at dead448, before the retry queue and write queue were resized, QPC refused 19,407 | pass | `make targets` (at de07507) |
+| The same with 30% writes | 0 | 0 on every cache, and no grant slot lost to any cause; at dead448 QPC refused 20,003 and MTT 9,118 | pass | `make targets` (at de07507) |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` (at de07507) |
+| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 692 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` (at 2ffed1b) |
 | Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 714 | pass | `make test` |
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
@@ -212,31 +214,33 @@ Features and behaviour
   asked for MTT, so a scan at one read per cycle gets its prefetches only
   when it pauses. This keeps the MTT throughput target, and the specification
   leaves free whether and when a prefetch is issued.
-- The QPC data write queue drains at most two lines a cycle since it moved
-  into RAMs (four before).
+- Every data write queue drains at most two lines a cycle from its two
+  RAMs. Before the queues grew to 24 entries the queues of CQC, SRQC, MPT
+  and MTT were in flops and drained up to four. Requests that all read one
+  data bank leave that bank idle only in the cycles the queue asks for, one
+  in five, so 30% writes to that bank fill the queue and are refused
+  (test_qpc_one_bank_writes, 692 refused cycles over 1,200 requests, a
+  known issue). The Architecture (RAMs) states this case and leaves it
+  outside the throughput target. The test expects no refused cycle, which
+  we take to be more than the specification gives for such a stream.
+- No directed test covers the scrubber and the write queue reaching for
+  the same free cycle, a scrub interval of 6 at one request per cycle, or
+  the write queue's take of a free cycle at 48 cycles (Design review, rows
+  34, 40 and 41). test_ecc's scrubber tests and
+  test_write_queue_idle_candidate pass, and the rules hold in the RTL by
+  reading, but no test was written for these cases.
 
 Targets and sign-off
 
-- Two short QPC capacity cases fail (test_capacity, known issues). A burst
-  of 80 misses at one request per cycle inside one host round trip has its
-  80th miss refused, since the engine has 64 PIDs and a 16-entry retry
-  queue, and a stream with 30% writes and 15% misses whose lines all sit in
-  one data bank is refused from its 17th cycle (Test plan, Capacity cases).
-- The throughput target is missed at full length (`make targets`), though
-  the short runs of `make test` meet it. Over 20,000 offered requests the
-  refused request cycles are QPC 19,407 (reads only) and 20,003 (30% writes)
-  and MTT 9,118 (30% writes); CQC, SRQC and MPT now reach 0 in both mixes.
-  Only 1 to 5 grant slots per failing mix are lost, but at one request per
-  cycle a lost slot leaves a request behind that is refused in every later
-  cycle (Interface, Throughput). The slots are lost to two grant checks of
-  the Interface (Arbitration): the retry-slot check, when more QPC misses
-  are outstanding than PIDs plus free retry slots, and the data write queue
-  room check. The misses are drawn at random at 15% (30% for MTT), and over
-  one host round trip their share reached 21.8% for QPC. Meeting the target
-  needs more PIDs or retry slots and a deeper write queue, or a bound on
-  misses per round trip in the specification. Two attempts were made (the
-  claimed miss that binds a PID without a second pass, and the claimed miss
-  that gives its credit back at S3), and the figures above are the best.
+- The throughput target is met at full length since the retry queue grew
+  to 40 slots (48 in MTT) and the write queue to 24 entries, sized in the
+  Architecture (Budgets). The margin is statistical. The retry queue is
+  sized to six standard deviations of the misses in flight, not to a worst
+  case, and a model of the queue that counts the longer life of
+  a miss that waits for a PID puts the chance that a full-length run
+  reaches the miss capacity at about 1e-3 per cache and mix. The long runs
+  report the largest number of misses in flight and every lost grant slot
+  by cause, so such a run would show it.
 - Timing: the whole design meets 3.0 ns on the layout estimate (+21 ps)
   but its netlist before buffering misses by 1,660 ps, at a1ec9ea. The
   worst netlist path is the QPC release engine's select to the line RAM's
