@@ -76,6 +76,9 @@ QPC     0fa0d09  505,865    64,291     312,155     -2,351    -18,267,797  +1 ps 
 QPC     0a9ea8c  506,777    64,366     312,133     -1,834    -20,311,458  +10 ps    509
 QPC     a1ec9ea  503,957    64,369     311,989     -2,073    -4,326,684   +11 ps    844
 sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps    1,607
+QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445 ps 291
+QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps    486
+MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps    581
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -486,6 +489,33 @@ An earlier run of ``make synth`` at commit 055c370 missed the estimate by
 register through a 99-cell search. Commit ed109a9 replaced that search with
 first-one trees, and the path has left the list.
 
+Retry and write queue sizing
+----------------------------
+
+The three rows after a1ec9ea follow the growth of the retry queue to 40
+slots (48 in MTT) and of the write queue to 24 entries in every cache, with
+``make synth-engine ENGINE=qpc`` and ``ENGINE=mtt``. The row at 2ffed1b was
+run on the working tree with ``SYNTH_REV=`` (empty) and has the RTL of
+2ffed1b. At da7a825 the QPC estimate missed by 1,445 ps on a path from the
+scrubber's S5 push, through the S3 bank-read flags, into the write queue's
+drain choice and on to the data bank address (depth 116). The drain then
+walked both RAMs' candidates over all 24 entries, one after the other, each
+step waiting for the last to claim its bank. Commit 2ffed1b picks each
+candidate's key by its registered index and compares the two candidates
+with each other, and the estimate passes with 70 ps to spare. Its worst
+netlist path is the S3 control word to the data bank address (-2,031 ps).
+The QPC run at da7a825 also missed the estimate by 1,414 ps on the port
+path from the write-back buffer's AW queue to ``aw_addr_o``, which the run
+at 2ffed1b does not list. We did not find out why it came and went.
+
+The retry queue's control words are the largest array left in flops (40 x
+54 = 2,160 bits in QPC, 48 x 54 = 2,592 in MTT). The QPC engine has 3,613
+registers more than at a1ec9ea, about 9,800 um2 more area and 374 macros
+(72 fakeram7_256x256, 8 fakeregfile_128x64, 270 fakeregfile_32x46 and 104
+fakeregfile_64x64). MTT meets the estimate with 72 ps to spare, and its
+worst netlist path is the S3 control word to the data bank address
+(-442 ps).
+
 Macros
 ------
 
@@ -512,13 +542,13 @@ MSHR payload, QPC        64 x 2304   1 x 36 fakeregfile_64x64
 MSHR payload, CQC, SRQC  32 x 576    1 x 13 fakeregfile_32x46
 MSHR payload, MPT        64 x 576    1 x 9 fakeregfile_64x64
 MSHR payload, MTT        128 x 576   1 x 9 fakeregfile_128x64
-Retry payload, QPC       16 x 2304   1 x 51 fakeregfile_32x46
-Retry payload, others    16 x 576    1 x 13 fakeregfile_32x46
+Retry payload, QPC       64 x 2304   1 x 36 fakeregfile_64x64, 40 of 64 words used
+Retry payload, others    64 x 576    1 x 9 fakeregfile_64x64, 40 of 64 words used (48 in MTT)
 Response RAMs, QPC       32 x 2060   1 x 45 fakeregfile_32x46, 3 RAMs
 Response RAMs, CQC-MPT   32 x 524    1 x 12 fakeregfile_32x46, 3 RAMs (CQC, SRQC, MPT)
 Response RAMs, MTT       32 x 76     1 x 2 fakeregfile_32x46, 3 RAMs (flops before 04960d5)
-Write queue, QPC         8 x 2048    1 x 45 fakeregfile_32x46, 2 RAMs, 24 of 32 words unused
-Write queue, others      8 x 512     flops (4,096 bits), 2 RAMs
+Write queue, QPC         32 x 2048   1 x 45 fakeregfile_32x46, 2 RAMs, 24 of 32 words used
+Write queue, others      32 x 512    1 x 12 fakeregfile_32x46, 2 RAMs, 24 of 32 words used
 =======================  ==========  =====================================================
 
 The single-port banks go on fakeram, which has no write mask. That is fine

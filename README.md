@@ -160,8 +160,9 @@ the mutants about 40.
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.3% (2,135 of 2,150), branches 93.0% (10,820 of 11,633) at a1b8ef9, before the maintenance engine, ECC, counters and the isolation change; a run at 5afcb1b was stopped unfinished, because its top-level run needs about twice the 3,600 s the Makefile gives it (see Known issues) | pass (at a1b8ef9), not measured since | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 196 of 197 bins at a1b8ef9; the missing bin (DECERR fill, nine or more waiters) is hit by test_decerr_fill_long_chain since | fail (at a1b8ef9) | `make coverage` |
-| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +11 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change merged); +1 ps at 0fa0d09 | pass | `make synth-engine ENGINE=qpc` |
-| The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
+| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +70 ps with the RTL of 2ffed1b (retry queue and write queue resized); +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
+| The same, netlist before buffering | no negative slack | -2,031 ps with the RTL of 2ffed1b (S3 control word to the data bank address); -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets) | miss | `make synth-engine ENGINE=qpc` |
+| Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
