@@ -255,7 +255,12 @@ Targets and sign-off
   enable still waits for the release, and the macro address and enable
   nets stay unbuffered in the netlist. The QPC engine synthesized alone,
   which missed the estimate by 4 ps at 889f9d2 on the host address add
-  between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
+  between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps). With
+  the retry queue and write queue resized it meets it by 70 ps (netlist
+  -2,031 ps, RTL of 2ffed1b), and MTT by 72 ps at c79bab1. The first run of
+  that change missed by 1,445 ps through the write queue's drain choice,
+  which 2ffed1b rewrote (`doc/timing.rst`, Retry and write queue sizing).
+  `make synth` of the whole design has not been run since.
   Nothing has been placed and routed.
 - The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
   the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
