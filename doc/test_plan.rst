@@ -742,7 +742,8 @@ suite-a`` in dv/tests, the others with ``make test``.
 
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at ba9d4de.
+release rather than in CI. These are from its run at de07507, after the
+retry queue and write queue were resized.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -755,17 +756,29 @@ response by ``f+n+3`` (test_chain_release_long)  every cache
 The same over a 50%-miss background, each        within the bound for      ``f+n+3``     pass
 bound moved out by the cycles in which its       every n, every cache      plus those
 client's port carried another response                                     cycles
-Refused request cycles at the target load,       QPC 19,420, CQC 85,       0             miss
-20,000 requests after 2,000 of warm-up, reads    others 0
+Refused request cycles at the target load,       0 on every cache          0             pass
+20,000 requests after 2,000 of warm-up, reads
 only (test_throughput_long)
-The same with 30% writes                         QPC 20,004, MPT 15,351,   0             miss
-                                                 MTT 9,118, others 0
+The same with 30% writes                         0 on every cache          0             pass
 ===============================================  ========================  ============  ======
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
-``f``, and its hits and replays take the chain's ports. The throughput misses
-are discussed in the README's known issues.
+``f``, and its hits and replays take the chain's ports. Before the resizing,
+at ba9d4de, the throughput runs refused QPC 19,420 and CQC 85 cycles with
+reads only and QPC 20,004, MPT 15,351 and MTT 9,118 with 30% writes.
+
+Each long throughput run traces the front end from the first offer and puts
+every cycle in which a client request was offered and none granted under
+one cause: the retry-slot check, the write queue's room check, an idle
+cycle asked for by the write queue or the scrubber, a replay, a wake-up, a
+response credit, the port rule, an unlock lane or another reason. It also
+reports the lifetime of each measured miss from grant to response and the
+number of misses between those two points in every cycle (mean, SD and
+largest), which the retry queue's sizing in the Architecture (Budgets)
+rests on. At de07507 no slot was lost to any cause, the lifetimes averaged
+346 to 352 cycles and the largest number of misses in flight was QPC 77,
+CQC 44, SRQC 42, MPT 75 and MTT 134.
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500
