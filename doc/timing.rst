@@ -496,7 +496,8 @@ The three rows after a1ec9ea follow the growth of the retry queue to 40
 slots (48 in MTT) and of the write queue to 24 entries in every cache, with
 ``make synth-engine ENGINE=qpc`` and ``ENGINE=mtt``. The row at 2ffed1b was
 run on the working tree with ``SYNTH_REV=`` (empty) and has the RTL of
-2ffed1b. At da7a825 the QPC estimate missed by 1,445 ps on a path from the
+2ffed1b. A run at 9ca3a81, which has the same RTL, gave the same figures in
+310 s. At da7a825 the QPC estimate missed by 1,445 ps on a path from the
 scrubber's S5 push, through the S3 bank-read flags, into the write queue's
 drain choice and on to the data bank address (depth 116). The drain then
 walked both RAMs' candidates over all 24 entries, one after the other, each
