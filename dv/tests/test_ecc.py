@@ -519,6 +519,40 @@ async def test_scrub_interval(dut):
 
 
 @cocotb.test()
+async def test_scrub_first_period(dut):
+    """A set is read in the first period after SCRUB_INTERVAL is written, in every cache.
+
+    Each scrubber reads one set per period, in the first cycle of the period
+    with no grant. With every cache idle that is a cycle or two after the
+    write, so the single-bit error placed in set 0 of each cache must be
+    corrected in its bank long before the period of 20,000 cycles ends.
+    """
+    env, inject = await ecc_bring_up(dut, "test_scrub_first_period", seed=219)
+    rng = random.Random(219)
+    flipped = {}
+    for cache in CONFIGS:
+        await make_resident(env, cache, 0, 1, dirty=False, rng=rng)
+    await at_falling_edge(env)
+    for cache in CONFIGS:
+        flipped[cache] = inject.granule_codeword(cache, 0, 0, 1)
+        inject.flip_data(cache, 0, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
+        assert inject.granule_codeword(cache, 0, 0, 1) != flipped[cache]
+
+    interval = 20000
+    written = env.cycle
+    await set_scrub_interval(env, interval)
+    await env.cycles(200)
+    late = [cache for cache in CONFIGS if inject.granule_codeword(cache, 0, 0, 1) != flipped[cache]]
+    await set_scrub_interval(env, 0)
+    assert not late, (f"set 0 of {late} not corrected within 200 cycles of SCRUB_INTERVAL {interval} "
+                      f"written in cycle {written}")
+    for cache in CONFIGS:
+        env.model[cache].events.ecc_found("ecc_corrected", 1)
+    await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
 async def test_scrubber_locked_line(dut):
     """The scrubber corrects a tag and a data flip in a locked QPC line, and the owner's requests stay at t+5."""
     env, inject = await ecc_bring_up(dut, "test_scrubber_locked_line", seed=214)
