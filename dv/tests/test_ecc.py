@@ -520,34 +520,45 @@ async def test_scrub_interval(dut):
 
 @cocotb.test()
 async def test_scrub_first_period(dut):
-    """A set is read in the first period after SCRUB_INTERVAL is written, in every cache.
+    """Every cache reads a set in the first period after SCRUB_INTERVAL is written, and one in each period after.
 
-    Each scrubber reads one set per period, in the first cycle of the period
-    with no grant. With every cache idle that is a cycle or two after the
-    write, so the single-bit error placed in set 0 of each cache must be
-    corrected in its bank long before the period of 20,000 cycles ends.
+    A scrubber takes the first cycle of a period in which nothing is granted,
+    which with every cache idle comes a cycle or two into the period. The
+    single-bit errors placed in sets 0 and 4 of each cache must therefore be
+    corrected in their banks within 200 cycles and within about five periods.
     """
     env, inject = await ecc_bring_up(dut, "test_scrub_first_period", seed=219)
     rng = random.Random(219)
+    sets = (0, 4)
     flipped = {}
     for cache in CONFIGS:
-        await make_resident(env, cache, 0, 1, dirty=False, rng=rng)
+        for set_index in sets:
+            await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
     await at_falling_edge(env)
     for cache in CONFIGS:
-        flipped[cache] = inject.granule_codeword(cache, 0, 0, 1)
-        inject.flip_data(cache, 0, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
-        assert inject.granule_codeword(cache, 0, 0, 1) != flipped[cache]
+        for set_index in sets:
+            flipped[cache, set_index] = inject.granule_codeword(cache, set_index, 0, 1)
+            inject.flip_data(cache, set_index, 0, 1, pick(rng, DATA_LAYOUT.width, 1))
 
-    interval = 20000
+    def uncorrected(set_index):
+        return [cache for cache in CONFIGS
+                if inject.granule_codeword(cache, set_index, 0, 1) != flipped[cache, set_index]]
+
+    interval = 1000
     written = env.cycle
     await set_scrub_interval(env, interval)
-    await env.cycles(200)
-    late = [cache for cache in CONFIGS if inject.granule_codeword(cache, 0, 0, 1) != flipped[cache]]
+    env.last_progress = env.cycle
+    await idle(env, 200)
+    first = uncorrected(0)
+    for _ in range(5):
+        await idle(env, interval)
+    later = uncorrected(4)
     await set_scrub_interval(env, 0)
-    assert not late, (f"set 0 of {late} not corrected within 200 cycles of SCRUB_INTERVAL {interval} "
-                      f"written in cycle {written}")
+    assert not first, (f"set 0 of {first} not corrected within 200 cycles of SCRUB_INTERVAL {interval} "
+                       f"written in cycle {written}")
+    assert not later, f"set 4 of {later} not corrected within five periods of {interval} cycles"
     for cache in CONFIGS:
-        env.model[cache].events.ecc_found("ecc_corrected", 1)
+        env.model[cache].events.ecc_found("ecc_corrected", len(sets))
     await clear_errors(env)
     await settle_and_check(env)
 
