@@ -312,7 +312,8 @@ async def test_throughput_long(dut):
             env.record_figure(f"{cache} miss lifetime, grant to response, {mix}, long run", lifetime, "reported",
                               "cycles", True)
             env.record_figure(f"{cache} misses in flight, {mix}, long run", in_flight, "reported", "", True,
-                              note="sampled every cycle once the warm-up's misses have left, up to the last measured grant")
+                              note="sampled every cycle once the warm-up's misses have left, "
+                                   "up to the last measured grant")
             await env.cycles(20)
     # The read-back of every touched entry runs faster with a short host latency
     env.core.set_fixed_latency(20)
