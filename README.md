@@ -155,7 +155,7 @@ the mutants about 40.
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
 | Top-level and unit tests | all pass | 251 passed, none failed, at 1f54b71 (clean clone, empty HOME); no test is listed as a known issue | pass | `make test` |
-| Top-level and unit modules that the retry and write queue resizing touches, run one by one | all pass | all pass: the retry queue and outstanding manager unit benches (26), suite A's six modules (54), test_ecc and test_locks (48), test_random, test_basic and test_protocol_cases again after 2ffed1b (22), test_host_port and test_random again at 3697df8, the new test_scrub_first_period, test_targets, test_maint and test_capacity (26, the one-bank case apart), test_lock_design, test_ecc_design, test_counters, test_s4_races and test_ecc_tags (28), test_x_start; not run: test_xlate, test_prefetch, test_formal_cases, test_coverage_gaps, the other known issues, and `make formal` | pass | `make -C dv/tests suite-a` and the like with `SIM_ONLY`, `make -C dv/unit/mshr test` (at de07507 to 3697df8) |
+| Top-level and unit modules that the retry and write queue resizing touches, run one by one | all pass | all pass: the retry queue and outstanding manager unit benches (26), suite A's six modules (54), test_ecc and test_locks (48), test_random, test_basic and test_protocol_cases again after 2ffed1b (22), test_host_port and test_random again at 3697df8, the new test_scrub_first_period, test_targets, test_maint and test_capacity (26, the one-bank case apart), test_lock_design, test_ecc_design, test_counters, test_s4_races and test_ecc_tags (28), test_x_start, and test_xlate, test_prefetch, test_formal_cases and test_coverage_gaps (21); not run: the other known issues, the other unit benches, and `make formal` | pass | `make -C dv/tests suite-a` and the like with `SIM_ONLY`, `make -C dv/unit/mshr test` (at de07507 to 2f9d925) |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
 | Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; about 40 minutes on four jobs in the clean-clone run at 1f54b71. The three rows drawn since for the retry and write queue resizing (M093 to M095) were run on their own with `run.py --ids`: M094 and M095 killed, M093 survived test_ecc until test_scrub_first_period was added and then was killed by it (see `dv/mutants/README.rst`) | pass | `make mutants` |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 346 s in all in the clean-clone run at 1f54b71 | pass | `make formal` |
