@@ -742,7 +742,8 @@ suite-a`` in dv/tests, the others with ``make test``.
 
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at ba9d4de.
+release rather than in CI. These are from its run at de07507, after the
+retry queue and write queue were resized.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -755,17 +756,29 @@ response by ``f+n+3`` (test_chain_release_long)  every cache
 The same over a 50%-miss background, each        within the bound for      ``f+n+3``     pass
 bound moved out by the cycles in which its       every n, every cache      plus those
 client's port carried another response                                     cycles
-Refused request cycles at the target load,       QPC 19,420, CQC 85,       0             miss
-20,000 requests after 2,000 of warm-up, reads    others 0
+Refused request cycles at the target load,       0 on every cache          0             pass
+20,000 requests after 2,000 of warm-up, reads
 only (test_throughput_long)
-The same with 30% writes                         QPC 20,004, MPT 15,351,   0             miss
-                                                 MTT 9,118, others 0
+The same with 30% writes                         0 on every cache          0             pass
 ===============================================  ========================  ============  ======
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
-``f``, and its hits and replays take the chain's ports. The throughput misses
-are discussed in the README's known issues.
+``f``, and its hits and replays take the chain's ports. Before the resizing,
+at ba9d4de, the throughput runs refused QPC 19,420 and CQC 85 cycles with
+reads only and QPC 20,004, MPT 15,351 and MTT 9,118 with 30% writes.
+
+Each long throughput run traces the front end from the first offer and puts
+every cycle in which a client request was offered and none granted under
+one cause: the retry-slot check, the write queue's room check, an idle
+cycle asked for by the write queue or the scrubber, a replay, a wake-up, a
+response credit, the port rule, an unlock lane or another reason. It also
+reports the lifetime of each measured miss from grant to response and the
+number of misses between those two points in every cycle (mean, SD and
+largest), which the retry queue's sizing in the Architecture (Budgets)
+rests on. At de07507 no slot was lost to any cause, the lifetimes averaged
+346 to 352 cycles and the largest number of misses in flight was QPC 77,
+CQC 44, SRQC 42, MPT 75 and MTT 134.
 
 The throughput streams offer one request per cycle for QPC, MPT and MTT and
 one per two cycles for CQC and SRQC, from the six clients in turn, 1,500
@@ -792,7 +805,8 @@ all inside one host round trip. Every hit must be answered at ``t+5`` and
 every missed line read once. The Interface (Throughput) asks for no refused
 cycle at miss rates up to 15%, and a burst like this one is more than 64
 PIDs and a 16-entry retry queue can take, so the case holds the QPC engine
-to the larger sizing it needs.
+to the larger sizing it needs (a miss capacity of 99, Interface,
+Throughput).
 
 test_qpc_one_bank_writes offers 1,200 requests with 30% writes and exactly
 15% misses, all on data bank 0. Way ``w`` of set ``s`` is in bank
@@ -806,18 +820,23 @@ the stored tags afterwards, so a stream that did not load one bank fails.
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
 =========================================  ==============  ======  ======  =====================
-QPC, 80 misses then 240 hits               517             0       miss    ``make known-issues``
+QPC, 80 misses then 240 hits               0               0       pass    ``make test``
 (test_qpc_miss_burst)
-QPC, 1,200 requests, 30% writes, 15%       1,310           0       miss    ``make known-issues``
+QPC, 1,200 requests, 30% writes, 15%       692             0       miss    ``make known-issues``
 misses, one data bank
 (test_qpc_one_bank_writes)
 =========================================  ==============  ======  ======  =====================
 
-The figures are from the run at f31cadd in dv/tests, with ``SIM_ONLY`` set
-to test_capacity. In the burst the 80th miss is the first request refused,
-and every request behind it then waits, so the count grows with the rest of
-the stream. In the one-bank stream the first refusal comes in cycle 17 of
-the stream, a hit to a resident line, before any miss has been answered.
+The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
+to test_capacity, after the retry queue grew to 40 slots and the write queue
+to 24 entries. At f31cadd, before that, the burst had its 80th miss refused
+(517 cycles) and the one-bank stream 1,310 refused cycles from its cycle 17.
+In the one-bank stream the first refusal now comes in cycle 546 of the
+stream. With every request reading bank 0 that bank is idle only in the
+cycles the write queue asks for, one in five, so 30% writes fill the queue.
+The Architecture (RAMs) states this case and leaves it outside the
+throughput target, so the test's target of zero is above what the
+specification gives, and the test stays a known issue.
 A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
 over all four banks, and the misses as before, had no refused cycle. Both
 tests are known issues.
@@ -1936,8 +1955,7 @@ test_tag_error_found_by_named_index           ``a_pending_has_entry`` fires, and
                                               is answered ST_POISONED and
                                               ``a_one_way_matches`` and
                                               ``a_hit_reads_live_way`` fire
-test_qpc_miss_burst                           the 80th miss of the burst is refused
-test_qpc_one_bank_writes                      requests are refused in most cycles
+test_qpc_one_bank_writes                      requests are refused from stream cycle 546
 ============================================  ==============================================
 
 Known weaknesses of the testbench:

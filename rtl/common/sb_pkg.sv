@@ -91,10 +91,10 @@ package sb_pkg;
     line_bytes: 256,
     entry_bytes: 256,
     pids: 64,
-    retry_depth: 16,
+    retry_depth: 40,
     wb_slots: 32,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b1
   };
 
@@ -105,10 +105,10 @@ package sb_pkg;
     line_bytes: 64,
     entry_bytes: 64,
     pids: 32,
-    retry_depth: 16,
+    retry_depth: 40,
     wb_slots: 16,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -119,10 +119,10 @@ package sb_pkg;
     line_bytes: 64,
     entry_bytes: 64,
     pids: 32,
-    retry_depth: 16,
+    retry_depth: 40,
     wb_slots: 16,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -133,10 +133,10 @@ package sb_pkg;
     line_bytes: 64,
     entry_bytes: 64,
     pids: 64,
-    retry_depth: 16,
+    retry_depth: 40,
     wb_slots: 32,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 
@@ -147,10 +147,10 @@ package sb_pkg;
     line_bytes: 64,
     entry_bytes: 8,
     pids: 128,
-    retry_depth: 16,
+    retry_depth: 48,
     wb_slots: 64,
     rsp_fifo_depth: 4,
-    dwq_depth: 8,
+    dwq_depth: 24,
     lock_en: 1'b0
   };
 

@@ -70,7 +70,7 @@ requests wait on it. It is written in SystemVerilog for one clock of
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
 - APB registers with table bases and sizes, arbitration weights, error record
   and interrupts, and a C register header in `sw/include/sb_regs.h`.
-- Response FIFOs and the QPC data write queue are held in RAMs behind the
+- Response FIFOs and the data write queues are held in RAMs behind the
   wrappers, so no storage array above 4,096 bits is built from flops.
 
 ## Layout
@@ -211,14 +211,16 @@ eight-core machine shared with other jobs (see CI times).
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
 | Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at dead448) |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at de07507) |
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at dead448) |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at dead448) |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at de07507) |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at de07507) |
 | nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | QPC 19,407 (3 grant slots lost), CQC, SRQC, MPT and MTT 0 | miss | `make targets` (at dead448) |
-| The same with 30% writes | 0 | QPC 20,003 (5 grant slots lost), MTT 9,118 (1 slot lost), CQC, SRQC and MPT 0 | miss | `make targets` (at dead448) |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | 0 on every cache, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); at dead448, before the retry queue and write queue were resized, QPC refused 19,407 | pass | `make targets` (at de07507) |
+| The same with 30% writes | 0 | 0 on every cache, and no grant slot lost to any cause; at dead448 QPC refused 20,003 and MTT 9,118 | pass | `make targets` (at de07507) |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` (at de07507) |
+| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 692 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` (at 2ffed1b) |
 | Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 714 | pass | `make test` |
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
@@ -229,9 +231,11 @@ eight-core machine shared with other jobs (see CI times).
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.0 minutes of wall time and 2.7 minutes of CPU time with the tasks run at once, in `make ci` at 90b0882 | pass | `make formal` |
 | Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.8% (2,836 of 2,843), branches 93.8% (14,121 of 15,049), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in `make ci` at 90b0882 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 365 of 365 bins hit, none excluded, in `make ci` at 90b0882 | pass | `make coverage` |
+| Top-level and unit modules that the retry and write queue resizing touches, run one by one | all pass | all pass: the retry queue and outstanding manager unit benches (26), suite A's six modules (54), test_ecc and test_locks (48), test_random, test_basic and test_protocol_cases again after 2ffed1b (22), test_host_port and test_random again at 3697df8, the new test_scrub_first_period, test_targets, test_maint and test_capacity (26, the one-bank case apart), test_lock_design, test_ecc_design, test_counters, test_s4_races and test_ecc_tags (28), test_x_start, and test_xlate, test_prefetch, test_formal_cases and test_coverage_gaps (21); not run: the other known issues, the other unit benches, and `make formal` | pass | `make -C dv/tests suite-a` and the like with `SIM_ONLY`, `make -C dv/unit/mshr test` (at de07507 to 2f9d925) |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
+| Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -283,31 +287,39 @@ Features and behaviour
   asked for MTT, so a scan at one read per cycle gets its prefetches only
   when it pauses. This keeps the MTT throughput target, and the specification
   leaves free whether and when a prefetch is issued.
-- The QPC data write queue drains at most two lines a cycle since it moved
-  into RAMs (four before).
+- Every data write queue drains at most two lines a cycle from its two
+  RAMs. Before the queues grew to 24 entries the queues of CQC, SRQC, MPT
+  and MTT were in flops and drained up to four. Requests that all read one
+  data bank leave that bank idle only in the cycles the queue asks for, one
+  in five, so 30% writes to that bank fill the queue and are refused
+  (test_qpc_one_bank_writes, 692 refused cycles over 1,200 requests, a
+  known issue). The Architecture (RAMs) states this case and leaves it
+  outside the throughput target. The test expects no refused cycle, which
+  we take to be more than the specification gives for such a stream.
+- No directed test covers the scrubber and the write queue reaching for
+  the same free cycle, a scrub interval of 6 at one request per cycle, or
+  the write queue's take of a free cycle at 48 cycles (Design review, rows
+  34, 40 and 41). test_ecc's scrubber tests and
+  test_write_queue_idle_candidate pass, and the rules hold in the RTL by
+  reading, but no test was written for these cases.
 
 Targets and sign-off
 
-- Two short QPC capacity cases fail (test_capacity, known issues). A burst
-  of 80 misses at one request per cycle inside one host round trip has its
-  80th miss refused, since the engine has 64 PIDs and a 16-entry retry
-  queue, and a stream with 30% writes and 15% misses whose lines all sit in
-  one data bank is refused from its 17th cycle (Test plan, Capacity cases).
-- The throughput target is missed at full length (`make targets`), though
-  the short runs of `make test` meet it. Over 20,000 offered requests the
-  refused request cycles are QPC 19,407 (reads only) and 20,003 (30% writes)
-  and MTT 9,118 (30% writes); CQC, SRQC and MPT now reach 0 in both mixes.
-  Only 1 to 5 grant slots per failing mix are lost, but at one request per
-  cycle a lost slot leaves a request behind that is refused in every later
-  cycle (Interface, Throughput). The slots are lost to two grant checks of
-  the Interface (Arbitration): the retry-slot check, when more QPC misses
-  are outstanding than PIDs plus free retry slots, and the data write queue
-  room check. The misses are drawn at random at 15% (30% for MTT), and over
-  one host round trip their share reached 21.8% for QPC. Meeting the target
-  needs more PIDs or retry slots and a deeper write queue, or a bound on
-  misses per round trip in the specification. Two attempts were made (the
-  claimed miss that binds a PID without a second pass, and the claimed miss
-  that gives its credit back at S3), and the figures above are the best.
+- The throughput target is met at full length since the retry queue grew
+  to 40 slots (48 in MTT) and the write queue to 24 entries, sized in the
+  Architecture (Budgets). The margin is statistical. The retry queue is
+  sized to six standard deviations of the misses in flight, not to a worst
+  case, and a model of the queue that counts the longer life of
+  a miss that waits for a PID puts the chance that a full-length run
+  reaches the miss capacity at about 1e-3 per cache and mix. The long runs
+  report the largest number of misses in flight and every lost grant slot
+  by cause, so such a run would show it.
+- The short QPC stream with 30% writes and 15% misses whose lines all
+  sit in one data bank (test_capacity.test_qpc_one_bank_writes) is
+  refused in 692 of its cycles and stays in the known-issues list. With
+  every request reading that bank, the bank is idle only in the cycles
+  the write queue takes or asks for, so the Architecture (RAMs) states
+  this case as outside the throughput target. The test expects zero.
 - Timing: the QPC engine alone meets 3.0 ns on the layout estimate
   (+37 ps at b350b69) but its netlist before buffering misses by 1,416 ps.
   The release engine's select no longer reaches the line RAM's address or
