@@ -1130,17 +1130,45 @@ again by a later read.
 A double-bit tag error in a way whose line has something in flight is
 counted and recorded like any other, but the way is handled as follows:
 
+* A locked way keeps its state and its line. The lock record names the
+  line and the way, so the block restores the tag from it, and the line stays
+  cached once, under its own tag. The owner's requests and its write-unlock
+  are applied to the locked line at ``t+5``, other clients' requests to the
+  line wait behind the lock, and a request to the index that the corrupted
+  tag names does not see the locked way. It is resolved as if that way held
+  another line (a hit if the index is cached in another way, a miss
+  otherwise), and never waits behind the lock. After the unlock the line is
+  found under its own tag.
 * A fill-pending way keeps its state, and so does one whose chain an
   invalidate has hidden. Requests to the line that arrive before the fill
   completes are handled as if there were no error, so no second chain opens
   for the line. The chain is served from the fill, but its line is not
   installed, because its tag is no longer known. Writes in the chain are lost
-  with it, as for a dirty way.
-* A locked way keeps its state.
+  with it, as for a dirty way. Until the fill completes, the way matches no
+  request, so a request to the index that the corrupted tag names is
+  resolved as if that way held another line. This includes the request that
+  finds the error.
+* When the chain of that fill-pending way hands the lock to a waiting
+  read-lock at its close, the line is installed locked instead, and is then
+  found through the lock record as above.
+* A fill-pending way whose chain was released by a write-unlock (or a forced
+  unlock) after write back all had sent the line, with its B still due or
+  failed, is handled like any fill-pending way: the chain is served and the
+  line is not installed. No miss takes the way until the B has returned, and
+  a failed B poisons the line in its write-back slot as for any failed
+  write-back.
 * A clean or dirty way whose write-back awaits its B response is invalidated
   as usual, but no miss takes it until that B has returned. If the B fails,
   the line is poisoned in its write-back slot as for any failed write-back,
   and the way is free.
+
+For example, client 1 holds the lock on QPC index 0x205 in way 2 of set 5,
+and a request of client 3 to index 0xe05 of the same set finds a double-bit
+error in way 2 whose corrupted tag names 0xe05. The error is counted and
+recorded with set 5. Client 3's request misses and fetches 0xe05 into
+another way. Client 1's writes and its write-unlock are applied to 0x205 in
+way 2, and a read of 0x205 by client 4 waits behind the lock and is answered
+with the unlock's data, with no host read of 0x205.
 
 A double-bit data error in a line locked before the request is counted and
 recorded but changes no way state. A request that finds it is answered
