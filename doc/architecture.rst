@@ -663,7 +663,27 @@ The tag RAM's write word is encoded field by field before the S3 outcome
 is known: the new tag of a miss and the fields of the word as read are
 encoded side by side, and the outcome only picks between them for the way
 that the miss takes. Double-bit errors change the way state. A tag error drops a clean or dirty
-way at S3, and the same request may take that way as an invalid one. A
+way at S3, and the same request may take that way as an invalid one.
+
+A tag error in a fill-pending or locked way keeps the way, and we make sure
+the way is never found under the corrupted tag. A fill-pending way whose tag
+is lost is marked, with ``MARK_HIDDEN`` when it has no mark, or in
+``lost_q`` when its mark waits for a write-back's B (this only happens in
+QPC, after an unlock). From the S3 that finds the error until its install,
+the way matches no request. Its chain is still reached through the CAM, the
+retry queue or the hidden head, and the install drops the line, unless the
+walk hands the lock to a read-lock and installs it locked.
+
+Locked ways are matched against the lock records instead of the tag RAM.
+Every held record names its whole line and its way (``lock_held_i``,
+``lock_lines_i`` and ``lock_ways_i`` of ``sb_tag_pipe``), and a locked way of
+the S3 set matches when its record names the S3 line. Every tag word that S3
+or the scrubber writes takes the tags of locked ways from the records, so
+the write that follows a tag error already restores a locked way's tag. A
+walk that locks a way whose tag was lost leaves the corrupted tag in the
+RAM, and the write-unlock rewrites it (``s3_tag_restore``). ``lost_q`` has a
+bit per way (2,048 flops in QPC). The other engines never set it, so
+synthesis removes it there. A
 data error found at S4 by a hit makes a dirty way ``LINE_POISONED`` and the
 hit is answered ST_POISONED. Both changes are written before the S3
 request's own state write and the install, so those win on the same way. A
