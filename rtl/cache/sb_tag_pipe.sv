@@ -138,6 +138,11 @@ module sb_tag_pipe
     output logic                      lock_drop_keep_o,
     output logic [RequesterWidth-1:0] lock_drop_requester_o,
 
+    // Every lock record, for the tags of locked ways
+    input logic [NumClients-1:0]                  lock_held_i,
+    input logic [NumClients-1:0][LineIdxBits-1:0] lock_lines_i,
+    input logic [NumClients-1:0][    WayBits-1:0] lock_ways_i,
+
     // Write-unlock with waiters: the merged line at S4 starts their release
     output logic                unlock_rel_valid_o,
     output logic [PidWidth-1:0] unlock_rel_pid_o,
@@ -357,6 +362,10 @@ module sb_tag_pipe
   line_state_e [       Ways-1:0] state_q          [CFG.sets];
   wb_mark_e    [       Ways-1:0] mark_q           [CFG.sets];
 
+  // Fill-pending ways whose tag was lost while their mark was taken by a
+  // write-back in flight or failed (QPC only, after an unlock)
+  logic        [       Ways-1:0] lost_q           [CFG.sets];
+
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
   assign tag_rd_set_o = set_of(line_of(s1_ctl_q));
@@ -442,9 +451,11 @@ module sb_tag_pipe
   logic      [    TagBits-1:0] s3_tag;
   logic                        s3_tag_from_s4;
   logic                        s3_tag_from_s5;
+  tag_word_t                   s3_word_read;
   tag_word_t                   s3_word;
   logic      [       Ways-1:0] s3_match;
   logic      [       Ways-1:0] s3_tag_drop;
+  logic      [       Ways-1:0] s3_tag_gone;
 
   assign s3_line        = line_of(s3_ctl_q);
   assign s3_set         = set_of(s3_line);
@@ -454,27 +465,68 @@ module sb_tag_pipe
   assign s3_line_o      = s3_line;
   assign s3_requester_o = s3_ctl_q.requester;
 
+  // S3: way states and marks
+  line_state_e [Ways-1:0] s3_state;
+  wb_mark_e    [Ways-1:0] s3_mark;
+
+  assign s3_state = state_q[s3_set];
+  assign s3_mark  = mark_q[s3_set];
+
   always_comb begin
     if (s3_tag_from_s4) begin
-      s3_word = s4_tag_word_q;
+      s3_word_read = s4_tag_word_q;
     end else if (s3_tag_from_s5) begin
-      s3_word = s5_tag_word_q;
+      s3_word_read = s5_tag_word_q;
     end else begin
-      s3_word = s3_ram_word_q;
-    end
-    for (int w = 0; w < Ways; w++) begin
-      s3_match[w] = (s3_tag_from_s4 || s3_tag_from_s5) && !s3_walk_q ? (s3_word[w] == s3_tag)
-          : s3_ram_match_q[w] && !s3_tag_drop[w];
+      s3_word_read = s3_ram_word_q;
     end
   end
 
-  // S3: way states and victim
-  line_state_e [Ways-1:0] s3_state;
-  logic        [Ways-1:0] s3_invalid;
-  logic        [Ways-1:0] s3_evictable;
-  logic                   s3_victim_dirty;
+  // Locked ways by lock record. Every locked way has exactly one held record,
+  // which names its whole line, so a locked way is matched and its tag
+  // rewritten from the record. A double-bit error in its tag field then loses
+  // nothing, and an install that locks a way whose tag was lost needs no tag.
+  logic      [SetBits-1:0] rec_set;
+  logic      [   Ways-1:0] rec_held;
+  tag_word_t               rec_tag;
 
-  assign s3_state = state_q[s3_set];
+  assign rec_set = scrub_s3_i ? scrub_set_i : s3_set;
+
+  always_comb begin
+    rec_held = '0;
+    rec_tag  = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      if (CFG.lock_en && lock_held_i[c] && set_of(lock_lines_i[c]) == rec_set) begin
+        rec_held[lock_ways_i[c]] = 1'b1;
+        rec_tag[lock_ways_i[c]]  = tag_of(lock_lines_i[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_word[w] = rec_held[w] ? rec_tag[w] : s3_word_read[w];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      if (s3_walk_q) begin
+        s3_match[w] = s3_ram_match_q[w] && !s3_tag_drop[w];
+      end else if (CFG.lock_en && s3_state[w] == LINE_LOCKED) begin
+        s3_match[w] = rec_held[w] && rec_tag[w] == s3_tag;
+      end else if (s3_tag_from_s4 || s3_tag_from_s5) begin
+        s3_match[w] = s3_word[w] == s3_tag && !s3_tag_gone[w];
+      end else begin
+        s3_match[w] = s3_ram_match_q[w] && !s3_tag_gone[w];
+      end
+    end
+  end
+
+  // S3: victim
+  logic [Ways-1:0] s3_invalid;
+  logic [Ways-1:0] s3_evictable;
+  logic            s3_victim_dirty;
 
   // S3: tag errors. Only live ways of a word read from the RAM are checked,
   // since forwarded words are fresh and invalid ways may hold anything. A
@@ -495,15 +547,22 @@ module sb_tag_pipe
     end
   end
 
+  // A fill-pending way whose tag was lost, now or earlier, matches no
+  // request. Its chain is reached through the CAM, the retry queue or the
+  // hidden head, and the corrupted tag may name a line cached in another way.
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_tag_gone[w] = s3_tag_drop[w] || (s3_state[w] == LINE_PENDING
+          && (s3_tag_double[w] || s3_mark[w] == MARK_HIDDEN || lost_q[s3_set][w]));
+    end
+  end
+
   assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
 
   // A way whose line has a write-back awaiting B, or lost in a failed one,
   // is not a victim, so two write-backs of one line are never in flight. An
   // error may drop a marked way. It then stays out of reach until its B, which
   // still names it, but a lost or hidden mark left on it means nothing.
-  wb_mark_e [Ways-1:0] s3_mark;
-
-  assign s3_mark = mark_q[s3_set];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -515,9 +574,11 @@ module sb_tag_pipe
 
   // A fill-pending way whose tag is lost keeps its state, and its install
   // drops the line instead. No pending way is marked hidden otherwise, so
-  // the mark records the loss.
+  // the mark records the loss. A way whose mark waits for a B keeps that
+  // mark, and the loss goes into lost_q.
   wb_mark_e [   Ways-1:0] scrub_mark;
   logic     [   Ways-1:0] tag_lost;
+  logic     [   Ways-1:0] tag_lost_flight;
   logic     [SetBits-1:0] tag_lost_set;
 
   assign scrub_mark   = mark_q[scrub_set_i];
@@ -528,8 +589,12 @@ module sb_tag_pipe
       if (scrub_s3_i) begin
         tag_lost[w] = scrub_tag_double_i[w] && scrub_state_o[w] == LINE_PENDING
             && scrub_mark[w] == MARK_NONE;
+        tag_lost_flight[w] = CFG.lock_en && scrub_tag_double_i[w]
+            && scrub_state_o[w] == LINE_PENDING && scrub_mark[w] inside {MARK_FLIGHT, MARK_LOST};
       end else begin
         tag_lost[w] = s3_tag_double[w] && s3_state[w] == LINE_PENDING && s3_mark[w] == MARK_NONE;
+        tag_lost_flight[w] = CFG.lock_en && s3_tag_double[w] && s3_state[w] == LINE_PENDING
+            && s3_mark[w] inside {MARK_FLIGHT, MARK_LOST};
       end
     end
   end
@@ -729,45 +794,58 @@ module sb_tag_pipe
   end
 
   // S3: tag, state and PLRU updates
+  logic        s3_lock_hit;
+  logic        s3_unlock_hit;
   tag_word_t   s3_new_word;
   logic        s3_takes_way;
   logic        s3_state_we;
   line_state_e s3_new_state;
+  tag_word_t   scrub_word;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      scrub_word[w] = rec_held[w] ? rec_tag[w] : scrub_tag_word_i[w];
+    end
+  end
 
   always_comb begin
     s3_new_word = s3_word;
     if (scrub_tag_wr_i) begin
-      s3_new_word = scrub_tag_word_i;
+      s3_new_word = scrub_word;
     end else if (s3_takes_way) begin
       s3_new_word[repl_victim_way_i] = s3_tag;
     end
   end
 
+  // An unlock restores its tag when the RAM holds another one. A lock walk
+  // may have locked a way whose tag was lost, and the way is matched by its
+  // record only while it stays locked.
+  logic s3_tag_restore;
+
+  assign s3_tag_restore = s3_unlock_hit && s3_word_read[hit_way] != s3_tag;
+
   // A claim takes its way like a miss and binds its PID later
 
-  assign s3_takes_way  = out_miss || out_claim;
-  assign tag_wr_en_o   = s3_takes_way || s3_tag_fix || scrub_tag_wr_i;
-  assign tag_wr_set_o  = scrub_s3_i ? scrub_set_i : s3_set;
-  assign tag_wr_word_o = scrub_tag_wr_i ? scrub_tag_word_i : s3_word;
-  assign tag_wr_tag_o  = s3_tag;
+  assign s3_takes_way = out_miss || out_claim;
+  assign tag_wr_en_o = s3_takes_way || s3_tag_fix || scrub_tag_wr_i || s3_tag_restore;
+  assign tag_wr_set_o = scrub_s3_i ? scrub_set_i : s3_set;
+  assign tag_wr_word_o = scrub_tag_wr_i ? scrub_word : s3_word;
+  assign tag_wr_tag_o = s3_tag;
 
   always_comb begin
     tag_wr_take_o = '0;
     if (s3_takes_way && !scrub_tag_wr_i) tag_wr_take_o[repl_victim_way_i] = 1'b1;
   end
-  assign dwq_evict_valid_o  = s3_takes_way;
-  assign dwq_evict_set_o    = s3_set;
-  assign dwq_evict_way_o    = repl_victim_way_i;
+  assign dwq_evict_valid_o = s3_takes_way;
+  assign dwq_evict_set_o = s3_set;
+  assign dwq_evict_way_o = repl_victim_way_i;
   assign repl_touch_valid_o = out_hit || s3_takes_way;
-  assign repl_touch_set_o   = s3_set;
-  assign repl_touch_way_o   = s3_way;
+  assign repl_touch_set_o = s3_set;
+  assign repl_touch_way_o = s3_way;
 
   // Lock state. The owner's writes keep the line locked. A write-unlock
   // leaves it dirty, or fill-pending while the requests behind the lock are
   // released, so that no miss takes the way before that walk has closed.
-  logic s3_lock_hit;
-  logic s3_unlock_hit;
-
   assign s3_lock_hit = out_hit && s3_ctl_q.op == OP_READ_LOCK;
   assign s3_unlock_hit = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK) || s3_force_hit;
   assign s3_state_we   = s3_takes_way || s3_lock_hit || s3_unlock_hit
@@ -1106,11 +1184,14 @@ module sb_tag_pipe
   // line whose tag was lost, in an earlier cycle or in this one. Every
   // install clears the mark of the loss.
   logic inst_lost_mark;
+  logic inst_lost_flight;
   logic inst_lost;
 
   assign inst_lost_mark = mark_q[inst_set][inst_way_i] == MARK_HIDDEN
       || (tag_lost[inst_way_i] && tag_lost_set == inst_set);
-  assign inst_lost = inst_lost_mark && !inst_lock_i;
+  assign inst_lost_flight = lost_q[inst_set][inst_way_i]
+      || (tag_lost_flight[inst_way_i] && tag_lost_set == inst_set);
+  assign inst_lost = (inst_lost_mark || inst_lost_flight) && !inst_lock_i;
 
   always_comb begin
     if (inst_fail_i || inst_lost) begin
@@ -1231,6 +1312,23 @@ module sb_tag_pipe
     end
   end
 
+  // Lost tags of marked pending ways. The mark stays for its B, and the
+  // install clears the loss whether it drops the line or locks it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < CFG.sets; s++) begin
+        lost_q[s] <= '0;
+      end
+    end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (tag_lost_flight[w]) lost_q[tag_lost_set][w] <= 1'b1;
+      end
+      if (inst_take) begin
+        lost_q[inst_set][inst_way_i] <= 1'b0;
+      end
+    end
+  end
+
   // Scrub slot
   assign scrub_state_o = state_q[scrub_set_i];
   assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
@@ -1301,6 +1399,16 @@ module sb_tag_pipe
 
   // Pipeline checks
 `ifndef SYNTHESIS
+  logic [Ways-1:0] s3_pending;
+  logic [Ways-1:0] s3_locked;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_pending[w] = s3_state[w] == LINE_PENDING;
+      s3_locked[w]  = s3_state[w] == LINE_LOCKED;
+    end
+  end
+
   a_answer_five_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s5_valid_o |-> $past(
       grant_valid_i, 5
@@ -1361,6 +1469,18 @@ module sb_tag_pipe
   a_lost_tag_not_installed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && inst_lost |=> state_q[$past(inst_set)][$past(inst_way_i)] == LINE_INVALID);
+  a_lost_flight_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q |-> (lost_q[s3_set] & ~s3_pending) == '0);
+  a_locked_way_recorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && CFG.lock_en |-> (s3_locked & ~rec_held) == '0);
+  a_record_on_locked_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q |-> (rec_held & ~s3_locked) == '0);
+  a_lost_not_matched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && !s3_walk_q |-> (s3_match & s3_tag_gone) == '0);
   a_mark_b_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
