@@ -9,7 +9,7 @@ from ecc_scenarios import (
     ERR_ECC_DOUBLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, settle_and_check,
 )
 from maint_driver import MaintDriver
-from scenarios import fill_set_dirty
+from scenarios import fill_set_dirty, random_entry
 from sb_types import AXI_SLVERR, CONFIGS, ST_HOST_ERR, ST_OK, ST_POISONED
 
 SETTLE = 40
@@ -238,3 +238,178 @@ async def test_tag_double_pending_chain(dut):
         assert again.status == ST_OK
         assert len(fills_of(env, cache, line)) == 2, f"{cache}: the line was installed under its corrupted tag"
     await settle_and_check(env, ["qpc", "cqc", "mtt"])
+
+
+async def resident(env, cache, client, line, what):
+    fetched = env.read(cache, client, line << CONFIGS[cache].offset_bits)
+    await env.wait_done([fetched], 2000, what)
+    assert fetched.status == ST_OK, f"{what}: status {fetched.status}"
+    await env.cycles(SETTLE)
+
+
+@cocotb.test()
+async def test_tag_double_locked_way(dut):
+    """A double-bit tag error in a locked way whose corrupted tag names another line, once cached in the next way
+    and once not cached: the request that finds it reaches that line, the owner's requests and unlock reach the
+    locked line, another client waits behind the lock, and the locked line is fetched once."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_locked_way", seed=1605, watchdog=8000,
+                                     locks_built=True)
+    env.core.set_fixed_latency(120)
+    rng = random.Random(1605)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+    for number, cached in enumerate((True, False)):
+        set_index = 100 + number
+        filler = cfg.line_from(set_index, 5)
+        locked = cfg.line_from(set_index, 1)
+        # Tag bits 0 and 1 flipped turn tag 1 into tag 2
+        named = cfg.line_from(set_index, 2)
+
+        # Way 0 holds a filler, way 1 the line to lock and way 2 the named line
+        await resident(env, cache, 0, filler, "filler line in way 0")
+        await resident(env, cache, 0, locked, "line to lock in way 1")
+        if cached:
+            await resident(env, cache, 0, named, "named line in way 2")
+        lock = env.read_lock(1, locked, expect_fixed=True)
+        await env.wait_done([lock], 200, "the read-lock hit")
+        assert lock.status == ST_OK, f"read-lock answered {lock.status}"
+        named_reads = len(fills_of(env, cache, named))
+
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 1, [0, 1])
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        finder = env.read(cache, 3, named, expect_fixed=cached)
+        await env.wait_done([finder], 1000, "the request to the named line, with the lock held")
+        assert finder.status == ST_OK, f"named line: status {finder.status}"
+        assert len(fills_of(env, cache, named)) == named_reads + (0 if cached else 1), \
+            f"named line: {len(fills_of(env, cache, named)) - named_reads} host reads while the lock was held"
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0, what="double-bit tag of a locked way")
+        await clear_errors(env)
+
+        # The owner reaches its line at t+5 and another client waits behind the lock
+        owner = [env.write(cache, 1, locked, random_entry(rng, cache), expect_fixed=True),
+                 env.read(cache, 1, locked, expect_fixed=True)]
+        await env.wait_done(owner, 200, "the owner's requests after the error")
+        assert all(p.status == ST_OK for p in owner), [p.status for p in owner]
+        waiter = env.read(cache, 4, locked)
+        await env.cycles(40)
+        assert not waiter.done, f"another client's read was answered {waiter.status} while the lock was held"
+        unlock = env.write_unlock(1, locked, random_entry(rng, cache), expect_fixed=True)
+        await env.wait_done([unlock, waiter], 400, "the unlock and the read behind the lock")
+        assert unlock.status == ST_OK and waiter.status == ST_OK, (unlock.status, waiter.status)
+
+        # After the unlock the line hits under its own tag and was never read again
+        await env.cycles(SETTLE)
+        after = env.read(cache, 5, locked, expect_fixed=True)
+        again = env.read(cache, 5, named, expect_fixed=True)
+        await env.wait_done([after, again], 200, "hits on the unlocked and the named line")
+        assert after.status == ST_OK and again.status == ST_OK, (after.status, again.status)
+        assert len(fills_of(env, cache, locked)) == 1, \
+            f"the locked line was read {len(fills_of(env, cache, locked))} times from the host"
+    await settle_and_check(env, [cache])
+
+
+@cocotb.test()
+async def test_tag_double_pending_lock_walk(dut):
+    """A double-bit tag error in a fill-pending way whose walk hands the lock to the read-lock that missed: the
+    line is installed locked and found through the lock, the owner reaches it at t+5, another client's read
+    waits behind the lock, the named line is fetched apart, and the line hits under its own tag after the unlock."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_pending_lock_walk", seed=1606, watchdog=8000,
+                                     locks_built=True)
+    env.core.set_fixed_latency(120)
+    rng = random.Random(1606)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+    set_index = 110
+    filler = cfg.line_from(set_index, 5)
+    locked = cfg.line_from(set_index, 1)
+    named = cfg.line_from(set_index, 2)
+
+    await resident(env, cache, 0, filler, "filler line in way 0")
+    env.core.delay_reads(env.line_matcher(cache, locked), 600)
+    lock = env.read_lock(1, locked)
+    await env.cycles(4)
+    kept = env.read(cache, 2, locked)
+    await env.wait_for(lambda: (cache, locked) in env.axi.reads_by_line, 200, "the fill to start")
+    await env.cycles(20)
+
+    # A hit on the filler finds the error in the pending way 1
+    await at_falling_edge(env)
+    inject.flip_tag(cache, set_index, 1, [0, 1])
+    env.model[cache].events.ecc_found("ecc_uncorrected")
+    await hit(env, cache, filler, 3, "hit beside the pending way")
+    assert not lock.done, "the fill returned before the error was found"
+    await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0,
+                        what="double-bit tag of a pending way")
+    await clear_errors(env)
+
+    await env.wait_done([lock], 2000, "the read-lock at the walk's close")
+    assert lock.status == ST_OK, f"read-lock answered {lock.status}"
+    assert not kept.done, f"client 2's read was answered {kept.status} although the walk kept it"
+    owner = [env.write(cache, 1, locked, random_entry(rng, cache), expect_fixed=True),
+             env.read(cache, 1, locked, expect_fixed=True)]
+    await env.wait_done(owner, 200, "the owner's requests after the close")
+    assert all(p.status == ST_OK for p in owner), [p.status for p in owner]
+
+    # The named line is fetched on its own and does not wait for the lock
+    finder = env.read(cache, 4, named)
+    await env.wait_done([finder], 1000, "the read of the named line with the lock held")
+    assert finder.status == ST_OK
+    assert not kept.done, "client 2's read left before the unlock"
+
+    unlock = env.write_unlock(1, locked, random_entry(rng, cache), expect_fixed=True)
+    await env.wait_done([unlock, kept], 400, "the unlock and the read kept behind the lock")
+    assert unlock.status == ST_OK and kept.status == ST_OK, (unlock.status, kept.status)
+    await env.cycles(SETTLE)
+    after = [env.read(cache, 5, locked, expect_fixed=True), env.read(cache, 5, named, expect_fixed=True)]
+    await env.wait_done(after, 200, "hits on the unlocked and the named line")
+    assert all(p.status == ST_OK for p in after), [p.status for p in after]
+    assert len(fills_of(env, cache, locked)) == 1, \
+        f"the locked line was read {len(fills_of(env, cache, locked))} times from the host"
+    await settle_and_check(env, [cache])
+
+
+@cocotb.test()
+async def test_tag_double_pending_named_first(dut):
+    """The request that finds a double-bit tag error in a fill-pending way is itself to the index the corrupted
+    tag names, once cached in another way (a hit at t+5) and once not cached (a miss of its own). The pending
+    chain is served, and its line is not installed."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_pending_named_first", seed=1607, watchdog=8000)
+    env.core.set_fixed_latency(120)
+    for number, (cache, cached) in enumerate((("qpc", True), ("qpc", False), ("mtt", True), ("cqc", False))):
+        cfg = CONFIGS[cache]
+        set_index = 120 + number
+        line = cfg.line_from(set_index, 1)
+        named = cfg.line_from(set_index, 2)
+        filler = named if cached else cfg.line_from(set_index, 5)
+
+        await resident(env, cache, 0, filler, f"{cache} line in way 0")
+        env.core.delay_reads(env.line_matcher(cache, line), 600)
+        chain = [env.read(cache, 1, line << cfg.offset_bits), env.read(cache, 2, line << cfg.offset_bits)]
+        await env.wait_for(lambda: (cache, line) in env.axi.reads_by_line, 200, "the fill to start")
+        await env.cycles(20)
+        named_reads = len(fills_of(env, cache, named))
+
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 1, [0, 1])
+        env.model[cache].events.way_dropped(set_index)
+        env.model[cache].events.ecc_found("ecc_uncorrected")
+        finder = env.read(cache, 3, named << cfg.offset_bits, expect_fixed=cached)
+        await env.wait_done([finder], 1000, f"{cache} request to the named index")
+        assert finder.status == ST_OK, f"{cache}: status {finder.status}"
+        assert not all(p.done for p in chain), f"{cache}: the fill returned before the named request"
+        assert len(fills_of(env, cache, named)) == named_reads + (0 if cached else 1), \
+            f"{cache}: {len(fills_of(env, cache, named)) - named_reads} host reads of the named line"
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0,
+                            what=f"{cache} double-bit tag of a pending way")
+        await clear_errors(env)
+
+        await env.wait_done(chain, 2000, f"{cache} chain of the way with the lost tag")
+        assert all(p.status == ST_OK for p in chain), [p.status for p in chain]
+        await env.cycles(SETTLE)
+        again = env.read(cache, 4, line << cfg.offset_bits)
+        await env.wait_done([again], 2000, f"{cache} read of the line after its chain")
+        assert again.status == ST_OK
+        assert len(fills_of(env, cache, line)) == 2, f"{cache}: the line was installed under its corrupted tag"
+        await hit(env, cache, named << cfg.offset_bits, 5, f"{cache} hit on the named line")
+    await settle_and_check(env, ["qpc", "mtt", "cqc"])
