@@ -46,7 +46,9 @@ Primitives                     rtl/common/                     sb_fifo, sb_ram_1
                                                                sb_reset_sync
 Engine                         rtl/cache/sb_cache.sv           wiring of the units below
 Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
-Tag and state pipeline         sb_tag_pipe, sb_dwq             S1 to S5, S3 resolution, data write queue
+Tag and state pipeline         sb_tag_pipe, sb_s3_resolve,     S1 to S3 and S3 resolution, S4 and S5
+                               sb_pipe_tail, sb_way_state,     (merge, data check, refetch, response),
+                               sb_dwq                          way states and installs, data write queue
 Replacement                    sb_replace                      PLRU and victim choice
 Array wrapper                  sb_array                        tag RAM, data banks, SECDED
 SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder

@@ -48,8 +48,8 @@ def victim_poisoned(engine):
 def walk_beside_refetch(engine):
     """A write back all at S3 names the way that a hit at S4 drops for a refetch."""
     pipe = engine.u_tag_pipe
-    same_way = (int(pipe.s3_set.value) == int(pipe.s4_set_q.value)
-                and int(pipe.s3_way.value) == int(pipe.s4_way_q.value))
+    same_way = (int(pipe.s3_set.value) == int(pipe.u_tail.s4_set_q.value)
+                and int(pipe.s3_way.value) == int(pipe.u_tail.s4_way_q.value))
     return bit(pipe.retry_late_valid_o) and bit(pipe.s3_maint_q) and same_way
 
 

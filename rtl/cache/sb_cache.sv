@@ -1367,7 +1367,7 @@ module sb_cache
     a_claimed_way_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_retry_queue.valid_q[slot] && u_retry_queue.claimed_q[slot]
-        |-> u_tag_pipe.state_q[claim_set][u_retry_queue.way_q[slot]] == LINE_PENDING);
+        |-> u_tag_pipe.u_way_state.state_q[claim_set][u_retry_queue.way_q[slot]] == LINE_PENDING);
   end
   a_lookup_parked_is_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_parked |-> mshr_hit);
@@ -1381,7 +1381,7 @@ module sb_cache
       locked_ways = 0;
       for (int set = 0; set < CFG.sets; set++) begin
         for (int way = 0; way < Ways; way++) begin
-          if (u_tag_pipe.state_q[set][way] == LINE_LOCKED) locked_ways++;
+          if (u_tag_pipe.u_way_state.state_q[set][way] == LINE_LOCKED) locked_ways++;
         end
       end
     end
@@ -1394,7 +1394,7 @@ module sb_cache
     for (genvar c = 0; c < NumClients; c++) begin : g_client
       a_held_way_locked :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          lock_held[c] |-> u_tag_pipe.state_q[lock_lines[c][SetBits-1:0]][lock_ways[c]]
+          lock_held[c] |-> u_tag_pipe.u_way_state.state_q[lock_lines[c][SetBits-1:0]][lock_ways[c]]
           == LINE_LOCKED);
     end
   end else begin : g_no_locks

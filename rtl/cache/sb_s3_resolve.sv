@@ -4,10 +4,10 @@
 // early status, lock error, lock owner, retry-queue match, CAM match, tag
 // hit, a wait behind another client's lock, write-back buffer match, then
 // miss. A woken wait-queue head matches its own CAM entry and goes on as a
-// miss with the PID it already holds. A
-// prefetch from the prefetcher never answers and never waits, so every outcome
-// that would answer it or hold it somewhere drops it instead. A client that
-// sends a prefetch gets its early status like any other refused opcode.
+// miss with the PID it already holds. A prefetch from the prefetcher never
+// answers and never waits, so every outcome that would answer it or hold it
+// somewhere drops it instead. A client that sends a prefetch gets its early
+// status like any other refused opcode.
 module sb_s3_resolve
   import sb_pkg::*;
 #(

@@ -2,12 +2,10 @@
 //
 // Every granted request runs S1 to S5 in five cycles and nothing stalls. S1
 // reads the tag word of its set and S2 compares the tags. S3 takes the tag
-// words written by the two requests ahead from the S4 and S5 registers,
-// reads the way states from flops, resolves the request and issues its
-// command and its state, tag and PLRU updates. S4 takes the line from its
-// bank, from S5, from the data write queue or from the write-back buffer and
-// merges a write into it. S5 is the response register and hands a merged
-// write line to the data write queue.
+// words written by the two requests ahead from S4 and S5, reads the way
+// states from flops, resolves the request and issues its command and its
+// state, tag and PLRU updates. The line work of S4 and S5 (merge, data check,
+// refetch and the response register) is in sb_pipe_tail.
 module sb_tag_pipe
   import sb_pkg::*;
 #(
@@ -262,15 +260,6 @@ module sb_tag_pipe
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
 
-  // Where S4 takes its line from
-  typedef enum logic [2:0] {
-    SRC_NONE = 3'd0,
-    SRC_BANK = 3'd1,
-    SRC_S5   = 3'd2,
-    SRC_DWQ  = 3'd3,
-    SRC_WB   = 3'd4
-  } line_src_e;
-
   function automatic logic is_write(op_e op);
     return op inside {OP_WRITE, OP_WRITE_UNLOCK};
   endfunction
@@ -291,80 +280,53 @@ module sb_tag_pipe
   // verilator lint_on UNUSEDSIGNAL
 
   // S1 and S2 registers
-  logic                          s1_valid_q;
-  ctl_t                          s1_ctl_q;
-  logic        [   LineBits-1:0] s1_data_q;
-  logic        [  LineBytes-1:0] s1_mask_q;
-  logic                          s2_valid_q;
-  ctl_t                          s2_ctl_q;
-  logic        [   LineBits-1:0] s2_data_q;
-  logic        [  LineBytes-1:0] s2_mask_q;
+  logic                        s1_valid_q;
+  ctl_t                        s1_ctl_q;
+  logic      [   LineBits-1:0] s1_data_q;
+  logic      [  LineBytes-1:0] s1_mask_q;
+  logic                        s2_valid_q;
+  ctl_t                        s2_ctl_q;
+  logic      [   LineBits-1:0] s2_data_q;
+  logic      [  LineBytes-1:0] s2_mask_q;
 
   // S3 registers
-  logic                          s3_valid_q;
-  ctl_t                          s3_ctl_q;
-  logic        [   LineBits-1:0] s3_data_q;
-  logic        [  LineBytes-1:0] s3_mask_q;
-  tag_word_t                     s3_ram_word_q;
-  logic        [       Ways-1:0] s3_ram_match_q;
-  logic        [       Ways-1:0] s3_tag_single_q;
-  logic        [       Ways-1:0] s3_tag_double_q;
-  logic                          s3_walk_q;
-  logic                          s3_maint_q;
+  logic                        s3_valid_q;
+  ctl_t                        s3_ctl_q;
+  logic      [   LineBits-1:0] s3_data_q;
+  logic      [  LineBytes-1:0] s3_mask_q;
+  tag_word_t                   s3_ram_word_q;
+  logic      [       Ways-1:0] s3_ram_match_q;
+  logic      [       Ways-1:0] s3_tag_single_q;
+  logic      [       Ways-1:0] s3_tag_double_q;
+  logic                        s3_walk_q;
+  logic                        s3_maint_q;
 
-  // S4 registers
-  logic                          s4_valid_q;
-  ctl_t                          s4_ctl_q;
-  logic        [   LineBits-1:0] s4_data_q;
-  logic        [  LineBytes-1:0] s4_mask_q;
-  logic        [    SetBits-1:0] s4_set_q;
-  logic        [    WayBits-1:0] s4_way_q;
-  logic        [LineIdxBits-1:0] s4_line_q;
-  logic                          s4_hit_q;
-  logic                          s4_unlock_rel_q;
-  logic        [   PidWidth-1:0] s4_unlock_pid_q;
-  logic                          s4_rel_poison_q;
-  logic                          s4_write_q;
-  logic                          s4_rsp_q;
-  logic                          s4_again_q;
-  logic                          s4_keep_q;
-  status_e                       s4_status_q;
-  line_src_e                     s4_src_q;
-  logic                          s4_victim_q;
-  logic                          s4_tag_valid_q;
-  logic        [    SetBits-1:0] s4_tag_set_q;
-  tag_word_t                     s4_tag_word_q;
-  logic        [LineIdxBits-1:0] s4_victim_line_q;
-  logic                          s4_refetch_q;
-  logic                          s4_lock_take_q;
-  logic                          s4_own_q;
-  logic                          s4_late;
-  logic                          s4_lock_drop;
-
-  // S5 registers
-  logic                          s5_rsp_q;
-  logic                          s5_again_q;
-  ctl_t                          s5_ctl_q;
-  status_e                       s5_status_q;
-  logic        [   LineBits-1:0] s5_line_q;
-  logic                          s5_write_q;
-  logic        [    SetBits-1:0] s5_set_q;
-  logic        [    WayBits-1:0] s5_way_q;
-  logic        [LineIdxBits-1:0] s5_line_idx_q;
-  logic                          s5_tag_valid_q;
-  logic        [    SetBits-1:0] s5_tag_set_q;
-  tag_word_t                     s5_tag_word_q;
-  logic                          s5_double_q;
-  logic                          s5_fix_q;
-  logic                          s5_pushes;
-
-  // Way states and write-back marks
-  line_state_e [       Ways-1:0] state_q          [CFG.sets];
-  wb_mark_e    [       Ways-1:0] mark_q           [CFG.sets];
-
-  // Fill-pending ways whose tag was lost while their mark was taken by a
-  // write-back in flight or failed (QPC only, after an unlock)
-  logic        [       Ways-1:0] lost_q           [CFG.sets];
+  // S4 and S5, from the tail of the pipeline
+  logic                        s4_valid;
+  logic                        s4_replay;
+  logic      [    SetBits-1:0] s4_set;
+  logic      [    WayBits-1:0] s4_way;
+  logic      [LineIdxBits-1:0] s4_line;
+  logic                        s4_hit;
+  logic                        s4_write;
+  logic                        s4_keep;
+  logic                        s4_refetch;
+  logic                        s4_lock_take;
+  logic                        s4_late;
+  logic                        s4_lock_drop;
+  logic                        s4_double;
+  logic                        s4_tag_valid;
+  logic      [    SetBits-1:0] s4_tag_set;
+  tag_word_t                   s4_tag_word;
+  logic                        s5_tag_valid;
+  logic      [    SetBits-1:0] s5_tag_set;
+  tag_word_t                   s5_tag_word;
+  logic                        s5_pushes;
+  logic      [    SetBits-1:0] s5_set;
+  logic      [    WayBits-1:0] s5_way;
+  logic      [LineIdxBits-1:0] s5_line_idx;
+  logic                        s5_write;
+  logic                        s5_fix;
 
   // S1: tag read
   assign tag_rd_en_o  = s1_valid_q;
@@ -460,23 +422,22 @@ module sb_tag_pipe
   assign s3_line        = line_of(s3_ctl_q);
   assign s3_set         = set_of(s3_line);
   assign s3_tag         = tag_of(s3_line);
-  assign s3_tag_from_s4 = s4_tag_valid_q && (s4_tag_set_q == s3_set);
-  assign s3_tag_from_s5 = s5_tag_valid_q && (s5_tag_set_q == s3_set);
+  assign s3_tag_from_s4 = s4_tag_valid && (s4_tag_set == s3_set);
+  assign s3_tag_from_s5 = s5_tag_valid && (s5_tag_set == s3_set);
   assign s3_line_o      = s3_line;
   assign s3_requester_o = s3_ctl_q.requester;
 
   // S3: way states and marks
   line_state_e [Ways-1:0] s3_state;
   wb_mark_e    [Ways-1:0] s3_mark;
+  logic        [Ways-1:0] s3_lost;
 
-  assign s3_state = state_q[s3_set];
-  assign s3_mark  = mark_q[s3_set];
 
   always_comb begin
     if (s3_tag_from_s4) begin
-      s3_word_read = s4_tag_word_q;
+      s3_word_read = s4_tag_word;
     end else if (s3_tag_from_s5) begin
-      s3_word_read = s5_tag_word_q;
+      s3_word_read = s5_tag_word;
     end else begin
       s3_word_read = s3_ram_word_q;
     end
@@ -553,7 +514,7 @@ module sb_tag_pipe
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       s3_tag_gone[w] = s3_tag_drop[w] || (s3_state[w] == LINE_PENDING
-          && (s3_tag_double[w] || s3_mark[w] == MARK_HIDDEN || lost_q[s3_set][w]));
+          && (s3_tag_double[w] || s3_mark[w] == MARK_HIDDEN || s3_lost[w]));
     end
   end
 
@@ -569,33 +530,6 @@ module sb_tag_pipe
       s3_invalid[w] = ((s3_state[w] == LINE_INVALID) || s3_tag_drop[w]) && s3_mark[w] != MARK_FLIGHT;
       s3_evictable[w] = s3_invalid[w]
           || (s3_state[w] inside {LINE_CLEAN, LINE_DIRTY} && s3_mark[w] == MARK_NONE);
-    end
-  end
-
-  // A fill-pending way whose tag is lost keeps its state, and its install
-  // drops the line instead. No pending way is marked hidden otherwise, so
-  // the mark records the loss. A way whose mark waits for a B keeps that
-  // mark, and the loss goes into lost_q.
-  wb_mark_e [   Ways-1:0] scrub_mark;
-  logic     [   Ways-1:0] tag_lost;
-  logic     [   Ways-1:0] tag_lost_flight;
-  logic     [SetBits-1:0] tag_lost_set;
-
-  assign scrub_mark   = mark_q[scrub_set_i];
-  assign tag_lost_set = scrub_s3_i ? scrub_set_i : s3_set;
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      if (scrub_s3_i) begin
-        tag_lost[w] = scrub_tag_double_i[w] && scrub_state_o[w] == LINE_PENDING
-            && scrub_mark[w] == MARK_NONE;
-        tag_lost_flight[w] = CFG.lock_en && scrub_tag_double_i[w]
-            && scrub_state_o[w] == LINE_PENDING && scrub_mark[w] inside {MARK_FLIGHT, MARK_LOST};
-      end else begin
-        tag_lost[w] = s3_tag_double[w] && s3_state[w] == LINE_PENDING && s3_mark[w] == MARK_NONE;
-        tag_lost_flight[w] = CFG.lock_en && s3_tag_double[w] && s3_state[w] == LINE_PENDING
-            && s3_mark[w] inside {MARK_FLIGHT, MARK_LOST};
-      end
     end
   end
 
@@ -634,7 +568,7 @@ module sb_tag_pipe
   // request to its way must not open a chain behind that lock
   logic                  s3_lock_young;
 
-  assign s3_lock_young = s4_valid_q && s4_lock_take_q && s4_set_q == s3_set && s3_match[s4_way_q];
+  assign s3_lock_young = s4_valid && s4_lock_take && s4_set == s3_set && s3_match[s4_way];
 
   // A hit at S4 that may still refetch drops its way this cycle, so the way
   // is not written back from S3 yet. If the hit's own or earlier writes left
@@ -739,12 +673,12 @@ module sb_tag_pipe
 
   assign s3_read_ahead = s3_valid_q && (|s3_usable || (repl_victim_valid_i && s3_victim_dirty));
   assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : repl_victim_way_i;
-  assign s3_way_young  = s4_valid_q && s4_refetch_q && s4_set_q == s3_set && s4_way_q == s3_way;
+  assign s3_way_young  = s4_valid && s4_refetch && s4_set == s3_set && s4_way == s3_way;
 
   // A line still in S4 will be in S5 next cycle, and one written by S5 will
   // be in the data write queue, so neither needs its bank.
-  assign s3_from_s4    = s4_hit_q && (s4_set_q == s3_set) && (s4_way_q == s3_way);
-  assign s3_from_s5    = s5_pushes && (s5_set_q == s3_set) && (s5_way_q == s3_way);
+  assign s3_from_s4    = s4_hit && (s4_set == s3_set) && (s4_way == s3_way);
+  assign s3_from_s5    = s5_pushes && (s5_set == s3_set) && (s5_way == s3_way);
 
   line_src_e s3_src_base;
 
@@ -775,7 +709,7 @@ module sb_tag_pipe
 
   assign s3_refetch = out_hit && s3_ctl_q.op inside {OP_READ, OP_WRITE, OP_READ_LOCK}
       && ((s3_src == SRC_BANK && s3_state[hit_way] == LINE_CLEAN)
-      || (s3_src == SRC_S5 && s4_refetch_q));
+      || (s3_src == SRC_S5 && s4_refetch));
 
   assign dwq_probe_valid_o = s3_read_ahead;
   assign dwq_probe_set_o = s3_set;
@@ -825,7 +759,6 @@ module sb_tag_pipe
   assign s3_tag_restore = s3_unlock_hit && s3_word_read[hit_way] != s3_tag;
 
   // A claim takes its way like a miss and binds its PID later
-
   assign s3_takes_way = out_miss || out_claim;
   assign tag_wr_en_o = s3_takes_way || s3_tag_fix || scrub_tag_wr_i || s3_tag_restore;
   assign tag_wr_set_o = scrub_s3_i ? scrub_set_i : s3_set;
@@ -933,9 +866,10 @@ module sb_tag_pipe
 
   assign s3_replay = s3_valid_q && s3_ctl_q.replay && !s3_ctl_q.wake;
   assign s3_resolve = s3_replay && !s3_refetch;
-  assign s4_resolve = s4_valid_q && s4_refetch_q && s4_ctl_q.replay;
+  assign s4_resolve = s4_valid && s4_refetch && s4_replay;
   assign retry_resolve_valid_o = s3_resolve || s4_resolve;
   assign retry_resolve_keep_o = s3_resolve ? out_retry : s4_late;
+  assign retry_flight_leave_o = s4_resolve;
   assign retry_resolve_wb_o = s3_resolve && out_retry_wb;
   assign wb_alloc_valid_o = s3_victim;
   // A maintenance request always writes back the way it names, so the way
@@ -967,177 +901,117 @@ module sb_tag_pipe
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q      <= 1'b0;
-      s4_ctl_q        <= '0;
-      s4_set_q        <= '0;
-      s4_way_q        <= '0;
-      s4_line_q       <= '0;
-      s4_hit_q        <= 1'b0;
-      s4_unlock_rel_q <= 1'b0;
-      s4_unlock_pid_q <= '0;
-      s4_rel_poison_q <= 1'b0;
-      s4_write_q      <= 1'b0;
-      s4_rsp_q        <= 1'b0;
-      s4_again_q      <= 1'b0;
-      s4_keep_q       <= 1'b0;
-      s4_status_q     <= ST_OK;
-      s4_src_q        <= SRC_NONE;
-      s4_victim_q     <= 1'b0;
-      s4_tag_valid_q  <= 1'b0;
-      s4_tag_set_q    <= '0;
-      s4_refetch_q    <= 1'b0;
-      s4_lock_take_q  <= 1'b0;
-      s4_own_q        <= 1'b0;
-    end else begin
-      s4_valid_q      <= s3_valid_q;
-      s4_ctl_q        <= s3_ctl_q;
-      s4_set_q        <= s3_set;
-      s4_way_q        <= s3_way;
-      s4_line_q       <= s3_line;
-      s4_hit_q        <= out_hit;
-      s4_unlock_rel_q <= s3_unlock_hit && mshr_hit_i;
-      s4_unlock_pid_q <= mshr_pid_i;
-      s4_rel_poison_q <= wb_hit_i && wb_poisoned_i;
-      s4_write_q      <= s3_write_hit;
-      s4_rsp_q        <= s3_rsp;
-      s4_again_q      <= out_maint_again;
-      s4_keep_q       <= wb_alloc_keep_o;
-      s4_status_q     <= s3_status;
-      s4_src_q        <= s3_src;
-      s4_victim_q     <= s3_victim;
-      s4_tag_valid_q  <= tag_wr_en_o;
-      s4_tag_set_q    <= tag_wr_set_o;
-      s4_refetch_q    <= s3_valid_q && s3_refetch;
-      s4_lock_take_q  <= s3_lock_hit && s3_src inside {SRC_BANK, SRC_S5};
-      s4_own_q        <= retry_push_own_o;
-    end
-  end
+  // Early statuses and the maintenance engine count in none of the events
+  logic s3_counted;
 
-  always_ff @(posedge clk_i) begin
-    s4_data_q        <= s3_data_q;
-    s4_mask_q        <= s3_mask_q;
-    s4_tag_word_q    <= s3_new_word;
-    s4_victim_line_q <= wb_alloc_line_o;
-  end
+  assign s3_counted = s3_valid_q && !s3_ctl_q.early_valid
+      && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
 
-  // S4: data errors of a line taken from its bank for a hit or a dirty
-  // victim. A line forwarded from S5 carries the error of the request ahead.
-  logic s4_data_check;
-  logic s4_own_double;
-  logic s4_double;
-  logic s4_hit_double;
-  logic s4_fix;
-
-  assign s4_data_check = s4_valid_q && s4_src_q == SRC_BANK && (s4_hit_q || s4_victim_q);
-  assign s4_own_double = s4_data_check && |data_rd_double_i;
-  assign s4_double = s4_own_double || (s4_valid_q && s4_src_q == SRC_S5 && s5_double_q);
-  assign s4_hit_double = s4_hit_q && s4_double;
-  assign s4_fix = s4_data_check && s4_hit_q && !s4_write_q && |data_rd_single_i && !s4_own_double;
-
-  // S4: refetch. The hit drops its way, keeps its credit and goes to the
-  // retry queue instead of answering at S5. A replay stays in its slot.
-  assign s4_late = s4_valid_q && s4_refetch_q && s4_double;
-  assign s4_lock_drop = s4_valid_q && s4_lock_take_q && s4_double;
-  assign retry_s4_data_o = s4_data_q;
-  assign retry_s4_mask_o = s4_mask_q;
-  assign retry_late_stage_o = s4_valid_q && s4_refetch_q && !s4_ctl_q.replay;
-  assign retry_late_valid_o = s4_late && !s4_ctl_q.replay;
-  assign retry_late_own_o = s4_own_q;
-  assign retry_late_ctl_o = s4_ctl_q;
-  assign retry_flight_leave_o = s4_resolve;
-  assign credit_late_hold_o = s4_late;
-  assign credit_late_requester_o = s4_ctl_q.requester;
-  assign lock_young_o = s4_valid_q && s4_lock_take_q;
-  assign lock_drop_o = s4_lock_drop;
-  assign lock_drop_keep_o = s4_refetch_q;
-  assign lock_drop_requester_o = s4_ctl_q.requester;
-
-  // S4: line select and byte merge
-  logic [LineBits-1:0] s4_base;
-  logic [LineBits-1:0] s4_line;
-
-  always_comb begin
-    case (s4_src_q)
-      SRC_BANK: s4_base = data_rd_line_i;
-      SRC_S5:   s4_base = s5_line_q;
-      SRC_DWQ:  s4_base = dwq_fwd_data_i;
-      SRC_WB:   s4_base = wb_rd_data_i;
-      default:  s4_base = '0;
-    endcase
-  end
-
-  always_comb begin
-    s4_line = s4_base;
-    for (int b = 0; b < LineBytes; b++) begin
-      if (s4_write_q && s4_mask_q[b]) s4_line[b*8+:8] = s4_data_q[b*8+:8];
-    end
-  end
-
-  assign unlock_rel_valid_o = s4_valid_q && s4_unlock_rel_q;
-  assign unlock_rel_pid_o   = s4_unlock_pid_q;
-  assign unlock_rel_line_o  = s4_line;
-  // The requests behind the lock are answered ST_POISONED if the line's
-  // write-back failed before the unlock reached S3
-  assign unlock_poison_o    = s4_rel_poison_q;
-
-  assign dwq_fwd_set_o      = s4_set_q;
-  assign dwq_fwd_way_o      = s4_way_q;
-  assign wb_vdata_valid_o   = s4_victim_q;
-  assign wb_vdata_o         = s4_base;
-  assign wb_vdata_poison_o  = s4_double;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s5_rsp_q       <= 1'b0;
-      s5_again_q     <= 1'b0;
-      s5_ctl_q       <= '0;
-      s5_status_q    <= ST_OK;
-      s5_write_q     <= 1'b0;
-      s5_set_q       <= '0;
-      s5_way_q       <= '0;
-      s5_line_idx_q  <= '0;
-      s5_tag_valid_q <= 1'b0;
-      s5_tag_set_q   <= '0;
-      s5_double_q    <= 1'b0;
-      s5_fix_q       <= 1'b0;
-    end else begin
-      s5_rsp_q       <= s4_valid_q && s4_rsp_q && !s4_late;
-      s5_again_q     <= s4_valid_q && s4_again_q;
-      s5_ctl_q       <= s4_ctl_q;
-      s5_status_q    <= (s4_valid_q && s4_rsp_q && s4_double) ? ST_POISONED : s4_status_q;
-      s5_double_q    <= s4_valid_q && s4_double;
-      s5_fix_q       <= s4_fix;
-      s5_write_q     <= s4_valid_q && s4_write_q;
-      s5_set_q       <= s4_set_q;
-      s5_way_q       <= s4_way_q;
-      s5_line_idx_q  <= s4_line_q;
-      s5_tag_valid_q <= s4_tag_valid_q;
-      s5_tag_set_q   <= s4_tag_set_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s5_line_q     <= s4_line;
-    s5_tag_word_q <= s4_tag_word_q;
-  end
-
-  // S5: response and write into the queue
-  assign s5_valid_o       = s5_rsp_q;
-  assign s5_again_o       = s5_again_q;
-  assign s5_ctl_o         = s5_ctl_q;
-  assign s5_status_o      = s5_status_q;
-  assign s5_line_o        = s5_line_q;
-  // A write merged into a line with a double-bit error is not queued, and a
-  // corrected line goes back only when the queue has room for it without the
-  // install's spare entry.
-  assign s5_pushes        = (s5_write_q && !s5_double_q) || (s5_fix_q && dwq_inst_room_i);
-  assign dwq_push_valid_o = s5_pushes || (scrub_push_valid_i && dwq_inst_room_i);
-  assign dwq_push_set_o   = scrub_push_valid_i ? scrub_set_i : s5_set_q;
-  assign dwq_push_way_o   = scrub_push_valid_i ? scrub_push_way_i : s5_way_q;
-  assign dwq_push_line_o  = scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q;
-  assign dwq_push_data_o  = scrub_push_valid_i ? scrub_push_data_i : s5_line_q;
+  sb_pipe_tail #(
+      .CFG(CFG)
+  ) u_tail (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .s3_valid_i             (s3_valid_q),
+      .s3_ctl_i               (s3_ctl_q),
+      .s3_set_i               (s3_set),
+      .s3_way_i               (s3_way),
+      .s3_line_i              (s3_line),
+      .s3_hit_i               (out_hit),
+      .s3_unlock_rel_i        (s3_unlock_hit && mshr_hit_i),
+      .s3_unlock_pid_i        (mshr_pid_i),
+      .s3_rel_poison_i        (wb_hit_i && wb_poisoned_i),
+      .s3_write_i             (s3_write_hit),
+      .s3_rsp_i               (s3_rsp),
+      .s3_again_i             (out_maint_again),
+      .s3_keep_i              (wb_alloc_keep_o),
+      .s3_status_i            (s3_status),
+      .s3_src_i               (s3_src),
+      .s3_victim_i            (s3_victim),
+      .s3_tag_valid_i         (tag_wr_en_o),
+      .s3_tag_set_i           (tag_wr_set_o),
+      .s3_tag_word_i          (s3_new_word),
+      .s3_refetch_i           (s3_valid_q && s3_refetch),
+      .s3_lock_take_i         (s3_lock_hit && s3_src inside {SRC_BANK, SRC_S5}),
+      .s3_own_i               (retry_push_own_o),
+      .s3_count_hit_i         (s3_counted && (out_hit || out_wb_read)),
+      .s3_data_i              (s3_data_q),
+      .s3_mask_i              (s3_mask_q),
+      .s3_victim_line_i       (wb_alloc_line_o),
+      .s4_valid_o             (s4_valid),
+      .s4_replay_o            (s4_replay),
+      .s4_set_o               (s4_set),
+      .s4_way_o               (s4_way),
+      .s4_line_o              (s4_line),
+      .s4_hit_o               (s4_hit),
+      .s4_write_o             (s4_write),
+      .s4_keep_o              (s4_keep),
+      .s4_refetch_o           (s4_refetch),
+      .s4_lock_take_o         (s4_lock_take),
+      .s4_late_o              (s4_late),
+      .s4_lock_drop_o         (s4_lock_drop),
+      .s4_double_o            (s4_double),
+      .s4_tag_valid_o         (s4_tag_valid),
+      .s4_tag_set_o           (s4_tag_set),
+      .s4_tag_word_o          (s4_tag_word),
+      .s5_tag_valid_o         (s5_tag_valid),
+      .s5_tag_set_o           (s5_tag_set),
+      .s5_tag_word_o          (s5_tag_word),
+      .s5_pushes_o            (s5_pushes),
+      .s5_set_o               (s5_set),
+      .s5_way_o               (s5_way),
+      .s5_line_idx_o          (s5_line_idx),
+      .s5_write_o             (s5_write),
+      .s5_fix_o               (s5_fix),
+      .data_rd_line_i         (data_rd_line_i),
+      .data_rd_single_i       (data_rd_single_i),
+      .data_rd_double_i       (data_rd_double_i),
+      .dwq_fwd_set_o          (dwq_fwd_set_o),
+      .dwq_fwd_way_o          (dwq_fwd_way_o),
+      .dwq_fwd_hit_i          (dwq_fwd_hit_i),
+      .dwq_fwd_data_i         (dwq_fwd_data_i),
+      .wb_rd_data_i           (wb_rd_data_i),
+      .unlock_rel_valid_o     (unlock_rel_valid_o),
+      .unlock_rel_pid_o       (unlock_rel_pid_o),
+      .unlock_rel_line_o      (unlock_rel_line_o),
+      .unlock_poison_o        (unlock_poison_o),
+      .retry_s4_data_o        (retry_s4_data_o),
+      .retry_s4_mask_o        (retry_s4_mask_o),
+      .retry_late_stage_o     (retry_late_stage_o),
+      .retry_late_valid_o     (retry_late_valid_o),
+      .retry_late_own_o       (retry_late_own_o),
+      .retry_late_ctl_o       (retry_late_ctl_o),
+      .credit_late_hold_o     (credit_late_hold_o),
+      .credit_late_requester_o(credit_late_requester_o),
+      .lock_young_o           (lock_young_o),
+      .lock_drop_o            (lock_drop_o),
+      .lock_drop_keep_o       (lock_drop_keep_o),
+      .lock_drop_requester_o  (lock_drop_requester_o),
+      .wb_vdata_valid_o       (wb_vdata_valid_o),
+      .wb_vdata_o             (wb_vdata_o),
+      .wb_vdata_poison_o      (wb_vdata_poison_o),
+      .s5_valid_o             (s5_valid_o),
+      .s5_again_o             (s5_again_o),
+      .s5_ctl_o               (s5_ctl_o),
+      .s5_status_o            (s5_status_o),
+      .s5_line_o              (s5_line_o),
+      .dwq_inst_room_i        (dwq_inst_room_i),
+      .dwq_push_valid_o       (dwq_push_valid_o),
+      .dwq_push_set_o         (dwq_push_set_o),
+      .dwq_push_way_o         (dwq_push_way_o),
+      .dwq_push_line_o        (dwq_push_line_o),
+      .dwq_push_data_o        (dwq_push_data_o),
+      .scrub_set_i            (scrub_set_i),
+      .scrub_push_valid_i     (scrub_push_valid_i),
+      .scrub_push_way_i       (scrub_push_way_i),
+      .scrub_push_line_i      (scrub_push_line_i),
+      .scrub_push_data_i      (scrub_push_data_i),
+      .ecc_data_valid_o       (ecc_data_valid_o),
+      .ecc_data_single_o      (ecc_data_single_o),
+      .ecc_data_double_o      (ecc_data_double_o),
+      .ecc_data_line_o        (ecc_data_line_o),
+      .count_hit_o            (count_hit_o)
+  );
 
   // Writes in flight for the queue's room
   // verilator lint_off UNUSEDSIGNAL
@@ -1158,228 +1032,85 @@ module sb_tag_pipe
   end
 
   assign dwq_flight_valid_o = {
-    s5_write_q || s5_fix_q || scrub_push_valid_i,
-    s4_valid_q && s4_write_q,
+    s5_write || s5_fix || scrub_push_valid_i,
+    s4_valid && s4_write,
     may_write(s3_valid_q, s3_ctl_q),
     may_write(s2_valid_q, s2_ctl_q),
     may_write(s1_valid_q, s1_ctl_q)
   };
   assign dwq_flight_line_o = {
-    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx_q,
-    s4_line_q,
+    scrub_push_valid_i ? scrub_push_line_i : s5_line_idx,
+    s4_line,
     s3_flight_line_q,
     line_of(s2_ctl_q),
     line_of(s1_ctl_q)
   };
 
-  // Install from the release engine
-  logic                      inst_take;
-  logic        [SetBits-1:0] inst_set;
-  line_state_e               inst_state;
-
-  assign inst_ready_o = inst_fail_i || dwq_inst_room_i;
-  assign inst_take    = inst_valid_i && inst_ready_o;
-  assign inst_set     = set_of(inst_line_i);
-  // A lock walk's read-lock holds its way, so only other installs drop a
-  // line whose tag was lost, in an earlier cycle or in this one. Every
-  // install clears the mark of the loss.
-  logic inst_lost_mark;
-  logic inst_lost_flight;
-  logic inst_lost;
-
-  assign inst_lost_mark = mark_q[inst_set][inst_way_i] == MARK_HIDDEN
-      || (tag_lost[inst_way_i] && tag_lost_set == inst_set);
-  assign inst_lost_flight = lost_q[inst_set][inst_way_i]
-      || (tag_lost_flight[inst_way_i] && tag_lost_set == inst_set);
-  assign inst_lost = (inst_lost_mark || inst_lost_flight) && !inst_lock_i;
-
-  always_comb begin
-    if (inst_fail_i || inst_lost) begin
-      inst_state = LINE_INVALID;
-    end else if (inst_lock_i) begin
-      inst_state = LINE_LOCKED;
-    end else begin
-      inst_state = inst_dirty_i ? LINE_DIRTY : LINE_CLEAN;
-    end
-  end
-
-  assign dwq_inst_valid_o = inst_take && !inst_fail_i && !inst_lost;
-  assign dwq_inst_set_o   = inst_set;
-  assign dwq_inst_way_o   = inst_way_i;
-  assign dwq_inst_line_o  = inst_line_i;
-  assign dwq_inst_data_o  = inst_data_i;
-
-  // ECC state changes. A double-bit tag error drops its way at S3, and a
-  // double-bit data error poisons a dirty line or drops a clean one at S4.
-  // The request at S3 and an install write after them, so they win on the
-  // same way.
-  logic [   Ways-1:0] ecc_drop;
-  logic [SetBits-1:0] ecc_drop_set;
-  logic [   Ways-1:0] ecc_bad;
-  logic [SetBits-1:0] ecc_bad_set;
-
-  always_comb begin
-    ecc_drop     = scrub_s3_i ? scrub_tag_drop_i : s3_tag_drop;
-    ecc_drop_set = scrub_s3_i ? scrub_set_i : s3_set;
-    ecc_bad_set  = scrub_s4_i ? scrub_set_i : s4_set_q;
-    ecc_bad      = '0;
-    if (scrub_s4_i) begin
-      ecc_bad = scrub_double_i;
-    end else if (s4_valid_q && s4_hit_double && !s4_late) begin
-      ecc_bad[s4_way_q] = 1'b1;
-    end
-  end
-
-  // A refetch drops its way, which its own or the hits' ahead writes and
-  // read-locks may have left dirty or locked, since none of them took effect.
-  // A read-lock that finds the error in a dirty line poisons it.
-  line_state_e s4_state;
-
-  assign s4_state = state_q[s4_set_q][s4_way_q];
-
-  // Way state flops
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < CFG.sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          state_q[s][w] <= LINE_INVALID;
-        end
-      end
-    end else begin
-      for (int w = 0; w < Ways; w++) begin
-        if (ecc_drop[w]) state_q[ecc_drop_set][w] <= LINE_INVALID;
-        if (ecc_bad[w]) begin
-          if (state_q[ecc_bad_set][w] == LINE_DIRTY) state_q[ecc_bad_set][w] <= LINE_POISONED;
-          if (state_q[ecc_bad_set][w] == LINE_CLEAN) state_q[ecc_bad_set][w] <= LINE_INVALID;
-        end
-      end
-      if (s4_late && (s4_state inside {LINE_CLEAN, LINE_DIRTY}
-          || (s4_lock_take_q && s4_state == LINE_LOCKED))) begin
-        state_q[s4_set_q][s4_way_q] <= LINE_INVALID;
-      end
-      if (s4_lock_drop && !s4_late && s4_state == LINE_LOCKED) begin
-        state_q[s4_set_q][s4_way_q] <= LINE_POISONED;
-      end
-      if (s3_state_we && !s3_force_yield) begin
-        state_q[s3_set][s3_way] <= s3_new_state;
-      end
-      if (inst_take) begin
-        state_q[inst_set][inst_way_i] <= inst_state;
-      end
-    end
-  end
-
-  // Write-back marks. A write-back that leaves its line cached marks the
-  // way until its B response, and a failed one leaves the mark until the
-  // driver's invalidate or a flush drops the line. S3 touches only unmarked
-  // or lost marks, and the B only marks in flight, so the two never meet.
-  logic [SetBits-1:0] mark_b_set;
-
-  assign mark_b_set = set_of(mark_b_line_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < CFG.sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          mark_q[s][w] <= MARK_NONE;
-        end
-      end
-    end else begin
-      if (mark_b_valid_i) begin
-        mark_q[mark_b_set][mark_b_way_i] <= mark_b_err_i ? MARK_LOST : MARK_NONE;
-      end
-      for (int w = 0; w < Ways; w++) begin
-        if (tag_lost[w]) mark_q[tag_lost_set][w] <= MARK_HIDDEN;
-      end
-      if (s3_takes_way) begin
-        mark_q[s3_set][repl_victim_way_i] <= MARK_NONE;
-      end
-      if (inst_take && inst_lost_mark) begin
-        mark_q[inst_set][inst_way_i] <= MARK_NONE;
-      end else if (inst_take && inst_hidden_i && !inst_fail_i) begin
-        mark_q[inst_set][inst_way_i] <= MARK_HIDDEN;
-      end
-      // A line that stays cached and whose write-back found a double-bit
-      // error is never sent, so no B will clear its mark
-      if (s4_valid_q && s4_keep_q && s4_double) begin
-        mark_q[s4_set_q][s4_way_q] <= MARK_LOST;
-      end
-      if (out_maint_mark_set) begin
-        mark_q[s3_set][s3_way] <= MARK_FLIGHT;
-      end else if (out_maint_mark_clear) begin
-        mark_q[s3_set][s3_way] <= MARK_NONE;
-      end
-    end
-  end
-
-  // Lost tags of marked pending ways. The mark stays for its B, and the
-  // install clears the loss whether it drops the line or locks it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < CFG.sets; s++) begin
-        lost_q[s] <= '0;
-      end
-    end else begin
-      for (int w = 0; w < Ways; w++) begin
-        if (tag_lost_flight[w]) lost_q[tag_lost_set][w] <= 1'b1;
-      end
-      if (inst_take) begin
-        lost_q[inst_set][inst_way_i] <= 1'b0;
-      end
-    end
-  end
+  // Way states, marks and installs
+  sb_way_state #(
+      .CFG(CFG)
+  ) u_way_state (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s3_set_i          (s3_set),
+      .s3_state_o        (s3_state),
+      .s3_mark_o         (s3_mark),
+      .s3_lost_o         (s3_lost),
+      .s3_tag_double_i   (s3_tag_double),
+      .s3_tag_drop_i     (s3_tag_drop),
+      .s3_state_we_i     (s3_state_we && !s3_force_yield),
+      .s3_way_i          (s3_way),
+      .s3_new_state_i    (s3_new_state),
+      .s3_takes_way_i    (s3_takes_way),
+      .s3_victim_way_i   (repl_victim_way_i),
+      .s3_mark_set_i     (out_maint_mark_set),
+      .s3_mark_clear_i   (out_maint_mark_clear),
+      .s4_valid_i        (s4_valid),
+      .s4_set_i          (s4_set),
+      .s4_way_i          (s4_way),
+      .s4_hit_i          (s4_hit),
+      .s4_double_i       (s4_double),
+      .s4_late_i         (s4_late),
+      .s4_lock_take_i    (s4_lock_take),
+      .s4_lock_drop_i    (s4_lock_drop),
+      .s4_keep_i         (s4_keep),
+      .scrub_s3_i        (scrub_s3_i),
+      .scrub_s4_i        (scrub_s4_i),
+      .scrub_set_i       (scrub_set_i),
+      .scrub_state_o     (scrub_state_o),
+      .scrub_tag_drop_i  (scrub_tag_drop_i),
+      .scrub_tag_double_i(scrub_tag_double_i),
+      .scrub_double_i    (scrub_double_i),
+      .inst_valid_i      (inst_valid_i),
+      .inst_ready_o      (inst_ready_o),
+      .inst_line_i       (inst_line_i),
+      .inst_way_i        (inst_way_i),
+      .inst_dirty_i      (inst_dirty_i),
+      .inst_fail_i       (inst_fail_i),
+      .inst_lock_i       (inst_lock_i),
+      .inst_hidden_i     (inst_hidden_i),
+      .inst_data_i       (inst_data_i),
+      .dwq_inst_room_i   (dwq_inst_room_i),
+      .dwq_inst_valid_o  (dwq_inst_valid_o),
+      .dwq_inst_set_o    (dwq_inst_set_o),
+      .dwq_inst_way_o    (dwq_inst_way_o),
+      .dwq_inst_line_o   (dwq_inst_line_o),
+      .dwq_inst_data_o   (dwq_inst_data_o),
+      .mark_b_valid_i    (mark_b_valid_i),
+      .mark_b_line_i     (mark_b_line_i),
+      .mark_b_way_i      (mark_b_way_i),
+      .mark_b_err_i      (mark_b_err_i)
+  );
 
   // Scrub slot
-  assign scrub_state_o = state_q[scrub_set_i];
-  assign scrub_tag_fwd_o  = (s4_tag_valid_q && s4_tag_set_q == scrub_set_i)
-      || (s5_tag_valid_q && s5_tag_set_q == scrub_set_i);
+  assign scrub_tag_fwd_o  = (s4_tag_valid && s4_tag_set == scrub_set_i)
+      || (s5_tag_valid && s5_tag_set == scrub_set_i);
   // A read hit at S4 holds the scrubber's write-back only in its own set,
   // where it may correct the same word a cycle earlier
-  assign scrub_dwq_busy_o = (s4_valid_q && (s4_write_q || (s4_hit_q && s4_set_q == scrub_set_i)))
-      || s5_write_q || s5_fix_q;
+  assign scrub_dwq_busy_o = (s4_valid && (s4_write || (s4_hit && s4_set == scrub_set_i)))
+      || s5_write || s5_fix;
 
-  // A request right behind the scrub slot reads a word from its bank before
-  // the scrubber's correction of it has left S5, so we do not count its
-  // single-bit errors again
-  logic               scrub_fix_q;
-  logic [SetBits-1:0] scrub_fix_set_q;
-  logic [WayBits-1:0] scrub_fix_way_q;
-  logic               s4_scrub_fixed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_fix_q     <= 1'b0;
-      scrub_fix_set_q <= '0;
-      scrub_fix_way_q <= '0;
-    end else begin
-      scrub_fix_q     <= scrub_push_valid_i;
-      scrub_fix_set_q <= scrub_set_i;
-      scrub_fix_way_q <= scrub_push_way_i;
-    end
-  end
-
-  assign s4_scrub_fixed = (scrub_push_valid_i && scrub_set_i == s4_set_q
-      && scrub_push_way_i == s4_way_q)
-      || (scrub_fix_q && scrub_fix_set_q == s4_set_q && scrub_fix_way_q == s4_way_q);
-
-  // Events. Early statuses and the maintenance engine count in none.
-  logic s3_counted;
-
-  assign s3_counted        = s3_valid_q && !s3_ctl_q.early_valid
-      && s3_ctl_q.requester != RequesterWidth'(ReqMaint);
-  // A hit that finds a double-bit error at S4 is answered ST_POISONED and
-  // is not counted, so hits are counted from S4
-  logic s4_count_hit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_count_hit_q <= 1'b0;
-    end else begin
-      s4_count_hit_q <= s3_counted && (out_hit || out_wb_read);
-    end
-  end
-
-  assign count_hit_o = s4_valid_q && s4_count_hit_q && !s4_double;
+  // Events
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
   assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way
@@ -1391,12 +1122,6 @@ module sb_tag_pipe
   assign ecc_tag_single_o = s3_tag_single;
   assign ecc_tag_double_o = s3_tag_double;
   assign ecc_tag_set_o = s3_set;
-  assign ecc_data_valid_o = s4_data_check
-      && |{s4_scrub_fixed ? '0 : data_rd_single_i, data_rd_double_i};
-  assign ecc_data_single_o = s4_data_check && !s4_scrub_fixed ? data_rd_single_i : '0;
-  assign ecc_data_double_o = s4_data_check ? data_rd_double_i : '0;
-  assign ecc_data_line_o = s4_hit_q ? s4_line_q : s4_victim_line_q;
-
   // Pipeline checks
 `ifndef SYNTHESIS
   logic [Ways-1:0] s3_pending;
@@ -1418,18 +1143,8 @@ module sb_tag_pipe
   a_answered_at_s5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_rsp |=> s4_late or ##1 s5_valid_o);
-  a_refetch_from_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_late |-> s4_hit_q && s4_rsp_q && s4_status_q == ST_OK && !s4_ctl_q.wake);
-  a_refetch_answers_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_valid_o);
-  a_refetch_not_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_late |=> !s5_pushes);
   a_one_resolve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(s3_resolve && s4_resolve));
-  a_lock_drop_by_read_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lock_drop_o |-> s4_ctl_q.op == OP_READ_LOCK && s4_hit_q);
   a_young_way_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_way_young |-> !wb_alloc_valid_o);
   a_young_lock_no_chain :
@@ -1454,24 +1169,9 @@ module sb_tag_pipe
       s3_valid_q && s3_src_base == SRC_WB |-> wb_rd_valid_o);
   a_miss_has_no_usable_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_takes_way |-> s3_usable == '0);
-  a_queue_holds_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s4_valid_q && s4_src_q == SRC_DWQ |-> dwq_fwd_hit_i);
-  a_install_pending_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inst_take |-> state_q[inst_set][inst_way_i] == LINE_PENDING);
-  a_install_apart_from_s3 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inst_take && s3_state_we |-> !(inst_set == s3_set && inst_way_i == s3_way));
-  a_lost_mark_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inst_take && inst_lost_mark |=> mark_q[$past(inst_set)][$past(inst_way_i)] == MARK_NONE);
-  a_lost_tag_not_installed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inst_take && inst_lost |=> state_q[$past(inst_set)][$past(inst_way_i)] == LINE_INVALID);
   a_lost_flight_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q |-> (lost_q[s3_set] & ~s3_pending) == '0);
+      s3_valid_q |-> (s3_lost & ~s3_pending) == '0);
   a_locked_way_recorded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && CFG.lock_en |-> (s3_locked & ~rec_held) == '0);
@@ -1481,13 +1181,6 @@ module sb_tag_pipe
   a_lost_not_matched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && !s3_walk_q |-> (s3_match & s3_tag_gone) == '0);
-  a_mark_b_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
-  a_mark_updates_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mark_b_valid_i && (out_maint_mark_set || out_maint_mark_clear)
-      |-> !(mark_b_set == s3_set && mark_b_way_i == s3_way));
   a_maint_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_maint |-> s3_rsp && !cmd_valid_o
       && !pid_alloc_o && !retry_push_valid_o && !s3_takes_way);
@@ -1508,10 +1201,7 @@ module sb_tag_pipe
       retry_push_valid_o |-> !s3_ctl_q.wake && !s3_ctl_q.early_valid);
   a_scrub_slot_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (scrub_s3_i |-> !s3_valid_q) and (scrub_s4_i |-> !s4_valid_q));
-  a_scrub_push_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_push_valid_i |-> !s5_write_q && !s5_fix_q);
+      (scrub_s3_i |-> !s3_valid_q) and (scrub_s4_i |-> !s4_valid));
   a_poisoned_not_evicted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_takes_way |-> s3_state[repl_victim_way_i] != LINE_POISONED);

@@ -400,6 +400,15 @@ package sb_pkg;
     MARK_HIDDEN = 2'd3
   } wb_mark_e;
 
+  // Where S4 takes the line of a hit or a dirty victim from
+  typedef enum logic [2:0] {
+    SRC_NONE = 3'd0,
+    SRC_BANK = 3'd1,
+    SRC_S5   = 3'd2,
+    SRC_DWQ  = 3'd3,
+    SRC_WB   = 3'd4
+  } line_src_e;
+
   // AXI response codes
   localparam int unsigned AxiRespWidth = 2;
   localparam logic [AxiRespWidth-1:0] AxiRespOkay = 2'b00;
