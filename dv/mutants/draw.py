@@ -27,6 +27,8 @@ UNIT_OF_MODULE = {
     "sb_wrr_arbiter": "frontend",
     "sb_dwq": "tag_pipe",
     "sb_s3_resolve": "tag_pipe",
+    "sb_pipe_tail": "tag_pipe",
+    "sb_way_state": "tag_pipe",
     "sb_release": "mshr",
     "sb_line_ram": "mshr",
     "sb_ctx_addr": "ctx_adapter",

@@ -26,10 +26,22 @@ MITERS = {
 # configuration. Both copies start from the same state, which is free, and
 # take the reset in the first step only.
 PAIRED = {
-    "sb_tag_pipe": ["rtl/cache/sb_s3_resolve.sv"],
+    "sb_tag_pipe": ["rtl/cache/sb_s3_resolve.sv", "rtl/cache/sb_pipe_tail.sv", "rtl/cache/sb_way_state.sv"],
     "sb_retry_queue": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
     "sb_rsp_router": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
 }
+
+# Modules split out of the tag pipeline are paired inside it, because their
+# own ports show S4 and S5 registers that the tag pipeline reads only under a
+# valid. The mutant side's copy of the parent instantiates the mutant module.
+PAIRED_WITHIN = {
+    "sb_pipe_tail": "sb_tag_pipe",
+    "sb_way_state": "sb_tag_pipe",
+}
+
+# The parent copies take the reset at the clock, as plant.py makes the
+# planted file's
+ASYNC_RESET = re.compile(r"\s+or\s+negedge\s+rst_ni\b")
 
 # Modules paired inside a wrapper of their own (dv/formal/mutants/<wrapper>.sv)
 # with the unchanged files the wrapper needs. The mutant side's wrapper
@@ -331,7 +343,8 @@ def pair_miter(ports, equal_start, lemmas=None, settled=None, late_reads=None):
 def prove(row, work, masked, timeout):
     """Run the miter of one row. Returns PASS, FAIL, or why there is no answer."""
     module = Path(row["file"]).stem
-    if module not in MITERS and module not in PAIRED and module not in WRAPPED:
+    parent = PAIRED_WITHIN.get(module)
+    if module not in MITERS and module not in PAIRED and module not in WRAPPED and parent is None:
         return f"no miter for {module}"
     top = MITERS.get(module, "pair_miter")
 
@@ -367,7 +380,7 @@ def prove(row, work, masked, timeout):
             work=work,
         )
         lemmas = LEMMAS.get(wrapper) if masked else None
-    elif module in PAIRED:
+    elif module in PAIRED or parent is not None:
         for name in ("original.sv", "mutant.sv"):
             text, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, (work / name).read_text())
             if count != 1:
@@ -377,14 +390,26 @@ def prove(row, work, masked, timeout):
                 if count != 1:
                     return f"parameter of {module} not found: {pattern.pattern}"
             (work / name).write_text(text)
+        others = [str(ROOT / name) for name in PAIRED.get(module, [])]
+        if parent is not None:
+            source = ASYNC_RESET.sub("", (ROOT / f"rtl/cache/{parent}.sv").read_text())
+            source, count = CFG_DEFAULT.subn(r"\g<1>" + SMALL_CFG, source)
+            twin, renamed = re.subn(rf"^module\s+{parent}\b", f"module {parent}_mutant", source, flags=re.M)
+            twin, placed = re.subn(rf"^(\s*){module}(\s+#)", rf"\g<1>{module}_mutant\g<2>", twin, flags=re.M)
+            if count != 1 or renamed != 1 or placed != 1:
+                return f"{parent} does not hold {module} once"
+            (work / f"{parent}.sv").write_text(source)
+            (work / f"{parent}_mutant.sv").write_text(twin)
+            others = [str(ROOT / name) for name in PAIRED[parent] if Path(name).stem != module]
+            others += [str(work / f"{parent}.sv"), str(work / f"{parent}_mutant.sv")]
         script = PAIR.format(
-            module=module,
+            module=parent or module,
             params="",
             package=ROOT / "rtl/common/sb_pkg.sv",
-            others=" ".join(str(ROOT / name) for name in PAIRED[module]),
+            others=" ".join(others),
             work=work,
         )
-    if module in WRAPPED or module in PAIRED:
+    if module in WRAPPED or module in PAIRED or parent is not None:
         paired = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
         (work / "pair.log").write_text(paired.stdout + paired.stderr)
         if paired.returncode != 0:
