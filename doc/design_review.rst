@@ -13,7 +13,8 @@ in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
 the protocol models and the top-level tests, rows 21 to 24 came from
 building and testing locks, and row 25 from a review of client isolation.
 Rows 27 to 32 came from directed tests of double-bit tag errors beside
-locks and of QPC capacity, and have no fix yet.
+locks and of QPC capacity. Rows 27 to 30 are fixed, and rows 31 and 32 have
+no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +343,13 @@ locks and of QPC capacity, and have no fix yet.
        the first symptom were seen with the testbench set to go on past its
        first error.
      - wrong data, hang
-     - None yet. The README's known issues suggest restoring the tag from the
-       lock table's record of the line.
-     - test_tag_error_locked_way (known issue)
+     - Locked ways are matched against the lock records, which name the
+       whole line and the way, not against the tag RAM, and every tag word
+       that S3 or the scrubber writes takes a locked way's tag from its
+       record. The write that follows the error restores the tag. This also
+       keeps write back all from sending a locked line to the address the
+       corrupted tag names.
+     - test_tag_error_locked_way, test_tag_double_locked_way
    * - 28
      - The same after a fill-pending way's chain hands the lock to a waiting
        read-lock at its close, the error found while the fill is pending.
@@ -352,8 +357,11 @@ locks and of QPC capacity, and have no fix yet.
        line's, ``a_bank_read_ahead`` fires, and, past the first error, the
        read of the named index is never answered.
      - wrong data, hang
-     - None yet.
-     - test_tag_error_lock_handoff_chain (known issue)
+     - From the error until its install the pending way matches no request.
+       The walk's close installs it locked and the lock record then names
+       it, as in row 27. The write-unlock rewrites the tag, which the RAM
+       still holds corrupted (``s3_tag_restore``).
+     - test_tag_error_lock_handoff_chain, test_tag_double_pending_lock_walk
    * - 29
      - A locked, dirty QPC line is sent by write back all and its B held. The
        write-unlock releases four waiters, and a hit presented 2 to 5 cycles
@@ -367,8 +375,11 @@ locks and of QPC capacity, and have no fix yet.
        ``a_locked_ways_held``. The cycle sweep was run with a copy of the
        test that takes one offset per run.
      - wrong data
-     - None yet.
-     - test_tag_error_released_way_failed_b (known issue)
+     - A pending way whose mark waits for a B keeps that mark, and the loss
+       of its tag is kept in ``lost_q`` (one bit per way, QPC only) until the
+       install, which drops the line. An error found while the way is still
+       locked is restored from the record before the unlock, as in row 27.
+     - test_tag_error_released_way_failed_b
    * - 30
      - The first request to find two flipped bits in a fill-pending way's
        tag is a read of the index the corrupted tag names. Uncached, the read
@@ -378,8 +389,12 @@ locks and of QPC capacity, and have no fix yet.
        read is answered ST_POISONED at ``t+5``, and ``a_one_way_matches``,
        ``a_hit_reads_live_way`` and ``a_pending_has_entry`` fire.
      - wrong status, assertion
-     - None yet.
-     - test_tag_error_found_by_named_index (known issue)
+     - A pending way whose tag is lost matches no request, from the S3 that
+       finds the error on. Its chain is reached through the CAM, the retry
+       queue or the hidden head. Before, a later request to the named index
+       also matched the way, so ``a_one_way_matches`` could fire after the
+       first one too.
+     - test_tag_error_found_by_named_index, test_tag_double_pending_named_first
    * - 31
      - Eighty QPC misses to different lines at one request per cycle inside
        one host round trip. The 80th is refused, and every request behind it

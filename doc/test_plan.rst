@@ -1481,6 +1481,27 @@ test_ecc_tags  test_tag_double_pending_chain          two flips in a fill-pendin
                                                       the next way (QPC, CQC, MTT): the chain is answered
                                                       ST_OK, the line is not installed, and the index the
                                                       corrupted tag names is read from the host
+test_ecc_tags  test_tag_double_locked_way             two flips that turn a locked QPC way's tag into the
+                                                      tag of the next way's line, and again with that
+                                                      line not cached: the read that finds them reaches
+                                                      the named line (a hit at ``t+5``, or a miss that
+                                                      does not wait for the lock), the owner's write and
+                                                      read are answered at ``t+5``, another client's read
+                                                      waits for the unlock, both lines hit at ``t+5``
+                                                      afterwards and the locked line is read from the
+                                                      host once
+test_ecc_tags  test_tag_double_pending_lock_walk      two flips in the way of a read-lock's pending fill,
+                                                      found by a hit on the next way: the read-lock takes
+                                                      the lock at the walk's close, another client's read
+                                                      kept in the chain waits for the unlock, the owner's
+                                                      requests are answered at ``t+5``, the named index is
+                                                      read from the host without waiting, and the line
+                                                      hits under its own tag after the unlock
+test_ecc_tags  test_tag_double_pending_named_first    the first request to find two flips in a
+                                                      fill-pending way is to the index the corrupted tag
+                                                      names (QPC cached and not, MTT cached, CQC not): a
+                                                      hit at ``t+5`` or a miss of its own, the chain is
+                                                      answered ST_OK and its line is not installed
 test_s4_races  test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
                                                       that finds two flips in a clean QPC line, placed by
                                                       measuring the internal grant: the read-lock gets
@@ -1591,7 +1612,15 @@ test_tag_error_found_by_named_index   the first request to find the error in a f
 The tests do not check the ECC counters, because every request to the set
 finds the corrupted field again until it is rewritten. All four fail on the
 RTL at f31cadd (``make known-issues`` in dv/tests with ``SIM_ONLY`` set to
-test_tag_lock_errors) and are listed as known issues below.
+test_tag_lock_errors). Since the locked ways are matched by their lock
+records and pending ways with a lost tag match no request (Interface, ECC
+and scrubber), all four pass and are no longer known issues. They were run
+with ``make suite-c`` in dv/tests, ``SIM_ONLY`` set to test_tag_lock_errors
+and test_ecc_tags and every test selected, before and after the tag
+pipeline was split into three modules. The three tests of test_ecc_tags
+above that follow test_tag_double_pending_chain check the same cases with
+the expected data of the reference model and the ECC counters at the end,
+and add no cover point.
 
 ECC and counter cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1913,25 +1942,11 @@ A test that fails for a known reason is added to dv/tests/known_issues.txt
 with its reason, runs in a simulation of its own, and is listed here. A
 failed RTL assertion fails that simulation but no test in its results file,
 so ``make known-issues`` prints the run's outcome beside a test that passed
-there. These tests fail on the RTL at f31cadd:
+there. These tests fail on the current RTL:
 
 ============================================  ==============================================
 Test                                          What goes wrong
 ============================================  ==============================================
-test_tag_error_locked_way                     the owner's read after the error is answered
-                                              at ``t+5`` with data that is not the locked
-                                              line's, and ``a_bank_read_ahead`` fires
-test_tag_error_lock_handoff_chain             the same for the new owner after a lock
-                                              handoff
-test_tag_error_released_way_failed_b          with the error found in the first cycles of
-                                              the unlock's walk the line is installed
-                                              under the corrupted tag, so the read of the
-                                              named index returns other data
-test_tag_error_found_by_named_index           ``a_pending_has_entry`` fires, and with the
-                                              named index cached in another way its read
-                                              is answered ST_POISONED and
-                                              ``a_one_way_matches`` and
-                                              ``a_hit_reads_live_way`` fire
 test_qpc_miss_burst                           the 80th miss of the burst is refused
 test_qpc_one_bank_writes                      requests are refused in most cycles
 ============================================  ==============================================
