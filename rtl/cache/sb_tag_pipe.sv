@@ -484,11 +484,6 @@ module sb_tag_pipe
     end
   end
 
-  // S3: victim
-  logic [Ways-1:0] s3_invalid;
-  logic [Ways-1:0] s3_evictable;
-  logic            s3_victim_dirty;
-
   // S3: tag errors. Only live ways of a word read from the RAM are checked,
   // since forwarded words are fresh and invalid ways may hold anything. A
   // clean or dirty way with a double-bit error is dropped, and the miss may
@@ -520,10 +515,14 @@ module sb_tag_pipe
 
   assign s3_tag_fix = |{s3_tag_single, s3_tag_double};
 
-  // A way whose line has a write-back awaiting B, or lost in a failed one,
-  // is not a victim, so two write-backs of one line are never in flight. An
-  // error may drop a marked way. It then stays out of reach until its B, which
-  // still names it, but a lost or hidden mark left on it means nothing.
+  // S3: victim. A way whose line has a write-back awaiting B, or lost in a
+  // failed one, is not a victim, so two write-backs of one line are never in
+  // flight. An error may drop a marked way. It then stays out of reach until
+  // its B, which still names it, but a lost or hidden mark left on it means
+  // nothing.
+  logic [Ways-1:0] s3_invalid;
+  logic [Ways-1:0] s3_evictable;
+  logic            s3_victim_dirty;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
