@@ -10,6 +10,7 @@ from ecc_scenarios import (
 )
 from maint_driver import MaintDriver
 from scenarios import fill_set_dirty, random_entry
+from test_ecc_design import Probe
 from sb_types import AXI_SLVERR, CONFIGS, ST_HOST_ERR, ST_OK, ST_POISONED
 
 SETTLE = 40
@@ -413,3 +414,86 @@ async def test_tag_double_pending_named_first(dut):
         assert len(fills_of(env, cache, line)) == 2, f"{cache}: the line was installed under its corrupted tag"
         await hit(env, cache, named << cfg.offset_bits, 5, f"{cache} hit on the named line")
     await settle_and_check(env, ["qpc", "mtt", "cqc"])
+
+
+@cocotb.test()
+async def test_tag_double_released_way_b_ok(dut):
+    """A double-bit tag error found over the walk of a write-unlock that released eight reads while write back
+    all's B for the line was due, and the B then succeeds. The unlock's mask is empty, so the host copy is the
+    line's latest value whether the line is installed or dropped. Whatever the offset, every answer carries
+    the model's data, the index the corrupted tag names is read from the host with its own entry, and the
+    set's four ways all take and keep new lines afterwards."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_b_ok", seed=1608, watchdog=12000,
+                                     locks_built=True)
+    env.core.set_fixed_latency(150)
+    maint = MaintDriver(env)
+    rng = random.Random(1608)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+
+    # The offsets at which the error met the pending way with its mark still waiting for the B, the case
+    # the test is for, seen in the engine
+    lost_beside_mark = []
+    for number, offset in enumerate(range(2, 10)):
+        set_index = 140 + number
+        line = cfg.line_from(set_index, 1)
+        neighbour = cfg.line_from(set_index, 5)
+        named = cfg.line_from(set_index, 2)
+        what = f"error {offset} cycles after the unlock"
+
+        setup = [env.write(cache, 0, line, random_entry(rng, cache)), env.read(cache, 1, neighbour)]
+        await env.wait_done(setup, 2000, f"{what}: the two lines of the set")
+        await env.cycles(SETTLE)
+        lock = env.read_lock(0, line, expect_fixed=True)
+        await env.wait_done([lock], 200, f"{what}: the read-lock")
+        assert lock.status == ST_OK
+        waiters = [env.read(cache, 1 + n % 4, line) for n in range(8)]
+        await env.cycles(20)
+        assert not any(p.done for p in waiters), f"{what}: a waiter passed the lock"
+
+        # Write back all sends the locked line and its B is held
+        match = env.line_matcher(cache, line)
+        hold = env.core.hold_writes(match)
+        command = await maint.writeback_all(cache)
+        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 4000, f"{what}: the write-back")
+
+        unlock = env.write_unlock(0, line, 0, 0, expect_fixed=True)
+        await env.wait_for(lambda: unlock.grant is not None and env.cycle >= unlock.grant + offset, 200,
+                           f"{what}: the unlock's grant")
+        probe = Probe(env, cache, lambda engine: int(engine.u_tag_pipe.u_way_state.tag_lost_flight.value) != 0)
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 0, [0, 1])
+        finder = env.read(cache, 5, neighbour, expect_fixed=True)
+        await env.wait_done([unlock, finder] + waiters, 1000, f"{what}: the unlock, the finder and the waiters")
+        if probe.stop():
+            lost_beside_mark.append(offset)
+        assert unlock.status == ST_OK and finder.status == ST_OK, (unlock.status, finder.status)
+        assert all(p.status == ST_OK for p in waiters), [p.status for p in waiters]
+        assert (cache, line) in env.axi.writes_by_line, f"{what}: the B came back before the error was found"
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0, what=what)
+        await clear_errors(env)
+
+        # The B succeeds, and both indexes read their own entries
+        env.core.release(hold)
+        status = await maint.wait(command, 20000)
+        assert status == ST_OK, f"{what}: write back all ended {status}"
+        await env.cycles(SETTLE)
+        named_fills = len(fills_of(env, cache, named))
+        later = [env.read(cache, 2, line), env.read(cache, 3, named)]
+        await env.wait_done(later, 2000, f"{what}: reads of both indexes after the B")
+        assert all(p.status == ST_OK for p in later), [p.status for p in later]
+        assert len(fills_of(env, cache, named)) == named_fills + 1, f"{what}: the named index was not read"
+
+        # Every way of the set takes and keeps a new line
+        await env.cycles(SETTLE)
+        others = [cfg.line_from(set_index, tag) for tag in (6, 7, 8, 9)]
+        for client, other in enumerate(others):
+            fetched = env.read(cache, client, other)
+            await env.wait_done([fetched], 2000, f"{what}: line {other:#x} into the set")
+            assert fetched.status == ST_OK
+        await env.cycles(SETTLE)
+        for client, other in enumerate(others):
+            await hit(env, cache, other, client, f"{what}: line {other:#x} with the set full")
+    env.dut._log.info(f"the error met the pending way beside its mark at offsets {lost_beside_mark}")
+    assert lost_beside_mark, "no offset found the error while the released way was pending"
+    await env.final_check()
