@@ -379,7 +379,9 @@ no fix yet.
        of its tag is kept in ``lost_q`` (one bit per way, QPC only) until the
        install, which drops the line. An error found while the way is still
        locked is restored from the record before the unlock, as in row 27.
-     - test_tag_error_released_way_failed_b
+     - test_tag_error_released_way_failed_b,
+       test_tag_double_released_way_b_ok,
+       test_tag_double_released_way_handoff
    * - 30
      - The first request to find two flipped bits in a fill-pending way's
        tag is a read of the index the corrupted tag names. Uncached, the read

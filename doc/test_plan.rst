@@ -1502,6 +1502,21 @@ test_ecc_tags  test_tag_double_pending_named_first    the first request to find 
                                                       names (QPC cached and not, MTT cached, CQC not): a
                                                       hit at ``t+5`` or a miss of its own, the chain is
                                                       answered ST_OK and its line is not installed
+test_ecc_tags  test_tag_double_released_way_b_ok      a locked QPC line sent by write back all with its B
+                                                      held, released by an unlock with an empty mask to
+                                                      eight reads, two flips found 2 to 9 cycles after
+                                                      the unlock's grant, then the B succeeds: every
+                                                      answer has the model's data, the named index is
+                                                      read from the host, the set's four ways take and
+                                                      keep new lines, and the engine is seen to meet the
+                                                      error in the pending way beside its mark
+                                                      (``tag_lost_flight``) at one offset at least
+test_ecc_tags  test_tag_double_released_way_handoff   the same with a read-lock of another client among
+                                                      the waiters, which takes the lock at the walk's
+                                                      close: its owner's read and write are answered at
+                                                      ``t+5``, the reads kept behind the new lock wait for
+                                                      its unlock, the named index is read from the host,
+                                                      and both indexes hit at ``t+5`` afterwards
 test_s4_races  test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
                                                       that finds two flips in a clean QPC line, placed by
                                                       measuring the internal grant: the read-lock gets

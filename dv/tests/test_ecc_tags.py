@@ -497,3 +497,88 @@ async def test_tag_double_released_way_b_ok(dut):
     env.dut._log.info(f"the error met the pending way beside its mark at offsets {lost_beside_mark}")
     assert lost_beside_mark, "no offset found the error while the released way was pending"
     await env.final_check()
+
+
+@cocotb.test()
+async def test_tag_double_released_way_handoff(dut):
+    """The same release beside write back all's held B, with a read-lock of another client among the waiters,
+    so the walk hands it the lock at its close. The error is found over the walk. The new owner's requests are
+    answered at t+5 from the locked line, the reads kept behind the new lock wait for its unlock, the named
+    index is read from the host on its own, and after the B succeeds both indexes read their own entries."""
+    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_handoff", seed=1609, watchdog=12000,
+                                     locks_built=True)
+    env.core.set_fixed_latency(150)
+    maint = MaintDriver(env)
+    rng = random.Random(1609)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+    lost_beside_mark = []
+    for number, offset in enumerate(range(2, 10)):
+        set_index = 160 + number
+        line = cfg.line_from(set_index, 1)
+        neighbour = cfg.line_from(set_index, 5)
+        named = cfg.line_from(set_index, 2)
+        what = f"error {offset} cycles after the unlock"
+
+        setup = [env.write(cache, 0, line, random_entry(rng, cache)), env.read(cache, 1, neighbour)]
+        await env.wait_done(setup, 2000, f"{what}: the two lines of the set")
+        await env.cycles(SETTLE)
+        lock = env.read_lock(0, line, expect_fixed=True)
+        await env.wait_done([lock], 200, f"{what}: the read-lock")
+        assert lock.status == ST_OK
+        ahead = [env.read(cache, 2 + n % 2, line) for n in range(6)]
+        await env.wait_for(lambda: all(p.grant is not None for p in ahead), 200, f"{what}: the reads ahead")
+        handed = env.read_lock(1, line)
+        await env.wait_for(lambda: handed.grant is not None, 200, f"{what}: the read-lock behind the lock")
+        kept = [env.read(cache, 2, line), env.read(cache, 3, line)]
+        await env.cycles(20)
+        assert not any(p.done for p in ahead + [handed] + kept), f"{what}: a waiter passed the lock"
+
+        match = env.line_matcher(cache, line)
+        hold = env.core.hold_writes(match)
+        command = await maint.writeback_all(cache)
+        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 4000, f"{what}: the write-back")
+
+        unlock = env.write_unlock(0, line, 0, 0, expect_fixed=True)
+        await env.wait_for(lambda: unlock.grant is not None and env.cycle >= unlock.grant + offset, 200,
+                           f"{what}: the unlock's grant")
+        probe = Probe(env, cache, lambda engine: int(engine.u_tag_pipe.u_way_state.tag_lost_flight.value) != 0)
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 0, [0, 1])
+        finder = env.read(cache, 5, neighbour, expect_fixed=True)
+        await env.wait_done([unlock, finder, handed] + ahead, 1000, f"{what}: the walk up to the new lock")
+        if probe.stop():
+            lost_beside_mark.append(offset)
+        assert handed.status == ST_OK and all(p.status == ST_OK for p in ahead), \
+            (handed.status, [p.status for p in ahead])
+        await expect_record(env, cache, ERR_ECC_DOUBLE, set_index, overflow=0, what=what)
+        await clear_errors(env)
+
+        # The new owner reaches its line, the kept reads wait, and the named index does not
+        owner = [env.read(cache, 1, line, expect_fixed=True),
+                 env.write(cache, 1, line, random_entry(rng, cache), expect_fixed=True)]
+        await env.wait_done(owner, 200, f"{what}: the new owner's requests")
+        assert all(p.status == ST_OK for p in owner), [p.status for p in owner]
+        named_fills = len(fills_of(env, cache, named))
+        finder_named = env.read(cache, 4, named)
+        await env.wait_done([finder_named], 1000, f"{what}: the named index with the lock held")
+        assert finder_named.status == ST_OK
+        assert len(fills_of(env, cache, named)) == named_fills + 1, f"{what}: the named index was not read"
+        assert not any(p.done for p in kept), f"{what}: a read kept behind the new lock passed it"
+
+        # The B succeeds, then the new owner unlocks and the kept reads see its data
+        env.core.release(hold)
+        status = await maint.wait(command, 20000)
+        assert status == ST_OK, f"{what}: write back all ended {status}"
+        second = env.write_unlock(1, line, random_entry(rng, cache), expect_fixed=True)
+        await env.wait_done([second] + kept, 1000, f"{what}: the second unlock and the kept reads")
+        assert second.status == ST_OK and all(p.status == ST_OK for p in kept), \
+            (second.status, [p.status for p in kept])
+        await env.cycles(SETTLE)
+        later = [env.read(cache, 2, line, expect_fixed=True), env.read(cache, 3, named, expect_fixed=True)]
+        await env.wait_done(later, 200, f"{what}: hits on both indexes after the unlock")
+        assert all(p.status == ST_OK for p in later), [p.status for p in later]
+        await env.cycles(SETTLE)
+    env.dut._log.info(f"the error met the pending way beside its mark at offsets {lost_beside_mark}")
+    assert lost_beside_mark, "no offset found the error while the released way was pending"
+    await env.final_check()

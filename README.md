@@ -179,13 +179,12 @@ Features and behaviour
 - Double-bit tag errors beside locks are handled as the Interface (ECC and
   scrubber) says: a locked way is matched through its lock record and its
   tag restored from it, and a fill-pending way whose tag is lost matches no
-  request until its install (Design review, rows 27 to 30). Two paths of
-  that logic have no test yet. One is a way that a write-unlock released
-  while write back all's B was due, whose tag is lost during the walk and
-  whose B then succeeds (the test fails the B). The other is such a way
-  whose walk hands the lock to a read-lock at its close. Both tests can be
-  written like test_tag_error_released_way_failed_b, and were not, for lack
-  of time.
+  request until its install (Design review, rows 27 to 30). The fill-pending
+  way whose walk hands the lock on while write back all's B is due, and the
+  released way whose B then succeeds, are tested only by test_ecc_tags
+  (test_tag_double_released_way_handoff and
+  test_tag_double_released_way_b_ok), each over eight cycle offsets of
+  one set at a time.
 - The S3 match of a locked way now goes through the six lock records (a
   compare of each record's set and way, then of its tag). Its timing has not
   been measured by synthesis since that change. The record of lost tags
