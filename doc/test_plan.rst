@@ -344,6 +344,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
+test_capacity        (two tests)                            short QPC capacity cases, under Targets below
 test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
@@ -795,12 +796,12 @@ to the larger sizing it needs.
 
 test_qpc_one_bank_writes offers 1,200 requests with 30% writes and exactly
 15% misses, all on data bank 0. Way ``w`` of set ``s`` is in bank
-``(w + s) mod 4`` (Architecture document, RAMs) and a miss takes the lowest invalid
-way (Interface document, Replacement), so the hits go to the first line of sets 0,
-4, up to 60, which sits in way 0, and the misses to the first line of sets
-64, 68 and on (way 0) and to the second line of sets 3, 7 and on (way 1),
-after a first line has been put in way 0. The test checks the stored tags
-afterwards, so a stream that did not load one bank fails.
+``(w + s) mod 4`` (Architecture document, RAMs) and a miss takes the lowest
+invalid way (Interface document, Replacement). So the hits go to the first
+line of sets 0, 4, up to 60, which sits in way 0, and the misses to the
+first line of sets 64, 68 and on (way 0) and to the second line of sets 3,
+7 and on (way 1), after a first line has been put in way 0. The test checks
+the stored tags afterwards, so a stream that did not load one bank fails.
 
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
@@ -817,7 +818,9 @@ to test_capacity. In the burst the 80th miss is the first request refused,
 and every request behind it then waits, so the count grows with the rest of
 the stream. In the one-bank stream the first refusal comes in cycle 17 of
 the stream, a hit to a resident line, before any miss has been answered.
-Both tests are known issues.
+A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
+over all four banks, and the misses as before, had no refused cycle. Both
+tests are known issues.
 
 Cover points
 ------------
