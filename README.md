@@ -186,12 +186,17 @@ Features and behaviour
   test_tag_double_released_way_b_ok), each over eight cycle offsets of
   one set at a time.
 - The S3 match of a locked way now goes through the six lock records (a
-  compare of each record's set and way, then of its tag). Its timing has not
-  been measured by synthesis since that change. The record of lost tags
-  beside a write-back mark (`lost_q`) adds 2,048 flops to the QPC engine.
+  compare of each record's set and way, then of its tag), and the record of
+  lost tags beside a write-back mark (`lost_q`) adds 2,048 flops to the QPC
+  engine. The QPC engine alone (`make synth-engine ENGINE=qpc`) at d317184
+  meets the layout estimate by 5 ps, with -1,775 ps on its netlist and
+  66,493 registers. The same run at cc8d88b, before the change, missed the
+  estimate by 9 ps, with -1,841 ps and 64,433 registers. Its worst tag
+  pipeline path, `s3_ctl_q` to a data bank's address, went from -1,585 ps
+  to -1,463 ps. The whole design was not synthesized again.
 - The tag pipeline was split into `sb_tag_pipe`, `sb_pipe_tail` (S4 and S5)
   and `sb_way_state` (way states, marks and installs). `sb_tag_pipe` still
-  holds about 680 lines of logic, of which about 170 connect the two new
+  holds about 680 lines of logic, of which about 150 connect the two new
   instances, against the house limit of about 600.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
