@@ -251,30 +251,28 @@ apart.
 
 Features and behaviour
 
-- A double-bit tag error in a locked way leaves it locked, as the Interface
-  says, but the lock's line can no longer be found by its tag. The owner's
-  later requests and its write-unlock then resolve on another way of the
-  set, other clients' requests to the line miss and fetch a second copy, and
-  a request to the index that the corrupted tag names can wait behind the
-  lock. The same follows when the error is in a fill-pending way whose chain
-  hands the lock to a waiting read-lock at its close, or in one that a
-  write-unlock released to its waiters after write back all had sent the
-  line (its B still due, or failed). Both are installed under the corrupted
-  tag. test_tag_lock_errors shows the locked and the handed-over cases,
-  where the owner also reads data that is not its line's and the read of
-  the named index is never answered, even after the unlock. It shows the
-  released case when the request that finds the error comes in the first
-  cycles of the unlock's walk (Design review, rows 27 to 29). Restoring the
-  tag from the lock table's record of the line would close it and was not
-  attempted.
-- When the request that first finds a double-bit tag error in a
-  fill-pending way is itself to the index that the corrupted tag names, two
-  simulation assertions can fire (`a_pending_has_entry`, and
-  `a_one_way_matches` if that index is also cached in another way).
-  test_tag_error_found_by_named_index shows both. It also shows that with
-  the index cached in another way the read is answered ST_POISONED instead
-  of hitting, and that uncached it is answered only after the pending
-  line's fill (Design review, row 30).
+- Double-bit tag errors beside locks are handled as the Interface (ECC and
+  scrubber) says: a locked way is matched through its lock record and its
+  tag restored from it, and a fill-pending way whose tag is lost matches no
+  request until its install (Design review, rows 27 to 30). The fill-pending
+  way whose walk hands the lock on while write back all's B is due, and the
+  released way whose B then succeeds, are tested only by test_ecc_tags
+  (test_tag_double_released_way_handoff and
+  test_tag_double_released_way_b_ok), each over eight cycle offsets of
+  one set at a time.
+- The S3 match of a locked way now goes through the six lock records (a
+  compare of each record's set and way, then of its tag), and the record of
+  lost tags beside a write-back mark (`lost_q`) adds 2,048 flops to the QPC
+  engine. The QPC engine alone (`make synth-engine ENGINE=qpc`) at d317184
+  meets the layout estimate by 5 ps, with -1,775 ps on its netlist and
+  66,493 registers. The same run at cc8d88b, before the change, missed the
+  estimate by 9 ps, with -1,841 ps and 64,433 registers. Its worst tag
+  pipeline path, `s3_ctl_q` to a data bank's address, went from -1,585 ps
+  to -1,463 ps. The whole design was not synthesized again.
+- The tag pipeline was split into `sb_tag_pipe`, `sb_pipe_tail` (S4 and S5)
+  and `sb_way_state` (way states, marks and installs). `sb_tag_pipe` still
+  holds about 680 lines of logic, of which about 150 connect the two new
+  instances, against the house limit of about 600.
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
