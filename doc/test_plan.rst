@@ -1607,11 +1607,8 @@ set, and the tests also read that named index. Another line of the set is
 resident, and a hit on it at ``t+5`` is the request that finds the error,
 except in the last test.
 
-The tests were written when the Interface (ECC and scrubber) said only that
-a locked way keeps its state and that a fill-pending way's chain is served
-but its line not installed, so the first two expect the natural outcome,
-which the Interface now states. The locked line stays findable and single. The owner's requests and its
-write-unlock are answered at ``t+5`` with the model's data, other clients
+The tests expect what the Interface (ECC and scrubber) states. The locked
+line stays findable and single. The owner's requests and its write-unlock are answered at ``t+5`` with the model's data, other clients
 wait behind the lock and see the owner's data after the unlock, no host read
 of the line starts while it is locked, and the named index is a plain miss,
 read from the host without waiting for the lock. The final read-back of

@@ -113,9 +113,8 @@ async def check_locked_line(env, rng, owner, line, named, locked_from, what):
 async def test_tag_error_locked_way(dut):
     """A double-bit tag error in the way of a locked, dirty QPC line, found by a hit on the next way.
 
-    The Interface (ECC and scrubber) says a locked way keeps its state, and
-    has no sentence for what requests to the line see next. We expect the
-    natural outcome: the locked line stays findable and single. The owner's
+    The Interface (ECC and scrubber) says the locked line stays findable and
+    single through its lock record. The owner's
     requests and its write-unlock act on it at t+5 with the model's data,
     other clients wait behind the lock and see the owner's data after the
     unlock, no copy of the line is read from the host while it is locked,
@@ -153,11 +152,10 @@ async def test_tag_error_locked_way(dut):
 async def test_tag_error_lock_handoff_chain(dut):
     """A double-bit tag error in a fill-pending way whose chain hands the lock to a waiting read-lock at its close.
 
-    The Interface serves such a chain from the fill and does not install the
-    line, but has no sentence for a chain that ends with a lock held. We
-    expect the natural outcome: the lock taken in the walk holds the line,
-    which stays findable and single, with the same checks as for a locked
-    way. Other clients' entries of the chain stay behind the new lock.
+    The Interface (ECC and scrubber) says the lock taken in the walk holds
+    the line, which stays findable and single through the lock record, so
+    the checks are those of a locked way. Other clients' entries of the
+    chain stay behind the new lock.
     """
     env, inject, rng = await start(dut, "test_tag_error_lock_handoff_chain", 1802)
     set_index = 210
