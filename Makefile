@@ -7,6 +7,7 @@ include $(SB_ROOT)/tools/sim.mk
 include $(SB_ROOT)/tools/elab.mk
 include $(SB_ROOT)/tools/synth.mk
 include $(SB_ROOT)/tools/coverage.mk
+include $(SB_ROOT)/tools/pnr.mk
 
 .DEFAULT_GOAL := ci
 .PHONY: ci lint test targets elab model mutants coverage formal clean

@@ -1,0 +1,66 @@
+"""Gate-level test of the synthesized sb_top: out of reset from X, then misses, hits, a write-back and a lock."""
+
+import random
+
+import cocotb
+
+from env import Env
+from registers import register_list
+from scenarios import fill_set_dirty, full_mask, random_entry
+from sb_types import CONFIGS, ST_OK
+
+CACHES = list(CONFIGS)
+
+
+@cocotb.test()
+async def test_gate_out_of_reset(dut):
+    """From X, every control output is 0 or 1 from cycle r on, and the registers read their reset values."""
+    env = Env(dut, seed=91, watchdog=1000, name="test_gate_out_of_reset", check_known=True)
+    await env.start()
+    await env.cycles(30)
+    for name, address, reset, _ in register_list(env.registers, CACHES):
+        seen = await env.registers.read_at(address)
+        assert seen == reset, f"{name} reads {seen:#x} out of reset, reset value {reset:#x}"
+    await env.final_check(evict=False)
+
+
+@cocotb.test()
+async def test_gate_miss_hit_writeback_lock(dut):
+    """QPC and MTT: a miss and its hit, a dirty eviction with its write-back, and a read-lock with its write-unlock."""
+    env = Env(dut, seed=92, watchdog=3000, name="test_gate_miss_hit_writeback_lock", check_known=True)
+    rng = random.Random(92)
+    await env.start()
+    await env.configure()
+    env.core.set_fixed_latency(40)
+
+    # Miss, then hit
+    for cache in ("qpc", "mtt"):
+        index = env.index_of(cache, 5, 3)
+        miss = env.read(cache, 0, index)
+        await env.wait_done([miss], 2000, f"{cache} miss")
+        hit = env.read(cache, 1, index, expect_fixed=True)
+        await env.wait_done([hit], 100, f"{cache} hit")
+        assert miss.status == ST_OK and hit.status == ST_OK
+
+    # Dirty eviction
+    set_index = 9
+    await fill_set_dirty(env, "qpc", set_index, [1, 2, 3, 4])
+    victim = CONFIGS["qpc"].line_from(set_index, 1)
+    miss = env.read("qpc", 2, env.index_of("qpc", set_index, 6))
+    await env.wait_done([miss], 2000, "the fifth line of the set")
+    await env.wait_for(lambda: any(w.cache == "qpc" and w.line == victim for w in env.writeback_log), 2000,
+                       f"write-back of line {victim:#x}")
+
+    # Read-lock, a waiter behind it, and the write-unlock
+    target = env.index_of("qpc", 12, 2)
+    lock = env.read_lock(3, target)
+    await env.wait_done([lock], 2000, "the read-lock")
+    assert lock.status == ST_OK
+    waiter = env.read("qpc", 4, target)
+    await env.cycles(20)
+    assert not waiter.done, "a read of a locked line was answered before the unlock"
+    unlock = env.write_unlock(3, target, random_entry(rng, "qpc"), full_mask("qpc"))
+    await env.wait_done([unlock, waiter], 500, "the write-unlock and its waiter")
+    assert unlock.status == ST_OK and waiter.status == ST_OK
+
+    await env.final_check(evict=False)

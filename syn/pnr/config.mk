@@ -1,0 +1,38 @@
+# Layout of one Shadbush-CC unit in the stock ASAP7 flow
+# The make include sets PNR_UNIT, PNR_TOP, PNR_NETLIST and PNR_ROOT.
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# Corners
+# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V,
+# 25 C). Repair sees both corners.
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros behind the RAM wrappers
+# The fakeram and fakeregfile views have one timing corner, which is used at
+# both corners. Units without macros list them too, since extra views are
+# harmless.
+PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO ?= 10 10
+
+# Repair
+# The final parasitics come from extraction after routing and differ a little
+# from the estimates that repair works on, so repair aims 20 ps past zero.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN  ?= 20
+
+# Sign-off figures, written to signoff.rpt at the end of the final report
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
