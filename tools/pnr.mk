@@ -1,0 +1,150 @@
+# Place and route of one unit with laypnr under OpenROAD-flow-scripts
+#
+#   make pnr-synth UNIT=csr     synthesis of one unit for the layout (gatesyn)
+#   make pnr-layout UNIT=csr    the stock ASAP7 flow on that netlist (laypnr)
+#   make pnr-eqcheck UNIT=csr   routed netlist against the RTL (eqcheck)
+#   make pnr-unit UNIT=csr      the three in turn, then the summary
+#   make pnr                    every unit of PNR_UNITS, then the gate-level test
+#
+# Engines are laid out at the reduced sizes of syn/pnr/tops, the other units
+# at full size. The settings of the flow are in syn/pnr/config.mk and the
+# constraints in syn/pnr/constraints.sdc.
+
+LAYPNR       ?= /usr/local/bin/laypnr
+EQCHECK      ?= eqcheck
+PNR_DIR      ?= $(SB_BUILD)/pnr
+PNR_CORES    ?= 3
+PNR_CONFIG   := syn/pnr/config.mk
+PNR_SDC      := syn/pnr/constraints.sdc
+PNR_ENGINES  := qpc cqc srqc mpt mtt
+PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
+PNR_EQ_WALL  ?= 3600
+UNIT         ?= csr
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-eqcheck pnr-summary
+
+# Every unit, then the gate-level test. A unit that misses does not stop the
+# others, and the target fails at the end.
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-gate-synth && $(MAKE) --no-print-directory pnr-gate || failed="$$failed gate-level"; \
+	for unit in $(PNR_UNITS); do test -f $(PNR_DIR)/$$unit.rpt && cat $(PNR_DIR)/$$unit.rpt; done; \
+	if [ -n "$$failed" ]; then echo "pnr: missed in$$failed"; exit 1; fi; \
+	echo "pnr: every unit passed"
+
+# One unit: synthesis, layout, equivalence and the summary. The equivalence
+# check runs even when the layout misses timing, and the summary says which
+# checks missed.
+pnr-unit:
+	$(pnr_check_unit)
+	$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
+	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
+	-$(MAKE) --no-print-directory pnr-eqcheck UNIT=$(UNIT)
+	$(MAKE) --no-print-directory pnr-summary UNIT=$(UNIT)
+
+pnr-summary:
+	$(pnr_check_unit)
+	@python3 $(SB_ROOT)/tools/pnr_summary.py $(UNIT) $(PNR_DIR) > $(PNR_DIR)/$(UNIT).rpt; status=$$?; \
+	cat $(PNR_DIR)/$(UNIT).rpt; exit $$status
+
+# Unit name to top and file list
+pnr_top = $(or $(if $(filter csr,$(1)),sb_csr),$(if $(filter prefetch,$(1)),sb_prefetch),$(if $(filter maint,$(1)),sb_maint),$(if $(filter axi,$(1)),sb_axi_master),$(if $(filter xlate,$(1)),sb_xlate),$(if $(filter $(PNR_ENGINES),$(1)),sb_pnr_$(1)))
+pnr_list = $(if $(filter $(PNR_ENGINES),$(1)),rtl/sb_cache.f,rtl/sb_top.f)
+pnr_extra = $(if $(filter $(PNR_ENGINES),$(1)),syn/pnr/tops/sb_pnr_pkg.sv syn/pnr/tops/sb_pnr_$(1).sv)
+pnr_check_unit = @test -n "$(call pnr_top,$(UNIT))" || { echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1; }
+
+# Synthesis against the layout constraints, in build/pnr/synth/UNIT
+pnr-synth: SYNTH_DIR := $(PNR_DIR)/synth
+pnr-synth: SYNTH_SDC := $(PNR_SDC)
+pnr-synth:
+	$(pnr_check_unit)
+	$(call synth_run,$(UNIT),$(call pnr_top,$(UNIT)),$(call pnr_list,$(UNIT)),$(call pnr_extra,$(UNIT)))
+
+# The stock flow on the synthesis netlist, with laypnr in place of openroad.
+# The settings, constraints and sign-off script are read from the sources of
+# the synthesis run, so a layout belongs to the same commit as its netlist.
+pnr-layout:
+	$(pnr_check_unit)
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@src=$(PNR_DIR)/synth/$(UNIT)/src; netlist=$(PNR_DIR)/synth/$(UNIT)/$(call pnr_top,$(UNIT)).v; \
+	test -f $$netlist || { echo "pnr: no netlist $$netlist, run make pnr-synth UNIT=$(UNIT) first"; exit 1; }; \
+	work=$(PNR_DIR)/layout/$(UNIT); rm -rf $$work; mkdir -p $$work; \
+	echo "pnr: laying out $(UNIT) on $(PNR_CORES) cores, log in $$work/flow.log"; \
+	start=$$(date +%s); \
+	( cd $$work && $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$src/$(PNR_CONFIG) \
+	    WORK_HOME=$$work PNR_UNIT=$(UNIT) PNR_TOP=$(call pnr_top,$(UNIT)) PNR_NETLIST=$$netlist PNR_ROOT=$$src \
+	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish ) > $$work/flow.log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $$work/seconds; \
+	cp $(PNR_DIR)/synth/$(UNIT)/commit $$work/commit; \
+	if [ $$status -ne 0 ]; then tail -n 30 $$work/flow.log; echo "pnr: the flow failed for $(UNIT) (status $$status)"; exit 1; fi; \
+	echo "pnr: $(UNIT) laid out in $$(cat $$work/seconds) s"
+
+# Routed netlist against the RTL of the same commit. eqcheck refuses inputs
+# in its working folder and paths through links, so the inputs go one folder
+# below the real run folder.
+PNR_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+PNR_MACRO_LIBS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+pnr-eqcheck:
+	$(pnr_check_unit)
+	@run=$(PNR_DIR)/synth/$(UNIT); top=$(call pnr_top,$(UNIT)); \
+	routed=$(PNR_DIR)/layout/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v; \
+	test -f $$routed || { echo "pnr: no routed netlist $$routed"; exit 1; }; \
+	work=$$(realpath -m $(PNR_DIR)/eqcheck/$(UNIT)); rm -rf $$work; mkdir -p $$work/in; \
+	cp $$routed $$work/in/net.v; cp -r $$run/stages $$work/in/stages; \
+	libs=""; for lib in $(PNR_CELL_LIBS); do libs="$$libs $(PNR_LIB_DIR)/$$lib"; done; \
+	for macro in $(PNR_MACRO_LIBS); do libs="$$libs $(PNR_LIB_DIR)/$$macro.lib"; done; \
+	boxes=""; for macro in $(PNR_MACRO_LIBS); do boxes="$$boxes --blackbox $$macro"; done; \
+	( cd $$run/src && $(GATESYN) ref --top $$top $$boxes -o $$work/in/ref.v --findings $$work/findings.txt \
+	    $$(grep -v '^\s*$$' ../files.f) ) > $$work/ref.log 2>&1 || { tail -n 20 $$work/ref.log; echo "pnr: no reference for $(UNIT)"; exit 1; }; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$$top'"; \
+	  echo "verilog_design2_top: '$$top'"; \
+	  echo "liberty_files: [$$(echo $$libs | sed 's/ /, /g')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $$work/job.yaml; \
+	start=$$(date +%s); \
+	( cd $$work && $(EQCHECK) --config job.yaml ) > $$work/eqcheck.log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $$work/seconds; echo $$status > $$work/status; \
+	tail -n 5 $$work/eqcheck.log; \
+	if [ $$status -ne 0 ]; then echo "pnr: $(UNIT) is not proved equal to its RTL (eqcheck status $$status)"; exit 1; fi; \
+	echo "pnr: $(UNIT) routed netlist proved equal to its RTL in $$(cat $$work/seconds) s"
+
+# Gate-level test of the synthesized sb_top on Poppy, from X, with the cell
+# models of the platform and our own models of the RAM macros. Timing checks
+# are off (-nospecify), since the netlist carries no delays. pnr-gate-rtl runs
+# the same test on the RTL as the control.
+PNR_GATE_NETLIST ?= $(PNR_DIR)/gatesynth/sb_top/sb_top.v
+PNR_GATE_DIR     := $(PNR_DIR)/gate
+PNR_CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr-gate pnr-gate-rtl pnr-gate-synth
+
+pnr-gate-synth:
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/gatesynth
+
+pnr-gate: SIM_RANDOM_START :=
+pnr-gate: SIM_TIMEOUT := 14400
+pnr-gate:
+	@test -f $(PNR_GATE_NETLIST) || { echo "pnr: no netlist $(PNR_GATE_NETLIST), run make pnr-gate-synth first"; exit 1; }
+	@mkdir -p $(PNR_GATE_DIR); printf '%s\n' $(PNR_CELL_MODELS) $(SB_ROOT)/dv/gate/sb_macro_models.sv \
+	  $(PNR_GATE_NETLIST) > $(PNR_GATE_DIR)/netlist.f
+	$(call sim_cocotb,$(PNR_GATE_DIR)/netlist,$(PNR_GATE_DIR)/netlist.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,-nospecify)
+
+pnr-gate-rtl: SIM_RANDOM_START :=
+pnr-gate-rtl:
+	$(call sim_cocotb,$(PNR_GATE_DIR)/rtl,rtl/sb_top.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,)
