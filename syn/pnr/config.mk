@@ -24,7 +24,14 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+# The units are laid out alone, so every port becomes a pin on the edge. Pins
+# take every track, and the units with the most pins per cell area get a
+# sparser core, so that the edge is long enough for them.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
+PNR_UTILIZATION_axi = 25
+PNR_UTILIZATION_qpc = 30
+export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
 
