@@ -29,8 +29,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # sparser core, so that the edge is long enough for them.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
-PNR_UTILIZATION_axi = 25
-PNR_UTILIZATION_qpc = 30
+PNR_UTILIZATION_axi = 15
+PNR_UTILIZATION_qpc = 25
 export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
