@@ -30,7 +30,7 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(MAKE) --no-print-directory pnr-gate-synth && $(MAKE) --no-print-directory pnr-gate || failed="$$failed gate-level"; \
+	$(MAKE) --no-print-directory pnr-gate-units || failed="$$failed gate-level"; \
 	for unit in $(PNR_UNITS); do test -f $(PNR_DIR)/$$unit.rpt && cat $(PNR_DIR)/$$unit.rpt; done; \
 	if [ -n "$$failed" ]; then echo "pnr: missed in$$failed"; exit 1; fi; \
 	echo "pnr: every unit passed"
@@ -123,16 +123,40 @@ pnr-eqcheck:
 	if [ $$status -ne 0 ]; then echo "pnr: $(UNIT) is not proved equal to its RTL (eqcheck status $$status)"; exit 1; fi; \
 	echo "pnr: $(UNIT) routed netlist proved equal to its RTL in $$(cat $$work/seconds) s"
 
-# Gate-level test of the synthesized sb_top on Poppy, from X, with the cell
-# models of the platform and our own models of the RAM macros. Timing checks
-# are off (-nospecify), since the netlist carries no delays. pnr-gate-rtl runs
-# the same test on the RTL as the control.
+# Gate-level tests on Poppy, from X, with the RVT cell models of the
+# platform. Timing checks are off (-nospecify), since the netlists carry no
+# delays.
+#
+# pnr-gate-units runs sb_top with the five units laid out at full size taken
+# from their synthesis netlists of pnr-synth, and the engines in RTL.
+# pnr-gate runs the synthesized netlist of the whole sb_top, with our models
+# of the RAM macros. pnr-gate-rtl runs the same test on the RTL, as the
+# control.
+PNR_GATE_UNITS   := csr prefetch maint axi xlate
 PNR_GATE_NETLIST ?= $(PNR_DIR)/gatesynth/sb_top/sb_top.v
 PNR_GATE_DIR     := $(PNR_DIR)/gate
 PNR_CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_UNIT_SOURCES := rtl/top/sb_csr.sv rtl/top/sb_prefetch.sv rtl/top/sb_maint.sv rtl/top/sb_axi_master.sv \
+                    rtl/xlate/sb_xlate.sv rtl/xlate/sb_xlate_check.sv rtl/xlate/sb_xlate_hold.sv rtl/xlate/sb_xlate_leaf.sv
 
-.PHONY: pnr-gate pnr-gate-rtl pnr-gate-synth
+.PHONY: pnr-gate pnr-gate-units pnr-gate-rtl pnr-gate-synth
+
+pnr-gate-units: SIM_RANDOM_START :=
+pnr-gate-units: SIM_TIMEOUT := 7200
+pnr-gate-units:
+	@mkdir -p $(PNR_GATE_DIR); \
+	grep -v -x -F $(foreach source,$(PNR_UNIT_SOURCES),-e $(source)) rtl/sb_top.f > $(PNR_GATE_DIR)/units.f; \
+	for unit in $(PNR_GATE_UNITS); do \
+	  netlist=$(PNR_DIR)/synth/$$unit/$$(case $$unit in csr) echo sb_csr;; prefetch) echo sb_prefetch;; \
+	    maint) echo sb_maint;; axi) echo sb_axi_master;; xlate) echo sb_xlate;; esac).v; \
+	  test -f $$netlist || { echo "pnr: no netlist $$netlist, run make pnr-synth UNIT=$$unit first"; exit 1; }; \
+	  echo $$netlist >> $(PNR_GATE_DIR)/units.f; \
+	done; \
+	test $$(wc -l < rtl/sb_top.f) -eq $$(( $$(wc -l < $(PNR_GATE_DIR)/units.f) - 5 + 8 )) || \
+	  { echo "pnr: rtl/sb_top.f does not list the eight sources of the five units"; exit 1; }; \
+	printf '%s\n' $(PNR_CELL_MODELS) >> $(PNR_GATE_DIR)/units.f
+	$(call sim_cocotb,$(PNR_GATE_DIR)/units,$(PNR_GATE_DIR)/units.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,-nospecify)
 
 pnr-gate-synth:
 	$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/gatesynth
