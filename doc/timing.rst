@@ -685,13 +685,62 @@ What synthesis flagged in the RTL
   design. Most are unused control fields.
 * No latch, combinational loop or multiply driven net was reported.
 
+Place and route
+---------------
+
+``make pnr`` lays the design out one unit at a time in the stock ASAP7 flow
+of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
+``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. Each run ends with
+``syn/pnr/signoff.tcl``, which writes the figures below after the flow's
+own extraction. The engines are laid out at the reduced size given in the
+README (Place and route) and the other units at full size.
+
+The layout constraints are those of synthesis but for the reset. ``rst_ni``
+is timed as a data input (900 ps maximum, 50 ps minimum), because inside
+``sb_top`` it comes from the reset synchronizer, a register on the same
+clock. Its recovery and removal checks therefore count from the first
+placement on. The constraints have no timing exception. The repair steps
+aim 20 ps past zero slack, for setup and for hold, because the extraction
+after routing differs a little from their estimates.
+
+A unit passes when every net is routed, the router reports no violation,
+the worst setup slack at WC (SS, 0.63 V, 100 C) and the worst hold slack at
+BC (FF, 0.77 V, 25 C) are not negative, and the equivalence checker proves
+the routed netlist equal to the unit's RTL with the macros compared at
+their pins. The slack figures are in ps.
+
+PNR_RESULTS_TABLE
+
+Cells, area and macros are counted from the routed layout, without fill,
+tap and decap cells. The synthesis cell counts were:
+
+PNR_SYNTH_TABLE
+
+Notes on these runs:
+
+* The RAM macros have one timing view, which the flow uses at both corners.
+* At BC the flow reports that the FF library's XOR2x2 and XNOR2x2 cells
+  have an arc from A to Y that the linked cell lacks (STA-1122), and it
+  skips that arc. A hold path through the A pin of one of those two cells
+  may therefore go untimed at BC. We did not count how many such paths the
+  units have.
+* Only the router's own design rule check was run. The KLayout deck of the
+  platform was not run on the merged GDS.
+* The units are laid out alone, so every port is a pin on the edge of the
+  block with the same 900 ps budget on the other side. The wires between
+  units inside ``sb_top`` are not part of any run.
+
+Gate-level test
+---------------
+
+PNR_GATE_TEXT
+
 What was not run
 ----------------
 
-* No place and route, so no routed timing, clock tree or hold figures.
-* Hold is not timed by synthesis, and the fast corner was not run.
-* The netlists were not checked for equivalence, beyond the synthesis run's
-  own self-check.
+* Hold is not timed by synthesis. It is timed at BC in the layout runs only.
+* The whole design was not laid out in one piece, and the engines were not
+  laid out at their released sizes.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

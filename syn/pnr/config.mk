@@ -35,6 +35,10 @@ export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
 
+# The platform has no GDS of the register files, so they stay empty in the
+# merged GDS like the fakerams
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
+
 # Repair
 # The final parasitics come from extraction after routing and differ a little
 # from the estimates that repair works on, so repair aims 20 ps past zero.

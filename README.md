@@ -114,6 +114,7 @@ part of it yet (see Known issues). With a venv in place, the targets can be run 
 | `make coverage SB_VENV=build/venv` | top-level and unit suites with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit (report in `build/coverage/`) |
 | `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
+| `make pnr SB_VENV=build/venv` | synthesis, place and route, and the equivalence check of every unit at two corners, then the gate-level test of sb_top (outside CI, see below) |
 
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
@@ -126,6 +127,37 @@ offered requests per throughput mix after 2,000 of warm-up, chains of every
 length from 1 to the cache's PID count with clients ready and again over a
 50%-miss background, and at least 5,000 hits per cache with every PID busy.
 Its figures are written to `build/dv/targets_long.rst`.
+
+## Place and route
+
+The whole design is 1.66 million cells, so `make pnr` lays it out one unit
+at a time in the stock ASAP7 flow of OpenROAD-flow-scripts, with the
+settings in `syn/pnr/config.mk` and the constraints in
+`syn/pnr/constraints.sdc`. The register block, prefetcher, maintenance
+engine, AXI master and translation unit are laid out at full size. The
+engines are laid out at a reduced size, through the tops in `syn/pnr/tops/`:
+
+| Setting | Release (QPC / CQC / SRQC / MPT / MTT) | Layout, every engine |
+|---|---|---|
+| Sets | 512 / 256 / 128 / 512 / 1,024 | 64 |
+| PIDs | 64 / 32 / 32 / 64 / 128 | 8 |
+| Retry slots | 16 | 4 |
+| Write-back slots | 32 / 16 / 16 / 32 / 64 | 4 |
+| Data write queue | 8 | 4 |
+| Ways, line and entry bytes, response FIFO depth, ports, 512-bit AXI data | as released | as released |
+
+Even so the engines stay far above the 40,000 cells that we aimed to keep
+each run under (132,322 cells for CQC and 353,951 for QPC in synthesis).
+Their cells are in the datapath, which does not shrink with sets or PIDs:
+the stage registers that carry four ways of a line, the SECDED encoders and
+decoders of every bank, and the response router's nine ports. Cutting them
+would change what is laid out, so the engines were run at these sizes
+anyway. Every unit is signed off at two corners, setup at WC and hold at BC,
+and its routed netlist is checked against its RTL by the equivalence
+checker. The gate-level test runs on the synthesized netlist of the whole
+`sb_top` at the release's sizes, since `sb_top` fixes the engine sizes.
+The figures and the pass criteria are in `doc/timing.rst` (Place and
+route).
 
 ## Measured results
 
