@@ -100,7 +100,7 @@ pnr-eqcheck:
 	cp $$routed $$work/in/net.v; cp -r $$run/stages $$work/in/stages; \
 	libs=""; for lib in $(PNR_CELL_LIBS); do libs="$$libs $(PNR_LIB_DIR)/$$lib"; done; \
 	for macro in $(PNR_MACRO_LIBS); do libs="$$libs $(PNR_LIB_DIR)/$$macro.lib"; done; \
-	boxes=""; for macro in $(PNR_MACRO_LIBS); do boxes="$$boxes --blackbox $$macro"; done; \
+	boxes=""; for macro in $(PNR_MACRO_LIBS); do boxes="$$boxes --lib $(PNR_LIB_DIR)/$$macro.lib"; done; \
 	( cd $$run/src && $(GATESYN) ref --top $$top $$boxes -o $$work/in/ref.v --findings $$work/findings.txt \
 	    $$(grep -v '^\s*$$' ../files.f) ) > $$work/ref.log 2>&1 || { tail -n 20 $$work/ref.log; echo "pnr: no reference for $(UNIT)"; exit 1; }; \
 	{ echo "input_paths:"; \
