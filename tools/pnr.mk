@@ -147,14 +147,12 @@ pnr-gate-units: SIM_TIMEOUT := 7200
 pnr-gate-units:
 	@mkdir -p $(PNR_GATE_DIR); \
 	grep -v -x -F $(foreach source,$(PNR_UNIT_SOURCES),-e $(source)) rtl/sb_top.f > $(PNR_GATE_DIR)/units.f; \
-	for unit in $(PNR_GATE_UNITS); do \
-	  netlist=$(PNR_DIR)/synth/$$unit/$$(case $$unit in csr) echo sb_csr;; prefetch) echo sb_prefetch;; \
-	    maint) echo sb_maint;; axi) echo sb_axi_master;; xlate) echo sb_xlate;; esac).v; \
-	  test -f $$netlist || { echo "pnr: no netlist $$netlist, run make pnr-synth UNIT=$$unit first"; exit 1; }; \
+	test $$(wc -l < rtl/sb_top.f) -eq $$(( $$(wc -l < $(PNR_GATE_DIR)/units.f) + $(words $(PNR_UNIT_SOURCES)) )) || \
+	  { echo "pnr: rtl/sb_top.f does not list the sources of the five units as expected"; exit 1; }; \
+	for netlist in $(foreach unit,$(PNR_GATE_UNITS),$(PNR_DIR)/synth/$(unit)/$(call pnr_top,$(unit)).v); do \
+	  test -f $$netlist || { echo "pnr: no netlist $$netlist, run make pnr-synth for its unit first"; exit 1; }; \
 	  echo $$netlist >> $(PNR_GATE_DIR)/units.f; \
 	done; \
-	test $$(wc -l < rtl/sb_top.f) -eq $$(( $$(wc -l < $(PNR_GATE_DIR)/units.f) - 5 + 8 )) || \
-	  { echo "pnr: rtl/sb_top.f does not list the eight sources of the five units"; exit 1; }; \
 	printf '%s\n' $(PNR_CELL_MODELS) >> $(PNR_GATE_DIR)/units.f
 	$(call sim_cocotb,$(PNR_GATE_DIR)/units,$(PNR_GATE_DIR)/units.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,-nospecify)
 
