@@ -709,12 +709,72 @@ BC (FF, 0.77 V, 25 C) are not negative, and the equivalence checker proves
 the routed netlist equal to the unit's RTL with the macros compared at
 their pins. The slack figures are in ps.
 
-PNR_RESULTS_TABLE
+From ``make pnr-unit UNIT=NAME`` (the flow's figures in
+``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
+took. The RTL is the same in every one of them.
+
+========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+CSR       4b1a1ef  12,595   0       1,784.3     14,019 of 14,019    0    +570.5    +30.4    +888.5    +36.5    equal        pass    71
+Prefetch  bb323c3  4,959    0       450.4       5,016 of 5,016      0    +1,122.0  +34.0    +1,160.3  +36.6    equal        pass    141
+Maint     4b1a1ef  3,734    0       510.4       4,106 of 4,106      0    +744.5    +30.7    +986.2    +35.1    equal        pass    61
+AXI       bb323c3  14,425   0       1,540.8     18,266 of 18,266    0    +529.7    +33.9    +942.3    +58.3    equal        pass    102
+Xlate     4b1a1ef  35,405   0       4,799.0     37,081 of 37,081    0    +454.1    +24.4    +827.8    +52.9    equal        pass    309
+CQC       bb323c3  203,760  63      49,902.4    214,695 of 214,695  0    +202.3    +18.5    +716.1    +30.0    equal        pass    978
+MTT       4476505  143,089  33      40,321.6    148,159 of 148,159  0    +138.4    +20.1    +682.1    +30.0    equal        pass    582
+========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+
+The CQC run stopped at the merge of the GDS, after its final report,
+because the platform has no GDS of the register file macros. Commit a240b57
+lets them stay empty, as the platform already lets the fakerams. Its
+figures and its routed netlist come from the final report, which the flow
+writes before the merge.
+
+QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
+55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
+to the line RAM, which at eight PIDs is built from flops) did not close. The
+first run, at 23f2d76, was killed (signal 9) in global placement at a peak
+of 4.8 GB, while other jobs had filled the machine's memory. The second
+run, at 30556c4, placed the unit and built its clock tree, and then hold
+repair found 44,333 endpoints below the 20 ps hold margin. It stopped at
+its buffer limit after 127,798 hold buffers, and again after 152,835 more
+following global routing, where 20,902 endpoints still missed hold and the
+worst setup slack had fallen to -745 ps (-936 ps after the clock tree).
+Global routing started with 644,453 tracks of overflow. The run was still in the repair after global routing when these figures were recorded. We did
+not find which endpoints miss hold. The count is close to the number of
+data, address and enable pins of the 410 macros, which points at the
+macro inputs, but this was not checked. QPC is therefore a miss, with no
+routed figures, and the equivalence check was not run on it.
+
+SRQC and MPT were not laid out, for lack of time. At the reduced size their
+configurations equal that of CQC but for the context type, so they differ
+from it only in the request and response types and the context adapter.
 
 Cells, area and macros are counted from the routed layout, without fill,
-tap and decap cells. The synthesis cell counts were:
+tap and decap cells. The synthesis figures below are from ``make pnr-synth
+UNIT=NAME``, against the layout constraints.
 
-PNR_SYNTH_TABLE
+========  =======  =======  =========  ==========  =======================================================
+Unit      Commit   Cells    Registers  Area (um2)  Macros
+========  =======  =======  =========  ==========  =======================================================
+CSR       4b1a1ef  8,729    2,016      1,461.4     none
+Prefetch  bb323c3  4,702    515        497.9       none
+Maint     4b1a1ef  3,097    756        459.3       none
+AXI       bb323c3  6,483    1,265      926.8       none
+Xlate     4b1a1ef  28,202   6,551      4,198.2     none
+CQC       bb323c3  132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
+MTT       4476505  108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
+QPC       30556c4  353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64
+========  =======  =======  =========  ==========  =======================================================
+
+Of the 372 register files of QPC, 135 hold the response router's banks,
+90 the data write queue, 51 each the payload RAMs of the outstanding
+manager and the retry queue, and 45 the write-back data. Each of these is
+a line or a request wide (about 2,060 bits, so 45 files or more side by
+side) and no deeper than 32 words, so cutting sets or PIDs does not remove
+any of them. The same holds for the line-wide stage registers, which is why
+the engines stay large at any number of sets or PIDs.
 
 Notes on these runs:
 
@@ -733,7 +793,33 @@ Notes on these runs:
 Gate-level test
 ---------------
 
-PNR_GATE_TEXT
+``make pnr-gate-units`` runs ``dv/gate/test_gate.py`` on ``sb_top`` with the
+register block, prefetcher, maintenance engine, AXI master and translation
+unit replaced by their synthesis netlists from ``make pnr-synth`` (the runs
+in the table above) and the engines in RTL. The netlists run on the
+platform's RVT cell models, and every register starts from X. The first
+test checks that every control output is known from the first cycle out of
+reset and that every register reads its reset value. The second sends a
+miss and then a hit to QPC and to MTT, evicts a dirty QPC line and waits
+for its write-back, and takes a QPC read-lock with a read held behind it
+until the write-unlock. The reference model checks every response and
+every host write, as in the top-level suite.
+
+=============================  =======  ===========  =================
+Run                            Commit   Tests        Make target
+=============================  =======  ===========  =================
+Five units as netlists         30556c4  2 of 2 pass  ``pnr-gate-units``
+RTL, as the control            4476505  2 of 2 pass  ``pnr-gate-rtl``
+=============================  =======  ===========  =================
+
+The engines have not been simulated as gates. The reduced engines exist
+only as layout tops, which ``sb_top`` does not take, and the release
+engines are only in the netlist of the whole ``sb_top`` (1,756,906 cells,
+217,288 registers, from ``make pnr-gate-synth`` at cc8d88b, which is
+``make synth``: netlist -1,714 ps, estimate +44 ps). ``make pnr-gate``
+runs the test on that netlist. The simulator had taken 15 GB by the time
+it reached the first test, on a machine of 24 GB shared with other jobs,
+so we stopped it, and it has not been run to the end.
 
 What was not run
 ----------------

@@ -194,11 +194,13 @@ the mutants about 40.
 | The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
+| Place and route per unit at 3.0 ns: every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size did not close (hold repair stopped at its buffer limit with 20,902 endpoints missing hold and setup at -745 ps after global routing; see `doc/timing.rst`, Place and route); SRQC and MPT not run | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all seven laid-out units (CQC, with 63 macros compared at their pins, in 246 s), QPC not checked, since it was not routed | pass (7 units) | `make pnr-eqcheck UNIT=NAME` |
+| Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
-Place and route, hold timing at the fast corner, the equivalence check of a
-netlist and the gate-level test have not been run. `doc/timing.rst` has the
-synthesis figures per engine and the worst paths.
+`doc/timing.rst` has the synthesis figures per engine, the worst paths and
+the figures of every layout run (Place and route).
 
 ## Known issues
 
@@ -270,7 +272,21 @@ Targets and sign-off
   nets stay unbuffered in the netlist. The QPC engine synthesized alone,
   which missed the estimate by 4 ps at 889f9d2 on the host address add
   between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
-  Nothing has been placed and routed.
+  The design has been placed and routed one unit at a time, never whole,
+  and the engines only at the reduced size (see Place and route).
+- Place and route: the QPC engine does not close at the reduced size. Hold
+  repair after the clock tree found 44,333 endpoints short of hold and ran
+  into its buffer limit twice, and setup fell to -745 ps. Which endpoints
+  these are was not traced. Two runs were made (the first was killed for
+  memory by the machine), so QPC is recorded as a miss. SRQC and MPT were
+  not laid out. The engines are laid out only at the reduced size, which is
+  still three to nine times the 40,000 cells we aimed at, and no unit was
+  run inside `sb_top`, so the wires between units are not timed. The
+  gate-level test covers the five units around the engines. The netlist of
+  the whole `sb_top` did not fit the machine's memory beside other jobs. At BC
+  the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
+  library (STA-1122), so a hold path through them may go untimed. Details
+  are in `doc/timing.rst` (Place and route).
 - The proof of M070 (`make -C dv/formal/mutants M070`) takes longer since
   the router's S5 bank keeps its own ring (0a9ea8c). On a machine with a
   load near 17 it ran past its 900 s limit. Given 1,500 s it passed in
