@@ -723,6 +723,7 @@ AXI       bb323c3  14,425   0       1,540.8     18,266 of 18,266    0    +529.7 
 Xlate     4b1a1ef  35,405   0       4,799.0     37,081 of 37,081    0    +454.1    +24.4    +827.8    +52.9    equal        pass    309
 CQC       bb323c3  203,760  63      49,902.4    214,695 of 214,695  0    +202.3    +18.5    +716.1    +30.0    equal        pass    978
 MTT       4476505  143,089  33      40,321.6    148,159 of 148,159  0    +138.4    +20.1    +682.1    +30.0    equal        pass    582
+QPC       30556c4  826,629  410     190,068.8   888,681 of 888,681  0    -558.1    -397.6   +367.6    -676.7   unfinished   miss    2,572
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The CQC run stopped at the merge of the GDS, after its final report,
@@ -733,7 +734,8 @@ writes before the merge.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
-to the line RAM, which at eight PIDs is built from flops) did not close. The
+to the line RAM, which at eight PIDs is built from flops) was routed without
+a violation but misses both setup (-558 ps at WC) and hold (-398 ps at BC). The
 first run, at 23f2d76, was killed (signal 9) in global placement at a peak
 of 4.8 GB, while other jobs had filled the machine's memory. The second
 run, at 30556c4, placed the unit and built its clock tree, and then hold
@@ -741,11 +743,23 @@ repair found 44,333 endpoints below the 20 ps hold margin. It stopped at
 its buffer limit after 127,798 hold buffers, and again after 152,835 more
 following global routing, where 20,902 endpoints still missed hold and the
 worst setup slack had fallen to -745 ps (-936 ps after the clock tree).
-Global routing started with 644,453 tracks of overflow. The run was still in the repair after global routing when these figures were recorded. We did
-not find which endpoints miss hold. The count is close to the number of
-data, address and enable pins of the 410 macros, which points at the
-macro inputs, but this was not checked. QPC is therefore a miss, with no
-routed figures, and the equivalence check was not run on it.
+The two repairs inserted 280,633 hold buffers, and the routed unit has
+826,629 cells.
+Global routing started with 644,453 tracks of overflow. The worst hold
+path in the report after global routing runs from the input port
+``req_i[2600]`` (50 ps minimum input delay) through three cells into
+``u_tag_pipe.s1_data_q[260]``, whose clock pin sees the edge 960 ps after
+the clock port does, through a tree of about twenty levels on a die some 750 um wide, and misses
+by 790 ps. The clock skew between registers reaches 562 ps as well. The
+input delays are taken against the clock at the port, which suits a small
+unit, whose tree is short, but not one of this size, where the launching
+registers of the neighbours would sit on the same deep tree. Only the
+reported paths were read, so it was not checked that the other endpoints
+are of this kind too, though QPC has 55,263 pins. Taking the ports against
+the tree's insertion delay would be the next step, and was not tried.
+We count QPC as a miss after these two runs. The equivalence check of its
+routed netlist was started and had not finished when these figures were
+recorded.
 
 SRQC and MPT were not laid out, for lack of time. At the reduced size their
 configurations equal that of CQC but for the context type, so they differ

@@ -194,8 +194,8 @@ the mutants about 40.
 | The same, netlist before buffering | no negative slack | -2,073 ps at a1ec9ea (release select to the line RAM read address, two unbuffered macro nets); -2,351 ps at 0fa0d09 (release engine to the response RAM write enable) | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +21 ps / -1,660 ps at a1ec9ea (release close and S5 bank change, poisoned-lock change); +11 ps / -9,565 ps at 0fa0d09; 216,177 registers | pass / miss | `make synth` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
-| Place and route per unit at 3.0 ns: every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size did not close (hold repair stopped at its buffer limit with 20,902 endpoints missing hold and setup at -745 ps after global routing; see `doc/timing.rst`, Place and route); SRQC and MPT not run | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all seven laid-out units (CQC, with 63 macros compared at their pins, in 246 s), QPC not checked, since it was not routed | pass (7 units) | `make pnr-eqcheck UNIT=NAME` |
+| Place and route per unit at 3.0 ns: every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route); SRQC and MPT not run | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all seven laid-out units (CQC, with 63 macros compared at their pins, in 246 s), the check of the routed QPC netlist had not finished when this was recorded | pass (7 units) | `make pnr-eqcheck UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -274,11 +274,14 @@ Targets and sign-off
   between two ports, meets it by 11 ps at a1ec9ea (netlist -2,073 ps).
   The design has been placed and routed one unit at a time, never whole,
   and the engines only at the reduced size (see Place and route).
-- Place and route: the QPC engine does not close at the reduced size. Hold
-  repair after the clock tree found 44,333 endpoints short of hold and ran
-  into its buffer limit twice, and setup fell to -745 ps. Which endpoints
-  these are was not traced. Two runs were made (the first was killed for
-  memory by the machine), so QPC is recorded as a miss. SRQC and MPT were
+- Place and route: the QPC engine does not close at the reduced size. It
+  routes with no violation, but its worst setup slack at WC is -558 ps and
+  its worst hold slack at BC -398 ps. Hold repair after the clock tree found
+  44,333 endpoints short of hold and ran into its buffer limit twice. The
+  worst of them are input ports, timed against the clock at the port while
+  their registers see the edge up to about 1 ns later through the unit's
+  deep tree. Two runs were made (the first was killed for memory by the
+  machine), so QPC is recorded as a miss. SRQC and MPT were
   not laid out. The engines are laid out only at the reduced size, which is
   still three to nine times the 40,000 cells we aimed at, and no unit was
   run inside `sb_top`, so the wires between units are not timed. The
