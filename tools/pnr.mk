@@ -2,7 +2,7 @@
 #
 #   make pnr-synth UNIT=csr     synthesis of one unit for the layout (gatesyn)
 #   make pnr-layout UNIT=csr    the stock ASAP7 flow on that netlist (laypnr)
-#   make pnr-eqcheck UNIT=csr   routed netlist against the RTL (eqcheck)
+#   make pnr-equiv UNIT=csr   routed netlist against the RTL (eqcheck)
 #   make pnr-unit UNIT=csr      the three in turn, then the summary
 #   make pnr                    every unit of PNR_UNITS, then the gate-level test
 #
@@ -21,7 +21,7 @@ PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
 PNR_EQ_WALL  ?= 3600
 UNIT         ?= csr
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-eqcheck pnr-summary
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equiv pnr-summary
 
 # Every unit, then the gate-level test. A unit that misses does not stop the
 # others, and the target fails at the end.
@@ -42,7 +42,7 @@ pnr-unit:
 	$(pnr_check_unit)
 	$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
-	-$(MAKE) --no-print-directory pnr-eqcheck UNIT=$(UNIT)
+	-$(MAKE) --no-print-directory pnr-equiv UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-summary UNIT=$(UNIT)
 
 pnr-summary:
@@ -91,7 +91,7 @@ PNR_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT
                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 PNR_MACRO_LIBS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
-pnr-eqcheck:
+pnr-equiv:
 	$(pnr_check_unit)
 	@run=$(PNR_DIR)/synth/$(UNIT); top=$(call pnr_top,$(UNIT)); \
 	routed=$(PNR_DIR)/layout/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v; \
