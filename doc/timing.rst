@@ -723,7 +723,7 @@ AXI       bb323c3  14,425   0       1,540.8     18,266 of 18,266    0    +529.7 
 Xlate     4b1a1ef  35,405   0       4,799.0     37,081 of 37,081    0    +454.1    +24.4    +827.8    +52.9    equal        pass    309
 CQC       bb323c3  203,760  63      49,902.4    214,695 of 214,695  0    +202.3    +18.5    +716.1    +30.0    equal        pass    978
 MTT       4476505  143,089  33      40,321.6    148,159 of 148,159  0    +138.4    +20.1    +682.1    +30.0    equal        pass    582
-QPC       30556c4  826,629  410     190,068.8   888,681 of 888,681  0    -558.1    -397.6   +367.6    -676.7   unfinished   miss    2,572
+QPC       30556c4  826,629  410     190,068.8   888,681 of 888,681  0    -558.1    -397.6   +367.6    -676.7   equal        miss    2,572
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The CQC run stopped at the merge of the GDS, after its final report,
@@ -757,9 +757,9 @@ registers of the neighbours would sit on the same deep tree. Only the
 reported paths were read, so it was not checked that the other endpoints
 are of this kind too, though QPC has 55,263 pins. Taking the ports against
 the tree's insertion delay would be the next step, and was not tried.
-We count QPC as a miss after these two runs. The equivalence check of its
-routed netlist was started and had not finished when these figures were
-recorded.
+We count QPC as a miss after these two runs. Its routed netlist, hold
+buffers included, was still proved equal to its RTL, with the 410 macros
+compared at their pins (327 s).
 
 SRQC and MPT were not laid out, for lack of time. At the reduced size their
 configurations equal that of CQC but for the context type, so they differ
