@@ -121,6 +121,7 @@ place, the targets can be run one at a time:
 | `make coverage SB_VENV=build/venv` | top-level and unit suites on Verilator with line and branch coverage: at least 90% of the RTL's lines and branches, and every bin of the test plan's cover points hit or excluded with a reason (report in `build/coverage/`) |
 | `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
+| `make pnr SB_VENV=build/venv` | synthesis, place and route, and the equivalence check of every unit at two corners, then the gate-level test of sb_top (outside CI, see below) |
 
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
@@ -199,6 +200,37 @@ Coverage costs about 95 minutes of CPU time, of which the build is about
 alone first (154 us in 171 CPU-seconds) and estimated the whole suite at
 about 65 minutes, so the whole suite stays in CI, not a part of it.
 
+## Place and route
+
+The whole design is 1.66 million cells, so `make pnr` lays it out one unit
+at a time in the stock ASAP7 flow of OpenROAD-flow-scripts, with the
+settings in `syn/pnr/config.mk` and the constraints in
+`syn/pnr/constraints.sdc`. The register block, prefetcher, maintenance
+engine, AXI master and translation unit are laid out at full size. The
+engines are laid out at a reduced size, through the tops in `syn/pnr/tops/`:
+
+| Setting | Release (QPC / CQC / SRQC / MPT / MTT) | Layout, every engine |
+|---|---|---|
+| Sets | 512 / 256 / 128 / 512 / 1,024 | 64 |
+| PIDs | 64 / 32 / 32 / 64 / 128 | 8 |
+| Retry slots | 40 / 40 / 40 / 40 / 48 | 4 |
+| Write-back slots | 32 / 16 / 16 / 32 / 64 | 4 |
+| Data write queue | 24 | 4 |
+| Ways, line and entry bytes, response FIFO depth, ports, 512-bit AXI data | as released | as released |
+
+Even so the engines stay far above the 40,000 cells that we aimed to keep
+each run under (132,322 cells for CQC and 353,951 for QPC in synthesis).
+Their cells are in the datapath, which does not shrink with sets or PIDs:
+the stage registers that carry four ways of a line, the SECDED encoders and
+decoders of every bank, and the response router's nine ports. Cutting them
+would change what is laid out, so the engines were run at these sizes
+anyway. Every unit is signed off at two corners, setup at WC and hold at BC,
+and its routed netlist is checked against its RTL by the equivalence
+checker. The gate-level test runs on the synthesized netlist of the whole
+`sb_top` at the release's sizes, since `sb_top` fixes the engine sizes.
+The figures and the pass criteria are in `doc/timing.rst` (Place and
+route).
+
 ## Measured results
 
 Figures from the commit of this release, unless a row names another commit.
@@ -237,11 +269,13 @@ eight-core machine shared with other jobs (see CI times).
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
+| Place and route per unit at 3.0 ns: every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route); SRQC and MPT not run | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight laid-out units, QPC included (its 410 macros compared at their pins, in 327 s) | pass | `make pnr-equiv UNIT=NAME` |
+| Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
-Place and route, hold timing at the fast corner, the equivalence check of a
-netlist and the gate-level test have not been run. `doc/timing.rst` has the
-synthesis figures per engine and the worst paths.
+`doc/timing.rst` has the synthesis figures per engine, the worst paths and
+the figures of every layout run (Place and route).
 
 ## Known issues
 
@@ -332,8 +366,23 @@ Targets and sign-off
   (`doc/timing.rst`, Line RAM read and release RAM enable). The whole
   design at 36326b6 meets the estimate by 43 ps, and its netlist misses by
   3,658 ps on the release RAM's write address, whose second macro net
-  synthesis drives with an AOI21x1 (4.5 ns). Nothing has been placed and
-  routed.
+  synthesis drives with an AOI21x1 (4.5 ns).
+- Place and route: the QPC engine does not close at the reduced size. It
+  routes with no violation, but its worst setup slack at WC is -558 ps and
+  its worst hold slack at BC -398 ps. Hold repair after the clock tree found
+  44,333 endpoints short of hold and ran into its buffer limit twice. The
+  worst of them are input ports, timed against the clock at the port while
+  their registers see the edge up to about 1 ns later through the unit's
+  deep tree. Two runs were made (the first was killed for memory by the
+  machine), so QPC is recorded as a miss. SRQC and MPT were
+  not laid out. The engines are laid out only at the reduced size, which is
+  still three to nine times the 40,000 cells we aimed at, and no unit was
+  run inside `sb_top`, so the wires between units are not timed. The
+  gate-level test covers the five units around the engines. The netlist of
+  the whole `sb_top` did not fit the machine's memory beside other jobs. At BC
+  the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
+  library (STA-1122), so a hold path through them may go untimed. Details
+  are in `doc/timing.rst` (Place and route).
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
   every cycle, and the router writes the release RAM at every accept, taken
   or not, so that the release engine's select and close reach only the
