@@ -83,6 +83,7 @@ sb_top  36326b6  1,753,173  217,295    783,509     -3,658    -12,430,743  +43 ps
 QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445 ps 291
 QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps    486
 MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps    581
+QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps    175
 ======  =======  =========  =========  ==========  ========  ===========  ========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -639,6 +640,19 @@ registers more than at a1ec9ea, about 9,800 um2 more area and 374 macros
 fakeregfile_64x64). MTT meets the estimate with 72 ps to spare, and its
 worst netlist path is the S3 control word to the data bank address
 (-442 ps).
+
+The row at 530eb42 is the QPC engine with the three changes together: the
+retry and write queue sizing, the outstanding manager split with its line
+RAM and release RAM changes, and the lock-record match of the tag pipeline.
+It meets the estimate by 18 ps, and its netlist before buffering misses by
+1,799 ps. The worst netlist paths are in the write queue's drain choice:
+from its stage valid into the registered candidate index (-1,799 ps, depth
+46) and into the second RAM's read address (-1,511 ps), and from the
+scrubber's stage into the same index (-1,112 ps, depth 40). These are logic
+depth, not macro nets, so they belong to the RTL fixes still open. Next come
+the S5 control word into the response router's bank write enable
+(-1,097 ps) and the retry queue head into the payload RAM's write enable
+(-1,053 ps).
 
 Macros
 ------
