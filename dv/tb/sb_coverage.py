@@ -403,7 +403,9 @@ def counter_wrap_event(name):
 
 
 # Short throughput cases of one cache
-@CoverPoint("top.throughput.case", xf=lambda case: case, bins=["qpc miss burst", "qpc one data bank"])
+@CoverPoint("top.throughput.case", xf=lambda case: case, bins=["qpc miss burst", "qpc one data bank",
+                                                                   "qpc one data bank write burst",
+                                                                   "qpc one data bank slow writes"])
 def _sample_throughput_case(case):
     pass
 

@@ -168,3 +168,135 @@ async def test_qpc_one_bank_writes(dut):
     assert not astray, f"{len(astray)} lines not in their bank-0 way, first {astray[0]:#x}"
     assert refused == 0, f"{refused} cycles with a request refused, {late_grant(offered_late, start)}"
     assert all(p.status == ST_OK for p in stream)
+
+
+async def bank_zero_resident(env, count):
+    """The 16 hot lines and count more, all resident in bank 0 and settled there."""
+    hot, fresh, _ = bank_zero_lines()
+    written = fresh[:count]
+    await env.warm("qpc", [index_of(line) for line in hot + written], limit=8000)
+    await env.cycles(20)
+    return hot, written
+
+
+def stored_value(inject, line):
+    set_index, tag = QPC.set_of_line(line), QPC.tag_of_line(line)
+    return inject.stored_line("qpc", set_index, 0 if tag == 0 else 1)
+
+
+def undrained(env, inject, lines):
+    return [line for line in lines if stored_value(inject, line) != env.model["qpc"].lines[line].value]
+
+
+@cocotb.test()
+async def test_qpc_one_bank_write_burst(dut):
+    """Sixty QPC hits at one per cycle, 18 of them writes to distinct lines, every line in data bank 0, then a pause.
+
+    Every request reads bank 0 at S3, so no queued line can drain during the
+    burst. A write is granted while Q + F + 2 <= 24 (queued lines, new writes
+    in S1 to S5, the write itself and the install's spare entry), so 23
+    writes to new lines pass with nothing drained and the burst has 18. The
+    first write is granted in cycle 3 of the burst and queued at its S5, so it
+    is 48 cycles old only from about cycle 56, and a free cycle the queue
+    would take costs nothing. It reaches the 64-cycle ask at about cycle 72,
+    after the last grant in cycle 59. The specification therefore promises
+    no refused cycle. With the earlier 8-entry queue the same check lets
+    only 7 writes to new lines through, so the 8th, in cycle 26 of the
+    burst, would have been refused.
+    """
+    env = await bring_up(dut, "test_qpc_one_bank_write_burst", seed=1703, watchdog=3000)
+    rng = random.Random(1703)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    inject = Injector(env)
+    count, writes = 60, 18
+    hot, targets = await bank_zero_resident(env, writes)
+
+    # Writes spread evenly over the burst, each to its own line
+    start = env.cycle + 4
+    stream = []
+    pending_targets = iter(targets)
+    for number in range(count):
+        client = number % NUM_CLIENTS
+        offered = start + number
+        if is_miss(number, writes / count):
+            line = next(pending_targets)
+            stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                    random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
+        else:
+            line = hot[rng.randrange(len(hot))]
+            stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
+
+    refused = await refused_during(env, stream, 1000, "the one-bank write burst")
+    coverage.throughput_case_event("qpc one data bank write burst")
+    env.record_figure("qpc refused request cycles, 18 writes in 60 hits on one data bank", refused, 0,
+                      "cycles", refused == 0, note="1 request per cycle, then a pause")
+    offered_late = [p for p in stream if p.grant != p.presented]
+    late = [p for p in stream if p.latency != 5]
+
+    # In the pause every queued line must reach its bank
+    await env.cycles(100)
+    stale = undrained(env, inject, targets)
+    await env.final_check()
+
+    assert refused == 0, f"{refused} cycles with a request refused, {late_grant(offered_late, start)}"
+    assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
+    assert all(p.status == ST_OK for p in stream)
+    assert not stale, f"{len(stale)} of {writes} written lines not in bank 0 after the pause, first {stale[0]:#x}"
+
+
+@cocotb.test()
+async def test_qpc_one_bank_slow_writes(dut):
+    """1,600 QPC hits at one per cycle on data bank 0, one write in eight, each write to a line not queued.
+
+    The reads go to 16 lines that are never written, so every request reads
+    bank 0 and a queued line drains only in a cycle the queue asks for or
+    takes. The spec puts this rate at the edge of the slow case, where each
+    write drains some 70 cycles after it is queued and costs about one grant
+    slot. At one request per cycle a lost slot leaves a request behind for
+    the rest of the stream, so the refused cycles count that backlog over and
+    over. We bound the cycles with requests offered and none granted instead,
+    by the number of writes.
+    """
+    env = await bring_up(dut, "test_qpc_one_bank_slow_writes", seed=1704, watchdog=3000)
+    rng = random.Random(1704)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    inject = Injector(env)
+    count, spacing, rotation = 1600, 8, 32
+    hot, targets = await bank_zero_resident(env, rotation)
+
+    # A line comes round again 256 cycles after its last write, long after it drained
+    start = env.cycle + 4
+    stream = []
+    writes = 0
+    for number in range(count):
+        client = number % NUM_CLIENTS
+        offered = start + number
+        if number % spacing == spacing - 1:
+            line = targets[writes % rotation]
+            writes += 1
+            stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                    random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
+        else:
+            line = hot[rng.randrange(len(hot))]
+            stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
+
+    port = env.requests["qpc"]
+    idle_before = port.idle_cycles
+    refused = await refused_during(env, stream, count + 2000, "the slow one-bank write stream")
+    lost = port.idle_cycles - idle_before
+    coverage.throughput_case_event("qpc one data bank slow writes")
+    env.record_figure("qpc cycles without a grant, one write in eight on one data bank", lost, writes,
+                      "cycles", lost <= writes, note=f"{count} requests, 1 per cycle, {refused} refused cycles")
+    late = [p for p in stream if p.latency != 5]
+
+    await env.cycles(100)
+    stale = undrained(env, inject, targets)
+    await env.final_check()
+
+    assert lost <= writes, (f"{lost} cycles with requests offered and none granted, more than the {writes} "
+                            f"writes to bank 0 ({refused} refused cycles)")
+    assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
+    assert all(p.status == ST_OK for p in stream)
+    assert not stale, f"{len(stale)} of {rotation} written lines not in bank 0 after the pause, first {stale[0]:#x}"
