@@ -18,7 +18,7 @@ SIM_RANDOM_START := sb_top
 # five, with the X run)
 SUITE_A := test_basic,test_hazards,test_reset,test_checkers,test_protocol_cases,test_isolation
 SUITE_B := test_host_port,test_random
-SUITE_C := test_locks,test_lock_design,test_ecc,test_ecc_design,test_counters,test_s4_races,test_ecc_tags,test_tag_lock_errors
+SUITE_C := test_locks,test_lock_design,test_ecc,test_ecc_design,test_counters,test_s4_races,test_ecc_tags,test_tag_lock_errors,test_scrub_busy
 SUITE_D := test_targets,test_xlate,test_prefetch,test_maint,test_formal_cases,test_coverage_gaps,test_capacity
 SUITE_ALL := $(SUITE_A),$(SUITE_B),$(SUITE_C),$(SUITE_D)
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)

@@ -1,0 +1,311 @@
+"""The scrubber at short intervals beside one-bank QPC traffic and the write queue's own cycles."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import sb_coverage as coverage
+from ecc_inject import bank_of, tag_layout
+from ecc_scenarios import at_falling_edge, clear_errors, ecc_bring_up, set_scrub_interval, settle_and_check
+from scenarios import random_entry, random_mask
+from sb_types import CONFIGS, NUM_CLIENTS, OP_WRITE, ST_OK
+
+QPC = CONFIGS["qpc"]
+
+# Sets walked by the scrubber, each with a single-bit tag error in way 0
+ERROR_SETS = 380
+
+# Every request and written line sits in way 0 of a set that is a multiple of four, so in bank 0
+HOT = [QPC.line_from(s, 0) for s in range(384, 448, 4)]
+TARGETS = [QPC.line_from(s, 0) for s in range(448, 512, 4)]
+
+# Stage offsets from the pipeline table: a slot in cycle t has its S3 in t + 3
+S3 = 3
+AGED = 48
+MIN_SPACING = 6
+WIDE_INTERVAL = 12
+
+
+def index_of(line):
+    return line << QPC.offset_bits
+
+
+class Watch:
+    """Cycles in which a scrub rewrote a corrected tag word, and in which bank 0 took a write of a target line.
+
+    The scrubber walks the sets in order, so only the next few error sets are
+    polled each cycle.
+    """
+
+    def __init__(self, env, inject):
+        self.env = env
+        self.inject = inject
+        self.tag_ram = inject.tag_ram("qpc")
+        self.bank = inject.data_bank("qpc", 0)
+        self.tags = {}
+        self.next_set = 0
+        self.corrected = {}
+        self.words = {}
+        self.drains = []
+        self.task = None
+
+    def arm(self):
+        self.tags = {s: self.inject._read(self.tag_ram, s) for s in range(ERROR_SETS)}
+        self.words = {line: self.inject._read(self.bank, QPC.set_of_line(line)) for line in TARGETS}
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+
+    def stop(self):
+        self.task.cancel()
+
+    async def run(self):
+        clock = self.env.dut.clk_i
+        while True:
+            await RisingEdge(clock)
+            await ReadOnly()
+            cycle = self.env.cycle
+            for set_index in range(self.next_set, min(self.next_set + 3, ERROR_SETS)):
+                if set_index in self.corrected:
+                    continue
+                if self.inject._read(self.tag_ram, set_index) != self.tags[set_index]:
+                    self.corrected[set_index] = cycle
+            while self.next_set in self.corrected:
+                self.next_set += 1
+            for line, word in self.words.items():
+                now = self.inject._read(self.bank, QPC.set_of_line(line))
+                if now != word:
+                    self.words[line] = now
+                    self.drains.append((cycle, line))
+
+    def reads_between(self, first, last):
+        return sorted(cycle for cycle in self.corrected.values() if first <= cycle <= last)
+
+
+async def offer_segments(env, rng, lengths, write_every):
+    """Runs of one request per cycle, each started once the last is all granted, so a free cycle lies between runs."""
+    stream = []
+    number = 0
+    for length in lengths:
+        begin = env.cycle + 2
+        batch = []
+        for step in range(length):
+            client = number % NUM_CLIENTS
+            offered = begin + step
+            if write_every and number % write_every == write_every - 1:
+                line = TARGETS[(number // write_every) % len(TARGETS)]
+                batch.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                       random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
+            else:
+                line = HOT[rng.randrange(len(HOT))]
+                batch.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
+            number += 1
+        stream += batch
+        await env.wait_for(lambda: all(p.grant is not None for p in batch), length + 400, "a run of requests")
+    return stream
+
+
+def cycle_sets(stream):
+    granted = {p.grant for p in stream}
+    valid = set()
+    for p in stream:
+        valid.update(range(p.presented, p.grant + 1))
+    return granted, valid
+
+
+def spacing_faults(reads):
+    return [(earlier, later) for earlier, later in zip(reads, reads[1:]) if later - earlier < MIN_SPACING]
+
+
+def queue_contests(stream, start, end, slots, drains, interval):
+    """Free cycles that both a queued line of 48 cycles or more and the scrubber want, and what became of them.
+
+    Free cycles come only between runs of one request per cycle, so the scrub
+    read before one is an ask, and the scrubber wants the free cycle when it
+    is six cycles or more after that read and before its next ask. The queue
+    wants it when it holds a line 48 cycles old and has not asked in the four
+    cycles before.
+    """
+    granted, valid = cycle_sets(stream)
+    writes = sorted((p for p in stream if p.op == OP_WRITE), key=lambda p: p.grant)
+    write_grants = {p.grant for p in writes}
+    landed = {}
+    for cycle, line in drains:
+        landed.setdefault(cycle, []).append(line)
+    queued = {}
+    upcoming = iter(writes)
+    following = next(upcoming, None)
+    found = {"contested": 0, "held_off": [], "undrained": [], "no_read": []}
+    for cycle in range(start, end + 1):
+        # A write is in the queue from the cycle after its S5, and a rewrite restarts its age
+        while following is not None and following.grant + 5 < cycle:
+            queued[QPC.line_of(following.index)] = following.grant + 5
+            following = next(upcoming, None)
+        for line in landed.get(cycle - 1, []):
+            queued.pop(line, None)
+        if cycle in valid:
+            continue
+        if not any(cycle - since >= AGED + 2 for since in queued.values()):
+            continue
+        last_slot = max((slot for slot in slots if slot < cycle), default=None)
+        if last_slot is None or not MIN_SPACING <= cycle - last_slot < interval:
+            continue
+
+        # The queue takes or asks for a cycle at most once in five, and its asks are the refused cycles
+        # that no scrub read explains
+        asked = [c for c in range(cycle - 4, cycle) if c in valid and c not in granted and c not in slots]
+        if asked:
+            continue
+        found["contested"] += 1
+        if cycle in slots:
+            ages = sorted(cycle - since for since in queued.values())
+            near = sorted(slot for slot in slots if abs(slot - cycle) <= 2 * interval)
+            drained = [(later, hex(line)) for later in range(cycle, cycle + 8) for line in landed.get(later, [])]
+            found["held_off"].append(f"free cycle {cycle} (queued ages {ages}, scrub slots {near}, "
+                                     f"bank 0 writes {drained})")
+        if not any(cycle < slot <= last_slot + interval + 1 for slot in slots):
+            found["no_read"].append(cycle)
+
+        # A write granted just before or after may probe or rewrite the candidate, which then stays queued
+        if write_grants & set(range(cycle - 2, cycle + 2)):
+            continue
+        if not any(landed.get(later) for later in (cycle + S3, cycle + S3 + 1)):
+            found["undrained"].append(cycle)
+    return found
+
+
+async def scrub_beside_bank_zero(dut, name, seed, interval):
+    """QPC hits on bank 0 in runs with a free cycle between them, and a scrubber walking sets with tag errors.
+
+    Each scrub read is timed by the cycle its corrected tag word is written,
+    which is its S3. In the first phase the runs are short, so free cycles
+    often come within six cycles after a read and must not be used. The
+    reads must be six or more cycles apart, one per period, each in a cycle
+    with no grant. The specification leaves open whether an ask at the end
+    of a period lengthens the period by a cycle, so the count is allowed
+    between one read per interval and one per interval plus one. In the
+    later phases the runs are long and carry writes, so queued lines age and
+    the queue wants some free cycles that the scrubber wants too. There the
+    queue must drain a line and the scrubber must read no set in that slot,
+    and it must still read one by the end of its period.
+    """
+    env, inject = await ecc_bring_up(dut, name, seed=seed)
+    rng = random.Random(seed)
+    error_lines = [QPC.line_from(s, 0) for s in range(ERROR_SETS)]
+    await env.warm("qpc", [index_of(line) for line in error_lines + HOT + TARGETS], limit=10000)
+    await env.cycles(40)
+
+    await at_falling_edge(env)
+    originals = {s: inject.tag_codeword("qpc", s, 0) for s in range(ERROR_SETS)}
+    width = tag_layout("qpc").width
+    for set_index in range(ERROR_SETS):
+        inject.flip_tag("qpc", set_index, 0, [rng.randrange(width)])
+    watch = Watch(env, inject)
+    await RisingEdge(dut.clk_i)
+    watch.arm()
+    watch.start()
+
+    # Reads only, with a free cycle after every run of 3 to 9
+    await set_scrub_interval(env, interval)
+    first_start = env.cycle + 2
+    reads_only = await offer_segments(env, rng, [rng.randint(3, 9) for _ in range(60)], 0)
+    first_end = max(p.grant for p in reads_only)
+
+    # Runs of 50 to 60 with one write in eight, so queued lines reach 48 cycles before a free cycle comes
+    second_start = first_end + 2
+    with_writes = await offer_segments(env, rng, [rng.randint(50, 60) for _ in range(14)], 8)
+    second_end = max(p.grant for p in with_writes)
+
+    # The same at a longer interval, where a free cycle can come six cycles or more after a scrub read
+    # and before the scrubber's own ask
+    await set_scrub_interval(env, WIDE_INTERVAL)
+    third_start = env.cycle + 2
+    wider = await offer_segments(env, rng, [rng.randint(50, 60) for _ in range(10)], 8)
+    third_end = max(p.grant for p in wider)
+    await env.cycles(S3 + 4)
+    await set_scrub_interval(env, 0)
+    await env.cycles(100)
+    watch.stop()
+
+    # Scrub reads, placed at their slots
+    granted, valid = cycle_sets(reads_only)
+    first_reads = watch.reads_between(first_start + S3, first_end + S3)
+    off_slot = [read for read in first_reads if read - S3 in granted]
+    window = first_end - first_start + 1
+    fewest, most = window // (interval + 1) - 1, -(-window // interval) + 1
+    after_read = sum(1 for read in first_reads
+                     if any(read - S3 + step not in valid for step in range(1, MIN_SPACING)))
+    widest = max((later - earlier for earlier, later in zip(first_reads, first_reads[1:])), default=0)
+
+    slots = {read - S3 for read in watch.corrected.values()}
+    second_reads = watch.reads_between(second_start + S3, second_end + S3)
+    third_reads = watch.reads_between(third_start + S3, third_end + S3)
+    second = queue_contests(with_writes, second_start, second_end, slots, watch.drains, interval)
+    third = queue_contests(wider, third_start, third_end, slots, watch.drains, WIDE_INTERVAL)
+    contested = second["contested"] + third["contested"]
+    both = sorted(slots & {cycle - S3 for cycle, _ in watch.drains})
+
+    # Every set up to the last one read was corrected, in order, and to its old word
+    walked = sorted(watch.corrected)
+    gaps = [s for s in range(len(walked)) if s not in watch.corrected]
+    wrong = [s for s in walked if inject.tag_codeword("qpc", s, 0) != originals[s]]
+
+    # The sets not reached are corrected by a read, so every flip is counted once
+    left = [env.read("qpc", number % NUM_CLIENTS, index_of(error_lines[s]))
+            for number, s in enumerate(range(len(walked), ERROR_SETS))]
+    await env.wait_done(left, 3000, "the reads of the sets the scrubber did not reach")
+    await env.cycles(20)
+    still = [s for s in range(ERROR_SETS) if inject.tag_codeword("qpc", s, 0) != originals[s]]
+    stale = [line for line in TARGETS
+             if inject.stored_line("qpc", QPC.set_of_line(line), 0) != env.model["qpc"].lines[line].value]
+    env.model["qpc"].events.ecc_found("ecc_corrected", ERROR_SETS)
+    coverage.ecc_event("qpc", "tag", "single", "scrubber", "clean")
+    await clear_errors(env)
+    late = [p for p in reads_only + with_writes + wider if p.latency != 5 or p.status != ST_OK]
+    env.dut._log.info(f"interval {interval}: {len(first_reads)} reads in {window} cycles with free cycles, "
+                      f"{after_read} of them with a free cycle in the five after, widest gap {widest}; "
+                      f"{len(second_reads)} reads over cycles {second_start} to {second_end}, "
+                      f"{second['contested']} free cycles wanted by the queue and the scrubber; "
+                      f"{len(third_reads)} reads over cycles {third_start} to {third_end} at interval {WIDE_INTERVAL}, "
+                      f"{third['contested']} free cycles wanted by both")
+    await settle_and_check(env)
+
+    assert all(bank_of(QPC.set_of_line(line), 0) == 0 for line in HOT + TARGETS)
+    assert first_reads, "no scrub read seen while reads and free cycles alternated"
+    assert not off_slot, f"scrub tag rewrites at {off_slot[:4]} are not three cycles after a cycle with no grant"
+    assert fewest <= len(first_reads) <= most, \
+        f"{len(first_reads)} scrub reads in {window} cycles at interval {interval}, expected {fewest} to {most}"
+    assert widest <= 2 * interval, f"{widest} cycles between two scrub reads at interval {interval}"
+    assert after_read, "no free cycle came within five cycles after a scrub read"
+    for reads, stream in ((first_reads, reads_only), (second_reads, with_writes), (third_reads, wider)):
+        _, offered = cycle_sets(stream)
+        close = [(earlier - S3, later - S3, [c for c in range(earlier - S3 - 8, later - S3 + 2) if c not in offered])
+                 for earlier, later in spacing_faults(reads)]
+        assert not close, f"scrub slots less than six cycles apart, with the free cycles near them: {close[:3]}"
+    second_window = second_end - second_start + 1
+    assert len(second_reads) <= -(-second_window // interval) + 1, \
+        f"{len(second_reads)} scrub reads in {second_window} cycles at interval {interval}"
+    assert contested, "no free cycle was wanted by both an aged queued line and the scrubber"
+    for phase in (second, third):
+        assert not phase["held_off"], f"the scrubber read in free cycles {phase['held_off'][:4]} the write queue wanted"
+        assert not phase["undrained"], f"no bank 0 line drained three cycles after free cycles {phase['undrained'][:4]}"
+        assert not phase["no_read"], f"no scrub read by the end of the period after free cycles {phase['no_read'][:4]}"
+    assert not both, f"a bank 0 line drained in the S3 of scrub slots {both[:4]}"
+    assert len(walked) < ERROR_SETS, f"the scrubber walked past the {ERROR_SETS} sets watched"
+    assert not gaps and not wrong, f"sets skipped {gaps[:4]} or corrected wrongly {wrong[:4]} by the walk"
+    assert not still, f"tags of sets {still[:4]} still differ from the words before the flips"
+    assert not stale, f"{len(stale)} written lines not in bank 0 after the pause, first {stale[0]:#x}"
+    assert not late, f"{len(late)} hits not answered ST_OK at t+5"
+
+
+@cocotb.test()
+async def test_scrub_interval_six_busy(dut):
+    """SCRUB_INTERVAL 6 beside one-bank QPC hits, with free cycles often right after a scrub read."""
+    await scrub_beside_bank_zero(dut, "test_scrub_interval_six_busy", 231, 6)
+
+
+@cocotb.test()
+async def test_scrub_interval_seven_busy(dut):
+    """SCRUB_INTERVAL 7 beside the same traffic."""
+    await scrub_beside_bank_zero(dut, "test_scrub_interval_seven_busy", 232, 7)
