@@ -261,6 +261,9 @@ async def scrub_beside_bank_zero(dut, name, seed, interval):
              if inject.stored_line("qpc", QPC.set_of_line(line), 0) != env.model["qpc"].lines[line].value]
     env.model["qpc"].events.ecc_found("ecc_corrected", ERROR_SETS)
     coverage.ecc_event("qpc", "tag", "single", "scrubber", "clean")
+    coverage.ecc_case_event("scrub beside one-bank traffic")
+    if contested:
+        coverage.ecc_case_event("free cycle wanted by the scrubber and the write queue")
     await clear_errors(env)
     late = [p for p in reads_only + with_writes + wider if p.latency != 5 or p.status != ST_OK]
     env.dut._log.info(f"interval {interval}: {len(first_reads)} reads in {window} cycles with free cycles, "
@@ -284,7 +287,7 @@ async def scrub_beside_bank_zero(dut, name, seed, interval):
                  for earlier, later in spacing_faults(reads)]
         assert not close, f"scrub slots less than six cycles apart, with the free cycles near them: {close[:3]}"
     second_window = second_end - second_start + 1
-    assert len(second_reads) <= -(-second_window // interval) + 1, \
+    assert second_window // (interval + 2) - 1 <= len(second_reads) <= -(-second_window // interval) + 1, \
         f"{len(second_reads)} scrub reads in {second_window} cycles at interval {interval}"
     assert contested, "no free cycle was wanted by both an aged queued line and the scrubber"
     for phase in (second, third):
