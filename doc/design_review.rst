@@ -418,8 +418,9 @@ specification before the RTL change.
        some 70 cycles and costs about one grant slot, and faster writes fill
        the queue and leave about two grants in three cycles. The case is
        outside the throughput target, which spreads lines over the banks.
-     - not run as a directed 10, 20 and 30% sweep; the one-bank stream of
-       test_capacity, written from the specification, is the nearest
+     - test_qpc_one_bank_write_burst (a burst the 24 entries hold) and
+       test_qpc_one_bank_slow_writes (one write in eight, cycles without a
+       grant at most the writes); not run as a 10, 20 and 30% sweep
    * - 34
      - Entries X and Y of one bank, oldest of the two RAMs, at an asked
        cycle. Both RAMs drop the skip rules, read their oldest, and both meet
@@ -481,8 +482,8 @@ specification before the RTL change.
      - documentation
      - The scrubber also takes the queue's ``idle_take_o`` as
        ``take_block_i``, and the ports list now says so.
-     - test_ecc (scrubber tests); not run as a directed case with both in
-       one cycle
+     - test_scrub_interval_six_busy, test_scrub_interval_seven_busy (free
+       cycles wanted by both at SCRUB_INTERVAL 12)
    * - 41
      - ``SCRUB_INTERVAL`` = 6 at one request per cycle: the read of a period
        is asked in its last cycle, and the next cycle is free, but the
@@ -494,4 +495,6 @@ specification before the RTL change.
        taken only six or more cycles after the last read, that a deferred
        ask is made as soon as it may, and that the next period starts in
        the cycle after an ask.
-     - test_ecc (scrubber tests); not run at INTERVAL = 6
+     - test_scrub_interval_six_busy, test_scrub_interval_seven_busy (free
+       cycles within six cycles after a read, read spacing and count); the
+       cycle of an ask within its period is not checked

@@ -344,7 +344,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_capacity        (two tests)                            short QPC capacity cases, under Targets below
+test_capacity        (four tests)                           short QPC capacity cases, under Targets below
 test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
@@ -794,7 +794,7 @@ fill beat (a mean of 4.0 to 4.1 cycles, at most 5).
 Capacity cases
 ~~~~~~~~~~~~~~
 
-test_capacity runs two short QPC streams at one request per cycle with a
+test_capacity runs four short QPC streams at one request per cycle with a
 fixed host latency of 333 cycles and no other traffic. Every response is
 checked against the model, and the figure is the number of cycles in which
 an offered request was refused.
@@ -817,6 +817,32 @@ first line of sets 64, 68 and on (way 0) and to the second line of sets 3,
 7 and on (way 1), after a first line has been put in way 0. The test checks
 the stored tags afterwards, so a stream that did not load one bank fails.
 
+The other two tests keep every line resident before the stream starts, so
+every request is a hit that reads bank 0 at S3. A queued line then drains
+only in a cycle that the write queue takes or asks for. After the stream
+both tests wait 100 cycles and compare the bank 0 copy of every written
+line with the model's line, so a write that never drained fails.
+
+test_qpc_one_bank_write_burst offers 60 hits with 18 writes to 18 different
+lines, spread evenly from cycle 3. A write is granted while
+``Q + F + 2 <= 24`` (Architecture document, Budgets), so 23 writes to new
+lines pass before anything has to drain. The first write is 48 cycles old
+in the queue at about cycle 56 and 64 cycles old at about cycle 72, after
+the last grant, so neither the take nor the ask costs a slot, and the
+specification promises no refused cycle. With the earlier 8-entry queue
+the eighth write, in cycle 26, would have been refused.
+
+test_qpc_one_bank_slow_writes offers 1,600 hits with a write in every
+eighth cycle, the rate up to which the Architecture (RAMs) says a write to
+one bank drains some 70 cycles after it was queued and costs about one
+grant slot. The writes rotate over 32 lines, so a line is written again
+only 256 cycles later, and the reads go to 16 other lines. At one request
+per cycle a lost slot leaves a request refused in every later cycle, so
+the refused cycles measure the backlog rather than the cost. The test
+counts instead the cycles in which a request was offered and none was
+granted, and holds them to the number of writes (200). "About one grant
+slot" gives no tighter bound.
+
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
 =========================================  ==============  ======  ======  =====================
@@ -825,7 +851,15 @@ QPC, 80 misses then 240 hits               0               0       pass    ``mak
 QPC, 1,200 requests, 30% writes, 15%       692             0       miss    ``make known-issues``
 misses, one data bank
 (test_qpc_one_bank_writes)
+QPC, 60 hits with 18 writes, one data      0               0       pass    ``make test``
+bank (test_qpc_one_bank_write_burst)
+QPC, 1,600 hits, one write in eight, one   123 cycles      200     pass    ``make test``
+data bank (test_qpc_one_bank_slow_writes)  without a grant
 =========================================  ==============  ======  ======  =====================
+
+The last two rows are from the run at 1051b65 in dv/tests (``make suite-d``
+with ``SIM_ONLY`` set to test_capacity). In the slow stream the same run
+had 1,645 refused cycles, the backlog of the 123 lost slots.
 
 The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
 to test_capacity, after the retry queue grew to 40 slots and the write queue
@@ -869,8 +903,9 @@ top.lock.unlock_waiters        requests released by a write-unlock (0, 1, 2 to 5
 top.lock.unlock_new_owner      a write-unlock whose release hands the lock to a queued
                                read-lock, and one that does not
 top.lock.reset_held            reset with a QPC lock held
-top.throughput.case            a short capacity stream run: the QPC miss burst and the QPC
-                               stream on one data bank
+top.throughput.case            a short capacity stream run: the QPC miss burst, the QPC
+                               stream on one data bank, and the write burst and the slow
+                               writes on one data bank
 =============================  ==============================================================
 
 The opcode bin "other" holds the lock opcodes as well as the unsupported
@@ -1386,163 +1421,211 @@ therefore allows every later read of the cache to count each flip again.
 ECC and counter tests
 ~~~~~~~~~~~~~~~~~~~~~
 
-=============  =====================================  ==================================================
-Module         Test                                   What it checks
-=============  =====================================  ==================================================
-test_ecc       test_single_bit_tag                    one flipped bit (tag or check) in a valid way of
-                                                      each cache, clean and dirty: hit at ``t+5``, field
-                                                      restored in the tag RAM, record ERR_ECC_SINGLE
-                                                      with the set number, IRQ_STATUS bit 2
-test_ecc       test_single_bit_data                   one flipped bit in a granule of each cache, clean
-                                                      and dirty: data correct at ``t+5``, granule
-                                                      restored in the bank, record with the entry index
-test_ecc       test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
-                                                      more host read and after its last beat, record
-                                                      ERR_ECC_DOUBLE, then a hit at ``t+5``
-test_ecc       test_double_bit_clean_masked_write     a byte-masked write hit on a clean line with two
-                                                      flips (QPC, SRQC, MTT): ST_OK after one refetch
-                                                      with the host's entry merged with the write, and
-                                                      the bank ends holding the merged line
-test_ecc       test_double_bit_clean_request_behind   a masked write one, two and three cycles behind
-                                                      the read that finds the error (QPC, MPT), a hit
-                                                      on way 1 of the set and a later read: the hit at
-                                                      ``t+5``, the rest ST_OK after one refetch, the
-                                                      write after the read in grant order
-test_ecc       test_double_bit_clean_many_readers     six clients read the line in six consecutive
-                                                      cycles (QPC, MTT): all ST_OK after one refetch
-test_ecc       test_double_bit_clean_read_lock        a read-lock hit on a clean QPC line with two flips:
-                                                      ST_OK after one refetch, a write of another client
-                                                      granted four cycles later waits behind the lock,
-                                                      the owner's write at ``t+5``, then the unlock
-test_ecc       test_double_bit_dirty_read_lock        a read-lock hit on a dirty QPC line with two flips:
-                                                      ST_POISONED at ``t+5`` and no lock taken (the client
-                                                      then locks another line), a read of another client
-                                                      one cycle behind answered ST_POISONED from its
-                                                      replay, a write twelve cycles behind at ``t+5``
-test_ecc       test_double_bit_clean_walk             a translation whose MPT read, and then one whose
-                                                      MTT leaf read, finds the error: XL_OK with the
-                                                      region's address after one refetch of the line
-test_ecc       test_double_bit_clean_during_release   reads of the line granted within six cycles of the
-                                                      last fill beat of a nine-entry chain in the same
-                                                      set (CQC, MPT): chain and reads all ST_OK, one
-                                                      refetch
-test_ecc       test_ecc_double_clean_full_pipe        six hits on the line while misses hold every CQC
-                                                      PID and all but two retry slots: none lost, all
-                                                      ST_OK after one refetch
-test_ecc       test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
-                                                      ST_POISONED at ``t+5``, eight later misses to the
-                                                      set leave it in place, it is never written back,
-                                                      and later requests add no error
-test_ecc       test_double_bit_dirty_miss_behind      a miss to a full set (the other ways fill-pending)
-                                                      granted one, two and three cycles after the read
-                                                      that poisons a dirty line: the line stays, is never
-                                                      written back and answers ST_POISONED
-test_ecc       test_double_bit_dirty_victim           two flips in a dirty line first read as the victim of
-                                                      a miss: recorded, never written back, and later
-                                                      requests to it get ST_POISONED at ``t+5``
-test_ecc       test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
-                                                      dropped, the line is read from the host again (the
-                                                      dirty data lost), record with the set number, the
-                                                      other ways still hit at ``t+5``
-test_ecc       test_error_beside_pending_chain        single tag and data flips, then a double tag flip,
-                                                      in way 0 while a chain with a masked write waits
-                                                      in way 1: the chain is answered from its fill and
-                                                      the installed line hits at ``t+5``
-test_ecc       test_single_bit_masked_merge           a byte-masked write hit on a flipped granule merges
-                                                      into the corrected data, and the bank ends holding
-                                                      the model's line
-test_ecc       test_single_bit_several_granules       one flip in each of 9 QPC and all 8 MPT granules:
-                                                      one hit corrects all, each counted
-test_ecc       test_hit_latency_with_errors           six clients hit six lines in one cycle, each with a
-                                                      corrected error: all at ``t+5``
-test_ecc       test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
-                                                      clean line with no request: the dirty line answers
-                                                      ST_POISONED at ``t+5``, the clean one is read again
-test_ecc       test_scrubber_locked_line              the scrubber corrects a tag and a data flip in a
-                                                      locked QPC line, in the tag RAM and the bank, and
-                                                      the owner's write and unlock follow as usual
-test_ecc       test_scrub_interval                    SCRUB_INTERVAL resets to 0, 0 finds nothing in 3,072
-                                                      cycles, and at 6 two flipped sets are found about
-                                                      6 cycles per set apart and corrected in the bank
-test_ecc       test_ecc_random_mix                    random traffic on QPC, CQC and MTT with a flip in a
-                                                      random tag field or granule of the crowded sets
-                                                      about every 30 cycles and the scrubber at 24, then
-                                                      full scrubber sweeps of the idle block until one
-                                                      finds nothing new (at most eight)
-test_ecc       test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
-                                                      double-bit tag error in QPC and SRQC, then the
-                                                      random mix over their sets with the scrubber at 24
-test_ecc       test_ecc_random_mix_refetch            random traffic on QPC, CQC and MTT with two flips
-                                                      in a tag field or granule of a set of read-only
-                                                      lines about every 40 cycles and the scrubber at
-                                                      24: every request ST_OK
-test_ecc       test_scrubber_first_and_last_granule   the scrubber alone finds one flip in granule 0,
-                                                      one in the last granule and one in each (SRQC,
-                                                      QPC, clean and dirty): ECC corrected rises by
-                                                      exactly the flips, the bank is corrected and the
-                                                      record holds the line's first entry
-test_ecc       test_scrub_and_request_race            a hit on a single-bit error granted from seven
-                                                      cycles before to five after the scrubber reads
-                                                      its set, one sweep per offset (SRQC, interval
-                                                      16): the error counts once at every offset
-test_ecc_tags  test_tag_double_in_flight_way          two flips in the tag of a way whose write-back from
-                                                      write back all awaits a B that fails (SRQC): the
-                                                      line is poisoned, and after the driver's invalidate
-                                                      a miss takes the way and the other three ways still
-                                                      hit at ``t+5``
-test_ecc_tags  test_tag_double_failed_b_way_taken     the same drop (SRQC), with a miss taking the way
-                                                      before any invalidate: four more lines brought in
-                                                      one after another all hit again at ``t+5``, so the
-                                                      way the miss took can be evicted
-test_ecc_tags  test_tag_double_hidden_chain           two flips in the way of a chain that an invalidate
-                                                      has hidden (QPC, MTT): a read of the line fetches
-                                                      only after the hidden fill has ended, the
-                                                      invalidate completes OK, and all four ways of the
-                                                      set are usable afterwards
-test_ecc_tags  test_tag_double_pending_chain          two flips in a fill-pending way found by a hit on
-                                                      the next way (QPC, CQC, MTT): the chain is answered
-                                                      ST_OK, the line is not installed, and the index the
-                                                      corrupted tag names is read from the host
-test_s4_races  test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
-                                                      that finds two flips in a clean QPC line, placed by
-                                                      measuring the internal grant: the read-lock gets
-                                                      ST_OK after a refetch and its unlock ST_OK
-test_s4_races  test_miss_beside_write_refetch         a write hit on a clean line with two flips and a
-                                                      miss behind it whose only victim is that way (CQC,
-                                                      QPC): the write gets ST_OK after a refetch and no
-                                                      write-back slot is poisoned
-test_s4_races  test_walk_beside_write_refetch         write back all of CQC with writes to eight clean
-                                                      lines with two flips presented one to eight sets
-                                                      ahead of the walk, at least one of them at S4 when
-                                                      the walk reaches its way: every write ST_OK, no
-                                                      slot poisoned
-test_counters  test_counters_after_reset              every counter zero after reset and after a reset in
-                                                      mid-traffic, the spare word answers PSLVERR
-test_counters  test_counters_directed                 hits, misses, merges, evictions and early statuses
-                                                      counted by hand on each cache
-test_counters  test_counters_refetch                  a read that finds a double-bit error in a clean
-                                                      line (QPC, MTT) and a write one cycle behind it:
-                                                      by hand, miss 2, merge 1, hit 0, then a hit, ECC
-                                                      uncorrected 1, no eviction
-test_counters  test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
-                                                      counted, and nothing is read
-test_counters  test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
-                                                      2\ :sup:`32` - 1 wrap on the next events
-test_counters  test_error_classes                     each of the four classes: disabled (no record, no
-                                                      status), recorded with irq_o masked, irq_o raised
-                                                      by the enable, W1C of zero ignored, W1C of one
-                                                      clears
-test_counters  test_error_record_first_and_overflow   the first error stays, two later ones set OVERFLOW,
-                                                      the clear empties the record for the next, and the
-                                                      DECERR kinds of a fill and a write-back
-test_counters  test_error_wins_over_clear             a corrected error timed one cycle before, in and one
-                                                      cycle after the cycle of its W1C clear leaves the
-                                                      bit clear, set and set
-=============  =====================================  ==================================================
+===============  =====================================  ==================================================
+Module           Test                                   What it checks
+===============  =====================================  ==================================================
+test_ecc         test_single_bit_tag                    one flipped bit (tag or check) in a valid way of
+                                                        each cache, clean and dirty: hit at ``t+5``, field
+                                                        restored in the tag RAM, record ERR_ECC_SINGLE
+                                                        with the set number, IRQ_STATUS bit 2
+test_ecc         test_single_bit_data                   one flipped bit in a granule of each cache, clean
+                                                        and dirty: data correct at ``t+5``, granule
+                                                        restored in the bank, record with the entry index
+test_ecc         test_double_bit_data_clean             two flips in a clean line: ST_OK after exactly one
+                                                        more host read and after its last beat, record
+                                                        ERR_ECC_DOUBLE, then a hit at ``t+5``
+test_ecc         test_double_bit_clean_masked_write     a byte-masked write hit on a clean line with two
+                                                        flips (QPC, SRQC, MTT): ST_OK after one refetch
+                                                        with the host's entry merged with the write, and
+                                                        the bank ends holding the merged line
+test_ecc         test_double_bit_clean_request_behind   a masked write one, two and three cycles behind
+                                                        the read that finds the error (QPC, MPT), a hit
+                                                        on way 1 of the set and a later read: the hit at
+                                                        ``t+5``, the rest ST_OK after one refetch, the
+                                                        write after the read in grant order
+test_ecc         test_double_bit_clean_many_readers     six clients read the line in six consecutive
+                                                        cycles (QPC, MTT): all ST_OK after one refetch
+test_ecc         test_double_bit_clean_read_lock        a read-lock hit on a clean QPC line with two flips:
+                                                        ST_OK after one refetch, a write of another client
+                                                        granted four cycles later waits behind the lock,
+                                                        the owner's write at ``t+5``, then the unlock
+test_ecc         test_double_bit_dirty_read_lock        a read-lock hit on a dirty QPC line with two flips:
+                                                        ST_POISONED at ``t+5`` and no lock taken (the client
+                                                        then locks another line), a read of another client
+                                                        one cycle behind answered ST_POISONED from its
+                                                        replay, a write twelve cycles behind at ``t+5``
+test_ecc         test_double_bit_clean_walk             a translation whose MPT read, and then one whose
+                                                        MTT leaf read, finds the error: XL_OK with the
+                                                        region's address after one refetch of the line
+test_ecc         test_double_bit_clean_during_release   reads of the line granted within six cycles of the
+                                                        last fill beat of a nine-entry chain in the same
+                                                        set (CQC, MPT): chain and reads all ST_OK, one
+                                                        refetch
+test_ecc         test_ecc_double_clean_full_pipe        six hits on the line while misses hold every CQC
+                                                        PID and all but two retry slots: none lost, all
+                                                        ST_OK after one refetch
+test_ecc         test_double_bit_data_dirty             two flips in a dirty line: reads and a write get
+                                                        ST_POISONED at ``t+5``, eight later misses to the
+                                                        set leave it in place, it is never written back,
+                                                        and later requests add no error
+test_ecc         test_double_bit_dirty_miss_behind      a miss to a full set (the other ways fill-pending)
+                                                        granted one, two and three cycles after the read
+                                                        that poisons a dirty line: the line stays, is never
+                                                        written back and answers ST_POISONED
+test_ecc         test_double_bit_dirty_victim           two flips in a dirty line first read as the victim of
+                                                        a miss: recorded, never written back, and later
+                                                        requests to it get ST_POISONED at ``t+5``
+test_ecc         test_double_bit_tag                    two flips in a clean or dirty way's tag: the way is
+                                                        dropped, the line is read from the host again (the
+                                                        dirty data lost), record with the set number, the
+                                                        other ways still hit at ``t+5``
+test_ecc         test_error_beside_pending_chain        single tag and data flips, then a double tag flip,
+                                                        in way 0 while a chain with a masked write waits
+                                                        in way 1: the chain is answered from its fill and
+                                                        the installed line hits at ``t+5``
+test_ecc         test_single_bit_masked_merge           a byte-masked write hit on a flipped granule merges
+                                                        into the corrected data, and the bank ends holding
+                                                        the model's line
+test_ecc         test_single_bit_several_granules       one flip in each of 9 QPC and all 8 MPT granules:
+                                                        one hit corrects all, each counted
+test_ecc         test_hit_latency_with_errors           six clients hit six lines in one cycle, each with a
+                                                        corrected error: all at ``t+5``
+test_ecc         test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
+                                                        clean line with no request: the dirty line answers
+                                                        ST_POISONED at ``t+5``, the clean one is read again
+test_ecc         test_scrubber_locked_line              the scrubber corrects a tag and a data flip in a
+                                                        locked QPC line, in the tag RAM and the bank, and
+                                                        the owner's write and unlock follow as usual
+test_ecc         test_scrub_interval                    SCRUB_INTERVAL resets to 0, 0 finds nothing in 3,072
+                                                        cycles, and at 6 two flipped sets are found about
+                                                        6 cycles per set apart and corrected in the bank
+test_ecc         test_ecc_random_mix                    random traffic on QPC, CQC and MTT with a flip in a
+                                                        random tag field or granule of the crowded sets
+                                                        about every 30 cycles and the scrubber at 24, then
+                                                        full scrubber sweeps of the idle block until one
+                                                        finds nothing new (at most eight)
+test_ecc         test_ecc_random_mix_double             a poisoned dirty line and a dirty line lost to a
+                                                        double-bit tag error in QPC and SRQC, then the
+                                                        random mix over their sets with the scrubber at 24
+test_ecc         test_ecc_random_mix_refetch            random traffic on QPC, CQC and MTT with two flips
+                                                        in a tag field or granule of a set of read-only
+                                                        lines about every 40 cycles and the scrubber at
+                                                        24: every request ST_OK
+test_ecc         test_scrubber_first_and_last_granule   the scrubber alone finds one flip in granule 0,
+                                                        one in the last granule and one in each (SRQC,
+                                                        QPC, clean and dirty): ECC corrected rises by
+                                                        exactly the flips, the bank is corrected and the
+                                                        record holds the line's first entry
+test_ecc         test_scrub_and_request_race            a hit on a single-bit error granted from seven
+                                                        cycles before to five after the scrubber reads
+                                                        its set, one sweep per offset (SRQC, interval
+                                                        16): the error counts once at every offset
+test_scrub_busy  test_scrub_interval_six_busy           see Scrubber beside one-bank traffic, below, at
+                                                        SCRUB_INTERVAL 6
+test_scrub_busy  test_scrub_interval_seven_busy         the same at SCRUB_INTERVAL 7
+test_ecc_tags    test_tag_double_in_flight_way          two flips in the tag of a way whose write-back from
+                                                        write back all awaits a B that fails (SRQC): the
+                                                        line is poisoned, and after the driver's invalidate
+                                                        a miss takes the way and the other three ways still
+                                                        hit at ``t+5``
+test_ecc_tags    test_tag_double_failed_b_way_taken     the same drop (SRQC), with a miss taking the way
+                                                        before any invalidate: four more lines brought in
+                                                        one after another all hit again at ``t+5``, so the
+                                                        way the miss took can be evicted
+test_ecc_tags    test_tag_double_hidden_chain           two flips in the way of a chain that an invalidate
+                                                        has hidden (QPC, MTT): a read of the line fetches
+                                                        only after the hidden fill has ended, the
+                                                        invalidate completes OK, and all four ways of the
+                                                        set are usable afterwards
+test_ecc_tags    test_tag_double_pending_chain          two flips in a fill-pending way found by a hit on
+                                                        the next way (QPC, CQC, MTT): the chain is answered
+                                                        ST_OK, the line is not installed, and the index the
+                                                        corrupted tag names is read from the host
+test_s4_races    test_force_unlock_beside_lock_drop     a forced unlock granted one cycle after a read-lock
+                                                        that finds two flips in a clean QPC line, placed by
+                                                        measuring the internal grant: the read-lock gets
+                                                        ST_OK after a refetch and its unlock ST_OK
+test_s4_races    test_miss_beside_write_refetch         a write hit on a clean line with two flips and a
+                                                        miss behind it whose only victim is that way (CQC,
+                                                        QPC): the write gets ST_OK after a refetch and no
+                                                        write-back slot is poisoned
+test_s4_races    test_walk_beside_write_refetch         write back all of CQC with writes to eight clean
+                                                        lines with two flips presented one to eight sets
+                                                        ahead of the walk, at least one of them at S4 when
+                                                        the walk reaches its way: every write ST_OK, no
+                                                        slot poisoned
+test_counters    test_counters_after_reset              every counter zero after reset and after a reset in
+                                                        mid-traffic, the spare word answers PSLVERR
+test_counters    test_counters_directed                 hits, misses, merges, evictions and early statuses
+                                                        counted by hand on each cache
+test_counters    test_counters_refetch                  a read that finds a double-bit error in a clean
+                                                        line (QPC, MTT) and a write one cycle behind it:
+                                                        by hand, miss 2, merge 1, hit 0, then a hit, ECC
+                                                        uncorrected 1, no eviction
+test_counters    test_counter_prefetch_drop             with PID_RESERVE at 255 every hint is dropped and
+                                                        counted, and nothing is read
+test_counters    test_counter_wrap                      hit and miss written to 2\ :sup:`32` - 2 and
+                                                        2\ :sup:`32` - 1 wrap on the next events
+test_counters    test_error_classes                     each of the four classes: disabled (no record, no
+                                                        status), recorded with irq_o masked, irq_o raised
+                                                        by the enable, W1C of zero ignored, W1C of one
+                                                        clears
+test_counters    test_error_record_first_and_overflow   the first error stays, two later ones set OVERFLOW,
+                                                        the clear empties the record for the next, and the
+                                                        DECERR kinds of a fill and a write-back
+test_counters    test_error_wins_over_clear             a corrected error timed one cycle before, in and one
+                                                        cycle after the cycle of its W1C clear leaves the
+                                                        bit clear, set and set
+===============  =====================================  ==================================================
 
 Every random test of test_random, test_targets, test_interleaved_beats and
 the two mid-traffic reset tests also reads all 35 counters at its end and
 compares them with the model.
+
+Scrubber beside one-bank traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tests of test_scrub_busy set one single-bit tag error in way 0 of
+each of QPC sets 0 to 379 and then run QPC hits on bank 0 (way 0 of sets
+384 to 508) in runs of one request per cycle. Each run starts only when the
+one before it is all granted, so one cycle or more with no request lies
+between two runs. The scrubber starts at set 0 and takes the sets in order,
+so the cycle in which each error set's tag word is rewritten gives the S3
+of its scrub read, and the read's slot is three cycles earlier (Architecture
+document, Pipeline and Scrubber). The test also watches the bank 0 words of
+the written lines, so it sees in which cycle each queued line drains.
+
+The first phase has runs of 3 to 9 reads at SCRUB_INTERVAL 6 or 7, so about
+half the reads have a free cycle within the five cycles after them, which
+the six-cycle rule keeps the scrubber from using (Registers, SCRUB_INTERVAL).
+The test checks that every read slot is a cycle with no grant, that two
+reads are six cycles or more apart and at most twice the interval apart,
+and that the reads number between one per interval plus one cycle and one
+per interval, plus or minus one. The second phase has runs of 50 to 60
+requests with a write in every eighth, at the same interval, so the
+scrubber asks in almost every period and the queue asks for its own cycles
+too. The reads must still be six cycles apart, and their number between
+one per interval plus two cycles and one per interval.
+
+The third phase repeats the second at SCRUB_INTERVAL 12, where a free cycle
+can come six or more cycles after the scrubber's last read and before its
+next ask. A free cycle is taken as wanted by both when it comes in that
+window, the queue holds a line queued 50 cycles or more by the test's own
+count, and the queue has not asked in the four cycles before (it takes or
+asks at most once in five cycles). In such a cycle the scrubber must not
+read, a bank 0 line must drain three or four cycles later unless a write
+granted within two cycles of it may have probed the queue, and the
+scrubber must read a set by the end of its period. At least one such cycle
+must come in each test. In every phase no line may drain in the S3 of a
+scrub read. Afterwards every walked set must hold its original tag word,
+the sets not reached are corrected by a read, ECC corrected must have risen
+by exactly 380, and every written line's bank 0 copy must equal the model's
+line.
+
+The interval 6 run had 84 reads in 500 cycles in the first phase and 3
+free cycles wanted by both in the third, and the interval 7 run 65 reads
+in 454 cycles and one such cycle in the second phase (``make suite-c`` in
+dv/tests with ``SIM_ONLY`` set to test_scrub_busy, at 3d72c23).
 
 The last run, of ``make model-check``, ``make suite-a``, ``make suite-b``,
 ``make suite-x``, ``make known-issues`` and ``make figures`` in dv/tests with
@@ -1632,7 +1715,8 @@ top.ecc.case                   chain on a neighbouring way, masked merge, severa
                                readers, a read-lock, a walk read, during a release, with a full
                                retry queue and in the random mix, and a double-bit tag error in
                                a locked way, in a lock handoff chain, beside a held B and found
-                               by the named index
+                               by the named index, the scrubber beside one-bank traffic and a
+                               free cycle wanted by the scrubber and the write queue
 top.error                      record kind 0 to 5, overflow 0 and 1
 top.irq                        class 0 to 3 x interrupt enabled, class x recorded
 top.irq.clear_race             error one cycle before, in, and one cycle after the clear
