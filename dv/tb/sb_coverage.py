@@ -336,7 +336,8 @@ def _sample_ecc(cache, where, kind, finder, state):
                   "refetch read-lock", "refetch walk read", "refetch during release", "refetch random mix",
                   "scrub and request race", "refetch full retry queue",
                   "poisoned read-lock", "tag error in a locked way", "tag error in a lock handoff chain",
-                  "tag error beside a held B", "tag error found by the named index"])
+                  "tag error beside a held B", "tag error found by the named index",
+                  "scrub beside one-bank traffic", "free cycle wanted by the scrubber and the write queue"])
 def _sample_ecc_case(case):
     pass
 
@@ -403,7 +404,9 @@ def counter_wrap_event(name):
 
 
 # Short throughput cases of one cache
-@CoverPoint("top.throughput.case", xf=lambda case: case, bins=["qpc miss burst", "qpc one data bank"])
+@CoverPoint("top.throughput.case", xf=lambda case: case, bins=["qpc miss burst", "qpc one data bank",
+                                                                   "qpc one data bank write burst",
+                                                                   "qpc one data bank slow writes"])
 def _sample_throughput_case(case):
     pass
 
