@@ -854,7 +854,8 @@ misses, one data bank
 QPC, 60 hits with 18 writes, one data      0               0       pass    ``make test``
 bank (test_qpc_one_bank_write_burst)
 QPC, 1,600 hits, one write in eight, one   123 cycles      200     pass    ``make test``
-data bank (test_qpc_one_bank_slow_writes)  without a grant
+data bank                                  with no grant
+(test_qpc_one_bank_slow_writes)
 =========================================  ==============  ======  ======  =====================
 
 The last two rows are from the run at 1051b65 in dv/tests (``make suite-d``

@@ -39,52 +39,52 @@ FIFOs and the data write queue moved to RAMs, both targets run at the default
 (see the next section). Other designers were committing to the RTL during the
 runs, so each row names its own commit.
 
-======  =======  =========  =========  ==========  ========  ===========  ========  ========
-Run     Commit   Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)     Estimate  Time (s)
-======  =======  =========  =========  ==========  ========  ===========  ========  ========
-sb_top  01d153d  1,152,987  243,781    566,535     -1,816    -2,739,592   +25 ps    286
-QPC     41f9ffa  556,561    128,011    282,682     -1,800    -2,222,583   +83 ps    123
-CQC     35884a6  168,491    37,259     51,023      -115      -7,433       +87 ps    37
-SRQC    35884a6  162,205    35,862     49,971      -46       -576         +19 ps    34
-MPT     35884a6  211,393    44,101     81,307      -456      -342,832     +60 ps    46
-MTT     dbf805d  218,711    40,348     127,232     -661      -2,834,111   +34 ps    76
-QPC     068c130  572,357    121,062    286,033     -1,801    -17,127,762  +76 ps    142
-QPC     7fb32da  600,030    122,132    289,872     -1,824    -7,272,573   +93 ps    166
-QPC     f7667f9  602,824    122,136    290,093     -1,872    -2,766,402   +135 ps   150
-QPC     eb685fb  603,444    122,205    290,498     -1,793    -8,524,144   +51 ps    146
-sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps    363
-MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps     66
-MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps    54
-sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps   362
-QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps    -
-QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps     244
-QPC     6c4bbb5  655,976    130,703    297,192     -1,929    -1,427,375   +102 ps   289
-QPC     4facbcf  759,051    133,223    334,041     -1,824    -2,634,567   +39 ps    374
-QPC     a6b2baf  757,700    133,313    333,703     -1,808    -2,040,119   +104 ps   274
-QPC     1bfee30  498,278    63,794     311,996     -2,623    -17,021,372  -101 ps   923
-QPC     41067ab  498,706    63,956     311,972     -3,343    -21,620,513  +7 ps     661
-sb_top  ac24625  1,666,216  221,977    775,491     -2,940    -14,502,046  -199 ps   1,613
-QPC     ac24625  504,767    64,233     312,871     -3,939    -4,977,548   -18 ps    679
-CQC     ac24625  179,814    25,761     66,362      -184      -16,172      +15 ps    157
-SRQC    ac24625  163,062    22,825     63,404      -523      -16,588      +32 ps    146
-MPT     ac24625  282,315    37,063     116,288     -702      -559,302     +18 ps    258
-MTT     ac24625  497,222    61,787     210,673     -800      -884,664     +26 ps    655
-QPC     889f9d2  505,810    64,291     312,072     -3,750    -23,817,224  -4 ps     809
-MTT     889f9d2  493,792    55,340     209,847     -676      -848,225     +117 ps   845
-sb_top  0fa0d09  1,649,263  215,757    772,453     -9,565    -18,911,506  +11 ps    2,052
-QPC     0fa0d09  505,865    64,291     312,155     -2,351    -18,267,797  +1 ps     493
-QPC     0a9ea8c  506,777    64,366     312,133     -1,834    -20,311,458  +10 ps    509
-QPC     a1ec9ea  503,957    64,369     311,989     -2,073    -4,326,684   +11 ps    844
-sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps    1,607
-QPC     cc8d88b  523,465    64,433     313,930     -1,841    -25,030,609  -9 ps     378
-QPC     114e69d  518,772    64,433     313,671     -2,512    -19,210,471  +30 ps    432
-QPC     b350b69  529,918    64,434     314,326     -1,416    -9,422,548   +37 ps    209
-sb_top  36326b6  1,753,173  217,295    783,509     -3,658    -12,430,743  +43 ps    742
-QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445 ps 291
-QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps    486
-MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps    581
-QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps    175
-======  =======  =========  =========  ==========  ========  ===========  ========  ========
+======  =======  =========  =========  ==========  ========  ===========  =========  ========
+Run     Commit   Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)     Estimate   Time (s)
+======  =======  =========  =========  ==========  ========  ===========  =========  ========
+sb_top  01d153d  1,152,987  243,781    566,535     -1,816    -2,739,592   +25 ps     286
+QPC     41f9ffa  556,561    128,011    282,682     -1,800    -2,222,583   +83 ps     123
+CQC     35884a6  168,491    37,259     51,023      -115      -7,433       +87 ps     37
+SRQC    35884a6  162,205    35,862     49,971      -46       -576         +19 ps     34
+MPT     35884a6  211,393    44,101     81,307      -456      -342,832     +60 ps     46
+MTT     dbf805d  218,711    40,348     127,232     -661      -2,834,111   +34 ps     76
+QPC     068c130  572,357    121,062    286,033     -1,801    -17,127,762  +76 ps     142
+QPC     7fb32da  600,030    122,132    289,872     -1,824    -7,272,573   +93 ps     166
+QPC     f7667f9  602,824    122,136    290,093     -1,872    -2,766,402   +135 ps    150
+QPC     eb685fb  603,444    122,205    290,498     -1,793    -8,524,144   +51 ps     146
+sb_top  eb685fb  1,351,154  239,542    599,139     -2,004    -5,401,948   +59 ps     363
+MPT     42639f7  243,076    44,377     86,450      -85       -39,865      +6 ps      66
+MPT     f9a2127  244,876    44,378     86,602      -52       -64          +18 ps     54
+sb_top  83c4eca  1,354,497  239,547    599,223     -1,963    -13,012,887  +104 ps    362
+QPC     9b22f7a  603,154    122,255    290,335     -2,016    -3,880,269   +35 ps     -
+QPC     d7d9be2  656,130    130,703    297,218     -2,053    -4,463,605   +7 ps      244
+QPC     6c4bbb5  655,976    130,703    297,192     -1,929    -1,427,375   +102 ps    289
+QPC     4facbcf  759,051    133,223    334,041     -1,824    -2,634,567   +39 ps     374
+QPC     a6b2baf  757,700    133,313    333,703     -1,808    -2,040,119   +104 ps    274
+QPC     1bfee30  498,278    63,794     311,996     -2,623    -17,021,372  -101 ps    923
+QPC     41067ab  498,706    63,956     311,972     -3,343    -21,620,513  +7 ps      661
+sb_top  ac24625  1,666,216  221,977    775,491     -2,940    -14,502,046  -199 ps    1,613
+QPC     ac24625  504,767    64,233     312,871     -3,939    -4,977,548   -18 ps     679
+CQC     ac24625  179,814    25,761     66,362      -184      -16,172      +15 ps     157
+SRQC    ac24625  163,062    22,825     63,404      -523      -16,588      +32 ps     146
+MPT     ac24625  282,315    37,063     116,288     -702      -559,302     +18 ps     258
+MTT     ac24625  497,222    61,787     210,673     -800      -884,664     +26 ps     655
+QPC     889f9d2  505,810    64,291     312,072     -3,750    -23,817,224  -4 ps      809
+MTT     889f9d2  493,792    55,340     209,847     -676      -848,225     +117 ps    845
+sb_top  0fa0d09  1,649,263  215,757    772,453     -9,565    -18,911,506  +11 ps     2,052
+QPC     0fa0d09  505,865    64,291     312,155     -2,351    -18,267,797  +1 ps      493
+QPC     0a9ea8c  506,777    64,366     312,133     -1,834    -20,311,458  +10 ps     509
+QPC     a1ec9ea  503,957    64,369     311,989     -2,073    -4,326,684   +11 ps     844
+sb_top  a1ec9ea  1,657,217  216,177    773,296     -1,660    -14,932,443  +21 ps     1,607
+QPC     cc8d88b  523,465    64,433     313,930     -1,841    -25,030,609  -9 ps      378
+QPC     114e69d  518,772    64,433     313,671     -2,512    -19,210,471  +30 ps     432
+QPC     b350b69  529,918    64,434     314,326     -1,416    -9,422,548   +37 ps     209
+sb_top  36326b6  1,753,173  217,295    783,509     -3,658    -12,430,743  +43 ps     742
+QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445 ps  291
+QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps     486
+MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps     581
+QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     175
+======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
 ``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
