@@ -330,12 +330,15 @@ Features and behaviour
   known issue). The Architecture (RAMs) states this case and leaves it
   outside the throughput target. The test expects no refused cycle, which
   we take to be more than the specification gives for such a stream.
-- No directed test covers the scrubber and the write queue reaching for
-  the same free cycle, a scrub interval of 6 at one request per cycle, or
-  the write queue's take of a free cycle at 48 cycles (Design review, rows
-  34, 40 and 41). test_ecc's scrubber tests and
-  test_write_queue_idle_candidate pass, and the rules hold in the RTL by
-  reading, but no test was written for these cases.
+- The scrubber and the write queue reaching for the same free cycle, and
+  scrub intervals of 6 and 7 beside one-bank traffic (Design review, rows
+  40 and 41), are tested by test_scrub_busy. Row 41's exact case, one free
+  cycle placed right after each asked read, cannot be built at one request
+  per cycle, because the refused request stays valid and takes the next
+  cycle, so the test checks the reads that free cycles allow within five
+  cycles of an asked read. Two aged lines of one bank in the two RAMs at an
+  asked cycle (row 34) are checked only by the write queue's assertions and
+  by test_write_queue_idle_candidate.
 
 Targets and sign-off
 
@@ -354,8 +357,15 @@ Targets and sign-off
   every request reading that bank, the bank is idle only in the cycles
   the write queue takes or asks for, so the Architecture (RAMs) states
   this case as outside the throughput target. The test expects zero.
-- Timing: the QPC engine alone meets 3.0 ns on the layout estimate
-  (+37 ps at b350b69) but its netlist before buffering misses by 1,416 ps.
+- Timing: the QPC engine alone, with the queue sizing, the outstanding
+  manager split and the lock-record match together, meets 3.0 ns on the
+  layout estimate (+18 ps at 530eb42) but its netlist before buffering
+  misses by 1,799 ps. Its worst paths are now logic depth in the write
+  queue's drain choice, from the queue's stage valid and from the
+  scrubber's stage into the registered candidate index (depth 46 and 40),
+  which is still to be pipelined (`doc/timing.rst`, Retry and write queue
+  sizing). Before the queue sizing, at b350b69, the engine met the estimate
+  by 37 ps with -1,416 ps on its netlist.
   The release engine's select no longer reaches the line RAM's address or
   the release RAM's enable, and the S3 command no longer reaches the
   outstanding manager's registers through the payload RAM's address net.
@@ -425,5 +435,8 @@ Targets and sign-off
   decides within 15 minutes. Liveness is not checked.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
+- Since the tag pipeline split, the settled-pair proof of M040 builds the
+  whole tag pipeline with its two new modules and took about 9 minutes on
+  a loaded machine, against about 1 minute before.
 - The SECDED codec has six lines that can take a planted fault; two were
   drawn.
