@@ -300,3 +300,70 @@ async def test_qpc_one_bank_slow_writes(dut):
     assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
     assert all(p.status == ST_OK for p in stream)
     assert not stale, f"{len(stale)} of {rotation} written lines not in bank 0 after the pause, first {stale[0]:#x}"
+
+
+@cocotb.test()
+async def test_qpc_one_bank_room_boundary(dut):
+    """Sixty QPC hits at one per cycle on data bank 0, a read then a write to a new line in turn, then a pause.
+
+    Write k is offered in stream cycle 2k + 1. Every request reads bank 0 at
+    S3, so nothing drains, and at the grant of write k the k writes before it
+    are all queued or in S1 to S5. A write is granted while Q + F + 2 <= 24,
+    so writes 0 to 22 pass and write 23, the 24th, is refused in cycle 47,
+    the cycle it is offered. The read in cycle 46 needs room for the 23
+    writes and one install, exactly 24, so it passes. Write 0 is queued at its
+    S5 in cycle 6 and has waited 41 cycles at cycle 47, short of the 48-cycle
+    take and the 64-cycle ask. Two reads before each write would already put
+    write 23 at cycle 71, when write 0 has waited 64 cycles and the queue asks
+    for a free cycle before the room check decides, so we keep one.
+    """
+    env = await bring_up(dut, "test_qpc_one_bank_room_boundary", seed=1705, watchdog=3000)
+    rng = random.Random(1705)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    inject = Injector(env)
+    count, depth = 60, 24
+    writes = count // 2
+    passed = depth - 1
+    boundary = 2 * passed + 1
+    hot, targets = await bank_zero_resident(env, writes)
+
+    start = env.cycle + 4
+    stream = []
+    for number in range(count):
+        client = number % NUM_CLIENTS
+        offered = start + number
+        if number % 2:
+            line = targets[number // 2]
+            stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
+                                    random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
+        else:
+            line = hot[rng.randrange(len(hot))]
+            stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
+
+    await env.wait_done(stream, 2000, "the one-bank stream past the room boundary")
+    coverage.throughput_case_event("qpc one data bank room boundary")
+    before = stream[:boundary]
+    first = stream[boundary]
+    offered_late = [p for p in before if p.presented != p.not_before or p.grant != p.presented]
+    late = [p for p in stream if p.latency != 5]
+    dut._log.info(f"write {passed} offered in stream cycle {first.presented - start} and granted in "
+                  f"{first.grant - start}, {sum(p.grant != p.presented for p in stream)} requests refused at first")
+
+    # Every written line, back from the queue or its bank
+    await env.cycles(100)
+    stale = undrained(env, inject, targets)
+    readback = [env.read("qpc", number % NUM_CLIENTS, index_of(line), not_before=env.cycle + 4 + number,
+                         expect_fixed=True) for number, line in enumerate(targets)]
+    await env.wait_done(readback, 1000, "the read back of the written lines")
+    await env.final_check()
+
+    assert not offered_late, f"before write {passed}: {late_grant(offered_late, start)}"
+    assert first.presented == start + boundary, (f"write {passed} presented in stream cycle "
+                                                 f"{first.presented - start}, not {boundary}")
+    assert first.grant > first.presented, (f"write {passed} granted in stream cycle {first.grant - start}, "
+                                           f"the cycle it was offered, so the room check let {passed + 1} "
+                                           f"writes through")
+    assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
+    assert all(p.status == ST_OK for p in stream + readback)
+    assert not stale, f"{len(stale)} of {writes} written lines not in bank 0 after the pause, first {stale[0]:#x}"
