@@ -344,7 +344,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_capacity        (four tests)                           short QPC capacity cases, under Targets below
+test_capacity        (five tests)                           short QPC capacity cases, under Targets below
 test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
@@ -794,7 +794,7 @@ fill beat (a mean of 4.0 to 4.1 cycles, at most 5).
 Capacity cases
 ~~~~~~~~~~~~~~
 
-test_capacity runs four short QPC streams at one request per cycle with a
+test_capacity runs five short QPC streams at one request per cycle with a
 fixed host latency of 333 cycles and no other traffic. Every response is
 checked against the model, and the figure is the number of cycles in which
 an offered request was refused.
@@ -843,6 +843,21 @@ counts instead the cycles in which a request was offered and none was
 granted, and holds them to the number of writes (200). "About one grant
 slot" gives no tighter bound.
 
+test_qpc_one_bank_room_boundary finds the room check's exact edge. It
+offers 60 hits that alternate a read and a write, each write to its own
+line, so write ``k`` comes in stream cycle ``2k + 1``. Nothing drains while
+every request reads bank 0, so at the grant of write ``k`` the ``k`` writes
+before it are queued or in S1 to S5, and ``Q + F + 2 <= 24`` lets writes 0
+to 22 through. Every request before the 24th write must be granted in the
+cycle it is offered (the read just before it needs room for 23 writes and
+an install, exactly 24), and the 24th write must be refused in cycle 47,
+the cycle it is offered. The first write has then waited 41 cycles in the
+queue, short of the 48-cycle take. Two reads before each write would move
+the 24th write to cycle 71, when the first write has waited 64 cycles and
+the queue asks for a free cycle, so one read per write is the sparsest
+pattern in which the room check alone decides. After a pause the test reads
+every written line back and compares its bank 0 copy with the model's line.
+
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
 =========================================  ==============  ======  ======  =====================
@@ -856,11 +871,17 @@ bank (test_qpc_one_bank_write_burst)
 QPC, 1,600 hits, one write in eight, one   123 cycles      200     pass    ``make test``
 data bank                                  with no grant
 (test_qpc_one_bank_slow_writes)
+QPC, 60 hits, a read and a write to a new  0 before the    0       pass    ``make test``
+line in turn, one data bank                24th write
+(test_qpc_one_bank_room_boundary)
 =========================================  ==============  ======  ======  =====================
 
-The last two rows are from the run at 1051b65 in dv/tests (``make suite-d``
-with ``SIM_ONLY`` set to test_capacity). In the slow stream the same run
-had 1,645 refused cycles, the backlog of the 123 lost slots.
+The write burst and slow write rows are from the run at 1051b65 in
+dv/tests (``make suite-d`` with ``SIM_ONLY`` set to test_capacity). In the
+slow stream the same run had 1,645 refused cycles, the backlog of the 123
+lost slots. The room boundary row is from the run at c445a6d, the same
+target with the test's filter, in which the 24th write was refused in cycle
+47 and granted in cycle 53.
 
 The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
 to test_capacity, after the retry queue grew to 40 slots and the write queue
