@@ -302,43 +302,35 @@ async def test_qpc_one_bank_slow_writes(dut):
     assert not stale, f"{len(stale)} of {rotation} written lines not in bank 0 after the pause, first {stale[0]:#x}"
 
 
-@cocotb.test()
-async def test_qpc_one_bank_room_boundary(dut):
-    """Sixty QPC hits at one per cycle on data bank 0, a read then a write to a new line in turn, then a pause.
-
-    Write k is offered in stream cycle 2k + 1. Every request reads bank 0 at
-    S3, so nothing drains, and at the grant of write k the k writes before it
-    are all queued or in S1 to S5. A write is granted while Q + F + 2 <= 24,
-    so writes 0 to 22 pass and write 23, the 24th, is refused in cycle 47,
-    the cycle it is offered. The read in cycle 46 needs room for the 23
-    writes and one install, exactly 24, so it passes. Write 0 is queued at its
-    S5 in cycle 6 and has waited 41 cycles at cycle 47, short of the 48-cycle
-    take and the 64-cycle ask. Two reads before each write would already put
-    write 23 at cycle 71, when write 0 has waited 64 cycles and the queue asks
-    for a free cycle before the room check decides, so we keep one.
-    """
-    env = await bring_up(dut, "test_qpc_one_bank_room_boundary", seed=1705, watchdog=3000)
-    rng = random.Random(1705)
+async def room_boundary(dut, name, seed, pattern):
+    """Offer 30 writes to new lines in bank 0 in the repeated pattern of reads and writes, then read them back."""
+    env = await bring_up(dut, name, seed=seed, watchdog=3000)
+    rng = random.Random(seed)
     env.core.set_fixed_latency(HOST_LATENCY)
     env.core.interleave = False
     inject = Injector(env)
-    count, depth = 60, 24
-    writes = count // 2
+    writes, depth = 30, 24
+    count = writes * len(pattern)
     passed = depth - 1
-    boundary = 2 * passed + 1
     hot, targets = await bank_zero_resident(env, writes)
 
+    # Reads rotate over the hot lines. A read to the line of a request in S4
+    # or S5 takes it from there and leaves bank 0 free, so one line drains.
     start = env.cycle + 4
     stream = []
+    written = 0
     for number in range(count):
         client = number % NUM_CLIENTS
         offered = start + number
-        if number % 2:
-            line = targets[number // 2]
+        if pattern[number % len(pattern)] == "W":
+            if written == passed:
+                boundary = number
+            line = targets[written]
+            written += 1
             stream.append(env.write("qpc", client, index_of(line), random_entry(rng, "qpc"),
                                     random_mask(rng, "qpc", 0), not_before=offered, expect_fixed=True))
         else:
-            line = hot[rng.randrange(len(hot))]
+            line = hot[(number - written) % len(hot)]
             stream.append(env.read("qpc", client, index_of(line), not_before=offered, expect_fixed=True))
 
     await env.wait_done(stream, 2000, "the one-bank stream past the room boundary")
@@ -367,3 +359,37 @@ async def test_qpc_one_bank_room_boundary(dut):
     assert not late, f"{len(late)} hits not answered at t+5, first {late[0].index:#x} at t+{late[0].latency}"
     assert all(p.status == ST_OK for p in stream + readback)
     assert not stale, f"{len(stale)} of {writes} written lines not in bank 0 after the pause, first {stale[0]:#x}"
+
+
+@cocotb.test()
+async def test_qpc_one_bank_room_boundary(dut):
+    """Sixty QPC hits at one per cycle on data bank 0, a read then a write to a new line in turn, then a pause.
+
+    Write k is offered in stream cycle 2k + 1. Every request reads bank 0 at
+    S3, so nothing drains, and at the grant of write k the k writes before it
+    are all queued or in S1 to S5. A write is granted while Q + F + 2 <= 24,
+    so writes 0 to 22 pass and write 23, the 24th, is refused in cycle 47,
+    the cycle it is offered. The read in cycle 46 needs room for the 23
+    writes and one install, exactly 24, so it passes. Write 0 is queued at its
+    S5 in cycle 6 and has waited 41 cycles at cycle 47, short of the 48-cycle
+    take and the 64-cycle ask, so here the room check alone refuses write 23.
+    """
+    await room_boundary(dut, "test_qpc_one_bank_room_boundary", 1705, "RW")
+
+
+@cocotb.test()
+async def test_qpc_one_bank_room_boundary_two_reads(dut):
+    """Ninety QPC hits at one per cycle on data bank 0, two reads then a write to a new line in turn, then a pause.
+
+    The same edge with a read, not a write, four stages ahead of each write.
+    Write k is offered in stream cycle 3k + 2, so write 22 comes in cycle 68
+    and write 23 in cycle 71. Write 0 is queued at its S5 in cycle 7 and has
+    waited 61 cycles at write 22 and 63 at the read in cycle 70, below the
+    64-cycle ask. It passes 48 cycles in cycle 55, but the take needs a cycle
+    with no grant and there is none, so every request up to cycle 70 must be
+    granted when offered. At cycle 71 write 0 has waited 64 cycles and the
+    queue asks for a cycle with no grant, which may by itself refuse write
+    23. The room check refuses it anyway (23 + 2 > 24), so either way the
+    spec requires the refusal, and we only check that it comes.
+    """
+    await room_boundary(dut, "test_qpc_one_bank_room_boundary_two_reads", 1706, "RRW")
