@@ -344,7 +344,7 @@ test_random          test_random_mix_locks_long_hold        locks held 20 to 300
                                                             errors
 test_targets         (three tests)                          the targets, below
 test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_capacity        (five tests)                           short QPC capacity cases, under Targets below
+test_capacity        (six tests)                            short QPC capacity cases, under Targets below
 test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
 test_checkers        (four tests)                           faults planted in the testbench's own host memory and
                                                             monitor (flipped fill data, lost write data, a B that never
@@ -794,7 +794,7 @@ fill beat (a mean of 4.0 to 4.1 cycles, at most 5).
 Capacity cases
 ~~~~~~~~~~~~~~
 
-test_capacity runs five short QPC streams at one request per cycle with a
+test_capacity runs six short QPC streams at one request per cycle with a
 fixed host latency of 333 cycles and no other traffic. Every response is
 checked against the model, and the figure is the number of cycles in which
 an offered request was refused.
@@ -852,11 +852,20 @@ to 22 through. Every request before the 24th write must be granted in the
 cycle it is offered (the read just before it needs room for 23 writes and
 an install, exactly 24), and the 24th write must be refused in cycle 47,
 the cycle it is offered. The first write has then waited 41 cycles in the
-queue, short of the 48-cycle take. Two reads before each write would move
-the 24th write to cycle 71, when the first write has waited 64 cycles and
-the queue asks for a free cycle, so one read per write is the sparsest
-pattern in which the room check alone decides. After a pause the test reads
-every written line back and compares its bank 0 copy with the model's line.
+queue, short of the 48-cycle take. After a pause the test reads every
+written line back and compares its bank 0 copy with the model's line. The
+reads rotate over the 16 hot lines, because a read to the line of a request
+in S4 or S5 takes it from there and leaves bank 0 free for a drain.
+
+test_qpc_one_bank_room_boundary_two_reads checks the same edge with two
+reads before each write, so a read rather than a write sits four stages
+ahead of every write. Write ``k`` then comes in cycle ``3k + 2``, and when
+write 22 is offered in cycle 68 the first write has waited 61 cycles (63 at
+the read in cycle 70). So every request up to cycle 70 must be granted when
+offered, and no free cycle exists for the 48-cycle take. In cycle 71 the
+room check refuses the 24th write, and the first write reaches the 64-cycle
+ask in that cycle and can refuse it too, so the refusal is required either
+way.
 
 =========================================  ==============  ======  ======  =====================
 Case                                       Refused cycles  Target  Result  Make target
@@ -874,14 +883,18 @@ data bank                                  with no grant
 QPC, 60 hits, a read and a write to a new  0 before the    0       pass    ``make test``
 line in turn, one data bank                24th write
 (test_qpc_one_bank_room_boundary)
+QPC, 90 hits, two reads and a write to a   0 before the    0       pass    ``make test``
+new line in turn, one data bank            24th write
+test_qpc_one_bank_room_boundary_two_reads
 =========================================  ==============  ======  ======  =====================
 
 The write burst and slow write rows are from the run at 1051b65 in
 dv/tests (``make suite-d`` with ``SIM_ONLY`` set to test_capacity). In the
 slow stream the same run had 1,645 refused cycles, the backlog of the 123
-lost slots. The room boundary row is from the run at c445a6d, the same
-target with the test's filter, in which the 24th write was refused in cycle
-47 and granted in cycle 53.
+lost slots. The two room boundary rows are from the run at 867d610, the same
+target with the test's filter. The 24th write was refused in cycle 47 and
+granted in cycle 53 with one read per write, and refused in cycle 71 and
+granted in cycle 79 with two.
 
 The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
 to test_capacity, after the retry queue grew to 40 slots and the write queue
