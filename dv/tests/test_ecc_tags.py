@@ -416,6 +416,22 @@ async def test_tag_double_pending_named_first(dut):
     await settle_and_check(env, ["qpc", "mtt", "cqc"])
 
 
+async def lock_dirty_line(env, rng, cache, set_index, what):
+    """Way 1 of the set dirty and read-locked by client 0, another line resident, and the index that two
+    flipped tag bits will name. Returns the locked line, the other line and the named index."""
+    cfg = CONFIGS[cache]
+    line = cfg.line_from(set_index, 1)
+    neighbour = cfg.line_from(set_index, 5)
+    named = cfg.line_from(set_index, 2)
+    setup = [env.write(cache, 0, line, random_entry(rng, cache)), env.read(cache, 1, neighbour)]
+    await env.wait_done(setup, 2000, f"{what}: the two lines of the set")
+    await env.cycles(SETTLE)
+    lock = env.read_lock(0, line, expect_fixed=True)
+    await env.wait_done([lock], 200, f"{what}: the read-lock")
+    assert lock.status == ST_OK
+    return line, neighbour, named
+
+
 @cocotb.test()
 async def test_tag_double_released_way_b_ok(dut):
     """A double-bit tag error found over the walk of a write-unlock that released eight reads while write back
@@ -436,17 +452,8 @@ async def test_tag_double_released_way_b_ok(dut):
     lost_beside_mark = []
     for number, offset in enumerate(range(2, 10)):
         set_index = 140 + number
-        line = cfg.line_from(set_index, 1)
-        neighbour = cfg.line_from(set_index, 5)
-        named = cfg.line_from(set_index, 2)
         what = f"error {offset} cycles after the unlock"
-
-        setup = [env.write(cache, 0, line, random_entry(rng, cache)), env.read(cache, 1, neighbour)]
-        await env.wait_done(setup, 2000, f"{what}: the two lines of the set")
-        await env.cycles(SETTLE)
-        lock = env.read_lock(0, line, expect_fixed=True)
-        await env.wait_done([lock], 200, f"{what}: the read-lock")
-        assert lock.status == ST_OK
+        line, neighbour, named = await lock_dirty_line(env, rng, cache, set_index, what)
         waiters = [env.read(cache, 1 + n % 4, line) for n in range(8)]
         await env.cycles(20)
         assert not any(p.done for p in waiters), f"{what}: a waiter passed the lock"
@@ -515,17 +522,8 @@ async def test_tag_double_released_way_handoff(dut):
     lost_beside_mark = []
     for number, offset in enumerate(range(2, 10)):
         set_index = 160 + number
-        line = cfg.line_from(set_index, 1)
-        neighbour = cfg.line_from(set_index, 5)
-        named = cfg.line_from(set_index, 2)
         what = f"error {offset} cycles after the unlock"
-
-        setup = [env.write(cache, 0, line, random_entry(rng, cache)), env.read(cache, 1, neighbour)]
-        await env.wait_done(setup, 2000, f"{what}: the two lines of the set")
-        await env.cycles(SETTLE)
-        lock = env.read_lock(0, line, expect_fixed=True)
-        await env.wait_done([lock], 200, f"{what}: the read-lock")
-        assert lock.status == ST_OK
+        line, neighbour, named = await lock_dirty_line(env, rng, cache, set_index, what)
         ahead = [env.read(cache, 2 + n % 2, line) for n in range(6)]
         await env.wait_for(lambda: all(p.grant is not None for p in ahead), 200, f"{what}: the reads ahead")
         handed = env.read_lock(1, line)
