@@ -106,8 +106,8 @@ in one long Verilator build. Each step runs to its end whatever the others
 gave, with as many parallel jobs as `nproc` gives. At the end the run prints
 the wall and CPU time of every step and lists every failed test, row or
 task again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
-`make ci` after 6,600 s, which is below the CI slot's 120 minutes and above
-the 80 or so minutes that two cores need (see CI times). With a venv in
+`make ci` after 6,900 s, which is below the CI slot's 120 minutes and above
+the 100 or so minutes that two cores need (see CI times). With a venv in
 place, the targets can be run one at a time:
 
 | Target | What it does |
@@ -166,39 +166,37 @@ The real times were taken on a machine shared with other jobs, so they are
 a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
-The figures below are from one `make ci` at 90b0882 on an eight-core
-machine shared with five other jobs (load average 8 to 32), with the step
-times printed by the run itself. The earlier figures are from the last
-clean-clone `.ci/run` at 1f54b71, which had no coverage and recorded no CPU
-time.
+The figures below are from the clean-clone `.ci/run` at 925dc1f, with an
+empty HOME, on an eight-core machine that other jobs shared for part of the
+run, with the step times printed by the run itself. The middle column is
+the first `make ci` with coverage, at 90b0882, on the same machine under a
+load average of 8 to 32.
 
-| Step | Wall before (min) | Wall (min) | CPU (min) |
+| Step | Wall at 90b0882 (min) | Wall at 925dc1f (min) | CPU at 925dc1f (min) |
 |---|---|---|---|
-| lint | not recorded | 6.7 | 2.5 |
-| test | about 22 | 28.4 | 23.6 |
-| elab | not recorded | 0.1 | 0.1 |
-| formal | 5.8 | 2.0 | 2.7 |
-| mutants | about 40 | 5.4 | 22.0 |
-| coverage, beside the steps above | not in CI | 61.6 | 95.2 |
-| `make ci` | about 70 | 61.6 | 146.0 |
+| lint | 6.7 | 2.5 | 2.4 |
+| test | 28.4 | 9.2 | 24.4 |
+| elab | 0.1 | 0.1 | 0.1 |
+| formal | 2.0 | 1.1 | 2.9 |
+| mutants | 5.4 | 12.3 | 57.4 |
+| coverage, beside the steps above | 61.6 | 38.5 | 111.0 |
+| `make ci` | 61.6 | 38.5 | 198.2 |
 
-The run missed the specification's half hour on eight cores. Coverage
-set its length: the Verilator build of the top-level model took 36 minutes
-of it (2,147 s, compiling about 170 MB of C++), and its five parts then
-simulated the top-level suite at about 0.9 us of design time per CPU-second,
-against about 5.7 us on the simulator. The test step ran beside that build
-and the other jobs of the machine, and took 28 minutes for 24 minutes of
-CPU time in six parallel simulations. No run on an unshared machine was
-made. The summed CPU time of
-146 minutes is inside the aim of about 150, so two cores should need about
-75 to 80 minutes, below the 110 minutes (6,600 s) after which `.ci/run`
-stops. That is an estimate from the CPU time of this run, not a run on two
-cores, and CPU time on a loaded machine runs high.
+The whole `.ci/run` took 38.8 minutes of wall time and 198 minutes of CPU
+time. That misses the specification's half hour on eight cores, and the
+step that sets the length is coverage: its Verilator model took 10 minutes
+to build (154 C++ files, 190 MB), and its five parts then ran the top-level
+suite for 27 minutes. The mutants grew from 22 to 57 minutes of CPU time
+with the 84 rows of the merged tree, of which about 27 are proofs. The
+three settled pairs of the tag pipeline (M040, M065 and M066) took 478,
+341 and 403 s since the pipeline was split into three modules.
 
-Coverage costs about 95 minutes of CPU time, of which the build is about
-30 and the top-level runs about 60. We measured the rate on `test_basic`
-alone first (154 us in 171 CPU-seconds) and estimated the whole suite at
-about 65 minutes, so the whole suite stays in CI, not a part of it.
+At 198 minutes of CPU time a two-core machine needs about 100 minutes, so
+`.ci/run` stops `make ci` only after 6,900 s (115 minutes), inside the CI
+slot's 120. That margin is thin, and it is an estimate from the CPU time
+of this run, not a run on two cores. Cutting coverage's CPU time (a model
+with fewer signals made public, or shorter random mixes checked against the
+cover points) and the three tag pipeline proofs is the next step.
 
 ## Place and route
 
@@ -236,9 +234,9 @@ route).
 Figures from the commit of this release, unless a row names another commit.
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
-the share of writes. One `make ci` at 90b0882 (lint, test, elab, formal and mutants, with
-coverage beside them) took 62 minutes and 146 minutes of CPU time on an
-eight-core machine shared with other jobs (see CI times).
+the share of writes. The clean-clone `.ci/run` at 925dc1f (lint, test,
+elab, formal and mutants, with coverage beside them) took 39 minutes and
+198 minutes of CPU time on an eight-core machine (see CI times).
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -257,13 +255,12 @@ eight-core machine shared with other jobs (see CI times).
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 251 passed, none failed, in `make ci` at 90b0882 (not a clean clone); no test is listed as a known issue | pass | `make test` |
+| Top-level and unit tests | all pass | 266 passed, none failed, in the clean-clone `.ci/run` at 925dc1f (empty HOME); the two room boundary tests added since pass in their own run of test_capacity (5 of 5); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 75 rows over every unit: 62 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open; 5.4 minutes of wall time and 22 minutes of CPU time on eight jobs, in `make ci` at 90b0882 | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.0 minutes of wall time and 2.7 minutes of CPU time with the tasks run at once, in `make ci` at 90b0882 | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.8% (2,836 of 2,843), branches 93.8% (14,121 of 15,049), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in `make ci` at 90b0882 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 365 of 365 bins hit, none excluded, in `make ci` at 90b0882 | pass | `make coverage` |
-| Top-level and unit modules that the retry and write queue resizing touches, run one by one | all pass | all pass: the retry queue and outstanding manager unit benches (26), suite A's six modules (54), test_ecc and test_locks (48), test_random, test_basic and test_protocol_cases again after 2ffed1b (22), test_host_port and test_random again at 3697df8, the new test_scrub_first_period, test_targets, test_maint and test_capacity (26, the one-bank case apart), test_lock_design, test_ecc_design, test_counters, test_s4_races and test_ecc_tags (28), test_x_start, and test_xlate, test_prefetch, test_formal_cases and test_coverage_gaps (21); not run: the other known issues, the other unit benches, and `make formal` | pass | `make -C dv/tests suite-a` and the like with `SIM_ONLY`, `make -C dv/unit/mshr test` (at de07507 to 2f9d925) |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open. The clean-clone run at 925dc1f killed 69 and proved 11; M001 and M099 survived the tests then named and are killed since by test_release_bound and test_qpc_one_bank_room_boundary_two_reads (`run.py --ids`, baselines passed) | pass | `make mutants` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 1.1 minutes of wall time and 2.9 minutes of CPU time, in the clean-clone run at 925dc1f | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.8% (2,903 of 2,908), branches 93.7% (14,922 of 15,926), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in the clean-clone run at 925dc1f (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 369 of 369 bins hit in the clean-clone run at 925dc1f. Six bins were excluded there as hit only by known-issue tests; five of them (the four tag-error cases and the QPC miss burst) were hit in that run by tests that now pass, so their exclusions were removed, and one (the QPC stream on one data bank) stays | pass | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
@@ -408,14 +405,13 @@ Targets and sign-off
   80 s, M088 in 116 s). The argument that one byte stands for any width is
   given in `dv/mutants/README.rst` (Equivalence proofs). A proof's limit is
   still 1,800 s.
-- `make coverage` is now part of `make ci` and passes, but it is the
-  longest step: 62 minutes of wall time and 95 minutes of CPU time at
-  90b0882, of which the build of the top-level Verilator model took 36
-  minutes. That keeps `make ci` at about an hour on a shared eight-core
-  machine, against the specification's half hour. A smaller model (fewer
-  signals made public to the testbench, or a lower compiler optimization
-  for the fast path) was not tried. The model is built with every signal
-  public because the tests reach into the tag RAMs and pipelines to plant
+- `make ci` misses the specification's half hour on eight cores (38.8
+  minutes for the clean-clone `.ci/run` at 925dc1f), and its 198 minutes
+  of CPU time leave a two-core machine only a thin margin under the CI
+  slot's 120 minutes (see CI times). Coverage is the longest step (38.5
+  minutes, 111 of CPU time), then the mutants (57 of CPU time). A smaller
+  Verilator model (fewer signals made public to the testbench) was not
+  tried, because the tests reach into the tag RAMs and pipelines to plant
   errors.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
