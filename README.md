@@ -84,7 +84,7 @@ requests wait on it. It is written in SystemVerilog for one clock of
 | `dv/coverage/` | exclusions of `make coverage`, each with its reason |
 | `dv/formal/` | SymbiYosys harnesses (outstanding manager with the maintenance engine's hidden chains, lock table with the forced unlock and the read-lock's drop at S4, mutant equivalence) |
 | `dv/murphi/` | protocol models (`make model`) |
-| `dv/gate/` | simulation models of the platform's macros for the gate-level test |
+| `dv/gate/` | the gate-level test and simulation models of the platform's macros |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
 | `syn/` | constraints, synthesis RAM mapping and engine tops, and in `syn/pnr/` the layout settings, constraints and reduced engine tops |
 | `sw/include/` | register header |
