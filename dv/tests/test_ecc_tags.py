@@ -432,6 +432,26 @@ async def lock_dirty_line(env, rng, cache, set_index, what):
     return line, neighbour, named
 
 
+async def unlock_beside_held_b(env, inject, maint, cache, set_index, line, neighbour, offset, what):
+    """Write back all sends the locked line and its B is held, the owner's write-unlock with an empty mask
+    releases the waiters, and two tag bits of way 0 flip offset cycles after the unlock's grant, found by a
+    read of the other line. Returns the B's hold, the command, the unlock, the probe of a lost tag beside
+    a mark, and the finder."""
+    match = env.line_matcher(cache, line)
+    hold = env.core.hold_writes(match)
+    command = await maint.writeback_all(cache)
+    await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 4000, f"{what}: the write-back")
+
+    unlock = env.write_unlock(0, line, 0, 0, expect_fixed=True)
+    await env.wait_for(lambda: unlock.grant is not None and env.cycle >= unlock.grant + offset, 200,
+                       f"{what}: the unlock's grant")
+    probe = Probe(env, cache, lambda engine: int(engine.u_tag_pipe.u_way_state.tag_lost_flight.value) != 0)
+    await at_falling_edge(env)
+    inject.flip_tag(cache, set_index, 0, [0, 1])
+    finder = env.read(cache, 5, neighbour, expect_fixed=True)
+    return hold, command, unlock, probe, finder
+
+
 @cocotb.test()
 async def test_tag_double_released_way_b_ok(dut):
     """A double-bit tag error found over the walk of a write-unlock that released eight reads while write back
@@ -459,18 +479,8 @@ async def test_tag_double_released_way_b_ok(dut):
         assert not any(p.done for p in waiters), f"{what}: a waiter passed the lock"
 
         # Write back all sends the locked line and its B is held
-        match = env.line_matcher(cache, line)
-        hold = env.core.hold_writes(match)
-        command = await maint.writeback_all(cache)
-        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 4000, f"{what}: the write-back")
-
-        unlock = env.write_unlock(0, line, 0, 0, expect_fixed=True)
-        await env.wait_for(lambda: unlock.grant is not None and env.cycle >= unlock.grant + offset, 200,
-                           f"{what}: the unlock's grant")
-        probe = Probe(env, cache, lambda engine: int(engine.u_tag_pipe.u_way_state.tag_lost_flight.value) != 0)
-        await at_falling_edge(env)
-        inject.flip_tag(cache, set_index, 0, [0, 1])
-        finder = env.read(cache, 5, neighbour, expect_fixed=True)
+        hold, command, unlock, probe, finder = await unlock_beside_held_b(env, inject, maint, cache, set_index,
+                                                                          line, neighbour, offset, what)
         await env.wait_done([unlock, finder] + waiters, 1000, f"{what}: the unlock, the finder and the waiters")
         if probe.stop():
             lost_beside_mark.append(offset)
@@ -532,18 +542,8 @@ async def test_tag_double_released_way_handoff(dut):
         await env.cycles(20)
         assert not any(p.done for p in ahead + [handed] + kept), f"{what}: a waiter passed the lock"
 
-        match = env.line_matcher(cache, line)
-        hold = env.core.hold_writes(match)
-        command = await maint.writeback_all(cache)
-        await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 4000, f"{what}: the write-back")
-
-        unlock = env.write_unlock(0, line, 0, 0, expect_fixed=True)
-        await env.wait_for(lambda: unlock.grant is not None and env.cycle >= unlock.grant + offset, 200,
-                           f"{what}: the unlock's grant")
-        probe = Probe(env, cache, lambda engine: int(engine.u_tag_pipe.u_way_state.tag_lost_flight.value) != 0)
-        await at_falling_edge(env)
-        inject.flip_tag(cache, set_index, 0, [0, 1])
-        finder = env.read(cache, 5, neighbour, expect_fixed=True)
+        hold, command, unlock, probe, finder = await unlock_beside_held_b(env, inject, maint, cache, set_index,
+                                                                          line, neighbour, offset, what)
         await env.wait_done([unlock, finder, handed] + ahead, 1000, f"{what}: the walk up to the new lock")
         if probe.stop():
             lost_beside_mark.append(offset)
