@@ -25,6 +25,7 @@ from sb_types import (
 )
 
 CLOCK_NS = 3
+ALL_CLIENTS = (1 << NUM_CLIENTS) - 1
 
 
 def unsigned(value):
@@ -32,6 +33,15 @@ def unsigned(value):
         return value.to_unsigned()
     except AttributeError:
         return int(value)
+
+
+def bit_reader(handle):
+    """Bound reader of a handle's bit string, for per-cycle sampling.
+
+    Parsing the string with int(text, 2) raises ValueError on X or Z just as
+    to_unsigned() does, and skips the LogicArray that handle.value builds.
+    """
+    return handle._handle.get_signal_val_binstr
 
 
 class Pending:
@@ -78,6 +88,7 @@ class CachePort:
         self.h_valid = getattr(dut, f"{prefix}_valid_i")
         self.h_ready = getattr(dut, f"{prefix}_ready_o")
         self.h_req = getattr(dut, f"{prefix}_i")
+        self.read_ready = bit_reader(self.h_ready)
         self.queues = [deque() for _ in range(NUM_CLIENTS)]
         self.current = [None] * NUM_CLIENTS
         self.words = [0] * NUM_CLIENTS
@@ -99,7 +110,7 @@ class CachePort:
     def sample(self, cycle):
         if not self.valid_bits:
             return False
-        ready = unsigned(self.h_ready.value)
+        ready = int(self.read_ready(), 2)
         granted = self.valid_bits & ready
         refused = self.valid_bits & ~ready
         if refused:
@@ -120,16 +131,17 @@ class CachePort:
 
     def drive(self, cycle):
         changed = False
-        for client in range(NUM_CLIENTS):
-            if self.current[client] is not None or not self.queues[client]:
+        queues = self.queues
+        for client in range(NUM_CLIENTS) if any(queues) else ():
+            if self.current[client] is not None or not queues[client]:
                 continue
-            head = self.queues[client][0]
+            head = queues[client][0]
             if head.not_before > cycle + 1:
                 continue
             tag = self.env.responses[self.name].take_tag(client)
             if tag is None:
                 continue
-            self.queues[client].popleft()
+            queues[client].popleft()
             head.tag = tag
             head.presented = cycle + 1
             self.current[client] = head
@@ -166,6 +178,8 @@ class ResponsePort:
         self.h_valid = getattr(dut, f"{name}_rsp_valid_o")
         self.h_ready = getattr(dut, f"{name}_rsp_ready_i")
         self.h_rsp = getattr(dut, f"{name}_rsp_o")
+        self.read_valid = bit_reader(self.h_valid)
+        self.read_rsp = bit_reader(self.h_rsp)
         self.ready_probability = [1.0] * NUM_CLIENTS
         self.ready_bits = (1 << NUM_CLIENTS) - 1
         self.ready_log = {}
@@ -190,10 +204,10 @@ class ResponsePort:
 
     def sample(self, cycle):
         progress = False
-        valid = unsigned(self.h_valid.value)
+        valid = int(self.read_valid(), 2)
         handshake = valid & self.ready_bits
         if handshake:
-            bits = str(self.h_rsp.value)
+            bits = self.read_rsp()
             width = self.cfg.rsp_bits
             for client in range(NUM_CLIENTS):
                 if not (handshake >> client) & 1:
@@ -221,15 +235,19 @@ class ResponsePort:
         return progress
 
     def drive(self, cycle):
-        bits = 0
-        for client in range(NUM_CLIENTS):
-            probability = self.ready_probability[client]
-            if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
-                bits |= 1 << client
+        probabilities = self.ready_probability
+        if min(probabilities) >= 1.0:
+            bits = ALL_CLIENTS
+        else:
+            bits = 0
+            for client in range(NUM_CLIENTS):
+                probability = probabilities[client]
+                if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
+                    bits |= 1 << client
         if bits != self.ready_bits:
             self.h_ready.value = bits
             self.ready_bits = bits
-        if bits != (1 << NUM_CLIENTS) - 1:
+        if bits != ALL_CLIENTS:
             self.held_low += 1
         self.ready_log[cycle + 1] = bits
         self.ready_log.pop(cycle - 64, None)
@@ -320,6 +338,7 @@ class Env:
                  interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True,
                  check_known=False, locks_built=LOCKS_BUILT):
         self.dut = dut
+        self.rising = RisingEdge(dut.clk_i)
         self.check_known = check_known
         self.stop_on_error = stop_on_error
         self.name = name
@@ -366,6 +385,7 @@ class Env:
                  "rlast", "awvalid", "awready", "awid", "awaddr", "awlen", "wvalid", "wready", "wdata",
                  "wstrb", "wlast", "bvalid", "bready", "bid", "bresp"]
         self.h_axi = {name: getattr(dut, f"m_axi_{name}") for name in names}
+        self.axi_readers = {name: bit_reader(handle) for name, handle in self.h_axi.items()}
         self.quiet_outputs = [getattr(dut, f"{name}_req_ready_o") for name in CONFIGS]
         self.quiet_outputs += [getattr(dut, f"{name}_rsp_valid_o") for name in CONFIGS]
         self.quiet_outputs += [dut.qpc_unlock_ready_o, dut.xl_req_ready_o, dut.xl_rsp_valid_o,
@@ -390,7 +410,8 @@ class Env:
         self.dut.rst_ni.value = 0
         self.dut.clk_i.value = 0
         await Timer(CLOCK_NS, unit="ns")
-        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
+        # The GPI layer toggles the clock, so no Python task wakes on each edge
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns", impl="gpi").start())
         self._tick_task = cocotb.start_soon(self._tick())
         await self.reset(reset_cycles, initial=True)
 
@@ -436,14 +457,14 @@ class Env:
 
     # per-cycle work
     async def _tick(self):
-        edge = RisingEdge(self.dut.clk_i)
-        dut = self.dut
+        edge = self.rising
+        read_reset = bit_reader(self.dut.rst_ni)
         while True:
             await edge
             self.edge += 1
             self.cycle = self.edge - 1
             cycle = self.cycle
-            reset_low = not unsigned(dut.rst_ni.value)
+            reset_low = not int(read_reset(), 2)
             if reset_low or self.ready_from is None or cycle < self.ready_from:
                 self.in_reset = True
                 self._check_quiet(cycle)
@@ -525,26 +546,26 @@ class Env:
                       f"{', '.join(unknown)}")
 
     def _sample_axi(self, cycle):
-        h = self.h_axi
+        read = self.axi_readers
         progress = False
-        if unsigned(h["arvalid"].value) and unsigned(h["arready"].value):
-            self.axi.ar(cycle, unsigned(h["arid"].value), unsigned(h["araddr"].value), unsigned(h["arlen"].value))
+        if int(read["arvalid"](), 2) and int(read["arready"](), 2):
+            self.axi.ar(cycle, int(read["arid"](), 2), int(read["araddr"](), 2), int(read["arlen"](), 2))
             progress = True
-        if unsigned(h["rvalid"].value) and unsigned(h["rready"].value):
+        if int(read["rvalid"](), 2) and int(read["rready"](), 2):
             interleaved = self.axi.stats["interleaved_beats"]
-            self.axi.r(cycle, unsigned(h["rid"].value), unsigned(h["rresp"].value), unsigned(h["rlast"].value))
+            self.axi.r(cycle, int(read["rid"](), 2), int(read["rresp"](), 2), int(read["rlast"](), 2))
             if self.axi.stats["interleaved_beats"] != interleaved:
                 coverage.interleave_event()
             progress = True
-        if unsigned(h["awvalid"].value) and unsigned(h["awready"].value):
-            self.axi.aw(cycle, unsigned(h["awid"].value), unsigned(h["awaddr"].value), unsigned(h["awlen"].value))
+        if int(read["awvalid"](), 2) and int(read["awready"](), 2):
+            self.axi.aw(cycle, int(read["awid"](), 2), int(read["awaddr"](), 2), int(read["awlen"](), 2))
             progress = True
-        if unsigned(h["wvalid"].value) and unsigned(h["wready"].value):
-            data = unsigned(h["wdata"].value).to_bytes(AXI_DATA_BYTES, "little")
-            self.axi.w(cycle, data, unsigned(h["wstrb"].value), unsigned(h["wlast"].value))
+        if int(read["wvalid"](), 2) and int(read["wready"](), 2):
+            data = int(read["wdata"](), 2).to_bytes(AXI_DATA_BYTES, "little")
+            self.axi.w(cycle, data, int(read["wstrb"](), 2), int(read["wlast"](), 2))
             progress = True
-        if unsigned(h["bvalid"].value) and unsigned(h["bready"].value):
-            self.axi.b(cycle, unsigned(h["bid"].value), unsigned(h["bresp"].value))
+        if int(read["bvalid"](), 2) and int(read["bready"](), 2):
+            self.axi.b(cycle, int(read["bid"](), 2), int(read["bresp"](), 2))
             progress = True
         if self.axi.errors:
             errors, self.axi.errors = self.axi.errors, []
@@ -647,13 +668,15 @@ class Env:
         return self.axi.busy()
 
     async def cycles(self, count):
+        edge = self.rising
         for _ in range(count):
-            await RisingEdge(self.dut.clk_i)
+            await edge
 
     async def wait_for(self, condition, limit, what):
+        edge = self.rising
         start = self.cycle
         while not condition():
-            await RisingEdge(self.dut.clk_i)
+            await edge
             if self.cycle - start > limit:
                 self.fail(f"{what} did not happen within {limit} cycles")
 
@@ -750,7 +773,18 @@ class Env:
         return match
 
     async def wait_done(self, pendings, limit, what="the responses"):
-        await self.wait_for(lambda: all(p.done for p in pendings), limit, what)
+        # A pending stays done, so the scan resumes at the first one not yet answered
+        if not isinstance(pendings, list):
+            pendings = list(pendings)
+        first = 0
+
+        def all_done():
+            nonlocal first
+            while first < len(pendings) and pendings[first].done:
+                first += 1
+            return first == len(pendings)
+
+        await self.wait_for(all_done, limit, what)
 
     async def warm(self, cache, indices, client=0, limit=5000):
         """Read each index once and wait, so the lines are resident."""

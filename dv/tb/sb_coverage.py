@@ -2,7 +2,8 @@
 
 import os
 
-from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+import yaml
+from cocotb_coverage.coverage import CoverCross, CoverItem, CoverPoint, coverage_db
 
 from sb_types import (
     OP_FLUSH, OP_FORCE_UNLOCK, OP_INVALIDATE, OP_WRITEBACK,
@@ -235,8 +236,25 @@ def reset_event(busy):
 
 
 def export(path):
-    """Write the cover points hit so far, merged over every test of the run."""
-    coverage_db.export_to_yaml(filename=path)
+    """Write the cover points hit so far, merged over every test of the run.
+
+    The document is the one coverage_db.export_to_yaml() writes, item for
+    item, but it goes through the C emitter of PyYAML where that is built,
+    because the pure Python emitter took longer than some short tests.
+    """
+    data = {}
+    for name in sorted(coverage_db, key=str.lower):
+        item = coverage_db[name]
+        entry = {"type": str(type(item)), "size": item.size, "coverage": item.coverage,
+                 "cover_percentage": round(item.cover_percentage, 2)}
+        if type(item) is not CoverItem:
+            entry["weight"] = item.weight
+            entry["at_least"] = item.at_least
+            entry["bins:_hits"] = {str(key) if hasattr(key, "__iter__") else key: hits
+                                   for key, hits in item.detailed_coverage.items()}
+        data[name] = entry
+    with open(path, "w") as handle:
+        yaml.dump(data, handle, Dumper=getattr(yaml, "CDumper", yaml.Dumper), default_flow_style=False)
 
 
 XL_STATUSES = list(range(8))

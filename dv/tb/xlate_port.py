@@ -3,19 +3,13 @@
 from collections import deque
 
 import sb_coverage as coverage
+from env import ALL_CLIENTS, bit_reader
 from sb_types import NUM_CLIENTS, OP_WRITE, pack_array
 from xlate_model import (
     XL_REQ_BITS, XL_RSP_BITS, XlRequest, XlateModel, unpack_xl_response,
 )
 
 XL_CLIENT_LIMIT = 4
-
-
-def unsigned(value):
-    try:
-        return value.to_unsigned()
-    except AttributeError:
-        return int(value)
 
 
 class XlPending:
@@ -63,10 +57,14 @@ class XlatePort:
         self.h_rsp_valid = dut.xl_rsp_valid_o
         self.h_rsp_ready = dut.xl_rsp_ready_i
         self.h_rsp = dut.xl_rsp_o
+        self.read_req_ready = bit_reader(self.h_req_ready)
+        self.read_rsp_valid = bit_reader(self.h_rsp_valid)
+        self.read_rsp = bit_reader(self.h_rsp)
         self.ready_probability = [1.0] * NUM_CLIENTS
         self.ready_bits = (1 << NUM_CLIENTS) - 1
         self.h_rsp_ready.value = self.ready_bits
         self.h_req_valid.value = 0
+        self.driven_valid = 0
         self.h_req.value = 0
         self.queues = [deque() for _ in range(NUM_CLIENTS)]
         self.deferred = []
@@ -102,7 +100,7 @@ class XlatePort:
     def _sample_requests(self, cycle):
         if not self.valid_bits:
             return False
-        granted = self.valid_bits & unsigned(self.h_req_ready.value)
+        granted = self.valid_bits & int(self.read_req_ready(), 2)
         self._check_round_robin(cycle, granted)
         if not granted:
             return False
@@ -139,8 +137,10 @@ class XlatePort:
 
     def _sample_responses(self, cycle):
         progress = False
-        valid = unsigned(self.h_rsp_valid.value)
-        bits = str(self.h_rsp.value) if valid else ""
+        valid = int(self.read_rsp_valid(), 2)
+        if not valid and not any(self.held):
+            return False
+        bits = self.read_rsp() if valid else ""
         for client in range(NUM_CLIENTS):
             held, self.held[client] = self.held[client], None
             if not (valid >> client) & 1:
@@ -204,30 +204,37 @@ class XlatePort:
 
     def drive(self, cycle):
         changed = False
-        for client in range(NUM_CLIENTS):
-            if self.current[client] is not None or not self.queues[client]:
+        queues = self.queues
+        for client in range(NUM_CLIENTS) if any(queues) else ():
+            if self.current[client] is not None or not queues[client]:
                 continue
-            head = self.queues[client][0]
+            head = queues[client][0]
             if head.not_before > cycle + 1:
                 continue
             tags = self.free_tags[client]
             head.tag = tags.pop(self.env.rng.randrange(len(tags)))
             head.request.tag = head.tag
             head.presented = cycle + 1
-            self.queues[client].popleft()
+            queues[client].popleft()
             self.current[client] = head
             self.words[client] = head.request.pack()
             self.valid_bits |= 1 << client
             changed = True
         if changed:
             self.h_req.value = pack_array(self.words, XL_REQ_BITS)
-        self.h_req_valid.value = self.valid_bits
+        if self.valid_bits != self.driven_valid:
+            self.h_req_valid.value = self.valid_bits
+            self.driven_valid = self.valid_bits
 
-        bits = 0
-        for client in range(NUM_CLIENTS):
-            probability = self.ready_probability[client]
-            if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
-                bits |= 1 << client
+        probabilities = self.ready_probability
+        if min(probabilities) >= 1.0:
+            bits = ALL_CLIENTS
+        else:
+            bits = 0
+            for client in range(NUM_CLIENTS):
+                probability = probabilities[client]
+                if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
+                    bits |= 1 << client
         if bits != self.ready_bits:
             self.h_rsp_ready.value = bits
             self.ready_bits = bits
@@ -249,6 +256,7 @@ class XlatePort:
                 self.free_tags[client].remove(pending.tag)
         self.h_req.value = pack_array(self.words, XL_REQ_BITS)
         self.h_req_valid.value = self.valid_bits
+        self.driven_valid = self.valid_bits
 
     def check_idle(self):
         self.check_deferred(force=True)
@@ -267,11 +275,13 @@ class DoorbellPort:
         self.h_valid = dut.db_valid_i
         self.h_ready = dut.db_ready_o
         self.h_qpn = dut.db_qpn_i
+        self.read_ready = bit_reader(self.h_ready)
         self.queue = deque()
         self.current = None
         self.accepted = []
         self.watching = False
         self.h_valid.value = 0
+        self.driven_valid = 0
         self.h_qpn.value = 0
 
     def hint(self, qpn, not_before=0):
@@ -283,7 +293,7 @@ class DoorbellPort:
 
     def sample(self, cycle):
         # Ready is checked from the first hint on, so that tests of translation alone do not depend on it
-        ready = unsigned(self.h_ready.value)
+        ready = int(self.read_ready(), 2)
         if not ready and self.watching:
             self.env.fail(f"cycle {cycle}: db_ready_o is low out of reset")
         if self.current is None or not ready:
@@ -298,13 +308,17 @@ class DoorbellPort:
         if self.current is None and self.queue and self.queue[0][1] <= cycle + 1:
             self.current = self.queue.popleft()[0]
             self.h_qpn.value = self.current
-        self.h_valid.value = int(self.current is not None)
+        valid = int(self.current is not None)
+        if valid != self.driven_valid:
+            self.h_valid.value = valid
+            self.driven_valid = valid
 
     def reset(self, keep_presented=False):
         self.queue.clear()
         if not keep_presented:
             self.current = None
             self.h_valid.value = 0
+            self.driven_valid = 0
 
     def check_idle(self):
         return ["doorbell hints were never accepted"] if self.busy() else []
