@@ -239,10 +239,10 @@ class ResponsePort:
         if min(probabilities) >= 1.0:
             bits = ALL_CLIENTS
         else:
+            draw = self.env.rng.random
             bits = 0
-            for client in range(NUM_CLIENTS):
-                probability = probabilities[client]
-                if probability >= 1.0 or (probability > 0.0 and self.env.rng.random() < probability):
+            for client, probability in enumerate(probabilities):
+                if probability >= 1.0 or (probability > 0.0 and draw() < probability):
                     bits |= 1 << client
         if bits != self.ready_bits:
             self.h_ready.value = bits

@@ -140,7 +140,7 @@ class HostMemoryCore:
         self.holds.remove(match)
 
     def _held(self, write):
-        return any(match(write) for match in self.holds)
+        return bool(self.holds) and any(match(write) for match in self.holds)
 
     def _error_for(self, kind, burst):
         for rule in self.rules:
@@ -157,6 +157,7 @@ class HostMemoryCore:
         self.read_queues = {}
         self.current_read = None
         self.writes = deque()
+        self.next_due = None
         self.write_beats = deque()
         self.completed_writes = []
 
@@ -247,6 +248,8 @@ class HostMemoryCore:
                     f"W: WLAST {int(last)} on beat {len(write.data)} of {write.beats} for ID {write.axi_id:#x}")
         if len(write.data) == write.beats:
             write.done_at = cycle + self._latency(self.write_latency)
+            if self.next_due is None or write.done_at < self.next_due:
+                self.next_due = write.done_at
             write.resp = self._error_for("write", write)
             self._pair_write_data(cycle)
 
@@ -255,6 +258,8 @@ class HostMemoryCore:
 
     def next_b(self, cycle):
         """Return (id, resp) of a write that has completed, or None."""
+        if self.next_due is None or self.next_due > cycle:
+            return None
         blocked = set()
         heads = []
         for write in self.writes:
@@ -274,6 +279,7 @@ class HostMemoryCore:
             return None
         write = self.rng.choice(ready) if self.write_order == "random" else ready[0]
         self.writes.remove(write)
+        self.next_due = min((other.done_at for other in self.writes if other.done_at is not None), default=None)
         if write.resp == AXI_OKAY:
             self._apply(write)
         self.completed_writes.append(write)
