@@ -108,6 +108,14 @@ $(call _sim_check,$(4))
 endef
 
 # Verilator options
+# A suite can name a configuration file (SIM_VLT_PUBLIC) that makes public
+# only the signals its tests touch, which leaves the rest to the optimizer.
+# Without one, every signal is public. SIM_VLT_MAKEFLAGS goes to the model's
+# make one word at a time (OPT_FAST=-O1, say).
+SIM_VLT_PUBLIC    ?=
+SIM_VLT_MAKEFLAGS ?=
+_sim_vlt_public = $(if $(SIM_VLT_PUBLIC),$(abspath $(SIM_VLT_PUBLIC)),--public-flat-rw)
+_sim_vlt_make = $(foreach flag,$(SIM_VLT_MAKEFLAGS),-MAKEFLAGS $(flag))
 _sim_vlt_cover = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 _sim_vlt_random_build = $(if $(SIM_RANDOM_START),--x-assign unique --x-initial unique)
 _sim_vlt_random_run = $(if $(SIM_RANDOM_START),+verilator+rand+reset+2 +verilator+seed+$(SIM_SEED))
@@ -118,7 +126,7 @@ define _sim_vlt_model
 libdir=$$($(SB_PYTHON) -m cocotb_tools.config --lib-dir); \
 share=$$($(SB_PYTHON) -m cocotb_tools.config --share); \
 $(VERILATOR) -cc --exe --build -j $(SIM_BUILD_JOBS) -Mdir $(1) --top-module $(2) \
-  --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --timescale 1ns/1ps --vpi $(_sim_vlt_public) --prefix Vtop -o Vtop $(_sim_vlt_make) \
   -LDFLAGS "-Wl,-rpath,$$libdir -L$$libdir -lcocotbvpi_verilator" \
   --assert -Wno-fatal $(_sim_vlt_cover) $(_sim_vlt_random_build) \
   -f $$build/files.f $(3) $$share/lib/verilator/verilator.cpp > $(4) 2>&1
