@@ -32,8 +32,11 @@ SUITE_PARTS := a b c d e
 SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_ecc,test_scrub_busy,test_targets,test_maint,test_capacity
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 
-# Coverage runs the same parts on one Verilator model
+# Coverage runs the same parts on one Verilator model. Only the ports and the
+# internal signals that tests read or write are public in it, and a test that
+# asks for any other fails.
 COVER_MODEL := $(DV_BUILD)/cover_model
+COVER_PUBLIC := $(SB_ROOT)/dv/tests/verilator_public.vlt
 COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
 # A whole run takes minutes, more on a loaded machine
@@ -122,6 +125,7 @@ targets:
 coverage: cover-model
 	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
+cover-model: SIM_VLT_PUBLIC := $(COVER_PUBLIC)
 cover-model:
 	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
 
