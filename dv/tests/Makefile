@@ -32,11 +32,13 @@ SUITE_PARTS := a b c d e
 SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_ecc,test_scrub_busy,test_targets,test_maint,test_capacity
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 
-# Coverage runs the same parts on one Verilator model. Only the ports and the
-# internal signals that tests read or write are public in it, and a test that
-# asks for any other fails.
+# Coverage runs the same parts on one Verilator model, in which every signal
+# is public. With COVER_PUBLIC=1, verilator_public.vlt makes public only the
+# ports and the internal signals that tests read or write, and a test that
+# asks for any other then fails. That model has not yet run the whole suite,
+# and its compiler jobs took 5 to 6 GB each, so it is not the default.
 COVER_MODEL := $(DV_BUILD)/cover_model
-COVER_PUBLIC := $(SB_ROOT)/dv/tests/verilator_public.vlt
+COVER_PUBLIC ?= 0
 COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
 # A whole run takes minutes, more on a loaded machine
@@ -125,7 +127,7 @@ targets:
 coverage: cover-model
 	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
-cover-model: SIM_VLT_PUBLIC := $(COVER_PUBLIC)
+cover-model: SIM_VLT_PUBLIC := $(if $(filter 1,$(COVER_PUBLIC)),$(SB_ROOT)/dv/tests/verilator_public.vlt)
 cover-model:
 	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
 
