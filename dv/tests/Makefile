@@ -36,7 +36,8 @@ SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; 
 # is public. With COVER_PUBLIC=1, verilator_public.vlt makes public only the
 # ports and the internal signals that tests read or write, and a test that
 # asks for any other then fails. That model has not yet run the whole suite,
-# and its compiler jobs took 5 to 6 GB each, so it is not the default.
+# and built with two jobs it needed 4.5 to 6 GB for each compiler, so it is
+# not the default.
 COVER_MODEL := $(DV_BUILD)/cover_model
 COVER_PUBLIC ?= 0
 COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
