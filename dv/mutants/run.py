@@ -10,11 +10,35 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
+
+
+def timed(command, timeout=None, **options):
+    """Run a command in its own session. Returns its exit status (None on a time-out), wall and CPU seconds.
+
+    The CPU time is the user and system time of the command and every
+    process below it that it waited for, taken from wait4, because the
+    runner's threads share one process and its children's totals.
+    """
+    started = time.monotonic()
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout is not None and time.monotonic() - started > timeout:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, time.monotonic() - started, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, time.monotonic() - started, usage.ru_utime + usage.ru_stime
 
 
 def read_table(path):
@@ -164,7 +188,8 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
 
     With names, only those tests run (module.test each), else the whole
     module. With stop_at_failure the run ends at its first failed test or
-    simulation error. Returns the outcome word and the first failed test.
+    simulation error. Returns the outcome word, the first failed test, and
+    the run's wall and CPU seconds.
     """
     status_log = copy / "mutant-status.txt"
     status_log.unlink(missing_ok=True)
@@ -186,15 +211,10 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         environment["COCOTB_MAX_FAILURES"] = "1"
         command.append("SIM_STOP_AT_ERROR=1")
     with open(copy / "mutant-run.log", "w") as log:
-        process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
-        )
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", None
+        status, wall, cpu = timed(command, timeout, stdout=log, stderr=subprocess.STDOUT, env=environment)
+    times = (wall, cpu)
+    if status is None:
+        return "timeout", None, times
 
     words, builds = [], []
     if status_log.is_file():
@@ -207,13 +227,13 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
                 words.append(fields[1])
                 builds.append(fields[2])
     if not words:
-        return "no_run", None
+        return "no_run", None, times
     if names and ran(builds, names) != set(names) and "failed" not in words:
-        return "no_run", None
+        return "no_run", None, times
     for word in ("failed", "timeout", "build_error", "no_results"):
         if word in words:
-            return word, first_failure(copy, builds) if word == "failed" else None
-    return "passed", None
+            return word, first_failure(copy, builds) if word == "failed" else None, times
+    return "passed", None, times
 
 
 # Rows that are not simulated
@@ -240,9 +260,10 @@ def waived(row):
 def proved(row, work):
     """Run the row's equivalence proof again, because the design may have moved under it."""
     command = [sys.executable, str(ROOT / "dv/formal/mutants/prove.py"), row["id"], "--work", str(work / "formal")]
-    result = subprocess.run(command, capture_output=True, text=True)
-    (work / f"{row['id']}-proof.log").write_text(result.stdout + result.stderr)
-    return "proved" if result.returncode == 0 else "proof_failed"
+    with open(work / f"{row['id']}-proof.log", "w") as log:
+        status, wall, cpu = timed(command, stdout=log, stderr=subprocess.STDOUT)
+    row["times"] = (wall, cpu)
+    return "proved" if status == 0 else "proof_failed"
 
 
 # Outcome of a mutant from the outcome of its test
@@ -328,13 +349,20 @@ def main():
         copy = work / f"baseline{number}"
         make_copy(copy)
         named = set() if None in names else names
-        return (suite, module), run_test(copy, suite, module, named, venv, args.timeout, False)[0]
+        outcome, _, times = run_test(copy, suite, module, named, venv, args.timeout, False)
+        return (suite, module), (outcome, times)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(pool.map(base, enumerate(sorted(modules))))
-    for (suite, module), outcome in sorted(baseline.items()):
-        names = sorted(name for name in modules[(suite, module)] if name)
-        print(f"mutants: baseline {suite}:{module} ({len(names) or 'every'} tests): {outcome}")
+        based = dict(pool.map(base, enumerate(sorted(modules))))
+    baseline = {key: outcome for key, (outcome, _) in based.items()}
+    with open(work / "baseline.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["suite", "module", "tests", "result", "wall_s", "cpu_s"])
+        for (suite, module), (outcome, (wall, cpu)) in sorted(based.items()):
+            names = sorted(name for name in modules[(suite, module)] if name)
+            print(f"mutants: baseline {suite}:{module} ({len(names) or 'every'} tests): {outcome}, "
+                  f"{wall:.0f} s wall, {cpu:.0f} s CPU")
+            writer.writerow([suite, module, len(names) or "every", outcome, f"{wall:.1f}", f"{cpu:.1f}"])
 
     def one(row):
         if row["test"] == WAIVED:
@@ -351,7 +379,7 @@ def main():
             return row, planted.replace(" ", "_")
         row["planted"] = planted
         names = {f"{module}.{name}"} if name else set()
-        outcome, failed = run_test(copy, suite, module, names, venv, args.timeout, True)
+        outcome, failed, row["times"] = run_test(copy, suite, module, names, venv, args.timeout, True)
         row["failed"] = failed or ""
         return row, VERDICT[outcome]
 
@@ -360,17 +388,20 @@ def main():
 
     with open(work / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "first_failed", "result"])
+        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "first_failed", "result",
+                         "wall_s", "cpu_s"])
         for row, result in results:
+            wall, cpu = row.get("times", (0.0, 0.0))
             writer.writerow([row["id"], row["unit"], row["file"], row["line"], row.get("planted", ""),
-                             row["test"], row.get("failed", ""), result])
+                             row["test"], row.get("failed", ""), result, f"{wall:.1f}", f"{cpu:.1f}"])
 
     counts = {}
     for row, result in results:
         counts[result] = counts.get(result, 0) + 1
         line = row.get("planted", row["line"])
         failed = f" by {row['failed']}" if row.get("failed") else ""
-        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}{failed}")
+        took = ", {:.0f} s wall, {:.0f} s CPU".format(*row["times"]) if "times" in row else ""
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}{failed}{took}")
     for row, result in results:
         if result == "waived":
             print(f"mutants: {row['id']} waived: {row['reason']}")
