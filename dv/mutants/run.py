@@ -202,6 +202,9 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         f"SIM_ONLY={module}",
         f"SIM_STATUS_LOG={status_log}",
         f"SB_VENV={venv}",
+        # The top-level suite runs its known issues after the named test, in
+        # a simulation that reports nothing back here, so we leave it out
+        "KNOWN_LIST=/dev/null",
     ]
     environment = dict(os.environ)
     if names:
@@ -331,46 +334,26 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
 
     # The unplanted tree must pass every test used, or no kill means anything.
-    # Each module runs once, with only the tests that the rows name.
-    modules = {}
-    for row in selected:
-        if row["test"] in (WAIVED, PROOF):
-            continue
-        suite, module, name = split_test(row["test"])
-        names = modules.setdefault((suite, module), set())
-        if name:
-            names.add(f"{module}.{name}")
-        else:
-            names.add(None)
+    # Each named test runs once, alone and by the same command as the
+    # planted copies, since a test that follows others in one simulation
+    # starts from the state they left.
+    tests = sorted({row["test"] for row in selected if row["test"] not in (WAIVED, PROOF)})
 
-    def base(number_and_module):
-        number, (suite, module) = number_and_module
-        names = modules[(suite, module)]
+    def base(number, test):
+        suite, module, name = split_test(test)
         copy = work / f"baseline{number}"
         make_copy(copy)
-        named = set() if None in names else names
-        outcome, _, times = run_test(copy, suite, module, named, venv, args.timeout, False)
-        return (suite, module), (outcome, times)
+        names = {f"{module}.{name}"} if name else set()
+        outcome, _, times = run_test(copy, suite, module, names, venv, args.timeout, True)
+        return outcome, times
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        based = dict(pool.map(base, enumerate(sorted(modules))))
-    baseline = {key: outcome for key, (outcome, _) in based.items()}
-    with open(work / "baseline.csv", "w", newline="") as handle:
-        writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["suite", "module", "tests", "result", "wall_s", "cpu_s"])
-        for (suite, module), (outcome, (wall, cpu)) in sorted(based.items()):
-            names = sorted(name for name in modules[(suite, module)] if name)
-            print(f"mutants: baseline {suite}:{module} ({len(names) or 'every'} tests): {outcome}, "
-                  f"{wall:.0f} s wall, {cpu:.0f} s CPU")
-            writer.writerow([suite, module, len(names) or "every", outcome, f"{wall:.1f}", f"{cpu:.1f}"])
-
-    def one(row):
+    def one(row, baselines):
         if row["test"] == WAIVED:
             return row, waived(row)
         if row["test"] == PROOF:
             return row, proved(row, work)
         suite, module, name = split_test(row["test"])
-        if baseline[(suite, module)] != "passed":
+        if baselines[row["test"]].result()[0] != "passed":
             return row, "baseline_failed"
         copy = work / row["id"]
         make_copy(copy)
@@ -383,8 +366,22 @@ def main():
         row["failed"] = failed or ""
         return row, VERDICT[outcome]
 
+    # Proofs first, since they are the longest, then every baseline, then
+    # the planted rows. The pool takes jobs in order, so every baseline has
+    # started before a row waits on its own.
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, selected))
+        proofs = {row["id"]: pool.submit(one, row, {}) for row in selected if row["test"] == PROOF}
+        baselines = {test: pool.submit(base, number, test) for number, test in enumerate(tests)}
+        planted = {row["id"]: pool.submit(one, row, baselines) for row in selected if row["test"] != PROOF}
+        results = [(proofs.get(row["id"]) or planted[row["id"]]).result() for row in selected]
+
+    with open(work / "baseline.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["test", "result", "wall_s", "cpu_s"])
+        for test in tests:
+            outcome, (wall, cpu) = baselines[test].result()
+            print(f"mutants: baseline {test}: {outcome}, {wall:.0f} s wall, {cpu:.0f} s CPU")
+            writer.writerow([test, outcome, f"{wall:.1f}", f"{cpu:.1f}"])
 
     with open(work / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
@@ -426,6 +423,9 @@ def main():
         if result == "proof_failed" and proof_log.exists():
             for text in proof_log.read_text().splitlines()[-5:]:
                 print(f"mutants:   {text}")
+    spent = [baselines[test].result()[1] for test in tests] + [row["times"] for row, _ in results if "times" in row]
+    print(f"mutants: {len(spent)} runs and proofs took {sum(wall for wall, _ in spent):.0f} s wall "
+          f"and {sum(cpu for _, cpu in spent):.0f} s CPU in all")
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     print(f"mutants: {good} passed, {others} failed")
     return 0 if others == 0 else 1
