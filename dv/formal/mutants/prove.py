@@ -424,8 +424,17 @@ def prove(row, work, masked, timeout):
         if count == 0:
             return "no registers paired"
         (work / "pair_miter.sv").write_text(text)
-        engine = "smtbmc yices" if settled is not None else "abc pdr"
-        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=max(settled.values(), default=0) + 2 if settled is not None else 20))
+        # Bitwuzla takes the settled pairs of the tag pipeline in about a
+        # minute each, where Yices took five to eight. The maintenance pair's
+        # lemmas make it inductive in two steps, which takes seconds where
+        # abc pdr took two minutes.
+        if settled is not None:
+            engine, depth = "smtbmc bitwuzla", max(settled.values(), default=0) + 2
+        elif lemmas is not None:
+            engine, depth = "smtbmc bitwuzla", 2
+        else:
+            engine, depth = "abc pdr", 20
+        job.write_text(SBY_PAIRED.format(work=work, engine=engine, depth=depth))
     else:
         job.write_text(
             SBY.format(
