@@ -1217,3 +1217,36 @@ async def test_double_bit_dirty_read_lock(dut):
     assert unlock.status == ST_OK
     coverage.ecc_case_event("poisoned read-lock")
     await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_scrubber_fix_in_way_one(dut):
+    """The scrubber corrects a flip in way 1 of a full SRQC set, in way 1's bank, and leaves way 0 as it was."""
+    env, inject = await ecc_bring_up(dut, "test_scrubber_fix_in_way_one", seed=220)
+    rng = random.Random(220)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    set_index = 21
+    for tag in range(1, WAYS + 1):
+        await make_resident(env, cache, set_index, tag, dirty=tag % 2 == 0, rng=rng)
+    granule = rng.randrange(granules(cache))
+    before = inject.granule_codeword(cache, set_index, 1, granule)
+    way_zero = inject.stored_line(cache, set_index, 0)
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 1, granule, pick(rng, DATA_LAYOUT.width, 1))
+
+    interval = 4
+    await set_scrub_interval(env, interval)
+    seen = await wait_record(env, cfg.sets * interval * 2 + 200, poll=8)
+    assert seen is not None, "the scrubber found nothing in two sweeps"
+    await idle(env, cfg.sets * interval + 50)
+    await set_scrub_interval(env, 0)
+    await idle(env, SETTLE)
+
+    assert inject.granule_codeword(cache, set_index, 1, granule) == before, \
+        f"way 1 granule {granule} of set {set_index} not corrected in its bank by the scrubber"
+    assert inject.stored_line(cache, set_index, 0) == way_zero, \
+        f"way 0 of set {set_index} changed by the correction of way 1"
+    env.model[cache].events.ecc_found("ecc_corrected", 1)
+    await clear_errors(env)
+    await settle_and_check(env)
