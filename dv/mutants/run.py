@@ -10,11 +10,35 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
+
+
+def timed(command, timeout=None, **options):
+    """Run a command in its own session. Returns its exit status (None on a time-out), wall and CPU seconds.
+
+    The CPU time is the user and system time of the command and every
+    process below it that it waited for, taken from wait4, because the
+    runner's threads share one process and its children's totals.
+    """
+    started = time.monotonic()
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout is not None and time.monotonic() - started > timeout:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, time.monotonic() - started, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, time.monotonic() - started, usage.ru_utime + usage.ru_stime
 
 
 def read_table(path):
@@ -164,7 +188,8 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
 
     With names, only those tests run (module.test each), else the whole
     module. With stop_at_failure the run ends at its first failed test or
-    simulation error. Returns the outcome word and the first failed test.
+    simulation error. Returns the outcome word, the first failed test, and
+    the run's wall and CPU seconds.
     """
     status_log = copy / "mutant-status.txt"
     status_log.unlink(missing_ok=True)
@@ -177,6 +202,9 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         f"SIM_ONLY={module}",
         f"SIM_STATUS_LOG={status_log}",
         f"SB_VENV={venv}",
+        # The top-level suite runs its known issues after the named test, in
+        # a simulation that reports nothing back here, so we leave it out
+        "KNOWN_LIST=/dev/null",
     ]
     environment = dict(os.environ)
     if names:
@@ -186,15 +214,10 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         environment["COCOTB_MAX_FAILURES"] = "1"
         command.append("SIM_STOP_AT_ERROR=1")
     with open(copy / "mutant-run.log", "w") as log:
-        process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
-        )
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", None
+        status, wall, cpu = timed(command, timeout, stdout=log, stderr=subprocess.STDOUT, env=environment)
+    times = (wall, cpu)
+    if status is None:
+        return "timeout", None, times
 
     words, builds = [], []
     if status_log.is_file():
@@ -207,13 +230,13 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
                 words.append(fields[1])
                 builds.append(fields[2])
     if not words:
-        return "no_run", None
+        return "no_run", None, times
     if names and ran(builds, names) != set(names) and "failed" not in words:
-        return "no_run", None
+        return "no_run", None, times
     for word in ("failed", "timeout", "build_error", "no_results"):
         if word in words:
-            return word, first_failure(copy, builds) if word == "failed" else None
-    return "passed", None
+            return word, first_failure(copy, builds) if word == "failed" else None, times
+    return "passed", None, times
 
 
 # Rows that are not simulated
@@ -240,9 +263,10 @@ def waived(row):
 def proved(row, work):
     """Run the row's equivalence proof again, because the design may have moved under it."""
     command = [sys.executable, str(ROOT / "dv/formal/mutants/prove.py"), row["id"], "--work", str(work / "formal")]
-    result = subprocess.run(command, capture_output=True, text=True)
-    (work / f"{row['id']}-proof.log").write_text(result.stdout + result.stderr)
-    return "proved" if result.returncode == 0 else "proof_failed"
+    with open(work / f"{row['id']}-proof.log", "w") as log:
+        status, wall, cpu = timed(command, stdout=log, stderr=subprocess.STDOUT)
+    row["times"] = (wall, cpu)
+    return "proved" if status == 0 else "proof_failed"
 
 
 # Outcome of a mutant from the outcome of its test
@@ -310,39 +334,26 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
 
     # The unplanted tree must pass every test used, or no kill means anything.
-    # Each module runs once, with only the tests that the rows name.
-    modules = {}
-    for row in selected:
-        if row["test"] in (WAIVED, PROOF):
-            continue
-        suite, module, name = split_test(row["test"])
-        names = modules.setdefault((suite, module), set())
-        if name:
-            names.add(f"{module}.{name}")
-        else:
-            names.add(None)
+    # Each named test runs once, alone and by the same command as the
+    # planted copies, since a test that follows others in one simulation
+    # starts from the state they left.
+    tests = sorted({row["test"] for row in selected if row["test"] not in (WAIVED, PROOF)})
 
-    def base(number_and_module):
-        number, (suite, module) = number_and_module
-        names = modules[(suite, module)]
+    def base(number, test):
+        suite, module, name = split_test(test)
         copy = work / f"baseline{number}"
         make_copy(copy)
-        named = set() if None in names else names
-        return (suite, module), run_test(copy, suite, module, named, venv, args.timeout, False)[0]
+        names = {f"{module}.{name}"} if name else set()
+        outcome, _, times = run_test(copy, suite, module, names, venv, args.timeout, True)
+        return outcome, times
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(pool.map(base, enumerate(sorted(modules))))
-    for (suite, module), outcome in sorted(baseline.items()):
-        names = sorted(name for name in modules[(suite, module)] if name)
-        print(f"mutants: baseline {suite}:{module} ({len(names) or 'every'} tests): {outcome}")
-
-    def one(row):
+    def one(row, baselines):
         if row["test"] == WAIVED:
             return row, waived(row)
         if row["test"] == PROOF:
             return row, proved(row, work)
         suite, module, name = split_test(row["test"])
-        if baseline[(suite, module)] != "passed":
+        if baselines[row["test"]].result()[0] != "passed":
             return row, "baseline_failed"
         copy = work / row["id"]
         make_copy(copy)
@@ -351,26 +362,43 @@ def main():
             return row, planted.replace(" ", "_")
         row["planted"] = planted
         names = {f"{module}.{name}"} if name else set()
-        outcome, failed = run_test(copy, suite, module, names, venv, args.timeout, True)
+        outcome, failed, row["times"] = run_test(copy, suite, module, names, venv, args.timeout, True)
         row["failed"] = failed or ""
         return row, VERDICT[outcome]
 
+    # Proofs first, since they are the longest, then every baseline, then
+    # the planted rows. The pool takes jobs in order, so every baseline has
+    # started before a row waits on its own.
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, selected))
+        proofs = {row["id"]: pool.submit(one, row, {}) for row in selected if row["test"] == PROOF}
+        baselines = {test: pool.submit(base, number, test) for number, test in enumerate(tests)}
+        planted = {row["id"]: pool.submit(one, row, baselines) for row in selected if row["test"] != PROOF}
+        results = [(proofs.get(row["id"]) or planted[row["id"]]).result() for row in selected]
+
+    with open(work / "baseline.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["test", "result", "wall_s", "cpu_s"])
+        for test in tests:
+            outcome, (wall, cpu) = baselines[test].result()
+            print(f"mutants: baseline {test}: {outcome}, {wall:.0f} s wall, {cpu:.0f} s CPU")
+            writer.writerow([test, outcome, f"{wall:.1f}", f"{cpu:.1f}"])
 
     with open(work / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "first_failed", "result"])
+        writer.writerow(["id", "unit", "file", "line", "planted_line", "test", "first_failed", "result",
+                         "wall_s", "cpu_s"])
         for row, result in results:
+            wall, cpu = row.get("times", (0.0, 0.0))
             writer.writerow([row["id"], row["unit"], row["file"], row["line"], row.get("planted", ""),
-                             row["test"], row.get("failed", ""), result])
+                             row["test"], row.get("failed", ""), result, f"{wall:.1f}", f"{cpu:.1f}"])
 
     counts = {}
     for row, result in results:
         counts[result] = counts.get(result, 0) + 1
         line = row.get("planted", row["line"])
         failed = f" by {row['failed']}" if row.get("failed") else ""
-        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}{failed}")
+        took = ", {:.0f} s wall, {:.0f} s CPU".format(*row["times"]) if "times" in row else ""
+        print(f"mutants: {row['id']} {row['unit']} {row['file']}:{line} {result}{failed}{took}")
     for row, result in results:
         if result == "waived":
             print(f"mutants: {row['id']} waived: {row['reason']}")
@@ -395,6 +423,9 @@ def main():
         if result == "proof_failed" and proof_log.exists():
             for text in proof_log.read_text().splitlines()[-5:]:
                 print(f"mutants:   {text}")
+    spent = [baselines[test].result()[1] for test in tests] + [row["times"] for row, _ in results if "times" in row]
+    print(f"mutants: {len(spent)} runs and proofs took {sum(wall for wall, _ in spent):.0f} s wall "
+          f"and {sum(cpu for _, cpu in spent):.0f} s CPU in all")
     print("mutants: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     print(f"mutants: {good} passed, {others} failed")
     return 0 if others == 0 else 1
