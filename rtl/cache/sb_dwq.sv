@@ -1,22 +1,12 @@
-// Data write queue between the pipeline and the single-port data banks
+// Data write queue
 //
-// Merged write lines from S5 and installs from the release engine wait here
-// until their bank is idle, one entry per set and way, so a later write to a
-// queued line overwrites its entry. The pipeline probes the queue at S3 and
-// reads the entry back at S4 instead of its bank, and the entry it probed
-// does not drain in that cycle. We count the queued entries plus one for each
-// distinct line written in S1 to S5 that has no live entry yet. A grant
-// leaves one entry spare beyond its own, and that spare is the install's, so
-// client writes never hold an install back. A cycle with no grant leaves
-// every bank idle at S3 three cycles later. Once an entry has sat unused for
-// WatchAge cycles we take the next such cycle that comes, and only at
-// AskAge cycles, or with the queue full, do we ask the front end for one.
-//
-// The lines sit in two RAMs with the keys in flops. S5 and an install, the
-// latter a cycle late, each write the RAM that holds fewer lines, or one each
-// when both write. Each RAM reads one line a cycle: the S3 read back, or
-// else a drain candidate that goes to its bank in the next cycle if the bank
-// is idle then.
+// Merged lines from S5 and installs from the release engine wait here until
+// their single-port data bank is idle, one entry per set and way, so a later
+// write to a queued line merges into its entry. S3 probes the queue, and S4
+// takes a queued line from here rather than from its bank. Keys and ages are
+// kept in flops and the lines, past the flop limit, in two RAMs. Each RAM
+// reads one drain candidate a cycle, which drains in the next cycle if its
+// bank is idle then.
 module sb_dwq #(
     parameter  sb_pkg::cfg_t CFG          = sb_pkg::CfgQpc,
     localparam int unsigned  Ways         = CFG.ways,
@@ -359,8 +349,12 @@ module sb_dwq #(
     // the cycle before the idle S3 that the queue asked for.
     logic [NumRams-1:0]                cand_valid_q;
     logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
+    logic [NumRams-1:0][  SetBits-1:0] cand_set_q;
+    logic [NumRams-1:0][  WayBits-1:0] cand_way_q;
     logic [NumRams-1:0]                cand_stale_q;
     logic [NumRams-1:0][EntryBits-1:0] cand_index;
+    logic [NumRams-1:0][  SetBits-1:0] cand_set;
+    logic [NumRams-1:0][  WayBits-1:0] cand_way;
 
     // Entry e is older than f when its age is higher, or equal with e below f
     logic [  Depth-1:0][    Depth-1:0] older;
@@ -377,73 +371,118 @@ module sb_dwq #(
       end
     end
 
+    // Oldest entry of a pool, one-hot, or none for an empty pool
+    function automatic logic [Depth-1:0] oldest_of(logic [Depth-1:0] pool,
+                                                   logic [Depth-1:0][Depth-1:0] order);
+      logic [Depth-1:0] pick;
+      for (int e = 0; e < Depth; e++) begin
+        pick[e] = pool[e] && &(order[e] | ~pool);
+      end
+      return pick;
+    endfunction
+
     // Own choice of each RAM, kept apart from the S3 read back
+    logic [NumRams-1:0][Depth-1:0] held;
+    logic [NumRams-1:0][Depth-1:0] prefer;
+    logic [NumRams-1:0][Depth-1:0] held_oldest;
+    logic [NumRams-1:0][Depth-1:0] prefer_oldest;
     logic [NumRams-1:0][Depth-1:0] own_pick;
     logic                          pre_idle;
 
     assign pre_idle = hold_q == HoldBits'(HoldCycles - 1);
 
+    // A staged line is not in its RAM yet, so it is not a candidate. Outside
+    // the cycle before an idle S3 we skip the entry read last, which may just
+    // have drained.
+    for (genvar x = 0; x < NumRams; x++) begin : g_pool
+      for (genvar e = 0; e < Depth; e++) begin : g_entry
+        assign prefer[x][e] = held[x][e] && !(cand_valid_q[x] && cand_index_q[x] == EntryBits'(e));
+      end
+
+      assign held[x] = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
+      assign held_oldest[x] = oldest_of(held[x], older);
+      assign prefer_oldest[x] = oldest_of(prefer[x], older);
+    end
+
+    assign own_pick[RamFirst] = (pre_idle || prefer[RamFirst] == '0) ? held_oldest[RamFirst]
+                                                                     : prefer_oldest[RamFirst];
+
+    // The second RAM skips the bank of the first RAM's choice, so the two can
+    // both drain. It chooses for each bank the first might take, and the
+    // first's choice only selects among them, to keep the two choices side
+    // by side rather than one after the other.
+    logic [ Ways-1:0]            first_bank;
+    logic [ Ways-1:0][Depth-1:0] apart_pick;
+    logic [Depth-1:0]            alone_pick;
+    logic [Depth-1:0]            apart_chosen;
+
+    for (genvar b = 0; b < Ways; b++) begin : g_apart
+      logic [Depth-1:0] pool;
+      logic [Depth-1:0] pool_oldest;
+
+      assign pool          = prefer[RamSecond] & ~bank_hit[b];
+      assign pool_oldest   = oldest_of(pool, older);
+      assign apart_pick[b] = (pre_idle || pool == '0) ? held_oldest[RamSecond] : pool_oldest;
+      assign first_bank[b] = |(own_pick[RamFirst] & bank_hit[b]);
+    end
+
+    assign alone_pick = (pre_idle || prefer[RamSecond] == '0) ? held_oldest[RamSecond]
+                                                               : prefer_oldest[RamSecond];
+
+    always_comb begin
+      apart_chosen = '0;
+      for (int b = 0; b < Ways; b++) begin
+        apart_chosen = apart_chosen | (apart_pick[b] & {Depth{first_bank[b]}});
+      end
+    end
+
+    assign own_pick[RamSecond] = (|held[RamFirst]) ? apart_chosen : alone_pick;
+
     for (genvar x = 0; x < NumRams; x++) begin : g_cand
-      logic [    Depth-1:0] held;
-      logic [    Depth-1:0] last;
-      logic [    Depth-1:0] apart;
-      logic [    Depth-1:0] prefer;
-      logic [    Depth-1:0] choose;
-      logic [    Depth-1:0] oldest;
-      logic                 fwd_here;
-      logic                 any;
-      logic [EntryBits-1:0] own_index;
-      logic [    Depth-1:0] own_onehot;
-      logic                 own_stale;
+      logic               fwd_here;
+      logic               any;
+      logic [SetBits-1:0] own_set;
+      logic [WayBits-1:0] own_way;
+      logic               own_stale;
 
-      // A staged line is not in its RAM yet, so it is not a candidate. The read
-      // back of a line rewritten at this edge reads the old word, which the copy
-      // stands in for, and leaves the S3 compares off the address.
-      assign held     = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
+      // The read back of a line rewritten at this edge reads the old word,
+      // which the copy stands in for, and leaves the S3 compares off the
+      // address.
       assign fwd_here = probe_hit_o && (fwd_in_second == (x == RamSecond));
-      assign any      = |held;
+      assign any      = |held[x];
 
-      // The oldest entry goes first. Outside the cycle before an idle S3 we
-      // skip the entry read last, which may just have drained, and the second
-      // RAM skips the bank of the first RAM's choice, so the two can both drain.
-      for (genvar e = 0; e < Depth; e++) begin : g_prefer
-        assign last[e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
-        if (x == RamFirst) begin : g_first
-          assign apart[e] = 1'b1;
-        end else begin : g_second
-          assign apart[e] = !(|(own_pick[RamFirst] & bank_hit[bank[e]]));
+      always_comb begin
+        own_set = '0;
+        own_way = '0;
+        for (int e = 0; e < Depth; e++) begin
+          own_set = own_set | (set_q[e] & {SetBits{own_pick[x][e]}});
+          own_way = own_way | (way_q[e] & {WayBits{own_pick[x][e]}});
         end
       end
 
-      assign prefer = held & ~last & apart;
-      assign choose = (pre_idle || prefer == '0) ? held : prefer;
-
-      for (genvar e = 0; e < Depth; e++) begin : g_oldest
-        assign oldest[e] = choose[e] && &(older[e] | ~choose);
-      end
-
-      assign own_pick[x] = oldest;
-      assign own_index   = encode(oldest);
-
-      for (genvar e = 0; e < Depth; e++) begin : g_onehot
-        assign own_onehot[e] = own_index == EntryBits'(e);
-      end
-
       // A line rewritten at this edge was read before the write
-      assign own_stale     = |(own_onehot & (push_sel | inst_sel));
+      assign own_stale     = |(own_pick[x] & (push_sel | inst_sel));
 
-      assign cand_index[x] = fwd_here ? fwd_index : own_index;
+      assign cand_index[x] = fwd_here ? fwd_index : encode(own_pick[x]);
+      assign cand_set[x]   = fwd_here ? probe_set_i : own_set;
+      assign cand_way[x]   = fwd_here ? probe_way_i : own_way;
       assign re[x]         = fwd_here || any;
       assign raddr[x]      = cand_index[x];
 
+      // The key of a queued entry stays until it drains, so a registered copy
+      // stands in for the entry's own key while the entry is live
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           cand_valid_q[x] <= 1'b0;
           cand_index_q[x] <= '0;
+          cand_set_q[x]   <= '0;
+          cand_way_q[x]   <= '0;
           cand_stale_q[x] <= 1'b0;
         end else begin
           cand_valid_q[x] <= re[x];
           cand_index_q[x] <= cand_index[x];
+          cand_set_q[x]   <= cand_set[x];
+          cand_way_q[x]   <= cand_way[x];
           cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
         end
       end
@@ -473,38 +512,31 @@ module sb_dwq #(
       end
     end
 
-    // Each candidate's key is picked by its registered index, so only the
-    // bank check and the probe wait for S3. The candidates are compared with
-    // each other, not drained one entry after another, to keep the S3 bank
-    // reads off a long chain into the bank addresses.
+    // Each candidate's key is registered with its index, so only the bank
+    // check and the probe compare wait for S3. The candidates are compared
+    // with each other, not drained one entry after another, to keep the S3
+    // bank reads off a long chain into the bank addresses. If both go to one
+    // bank, the first RAM's drains.
     logic [NumRams-1:0][  Depth-1:0] cand_onehot;
     logic [NumRams-1:0]              cand_live;
-    logic [NumRams-1:0]              cand_probed;
     logic [NumRams-1:0][WayBits-1:0] cand_bank;
-    logic [NumRams-1:0][SetBits-1:0] cand_set;
+    logic [NumRams-1:0]              cand_ready;
     logic [NumRams-1:0]              cand_go;
+    logic                            cand_clash;
 
-    always_comb begin
-      for (int x = 0; x < NumRams; x++) begin
-        cand_live[x]   = 1'b0;
-        cand_probed[x] = 1'b0;
-        cand_bank[x]   = '0;
-        cand_set[x]    = '0;
-        for (int e = 0; e < Depth; e++) begin
-          cand_onehot[x][e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
-          cand_live[x]      = cand_live[x] | (cand_onehot[x][e] & valid_q[e]);
-          cand_probed[x]    = cand_probed[x] | (cand_onehot[x][e] & probe_match[e]);
-          cand_bank[x]      = cand_bank[x] | (bank[e] & {WayBits{cand_onehot[x][e]}});
-          cand_set[x]       = cand_set[x] | (set_q[e] & {SetBits{cand_onehot[x][e]}});
-        end
+    for (genvar x = 0; x < NumRams; x++) begin : g_go
+      for (genvar e = 0; e < Depth; e++) begin : g_entry
+        assign cand_onehot[x][e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
       end
+
+      assign cand_live[x] = |(cand_onehot[x] & valid_q);
+      assign cand_bank[x] = cand_way_q[x] + cand_set_q[x][WayBits-1:0];
+      assign cand_ready[x] = cand_live[x] && !cand_stale_q[x] && !bank_read_i[cand_bank[x]]
+          && !(probe_valid_i && probe_set_i == cand_set_q[x] && probe_way_i == cand_way_q[x]);
+      assign cand_go[x] = cand_ready[x] && !(x == RamSecond && cand_ready[RamFirst] && cand_clash);
     end
 
-    assign cand_go[RamFirst] = cand_live[RamFirst] && !cand_stale_q[RamFirst]
-        && !bank_read_i[cand_bank[RamFirst]] && !(probe_valid_i && cand_probed[RamFirst]);
-    assign cand_go[RamSecond] = cand_live[RamSecond] && !cand_stale_q[RamSecond]
-        && !bank_read_i[cand_bank[RamSecond]] && !(probe_valid_i && cand_probed[RamSecond])
-        && !(cand_go[RamFirst] && cand_bank[RamFirst] == cand_bank[RamSecond]);
+    assign cand_clash = cand_bank[RamFirst] == cand_bank[RamSecond];
 
     always_comb begin
       drain_sel     = '0;
@@ -517,7 +549,7 @@ module sb_dwq #(
         for (int b = 0; b < Ways; b++) begin
           if (cand_go[x] && cand_bank[x] == WayBits'(b)) begin
             drain_valid_o[b] = 1'b1;
-            drain_set_o[b]   = cand_set[x];
+            drain_set_o[b]   = cand_set_q[x];
             drain_data_o[b]  = rdata[x];
             drain_check_o[b] = rcheck[x];
           end
@@ -589,7 +621,10 @@ module sb_dwq #(
     end
   end
 
-  // Room for a grant and an install
+  // Room for a grant and an install. Every queued entry counts, and so does
+  // each line written in S1 to S5 that has no live entry, once. A grant must
+  // leave one entry beyond its own, which is the install's, so client writes
+  // never hold an install back.
   logic [FlightStages-1:0] flight_new;
   logic [   RoomBits-1:0]  needed;
 
@@ -619,7 +654,8 @@ module sb_dwq #(
   assign inst_room_o = (needed <= RoomBits'(Depth + 1));
 
   // Idle cycle for an aged entry, taken or asked for, then a wait until it
-  // reaches S3
+  // reaches S3. Every bank is idle at S3 three cycles after a cycle with no
+  // grant.
   assign drain_req_o = hold_q == '0 && ((|starved) || (&valid_q));
   assign idle_take_o = hold_q == '0 && (|aged) && idle_i;
 
@@ -718,6 +754,10 @@ module sb_dwq #(
       a_read_own_ram :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           g_rams.re[x] |-> g_rams.in_second_q[g_rams.cand_index[x]] == (x == RamSecond));
+      a_candidate_key :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          g_rams.cand_live[x] |-> set_q[g_rams.cand_index_q[x]] == g_rams.cand_set_q[x]
+          && way_q[g_rams.cand_index_q[x]] == g_rams.cand_way_q[x]);
     end
   end
 `endif
