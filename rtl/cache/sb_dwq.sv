@@ -122,46 +122,68 @@ module sb_dwq #(
   // Key matches
   logic [Depth-1:0] push_match;
   logic [Depth-1:0] inst_match;
-  logic [Depth-1:0] probe_match;
   logic [Depth-1:0] fwd_match;
 
   for (genvar e = 0; e < Depth; e++) begin : g_match
-    assign push_match[e]  = valid_q[e] && set_q[e] == push_set_i && way_q[e] == push_way_i;
-    assign inst_match[e]  = valid_q[e] && set_q[e] == inst_set_i && way_q[e] == inst_way_i;
-    assign probe_match[e] = valid_q[e] && set_q[e] == probe_set_i && way_q[e] == probe_way_i;
-    assign fwd_match[e]   = valid_q[e] && set_q[e] == fwd_set_i && way_q[e] == fwd_way_i;
+    assign push_match[e] = valid_q[e] && set_q[e] == push_set_i && way_q[e] == push_way_i;
+    assign inst_match[e] = valid_q[e] && set_q[e] == inst_set_i && way_q[e] == inst_way_i;
+    assign fwd_match[e]  = valid_q[e] && set_q[e] == fwd_set_i && way_q[e] == fwd_way_i;
   end
 
-  assign probe_hit_o = probe_valid_i && |probe_match;
-  assign fwd_hit_o   = |fwd_match;
+  assign fwd_hit_o = |fwd_match;
 
-  // Allocation of free entries
+  // The S3 way comes from the tag compare and the victim, well after the set,
+  // so the probe is matched for every way first and the way only selects.
+  logic [ Ways-1:0][Depth-1:0] probe_way_match;
+  logic [ Ways-1:0]            probe_way_hit;
+  logic [Depth-1:0]            probe_match;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_probe
+    for (genvar e = 0; e < Depth; e++) begin : g_entry
+      assign probe_way_match[w][e] = valid_q[e] && set_q[e] == probe_set_i && way_q[e] == WayBits'(w);
+    end
+    assign probe_way_hit[w] = |probe_way_match[w];
+  end
+
+  assign probe_match = probe_way_match[probe_way_i];
+  assign probe_hit_o = probe_valid_i && probe_way_hit[probe_way_i];
+
+  // Allocation of free entries, the lowest for S5 and the next for an
+  // install. The free entries are found from the flops alone, so a late S5
+  // valid only selects.
+  logic [Depth-1:0] free;
+  logic [Depth-1:0] rest;
+  logic [Depth-1:0] first_free;
+  logic [Depth-1:0] second_free;
   logic             push_alloc;
   logic             inst_alloc;
   logic [Depth-1:0] push_sel;
   logic [Depth-1:0] inst_sel;
 
+  assign free = ~valid_q;
+  assign rest = free & ~first_free;
+
+  for (genvar e = 0; e < Depth; e++) begin : g_free
+    if (e == 0) begin : g_lowest
+      assign first_free[e]  = free[e];
+      assign second_free[e] = rest[e];
+    end else begin : g_above
+      assign first_free[e]  = free[e] && !(|free[e-1:0]);
+      assign second_free[e] = rest[e] && !(|rest[e-1:0]);
+    end
+  end
+
   assign push_alloc = push_valid_i && !(|push_match);
   assign inst_alloc = inst_valid_i && !(|inst_match);
 
   always_comb begin
-    logic push_done;
-    logic inst_done;
-
-    push_done = !push_alloc;
-    inst_done = !inst_alloc;
-    push_sel  = push_valid_i ? push_match : '0;
-    inst_sel  = inst_valid_i ? inst_match : '0;
-    for (int e = 0; e < Depth; e++) begin
-      if (!valid_q[e]) begin
-        if (!push_done) begin
-          push_sel[e] = 1'b1;
-          push_done   = 1'b1;
-        end else if (!inst_done) begin
-          inst_sel[e] = 1'b1;
-          inst_done   = 1'b1;
-        end
-      end
+    push_sel = '0;
+    inst_sel = '0;
+    if (push_valid_i) push_sel = push_alloc ? first_free : push_match;
+    if (inst_alloc) begin
+      inst_sel = push_alloc ? second_free : first_free;
+    end else if (inst_valid_i) begin
+      inst_sel = inst_match;
     end
   end
 
@@ -268,13 +290,18 @@ module sb_dwq #(
       assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
     end
 
+    // Entry of the S5 write, whether or not S5 writes in this cycle
+    logic [EntryBits-1:0] push_index;
+
+    assign push_index = (|push_match) ? encode(push_match) : encode(first_free);
+
     // S5 and the stage each take the RAM that holds fewer lines, or one each
     // when both write
     assign fewer_first = $countones(valid_q & ~in_second_q) < $countones(valid_q & in_second_q);
     assign stage_first = stage_valid_q && !push_valid_i && fewer_first;
     assign push_second = push_valid_i && !stage_valid_q && !fewer_first;
     assign first_we    = (push_valid_i && !push_second) || stage_first;
-    assign first_waddr = stage_first ? stage_index_q : encode(push_sel);
+    assign first_waddr = stage_first ? stage_index_q : push_index;
     assign first_wdata = stage_first ? stage_line_q : push_data_i;
 
     sb_ram_1r1w #(
@@ -299,26 +326,34 @@ module sb_dwq #(
         .rd_addr_i(raddr[RamSecond]),
         .rd_data_o(rdata[RamSecond]),
         .wr_en_i  (push_second || (stage_valid_q && !stage_first)),
-        .wr_addr_i(push_second ? encode(push_sel) : stage_index_q),
+        .wr_addr_i(push_second ? push_index : stage_index_q),
         .wr_data_i(push_second ? push_data_i : stage_line_q)
     );
 
     // Read back. A line written into the probed entry at this edge is not in
     // its RAM yet, so we keep a copy for S4.
-    logic                 probe_push;
-    logic                 probe_inst;
-    logic                 probe_stage;
-    logic [EntryBits-1:0] fwd_index;
-    logic                 fwd_in_second;
-    logic                 fwd_copy_q;
-    logic                 fwd_in_second_q;
-    logic [ LineBits-1:0] fwd_line_q;
+    logic                                probe_push;
+    logic                                probe_inst;
+    logic                                probe_stage;
+    logic [EntryBits-1:0]                fwd_index;
+    logic                                fwd_in_second;
+    logic                                fwd_copy_q;
+    logic                                fwd_in_second_q;
+    logic [ LineBits-1:0]                fwd_line_q;
+
+    logic [     Ways-1:0][EntryBits-1:0] probe_index;
+    logic [     Ways-1:0]                probe_second;
+
+    for (genvar w = 0; w < Ways; w++) begin : g_probe_way
+      assign probe_index[w]  = encode(probe_way_match[w]);
+      assign probe_second[w] = |(probe_way_match[w] & in_second_q);
+    end
 
     assign probe_push = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
     assign probe_inst = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
     assign probe_stage = |(probe_match & stage_onehot);
-    assign fwd_index = encode(probe_match);
-    assign fwd_in_second = |(probe_match & in_second_q);
+    assign fwd_index = probe_index[probe_way_i];
+    assign fwd_in_second = probe_second[probe_way_i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
