@@ -654,6 +654,38 @@ the S5 control word into the response router's bank write enable
 (-1,097 ps) and the retry queue head into the payload RAM's write enable
 (-1,053 ps).
 
+Write queue drain choice
+------------------------
+
+Each of the write queue's two RAMs reads one drain candidate a cycle, the
+oldest entry it holds, skipping the entry it read last, and the second RAM
+also skips the bank of the first RAM's choice. At 530eb42 the second choice
+waited for the first, so the path from the install stage's valid through
+both choices and the entry encoder into ``cand_index_q`` was 46 cells deep.
+Three changes in ``sb_dwq`` take it apart. None of them moves a cycle or
+changes a rule of the Architecture (RAMs, Data write queue).
+
+* The second RAM makes its choice once for each bank that the first RAM may
+  pick and once for no pick, and the first RAM's choice only selects among
+  them. Both RAMs also find the oldest of their preferred entries and the
+  oldest of all their entries side by side, so the cycle before an idle S3
+  and an empty preferred set only select (f62716d).
+* A candidate's set and way are registered with its index. The key of a
+  queued entry stays until the entry drains, and a candidate rewritten in
+  between does not drain, so the registered key can stand in for the
+  entry's own. The drain compares the S3 probe with it and picks the bank
+  read flag by it, without a 24-way select in front. Both candidates share
+  one drain condition, and the second adds only the check that the first
+  does not take the same bank (f62716d).
+* The S3 probe is matched against all four ways of the set, and the S3 way,
+  which comes late from the tag compare and the victim, only selects the
+  hit, the entry and its RAM. The free entries for the S5 write and an
+  install are found from the valid flags alone, so the S5 valid only
+  selects, and the RAM write address no longer waits for it (4795a5a).
+
+A new assertion checks in simulation that a live candidate's registered key
+equals the key of its entry.
+
 Macros
 ------
 
