@@ -84,6 +84,9 @@ QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445
 QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps     486
 MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps     581
 QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     175
+QPC     e641a35  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     384
+QPC     f62716d  553,445    70,063     322,998     -1,423    -9,607,532   +9 ps      675
+QPC     4795a5a  557,868    70,063     323,067     -1,488    -3,526,547   +102 ps    2,949
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -685,6 +688,33 @@ changes a rule of the Architecture (RAMs, Data write queue).
 
 A new assertion checks in simulation that a live candidate's registered key
 equals the key of its entry.
+
+The QPC rows at e641a35, f62716d and 4795a5a measure this with ``make
+synth-engine ENGINE=qpc`` on two threads while the machine was busy, which
+explains their times. The RTL of e641a35 is that of 530eb42, and the run
+gave the same figures. At f62716d, with the first two changes, the netlist
+slack is -1,423 ps and the estimate keeps 9 ps. Its worst path starts at the
+scrubber's stage and runs through the S3 tag compare and the queue's probe
+into ``cand_index_q`` (depth 38). Behind it, a path from the S3 flight
+lines through the queue's room count, the scrubber's S5 write and the old
+allocation loop reached the first RAM's write address (-1,318 ps, depth
+42), which the third change removed.
+
+At 4795a5a the netlist slack is -1,488 ps, TNS is -3.5 million ps against
+-4.7 million at 530eb42, and the estimate meets the clock with 102 ps to
+spare. The install stage's valid into ``cand_index_q`` is still listed
+first, but at a depth of 33 against 46, and the scrubber's path is 29 deep
+against 40. In both the logic arrives at about 2,570 ps, inside the clock,
+and the last 1,581 ps are one unbuffered net, the read address of the RAM's
+45 macros, on which the candidate register hangs. Keeping the registered
+candidate one-hot, taken from the choice ahead of its encoder, would take
+the register off that net. That change has not been made or measured.
+
+The S3 groups into the other units were not changed. At 4795a5a the S3
+control word reaches a data bank's address at -731 ps (depth 43), and the
+retry queue's head reaches the payload RAM's write enable at -911 ps
+(depth 35, -1,053 ps at 530eb42). The S3 valid into the retry queue's entry
+registers is not among the 1,000 worst end points of either run.
 
 Macros
 ------
