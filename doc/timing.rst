@@ -716,6 +716,10 @@ retry queue's head reaches the payload RAM's write enable at -911 ps
 (depth 35, -1,053 ps at 530eb42). The S3 valid into the retry queue's entry
 registers is not among the 1,000 worst end points of either run.
 
+The whole design has not been synthesized since these changes. A run of
+``make synth`` at 4795a5a was stopped after about 40 minutes, before it
+gave a result.
+
 Macros
 ------
 
