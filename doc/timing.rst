@@ -84,6 +84,9 @@ QPC     da7a825  549,536    67,982     321,781     -2,758    -56,697,076  -1,445
 QPC     2ffed1b  541,124    67,982     320,819     -2,031    -8,284,308   +70 ps     486
 MTT     c79bab1  542,991    57,038     217,950     -442      -941,035     +72 ps     581
 QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     175
+QPC     e641a35  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     384
+QPC     f62716d  553,445    70,063     322,998     -1,423    -9,607,532   +9 ps      675
+QPC     4795a5a  557,868    70,063     323,067     -1,488    -3,526,547   +102 ps    2,949
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -653,6 +656,69 @@ depth, not macro nets, so they belong to the RTL fixes still open. Next come
 the S5 control word into the response router's bank write enable
 (-1,097 ps) and the retry queue head into the payload RAM's write enable
 (-1,053 ps).
+
+Write queue drain choice
+------------------------
+
+Each of the write queue's two RAMs reads one drain candidate a cycle, the
+oldest entry it holds, skipping the entry it read last, and the second RAM
+also skips the bank of the first RAM's choice. At 530eb42 the second choice
+waited for the first, so the path from the install stage's valid through
+both choices and the entry encoder into ``cand_index_q`` was 46 cells deep.
+Three changes in ``sb_dwq`` take it apart. None of them moves a cycle or
+changes a rule of the Architecture (RAMs, Data write queue).
+
+* The second RAM makes its choice once for each bank that the first RAM may
+  pick and once for no pick, and the first RAM's choice only selects among
+  them. Both RAMs also find the oldest of their preferred entries and the
+  oldest of all their entries side by side, so the cycle before an idle S3
+  and an empty preferred set only select (f62716d).
+* A candidate's set and way are registered with its index. The key of a
+  queued entry stays until the entry drains, and a candidate rewritten in
+  between does not drain, so the registered key can stand in for the
+  entry's own. The drain compares the S3 probe with it and picks the bank
+  read flag by it, without a 24-way select in front. Both candidates share
+  one drain condition, and the second adds only the check that the first
+  does not take the same bank (f62716d).
+* The S3 probe is matched against all four ways of the set, and the S3 way,
+  which comes late from the tag compare and the victim, only selects the
+  hit, the entry and its RAM. The free entries for the S5 write and an
+  install are found from the valid flags alone, so the S5 valid only
+  selects, and the RAM write address no longer waits for it (4795a5a).
+
+A new assertion checks in simulation that a live candidate's registered key
+equals the key of its entry.
+
+The QPC rows at e641a35, f62716d and 4795a5a measure this with ``make
+synth-engine ENGINE=qpc`` on two threads while the machine was busy, which
+explains their times. The RTL of e641a35 is that of 530eb42, and the run
+gave the same figures. At f62716d, with the first two changes, the netlist
+slack is -1,423 ps and the estimate keeps 9 ps. Its worst path starts at the
+scrubber's stage and runs through the S3 tag compare and the queue's probe
+into ``cand_index_q`` (depth 38). Behind it, a path from the S3 flight
+lines through the queue's room count, the scrubber's S5 write and the old
+allocation loop reached the first RAM's write address (-1,318 ps, depth
+42), which the third change removed.
+
+At 4795a5a the netlist slack is -1,488 ps, TNS is -3.5 million ps against
+-4.7 million at 530eb42, and the estimate meets the clock with 102 ps to
+spare. The install stage's valid into ``cand_index_q`` is still listed
+first, but at a depth of 33 against 46, and the scrubber's path is 29 deep
+against 40. In both the logic arrives at about 2,570 ps, inside the clock,
+and the last 1,581 ps are one unbuffered net, the read address of the RAM's
+45 macros, on which the candidate register hangs. Keeping the registered
+candidate one-hot, taken from the choice ahead of its encoder, would take
+the register off that net. That change has not been made or measured.
+
+The S3 groups into the other units were not changed. At 4795a5a the S3
+control word reaches a data bank's address at -731 ps (depth 43), and the
+retry queue's head reaches the payload RAM's write enable at -911 ps
+(depth 35, -1,053 ps at 530eb42). The S3 valid into the retry queue's entry
+registers is not among the 1,000 worst end points of either run.
+
+The whole design has not been synthesized since these changes. A run of
+``make synth`` at 4795a5a was stopped after about 40 minutes, before it
+gave a result.
 
 Macros
 ------
