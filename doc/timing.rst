@@ -863,13 +863,30 @@ of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 own extraction. The engines are laid out at the reduced size given in the
 README (Place and route) and the other units at full size.
 
-The layout constraints are those of synthesis but for the reset. ``rst_ni``
-is timed as a data input (900 ps maximum, 50 ps minimum), because inside
-``sb_top`` it comes from the reset synchronizer, a register on the same
-clock. Its recovery and removal checks therefore count from the first
-placement on. The constraints have no timing exception. The repair steps
-aim 20 ps past zero slack, for setup and for hold, because the extraction
-after routing differs a little from their estimates.
+The layout constraints keep the 3.0 ns clock and the 30% port budgets of
+synthesis (900 ps maximum, 50 ps minimum on inputs, 900 ps and -20 ps on
+outputs), but time the ports against a virtual clock, ``io_clock``. Inside
+``sb_top`` the registers on the other side of a unit's ports sit on the same
+clock tree as the unit's own, so they launch and capture about as late as
+the unit's registers do. Against the clock at ``clk_i``, which the earlier
+runs used, a port was timed a whole insertion delay early. That cost
+nothing in a small unit, but in the reduced QPC engine it left every input
+path short of hold by the 960 ps of its tree. Once the tree is built, the
+layout gives ``io_clock`` the arrival of the edge at the unit's registers
+as source latency, the earliest arrival for hold and the latest for setup,
+and keeps it up to date in every later step. Before the tree both clocks
+are ideal. As an example, the maintenance engine's tree reaches its
+registers between 52 ps (BC) and 102 ps (WC), so an input launches 52 ps
+after the edge at ``clk_i`` in the hold checks and 102 ps after it in the
+setup checks.
+
+``rst_ni`` is timed as a data input, because inside ``sb_top`` it comes
+from the reset synchronizer, a register on the same clock. Its recovery and
+removal checks therefore count from the first placement on. The constraints
+have no timing exception. ``make pnr-synth`` fails when synthesis or the
+router's reader warns on a line of the constraints. The repair steps aim
+20 ps past zero slack, for setup and for hold, because the extraction after
+routing differs a little from their estimates.
 
 A unit passes when every net is routed, the router reports no violation,
 the worst setup slack at WC (SS, 0.63 V, 100 C) and the worst hold slack at
