@@ -21,7 +21,7 @@ PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
 PNR_EQ_WALL  ?= 3600
 UNIT         ?= csr
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equiv pnr-summary
+.PHONY: pnr pnr-unit pnr-synth pnr-sdc-check pnr-layout pnr-equiv pnr-summary
 
 # Every unit, then the gate-level test. A unit that misses does not stop the
 # others, and the target fails at the end.
@@ -62,6 +62,23 @@ pnr-synth: SYNTH_SDC := $(PNR_SDC)
 pnr-synth:
 	$(pnr_check_unit)
 	$(call synth_run,$(UNIT),$(call pnr_top,$(UNIT)),$(call pnr_list,$(UNIT)),$(call pnr_extra,$(UNIT)))
+	$(MAKE) --no-print-directory pnr-sdc-check UNIT=$(UNIT)
+
+# Every line of the constraints must run in both tools. gatesyn only warns
+# (SDC-002) on a line it cannot run, and laypnr's read_sdc warns on a name that
+# matches nothing, so both logs are searched and any such warning fails.
+pnr-sdc-check:
+	$(pnr_check_unit)
+	@run=$$(realpath $(PNR_DIR)/synth/$(UNIT)); top=$(call pnr_top,$(UNIT)); \
+	test -f $$run/synth.log || { echo "pnr: no synthesis log in $$run"; exit 1; }; \
+	if grep -E '^(Warning|Error): \[SDC-' $$run/synth.log; then echo "pnr: synthesis did not take every line of $(PNR_SDC)"; exit 1; fi; \
+	( cd $$run && PNR_CHECK_NETLIST=$$run/$$top.v PNR_CHECK_TOP=$$top PNR_CHECK_SDC=$$run/src/$(PNR_SDC) \
+	    $(LAYPNR) -no_init -exit $(SB_ROOT)/tools/sdc_check.tcl ) > $$run/sdc_check.log 2>&1 || \
+	  { tail -n 20 $$run/sdc_check.log; echo "pnr: laypnr could not read $(PNR_SDC)"; exit 1; }; \
+	sed -n '/^sdc_check: begin$$/,/^sdc_check: end$$/p' $$run/sdc_check.log > $$run/sdc_check.txt; \
+	grep -qx 'sdc_check: end' $$run/sdc_check.txt || { echo "pnr: the constraints check of laypnr did not finish"; exit 1; }; \
+	if grep -E '^\[(WARNING|ERROR)|^sdc_check: ERROR' $$run/sdc_check.txt; then echo "pnr: laypnr did not take every line of $(PNR_SDC)"; exit 1; fi; \
+	echo "pnr: both tools took every line of $(PNR_SDC)"
 
 # The stock flow on the synthesis netlist, with laypnr in place of openroad.
 # The settings, constraints and sign-off script are read from the sources of
@@ -76,7 +93,7 @@ pnr-layout:
 	start=$$(date +%s); \
 	( cd $$work && $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$src/$(PNR_CONFIG) \
 	    WORK_HOME=$$work PNR_UNIT=$(UNIT) PNR_TOP=$(call pnr_top,$(UNIT)) PNR_NETLIST=$$netlist PNR_ROOT=$$src \
-	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish ) > $$work/flow.log 2>&1; status=$$?; \
+	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) PRE_FLOORPLAN_TCL=$(SB_ROOT)/tools/pnr_align.tcl finish ) > $$work/flow.log 2>&1; status=$$?; \
 	echo "$$(( $$(date +%s) - start ))" > $$work/seconds; \
 	cp $(PNR_DIR)/synth/$(UNIT)/commit $$work/commit; \
 	if [ $$status -ne 0 ]; then tail -n 30 $$work/flow.log; echo "pnr: the flow failed for $(UNIT) (status $$status)"; exit 1; fi; \
