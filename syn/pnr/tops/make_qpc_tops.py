@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Writes the layout tops of the QPC engine's units from their port lists."""
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+
+# Unit name, module, and the parameters that sb_cache passes besides CFG
+UNITS = [
+    ("front", "sb_frontend", {"req_t": "qpc_req_t"}),
+    ("mshr", "sb_mshr", {}),
+    ("router", "sb_rsp_router", {"rsp_t": "qpc_rsp_t", "DataMask": "NumRequesters'(1 << ReqXlate) - 1'b1"}),
+    ("wb", "sb_wb_buffer", {}),
+    ("dwq", "sb_dwq", {}),
+    ("retry", "sb_retry_queue", {}),
+    ("lock", "sb_lock_table", {}),
+]
+
+
+def header(module):
+    text = (ROOT / "rtl" / "cache" / f"{module}.sv").read_text()
+    match = re.search(rf"^module {module}\b.*?^\);", text, re.S | re.M)
+    if not match:
+        sys.exit(f"make_qpc_tops: no port list of {module}")
+    lines = []
+    for line in match.group(0).splitlines():
+        line = re.sub(r"\s*//.*$", "", line)
+        if line.strip():
+            lines.append(line)
+    return "\n".join(lines)
+
+
+def top(unit, module, passed):
+    text = header(module)
+    head, rest = text.split("#(", 1) if "#(" in text else (None, None)
+    if head is None:
+        sys.exit(f"make_qpc_tops: {module} has no parameter list")
+    param_text, port_text = rest.split(") (", 1)
+
+    # Every parameter is fixed, CFG to the QPC configuration of the package
+    fixed = []
+    names = []
+    for item in param_text.split(",\n"):
+        item = item.strip()
+        if not item:
+            continue
+        item = re.sub(r"^parameter\b", "localparam", item)
+        name = re.search(r"(\w+)\s*=", item).group(1)
+        if name == "CFG":
+            item = re.sub(r"=.*$", "= sb_pkg::CfgQpc", item, flags=re.S)
+            names.append(name)
+        elif name in passed:
+            item = re.sub(r"=.*$", f"= {passed[name]}", item, flags=re.S)
+            names.append(name)
+        fixed.append("    " + item)
+    missing = set(passed) - set(names)
+    if missing:
+        sys.exit(f"make_qpc_tops: {module} has no parameter {', '.join(sorted(missing))}")
+
+    head = head.replace(f"module {module}", f"module sb_pnr_qpc_{unit}")
+    overrides = ",\n".join(f"      .{name}({name})" for name in names)
+    return (
+        f"// Layout top of the QPC engine's {module} at its release size, written by make_qpc_tops.py\n"
+        f"{head}#(\n" + ",\n".join(fixed) + "\n) (" + port_text + "\n\n"
+        f"  {module} #(\n{overrides}\n  ) u_unit (.*);\n\n"
+        "endmodule\n"
+    )
+
+
+def main():
+    out = pathlib.Path(__file__).resolve().parent
+    for unit, module, passed in UNITS:
+        (out / f"sb_pnr_qpc_{unit}.sv").write_text(top(unit, module, passed))
+
+
+if __name__ == "__main__":
+    main()
