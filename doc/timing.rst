@@ -864,21 +864,28 @@ own extraction. The engines are laid out at the reduced size given in the
 README (Place and route) and the other units at full size.
 
 The layout constraints keep the 3.0 ns clock and the 30% port budgets of
-synthesis (900 ps maximum, 50 ps minimum on inputs, 900 ps and -20 ps on
-outputs), but time the ports against a virtual clock, ``io_clock``. Inside
-``sb_top`` the registers on the other side of a unit's ports sit on the same
-clock tree as the unit's own, so they launch and capture about as late as
-the unit's registers do. Against the clock at ``clk_i``, which the earlier
-runs used, a port was timed a whole insertion delay early. That cost
-nothing in a small unit, but in the reduced QPC engine it left every input
-path short of hold by the 960 ps of its tree. Once the tree is built, the
-layout gives ``io_clock`` the arrival of the edge at the unit's registers
-as source latency, the earliest arrival for hold and the latest for setup,
-and keeps it up to date in every later step. Before the tree both clocks
-are ideal. As an example, the maintenance engine's tree reaches its
-registers between 52 ps (BC) and 102 ps (WC), so an input launches 52 ps
-after the edge at ``clk_i`` in the hold checks and 102 ps after it in the
-setup checks.
+synthesis (900 ps maximum and 50 ps minimum on inputs, 900 ps and -20 ps on
+outputs), but take the port delays against the clock at the clock pin of
+one of the unit's registers (``-reference_pin``), not against the clock at
+``clk_i``. Inside ``sb_top`` the registers on the other side of a unit's
+ports sit on the same clock tree as the unit's own, so they launch and
+capture about as late as the unit's registers do. Against the clock at
+``clk_i``, which the earlier runs used, a port was timed a whole insertion
+delay early. That cost nothing in a small unit, but in the reduced QPC
+engine it left the input paths short of hold by up to the 960 ps of its
+tree. With the reference pin each corner gets its own insertion delay once
+the tree is built, and before the tree the clock is ideal, as in synthesis.
+The reference is the first register that the timer lists, so a port is off
+from a register of its own unit by the skew between the two, as any path
+between two registers is.
+
+We first gave the ports a virtual clock whose source latency the router set
+from the tree, the earliest arrival at any corner as early latency and the
+latest as late. Because one latency serves both corners, the hold check at
+BC captured outputs at the WC arrival, and SRQC ended its clock tree step
+with 8,766 endpoints short of hold (-166 ps at ``ar_addr_o[0]``) and hold
+repair at its buffer limit (35,693 buffers). That run was stopped after its
+clock tree step.
 
 ``rst_ni`` is timed as a data input, because inside ``sb_top`` it comes
 from the reset synchronizer, a register on the same clock. Its recovery and
