@@ -67,12 +67,17 @@ pnr-synth:
 
 # Every line of the constraints must run in both tools. gatesyn only warns
 # (SDC-002) on a line it cannot run, and laypnr's read_sdc warns on a name that
-# matches nothing, so both logs are searched and any such warning fails.
+# matches nothing, so both logs are searched and any such warning fails. The
+# one SDC-002 let through is gatesyn's note that it reads -reference_pin as the
+# clock at that pin, which is what the option means.
+PNR_SDC_ACCEPTED := -reference_pin is read as the clock at that pin$$
+
 pnr-sdc-check:
 	$(pnr_check_unit)
 	@run=$$(realpath $(PNR_DIR)/synth/$(UNIT)); top=$(call pnr_top,$(UNIT)); \
 	test -f $$run/synth.log || { echo "pnr: no synthesis log in $$run"; exit 1; }; \
-	if grep -E '^(Warning|Error): \[SDC-' $$run/synth.log; then echo "pnr: synthesis did not take every line of $(PNR_SDC)"; exit 1; fi; \
+	if grep -E '^(Warning|Error): \[SDC-' $$run/synth.log | grep -v -E -- '^Warning: \[SDC-002\] [^ ]+: set_(in|out)put_delay: $(PNR_SDC_ACCEPTED)'; then \
+	  echo "pnr: synthesis did not take every line of $(PNR_SDC)"; exit 1; fi; \
 	( cd $$run && PNR_CHECK_NETLIST=$$run/$$top.v PNR_CHECK_TOP=$$top PNR_CHECK_SDC=$$run/src/$(PNR_SDC) \
 	    $(LAYPNR) -no_init -exit $(SB_ROOT)/tools/sdc_check.tcl ) > $$run/sdc_check.log 2>&1 || \
 	  { tail -n 20 $$run/sdc_check.log; echo "pnr: laypnr could not read $(PNR_SDC)"; exit 1; }; \
@@ -94,7 +99,7 @@ pnr-layout:
 	start=$$(date +%s); \
 	( cd $$work && $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$src/$(PNR_CONFIG) \
 	    WORK_HOME=$$work PNR_UNIT=$(UNIT) PNR_TOP=$(call pnr_top,$(UNIT)) PNR_NETLIST=$$netlist PNR_ROOT=$$src \
-	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) PRE_FLOORPLAN_TCL=$(SB_ROOT)/tools/pnr_align.tcl finish ) > $$work/flow.log 2>&1; status=$$?; \
+	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish ) > $$work/flow.log 2>&1; status=$$?; \
 	echo "$$(( $$(date +%s) - start ))" > $$work/seconds; \
 	cp $(PNR_DIR)/synth/$(UNIT)/commit $$work/commit; \
 	if [ $$status -ne 0 ]; then tail -n 30 $$work/flow.log; echo "pnr: the flow failed for $(UNIT) (status $$status)"; exit 1; fi; \
