@@ -860,8 +860,13 @@ Place and route
 of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. Each run ends with
 ``syn/pnr/signoff.tcl``, which writes the figures below after the flow's
-own extraction. The engines are laid out at the reduced size given in the
-README (Place and route) and the other units at full size.
+own extraction. The register block, prefetcher, maintenance engine, AXI
+master and translation unit are laid out whole at full size. CQC, MTT and
+QPC were laid out whole at the reduced size given in the README (Place and
+route). The QPC engine is now laid out by its units at release size
+(``make pnr-unit UNIT=qpc_NAME``, tops in ``syn/pnr/tops/``), because even
+reduced it is 354,000 cells, nine times the 40,000 that a run should stay
+near.
 
 The layout constraints keep the 3.0 ns clock and the 30% port budgets of
 synthesis (900 ps maximum and 50 ps minimum on inputs, 900 ps and -20 ps on
@@ -903,7 +908,10 @@ their pins. The slack figures are in ps.
 
 From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
-took. The RTL is the same in every one of them.
+took. The RTL is the same in every one of them. The runs in this first
+table were made with the earlier constraints, which took the port delays
+against the clock at ``clk_i``. Only the maintenance engine has been run
+again under the present ones (second table).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -923,6 +931,33 @@ because the platform has no GDS of the register file macros. Commit a240b57
 lets them stay empty, as the platform already lets the fakerams. Its
 figures and its routed netlist come from the final report, which the flow
 writes before the merge.
+
+Under the present constraints, with the port delays against a register's
+clock pin (the first table's columns, and the reference pin that each run
+took):
+
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          aaf033f  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+QPC lock    QPC unit, release size    aaf033f  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    aaf033f  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+
+The QPC units are laid out through tops that instance the unit with
+``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
+request or response type, and the response router's data mask). The tops
+are written from the units' port lists by
+``syn/pnr/tops/make_qpc_tops.py``, so they have to be written again after a
+change of ports. QPC lock is ``sb_lock_table``, and QPC WB the write-back
+buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
+``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
+``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
+its registers and macros between 271 ps and 537 ps, and its hold repair
+added 4,987 buffers for 2,292 endpoints, most of them macro read data to
+the ports (``rd_data_o``). Its -14 ps of hold at WC is outside the sign-off,
+which takes hold at BC only. Each routed netlist was proved equal to its
+RTL (4 s and 29 s).
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -947,15 +982,22 @@ input delays are taken against the clock at the port, which suits a small
 unit, whose tree is short, but not one of this size, where the launching
 registers of the neighbours would sit on the same deep tree. Only the
 reported paths were read, so it was not checked that the other endpoints
-are of this kind too, though QPC has 55,263 pins. Taking the ports against
-the tree's insertion delay would be the next step, and was not tried.
-We count QPC as a miss after these two runs. Its routed netlist, hold
+are of this kind too, though QPC has 55,263 pins. The constraints now take
+the ports against the tree (see above), but the reduced QPC engine was not
+run again under them. We count it as a miss after these two runs. Its routed netlist, hold
 buffers included, was still proved equal to its RTL, with the 410 macros
 compared at their pins (327 s).
 
-SRQC and MPT were not laid out, for lack of time. At the reduced size their
+SRQC and MPT have not been laid out. At the reduced size their
 configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.
+SRQC was started twice at the reduced size. The first run, with the virtual
+clock, was stopped after its clock tree step for the hold miss described
+above. The second, with the reference pin at aaf033f, was stopped after
+38 minutes still in global placement, while the machine ran at a load of
+about 30 on eight cores with its memory full, because it could not have
+finished in the time left. MPT was not started. Their synthesis figures are
+in the table below.
 
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth

@@ -223,7 +223,14 @@ Their cells are in the datapath, which does not shrink with sets or PIDs:
 the stage registers that carry four ways of a line, the SECDED encoders and
 decoders of every bank, and the response router's nine ports. Cutting them
 would change what is laid out, so the engines were run at these sizes
-anyway. Every unit is signed off at two corners, setup at WC and hold at BC,
+anyway. The QPC engine, which missed whole at the reduced size, is now
+laid out by its units at release size, each through a small top in
+`syn/pnr/tops/` that instances the unit with the package's QPC
+configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
+`qpc_wb`, `qpc_dwq`, `qpc_retry` or `qpc_lock`; the tag pipeline with the
+array has no top yet). The port delays are taken against the clock at one
+of the unit's registers, so that a unit's ports see the same clock tree as
+its neighbours would inside `sb_top`. Every unit is signed off at two corners, setup at WC and hold at BC,
 and its routed netlist is checked against its RTL by the equivalence
 checker. The gate-level test runs on the synthesized netlist of the whole
 `sb_top` at the release's sizes, since `sb_top` fixes the engine sizes.
