@@ -954,8 +954,8 @@ buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
 ``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
 ``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
 its registers and macros between 271 ps and 537 ps, and its hold repair
-added 4,987 buffers for 2,292 endpoints, most of them macro read data to
-the ports (``rd_data_o``). Its -14 ps of hold at WC is outside the sign-off,
+added 4,987 buffers for 2,292 endpoints. Its worst hold endpoint before
+repair was a port of the macro read data (``rd_data_o[447]``, -39 ps). Its -14 ps of hold at WC is outside the sign-off,
 which takes hold at BC only. Each routed netlist was proved equal to its
 RTL (4 s and 29 s).
 
@@ -1003,18 +1003,40 @@ Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
 UNIT=NAME``, against the layout constraints.
 
-========  =======  =======  =========  ==========  =======================================================
-Unit      Commit   Cells    Registers  Area (um2)  Macros
-========  =======  =======  =========  ==========  =======================================================
-CSR       4b1a1ef  8,729    2,016      1,461.4     none
-Prefetch  bb323c3  4,702    515        497.9       none
-Maint     4b1a1ef  3,097    756        459.3       none
-AXI       bb323c3  6,483    1,265      926.8       none
-Xlate     4b1a1ef  28,202   6,551      4,198.2     none
-CQC       bb323c3  132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
-MTT       4476505  108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
-QPC       30556c4  353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64
-========  =======  =======  =========  ==========  =======================================================
+==========  =========  =======  =========  ==========  ==============================================================  ======
+Unit        Commit     Cells    Registers  Area (um2)  Macros                                                          Pins
+==========  =========  =======  =========  ==========  ==============================================================  ======
+CSR         4b1a1ef    8,729    2,016      1,461.4     none
+Prefetch    bb323c3    4,702    515        497.9       none
+Maint       4b1a1ef    3,097    756        459.3       none
+AXI         bb323c3    6,483    1,265      926.8       none
+Xlate       4b1a1ef    28,202   6,551      4,198.2     none
+CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
+SRQC        aaf033f    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
+QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
+QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
+QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
+QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
+QPC WB      aaf033f    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
+QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
+QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
+QPC lock    aaf033f    1,024    168        158.2       none                                                            400
+==========  =========  =======  =========  ==========  ==============================================================  ======
+
+Rows marked * were synthesized from the working tree at b934f91 with the
+QPC unit tops as they were then committed in 4a32a4f. The RTL is the same.
+The SRQC synthesis netlist is -589 ps before buffering and the layout
+estimate +65 ps. Of the QPC units, the netlists before buffering are
+-1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
+-292 ps (retry queue) and met (front end, write-back buffer, lock table),
+and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
+every port bit, and are given where a unit's core is sized for them.
+The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
+slot pointer can pass the end of its 40 entries, where the netlist may give
+any value. The pointers advance through a function that wraps from 39 to
+0, so we take these reads as never out of range, which was read from the
+RTL and not proved.
 
 Of the 372 register files of QPC, 135 hold the response router's banks,
 90 the data write queue, 51 each the payload RAMs of the outstanding
