@@ -274,8 +274,9 @@ elab, formal and mutants, with coverage beside them) took 39 minutes and
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
-| Place and route per unit at 3.0 ns: every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route); SRQC and MPT not run | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight laid-out units, QPC included (its 410 macros compared at their pins, in 327 s) | pass | `make pnr-equiv UNIT=NAME` |
+| Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | maintenance engine (whole) and the QPC lock table and write-back buffer (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +253 ps (write-back buffer), worst hold slack at BC +35 ps (write-back buffer); the other QPC units, SRQC, MPT, and the reruns of the other units under these constraints were not run to the end (see `doc/timing.rst`, Place and route) | pass (3 runs) | `make pnr-unit UNIT=NAME` (aaf033f) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for the three runs under the present ones | pass | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -384,20 +385,26 @@ Targets and sign-off
   design at 36326b6 meets the estimate by 43 ps, and its netlist misses by
   3,658 ps on the release RAM's write address, whose second macro net
   synthesis drives with an AOI21x1 (4.5 ns).
-- Place and route: the QPC engine does not close at the reduced size. It
-  routes with no violation, but its worst setup slack at WC is -558 ps and
-  its worst hold slack at BC -398 ps. Hold repair after the clock tree found
-  44,333 endpoints short of hold and ran into its buffer limit twice. The
-  worst of them are input ports, timed against the clock at the port while
-  their registers see the edge up to about 1 ns later through the unit's
-  deep tree. Two runs were made (the first was killed for memory by the
-  machine), so QPC is recorded as a miss. SRQC and MPT were
-  not laid out. The engines are laid out only at the reduced size, which is
-  still three to nine times the 40,000 cells we aimed at, and no unit was
-  run inside `sb_top`, so the wires between units are not timed. The
+- Place and route: the QPC engine does not close whole at the reduced size.
+  It routes with no violation, but its worst setup slack at WC is -558 ps
+  and its worst hold slack at BC -398 ps, with the earlier constraints,
+  which timed the ports against the clock at `clk_i` while the registers
+  saw the edge up to about 1 ns later through the unit's deep tree. The
+  constraints now take the port delays against the clock at one of the
+  unit's registers, and QPC is laid out by its units at release size. Of
+  these only the lock table and the write-back buffer have been run (both
+  pass). The front end, outstanding manager, response router, write queue
+  and retry queue have tops but were not run to the end, and the tag
+  pipeline with the array has no top. SRQC and MPT have not been laid out,
+  and the units that passed under the earlier constraints, apart from the
+  maintenance engine, have not been run again under the present ones. The
+  reference register is the first that the timer lists, not one chosen for
+  its place on the tree, so a port is off from the unit's registers by up
+  to the tree's skew (266 ps in the write-back buffer). No unit was run
+  inside `sb_top`, so the wires between units are not timed. The
   gate-level test covers the five units around the engines. The netlist of
-  the whole `sb_top` did not fit the machine's memory beside other jobs. At BC
-  the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
+  the whole `sb_top` did not fit the machine's memory beside other jobs. At
+  BC the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
   library (STA-1122), so a hold path through them may go untimed. Details
   are in `doc/timing.rst` (Place and route).
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
