@@ -230,9 +230,9 @@ configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
 `qpc_wb`, `qpc_dwq`, `qpc_retry` or `qpc_lock`; the tag pipeline with the
 array has no top yet). The port delays are taken against the clock at one
 of the unit's registers, so that a unit's ports see the same clock tree as
-its neighbours would inside `sb_top`. Every unit is signed off at two corners, setup at WC and hold at BC,
-and its routed netlist is checked against its RTL by the equivalence
-checker. The gate-level test runs on the synthesized netlist of the whole
+its neighbours would inside `sb_top`. Every unit is signed off at two
+corners, setup at WC and hold at BC, and its routed netlist is checked
+against its RTL by the equivalence checker. The gate-level test runs on the synthesized netlist of the whole
 `sb_top` at the release's sizes, since `sb_top` fixes the engine sizes.
 The figures and the pass criteria are in `doc/timing.rst` (Place and
 route).
