@@ -942,6 +942,7 @@ Unit        Size                      Commit   Cells   Macros  Area (um2)  Route
 Maint       whole, full size          aaf033f  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
 QPC lock    QPC unit, release size    aaf033f  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    aaf033f  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    aaf033f  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
 ==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -958,6 +959,18 @@ added 4,987 buffers for 2,292 endpoints. Its worst hold endpoint before
 repair was a port of the macro read data (``rd_data_o[447]``, -39 ps). Its -14 ps of hold at WC is outside the sign-off,
 which takes hold at BC only. Each routed netlist was proved equal to its
 RTL (4 s and 29 s).
+
+QPC retry is ``sb_retry_queue`` with its 40 slots. It routed with no
+violation and meets setup at WC and hold at BC (reference pin
+``u_unit.bind_hole_q``, tree 338 ps to 589 ps, 5,061 hold buffers for
+2,034 endpoints, the worst before repair ``replay_data_o[130]`` at -36 ps).
+Its equivalence check had not ended when the work stopped (more than
+600 s, against 29 s for the write-back buffer), so it counts as a miss
+until it is proved. The front end was started at aaf033f and stopped in
+global placement after 16 minutes, with the machine loaded by other jobs,
+because it could not have finished in the time left. The outstanding
+manager, response router and write queue were not started, and the tag
+pipeline with the array and way state has no top yet.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
