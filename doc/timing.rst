@@ -1110,8 +1110,8 @@ What was not run
 * Hold is not timed by synthesis. It is timed at BC in the layout runs only.
 * The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
   were not laid out at their released sizes, and QPC at its released size
-  only by units, of which only the lock table and the write-back buffer
-  were run to the end.
+  only by units, of which only the lock table, the write-back buffer and
+  the retry queue were run to the end of the layout.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
