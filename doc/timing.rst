@@ -896,7 +896,9 @@ clock tree step.
 from the reset synchronizer, a register on the same clock. Its recovery and
 removal checks therefore count from the first placement on. The constraints
 have no timing exception. ``make pnr-synth`` fails when synthesis or the
-router's reader warns on a line of the constraints. The repair steps aim
+router's reader warns on a line of the constraints, except for synthesis's
+note that it reads ``-reference_pin`` as the clock at that pin, which is
+what the option means. The repair steps aim
 20 ps past zero slack, for setup and for hold, because the extraction after
 routing differs a little from their estimates.
 
