@@ -966,9 +966,11 @@ QPC retry is ``sb_retry_queue`` with its 40 slots. It routed with no
 violation and meets setup at WC and hold at BC (reference pin
 ``u_unit.bind_hole_q``, tree 338 ps to 589 ps, 5,061 hold buffers for
 2,034 endpoints, the worst before repair ``replay_data_o[130]`` at -36 ps).
-Its equivalence check had not ended when the work stopped (more than
-600 s, against 29 s for the write-back buffer), so it counts as a miss
-until it is proved. The front end was started at aaf033f and stopped in
+Its equivalence check ended without an answer (exit status 2) after
+1,863 s, against 29 s for the write-back buffer, because it found no pairing
+between the registers of the RTL and of the routed netlist. The run is a
+miss until the netlist is proved. Giving the checker the reset, so that
+both sides start from the reset state, is the next thing to try. The front end was started at aaf033f and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
 because it could not have finished in the time left. The outstanding
 manager, response router and write queue were not started, and the tag
