@@ -936,15 +936,16 @@ writes before the merge.
 
 Under the present constraints, with the port delays against a register's
 clock pin (the first table's columns, and the reference pin that each run
-took):
+took). The runs' own records name aaf033f, a commit with the same tree as
+0104491 that was since replaced on the branch:
 
 ==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
 ==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          aaf033f  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-QPC lock    QPC unit, release size    aaf033f  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    aaf033f  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    aaf033f  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+Maint       whole, full size          0104491  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
 ==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -970,7 +971,7 @@ Its equivalence check ended without an answer (exit status 2) after
 1,863 s, against 29 s for the write-back buffer, because it found no pairing
 between the registers of the RTL and of the routed netlist. The run is a
 miss until the netlist is proved. Giving the checker the reset, so that
-both sides start from the reset state, is the next thing to try. The front end was started at aaf033f and stopped in
+both sides start from the reset state, is the next thing to try. The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
 because it could not have finished in the time left. The outstanding
 manager, response router and write queue were not started, and the tag
@@ -1010,7 +1011,7 @@ configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.
 SRQC was started twice at the reduced size. The first run, with the virtual
 clock, was stopped after its clock tree step for the hold miss described
-above. The second, with the reference pin at aaf033f, was stopped after
+above. The second, with the reference pin at 0104491, was stopped after
 38 minutes still in global placement, while the machine ran at a load of
 about 30 on eight cores with its memory full, because it could not have
 finished in the time left. MPT was not started. Their synthesis figures are
@@ -1029,16 +1030,16 @@ Maint       4b1a1ef    3,097    756        459.3       none
 AXI         bb323c3    6,483    1,265      926.8       none
 Xlate       4b1a1ef    28,202   6,551      4,198.2     none
 CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
-SRQC        aaf033f    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
-QPC WB      aaf033f    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
+QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
 QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
-QPC lock    aaf033f    1,024    168        158.2       none                                                            400
+QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
 Rows marked * were synthesized from the working tree at b934f91 with the
