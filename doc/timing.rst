@@ -926,16 +926,47 @@ Place and route
 of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. Each run ends with
 ``syn/pnr/signoff.tcl``, which writes the figures below after the flow's
-own extraction. The engines are laid out at the reduced size given in the
-README (Place and route) and the other units at full size.
+own extraction. The register block, prefetcher, maintenance engine, AXI
+master and translation unit are laid out whole at full size. CQC, MTT and
+QPC were laid out whole at the reduced size given in the README (Place and
+route). The QPC engine is now laid out by its units at release size
+(``make pnr-unit UNIT=qpc_NAME``, tops in ``syn/pnr/tops/``), because even
+reduced it is 354,000 cells, nine times the 40,000 that a run should stay
+near.
 
-The layout constraints are those of synthesis but for the reset. ``rst_ni``
-is timed as a data input (900 ps maximum, 50 ps minimum), because inside
-``sb_top`` it comes from the reset synchronizer, a register on the same
-clock. Its recovery and removal checks therefore count from the first
-placement on. The constraints have no timing exception. The repair steps
-aim 20 ps past zero slack, for setup and for hold, because the extraction
-after routing differs a little from their estimates.
+The layout constraints keep the 3.0 ns clock and the 30% port budgets of
+synthesis (900 ps maximum and 50 ps minimum on inputs, 900 ps and -20 ps on
+outputs), but take the port delays against the clock at the clock pin of
+one of the unit's registers (``-reference_pin``), not against the clock at
+``clk_i``. Inside ``sb_top`` the registers on the other side of a unit's
+ports sit on the same clock tree as the unit's own, so they launch and
+capture about as late as the unit's registers do. Against the clock at
+``clk_i``, which the earlier runs used, a port was timed a whole insertion
+delay early. That cost nothing in a small unit, but in the reduced QPC
+engine it left the input paths short of hold by up to the 960 ps of its
+tree. With the reference pin each corner gets its own insertion delay once
+the tree is built, and before the tree the clock is ideal, as in synthesis.
+The reference is the first register that the timer lists, so a port is off
+from a register of its own unit by the skew between the two, as any path
+between two registers is.
+
+We first gave the ports a virtual clock whose source latency the router set
+from the tree, the earliest arrival at any corner as early latency and the
+latest as late. Because one latency serves both corners, the hold check at
+BC captured outputs at the WC arrival, and SRQC ended its clock tree step
+with 8,766 endpoints short of hold (-166 ps at ``ar_addr_o[0]``) and hold
+repair at its buffer limit (35,693 buffers). That run was stopped after its
+clock tree step.
+
+``rst_ni`` is timed as a data input, because inside ``sb_top`` it comes
+from the reset synchronizer, a register on the same clock. Its recovery and
+removal checks therefore count from the first placement on. The constraints
+have no timing exception. ``make pnr-synth`` fails when synthesis or the
+router's reader warns on a line of the constraints, except for synthesis's
+note that it reads ``-reference_pin`` as the clock at that pin, which is
+what the option means. The repair steps aim
+20 ps past zero slack, for setup and for hold, because the extraction after
+routing differs a little from their estimates.
 
 A unit passes when every net is routed, the router reports no violation,
 the worst setup slack at WC (SS, 0.63 V, 100 C) and the worst hold slack at
@@ -945,7 +976,10 @@ their pins. The slack figures are in ps.
 
 From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
-took. The RTL is the same in every one of them.
+took. The RTL is the same in every one of them. The runs in this first
+table were made with the earlier constraints, which took the port delays
+against the clock at ``clk_i``. Only the maintenance engine has been run
+again under the present ones (second table).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -965,6 +999,49 @@ because the platform has no GDS of the register file macros. Commit a240b57
 lets them stay empty, as the platform already lets the fakerams. Its
 figures and its routed netlist come from the final report, which the flow
 writes before the merge.
+
+Under the present constraints, with the port delays against a register's
+clock pin (the first table's columns, and the reference pin that each run
+took). The runs' own records name aaf033f, a commit with the same tree as
+0104491 that was since replaced on the branch:
+
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          0104491  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+
+The QPC units are laid out through tops that instance the unit with
+``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
+request or response type, and the response router's data mask). The tops
+are written from the units' port lists by
+``syn/pnr/tops/make_qpc_tops.py``, so they have to be written again after a
+change of ports. QPC lock is ``sb_lock_table``, and QPC WB the write-back
+buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
+``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
+``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
+its registers and macros between 271 ps and 537 ps, and its hold repair
+added 4,987 buffers for 2,292 endpoints. Its worst hold endpoint before
+repair was a port of the macro read data (``rd_data_o[447]``, -39 ps). Its -14 ps of hold at WC is outside the sign-off,
+which takes hold at BC only. Each routed netlist was proved equal to its
+RTL (4 s and 29 s).
+
+QPC retry is ``sb_retry_queue`` with its 40 slots. It routed with no
+violation and meets setup at WC and hold at BC (reference pin
+``u_unit.bind_hole_q``, tree 338 ps to 589 ps, 5,061 hold buffers for
+2,034 endpoints, the worst before repair ``replay_data_o[130]`` at -36 ps).
+Its equivalence check ended without an answer (exit status 2) after
+1,863 s, against 29 s for the write-back buffer, because it found no pairing
+between the registers of the RTL and of the routed netlist. The run is a
+miss until the netlist is proved. Giving the checker the reset, so that
+both sides start from the reset state, is the next thing to try. The front end was started at 0104491 and stopped in
+global placement after 16 minutes, with the machine loaded by other jobs,
+because it could not have finished in the time left. The outstanding
+manager, response router and write queue were not started, and the tag
+pipeline with the array and way state has no top yet.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -989,32 +1066,61 @@ input delays are taken against the clock at the port, which suits a small
 unit, whose tree is short, but not one of this size, where the launching
 registers of the neighbours would sit on the same deep tree. Only the
 reported paths were read, so it was not checked that the other endpoints
-are of this kind too, though QPC has 55,263 pins. Taking the ports against
-the tree's insertion delay would be the next step, and was not tried.
-We count QPC as a miss after these two runs. Its routed netlist, hold
+are of this kind too, though QPC has 55,263 pins. The constraints now take
+the ports against the tree (see above), but the reduced QPC engine was not
+run again under them. We count it as a miss after these two runs. Its routed netlist, hold
 buffers included, was still proved equal to its RTL, with the 410 macros
 compared at their pins (327 s).
 
-SRQC and MPT were not laid out, for lack of time. At the reduced size their
+SRQC and MPT have not been laid out. At the reduced size their
 configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.
+SRQC was started twice at the reduced size. The first run, with the virtual
+clock, was stopped after its clock tree step for the hold miss described
+above. The second, with the reference pin at 0104491, was stopped after
+38 minutes still in global placement, while the machine ran at a load of
+about 30 on eight cores with its memory full, because it could not have
+finished in the time left. MPT was not started. Their synthesis figures are
+in the table below.
 
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
 UNIT=NAME``, against the layout constraints.
 
-========  =======  =======  =========  ==========  =======================================================
-Unit      Commit   Cells    Registers  Area (um2)  Macros
-========  =======  =======  =========  ==========  =======================================================
-CSR       4b1a1ef  8,729    2,016      1,461.4     none
-Prefetch  bb323c3  4,702    515        497.9       none
-Maint     4b1a1ef  3,097    756        459.3       none
-AXI       bb323c3  6,483    1,265      926.8       none
-Xlate     4b1a1ef  28,202   6,551      4,198.2     none
-CQC       bb323c3  132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
-MTT       4476505  108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
-QPC       30556c4  353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64
-========  =======  =======  =========  ==========  =======================================================
+==========  =========  =======  =========  ==========  ==============================================================  ======
+Unit        Commit     Cells    Registers  Area (um2)  Macros                                                          Pins
+==========  =========  =======  =========  ==========  ==============================================================  ======
+CSR         4b1a1ef    8,729    2,016      1,461.4     none
+Prefetch    bb323c3    4,702    515        497.9       none
+Maint       4b1a1ef    3,097    756        459.3       none
+AXI         bb323c3    6,483    1,265      926.8       none
+Xlate       4b1a1ef    28,202   6,551      4,198.2     none
+CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
+SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
+QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
+QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
+QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
+QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
+QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
+QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
+QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
+QPC lock    0104491    1,024    168        158.2       none                                                            400
+==========  =========  =======  =========  ==========  ==============================================================  ======
+
+Rows marked * were synthesized from the working tree at b934f91 with the
+QPC unit tops as they were then committed in 4a32a4f. The RTL is the same.
+The SRQC synthesis netlist is -589 ps before buffering and the layout
+estimate +65 ps. Of the QPC units, the netlists before buffering are
+-1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
+-292 ps (retry queue) and met (front end, write-back buffer, lock table),
+and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
+every port bit, and are given where a unit's core is sized for them.
+The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
+slot pointer can pass the end of its 40 entries, where the netlist may give
+any value. The pointers advance through a function that wraps from 39 to
+0, so we take these reads as never out of range, which was read from the
+RTL and not proved.
 
 Of the 372 register files of QPC, 135 hold the response router's banks,
 90 the data write queue, 51 each the payload RAMs of the outstanding
@@ -1073,8 +1179,10 @@ What was not run
 ----------------
 
 * Hold is not timed by synthesis. It is timed at BC in the layout runs only.
-* The whole design was not laid out in one piece, and the engines were not
-  laid out at their released sizes.
+* The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
+  were not laid out at their released sizes, and QPC at its released size
+  only by units, of which only the lock table, the write-back buffer and
+  the retry queue were run to the end of the layout.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

@@ -17,11 +17,12 @@ PNR_CORES    ?= 3
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_SDC      := syn/pnr/constraints.sdc
 PNR_ENGINES  := qpc cqc srqc mpt mtt
+PNR_QPC_UNITS := qpc_front qpc_mshr qpc_router qpc_wb qpc_dwq qpc_retry qpc_lock
 PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
 PNR_EQ_WALL  ?= 3600
 UNIT         ?= csr
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equiv pnr-summary
+.PHONY: pnr pnr-unit pnr-synth pnr-sdc-check pnr-layout pnr-equiv pnr-summary
 
 # Every unit, then the gate-level test. A unit that misses does not stop the
 # others, and the target fails at the end.
@@ -51,9 +52,9 @@ pnr-summary:
 	cat $(PNR_DIR)/$(UNIT).rpt; exit $$status
 
 # Unit name to top and file list
-pnr_top = $(or $(if $(filter csr,$(1)),sb_csr),$(if $(filter prefetch,$(1)),sb_prefetch),$(if $(filter maint,$(1)),sb_maint),$(if $(filter axi,$(1)),sb_axi_master),$(if $(filter xlate,$(1)),sb_xlate),$(if $(filter $(PNR_ENGINES),$(1)),sb_pnr_$(1)))
-pnr_list = $(if $(filter $(PNR_ENGINES),$(1)),rtl/sb_cache.f,rtl/sb_top.f)
-pnr_extra = $(if $(filter $(PNR_ENGINES),$(1)),syn/pnr/tops/sb_pnr_pkg.sv syn/pnr/tops/sb_pnr_$(1).sv)
+pnr_top = $(or $(if $(filter csr,$(1)),sb_csr),$(if $(filter prefetch,$(1)),sb_prefetch),$(if $(filter maint,$(1)),sb_maint),$(if $(filter axi,$(1)),sb_axi_master),$(if $(filter xlate,$(1)),sb_xlate),$(if $(filter $(PNR_ENGINES) $(PNR_QPC_UNITS),$(1)),sb_pnr_$(1)))
+pnr_list = $(if $(filter $(PNR_ENGINES) $(PNR_QPC_UNITS),$(1)),rtl/sb_cache.f,rtl/sb_top.f)
+pnr_extra = $(if $(filter $(PNR_ENGINES),$(1)),syn/pnr/tops/sb_pnr_pkg.sv syn/pnr/tops/sb_pnr_$(1).sv,$(if $(filter $(PNR_QPC_UNITS),$(1)),syn/pnr/tops/sb_pnr_$(1).sv))
 pnr_check_unit = @test -n "$(call pnr_top,$(UNIT))" || { echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1; }
 
 # Synthesis against the layout constraints, in build/pnr/synth/UNIT
@@ -62,6 +63,28 @@ pnr-synth: SYNTH_SDC := $(PNR_SDC)
 pnr-synth:
 	$(pnr_check_unit)
 	$(call synth_run,$(UNIT),$(call pnr_top,$(UNIT)),$(call pnr_list,$(UNIT)),$(call pnr_extra,$(UNIT)))
+	$(MAKE) --no-print-directory pnr-sdc-check UNIT=$(UNIT)
+
+# Every line of the constraints must run in both tools. gatesyn only warns
+# (SDC-002) on a line it cannot run, and laypnr's read_sdc warns on a name that
+# matches nothing, so both logs are searched and any such warning fails. The
+# one SDC-002 let through is gatesyn's note that it reads -reference_pin as the
+# clock at that pin, which is what the option means.
+PNR_SDC_ACCEPTED := -reference_pin is read as the clock at that pin$$
+
+pnr-sdc-check:
+	$(pnr_check_unit)
+	@run=$$(realpath $(PNR_DIR)/synth/$(UNIT)); top=$(call pnr_top,$(UNIT)); \
+	test -f $$run/synth.log || { echo "pnr: no synthesis log in $$run"; exit 1; }; \
+	if grep -E '^(Warning|Error): \[SDC-' $$run/synth.log | grep -v -E -- '^Warning: \[SDC-002\] [^ ]+: set_(in|out)put_delay: $(PNR_SDC_ACCEPTED)'; then \
+	  echo "pnr: synthesis did not take every line of $(PNR_SDC)"; exit 1; fi; \
+	( cd $$run && PNR_CHECK_NETLIST=$$run/$$top.v PNR_CHECK_TOP=$$top PNR_CHECK_SDC=$$run/src/$(PNR_SDC) \
+	    $(LAYPNR) -no_init -exit $(SB_ROOT)/tools/sdc_check.tcl ) > $$run/sdc_check.log 2>&1 || \
+	  { tail -n 20 $$run/sdc_check.log; echo "pnr: laypnr could not read $(PNR_SDC)"; exit 1; }; \
+	sed -n '/^sdc_check: begin$$/,/^sdc_check: end$$/p' $$run/sdc_check.log > $$run/sdc_check.txt; \
+	grep -qx 'sdc_check: end' $$run/sdc_check.txt || { echo "pnr: the constraints check of laypnr did not finish"; exit 1; }; \
+	if grep -E '^\[(WARNING|ERROR)|^sdc_check: ERROR' $$run/sdc_check.txt; then echo "pnr: laypnr did not take every line of $(PNR_SDC)"; exit 1; fi; \
+	echo "pnr: both tools took every line of $(PNR_SDC)"
 
 # The stock flow on the synthesis netlist, with laypnr in place of openroad.
 # The settings, constraints and sign-off script are read from the sources of
