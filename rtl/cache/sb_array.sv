@@ -16,8 +16,7 @@ module sb_array #(
     localparam int unsigned  WayBits     = $clog2(CFG.ways),
     localparam int unsigned  SetBits     = $clog2(CFG.sets),
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
-    localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  LineIdxBits = sb_pkg::line_index_bits(CFG),
     localparam int unsigned  TagBits     = LineIdxBits - SetBits,
     localparam int unsigned  Granules    = LineBits / sb_secded_pkg::GranuleBits,
     localparam int unsigned  Checks      = sb_secded_pkg::line_check_bits(LineBits)

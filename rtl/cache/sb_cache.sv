@@ -11,8 +11,8 @@ module sb_cache
     parameter  cfg_t        CFG         = CfgQpc,
     parameter  type         req_t       = qpc_req_t,
     parameter  type         rsp_t       = qpc_rsp_t,
-    localparam int unsigned OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits = IndexWidth - OffsetBits
+    localparam int unsigned OffsetBits  = line_offset_bits(CFG),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG)
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition

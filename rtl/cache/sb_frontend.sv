@@ -80,10 +80,6 @@ module sb_frontend
   localparam int unsigned RequesterIndexBits = $clog2(NumRequesters);
   localparam int unsigned ClientIndexBits = $clog2(NumClients);
 
-  function automatic logic is_write(op_e op);
-    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
-  endfunction
-
   function automatic logic is_force(op_e op);
     return CFG.lock_en && op == OP_FORCE_UNLOCK;
   endfunction

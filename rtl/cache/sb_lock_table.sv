@@ -7,7 +7,7 @@ module sb_lock_table
   import sb_pkg::*;
 #(
     parameter  cfg_t        CFG         = CfgQpc,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits     = $clog2(CFG.ways)
 ) (
     input logic clk_i,

@@ -15,7 +15,7 @@ module sb_mshr
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned SlotBits = $clog2(CFG.wb_slots)
 ) (
@@ -133,17 +133,6 @@ module sb_mshr
   localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1;
   localparam int unsigned PayloadBits = LineBits + LineBytes;
 
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  function automatic logic is_write(op_e op);
-    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
-  endfunction
-
   typedef struct packed {
     logic [LineBytes-1:0] mask;
     logic [LineBits-1:0]  data;
@@ -167,13 +156,23 @@ module sb_mshr
   logic    [NumPids-1:0]                  parked;
 
   // Command decode
+  logic                                   cmd_miss;
+  logic                                   cmd_park;
+  logic                                   cmd_lock;
   logic                                   cmd_new_head;
-  logic                                   cmd_new_entry;
   logic                                   cmd_append;
+  logic                                   cmd_new_entry;
+  logic                                   cmd_unpark;
+  logic                                   cmd_repark;
 
-  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK || cmd_i == CMD_LOCK);
+  assign cmd_miss = cmd_valid_i && cmd_i == CMD_MISS;
+  assign cmd_park = cmd_valid_i && cmd_i == CMD_PARK;
+  assign cmd_lock = cmd_valid_i && cmd_i == CMD_LOCK;
+  assign cmd_new_head = cmd_miss || cmd_park || cmd_lock;
   assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
   assign cmd_new_entry = cmd_new_head || cmd_append;
+  assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
+  assign cmd_repark = cmd_valid_i && cmd_i == CMD_REPARK;
 
   // Release engine events
   logic                    applied_valid;
@@ -223,8 +222,10 @@ module sb_mshr
   ) u_fill (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cmd_valid_i        (cmd_valid_i),
-      .cmd_i              (cmd_i),
+      .cmd_new_head_i     (cmd_new_head),
+      .cmd_new_entry_i    (cmd_new_entry),
+      .cmd_unpark_i       (cmd_unpark),
+      .cmd_miss_i         (cmd_miss),
       .cmd_pid_i          (cmd_pid_i),
       .cmd_wb_wait_i      (cmd_wb_wait_i),
       .cmd_wb_slot_i      (cmd_wb_slot_i),
@@ -267,8 +268,10 @@ module sb_mshr
   ) u_wait (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cmd_valid_i        (cmd_valid_i),
-      .cmd_i              (cmd_i),
+      .cmd_new_entry_i    (cmd_new_entry),
+      .cmd_unpark_i       (cmd_unpark),
+      .cmd_repark_i       (cmd_repark),
+      .cmd_park_i         (cmd_park),
       .cmd_pid_i          (cmd_pid_i),
       .cmd_set_i          (cmd_line_i[SetBits-1:0]),
       .cmd_keep_wake_i    (cmd_keep_wake_i),
@@ -291,8 +294,8 @@ module sb_mshr
   logic [PidIndexBits-1:0] cmd_index;
   logic [PidIndexBits-1:0] beat_index;
 
-  assign cmd_index  = pid_index(cmd_pid_i);
-  assign beat_index = pid_index(rbeat_pid_i);
+  assign cmd_index  = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
+  assign beat_index = PidIndexBits'(pid_index(rbeat_pid_i, NumPids));
 
   // Chain table and target CAM
   sb_mshr_table #(
@@ -308,8 +311,12 @@ module sb_mshr
       .parked_i          (parked),
       .hide_valid_i      (hide_valid_i),
       .hide_pid_i        (hide_pid_i),
-      .cmd_valid_i       (cmd_valid_i),
-      .cmd_i             (cmd_i),
+      .cmd_new_head_i    (cmd_new_head),
+      .cmd_append_i      (cmd_append),
+      .cmd_new_entry_i   (cmd_new_entry),
+      .cmd_unpark_i      (cmd_unpark),
+      .cmd_miss_i        (cmd_miss),
+      .cmd_lock_i        (cmd_lock),
       .cmd_pid_i         (cmd_pid_i),
       .cmd_head_i        (cmd_head_i),
       .cmd_line_i        (cmd_line_i),
@@ -440,18 +447,20 @@ module sb_mshr
   sb_line_ram #(
       .CFG(CFG)
   ) u_line_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .beat_valid_i(rbeat_valid_i),
-      .beat_pid_i  (beat_index),
+      .beat_pid_i(beat_index),
       .beat_index_i(rbeat_index),
-      .beat_data_i (rbeat_data_i),
+      .beat_data_i(rbeat_data_i),
       .line_valid_i(spill_wr_valid || unlock_wr),
-      .line_pid_i  (pid_index(unlock_wr ? unlock_wr_pid : spill_wr_pid)),
-      .line_data_i (unlock_wr ? unlock_wr_line : spill_wr_data),
-      .rd_valid_i  (1'b1),
-      .rd_pid_i    (pid_index(engine_line_rd ? engine_line_pid : spill_rd_pid_i)),
-      .rd_data_o   (line_rd_data)
+      .line_pid_i(PidIndexBits'(pid_index(unlock_wr ? unlock_wr_pid : spill_wr_pid, NumPids))),
+      .line_data_i(unlock_wr ? unlock_wr_line : spill_wr_data),
+      .rd_valid_i(1'b1),
+      .rd_pid_i(PidIndexBits'(pid_index(
+          engine_line_rd ? engine_line_pid : spill_rd_pid_i, NumPids
+      ))),
+      .rd_data_o(line_rd_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,8 +472,8 @@ module sb_mshr
   end
 
   assign spill_rd_line_o   = line_rd_data;
-  assign spill_rd_ctl_o    = entry_ctl[pid_index(spill_pid_q)];
-  assign spill_rd_status_o = rsp_status[pid_index(spill_pid_q)];
+  assign spill_rd_ctl_o    = entry_ctl[pid_index(spill_pid_q, NumPids)];
+  assign spill_rd_status_o = rsp_status[pid_index(spill_pid_q, NumPids)];
 
   // Payload RAM
   payload_t payload_wr_data;
@@ -481,16 +490,12 @@ module sb_mshr
       .wr_addr_i(cmd_index),
       .wr_data_i(payload_wr_data),
       .rd_en_i  (1'b1),
-      .rd_addr_i(pid_index(payload_rd_pid)),
+      .rd_addr_i(PidIndexBits'(pid_index(payload_rd_pid, NumPids))),
       .rd_data_o(payload_rd_data)
   );
 
   // Chain proofs, the same properties and invariants as the formal harness
 `ifndef SYNTHESIS
-  function automatic logic pid_in_range(logic [PidWidth-1:0] pid);
-    return 32'(pid) < NumPids;
-  endfunction
-
   // Release engine state
   logic                walk_hold;
   logic                walk_valid;
@@ -558,14 +563,14 @@ module sb_mshr
       model_returned_q <= free_mask_o;
       owed_q           <= (owed_q & ~u_table.apply_clear) | new_pid;
       if (spill_rd_take) begin
-        spilled_q[pid_index(spill_rd_pid_i)] <= 1'b0;
-        drained_q[pid_index(spill_rd_pid_i)] <= 1'b1;
+        spilled_q[pid_index(spill_rd_pid_i, NumPids)] <= 1'b0;
+        drained_q[pid_index(spill_rd_pid_i, NumPids)] <= 1'b1;
       end
-      if (spill_wr_valid) spilled_q[pid_index(spill_wr_pid)] <= 1'b1;
-      if (spill_done_i) drained_q[pid_index(spill_done_pid_i)] <= 1'b0;
-      if (unlock_rel_valid_i) locked_q[pid_index(unlock_rel_pid_i)] <= 1'b0;
-      if (cmd_new_head) locked_q[cmd_index] <= cmd_i == CMD_LOCK;
-      if (relink_valid) locked_q[pid_index(relink_head)] <= 1'b1;
+      if (spill_wr_valid) spilled_q[pid_index(spill_wr_pid, NumPids)] <= 1'b1;
+      if (spill_done_i) drained_q[pid_index(spill_done_pid_i, NumPids)] <= 1'b0;
+      if (unlock_rel_valid_i) locked_q[pid_index(unlock_rel_pid_i, NumPids)] <= 1'b0;
+      if (cmd_new_head) locked_q[cmd_index] <= cmd_lock;
+      if (relink_valid) locked_q[pid_index(relink_head, NumPids)] <= 1'b1;
     end
   end
 
@@ -586,9 +591,9 @@ module sb_mshr
       if (32'(k) >= 32'(u_fill.u_ready_queue.count_q)) break;
       slot  = u_fill.u_ready_queue.read_ptr_q + PidIndexBits'(k);
       entry = u_fill.u_ready_queue.storage_q[slot];
-      if (!pid_in_range(entry)) ready_ranged = 1'b0;
-      if (in_ready[pid_index(entry)]) ready_distinct = 1'b0;
-      in_ready[pid_index(entry)] = 1'b1;
+      if (!pid_in_range(entry, NumPids)) ready_ranged = 1'b0;
+      if (in_ready[pid_index(entry, NumPids)]) ready_distinct = 1'b0;
+      in_ready[pid_index(entry, NumPids)] = 1'b1;
     end
   end
 
@@ -603,15 +608,21 @@ module sb_mshr
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
       follow[pid] = has_next[pid] &&
-          (apply_pend[pid] || (walk_hold && pid_index(walk_last) == PidIndexBits'(pid)));
-      at_stage[pid] = (u_fill.stage_valid_q[0] &&
-                       pid_index(u_fill.stage_pid_q[0]) == PidIndexBits'(pid)) ||
-          (u_fill.stage_valid_q[1] && pid_index(u_fill.stage_pid_q[1]) == PidIndexBits'(pid));
-      at_squash[pid] = squash_valid && pid_index(squash_pid) == PidIndexBits'(pid);
-      at_first[pid] = walk_first && pid_index(walk_pid) == PidIndexBits'(pid);
-      at_walked[pid] = walk_on && pid_index(walk_head) == PidIndexBits'(pid);
-      held_answer[pid] = (lock_pend && pid_index(lock_pid) == PidIndexBits'(pid)) ||
-          (late_valid && pid_index(late_pid) == PidIndexBits'(pid));
+          (apply_pend[pid] ||
+           (walk_hold && PidIndexBits'(pid_index(walk_last, NumPids)) == PidIndexBits'(pid)));
+      at_stage[pid] = (u_fill.stage_valid_q[0] && PidIndexBits
+                       '(pid_index(u_fill.stage_pid_q[0], NumPids)) == PidIndexBits'(pid)) ||
+          (u_fill.stage_valid_q[1] &&
+           PidIndexBits'(pid_index(u_fill.stage_pid_q[1], NumPids)) == PidIndexBits'(pid));
+      at_squash[pid] = squash_valid &&
+          PidIndexBits'(pid_index(squash_pid, NumPids)) == PidIndexBits'(pid);
+      at_first[pid] = walk_first &&
+          PidIndexBits'(pid_index(walk_pid, NumPids)) == PidIndexBits'(pid);
+      at_walked[pid] = walk_on &&
+          PidIndexBits'(pid_index(walk_head, NumPids)) == PidIndexBits'(pid);
+      held_answer[pid] =
+          (lock_pend && PidIndexBits'(pid_index(lock_pid, NumPids)) == PidIndexBits'(pid)) ||
+          (late_valid && PidIndexBits'(pid_index(late_pid, NumPids)) == PidIndexBits'(pid));
     end
   end
 
@@ -633,36 +644,36 @@ module sb_mshr
     for (int head = 0; head < NumPids; head++) begin
       if (!cam[head]) continue;
       if (!at_walked[head]) current = PidIndexBits'(head);
-      else if (walk_merge) current = pid_index(walk_pid);
-      else current = pid_index(walk_last);
+      else if (walk_merge) current = PidIndexBits'(pid_index(walk_pid, NumPids));
+      else current = PidIndexBits'(pid_index(walk_last, NumPids));
       on_some_chain[current] = 1'b1;
       if (entry_line[current] != entry_line[head]) chain_one_line[head] = 1'b0;
       for (int step = 1; step < NumPids; step++) begin
-        if (current == pid_index(tail_pid[head]) || !follow[current]) break;
-        current = pid_index(next_pid[current]);
+        if (current == PidIndexBits'(pid_index(tail_pid[head], NumPids)) || !follow[current]) break;
+        current = PidIndexBits'(pid_index(next_pid[current], NumPids));
         on_some_chain[current] = 1'b1;
         if (entry_line[current] != entry_line[head]) chain_one_line[head] = 1'b0;
       end
-      chain_reaches_tail[head] = current == pid_index(tail_pid[head]);
+      chain_reaches_tail[head] = current == PidIndexBits'(pid_index(tail_pid[head], NumPids));
     end
   end
 
   always_comb begin
     logic [PidIndexBits-1:0] current;
-    current           = pid_index(kept_first);
+    current           = PidIndexBits'(pid_index(kept_first, NumPids));
     on_kept           = '0;
     kept_reaches_tail = 1'b1;
     kept_one_line     = 1'b1;
     if (kept_valid) begin
       on_kept[current] = 1'b1;
       for (int step = 1; step < NumPids; step++) begin
-        if (current == pid_index(kept_tail) || !follow[current]) break;
-        current = pid_index(next_pid[current]);
+        if (current == PidIndexBits'(pid_index(kept_tail, NumPids)) || !follow[current]) break;
+        current = PidIndexBits'(pid_index(next_pid[current], NumPids));
         on_kept[current] = 1'b1;
       end
-      kept_reaches_tail = current == pid_index(kept_tail);
+      kept_reaches_tail = current == PidIndexBits'(pid_index(kept_tail, NumPids));
       for (int pid = 0; pid < NumPids; pid++) begin
-        if (on_kept[pid] && entry_line[pid] != entry_line[pid_index(walk_head)])
+        if (on_kept[pid] && entry_line[pid] != entry_line[pid_index(walk_head, NumPids)])
           kept_one_line = 1'b0;
       end
     end
@@ -686,7 +697,7 @@ module sb_mshr
     pending_twice = '0;
     on_cycle      = '0;
     for (int pid = 0; pid < NumPids; pid++) begin
-      target = pid_index(next_pid[pid]);
+      target = PidIndexBits'(pid_index(next_pid[pid], NumPids));
       if (follow[pid]) begin
         if (linked_into[target]) linked_twice[target] = 1'b1;
         linked_into[target] = 1'b1;
@@ -700,7 +711,7 @@ module sb_mshr
       current = PidIndexBits'(pid);
       for (int step = 0; step < NumPids; step++) begin
         if (!(apply_pend[current] && has_next[current])) break;
-        current = pid_index(next_pid[current]);
+        current = PidIndexBits'(pid_index(next_pid[current], NumPids));
         if (current == PidIndexBits'(pid)) begin
           on_cycle[pid] = 1'b1;
           break;
@@ -766,29 +777,29 @@ module sb_mshr
   always_comb begin
     registers_in_range = 1'b1;
     for (int position = 0; position < 10; position++) begin
-      if (!pid_in_range(register_pids[position])) registers_in_range = 1'b0;
+      if (!pid_in_range(register_pids[position], NumPids)) registers_in_range = 1'b0;
     end
   end
 
-  assign walk_index = pid_index(walk_pid);
-  assign head_index = pid_index(walk_head);
-  assign last_index = pid_index(walk_last);
-  assign lock_index = pid_index(lock_pid);
-  assign late_index = pid_index(late_pid);
-  assign kept_tail_index = pid_index(kept_tail);
-  assign fetch_index = pid_index(u_fill.fetch_pid_q);
-  assign applied_index = pid_index(applied_pid);
-  assign spill_read_index = pid_index(spill_rd_pid_i);
-  assign spill_done_index = pid_index(spill_done_pid_i);
-  assign unlock_index = pid_index(unlock_rel_pid_i);
-  assign hide_index = pid_index(hide_pid_i);
+  assign walk_index = PidIndexBits'(pid_index(walk_pid, NumPids));
+  assign head_index = PidIndexBits'(pid_index(walk_head, NumPids));
+  assign last_index = PidIndexBits'(pid_index(walk_last, NumPids));
+  assign lock_index = PidIndexBits'(pid_index(lock_pid, NumPids));
+  assign late_index = PidIndexBits'(pid_index(late_pid, NumPids));
+  assign kept_tail_index = PidIndexBits'(pid_index(kept_tail, NumPids));
+  assign fetch_index = PidIndexBits'(pid_index(u_fill.fetch_pid_q, NumPids));
+  assign applied_index = PidIndexBits'(pid_index(applied_pid, NumPids));
+  assign spill_read_index = PidIndexBits'(pid_index(spill_rd_pid_i, NumPids));
+  assign spill_done_index = PidIndexBits'(pid_index(spill_done_pid_i, NumPids));
+  assign unlock_index = PidIndexBits'(pid_index(unlock_rel_pid_i, NumPids));
+  assign hide_index = PidIndexBits'(pid_index(hide_pid_i, NumPids));
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
-      next_index[pid]    = pid_index(next_pid[pid]);
-      tail_index[pid]    = pid_index(tail_pid[pid]);
-      next_in_range[pid] = pid_in_range(next_pid[pid]);
-      tail_in_range[pid] = pid_in_range(tail_pid[pid]);
+      next_index[pid]    = PidIndexBits'(pid_index(next_pid[pid], NumPids));
+      tail_index[pid]    = PidIndexBits'(pid_index(tail_pid[pid], NumPids));
+      next_in_range[pid] = pid_in_range(next_pid[pid], NumPids);
+      tail_in_range[pid] = pid_in_range(tail_pid[pid], NumPids);
     end
   end
 
@@ -861,7 +872,7 @@ module sb_mshr
       spill_done_i |-> drained_q[spill_done_index]);
   a_unlock_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unlock_rel_valid_i |-> pid_in_range(
-      unlock_rel_pid_i
+      unlock_rel_pid_i, NumPids
   ) && locked_q[unlock_index]);
   // A hidden head still holds the line, so no new head opens beside it
   a_new_head_alone :
@@ -922,9 +933,9 @@ module sb_mshr
         && apply_pend[next_index[pid]] && !cam[next_index[pid]]
         && (!(walk_merge && next_index[pid] == walk_index)
             || (kept_valid && kept_tail_index == PidIndexBits'(pid)))
-        && !(kept_valid && next_index[pid] == pid_index(
-        kept_first
-    )));
+        && !(kept_valid && next_index[pid] == PidIndexBits'(pid_index(
+        kept_first, NumPids
+    ))));
     a_one_follow_in :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !linked_twice[pid]);
     a_one_pending_in :
@@ -951,9 +962,9 @@ module sb_mshr
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         owed_q[pid] && !cam[pid] |-> linked_into[pid]
         || (walk_merge && walk_index == PidIndexBits'(pid))
-        || (kept_valid && pid_index(
-        kept_first
-    ) == PidIndexBits'(pid)));
+        || (kept_valid && PidIndexBits'(pid_index(
+        kept_first, NumPids
+    )) == PidIndexBits'(pid)));
     a_owed_head_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         owed_q[pid] && cam[pid] |-> parked[pid] || u_fill.fetch_pend_q[pid] || u_fill.fetched_q[pid]

@@ -10,7 +10,7 @@ module sb_mshr_fill
     parameter cfg_t CFG = CfgQpc,
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned SlotBits = $clog2(CFG.wb_slots),
     localparam int unsigned LineBeats = CFG.line_bytes / AxiBeatBytes,
     localparam int unsigned BeatBits = (LineBeats > 1) ? $clog2(LineBeats) : 1
@@ -22,11 +22,13 @@ module sb_mshr_fill
     // verilator lint_on SYNCASYNCNET
 
     // Command from S3
-    input logic                     cmd_valid_i,
-    input mshr_cmd_e                cmd_i,
-    input logic      [PidWidth-1:0] cmd_pid_i,
-    input logic                     cmd_wb_wait_i,
-    input logic      [SlotBits-1:0] cmd_wb_slot_i,
+    input logic                cmd_new_head_i,
+    input logic                cmd_new_entry_i,
+    input logic                cmd_unpark_i,
+    input logic                cmd_miss_i,
+    input logic [PidWidth-1:0] cmd_pid_i,
+    input logic                cmd_wb_wait_i,
+    input logic [SlotBits-1:0] cmd_wb_slot_i,
 
     // Table
     input logic [NumPids-1:0][LineIdxBits-1:0] line_i,
@@ -74,13 +76,6 @@ module sb_mshr_fill
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
 
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   logic [     NumPids-1:0]                   fetch_pend_q;
   logic [     NumPids-1:0]                   fetched_q;
   logic [     NumPids-1:0]                   wb_wait_q;
@@ -89,17 +84,7 @@ module sb_mshr_fill
   logic [     NumPids-1:0][    BeatBits-1:0] beat_q;
   logic [PidIndexBits-1:0]                   cmd_index;
 
-  // Command decode
-  logic                                      cmd_new_head;
-  logic                                      cmd_append;
-  logic                                      cmd_new_entry;
-  logic                                      cmd_unpark;
-
-  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK || cmd_i == CMD_LOCK);
-  assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
-  assign cmd_new_entry = cmd_new_head || cmd_append;
-  assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
-  assign cmd_index = pid_index(cmd_pid_i);
+  assign cmd_index = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
 
   // Write-back level check
   logic [NumPids-1:0] wb_blocked;
@@ -144,7 +129,7 @@ module sb_mshr_fill
       if (fetch_load) begin
         fetch_valid_q   <= 1'b1;
         fetch_pid_q     <= fetch_pick[PidWidth-1:0];
-        fetch_pointer_q <= pid_index(fetch_pick[PidWidth-1:0]) + 1'b1;
+        fetch_pointer_q <= PidIndexBits'(pid_index(fetch_pick[PidWidth-1:0], NumPids)) + 1'b1;
       end else if (fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
@@ -153,7 +138,7 @@ module sb_mshr_fill
 
   assign fetch_valid_o = fetch_valid_q;
   assign fetch_pid_o   = fetch_pid_q;
-  assign fetch_line_o  = line_i[pid_index(fetch_pid_q)];
+  assign fetch_line_o  = line_i[pid_index(fetch_pid_q, NumPids)];
 
   // Fill beats
   logic [PidIndexBits-1:0] beat_index;
@@ -164,7 +149,7 @@ module sb_mshr_fill
   logic                    fill_failed;
 
   // A fill keeps the response of its first failed beat
-  assign beat_index    = pid_index(rbeat_pid_i);
+  assign beat_index    = PidIndexBits'(pid_index(rbeat_pid_i, NumPids));
   assign beat_last     = (LineBeats == 1) || beat_q[beat_index] == BeatBits'(LineBeats - 1);
   assign fill_done     = rbeat_valid_i && beat_last;
   assign held_resp     = fill_resp_q[beat_index];
@@ -339,19 +324,19 @@ module sb_mshr_fill
 
       // Fetch taken into the issue register
       if (fetch_load) begin
-        fetch_pend_q[pid_index(fetch_pick[PidWidth-1:0])] <= 1'b0;
-        fetched_q[pid_index(fetch_pick[PidWidth-1:0])]    <= 1'b1;
+        fetch_pend_q[pid_index(fetch_pick[PidWidth-1:0], NumPids)] <= 1'b0;
+        fetched_q[pid_index(fetch_pick[PidWidth-1:0], NumPids)]    <= 1'b1;
       end
-      if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0])] <= 1'b0;
+      if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0], NumPids)] <= 1'b0;
 
       // Commands from S3
-      if (cmd_new_entry) begin
-        fetch_pend_q[cmd_index] <= cmd_i == CMD_MISS;
-        wb_wait_q[cmd_index]    <= cmd_i == CMD_MISS && cmd_wb_wait_i;
+      if (cmd_new_entry_i) begin
+        fetch_pend_q[cmd_index] <= cmd_miss_i;
+        wb_wait_q[cmd_index]    <= cmd_miss_i && cmd_wb_wait_i;
         fill_resp_q[cmd_index]  <= AxiRespOkay;
         beat_q[cmd_index]       <= '0;
       end
-      if (cmd_unpark) begin
+      if (cmd_unpark_i) begin
         fetch_pend_q[cmd_index] <= 1'b1;
         wb_wait_q[cmd_index]    <= cmd_wb_wait_i;
       end
@@ -360,7 +345,7 @@ module sb_mshr_fill
 
   // The slot is written when its PID is taken or unparked
   always_ff @(posedge clk_i) begin
-    if (cmd_new_head || cmd_unpark) wb_slot_q[cmd_index] <= cmd_wb_slot_i;
+    if (cmd_new_head_i || cmd_unpark_i) wb_slot_q[cmd_index] <= cmd_wb_slot_i;
   end
 
   assign fill_done_o        = fill_done;
@@ -374,10 +359,6 @@ module sb_mshr_fill
 
   // Issue, beat and stage checks
 `ifndef SYNTHESIS
-  function automatic logic pid_in_range(logic [PidWidth-1:0] pid);
-    return 32'(pid) < NumPids;
-  endfunction
-
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_push |-> !ready_full && 32'(ready_count) < NumPids);
@@ -399,19 +380,19 @@ module sb_mshr_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!stage_valid_q[1] || stage_valid_q[0])
       && (!stage_valid_q[0] || pid_in_range(
-      stage_pid_q[0]
+      stage_pid_q[0], NumPids
   )) && (!stage_valid_q[1] || (pid_in_range(
-      stage_pid_q[1]
+      stage_pid_q[1], NumPids
   ) && stage_pid_q[1] != stage_pid_q[0])));
   a_fetch_issue_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> fetched_q[pid_index(
-      fetch_pid_q
+      fetch_pid_q, NumPids
   )]);
   a_beat_after_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rbeat_valid_i && fetch_valid_q |-> pid_index(
-      fetch_pid_q
-  ) != beat_index);
+      rbeat_valid_i && fetch_valid_q |-> PidIndexBits'(pid_index(
+      fetch_pid_q, NumPids
+  )) != beat_index);
 `endif
 
 endmodule

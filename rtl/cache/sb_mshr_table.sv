@@ -8,7 +8,7 @@ module sb_mshr_table
 #(
     parameter cfg_t CFG = CfgQpc,
     localparam int unsigned NumPids = CFG.pids,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways)
 ) (
     input logic clk_i,
@@ -30,13 +30,17 @@ module sb_mshr_table
     input logic [PidWidth-1:0] hide_pid_i,
 
     // Command from S3
-    input logic                        cmd_valid_i,
-    input mshr_cmd_e                   cmd_i,
-    input logic      [   PidWidth-1:0] cmd_pid_i,
-    input logic      [   PidWidth-1:0] cmd_head_i,
-    input logic      [LineIdxBits-1:0] cmd_line_i,
-    input logic      [    WayBits-1:0] cmd_way_i,
-    input ctl_t                        cmd_ctl_i,
+    input logic                   cmd_new_head_i,
+    input logic                   cmd_append_i,
+    input logic                   cmd_new_entry_i,
+    input logic                   cmd_unpark_i,
+    input logic                   cmd_miss_i,
+    input logic                   cmd_lock_i,
+    input logic [   PidWidth-1:0] cmd_pid_i,
+    input logic [   PidWidth-1:0] cmd_head_i,
+    input logic [LineIdxBits-1:0] cmd_line_i,
+    input logic [    WayBits-1:0] cmd_way_i,
+    input ctl_t                   cmd_ctl_i,
 
     // Head states set by fills, poisoned write-backs and unlocks
     input logic                fill_done_i,
@@ -95,13 +99,6 @@ module sb_mshr_table
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
 
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Entry state
   logic    [     NumPids-1:0]                  busy_q;
   logic    [     NumPids-1:0]                  cam_q;
@@ -122,19 +119,9 @@ module sb_mshr_table
   logic    [PidIndexBits-1:0]                  cmd_head_index;
   logic    [PidIndexBits-1:0]                  cmd_tail_index;
 
-  // Command decode
-  logic                                        cmd_new_head;
-  logic                                        cmd_append;
-  logic                                        cmd_new_entry;
-  logic                                        cmd_unpark;
-
-  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK || cmd_i == CMD_LOCK);
-  assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
-  assign cmd_new_entry = cmd_new_head || cmd_append;
-  assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
-  assign cmd_index = pid_index(cmd_pid_i);
-  assign cmd_head_index = pid_index(cmd_head_i);
-  assign cmd_tail_index = pid_index(tail_q[cmd_head_index]);
+  assign cmd_index      = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
+  assign cmd_head_index = PidIndexBits'(pid_index(cmd_head_i, NumPids));
+  assign cmd_tail_index = PidIndexBits'(pid_index(tail_q[cmd_head_index], NumPids));
 
   // Target CAM, heads only. A hidden head no longer matches.
   logic [NumPids-1:0] lookup_match;
@@ -165,13 +152,13 @@ module sb_mshr_table
     if (!rst_ni) begin
       hidden_q <= '0;
     end else begin
-      if (cmd_new_entry) hidden_q[cmd_index] <= 1'b0;
-      if (hide_valid_i) hidden_q[pid_index(hide_pid_i)] <= 1'b1;
+      if (cmd_new_entry_i) hidden_q[cmd_index] <= 1'b0;
+      if (hide_valid_i) hidden_q[pid_index(hide_pid_i, NumPids)] <= 1'b1;
     end
   end
 
   // A hidden chain's close installs its line out of sight of later requests
-  assign close_hidden_o = hidden_q[pid_index(close_head_i)];
+  assign close_hidden_o = hidden_q[pid_index(close_head_i, NumPids)];
 
   // PID return
   logic [NumPids-1:0] apply_clear;
@@ -181,7 +168,7 @@ module sb_mshr_table
 
   always_comb begin
     walk_keep = '0;
-    if (keep_valid_i) walk_keep[pid_index(keep_pid_i)] = 1'b1;
+    if (keep_valid_i) walk_keep[pid_index(keep_pid_i, NumPids)] = 1'b1;
   end
 
   always_comb begin
@@ -189,12 +176,12 @@ module sb_mshr_table
     rsp_clear   = '0;
     close_clear = '0;
     if (applied_valid_i) begin
-      apply_clear[pid_index(applied_pid_i)] = 1'b1;
-      if (applied_done_i) rsp_clear[pid_index(applied_pid_i)] = 1'b1;
+      apply_clear[pid_index(applied_pid_i, NumPids)] = 1'b1;
+      if (applied_done_i) rsp_clear[pid_index(applied_pid_i, NumPids)] = 1'b1;
     end
-    if (spill_done_i) rsp_clear[pid_index(spill_done_pid_i)] = 1'b1;
-    if (rsp_done_valid_i) rsp_clear[pid_index(rsp_done_pid_i)] = 1'b1;
-    if (close_valid_i) close_clear[pid_index(close_head_i)] = 1'b1;
+    if (spill_done_i) rsp_clear[pid_index(spill_done_pid_i, NumPids)] = 1'b1;
+    if (rsp_done_valid_i) rsp_clear[pid_index(rsp_done_pid_i, NumPids)] = 1'b1;
+    if (close_valid_i) close_clear[pid_index(close_head_i, NumPids)] = 1'b1;
   end
 
   assign free_mask_o = busy_q & ~(apply_pend_q & ~apply_clear) & ~(rsp_pend_q & ~rsp_clear)
@@ -216,50 +203,53 @@ module sb_mshr_table
       cam_q        <= cam_q & ~close_clear;
 
       // Commands from S3
-      if (cmd_new_entry) begin
+      if (cmd_new_entry_i) begin
         busy_q[cmd_index]       <= 1'b1;
         apply_pend_q[cmd_index] <= 1'b1;
         rsp_pend_q[cmd_index]   <= cmd_ctl_i.op != OP_PREFETCH;
         has_next_q[cmd_index]   <= 1'b0;
-        lock_chain_q[cmd_index] <= cmd_i == CMD_LOCK;
-        cam_q[cmd_index]        <= cmd_new_head;
+        lock_chain_q[cmd_index] <= cmd_lock_i;
+        cam_q[cmd_index]        <= cmd_new_head_i;
       end
-      if (cmd_append) has_next_q[cmd_tail_index] <= 1'b1;
+      if (cmd_append_i) has_next_q[cmd_tail_index] <= 1'b1;
 
       // Chain behind a lock taken by a walk
-      if (link_valid_i) has_next_q[pid_index(link_from_i)] <= 1'b1;
-      if (cut_valid_i) has_next_q[pid_index(cut_pid_i)] <= 1'b0;
+      if (link_valid_i) has_next_q[pid_index(link_from_i, NumPids)] <= 1'b1;
+      if (cut_valid_i) has_next_q[pid_index(cut_pid_i, NumPids)] <= 1'b0;
       if (relink_valid_i) begin
-        cam_q[pid_index(relink_head_i)]        <= 1'b1;
-        lock_chain_q[pid_index(relink_head_i)] <= 1'b1;
+        cam_q[pid_index(relink_head_i, NumPids)]        <= 1'b1;
+        lock_chain_q[pid_index(relink_head_i, NumPids)] <= 1'b1;
       end
     end
   end
 
   // Entry payloads need no reset because each is written when its PID is taken
   always_ff @(posedge clk_i) begin
-    if (cmd_new_entry) begin
+    if (cmd_new_entry_i) begin
       ctl_q[cmd_index]         <= cmd_ctl_i;
       line_q[cmd_index]        <= cmd_line_i;
       tail_q[cmd_index]        <= cmd_pid_i;
       head_status_q[cmd_index] <= ST_OK;
     end
-    if ((cmd_i == CMD_MISS || cmd_i == CMD_LOCK) && cmd_new_head) way_q[cmd_index] <= cmd_way_i;
-    if (cmd_unpark) way_q[cmd_index] <= cmd_way_i;
-    if (cmd_append) begin
+    if (cmd_miss_i || cmd_lock_i) way_q[cmd_index] <= cmd_way_i;
+    if (cmd_unpark_i) way_q[cmd_index] <= cmd_way_i;
+    if (cmd_append_i) begin
       next_q[cmd_tail_index] <= cmd_pid_i;
       tail_q[cmd_head_index] <= cmd_pid_i;
     end
-    if (link_valid_i) next_q[pid_index(link_from_i)] <= link_to_i;
+    if (link_valid_i) next_q[pid_index(link_from_i, NumPids)] <= link_to_i;
     if (relink_valid_i) begin
-      tail_q[pid_index(relink_head_i)] <= relink_tail_i;
-      way_q[pid_index(relink_head_i)]  <= way_q[pid_index(close_head_i)];
+      tail_q[pid_index(relink_head_i, NumPids)] <= relink_tail_i;
+      way_q[pid_index(relink_head_i, NumPids)]  <= way_q[pid_index(close_head_i, NumPids)];
     end
-    if (fill_done_i) head_status_q[pid_index(fill_pid_i)] <= fill_failed_i ? ST_HOST_ERR : ST_OK;
-    if (poison_take_i) head_status_q[pid_index(poison_pid_i)] <= ST_POISONED;
+    if (fill_done_i)
+      head_status_q[pid_index(fill_pid_i, NumPids)] <= fill_failed_i ? ST_HOST_ERR : ST_OK;
+    if (poison_take_i) head_status_q[pid_index(poison_pid_i, NumPids)] <= ST_POISONED;
     if (unlock_wr_i)
-      head_status_q[pid_index(unlock_wr_pid_i)] <= unlock_wr_poison_i ? ST_POISONED : ST_OK;
-    if (applied_valid_i) rsp_status_q[pid_index(applied_pid_i)] <= applied_status_i;
+      head_status_q[pid_index(
+          unlock_wr_pid_i, NumPids
+      )] <= unlock_wr_poison_i ? ST_POISONED : ST_OK;
+    if (applied_valid_i) rsp_status_q[pid_index(applied_pid_i, NumPids)] <= applied_status_i;
   end
 
   assign busy_o        = busy_q;
@@ -286,54 +276,54 @@ module sb_mshr_table
   endfunction
 
   a_new_pid_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_entry |-> !busy_q[cmd_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_entry_i |-> !busy_q[cmd_index]);
   a_one_head_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
   a_new_head_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_head |-> (cam_q & line_match(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_new_head_i |-> (cam_q & line_match(
       cmd_line_i
   )) == '0);
   a_append_open_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_append |-> cam_q[cmd_head_index] && !has_next_q[cmd_tail_index]);
+      cmd_append_i |-> cam_q[cmd_head_index] && !has_next_q[cmd_tail_index]);
   a_free_only_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_mask_o & ~busy_q) == '0);
   a_close_open_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_i |-> cam_q[pid_index(
-      close_head_i
+      close_head_i, NumPids
   )] && !parked_i[pid_index(
-      close_head_i
+      close_head_i, NumPids
   )]);
   a_apply_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       applied_valid_i |-> apply_pend_q[pid_index(
-      applied_pid_i
+      applied_pid_i, NumPids
   )]);
   a_relink_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       relink_valid_i |-> close_valid_i && relink_head_i != close_head_i
       && apply_pend_q[pid_index(
-      relink_head_i
+      relink_head_i, NumPids
   )] && !has_next_q[pid_index(
-      relink_tail_i
+      relink_tail_i, NumPids
   )]);
   a_link_apart_from_append :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_append && (link_valid_i || cut_valid_i)
-      |-> cmd_tail_index != pid_index(
-      link_valid_i ? link_from_i : cut_pid_i
-  ));
+      cmd_append_i && (link_valid_i || cut_valid_i)
+      |-> cmd_tail_index != PidIndexBits'(pid_index(
+      link_valid_i ? link_from_i : cut_pid_i, NumPids
+  )));
   a_rsp_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_valid_i |-> rsp_pend_q[pid_index(
-      rsp_done_pid_i
+      rsp_done_pid_i, NumPids
   )] && !apply_pend_q[pid_index(
-      rsp_done_pid_i
+      rsp_done_pid_i, NumPids
   )]);
   a_spill_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_done_i |-> rsp_pend_q[pid_index(
-      spill_done_pid_i
+      spill_done_pid_i, NumPids
   )] && !apply_pend_q[pid_index(
-      spill_done_pid_i
+      spill_done_pid_i, NumPids
   )]);
 
   for (genvar pid = 0; pid < NumPids; pid++) begin : g_chain_checks
@@ -341,14 +331,14 @@ module sb_mshr_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         apply_pend_q[pid] && has_next_q[pid]
         |-> busy_q[pid_index(
-        next_q[pid]
+        next_q[pid], NumPids
     )] && apply_pend_q[pid_index(
-        next_q[pid]
+        next_q[pid], NumPids
     )]);
     a_head_has_tail :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cam_q[pid] |-> busy_q[pid] && busy_q[pid_index(
-        tail_q[pid]
+        tail_q[pid], NumPids
     )]);
   end
 `endif

@@ -8,7 +8,7 @@ module sb_mshr_wait
 #(
     parameter cfg_t CFG = CfgQpc,
     localparam int unsigned NumPids = CFG.pids,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned SetBits = $clog2(CFG.sets)
 ) (
     input logic clk_i,
@@ -18,11 +18,13 @@ module sb_mshr_wait
     // verilator lint_on SYNCASYNCNET
 
     // Command from S3
-    input logic                     cmd_valid_i,
-    input mshr_cmd_e                cmd_i,
-    input logic      [PidWidth-1:0] cmd_pid_i,
-    input logic      [ SetBits-1:0] cmd_set_i,
-    input logic                     cmd_keep_wake_i,
+    input logic                cmd_new_entry_i,
+    input logic                cmd_unpark_i,
+    input logic                cmd_repark_i,
+    input logic                cmd_park_i,
+    input logic [PidWidth-1:0] cmd_pid_i,
+    input logic [ SetBits-1:0] cmd_set_i,
+    input logic                cmd_keep_wake_i,
 
     // Events that free a way in a set
     input logic               close_valid_i,
@@ -49,32 +51,13 @@ module sb_mshr_wait
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
 
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   logic [     NumPids-1:0] parked_q;
   logic [     NumPids-1:0] wake_pend_q;
   logic [     NumPids-1:0] wake_flight_q;
   logic [     NumPids-1:0] wake_wb_q;
   logic [PidIndexBits-1:0] cmd_index;
 
-  // Command decode
-  logic                    cmd_new_head;
-  logic                    cmd_append;
-  logic                    cmd_new_entry;
-  logic                    cmd_unpark;
-  logic                    cmd_repark;
-
-  assign cmd_new_head = cmd_valid_i && (cmd_i == CMD_MISS || cmd_i == CMD_PARK || cmd_i == CMD_LOCK);
-  assign cmd_append = cmd_valid_i && cmd_i == CMD_APPEND;
-  assign cmd_new_entry = cmd_new_head || cmd_append;
-  assign cmd_unpark = cmd_valid_i && cmd_i == CMD_UNPARK;
-  assign cmd_repark = cmd_valid_i && cmd_i == CMD_REPARK;
-  assign cmd_index = pid_index(cmd_pid_i);
+  assign cmd_index = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
 
   // Offer register. An install while a head waits in it needs no mark,
   // because the head's S3 comes later.
@@ -91,13 +74,13 @@ module sb_mshr_wait
 
   always_comb begin
     wake_offered = '0;
-    if (wake_valid_q) wake_offered[pid_index(wake_pid_q)] = 1'b1;
+    if (wake_valid_q) wake_offered[pid_index(wake_pid_q, NumPids)] = 1'b1;
   end
 
   // A head that parked again for want of a write-back slot is offered only
   // while one is free. When it waits in the offer register it is put back
   // as pending, so it never holds up heads that need no slot.
-  assign wake_blocked = wake_valid_q && wake_wb_q[pid_index(wake_pid_q)] && !wb_free_i;
+  assign wake_blocked = wake_valid_q && wake_wb_q[pid_index(wake_pid_q, NumPids)] && !wb_free_i;
 
   sb_rr_pick #(
       .WIDTH(NumPids)
@@ -120,7 +103,7 @@ module sb_mshr_wait
       if (wake_load) begin
         wake_valid_q   <= 1'b1;
         wake_pid_q     <= wake_pick[PidWidth-1:0];
-        wake_pointer_q <= pid_index(wake_pick[PidWidth-1:0]) + 1'b1;
+        wake_pointer_q <= PidIndexBits'(pid_index(wake_pick[PidWidth-1:0], NumPids)) + 1'b1;
       end else if (wake_ready_i) begin
         wake_valid_q <= 1'b0;
       end
@@ -128,13 +111,13 @@ module sb_mshr_wait
   end
 
   always_comb begin
-    wake_ctl_o      = ctl_i[pid_index(wake_pid_q)];
+    wake_ctl_o      = ctl_i[pid_index(wake_pid_q, NumPids)];
     wake_ctl_o.pid  = wake_pid_q;
     wake_ctl_o.wake = 1'b1;
   end
 
   assign wake_valid_o = wake_valid_q && !wake_blocked;
-  assign wake_line_o  = line_i[pid_index(wake_pid_q)];
+  assign wake_line_o  = line_i[pid_index(wake_pid_q, NumPids)];
 
   // Installs of a set wake every head parked on it, including one parking
   // or in flight at that edge.
@@ -164,24 +147,24 @@ module sb_mshr_wait
       wake_wb_q   <= wake_wb_q & ~set_wake;
 
       // Wake offer taken
-      if (wake_load && wake_blocked) wake_pend_q[pid_index(wake_pid_q)] <= 1'b1;
-      if (wake_load) wake_pend_q[pid_index(wake_pick[PidWidth-1:0])] <= 1'b0;
-      if (wake_valid_o && wake_ready_i) wake_flight_q[pid_index(wake_pid_q)] <= 1'b1;
+      if (wake_load && wake_blocked) wake_pend_q[pid_index(wake_pid_q, NumPids)] <= 1'b1;
+      if (wake_load) wake_pend_q[pid_index(wake_pick[PidWidth-1:0], NumPids)] <= 1'b0;
+      if (wake_valid_o && wake_ready_i) wake_flight_q[pid_index(wake_pid_q, NumPids)] <= 1'b1;
 
       // Commands from S3
-      if (cmd_new_entry) begin
-        parked_q[cmd_index]      <= cmd_i == CMD_PARK;
+      if (cmd_new_entry_i) begin
+        parked_q[cmd_index]      <= cmd_park_i;
         wake_flight_q[cmd_index] <= 1'b0;
         wake_wb_q[cmd_index]     <= 1'b0;
-        wake_pend_q[cmd_index]   <= cmd_i == CMD_PARK && park_wake;
+        wake_pend_q[cmd_index]   <= cmd_park_i && park_wake;
       end
-      if (cmd_unpark) begin
+      if (cmd_unpark_i) begin
         parked_q[cmd_index]      <= 1'b0;
         wake_flight_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index]   <= 1'b0;
         wake_wb_q[cmd_index]     <= 1'b0;
       end
-      if (cmd_repark) begin
+      if (cmd_repark_i) begin
         wake_flight_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index] <= wake_pend_q[cmd_index] || cmd_keep_wake_i || set_wake[cmd_index];
         wake_wb_q[cmd_index] <= cmd_keep_wake_i && !set_wake[cmd_index];
@@ -195,14 +178,14 @@ module sb_mshr_wait
 `ifndef SYNTHESIS
   a_wake_cmd_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_unpark || cmd_repark |-> parked_q[cmd_index] && wake_flight_q[cmd_index]);
+      cmd_unpark_i || cmd_repark_i |-> parked_q[cmd_index] && wake_flight_q[cmd_index]);
   a_wake_offer_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_valid_q |-> parked_q[pid_index(
-      wake_pid_q
+      wake_pid_q, NumPids
   )] && !wake_flight_q[pid_index(
-      wake_pid_q
+      wake_pid_q, NumPids
   )] && !wake_pend_q[pid_index(
-      wake_pid_q
+      wake_pid_q, NumPids
   )]);
   a_wake_flight_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_flight_q & ~parked_q) == '0);

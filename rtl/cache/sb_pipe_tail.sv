@@ -16,8 +16,7 @@ module sb_pipe_tail
     localparam int unsigned SetBits     = $clog2(CFG.sets),
     localparam int unsigned LineBits    = CFG.line_bytes * 8,
     localparam int unsigned LineBytes   = CFG.line_bytes,
-    localparam int unsigned OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits = IndexWidth - OffsetBits,
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned TagBits     = LineIdxBits - SetBits,
     localparam int unsigned Granules    = LineBits / 64
 ) (

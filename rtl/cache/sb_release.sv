@@ -15,7 +15,7 @@ module sb_release
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways)
 ) (
     input logic clk_i,
@@ -108,19 +108,7 @@ module sb_release
     output logic [PidWidth-1:0] keep_pid_o
 );
 
-  localparam int unsigned PidIndexBits = $clog2(NumPids);
   localparam bit LockEn = CFG.lock_en;
-
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  function automatic logic is_write(op_e op);
-    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
-  endfunction
 
   // Apply stage
   logic                         w1_valid_q;
@@ -182,9 +170,9 @@ module sb_release
   logic                   apply;
   logic                   stall;
 
-  assign w1_ctl = ctl_i[pid_index(w1_pid_q)];
+  assign w1_ctl = ctl_i[pid_index(w1_pid_q, NumPids)];
   assign w1_head = w1_first_q ? w1_pid_q : chain_head_q;
-  assign w1_status = w1_first_q ? head_status_i[pid_index(w1_pid_q)] : chain_status_q;
+  assign w1_status = w1_first_q ? head_status_i[pid_index(w1_pid_q, NumPids)] : chain_status_q;
   assign w1_ok = (w1_status == ST_OK);
   assign w1_write = is_write(w1_ctl.op);
   assign w1_keep = LockEn && w1_ok && !w1_first_q && owner_valid_q && w1_ctl.requester != owner_q;
@@ -222,8 +210,8 @@ module sb_release
   ctl_t late_ctl;
 
   assign lock_sel = LockEn && hold_q && lock_pend_q;
-  assign lock_ctl = ctl_i[pid_index(lock_pid_q)];
-  assign late_ctl = ctl_i[pid_index(late_pid_q)];
+  assign lock_ctl = ctl_i[pid_index(lock_pid_q, NumPids)];
+  assign late_ctl = ctl_i[pid_index(late_pid_q, NumPids)];
   assign owner_hold = hold_padded[owner_q];
   assign late_go = LockEn && late_valid_q && !wait_padded[late_owner_q];
   assign late_emit = late_go && (!beat_busy_i || rel_accept_i);
@@ -276,10 +264,10 @@ module sb_release
   assign current_head = w1_valid_q ? w1_head : chain_head_q;
   assign after_pid = w1_valid_q ? w1_pid_q : last_q;
   assign at_chain = apply || hold_q;
-  assign tail_now = at_chain && !has_next_i[pid_index(after_pid)];
+  assign tail_now = at_chain && !has_next_i[pid_index(after_pid, NumPids)];
   assign append_now = append_valid_i && append_head_i == current_head;
   assign dirty_now = w1_valid_q ? ((w1_first_q ? head_lock_i[pid_index(
-      w1_pid_q
+      w1_pid_q, NumPids
   )] : chain_dirty_q) || w1_merge) : chain_dirty_q;
   assign owner_now = w1_valid_q ? (w1_take || (!w1_first_q && owner_valid_q)) : owner_valid_q;
   assign lock_pend_now = w1_valid_q ? (w1_take || (!w1_first_q && lock_pend_q)) : lock_pend_q;
@@ -292,8 +280,8 @@ module sb_release
   assign late_set = lock_sel && close_valid_o && owner_hold;
   assign inst_lock_o = LockEn && owner_now;
   assign inst_owner_o = owner_q;
-  assign inst_line_o = head_line_i[pid_index(current_head)];
-  assign inst_way_o = head_way_i[pid_index(current_head)];
+  assign inst_line_o = head_line_i[pid_index(current_head, NumPids)];
+  assign inst_way_o = head_way_i[pid_index(current_head, NumPids)];
   assign inst_dirty_o = dirty_now;
   // A lock chain released as poisoned installs the unlock's line dirty, as
   // it stood, and only a failed fill gives its way back
@@ -312,8 +300,8 @@ module sb_release
   logic                sel_from_queue;
   logic                close_failed;
 
-  assign continue_valid = at_chain && has_next_i[pid_index(after_pid)];
-  assign continue_pid = next_pid_i[pid_index(after_pid)];
+  assign continue_valid = at_chain && has_next_i[pid_index(after_pid, NumPids)];
+  assign continue_pid = next_pid_i[pid_index(after_pid, NumPids)];
   assign start_ok = tail_now || (!w1_valid_q && !hold_q);
   assign close_failed = tail_now && !close_valid_o;
 

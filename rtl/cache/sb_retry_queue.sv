@@ -22,7 +22,7 @@ module sb_retry_queue
     localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes)
+    localparam int unsigned LineIdxBits = line_index_bits(CFG)
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -86,7 +86,7 @@ module sb_retry_queue
 );
 
   localparam int unsigned Depth = CFG.retry_depth;
-  localparam int unsigned OffsetBits = $clog2(CFG.line_bytes / CFG.entry_bytes);
+  localparam int unsigned OffsetBits = line_offset_bits(CFG);
   localparam int unsigned QueueBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam int unsigned PayloadBits = LineBits + LineBytes;

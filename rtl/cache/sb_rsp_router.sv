@@ -73,18 +73,10 @@ module sb_rsp_router
   // kept for the retry queue, so the count can pass the FIFO depth.
   localparam int unsigned CreditBits = $clog2(2 * Depth + 8 + 1);
   localparam int unsigned SpillCountBits = $clog2(NumPids + 1);
-  localparam int unsigned PidIndexBits = $clog2(NumPids);
 
   function automatic logic [SlotBits-1:0] next_slot(logic [SlotBits-1:0] slot);
     return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
   endfunction
-
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [NumRequesters-1:0] decode(logic valid,
                                                       logic [RequesterWidth-1:0] requester);
@@ -619,7 +611,7 @@ module sb_rsp_router
           if (spill_remaining[r] == '0) spill_head_q[r] <= rel_pid_i;
         end
         if (drain_take[r] && !(rel_spill[r] && spill_remaining[r] == '0)) begin
-          spill_head_q[r] <= spill_next_q[pid_index(spill_head_q[r])];
+          spill_head_q[r] <= spill_next_q[pid_index(spill_head_q[r], NumPids)];
         end
       end
     end
@@ -643,7 +635,7 @@ module sb_rsp_router
   // Links need no reset because a link is read only behind a counted entry
   always_ff @(posedge clk_i) begin
     if (rel_link) begin
-      spill_next_q[pid_index(rel_tail)] <= rel_pid_i;
+      spill_next_q[pid_index(rel_tail, NumPids)] <= rel_pid_i;
     end
   end
 
@@ -724,8 +716,9 @@ module sb_rsp_router
     if (!rst_ni) begin
       spilled_q <= '0;
     end else begin
-      if (rel_valid_i && !rel_accept_o) spilled_q[pid_index(rel_pid_i)] <= 1'b1;
-      if (spill_rd_valid_o && spill_rd_ready_i) spilled_q[pid_index(spill_rd_pid_o)] <= 1'b0;
+      if (rel_valid_i && !rel_accept_o) spilled_q[pid_index(rel_pid_i, NumPids)] <= 1'b1;
+      if (spill_rd_valid_o && spill_rd_ready_i)
+        spilled_q[pid_index(spill_rd_pid_o, NumPids)] <= 1'b0;
     end
   end
 
@@ -790,11 +783,11 @@ module sb_rsp_router
   a_spill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_valid_i && !rel_accept_o |-> !spilled_q[pid_index(
-      rel_pid_i
+      rel_pid_i, NumPids
   )]);
   a_drain_spilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_rd_valid_o |-> spilled_q[pid_index(
-      spill_rd_pid_o
+      spill_rd_pid_o, NumPids
   )]);
   a_rel_known_requester :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

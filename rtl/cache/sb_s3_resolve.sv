@@ -83,7 +83,7 @@ module sb_s3_resolve
 
   // Request kind
   logic is_read;
-  logic is_write;
+  logic is_plain_write;
   logic is_read_lock;
   logic is_unlock;
   logic is_prefetch;
@@ -94,7 +94,7 @@ module sb_s3_resolve
   logic is_maint;
 
   assign is_read         = (ctl_i.op == OP_READ);
-  assign is_write        = (ctl_i.op == OP_WRITE);
+  assign is_plain_write  = (ctl_i.op == OP_WRITE);
   assign is_read_lock    = CFG.lock_en && (ctl_i.op == OP_READ_LOCK);
   assign is_unlock       = CFG.lock_en && (ctl_i.op == OP_WRITE_UNLOCK);
   assign is_prefetch     = (ctl_i.op == OP_PREFETCH);
@@ -102,7 +102,7 @@ module sb_s3_resolve
   assign silent          = is_prefetch && from_prefetcher;
   assign is_maint        = ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH}
       || (CFG.lock_en && ctl_i.op == OP_FORCE_UNLOCK);
-  assign supported       = is_read || is_write || is_read_lock || is_unlock || is_prefetch
+  assign supported       = is_read || is_plain_write || is_read_lock || is_unlock || is_prefetch
       || is_maint;
   assign own_entry       = ctl_i.wake && cam_hit_i && (cam_pid_i == ctl_i.pid);
 
@@ -111,7 +111,7 @@ module sb_s3_resolve
   logic lock_owner;
   logic lock_err;
 
-  assign lock_owner = lock_owner_i && (is_read || is_write || is_unlock);
+  assign lock_owner = lock_owner_i && (is_read || is_plain_write || is_unlock);
   assign lock_err = (is_read_lock && lock_record_i && !ctl_i.replay && !ctl_i.wake)
       || (is_unlock && !lock_owner_i);
 

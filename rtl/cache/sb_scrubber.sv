@@ -13,8 +13,7 @@ module sb_scrubber #(
     localparam int unsigned  WayBits     = $clog2(CFG.ways),
     localparam int unsigned  SetBits     = $clog2(CFG.sets),
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
-    localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  LineIdxBits = sb_pkg::line_index_bits(CFG),
     localparam int unsigned  TagBits     = LineIdxBits - SetBits,
     localparam int unsigned  Granules    = LineBits / 64,
     localparam int unsigned  IncBits     = sb_pkg::CountIncBits

@@ -15,8 +15,8 @@ module sb_tag_pipe
     localparam int unsigned SetBits      = $clog2(CFG.sets),
     localparam int unsigned LineBits     = CFG.line_bytes * 8,
     localparam int unsigned LineBytes    = CFG.line_bytes,
-    localparam int unsigned OffsetBits   = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits  = IndexWidth - OffsetBits,
+    localparam int unsigned OffsetBits   = line_offset_bits(CFG),
+    localparam int unsigned LineIdxBits  = line_index_bits(CFG),
     localparam int unsigned TagBits      = LineIdxBits - SetBits,
     localparam int unsigned SlotBits     = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
     localparam int unsigned FlightStages = 5,
@@ -259,10 +259,6 @@ module sb_tag_pipe
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
-
-  function automatic logic is_write(op_e op);
-    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
-  endfunction
 
   // Each helper takes a field out of a wider word
   // verilator lint_off UNUSEDSIGNAL

@@ -13,8 +13,7 @@ module sb_way_state
     localparam int unsigned WayBits     = $clog2(CFG.ways),
     localparam int unsigned SetBits     = $clog2(CFG.sets),
     localparam int unsigned LineBits    = CFG.line_bytes * 8,
-    localparam int unsigned OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits = IndexWidth - OffsetBits
+    localparam int unsigned LineIdxBits = line_index_bits(CFG)
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -106,26 +105,23 @@ module sb_way_state
   // drops the line instead. No pending way is marked hidden otherwise, so
   // the mark records the loss. A way whose mark waits for a B keeps that
   // mark, and the loss goes into lost_q.
-  wb_mark_e [   Ways-1:0] scrub_mark;
-  logic     [   Ways-1:0] tag_lost;
-  logic     [   Ways-1:0] tag_lost_flight;
-  logic     [SetBits-1:0] tag_lost_set;
+  logic        [SetBits-1:0] tag_lost_set;
+  logic        [   Ways-1:0] tag_double;
+  line_state_e [   Ways-1:0] tag_state;
+  wb_mark_e    [   Ways-1:0] tag_mark;
+  logic        [   Ways-1:0] tag_lost;
+  logic        [   Ways-1:0] tag_lost_flight;
 
-  assign scrub_mark   = mark_q[scrub_set_i];
   assign tag_lost_set = scrub_s3_i ? scrub_set_i : s3_set_i;
+  assign tag_double   = scrub_s3_i ? scrub_tag_double_i : s3_tag_double_i;
+  assign tag_state    = state_q[tag_lost_set];
+  assign tag_mark     = mark_q[tag_lost_set];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      if (scrub_s3_i) begin
-        tag_lost[w] = scrub_tag_double_i[w] && scrub_state_o[w] == LINE_PENDING
-            && scrub_mark[w] == MARK_NONE;
-        tag_lost_flight[w] = CFG.lock_en && scrub_tag_double_i[w]
-            && scrub_state_o[w] == LINE_PENDING && scrub_mark[w] inside {MARK_FLIGHT, MARK_LOST};
-      end else begin
-        tag_lost[w] = s3_tag_double_i[w] && s3_state_o[w] == LINE_PENDING && s3_mark_o[w] == MARK_NONE;
-        tag_lost_flight[w] = CFG.lock_en && s3_tag_double_i[w] && s3_state_o[w] == LINE_PENDING
-            && s3_mark_o[w] inside {MARK_FLIGHT, MARK_LOST};
-      end
+      tag_lost[w] = tag_double[w] && tag_state[w] == LINE_PENDING && tag_mark[w] == MARK_NONE;
+      tag_lost_flight[w] = CFG.lock_en && tag_double[w] && tag_state[w] == LINE_PENDING
+          && tag_mark[w] inside {MARK_FLIGHT, MARK_LOST};
     end
   end
 
@@ -177,7 +173,7 @@ module sb_way_state
 
   always_comb begin
     ecc_drop     = scrub_s3_i ? scrub_tag_drop_i : s3_tag_drop_i;
-    ecc_drop_set = scrub_s3_i ? scrub_set_i : s3_set_i;
+    ecc_drop_set = tag_lost_set;
     ecc_bad_set  = scrub_s4_i ? scrub_set_i : s4_set_i;
     ecc_bad      = '0;
     if (scrub_s4_i) begin

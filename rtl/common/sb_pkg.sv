@@ -84,6 +84,18 @@ package sb_pkg;
     bit          lock_en;
   } cfg_t;
 
+  // Entry offset in a line, and the line index above it. Only the sizes of
+  // the configuration are read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int unsigned line_offset_bits(cfg_t cfg);
+    return $clog2(cfg.line_bytes / cfg.entry_bytes);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int unsigned line_index_bits(cfg_t cfg);
+    return IndexWidth - line_offset_bits(cfg);
+  endfunction
+
   localparam cfg_t CfgQpc = '{
     ctx: CTX_QPC,
     sets: 512,
@@ -330,6 +342,20 @@ package sb_pkg;
     logic                        early_valid;
     status_e                     early_status;
   } ctl_t;
+
+  function automatic logic is_write(op_e op);
+    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  endfunction
+
+  // PID values at or above an engine's PID count never occur, and every
+  // count is a power of two, so a PID is its own index
+  function automatic int unsigned pid_index(logic [PidWidth-1:0] pid, int unsigned pids);
+    return int'(pid) % pids;
+  endfunction
+
+  function automatic logic pid_in_range(logic [PidWidth-1:0] pid, int unsigned pids);
+    return 32'(pid) < pids;
+  endfunction
 
   // S3 commands to the outstanding manager
   typedef enum logic [2:0] {

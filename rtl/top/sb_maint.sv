@@ -60,7 +60,7 @@ module sb_maint
 
   // Shape of each cache: entries per line and ways x sets
   function automatic int unsigned offset_bits(logic [CacheIdWidth-1:0] cache);
-    return (cache == CTX_MTT) ? $clog2(CfgMtt.line_bytes / CfgMtt.entry_bytes) : 0;
+    return (cache == CTX_MTT) ? line_offset_bits(CfgMtt) : 0;
   endfunction
 
   function automatic logic [IndexWidth-1:0] last_way_slot(logic [CacheIdWidth-1:0] cache);

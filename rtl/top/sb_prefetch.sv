@@ -47,8 +47,8 @@ module sb_prefetch
     output logic mtt_drop_o
 );
 
-  localparam int unsigned OffsetBits = $clog2(CfgMtt.line_bytes / CfgMtt.entry_bytes);
-  localparam int unsigned LineIdxBits = IndexWidth - OffsetBits;
+  localparam int unsigned OffsetBits = line_offset_bits(CfgMtt);
+  localparam int unsigned LineIdxBits = line_index_bits(CfgMtt);
   localparam int unsigned MttDepth = 4;
   localparam int unsigned RecentLines = MttDepth;
   localparam int unsigned HintCountBits = $clog2(HintDepth + 1);

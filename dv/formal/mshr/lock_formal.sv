@@ -15,7 +15,7 @@ module lock_formal
         dwq_depth: 2,
         lock_en: 1'b1
     },
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned SetBits = $clog2(CFG.sets),
     // Lines drawn from 8 values (2 sets x 4 tags)

@@ -20,7 +20,7 @@ module release_miter
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways)
 ) (
     input logic                                  clk_i,
