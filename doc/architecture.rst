@@ -679,9 +679,10 @@ covers the positions with bit ``i`` set, and a last bit holds the parity of
 the whole word. The check field is stored above its data, so the tag RAM
 word holds way ``w`` at bits ``[w*F +: F]`` with the tag in the low bits of
 the field, and a bank word holds granule ``g`` at ``[g*72 +: 72]`` with the
-data in the low 64 bits. ``sb_array`` encodes on every write, so the data
-write queue, installs and the tag write carry plain data, and decodes on
-every read. Tags are decoded on the RAM output at S2, before the compare.
+data in the low 64 bits. ``sb_array`` encodes the tag word on every write,
+and the data write queue encodes every line it queues (``sb_secded_line_enc``),
+so installs and hit merges reach the banks with their check bits.
+``sb_array`` decodes on every read. Tags are decoded on the RAM output at S2, before the compare.
 Data is decoded on the output of each bank at S4, so the pipeline uses the
 decoder of the bank it read and the scrubber all four.
 
@@ -795,7 +796,8 @@ read. The scrubber reads one set at most every six cycles, so it takes a
 free cycle only six or more cycles after its last read, and an ask that has
 to wait for that or for the queue's own ask is made as soon as it may. The
 next period starts in the cycle after an ask, and otherwise periods follow
-one another without a gap, so the rate is one set per period.
+one another without a gap, so the rate is one set per period. Sets are taken
+in increasing order from set 0.
 
 Counters
 ~~~~~~~~

@@ -1,15 +1,8 @@
-// Tag RAM and per-way data banks of one cache engine
-//
-// The tag RAM holds one word per set with the tags of every way, read at S1
-// and rewritten whole at S3. The data sits in one single-port bank per way,
-// read by the pipeline and written by the data write queue, which only
-// drains into a bank that the pipeline leaves idle. Way w of set s lives in
-// bank (w + s) mod Ways at address s, so lines that fill the same way of
-// neighbouring sets land in different banks. Every tag field and every
-// 64-bit data granule is stored with its SECDED check bits and checked on
-// read: tags at S2, and data at S4 on each bank's output, so the scrubber can
-// check all four ways at once. Tag check bits are computed here, and data
-// check bits come with the line from the data write queue.
+// Tag RAM and per-way data banks of one cache engine. The tag RAM holds one
+// word per set with the tags of every way, read at S1 and rewritten whole at
+// S3, and the data sits in one single-port bank per way. Every tag field and
+// every 64-bit data granule is stored with SECDED check bits and checked on
+// read, tags at S2 and data at S4 on each bank's output.
 module sb_array #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,

@@ -1,13 +1,8 @@
-// Outstanding manager of one cache engine. Every PID has an entry in flops.
-// A miss becomes a chain head that holds its line in the target CAM, and later
-// requests to that line are linked behind the head's tail, so one fetch serves
-// them all. Fills are staged beat by beat in the PID-indexed line RAM, and a
-// completed head goes to the release engine, which answers the chain in order
-// and installs the line. Heads with no evictable way wait here until an install
-// in their set wakes them. Requests behind a QPC lock form a chain of the same
-// kind with no fetch, and the write-unlock hands it its line in place of a fill.
-// The table, the fill tracking and the wait queue are modules of their own,
-// and this one joins them to the release engine and the two PID-indexed RAMs.
+// Outstanding manager of one cache engine. A miss becomes a chain head in the
+// target CAM, and later requests to its line are linked behind it, so one
+// fetch serves them all. This module decodes the S3 command and joins the
+// table, the fill tracking, the wait queue and the release engine to the two
+// PID-indexed RAMs.
 module sb_mshr
   import sb_pkg::*;
 #(

@@ -1,13 +1,8 @@
 // Release engine of the outstanding manager. A completed head is taken from
 // the ready queue, its line is read from the line RAM into a working register,
-// and the chain is walked one entry per cycle: the select stage reads the
-// entry's payload (and the line for a head), and the apply stage answers it
-// and merges a write. When the apply stage finds no next entry the chain is
-// installed and closed at that edge, unless an append lands in that very cycle,
-// in which case we hold the working line and go on walking. A read-lock met by
-// the walk takes the lock, and the walk then serves only its client's entries,
-// relinks the others into a chain behind the lock and answers the read-lock
-// when it closes.
+// and the chain is walked one entry per cycle, answering each entry and
+// merging its write. The line is installed and the chain closed when the walk
+// finds no next entry.
 module sb_release
   import sb_pkg::*;
 #(
@@ -265,6 +260,8 @@ module sb_release
   assign after_pid = w1_valid_q ? w1_pid_q : last_q;
   assign at_chain = apply || hold_q;
   assign tail_now = at_chain && !has_next_i[pid_index(after_pid, NumPids)];
+  // An append that lands as the walk reaches the tail keeps the chain open,
+  // so we hold the working line and go on walking
   assign append_now = append_valid_i && append_head_i == current_head;
   assign dirty_now = w1_valid_q ? ((w1_first_q ? head_lock_i[pid_index(
       w1_pid_q, NumPids

@@ -1,20 +1,8 @@
-// Requests that found no PID or write-back slot, replayed from the head in order.
-// Control words stay in flops for the line compare at S3, and the line data and
-// mask sit in a RAM that is always reading the head slot. Only the head is
-// replayed, one at a time, and it leaves only when its replay resolves without
-// being sent back, so two requests to one line never swap. The S3 push and
-// resolve are registered here and take effect a cycle later, and the lookup
-// counts a registered push so that the request right behind it sees it. A hit
-// that finds a double-bit error in a clean line is pushed from S4, into the
-// slot ahead of an S3 push of the same cycle, which is always of another line. A
-// claimed entry (a miss that took its way at S3 and lacked only a PID) is
-// never replayed: at the head it binds a PID and leaves without the pipeline.
-// An owner entry (a QPC client's request to the line its read-lock names)
-// leaves from anywhere in the queue once the lock is held, with no PID, and
-// leaves a hole that the head pops later. While the head waits only for room
-// in its own client's response FIFO, other entries may pass it in the same
-// way, each once no older entry of its line is left in the queue, so one
-// client's back-pressure never holds up another's replays.
+// Requests that found no PID or write-back slot, replayed from the head in
+// order. Control words stay in flops for the line compare at S3, and the line
+// data and mask sit in a RAM that always reads the head slot. The head leaves
+// only when its replay resolves without being sent back, so two requests to
+// one line never swap.
 module sb_retry_queue
   import sb_pkg::*;
 #(

@@ -1,14 +1,8 @@
 // Response ports of one cache engine. Each requester has a small FIFO behind
-// its port, and a credit counter that covers every response that may still
-// land in it: a grant takes a credit, and the credit comes back when the
-// response leaves the port or when S3 finds that the request makes no S5
-// response. A request sent to the retry queue keeps its credit, and its replay
-// takes none. Released responses and spill drains look only at the credits
-// outside the retry queue, because a client whose credits all wait there
-// would otherwise hold the PIDs that those requests need. The S5 response always owns its port and falls into the FIFO when
-// ready is low. Released responses from the outstanding manager take a free
+// its port and a credit counter that covers every response that may still
+// land in it. Released responses from the outstanding manager take a free
 // slot that no credit holds, or else their PID is queued per requester while
-// the data waits in the line RAM, and the queue is drained as slots free up.
+// the data waits in the line RAM, and the queue drains as slots free up.
 module sb_rsp_router
   import sb_pkg::*;
 #(

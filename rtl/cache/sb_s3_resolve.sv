@@ -1,13 +1,7 @@
-// Outcome of a request at S3
-//
-// Every request in S3 ends in exactly one outcome, taken in priority order:
-// early status, lock error, lock owner, retry-queue match, CAM match, tag
-// hit, a wait behind another client's lock, write-back buffer match, then
-// miss. A woken wait-queue head matches its own CAM entry and goes on as a
-// miss with the PID it already holds. A prefetch from the prefetcher never
-// answers and never waits, so every outcome that would answer it or hold it
-// somewhere drops it instead. A client that sends a prefetch gets its early
-// status like any other refused opcode.
+// Outcome of a request at S3. Every request ends in exactly one outcome,
+// taken in priority order from early status down to a miss. A prefetch from
+// the prefetcher never answers and never waits, so every outcome that would
+// answer it or hold it somewhere drops it instead.
 module sb_s3_resolve
   import sb_pkg::*;
 #(

@@ -1,12 +1,8 @@
-// Background scrubber of one cache engine
-//
-// We read one set in every period of the programmed interval. The first cycle
-// of the period in which the front end grants nothing is taken, and only if
-// none comes do we ask the front end for one at the period's end. The empty
-// slot walks down the pipeline as a read of one set: the tag
-// word at S1, the tag check at S2 and S3, all four banks at S3 and their
-// check at S4. Errors are handled as a request would handle them, except
-// that no one is answered. Sets are taken in increasing order from set 0.
+// Background scrubber of one cache engine. We read one set in every period
+// of the programmed interval, in a slot the front end leaves free, and the
+// slot walks down the pipeline as a read of all four ways of that set.
+// Errors are handled as a request would handle them, except that no one is
+// answered.
 module sb_scrubber #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,

@@ -1,11 +1,8 @@
-// Tag and state pipeline of one cache engine
-//
-// Every granted request runs S1 to S5 in five cycles and nothing stalls. S1
-// reads the tag word of its set and S2 compares the tags. S3 takes the tag
-// words written by the two requests ahead from S4 and S5, reads the way
-// states from flops, resolves the request and issues its command and its
-// state, tag and PLRU updates. The line work of S4 and S5 (merge, data check,
-// refetch and the response register) is in sb_pipe_tail.
+// Tag and state pipeline of one cache engine. Every granted request runs S1
+// to S5 in five cycles and nothing stalls. S1 reads the tag word, S2 compares
+// the tags, and S3 resolves the request and issues its command and its
+// state, tag and PLRU updates, while sb_pipe_tail does the line work of S4
+// and S5.
 module sb_tag_pipe
   import sb_pkg::*;
 #(

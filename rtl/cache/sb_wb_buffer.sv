@@ -1,13 +1,8 @@
-// Write-back buffer for dirty victims
-//
-// A dirty victim takes a slot at S3 of its miss and its line is written at
-// S4, after which the slot queues for AW and then sends its beats on W. The
-// slot holds the line until the B response, so reads to it are served from
-// here and a refetch waits for the B through wb_busy_o. A B error keeps the
-// line in its slot, marked poisoned, until a driver invalidate frees it. The
-// lines sit in a one-read one-write RAM. A read hit reads it at S3 for S4,
-// and the W stream reads one beat at a time into a two-entry beat FIFO in
-// the cycles that S3 leaves free.
+// Write-back buffer for dirty victims. A victim takes a slot at S3 of its
+// miss, its line is written at S4, and the slot then sends AW and its W beats.
+// The slot holds the line until the B response, so reads to it are served
+// from here, and a B error keeps the line, poisoned, until a driver
+// invalidate frees it.
 module sb_wb_buffer #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Slots       = CFG.wb_slots,

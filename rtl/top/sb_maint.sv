@@ -1,11 +1,7 @@
-// Maintenance engine, requester 8 of every cache
-//
-// The driver's commands wait in a four-deep queue and run one at a time. A
-// command walks its lines with a cursor and offers one line a cycle to its
-// cache, so a range or a whole cache goes at the rate the arbiter grants.
-// A line the cache cannot resolve yet comes back marked "again" and is
-// offered once more ahead of the cursor, and the command completes once no
-// line is left and every write-back it caused has had its B response.
+// Maintenance engine, requester 8 of every cache. The driver's commands wait
+// in a queue and run one at a time, walking their lines with a cursor and
+// offering one line a cycle. A command completes once no line is left and
+// every write-back it caused has had its B response.
 module sb_maint
   import sb_pkg::*;
 (
