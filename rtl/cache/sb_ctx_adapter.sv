@@ -93,7 +93,7 @@ module sb_ctx_adapter
     endcase
   end
 
-  assign writes = req_i.op inside {OP_WRITE, OP_WRITE_UNLOCK};
+  assign writes = is_write(req_i.op);
 
   // Write back all and flush name a way and a set in the index, not an entry
   logic walk;

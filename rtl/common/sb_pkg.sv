@@ -347,8 +347,9 @@ package sb_pkg;
     return op inside {OP_WRITE, OP_WRITE_UNLOCK};
   endfunction
 
-  // PID values at or above an engine's PID count never occur, and every
-  // count is a power of two, so a PID is its own index
+  // A PID's index in an engine's tables. PID values at or above the engine's
+  // PID count never occur, and every count is a power of two, so the index is
+  // the PID's low bits.
   function automatic int unsigned pid_index(logic [PidWidth-1:0] pid, int unsigned pids);
     return int'(pid) % pids;
   endfunction
