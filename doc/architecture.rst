@@ -1111,7 +1111,10 @@ MSHR wait queue
    ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
    Every install or failed install of set S marks every parked head of S
    wake-pending, including a head in flight after its wake or parking in
-   that same cycle. A pending head not in flight is offered. A head that
+   that same cycle. A pending head not in flight is offered. Pending heads
+   are offered round-robin, starting from the PID after the last one
+   offered, so that no pending head waits behind another head offered
+   twice. A head that
    parked again for want of a write-back slot (``cmd_keep_wake_i``) is
    offered only while ``wb_free_i`` is high, and an install in its set clears
    that condition.
