@@ -110,6 +110,7 @@ class Env:
         self.host_error_lines = set()
         self.race_hits = 0
         self.spills = 0
+        self.wakes = []
         # Knobs
         self.fetch_ready_p = 1.0
         self.inst_ready_p = 1.0
@@ -400,6 +401,7 @@ class Env:
                 raise ModelError(f"wake of PID {pid} with the wrong line or control word")
             state["pending"] = False
             state["flight"] = True
+            self.wakes.append(pid)
             when = self.cycle + 3
             while when in self.actions:
                 when += 1
@@ -721,6 +723,61 @@ async def test_wait_queue(dut):
     env.request(0x20 + sets, OP_READ, 1, park=True)
     env.request(0x20 + sets, OP_READ, 2)
     env.request(0x20 + 2 * sets, OP_WRITE, 3, mask=0x3, park=True)
+    await env.drain()
+    assert not env.parked
+
+
+def next_wake(last, pending):
+    """Round-robin pick: the first pending PID after the last one offered."""
+    later = sorted(pid for pid in pending if pid > last)
+    return later[0] if later else min(pending)
+
+
+@cocotb.test()
+async def test_wait_queue_round_robin(dut):
+    """A head woken again soon after its offer waits behind the other pending heads."""
+    env = await setup(dut, seed=11)
+    env.latency = (30, 30)
+    env.wake_ready_p = 0.0
+    sets = env.cfg["sets"]
+    base = 0x24
+    env.request(base, OP_READ, 0)
+    for tag in range(1, 4):
+        env.request(base + tag * sets, OP_READ, tag, park=True)
+
+    # Three parked heads of one set, all pending after the first miss installs
+    await step_until(env, lambda: len(env.parked) == 3 and all(
+        state["pending"] for state in env.parked.values()), 200, "install waking the parked heads")
+    low, middle, high = sorted(env.parked)
+    await env.run(3)
+
+    # The lowest is offered first and taken alone
+    env.wake_ready_p = 1.0
+    await env.run(1)
+    env.wake_ready_p = 0.0
+    assert env.wakes == [low], f"first wakes {env.wakes}, expected [{low}]"
+
+    # It parks again wanting a write-back slot, so it is pending again while
+    # the middle head waits in the offer register
+    cycle, action = next((cycle, action) for cycle, action in env.actions.items()
+                         if action["pid"] == low)
+    env.actions[cycle] = dict(action, kind="repark", cmd=CMD_REPARK, keep=True)
+    await step_until(env, lambda: not env.parked[low]["flight"], 20, "repark of the lowest head")
+    assert env.parked[low]["pending"]
+    await env.run(2)
+
+    env.unpark_p = 1.0
+    env.wake_ready_p = 1.0
+    await step_until(env, lambda: len(env.wakes) >= 4, 100, "four wake offers")
+    expected = [low]
+    pending = {middle, high}
+    for _ in range(3):
+        pick = next_wake(expected[-1], pending)
+        expected.append(pick)
+        pending.discard(pick)
+        if len(expected) == 2:
+            pending.add(low)
+    assert env.wakes[:4] == expected, f"wake order {env.wakes[:4]}, expected {expected}"
     await env.drain()
     assert not env.parked
 
