@@ -679,9 +679,10 @@ covers the positions with bit ``i`` set, and a last bit holds the parity of
 the whole word. The check field is stored above its data, so the tag RAM
 word holds way ``w`` at bits ``[w*F +: F]`` with the tag in the low bits of
 the field, and a bank word holds granule ``g`` at ``[g*72 +: 72]`` with the
-data in the low 64 bits. ``sb_array`` encodes on every write, so the data
-write queue, installs and the tag write carry plain data, and decodes on
-every read. Tags are decoded on the RAM output at S2, before the compare.
+data in the low 64 bits. ``sb_array`` encodes the tag word on every write,
+and the data write queue encodes every line it queues (``sb_secded_line_enc``),
+so installs and hit merges reach the banks with their check bits.
+``sb_array`` decodes on every read. Tags are decoded on the RAM output at S2, before the compare.
 Data is decoded on the output of each bank at S4, so the pipeline uses the
 decoder of the bank it read and the scrubber all four.
 
@@ -795,7 +796,8 @@ read. The scrubber reads one set at most every six cycles, so it takes a
 free cycle only six or more cycles after its last read, and an ask that has
 to wait for that or for the queue's own ask is made as soon as it may. The
 next period starts in the cycle after an ask, and otherwise periods follow
-one another without a gap, so the rate is one set per period.
+one another without a gap, so the rate is one set per period. Sets are taken
+in increasing order from set 0.
 
 Counters
 ~~~~~~~~
@@ -1109,7 +1111,10 @@ MSHR wait queue
    ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
    Every install or failed install of set S marks every parked head of S
    wake-pending, including a head in flight after its wake or parking in
-   that same cycle. A pending head not in flight is offered. A head that
+   that same cycle. A pending head not in flight is offered. Pending heads
+   are offered round-robin, starting from the PID after the last one
+   offered, so that no pending head waits behind another head offered
+   twice. A head that
    parked again for want of a write-back slot (``cmd_keep_wake_i``) is
    offered only while ``wb_free_i`` is high, and an install in its set clears
    that condition.

@@ -1,23 +1,15 @@
-// Tag RAM and per-way data banks of one cache engine
-//
-// The tag RAM holds one word per set with the tags of every way, read at S1
-// and rewritten whole at S3. The data sits in one single-port bank per way,
-// read by the pipeline and written by the data write queue, which only
-// drains into a bank that the pipeline leaves idle. Way w of set s lives in
-// bank (w + s) mod Ways at address s, so lines that fill the same way of
-// neighbouring sets land in different banks. Every tag field and every
-// 64-bit data granule is stored with its SECDED check bits and checked on
-// read: tags at S2, and data at S4 on each bank's output, so the scrubber can
-// check all four ways at once. Tag check bits are computed here, and data
-// check bits come with the line from the data write queue.
+// Tag RAM and per-way data banks of one cache engine. The tag RAM holds one
+// word per set with the tags of every way, read at S1 and rewritten whole at
+// S3, and the data sits in one single-port bank per way. Every tag field and
+// every 64-bit data granule is stored with SECDED check bits and checked on
+// read, tags at S2 and data at S4 on each bank's output.
 module sb_array #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
     localparam int unsigned  WayBits     = $clog2(CFG.ways),
     localparam int unsigned  SetBits     = $clog2(CFG.sets),
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
-    localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  LineIdxBits = sb_pkg::line_index_bits(CFG),
     localparam int unsigned  TagBits     = LineIdxBits - SetBits,
     localparam int unsigned  Granules    = LineBits / sb_secded_pkg::GranuleBits,
     localparam int unsigned  Checks      = sb_secded_pkg::line_check_bits(LineBits)

@@ -1,12 +1,7 @@
-// S4 and S5 of the tag pipeline
-//
-// S4 takes the line of a hit or a dirty victim from its bank, from S5, from
-// the data write queue or from the write-back buffer, checks a bank line for
-// data errors and merges a write into it. A hit on a clean line that finds a
-// double-bit error is sent back to the retry queue from here. S5 is the
-// response register and hands a merged or corrected line to the data write
-// queue. The tag word written at S3 rides along in both stages, since S3
-// forwards it to the two requests behind.
+// S4 and S5 of the tag pipeline. S4 takes the line of a hit or a dirty victim
+// from its bank, S5, the data write queue or the write-back buffer, checks a
+// bank line for data errors and merges a write into it. S5 is the response register and hands a merged or corrected
+// line to the data write queue.
 module sb_pipe_tail
   import sb_pkg::*;
 #(
@@ -16,8 +11,7 @@ module sb_pipe_tail
     localparam int unsigned SetBits     = $clog2(CFG.sets),
     localparam int unsigned LineBits    = CFG.line_bytes * 8,
     localparam int unsigned LineBytes   = CFG.line_bytes,
-    localparam int unsigned OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits = IndexWidth - OffsetBits,
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned TagBits     = LineIdxBits - SetBits,
     localparam int unsigned Granules    = LineBits / 64
 ) (

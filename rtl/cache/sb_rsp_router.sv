@@ -1,14 +1,8 @@
 // Response ports of one cache engine. Each requester has a small FIFO behind
-// its port, and a credit counter that covers every response that may still
-// land in it: a grant takes a credit, and the credit comes back when the
-// response leaves the port or when S3 finds that the request makes no S5
-// response. A request sent to the retry queue keeps its credit, and its replay
-// takes none. Released responses and spill drains look only at the credits
-// outside the retry queue, because a client whose credits all wait there
-// would otherwise hold the PIDs that those requests need. The S5 response always owns its port and falls into the FIFO when
-// ready is low. Released responses from the outstanding manager take a free
+// its port and a credit counter that covers every response that may still
+// land in it. Released responses from the outstanding manager take a free
 // slot that no credit holds, or else their PID is queued per requester while
-// the data waits in the line RAM, and the queue is drained as slots free up.
+// the data waits in the line RAM, and the queue drains as slots free up.
 module sb_rsp_router
   import sb_pkg::*;
 #(
@@ -73,18 +67,10 @@ module sb_rsp_router
   // kept for the retry queue, so the count can pass the FIFO depth.
   localparam int unsigned CreditBits = $clog2(2 * Depth + 8 + 1);
   localparam int unsigned SpillCountBits = $clog2(NumPids + 1);
-  localparam int unsigned PidIndexBits = $clog2(NumPids);
 
   function automatic logic [SlotBits-1:0] next_slot(logic [SlotBits-1:0] slot);
     return (slot == SlotBits'(Depth - 1)) ? '0 : slot + 1'b1;
   endfunction
-
-  // PID values at or above CFG.pids never occur
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [PidIndexBits-1:0] pid_index(logic [PidWidth-1:0] pid);
-    return pid[PidIndexBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [NumRequesters-1:0] decode(logic valid,
                                                       logic [RequesterWidth-1:0] requester);
@@ -619,7 +605,7 @@ module sb_rsp_router
           if (spill_remaining[r] == '0) spill_head_q[r] <= rel_pid_i;
         end
         if (drain_take[r] && !(rel_spill[r] && spill_remaining[r] == '0)) begin
-          spill_head_q[r] <= spill_next_q[pid_index(spill_head_q[r])];
+          spill_head_q[r] <= spill_next_q[pid_index(spill_head_q[r], NumPids)];
         end
       end
     end
@@ -643,7 +629,7 @@ module sb_rsp_router
   // Links need no reset because a link is read only behind a counted entry
   always_ff @(posedge clk_i) begin
     if (rel_link) begin
-      spill_next_q[pid_index(rel_tail)] <= rel_pid_i;
+      spill_next_q[pid_index(rel_tail, NumPids)] <= rel_pid_i;
     end
   end
 
@@ -724,8 +710,9 @@ module sb_rsp_router
     if (!rst_ni) begin
       spilled_q <= '0;
     end else begin
-      if (rel_valid_i && !rel_accept_o) spilled_q[pid_index(rel_pid_i)] <= 1'b1;
-      if (spill_rd_valid_o && spill_rd_ready_i) spilled_q[pid_index(spill_rd_pid_o)] <= 1'b0;
+      if (rel_valid_i && !rel_accept_o) spilled_q[pid_index(rel_pid_i, NumPids)] <= 1'b1;
+      if (spill_rd_valid_o && spill_rd_ready_i)
+        spilled_q[pid_index(spill_rd_pid_o, NumPids)] <= 1'b0;
     end
   end
 
@@ -790,11 +777,11 @@ module sb_rsp_router
   a_spill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rel_valid_i && !rel_accept_o |-> !spilled_q[pid_index(
-      rel_pid_i
+      rel_pid_i, NumPids
   )]);
   a_drain_spilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_rd_valid_o |-> spilled_q[pid_index(
-      spill_rd_pid_o
+      spill_rd_pid_o, NumPids
   )]);
   a_rel_known_requester :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,11 +1,8 @@
-// Tag and state pipeline of one cache engine
-//
-// Every granted request runs S1 to S5 in five cycles and nothing stalls. S1
-// reads the tag word of its set and S2 compares the tags. S3 takes the tag
-// words written by the two requests ahead from S4 and S5, reads the way
-// states from flops, resolves the request and issues its command and its
-// state, tag and PLRU updates. The line work of S4 and S5 (merge, data check,
-// refetch and the response register) is in sb_pipe_tail.
+// Tag and state pipeline of one cache engine. Every granted request runs S1
+// to S5 in five cycles and nothing stalls. S1 reads the tag word, S2 compares
+// the tags, and S3 resolves the request and issues its command and its
+// state, tag and PLRU updates, while sb_pipe_tail does the line work of S4
+// and S5.
 module sb_tag_pipe
   import sb_pkg::*;
 #(
@@ -15,8 +12,8 @@ module sb_tag_pipe
     localparam int unsigned SetBits      = $clog2(CFG.sets),
     localparam int unsigned LineBits     = CFG.line_bytes * 8,
     localparam int unsigned LineBytes    = CFG.line_bytes,
-    localparam int unsigned OffsetBits   = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned LineIdxBits  = IndexWidth - OffsetBits,
+    localparam int unsigned OffsetBits   = line_offset_bits(CFG),
+    localparam int unsigned LineIdxBits  = line_index_bits(CFG),
     localparam int unsigned TagBits      = LineIdxBits - SetBits,
     localparam int unsigned SlotBits     = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
     localparam int unsigned FlightStages = 5,
@@ -259,10 +256,6 @@ module sb_tag_pipe
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
-
-  function automatic logic is_write(op_e op);
-    return op inside {OP_WRITE, OP_WRITE_UNLOCK};
-  endfunction
 
   // Each helper takes a field out of a wider word
   // verilator lint_off UNUSEDSIGNAL
