@@ -351,7 +351,7 @@ package sb_pkg;
   // PID count never occur, and every count is a power of two, so the index is
   // the PID's low bits.
   function automatic int unsigned pid_index(logic [PidWidth-1:0] pid, int unsigned pids);
-    return int'(pid) % pids;
+    return int'(pid) & (pids - 1);
   endfunction
 
   function automatic logic pid_in_range(logic [PidWidth-1:0] pid, int unsigned pids);
