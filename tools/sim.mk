@@ -83,12 +83,17 @@ $(call _sim_filelist,$(2),$$build/files.f) || $(call _sim_outcome,build_error,ca
 endef
 
 # Poppy options
+# Each simulation runs on one thread, because the suites already run
+# several at once. With the default worker threads two random mixes took
+# 16% more CPU time and no less wall time.
+SIM_THREADS ?= 1
+_sim_poppy_threads = --threads $(SIM_THREADS) --build-threads $(SIM_THREADS)
 _sim_poppy_random = $(foreach m,$(SIM_RANDOM_START),--two-state=random:$(SIM_SEED) --two-state-module $(m))
 _sim_poppy_stop = $(if $(filter 1,$(SIM_STOP_AT_ERROR)),--stop-after-errors 1)
-_sim_poppy_args = --timescale 1ns/1ps -f $$build/files.f --top $(1) $(2)
+_sim_poppy_args = --timescale 1ns/1ps $(_sim_poppy_threads) -f $$build/files.f --top $(1) $(2)
 
 # Selection by SIM_ONLY, down to the named modules of a list
-_sim_selected = $(if $(SIM_ONLY),$(filter $(SIM_ONLY),$(subst $(_sim_comma),$(_sim_space),$(1))),yes)
+_sim_selected = $(if $(SIM_ONLY),$(filter $(subst $(_sim_comma),$(_sim_space),$(SIM_ONLY)),$(subst $(_sim_comma),$(_sim_space),$(1))),yes)
 _sim_modules = $(if $(SIM_ONLY),$(subst $(_sim_space),$(_sim_comma),$(strip $(call _sim_selected,$(1)))),$(1))
 
 # cocotb on Poppy
