@@ -128,6 +128,10 @@ targets:
 coverage: cover-model
 	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
+# The model's C++ is compiled at -O1, and its slow code at -O0, because the
+# default -Os spent most of the step's build time (22 CPU-minutes at -O1 on
+# four jobs).
+cover-model: SIM_VLT_MAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 cover-model: SIM_VLT_PUBLIC := $(if $(filter 1,$(COVER_PUBLIC)),$(SB_ROOT)/dv/tests/verilator_public.vlt)
 cover-model:
 	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
