@@ -128,9 +128,9 @@ targets:
 coverage: cover-model
 	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
-# The model's C++ is compiled at -O1, and its slow code at -O0, because the
-# default -Os spent most of the step's build time (22 CPU-minutes at -O1 on
-# four jobs).
+# The model's C++ is compiled at -O1, and its slow code at -O0. On four jobs
+# that build took 22 CPU-minutes, against 51 at Verilator's default -Os, and
+# test_basic then ran in 287 CPU-seconds, against 295 on the -Os model.
 cover-model: SIM_VLT_MAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 cover-model: SIM_VLT_PUBLIC := $(if $(filter 1,$(COVER_PUBLIC)),$(SB_ROOT)/dv/tests/verilator_public.vlt)
 cover-model:
