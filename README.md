@@ -100,16 +100,18 @@ bash .ci/run
 
 It installs the Python packages into `build/venv`, stops if a tool that
 comes with the machine is missing (the linters, the coverage reader,
-SymbiYosys, Yosys with the slang plug-in and Yices), and runs `make ci`.
+SymbiYosys, Yosys with the slang plug-in, Yices and Bitwuzla), and runs
+`make ci`.
 That runs lint, test, elab, formal and the mutants of every unit one after
 another, and coverage beside them, because coverage spends most of its time
 in one long Verilator build. Each step runs to its end whatever the others
 gave, with as many parallel jobs as `nproc` gives. At the end the run prints
 the wall and CPU time of every step and lists every failed test, row or
 task again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
-`make ci` after 6,900 s, which is below the CI slot's 120 minutes and above
-the 100 or so minutes that two cores need (see CI times). With a venv in
-place, the targets can be run one at a time:
+`make ci` after 6,900 s, which is below the CI slot's 120 minutes. At the
+CPU time of the last run a two-core machine would need more than that (see
+CI times and Known issues). With a venv in place, the targets can be run
+one at a time:
 
 | Target | What it does |
 |---|---|
@@ -167,37 +169,48 @@ The real times were taken on a machine shared with other jobs, so they are
 a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
-The figures below are from the clean-clone `.ci/run` at 925dc1f, with an
-empty HOME, on an eight-core machine that other jobs shared for part of the
-run, with the step times printed by the run itself. The middle column is
-the first `make ci` with coverage, at 90b0882, on the same machine under a
-load average of 8 to 32.
+The figures below are from the clean-clone `.ci/run` at edfa6d8, with an
+empty HOME, on an eight-core machine with no other jobs, with the step times
+printed by the run itself. The earlier columns are the clean-clone runs at
+925dc1f and e641a35.
 
-| Step | Wall at 90b0882 (min) | Wall at 925dc1f (min) | CPU at 925dc1f (min) |
-|---|---|---|---|
-| lint | 6.7 | 2.5 | 2.4 |
-| test | 28.4 | 9.2 | 24.4 |
-| elab | 0.1 | 0.1 | 0.1 |
-| formal | 2.0 | 1.1 | 2.9 |
-| mutants | 5.4 | 12.3 | 57.4 |
-| coverage, beside the steps above | 61.6 | 38.5 | 111.0 |
-| `make ci` | 61.6 | 38.5 | 198.2 |
+| Step | Wall at e641a35 (min) | CPU at 925dc1f (min) | CPU at e641a35 (min) | Wall at edfa6d8 (min) | CPU at edfa6d8 (min) |
+|---|---|---|---|---|---|
+| lint | | 2.4 | | 3.4 | 3.2 |
+| test | | 24.4 | | 16.1 | 42.1 |
+| elab | | 0.1 | | 0.2 | 0.2 |
+| formal | | 2.9 | | 2.5 | 6.3 |
+| mutants | | 57.4 | 94 | 5.2 | 36.1 |
+| coverage, beside the steps above | | 111.0 | 159 | 47.6 | 146.4 |
+| `make ci` | 58 | 198.2 | 290 | 47.6 | 234.3 |
 
-The whole `.ci/run` took 38.8 minutes of wall time and 198 minutes of CPU
-time. That misses the specification's half hour on eight cores, and the
-step that sets the length is coverage: its Verilator model took 10 minutes
-to build (154 C++ files, 190 MB), and its five parts then ran the top-level
-suite for 27 minutes. The mutants grew from 22 to 57 minutes of CPU time
-with the 84 rows of the merged tree, of which about 27 are proofs. The
-three settled pairs of the tag pipeline (M040, M065 and M066) took 478,
-341 and 403 s since the pipeline was split into three modules.
+Only the totals and the two largest steps were kept from the run at
+e641a35. The whole `.ci/run` at edfa6d8 took 48.1 minutes of wall time and
+234.7 minutes of CPU time.
 
-At 198 minutes of CPU time a two-core machine needs about 100 minutes, so
-`.ci/run` stops `make ci` only after 6,900 s (115 minutes), inside the CI
-slot's 120. That margin is thin, and it is an estimate from the CPU time
-of this run, not a run on two cores. Cutting coverage's CPU time (a model
-with fewer signals made public, or shorter random mixes checked against the
-cover points) and the three tag pipeline proofs is the next step.
+Three changes made the cut. Every simulation on the simulator now runs on
+one thread (`SIM_THREADS`), where its default worker threads added 16% to
+the CPU time of two random mixes and saved no wall time. The mutant runner
+no longer runs the top-level suite's known issues after each row's test,
+runs each named test alone as its baseline, and proves the settled pairs
+and the maintenance pair with Bitwuzla (M040 went from 979 to about 60
+CPU-seconds). The coverage model is compiled at -O1, which took its build
+from 51 to 22 CPU-minutes on four jobs with no slower run.
+
+The test step's CPU time grew although its simulations got cheaper,
+because it now runs beside the coverage parts on a full machine and each
+simulation runs slower there. Coverage still sets the length of the run.
+Its five parts ran 35, 39, 32, 30 and 5 minutes on the Verilator model,
+one to four times as long as the same parts on the simulator in the same
+run. A profile of test_basic on that model put about half of its time in
+the logic that Verilator settles after a top-level input changes (the
+`ico` region). We have not yet counted how often a cycle of the cocotb
+testbench makes it settle that region. A model
+that makes public only the signals the tests touch
+(`COVER_PUBLIC=1`, with `dv/tests/verilator_public.vlt`) is in place but
+has not yet run the suite, because its build needed 4.5 to 6 GB for each
+compiler. The run misses the specification's half hour on eight cores, and
+234 minutes of CPU time would need about 117 minutes on two cores.
 
 ## Place and route
 
@@ -242,9 +255,9 @@ route).
 Figures from the commit of this release, unless a row names another commit.
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
-the share of writes. The clean-clone `.ci/run` at 925dc1f (lint, test,
-elab, formal and mutants, with coverage beside them) took 39 minutes and
-198 minutes of CPU time on an eight-core machine (see CI times).
+the share of writes. The clean-clone `.ci/run` at edfa6d8 (lint, test,
+elab, formal and mutants, with coverage beside them) took 48 minutes and
+235 minutes of CPU time on an eight-core machine (see CI times).
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -263,12 +276,12 @@ elab, formal and mutants, with coverage beside them) took 39 minutes and
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 266 passed, none failed, in the clean-clone `.ci/run` at 925dc1f (empty HOME); the two room boundary tests added since pass in their own run of test_capacity (5 of 5); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
+| Top-level and unit tests | all pass | 271 passed, none failed, in the clean-clone `.ci/run` at edfa6d8 (empty HOME); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open. The clean-clone run at 925dc1f killed 69 and proved 11; M001 and M099 survived the tests then named and are killed since by test_release_bound and test_qpc_one_bank_room_boundary_two_reads (`run.py --ids`, baselines passed) | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 1.1 minutes of wall time and 2.9 minutes of CPU time, in the clean-clone run at 925dc1f | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.8% (2,903 of 2,908), branches 93.7% (14,922 of 15,926), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in the clean-clone run at 925dc1f (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 369 of 369 bins hit in the clean-clone run at 925dc1f. Six bins were excluded there as hit only by known-issue tests; five of them (the four tag-error cases and the QPC miss burst) were hit in that run by tests that now pass, so their exclusions were removed, and one (the QPC stream on one data bank) stays | pass | `make coverage` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open, in the clean-clone run at edfa6d8. M002, M006, M014 and M100 left the table when the shared command decode removed their lines, and M105 to M108 were drawn from the changed lines | pass | `make mutants` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.5 minutes of wall time and 6.3 minutes of CPU time, in the clean-clone run at edfa6d8 | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.6% (2,893 of 2,906), branches 93.5% (14,827 of 15,850), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in the clean-clone run at edfa6d8 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) in the clean-clone run at edfa6d8 | pass | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
@@ -345,6 +358,25 @@ Features and behaviour
   cycles of an asked read. Two aged lines of one bank in the two RAMs at an
   asked cycle (row 34) are checked only by the write queue's assertions and
   by test_write_queue_idle_candidate.
+
+- CI does not yet fit a two-core machine. The clean-clone run at edfa6d8
+  took 234 minutes of CPU time on eight cores, which is about 117 minutes
+  on two, past the 115 minutes after which `.ci/run` stops `make ci`. The
+  coverage step is most of it (146 minutes), and its cost is in the
+  Verilator model's runs (see CI times).
+- The testbench samples its ports each cycle through the bit string of the
+  simulator handle (`handle._handle`), which is not a public cocotb call,
+  to skip building a value object per read. That change, with the clock
+  moved into the simulator interface, cut test_basic's CPU time by a fifth.
+  A cocotb upgrade can break it.
+- Synthesis warns that six reads of the retry queue's 40- and 48-entry
+  arrays by a slot pointer can pass their end. The pointers wrap from the
+  last slot to 0, which we read from the RTL but have not proved.
+- The wait queue's offer register and the fill tracking's fetch offer are
+  the same pick, register and pointer logic in two modules, and `set_of` is
+  defined in both `sb_tag_pipe` and `sb_way_state`. Both were left, because
+  the formal harness names the offer registers and two mutant rows sit on
+  those lines.
 
 Targets and sign-off
 
