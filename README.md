@@ -170,8 +170,8 @@ a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
 The figures below are from the clean-clone `.ci/run` at edfa6d8, with an
-empty HOME, on an eight-core machine that ran one other simulation during
-the run's first quarter hour, with the step times
+empty HOME, on an eight-core machine that also ran a four-job model build and
+then one simulation in the run's first quarter hour, with the step times
 printed by the run itself. The earlier columns are the clean-clone runs at
 925dc1f and e641a35.
 
