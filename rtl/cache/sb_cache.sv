@@ -432,6 +432,7 @@ module sb_cache
   logic        [    Granules-1:0]               data_rd_single;
   logic        [    Granules-1:0]               data_rd_double;
   logic                                         scrub_s1;
+  logic                                         scrub_s2;
   logic                                         scrub_s3;
   logic                                         scrub_s4;
   logic        [     SetBits-1:0]               scrub_set;
@@ -621,6 +622,7 @@ module sb_cache
       .tag_rd_double_i        (tag_rd_double),
       .data_rd_single_i       (data_rd_single),
       .data_rd_double_i       (data_rd_double),
+      .scrub_s2_i             (scrub_s2),
       .scrub_s3_i             (scrub_s3),
       .scrub_s4_i             (scrub_s4),
       .scrub_set_i            (scrub_set),
@@ -771,6 +773,7 @@ module sb_cache
       .idle_i           (grant_idle),
       .take_block_i     (dwq_idle_take),
       .s1_o             (scrub_s1),
+      .s2_o             (scrub_s2),
       .s3_o             (scrub_s3),
       .s4_o             (scrub_s4),
       .set_o            (scrub_set),

@@ -30,6 +30,7 @@ module sb_scrubber #(
 
     // Stage valids and the set being read
     output logic               s1_o,
+    output logic               s2_o,
     output logic               s3_o,
     output logic               s4_o,
     output logic [SetBits-1:0] set_o,
@@ -112,6 +113,7 @@ module sb_scrubber #(
   end
 
   assign s1_o  = stage_q[0];
+  assign s2_o  = stage_q[1];
   assign s3_o  = stage_q[2];
   assign s4_o  = stage_q[3];
   assign set_o = set_q;

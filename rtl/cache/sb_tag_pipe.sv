@@ -223,6 +223,7 @@ module sb_tag_pipe
 
     // Scrub slot: state of its set at S3, its tag and state updates and its
     // corrected line for the write queue
+    input  logic                                       scrub_s2_i,
     input  logic                                       scrub_s3_i,
     input  logic                                       scrub_s4_i,
     input  logic        [    SetBits-1:0]              scrub_set_i,
@@ -440,17 +441,26 @@ module sb_tag_pipe
   // which names its whole line, so a locked way is matched and its tag
   // rewritten from the record. A double-bit error in its tag field then loses
   // nothing, and an install that locks a way whose tag was lost needs no tag.
-  logic      [SetBits-1:0] rec_set;
+  logic      [SetBits-1:0] rec_set_q;
   logic      [   Ways-1:0] rec_held;
   tag_word_t               rec_tag;
 
-  assign rec_set = scrub_s3_i ? scrub_set_i : s3_set;
+  // The set of the records is taken at S2 into a register of its own, to
+  // keep the scrub slot's select and the S3 set's fan-out off the record
+  // compares. A scrub keeps its set from S1 to S5.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_set_q <= '0;
+    end else begin
+      rec_set_q <= scrub_s2_i ? scrub_set_i : set_of(s2_line);
+    end
+  end
 
   always_comb begin
     rec_held = '0;
     rec_tag  = '0;
     for (int c = 0; c < NumClients; c++) begin
-      if (CFG.lock_en && lock_held_i[c] && set_of(lock_lines_i[c]) == rec_set) begin
+      if (CFG.lock_en && lock_held_i[c] && set_of(lock_lines_i[c]) == rec_set_q) begin
         rec_held[lock_ways_i[c]] = 1'b1;
         rec_tag[lock_ways_i[c]]  = tag_of(lock_lines_i[c]);
       end
@@ -1153,6 +1163,9 @@ module sb_tag_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) pid_alloc_o |-> pid_avail_i);
   a_wb_slot_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_alloc_valid_o |-> wb_free_i);
+  a_record_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_set_q == (scrub_s3_i ? scrub_set_i : s3_set));
   a_bank_read_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_src_base == SRC_BANK |-> data_rd_valid_o);
