@@ -306,7 +306,6 @@ class QueueCandidates:
 
     SET_BITS = 9
     WAY_BITS = 2
-    ENTRY_BITS = 5
     DEPTH = 24
     # Age at which the queue takes or asks for an idle cycle (Architecture, RAMs)
     AGED = 48
@@ -360,9 +359,10 @@ class QueueCandidates:
             held, expect = self.pending
             self.pending = None
             cand_valid = self.value(self.rams.cand_valid_q)
-            cand_index = self.value(self.rams.cand_index_q)
+            cand_onehot = self.value(self.rams.cand_onehot_q)
             for ram in expect:
-                entry = self.field(cand_index, ram, self.ENTRY_BITS)
+                bits = self.field(cand_onehot, ram, self.DEPTH)
+                entry = bits.bit_length() - 1 if bits and not bits & (bits - 1) else None
                 age = held[entry][1] if entry in held and held[entry][0] == ram else None
                 if not (cand_valid >> ram) & 1 or age is None or age < self.AGED - 1:
                     self.failures.append(f"cycle {cycle - 1}: RAM {ram} read entry {entry} (age {age}) before "

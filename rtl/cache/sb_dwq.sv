@@ -252,15 +252,16 @@ module sb_dwq #(
     end
 
   end else begin : g_rams
-    // Line RAMs, addressed by entry, and the RAM that holds each line
+    // Line RAMs, addressed by entry, and the RAM that holds each line. Both
+    // read in every cycle, so that the S3 probe is kept off their enables.
     logic [    Depth-1:0]                in_second_q;
     logic [  NumRams-1:0]                re;
     logic [  NumRams-1:0][EntryBits-1:0] raddr;
     logic [  NumRams-1:0][ LineBits-1:0] rdata;
     logic                                stage_valid_q;
     logic [EntryBits-1:0]                stage_index_q;
+    logic [    Depth-1:0]                stage_onehot_q;
     logic [ LineBits-1:0]                stage_line_q;
-    logic [    Depth-1:0]                stage_onehot;
     logic                                stage_first;
     logic                                push_second;
     logic                                fewer_first;
@@ -273,10 +274,12 @@ module sb_dwq #(
     // the second RAM and its line is read from the register.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stage_valid_q <= 1'b0;
-        stage_index_q <= '0;
+        stage_valid_q  <= 1'b0;
+        stage_index_q  <= '0;
+        stage_onehot_q <= '0;
       end else begin
-        stage_valid_q <= inst_valid_i;
+        stage_valid_q  <= inst_valid_i;
+        stage_onehot_q <= inst_sel;
         if (inst_valid_i) stage_index_q <= encode(inst_sel);
       end
     end
@@ -284,10 +287,6 @@ module sb_dwq #(
     // The staged line needs no reset because it is read only behind stage_valid_q
     always_ff @(posedge clk_i) begin
       if (inst_valid_i) stage_line_q <= inst_data_i;
-    end
-
-    for (genvar e = 0; e < Depth; e++) begin : g_stage
-      assign stage_onehot[e] = stage_valid_q && stage_index_q == EntryBits'(e);
     end
 
     // Entry of the S5 write, whether or not S5 writes in this cycle
@@ -309,7 +308,7 @@ module sb_dwq #(
         .WIDTH(LineBits)
     ) u_first_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (re[RamFirst]),
+        .rd_en_i  (1'b1),
         .rd_addr_i(raddr[RamFirst]),
         .rd_data_o(rdata[RamFirst]),
         .wr_en_i  (first_we),
@@ -322,7 +321,7 @@ module sb_dwq #(
         .WIDTH(LineBits)
     ) u_second_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (re[RamSecond]),
+        .rd_en_i  (1'b1),
         .rd_addr_i(raddr[RamSecond]),
         .rd_data_o(rdata[RamSecond]),
         .wr_en_i  (push_second || (stage_valid_q && !stage_first)),
@@ -351,7 +350,7 @@ module sb_dwq #(
 
     assign probe_push = push_valid_i && push_set_i == probe_set_i && push_way_i == probe_way_i;
     assign probe_inst = inst_valid_i && inst_set_i == probe_set_i && inst_way_i == probe_way_i;
-    assign probe_stage = |(probe_match & stage_onehot);
+    assign probe_stage = |(probe_match & stage_onehot_q);
     assign fwd_index = probe_index[probe_way_i];
     assign fwd_in_second = probe_second[probe_way_i];
 
@@ -383,7 +382,7 @@ module sb_dwq #(
     // tries every cycle until it drains, and an aged entry is the candidate in
     // the cycle before the idle S3 that the queue asked for.
     logic [NumRams-1:0]                cand_valid_q;
-    logic [NumRams-1:0][EntryBits-1:0] cand_index_q;
+    logic [NumRams-1:0][    Depth-1:0] cand_onehot_q;
     logic [NumRams-1:0][  SetBits-1:0] cand_set_q;
     logic [NumRams-1:0][  WayBits-1:0] cand_way_q;
     logic [NumRams-1:0]                cand_stale_q;
@@ -431,10 +430,10 @@ module sb_dwq #(
     // have drained.
     for (genvar x = 0; x < NumRams; x++) begin : g_pool
       for (genvar e = 0; e < Depth; e++) begin : g_entry
-        assign prefer[x][e] = held[x][e] && !(cand_valid_q[x] && cand_index_q[x] == EntryBits'(e));
+        assign prefer[x][e] = held[x][e] && !cand_onehot_q[x][e];
       end
 
-      assign held[x] = valid_q & ~stage_onehot & ((x == RamSecond) ? in_second_q : ~in_second_q);
+      assign held[x] = valid_q & ~stage_onehot_q & ((x == RamSecond) ? in_second_q : ~in_second_q);
       assign held_oldest[x] = oldest_of(held[x], older);
       assign prefer_oldest[x] = oldest_of(prefer[x], older);
     end
@@ -464,14 +463,22 @@ module sb_dwq #(
     assign alone_pick = (pre_idle || prefer[RamSecond] == '0) ? held_oldest[RamSecond]
                                                                : prefer_oldest[RamSecond];
 
+    logic [EntryBits-1:0] apart_index;
+
     always_comb begin
       apart_chosen = '0;
+      apart_index  = '0;
       for (int b = 0; b < Ways; b++) begin
         apart_chosen = apart_chosen | (apart_pick[b] & {Depth{first_bank[b]}});
+        apart_index  = apart_index | (encode(apart_pick[b]) & {EntryBits{first_bank[b]}});
       end
     end
 
-    assign own_pick[RamSecond] = (|held[RamFirst]) ? apart_chosen : alone_pick;
+    logic [NumRams-1:0][EntryBits-1:0] own_index;
+
+    assign own_pick[RamSecond]  = (|held[RamFirst]) ? apart_chosen : alone_pick;
+    assign own_index[RamFirst]  = encode(own_pick[RamFirst]);
+    assign own_index[RamSecond] = (|held[RamFirst]) ? apart_index : encode(alone_pick);
 
     for (genvar x = 0; x < NumRams; x++) begin : g_cand
       logic               fwd_here;
@@ -498,25 +505,37 @@ module sb_dwq #(
       // A line rewritten at this edge was read before the write
       assign own_stale     = |(own_pick[x] & (push_sel | inst_sel));
 
-      assign cand_index[x] = fwd_here ? fwd_index : encode(own_pick[x]);
+      assign cand_index[x] = fwd_here ? fwd_index : own_index[x];
       assign cand_set[x]   = fwd_here ? probe_set_i : own_set;
       assign cand_way[x]   = fwd_here ? probe_way_i : own_way;
       assign re[x]         = fwd_here || any;
-      assign raddr[x]      = cand_index[x];
+
+      // The read address is worked out for each way the probe may name, and
+      // the S3 way, which comes last, only selects
+      logic [Ways-1:0][EntryBits-1:0] way_addr;
+
+      for (genvar w = 0; w < Ways; w++) begin : g_way_addr
+        assign way_addr[w] = (probe_way_hit[w] && (probe_second[w] == (x == RamSecond)))
+            ? probe_index[w] : own_index[x];
+      end
+
+      assign raddr[x] = probe_valid_i ? way_addr[probe_way_i] : own_index[x];
 
       // The key of a queued entry stays until it drains, so a registered copy
-      // stands in for the entry's own key while the entry is live
+      // stands in for the entry's own key while the entry is live. The entry
+      // is registered one-hot from the picks ahead of their encoders, so the
+      // register does not hang on the RAM's read address.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          cand_valid_q[x] <= 1'b0;
-          cand_index_q[x] <= '0;
-          cand_set_q[x]   <= '0;
-          cand_way_q[x]   <= '0;
-          cand_stale_q[x] <= 1'b0;
+          cand_valid_q[x]  <= 1'b0;
+          cand_onehot_q[x] <= '0;
+          cand_set_q[x]    <= '0;
+          cand_way_q[x]    <= '0;
+          cand_stale_q[x]  <= 1'b0;
         end else begin
-          cand_valid_q[x] <= re[x];
-          cand_index_q[x] <= cand_index[x];
-          cand_set_q[x]   <= cand_set[x];
+          cand_valid_q[x]  <= re[x];
+          cand_onehot_q[x] <= fwd_here ? probe_match : own_pick[x];
+          cand_set_q[x]    <= cand_set[x];
           cand_way_q[x]   <= cand_way[x];
           cand_stale_q[x] <= fwd_here ? (probe_push || probe_inst || probe_stage) : own_stale;
         end
@@ -540,55 +559,48 @@ module sb_dwq #(
     // Drains, one per idle bank, the first RAM's candidate first
     logic [Depth-1:0] cand_taken;
 
-    always_comb begin
-      cand_taken = '0;
-      for (int x = 0; x < NumRams; x++) begin
-        if (cand_valid_q[x]) cand_taken[cand_index_q[x]] = 1'b1;
-      end
-    end
+    assign cand_taken = cand_onehot_q[RamFirst] | cand_onehot_q[RamSecond];
 
-    // Each candidate's key is registered with its index, so only the bank
+    // Each candidate's key is registered with its entry, so only the bank
     // check and the probe compare wait for S3. The candidates are compared
     // with each other, not drained one entry after another, to keep the S3
-    // bank reads off a long chain into the bank addresses. If both go to one
-    // bank, the first RAM's drains.
-    logic [NumRams-1:0][  Depth-1:0] cand_onehot;
+    // bank reads off a long chain into the bank addresses.
     logic [NumRams-1:0]              cand_live;
+    logic [NumRams-1:0]              cand_fresh;
     logic [NumRams-1:0][WayBits-1:0] cand_bank;
     logic [NumRams-1:0]              cand_ready;
     logic [NumRams-1:0]              cand_go;
     logic                            cand_clash;
+    logic [   Ways-1:0]              first_here;
 
     for (genvar x = 0; x < NumRams; x++) begin : g_go
-      for (genvar e = 0; e < Depth; e++) begin : g_entry
-        assign cand_onehot[x][e] = cand_valid_q[x] && cand_index_q[x] == EntryBits'(e);
-      end
-
-      assign cand_live[x] = |(cand_onehot[x] & valid_q);
-      assign cand_bank[x] = cand_way_q[x] + cand_set_q[x][WayBits-1:0];
-      assign cand_ready[x] = cand_live[x] && !cand_stale_q[x] && !bank_read_i[cand_bank[x]]
+      assign cand_live[x]  = |(cand_onehot_q[x] & valid_q);
+      assign cand_fresh[x] = cand_live[x] && !cand_stale_q[x];
+      assign cand_bank[x]  = cand_way_q[x] + cand_set_q[x][WayBits-1:0];
+      assign cand_ready[x] = cand_fresh[x] && !bank_read_i[cand_bank[x]]
           && !(probe_valid_i && probe_set_i == cand_set_q[x] && probe_way_i == cand_way_q[x]);
-      assign cand_go[x] = cand_ready[x] && !(x == RamSecond && cand_ready[RamFirst] && cand_clash);
+      assign cand_go[x] = cand_ready[x] && !(x == RamSecond && cand_fresh[RamFirst] && cand_clash);
     end
 
     assign cand_clash = cand_bank[RamFirst] == cand_bank[RamSecond];
 
+    // If both candidates sit in one bank, only the first RAM's may drain, even
+    // when S3 reads or probes it. A bank's set, line and check bits are then
+    // picked from registers alone, and only its enable waits for S3.
     always_comb begin
       drain_sel     = '0;
       drain_valid_o = '0;
-      drain_set_o   = '0;
-      drain_data_o  = '0;
-      drain_check_o = '0;
       for (int x = 0; x < NumRams; x++) begin
-        drain_sel = drain_sel | (cand_onehot[x] & {Depth{cand_go[x]}});
+        drain_sel = drain_sel | (cand_onehot_q[x] & {Depth{cand_go[x]}});
         for (int b = 0; b < Ways; b++) begin
-          if (cand_go[x] && cand_bank[x] == WayBits'(b)) begin
-            drain_valid_o[b] = 1'b1;
-            drain_set_o[b]   = cand_set_q[x];
-            drain_data_o[b]  = rdata[x];
-            drain_check_o[b] = rcheck[x];
-          end
+          if (cand_go[x] && cand_bank[x] == WayBits'(b)) drain_valid_o[b] = 1'b1;
         end
+      end
+      for (int b = 0; b < Ways; b++) begin
+        first_here[b]    = cand_fresh[RamFirst] && cand_bank[RamFirst] == WayBits'(b);
+        drain_set_o[b]   = first_here[b] ? cand_set_q[RamFirst] : cand_set_q[RamSecond];
+        drain_data_o[b]  = first_here[b] ? rdata[RamFirst] : rdata[RamSecond];
+        drain_check_o[b] = first_here[b] ? rcheck[RamFirst] : rcheck[RamSecond];
       end
     end
 
@@ -597,7 +609,7 @@ module sb_dwq #(
         in_second_q <= '0;
       end else begin
         for (int e = 0; e < Depth; e++) begin
-          if (stage_onehot[e]) in_second_q[e] <= !stage_first;
+          if (stage_onehot_q[e]) in_second_q[e] <= !stage_first;
           if (push_sel[e]) in_second_q[e] <= push_second;
           if (inst_sel[e]) in_second_q[e] <= 1'b1;
         end
@@ -789,10 +801,16 @@ module sb_dwq #(
       a_read_own_ram :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           g_rams.re[x] |-> g_rams.in_second_q[g_rams.cand_index[x]] == (x == RamSecond));
+      a_read_address :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          g_rams.raddr[x] == g_rams.cand_index[x]);
+      a_candidate_one_entry :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          $onehot0(g_rams.cand_onehot_q[x]) && (g_rams.cand_valid_q[x] == |g_rams.cand_onehot_q[x]));
       a_candidate_key :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          g_rams.cand_live[x] |-> set_q[g_rams.cand_index_q[x]] == g_rams.cand_set_q[x]
-          && way_q[g_rams.cand_index_q[x]] == g_rams.cand_way_q[x]);
+          g_rams.cand_live[x] |-> set_q[encode(g_rams.cand_onehot_q[x])] == g_rams.cand_set_q[x]
+          && way_q[encode(g_rams.cand_onehot_q[x])] == g_rams.cand_way_q[x]);
     end
   end
 `endif
