@@ -657,11 +657,8 @@ skipped, because it may just have drained, and the second RAM skips entries in
 the bank of the first RAM's choice, so that both can drain. Neither rule
 applies in the cycle before the idle S3 that the queue asked for or took, so
 an aged entry is its RAM's candidate then, unless S3 reads that RAM back in
-the same cycle. If both candidates sit in one bank, only the first RAM's
-may drain, because a bank takes one line a cycle. The other stays queued
-even when the first cannot drain because S3 probes it, so that each bank's
-set and line are picked from registers and only its enable waits for S3.
-The queue therefore drains up to two lines a cycle, and a line
+the same cycle. If both candidates then sit in one bank, the first RAM's
+drains and the other stays queued, because a bank takes one line a cycle. The queue therefore drains up to two lines a cycle, and a line
 waits at least two cycles from its write to its drain (three for an install). Two lines a cycle is several times
 the rate at which lines arrive at the target loads (Budgets, Data write
 queue), so we keep two RAMs rather than one per bank.

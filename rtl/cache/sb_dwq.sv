@@ -567,6 +567,7 @@ module sb_dwq #(
     // bank reads off a long chain into the bank addresses.
     logic [NumRams-1:0]              cand_live;
     logic [NumRams-1:0]              cand_fresh;
+    logic [NumRams-1:0]              cand_probed;
     logic [NumRams-1:0][WayBits-1:0] cand_bank;
     logic [NumRams-1:0]              cand_ready;
     logic [NumRams-1:0]              cand_go;
@@ -577,16 +578,17 @@ module sb_dwq #(
       assign cand_live[x]  = |(cand_onehot_q[x] & valid_q);
       assign cand_fresh[x] = cand_live[x] && !cand_stale_q[x];
       assign cand_bank[x]  = cand_way_q[x] + cand_set_q[x][WayBits-1:0];
-      assign cand_ready[x] = cand_fresh[x] && !bank_read_i[cand_bank[x]]
-          && !(probe_valid_i && probe_set_i == cand_set_q[x] && probe_way_i == cand_way_q[x]);
-      assign cand_go[x] = cand_ready[x] && !(x == RamSecond && cand_fresh[RamFirst] && cand_clash);
+      assign cand_probed[x] = probe_valid_i && probe_set_i == cand_set_q[x] && probe_way_i == cand_way_q[x];
+      assign cand_ready[x]  = cand_fresh[x] && !cand_probed[x] && !bank_read_i[cand_bank[x]];
+      assign cand_go[x]     = cand_ready[x] && !(x == RamSecond && cand_ready[RamFirst] && cand_clash);
     end
 
     assign cand_clash = cand_bank[RamFirst] == cand_bank[RamSecond];
 
-    // If both candidates sit in one bank, only the first RAM's may drain, even
-    // when S3 reads or probes it. A bank's set, line and check bits are then
-    // picked from registers alone, and only its enable waits for S3.
+    // If both go to one bank, the first RAM's drains. A bank that S3 does not
+    // read takes the first RAM's line whenever that one may drain, so its set,
+    // line and check bits are picked without the S3 bank reads, and only its
+    // enable waits for them.
     always_comb begin
       drain_sel     = '0;
       drain_valid_o = '0;
@@ -597,7 +599,8 @@ module sb_dwq #(
         end
       end
       for (int b = 0; b < Ways; b++) begin
-        first_here[b]    = cand_fresh[RamFirst] && cand_bank[RamFirst] == WayBits'(b);
+        first_here[b]    = cand_fresh[RamFirst] && !cand_probed[RamFirst]
+            && cand_bank[RamFirst] == WayBits'(b);
         drain_set_o[b]   = first_here[b] ? cand_set_q[RamFirst] : cand_set_q[RamSecond];
         drain_data_o[b]  = first_here[b] ? rdata[RamFirst] : rdata[RamSecond];
         drain_check_o[b] = first_here[b] ? rcheck[RamFirst] : rcheck[RamSecond];
@@ -750,6 +753,10 @@ module sb_dwq #(
         drain_valid_o[b] |-> drain_data_o[b] == shadow_q[encode(
         drain_sel&bank_hit[b]
     )]);
+    a_drain_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_valid_o[b] |-> $onehot(drain_sel & bank_hit[b])
+        && drain_set_o[b] == set_q[encode(drain_sel & bank_hit[b])]);
   end
 
   logic [Depth-1:0] same_key;
