@@ -87,6 +87,10 @@ QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps
 QPC     e641a35  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     384
 QPC     f62716d  553,445    70,063     322,998     -1,423    -9,607,532   +9 ps      675
 QPC     4795a5a  557,868    70,063     323,067     -1,488    -3,526,547   +102 ps    2,949
+QPC     e450eaa  559,665    70,063     323,466     -1,453    -10,497,840  +52 ps     279
+QPC     5a778e4  560,251    70,076     323,478     -1,341    -2,787,839   +3 ps      717
+QPC     91893ee  558,187    70,133     323,533     -1,762    -4,481,263   +19 ps     573
+QPC     4ccd266  557,855    70,133     323,439     -1,419    -3,904,961   +20 ps     806
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
 The sb_top rows were measured by ``make synth`` and the others by
@@ -708,7 +712,8 @@ against 40. In both the logic arrives at about 2,570 ps, inside the clock,
 and the last 1,581 ps are one unbuffered net, the read address of the RAM's
 45 macros, on which the candidate register hangs. Keeping the registered
 candidate one-hot, taken from the choice ahead of its encoder, would take
-the register off that net. That change has not been made or measured.
+the register off that net. Commit 91893ee makes that change (see the next
+section).
 
 The S3 groups into the other units were not changed. At 4795a5a the S3
 control word reaches a data bank's address at -731 ps (depth 43), and the
@@ -719,6 +724,88 @@ registers is not among the 1,000 worst end points of either run.
 The whole design has not been synthesized since these changes. A run of
 ``make synth`` at 4795a5a was stopped after about 40 minutes, before it
 gave a result.
+
+S3 record set and the write queue's read address
+------------------------------------------------
+
+``make synth-engine ENGINE=qpc`` at e450eaa, which has the RTL of 4795a5a
+and the commits that followed it, gave -1,453 ps and an estimate of +52 ps.
+Most of its worst paths start at the scrubber's ``stage_q[2]`` (its S3
+flag). That flag chooses the set of the lock record compares at S3
+(``rec_set`` in ``sb_tag_pipe``), and through a buffer of 37 loads and a
+gate of 18 it took 578 ps before the compares began. From there the paths
+run through the record match, the tag match, the way and the outcome into
+the write queue's read address, the outstanding manager's PID-indexed
+registers, the payload RAM's write enable and the data bank addresses.
+
+Three commits change this, and none of them moves a cycle.
+
+* The record set is registered at S2 (5a778e4). A scrub keeps its set from
+  S1 to S5, so the register takes the scrubber's set when its S2 flag is
+  up and the S2 set otherwise, and an assertion checks it against the
+  select it replaces.
+* The write queue keeps each RAM's candidate as a one-hot register, taken
+  from the picks ahead of their encoders, so that no register hangs on the
+  read address. The stage register of an install is kept one-hot too, the
+  second RAM's picks are encoded before the first RAM's bank selects among
+  them, and the read address is worked out for each way that the S3 probe
+  may name, so that the S3 way only selects. Both RAMs read in every cycle,
+  which takes the probe off their enables (91893ee).
+* Each bank takes the first RAM's set, line and check bits whenever that
+  candidate may drain (live, not rewritten and not probed), and the second
+  RAM's otherwise. The S3 bank reads then only decide the bank's enable.
+  The drain rule itself is unchanged, and an assertion checks that a
+  drained bank gets the set of the entry that drains (4ccd266). Commit
+  91893ee had gone further and kept the second RAM's candidate from a bank
+  whenever the first RAM's could drain there, even when S3 probed it, which
+  picks the bank's inputs from registers alone. That changed which lines
+  drain in ``test_write_queue_idle_candidate`` (57 idle-S3 candidates
+  checked against 26 before), so we went back to the exact rule.
+
+==================================  ===================  ===================  =======================================
+End point group                     e450eaa              4ccd266              Example path at 4ccd266
+==================================  ===================  ===================  =======================================
+Write queue, first RAM's address    -1,165 ps (2,465)    -700 ps (2,038)      ``s3_ctl_q`` to ``raddr_in``
+Write queue, second RAM's address   -1,142 ps (2,511)    -1,419 ps (2,035)    ``valid_q`` to ``raddr_in``
+Write queue candidate register      -1,453 ps (2,465)    not listed           removed from the address net
+S3 to data bank address             -899 ps (3,200)      -878 ps (3,133)      lock ``held_q`` to ``addr_in``
+S3 command to payload RAM enable    -903 ps (2,487)      -884 ps (2,525)      retry queue ``head_q`` to ``wen_in``
+S3 to the outstanding manager       -986 ps              not listed           ``s3_ctl_q`` to ``tail_q``
+==================================  ===================  ===================  =======================================
+
+The figure in parentheses is the arrival in ps at the input of the last
+cell, which drives the pins of the macros. The 1,000 worst end points reach
+down to -848 ps at e450eaa and to -687 ps at 4ccd266, and "not listed"
+means better than that. The S3 valid into the retry queue's entry registers
+is not listed in either run. At 5a778e4, whose list reached down to
+-485 ps, the retry queue's entries were listed from ``s4_victim_q``
+(-563 ps), which is the S4 victim group of b350b69.
+
+The write queue's address logic now arrives about 450 ps earlier, but the
+netlist slack of its address follows the cell that synthesis picks to
+drive the 45 macros. An AO32x1 took 1,650 ps at e450eaa and an AOI211x1
+took 2,334 ps at 4ccd266, each on a load of about 245 fF, so the second
+RAM's address is 277 ps worse in the netlist although its logic is 476 ps
+shorter. Layout buffers that net, and neither address is among the 16
+paths that the estimate lists. The data bank address and the payload RAM's enable are misses.
+Their logic still arrives after 3.1 ns and 2.5 ns. The bank address waits
+for the S3 way and the queue probe, which decide whether S3 reads the
+bank. The payload enable now starts at the retry queue's head, whose bind
+reads its control word by slot and is chosen against the S3 command. At
+5a778e4 the bank address was at -554 ps, so its figure moves by some
+300 ps between runs of nearly the same logic. Moving the queue probe to S2
+and registering the bind's write flag in the retry queue are the next
+steps for these two, and neither is done.
+
+The estimate kept 52 ps at e450eaa and 3 ps, 19 ps and 20 ps after the
+three commits. Its worst paths were the S3 control word into the response
+router's read address register (5a778e4 and 91893ee) and the scrubber's
+push into ``req_ready_o`` (4ccd266), a port path with 900 ps of output
+delay. Neither runs through the changed logic as far as we can tell from
+the RTL, and we have not found why the estimate fell. The router path was
+at +72 ps at e450eaa and is at +30 ps at 4ccd266. TNS went from -10.5 to -3.9 million ps. The runs took 279 s
+to 806 s of wall time on two threads, while the machine ran a load of
+about 20 from other jobs. Their CPU time was not recorded.
 
 Macros
 ------
