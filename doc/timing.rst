@@ -728,15 +728,17 @@ gave a result.
 S3 record set and the write queue's read address
 ------------------------------------------------
 
-``make synth-engine ENGINE=qpc`` at e450eaa, which has the RTL of 4795a5a
-and the commits that followed it, gave -1,453 ps and an estimate of +52 ps.
-Most of its worst paths start at the scrubber's ``stage_q[2]`` (its S3
-flag). That flag chooses the set of the lock record compares at S3
-(``rec_set`` in ``sb_tag_pipe``), and through a buffer of 37 loads and a
-gate of 18 it took 578 ps before the compares began. From there the paths
-run through the record match, the tag match, the way and the outcome into
-the write queue's read address, the outstanding manager's PID-indexed
-registers, the payload RAM's write enable and the data bank addresses.
+``make synth-engine ENGINE=qpc`` at e450eaa, whose RTL is that of 4795a5a
+with later changes to 21 of its files, gave -1,453 ps and an estimate of
++52 ps. Most of its worst paths start at the scrubber's
+``stage_q[2]``, its S3 flag, and take 578 ps through a buffer of 37 loads
+and a gate of 18 before the logic proper. By the RTL the flag chooses the
+set of the lock record compares at S3 (``rec_set`` in ``sb_tag_pipe``), and
+the paths then run through the record match, the tag match, the way and
+the outcome into the write queue's read address, the outstanding manager's
+PID-indexed registers, the payload RAM's write enable and the data bank
+addresses. The netlist's cells carry no names, so the gate of 18 loads is
+taken to be that select from its place in the path and was not traced.
 
 Three commits change this, and none of them moves a cycle.
 
@@ -770,7 +772,7 @@ Write queue, second RAM's address   -1,142 ps (2,511)    -1,419 ps (2,035)    ``
 Write queue candidate register      -1,453 ps (2,465)    not listed           removed from the address net
 S3 to data bank address             -899 ps (3,200)      -878 ps (3,133)      lock ``held_q`` to ``addr_in``
 S3 command to payload RAM enable    -903 ps (2,487)      -884 ps (2,525)      retry queue ``head_q`` to ``wen_in``
-S3 to the outstanding manager       -986 ps              not listed           ``s3_ctl_q`` to ``tail_q``
+S3 to the outstanding manager       -986 ps              not listed           at e450eaa scrubber to ``tail_q``
 ==================================  ===================  ===================  =======================================
 
 The figure in parentheses is the arrival in ps at the input of the last
@@ -787,15 +789,17 @@ drive the 45 macros. An AO32x1 took 1,650 ps at e450eaa and an AOI211x1
 took 2,334 ps at 4ccd266, each on a load of about 245 fF, so the second
 RAM's address is 277 ps worse in the netlist although its logic is 476 ps
 shorter. Layout buffers that net, and neither address is among the 16
-paths that the estimate lists. The data bank address and the payload RAM's enable are misses.
-Their logic still arrives after 3.1 ns and 2.5 ns. The bank address waits
-for the S3 way and the queue probe, which decide whether S3 reads the
-bank. The payload enable now starts at the retry queue's head, whose bind
-reads its control word by slot and is chosen against the S3 command. At
-5a778e4 the bank address was at -554 ps, so its figure moves by some
-300 ps between runs of nearly the same logic. Moving the queue probe to S2
-and registering the bind's write flag in the retry queue are the next
-steps for these two, and neither is done.
+paths that the estimate lists.
+
+The data bank address and the payload RAM's enable are misses. Their logic
+still arrives after 3.1 ns and 2.5 ns. The bank address waits for the S3
+way and the queue probe, which decide whether S3 reads the bank. At
+5a778e4, before the write queue changes, it was at -554 ps, and we have
+not found what moved it back to -878 ps. The payload enable now starts at
+the retry queue's head, whose bind reads its control word by slot and is
+chosen against the S3 command. Moving the queue probe to S2 and
+registering the bind's write flag in the retry queue are the next steps
+for these two, and neither is done.
 
 The estimate kept 52 ps at e450eaa and 3 ps, 19 ps and 20 ps after the
 three commits. Its worst paths were the S3 control word into the response
@@ -803,9 +807,15 @@ router's read address register (5a778e4 and 91893ee) and the scrubber's
 push into ``req_ready_o`` (4ccd266), a port path with 900 ps of output
 delay. Neither runs through the changed logic as far as we can tell from
 the RTL, and we have not found why the estimate fell. The router path was
-at +72 ps at e450eaa and is at +30 ps at 4ccd266. TNS went from -10.5 to -3.9 million ps. The runs took 279 s
-to 806 s of wall time on two threads, while the machine ran a load of
-about 20 from other jobs. Their CPU time was not recorded.
+at +72 ps at e450eaa and is at +30 ps at 4ccd266. TNS went from -10.5 to
+-3.9 million ps. The runs took 279 s to 806 s of wall time on two threads,
+while the machine ran a load of about 20 from other jobs. Their CPU time
+was not recorded.
+
+At 4ccd266 the top-level parts A and D (``make -C dv/tests suite-a`` and
+``suite-d``) pass 78 of 78 and 30 of 30 tests, as at e450eaa, and every
+figure they write (hit latency, chain bounds, refused cycles) is the same
+as at e450eaa.
 
 Macros
 ------
