@@ -815,7 +815,11 @@ was not recorded.
 At 4ccd266 the top-level parts A and D (``make -C dv/tests suite-a`` and
 ``suite-d``) pass 78 of 78 and 30 of 30 tests, as at e450eaa, and every
 figure they write (hit latency, chain bounds, refused cycles) is the same
-as at e450eaa.
+as at e450eaa. With ``SIM_ONLY``, part B's ``test_lock_design``,
+``test_ecc_tags``, ``test_tag_lock_errors``, ``test_s4_races`` and
+``test_ecc_design`` pass 29 of 29 and part C's ``test_ecc`` and
+``test_scrub_busy`` 31 of 31. These were not rerun at e450eaa. The other
+modules of parts B, C and E, ``test_random`` among them, were not run.
 
 Macros
 ------
