@@ -818,8 +818,12 @@ figure they write (hit latency, chain bounds, refused cycles) is the same
 as at e450eaa. With ``SIM_ONLY``, part B's ``test_lock_design``,
 ``test_ecc_tags``, ``test_tag_lock_errors``, ``test_s4_races`` and
 ``test_ecc_design`` pass 29 of 29 and part C's ``test_ecc`` and
-``test_scrub_busy`` 31 of 31. These were not rerun at e450eaa. The other
-modules of parts B, C and E, ``test_random`` among them, were not run.
+``test_scrub_busy`` 31 of 31, and ``test_random`` passes in parts B, C
+and E (12, 1 and 1 tests). These were not rerun at e450eaa. The other
+modules of part B (``test_counters``, ``test_xlate``,
+``test_coverage_gaps``, ``test_prefetch``, ``test_formal_cases``,
+``test_checkers``, ``test_isolation``), the X-start run and the unit
+suites were not run, and no unit testbench contains a changed module.
 
 Macros
 ------
