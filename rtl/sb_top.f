@@ -34,6 +34,11 @@ rtl/cache/sb_pipe_tail.sv
 rtl/cache/sb_way_state.sv
 rtl/cache/sb_tag_pipe.sv
 rtl/cache/sb_cache.sv
+rtl/top/sb_cache_qpc.sv
+rtl/top/sb_cache_cqc.sv
+rtl/top/sb_cache_srqc.sv
+rtl/top/sb_cache_mpt.sv
+rtl/top/sb_cache_mtt.sv
 rtl/top/sb_axi_master.sv
 rtl/top/sb_csr.sv
 rtl/top/sb_maint.sv

@@ -11,7 +11,7 @@ GRANULE_BITS = 64
 WAYS = 4
 
 # Instance paths below sb_top of each cache's tag RAM and data banks
-ENGINE_PATH = {"qpc": "u_qpc", "cqc": "u_cqc", "srqc": "u_srqc", "mpt": "u_mpt", "mtt": "u_mtt"}
+ENGINE_PATH = {cache: f"u_{cache}.u_cache" for cache in ("qpc", "cqc", "srqc", "mpt", "mtt")}
 TAG_RAM_PATH = "{engine}.u_array.u_tag_ram.mem_q"
 DATA_BANK_PATH = "{engine}.u_array.g_bank[{bank}].u_bank.mem_q"
 

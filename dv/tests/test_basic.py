@@ -313,7 +313,7 @@ class QueueCandidates:
 
     def __init__(self, env):
         self.env = env
-        self.queue = env.dut.u_qpc.u_dwq
+        self.queue = env.dut.u_qpc.u_cache.u_dwq
         self.rams = self.queue.g_rams
         self.ages = {}
         self.requests = []

@@ -17,7 +17,7 @@ class Probe:
 
     def __init__(self, env, cache, condition):
         self.count = 0
-        self.engine = getattr(env.dut, f"u_{cache}")
+        self.engine = getattr(env.dut, f"u_{cache}").u_cache
         self.condition = condition
         self.task = cocotb.start_soon(self._watch(env))
 

@@ -60,7 +60,7 @@ async def test_force_unlock_beside_lock_drop(dut):
     rng = random.Random(331)
     maint = MaintDriver(env)
     cache = "qpc"
-    pipe = dut.u_qpc.u_tag_pipe
+    pipe = dut.u_qpc.u_cache.u_tag_pipe
     ctx = CONFIGS[cache].ctx
 
     # The forced unlock's grant is internal, so each try moves the read-lock by the distance the last one
@@ -124,7 +124,7 @@ async def test_miss_beside_write_refetch(dut):
         inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
         env.model[cache].ecc_refetch(line, found=1)
         log_start = len(env.fill_log)
-        engine = getattr(dut, f"u_{cache}")
+        engine = getattr(dut, f"u_{cache}").u_cache
         pushes = Probe(env, cache, late_push)
         poisoned = Probe(env, cache, victim_poisoned)
         beside = Probe(env, cache, late_and_s3_push)
@@ -157,7 +157,7 @@ async def test_walk_beside_write_refetch(dut):
     maint = MaintDriver(env)
     cache = "cqc"
     cfg = CONFIGS[cache]
-    engine = dut.u_cqc
+    engine = dut.u_cqc.u_cache
 
     # The walk visits way 0 of every set first, one set a grant. Each set below holds a clean line with a
     # double-bit error in way 0, and its write is presented when the walk is a given number of sets short of

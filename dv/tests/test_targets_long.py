@@ -58,7 +58,7 @@ class GrantTrace:
         self.env = env
         self.cache = cache
         self.limit = limit
-        engine = getattr(env.dut, f"u_{cache}")
+        engine = getattr(env.dut, f"u_{cache}").u_cache
         self.front = engine.u_frontend
         self.resolve = engine.u_tag_pipe.u_resolve
         self.engine = engine

@@ -267,11 +267,7 @@ module sb_top
   assign qpc_rsp_valid_o = qpc_rsp_valid[NumClients-1:0];
   assign qpc_rsp_o = qpc_rsp[NumClients-1:0];
 
-  sb_cache #(
-      .CFG  (CfgQpc),
-      .req_t(qpc_req_t),
-      .rsp_t(qpc_rsp_t)
-  ) u_qpc (
+  sb_cache_qpc u_qpc (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .req_valid_i   (qpc_req_valid),
@@ -339,11 +335,7 @@ module sb_top
   assign cqc_rsp_valid_o = cqc_rsp_valid[NumClients-1:0];
   assign cqc_rsp_o = cqc_rsp[NumClients-1:0];
 
-  sb_cache #(
-      .CFG  (CfgCqc),
-      .req_t(cqc_req_t),
-      .rsp_t(cqc_rsp_t)
-  ) u_cqc (
+  sb_cache_cqc u_cqc (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .req_valid_i   (cqc_req_valid),
@@ -411,11 +403,7 @@ module sb_top
   assign srqc_rsp_valid_o = srqc_rsp_valid[NumClients-1:0];
   assign srqc_rsp_o = srqc_rsp[NumClients-1:0];
 
-  sb_cache #(
-      .CFG  (CfgSrqc),
-      .req_t(srqc_req_t),
-      .rsp_t(srqc_rsp_t)
-  ) u_srqc (
+  sb_cache_srqc u_srqc (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .req_valid_i   (srqc_req_valid),
@@ -483,11 +471,7 @@ module sb_top
   assign mpt_rsp_valid_o = mpt_rsp_valid[NumClients-1:0];
   assign mpt_rsp_o = mpt_rsp[NumClients-1:0];
 
-  sb_cache #(
-      .CFG  (CfgMpt),
-      .req_t(mpt_req_t),
-      .rsp_t(mpt_rsp_t)
-  ) u_mpt (
+  sb_cache_mpt u_mpt (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .req_valid_i   (mpt_req_valid),
@@ -556,11 +540,7 @@ module sb_top
   assign mtt_rsp_valid_o = mtt_rsp_valid[NumClients-1:0];
   assign mtt_rsp_o = mtt_rsp[NumClients-1:0];
 
-  sb_cache #(
-      .CFG  (CfgMtt),
-      .req_t(mtt_req_t),
-      .rsp_t(mtt_rsp_t)
-  ) u_mtt (
+  sb_cache_mtt u_mtt (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .req_valid_i   (mtt_req_valid),
