@@ -5,6 +5,7 @@
 #   make pnr-equiv UNIT=csr   routed netlist against the RTL (eqcheck)
 #   make pnr-unit UNIT=csr      the three in turn, then the summary
 #   make pnr                    every unit of PNR_UNITS, then the gate-level test
+#   make pnr-gate-engine ENGINE=mtt   gate-level test with one engine netlist in sb_top
 #
 # Engines are laid out at the reduced sizes of syn/pnr/tops, the other units
 # at full size. The settings of the flow are in syn/pnr/config.mk and the
@@ -193,3 +194,42 @@ pnr-gate:
 pnr-gate-rtl: SIM_RANDOM_START :=
 pnr-gate-rtl:
 	$(call sim_cocotb,$(PNR_GATE_DIR)/rtl,rtl/sb_top.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,)
+
+# pnr-gate-engine runs the same test with one engine (ENGINE) as its netlist
+# from make synth-engine, inside the RTL of the rest of sb_top, with our
+# models of the RAM macros. The run is timed by /usr/bin/time -v, whose
+# report is left in time.txt. pnr-gate-engines synthesizes and runs each
+# engine in turn, the smaller ones first, and fails at the end if any failed.
+PNR_GATE_ENGINES    := cqc mtt srqc mpt qpc
+PNR_GATE_ENGINE_DIR  = $(PNR_GATE_DIR)/$(ENGINE)
+
+.PHONY: pnr-gate-engine pnr-gate-engine-sim pnr-gate-engines
+
+pnr-gate-engine:
+	@case " $(PNR_GATE_ENGINES) " in *" $(ENGINE) "*) ;; *) echo "pnr: ENGINE must be one of $(PNR_GATE_ENGINES)"; exit 1;; esac
+	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time is not installed"; exit 1; }
+	@netlist=$(SYNTH_DIR)/$(ENGINE)/sb_cache_$(ENGINE).v; \
+	test -f $$netlist || { echo "pnr: no netlist $$netlist, run make synth-engine ENGINE=$(ENGINE) first"; exit 1; }; \
+	mkdir -p $(PNR_GATE_ENGINE_DIR); \
+	grep -v -x -F -e rtl/top/sb_cache_$(ENGINE).sv rtl/sb_top.f > $(PNR_GATE_ENGINE_DIR)/engine.f; \
+	test $$(wc -l < rtl/sb_top.f) -eq $$(( $$(wc -l < $(PNR_GATE_ENGINE_DIR)/engine.f) + 1 )) || \
+	  { echo "pnr: rtl/sb_top.f does not list rtl/top/sb_cache_$(ENGINE).sv once"; exit 1; }; \
+	printf '%s\n' $(PNR_CELL_MODELS) $(SB_ROOT)/dv/gate/sb_macro_models.sv $$(realpath $$netlist) >> $(PNR_GATE_ENGINE_DIR)/engine.f; \
+	cp $(SYNTH_DIR)/$(ENGINE)/commit $(PNR_GATE_ENGINE_DIR)/commit; \
+	echo "pnr: $(ENGINE) netlist of $$(cat $(PNR_GATE_ENGINE_DIR)/commit) inside sb_top"; \
+	/usr/bin/time -v -o $(PNR_GATE_ENGINE_DIR)/time.txt $(MAKE) --no-print-directory pnr-gate-engine-sim ENGINE=$(ENGINE); status=$$?; \
+	grep -E 'Elapsed|User time|System time|Maximum resident' $(PNR_GATE_ENGINE_DIR)/time.txt; exit $$status
+
+pnr-gate-engine-sim: SIM_RANDOM_START :=
+pnr-gate-engine-sim: SIM_TIMEOUT := 14400
+pnr-gate-engine-sim:
+	$(call sim_cocotb,$(PNR_GATE_ENGINE_DIR)/sim,$(PNR_GATE_ENGINE_DIR)/engine.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,-nospecify)
+
+pnr-gate-engines:
+	@failed=""; \
+	for engine in $(PNR_GATE_ENGINES); do \
+	  { $(MAKE) --no-print-directory synth-engine ENGINE=$$engine && \
+	    $(MAKE) --no-print-directory pnr-gate-engine ENGINE=$$engine; } || failed="$$failed $$engine"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: gate-level test failed for$$failed"; exit 1; fi; \
+	echo "pnr: gate-level test passed for every engine"

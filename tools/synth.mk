@@ -69,7 +69,7 @@ synth:
 
 synth-engine:
 	@case " $(SYNTH_ENGINES) " in *" $(ENGINE) "*) ;; *) echo "synth: ENGINE must be one of $(SYNTH_ENGINES)"; exit 1;; esac
-	$(call synth_run,$(ENGINE),sb_syn_$(ENGINE),rtl/sb_cache.f,syn/tops/sb_syn_$(ENGINE).sv)
+	$(call synth_run,$(ENGINE),sb_cache_$(ENGINE),rtl/sb_cache.f,rtl/top/sb_cache_$(ENGINE).sv)
 
 synth-engines:
 	@for engine in $(SYNTH_ENGINES); do $(MAKE) --no-print-directory synth-engine ENGINE=$$engine || exit 1; done
