@@ -1,4 +1,4 @@
-"""Gate-level test of the synthesized sb_top: out of reset from X, then misses, hits, a write-back and a lock."""
+"""Gate-level test of sb_top with synthesized units: out of reset from X, then misses, hits, write-backs and a lock."""
 
 import random
 
@@ -62,5 +62,34 @@ async def test_gate_miss_hit_writeback_lock(dut):
     unlock = env.write_unlock(3, target, random_entry(rng, "qpc"), full_mask("qpc"))
     await env.wait_done([unlock, waiter], 500, "the write-unlock and its waiter")
     assert unlock.status == ST_OK and waiter.status == ST_OK
+
+    await env.final_check(evict=False)
+
+
+@cocotb.test()
+async def test_gate_every_engine(dut):
+    """Every engine: a miss and its hit, then a dirty eviction with its write-back."""
+    env = Env(dut, seed=93, watchdog=3000, name="test_gate_every_engine", check_known=True)
+    await env.start()
+    await env.configure()
+    env.core.set_fixed_latency(40)
+
+    for cache in CACHES:
+        # Miss, then hit
+        index = env.index_of(cache, 5, 3)
+        miss = env.read(cache, 0, index)
+        await env.wait_done([miss], 2000, f"{cache} miss")
+        hit = env.read(cache, 1, index, expect_fixed=True)
+        await env.wait_done([hit], 100, f"{cache} hit")
+        assert miss.status == ST_OK and hit.status == ST_OK
+
+        # Dirty eviction
+        set_index = 9
+        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+        victim = CONFIGS[cache].line_from(set_index, 1)
+        miss = env.read(cache, 2, env.index_of(cache, set_index, 6))
+        await env.wait_done([miss], 2000, f"the fifth line of {cache} set {set_index}")
+        await env.wait_for(lambda: any(w.cache == cache and w.line == victim for w in env.writeback_log), 2000,
+                           f"{cache} write-back of line {victim:#x}")
 
     await env.final_check(evict=False)
