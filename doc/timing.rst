@@ -9,8 +9,11 @@ the synthesis versions of the RAM wrappers in ``syn/ram/``. The rest is built
 from standard cells.
 
 ``make synth`` synthesizes ``sb_top``. ``make synth-engines`` synthesizes each
-engine alone, through the wrapper tops in ``syn/tops/`` that fix the engine's
-configuration and types. Each run takes its sources from one commit (HEAD by
+engine alone, through the module that ``sb_top`` instances for it
+(``sb_cache_qpc`` and so on, in ``rtl/top/``), which fixes the engine's
+configuration and types. Before 724f4d1 the engines were synthesized through
+wrapper tops that left the maintenance outputs unconnected, so the logic that
+drives only those outputs was removed from the earlier engine rows. Each run takes its sources from one commit (HEAD by
 default) and leaves its reports in ``build/synth/NAME/``, with a summary in
 ``summary.rpt``. The commands are listed in ``tools/``.
 

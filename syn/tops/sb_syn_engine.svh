@@ -1,4 +1,4 @@
-// Body of the engine synthesis tops, which define the module name, configuration and types first
+// Body of the reduced engine tops for the layout, which define the module name, configuration and types first
 module `SB_SYN_MODULE
   import sb_pkg::*;
 (
