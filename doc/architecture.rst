@@ -45,6 +45,8 @@ Shared definitions             rtl/common/sb_pkg.sv            types, opcodes, s
 Primitives                     rtl/common/                     sb_fifo, sb_ram_1rw, sb_ram_1r1w,
                                                                sb_reset_sync
 Engine                         rtl/cache/sb_cache.sv           wiring of the units below
+Engine per context             rtl/top/sb_cache_qpc.sv and     ``sb_cache`` at one configuration, as
+                               so on                           ``sb_top`` instances it
 Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
 Tag and state pipeline         sb_tag_pipe, sb_s3_resolve,     S1 to S3 and S3 resolution, S4 and S5
                                sb_pipe_tail, sb_way_state,     (merge, data check, refetch, response),

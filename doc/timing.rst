@@ -90,7 +90,17 @@ QPC     530eb42  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps
 QPC     e641a35  553,566    70,041     322,796     -1,799    -4,689,315   +18 ps     384
 QPC     f62716d  553,445    70,063     322,998     -1,423    -9,607,532   +9 ps      675
 QPC     4795a5a  557,868    70,063     323,067     -1,488    -3,526,547   +102 ps    2,949
+CQC     724f4d1  200,168    26,429     71,890      -227      -4,688       +31 ps     154
+MTT     724f4d1  548,130    57,076     218,901     -410      -114,273     +77 ps     534
+SRQC    fb1517b  169,231    23,469     67,208      -312      -116,057     +86 ps     197
+MPT     fb1517b  319,333    37,820     123,018     -478      -457,719     +10 ps     320
+QPC     fb1517b  559,947    70,080     323,475     -1,393    -4,762,518   +29 ps     587
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
+
+The last five rows are the netlists of the engine gate-level test below,
+from ``make synth-engine`` through the engine modules. Their RTL is the same
+at 724f4d1 and fb1517b. Four other jobs shared the machine during those
+runs, so their times do not compare with the rows above.
 
 The sb_top rows were measured by ``make synth`` and the others by
 ``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
@@ -1159,24 +1169,57 @@ test checks that every control output is known from the first cycle out of
 reset and that every register reads its reset value. The second sends a
 miss and then a hit to QPC and to MTT, evicts a dirty QPC line and waits
 for its write-back, and takes a QPC read-lock with a read held behind it
-until the write-unlock. The reference model checks every response and
-every host write, as in the top-level suite.
+until the write-unlock. The third (from 74db9e8) sends a miss, its hit and
+a dirty eviction with its write-back to each engine in turn, because the
+second leaves CQC, SRQC and MPT idle. The reference model checks every
+response and every host write, as in the top-level suite, and the check
+that control outputs are known stays on through all three tests.
 
-=============================  =======  ===========  =================
-Run                            Commit   Tests        Make target
-=============================  =======  ===========  =================
-Five units as netlists         30556c4  2 of 2 pass  ``pnr-gate-units``
-RTL, as the control            4476505  2 of 2 pass  ``pnr-gate-rtl``
-=============================  =======  ===========  =================
+``make pnr-gate-engine ENGINE=NAME`` runs the same tests with one engine
+replaced by its full-size netlist from ``make synth-engine`` and the rest of
+``sb_top`` in RTL, with our models of the RAM macros
+(``dv/gate/sb_macro_models.sv``). ``sb_top`` instances every engine through
+a module of its own (``sb_cache_qpc`` and so on, in ``rtl/top/``), and the
+engine netlist is the synthesis of that module, so the netlist takes the
+module's place in the file list and ``sb_top`` is the shipped RTL. ``make
+pnr-gate-engines`` synthesizes and tests the five in turn. Each run below
+used one simulator thread and was timed by ``/usr/bin/time -v``. The wall
+and CPU times include the simulator's build of the netlist, and the machine
+was shared with four other jobs, so the times are only a guide.
 
-The engines have not been simulated as gates. The reduced engines exist
-only as layout tops, which ``sb_top`` does not take, and the release
-engines are only in the netlist of the whole ``sb_top`` (1,756,906 cells,
-217,288 registers, from ``make pnr-gate-synth`` at cc8d88b, which is
-``make synth``: netlist -1,714 ps, estimate +44 ps). ``make pnr-gate``
-runs the test on that netlist. The simulator had taken 15 GB by the time
-it reached the first test, on a machine of 24 GB shared with other jobs,
-so we stopped it, and it has not been run to the end.
+=============================  =======  =========  ===========  ==========  ===========  ========  =========
+Run                            Commit   Cells      Tests        From X      Peak memory  Wall      CPU
+=============================  =======  =========  ===========  ==========  ===========  ========  =========
+CQC netlist in sb_top          724f4d1  200,168    3 of 3 pass  pass        4.0 GiB      9:42      436 s
+SRQC netlist in sb_top         fb1517b  169,231    3 of 3 pass  pass        3.6 GiB      8:29      410 s
+MPT netlist in sb_top          fb1517b  319,333    3 of 3 pass  pass        5.6 GiB      11:28     652 s
+MTT netlist in sb_top          724f4d1  548,130    3 of 3 pass  pass        6.9 GiB      16:45     1,106 s
+QPC netlist in sb_top          fb1517b  559,947    3 of 3 pass  pass        5.2 GiB      19:34     1,063 s
+Five units as netlists         fb1517b  -          3 of 3 pass  pass        -            -         -
+RTL, as the control            74db9e8  -          3 of 3 pass  pass        -            -         -
+=============================  =======  =========  ===========  ==========  ===========  ========  =========
+
+The commit of an engine row is that of its netlist. The test is the one of
+74db9e8, and the RTL around the engine is the same at 724f4d1, 74db9e8 and
+fb1517b. "From X" is the first test. The make targets are
+``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
+``pnr-gate-rtl``. The five-unit run had passed the first two tests at
+30556c4 as well. Peak memory is the largest resident set of the run, in
+GiB. Every engine fitted the machine, so the reduced ``sb_top`` was not
+needed.
+
+The first MTT run was ended by the kernel's out-of-memory killer after 17
+minutes, at 6.1 GiB, in the third test, while other jobs filled the
+machine's memory. The simulator's make include reports such a kill as a
+wall-clock time-out, because both end with status 137. The row is the
+second run, beside which the five-unit run went.
+
+The netlist of the whole ``sb_top`` (1,756,906 cells, 217,288 registers,
+from ``make pnr-gate-synth`` at cc8d88b, which is ``make synth``: netlist
+-1,714 ps, estimate +44 ps) has not been simulated to the end. ``make
+pnr-gate`` runs the test on it. The simulator had taken 15 GB by the time
+it reached the first test, on a machine of 24 GB shared with other jobs, so
+we stopped it.
 
 What was not run
 ----------------

@@ -125,6 +125,7 @@ one at a time:
 | `make formal` | SymbiYosys proofs of the outstanding manager and the lock table |
 | `make synth`, `make synth-engines` | full-size synthesis and timing (outside CI) |
 | `make pnr SB_VENV=build/venv` | synthesis, place and route, and the equivalence check of every unit at two corners, then the gate-level test of sb_top (outside CI, see below) |
+| `make pnr-gate-engines SB_VENV=build/venv` | the gate-level test of sb_top with each engine's full-size netlist in turn, the rest in RTL (outside CI) |
 
 The tools and their versions, and which tool runs each step, are listed in
 `tools/README.rst`.
@@ -246,8 +247,9 @@ array has no top yet). The port delays are taken against the clock at one
 of the unit's registers, so that a unit's ports see the same clock tree as
 its neighbours would inside `sb_top`. Every unit is signed off at two
 corners, setup at WC and hold at BC, and its routed netlist is checked
-against its RTL by the equivalence checker. The gate-level test runs on the synthesized netlist of the whole
-`sb_top` at the release's sizes, since `sb_top` fixes the engine sizes.
+against its RTL by the equivalence checker. The gate-level test runs `sb_top`
+with one engine at a time as its full-size synthesized netlist, and with the
+five units around the engines as netlists.
 The figures and the pass criteria are in `doc/timing.rst` (Place and
 route).
 
@@ -291,7 +293,7 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
 | The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | maintenance engine (whole) and the QPC lock table, write-back buffer and retry queue (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +35 ps (write-back buffer); the retry queue's equivalence check ended without an answer (exit status 2); the other QPC units, SRQC, MPT, and the reruns of the other units under these constraints were not run to the end (see `doc/timing.rst`, Place and route) | pass (3 runs), miss (retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491) |
 | Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for three of the four runs under the present ones; the QPC retry queue ended without an answer (exit status 2) | pass (11), miss (1) | `make pnr-equiv UNIT=NAME` |
-| Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
@@ -436,11 +438,20 @@ Targets and sign-off
   its place on the tree, so a port is off from the unit's registers by up
   to the tree's skew (266 ps in the write-back buffer). No unit was run
   inside `sb_top`, so the wires between units are not timed. The
-  gate-level test covers the five units around the engines. The netlist of
-  the whole `sb_top` did not fit the machine's memory beside other jobs. At
+  gate-level test takes one engine netlist at a time, so no run has two
+  engines as gates, and the netlist of the whole `sb_top` did not fit the
+  machine's memory beside other jobs. At
   BC the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
   library (STA-1122), so a hold path through them may go untimed. Details
   are in `doc/timing.rst` (Place and route).
+- The engine gate-level runs take the synthesis netlists, not routed ones,
+  with no delays (`-nospecify`) and with our models of the RAM macros, so
+  they check the logic that synthesis built, not timing. The reduced engine
+  tops of the layout (`syn/pnr/tops/`) still leave the maintenance outputs
+  unconnected, so those layouts lack the logic that drives only those
+  outputs. A simulation ended by the kernel's out-of-memory killer is
+  reported by the make include as a wall-clock time-out, because both end
+  with status 137.
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
   every cycle, and the router writes the release RAM at every accept, taken
   or not, so that the release engine's select and close reach only the
