@@ -248,8 +248,8 @@ of the unit's registers, so that a unit's ports see the same clock tree as
 its neighbours would inside `sb_top`. Every unit is signed off at two
 corners, setup at WC and hold at BC, and its routed netlist is checked
 against its RTL by the equivalence checker. The gate-level test runs `sb_top`
-with one engine at a time as its full-size synthesized netlist, and with the
-five units around the engines as netlists.
+once with each engine as its full-size synthesized netlist, the rest in
+RTL, and once with the five units around the engines as netlists.
 The figures and the pass criteria are in `doc/timing.rst` (Place and
 route).
 
