@@ -126,7 +126,7 @@ pnr-equiv:
 	for macro in $(PNR_MACRO_LIBS); do libs="$$libs $(PNR_LIB_DIR)/$$macro.lib"; done; \
 	boxes=""; for macro in $(PNR_MACRO_LIBS); do boxes="$$boxes --lib $(PNR_LIB_DIR)/$$macro.lib"; done; \
 	( cd $$run/src && $(GATESYN) ref --top $$top $$boxes -o $$work/in/ref.v --findings $$work/findings.txt \
-	    $$(grep -v '^\s*$$' ../files.f) ) > $$work/ref.log 2>&1 || { tail -n 20 $$work/ref.log; echo "pnr: no reference for $(UNIT)"; exit 1; }; \
+	    $$(grep -v -e '^\s*$$' -e '^+incdir+' ../files.f) ) > $$work/ref.log 2>&1 || { tail -n 20 $$work/ref.log; echo "pnr: no reference for $(UNIT)"; exit 1; }; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \

@@ -54,6 +54,10 @@ foreach line [split [read $list_file] "\n"] {
   if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
     continue
   }
+  # gatesyn finds an include beside the file that includes it
+  if {[string match "+incdir+*" $line]} {
+    continue
+  }
   lappend sources $line
 }
 close $list_file
