@@ -53,14 +53,12 @@ def bank_of(set_index, way):
 
 
 def _resolve(dut, path):
+    # A generate block is looked up by its whole name, with the index, since
+    # a Verilator model that makes signals public for reading only has no
+    # array handle for the block
     handle = dut
     for part in path.split("."):
-        name, _, rest = part.partition("[")
-        handle = getattr(handle, name)
-        while rest:
-            number, _, rest = rest.partition("]")
-            handle = handle[int(number)]
-            rest = rest.lstrip("[")
+        handle = handle[part]
     return handle
 
 
