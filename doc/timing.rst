@@ -978,8 +978,8 @@ From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
 took. The RTL is the same in every one of them. The runs in this first
 table were made with the earlier constraints, which took the port delays
-against the clock at ``clk_i``. Only the maintenance engine has been run
-again under the present ones (second table).
+against the clock at ``clk_i``. Of these units, only the maintenance
+engine has been run again under the present ones (second table).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1003,16 +1003,21 @@ writes before the merge.
 Under the present constraints, with the port delays against a register's
 clock pin (the first table's columns, and the reference pin that each run
 took). The runs' own records name aaf033f, a commit with the same tree as
-0104491 that was since replaced on the branch:
+0104491 that was since replaced on the branch. The rows at e450eaa are
+later runs. Between the two commits the RTL of the engines, the
+maintenance engine and the prefetcher changed (the write queue's drain
+choice, the outstanding manager's command decode, a PID's index taken by a
+mask), so the two sets of rows are not of the same RTL:
 
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
+QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1072,16 +1077,21 @@ run again under them. We count it as a miss after these two runs. Its routed net
 buffers included, was still proved equal to its RTL, with the 410 macros
 compared at their pins (327 s).
 
-SRQC and MPT have not been laid out. At the reduced size their
+SRQC and MPT are laid out at the reduced size of CQC. At that size their
 configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.
-SRQC was started twice at the reduced size. The first run, with the virtual
-clock, was stopped after its clock tree step for the hold miss described
-above. The second, with the reference pin at 0104491, was stopped after
-38 minutes still in global placement, while the machine ran at a load of
-about 30 on eight cores with its memory full, because it could not have
-finished in the time left. MPT was not started. Their synthesis figures are
-in the table below.
+Two earlier SRQC runs were stopped. The first, with the virtual clock, was
+stopped after its clock tree step for the hold miss described above. The
+second, with the reference pin at 0104491, was stopped after 38 minutes
+still in global placement, while the machine ran at a load of about 30 on
+eight cores with its memory full. The third, at e450eaa, ran to the end in
+1,020 s beside other jobs at a load of about 20, and passes (second table).
+Hold repair added 191 buffers after the clock tree and 763 after global
+routing. Its worst setup path at WC runs from ``table_base_i[6]`` through
+the adder of the context address to ``ar_addr_o[55]``, a path from input
+to output that has the 1,200 ps which the two port budgets leave. Its worst
+hold path at BC is a tag pipeline stage (``s1_data_q[139]`` to
+``s2_data_q[139]``). MPT has not been laid out.
 
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
@@ -1097,6 +1107,7 @@ AXI         bb323c3    6,483    1,265      926.8       none
 Xlate       4b1a1ef    28,202   6,551      4,198.2     none
 CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
 SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+SRQC        e450eaa    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
@@ -1111,7 +1122,9 @@ QPC lock    0104491    1,024    168        158.2       none                     
 Rows marked * were synthesized from the working tree at b934f91 with the
 QPC unit tops as they were then committed in 4a32a4f. The RTL is the same.
 The SRQC synthesis netlist is -589 ps before buffering and the layout
-estimate +65 ps. Of the QPC units, the netlists before buffering are
+estimate +65 ps at 0104491, and -850 ps and +12 ps at e450eaa, where the
+worst path runs from the tag pipeline's ``s3_ctl_q`` into the outstanding
+manager's wake-up flags (``wake_pend_q``, 41 cells). Of the QPC units, the netlists before buffering are
 -1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
 -292 ps (retry queue) and met (front end, write-back buffer, lock table),
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
