@@ -1004,10 +1004,11 @@ Under the present constraints, with the port delays against a register's
 clock pin (the first table's columns, and the reference pin that each run
 took). The runs' own records name aaf033f, a commit with the same tree as
 0104491 that was since replaced on the branch. The rows at e450eaa are
-later runs. Between the two commits the RTL of the engines, the
-maintenance engine and the prefetcher changed (the write queue's drain
-choice, the outstanding manager's command decode, a PID's index taken by a
-mask), so the two sets of rows are not of the same RTL:
+later runs. Between the two commits the RTL of the engines changed (the
+write queue's drain choice, the outstanding manager's command decode, a
+PID's index taken by a mask), and the maintenance engine and the
+prefetcher took two helpers from the package, so the two sets of rows are
+not of the same RTL:
 
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
