@@ -1016,6 +1016,7 @@ Unit        Size                      Commit   Cells    Macros  Area (um2)  Rout
 Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
 SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
 MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
+CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
 QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
@@ -1096,7 +1097,13 @@ worst hold path at BC is a tag pipeline stage in SRQC (``s1_data_q[139]``
 to ``s2_data_q[139]``) and the read enable of a response router bank in
 MPT (``bank_re_q[0]`` to its register file).
 
-The runs at e450eaa took the reference pins below. Hold buffers are those
+CQC was laid out again at the reduced size under the present constraints,
+at 1449b0d, whose RTL and layout sources are those of e450eaa. Its
+synthesis netlist is the same as that of SRQC, cell for cell, but for the
+name of the top, so its layout came out the same as well, with the same
+figures. The context type does not reach the gates at this size.
+
+The runs at e450eaa and 1449b0d took the reference pins below. Hold buffers are those
 that repair added after the clock tree and after global routing, and the
 equivalence time is that of ``make pnr-equiv``, beside the layout's own.
 
@@ -1105,6 +1112,7 @@ Unit        Reference pin                                     Hold buffers  Equi
 ==========  ================================================  ============  ================
 SRQC        ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     312
 MPT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  127 + 363     591
+CQC         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     348
 ==========  ================================================  ============  ================
 
 Cells, area and macros are counted from the routed layout, without fill,
@@ -1123,6 +1131,7 @@ CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fa
 SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 SRQC        e450eaa    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 MPT         e450eaa    129,560  25,249     42,775.8    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+CQC         1449b0d    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
