@@ -927,9 +927,10 @@ of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. Each run ends with
 ``syn/pnr/signoff.tcl``, which writes the figures below after the flow's
 own extraction. The register block, prefetcher, maintenance engine, AXI
-master and translation unit are laid out whole at full size. CQC, MTT and
-QPC were laid out whole at the reduced size given in the README (Place and
-route). The QPC engine is now laid out by its units at release size
+master and translation unit are laid out whole at full size, and CQC,
+SRQC, MPT and MTT whole at the reduced size given in the README (Place and
+route). QPC was laid out whole at that size too, and is now laid out by
+its units at release size
 (``make pnr-unit UNIT=qpc_NAME``, tops in ``syn/pnr/tops/``), because even
 reduced it is 354,000 cells, nine times the 40,000 that a run should stay
 near.
@@ -1019,6 +1020,8 @@ MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,
 CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
 MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass    794
 CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
+Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
+AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
 QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
@@ -1117,6 +1120,8 @@ MPT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  127 + 363     591
 CQC         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     348
 MTT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  170 + 1,827   300
 CSR         ``count_inc_q[0]$_DFF_PN0_/CLK``                  none          12
+Prefetch    ``busy_q$_DFF_PN0_/CLK``                          none          3
+AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     none          6
 ==========  ================================================  ============  ================
 
 Cells, area and macros are counted from the routed layout, without fill,
@@ -1138,6 +1143,8 @@ MPT         e450eaa    129,560  25,249     42,775.8    12 fakeram7_64x256, 49 fa
 CQC         1449b0d    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 MTT         e450eaa    109,017  22,014     36,759.7    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64   3,927
 CSR         e450eaa    8,729    2,016      1,461.4     none
+Prefetch    e450eaa    4,702    515        497.9       none
+AXI         e450eaa    6,483    1,265      926.8       none                                                            5,145
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
