@@ -979,8 +979,8 @@ From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
 took. The RTL is the same in every one of them. The runs in this first
 table were made with the earlier constraints, which took the port delays
-against the clock at ``clk_i``. Of these units, only the maintenance
-engine has been run again under the present ones (second table).
+against the clock at ``clk_i``. Every unit of this table but QPC has been
+run again under the present ones (second table).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1022,6 +1022,7 @@ MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,
 CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
 Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
 AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
+Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass    216
 QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
@@ -1102,11 +1103,25 @@ worst hold path at BC is a tag pipeline stage in SRQC (``s1_data_q[139]``
 to ``s2_data_q[139]``) and the read enable of a response router bank in
 MPT (``bank_re_q[0]`` to its register file).
 
-CQC was laid out again at the reduced size under the present constraints,
-at 1449b0d, whose RTL and layout sources are those of e450eaa. Its
-synthesis netlist is the same as that of SRQC, cell for cell, but for the
-name of the top, so its layout came out the same as well, with the same
-figures. The context type does not reach the gates at this size.
+CQC, MTT and the five units at full size were laid out again under the
+present constraints, CQC at 1449b0d, whose RTL and layout sources are
+those of e450eaa, and the others at e450eaa. Every one of them passes. The
+CQC synthesis netlist is the same as that of SRQC, cell for cell, but for
+the name of the top, so its layout came out the same as well, with the
+same figures. The context type changes no gate at this size. Against the
+runs under the earlier constraints, the worst setup slack at WC fell by
+14 ps to 68 ps in the register block, prefetcher and AXI master, and rose
+by 19 ps in CQC, 180 ps in the translation unit and 207 ps in MTT. The
+worst hold slack at BC stayed between +17 ps and +37 ps. The RTL changed
+between those runs and these (CQC went from 203,760 routed cells to
+163,201), so the moves cannot be put down to the constraints alone. MTT's
+worst setup path at WC is now the tag pipeline's ``s3_ctl_q[18]`` to the
+address of a data bank macro. In the full-size units the worst setup paths
+at WC start at ports (the register block's ``paddr_i`` to ``prdata_o``,
+the AXI master's ``ar_valid_i[0]`` into its issue queue, and ``rst_ni`` to
+an output in the prefetcher and the translation unit). Hold repair added
+no buffer in the register block, prefetcher and AXI master, and one in the
+translation unit.
 
 The runs at e450eaa and 1449b0d took the reference pins below. Hold buffers are those
 that repair added after the clock tree and after global routing, and the
@@ -1119,9 +1134,10 @@ SRQC        ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     312
 MPT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  127 + 363     591
 CQC         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     348
 MTT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  170 + 1,827   300
-CSR         ``count_inc_q[0]$_DFF_PN0_/CLK``                  none          12
-Prefetch    ``busy_q$_DFF_PN0_/CLK``                          none          3
-AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     none          6
+CSR         ``count_inc_q[0]$_DFF_PN0_/CLK``                  0             12
+Prefetch    ``busy_q$_DFF_PN0_/CLK``                          0             3
+AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     0             6
+Xlate       ``client_q[0]$_DFFE_PP_/CLK``                     1             31
 ==========  ================================================  ============  ================
 
 Cells, area and macros are counted from the routed layout, without fill,
@@ -1145,6 +1161,7 @@ MTT         e450eaa    109,017  22,014     36,759.7    12 fakeram7_64x256, 19 fa
 CSR         e450eaa    8,729    2,016      1,461.4     none
 Prefetch    e450eaa    4,702    515        497.9       none
 AXI         e450eaa    6,483    1,265      926.8       none                                                            5,145
+Xlate       e450eaa    28,202   6,551      4,198.2     none
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
