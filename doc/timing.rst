@@ -1175,15 +1175,21 @@ QPC lock    0104491    1,024    168        158.2       none                     
 
 Rows marked * were synthesized from the working tree at b934f91 with the
 QPC unit tops as they were then committed in 4a32a4f. The RTL is the same.
-The SRQC synthesis netlist is -589 ps before buffering and the layout
-estimate +65 ps at 0104491, and -850 ps and +12 ps at e450eaa, where the
-worst path runs from the tag pipeline's ``s3_ctl_q`` into the outstanding
-manager's wake-up flags (``wake_pend_q``, 41 cells). Of the QPC units, the netlists before buffering are
+The rows at e450eaa and 1449b0d are the synthesis runs of the later
+layouts in the second table. The SRQC synthesis netlist is -589 ps before
+buffering and the layout estimate +65 ps at 0104491. At e450eaa the
+netlists of SRQC and CQC are -850 ps and their estimates +12 ps, MPT is
+-304 ps and +22 ps, and MTT -735 ps and +19 ps. In all four the worst path
+runs from the tag pipeline's ``s3_ctl_q`` into the outstanding manager's
+table and wake-up flags (``tail_q``, ``wake_pend_q``, 37 to 41 cells), and
+layout repair closes it (second table). The AXI master's netlist is
+-217 ps, and those of the register block, prefetcher and translation unit
+meet the clock. Of the QPC units, the netlists before buffering are
 -1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
 -292 ps (retry queue) and met (front end, write-back buffer, lock table),
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
-every port bit, and are given for the engines and where a unit's core is
-sized for them.
+every port bit, and are given for the later engine runs and where a
+unit's core is sized for them.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
