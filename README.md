@@ -219,8 +219,9 @@ The whole design is 1.66 million cells, so `make pnr` lays it out one unit
 at a time in the stock ASAP7 flow of OpenROAD-flow-scripts, with the
 settings in `syn/pnr/config.mk` and the constraints in
 `syn/pnr/constraints.sdc`. The register block, prefetcher, maintenance
-engine, AXI master and translation unit are laid out at full size. The
-engines are laid out at a reduced size, through the tops in `syn/pnr/tops/`:
+engine, AXI master and translation unit are laid out whole at full size.
+CQC, SRQC, MPT and MTT are laid out whole at a reduced size, through the
+tops in `syn/pnr/tops/`:
 
 | Setting | Release (QPC / CQC / SRQC / MPT / MTT) | Layout, every engine |
 |---|---|---|
@@ -289,8 +290,8 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | maintenance engine (whole) and the QPC lock table, write-back buffer and retry queue (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +35 ps (write-back buffer); the retry queue's equivalence check ended without an answer (exit status 2); the other QPC units, SRQC, MPT, and the reruns of the other units under these constraints were not run to the end (see `doc/timing.rst`, Place and route) | pass (3 runs), miss (retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for three of the four runs under the present ones; the QPC retry queue ended without an answer (exit status 2) | pass (11), miss (1) | `make pnr-equiv UNIT=NAME` |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer and retry queue (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the retry queue's equivalence check ended without an answer (exit status 2); the other QPC units and the reduced QPC engine were not run under these constraints (see `doc/timing.rst`, Place and route) | pass (11 runs), miss (retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 11 of the 12 runs under the present ones (the reduced engines in 300 s to 591 s); the QPC retry queue ended without an answer (exit status 2) | pass (19), miss (1) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
