@@ -1123,9 +1123,10 @@ an output in the prefetcher and the translation unit). Hold repair added
 no buffer in the register block, prefetcher and AXI master, and one in the
 translation unit.
 
-The runs at e450eaa and 1449b0d took the reference pins below. Hold buffers are those
-that repair added after the clock tree and after global routing, and the
-equivalence time is that of ``make pnr-equiv``, beside the layout's own.
+The runs at e450eaa and 1449b0d took the reference pins below. Hold
+buffers are those that repair added after the clock tree and after global
+routing, and the equivalence time is that of ``make pnr-equiv``, which
+comes on top of the layout's own.
 
 ==========  ================================================  ============  ================
 Unit        Reference pin                                     Hold buffers  Equivalence (s)
