@@ -1138,7 +1138,7 @@ MTT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  170 + 1,827   300
 CSR         ``count_inc_q[0]$_DFF_PN0_/CLK``                  0             12
 Prefetch    ``busy_q$_DFF_PN0_/CLK``                          0             3
 AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     0             6
-Xlate       ``client_q[0]$_DFFE_PP_/CLK``                     1             31
+Xlate       ``client_q[0]$_DFFE_PP_/CLK``                     1 + 0         31
 ==========  ================================================  ============  ================
 
 Cells, area and macros are counted from the routed layout, without fill,
