@@ -1045,9 +1045,10 @@ of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. Each run ends with
 ``syn/pnr/signoff.tcl``, which writes the figures below after the flow's
 own extraction. The register block, prefetcher, maintenance engine, AXI
-master and translation unit are laid out whole at full size. CQC, MTT and
-QPC were laid out whole at the reduced size given in the README (Place and
-route). The QPC engine is now laid out by its units at release size
+master and translation unit are laid out whole at full size, and CQC,
+SRQC, MPT and MTT whole at the reduced size given in the README (Place and
+route). QPC was laid out whole at that size too, and is now laid out by
+its units at release size
 (``make pnr-unit UNIT=qpc_NAME``, tops in ``syn/pnr/tops/``), because even
 reduced it is 354,000 cells, nine times the 40,000 that a run should stay
 near.
@@ -1096,8 +1097,8 @@ From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
 took. The RTL is the same in every one of them. The runs in this first
 table were made with the earlier constraints, which took the port delays
-against the clock at ``clk_i``. Only the maintenance engine has been run
-again under the present ones (second table).
+against the clock at ``clk_i``. Every unit of this table but QPC has been
+run again under the present ones (second table).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1121,16 +1122,29 @@ writes before the merge.
 Under the present constraints, with the port delays against a register's
 clock pin (the first table's columns, and the reference pin that each run
 took). The runs' own records name aaf033f, a commit with the same tree as
-0104491 that was since replaced on the branch:
+0104491 that was since replaced on the branch. The rows at e450eaa are
+later runs. Between the two commits the RTL of the engines changed (the
+write queue's drain choice, the outstanding manager's command decode, a
+PID's index taken by a mask), and the maintenance engine and the
+prefetcher took two helpers from the package, so the two sets of rows are
+not of the same RTL:
 
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
+MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
+CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
+MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass    794
+CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
+Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
+AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
+Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass    216
+QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1190,16 +1204,60 @@ run again under them. We count it as a miss after these two runs. Its routed net
 buffers included, was still proved equal to its RTL, with the 410 macros
 compared at their pins (327 s).
 
-SRQC and MPT have not been laid out. At the reduced size their
+SRQC and MPT are laid out at the reduced size of CQC. At that size their
 configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.
-SRQC was started twice at the reduced size. The first run, with the virtual
-clock, was stopped after its clock tree step for the hold miss described
-above. The second, with the reference pin at 0104491, was stopped after
-38 minutes still in global placement, while the machine ran at a load of
-about 30 on eight cores with its memory full, because it could not have
-finished in the time left. MPT was not started. Their synthesis figures are
-in the table below.
+Two earlier SRQC runs were stopped. The first, with the virtual clock, was
+stopped after its clock tree step for the hold miss described above. The
+second, with the reference pin at 0104491, was stopped after 38 minutes
+still in global placement, while the machine ran at a load of about 30 on
+eight cores with its memory full. At e450eaa both engines ran to the end
+and pass (second table), SRQC in 1,020 s and MPT in 1,214 s beside other
+jobs at a load of about 20. Neither needed much hold repair (below). In
+both the worst setup path at WC runs from ``table_base_i[6]`` through the
+adder of the context address to ``ar_addr_o`` (bits 55 and 39), a path from
+input to output that has the 1,200 ps which the two port budgets leave. The
+worst hold path at BC is a tag pipeline stage in SRQC (``s1_data_q[139]``
+to ``s2_data_q[139]``) and the read enable of a response router bank in
+MPT (``bank_re_q[0]`` to its register file).
+
+CQC, MTT and the five units at full size were laid out again under the
+present constraints, CQC at 1449b0d, whose RTL and layout sources are
+those of e450eaa, and the others at e450eaa. Every one of them passes. The
+CQC synthesis netlist is the same as that of SRQC, cell for cell, but for
+the name of the top, so its layout came out the same as well, with the
+same figures. The context type changes no gate at this size. Against the
+runs under the earlier constraints, the worst setup slack at WC fell by
+14 ps to 68 ps in the register block, prefetcher and AXI master, and rose
+by 19 ps in CQC, 180 ps in the translation unit and 207 ps in MTT. The
+worst hold slack at BC stayed between +17 ps and +37 ps. The RTL changed
+between those runs and these (CQC went from 203,760 routed cells to
+163,201), so the moves cannot be put down to the constraints alone. MTT's
+worst setup path at WC is now the tag pipeline's ``s3_ctl_q[18]`` to the
+address of a data bank macro. In the full-size units the worst setup paths
+at WC start at ports (the register block's ``paddr_i`` to ``prdata_o``,
+the AXI master's ``ar_valid_i[0]`` into its issue queue, and ``rst_ni`` to
+an output in the prefetcher and the translation unit). Hold repair added
+no buffer in the register block, prefetcher and AXI master, and one in the
+translation unit.
+
+The runs at e450eaa and 1449b0d took the reference pins below. Hold
+buffers are those that repair added after the clock tree and after global
+routing, and the equivalence time is that of ``make pnr-equiv``, which
+comes on top of the layout's own.
+
+==========  ================================================  ============  ================
+Unit        Reference pin                                     Hold buffers  Equivalence (s)
+==========  ================================================  ============  ================
+SRQC        ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     312
+MPT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  127 + 363     591
+CQC         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  191 + 763     348
+MTT         ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK``  170 + 1,827   300
+CSR         ``count_inc_q[0]$_DFF_PN0_/CLK``                  0             12
+Prefetch    ``busy_q$_DFF_PN0_/CLK``                          0             3
+AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     0             6
+Xlate       ``client_q[0]$_DFFE_PP_/CLK``                     1 + 0         31
+==========  ================================================  ============  ================
 
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
@@ -1215,6 +1273,14 @@ AXI         bb323c3    6,483    1,265      926.8       none
 Xlate       4b1a1ef    28,202   6,551      4,198.2     none
 CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
 SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+SRQC        e450eaa    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+MPT         e450eaa    129,560  25,249     42,775.8    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+CQC         1449b0d    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+MTT         e450eaa    109,017  22,014     36,759.7    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64   3,927
+CSR         e450eaa    8,729    2,016      1,461.4     none
+Prefetch    e450eaa    4,702    515        497.9       none
+AXI         e450eaa    6,483    1,265      926.8       none                                                            5,145
+Xlate       e450eaa    28,202   6,551      4,198.2     none
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
@@ -1228,12 +1294,21 @@ QPC lock    0104491    1,024    168        158.2       none                     
 
 Rows marked * were synthesized from the working tree at b934f91 with the
 QPC unit tops as they were then committed in 4a32a4f. The RTL is the same.
-The SRQC synthesis netlist is -589 ps before buffering and the layout
-estimate +65 ps. Of the QPC units, the netlists before buffering are
+The rows at e450eaa and 1449b0d are the synthesis runs of the later
+layouts in the second table. The SRQC synthesis netlist is -589 ps before
+buffering and the layout estimate +65 ps at 0104491. At e450eaa the
+netlists of SRQC and CQC are -850 ps and their estimates +12 ps, MPT is
+-304 ps and +22 ps, and MTT -735 ps and +19 ps. In all four the worst path
+runs from the tag pipeline's ``s3_ctl_q`` into the outstanding manager's
+table and wake-up flags (``tail_q``, ``wake_pend_q``, 37 to 41 cells), and
+layout repair closes it (second table). The AXI master's netlist is
+-217 ps, and those of the register block, prefetcher and translation unit
+meet the clock. Of the QPC units, the netlists before buffering are
 -1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
 -292 ps (retry queue) and met (front end, write-back buffer, lock table),
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
-every port bit, and are given where a unit's core is sized for them.
+every port bit, and are given for the later engine runs and where a
+unit's core is sized for them.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
