@@ -32,14 +32,13 @@ SUITE_PARTS := a b c d e
 SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_ecc,test_scrub_busy,test_targets,test_maint,test_capacity
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 
-# Coverage runs the same parts on one Verilator model, in which every signal
-# is public. With COVER_PUBLIC=1, verilator_public.vlt makes public only the
-# ports and the internal signals that tests read or write, and a test that
-# asks for any other then fails. That model has not yet run the whole suite,
-# and built with two jobs it needed 4.5 to 6 GB for each compiler, so it is
-# not the default.
+# Coverage runs the same parts on one Verilator model. verilator_read.vlt
+# lets the tests read every signal but write only the ports and the RAM
+# words, because Verilator settles again, after every input change, all the
+# logic that reads a writable signal. Loops of more than four passes are
+# kept as loops, since unrolled they tripled the model's C++.
 COVER_MODEL := $(DV_BUILD)/cover_model
-COVER_PUBLIC ?= 0
+COVER_VLT_ARGS := --unroll-count 4
 COVER_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 5 ] && n=5; echo $$n)
 
 # A whole run takes minutes, more on a loaded machine
@@ -128,13 +127,13 @@ targets:
 coverage: cover-model
 	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(addprefix cover-,$(SUITE_PARTS))
 
-# The model's C++ is compiled at -O1, and its slow code at -O0. On four jobs
-# that build took 22 CPU-minutes, against 51 at Verilator's default -Os, and
-# test_basic then ran in 287 CPU-seconds, against 295 on the -Os model.
+# The model's C++ is compiled at -O1, and its slow code at -O0, which
+# builds in less than half the CPU time of Verilator's default -Os and runs
+# as fast.
 cover-model: SIM_VLT_MAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
-cover-model: SIM_VLT_PUBLIC := $(if $(filter 1,$(COVER_PUBLIC)),$(SB_ROOT)/dv/tests/verilator_public.vlt)
+cover-model: SIM_VLT_PUBLIC := $(SB_ROOT)/dv/tests/verilator_read.vlt
 cover-model:
-	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),)
+	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),$(COVER_VLT_ARGS))
 
 clean:
 	rm -rf $(foreach part,$(SUITE_PARTS),$(DV_BUILD)/suite_$(part) $(DV_BUILD)/cover_$(part)) $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL)
