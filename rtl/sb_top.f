@@ -1,3 +1,4 @@
++incdir+rtl/top
 rtl/common/sb_pkg.sv
 rtl/common/sb_secded_pkg.sv
 rtl/common/sb_secded_enc.sv
