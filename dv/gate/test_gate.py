@@ -24,6 +24,24 @@ async def test_gate_out_of_reset(dut):
     await env.final_check(evict=False)
 
 
+async def miss_then_hit(env, cache):
+    index = env.index_of(cache, 5, 3)
+    miss = env.read(cache, 0, index)
+    await env.wait_done([miss], 2000, f"{cache} miss")
+    hit = env.read(cache, 1, index, expect_fixed=True)
+    await env.wait_done([hit], 100, f"{cache} hit")
+    assert miss.status == ST_OK and hit.status == ST_OK
+
+
+async def dirty_eviction(env, cache, set_index=9):
+    await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
+    victim = CONFIGS[cache].line_from(set_index, 1)
+    miss = env.read(cache, 2, env.index_of(cache, set_index, 6))
+    await env.wait_done([miss], 2000, f"the fifth line of {cache} set {set_index}")
+    await env.wait_for(lambda: any(w.cache == cache and w.line == victim for w in env.writeback_log), 2000,
+                       f"{cache} write-back of line {victim:#x}")
+
+
 @cocotb.test()
 async def test_gate_miss_hit_writeback_lock(dut):
     """QPC and MTT: a miss and its hit, a dirty eviction with its write-back, and a read-lock with its write-unlock."""
@@ -33,23 +51,9 @@ async def test_gate_miss_hit_writeback_lock(dut):
     await env.configure()
     env.core.set_fixed_latency(40)
 
-    # Miss, then hit
     for cache in ("qpc", "mtt"):
-        index = env.index_of(cache, 5, 3)
-        miss = env.read(cache, 0, index)
-        await env.wait_done([miss], 2000, f"{cache} miss")
-        hit = env.read(cache, 1, index, expect_fixed=True)
-        await env.wait_done([hit], 100, f"{cache} hit")
-        assert miss.status == ST_OK and hit.status == ST_OK
-
-    # Dirty eviction
-    set_index = 9
-    await fill_set_dirty(env, "qpc", set_index, [1, 2, 3, 4])
-    victim = CONFIGS["qpc"].line_from(set_index, 1)
-    miss = env.read("qpc", 2, env.index_of("qpc", set_index, 6))
-    await env.wait_done([miss], 2000, "the fifth line of the set")
-    await env.wait_for(lambda: any(w.cache == "qpc" and w.line == victim for w in env.writeback_log), 2000,
-                       f"write-back of line {victim:#x}")
+        await miss_then_hit(env, cache)
+    await dirty_eviction(env, "qpc")
 
     # Read-lock, a waiter behind it, and the write-unlock
     target = env.index_of("qpc", 12, 2)
@@ -75,21 +79,7 @@ async def test_gate_every_engine(dut):
     env.core.set_fixed_latency(40)
 
     for cache in CACHES:
-        # Miss, then hit
-        index = env.index_of(cache, 5, 3)
-        miss = env.read(cache, 0, index)
-        await env.wait_done([miss], 2000, f"{cache} miss")
-        hit = env.read(cache, 1, index, expect_fixed=True)
-        await env.wait_done([hit], 100, f"{cache} hit")
-        assert miss.status == ST_OK and hit.status == ST_OK
-
-        # Dirty eviction
-        set_index = 9
-        await fill_set_dirty(env, cache, set_index, [1, 2, 3, 4])
-        victim = CONFIGS[cache].line_from(set_index, 1)
-        miss = env.read(cache, 2, env.index_of(cache, set_index, 6))
-        await env.wait_done([miss], 2000, f"the fifth line of {cache} set {set_index}")
-        await env.wait_for(lambda: any(w.cache == cache and w.line == victim for w in env.writeback_log), 2000,
-                           f"{cache} write-back of line {victim:#x}")
+        await miss_then_hit(env, cache)
+        await dirty_eviction(env, cache)
 
     await env.final_check(evict=False)
