@@ -1012,6 +1012,7 @@ Maint       whole, full size          0104491  3,610   0       501.0       3,982
 QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+QPC DWQ     QPC unit, release size    e450eaa  87,946  90      19,187.4    96,354 of 96,354  0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 ==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1039,9 +1040,19 @@ between the registers of the RTL and of the routed netlist. The run is a
 miss until the netlist is proved. Giving the checker the reset, so that
 both sides start from the reset state, is the next thing to try. The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. The outstanding
-manager, response router and write queue were not started, and the tag
-pipeline with the array and way state has no top yet.
+because it could not have finished in the time left. The tag pipeline
+with the array and way state has no top yet.
+
+QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
+e450eaa. It routed with no violation and passes. The worst setup path at
+WC runs straight through the unit, from ``flight_line_i[83]`` to
+``room_o`` (+161.9 ps). The worst hold path at BC runs from
+``u_unit.g_rams.stage_line_q[2036]`` into a macro of the second RAM
+(+19.1 ps, just under the 20 ps that repair aims for). Hold repair found
+3,128 endpoints after the clock tree and 942 after global routing, and
+inserted 2,630 and 1,776 buffers. The setup skew at the end is 261 ps. The
+routed netlist was proved equal to its RTL in 199 s. The flow took 1,479 s,
+and its largest step peaked at 2.2 GB.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1104,6 +1115,7 @@ QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64     
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
 QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
 QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
+QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
