@@ -1005,15 +1005,16 @@ clock pin (the first table's columns, and the reference pin that each run
 took). The runs' own records name aaf033f, a commit with the same tree as
 0104491 that was since replaced on the branch:
 
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Unit        Size                      Commit   Cells   Macros  Area (um2)  Routed nets       DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610   0       501.0       3,982 of 3,982    0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-QPC lock    QPC unit, release size    0104491  1,466   0       191.1       1,688 of 1,688    0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493  45      7,339.7     29,633 of 29,633  0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732  36      12,693.6    39,479 of 39,479  0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-QPC DWQ     QPC unit, release size    e450eaa  87,946  90      19,187.4    96,354 of 96,354  0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
-==========  ========================  =======  ======  ======  ==========  ================  ===  ========  =======  ========  =======  ===========  ======  ========
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
+QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
+QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1053,6 +1054,15 @@ WC runs straight through the unit, from ``flight_line_i[83]`` to
 inserted 2,630 and 1,776 buffers. The setup skew at the end is 261 ps. The
 routed netlist was proved equal to its RTL in 199 s. The flow took 1,479 s,
 and its largest step peaked at 2.2 GB.
+
+QPC router is the response router ``sb_rsp_router`` with its nine ports and
+135 register files, laid out at e450eaa. It routed with no violation and
+passes. Its worst setup path at WC also runs straight through, from
+``s5_requester_i[0]`` to ``rsp_o[10461]`` (+311.3 ps). Hold repair found
+12,868 endpoints after the clock tree and 2,005 after global routing, and
+inserted 13,885 and 2,890 buffers. The setup skew at the end is 300 ps.
+The routed netlist was proved equal to its RTL in 187 s. The flow took
+2,772 s, and its largest step peaked at 3.5 GB.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1113,6 +1123,7 @@ QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 f
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
+QPC router  e450eaa    96,739   13,496     25,160.3    135 fakeregfile_32x46                                           24,819
 QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
 QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
 QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
