@@ -1012,6 +1012,7 @@ Maint       whole, full size          0104491  3,610    0       501.0       3,98
 QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
 QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
@@ -1038,8 +1039,24 @@ violation and meets setup at WC and hold at BC (reference pin
 Its equivalence check ended without an answer (exit status 2) after
 1,863 s, against 29 s for the write-back buffer, because it found no pairing
 between the registers of the RTL and of the routed netlist. The run is a
-miss until the netlist is proved. Giving the checker the reset, so that
-both sides start from the reset state, is the next thing to try. The front end was started at 0104491 and stopped in
+miss until the netlist is proved.
+
+We laid the retry queue out again at e450eaa, since the earlier routed
+netlist was gone, and it came out with the same figures. Three more checks
+were run by hand, and each ended again with exit status 2. On the synthesis
+netlist with a 900 s budget, the checker ran out of time and asked for the
+reset. With the reset held for one cycle, the routed netlist ended after
+3,134 s with 2,651 compare points unresolved, ``bind_ctl_o`` first. With
+the registers that no reset sets also allowed to start at any value after
+reset, it ended after 2,447 s with 2,199. None of the runs found an input
+sequence on which the two sides differ, and none found a pairing of their
+registers. The outputs named first, ``bind_ctl_o`` and ``bind_way_o``, show
+the control and way words of the bind slot whether the slot is valid or not,
+and those words have no reset. The settings are listed in ``tools/``
+(README, Layout, equivalence and the gate-level test). The retry queue stays
+a miss. The peak of a check was 2.3 GB.
+
+The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
 because it could not have finished in the time left. The tag pipeline
 with the array and way state has no top yet.
@@ -1128,6 +1145,7 @@ QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46     
 QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
 QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
+QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
@@ -1139,6 +1157,9 @@ estimate +65 ps. Of the QPC units, the netlists before buffering are
 -292 ps (retry queue) and met (front end, write-back buffer, lock table),
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
 every port bit, and are given where a unit's core is sized for them.
+At e450eaa the netlists before buffering are -1,914 ps (router), -1,153 ps
+(write queue) and -348 ps (retry queue), and the layout estimates +36 ps,
++54 ps and +26 ps.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
