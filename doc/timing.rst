@@ -1002,8 +1002,9 @@ writes before the merge.
 
 Under the present constraints, with the port delays against a register's
 clock pin (the first table's columns, and the reference pin that each run
-took). The runs' own records name aaf033f, a commit with the same tree as
-0104491 that was since replaced on the branch:
+took). For the rows at 0104491 the runs' own records name aaf033f, a
+commit with the same tree as 0104491 that was since replaced on the branch.
+The other rows name the commit that their synthesis took:
 
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1015,6 +1016,7 @@ QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,4
 QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
 QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
+QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1058,8 +1060,9 @@ a miss. The peak of a check was 2.3 GB.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. The tag pipeline
-with the array and way state has no top yet.
+because it could not have finished in the time left. It was not started
+again. The tag pipeline with the array and way state has no top yet, and
+neither has the outstanding manager of MTT at its 128 PIDs.
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
@@ -1080,6 +1083,16 @@ passes. Its worst setup path at WC also runs straight through, from
 inserted 13,885 and 2,890 buffers. The setup skew at the end is 300 ps.
 The routed netlist was proved equal to its RTL in 187 s. The flow took
 2,772 s, and its largest step peaked at 3.5 GB.
+
+QPC MSHR is the outstanding manager ``sb_mshr`` with its 64 PIDs, laid out
+at 2fd0ef4, whose RTL is that of e450eaa. It routed with no violation and
+meets setup at WC and hold at BC. Its worst setup path at WC runs straight
+through, from ``own_wait_i[3]`` to ``rel_ctl_o[18]`` (+287.8 ps). Hold
+repair found 5,019 endpoints after the clock tree and 3,161 after global
+routing, and inserted 8,602 and 6,188 buffers. The setup skew at the end
+is 334 ps. The routed netlist was proved equal to its RTL in 150 s, so
+the unit passes. The flow took 1,277 s, and its largest step peaked at
+3.9 GB.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1139,6 +1152,7 @@ MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fa
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
+QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
 QPC router  e450eaa    96,739   13,496     25,160.3    135 fakeregfile_32x46                                           24,819
 QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
@@ -1157,9 +1171,10 @@ estimate +65 ps. Of the QPC units, the netlists before buffering are
 -292 ps (retry queue) and met (front end, write-back buffer, lock table),
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
 every port bit, and are given where a unit's core is sized for them.
-At e450eaa the netlists before buffering are -1,914 ps (router), -1,153 ps
-(write queue) and -348 ps (retry queue), and the layout estimates +36 ps,
-+54 ps and +26 ps.
+At e450eaa (2fd0ef4 for the outstanding manager, with the same RTL) the
+netlists before buffering are -1,914 ps (router), -1,153 ps (write queue),
+-348 ps (retry queue) and -262 ps (outstanding manager), and the layout
+estimates +36 ps, +54 ps, +26 ps and +3 ps.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
@@ -1225,8 +1240,10 @@ What was not run
 * Hold is not timed by synthesis. It is timed at BC in the layout runs only.
 * The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
   were not laid out at their released sizes, and QPC at its released size
-  only by units, of which only the lock table, the write-back buffer and
-  the retry queue were run to the end of the layout.
+  only by units, of which the lock table, the write-back buffer, the retry
+  queue, the data write queue, the response router and the outstanding
+  manager were run to the end of the layout. The front end and the tag
+  pipeline with the array were not.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
