@@ -1017,6 +1017,7 @@ QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,4
 QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
 QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
+QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1060,9 +1061,22 @@ a miss. The peak of a check was 2.3 GB.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. It was not started
-again. The tag pipeline with the array and way state has no top yet, and
-neither has the outstanding manager of MTT at its 128 PIDs.
+because it could not have finished in the time left. The tag pipeline
+with the array and way state has no top yet, and neither has the
+outstanding manager of MTT at its 128 PIDs.
+
+QPC front is the front end ``sb_frontend``, run again at 1a57c01 (RTL of
+e450eaa) on a machine that was then lightly loaded. It routed with no
+violation and holds at BC, but misses setup at WC by 524.7 ps (TNS
+-408,835 ps). The worst path runs straight through the unit, from the
+input ``retry_free_i[0]`` to the output ``grant_mask_o[254]``, and takes
+1,720 ps through about 64 cells between the two 900 ps port budgets. The
+core is sized for its 40,052 pins (0.8% utilization), so a path from one
+edge to another crosses a wide die. This is a port-to-port path of the
+RTL, and whether the port budgets or the pin placement of a unit laid out
+alone should change for it was not looked at. No second run was made. The
+routed netlist was proved equal to its RTL in 28 s. The flow took 601 s,
+and its largest step peaked at 2.8 GB.
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
@@ -1242,8 +1256,8 @@ What was not run
   were not laid out at their released sizes, and QPC at its released size
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
-  manager were run to the end of the layout. The front end and the tag
-  pipeline with the array were not.
+  manager were run to the end of the layout, and the front end, which
+  misses setup. The tag pipeline with the array was not.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

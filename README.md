@@ -289,8 +289,8 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | maintenance engine (whole) and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +19 ps (data write queue); the retry queue's equivalence check ended without an answer (exit status 2), and again at e450eaa in three more checks, two of them from reset; the QPC front end, SRQC, MPT, and the reruns of the other units under these constraints were not run to the end (see `doc/timing.rst`, Place and route) | pass (6 runs), miss (retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491; data write queue, response router and outstanding manager at e450eaa and 2fd0ef4) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for six of the eight runs under the present ones (the data write queue in 199 s, the response router in 187 s, the outstanding manager in 150 s); the QPC retry queue ended without an answer (exit status 2) in both its runs, also from reset | pass (14), miss (2) | `make pnr-equiv UNIT=NAME` |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | maintenance engine (whole) and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +19 ps (data write queue); the retry queue's equivalence check ended without an answer (exit status 2), and again at e450eaa in three more checks, two of them from reset; the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; SRQC, MPT, and the reruns of the other units under these constraints were not run to the end (see `doc/timing.rst`, Place and route) | pass (6 runs), miss (retry queue, not proved; front end, setup) | `make pnr-unit UNIT=NAME` (0104491; data write queue, response router, outstanding manager and front end at e450eaa, 2fd0ef4 and 1a57c01) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for seven of the nine runs under the present ones (the data write queue in 199 s, the response router in 187 s, the outstanding manager in 150 s, the front end in 28 s); the QPC retry queue ended without an answer (exit status 2) in both its runs, also from reset | pass (15), miss (2) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, a write-back and a lock | passes | 2 of 2 tests pass with the register block, prefetcher, maintenance engine, AXI master and translation unit as synthesis netlists inside sb_top, at 30556c4; the engines were not simulated as gates (see `doc/timing.rst`, Gate-level test) | pass (engines not run) | `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -429,8 +429,9 @@ Targets and sign-off
   response router and the outstanding manager pass, and the retry queue
   meets timing with no violation but the equivalence checker ended without
   an answer on its routed netlist, also when both sides start from reset,
-  so it is not proved equal to its RTL. The front end has a top but was
-  not run to the end, and the tag pipeline with the array has no top. SRQC and MPT have not been laid out,
+  so it is not proved equal to its RTL. The front end routes with no violation and is proved equal, but misses
+  setup at WC by 525 ps on a path from `retry_free_i` straight through to
+  `grant_mask_o`. The tag pipeline with the array has no top. SRQC and MPT have not been laid out,
   and the units that passed under the earlier constraints, apart from the
   maintenance engine, have not been run again under the present ones. The
   reference register is the first that the timer lists, not one chosen for
