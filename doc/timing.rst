@@ -1165,6 +1165,7 @@ SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fa
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
+QPC front   1a57c01    17,784   82         2,554.6     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
