@@ -1144,6 +1144,11 @@ Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,9
 QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
+QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
+QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
+QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
+QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1168,12 +1173,71 @@ violation and meets setup at WC and hold at BC (reference pin
 Its equivalence check ended without an answer (exit status 2) after
 1,863 s, against 29 s for the write-back buffer, because it found no pairing
 between the registers of the RTL and of the routed netlist. The run is a
-miss until the netlist is proved. Giving the checker the reset, so that
-both sides start from the reset state, is the next thing to try. The front end was started at 0104491 and stopped in
+miss until the netlist is proved.
+
+We laid the retry queue out again at e450eaa, since the earlier routed
+netlist was gone, and it came out with the same figures. Three more checks
+were run by hand, and each ended again with exit status 2. On the synthesis
+netlist with a 900 s budget, the checker ran out of time and asked for the
+reset. With the reset held for one cycle, the routed netlist ended after
+3,134 s with 2,651 compare points unresolved, ``bind_ctl_o`` first. With
+the registers that no reset sets also allowed to start at any value after
+reset, it ended after 2,447 s with 2,199. None of the runs found an input
+sequence on which the two sides differ, and none found a pairing of their
+registers. The outputs named first, ``bind_ctl_o`` and ``bind_way_o``, show
+the control and way words of the bind slot whether the slot is valid or not,
+and those words have no reset. The settings are listed in ``tools/``
+(README, Layout, equivalence and the gate-level test). The retry queue stays
+a miss. The peak of a check was 2.3 GB.
+
+The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. The outstanding
-manager, response router and write queue were not started, and the tag
-pipeline with the array and way state has no top yet.
+because it could not have finished in the time left. The tag pipeline
+with the array and way state has no top yet, and neither has the
+outstanding manager of MTT at its 128 PIDs.
+
+QPC front is the front end ``sb_frontend``, run again at 1a57c01 (RTL of
+e450eaa) on a machine that was then lightly loaded. It routed with no
+violation and holds at BC, but misses setup at WC by 524.7 ps (TNS
+-408,835 ps). The worst path runs straight through the unit, from the
+input ``retry_free_i[0]`` to the output ``grant_mask_o[254]``, and takes
+1,720 ps through about 64 cells between the two 900 ps port budgets. The
+core is sized for its 40,052 pins (0.8% utilization), so a path from one
+edge to another crosses a wide die. This is a port-to-port path of the
+RTL, and whether the port budgets or the pin placement of a unit laid out
+alone should change for it was not looked at. No second run was made. The
+routed netlist was proved equal to its RTL in 28 s. The flow took 601 s,
+and its largest step peaked at 2.8 GB.
+
+QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
+e450eaa. It routed with no violation and passes. The worst setup path at
+WC runs straight through the unit, from ``flight_line_i[83]`` to
+``room_o`` (+161.9 ps). The worst hold path at BC runs from
+``u_unit.g_rams.stage_line_q[2036]`` into a macro of the second RAM
+(+19.1 ps, just under the 20 ps that repair aims for). Hold repair found
+3,128 endpoints after the clock tree and 942 after global routing, and
+inserted 2,630 and 1,776 buffers. The setup skew at the end is 261 ps. The
+routed netlist was proved equal to its RTL in 199 s. The flow took 1,479 s,
+and its largest step peaked at 2.2 GB.
+
+QPC router is the response router ``sb_rsp_router`` with its nine ports and
+135 register files, laid out at e450eaa. It routed with no violation and
+passes. Its worst setup path at WC also runs straight through, from
+``s5_requester_i[0]`` to ``rsp_o[10461]`` (+311.3 ps). Hold repair found
+12,868 endpoints after the clock tree and 2,005 after global routing, and
+inserted 13,885 and 2,890 buffers. The setup skew at the end is 300 ps.
+The routed netlist was proved equal to its RTL in 187 s. The flow took
+2,772 s, and its largest step peaked at 3.5 GB.
+
+QPC MSHR is the outstanding manager ``sb_mshr`` with its 64 PIDs, laid out
+at 2fd0ef4, whose RTL is that of e450eaa. It routed with no violation and
+meets setup at WC and hold at BC. Its worst setup path at WC runs straight
+through, from ``own_wait_i[3]`` to ``rel_ctl_o[18]`` (+287.8 ps). Hold
+repair found 5,019 endpoints after the clock tree and 3,161 after global
+routing, and inserted 8,602 and 6,188 buffers. The setup skew at the end
+is 334 ps. The routed netlist was proved equal to its RTL in 150 s, so
+the unit passes. The flow took 1,277 s, and its largest step peaked at
+3.9 GB.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1284,11 +1348,16 @@ Xlate       e450eaa    28,202   6,551      4,198.2     none
 MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
+QPC front   1a57c01    17,784   82         2,554.6     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
+QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
+QPC router  e450eaa    96,739   13,496     25,160.3    135 fakeregfile_32x46                                           24,819
 QPC WB      0104491    11,541   2,380      5,398.3     45 fakeregfile_32x46                                            5,594
 QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46                                            15,650
+QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
+QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
@@ -1309,6 +1378,10 @@ meet the clock. Of the QPC units, the netlists before buffering are
 and every layout estimate meets the clock (+16 ps to +738 ps). Pins count
 every port bit, and are given for the later engine runs and where a
 unit's core is sized for them.
+At e450eaa (2fd0ef4 for the outstanding manager, with the same RTL) the
+netlists before buffering are -1,914 ps (router), -1,153 ps (write queue),
+-348 ps (retry queue) and -262 ps (outstanding manager), and the layout
+estimates +36 ps, +54 ps, +26 ps and +3 ps.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
@@ -1407,8 +1480,10 @@ What was not run
 * Hold is not timed by synthesis. It is timed at BC in the layout runs only.
 * The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
   were not laid out at their released sizes, and QPC at its released size
-  only by units, of which only the lock table, the write-back buffer and
-  the retry queue were run to the end of the layout.
+  only by units, of which the lock table, the write-back buffer, the retry
+  queue, the data write queue, the response router and the outstanding
+  manager were run to the end of the layout, and the front end, which
+  misses setup. The tag pipeline with the array was not.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

@@ -292,8 +292,8 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer and retry queue (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the retry queue's equivalence check ended without an answer (exit status 2); the other QPC units and the reduced QPC engine were not run under these constraints (see `doc/timing.rst`, Place and route) | pass (11 runs), miss (retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 11 of the 12 runs under the present ones (the reduced engines in 300 s to 591 s); the QPC retry queue ended without an answer (exit status 2) | pass (19), miss (1) | `make pnr-equiv UNIT=NAME` |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; the retry queue's equivalence check ended without an answer (exit status 2) in both its runs, also from reset; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run (see `doc/timing.rst`, Place and route) | pass (14 runs), miss (QPC front end, setup; QPC retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 15 of the 17 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s); the QPC retry queue ended without an answer (exit status 2) in both its runs | pass (23), miss (2) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -428,11 +428,13 @@ Targets and sign-off
   saw the edge up to about 1 ns later through the unit's deep tree. The
   constraints now take the port delays against the clock at one of the
   unit's registers, and QPC is laid out by its units at release size. Of
-  these the lock table and the write-back buffer pass, and the retry queue
+  these the lock table, the write-back buffer, the data write queue, the
+  response router and the outstanding manager pass, and the retry queue
   meets timing with no violation but the equivalence checker ended without
-  an answer on its routed netlist, so it is not proved equal to its RTL. The front end, outstanding manager, response router
-  and write queue have tops but were not run to the end, and the tag
-  pipeline with the array has no top. SRQC and MPT have not been laid out,
+  an answer on its routed netlist, also when both sides start from reset,
+  so it is not proved equal to its RTL. The front end routes with no violation and is proved equal, but misses
+  setup at WC by 525 ps on a path from `retry_free_i` straight through to
+  `grant_mask_o`. The tag pipeline with the array has no top. SRQC and MPT have not been laid out,
   and the units that passed under the earlier constraints, apart from the
   maintenance engine, have not been run again under the present ones. The
   reference register is the first that the timer lists, not one chosen for
