@@ -99,6 +99,7 @@ MTT     724f4d1  548,130    57,076     218,901     -410      -114,273     +77 ps
 SRQC    fb1517b  169,231    23,469     67,208      -312      -116,057     +86 ps     197
 MPT     fb1517b  319,333    37,820     123,018     -478      -457,719     +10 ps     320
 QPC     fb1517b  559,947    70,080     323,475     -1,393    -4,762,518   +29 ps     587
+sb_top  303053b  1,830,374  225,403    810,097     -1,694    -14,259,385  +56 ps     1,373
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
 The last five rows are the netlists of the engine gate-level test below,

@@ -288,7 +288,7 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) in the clean-clone run at edfa6d8 | pass | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +56 ps / -1,694 ps at 303053b (the netlist's worst path is the QPC write queue's entry valids to its second line RAM's read address, over an unbuffered net of 45 macros); 225,403 registers, 1,830,374 cells, 10.3 GB peak; +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
