@@ -266,15 +266,15 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
 | Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at 530eb42) |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at 530eb42) |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at 530eb42) |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
 | nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` |
 | Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | 0 on every cache, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); at dead448, before the retry queue and write queue were resized, QPC refused 19,407 | pass | `make targets` (at 530eb42) |
-| The same with 30% writes | 0 | 0 on every cache, and no grant slot lost to any cause; at dead448 QPC refused 20,003 and MTT 9,118 | pass | `make targets` (at 530eb42) |
-| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` (at 530eb42) |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | 0 on every cache, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); at dead448, before the retry queue and write queue were resized, QPC refused 19,407 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
+| The same with 30% writes | 0 | 0 on every cache, and no grant slot lost to any cause; at dead448 QPC refused 20,003 and MTT 9,118 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
 | Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 692 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` (at 2ffed1b) |
 | Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 714 | pass | `make test` |
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
