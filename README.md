@@ -108,10 +108,10 @@ in one long Verilator build. Each step runs to its end whatever the others
 gave, with as many parallel jobs as `nproc` gives. At the end the run prints
 the wall and CPU time of every step and lists every failed test, row or
 task again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
-`make ci` after 6,900 s, which is below the CI slot's 120 minutes. At the
-CPU time of the last run a two-core machine would need more than that (see
-CI times and Known issues). With a venv in place, the targets can be run
-one at a time:
+`make ci` after 6,900 s, which is below the CI slot's 120 minutes. The
+last run's 202 minutes of CPU time would take a two-core machine about 101
+minutes, inside that limit (see CI times). With a venv in place, the
+targets can be run one at a time:
 
 | Target | What it does |
 |---|---|
@@ -170,49 +170,61 @@ The real times were taken on a machine shared with other jobs, so they are
 a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
-The figures below are from the clean-clone `.ci/run` at edfa6d8, with an
-empty HOME, on an eight-core machine that also ran a four-job model build and
-then one simulation in the run's first quarter hour, with the step times
-printed by the run itself. The earlier columns are the clean-clone runs at
-925dc1f and e641a35.
+The figures below are from the clean-clone `.ci/run` at 3b81d05, with an
+empty HOME, on an eight-core machine that also ran the full-length targets
+on the simulator (one process) in the run's first twenty minutes, with the
+step times printed by the run itself. The earlier columns are the
+clean-clone runs at e641a35 and edfa6d8.
 
-| Step | Wall at e641a35 (min) | CPU at 925dc1f (min) | CPU at e641a35 (min) | Wall at edfa6d8 (min) | CPU at edfa6d8 (min) |
-|---|---|---|---|---|---|
-| lint | | 2.4 | | 3.4 | 3.2 |
-| test | | 24.4 | | 16.1 | 42.1 |
-| elab | | 0.1 | | 0.2 | 0.2 |
-| formal | | 2.9 | | 2.5 | 6.3 |
-| mutants | | 57.4 | 94 | 5.2 | 36.1 |
-| coverage, beside the steps above | | 111.0 | 159 | 47.6 | 146.4 |
-| `make ci` | 58 | 198.2 | 290 | 47.6 | 234.3 |
+| Step | Wall at e641a35 (min) | CPU at e641a35 (min) | Wall at edfa6d8 (min) | CPU at edfa6d8 (min) | Wall at 3b81d05 (min) | CPU at 3b81d05 (min) |
+|---|---|---|---|---|---|---|
+| lint | | | 3.4 | 3.2 | 4.5 | 3.6 |
+| test | | | 16.1 | 42.1 | 20.0 | 52.9 |
+| elab | | | 0.2 | 0.2 | 0.2 | 0.2 |
+| formal | | | 2.5 | 6.3 | 2.3 | 6.3 |
+| mutants | | 94 | 5.2 | 36.1 | 5.4 | 37.1 |
+| coverage, beside the steps above | | 159 | 47.6 | 146.4 | 33.4 | 102.0 |
+| `make ci` | 58 | 290 | 47.6 | 234.3 | 33.5 | 202.0 |
 
 Only the totals and the two largest steps were kept from the run at
-e641a35. The whole `.ci/run` at edfa6d8 took 48.1 minutes of wall time and
-234.7 minutes of CPU time.
+e641a35. The whole `.ci/run` at 3b81d05 took 33.9 minutes of wall time and
+202.4 minutes of CPU time, which is about 101 minutes on two cores. The
+run misses the specification's half hour on eight cores by four minutes,
+and coverage is still the step that sets its length.
 
-Three changes made the cut. Every simulation on the simulator now runs on
-one thread (`SIM_THREADS`), where its default worker threads added 16% to
-the CPU time of two random mixes and saved no wall time. The mutant runner
-no longer runs the top-level suite's known issues after each row's test,
-runs each named test alone as its baseline, and proves the settled pairs
-and the maintenance pair with Bitwuzla (M040 went from 979 to about 60
-CPU-seconds). The coverage model is compiled at -O1, which took its build
-from 51 to 22 CPU-minutes on four jobs with no slower run.
+Four changes made the cut since e641a35. Every simulation on the simulator
+runs on one thread (`SIM_THREADS`), where its default worker threads added
+16% to the CPU time of two random mixes and saved no wall time. The mutant
+runner runs each named test alone as its baseline, no longer runs the
+known issues after each row, and proves the settled pairs and the
+maintenance pair with Bitwuzla (M040 went from 979 to about 60
+CPU-seconds). The coverage model is compiled at -O1 and its slow code at
+-O0, which builds in less than half the CPU time of Verilator's -Os and
+runs as fast.
 
-The test step's CPU time grew although its simulations got cheaper,
-because it now runs beside the coverage parts on a full machine and each
-simulation runs slower there. Coverage still sets the length of the run.
-Its five parts ran 35, 39, 32, 30 and 5 minutes on the Verilator model,
-one to four times as long as the same parts on the simulator in the same
-run. A profile of test_basic on that model put about half of its time in
-the logic that Verilator settles after a top-level input changes (the
-`ico` region). We have not yet counted how often a cycle of the cocotb
-testbench makes it settle that region. A model
-that makes public only the signals the tests touch
-(`COVER_PUBLIC=1`, with `dv/tests/verilator_public.vlt`) is in place but
-has not yet run the suite, because its build needed 4.5 to 6 GB for each
-compiler. The run misses the specification's half hour on eight cores, and
-234 minutes of CPU time would need about 117 minutes on two cores.
+The fourth is the coverage model's public signals. It made every signal
+public and writable (Verilator's `--public-flat-rw`), and Verilator settles
+again, after each change of a top-level input, all the logic that reads a
+signal that might have been written from outside, which was almost the
+whole design. The cocotb testbench changes inputs several times a cycle,
+and in test_basic.test_dirty_eviction that region was settled 105,588 times
+in about 13,100 cycles and took about 60% of the run. The model now lets the
+tests read every signal but write only the ports and the RAM words
+(`dv/tests/verilator_read.vlt`). Without the writable signals Verilator
+unrolled the checkers' loops over every pair of PIDs, which tripled the
+model's C++ and took its build to 70 CPU-minutes, so loops of more than four
+passes stay loops (`--unroll-count 4`). Run side by side on the same
+machine, test_dirty_eviction took 50 CPU-seconds on the new model and 100
+on the old one (built at edfa6d8). The five coverage parts now ran 20, 23,
+21, 17 and 4 minutes, against 35, 39, 32, 30 and 5 at edfa6d8, and the
+model's build took under six minutes on eight jobs.
+
+The test step's CPU time grew with the same 271 tests, because it runs
+beside the coverage build and parts, and each simulation runs slower on the
+full machine. Alone, the `make test` above took 18.5 CPU-minutes. A
+two-core machine runs no more jobs than it has cores, so it would likely
+spend less than the 202 minutes measured here, but a two-core run has not
+been made.
 
 ## Place and route
 
@@ -259,9 +271,9 @@ route).
 Figures from the commit of this release, unless a row names another commit.
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
-the share of writes. The clean-clone `.ci/run` at edfa6d8 (lint, test,
-elab, formal and mutants, with coverage beside them) took 48 minutes and
-235 minutes of CPU time on an eight-core machine (see CI times).
+the share of writes. The clean-clone `.ci/run` at 3b81d05 (lint, test,
+elab, formal and mutants, with coverage beside them) took 34 minutes and
+202 minutes of CPU time on an eight-core machine (see CI times).
 
 | Figure | Target | Measured | Result | Make target |
 |---|---|---|---|---|
@@ -280,12 +292,12 @@ elab, formal and mutants, with coverage beside them) took 48 minutes and
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 271 passed, none failed, in the clean-clone `.ci/run` at edfa6d8 (empty HOME); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
+| Top-level and unit tests | all pass | 271 passed, none failed, in the clean-clone `.ci/run` at 3b81d05 (empty HOME); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
 | Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open, in the clean-clone run at edfa6d8. M002, M006, M014 and M100 left the table when the shared command decode removed their lines, and M105 to M108 were drawn from the changed lines | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.5 minutes of wall time and 6.3 minutes of CPU time, in the clean-clone run at edfa6d8 | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.6% (2,893 of 2,906), branches 93.5% (14,827 of 15,850), with the six exclusions of `dv/coverage/rtl_exclusions.txt`, in the clean-clone run at edfa6d8 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) in the clean-clone run at edfa6d8 | pass | `make coverage` |
+| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open, in the clean-clone run at 3b81d05. M002, M006, M014 and M100 left the table when the shared command decode removed their lines, and M105 to M108 were drawn from the changed lines | pass | `make mutants` |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.3 minutes of wall time and 6.3 minutes of CPU time, in the clean-clone run at 3b81d05 | pass | `make formal` |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.6% (2,900 of 2,913), branches 93.9% (14,991 of 15,960), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code), in the clean-clone run at 3b81d05 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) in the clean-clone run at 3b81d05 | pass | `make coverage` |
 | Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
 | The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +56 ps / -1,694 ps at 303053b (the netlist's worst path is the QPC write queue's entry valids to its second line RAM's read address, over an unbuffered net of 45 macros); 225,403 registers, 1,830,374 cells, 10.3 GB peak; +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
@@ -363,11 +375,12 @@ Features and behaviour
   asked cycle (row 34) are checked only by the write queue's assertions and
   by test_write_queue_idle_candidate.
 
-- CI does not yet fit a two-core machine. The clean-clone run at edfa6d8
-  took 234 minutes of CPU time on eight cores, which is about 117 minutes
-  on two, past the 115 minutes after which `.ci/run` stops `make ci`. The
-  coverage step is most of it (146 minutes), and its cost is in the
-  Verilator model's runs (see CI times).
+- CI misses the specification's half hour on eight cores. The clean-clone
+  run at 3b81d05 took 33.9 minutes, and coverage, the longest step, took
+  33.4 minutes and 102 of the run's 202 minutes of CPU time. That CPU time
+  is about 101 minutes on two cores, inside the 115 minutes after which
+  `.ci/run` stops `make ci` but with a margin of only 14 minutes, and a
+  two-core run has not been made (see CI times).
 - The testbench samples its ports each cycle through the bit string of the
   simulator handle (`handle._handle`), which is not a public cocotb call,
   to skip building a value object per read. That change, with the clock
@@ -468,14 +481,6 @@ Targets and sign-off
   80 s, M088 in 116 s). The argument that one byte stands for any width is
   given in `dv/mutants/README.rst` (Equivalence proofs). A proof's limit is
   still 1,800 s.
-- `make ci` misses the specification's half hour on eight cores (38.8
-  minutes for the clean-clone `.ci/run` at 925dc1f), and its 198 minutes
-  of CPU time leave a two-core machine only a thin margin under the CI
-  slot's 120 minutes (see CI times). Coverage is the longest step (38.5
-  minutes, 111 of CPU time), then the mutants (57 of CPU time). A smaller
-  Verilator model (fewer signals made public to the testbench) was not
-  tried, because the tests reach into the tag RAMs and pipelines to plant
-  errors.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
