@@ -86,7 +86,7 @@ requests wait on it. It is written in SystemVerilog for one clock of
 | `dv/murphi/` | protocol models (`make model`) |
 | `dv/gate/` | the gate-level test and simulation models of the platform's macros |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
-| `syn/` | constraints, synthesis RAM mapping and engine tops, and in `syn/pnr/` the layout settings, constraints and reduced engine tops |
+| `syn/` | constraints and synthesis RAM mapping, and in `syn/pnr/` the layout settings, constraints and reduced engine tops |
 | `sw/include/` | register header |
 | `tools/` | everything that names the team's simulator, synthesis, router and equivalence tools |
 
@@ -463,9 +463,11 @@ Targets and sign-off
 - The engine gate-level runs take the synthesis netlists, not routed ones,
   with no delays (`-nospecify`) and with our models of the RAM macros, so
   they check the logic that synthesis built, not timing. The reduced engine
-  tops of the layout (`syn/pnr/tops/`) still leave the maintenance outputs
-  unconnected, so those layouts lack the logic that drives only those
-  outputs. A simulation ended by the kernel's out-of-memory killer is
+  layouts recorded so far were made from tops that left the maintenance
+  outputs unconnected, so they lack the logic that drives only those
+  outputs. The tops in `syn/pnr/tops/` now share the engine modules' body
+  and connect them (layout synthesis of CQC at the reduced size: 128,984
+  cells), but no layout has been run from them yet. A simulation ended by the kernel's out-of-memory killer is
   reported by the make include as a wall-clock time-out, because both end
   with status 137.
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
