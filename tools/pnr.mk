@@ -18,7 +18,8 @@ PNR_CORES    ?= 3
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_SDC      := syn/pnr/constraints.sdc
 PNR_ENGINES  := qpc cqc srqc mpt mtt
-PNR_QPC_UNITS := qpc_front qpc_mshr qpc_router qpc_wb qpc_dwq qpc_retry qpc_lock
+PNR_QPC_UNITS := qpc_front qpc_tag qpc_mshr qpc_router qpc_wb qpc_dwq qpc_retry qpc_lock
+PNR_PART_UNITS := $(PNR_QPC_UNITS) mtt_mshr
 PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
 PNR_EQ_WALL  ?= 3600
 UNIT         ?= csr
@@ -53,9 +54,9 @@ pnr-summary:
 	cat $(PNR_DIR)/$(UNIT).rpt; exit $$status
 
 # Unit name to top and file list
-pnr_top = $(or $(if $(filter csr,$(1)),sb_csr),$(if $(filter prefetch,$(1)),sb_prefetch),$(if $(filter maint,$(1)),sb_maint),$(if $(filter axi,$(1)),sb_axi_master),$(if $(filter xlate,$(1)),sb_xlate),$(if $(filter $(PNR_ENGINES) $(PNR_QPC_UNITS),$(1)),sb_pnr_$(1)))
-pnr_list = $(if $(filter $(PNR_ENGINES) $(PNR_QPC_UNITS),$(1)),rtl/sb_cache.f,rtl/sb_top.f)
-pnr_extra = $(if $(filter $(PNR_ENGINES),$(1)),syn/pnr/tops/sb_pnr_pkg.sv syn/pnr/tops/sb_pnr_$(1).sv,$(if $(filter $(PNR_QPC_UNITS),$(1)),syn/pnr/tops/sb_pnr_$(1).sv))
+pnr_top = $(or $(if $(filter csr,$(1)),sb_csr),$(if $(filter prefetch,$(1)),sb_prefetch),$(if $(filter maint,$(1)),sb_maint),$(if $(filter axi,$(1)),sb_axi_master),$(if $(filter xlate,$(1)),sb_xlate),$(if $(filter $(PNR_ENGINES) $(PNR_PART_UNITS),$(1)),sb_pnr_$(1)))
+pnr_list = $(if $(filter $(PNR_ENGINES) $(PNR_PART_UNITS),$(1)),rtl/sb_cache.f,rtl/sb_top.f)
+pnr_extra = $(if $(filter $(PNR_ENGINES),$(1)),syn/pnr/tops/sb_pnr_pkg.sv syn/pnr/tops/sb_pnr_$(1).sv,$(if $(filter $(PNR_PART_UNITS),$(1)),syn/pnr/tops/sb_pnr_$(1).sv))
 pnr_check_unit = @test -n "$(call pnr_top,$(UNIT))" || { echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1; }
 
 # Synthesis against the layout constraints, in build/pnr/synth/UNIT
