@@ -33,14 +33,17 @@ Two slacks are given for every run.
 A path that fails the netlist slack but passes the estimate is still worth a
 look, because its margin rests on buffering that has not been done yet.
 
-Results
--------
+Synthesis runs
+--------------
 
-The rows of this table were run with ``SYNTH_MEMORY_LIMIT=16384``, because at
+The table lists every synthesis run in the order it was made, and the
+sections after it follow the changes that the runs led to, so the last row
+of each engine and of ``sb_top`` is the one that counts for the RTL it
+names. The early rows were run with ``SYNTH_MEMORY_LIMIT=16384``, because at
 the default of 4,096 bits the run stopped on the QPC response FIFOs. Since the
 FIFOs and the data write queue moved to RAMs, both targets run at the default
-(see the next section). Other designers were committing to the RTL during the
-runs, so each row names its own commit.
+(see the next section). The RTL changed between runs, so each row names its
+own commit.
 
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 Run     Commit   Cells      Registers  Area (um2)  WNS (ps)  TNS (ps)     Estimate   Time (s)
@@ -116,10 +119,9 @@ two QPC rows are from after the retry queue registered its push and resolve
 (f7667f9) and after the S3 bank read went ahead of the outcome (eb685fb). The R and B
 registers of commit 2625105 sit in ``sb_axi_master``, which the engine runs
 do not contain, so those runs still time ``r_valid_i`` as a port with 900 ps
-of input delay and still list it first. ``make synth`` has not been run
-since, so the effect of those registers on the whole design is not yet
-measured. The whole design peaked at 6.5 GB.
-The last row is the whole design at the commit of this release, after the R
+of input delay and still list it first. The whole design peaked at 6.5 GB
+at eb685fb.
+The sb_top row at 83c4eca is the whole design after the R
 and B registers, the registered retry queue and the replay change. Its worst
 netlist paths are the QPC release engine's PID select to the line RAM read
 address (-1,963 ps, depth 31) and the QPC S3 control word to the data bank
@@ -236,8 +238,7 @@ take 900 ps of port delay. Inside ``sb_top`` the table base comes from a
 register and the path is not among the estimate's worst, so it was left as
 it is.
 
-The last row is ``make synth`` at 0fa0d09, the final figures of this
-release. It has both fixes and the ECC branch (at da8145f, with the refetch
+The sb_top row at 0fa0d09 is ``make synth`` after both fixes. It has both fixes and the ECC branch (at da8145f, with the refetch
 after a double-bit error) and the throughput branch (at 9209e7e) merged. It
 does not have the formal branch's change to ``sb_mshr`` and
 ``sb_lock_table``, which reached the ECC branch later (880f1f2), because the
