@@ -1,22 +1,26 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and kept only the faults they could
-show. Rows 1 to 13 are that review. Rows a to f come from a second review of
-the contract, and each of them is now a design rule (``doc/architecture.rst``,
-Hazard rules).
+Each row below is a failing case found by review or by test, with what was
+done about it and the test or run that covers it now. Rows 1 to 13 come from
+a review of the plan before the design work, in which every fault was shown
+on a concrete case. Rows a to f come from a second review of the contract,
+and each of them is now a design rule (Architecture, Hazard rules). Rows 14
+to 20 come from a review of the RTL, the protocol models and the top-level
+tests, rows 21 to 24 from the lock tests, row 25 from a review of client
+isolation and row 26 from moving the response FIFOs into RAMs. Rows 27 to 32
+come from directed tests of double-bit tag errors beside locks and of QPC
+capacity, and rows 33 to 41 from a review of the retry queue and write queue
+sizing against the specification.
 
-The last column names the test or run that covers the case. A name marked
-"planned" belongs to a feature that is not yet built, and its test is listed
-in the test plan. Rows 14 to 20 were added later, from a review of the RTL,
-the protocol models and the top-level tests, rows 21 to 24 came from
-building and testing locks, and row 25 from a review of client isolation.
-Rows 27 to 32 came from directed tests of double-bit tag errors beside
-locks and of QPC capacity. Rows 27 to 31 are fixed, and row 32 is a case
-that the Architecture (RAMs) now places outside the throughput target. Rows
-33 to 41 come from a review of the retry queue and write queue sizing for
-the throughput target, made from the specification before the RTL change.
+Every case is closed in the RTL or the documents. Rows 26 and 33 need no
+RTL change, for the reasons given in the row. Row 32 is a stream that the
+Architecture (RAMs) places outside the throughput target, and its test,
+test_qpc_one_bank_writes, is the one test on the known-issue list.
+
+The last column names tests of dv/tests unless it names a unit testbench.
+The message model and the pipeline model are the two protocol models of
+``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -126,17 +130,18 @@ the throughput target, made from the specification before the RTL change.
      - lost response
      - The grant needs a free slot for every request in S1 to S4 plus the one
        granted.
-     - test_pid_exhaustion_full_rate; test_ecc_double_clean_full_pipe
-       planned
+     - test_pid_exhaustion_full_rate, test_ecc_double_clean_full_pipe
    * - 12
      - QPC at one request per cycle and 15% misses holds 53 PIDs on average,
        standard deviation 6.7 to 7.3, so the pool is empty a few percent of
        the time and an eight-entry retry queue fills in tens of cycles.
      - requirement at risk
-     - The loads stay those the PID sizing assumed, the retry queue has 16
-       entries sized in the budgets, and the target is measured with client
-       traffic only as a count of refused cycles. A miss is listed.
-     - test_throughput_per_cache (known issue)
+     - The loads stay those the PID sizing assumed, and the retry queue has
+       40 entries (48 in MTT), sized in the Architecture (Budgets). The
+       target is measured with client traffic only, as a count of refused
+       cycles, and none is refused.
+     - test_throughput_per_cache (``make test``), test_throughput_long
+       (``make targets``)
    * - 13
      - Back-to-back writes to one QP keep reading the same single-port bank,
        the write queue never drains and throughput halves at 0% misses.
@@ -255,9 +260,9 @@ the throughput target, made from the specification before the RTL change.
      - timing
      - R and B are registered in the AXI master, the retry push and resolve
        are registered, and the bank, write-queue and write-back reads start
-       ahead of the S3 outcome. The remaining paths are listed in the timing
-       report.
-     - ``make synth`` (see the timing report)
+       ahead of the S3 outcome. The remaining paths are listed in the Timing
+       document.
+     - ``make synth``, ``make synth-engines``
    * - 21
      - Client A holds QPC line L, and B's read-lock of L waits behind it with
        other clients' requests. A unlocks, and B's read of L, granted while
@@ -278,8 +283,8 @@ the throughput target, made from the specification before the RTL change.
        chain.
      - protocol violation
      - The read-lock is answered in a hold cycle at the walk's close, with the
-       line locked (protocol-model rule 1). The Chain release section exempts
-       it from ``f+n+3`` and counts the entries kept behind the new lock as
+       line locked (protocol-model rule 1). The Interface (Chain release)
+       exempts it from ``f+n+3`` and counts the entries kept behind the new lock as
        walk cycles with no response.
      - test_lock_in_chain_owner_entries, test_model_lock_resp
    * - 23
@@ -292,8 +297,8 @@ the throughput target, made from the specification before the RTL change.
        unlock that cannot be granted yet. The unlock lane itself waits for
        room in the two-entry stage through which a write-unlock with
        requests behind its lock hands its line to the release engine when a
-       fill beat takes the line RAM. Both are listed in the Arbitration
-       section and in Freedom from deadlock.
+       fill beat takes the line RAM. Both are listed in the Interface
+       (Arbitration, and Freedom from deadlock).
      - test_lock_contention_stream
    * - 24
      - A read-lock waits on its line's write-back with other requests behind
@@ -318,7 +323,7 @@ the throughput target, made from the specification before the RTL change.
      - While the head waits only for its own client's room, a later entry
        whose client has room, with a PID free and no older entry of its line
        in the queue, replays or binds ahead of it and leaves a hole. The rule
-       is in the Isolation section of the specification.
+       is in the Interface (Isolation).
      - test_slow_client_replays, test_retry_pass_stuck_head
    * - 26
      - The response FIFOs move into RAMs with one read port each. Two client
@@ -327,12 +332,13 @@ the throughput target, made from the specification before the RTL change.
        late, and a released response queued there misses the ``f+n+3``
        bound.
      - requirement at risk
-     - None in the RTL. The Chain release section counts the bound only for
-       responses that reach a port holding at most one queued response, which
-       already excludes ports that carry other responses. The late
-       port-cycles were counted in the router's unit testbench (32 in 3,000
-       cycles under heavy back-pressure, none with ready clients).
-     - test_rsp_router (dv/unit/rsp_router), test_chain_release_bound
+     - None in the RTL. The Interface (Chain release) counts the bound only
+       for responses that reach a port holding at most one queued response,
+       which already excludes ports that carry other responses. The router's
+       unit testbench logs the late port-cycles (32 in 3,000 cycles under
+       heavy back-pressure) and fails on any with ready clients.
+     - test_router_ready_clients and test_router_backpressure
+       (dv/unit/rsp_router), test_chain_release_bound
    * - 27
      - Client 0 holds the lock of a dirty QPC line, and a hit on another way
        of the set finds two flipped bits in the locked way's tag. The
@@ -406,7 +412,7 @@ the throughput target, made from the specification before the RTL change.
      - requirement missed
      - The retry queue has 40 slots (48 in MTT), so QPC takes 99 misses
        before a refusal for retry slots (Interface, Throughput). The test
-       now passes with no refused cycle.
+       passes with no refused cycle.
      - test_qpc_miss_burst
    * - 32
      - QPC requests at one per cycle with 30% writes and 15% misses, every
@@ -415,13 +421,13 @@ the throughput target, made from the specification before the RTL change.
        spread over all four banks and the misses as before, a copy of the
        test had none.
      - requirement missed
-     - The write queue now has 24 entries and the one-bank case is stated
-       in the Architecture (RAMs) as outside the throughput target (row 33):
-       that bank is idle only in the cycles the queue asks for, one in five,
-       so 30% writes fill the queue. The test now sees 692 refused cycles,
-       the first in stream cycle 546. The test's zero expects more than the
-       specification gives for this stream.
-     - test_qpc_one_bank_writes (known issue)
+     - The write queue has 24 entries, and the Architecture (RAMs) states
+       the one-bank case as outside the throughput target (row 33). That
+       bank is idle only in the cycles the queue asks for, one in five, so
+       30% writes fill the queue. The test sees 692 refused cycles, the
+       first in stream cycle 546, because its target of zero asks more than
+       the specification gives for this stream.
+     - test_qpc_one_bank_writes (known issue, ``make known-issues``)
    * - 33
      - QPC at one request per cycle, every request a hit to a different line
        of bank 0, 30% writes. Each asked cycle drains one bank 0 line and the
@@ -430,7 +436,7 @@ the throughput target, made from the specification before the RTL change.
        a third of all cycles grant nothing, and lines wait about 110 cycles,
        where the text promised about 70 cycles and one slot per line.
      - requirement at risk
-     - None in the RTL. The Architecture (RAMs) now states the one-bank
+     - None in the RTL. The Architecture (RAMs) states the one-bank
        case: up to about one write to the bank in eight cycles a line waits
        some 70 cycles and costs about one grant slot, and faster writes fill
        the queue and leave about two grants in three cycles. The case is
@@ -444,8 +450,8 @@ the throughput target, made from the specification before the RTL change.
        the drain condition, but the bank takes one write.
      - data corruption, if both were freed
      - The RTL drains one line per bank a cycle and keeps the other entry
-       queued (``drain_valid_o`` of its bank is taken). The Architecture now
-       says so.
+       queued (``drain_valid_o`` of its bank is taken), as the Architecture
+       (Data write queue) says.
      - ``a_drain_line`` and ``a_one_entry_per_way`` in ``sb_dwq``;
        test_write_queue_idle_candidate (two RAMs with bank 0 lines)
    * - 35
@@ -455,8 +461,8 @@ the throughput target, made from the specification before the RTL change.
        stay queued for ever.
      - requirement at risk
      - The RTL asks at 64 cycles whatever came before, once in five cycles
-       while the entry waits. The Architecture and Interface text now say
-       that.
+       while the entry waits, as the Architecture (RAMs) and the Interface
+       say.
      - test_write_queue_idle_candidate
    * - 36
      - The install's spare entry was stated twice with two values: the
@@ -465,40 +471,44 @@ the throughput target, made from the specification before the RTL change.
        could take the entry an install needs.
      - requirement at risk
      - The RTL checks ``Q + F + 2 <= D`` and gives the front end all ones or
-       zero. The Interface now counts the install, and the front end inputs
-       describe ``dwq_free_i`` as the result of that check.
+       zero. The Interface counts the install, and the Architecture (Ports
+       between units, Front end inputs) describes ``dwq_free_i`` as the
+       result of that check.
      - test_model_dwq_full
    * - 37
      - Two PIDs return in one cycle. The claimed head binds one in the next
        cycle and the other a cycle later, so for a cycle the cache holds
        ``C - 1`` misses by the count of PIDs in use and still refuses.
      - documentation
-     - A miss now counts until its PID is taken again (Interface,
-       Throughput; Architecture, Budgets).
-     - reasoning only; the long throughput runs report the largest number of
-       misses in flight
+     - A miss counts until its PID is taken again (Interface, Throughput,
+       and Architecture, Budgets).
+     - no test of the one-cycle case; test_throughput_long (``make
+       targets``) reports the largest number of misses in flight
    * - 38
      - The tail figure at ``C`` was the binomial's and optimistic, because a
        miss that waits for a PID lives longer. A queue model gives about
        3e-8 of the cycles for QPC, 8e-9 for MPT and 7e-8 for CQC and SRQC,
        and the claim that 29 slots would do for CQC and SRQC fails under it.
      - documentation
-     - Budgets now quotes the queue model and drops the 29-slot sentence.
-       ``R`` = 40 still leaves 22 or more above the measured peaks.
-     - the long throughput runs (largest misses in flight per cache and mix)
+     - The Architecture (Budgets) quotes the queue model and makes no claim
+       for 29 slots. ``R`` = 40 leaves 22 or more above the measured peaks.
+     - test_throughput_long (``make targets``), largest misses in flight per
+       cache and mix
    * - 39
      - The PID hold time was stated as 353 cycles beside the measured 352 and
        347, and the older-entry matrix as 256 flops beside ``R`` x ``R``.
      - documentation
-     - Both now give the measured lifetimes and ``R`` x ``R`` bits.
-     - document check
+     - The Architecture (Budgets) gives the measured lifetimes and ``R`` x
+       ``R`` bits.
+     - test_throughput_long (``make targets``) for the lifetimes; the matrix
+       is ``older_q`` in ``sb_retry_queue``
    * - 40
      - The ports list gave the scrubber only ``idle_o``. Wired that way, a
        free cycle that the queue takes at 48 cycles would also be taken by
        the scrubber, whose S3 reads all four banks where the queue drains.
      - documentation
      - The scrubber also takes the queue's ``idle_take_o`` as
-       ``take_block_i``, and the ports list now says so.
+       ``take_block_i``, as the Architecture (Ports between units) says.
      - test_scrub_interval_six_busy, test_scrub_interval_seven_busy (free
        cycles wanted by both at SCRUB_INTERVAL 12)
    * - 41
@@ -508,7 +518,7 @@ the throughput target, made from the specification before the RTL change.
        period's last cycle, the scrubber's ask moves into the next period.
        No rule settled when the read comes.
      - documentation
-     - Architecture (Scrubber) and Registers now say that a free cycle is
+     - The Architecture (Scrubber) and Registers say that a free cycle is
        taken only six or more cycles after the last read, that a deferred
        ask is made as soon as it may, and that the next period starts in
        the cycle after an ask.
