@@ -20,22 +20,29 @@ Running
 -------
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
-calls it. The tests are split over four two-state simulations and a short
-four-state one, as many at once as the machine has cores (up to five).
+calls it and then the unit testbenches of dv/unit. The top-level suite has
+218 tests in 25 modules. One of them is on the known-issue list, so 217 run
+in the suite, split over five two-state simulations (``SUITE_A`` to
+``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
+once as the machine has cores (up to six). The unit testbenches hold 33
+tests, and the outstanding manager's run at two sizes and the SECDED codec's
+at four widths make 54 test runs, so a passing ``make test`` reports 271.
+``make targets`` runs the three tests of test_targets_long, which no other
+target runs.
 
 ==========================  ====================================================================
 Output (under build/dv)     Contents
 ==========================  ====================================================================
 model_unit.log              plain-Python checks of the model, the host memory and the port rules
-suite_a to suite_d          the four two-state simulations, each with sim.log and results.xml
+suite_a to suite_e          the five two-state simulations, each with sim.log and results.xml
 suite_x                     the four-state simulation of test_x_start
 known                       the known-issue tests, run on their own
 targets.rst                 the target figures of the last run, as a table
 cover_points.txt            the cover points of the last run, with every bin never hit
 ==========================  ====================================================================
 
-Tests listed in dv/tests/known_issues.txt run in a third simulation. Their
-outcome is printed with the reason, and they do not fail ``make test``. A
+Tests listed in dv/tests/known_issues.txt run in a simulation of their own.
+Their outcome is printed with the reason, and they do not fail ``make test``. A
 known-issue test that starts passing is reported so that it can come off the
 list.
 
@@ -157,9 +164,7 @@ rule, so a read-lock met in the queue makes its client the owner and the
 other clients' entries behind it stay queued. A read-lock answered with
 ST_HOST_ERR or ST_POISONED clears its record when the response arrives, and
 when it is judged the queue behind it is replayed as though it had never
-been issued. The model keeps a switch that answers both lock opcodes
-ST_UNSUPPORTED, as the block did before locks were built, and every test now
-runs with locks on.
+been issued. Every test runs with locks on.
 
 The lock checks are these:
 
@@ -237,187 +242,210 @@ Checks in every test
 Tests
 -----
 
-===================  =====================================  ============================================================
-Module               Test                                   What it checks
-===================  =====================================  ============================================================
-test_basic           test_unconfigured_range_error          requests before configuration get ST_RANGE_ERR at ``t+5``
-test_basic           test_early_status                      index at the table size, every opcode a port does not take,
-                                                            both on the unlock lane, and their precedence
-test_basic           test_hit_and_miss                      read and write misses fetch once, later reads and writes hit
-                                                            at ``t+5``, on every cache and across the entries of an MTT
-                                                            line
-test_basic           test_hit_under_miss                    60 hits at ``t+5`` while a miss waits for the host
-test_basic           test_merge_into_pending_fill           six clients miss on one line, one host read
-test_basic           test_write_chain_order                 ten writes and reads chained on a fill, applied in grant
-                                                            order, line installed dirty
-test_basic           test_dirty_eviction                    fifth line of a full set evicts way 0, which is written back
-                                                            and refetched
-test_basic           test_read_from_writeback_buffer        reads of a line awaiting B answered at ``t+5``
-test_basic           test_plru_victim_order                 every way dirty, hits in random orders, the next miss writes
-                                                            back the way the tree PLRU names and no other, three sets
-                                                            per cache, four rounds each
-test_basic           test_lock_opcodes_unsupported          both lock opcodes on every client of every cache that does
-                                                            not take them, resident and absent lines, all ST_UNSUPPORTED
-                                                            at ``t+5`` with no host read, and before locks are built the
-                                                            QPC request ports and lanes too
-test_hazards         test_write_to_pending_fill             writes granted from 12 cycles before to 12 after the fill
-                                                            ends
-test_hazards         test_miss_to_writeback_line            writes and reads to a line awaiting B wait for B, then one
-                                                            fetch
-test_hazards         test_pid_exhaustion_one_target         PIDs plus 24 requests to one line, every cache
-test_hazards         test_fill_error_with_waiters           SLVERR on a fill with five waiters, chain answered
-                                                            ST_HOST_ERR
-test_hazards         test_rsp_backpressure_isolation        one client stops taking responses, the others complete
-test_isolation       test_slow_client_replays               CQC client 0 holds ready low with two replays at the retry
-                                                            queue's head and a full FIFO, client 1's claimed miss and
-                                                            merge behind them are answered within three host round
-                                                            trips (Isolation in the Interface document)
-test_hazards         test_release_no_starvation             a client with a hit every cycle still gets its released
-                                                            responses
-test_hazards         test_evict_then_read_back_to_back      read of dirty victim V granted 0 to 3 cycles after the miss
-                                                            that evicts it
-test_hazards         test_b_between_s1_and_s3               write-back B released at every cycle from four before to six
-                                                            after a chained write's grant
-test_hazards         test_retry_same_line_pair              with every PID in use, a write and a read to one line
-                                                            retried in order
-test_hazards         test_wait_queue_wake                   fifth miss to a set with four pending ways parks, takes
-                                                            merges, wakes
-test_hazards         test_pid_exhaustion_full_rate          misses at one per cycle on every cache until ready drops
-test_hazards         test_hot_line_write_stream             300 writes and reads to one QPC line, one per cycle, none
-                                                            refused
-test_hazards         test_chain_head_pid_reuse              twelve-entry chain with every other PID taken and followers
-                                                            retried
-test_hazards         test_all_writeback_slots_poisoned      every MPT write-back slot poisoned, then 100 misses to
-                                                            invalid ways and a parked miss all complete
-test_hazards         test_writes_drain_under_way0_hits      hits every cycle to way 0 of every MPT set, while writes and
-                                                            two misses finish within 1,000 cycles
-test_reset           test_register_reset_values             every register reads its reset value after the first reset
-                                                            and after being written (error record and status included)
-test_reset           test_reset_mid_traffic                 reset with fills and write-backs in flight, then traffic
-                                                            again
-test_reset           test_request_in_first_cycle            requests and an APB read held through reset, granted in
-                                                            ``r``
-test_reset           test_first_requests_after_reset        reset under one grant a cycle, four times, then the first
-                                                            request to every line used before must read the host
-test_reset           test_sets_usable_after_reset           reset during a stream of misses, then four new lines fit in
-                                                            every set used and all four hit, five times
-test_reset           test_reset_with_locks_held             reset with four locks held, requests behind them and fills
-                                                            in flight, then the old owners' unlocks get ST_LOCK_ERR and
-                                                            other clients lock the lines, which miss
-test_reset           test_read_lock_in_first_cycle          a write-unlock and a read-lock held through reset, with a
-                                                            lock held before it, granted in ``r`` and ``r+1`` (the lane
-                                                            goes first) and answered ST_RANGE_ERR, then the first
-                                                            read-lock after configuration succeeds
-test_reset           test_reset_mid_lock_mix                reset at a random point of a mix of plain traffic and six
-                                                            clients locking six crowded lines, three times, with locks
-                                                            held at the resets, then the mix again to the end
-test_x_start         test_outputs_known_after_reset         four-state start, registers, traffic with host errors and a
-                                                            reset, outputs known throughout
-test_host_port       test_split_line_4k                     QPC table 64 bytes past a 4 KB boundary, split reads and
-                                                            writes
-test_host_port       test_fill_error_split_burst            SLVERR on the first piece, second piece 300 cycles later, a
-                                                            miss waiting for the PID
-test_host_port       test_interleaved_beats                 120 requests per cache, interleaved beats, every channel
-                                                            stalled at random
-test_host_port       test_decerr_one_beat_fill              DECERR on a one-beat fill with three chained writes
-test_host_port       test_decerr_fill_long_chain            DECERR on an MPT fill with ten entries chained from
-                                                            every client, then a read that fetches the line again
-test_host_port       test_writeback_error_poisons           SLVERR on a B with a chained write and read, and later
-                                                            requests
-test_host_port       test_writeback_split_b_error           DECERR on the second piece of a split write-back, with a
-                                                            chained write
-test_host_port       test_error_record_and_irq              ID, PSLVERR on unmapped words, error record, overflow,
-                                                            interrupt status and ``irq_o``, and their clearing
-test_random          test_random_mix_seed1, _seed2          250 requests per cache over crowded sets, backpressure
-                                                            everywhere
-test_random          test_random_mix_errors                 the same with fill and write-back errors at random
-test_random          test_random_mix_locks, _errors         the random mix with every QPC client locking, changing and
-                                                            unlocking ten crowded lines, the second with fill and
-                                                            write-back errors
-test_random          test_random_mix_locks_hot, _errors     every QPC client locks three hot lines 15 times with owner
-                                                            requests and holds of up to 30 cycles, among 400 plain
-                                                            requests to the same two sets, response ready 30% to 60%,
-                                                            the second with fill and write-back errors
-test_random          test_random_mix_locks_long_hold        locks held 20 to 300 cycles on four hot lines, with owner
-                                                            requests, while plain QPC traffic at one request a cycle,
-                                                            80% misses, keeps every PID busy, with fill and write-back
-                                                            errors
-test_targets         (three tests)                          the targets, below
-test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_capacity        (six tests)                            short QPC capacity cases, under Targets below
-test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
-test_checkers        (four tests)                           faults planted in the testbench's own host memory and
-                                                            monitor (flipped fill data, lost write data, a B that never
-                                                            comes, a forgotten request), each test marked as expected to
-                                                            fail
-test_locks           test_lock_unlock_hit                   a read-lock of a resident line, then an owner write and
-                                                            read, the write-unlock and another client's read, all at
-                                                            ``t+5``, on every client
-test_locks           test_lock_unlock_with_waiters          a read-lock that misses with the five other clients' reads
-                                                            and writes behind it, during the fill and after the lock is
-                                                            taken, all answered after the unlock in grant order with its
-                                                            data, within ``t+4+n+3``
-test_locks           test_lock_set_all_ways_locked          four clients lock the four ways of one set, the read-locks
-                                                            of two more lines of that set stay unanswered while 150 hits
-                                                            and writes to other sets answer at ``t+5``, then the unlocks
-                                                            let them in
-test_locks           test_lock_errors                       a second read-lock on the same and another line,
-                                                            write-unlocks from a non-owner, of an unlocked line and of
-                                                            another index, read-locks and write-unlocks past the table
-                                                            size, and a second read-lock while the first waits on its
-                                                            fill, with the held lock and its waiter unaffected
-test_locks           test_lock_fill_error                   SLVERR, then DECERR, on the fill of a read-lock with another
-                                                            read-lock, a read and two writes behind it, all answered
-                                                            ST_HOST_ERR, after which both clients lock again
-test_locks           test_lock_poisoned_line                a read-lock and a read of a line whose write-back failed get
-                                                            ST_POISONED at ``t+5``, the client then locks another line
-test_locks           test_lock_opcodes_other_ports          both lock opcodes on every CQC, SRQC, MPT and MTT client,
-                                                            write-unlock on the QPC request ports, four other opcodes on
-                                                            the unlock lanes: ST_UNSUPPORTED at ``t+5`` with no host
-                                                            read
-test_locks           test_lock_write_before_unlock          a read-lock that misses, the owner's write of 1 one to 40
-                                                            cycles behind it and the unlock of 2 after the lock's
-                                                            response, so the line reads 2 and host memory holds 2 after
-                                                            eviction
-test_locks           test_unlock_lane_with_retry_full       every PID and retry slot held by reads behind a lock, then
-                                                            the owner's read of another line and its unlock together,
-                                                            the unlock answered at ``t+5`` and nothing hung
-test_locks           test_unlock_chained_write_set_full     an unlock with another client's write behind it while the
-                                                            other three ways of the set are fill-pending, and a miss to
-                                                            the set granted one to five cycles after it, with the write
-                                                            surviving the eviction
-test_locks           test_lock_pid_exhaustion               a read-lock that misses with 110 reads and writes behind it,
-                                                            more than the PIDs and retry slots, so request ready drops,
-                                                            and everything answered after the unlock
-test_locks           test_lock_in_chain_owner_entries       a read-lock behind a fill and behind another lock takes it,
-                                                            its owner's later write and read are served in the same
-                                                            walk, other clients' entries wait for its unlock
-test_locks           test_release_after_unlock_bound        one to five reads, then writes, behind a lock on an idle
-                                                            engine are answered by ``t+4+n+3``, and ten from five
-                                                            clients
-test_locks           test_lock_contention_stream            every client locks, increments send_psn and unlocks three
-                                                            hot lines 25 times, with response ready at 60%, host stalls
-                                                            and 800 background requests of which half miss, and each
-                                                            send_psn ends at its start plus its increments
-test_locks           test_lock_interface_example            the example of the Interface document (Locks) at its cycles
-test_locks           test_owner_request_during_lock_walk    a read-lock handed the lock by an unlock's walk, with other
-                                                            clients' requests queued beside it, and its owner's read
-                                                            granted 1 to 12 cycles after the unlock, also with every PID
-                                                            taken, returns the line of its place in grant order
-test_locks           test_lock_waiting_on_failed_writeback  a read-lock, with a write and reads behind it, waits for its
-                                                            line's write-back whose B fails, and all are answered
-                                                            ST_POISONED, and a read and a read-lock granted after the B
-                                                            get ST_POISONED at ``t+5``
-test_locks           test_early_unlock_hit                  a read-lock hit and its client's unlock granted one, two,
-                                                            three and five cycles later, among other clients' hits: the
-                                                            unlock gets ST_LOCK_ERR, the lock stays held for a waiter
-                                                            until a proper unlock
-test_locks           test_early_unlock_miss                 the same for a read-lock that misses, the unlock granted two
-                                                            and 20 cycles after it and before the fill
-test_locks           test_early_unlock_double_bit           the unlock one cycle after a read-lock hit that finds a
-                                                            double-bit error in a clean line and gives its lock back at
-                                                            S4
-===================  =====================================  ============================================================
+===================  ======================================  ============================================================
+Module               Test                                    What it checks
+===================  ======================================  ============================================================
+test_basic           test_unconfigured_range_error           requests before configuration get ST_RANGE_ERR at ``t+5``
+test_basic           test_early_status                       index at the table size, every opcode a port does not take,
+                                                             both on the unlock lane, and their precedence
+test_basic           test_hit_and_miss                       read and write misses fetch once, later reads and writes hit
+                                                             at ``t+5``, on every cache and across the entries of an MTT
+                                                             line
+test_basic           test_hit_under_miss                     60 hits at ``t+5`` while a miss waits for the host
+test_basic           test_merge_into_pending_fill            six clients miss on one line, one host read
+test_basic           test_write_chain_order                  ten writes and reads chained on a fill, applied in grant
+                                                             order, line installed dirty
+test_basic           test_dirty_eviction                     fifth line of a full set evicts way 0, which is written back
+                                                             and refetched
+test_basic           test_read_from_writeback_buffer         reads of a line awaiting B answered at ``t+5``
+test_basic           test_plru_victim_order                  every way dirty, hits in random orders, the next miss writes
+                                                             back the way the tree PLRU names and no other, three sets
+                                                             per cache, four rounds each
+test_basic           test_lock_opcodes_unsupported           both lock opcodes on every client of CQC, SRQC, MPT and MTT
+                                                             and write-unlock on the QPC request ports, resident and
+                                                             absent lines, all ST_UNSUPPORTED at ``t+5`` with no host
+                                                             read
+test_basic           test_write_queue_idle_candidate         reads hold QPC bank 0 while writes to it queue, and in the
+                                                             cycle before each idle S3 the queue asks for, each RAM
+                                                             reads back an entry aged 47 cycles or more, which drains
+test_hazards         test_write_to_pending_fill              writes granted from 12 cycles before to 12 after the fill
+                                                             ends
+test_hazards         test_miss_to_writeback_line             writes and reads to a line awaiting B wait for B, then one
+                                                             fetch
+test_hazards         test_pid_exhaustion_one_target          PIDs plus 24 requests to one line, every cache
+test_hazards         test_fill_error_with_waiters            SLVERR on a fill with five waiters, chain answered
+                                                             ST_HOST_ERR
+test_hazards         test_rsp_backpressure_isolation         one client stops taking responses, the others complete
+test_isolation       test_slow_client_replays                CQC client 0 holds ready low with two replays at the retry
+                                                             queue's head and a full FIFO, client 1's claimed miss and
+                                                             merge behind them are answered within three host round
+                                                             trips (Isolation in the Interface document)
+test_hazards         test_release_no_starvation              a client with a hit every cycle still gets its released
+                                                             responses
+test_hazards         test_evict_then_read_back_to_back       read of dirty victim V granted 0 to 3 cycles after the miss
+                                                             that evicts it
+test_hazards         test_b_between_s1_and_s3                write-back B released at every cycle from four before to six
+                                                             after a chained write's grant
+test_hazards         test_retry_same_line_pair               with every PID in use, a write and a read to one line
+                                                             retried in order
+test_hazards         test_wait_queue_wake                    fifth miss to a set with four pending ways parks, takes
+                                                             merges, wakes
+test_hazards         test_pid_exhaustion_full_rate           misses at one per cycle on every cache until ready drops
+test_hazards         test_hot_line_write_stream              300 writes and reads to one QPC line, one per cycle, none
+                                                             refused
+test_hazards         test_chain_head_pid_reuse               twelve-entry chain with every other PID taken and followers
+                                                             retried
+test_hazards         test_all_writeback_slots_poisoned       every MPT write-back slot poisoned, then 100 misses to
+                                                             invalid ways and a parked miss all complete
+test_hazards         test_writes_drain_under_way0_hits       hits every cycle to way 0 of every MPT set, while writes and
+                                                             two misses finish within 1,000 cycles
+test_reset           test_register_reset_values              every register reads its reset value after the first reset
+                                                             and after being written (error record and status included)
+test_reset           test_reset_mid_traffic                  reset with fills and write-backs in flight, then traffic
+                                                             again
+test_reset           test_request_in_first_cycle             requests and an APB read held through reset, granted in
+                                                             ``r``
+test_reset           test_first_requests_after_reset         reset under one grant a cycle, four times, then the first
+                                                             request to every line used before must read the host
+test_reset           test_sets_usable_after_reset            reset during a stream of misses, then four new lines fit in
+                                                             every set used and all four hit, five times
+test_reset           test_reset_with_locks_held              reset with four locks held, requests behind them and fills
+                                                             in flight, then the old owners' unlocks get ST_LOCK_ERR and
+                                                             other clients lock the lines, which miss
+test_reset           test_read_lock_in_first_cycle           a write-unlock and a read-lock held through reset, with a
+                                                             lock held before it, granted in ``r`` and ``r+1`` (the lane
+                                                             goes first) and answered ST_RANGE_ERR, then the first
+                                                             read-lock after configuration succeeds
+test_reset           test_reset_mid_lock_mix                 reset at a random point of a mix of plain traffic and six
+                                                             clients locking six crowded lines, three times, with locks
+                                                             held at the resets, then the mix again to the end
+test_x_start         test_outputs_known_after_reset          four-state start, registers, traffic with host errors and a
+                                                             reset, outputs known throughout
+test_host_port       test_split_line_4k                      QPC table 64 bytes past a 4 KB boundary, split reads and
+                                                             writes
+test_host_port       test_fill_error_split_burst             SLVERR on the first piece, second piece 300 cycles later, a
+                                                             miss waiting for the PID
+test_host_port       test_interleaved_beats                  120 requests per cache, interleaved beats, every channel
+                                                             stalled at random
+test_host_port       test_decerr_one_beat_fill               DECERR on a one-beat fill with three chained writes
+test_host_port       test_decerr_fill_long_chain             DECERR on an MPT fill with ten entries chained from
+                                                             every client, then a read that fetches the line again
+test_host_port       test_writeback_error_poisons            SLVERR on a B with a chained write and read, and later
+                                                             requests
+test_host_port       test_writeback_split_b_error            DECERR on the second piece of a split write-back, with a
+                                                             chained write
+test_host_port       test_error_record_and_irq               ID, PSLVERR on unmapped words, error record, overflow,
+                                                             interrupt status and ``irq_o``, and their clearing
+test_random          test_random_mix_seed1, _seed2           250 requests per cache over crowded sets, backpressure
+                                                             everywhere
+test_random          test_random_mix_errors                  the same with fill and write-back errors at random
+test_random          test_random_mix_locks, _errors          the random mix with every QPC client locking, changing and
+                                                             unlocking ten crowded lines, the second with fill and
+                                                             write-back errors
+test_random          test_random_mix_locks_hot, _errors      every QPC client locks three hot lines 15 times with owner
+                                                             requests and holds of up to 30 cycles, among 400 plain
+                                                             requests to the same two sets, response ready 30% to 60%,
+                                                             the second with fill and write-back errors
+test_random          test_random_mix_locks_long_hold         locks held 20 to 300 cycles on four hot lines, with owner
+                                                             requests, while plain QPC traffic at one request a cycle,
+                                                             80% misses, keeps every PID busy, with fill and write-back
+                                                             errors
+test_targets         (three tests)                           the targets, below
+test_targets_long    (three tests)                           the targets at full length, ``make targets`` only, below
+test_capacity        (six tests)                             short QPC capacity cases, under Targets below
+test_protocol_cases  (eleven tests)                          the protocol models' counterexamples, below
+test_checkers        (four tests)                            faults planted in the testbench's own host memory and
+                                                             monitor (flipped fill data, lost write data, a B that never
+                                                             comes, a forgotten request), each test marked as expected to
+                                                             fail
+test_locks           test_lock_unlock_hit                    a read-lock of a resident line, then an owner write and
+                                                             read, the write-unlock and another client's read, all at
+                                                             ``t+5``, on every client
+test_locks           test_lock_unlock_with_waiters           a read-lock that misses with the five other clients' reads
+                                                             and writes behind it, during the fill and after the lock is
+                                                             taken, all answered after the unlock in grant order with its
+                                                             data, within ``t+4+n+3``
+test_locks           test_lock_set_all_ways_locked           four clients lock the four ways of one set, the read-locks
+                                                             of two more lines of that set stay unanswered while 150 hits
+                                                             and writes to other sets answer at ``t+5``, then the unlocks
+                                                             let them in
+test_locks           test_lock_errors                        a second read-lock on the same and another line,
+                                                             write-unlocks from a non-owner, of an unlocked line and of
+                                                             another index, read-locks and write-unlocks past the table
+                                                             size, and a second read-lock while the first waits on its
+                                                             fill, with the held lock and its waiter unaffected
+test_locks           test_lock_fill_error                    SLVERR, then DECERR, on the fill of a read-lock with another
+                                                             read-lock, a read and two writes behind it, all answered
+                                                             ST_HOST_ERR, after which both clients lock again
+test_locks           test_lock_poisoned_line                 a read-lock and a read of a line whose write-back failed get
+                                                             ST_POISONED at ``t+5``, the client then locks another line
+test_locks           test_lock_opcodes_other_ports           both lock opcodes on every CQC, SRQC, MPT and MTT client,
+                                                             write-unlock on the QPC request ports, four other opcodes on
+                                                             the unlock lanes: ST_UNSUPPORTED at ``t+5`` with no host
+                                                             read
+test_locks           test_lock_write_before_unlock           a read-lock that misses, the owner's write of 1 one to 40
+                                                             cycles behind it and the unlock of 2 after the lock's
+                                                             response, so the line reads 2 and host memory holds 2 after
+                                                             eviction
+test_locks           test_unlock_lane_with_retry_full        every PID and retry slot held by reads behind a lock, then
+                                                             the owner's read of another line and its unlock together,
+                                                             the unlock answered at ``t+5`` and nothing hung
+test_locks           test_unlock_chained_write_set_full      an unlock with another client's write behind it while the
+                                                             other three ways of the set are fill-pending, and a miss to
+                                                             the set granted one to five cycles after it, with the write
+                                                             surviving the eviction
+test_locks           test_lock_pid_exhaustion                a read-lock that misses with 110 reads and writes behind it,
+                                                             more than the PIDs and retry slots, so request ready drops,
+                                                             and everything answered after the unlock
+test_locks           test_lock_in_chain_owner_entries        a read-lock behind a fill and behind another lock takes it,
+                                                             its owner's later write and read are served in the same
+                                                             walk, other clients' entries wait for its unlock
+test_locks           test_release_after_unlock_bound         one to five reads, then writes, behind a lock on an idle
+                                                             engine are answered by ``t+4+n+3``, and ten from five
+                                                             clients
+test_locks           test_lock_contention_stream             every client locks, increments send_psn and unlocks three
+                                                             hot lines 25 times, with response ready at 60%, host stalls
+                                                             and 800 background requests of which half miss, and each
+                                                             send_psn ends at its start plus its increments
+test_locks           test_lock_interface_example             the example of the Interface document (Locks) at its cycles
+test_locks           test_owner_request_during_lock_walk     a read-lock handed the lock by an unlock's walk, with other
+                                                             clients' requests queued beside it, and its owner's read
+                                                             granted 1 to 12 cycles after the unlock, also with every PID
+                                                             taken, returns the line of its place in grant order
+test_locks           test_lock_waiting_on_failed_writeback   a read-lock, with a write and reads behind it, waits for its
+                                                             line's write-back whose B fails, and all are answered
+                                                             ST_POISONED, and a read and a read-lock granted after the B
+                                                             get ST_POISONED at ``t+5``
+test_locks           test_early_unlock_hit                   a read-lock hit and its client's unlock granted one, two,
+                                                             three and five cycles later, among other clients' hits: the
+                                                             unlock gets ST_LOCK_ERR, the lock stays held for a waiter
+                                                             until a proper unlock
+test_locks           test_early_unlock_miss                  the same for a read-lock that misses, the unlock granted two
+                                                             and 20 cycles after it and before the fill
+test_locks           test_early_unlock_double_bit            the unlock one cycle after a read-lock hit that finds a
+                                                             double-bit error in a clean line and gives its lock back at
+                                                             S4
+test_locks           test_lock_walk_owner_fifo_full          a read-lock taken by a walk while its client holds ready low
+                                                             with three hits queued: the answer is parked in the line RAM,
+                                                             the walk closes, and another client's miss is answered
+                                                             meanwhile
+test_lock_design     test_lock_hit_owner_requests            a read-lock hit, the owner's read and write at ``t+5``, a
+                                                             waiter behind the lock, the unlock at ``t+5``
+test_lock_design     test_lock_miss_five_waiters             a read-lock that misses with the five other clients chained
+                                                             behind it, all released by the unlock
+test_lock_design     test_lock_miss_owner_write_then_unlock  a read-lock that misses, the owner's write of 1 sent
+                                                             without waiting, then the unlock of 2: the line ends as 2
+test_lock_design     test_lock_pid_exhaustion_unlock_lane    every PID and retry slot waits behind a lock, and the
+                                                             owner's unlock on its lane still gets through
+test_lock_design     test_lock_errors                        each lock rule broken is answered ST_LOCK_ERR at ``t+5``,
+                                                             an index past the table ST_RANGE_ERR
+test_lock_design     test_lock_in_lock_chain                 a read-lock waiting behind another lock takes it at the
+                                                             unlock, and the other entries stay behind it
+test_lock_design     test_lock_fill_error                    a read-lock whose fill fails gets ST_HOST_ERR and takes no
+                                                             lock, and its client can lock again
+test_lock_design     test_owner_write_in_retry_queue         the owner's write waits in the retry queue for a PID when
+                                                             its read-lock takes the lock, and leaves it first
+===================  ======================================  ============================================================
 
 The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
@@ -430,54 +458,23 @@ Maintenance).
 Design review
 ~~~~~~~~~~~~~
 
-=====  =========================================================================  =========================
-Row    Test                                                                       Status
-=====  =========================================================================  =========================
-1      test_lock_unlock_with_waiters, test_lock_pid_exhaustion                    pass
-2      test_rsp_backpressure_isolation                                            pass
-3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
-       test_release_no_starvation
-4      test_chain_release_bound, test_throughput_per_cache (release after the     chain bound passes,
-       last fill beat is reported)                                                throughput see below
-5      test_fill_error_split_burst                                                pass
-6      test_writeback_error_poisons                                               pass
-7      test_invalidate_five_deep_chain, test_requests_after_invalidate            pass
-8      test_unlock_chained_write_set_full                                         pass
-9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
-10     test_retry_same_line_pair, test_wait_queue_wake                            pass
-11     test_pid_exhaustion_full_rate                                              pass
-11     test_ecc_double_clean_full_pipe                                            pass
-12     test_throughput_per_cache                                                  see Targets
-13     test_hot_line_write_stream                                                 pass
-a      test_chain_head_pid_reuse                                                  pass
-b      test_writeback_all_then_evict                                              pass
-c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
-d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
-e      test_force_unlock_with_waiters, test_invalidate_poisoned_slot              pass
-14     test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot           pass
-15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
-16     test_rsp_backpressure_isolation                                            pass
-21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
-22     test_lock_in_chain_owner_entries, test_model_lock_resp                     pass
-23     test_lock_contention_stream                                                pass
-24     test_lock_waiting_on_failed_writeback, test_random_mix_locks_hot_errors    pass
-=====  =========================================================================  =========================
+The Design review document names the test or run that covers each of its
+rows. Every test named there passes in ``make test`` except
+test_qpc_one_bank_writes (row 32), the one known issue below.
 
 Protocol-model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each counterexample of the Protocol models document (Counterexamples and
-their tests) is a directed test in test_protocol_cases, once its features are
-built. The invalidate in these tests is the second line of a range whose first
+their tests) is a directed test, in test_protocol_cases unless the table
+names another module, except model_dbe_replay, which has no test. The
+invalidate in these tests is the second line of a range whose first
 line is resident and clean (Maintenance, below), so the test knows that it
 has been granted.
 
-For model_lock_resp the Protocol models document first expected the lock's
-response to leave only after the other client's write had been answered.
-The Locks section of the Interface document puts that write behind the lock,
-so it is answered after the write-unlock, and the Protocol models document
-now says the same. A later read returns the unlock's data with the write's
-bytes over it.
+In model_lock_resp the other client's write waits behind the lock
+(Interface, Locks), so it is answered after the write-unlock, and a later
+read returns the unlock's data with the write's bytes over it.
 
 =========================  ==============================================================  ======================
 Counterexample             Test                                                            Status
@@ -510,7 +507,7 @@ model_poison_lock_waiter   test_model_poison_lock_two_waiters: a read, a read-lo
 model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomplete       pass
                            while the B is held and until the second write-back's B, both
                            write-backs' data and the host checked (QPC, CQC)
-model_dbe_replay           test_model_dbe_replay                                           planned (ECC)
+model_dbe_replay           none                                                            no test
 model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
 =========================  ==============================================================  ======================
 
