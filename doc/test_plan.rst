@@ -511,6 +511,34 @@ model_dbe_replay           none                                                 
 model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
 =========================  ==============================================================  ======================
 
+Unit testbenches
+----------------
+
+Each unit testbench in dv/unit drives one unit from cocotb and checks every
+output against a Python reference of the unit's rules. ``make test`` at the
+top runs them after the top-level suite.
+
+==================  ==============================  =====  ==================================================
+Testbench           Runs                            Tests  What they check
+==================  ==============================  =====  ==================================================
+dv/unit/mshr        outstanding manager with its    12     chains, release bound, write order, appends that
+                    PID pool and response router,          race the close, fill errors, interleaved fills,
+                    at the QPC and MTT sizes               spills and their drain during a walk, write-back
+                                                           waits, the wait queue and its round-robin, and a
+                                                           random mix (test_mshr)
+dv/unit/mshr        retry queue alone               4      in-order replay, pushes from S4, a full queue
+                                                           (test_retry), entries passing a stuck head
+                                                           (test_retry_pass)
+dv/unit/rsp_router  response router                 3      FIFOs, credits, spills and RAM reads under
+                                                           back-pressure, mixed clients and ready clients
+dv/unit/secded      SECDED codec at 64, 15, 11 and  3      check bits, every single flip corrected, sampled
+                    17 data bits                           double flips flagged
+dv/unit/xlate       translation unit with a         5      the Walk example, random translations, every
+                    behavioural cache                      slot and credit in use, reset, and the hit rate
+dv/unit/prefetch    prefetcher                      6      hint queue, sequential scans and their edges, a
+                                                           full MTT queue, yielding to clients, a random mix
+==================  ==============================  =====  ==================================================
+
 Translation and prefetch
 ------------------------
 
@@ -739,8 +767,7 @@ suite-a`` in dv/tests, the others with ``make test``.
 
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at de07507, after the
-retry queue and write queue were resized.
+release rather than in CI. These are from its run at de07507.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -761,9 +788,7 @@ The same with 30% writes                         0 on every cache          0    
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
-``f``, and its hits and replays take the chain's ports. Before the resizing,
-at ba9d4de, the throughput runs refused QPC 19,420 and CQC 85 cycles with
-reads only and QPC 20,004, MPT 15,351 and MTT 9,118 with 30% writes.
+``f``, and its hits and replays take the chain's ports.
 
 Each long throughput run traces the front end from the first offer and puts
 every cycle in which a client request was offered and none granted under
@@ -826,8 +851,7 @@ lines, spread evenly from cycle 3. A write is granted while
 lines pass before anything has to drain. The first write is 48 cycles old
 in the queue at about cycle 56 and 64 cycles old at about cycle 72, after
 the last grant, so neither the take nor the ask costs a slot, and the
-specification promises no refused cycle. With the earlier 8-entry queue
-the eighth write, in cycle 26, would have been refused.
+specification promises no refused cycle.
 
 test_qpc_one_bank_slow_writes offers 1,600 hits with a write in every
 eighth cycle, the rate up to which the Architecture (RAMs) says a write to
@@ -864,26 +888,26 @@ room check refuses the 24th write, and the first write reaches the 64-cycle
 ask in that cycle and can refuse it too, so the refusal is required either
 way.
 
-=========================================  ==============  ======  ======  =====================
-Case                                       Refused cycles  Target  Result  Make target
-=========================================  ==============  ======  ======  =====================
-QPC, 80 misses then 240 hits               0               0       pass    ``make test``
+===========================================  ==============  ======  ======  =====================
+Case                                         Refused cycles  Target  Result  Make target
+===========================================  ==============  ======  ======  =====================
+QPC, 80 misses then 240 hits                 0               0       pass    ``make test``
 (test_qpc_miss_burst)
-QPC, 1,200 requests, 30% writes, 15%       692             0       miss    ``make known-issues``
+QPC, 1,200 requests, 30% writes, 15%         692             0       miss    ``make known-issues``
 misses, one data bank
 (test_qpc_one_bank_writes)
-QPC, 60 hits with 18 writes, one data      0               0       pass    ``make test``
+QPC, 60 hits with 18 writes, one data        0               0       pass    ``make test``
 bank (test_qpc_one_bank_write_burst)
-QPC, 1,600 hits, one write in eight, one   123 cycles      200     pass    ``make test``
-data bank                                  with no grant
+QPC, 1,600 hits, one write in eight, one     123 cycles      200     pass    ``make test``
+data bank                                    with no grant
 (test_qpc_one_bank_slow_writes)
-QPC, 60 hits, a read and a write to a new  0 before the    0       pass    ``make test``
-line in turn, one data bank                24th write
+QPC, 60 hits, a read and a write to a new    0 before the    0       pass    ``make test``
+line in turn, one data bank                  24th write
 (test_qpc_one_bank_room_boundary)
-QPC, 90 hits, two reads and a write to a   0 before the    0       pass    ``make test``
-new line in turn, one data bank            24th write
-test_qpc_one_bank_room_boundary_two_reads
-=========================================  ==============  ======  ======  =====================
+QPC, 90 hits, two reads and a write to a     0 before the    0       pass    ``make test``
+new line in turn, one data bank              24th write
+(test_qpc_one_bank_room_boundary_two_reads)
+===========================================  ==============  ======  ======  =====================
 
 The write burst and slow write rows are from the run at 1051b65 in
 dv/tests (``make suite-d`` with ``SIM_ONLY`` set to test_capacity). In the
@@ -893,19 +917,15 @@ target with the test's filter. The 24th write was refused in cycle 47 and
 granted in cycle 53 with one read per write, and refused in cycle 71 and
 granted in cycle 79 with two.
 
-The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
-to test_capacity, after the retry queue grew to 40 slots and the write queue
-to 24 entries. At f31cadd, before that, the burst had its 80th miss refused
-(517 cycles) and the one-bank stream 1,310 refused cycles from its cycle 17.
-In the one-bank stream the first refusal now comes in cycle 546 of the
-stream. With every request reading bank 0 that bank is idle only in the
-cycles the write queue asks for, one in five, so 30% writes fill the queue.
-The Architecture (RAMs) states this case and leaves it outside the
-throughput target, so the test's target of zero is above what the
-specification gives, and the test stays a known issue.
-A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
-over all four banks, and the misses as before, had no refused cycle. Both
-tests are known issues.
+The miss burst and one-bank stream rows are from the run at 2ffed1b in
+dv/tests, with ``SIM_ONLY`` set to test_capacity. In the one-bank stream the
+first refusal comes in cycle 546 of the stream. With every request reading
+bank 0 that bank is idle only in the cycles the write queue asks for, one in
+five, so 30% writes fill the queue. The Architecture (RAMs) states this case
+and leaves it outside the throughput target, so the test's target of zero is
+above what the specification gives, and the test stays a known issue. A
+copy of the test with the hits spread over way 0 of sets 0 to 15, and so
+over all four banks, and the misses as before, had no refused cycle.
 
 Cover points
 ------------
@@ -942,10 +962,11 @@ top.throughput.case            a short capacity stream run: the QPC miss burst, 
 
 The opcode bin "other" holds the lock opcodes as well as the unsupported
 ones, so it takes every status. Combinations that cannot happen (a read or
-write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
-suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
-bins. The bin never hit was a DECERR fill with nine or more waiters, which
-test_decerr_fill_long_chain has hit since.
+write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The testbench
+(dv/tb/sb_coverage.py) defines 69 cover points and crosses, in the groups of
+the table above and of the cover point tables under Translation and
+prefetch, ECC and counters, and Maintenance. ``make test`` writes every bin
+never hit to build/dv/cover_points.txt.
 
 ``make coverage`` gates the cover points on the cover point file of its own
 top-level run. Every cover point named in the table above must have been
@@ -954,29 +975,31 @@ once. A bin that cannot be hit is listed in dv/coverage/cover_exclusions.txt
 as ``cover point | bin | reason``, one line each, and a line without a
 reason, or one that names a bin the file does not have, fails the target.
 The list holds only the bins that tests on the known-issue list alone hit,
-since ``make coverage`` leaves those tests out. Each comes off with its test. A bin that can be hit but was not, such as the DECERR fill
-with nine or more waiters, fails the target until a test reaches it. The
+since ``make coverage`` leaves those tests out, and each comes off with its
+test. Today that is the one-bank QPC stream of top.throughput.case. A bin
+that can be hit but was not fails the target until a test reaches it. The
 result is written to build/coverage/cover_points.txt.
 
 Line and branch coverage come from the same tests, run with coverage on the
 open simulator of tools/README.rst. ``make coverage`` at the top runs the
-coverage target of dv/tests (suites A and B in one run, without the known
-issues) and of the unit suites in ``COVERAGE_UNITS`` of the top Makefile
-(dv/unit/mshr at the QPC size, dv/unit/prefetch and dv/unit/xlate). Every run
-must pass and leave fresh coverage data, or the target fails. The data of all
-runs are merged into one lcov file, and dv/scripts/coverage_gate.py counts
-the lines and branches of every file under rtl/. A line is hit when any
-coverage point on it was hit. Every point of a line with two or more points
-counts as a branch, so the arms of an ``if`` or ``case`` on one line and one
-statement in each parameterization of a module are separate branches, and so
-is the same statement seen from a unit testbench (tools/README.rst gives the
-details). The target fails below 90% of lines or 90% of branches in total, on
-an RTL file with no data that is not excluded, and on an unreadable line of
-the data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
+coverage target of dv/tests (the five parts of the suite on one Verilator
+model, without the known issues) and of the unit suites in
+``COVERAGE_UNITS`` of the top Makefile (dv/unit/mshr at the QPC size,
+dv/unit/prefetch and dv/unit/xlate). Every run must pass and leave fresh
+coverage data, or the target fails. The data of all runs are merged into one
+lcov file, and dv/scripts/coverage_gate.py counts the lines and branches of
+every file under rtl/. A line is hit when any coverage point on it was hit.
+Every point of a line with two or more points counts as a branch, so the
+arms of an ``if`` or ``case`` on one line and one statement in each
+parameterization of a module are separate branches, and so is the same
+statement seen from a unit testbench (tools/README.rst gives the details).
+The target fails below 90% of lines or 90% of branches in total, on an RTL
+file with no data that is not excluded, and on an unreadable line of the
+data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
 lines | reason``, one line each, and a line without a reason, or one that
-excludes no point, fails the target. The report, per file and in total
-with the lines and branches missed, is written to build/coverage/rtl.txt.
-These are the exclusions:
+excludes no point, fails the target. The report, per file and in total with
+the lines and branches missed, is written to build/coverage/rtl.txt. These
+are the exclusions:
 
 ==========================  ===========  ===================================================
 File                        Lines        Why no test can count them
@@ -988,97 +1011,43 @@ sb_mshr.sv                  705-706      a chain that loops back, which the modu
                                          assertion forbids and formal property 2 rules out
 sb_maint.sv                 68-72        arms of a case that each return from a function
 sb_csr.sv                   102-105      the same, in the error class lookup
+sb_cache_qpc.sv, and the    all          the configuration and an include of the shared
+same for CQC, SRQC, MPT                  body, which holds port connections and no
+and MTT                                  procedural code, so no point
 ==========================  ===========  ===================================================
 
-The last two are reached, but Verilator 5.052 never counts a point placed on
-a ``return`` inside a case arm of a function, although it counts the line of
-the ``case`` itself. The classes of sb_csr.sv are all checked by
-test_error_classes, and sb_maint.sv looks up the last way of the cache for
-every write back all and flush all. Without the secded exclusions the target
-fails on sb_secded_line_enc.sv having no data at all.
+The sb_maint.sv and sb_csr.sv lines are reached, but Verilator 5.052 never
+counts a point placed on a ``return`` inside a case arm of a function,
+although it counts the line of the ``case`` itself. The classes of sb_csr.sv
+are all checked by test_error_classes, and sb_maint.sv looks up the last way
+of the cache for every write back all and flush all. Without the secded
+exclusions the target fails on sb_secded_line_enc.sv having no data at all.
 
-The last run of ``make coverage`` passed all 106 top-level tests and the 22
-unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
-branches (93.0%), so the line and branch gates pass. The cover point gate
-failed on the DECERR fill with nine or more waiters (below), which
-test_decerr_fill_long_chain was then written to reach. ``make coverage`` has
-not been run again since, nor on the maintenance engine, ECC and counters. The unit runs
-added no line that the top-level run missed, only their own branch points.
-These files are below 95% of lines or branches (the report lists the
-branches missed, line by line):
-
-=================  ===============  ===============================  ==================================
-File               Lines            Branches                         Lines missed
-=================  ===============  ===============================  ==================================
-sb_mshr.sv         326/328 (99.4%)  2,234/2,550 (87.6%)              lines 1101-1102, behind the chain
-                                                                     assertions, a chain that loops
-                                                                     back, which property 2 rules out
-sb_release.sv      125/125          794/984 (80.7%)
-sb_s3_resolve.sv   82/85 (96.5%)    383/455 (84.2%)                  lines 177, 179-180, a pending way
-                                                                     without a CAM entry or a claim,
-                                                                     which the RTL notes cannot occur
-sb_retry_queue.sv  105/105          654/695 (94.1%)
-sb_rsp_router.sv   216/216          1,658/1,746 (94.96%)
-sb_csr.sv          105/111 (94.6%)  40/40                            lines 71-74, the error classes of
-                                                                     ECC errors (not yet built), and
-                                                                     143 and 284, an unused offset in a
-                                                                     table's register block
-sb_xlate_hold.sv   18/18            78/84 (92.9%)
-=================  ===============  ===============================  ==================================
-
-The times were taken with the machine's eight cores shared by other jobs
-(load average 9 to 21). The top-level build took 26 minutes, most of it in
-the compiler on the three largest generated files, and was made just before
-the run, which reused it. The run of ``make coverage`` then took 29 minutes:
-22 for the top-level tests and 7 for the three unit suites with their
-builds. A run from scratch therefore takes about 55 minutes on a loaded
-machine, well over the half hour that CI aims at, and the top-level run is a
-single process, so more cores do not shorten it.
-
-At 5afcb1b ``make coverage`` could not finish. The coverage build took 20
-minutes, and the top-level run then simulated about 450 ns of design time per
-second, against the 2.6 ms or more that the suite now simulates, so it would
-have run past the 3,600 s of ``COVERAGE_TIMEOUT`` and left no data. It was
-stopped after 14 tests. To find the gaps of the new features we then ran
-the coverage target of dv/tests alone with ``SIM_ONLY`` set to test_locks,
-test_lock_design, test_ecc_design, test_counters and test_maint (60 tests,
-all passed, 33 minutes), and again with test_coverage_gaps. These runs leave
-out most of the suite, so their figures (with the exclusions above, 2,685 of
-2,783 lines and 11,802 of 13,124 branches) say nothing of the whole. Of the
-lines they missed in the maintenance and ECC paths, two groups were
-reachable by the Interface and untested:
-
-* an invalidate of a dirty line poisoned by a double-bit data error
-  (sb_s3_resolve.sv lines 271-272), now test_invalidate_line_poisoned_by_ecc,
-* write back all meeting a double-bit error in a dirty line, which must not
-  send it (sb_tag_pipe.sv line 1161), now
-  test_writeback_all_double_bit_dirty.
-
-Both pass, and both reach their lines in the coverage build. Write back all
-meeting a line whose earlier write-back still awaits B (sb_s3_resolve.sv
-line 303) was missed as well. We have not found a sequence the Interface
-allows that reaches it, since commands run one at a time and each waits for
-its own B responses, and it is neither tested nor excluded. The other lines
-missed by these runs lie in paths that the left-out modules exercise
-(registers, the scrubber, the translation unit, split bursts, the retry
-queue's passing entries), which those modules are written to reach, and
-were not checked further.
+The README (Measured results) gives the figures of the last ``make
+coverage``, and its report lists the lines and branches missed in every
+file. One reachable line is neither tested nor excluded: write back all
+meeting a line whose earlier write-back still awaits B (the ``MARK_FLIGHT``
+arm of write back all in sb_s3_resolve.sv). We have not found a sequence the
+Interface allows that reaches it, since commands run one at a time and each
+waits for its own B responses.
 
 Planted faults
 --------------
 
-We check the tests themselves with 30 one-line faults planted in copies of
+We check the tests themselves with one-line faults planted in copies of
 the RTL, each run against the test named for it (dv/mutants/README.rst gives
-the rules, the table and the results). ``make mutants`` runs the rows of the
-units in ``MUTANT_UNITS`` and is part of ``make ci``. A fault that no test
-catches needs a new test or a proof of equivalence in dv/formal/mutants, and
-at most two may be waived with a reason.
+the rules, the table and the results). These are deliberate test bugs, never
+planted in the design. ``make mutants`` runs the rows of the units in
+``MUTANT_UNITS``, which holds all 16 units of the table, and is part of
+``make ci``. A fault that no test catches needs a new test or a proof of
+equivalence in dv/formal/mutants, and at most two may be waived with a
+reason. The README (Measured results) gives the last run.
 
-===========  ======  ======  ======  ========
-Rows         Killed  Proved  Waived  Survived
-===========  ======  ======  ======  ========
-30           25      3       2       0
-===========  ======  ======  ======  ========
+=========================  ====  =============  ======  ======
+Table (dv/mutants)         Rows  Named a test   Proved  Waived
+=========================  ====  =============  ======  ======
+mutants.csv                84    71             11      2
+=========================  ====  =============  ======  ======
 
 M032 in the outstanding manager, whose extra line RAM reads only delay spill
 reads, is killed by test_spill_drain_during_walk of ``dv/unit/mshr``. A
@@ -1087,8 +1056,6 @@ another client is walked: every spill read asked for after the head's
 release is taken, and each of the ``s`` spilled PIDs is read within
 ``1 + 4 + 3s`` cycles of the head's release (the port opens the next cycle,
 four responses wait in the FIFO, and a drain takes at most three cycles).
-Every row of the outstanding manager is now killed or proved, and ``mshr``
-is in ``MUTANT_UNITS``.
 
 Formal
 ------
@@ -1200,9 +1167,9 @@ the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
 properties together with the invariants below hold after reset and are kept
 by every legal step. abc pdr proves the same set as a second engine for the
 lock table in ``make formal``. For the build without locks it runs in
-``make -C dv/formal/mshr cross``, outside ``make formal``, and no longer
-decides within the 15-minute limit since the harness drives the invalidate's
-hide (11 of the outputs proved when it timed out). Besides the properties, the first harness
+``make -C dv/formal/mshr cross``, outside ``make formal``, and does not
+decide within the 15-minute limit (11 of the outputs were proved when it
+timed out). Besides the properties, the first harness
 asserts 21 strengthening invariants (the table below, several of them one
 term per PID) and the second asserts two.
 
@@ -1279,9 +1246,7 @@ invalidate of a way that a drop poisoned.
 
 The tasks and their wall-clock times in one run of ``make formal``, with the
 machine's eight cores loaded by other jobs (load average 15 to 20). The seven
-tasks ran one after the other in 505 s. The lock table's induction takes
-longer than it did before the harness modelled the drop at S4, poisoned ways,
-invalidates and ECC (54 s in the run before). ``make -C dv/formal/mshr cross``
+tasks ran one after the other in 505 s. ``make -C dv/formal/mshr cross``
 runs the eighth on its own.
 
 =============  ===============================  ==============================  ========
@@ -1332,23 +1297,6 @@ L1, L2 and the locked state and count of L3 and L4 are checked by
 in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
 ``sb_cache``. That the locked way holds the record's line and is locked for
 that client has no simulator assertion.
-
-Planned
--------
-
-These tests wait for their features (Interface document, Build status).
-
-==========================================  ===============================================
-Feature                                     Tests
-==========================================  ===============================================
-Translation unit                            walk of zero, one and two levels, each check
-                                            of the walk, host errors and poisoned entries
-Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
-Event counters                              hit, miss, merge and eviction counts
-==========================================  ===============================================
-
-When the prefetcher lands, the rule that a host read needs a waiting request
-must allow prefetch reads of QPC and MTT lines.
 
 ECC, error records and counters
 -------------------------------
@@ -1553,6 +1501,13 @@ test_ecc         test_scrub_and_request_race            a hit on a single-bit er
                                                         cycles before to five after the scrubber reads
                                                         its set, one sweep per offset (SRQC, interval
                                                         16): the error counts once at every offset
+test_ecc         test_scrub_first_period                every cache reads a set in the first period after
+                                                        SCRUB_INTERVAL is written and one in each period
+                                                        after, so flips in sets 0 and 4 are corrected in
+                                                        their banks within 200 cycles
+test_ecc         test_scrubber_fix_in_way_one           the scrubber corrects a flip in way 1 of a full
+                                                        SRQC set in way 1's bank and leaves way 0 as it
+                                                        was
 test_scrub_busy  test_scrub_interval_six_busy           see Scrubber beside one-bank traffic, below, at
                                                         SCRUB_INTERVAL 6
 test_scrub_busy  test_scrub_interval_seven_busy         the same at SCRUB_INTERVAL 7
@@ -1623,6 +1578,16 @@ test_s4_races    test_walk_beside_write_refetch         write back all of CQC wi
                                                         ahead of the walk, at least one of them at S4 when
                                                         the walk reaches its way: every write ST_OK, no
                                                         slot poisoned
+test_ecc_design  test_refetch_read_lock_dirty           a read-lock hit on a dirty line with two flips is
+                                                        answered ST_POISONED and leaves no lock
+test_ecc_design  test_refetch_read_lock_neighbours      a read-lock refetches with another client's read
+                                                        and its own write right behind it
+test_ecc_design  test_refetch_way_taken_by_miss         a miss to another line takes the dropped way in the
+                                                        cycle of the drop, and the refetch waits for a way
+test_ecc_design  test_refetch_beside_claim              with every PID taken, the refetch is pushed from S4
+                                                        in the cycle a miss behind it claims its way at S3
+test_ecc_design  test_refetch_ready_low                 a client that holds its response ready low
+                                                        refetches with all its credits in the retry queue
 test_counters    test_counters_after_reset              every counter zero after reset and after a reset in
                                                         mid-traffic, the spare word answers PSLVERR
 test_counters    test_counters_directed                 hits, misses, merges, evictions and early statuses
@@ -1696,16 +1661,6 @@ free cycles wanted by both in the third, and the interval 7 run 65 reads
 in 454 cycles and one such cycle in the second phase (``make suite-c`` in
 dv/tests with ``SIM_ONLY`` set to test_scrub_busy, at 3d72c23).
 
-The last run, of ``make model-check``, ``make suite-a``, ``make suite-b``,
-``make suite-x``, ``make known-issues`` and ``make figures`` in dv/tests with
-ECC, the counters and the maintenance engine built, passed 95 tests in suite
-A, 55 in suite B and 1 in suite X. The one known issue below failed as
-listed. The ECC, error and counter cover points were all hit.
-
-After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to
-test_ecc, test_ecc_design and test_counters passed 40 tests with none
-listed as a known issue. The other suites were not run again for it.
-
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
 from a corrected hit's grant to ``irq_o`` rising, and from the start of the
@@ -1759,17 +1714,12 @@ test_tag_error_found_by_named_index   the first request to find the error in a f
 ====================================  ============================================================
 
 The tests do not check the ECC counters, because every request to the set
-finds the corrupted field again until it is rewritten. All four fail on the
-RTL at f31cadd (``make known-issues`` in dv/tests with ``SIM_ONLY`` set to
-test_tag_lock_errors). Since the locked ways are matched by their lock
-records and pending ways with a lost tag match no request (Interface, ECC
-and scrubber), all four pass and are no longer known issues. They were run
-with ``make suite-c`` in dv/tests, ``SIM_ONLY`` set to test_tag_lock_errors
-and test_ecc_tags and every test selected, before and after the tag
-pipeline was split into three modules. The three tests of test_ecc_tags
-above that follow test_tag_double_pending_chain check the same cases with
-the expected data of the reference model and the ECC counters at the end,
-and add no cover point.
+finds the corrupted field again until it is rewritten. All four pass,
+because locked ways are matched by their lock records and pending ways with
+a lost tag match no request (Interface, ECC and scrubber). The five tests of
+test_ecc_tags above that follow test_tag_double_pending_chain check the same
+cases with the expected data of the reference model and the ECC counters at
+the end, and add no cover point.
 
 ECC and counter cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1810,12 +1760,15 @@ Limits of the ECC and counter checks:
   that bound, and each data flip against two (the request and the scrubber
   may both find it).
 * model_dbe_replay (a double-bit error met by a replay from the retry
-  queue) has no test yet.
+  queue) has no test.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
   coming to an end.
-* The scrubber interval is measured only at 6 cycles, over 60 sets of SRQC.
+* The scrubber interval is measured at 6 cycles over SRQC with no traffic
+  (test_scrub_interval), at 6, 7 and 12 beside one-bank QPC traffic
+  (test_scrub_busy), and for the first period after it is written on every
+  cache (test_scrub_first_period). Other intervals are not measured.
 * The hit and merge counters are checked in the random tests only through
   the ranges above, which are wide when responses wait for their port. A
   prefetch that finds its line present may count as a hit or in none, and the
@@ -2092,7 +2045,7 @@ A test that fails for a known reason is added to dv/tests/known_issues.txt
 with its reason, runs in a simulation of its own, and is listed here. A
 failed RTL assertion fails that simulation but no test in its results file,
 so ``make known-issues`` prints the run's outcome beside a test that passed
-there. These tests fail on the current RTL:
+there. This test fails on the released RTL:
 
 ============================================  ==============================================
 Test                                          What goes wrong
