@@ -14,7 +14,7 @@ Naming
 Modules carry the ``sb_`` prefix and live one per file. Ports end in ``_i``
 or ``_o``, the clock is ``clk_i`` and the reset ``rst_ni``. Every engine
 module takes ``parameter sb_pkg::cfg_t CFG`` and derives its widths from it
-with the functions below.
+as the localparams below.
 
 ==================  =======================================================
 Name                Definition
@@ -22,18 +22,21 @@ Name                Definition
 ``LineBits``        ``CFG.line_bytes * 8``
 ``LineBytes``       ``CFG.line_bytes``
 ``EntriesPerLine``  ``CFG.line_bytes / CFG.entry_bytes`` (8 for MTT, else 1)
-``OffsetBits``      ``$clog2(EntriesPerLine)`` (3 for MTT, else 0)
-``LineIdxBits``     ``IndexWidth - OffsetBits``, the line index
+``OffsetBits``      ``line_offset_bits(CFG)``, ``$clog2(EntriesPerLine)`` (3 for MTT,
+                    else 0)
+``LineIdxBits``     ``line_index_bits(CFG)``, ``IndexWidth - OffsetBits``, the line
+                    index
 ``SetBits``         ``$clog2(CFG.sets)``
 ``TagBits``         ``LineIdxBits - SetBits``
 ``WayBits``         ``$clog2(CFG.ways)``
-``PidBits``         ``PidWidth`` (7) everywhere, only ``CFG.pids`` are used
-``SlotBits``        ``$clog2(CFG.wb_slots)``
+``SlotBits``        ``$clog2(CFG.wb_slots)``, at least 1
 ``LineBeats``       ``CFG.line_bytes / 64`` (4 for QPC, else 1)
 ==================  =======================================================
 
 The line index is ``index >> OffsetBits``. Its low ``SetBits`` bits select
-the set and the rest is the tag.
+the set and the rest is the tag. PIDs and write-back slot numbers travel in
+fields of ``PidWidth`` (7 bits, from ``sb_pkg``) in every engine, of which
+only ``CFG.pids`` or ``CFG.wb_slots`` values are used.
 
 Units and files
 ---------------
@@ -43,17 +46,28 @@ Unit                           Files                           Contents
 =============================  ==============================  =========================================
 Shared definitions             rtl/common/sb_pkg.sv            types, opcodes, status codes, configs
 Primitives                     rtl/common/                     sb_fifo, sb_ram_1rw, sb_ram_1r1w,
-                                                               sb_reset_sync
+                                                               sb_reset_sync, sb_first_one, sb_rr_pick
 Engine                         rtl/cache/sb_cache.sv           wiring of the units below
-Engine per context             rtl/top/sb_cache_qpc.sv and     ``sb_cache`` at one configuration, as
-                               so on                           ``sb_top`` instances it
+Engine per context             rtl/top/sb_cache_qpc.sv,        ``sb_cache`` at one configuration with
+                               sb_cache_cqc.sv,                its request and response types, one
+                               sb_cache_srqc.sv,               module per context as ``sb_top``
+                               sb_cache_mpt.sv,                instances it, each a few defines around
+                               sb_cache_mtt.sv                 the shared body
+                               rtl/top/sb_cache_engine.svh     shared body: the ports and the
+                                                               ``sb_cache`` instance
 Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
-Tag and state pipeline         sb_tag_pipe, sb_s3_resolve,     S1 to S3 and S3 resolution, S4 and S5
-                               sb_pipe_tail, sb_way_state,     (merge, data check, refetch, response),
-                               sb_dwq                          way states and installs, data write queue
+Tag and state pipeline         sb_tag_pipe                     S1 to S3, commands, state, tag and
+                                                               PLRU updates
+                               sb_s3_resolve                   S3 outcome
+                               sb_pipe_tail                    S4 and S5 (merge, data check, refetch,
+                                                               response)
+                               sb_way_state                    way states, write-back marks, lost tags
+                               sb_dwq                          data write queue
 Replacement                    sb_replace                      PLRU and victim choice
 Array wrapper                  sb_array                        tag RAM, data banks, SECDED
-SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder
+SECDED codec                   rtl/common/sb_secded_pkg,       code tables, encoder, decoder, line
+                               sb_secded_enc, sb_secded_dec,   encoder of the data write queue
+                               sb_secded_line_enc
 Scrubber                       sb_scrubber                     interval, set walk, scrub checks
 Outstanding manager            sb_mshr                         wiring, payload RAM, line RAM port
                                sb_mshr_table                   entry table, target CAM, chains, PID return
@@ -119,9 +133,9 @@ t+5    S5      response register at the port, merged line into the write queue
 Tags live in a one-read one-write RAM. Tag writes made at S3 by the two
 requests ahead of a request are not in the word it read at S1, so S3 takes
 those from the S4 and S5 stage registers. The per-way line state (invalid,
-clean, dirty, fill-pending, locked) and the PLRU bits are flops, read at S3
-as they stand, because S3, the release engine and the unlock path may all
-write them in one cycle. The MSHR CAM, write-back buffer CAM, retry queue and
+clean, dirty, fill-pending, locked, poisoned) and the PLRU bits are flops,
+read at S3 as they stand, because S3, the release engine and the unlock path
+may all write them in one cycle. The MSHR CAM, write-back buffer CAM, retry queue and
 lock table are compared at S3 against their current contents. The retry queue
 applies a push, a replay's outcome or a bind one cycle after it is decided,
 so its compare also counts the push still in its register and leaves out a
@@ -316,7 +330,7 @@ chain's head (``unlock_rel_valid_i``, ``unlock_rel_pid_i``,
 last beat of its fill had arrived in ``t+4``. The release engine then walks
 the chain one entry per cycle. A lock chain's walk starts dirty, and its close
 installs the line dirty, which is the first moment the way can be a victim
-again (review row 8). Requests that arrive during the walk see the
+again (Design review, row 8). Requests that arrive during the walk see the
 fill-pending way and the open CAM entry and are appended, so the walk serves
 them too.
 
@@ -907,8 +921,7 @@ Retry queue
    =========  =====  ==  ===  ======================================
 
    CQC and SRQC get 40 like QPC and MPT, because their payloads are small.
-   The earlier 16 slots left ``C`` at about 3.3 SD for QPC, and full-length
-   runs reached it. The binomial leaves out that a miss waiting for a PID
+   The binomial leaves out that a miss waiting for a PID
    lives longer. A queue model that carries the wait over one lifetime
    puts ``N >= C`` at about 3e-8 of the cycles for QPC, 8e-9 for MPT and
    7e-8 for CQC and SRQC, so a run of 22,000 cycles reaches ``C`` with a
@@ -992,8 +1005,7 @@ Write-back slots
 
    A miss that finds no free slot goes to the retry queue and costs a grant
    slot when it is replayed, so the slots are sized near two
-   standard deviations above the mean or better. Eight slots, the earlier
-   size, are well under the mean for QPC and MPT. Slot numbers go out in the
+   standard deviations above the mean or better. Slot numbers go out in the
    PID field of the AXI ID, so at most 128 slots fit.
 
 AXI read bandwidth
@@ -1124,9 +1136,9 @@ MSHR wait queue
 PID pool
    ``alloc_i`` (S3 or a bind takes ``pid_o`` this cycle, never both),
    ``pid_o`` (registered), ``avail_o``, ``free_count_o``, ``free_mask_i``
-   [pids] (any number freed in one cycle, all from the MSHR). The bitmap
-   resets to all free. A head's
-   PID is freed only when its chain has closed and its own response has left
+   [pids] (any number freed in one cycle, all from the MSHR), and
+   ``above_reserve_o``, high while more PIDs are free than ``pid_reserve_i``
+   asks to keep. The bitmap resets to all free. A head's PID is freed only when its chain has closed and its own response has left
    for the client FIFO. A chained PID is freed when its response has entered
    the FIFO, or at release for an entry with no response. A freed PID is
    registered in the pool and can be taken again from the second cycle
@@ -1135,7 +1147,8 @@ PID pool
 Retry queue
    ``stage_valid_i`` (a new request is at S3; its control word and line
    are written into the next free slot), ``push_valid_i`` / ``push_ctl_i``
-   / ``push_data_i`` / ``push_mask_i`` from S3, ``push_claim_i`` /
+   from S3 with the payload a cycle later from S4 (``s4_data_i`` /
+   ``s4_mask_i``), ``push_claim_i`` /
    ``push_way_i`` (a claimed miss and its way), ``lookup_line_i`` /
    ``lookup_hit_o`` at S3, ``replay_*`` to the front end, ``bind_valid_o``
    / ``bind_ready_i`` / ``bind_ctl_o`` / ``bind_way_o`` (a claimed head
@@ -1176,19 +1189,27 @@ Router
 
 Write-back buffer
    Allocation at S3 ``alloc_valid_i`` / ``alloc_slot_o`` / ``alloc_line_i``,
-   victim data at S4 ``vdata_valid_i`` / ``vdata_i`` / ``vdata_slot_o``,
+   victim data at S4 ``vdata_valid_i`` / ``vdata_i`` / ``vdata_poison_i``
+   (into the slot allocated at S3, poisoned when the victim has a
+   double-bit error),
    lookup at S3 ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
    ``lookup_poisoned_o``, read issued at S3 ``rd_valid_i`` / ``rd_slot_i``
    with the line at S4 on ``rd_data_o``, host side
    ``aw_valid_o`` / ``aw_ready_i`` / ``aw_slot_o`` / ``aw_line_o``,
    ``w_valid_o`` / ``w_ready_i`` / ``w_data_o`` / ``w_last_o``,
    ``b_valid_i`` / ``b_slot_i`` / ``b_err_i``, and ``wb_busy_o``,
-   ``wb_poisoned_o``, ``wb_line_o``, ``free_o``. The lines are kept in a
+   ``wb_poisoned_o``, ``wb_line_o``, ``free_o``. For maintenance it also
+   takes ``alloc_maint_i``, ``alloc_keep_i`` and ``alloc_way_i`` with an
+   allocation and ``release_valid_i`` / ``release_slot_i`` (an invalidate
+   that frees a poisoned slot), and gives ``lookup_maint_o``,
+   ``mark_b_valid_o`` / ``mark_b_line_o`` / ``mark_b_way_o`` (the B of a
+   line that write back all left cached), ``maint_busy_o`` and
+   ``maint_err_o`` (see Maintenance engine). The lines are kept in a
    one-read one-write RAM. A read hit takes its read port at S3, and the W
    stream reads one beat at a time in the other cycles into a two-entry beat
    FIFO, so W waits a cycle whenever S3 reads. A read hit on the slot that
-   S4 is filling in the same cycle is not in the RAM yet, so the pipeline
-   takes that line from S5 instead.
+   S4 is filling in the same cycle is not in the RAM yet
+   (``lookup_fresh_o``), so the pipeline takes that line from S5 instead.
 
 Lock ports (QPC)
    The lock table is described under Locks. The MSHR takes the unlock's line
@@ -1232,6 +1253,9 @@ Engine to CSR
 Engine ports
 ------------
 
+``sb_cache`` has these parameters and ports. Each per-context module has
+the same ports with its context's request and response types.
+
 ==========  ==========  ====================
 Parameter   Kind        Default
 ==========  ==========  ====================
@@ -1240,47 +1264,54 @@ Parameter   Kind        Default
 ``rsp_t``   type        ``qpc_rsp_t``
 ==========  ==========  ====================
 
-==================  =====  ================================================
-Port                Dir    Type
-==================  =====  ================================================
-``clk_i``           in     ``logic``
-``rst_ni``          in     ``logic``
-``req_valid_i``     in     ``logic [NumRequesters-1:0]``
-``req_ready_o``     out    ``logic [NumRequesters-1:0]``
-``req_i``           in     ``req_t [NumRequesters-1:0]``
-``rsp_valid_o``     out    ``logic [NumRequesters-1:0]``
-``rsp_ready_i``     in     ``logic [NumRequesters-1:0]``
-``rsp_o``           out    ``rsp_t [NumRequesters-1:0]``
-``unlock_valid_i``  in     ``logic [NumClients-1:0]``
-``unlock_ready_o``  out    ``logic [NumClients-1:0]``
-``unlock_i``        in     ``req_t [NumClients-1:0]``
-``ar_valid_o``      out    ``logic``
-``ar_ready_i``      in     ``logic``
-``ar_addr_o``       out    ``logic [AxiAddrWidth-1:0]``
-``ar_pid_o``        out    ``logic [PidWidth-1:0]``
-``r_valid_i``       in     ``logic``
-``r_pid_i``         in     ``logic [PidWidth-1:0]``
-``r_data_i``        in     ``logic [AxiDataWidth-1:0]``
-``r_resp_i``        in     ``logic [AxiRespWidth-1:0]``
-``aw_valid_o``      out    ``logic``
-``aw_ready_i``      in     ``logic``
-``aw_addr_o``       out    ``logic [AxiAddrWidth-1:0]``
-``aw_slot_o``       out    ``logic [PidWidth-1:0]``
-``w_valid_o``       out    ``logic``
-``w_ready_i``       in     ``logic``
-``w_data_o``        out    ``logic [AxiDataWidth-1:0]``
-``w_last_o``        out    ``logic``
-``b_valid_i``       in     ``logic``
-``b_slot_i``        in     ``logic [PidWidth-1:0]``
-``b_resp_i``        in     ``logic [AxiRespWidth-1:0]``
-``table_base_i``    in     ``logic [AxiAddrWidth-1:0]``
-``table_size_i``    in     ``logic [31:0]``
-``weight_i``        in     ``logic [NumRequesters-1:0][WeightWidth-1:0]``
-``pid_reserve_i``   in     ``logic [7:0]``
-``err_valid_o``     out    ``logic [NumErrSources-1:0]``
-``err_kind_o``      out    ``err_kind_e [NumErrSources-1:0]``
-``err_index_o``     out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
-==================  =====  ================================================
+=====================  =====  ================================================
+Port                   Dir    Type
+=====================  =====  ================================================
+``clk_i``              in     ``logic``
+``rst_ni``             in     ``logic``
+``req_valid_i``        in     ``logic [NumRequesters-1:0]``
+``req_ready_o``        out    ``logic [NumRequesters-1:0]``
+``req_i``              in     ``req_t [NumRequesters-1:0]``
+``rsp_valid_o``        out    ``logic [NumRequesters-1:0]``
+``rsp_ready_i``        in     ``logic [NumRequesters-1:0]``
+``rsp_o``              out    ``rsp_t [NumRequesters-1:0]``
+``unlock_valid_i``     in     ``logic [NumClients-1:0]``
+``unlock_ready_o``     out    ``logic [NumClients-1:0]``
+``unlock_i``           in     ``req_t [NumClients-1:0]``
+``ar_valid_o``         out    ``logic``
+``ar_ready_i``         in     ``logic``
+``ar_addr_o``          out    ``logic [AxiAddrWidth-1:0]``
+``ar_pid_o``           out    ``logic [PidWidth-1:0]``
+``r_valid_i``          in     ``logic``
+``r_pid_i``            in     ``logic [PidWidth-1:0]``
+``r_data_i``           in     ``logic [AxiDataWidth-1:0]``
+``r_resp_i``           in     ``logic [AxiRespWidth-1:0]``
+``aw_valid_o``         out    ``logic``
+``aw_ready_i``         in     ``logic``
+``aw_addr_o``          out    ``logic [AxiAddrWidth-1:0]``
+``aw_slot_o``          out    ``logic [PidWidth-1:0]``
+``w_valid_o``          out    ``logic``
+``w_ready_i``          in     ``logic``
+``w_data_o``           out    ``logic [AxiDataWidth-1:0]``
+``w_last_o``           out    ``logic``
+``b_valid_i``          in     ``logic``
+``b_slot_i``           in     ``logic [PidWidth-1:0]``
+``b_resp_i``           in     ``logic [AxiRespWidth-1:0]``
+``table_base_i``       in     ``logic [AxiAddrWidth-1:0]``
+``table_size_i``       in     ``logic [31:0]``
+``weight_i``           in     ``logic [NumRequesters-1:0][WeightWidth-1:0]``
+``pid_reserve_i``      in     ``logic [7:0]``
+``err_valid_o``        out    ``logic [NumErrSources-1:0]``
+``err_kind_o``         out    ``err_kind_e [NumErrSources-1:0]``
+``err_index_o``        out    ``logic [NumErrSources-1:0][IndexWidth-1:0]``
+``maint_rsp_valid_o``  out    ``logic``
+``maint_rsp_again_o``  out    ``logic``
+``maint_rsp_index_o``  out    ``logic [IndexWidth-1:0]``
+``maint_wb_busy_o``    out    ``logic``
+``maint_wb_err_o``     out    ``logic``
+``scrub_interval_i``   in     ``logic [15:0]``
+``count_o``            out    ``logic [NumCounters-1:0][CountIncBits-1:0]``
+=====================  =====  ================================================
 
 Maintenance engine
 ------------------
