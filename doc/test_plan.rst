@@ -1060,15 +1060,17 @@ four responses wait in the FIFO, and a drain takes at most three cycles).
 Formal
 ------
 
-``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
-undecided or runs past the 15-minute limit of the Makefile fails the run.
+``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every
+task must pass, and a task that fails, is undecided or runs past the
+15-minute limit of the Makefile fails the run.
 
 The first harness, ``mshr_formal``, holds ``sb_mshr`` (with its table, fill
-and wait modules, ``sb_release``, ``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,
-128-byte lines (two fill beats) and 2 write-back slots. Lines are drawn from 8
-values (2 sets x 4 tags). It is built twice: without locks, as every engine
-but QPC is, and with the QPC lock walk (``LOCKS``). Inputs are free except for
-what the engine guarantees to the outstanding manager:
+and wait modules, ``sb_release``, ``sb_line_ram`` and ``sb_fifo``) and
+``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways, 128-byte lines (two fill beats)
+and 2 write-back slots. Lines are drawn from 8 values (2 sets x 4 tags). It
+is built twice: without locks, as every engine but QPC is, and with the QPC
+lock walk (``LOCKS``). Inputs are free except for what the engine guarantees
+to the outstanding manager:
 
 * S3 issues only the MSHR commands, for reads, writes and prefetches, and with
   locks also ``CMD_LOCK``, read-locks and write-unlocks.
@@ -1126,17 +1128,18 @@ update of its own client. That is not assumed, because the front end lets a
 client's write-unlock through one cycle after its read-lock, which the
 Interface (Locks) forbids the client to send. The proof holds with it.
 
-Each property is an immediate assert in the harness. The chain properties and
-their strengthening invariants are also concurrent assertions at the end of
-``sb_mshr`` (``g_chain_proofs`` and the block before it) and, for the ones
-that concern one part alone, of ``sb_mshr_fill`` and ``sb_mshr_wait``. They
-run in every simulation of the engine in ``make test``. There, the harness's
-rules on S3, the host, the router and the unlock are checked as assertions
-too (``a_new_pid_free``, ``a_beat_after_ar`` in ``sb_mshr_fill``, ``a_spill_read_refused``,
-``a_spill_done_drained``, ``a_unlock_once``, ``a_new_head_alone``,
-``a_hide_visible``, ``a_cmd_on_lookup_line``). ``a_hide_pending_head`` is
-stricter than the harness: in the engine a hidden head is never parked, and a
-chain behind a lock is hidden only once its unlock has left S3.
+Each property is an immediate assert in the harness. The chain properties
+and their strengthening invariants are also concurrent assertions at the end
+of ``sb_mshr`` (``g_chain_proofs`` and the block before it) and, for the
+ones that concern one part alone, of ``sb_mshr_fill`` and ``sb_mshr_wait``.
+They run in every simulation of the engine in ``make test``. There, the
+harness's rules on S3, the host, the router and the unlock are checked as
+assertions too (``a_new_pid_free``, ``a_beat_after_ar`` in ``sb_mshr_fill``,
+``a_spill_read_refused``, ``a_spill_done_drained``, ``a_unlock_once``,
+``a_new_head_alone``, ``a_hide_visible``, ``a_cmd_on_lookup_line``).
+``a_hide_pending_head`` is stricter than the harness: in the engine a hidden
+head is never parked, and a chain behind a lock is hidden only once its
+unlock has left S3.
 
 ==========================================================  ===========================
 Property                                                    Result
@@ -1678,11 +1681,12 @@ resident, and a hit on it at ``t+5`` is the request that finds the error,
 except in the last test.
 
 The tests expect what the Interface (ECC and scrubber) states. The locked
-line stays findable and single. The owner's requests and its write-unlock are answered at ``t+5`` with the model's data, other clients
-wait behind the lock and see the owner's data after the unlock, no host read
-of the line starts while it is locked, and the named index is a plain miss,
-read from the host without waiting for the lock. The final read-back of
-every touched entry expects the owner's writes to be kept.
+line stays findable and single. The owner's requests and its write-unlock
+are answered at ``t+5`` with the model's data, other clients wait behind the
+lock and see the owner's data after the unlock, no host read of the line
+starts while it is locked, and the named index is a plain miss, read from
+the host without waiting for the lock. The final read-back of every touched
+entry expects the owner's writes to be kept.
 
 ====================================  ============================================================
 Test                                  What it checks
