@@ -2081,3 +2081,11 @@ Known weaknesses of the testbench:
   Elsewhere only the five-cycle minimum is checked.
 * The throughput figures depend on the share of writes, which the
   specification leaves open.
+* A double-bit error met by a replay from the retry queue
+  (model_dbe_replay) has no test.
+* A forced unlock granted in the cycle a read-lock hit gives its lock back
+  at S4 leaves the clean line dirty with its error, so the read-lock's
+  replay is answered ST_POISONED instead of being refetched. We found this
+  by reasoning (Formal, above) and have no test for it.
+* Write back all meeting a line whose earlier write-back still awaits B is
+  neither tested nor excluded from coverage (Cover points, above).
