@@ -1283,23 +1283,23 @@ sizes, and fills of two beats where QPC has four. That every entry is
 eventually released is a liveness property and is not checked, only that
 none is dropped (5c). The lock harness proves the table against a model of
 the tag array's lock rules, not against ``sb_tag_pipe``, and takes from
-``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only at
-the S4 of the read-lock hit that took it. The harness allows a forced unlock
-of the line at S3 in the drop's cycle, and exclusion holds with it. In the
-engine that forced unlock leaves the clean line dirty with its double-bit
-error still in the bank, so the read-lock's replay poisons it and is answered
-ST_POISONED instead of being refetched. We found this by reasoning and have
-no test for it. The rule that no
+``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only
+at the S4 of the read-lock hit that took it. The harness allows a forced
+unlock of the line at S3 in the drop's cycle, and exclusion holds with it.
+In the engine that forced unlock leaves the way to the S4 update
+(``s3_force_yield`` in ``sb_tag_pipe``), so the read-lock is refetched and
+takes the lock on its replay, which
+test_s4_races.test_force_unlock_beside_lock_drop checks. The rule that no
 head opens beside a hidden one does not rest on the hidden head's way
 matching its line. S3 sends a request whose line has a hidden head to the
 retry queue even when a double-bit tag error has hidden that way
 (``hidden_hit_i`` of ``sb_s3_resolve``), which
-test_ecc_tags.test_tag_double_hidden_chain reaches. In simulation,
-L1, L2 and the locked state and count of L3 and L4 are checked by
-``a_held_has_record``, ``a_one_holder_per_line`` and ``a_one_holder_per_way``
-in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
-``sb_cache``. That the locked way holds the record's line and is locked for
-that client has no simulator assertion.
+test_ecc_tags.test_tag_double_hidden_chain reaches. In simulation, L1, L2
+and the locked state and count of L3 and L4 are checked by
+``a_held_has_record``, ``a_one_holder_per_line`` and
+``a_one_holder_per_way`` in ``sb_lock_table`` and ``a_held_way_locked`` and
+``a_locked_ways_held`` in ``sb_cache``. That the locked way holds the
+record's line and is locked for that client has no simulator assertion.
 
 ECC, error records and counters
 -------------------------------
@@ -2083,9 +2083,5 @@ Known weaknesses of the testbench:
   specification leaves open.
 * A double-bit error met by a replay from the retry queue
   (model_dbe_replay) has no test.
-* A forced unlock granted in the cycle a read-lock hit gives its lock back
-  at S4 leaves the clean line dirty with its error, so the read-lock's
-  replay is answered ST_POISONED instead of being refetched. We found this
-  by reasoning (Formal, above) and have no test for it.
 * Write back all meeting a line whose earlier write-back still awaits B is
   neither tested nor excluded from coverage (Cover points, above).
