@@ -219,9 +219,10 @@ The message model and the pipeline model are the two protocol models of
        every cycle. Queued writes and installs for bank 0 never drain, the
        write queue fills and a release holds its install while the hits last.
      - hang, requirement missed
-     - Banks rotate by set, the queue is eight deep with an entry kept for
-       installs, and the queue asks for one idle grant cycle when an entry
-       has waited eight cycles.
+     - Banks rotate by set, and the queue holds 24 entries and keeps one of
+       them for installs. An entry that has waited 48 cycles takes the next
+       cycle without a grant, and at 64 cycles the queue asks for one
+       (Architecture, RAMs).
      - test_writes_drain_under_way0_hits, test_hot_line_write_stream
    * - 16
      - A client holding response ready low keeps its credits at zero. The
