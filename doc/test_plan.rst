@@ -459,7 +459,8 @@ Design review
 ~~~~~~~~~~~~~
 
 The Design review document names the test or run that covers each of its
-rows. Every test named there passes in ``make test`` except
+rows. Every test named there runs in ``make test``, or for
+test_throughput_long in ``make targets``, and passes except
 test_qpc_one_bank_writes (row 32), the one known issue below.
 
 Protocol-model counterexamples
