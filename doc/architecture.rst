@@ -1239,16 +1239,19 @@ Engine to AXI master (one set per cache)
 
 Engine to CSR
    ``table_base_i`` [64], ``table_size_i`` [32], ``weight_i``,
-   ``pid_reserve_i`` [8], and the event outputs ``err_valid_o``,
-   ``err_kind_o`` (``err_kind_e``) and ``err_index_o``, one of each per
-   error source (``NumErrSources``). Source ``ErrSourceFill`` carries the
-   MSHR's failed fills and source ``ErrSourceWriteBack`` the failed B
-   responses, in the cycle of the B. The index is that of the line's first
-   entry (the line index shifted left by ``OffsetBits``). Both sources can
-   fire in one cycle, and the CSR block takes every source of every engine
-   in that cycle. It records the lowest-numbered cache and, within it, the
-   fill before the write-back, and sets OVERFLOW when more than one enabled
-   error arrives.
+   ``pid_reserve_i`` [8], ``scrub_interval_i`` [16], the event outputs
+   ``err_valid_o``, ``err_kind_o`` (``err_kind_e``) and ``err_index_o``, one
+   of each per error source (``NumErrSources``, six), and the counter
+   increments ``count_o`` (see Counters). Source ``ErrSourceFill`` carries
+   the MSHR's failed fills and source ``ErrSourceWriteBack`` the failed B
+   responses, in the cycle of the B. The four ECC sources follow them
+   (``ErrSourceEccTag``, ``ErrSourceEccData``, ``ErrSourceScrubTag``,
+   ``ErrSourceScrubData``). The index is that of the line's first entry (the
+   line index shifted left by ``OffsetBits``). Several sources can fire in
+   one cycle, and the CSR block takes every source of every engine in that
+   cycle. It records the lowest-numbered cache and, within it, the
+   lowest-numbered source, so the fill goes before the write-back, and sets
+   OVERFLOW when more than one enabled error arrives.
 
 Engine ports
 ------------
