@@ -1244,10 +1244,11 @@ Engine to CSR
    of each per error source (``NumErrSources``, six), and the counter
    increments ``count_o`` (see Counters). Source ``ErrSourceFill`` carries
    the MSHR's failed fills and source ``ErrSourceWriteBack`` the failed B
-   responses, in the cycle of the B. The four ECC sources follow them
-   (``ErrSourceEccTag``, ``ErrSourceEccData``, ``ErrSourceScrubTag``,
-   ``ErrSourceScrubData``). The index is that of the line's first entry (the
-   line index shifted left by ``OffsetBits``). Several sources can fire in
+   responses, in the cycle of the B, and the index of both is that of the
+   line's first entry (the line index shifted left by ``OffsetBits``). The
+   four ECC sources follow them (``ErrSourceEccTag``, ``ErrSourceEccData``,
+   ``ErrSourceScrubTag``, ``ErrSourceScrubData``), where a tag error gives
+   the set number and a data error the line's first entry. Several sources can fire in
    one cycle, and the CSR block takes every source of every engine in that
    cycle. It records the lowest-numbered cache and, within it, the
    lowest-numbered source, so the fill goes before the write-back, and sets
