@@ -181,7 +181,7 @@ S3 outcome order
    victim is dirty and no write-back buffer match, but no PID, claims: it
    does all of the above except the MSHR command and goes to the retry
    queue marked claimed with its way (rule f). Any other miss with no PID
-   goes to the retry queue as before.
+   goes to the retry queue.
 
 A write response carries the entry as it is after the write.
 
