@@ -2,10 +2,10 @@ Design review
 =============
 
 Each row below is a failing case found by review or by test, with what was
-done about it and the test or run that covers it now. Rows 1 to 13 come from
+done about it and the test or run that covers it. Rows 1 to 13 come from
 a review of the plan before the design work, in which every fault was shown
 on a concrete case. Rows a to f come from a second review of the contract,
-and each of them is now a design rule (Architecture, Hazard rules). Rows 14
+and each of them is a design rule (Architecture, Hazard rules). Rows 14
 to 20 come from a review of the RTL, the protocol models and the top-level
 tests, rows 21 to 24 from the lock tests, row 25 from a review of client
 isolation and row 26 from moving the response FIFOs into RAMs. Rows 27 to 32
