@@ -20,22 +20,29 @@ Running
 -------
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
-calls it. The tests are split over four two-state simulations and a short
-four-state one, as many at once as the machine has cores (up to five).
+calls it and then the unit testbenches of dv/unit. The top-level suite has
+218 tests in 25 modules. One of them is on the known-issue list, so 217 run
+in the suite, split over five two-state simulations (``SUITE_A`` to
+``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
+once as the machine has cores (up to six). The unit testbenches hold 33
+tests, and the outstanding manager's run at two sizes and the SECDED codec's
+at four widths make 54 test runs, so a passing ``make test`` reports 271.
+``make targets`` runs the three tests of test_targets_long, which no other
+target runs.
 
 ==========================  ====================================================================
 Output (under build/dv)     Contents
 ==========================  ====================================================================
 model_unit.log              plain-Python checks of the model, the host memory and the port rules
-suite_a to suite_d          the four two-state simulations, each with sim.log and results.xml
+suite_a to suite_e          the five two-state simulations, each with sim.log and results.xml
 suite_x                     the four-state simulation of test_x_start
 known                       the known-issue tests, run on their own
 targets.rst                 the target figures of the last run, as a table
 cover_points.txt            the cover points of the last run, with every bin never hit
 ==========================  ====================================================================
 
-Tests listed in dv/tests/known_issues.txt run in a third simulation. Their
-outcome is printed with the reason, and they do not fail ``make test``. A
+Tests listed in dv/tests/known_issues.txt run in a simulation of their own.
+Their outcome is printed with the reason, and they do not fail ``make test``. A
 known-issue test that starts passing is reported so that it can come off the
 list.
 
@@ -157,9 +164,7 @@ rule, so a read-lock met in the queue makes its client the owner and the
 other clients' entries behind it stay queued. A read-lock answered with
 ST_HOST_ERR or ST_POISONED clears its record when the response arrives, and
 when it is judged the queue behind it is replayed as though it had never
-been issued. The model keeps a switch that answers both lock opcodes
-ST_UNSUPPORTED, as the block did before locks were built, and every test now
-runs with locks on.
+been issued. Every test runs with locks on.
 
 The lock checks are these:
 
@@ -237,187 +242,210 @@ Checks in every test
 Tests
 -----
 
-===================  =====================================  ============================================================
-Module               Test                                   What it checks
-===================  =====================================  ============================================================
-test_basic           test_unconfigured_range_error          requests before configuration get ST_RANGE_ERR at ``t+5``
-test_basic           test_early_status                      index at the table size, every opcode a port does not take,
-                                                            both on the unlock lane, and their precedence
-test_basic           test_hit_and_miss                      read and write misses fetch once, later reads and writes hit
-                                                            at ``t+5``, on every cache and across the entries of an MTT
-                                                            line
-test_basic           test_hit_under_miss                    60 hits at ``t+5`` while a miss waits for the host
-test_basic           test_merge_into_pending_fill           six clients miss on one line, one host read
-test_basic           test_write_chain_order                 ten writes and reads chained on a fill, applied in grant
-                                                            order, line installed dirty
-test_basic           test_dirty_eviction                    fifth line of a full set evicts way 0, which is written back
-                                                            and refetched
-test_basic           test_read_from_writeback_buffer        reads of a line awaiting B answered at ``t+5``
-test_basic           test_plru_victim_order                 every way dirty, hits in random orders, the next miss writes
-                                                            back the way the tree PLRU names and no other, three sets
-                                                            per cache, four rounds each
-test_basic           test_lock_opcodes_unsupported          both lock opcodes on every client of every cache that does
-                                                            not take them, resident and absent lines, all ST_UNSUPPORTED
-                                                            at ``t+5`` with no host read, and before locks are built the
-                                                            QPC request ports and lanes too
-test_hazards         test_write_to_pending_fill             writes granted from 12 cycles before to 12 after the fill
-                                                            ends
-test_hazards         test_miss_to_writeback_line            writes and reads to a line awaiting B wait for B, then one
-                                                            fetch
-test_hazards         test_pid_exhaustion_one_target         PIDs plus 24 requests to one line, every cache
-test_hazards         test_fill_error_with_waiters           SLVERR on a fill with five waiters, chain answered
-                                                            ST_HOST_ERR
-test_hazards         test_rsp_backpressure_isolation        one client stops taking responses, the others complete
-test_isolation       test_slow_client_replays               CQC client 0 holds ready low with two replays at the retry
-                                                            queue's head and a full FIFO, client 1's claimed miss and
-                                                            merge behind them are answered within three host round
-                                                            trips (Isolation in the Interface document)
-test_hazards         test_release_no_starvation             a client with a hit every cycle still gets its released
-                                                            responses
-test_hazards         test_evict_then_read_back_to_back      read of dirty victim V granted 0 to 3 cycles after the miss
-                                                            that evicts it
-test_hazards         test_b_between_s1_and_s3               write-back B released at every cycle from four before to six
-                                                            after a chained write's grant
-test_hazards         test_retry_same_line_pair              with every PID in use, a write and a read to one line
-                                                            retried in order
-test_hazards         test_wait_queue_wake                   fifth miss to a set with four pending ways parks, takes
-                                                            merges, wakes
-test_hazards         test_pid_exhaustion_full_rate          misses at one per cycle on every cache until ready drops
-test_hazards         test_hot_line_write_stream             300 writes and reads to one QPC line, one per cycle, none
-                                                            refused
-test_hazards         test_chain_head_pid_reuse              twelve-entry chain with every other PID taken and followers
-                                                            retried
-test_hazards         test_all_writeback_slots_poisoned      every MPT write-back slot poisoned, then 100 misses to
-                                                            invalid ways and a parked miss all complete
-test_hazards         test_writes_drain_under_way0_hits      hits every cycle to way 0 of every MPT set, while writes and
-                                                            two misses finish within 1,000 cycles
-test_reset           test_register_reset_values             every register reads its reset value after the first reset
-                                                            and after being written (error record and status included)
-test_reset           test_reset_mid_traffic                 reset with fills and write-backs in flight, then traffic
-                                                            again
-test_reset           test_request_in_first_cycle            requests and an APB read held through reset, granted in
-                                                            ``r``
-test_reset           test_first_requests_after_reset        reset under one grant a cycle, four times, then the first
-                                                            request to every line used before must read the host
-test_reset           test_sets_usable_after_reset           reset during a stream of misses, then four new lines fit in
-                                                            every set used and all four hit, five times
-test_reset           test_reset_with_locks_held             reset with four locks held, requests behind them and fills
-                                                            in flight, then the old owners' unlocks get ST_LOCK_ERR and
-                                                            other clients lock the lines, which miss
-test_reset           test_read_lock_in_first_cycle          a write-unlock and a read-lock held through reset, with a
-                                                            lock held before it, granted in ``r`` and ``r+1`` (the lane
-                                                            goes first) and answered ST_RANGE_ERR, then the first
-                                                            read-lock after configuration succeeds
-test_reset           test_reset_mid_lock_mix                reset at a random point of a mix of plain traffic and six
-                                                            clients locking six crowded lines, three times, with locks
-                                                            held at the resets, then the mix again to the end
-test_x_start         test_outputs_known_after_reset         four-state start, registers, traffic with host errors and a
-                                                            reset, outputs known throughout
-test_host_port       test_split_line_4k                     QPC table 64 bytes past a 4 KB boundary, split reads and
-                                                            writes
-test_host_port       test_fill_error_split_burst            SLVERR on the first piece, second piece 300 cycles later, a
-                                                            miss waiting for the PID
-test_host_port       test_interleaved_beats                 120 requests per cache, interleaved beats, every channel
-                                                            stalled at random
-test_host_port       test_decerr_one_beat_fill              DECERR on a one-beat fill with three chained writes
-test_host_port       test_decerr_fill_long_chain            DECERR on an MPT fill with ten entries chained from
-                                                            every client, then a read that fetches the line again
-test_host_port       test_writeback_error_poisons           SLVERR on a B with a chained write and read, and later
-                                                            requests
-test_host_port       test_writeback_split_b_error           DECERR on the second piece of a split write-back, with a
-                                                            chained write
-test_host_port       test_error_record_and_irq              ID, PSLVERR on unmapped words, error record, overflow,
-                                                            interrupt status and ``irq_o``, and their clearing
-test_random          test_random_mix_seed1, _seed2          250 requests per cache over crowded sets, backpressure
-                                                            everywhere
-test_random          test_random_mix_errors                 the same with fill and write-back errors at random
-test_random          test_random_mix_locks, _errors         the random mix with every QPC client locking, changing and
-                                                            unlocking ten crowded lines, the second with fill and
-                                                            write-back errors
-test_random          test_random_mix_locks_hot, _errors     every QPC client locks three hot lines 15 times with owner
-                                                            requests and holds of up to 30 cycles, among 400 plain
-                                                            requests to the same two sets, response ready 30% to 60%,
-                                                            the second with fill and write-back errors
-test_random          test_random_mix_locks_long_hold        locks held 20 to 300 cycles on four hot lines, with owner
-                                                            requests, while plain QPC traffic at one request a cycle,
-                                                            80% misses, keeps every PID busy, with fill and write-back
-                                                            errors
-test_targets         (three tests)                          the targets, below
-test_targets_long    (three tests)                          the targets at full length, ``make targets`` only, below
-test_capacity        (six tests)                            short QPC capacity cases, under Targets below
-test_protocol_cases  (nine tests)                           the protocol models' counterexamples, below
-test_checkers        (four tests)                           faults planted in the testbench's own host memory and
-                                                            monitor (flipped fill data, lost write data, a B that never
-                                                            comes, a forgotten request), each test marked as expected to
-                                                            fail
-test_locks           test_lock_unlock_hit                   a read-lock of a resident line, then an owner write and
-                                                            read, the write-unlock and another client's read, all at
-                                                            ``t+5``, on every client
-test_locks           test_lock_unlock_with_waiters          a read-lock that misses with the five other clients' reads
-                                                            and writes behind it, during the fill and after the lock is
-                                                            taken, all answered after the unlock in grant order with its
-                                                            data, within ``t+4+n+3``
-test_locks           test_lock_set_all_ways_locked          four clients lock the four ways of one set, the read-locks
-                                                            of two more lines of that set stay unanswered while 150 hits
-                                                            and writes to other sets answer at ``t+5``, then the unlocks
-                                                            let them in
-test_locks           test_lock_errors                       a second read-lock on the same and another line,
-                                                            write-unlocks from a non-owner, of an unlocked line and of
-                                                            another index, read-locks and write-unlocks past the table
-                                                            size, and a second read-lock while the first waits on its
-                                                            fill, with the held lock and its waiter unaffected
-test_locks           test_lock_fill_error                   SLVERR, then DECERR, on the fill of a read-lock with another
-                                                            read-lock, a read and two writes behind it, all answered
-                                                            ST_HOST_ERR, after which both clients lock again
-test_locks           test_lock_poisoned_line                a read-lock and a read of a line whose write-back failed get
-                                                            ST_POISONED at ``t+5``, the client then locks another line
-test_locks           test_lock_opcodes_other_ports          both lock opcodes on every CQC, SRQC, MPT and MTT client,
-                                                            write-unlock on the QPC request ports, four other opcodes on
-                                                            the unlock lanes: ST_UNSUPPORTED at ``t+5`` with no host
-                                                            read
-test_locks           test_lock_write_before_unlock          a read-lock that misses, the owner's write of 1 one to 40
-                                                            cycles behind it and the unlock of 2 after the lock's
-                                                            response, so the line reads 2 and host memory holds 2 after
-                                                            eviction
-test_locks           test_unlock_lane_with_retry_full       every PID and retry slot held by reads behind a lock, then
-                                                            the owner's read of another line and its unlock together,
-                                                            the unlock answered at ``t+5`` and nothing hung
-test_locks           test_unlock_chained_write_set_full     an unlock with another client's write behind it while the
-                                                            other three ways of the set are fill-pending, and a miss to
-                                                            the set granted one to five cycles after it, with the write
-                                                            surviving the eviction
-test_locks           test_lock_pid_exhaustion               a read-lock that misses with 110 reads and writes behind it,
-                                                            more than the PIDs and retry slots, so request ready drops,
-                                                            and everything answered after the unlock
-test_locks           test_lock_in_chain_owner_entries       a read-lock behind a fill and behind another lock takes it,
-                                                            its owner's later write and read are served in the same
-                                                            walk, other clients' entries wait for its unlock
-test_locks           test_release_after_unlock_bound        one to five reads, then writes, behind a lock on an idle
-                                                            engine are answered by ``t+4+n+3``, and ten from five
-                                                            clients
-test_locks           test_lock_contention_stream            every client locks, increments send_psn and unlocks three
-                                                            hot lines 25 times, with response ready at 60%, host stalls
-                                                            and 800 background requests of which half miss, and each
-                                                            send_psn ends at its start plus its increments
-test_locks           test_lock_interface_example            the example of the Interface document (Locks) at its cycles
-test_locks           test_owner_request_during_lock_walk    a read-lock handed the lock by an unlock's walk, with other
-                                                            clients' requests queued beside it, and its owner's read
-                                                            granted 1 to 12 cycles after the unlock, also with every PID
-                                                            taken, returns the line of its place in grant order
-test_locks           test_lock_waiting_on_failed_writeback  a read-lock, with a write and reads behind it, waits for its
-                                                            line's write-back whose B fails, and all are answered
-                                                            ST_POISONED, and a read and a read-lock granted after the B
-                                                            get ST_POISONED at ``t+5``
-test_locks           test_early_unlock_hit                  a read-lock hit and its client's unlock granted one, two,
-                                                            three and five cycles later, among other clients' hits: the
-                                                            unlock gets ST_LOCK_ERR, the lock stays held for a waiter
-                                                            until a proper unlock
-test_locks           test_early_unlock_miss                 the same for a read-lock that misses, the unlock granted two
-                                                            and 20 cycles after it and before the fill
-test_locks           test_early_unlock_double_bit           the unlock one cycle after a read-lock hit that finds a
-                                                            double-bit error in a clean line and gives its lock back at
-                                                            S4
-===================  =====================================  ============================================================
+===================  ======================================  ============================================================
+Module               Test                                    What it checks
+===================  ======================================  ============================================================
+test_basic           test_unconfigured_range_error           requests before configuration get ST_RANGE_ERR at ``t+5``
+test_basic           test_early_status                       index at the table size, every opcode a port does not take,
+                                                             both on the unlock lane, and their precedence
+test_basic           test_hit_and_miss                       read and write misses fetch once, later reads and writes hit
+                                                             at ``t+5``, on every cache and across the entries of an MTT
+                                                             line
+test_basic           test_hit_under_miss                     60 hits at ``t+5`` while a miss waits for the host
+test_basic           test_merge_into_pending_fill            six clients miss on one line, one host read
+test_basic           test_write_chain_order                  ten writes and reads chained on a fill, applied in grant
+                                                             order, line installed dirty
+test_basic           test_dirty_eviction                     fifth line of a full set evicts way 0, which is written back
+                                                             and refetched
+test_basic           test_read_from_writeback_buffer         reads of a line awaiting B answered at ``t+5``
+test_basic           test_plru_victim_order                  every way dirty, hits in random orders, the next miss writes
+                                                             back the way the tree PLRU names and no other, three sets
+                                                             per cache, four rounds each
+test_basic           test_lock_opcodes_unsupported           both lock opcodes on every client of CQC, SRQC, MPT and MTT
+                                                             and write-unlock on the QPC request ports, resident and
+                                                             absent lines, all ST_UNSUPPORTED at ``t+5`` with no host
+                                                             read
+test_basic           test_write_queue_idle_candidate         reads hold QPC bank 0 while writes to it queue, and in the
+                                                             cycle before each idle S3 the queue asks for, each RAM
+                                                             reads back an entry aged 47 cycles or more, which drains
+test_hazards         test_write_to_pending_fill              writes granted from 12 cycles before to 12 after the fill
+                                                             ends
+test_hazards         test_miss_to_writeback_line             writes and reads to a line awaiting B wait for B, then one
+                                                             fetch
+test_hazards         test_pid_exhaustion_one_target          PIDs plus 24 requests to one line, every cache
+test_hazards         test_fill_error_with_waiters            SLVERR on a fill with five waiters, chain answered
+                                                             ST_HOST_ERR
+test_hazards         test_rsp_backpressure_isolation         one client stops taking responses, the others complete
+test_isolation       test_slow_client_replays                CQC client 0 holds ready low with two replays at the retry
+                                                             queue's head and a full FIFO, client 1's claimed miss and
+                                                             merge behind them are answered within three host round
+                                                             trips (Isolation in the Interface document)
+test_hazards         test_release_no_starvation              a client with a hit every cycle still gets its released
+                                                             responses
+test_hazards         test_evict_then_read_back_to_back       read of dirty victim V granted 0 to 3 cycles after the miss
+                                                             that evicts it
+test_hazards         test_b_between_s1_and_s3                write-back B released at every cycle from four before to six
+                                                             after a chained write's grant
+test_hazards         test_retry_same_line_pair               with every PID in use, a write and a read to one line
+                                                             retried in order
+test_hazards         test_wait_queue_wake                    fifth miss to a set with four pending ways parks, takes
+                                                             merges, wakes
+test_hazards         test_pid_exhaustion_full_rate           misses at one per cycle on every cache until ready drops
+test_hazards         test_hot_line_write_stream              300 writes and reads to one QPC line, one per cycle, none
+                                                             refused
+test_hazards         test_chain_head_pid_reuse               twelve-entry chain with every other PID taken and followers
+                                                             retried
+test_hazards         test_all_writeback_slots_poisoned       every MPT write-back slot poisoned, then 100 misses to
+                                                             invalid ways and a parked miss all complete
+test_hazards         test_writes_drain_under_way0_hits       hits every cycle to way 0 of every MPT set, while writes and
+                                                             two misses finish within 1,000 cycles
+test_reset           test_register_reset_values              every register reads its reset value after the first reset
+                                                             and after being written (error record and status included)
+test_reset           test_reset_mid_traffic                  reset with fills and write-backs in flight, then traffic
+                                                             again
+test_reset           test_request_in_first_cycle             requests and an APB read held through reset, granted in
+                                                             ``r``
+test_reset           test_first_requests_after_reset         reset under one grant a cycle, four times, then the first
+                                                             request to every line used before must read the host
+test_reset           test_sets_usable_after_reset            reset during a stream of misses, then four new lines fit in
+                                                             every set used and all four hit, five times
+test_reset           test_reset_with_locks_held              reset with four locks held, requests behind them and fills
+                                                             in flight, then the old owners' unlocks get ST_LOCK_ERR and
+                                                             other clients lock the lines, which miss
+test_reset           test_read_lock_in_first_cycle           a write-unlock and a read-lock held through reset, with a
+                                                             lock held before it, granted in ``r`` and ``r+1`` (the lane
+                                                             goes first) and answered ST_RANGE_ERR, then the first
+                                                             read-lock after configuration succeeds
+test_reset           test_reset_mid_lock_mix                 reset at a random point of a mix of plain traffic and six
+                                                             clients locking six crowded lines, three times, with locks
+                                                             held at the resets, then the mix again to the end
+test_x_start         test_outputs_known_after_reset          four-state start, registers, traffic with host errors and a
+                                                             reset, outputs known throughout
+test_host_port       test_split_line_4k                      QPC table 64 bytes past a 4 KB boundary, split reads and
+                                                             writes
+test_host_port       test_fill_error_split_burst             SLVERR on the first piece, second piece 300 cycles later, a
+                                                             miss waiting for the PID
+test_host_port       test_interleaved_beats                  120 requests per cache, interleaved beats, every channel
+                                                             stalled at random
+test_host_port       test_decerr_one_beat_fill               DECERR on a one-beat fill with three chained writes
+test_host_port       test_decerr_fill_long_chain             DECERR on an MPT fill with ten entries chained from
+                                                             every client, then a read that fetches the line again
+test_host_port       test_writeback_error_poisons            SLVERR on a B with a chained write and read, and later
+                                                             requests
+test_host_port       test_writeback_split_b_error            DECERR on the second piece of a split write-back, with a
+                                                             chained write
+test_host_port       test_error_record_and_irq               ID, PSLVERR on unmapped words, error record, overflow,
+                                                             interrupt status and ``irq_o``, and their clearing
+test_random          test_random_mix_seed1, _seed2           250 requests per cache over crowded sets, backpressure
+                                                             everywhere
+test_random          test_random_mix_errors                  the same with fill and write-back errors at random
+test_random          test_random_mix_locks, _errors          the random mix with every QPC client locking, changing and
+                                                             unlocking ten crowded lines, the second with fill and
+                                                             write-back errors
+test_random          test_random_mix_locks_hot, _errors      every QPC client locks three hot lines 15 times with owner
+                                                             requests and holds of up to 30 cycles, among 400 plain
+                                                             requests to the same two sets, response ready 30% to 60%,
+                                                             the second with fill and write-back errors
+test_random          test_random_mix_locks_long_hold         locks held 20 to 300 cycles on four hot lines, with owner
+                                                             requests, while plain QPC traffic at one request a cycle,
+                                                             80% misses, keeps every PID busy, with fill and write-back
+                                                             errors
+test_targets         (three tests)                           the targets, below
+test_targets_long    (three tests)                           the targets at full length, ``make targets`` only, below
+test_capacity        (six tests)                             short QPC capacity cases, under Targets below
+test_protocol_cases  (eleven tests)                          the protocol models' counterexamples, below
+test_checkers        (four tests)                            faults planted in the testbench's own host memory and
+                                                             monitor (flipped fill data, lost write data, a B that never
+                                                             comes, a forgotten request), each test marked as expected to
+                                                             fail
+test_locks           test_lock_unlock_hit                    a read-lock of a resident line, then an owner write and
+                                                             read, the write-unlock and another client's read, all at
+                                                             ``t+5``, on every client
+test_locks           test_lock_unlock_with_waiters           a read-lock that misses with the five other clients' reads
+                                                             and writes behind it, during the fill and after the lock is
+                                                             taken, all answered after the unlock in grant order with its
+                                                             data, within ``t+4+n+3``
+test_locks           test_lock_set_all_ways_locked           four clients lock the four ways of one set, the read-locks
+                                                             of two more lines of that set stay unanswered while 150 hits
+                                                             and writes to other sets answer at ``t+5``, then the unlocks
+                                                             let them in
+test_locks           test_lock_errors                        a second read-lock on the same and another line,
+                                                             write-unlocks from a non-owner, of an unlocked line and of
+                                                             another index, read-locks and write-unlocks past the table
+                                                             size, and a second read-lock while the first waits on its
+                                                             fill, with the held lock and its waiter unaffected
+test_locks           test_lock_fill_error                    SLVERR, then DECERR, on the fill of a read-lock with another
+                                                             read-lock, a read and two writes behind it, all answered
+                                                             ST_HOST_ERR, after which both clients lock again
+test_locks           test_lock_poisoned_line                 a read-lock and a read of a line whose write-back failed get
+                                                             ST_POISONED at ``t+5``, the client then locks another line
+test_locks           test_lock_opcodes_other_ports           both lock opcodes on every CQC, SRQC, MPT and MTT client,
+                                                             write-unlock on the QPC request ports, four other opcodes on
+                                                             the unlock lanes: ST_UNSUPPORTED at ``t+5`` with no host
+                                                             read
+test_locks           test_lock_write_before_unlock           a read-lock that misses, the owner's write of 1 one to 40
+                                                             cycles behind it and the unlock of 2 after the lock's
+                                                             response, so the line reads 2 and host memory holds 2 after
+                                                             eviction
+test_locks           test_unlock_lane_with_retry_full        every PID and retry slot held by reads behind a lock, then
+                                                             the owner's read of another line and its unlock together,
+                                                             the unlock answered at ``t+5`` and nothing hung
+test_locks           test_unlock_chained_write_set_full      an unlock with another client's write behind it while the
+                                                             other three ways of the set are fill-pending, and a miss to
+                                                             the set granted one to five cycles after it, with the write
+                                                             surviving the eviction
+test_locks           test_lock_pid_exhaustion                a read-lock that misses with 110 reads and writes behind it,
+                                                             more than the PIDs and retry slots, so request ready drops,
+                                                             and everything answered after the unlock
+test_locks           test_lock_in_chain_owner_entries        a read-lock behind a fill and behind another lock takes it,
+                                                             its owner's later write and read are served in the same
+                                                             walk, other clients' entries wait for its unlock
+test_locks           test_release_after_unlock_bound         one to five reads, then writes, behind a lock on an idle
+                                                             engine are answered by ``t+4+n+3``, and ten from five
+                                                             clients
+test_locks           test_lock_contention_stream             every client locks, increments send_psn and unlocks three
+                                                             hot lines 25 times, with response ready at 60%, host stalls
+                                                             and 800 background requests of which half miss, and each
+                                                             send_psn ends at its start plus its increments
+test_locks           test_lock_interface_example             the example of the Interface document (Locks) at its cycles
+test_locks           test_owner_request_during_lock_walk     a read-lock handed the lock by an unlock's walk, with other
+                                                             clients' requests queued beside it, and its owner's read
+                                                             granted 1 to 12 cycles after the unlock, also with every PID
+                                                             taken, returns the line of its place in grant order
+test_locks           test_lock_waiting_on_failed_writeback   a read-lock, with a write and reads behind it, waits for its
+                                                             line's write-back whose B fails, and all are answered
+                                                             ST_POISONED, and a read and a read-lock granted after the B
+                                                             get ST_POISONED at ``t+5``
+test_locks           test_early_unlock_hit                   a read-lock hit and its client's unlock granted one, two,
+                                                             three and five cycles later, among other clients' hits: the
+                                                             unlock gets ST_LOCK_ERR, the lock stays held for a waiter
+                                                             until a proper unlock
+test_locks           test_early_unlock_miss                  the same for a read-lock that misses, the unlock granted two
+                                                             and 20 cycles after it and before the fill
+test_locks           test_early_unlock_double_bit            the unlock one cycle after a read-lock hit that finds a
+                                                             double-bit error in a clean line and gives its lock back at
+                                                             S4
+test_locks           test_lock_walk_owner_fifo_full          a read-lock taken by a walk while its client holds ready low
+                                                             with three hits queued: the answer is parked in the line RAM,
+                                                             the walk closes, and another client's miss is answered
+                                                             meanwhile
+test_lock_design     test_lock_hit_owner_requests            a read-lock hit, the owner's read and write at ``t+5``, a
+                                                             waiter behind the lock, the unlock at ``t+5``
+test_lock_design     test_lock_miss_five_waiters             a read-lock that misses with the five other clients chained
+                                                             behind it, all released by the unlock
+test_lock_design     test_lock_miss_owner_write_then_unlock  a read-lock that misses, the owner's write of 1 sent
+                                                             without waiting, then the unlock of 2: the line ends as 2
+test_lock_design     test_lock_pid_exhaustion_unlock_lane    every PID and retry slot waits behind a lock, and the
+                                                             owner's unlock on its lane still gets through
+test_lock_design     test_lock_errors                        each lock rule broken is answered ST_LOCK_ERR at ``t+5``,
+                                                             an index past the table ST_RANGE_ERR
+test_lock_design     test_lock_in_lock_chain                 a read-lock waiting behind another lock takes it at the
+                                                             unlock, and the other entries stay behind it
+test_lock_design     test_lock_fill_error                    a read-lock whose fill fails gets ST_HOST_ERR and takes no
+                                                             lock, and its client can lock again
+test_lock_design     test_owner_write_in_retry_queue         the owner's write waits in the retry queue for a PID when
+                                                             its read-lock takes the lock, and leaves it first
+===================  ======================================  ============================================================
 
 The requirements' corner cases map as follows: a write to a line whose fill is
 pending (test_write_to_pending_fill, test_write_chain_order), a miss to a line
@@ -430,54 +458,24 @@ Maintenance).
 Design review
 ~~~~~~~~~~~~~
 
-=====  =========================================================================  =========================
-Row    Test                                                                       Status
-=====  =========================================================================  =========================
-1      test_lock_unlock_with_waiters, test_lock_pid_exhaustion                    pass
-2      test_rsp_backpressure_isolation                                            pass
-3      test_hit_latency_under_misses, test_chain_release_bound,                   pass
-       test_release_no_starvation
-4      test_chain_release_bound, test_throughput_per_cache (release after the     chain bound passes,
-       last fill beat is reported)                                                throughput see below
-5      test_fill_error_split_burst                                                pass
-6      test_writeback_error_poisons                                               pass
-7      test_invalidate_five_deep_chain, test_requests_after_invalidate            pass
-8      test_unlock_chained_write_set_full                                         pass
-9      test_evict_then_read_back_to_back, test_b_between_s1_and_s3                pass
-10     test_retry_same_line_pair, test_wait_queue_wake                            pass
-11     test_pid_exhaustion_full_rate                                              pass
-11     test_ecc_double_clean_full_pipe                                            pass
-12     test_throughput_per_cache                                                  see Targets
-13     test_hot_line_write_stream                                                 pass
-a      test_chain_head_pid_reuse                                                  pass
-b      test_writeback_all_then_evict                                              pass
-c      test_lock_in_chain_owner_entries, test_lock_write_before_unlock            pass
-d      test_lock_pid_exhaustion, test_unlock_lane_with_retry_full                 pass
-e      test_force_unlock_with_waiters, test_invalidate_poisoned_slot              pass
-14     test_all_writeback_slots_poisoned, test_invalidate_poisoned_slot           pass
-15     test_writes_drain_under_way0_hits, test_hot_line_write_stream              pass
-16     test_rsp_backpressure_isolation                                            pass
-21     test_owner_request_during_lock_walk, test_random_mix_locks_errors          pass
-22     test_lock_in_chain_owner_entries, test_model_lock_resp                     pass
-23     test_lock_contention_stream                                                pass
-24     test_lock_waiting_on_failed_writeback, test_random_mix_locks_hot_errors    pass
-=====  =========================================================================  =========================
+The Design review document names the test or run that covers each of its
+rows. Every test named there runs in ``make test``, or for
+test_throughput_long in ``make targets``, and passes except
+test_qpc_one_bank_writes (row 32), the one known issue below.
 
 Protocol-model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each counterexample of the Protocol models document (Counterexamples and
-their tests) is a directed test in test_protocol_cases, once its features are
-built. The invalidate in these tests is the second line of a range whose first
+their tests) is a directed test, in test_protocol_cases unless the table
+names another module, except model_dbe_replay, which has no test. The
+invalidate in these tests is the second line of a range whose first
 line is resident and clean (Maintenance, below), so the test knows that it
 has been granted.
 
-For model_lock_resp the Protocol models document first expected the lock's
-response to leave only after the other client's write had been answered.
-The Locks section of the Interface document puts that write behind the lock,
-so it is answered after the write-unlock, and the Protocol models document
-now says the same. A later read returns the unlock's data with the write's
-bytes over it.
+In model_lock_resp the other client's write waits behind the lock
+(Interface, Locks), so it is answered after the write-unlock, and a later
+read returns the unlock's data with the write's bytes over it.
 
 =========================  ==============================================================  ======================
 Counterexample             Test                                                            Status
@@ -510,9 +508,37 @@ model_poison_lock_waiter   test_model_poison_lock_two_waiters: a read, a read-lo
 model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomplete       pass
                            while the B is held and until the second write-back's B, both
                            write-backs' data and the host checked (QPC, CQC)
-model_dbe_replay           test_model_dbe_replay                                           planned (ECC)
+model_dbe_replay           none                                                            no test
 model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
 =========================  ==============================================================  ======================
+
+Unit testbenches
+----------------
+
+Each unit testbench in dv/unit drives one unit from cocotb and checks every
+output against a Python reference of the unit's rules. ``make test`` at the
+top runs them after the top-level suite.
+
+==================  ==============================  =====  ==================================================
+Testbench           Runs                            Tests  What they check
+==================  ==============================  =====  ==================================================
+dv/unit/mshr        outstanding manager with its    12     chains, release bound, write order, appends that
+                    PID pool and response router,          race the close, fill errors, interleaved fills,
+                    at the QPC and MTT sizes               spills and their drain during a walk, write-back
+                                                           waits, the wait queue and its round-robin, and a
+                                                           random mix (test_mshr)
+dv/unit/mshr        retry queue alone               4      in-order replay, pushes from S4, a full queue
+                                                           (test_retry), entries passing a stuck head
+                                                           (test_retry_pass)
+dv/unit/rsp_router  response router                 3      FIFOs, credits, spills and RAM reads under
+                                                           back-pressure, mixed clients and ready clients
+dv/unit/secded      SECDED codec at 64, 15, 11 and  3      check bits, every single flip corrected, sampled
+                    17 data bits                           double flips flagged
+dv/unit/xlate       translation unit with a         5      the Walk example, random translations, every
+                    behavioural cache                      slot and credit in use, reset, and the hit rate
+dv/unit/prefetch    prefetcher                      6      hint queue, sequential scans and their edges, a
+                                                           full MTT queue, yielding to clients, a random mix
+==================  ==============================  =====  ==================================================
 
 Translation and prefetch
 ------------------------
@@ -742,8 +768,7 @@ suite-a`` in dv/tests, the others with ``make test``.
 
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at de07507, after the
-retry queue and write queue were resized.
+release rather than in CI. These are from its run at de07507.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -764,9 +789,7 @@ The same with 30% writes                         0 on every cache          0    
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
-``f``, and its hits and replays take the chain's ports. Before the resizing,
-at ba9d4de, the throughput runs refused QPC 19,420 and CQC 85 cycles with
-reads only and QPC 20,004, MPT 15,351 and MTT 9,118 with 30% writes.
+``f``, and its hits and replays take the chain's ports.
 
 Each long throughput run traces the front end from the first offer and puts
 every cycle in which a client request was offered and none granted under
@@ -829,8 +852,7 @@ lines, spread evenly from cycle 3. A write is granted while
 lines pass before anything has to drain. The first write is 48 cycles old
 in the queue at about cycle 56 and 64 cycles old at about cycle 72, after
 the last grant, so neither the take nor the ask costs a slot, and the
-specification promises no refused cycle. With the earlier 8-entry queue
-the eighth write, in cycle 26, would have been refused.
+specification promises no refused cycle.
 
 test_qpc_one_bank_slow_writes offers 1,600 hits with a write in every
 eighth cycle, the rate up to which the Architecture (RAMs) says a write to
@@ -867,26 +889,26 @@ room check refuses the 24th write, and the first write reaches the 64-cycle
 ask in that cycle and can refuse it too, so the refusal is required either
 way.
 
-=========================================  ==============  ======  ======  =====================
-Case                                       Refused cycles  Target  Result  Make target
-=========================================  ==============  ======  ======  =====================
-QPC, 80 misses then 240 hits               0               0       pass    ``make test``
+===========================================  ==============  ======  ======  =====================
+Case                                         Refused cycles  Target  Result  Make target
+===========================================  ==============  ======  ======  =====================
+QPC, 80 misses then 240 hits                 0               0       pass    ``make test``
 (test_qpc_miss_burst)
-QPC, 1,200 requests, 30% writes, 15%       692             0       miss    ``make known-issues``
+QPC, 1,200 requests, 30% writes, 15%         692             0       miss    ``make known-issues``
 misses, one data bank
 (test_qpc_one_bank_writes)
-QPC, 60 hits with 18 writes, one data      0               0       pass    ``make test``
+QPC, 60 hits with 18 writes, one data        0               0       pass    ``make test``
 bank (test_qpc_one_bank_write_burst)
-QPC, 1,600 hits, one write in eight, one   123 cycles      200     pass    ``make test``
-data bank                                  with no grant
+QPC, 1,600 hits, one write in eight, one     123 cycles      200     pass    ``make test``
+data bank                                    with no grant
 (test_qpc_one_bank_slow_writes)
-QPC, 60 hits, a read and a write to a new  0 before the    0       pass    ``make test``
-line in turn, one data bank                24th write
+QPC, 60 hits, a read and a write to a new    0 before the    0       pass    ``make test``
+line in turn, one data bank                  24th write
 (test_qpc_one_bank_room_boundary)
-QPC, 90 hits, two reads and a write to a   0 before the    0       pass    ``make test``
-new line in turn, one data bank            24th write
-test_qpc_one_bank_room_boundary_two_reads
-=========================================  ==============  ======  ======  =====================
+QPC, 90 hits, two reads and a write to a     0 before the    0       pass    ``make test``
+new line in turn, one data bank              24th write
+(test_qpc_one_bank_room_boundary_two_reads)
+===========================================  ==============  ======  ======  =====================
 
 The write burst and slow write rows are from the run at 1051b65 in
 dv/tests (``make suite-d`` with ``SIM_ONLY`` set to test_capacity). In the
@@ -896,19 +918,15 @@ target with the test's filter. The 24th write was refused in cycle 47 and
 granted in cycle 53 with one read per write, and refused in cycle 71 and
 granted in cycle 79 with two.
 
-The figures are from the run at 2ffed1b in dv/tests, with ``SIM_ONLY`` set
-to test_capacity, after the retry queue grew to 40 slots and the write queue
-to 24 entries. At f31cadd, before that, the burst had its 80th miss refused
-(517 cycles) and the one-bank stream 1,310 refused cycles from its cycle 17.
-In the one-bank stream the first refusal now comes in cycle 546 of the
-stream. With every request reading bank 0 that bank is idle only in the
-cycles the write queue asks for, one in five, so 30% writes fill the queue.
-The Architecture (RAMs) states this case and leaves it outside the
-throughput target, so the test's target of zero is above what the
-specification gives, and the test stays a known issue.
-A copy of the test with the hits spread over way 0 of sets 0 to 15, and so
-over all four banks, and the misses as before, had no refused cycle. Both
-tests are known issues.
+The miss burst and one-bank stream rows are from the run at 2ffed1b in
+dv/tests, with ``SIM_ONLY`` set to test_capacity. In the one-bank stream the
+first refusal comes in cycle 546 of the stream. With every request reading
+bank 0 that bank is idle only in the cycles the write queue asks for, one in
+five, so 30% writes fill the queue. The Architecture (RAMs) states this case
+and leaves it outside the throughput target, so the test's target of zero is
+above what the specification gives, and the test stays a known issue. A
+copy of the test with the hits spread over way 0 of sets 0 to 15, and so
+over all four banks, and the misses as before, had no refused cycle.
 
 Cover points
 ------------
@@ -945,10 +963,11 @@ top.throughput.case            a short capacity stream run: the QPC miss burst, 
 
 The opcode bin "other" holds the lock opcodes as well as the unsupported
 ones, so it takes every status. Combinations that cannot happen (a read or
-write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The last run, of ``make suite-a``, ``make suite-b``, ``make
-suite-x`` and ``make figures`` in dv/tests with locks built, hit 99.4% of the
-bins. The bin never hit was a DECERR fill with nine or more waiters, which
-test_decerr_fill_long_chain has hit since.
+write answered ST_UNSUPPORTED or ST_LOCK_ERR) are excluded. The testbench
+(dv/tb/sb_coverage.py) defines 69 cover points and crosses, in the groups of
+the table above and of the cover point tables under Translation and
+prefetch, ECC and counters, and Maintenance. ``make test`` writes every bin
+never hit to build/dv/cover_points.txt.
 
 ``make coverage`` gates the cover points on the cover point file of its own
 top-level run. Every cover point named in the table above must have been
@@ -957,29 +976,31 @@ once. A bin that cannot be hit is listed in dv/coverage/cover_exclusions.txt
 as ``cover point | bin | reason``, one line each, and a line without a
 reason, or one that names a bin the file does not have, fails the target.
 The list holds only the bins that tests on the known-issue list alone hit,
-since ``make coverage`` leaves those tests out. Each comes off with its test. A bin that can be hit but was not, such as the DECERR fill
-with nine or more waiters, fails the target until a test reaches it. The
+since ``make coverage`` leaves those tests out, and each comes off with its
+test. Today that is the one-bank QPC stream of top.throughput.case. A bin
+that can be hit but was not fails the target until a test reaches it. The
 result is written to build/coverage/cover_points.txt.
 
 Line and branch coverage come from the same tests, run with coverage on the
 open simulator of tools/README.rst. ``make coverage`` at the top runs the
-coverage target of dv/tests (suites A and B in one run, without the known
-issues) and of the unit suites in ``COVERAGE_UNITS`` of the top Makefile
-(dv/unit/mshr at the QPC size, dv/unit/prefetch and dv/unit/xlate). Every run
-must pass and leave fresh coverage data, or the target fails. The data of all
-runs are merged into one lcov file, and dv/scripts/coverage_gate.py counts
-the lines and branches of every file under rtl/. A line is hit when any
-coverage point on it was hit. Every point of a line with two or more points
-counts as a branch, so the arms of an ``if`` or ``case`` on one line and one
-statement in each parameterization of a module are separate branches, and so
-is the same statement seen from a unit testbench (tools/README.rst gives the
-details). The target fails below 90% of lines or 90% of branches in total, on
-an RTL file with no data that is not excluded, and on an unreadable line of
-the data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
+coverage target of dv/tests (the five parts of the suite on one Verilator
+model, without the known issues) and of the unit suites in
+``COVERAGE_UNITS`` of the top Makefile (dv/unit/mshr at the QPC size,
+dv/unit/prefetch and dv/unit/xlate). Every run must pass and leave fresh
+coverage data, or the target fails. The data of all runs are merged into one
+lcov file, and dv/scripts/coverage_gate.py counts the lines and branches of
+every file under rtl/. A line is hit when any coverage point on it was hit.
+Every point of a line with two or more points counts as a branch, so the
+arms of an ``if`` or ``case`` on one line and one statement in each
+parameterization of a module are separate branches, and so is the same
+statement seen from a unit testbench (tools/README.rst gives the details).
+The target fails below 90% of lines or 90% of branches in total, on an RTL
+file with no data that is not excluded, and on an unreadable line of the
+data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
 lines | reason``, one line each, and a line without a reason, or one that
-excludes no point, fails the target. The report, per file and in total
-with the lines and branches missed, is written to build/coverage/rtl.txt.
-These are the exclusions:
+excludes no point, fails the target. The report, per file and in total with
+the lines and branches missed, is written to build/coverage/rtl.txt. These
+are the exclusions:
 
 ==========================  ===========  ===================================================
 File                        Lines        Why no test can count them
@@ -991,97 +1012,43 @@ sb_mshr.sv                  705-706      a chain that loops back, which the modu
                                          assertion forbids and formal property 2 rules out
 sb_maint.sv                 68-72        arms of a case that each return from a function
 sb_csr.sv                   102-105      the same, in the error class lookup
+sb_cache_qpc.sv, and the    all          the configuration and an include of the shared
+same for CQC, SRQC, MPT                  body, which holds port connections and no
+and MTT                                  procedural code, so no point
 ==========================  ===========  ===================================================
 
-The last two are reached, but Verilator 5.052 never counts a point placed on
-a ``return`` inside a case arm of a function, although it counts the line of
-the ``case`` itself. The classes of sb_csr.sv are all checked by
-test_error_classes, and sb_maint.sv looks up the last way of the cache for
-every write back all and flush all. Without the secded exclusions the target
-fails on sb_secded_line_enc.sv having no data at all.
+The sb_maint.sv and sb_csr.sv lines are reached, but Verilator 5.052 never
+counts a point placed on a ``return`` inside a case arm of a function,
+although it counts the line of the ``case`` itself. The classes of sb_csr.sv
+are all checked by test_error_classes, and sb_maint.sv looks up the last way
+of the cache for every write back all and flush all. Without the secded
+exclusions the target fails on sb_secded_line_enc.sv having no data at all.
 
-The last run of ``make coverage`` passed all 106 top-level tests and the 22
-unit tests and reached 2,135 of 2,150 lines (99.3%) and 10,820 of 11,633
-branches (93.0%), so the line and branch gates pass. The cover point gate
-failed on the DECERR fill with nine or more waiters (below), which
-test_decerr_fill_long_chain was then written to reach. ``make coverage`` has
-not been run again since, nor on the maintenance engine, ECC and counters. The unit runs
-added no line that the top-level run missed, only their own branch points.
-These files are below 95% of lines or branches (the report lists the
-branches missed, line by line):
-
-=================  ===============  ===============================  ==================================
-File               Lines            Branches                         Lines missed
-=================  ===============  ===============================  ==================================
-sb_mshr.sv         326/328 (99.4%)  2,234/2,550 (87.6%)              lines 1101-1102, behind the chain
-                                                                     assertions, a chain that loops
-                                                                     back, which property 2 rules out
-sb_release.sv      125/125          794/984 (80.7%)
-sb_s3_resolve.sv   82/85 (96.5%)    383/455 (84.2%)                  lines 177, 179-180, a pending way
-                                                                     without a CAM entry or a claim,
-                                                                     which the RTL notes cannot occur
-sb_retry_queue.sv  105/105          654/695 (94.1%)
-sb_rsp_router.sv   216/216          1,658/1,746 (94.96%)
-sb_csr.sv          105/111 (94.6%)  40/40                            lines 71-74, the error classes of
-                                                                     ECC errors (not yet built), and
-                                                                     143 and 284, an unused offset in a
-                                                                     table's register block
-sb_xlate_hold.sv   18/18            78/84 (92.9%)
-=================  ===============  ===============================  ==================================
-
-The times were taken with the machine's eight cores shared by other jobs
-(load average 9 to 21). The top-level build took 26 minutes, most of it in
-the compiler on the three largest generated files, and was made just before
-the run, which reused it. The run of ``make coverage`` then took 29 minutes:
-22 for the top-level tests and 7 for the three unit suites with their
-builds. A run from scratch therefore takes about 55 minutes on a loaded
-machine, well over the half hour that CI aims at, and the top-level run is a
-single process, so more cores do not shorten it.
-
-At 5afcb1b ``make coverage`` could not finish. The coverage build took 20
-minutes, and the top-level run then simulated about 450 ns of design time per
-second, against the 2.6 ms or more that the suite now simulates, so it would
-have run past the 3,600 s of ``COVERAGE_TIMEOUT`` and left no data. It was
-stopped after 14 tests. To find the gaps of the new features we then ran
-the coverage target of dv/tests alone with ``SIM_ONLY`` set to test_locks,
-test_lock_design, test_ecc_design, test_counters and test_maint (60 tests,
-all passed, 33 minutes), and again with test_coverage_gaps. These runs leave
-out most of the suite, so their figures (with the exclusions above, 2,685 of
-2,783 lines and 11,802 of 13,124 branches) say nothing of the whole. Of the
-lines they missed in the maintenance and ECC paths, two groups were
-reachable by the Interface and untested:
-
-* an invalidate of a dirty line poisoned by a double-bit data error
-  (sb_s3_resolve.sv lines 271-272), now test_invalidate_line_poisoned_by_ecc,
-* write back all meeting a double-bit error in a dirty line, which must not
-  send it (sb_tag_pipe.sv line 1161), now
-  test_writeback_all_double_bit_dirty.
-
-Both pass, and both reach their lines in the coverage build. Write back all
-meeting a line whose earlier write-back still awaits B (sb_s3_resolve.sv
-line 303) was missed as well. We have not found a sequence the Interface
-allows that reaches it, since commands run one at a time and each waits for
-its own B responses, and it is neither tested nor excluded. The other lines
-missed by these runs lie in paths that the left-out modules exercise
-(registers, the scrubber, the translation unit, split bursts, the retry
-queue's passing entries), which those modules are written to reach, and
-were not checked further.
+The README (Measured results) gives the figures of the last ``make
+coverage``, and its report lists the lines and branches missed in every
+file. One reachable line is neither tested nor excluded: write back all
+meeting a line whose earlier write-back still awaits B (the ``MARK_FLIGHT``
+arm of write back all in sb_s3_resolve.sv). We have not found a sequence the
+Interface allows that reaches it, since commands run one at a time and each
+waits for its own B responses.
 
 Planted faults
 --------------
 
-We check the tests themselves with 30 one-line faults planted in copies of
+We check the tests themselves with one-line faults planted in copies of
 the RTL, each run against the test named for it (dv/mutants/README.rst gives
-the rules, the table and the results). ``make mutants`` runs the rows of the
-units in ``MUTANT_UNITS`` and is part of ``make ci``. A fault that no test
-catches needs a new test or a proof of equivalence in dv/formal/mutants, and
-at most two may be waived with a reason.
+the rules, the table and the results). These are deliberate test bugs, never
+planted in the design. ``make mutants`` runs the rows of the units in
+``MUTANT_UNITS``, which holds all 16 units of the table, and is part of
+``make ci``. A fault that no test catches needs a new test or a proof of
+equivalence in dv/formal/mutants, and at most two may be waived with a
+reason. The README (Measured results) gives the last run.
 
-===========  ======  ======  ======  ========
-Rows         Killed  Proved  Waived  Survived
-===========  ======  ======  ======  ========
-30           25      3       2       0
-===========  ======  ======  ======  ========
+=========================  ====  =============  ======  ======
+Table (dv/mutants)         Rows  Named a test   Proved  Waived
+=========================  ====  =============  ======  ======
+mutants.csv                84    71             11      2
+=========================  ====  =============  ======  ======
 
 M032 in the outstanding manager, whose extra line RAM reads only delay spill
 reads, is killed by test_spill_drain_during_walk of ``dv/unit/mshr``. A
@@ -1090,21 +1057,21 @@ another client is walked: every spill read asked for after the head's
 release is taken, and each of the ``s`` spilled PIDs is read within
 ``1 + 4 + 3s`` cycles of the head's release (the port opens the next cycle,
 four responses wait in the FIFO, and a drain takes at most three cycles).
-Every row of the outstanding manager is now killed or proved, and ``mshr``
-is in ``MUTANT_UNITS``.
 
 Formal
 ------
 
-``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every task must pass, and a task that fails, is
-undecided or runs past the 15-minute limit of the Makefile fails the run.
+``make formal`` runs SymbiYosys on two harnesses in dv/formal/mshr. Every
+task must pass, and a task that fails, is undecided or runs past the
+15-minute limit of the Makefile fails the run.
 
 The first harness, ``mshr_formal``, holds ``sb_mshr`` (with its table, fill
-and wait modules, ``sb_release``, ``sb_line_ram`` and ``sb_fifo``) and ``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways,
-128-byte lines (two fill beats) and 2 write-back slots. Lines are drawn from 8
-values (2 sets x 4 tags). It is built twice: without locks, as every engine
-but QPC is, and with the QPC lock walk (``LOCKS``). Inputs are free except for
-what the engine guarantees to the outstanding manager:
+and wait modules, ``sb_release``, ``sb_line_ram`` and ``sb_fifo``) and
+``sb_pid_pool`` at 4 PIDs, 2 sets, 2 ways, 128-byte lines (two fill beats)
+and 2 write-back slots. Lines are drawn from 8 values (2 sets x 4 tags). It
+is built twice: without locks, as every engine but QPC is, and with the QPC
+lock walk (``LOCKS``). Inputs are free except for what the engine guarantees
+to the outstanding manager:
 
 * S3 issues only the MSHR commands, for reads, writes and prefetches, and with
   locks also ``CMD_LOCK``, read-locks and write-unlocks.
@@ -1162,17 +1129,18 @@ update of its own client. That is not assumed, because the front end lets a
 client's write-unlock through one cycle after its read-lock, which the
 Interface (Locks) forbids the client to send. The proof holds with it.
 
-Each property is an immediate assert in the harness. The chain properties and
-their strengthening invariants are also concurrent assertions at the end of
-``sb_mshr`` (``g_chain_proofs`` and the block before it) and, for the ones
-that concern one part alone, of ``sb_mshr_fill`` and ``sb_mshr_wait``. They
-run in every simulation of the engine in ``make test``. There, the harness's
-rules on S3, the host, the router and the unlock are checked as assertions
-too (``a_new_pid_free``, ``a_beat_after_ar`` in ``sb_mshr_fill``, ``a_spill_read_refused``,
-``a_spill_done_drained``, ``a_unlock_once``, ``a_new_head_alone``,
-``a_hide_visible``, ``a_cmd_on_lookup_line``). ``a_hide_pending_head`` is
-stricter than the harness: in the engine a hidden head is never parked, and a
-chain behind a lock is hidden only once its unlock has left S3.
+Each property is an immediate assert in the harness. The chain properties
+and their strengthening invariants are also concurrent assertions at the end
+of ``sb_mshr`` (``g_chain_proofs`` and the block before it) and, for the
+ones that concern one part alone, of ``sb_mshr_fill`` and ``sb_mshr_wait``.
+They run in every simulation of the engine in ``make test``. There, the
+harness's rules on S3, the host, the router and the unlock are checked as
+assertions too (``a_new_pid_free``, ``a_beat_after_ar`` in ``sb_mshr_fill``,
+``a_spill_read_refused``, ``a_spill_done_drained``, ``a_unlock_once``,
+``a_new_head_alone``, ``a_hide_visible``, ``a_cmd_on_lookup_line``).
+``a_hide_pending_head`` is stricter than the harness: in the engine a hidden
+head is never parked, and a chain behind a lock is hidden only once its
+unlock has left S3.
 
 ==========================================================  ===========================
 Property                                                    Result
@@ -1203,9 +1171,9 @@ the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
 properties together with the invariants below hold after reset and are kept
 by every legal step. abc pdr proves the same set as a second engine for the
 lock table in ``make formal``. For the build without locks it runs in
-``make -C dv/formal/mshr cross``, outside ``make formal``, and no longer
-decides within the 15-minute limit since the harness drives the invalidate's
-hide (11 of the outputs proved when it timed out). Besides the properties, the first harness
+``make -C dv/formal/mshr cross``, outside ``make formal``, and does not
+decide within the 15-minute limit (11 of the outputs were proved when it
+timed out). Besides the properties, the first harness
 asserts 21 strengthening invariants (the table below, several of them one
 term per PID) and the second asserts two.
 
@@ -1282,9 +1250,7 @@ invalidate of a way that a drop poisoned.
 
 The tasks and their wall-clock times in one run of ``make formal``, with the
 machine's eight cores loaded by other jobs (load average 15 to 20). The seven
-tasks ran one after the other in 505 s. The lock table's induction takes
-longer than it did before the harness modelled the drop at S4, poisoned ways,
-invalidates and ECC (54 s in the run before). ``make -C dv/formal/mshr cross``
+tasks ran one after the other in 505 s. ``make -C dv/formal/mshr cross``
 runs the eighth on its own.
 
 =============  ===============================  ==============================  ========
@@ -1318,40 +1284,23 @@ sizes, and fills of two beats where QPC has four. That every entry is
 eventually released is a liveness property and is not checked, only that
 none is dropped (5c). The lock harness proves the table against a model of
 the tag array's lock rules, not against ``sb_tag_pipe``, and takes from
-``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only at
-the S4 of the read-lock hit that took it. The harness allows a forced unlock
-of the line at S3 in the drop's cycle, and exclusion holds with it. In the
-engine that forced unlock leaves the clean line dirty with its double-bit
-error still in the bank, so the read-lock's replay poisons it and is answered
-ST_POISONED instead of being refetched. We found this by reasoning and have
-no test for it. The rule that no
+``sb_tag_pipe`` by construction, not by proof, that a lock is dropped only
+at the S4 of the read-lock hit that took it. The harness allows a forced
+unlock of the line at S3 in the drop's cycle, and exclusion holds with it.
+In the engine that forced unlock leaves the way to the S4 update
+(``s3_force_yield`` in ``sb_tag_pipe``), so the read-lock is refetched and
+takes the lock on its replay, which
+test_s4_races.test_force_unlock_beside_lock_drop checks. The rule that no
 head opens beside a hidden one does not rest on the hidden head's way
 matching its line. S3 sends a request whose line has a hidden head to the
 retry queue even when a double-bit tag error has hidden that way
 (``hidden_hit_i`` of ``sb_s3_resolve``), which
-test_ecc_tags.test_tag_double_hidden_chain reaches. In simulation,
-L1, L2 and the locked state and count of L3 and L4 are checked by
-``a_held_has_record``, ``a_one_holder_per_line`` and ``a_one_holder_per_way``
-in ``sb_lock_table`` and ``a_held_way_locked`` and ``a_locked_ways_held`` in
-``sb_cache``. That the locked way holds the record's line and is locked for
-that client has no simulator assertion.
-
-Planned
--------
-
-These tests wait for their features (Interface document, Build status).
-
-==========================================  ===============================================
-Feature                                     Tests
-==========================================  ===============================================
-Translation unit                            walk of zero, one and two levels, each check
-                                            of the walk, host errors and poisoned entries
-Prefetcher                                  doorbell hints, next-line MTT prefetch, drops
-Event counters                              hit, miss, merge and eviction counts
-==========================================  ===============================================
-
-When the prefetcher lands, the rule that a host read needs a waiting request
-must allow prefetch reads of QPC and MTT lines.
+test_ecc_tags.test_tag_double_hidden_chain reaches. In simulation, L1, L2
+and the locked state and count of L3 and L4 are checked by
+``a_held_has_record``, ``a_one_holder_per_line`` and
+``a_one_holder_per_way`` in ``sb_lock_table`` and ``a_held_way_locked`` and
+``a_locked_ways_held`` in ``sb_cache``. That the locked way holds the
+record's line and is locked for that client has no simulator assertion.
 
 ECC, error records and counters
 -------------------------------
@@ -1556,6 +1505,13 @@ test_ecc         test_scrub_and_request_race            a hit on a single-bit er
                                                         cycles before to five after the scrubber reads
                                                         its set, one sweep per offset (SRQC, interval
                                                         16): the error counts once at every offset
+test_ecc         test_scrub_first_period                every cache reads a set in the first period after
+                                                        SCRUB_INTERVAL is written and one in each period
+                                                        after, so flips in sets 0 and 4 are corrected in
+                                                        their banks within 200 cycles
+test_ecc         test_scrubber_fix_in_way_one           the scrubber corrects a flip in way 1 of a full
+                                                        SRQC set in way 1's bank and leaves way 0 as it
+                                                        was
 test_scrub_busy  test_scrub_interval_six_busy           see Scrubber beside one-bank traffic, below, at
                                                         SCRUB_INTERVAL 6
 test_scrub_busy  test_scrub_interval_seven_busy         the same at SCRUB_INTERVAL 7
@@ -1626,6 +1582,16 @@ test_s4_races    test_walk_beside_write_refetch         write back all of CQC wi
                                                         ahead of the walk, at least one of them at S4 when
                                                         the walk reaches its way: every write ST_OK, no
                                                         slot poisoned
+test_ecc_design  test_refetch_read_lock_dirty           a read-lock hit on a dirty line with two flips is
+                                                        answered ST_POISONED and leaves no lock
+test_ecc_design  test_refetch_read_lock_neighbours      a read-lock refetches with another client's read
+                                                        and its own write right behind it
+test_ecc_design  test_refetch_way_taken_by_miss         a miss to another line takes the dropped way in the
+                                                        cycle of the drop, and the refetch waits for a way
+test_ecc_design  test_refetch_beside_claim              with every PID taken, the refetch is pushed from S4
+                                                        in the cycle a miss behind it claims its way at S3
+test_ecc_design  test_refetch_ready_low                 a client that holds its response ready low
+                                                        refetches with all its credits in the retry queue
 test_counters    test_counters_after_reset              every counter zero after reset and after a reset in
                                                         mid-traffic, the spare word answers PSLVERR
 test_counters    test_counters_directed                 hits, misses, merges, evictions and early statuses
@@ -1699,16 +1665,6 @@ free cycles wanted by both in the third, and the interval 7 run 65 reads
 in 454 cycles and one such cycle in the second phase (``make suite-c`` in
 dv/tests with ``SIM_ONLY`` set to test_scrub_busy, at 3d72c23).
 
-The last run, of ``make model-check``, ``make suite-a``, ``make suite-b``,
-``make suite-x``, ``make known-issues`` and ``make figures`` in dv/tests with
-ECC, the counters and the maintenance engine built, passed 95 tests in suite
-A, 55 in suite B and 1 in suite X. The one known issue below failed as
-listed. The ECC, error and counter cover points were all hit.
-
-After the refetch landed, ``make suite-c`` with ``SIM_ONLY`` set to
-test_ecc, test_ecc_design and test_counters passed 40 tests with none
-listed as a known issue. The other suites were not run again for it.
-
 The cycle of the clear and of the error cannot be seen directly, so
 test_error_wins_over_clear measures both from ``irq_o``. It takes the cycles
 from a corrected hit's grant to ``irq_o`` rising, and from the start of the
@@ -1726,11 +1682,12 @@ resident, and a hit on it at ``t+5`` is the request that finds the error,
 except in the last test.
 
 The tests expect what the Interface (ECC and scrubber) states. The locked
-line stays findable and single. The owner's requests and its write-unlock are answered at ``t+5`` with the model's data, other clients
-wait behind the lock and see the owner's data after the unlock, no host read
-of the line starts while it is locked, and the named index is a plain miss,
-read from the host without waiting for the lock. The final read-back of
-every touched entry expects the owner's writes to be kept.
+line stays findable and single. The owner's requests and its write-unlock
+are answered at ``t+5`` with the model's data, other clients wait behind the
+lock and see the owner's data after the unlock, no host read of the line
+starts while it is locked, and the named index is a plain miss, read from
+the host without waiting for the lock. The final read-back of every touched
+entry expects the owner's writes to be kept.
 
 ====================================  ============================================================
 Test                                  What it checks
@@ -1762,17 +1719,12 @@ test_tag_error_found_by_named_index   the first request to find the error in a f
 ====================================  ============================================================
 
 The tests do not check the ECC counters, because every request to the set
-finds the corrupted field again until it is rewritten. All four fail on the
-RTL at f31cadd (``make known-issues`` in dv/tests with ``SIM_ONLY`` set to
-test_tag_lock_errors). Since the locked ways are matched by their lock
-records and pending ways with a lost tag match no request (Interface, ECC
-and scrubber), all four pass and are no longer known issues. They were run
-with ``make suite-c`` in dv/tests, ``SIM_ONLY`` set to test_tag_lock_errors
-and test_ecc_tags and every test selected, before and after the tag
-pipeline was split into three modules. The three tests of test_ecc_tags
-above that follow test_tag_double_pending_chain check the same cases with
-the expected data of the reference model and the ECC counters at the end,
-and add no cover point.
+finds the corrupted field again until it is rewritten. All four pass,
+because locked ways are matched by their lock records and pending ways with
+a lost tag match no request (Interface, ECC and scrubber). The five tests of
+test_ecc_tags above that follow test_tag_double_pending_chain check the same
+cases with the expected data of the reference model and the ECC counters at
+the end, and add no cover point.
 
 ECC and counter cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1813,12 +1765,15 @@ Limits of the ECC and counter checks:
   that bound, and each data flip against two (the request and the scrubber
   may both find it).
 * model_dbe_replay (a double-bit error met by a replay from the retry
-  queue) has no test yet.
+  queue) has no test.
 * A flip in the random mix may be overwritten by an install or never read,
   and may be counted more than once, so the ECC counters are checked there
   only against an upper bound, and the sweeps of the idle block only for
   coming to an end.
-* The scrubber interval is measured only at 6 cycles, over 60 sets of SRQC.
+* The scrubber interval is measured at 6 cycles over SRQC with no traffic
+  (test_scrub_interval), at 6, 7 and 12 beside one-bank QPC traffic
+  (test_scrub_busy), and for the first period after it is written on every
+  cache (test_scrub_first_period). Other intervals are not measured.
 * The hit and merge counters are checked in the random tests only through
   the ranges above, which are wide when responses wait for their port. A
   prefetch that finds its line present may count as a hit or in none, and the
@@ -2095,7 +2050,7 @@ A test that fails for a known reason is added to dv/tests/known_issues.txt
 with its reason, runs in a simulation of its own, and is listed here. A
 failed RTL assertion fails that simulation but no test in its results file,
 so ``make known-issues`` prints the run's outcome beside a test that passed
-there. These tests fail on the current RTL:
+there. This test fails on the released RTL:
 
 ============================================  ==============================================
 Test                                          What goes wrong
@@ -2127,3 +2082,7 @@ Known weaknesses of the testbench:
   Elsewhere only the five-cycle minimum is checked.
 * The throughput figures depend on the share of writes, which the
   specification leaves open.
+* A double-bit error met by a replay from the retry queue
+  (model_dbe_replay) has no test.
+* Write back all meeting a line whose earlier write-back still awaits B is
+  neither tested nor excluded from coverage (Cover points, above).
