@@ -1077,8 +1077,8 @@ S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
    (write payload, stored in the payload RAM). A second source, the bind
    of a claimed retry head, issues a ``CMD_MISS`` (new PID from the pool,
    line, way, control word and payload from the queue, no write-back
-   wait) in a cycle where S3 issues no command, and returns the request's
-   kept credit to the router (``bind_valid_i`` / ``bind_requester_i``).
+   wait) in a cycle where S3 issues no command. The claim gave its credit
+   back at its own S3, as any miss does, so the bind returns none.
 
 MSHR to pipeline
    Install ``inst_valid_o`` / ``inst_ready_i`` with ``inst_line_o``,
@@ -1117,8 +1117,9 @@ MSHR to router (released responses)
    cycle and the router queues the PID. The MSHR raises ``rel_valid_o`` only
    in a cycle where that write is possible. The router drains a spilled PID
    with ``spill_rd_valid_o`` / ``spill_rd_ready_i`` / ``spill_rd_pid_o``,
-   the line and ctl returning one cycle after the handshake on
-   ``spill_rd_line_i`` / ``spill_rd_ctl_i``, and reports
+   the line, ctl and status returning one cycle after the handshake on the
+   MSHR's ``spill_rd_line_o`` / ``spill_rd_ctl_o`` / ``spill_rd_status_o``
+   (one response word ``spill_rd_rsp_i`` at the router), and reports
    ``spill_done_o`` / ``spill_done_pid_o`` once the response is in the FIFO.
 
 MSHR wait queue
@@ -1171,8 +1172,7 @@ Retry queue
 Router
    S5 response ``s5_valid_i`` / ``s5_requester_i`` / ``s5_rsp_i`` (rsp_t),
    credit return at S3 for requests that leave no S5 response
-   ``credit_ret_valid_i`` / ``credit_ret_requester_i``, kept credit
-   returned at a bind ``bind_valid_i`` / ``bind_requester_i``, grant
+   ``credit_ret_valid_i`` / ``credit_ret_requester_i``, grant
    ``grant_valid_i`` / ``grant_requester_i`` / ``grant_held_i``, ports ``rsp_valid_o`` /
    ``rsp_ready_i`` / ``rsp_o`` (9), ``credit_ok_o``, ``skip_grant_o``. The
    S5 response of client c owns c's port in its cycle and falls into the
@@ -1180,9 +1180,10 @@ Router
    empty and an S5 response took c's port this cycle. A request that S3
    sends to the retry queue keeps its credit (``credit_hold_valid_i``), and
    its replay is granted with ``grant_held_i`` high and takes no new one.
-   The credit comes back when its response leaves the port, at the S3 of
-   the replay that leaves no S5 response, or at the bind of a claimed
-   miss, which is then answered at release like any miss. Released responses and spill
+   The credit comes back when its response leaves the port, or at the S3
+   of the replay that leaves no S5 response. A request that claims a way
+   with no PID free waits in the retry queue for its bind, but returns its
+   credit at its S3 like any miss and is answered at release. Released responses and spill
    drains count only the credits outside the retry queue, because a client
    whose credits all wait there would otherwise keep the released responses,
    and so the PIDs, that those requests need.
