@@ -266,8 +266,8 @@ async def test_plru_victim_order(dut):
 async def test_lock_opcodes_unsupported(dut):
     """Lock opcodes on every port that does not take them are unsupported, in range or not.
 
-    Until locks are built that is every port, the QPC request ports and
-    lanes included.
+    That is both lock opcodes on CQC, SRQC, MPT and MTT, and write-unlock on
+    the QPC request ports, which take it only on the unlock lane.
     """
     env = await bring_up(dut, "test_lock_opcodes_unsupported", seed=20, watchdog=600)
     locks_built = env.model["qpc"].locks_built
