@@ -1,8 +1,8 @@
-// Tag RAM and per-way data banks of one cache engine. The tag RAM holds one
-// word per set with the tags of every way, read at S1 and rewritten whole at
-// S3, and the data sits in one single-port bank per way. Every tag field and
-// every 64-bit data granule is stored with SECDED check bits and checked on
-// read, tags at S2 and data at S4 on each bank's output.
+// Tag RAM and data banks of one cache engine. The tag RAM holds one word per
+// set with the tags of every way, read at S1 and rewritten whole at S3. The
+// data sits in single-port banks, one per way, with the ways of each set
+// rotated across the banks. Every tag field and every 64-bit data granule is
+// stored with SECDED check bits and checked on read, tags at S2 and data at S4.
 module sb_array #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
@@ -124,6 +124,7 @@ module sb_array #(
   logic [WayBits-1:0]                   rd_bank_q;
   logic [WayBits-1:0]                   scrub_set_q;
 
+  // Way w of set s sits in bank (w + s) mod Ways
   assign rd_bank = data_rd_way_i + data_rd_set_i[WayBits-1:0];
 
   for (genvar w = 0; w < Ways; w++) begin : g_bank

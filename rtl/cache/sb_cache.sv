@@ -97,13 +97,12 @@ module sb_cache
   localparam int unsigned PidCountBits = $clog2(CFG.pids + 1);
   localparam int unsigned LineChecks = sb_secded_pkg::line_check_bits(LineBits);
 
-  // Lock owner flags for the retry-slot check. An owner's request to its
-  // locked line never enters the retry queue, unless an unlock of that client
-  // in S1 to S3 releases the line before the request reaches S3, or older
-  // requests of the owner to the line still wait there, or the read-lock at
-  // S4 may still give the lock back, so we do not exempt it then. The unlock
-  // lanes never enter the retry queue. An unlock waits while its client has
-  // such requests in the retry queue.
+  // Lock owner flags for the retry-slot check. An owner's read or write to its
+  // locked line never enters the retry queue, so it needs no slot. We do not
+  // count on that while an unlock in S1 to S3, older owner requests in the
+  // retry queue, or a read-lock at S4 may still change the lock. Unlocks never
+  // enter the retry queue, and an unlock waits while its client has requests
+  // there.
   logic [ NumRequesters-1:0]                  lock_owner_req;
   logic [               2:0]                  force_stage_q;
   logic                                       force_flight;
@@ -1192,7 +1191,7 @@ module sb_cache
       .rsp_o   (spill_rd_rsp)
   );
 
-  // Requester 8 bypasses the router, which then keeps its credits full
+  // Maintenance answers bypass the router, so that requester's credits stay full
   logic router_grant_valid;
   logic router_s5_valid;
   logic s5_maint;

@@ -62,8 +62,7 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
-  // Opcodes are refused here, ahead of the range check, because
-  // ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
+  // Optional features, all built
   localparam bit LocksBuilt = 1'b1;
   localparam bit MaintBuilt = 1'b1;
   localparam bit ForceUnlockBuilt = 1'b1;
@@ -100,7 +99,8 @@ module sb_ctx_adapter
 
   assign walk = req_i.op inside {OP_WRITEBACK, OP_FLUSH};
 
-  // Engine control word
+  // Engine control word. The opcode is refused ahead of the range check,
+  // because ST_UNSUPPORTED takes precedence over ST_RANGE_ERR.
   always_comb begin
     ctl_o              = '0;
     ctl_o.op           = req_i.op;

@@ -1,9 +1,9 @@
 // Client front end of one cache engine. Each cycle it grants at most one of
-// the retry replay, a wake-up, an unlock lane or one of the nine requesters
-// (in that priority, the requesters by weighted round-robin, though a replay
-// lets one new request go first), and only when every resource the request
-// might need later is sure to be there. The granted client request is parsed
-// into the engine's control word with its entry placed in the line.
+// the retry replay, a wake-up, an unlock lane or a requester, in that order,
+// with the requesters picked by weighted round-robin. A grant is made only
+// when every resource the request may need later is sure to be free. The
+// client request is parsed into the engine's control word with its entry
+// placed in the line.
 module sb_frontend
   import sb_pkg::*;
 #(
@@ -247,12 +247,11 @@ module sb_frontend
   assign wake_ready_o   = take_wake;
 
   // Read-locks not yet answered, per client. An unlock granted while its
-  // client has one is answered ST_LOCK_ERR and changes nothing, since the
+  // client has one is answered ST_LOCK_ERR and changes nothing, because the
   // read-lock may still give its lock back at S4 or take it in a walk. Grants
   // and released answers are counted a cycle late to keep the adder off the
-  // arbiter and the release engine. A released answer reaches the port a
-  // cycle after the release at the earliest, so the late count is still in
-  // time for it.
+  // arbiter and the release engine. That is still in time, because a released
+  // answer reaches the port a cycle after the release at the earliest.
   localparam int unsigned LockCountBits = $clog2(
       CFG.rsp_fifo_depth + CFG.retry_depth + CFG.pids + 1
   );
@@ -395,6 +394,7 @@ module sb_frontend
   logic grant_writes;
 
   assign new_grant = take_unlock || arb_valid;
+
   // A forced unlock may use the unlock stage at S4 like a write-unlock
   logic force_grant;
 

@@ -37,7 +37,7 @@ module sb_lock_table
     input logic               s3_force_clear_i,
 
     // A read-lock whose hit found a double-bit error at S4 gives the lock
-    // back, and keeps its record while it waits for the refetch
+    // back, and keeps its record when it waits for a refetch
     input logic                      s4_drop_i,
     input logic                      s4_drop_keep_i,
     input logic [RequesterWidth-1:0] s4_drop_requester_i,

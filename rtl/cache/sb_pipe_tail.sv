@@ -1,7 +1,7 @@
 // S4 and S5 of the tag pipeline. S4 takes the line of a hit or a dirty victim
 // from its bank, S5, the data write queue or the write-back buffer, checks a
-// bank line for data errors and merges a write into it. S5 is the response register and hands a merged or corrected
-// line to the data write queue.
+// bank line for data errors and merges a write into it. S5 is the response
+// register and hands a merged or corrected line to the data write queue.
 module sb_pipe_tail
   import sb_pkg::*;
 #(

@@ -190,9 +190,9 @@ module sb_release
   // A response that the router refuses is written to the line RAM, whose
   // write port a fill beat owns, so the entry waits a cycle in that case. The
   // held read-lock response uses the port in the hold cycle before the close,
-  // when no entry is applied.
-  // A response held past the close (late) goes out ahead of the walk, which
-  // meanwhile takes no new lock, because the working register holds its line.
+  // when no entry is applied. A response held past the close (late) goes out
+  // ahead of the walk, which meanwhile takes no new lock, because lock_line_q
+  // still holds the late response's line.
   logic lock_sel;
   logic lock_emit;
   logic owner_hold;

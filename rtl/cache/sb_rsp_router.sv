@@ -144,8 +144,9 @@ module sb_rsp_router
     end
   end
 
-  // Releases, selected by the one-hot requester so no index runs past the ninth
-  // Accept does not look at rel_valid_i, which the release engine derives from it
+  // Releases, selected by the one-hot requester so no index runs past the
+  // last. The accept must not look at rel_valid_i, because the release engine
+  // derives that from the accept.
   assign rel_pick     = decode(1'b1, rel_requester_i);
   assign rel_accept_o = |(rel_pick & rel_room);
   assign rel_take     = rel_here & rel_room;

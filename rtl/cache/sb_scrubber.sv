@@ -1,8 +1,7 @@
 // Background scrubber of one cache engine. We read one set in every period
 // of the programmed interval, in a slot the front end leaves free, and the
-// slot walks down the pipeline as a read of all four ways of that set.
-// Errors are handled as a request would handle them, except that no one is
-// answered.
+// slot walks down the pipeline as a read of every way of that set. Errors are
+// handled as a request would handle them, except that no one is answered.
 module sb_scrubber #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
@@ -15,6 +14,7 @@ module sb_scrubber #(
     localparam int unsigned  IncBits     = sb_pkg::CountIncBits
 ) (
     input logic clk_i,
+    // Assertions sample the reset in their disable condition
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET

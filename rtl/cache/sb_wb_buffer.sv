@@ -179,7 +179,6 @@ module sb_wb_buffer #(
 
   assign lookup_fresh_o = |(lookup_match & fresh_q);
 
-
   // AW queue, then W queue in AW order
   localparam int unsigned QueueCountBits = $clog2(Slots + 1);
 
@@ -296,6 +295,7 @@ module sb_wb_buffer #(
   if (LineBeats > 1) begin : g_beat_select
     assign beat_in.data = ram_rd_line[fetch_due_beat_q*sb_pkg::AxiDataWidth+:sb_pkg::AxiDataWidth];
   end else begin : g_one_beat
+    // A one-beat line has no beat number
     // verilator lint_off UNUSEDSIGNAL
     logic unused_beat;
     // verilator lint_on UNUSEDSIGNAL

@@ -32,7 +32,6 @@ module sb_wrr_arbiter #(
   logic [  IndexBits-1:0] next_index;
   logic                   any_req;
 
-  // Turn holder's budget
   // Inputs padded to a power of two, so the turn never indexes past the end
   localparam int unsigned Slots = 1 << IndexBits;
 
@@ -46,6 +45,7 @@ module sb_wrr_arbiter #(
     weight_padded[NUM_INPUTS-1:0] = weight_i;
   end
 
+  // Turn holder's budget
   assign turn_weight = (weight_padded[turn_q] == '0) ? WEIGHT_BITS'(1) : weight_padded[turn_q];
   assign keep_turn   = req_padded[turn_q] && (used_q < turn_weight);
 
