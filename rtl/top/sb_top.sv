@@ -1,5 +1,6 @@
-// Top level of Shadbush-CC: five cache engines, the shared AXI master and the
-// register block on one clock and one synchronized reset
+// Top level of Shadbush-CC: five cache engines, the translation unit, the
+// prefetcher, the maintenance engine, the shared AXI master and the register
+// block, on one clock and one synchronized reset
 module sb_top
   import sb_pkg::*;
 (
@@ -249,7 +250,7 @@ module sb_top
 
   // QPC engine
 
-  // Internal requesters have no ports of their own yet
+  // Some of these bits go unread, such as the internal requesters' responses
   // verilator lint_off UNUSEDSIGNAL
   logic      [NumRequesters-1:0]                                    qpc_req_valid;
   logic      [NumRequesters-1:0]                                    qpc_req_ready;
@@ -316,7 +317,7 @@ module sb_top
 
   // CQC engine
 
-  // Internal requesters have no ports of their own yet
+  // Some of these bits go unread, such as the internal requesters' responses
   // verilator lint_off UNUSEDSIGNAL
   logic     [NumRequesters-1:0] cqc_req_valid;
   logic     [NumRequesters-1:0] cqc_req_ready;
@@ -384,7 +385,7 @@ module sb_top
 
   // SRQC engine
 
-  // Internal requesters have no ports of their own yet
+  // Some of these bits go unread, such as the internal requesters' responses
   // verilator lint_off UNUSEDSIGNAL
   logic      [NumRequesters-1:0] srqc_req_valid;
   logic      [NumRequesters-1:0] srqc_req_ready;
@@ -395,7 +396,7 @@ module sb_top
   logic      [   NumClients-1:0] srqc_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The translation unit, prefetcher and maintenance engine are not built yet
+  // Maintenance on requester 8, nothing on 6 and 7
   assign srqc_req_valid = {maint_req_valid[CTX_SRQC], 2'b00, srqc_req_valid_i};
   assign srqc_req = {maint_srqc_req, {2{srqc_req_t'(0)}}, srqc_req_i};
   assign srqc_rsp_ready = {{NumInternal{1'b1}}, srqc_rsp_ready_i};
@@ -452,7 +453,7 @@ module sb_top
 
   // MPT engine
 
-  // Internal requesters have no ports of their own yet
+  // Some of these bits go unread, such as the internal requesters' responses
   // verilator lint_off UNUSEDSIGNAL
   logic     [NumRequesters-1:0] mpt_req_valid;
   logic     [NumRequesters-1:0] mpt_req_ready;
@@ -463,7 +464,7 @@ module sb_top
   logic     [   NumClients-1:0] mpt_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Translation unit on requester 6, the maintenance engine is not built yet
+  // Translation unit on requester 6, maintenance on 8, nothing on 7
   assign mpt_req_valid = {maint_req_valid[CTX_MPT], 1'b0, xl_mpt_req_valid, mpt_req_valid_i};
   assign mpt_req = {maint_mpt_req, mpt_req_t'(0), xl_mpt_req, mpt_req_i};
   assign mpt_rsp_ready = {2'b11, xl_mpt_rsp_ready, mpt_rsp_ready_i};
@@ -520,7 +521,7 @@ module sb_top
 
   // MTT engine
 
-  // Internal requesters have no ports of their own yet
+  // Some of these bits go unread, such as the internal requesters' responses
   // verilator lint_off UNUSEDSIGNAL
   logic     [NumRequesters-1:0] mtt_req_valid;
   logic     [NumRequesters-1:0] mtt_req_ready;
@@ -531,8 +532,7 @@ module sb_top
   logic     [   NumClients-1:0] mtt_unlock_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Translation unit on requester 6 and prefetcher on requester 7, the
-  // maintenance engine is not built yet
+  // Translation unit on requester 6, prefetcher on 7, maintenance on 8
   assign mtt_req_valid = {maint_req_valid[CTX_MTT], pf_mtt_req_valid, xl_mtt_req_valid, mtt_req_valid_i};
   assign mtt_req = {maint_mtt_req, pf_mtt_req, xl_mtt_req, mtt_req_i};
   assign mtt_rsp_ready = {2'b11, xl_mtt_rsp_ready, mtt_rsp_ready_i};
