@@ -321,8 +321,8 @@ module sb_axi_master
   end
 
   // R routed by cache. The beat is registered here so that the engines see
-  // it from a flop, because its decode drives their line RAM, data banks,
-  // release engine and PID pool in the same cycle.
+  // it from a flop, because its decode drives their line RAM, fill tracking
+  // and release engine in the same cycle.
   logic [CacheIndexBits-1:0] r_cache;
   logic [     NumCaches-1:0] r_route;
   logic [     NumCaches-1:0] r_valid_q;

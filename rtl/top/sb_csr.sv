@@ -1,7 +1,7 @@
-// APB register block: table bases and sizes, arbiter weights, PID reserve,
-// the error record and the interrupt, the scrubber interval and the event
-// counters. Transfers complete with no wait states,
-// and an access to an address outside the map answers PSLVERR.
+// APB register block of the subsystem. It holds the engines' settings, the
+// error record, the interrupt status, the maintenance command registers and
+// the event counters. Transfers complete with no wait states, and an access
+// to an address outside the map answers PSLVERR.
 module sb_csr
   import sb_pkg::*;
 (

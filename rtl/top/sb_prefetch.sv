@@ -1,10 +1,8 @@
-// Prefetcher, requester 7 of the QPC and MTT caches. Doorbell hints wait in
-// the hint queue and each becomes an OP_PREFETCH of its QPC index. For MTT we
-// keep the last few distinct lines read at the cache, and a read that brings
-// line k into them while line k-1 is there queues a prefetch of line k+1,
-// unless k+1 is itself among them or among the last lines queued. Both
-// queues drop when full, and an MTT prefetch is offered only after a cycle in
-// which no other requester asked for MTT, to keep it out of the clients' way.
+// Prefetcher, requester 7 of the QPC and MTT caches. Each doorbell hint is
+// queued and becomes an OP_PREFETCH of its QPC index. For MTT we keep the last
+// few distinct lines read, and a read that brings in line k while line k-1 is
+// there queues a prefetch of line k+1, unless k+1 was read or queued lately.
+// Both queues drop when full.
 module sb_prefetch
   import sb_pkg::*;
 #(
@@ -85,9 +83,9 @@ module sb_prefetch
       .count_o    (hint_count)
   );
 
-  // QPC request from the queue head
-  // Valids are gated by the reset because a simulation that starts in reset
-  // sees the queue flops unknown until the first clock edge.
+  // QPC request from the queue head. The valid is gated by the reset because
+  // a simulation that starts in reset sees the queue flops unknown until the
+  // first clock edge.
   assign qpc_req_valid_o = rst_ni && !hint_empty;
 
   always_comb begin
@@ -96,9 +94,8 @@ module sb_prefetch
     qpc_req_o.index = hint_qpn;
   end
 
-  // MTT read register
-  // The read comes from the grant late in the cycle, so it is taken into a
-  // register before anything looks at it.
+  // MTT read register. The read comes from the grant late in the cycle, so it
+  // is registered before anything looks at it.
   logic                   seen_valid_q;
   logic [LineIdxBits-1:0] seen_line_q;
 
@@ -192,9 +189,8 @@ module sb_prefetch
     if (trigger) cand_line_q <= next_line;
   end
 
-  // Lines queued lately, newest first
-  // The queue never holds more lines than this list, so a line still queued
-  // is always found here.
+  // Lines queued lately, newest first. The queue never holds more lines than
+  // this list, so a line still queued is always found here.
   logic [RecentLines-1:0]                  recent_valid_q;
   logic [RecentLines-1:0][LineIdxBits-1:0] recent_line_q;
   logic                                    recent_hit;
@@ -246,11 +242,9 @@ module sb_prefetch
       .count_o    (mtt_count)
   );
 
-  // MTT issue
-  // Every grant to a prefetch is a grant slot the clients lose, and MTT must
-  // take a client request every cycle at its target load. So a prefetch is
-  // offered only after a cycle in which nobody else asked for MTT, and once
-  // offered it stays valid until granted.
+  // MTT issue. A prefetch is offered only after a cycle in which nobody else
+  // asked for MTT, because MTT must take a client request every cycle at its
+  // target load. Once offered it stays valid until granted.
   logic busy_q;
   logic offered_q;
 
