@@ -1,4 +1,4 @@
-// Flop FIFO with registered outputs, one push and one pop a cycle
+// Flop FIFO, one push and one pop a cycle
 module sb_fifo #(
   parameter int unsigned DEPTH = 4,
   parameter type data_t = logic [7:0]

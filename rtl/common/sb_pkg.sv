@@ -330,7 +330,7 @@ package sb_pkg;
     logic [63:0]         phys_addr;
   } xl_rsp_t;
 
-  // Request as it travels the engine, with the entry placed in its line
+  // Request control as it travels the engine
   typedef struct packed {
     op_e                         op;
     logic [RequesterWidth-1:0]   requester;

@@ -293,9 +293,8 @@ module sb_xlate
     end
   end
 
-  // Slot updates
-  // A slot is in exactly one phase, and each source below moves it out of
-  // its own phase only, so no two of them meet on one slot.
+  // Slot updates. A slot is in exactly one phase, and each source below moves
+  // it out of its own phase only, so no two of them meet on one slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= {WalkSlots{WALK_FREE}};

@@ -1,10 +1,8 @@
 // Output register of the translation unit that serves many walk slots over
-// one valid/ready port. Each cycle the register is empty or its transfer
-// completes, it loads the next asking slot in round-robin order and tells
-// that slot it has been taken. When no slot asks, it can load a walk that is
-// only now entering the asking phase, which saves that walk a cycle. It then
-// holds the slot and payload until the handshake, so the port stays stable
-// while ready is low.
+// one valid/ready port. Whenever the register is empty or its transfer
+// completes, it loads the next asking slot in round-robin order and tells that
+// slot it was taken. When no slot asks, it can load a walk that only now
+// enters the asking phase, which saves that walk a cycle.
 module sb_xlate_hold
   import sb_xlate_pkg::*;
 #(
