@@ -313,8 +313,7 @@ module sb_release
     sel_first      = 1'b0;
     sel_from_queue = 1'b0;
     if (stall) begin
-      // Read the payload again because the RAM outputs are not held. A
-      // head's line is kept in the working register instead.
+      // Read the payload again because the RAM outputs are not held
       sel_valid = 1'b1;
       sel_first = w1_first_q;
     end else if (continue_valid) begin

@@ -357,7 +357,7 @@ module sb_rsp_router
         end
       end
 
-      // The head register needs no reset because it is read only while valid
+      // Head register, no reset
       always_ff @(posedge clk_i) begin
         if (remaining == '0 && (push_s5[r] || push_other[r])) begin
           out_q <= first_push;
@@ -437,10 +437,10 @@ module sb_rsp_router
         bank_we[BankS5]    = 1'b1;
         bank_waddr[BankS5] = s5_addr[r];
       end
-      // The release bank is written whenever the release engine's requester
-      // has room, taken or not, so the release's valid and the close behind
-      // it stay off the enable. With room the word at the write pointer
-      // belongs to no counted slot, and a write that is not taken is never read.
+      // The release bank is written whenever the release's requester has
+      // room, taken or not, to keep the release's valid off the enable. The
+      // word at the write pointer then belongs to no counted slot, and a word
+      // not taken is never read.
       if (rel_pick[r] && rel_room[r]) bank_we[BankRel] = 1'b1;
       if (rel_pick[r]) bank_waddr[BankRel] = other_addr[r];
       if (drain_arrive[r]) begin
@@ -627,7 +627,7 @@ module sb_rsp_router
     end
   end
 
-  // Links need no reset because a link is read only behind a counted entry
+  // Spill links, no reset
   always_ff @(posedge clk_i) begin
     if (rel_link) begin
       spill_next_q[pid_index(rel_tail, NumPids)] <= rel_pid_i;

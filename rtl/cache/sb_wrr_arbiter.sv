@@ -81,7 +81,7 @@ module sb_wrr_arbiter #(
     if (grant_valid_o) grant_o[grant_index_o] = 1'b1;
   end
 
-  // Turn state moves only on a grant
+  // Turn state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;

@@ -39,7 +39,7 @@ module sb_fifo #(
     end
   end
 
-  // Storage needs no reset because entries are read only when counted
+  // Storage, no reset
   always_ff @(posedge clk_i) begin
     if (push_i) storage_q[write_ptr_q] <= push_data_i;
   end
