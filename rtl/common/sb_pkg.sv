@@ -203,7 +203,7 @@ package sb_pkg;
     logic [2:0]   srq_state;
   } srqc_entry_t;
 
-  // Access rights carried by MPT entries and translation requests
+  // Access rights
   localparam int unsigned AccessWidth = 4;
   localparam int unsigned AccessLocalRead = 0;
   localparam int unsigned AccessLocalWrite = 1;
@@ -232,7 +232,7 @@ package sb_pkg;
     logic        present;
   } mtt_entry_t;
 
-  // Client requests and responses, one pair of types per cache
+  // Client requests and responses
   typedef struct packed {
     op_e                                op;
     logic [IndexWidth-1:0]              index;
@@ -368,7 +368,7 @@ package sb_pkg;
     CMD_LOCK   = 3'd5
   } mshr_cmd_e;
 
-  // Error events recorded by the CSR block
+  // Error events
   typedef enum logic [2:0] {
     ERR_FILL_SLVERR = 3'd0,
     ERR_FILL_DECERR = 3'd1,
@@ -378,7 +378,7 @@ package sb_pkg;
     ERR_ECC_DOUBLE  = 3'd5
   } err_kind_e;
 
-  // Error event sources of one engine, the fill first
+  // Error sources of one engine
   localparam int unsigned NumErrSources = 6;
   localparam int unsigned ErrSourceFill = 0;
   localparam int unsigned ErrSourceWriteBack = 1;
@@ -387,7 +387,7 @@ package sb_pkg;
   localparam int unsigned ErrSourceScrubTag = 4;
   localparam int unsigned ErrSourceScrubData = 5;
 
-  // Event counters of one cache, and the increments an engine sends per cycle
+  // Event counters and their increments
   localparam int unsigned NumCounters = 7;
   localparam int unsigned CntHit = 0;
   localparam int unsigned CntMiss = 1;
@@ -398,7 +398,7 @@ package sb_pkg;
   localparam int unsigned CntPrefetchDrop = 6;
   localparam int unsigned CountIncBits = 8;
 
-  // Maintenance commands as the driver queues them, and their completion
+  // Maintenance commands and status
   localparam int unsigned MaintQueueDepth = 4;
   localparam int unsigned MaintCountBits = 3;
 
@@ -417,17 +417,15 @@ package sb_pkg;
     MAINT_NOT_CONFIGURED = 2'd2
   } maint_status_e;
 
-  // Mark of a cached way: a write-back of its line awaits B, that
-  // write-back failed and its slot is poisoned, or the line was installed by
-  // a chain that an invalidate hid and waits for that invalidate
+  // Mark of a cached way
   typedef enum logic [1:0] {
     MARK_NONE   = 2'd0,
-    MARK_FLIGHT = 2'd1,
-    MARK_LOST   = 2'd2,
-    MARK_HIDDEN = 2'd3
+    MARK_FLIGHT = 2'd1,  // write-back of the line awaits B
+    MARK_LOST   = 2'd2,  // that write-back failed, its slot poisoned
+    MARK_HIDDEN = 2'd3   // line of a hidden chain, awaits its invalidate
   } wb_mark_e;
 
-  // Where S4 takes the line of a hit or a dirty victim from
+  // Line source at S4
   typedef enum logic [2:0] {
     SRC_NONE = 3'd0,
     SRC_BANK = 3'd1,

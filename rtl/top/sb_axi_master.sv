@@ -526,7 +526,7 @@ module sb_axi_master
     end
   end
 
-  // Valid held and payload stable until ready
+  // Handshake stability
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_arvalid && !m_axi_arready

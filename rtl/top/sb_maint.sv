@@ -270,7 +270,7 @@ module sb_maint
     end
   end
 
-  // Request to the cache of the running command
+  // Request to the cache
   always_comb begin
     req_valid_o = '0;
     for (int c = 0; c < NumCaches; c++) begin
