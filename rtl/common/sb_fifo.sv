@@ -1,4 +1,4 @@
-// Flop FIFO with registered outputs, one push and one pop a cycle
+// Flop FIFO, one push and one pop a cycle
 module sb_fifo #(
   parameter int unsigned DEPTH = 4,
   parameter type data_t = logic [7:0]
@@ -39,7 +39,7 @@ module sb_fifo #(
     end
   end
 
-  // Storage needs no reset because entries are read only when counted
+  // Storage, no reset
   always_ff @(posedge clk_i) begin
     if (push_i) storage_q[write_ptr_q] <= push_data_i;
   end
