@@ -1,7 +1,7 @@
 """Event counters over APB, checked against the model's ranges."""
 
 import sb_coverage as coverage
-from sb_model import COUNTERS, COUNTERS_BUILT
+from sb_model import COUNTERS
 from sb_types import CONFIGS
 
 COUNTER_STRIDE = 0x20
@@ -27,22 +27,14 @@ def internal_traffic(env):
     return len(env.xlate.doorbell.accepted), len(env.xlate.port.completed)
 
 
-async def check_counters(env, caches=None, built=COUNTERS_BUILT):
-    """Read every counter of every cache and compare it with the model, on an idle block.
-
-    Until the counters are built their range must answer PSLVERR, and that is
-    what is checked instead.
-    """
+async def check_counters(env, caches=None):
+    """Read every counter of every cache and compare it with the model, on an idle block."""
     caches = caches or list(CONFIGS)
     hints, translations = internal_traffic(env)
     for cache in caches:
         ranges = env.model[cache].events.ranges(hints, translations, bool(getattr(env.model[cache], "commands", None)))
         env.dut._log.info(f"{cache} counter ranges from the model: " +
                           ", ".join(f"{name} {low}..{high}" for name, (low, high) in ranges.items()))
-    if not built:
-        for cache in caches:
-            await env.registers.read_at(counter_address(env, cache, COUNTERS[0]), error_expected=True)
-        return []
     problems = []
     for cache in caches:
         read = await read_counters(env, cache)

@@ -102,4 +102,4 @@ def line_index(cache, set_index, tag):
 async def settle_and_check(env, caches=None):
     """Final read-back and eviction, then every counter against the model."""
     await env.final_check()
-    await check_counters(env, caches, built=True)
+    await check_counters(env, caches)

@@ -18,7 +18,7 @@ import sb_coverage as coverage
 from axi_monitor import AxiRules
 from hostmem import HostMemoryCore
 from registers import Registers
-from sb_model import LOCKS_BUILT, ModelError, SubsystemModel
+from sb_model import ModelError, SubsystemModel
 from sb_types import (
     AXI_DATA_BYTES, CONFIGS, NUM_CLIENTS, OP_READ, OP_READ_LOCK, OP_WRITE, OP_WRITE_UNLOCK, STATUS_NAMES,
     pack_array, pack_request, unpack_response,
@@ -336,7 +336,7 @@ class Env:
 
     def __init__(self, dut, seed=1, read_latency=(100, 600), write_latency=(100, 600),
                  interleave=True, strict_chains=False, watchdog=2000, name="test", stop_on_error=True,
-                 check_known=False, locks_built=LOCKS_BUILT):
+                 check_known=False):
         self.dut = dut
         self.rising = RisingEdge(dut.clk_i)
         self.check_known = check_known
@@ -352,7 +352,7 @@ class Env:
         self.last_progress = 0
         self.core = HostMemoryCore(rng=random.Random(seed + 7), read_latency=read_latency,
                                    write_latency=write_latency, interleave=interleave)
-        self.model = SubsystemModel(self.core.memory.read, strict_chains=strict_chains, locks_built=locks_built)
+        self.model = SubsystemModel(self.core.memory.read, strict_chains=strict_chains)
         self.axi = AxiRules(self.model)
         self.axi.fill_listeners.append(self._fill_done)
         self.axi.writeback_listeners.append(self._writeback_done)

@@ -29,12 +29,6 @@ POISON_SETTLE = 1
 RELEASE_SLACK = 3
 UNLOCK_RELEASE_START = 4
 
-# Locks are built in this release
-LOCKS_BUILT = True
-
-# The event counters are built
-COUNTERS_BUILT = True
-
 
 class ModelError(Exception):
     pass
@@ -138,12 +132,11 @@ class LineState:
 class CacheModel:
     """One cache engine: an image per line, changed in grant order."""
 
-    def __init__(self, name, read_host, strict_chains=False, locks_built=LOCKS_BUILT):
+    def __init__(self, name, read_host, strict_chains=False):
         self.cfg = CONFIGS[name]
         self.name = name
         self.read_host = read_host
         self.strict_chains = strict_chains
-        self.locks_built = locks_built
         self.table_base = 0
         self.table_size = 0
         self.reset()
@@ -200,9 +193,6 @@ class CacheModel:
 
     # requests
     def early_status(self, port, client, op, index, cycle=None):
-        # Until locks are built both lock opcodes are unsupported on every port
-        if not self.locks_built and op in (OP_READ_LOCK, OP_WRITE_UNLOCK):
-            return ST_UNSUPPORTED
         if port == "unlock":
             if self.name != "qpc" or op != OP_WRITE_UNLOCK:
                 return ST_UNSUPPORTED
@@ -806,8 +796,8 @@ class CacheModel:
 class SubsystemModel:
     """The five caches, each with its own order. Between caches nothing is ordered."""
 
-    def __init__(self, read_host, strict_chains=False, locks_built=LOCKS_BUILT):
-        self.caches = {name: CacheModel(name, read_host, strict_chains, locks_built) for name in CONFIGS}
+    def __init__(self, read_host, strict_chains=False):
+        self.caches = {name: CacheModel(name, read_host, strict_chains) for name in CONFIGS}
 
     def __getitem__(self, name):
         return self.caches[name]

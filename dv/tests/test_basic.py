@@ -270,13 +270,12 @@ async def test_lock_opcodes_unsupported(dut):
     the QPC request ports, which take it only on the unlock lane.
     """
     env = await bring_up(dut, "test_lock_opcodes_unsupported", seed=20, watchdog=600)
-    locks_built = env.model["qpc"].locks_built
     for cache in CACHES:
         cfg = CONFIGS[cache]
         resident = cfg.line_from(70, 1) << cfg.offset_bits
         await env.warm(cache, [resident])
         fresh = [cfg.line_from(71 + client, 2) << cfg.offset_bits for client in range(NUM_CLIENTS)]
-        ops = (OP_WRITE_UNLOCK,) if cache == "qpc" and locks_built else (OP_READ_LOCK, OP_WRITE_UNLOCK)
+        ops = (OP_WRITE_UNLOCK,) if cache == "qpc" else (OP_READ_LOCK, OP_WRITE_UNLOCK)
         pendings = []
         for client in range(NUM_CLIENTS):
             for op in ops:
@@ -284,9 +283,6 @@ async def test_lock_opcodes_unsupported(dut):
                                            mask=full_mask(cache), data=client + 1, expect_fixed=True))
                 pendings.append(env.submit(cache, client, op, fresh[client], mask=full_mask(cache),
                                            data=client + 1, expect_fixed=True))
-            if cache == "qpc" and not locks_built:
-                pendings.append(env.submit(cache, client, OP_WRITE_UNLOCK, resident, mask=full_mask(cache),
-                                           data=client + 1, lane="unlock", expect_fixed=True))
         await env.wait_done(pendings, 400, f"{cache} lock opcodes")
         statuses = sorted({p.status for p in pendings})
         assert statuses == [ST_UNSUPPORTED], f"{cache}: lock opcodes answered {statuses}"

@@ -53,7 +53,7 @@ async def test_counters_after_reset(dut):
     for cache in CACHES:
         await resident(env, cache, 3, 1, rng=rng)
         await resident(env, cache, 3, 1, client=2, rng=rng)
-    await check_counters(env, built=True)
+    await check_counters(env)
     for cache in CACHES:
         read = await read_counters(env, cache)
         assert read["miss"] == 1 and read["hit"] == 1, f"{cache} after one miss and one hit: {read}"
@@ -107,9 +107,9 @@ async def test_counters_directed(dut):
         await env.drain()
         await expect_counts(env, cache, {"miss": 7, "hit": 5, "merge": 3, "eviction": 3, "ecc_corrected": 0,
                                          "ecc_uncorrected": 0, "prefetch_drop": 0}, "after the chain and evictions")
-    await check_counters(env, built=True)
+    await check_counters(env)
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -127,7 +127,7 @@ async def test_counter_prefetch_drop(dut):
     assert not env.axi.internal_reads, f"prefetches were issued with the reserve at 255: {env.axi.internal_reads}"
     await expect_counts(env, "qpc", {"prefetch_drop": len(hints), "miss": 0, "hit": 0, "merge": 0}, "dropped hints")
     await env.registers.write("SB_PID_RESERVE", 8)
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -151,7 +151,7 @@ async def test_counter_wrap(dut):
     for counter in ("hit", "miss"):
         coverage.counter_wrap_event(counter)
     env.dut._log.info(f"{cache} counters after the wrap: {read}")
-    await check_counters(env, caches=[cache], built=True)
+    await check_counters(env, caches=[cache])
 
     # A counter of another cache is written too, and wraps on its own events
     await write_counter(env, "mtt", "miss", 0xFFFF_FFFF)
@@ -160,7 +160,7 @@ async def test_counter_wrap(dut):
     await resident(env, "mtt", 9, 1, rng=rng)
     await expect_counts(env, "mtt", {"miss": 1}, "MTT miss counter after the wrap")
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 async def cause(env, inject, kind, cache, set_index, rng, resp=AXI_SLVERR):
@@ -252,7 +252,7 @@ async def test_error_classes(dut):
         assert not (await read_record(env)).valid
     await regs.write("SB_IRQ_ENABLE", 0)
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -279,7 +279,7 @@ async def test_error_record_first_and_overflow(dut):
         await expect_record(env, cache, kind, index, overflow=0, what=f"{kind_name} DECERR")
         await clear_errors(env)
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 async def edge_log(env, cycles, start_write=None):
@@ -362,7 +362,7 @@ async def test_error_wins_over_clear(dut):
     await regs.write("SB_IRQ_ENABLE", 0)
     await clear_errors(env)
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)
 
 
 @cocotb.test()
@@ -394,6 +394,6 @@ async def test_counters_refetch(dut):
         await expect_record(env, cache, ERR_ECC_DOUBLE, line << cfg.offset_bits, overflow=0, what=f"{cache} refetch")
         await clear_errors(env)
         coverage.ecc_case_event("refetch read")
-    await check_counters(env, built=True)
+    await check_counters(env)
     await env.final_check()
-    await check_counters(env, built=True)
+    await check_counters(env)

@@ -253,8 +253,7 @@ async def test_tag_double_locked_way(dut):
     """A double-bit tag error in a locked way whose corrupted tag names another line, once cached in the next way
     and once not cached: the request that finds it reaches that line, the owner's requests and unlock reach the
     locked line, another client waits behind the lock, and the locked line is fetched once."""
-    env, inject = await ecc_bring_up(dut, "test_tag_double_locked_way", seed=1605, watchdog=8000,
-                                     locks_built=True)
+    env, inject = await ecc_bring_up(dut, "test_tag_double_locked_way", seed=1605, watchdog=8000)
     env.core.set_fixed_latency(120)
     rng = random.Random(1605)
     cache = "qpc"
@@ -315,8 +314,7 @@ async def test_tag_double_pending_lock_walk(dut):
     """A double-bit tag error in a fill-pending way whose walk hands the lock to the read-lock that missed: the
     line is installed locked and found through the lock, the owner reaches it at t+5, another client's read
     waits behind the lock, the named line is fetched apart, and the line hits under its own tag after the unlock."""
-    env, inject = await ecc_bring_up(dut, "test_tag_double_pending_lock_walk", seed=1606, watchdog=8000,
-                                     locks_built=True)
+    env, inject = await ecc_bring_up(dut, "test_tag_double_pending_lock_walk", seed=1606, watchdog=8000)
     env.core.set_fixed_latency(120)
     rng = random.Random(1606)
     cache = "qpc"
@@ -459,8 +457,7 @@ async def test_tag_double_released_way_b_ok(dut):
     line's latest value whether the line is installed or dropped. Whatever the offset, every answer carries
     the model's data, the index the corrupted tag names is read from the host with its own entry, and the
     set's four ways all take and keep new lines afterwards."""
-    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_b_ok", seed=1608, watchdog=12000,
-                                     locks_built=True)
+    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_b_ok", seed=1608, watchdog=12000)
     env.core.set_fixed_latency(150)
     maint = MaintDriver(env)
     rng = random.Random(1608)
@@ -522,8 +519,7 @@ async def test_tag_double_released_way_handoff(dut):
     so the walk hands it the lock at its close. The error is found over the walk. The new owner's requests are
     answered at t+5 from the locked line, the reads kept behind the new lock wait for its unlock, the named
     index is read from the host on its own, and after the B succeeds both indexes read their own entries."""
-    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_handoff", seed=1609, watchdog=12000,
-                                     locks_built=True)
+    env, inject = await ecc_bring_up(dut, "test_tag_double_released_way_handoff", seed=1609, watchdog=12000)
     env.core.set_fixed_latency(150)
     maint = MaintDriver(env)
     rng = random.Random(1609)

@@ -13,7 +13,6 @@ QPC = CONFIGS["qpc"]
 
 async def lock_env(dut, name, seed, **options):
     env = await bring_up(dut, name, seed=seed, **options)
-    env.model["qpc"].locks_built = True
     return env
 
 

@@ -41,7 +41,7 @@ def fills_of(env, line):
 
 async def start(dut, name, seed, **options):
     options.setdefault("watchdog", 3000)
-    return await bring_up(dut, name, seed=seed, locks_built=True, **options)
+    return await bring_up(dut, name, seed=seed, **options)
 
 
 async def take_lock(env, client, target, limit=3000, **options):
@@ -737,7 +737,7 @@ async def test_early_unlock_double_bit(dut):
     The read-lock gives its lock back at S4, in the cycle the unlock is at S3,
     and is answered ST_OK after a refetch. The unlock gets ST_LOCK_ERR.
     """
-    env, inject = await ecc_bring_up(dut, "test_early_unlock_double_bit", seed=433, locks_built=True)
+    env, inject = await ecc_bring_up(dut, "test_early_unlock_double_bit", seed=433)
     rng = random.Random(433)
     set_index = 180
     line = index(set_index, 1)

@@ -26,9 +26,9 @@ from sb_types import (  # noqa: E402
 ALL_ONES = {name: (1 << cfg.entry_bytes) - 1 for name, cfg in CONFIGS.items()}
 
 
-def make_model(name="cqc", size=1 << 12, base=0x1000_0000, locks_built=True):
+def make_model(name="cqc", size=1 << 12, base=0x1000_0000):
     core = HostMemoryCore(rng=random.Random(3))
-    model = CacheModel(name, core.memory.read, locks_built=locks_built)
+    model = CacheModel(name, core.memory.read)
     model.configure(base, size)
     return core, model
 
@@ -566,11 +566,6 @@ class ModelLockTest(unittest.TestCase):
         self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 99, 2, 0, 0, 10, port="unlock").early, ST_RANGE_ERR)
         self.assertEqual(model.grant(1, OP_WRITE_UNLOCK, 3, 3, 0, 0, 10, port="unlock").early, ST_LOCK_ERR)
         self.assertEqual(model.grant(2, OP_READ_LOCK, 3, 4, 0, 0, 10, port="unlock").early, ST_UNSUPPORTED)
-
-    def test_lock_opcodes_unsupported_until_built(self):
-        core, model = make_model("qpc", size=64, locks_built=False)
-        self.assertEqual(model.grant(0, OP_READ_LOCK, 5, 1, 0, 0, 10).early, ST_UNSUPPORTED)
-        self.assertEqual(model.grant(0, OP_WRITE_UNLOCK, 5, 2, 0, 0, 10, port="unlock").early, ST_UNSUPPORTED)
 
     def test_lock_unsupported_outside_qpc(self):
         core, model = make_model("mpt", size=64)

@@ -81,7 +81,7 @@ async def test_model_dwq_full(dut):
 @cocotb.test()
 async def test_model_lock_resp(dut):
     """B read-locks a line that misses, A writes it before the fill, B unlocks the cycle after its lock response."""
-    env = await bring_up(dut, "test_model_lock_resp", seed=83, watchdog=2000, locks_built=True)
+    env = await bring_up(dut, "test_model_lock_resp", seed=83, watchdog=2000)
     rng = random.Random(83)
     env.core.set_fixed_latency(200)
     for number, gap in enumerate((1, 3, 8)):
@@ -104,8 +104,7 @@ async def test_model_lock_resp(dut):
 @cocotb.test()
 async def test_model_fill_err_lock(dut):
     """A and B read-lock one line and its fill fails: both get ST_HOST_ERR, and B's later read-lock succeeds."""
-    env = await bring_up(dut, "test_model_fill_err_lock", seed=84, watchdog=2000, strict_chains=True,
-                         locks_built=True)
+    env = await bring_up(dut, "test_model_fill_err_lock", seed=84, watchdog=2000, strict_chains=True)
     rng = random.Random(84)
     env.core.set_fixed_latency(200)
     target = CONFIGS["qpc"].line_from(190, 4)
@@ -158,7 +157,7 @@ async def test_model_wb_read_inv(dut):
 @cocotb.test()
 async def test_model_inv_locked(dut):
     """The driver force-unlocks a line locked through a missing read-lock, then invalidates it; reads come from the host."""
-    env = await bring_up(dut, "test_model_inv_locked", seed=86, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_model_inv_locked", seed=86, watchdog=3000)
     maint = MaintDriver(env)
     rng = random.Random(86)
     env.core.set_fixed_latency(200)
@@ -220,7 +219,7 @@ async def test_model_poison_waiter(dut):
 @cocotb.test()
 async def test_model_poison_lock_waiter(dut):
     """B's read waits behind A's lock while write back all fails on the line, and is answered only after the unlock."""
-    env = await bring_up(dut, "test_model_poison_lock_waiter", seed=88, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_model_poison_lock_waiter", seed=88, watchdog=3000)
     maint = MaintDriver(env)
     rng = random.Random(88)
     env.core.set_fixed_latency(150)
@@ -362,7 +361,7 @@ async def drop_poisoned_line(env, maint, index, client=3):
 @cocotb.test()
 async def test_model_poison_lock_write_waiter(dut):
     """B's write waits behind A's lock while write back all fails; it is poisoned and never reaches the line."""
-    env = await bring_up(dut, "test_model_poison_lock_write_waiter", seed=90, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_model_poison_lock_write_waiter", seed=90, watchdog=3000)
     maint = MaintDriver(env)
     inject = Injector(env)
     rng = random.Random(90)
@@ -394,7 +393,7 @@ async def test_model_poison_lock_write_waiter(dut):
 @cocotb.test()
 async def test_model_poison_lock_two_waiters(dut):
     """B and C wait behind A's lock while write back all fails; the unlock answers the whole chain ST_POISONED."""
-    env = await bring_up(dut, "test_model_poison_lock_two_waiters", seed=91, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_model_poison_lock_two_waiters", seed=91, watchdog=3000)
     maint = MaintDriver(env)
     rng = random.Random(91)
     env.core.set_fixed_latency(150)

@@ -70,7 +70,7 @@ async def test_random_mix_errors(dut):
 
 async def random_lock_mix(dut, name, seed, count, rounds, errors=False):
     """The random mix with every QPC client also locking, changing and unlocking lines of the crowded sets."""
-    env = await bring_up(dut, name, seed=seed, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, name, seed=seed, watchdog=3000)
     rng = random.Random(seed)
     env.host.set_backpressure(0.2)
     env.set_all_response_ready(0.7)
@@ -109,7 +109,7 @@ async def test_random_mix_locks_errors(dut):
 
 async def hot_lock_mix(dut, name, seed, errors):
     """Locks, owner requests and plain traffic crowded on twelve QPC lines of two sets, with slow response ports."""
-    env = await bring_up(dut, name, seed=seed, watchdog=4000, locks_built=True)
+    env = await bring_up(dut, name, seed=seed, watchdog=4000)
     rng = random.Random(seed)
     env.host.set_backpressure(0.3)
     env.set_all_response_ready(0.3 + 0.1 * (seed % 4))
@@ -143,7 +143,7 @@ async def test_random_mix_locks_hot_errors(dut):
 @cocotb.test()
 async def test_random_mix_locks_long_hold(dut):
     """Locks held for 20 to 300 cycles on four hot lines while plain QPC traffic, 80% misses, keeps every PID busy."""
-    env = await bring_up(dut, "test_random_mix_locks_long_hold", seed=61, watchdog=5000, locks_built=True)
+    env = await bring_up(dut, "test_random_mix_locks_long_hold", seed=61, watchdog=5000)
     rng = random.Random(61)
     env.host.set_backpressure(0.2)
     env.set_all_response_ready(0.6)
@@ -429,7 +429,7 @@ async def maintenance_lock_mix(dut, name, seed, commands, errors=False):
     Maintenance), so it makes the lock lines quiet first. Plain reads and
     writes to them go on.
     """
-    env = await bring_up(dut, name, seed=seed, watchdog=12000, locks_built=True)
+    env = await bring_up(dut, name, seed=seed, watchdog=12000)
     maint = MaintDriver(env)
     rng = random.Random(seed)
     board = LockBoard()

@@ -263,7 +263,7 @@ async def test_sets_usable_after_reset(dut):
 @cocotb.test()
 async def test_reset_with_locks_held(dut):
     """Reset while clients hold QPC locks with requests behind them: every lock and record is gone after it."""
-    env = await bring_up(dut, "test_reset_with_locks_held", seed=55, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_reset_with_locks_held", seed=55, watchdog=3000)
     rng = random.Random(55)
     env.core.set_fixed_latency(150)
     qpc = CONFIGS["qpc"]
@@ -308,7 +308,7 @@ async def test_reset_with_locks_held(dut):
 @cocotb.test()
 async def test_read_lock_in_first_cycle(dut):
     """A write-unlock and a read-lock held through reset, with a lock held before it, are granted in r and r+1."""
-    env = await bring_up(dut, "test_read_lock_in_first_cycle", seed=56, watchdog=2000, locks_built=True)
+    env = await bring_up(dut, "test_read_lock_in_first_cycle", seed=56, watchdog=2000)
     rng = random.Random(56)
     target = CONFIGS["qpc"].line_from(70, 2)
     lock = env.read_lock(0, target)
@@ -342,7 +342,7 @@ async def test_read_lock_in_first_cycle(dut):
 @cocotb.test()
 async def test_reset_mid_lock_mix(dut):
     """Reset at a random point of a lock mix, three times, then the same clients lock the same lines again."""
-    env = await bring_up(dut, "test_reset_mid_lock_mix", seed=57, watchdog=3000, locks_built=True)
+    env = await bring_up(dut, "test_reset_mid_lock_mix", seed=57, watchdog=3000)
     rng = random.Random(57)
     env.host.set_backpressure(0.1)
     env.set_all_response_ready(0.7)

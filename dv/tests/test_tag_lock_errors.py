@@ -41,7 +41,7 @@ def reads_of(env, line, first=0, last=None):
 
 
 async def start(dut, name, seed):
-    env, inject = await ecc_bring_up(dut, name, seed=seed, locks_built=True)
+    env, inject = await ecc_bring_up(dut, name, seed=seed)
     env.core.set_fixed_latency(HOST_LATENCY)
     return env, inject, random.Random(seed)
 
