@@ -62,11 +62,6 @@ module sb_ctx_adapter
     $error("unknown context type");
   end
 
-  // Optional features, all built
-  localparam bit LocksBuilt = 1'b1;
-  localparam bit MaintBuilt = 1'b1;
-  localparam bit ForceUnlockBuilt = 1'b1;
-
   // Opcode support
   logic from_client;
   logic supported;
@@ -78,15 +73,14 @@ module sb_ctx_adapter
     supported = 1'b0;
     case (req_i.op)
       OP_READ, OP_WRITE: supported = !unlock_lane_i;
-      OP_READ_LOCK: supported = LocksBuilt && lock_ops && from_client && !unlock_lane_i;
-      OP_WRITE_UNLOCK: supported = LocksBuilt && lock_ops && from_client && unlock_lane_i;
+      OP_READ_LOCK: supported = lock_ops && from_client && !unlock_lane_i;
+      OP_WRITE_UNLOCK: supported = lock_ops && from_client && unlock_lane_i;
       OP_PREFETCH: supported = requester_i == RequesterWidth'(ReqPrefetch);
       OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH: begin
-        supported = MaintBuilt && requester_i == RequesterWidth'(ReqMaint);
+        supported = requester_i == RequesterWidth'(ReqMaint);
       end
       OP_FORCE_UNLOCK: begin
-        supported = MaintBuilt && ForceUnlockBuilt && LocksBuilt && lock_ops
-            && requester_i == RequesterWidth'(ReqMaint);
+        supported = lock_ops && requester_i == RequesterWidth'(ReqMaint);
       end
       default: supported = 1'b0;
     endcase

@@ -476,10 +476,10 @@ module sb_csr
   )));
   a_slverr_only_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> psel_i && penable_i);
-  a_base_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_base_q[0][BaseAlignBits-1:0] == '0
-      && table_base_q[NumCaches-1][BaseAlignBits-1:0] == '0);
+  for (genvar c = 0; c < NumCaches; c++) begin : g_base_aligned
+    a_base_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) table_base_q[c][BaseAlignBits-1:0] == '0);
+  end
   a_record_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_valid_q && !record_clear |=> record_valid_q && $stable(
