@@ -28,6 +28,19 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # take every track, and the units with the most pins per cell area get a
 # sparser core, so that the edge is long enough for them.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Pin layers, M4 and M5 from the platform unless a unit lists its own. The
+# front end's grant select reaches every data bit on the edge, so its worst
+# path grows with the die. Its pins take M6 and M7 as well, which hold 1.75
+# times as many pins on an edge, and its die is 0.58 times as wide.
+PNR_PIN_LAYERS_H_qpc_front = M4 M6
+PNR_PIN_LAYERS_V_qpc_front = M5 M7
+ifneq ($(PNR_PIN_LAYERS_H_$(PNR_UNIT)),)
+export IO_PLACER_H = $(PNR_PIN_LAYERS_H_$(PNR_UNIT))
+export IO_PLACER_V = $(PNR_PIN_LAYERS_V_$(PNR_UNIT))
+endif
+
+# Core utilization in percent
 PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_UTILIZATION_axi = 15
 PNR_UTILIZATION_qpc = 25
@@ -35,7 +48,7 @@ PNR_UTILIZATION_qpc = 25
 # The QPC units at release size. The front end is almost all port muxes, with
 # 40,052 pins on 2,564 um2 of cells, so its core is sized for the edge alone.
 # The others are sized for their register files and the 10 um halos.
-PNR_UTILIZATION_qpc_front  = 0.8
+PNR_UTILIZATION_qpc_front  = 2.4
 PNR_UTILIZATION_qpc_router = 12
 PNR_UTILIZATION_qpc_dwq    = 10
 PNR_UTILIZATION_qpc_wb     = 10
