@@ -1150,6 +1150,7 @@ QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,3
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
 QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
 QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
+QPC front   QPC unit, release size    9b85681  60,821   0       5,761.1     98,530 of 98,530    0    +27.9     +37.3    +594.9    +38.3    equal        pass    1,331
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1205,10 +1206,36 @@ input ``retry_free_i[0]`` to the output ``grant_mask_o[254]``, and takes
 1,720 ps through about 64 cells between the two 900 ps port budgets. The
 core is sized for its 40,052 pins (0.8% utilization), so a path from one
 edge to another crosses a wide die. This is a port-to-port path of the
-RTL, and whether the port budgets or the pin placement of a unit laid out
-alone should change for it was not looked at. No second run was made. The
+RTL. The
 routed netlist was proved equal to its RTL in 28 s. The flow took 601 s,
 and its largest step peaked at 2.8 GB.
+
+We ran the front end again at 9b85681, with the same RTL and a new
+floorplan. The reports of the first run were gone, so the cause was read
+from the synthesis netlist and from this run. In synthesis, with ideal
+wires, the worst path already takes 1,171 ps of the 1,200 ps that the two
+port budgets leave (``retry_free_i[0]`` to ``grant_mask_o[190]``, 29 cells,
++29 ps). It runs through the room checks and the arbiter into the grant
+select, and the select drives the data and mask bits of every requester,
+whose pins lie all around the edge. So the cells leave almost nothing for
+wire, and the wire grows with the die, which at 0.8% utilization was 566 um
+wide. The front end's pins now also take M6 and M7 beside M4 and M5
+(``PNR_PIN_LAYERS_H_qpc_front`` and ``PNR_PIN_LAYERS_V_qpc_front`` in
+``syn/pnr/config.mk``), and its utilization is 2.4%. The die is then
+328 um wide and has 47,632 pin slots, of which the 40,052 pins take 84%.
+The other units keep M4 and M5 and their utilization (the flow's
+``IO_PLACER_H``, ``IO_PLACER_V`` and ``CORE_UTILIZATION`` were printed for
+every unit with the old and the new settings, and only the front end's
+changed).
+
+The run routed with no violation and passes, with +27.9 ps of setup at WC
+and +37.3 ps of hold at BC. The worst setup path at WC is now
+``retry_free_i[2]`` to ``grant_mask_o[114]``, 1,169 ps through 31 cells.
+After detailed placement it was still -428 ps, and setup repair after the
+clock tree (538 buffers inserted, 6,553 cells resized) and after global
+routing closed it. The routed netlist was proved equal to its RTL in 57 s.
+The flow took 1,331 s, on a machine loaded to about 24 on eight cores by
+other jobs (741 s of CPU time), and its largest step peaked at 1.5 GB.
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
@@ -1350,6 +1377,7 @@ MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fa
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
 QPC front   1a57c01    17,784   82         2,554.6     none                                                            40,052
+QPC front   9b85681    17,784   82         2,554.6     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
