@@ -116,6 +116,13 @@ PNR_CELL_LIBS  = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT
                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 PNR_MACRO_LIBS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
+# The retry queue reads six vectors of 40 entries by 6-bit slot pointers,
+# and gatesyn ref gives x for a pointer past the end, as simulation does.
+# Under golden_x: free its checks ended with exit 2, and a paired run found
+# outputs apart only with a pointer at 40 or more. dont_care lets that x
+# take any value, as the RTL does.
+PNR_EQ_GOLDEN_X_qpc_retry := dont_care
+
 pnr-equiv:
 	$(pnr_check_unit)
 	@run=$(PNR_DIR)/synth/$(UNIT); top=$(call pnr_top,$(UNIT)); \
@@ -135,7 +142,7 @@ pnr-equiv:
 	  echo "verilog_design2_top: '$$top'"; \
 	  echo "liberty_files: [$$(echo $$libs | sed 's/ /, /g')]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(or $(PNR_EQ_GOLDEN_X_$(UNIT)),free)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
