@@ -1128,7 +1128,9 @@ later runs. Between the two commits the RTL of the engines changed (the
 write queue's drain choice, the outstanding manager's command decode, a
 PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
-not of the same RTL:
+not of the same RTL. The rows of the QPC retry queue at 933d0a7 and the
+front end at 9b85681 are second attempts, and the RTL of those two units is
+that of e450eaa:
 
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1146,6 +1148,7 @@ QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,68
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
 QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
+QPC retry   QPC unit, release size    933d0a7  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    equal        pass    524
 QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
 QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
@@ -1189,8 +1192,28 @@ sequence on which the two sides differ, and none found a pairing of their
 registers. The outputs named first, ``bind_ctl_o`` and ``bind_way_o``, show
 the control and way words of the bind slot whether the slot is valid or not,
 and those words have no reset. The settings are listed in ``tools/``
-(README, Layout, equivalence and the gate-level test). The retry queue stays
-a miss. The peak of a check was 2.3 GB.
+(README, Layout, equivalence and the gate-level test). The retry queue stayed
+a miss after those runs. The peak of a check was 2.3 GB.
+
+The third layout, at 933d0a7 with the same RTL, came out with the same
+figures again (524 s, peak 1.1 GB), and its routed netlist is now proved
+equal to its RTL in 56 s, so the retry queue passes. The cause was not in
+the registers. The synthesis and routed netlists hold the same 4,070
+flip-flops under the RTL's names (2,240 of them, ``ctl_q`` and ``way_q``,
+with no reset), and the checker's reference holds 4,070 too. Nothing was
+merged, copied, renamed or re-encoded. Instead, the queue reads six vectors of 40
+entries by 6-bit slot pointers, at ``head_q``, ``side_slot_q`` and the bind
+slot (the six reads that synthesis warns of), and the reference gives x
+where a pointer is past the end, as simulation does. A check with the
+registers paired by name ended without an answer too, and in each of the
+16 differences it listed (``bind_ctl_o``) a slot pointer held 40 to 63 and
+the x had been given the value that the netlist did not have. By default
+the netlist must match every value of such an x, which no pairing of
+registers can do. Letting the x take any value, which is what the RTL
+gives there, settles it, and the pass line
+names that setting (``tools/``, README, Layout, equivalence and the
+gate-level test). The slot pointers wrap from 39 to 0, so in use they never
+reach those values, though that was read from the RTL and not proved.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
@@ -1387,6 +1410,7 @@ QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46     
 QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
 QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
+QPC retry   933d0a7    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
