@@ -304,8 +304,8 @@ elab, formal and mutants, with coverage beside them) took 34 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; the retry queue's equivalence check ended without an answer (exit status 2) in both its runs, also from reset; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run (see `doc/timing.rst`, Place and route) | pass (14 runs), miss (QPC front end, setup; QPC retry queue, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 15 of the 17 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s); the QPC retry queue ended without an answer (exit status 2) in both its runs | pass (23), miss (2) | `make pnr-equiv UNIT=NAME` |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer, retry queue, data write queue, response router, outstanding manager and front end (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +27.9 ps (front end, 9b85681), worst hold slack at BC +17 ps (MTT); the front end's first run (1a57c01) missed setup at WC by 525 ps on a port-to-port path, and its second, with pins on M4 to M7 and a die 328 um wide instead of 566 um, passes; the retry queue's first two runs meet timing but were not proved equal, and its third (933d0a7) passes; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run (see `doc/timing.rst`, Place and route) | pass (16 runs), miss (QPC front end at 1a57c01, setup; QPC retry queue at 0104491 and e450eaa, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01, 933d0a7, 9b85681) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 17 of the 19 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s, the QPC front end at 9b85681 in 57 s, and the QPC retry queue at 933d0a7 in 56 s, with the RTL's x past the end of its 40 slots allowed any value); the retry queue's runs at 0104491 and e450eaa ended without an answer (exit status 2) under the default setting | pass (25), miss (2) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -442,14 +442,17 @@ Targets and sign-off
   constraints now take the port delays against the clock at one of the
   unit's registers, and QPC is laid out by its units at release size. Of
   these the lock table, the write-back buffer, the data write queue, the
-  response router and the outstanding manager pass, and the retry queue
-  meets timing with no violation but the equivalence checker ended without
-  an answer on its routed netlist, also when both sides start from reset,
-  so it is not proved equal to its RTL. The front end routes with no violation and is proved equal, but misses
-  setup at WC by 525 ps on a path from `retry_free_i` straight through to
-  `grant_mask_o`. The tag pipeline with the array has no top. SRQC and MPT have not been laid out,
-  and the units that passed under the earlier constraints, apart from the
-  maintenance engine, have not been run again under the present ones. The
+  response router, the outstanding manager, the retry queue and the front
+  end pass. The retry queue passes only with the equivalence checker
+  letting the RTL's x, where a 6-bit slot pointer reads past the end of its
+  40 slots, take any value. That the pointers stay below 40 was read from
+  the RTL, not proved. The front end passes with its pins on M4 to M7 and
+  a die 328 um wide, but only by 28 ps. Its worst path, from `retry_free_i`
+  through the arbiter and the grant select to `grant_mask_o`, spends
+  1,171 ps of the 1,200 ps that the port budgets leave in its 29 cells
+  before any wire, so it has almost no room for wire inside `sb_top`
+  either. That is an RTL path, and more margin would need an RTL change.
+  The tag pipeline with the array has no top. The
   reference register is the first that the timer lists, not one chosen for
   its place on the tree, so a port is off from the unit's registers by up
   to the tree's skew (266 ps in the write-back buffer). No unit was run
