@@ -1129,7 +1129,9 @@ later runs. Between the two commits the RTL of the engines changed (the
 write queue's drain choice, the outstanding manager's command decode, a
 PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
-not of the same RTL:
+not of the same RTL. The rows of the QPC retry queue at 933d0a7 and the
+front end at 9b85681 are second attempts, and the RTL of those two units is
+that of e450eaa:
 
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1147,10 +1149,12 @@ QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,68
 QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
 QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
 QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
+QPC retry   QPC unit, release size    933d0a7  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    equal        pass    524
 QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
 QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
 QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
 QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
+QPC front   QPC unit, release size    9b85681  60,821   0       5,761.1     98,530 of 98,530    0    +27.9     +37.3    +594.9    +38.3    equal        pass    1,331
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1189,8 +1193,28 @@ sequence on which the two sides differ, and none found a pairing of their
 registers. The outputs named first, ``bind_ctl_o`` and ``bind_way_o``, show
 the control and way words of the bind slot whether the slot is valid or not,
 and those words have no reset. The settings are listed in ``tools/``
-(README, Layout, equivalence and the gate-level test). The retry queue stays
-a miss. The peak of a check was 2.3 GB.
+(README, Layout, equivalence and the gate-level test). The retry queue stayed
+a miss after those runs. The peak of a check was 2.3 GB.
+
+The third layout, at 933d0a7 with the same RTL, came out with the same
+figures again (524 s, peak 1.1 GB), and its routed netlist is now proved
+equal to its RTL in 56 s, so the retry queue passes. The cause was not in
+the registers. The synthesis and routed netlists hold the same 4,070
+flip-flops under the RTL's names (2,240 of them, ``ctl_q`` and ``way_q``,
+with no reset), and the checker's reference holds 4,070 too. Nothing was
+merged, copied, renamed or re-encoded. Instead, the queue reads six vectors of 40
+entries by 6-bit slot pointers, at ``head_q``, ``side_slot_q`` and the bind
+slot (the six reads that synthesis warns of), and the reference gives x
+where a pointer is past the end, as simulation does. A check with the
+registers paired by name ended without an answer too, and in each of the
+16 differences it listed (``bind_ctl_o``) a slot pointer held 40 to 63 and
+the x had been given the value that the netlist did not have. By default
+the netlist must match every value of such an x, which no pairing of
+registers can do. Letting the x take any value, which is what the RTL
+gives there, settles it, and the pass line
+names that setting (``tools/``, README, Layout, equivalence and the
+gate-level test). The slot pointers wrap from 39 to 0, so in use they never
+reach those values, though that was read from the RTL and not proved.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
@@ -1206,10 +1230,36 @@ input ``retry_free_i[0]`` to the output ``grant_mask_o[254]``, and takes
 1,720 ps through about 64 cells between the two 900 ps port budgets. The
 core is sized for its 40,052 pins (0.8% utilization), so a path from one
 edge to another crosses a wide die. This is a port-to-port path of the
-RTL, and whether the port budgets or the pin placement of a unit laid out
-alone should change for it was not looked at. No second run was made. The
+RTL. The
 routed netlist was proved equal to its RTL in 28 s. The flow took 601 s,
 and its largest step peaked at 2.8 GB.
+
+We ran the front end again at 9b85681, with the same RTL and a new
+floorplan. The reports of the first run were gone, so the cause was read
+from the synthesis netlist and from this run. In synthesis, with ideal
+wires, the worst path already takes 1,171 ps of the 1,200 ps that the two
+port budgets leave (``retry_free_i[0]`` to ``grant_mask_o[190]``, 29 cells,
++29 ps). It runs through the room checks and the arbiter into the grant
+select, and the select drives the data and mask bits of every requester,
+whose pins lie all around the edge. So the cells leave almost nothing for
+wire, and the wire grows with the die, which at 0.8% utilization was 566 um
+wide. The front end's pins now also take M6 and M7 beside M4 and M5
+(``PNR_PIN_LAYERS_H_qpc_front`` and ``PNR_PIN_LAYERS_V_qpc_front`` in
+``syn/pnr/config.mk``), and its utilization is 2.4%. The die is then
+328 um wide and has 47,632 pin slots, of which the 40,052 pins take 84%.
+The other units keep M4 and M5 and their utilization (the flow's
+``IO_PLACER_H``, ``IO_PLACER_V`` and ``CORE_UTILIZATION`` were printed for
+every unit with the old and the new settings, and only the front end's
+changed).
+
+The run routed with no violation and passes, with +27.9 ps of setup at WC
+and +37.3 ps of hold at BC. The worst setup path at WC is now
+``retry_free_i[2]`` to ``grant_mask_o[114]``, 1,169 ps through 31 cells.
+After detailed placement it was still -428 ps, and setup repair after the
+clock tree (538 buffers inserted, 6,553 cells resized) and after global
+routing closed it. The routed netlist was proved equal to its RTL in 57 s.
+The flow took 1,331 s, on a machine loaded to about 24 on eight cores by
+other jobs (741 s of CPU time), and its largest step peaked at 1.5 GB.
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
@@ -1351,6 +1401,7 @@ MTT         4476505    108,223  21,997     36,569.8    12 fakeram7_64x256, 19 fa
 QPC         30556c4    353,951  62,535     138,700.7   36 fakeram7_64x256, 372 fakeregfile_32x46, 2 fakeregfile_64x64  55,263
 QPC front   4a32a4f *  17,839   82         2,564.0     none                                                            40,052
 QPC front   1a57c01    17,784   82         2,554.6     none                                                            40,052
+QPC front   9b85681    17,784   82         2,554.6     none                                                            40,052
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC router  4a32a4f *  97,739   13,496     25,190.4    135 fakeregfile_32x46                                           24,819
@@ -1360,6 +1411,7 @@ QPC DWQ     4a32a4f *  53,332   5,201      14,770.7    90 fakeregfile_32x46     
 QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46                                            15,650
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
 QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
+QPC retry   933d0a7    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
