@@ -486,11 +486,22 @@ module sb_retry_queue
 
   // Bind of a claimed head, or of a claimed entry passing a stuck head. A bind
   // leaving at this edge holds off the next.
+  //
+  // A claimed head is never stuck, so beside it only an owner entry can start
+  // a side read. The head's bind therefore tests the owner entries directly
+  // rather than the round-robin pick, which sits behind the head pointer and
+  // otherwise reaches the payload RAM's write enable through this bind.
+  logic own_any;
+
+  assign own_any = |own_ready;
   assign head_bind = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
-      && claimed_q[head_q] && !bind_q && !side_reading;
+      && claimed_q[head_q] && !bind_q && !side_sel_q && !(own_any && !resolve_q);
   assign pass_bind = side_sel_q && claimed_q[side_slot_q] && side_keep[side_slot_q] && !in_flight_q
       && !bind_q;
-  assign bind_slot = head_bind ? head_q : side_slot_q;
+
+  // The side select register chooses the bind's slot, so the control word
+  // and the write flag of the bind are read by registers alone
+  assign bind_slot = side_sel_q ? side_slot_q : head_q;
   assign bind_valid_o = head_bind || pass_bind;
   assign bind_take = bind_valid_o && bind_ready_i;
   assign bind_ctl_o = ctl_q[bind_slot];
@@ -547,6 +558,13 @@ module sb_retry_queue
   a_claim_never_replayed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       replay_valid_o |-> !claimed_q[side_sel_q ? side_slot_q : head_q]);
+  a_head_bind_side_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_bind == (count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
+      && claimed_q[head_q] && !bind_q && !side_reading));
+  a_bind_slot_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bind_valid_o |-> bind_slot == (head_bind ? head_q : side_slot_q));
   a_bind_not_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bind_take |-> !in_flight_q && !resolve_q && valid_q[bind_slot]);
