@@ -930,6 +930,18 @@ module sb_cache
     end
   end
 
+  // Payload RAM write. S3 and the bind both take the pool's next PID, so the
+  // write goes there whenever a PID is free and the request at S3 or the bind
+  // is a write, without waiting for S3 to resolve. We do this for timing,
+  // since the enable drives every macro of the RAM. A write that no command
+  // takes fills the word of a free PID, or of a read taking the PID, and
+  // neither word is ever read.
+  logic s3_pay_write;
+  logic pay_wr_valid;
+
+  assign s3_pay_write = (retry_stage_valid || retry_push_ctl.replay) && is_write(retry_push_ctl.op);
+  assign pay_wr_valid = pid_avail && (s3_pay_write || (bind_valid && is_write(bind_ctl.op)));
+
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
@@ -955,6 +967,8 @@ module sb_cache
       .cmd_keep_wake_i    (cmd_keep_wake),
       .cmd_data_i         (cmd_data),
       .cmd_mask_i         (cmd_mask),
+      .pay_wr_valid_i     (pay_wr_valid),
+      .pay_wr_pid_i       (pid_next),
       .inst_valid_o       (inst_valid),
       .inst_ready_i       (inst_ready),
       .inst_line_o        (inst_line),

@@ -47,6 +47,11 @@ module sb_mshr
     input logic      [   LineBits-1:0] cmd_data_i,
     input logic      [  LineBytes-1:0] cmd_mask_i,
 
+    // Payload write, made ahead of the command's decode. It also writes the
+    // word of a free PID, or of a read taking one, which is never read.
+    input logic                        pay_wr_valid_i,
+    input logic      [   PidWidth-1:0] pay_wr_pid_i,
+
     // Install
     output logic                      inst_valid_o,
     input  logic                      inst_ready_i,
@@ -481,8 +486,8 @@ module sb_mshr
       .WIDTH(PayloadBits)
   ) u_payload_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (cmd_new_entry && is_write(cmd_ctl_i.op)),
-      .wr_addr_i(cmd_index),
+      .wr_en_i  (pay_wr_valid_i),
+      .wr_addr_i(PidIndexBits'(pid_index(pay_wr_pid_i, NumPids))),
       .wr_data_i(payload_wr_data),
       .rd_en_i  (1'b1),
       .rd_addr_i(PidIndexBits'(pid_index(payload_rd_pid, NumPids))),
@@ -970,6 +975,20 @@ module sb_mshr
   a_payload_read_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       payload_rd_valid |-> 32'(payload_rd_pid) < NumPids);
+
+  // Payload writes: every new write entry is written, and any other write
+  // lands on a PID that is free or is being taken by this command
+  logic [PidIndexBits-1:0] pay_wr_index;
+
+  assign pay_wr_index = PidIndexBits'(pid_index(pay_wr_pid_i, NumPids));
+
+  a_payload_write_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_new_entry && is_write(cmd_ctl_i.op) |-> pay_wr_valid_i && pay_wr_pid_i == cmd_pid_i);
+  a_payload_write_spare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pay_wr_valid_i |-> 32'(pay_wr_pid_i) < NumPids
+      && (!busy[pay_wr_index] || (cmd_new_entry && cmd_index == pay_wr_index)));
 
   // Fill tracking and unlocks against the table
   a_beat_on_fetched_head :

@@ -120,6 +120,11 @@ module mshr_formal
   // S3 and the bind take the pool's PID with every new entry
   assign alloc   = cmd_valid_i && cmd inside {CMD_MISS, CMD_PARK, CMD_APPEND, CMD_LOCK};
 
+  // Payload written for the write entries alone
+  logic pay_wr_valid;
+
+  assign pay_wr_valid = alloc && is_write(cmd_ctl.op);
+
   sb_pid_pool #(
       .CFG(CFG)
   ) u_pool (
@@ -160,6 +165,8 @@ module mshr_formal
       .cmd_keep_wake_i  (cmd_keep_wake_i),
       .cmd_data_i       (cmd_data_i),
       .cmd_mask_i       (cmd_mask_i),
+      .pay_wr_valid_i   (pay_wr_valid),
+      .pay_wr_pid_i     (cmd_pid_i),
       .inst_valid_o     (inst_valid),
       .inst_ready_i     (inst_ready_i),
       .inst_line_o      (),

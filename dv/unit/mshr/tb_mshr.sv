@@ -133,6 +133,12 @@ module tb_mshr
       .free_mask_i    (free_mask_o)
   );
 
+  // Payload written for the write entries alone
+  logic pay_wr_valid;
+
+  assign pay_wr_valid = cmd_valid_i && mshr_cmd_e'(cmd_i) inside {CMD_MISS, CMD_PARK, CMD_LOCK, CMD_APPEND}
+      && is_write(ctl_t'(cmd_ctl_i).op);
+
   sb_mshr #(
       .CFG(CFG)
   ) u_mshr (
@@ -158,6 +164,8 @@ module tb_mshr
       .cmd_keep_wake_i  (cmd_keep_wake_i),
       .cmd_data_i       (cmd_data_i),
       .cmd_mask_i       (cmd_mask_i),
+      .pay_wr_valid_i   (pay_wr_valid),
+      .pay_wr_pid_i     (cmd_pid_i),
       .inst_valid_o     (inst_valid_o),
       .inst_ready_i     (inst_ready_i),
       .inst_line_o      (inst_line_o),
