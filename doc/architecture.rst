@@ -584,9 +584,14 @@ and the payload RAM read in every cycle, and a word that nobody takes is
 dropped, so that the select reaches only their addresses and not their
 enables. The spill drain is refused in exactly the cycles it was before.
 
-The payload RAM is written once per chained write, at S3 of the request or
+The payload RAM is written for every chained write, at S3 of the request or
 at the bind of a claimed miss (one command a cycle, S3 first), and read
-once, by the release engine's select stage one cycle ahead of the merge. The retry queue writes every new request at S3 into its next free
+once, by the release engine's select stage one cycle ahead of the merge.
+Both take the pool's next PID, so the engine writes the word of that PID
+whenever a PID is free and the request at S3 or the offered bind is a
+write, before S3 has resolved. A write that no command takes lands on a
+free PID, or on a read that takes the PID, and neither word is read before
+the PID is written again by a write that takes it. The retry queue writes every new request at S3 into its next free
 slot before the outcome is known, so a push needs no write of its own, and
 keeps its read port on the head slot. The write-back lines are in a
 one-read one-write RAM. A read hit takes the read port at S3 and the W
@@ -1062,7 +1067,9 @@ S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
    ``cmd_way_i``, ``cmd_ctl_i``, ``cmd_wb_wait_i`` / ``cmd_wb_slot_i`` (the
    fetch waits for that slot), ``cmd_keep_wake_i`` (a repark for want of a
    write-back slot keeps its wake pending), ``cmd_data_i`` / ``cmd_mask_i``
-   (write payload, stored in the payload RAM). A second source, the bind
+   (write payload, stored in the payload RAM at ``pay_wr_pid_i`` when
+   ``pay_wr_valid_i`` is high, which every new write entry raises with its
+   own PID). A second source, the bind
    of a claimed retry head, issues a ``CMD_MISS`` (new PID from the pool,
    line, way, control word and payload from the queue, no write-back
    wait) in a cycle where S3 issues no command, and returns the request's
