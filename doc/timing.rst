@@ -839,6 +839,89 @@ modules of part B (``test_counters``, ``test_xlate``,
 ``test_checkers``, ``test_isolation``), the X-start run and the unit
 suites were not run, and no unit testbench contains a changed module.
 
+Payload RAM write enable
+------------------------
+
+``make synth-engine ENGINE=qpc`` at 933d0a7 gave a netlist slack of
+-1,570 ps and an estimate of +29 ps. The payload RAM's write enable was at
+-1,178 ps, on a path of depth 33 from the retry queue's ``head_q`` that
+arrives at 2,770 ps at the input of the last cell, before 1,359 ps of the
+36-macro enable net. By the RTL, the head pointer starts the round-robin
+pick of side entries, the head's bind waited for that pick to find no side
+read, the bind's slot was chosen by the bind's own valid, and the enable
+took the write flag of the word at that slot against the S3 command.
+
+Two commits change this, and neither moves a cycle.
+
+* A claimed head is never stuck, so beside it only an owner entry can
+  start a side read. The head's bind now tests the owner entries directly
+  instead of the pick, and the bind's slot is chosen by the side select
+  register, so its control word is read by registers alone (6b9ace2). An
+  assertion checks each against the select it replaces.
+* S3 and the bind both take the pool's next PID. The payload RAM is now
+  written at that PID whenever a PID is free and the request at S3 or the
+  offered bind is a write, without waiting for S3 to resolve (119cbfb). A
+  write that no command takes lands on a free PID, or on a read that takes
+  the PID in that cycle, and the release engine merges the payload only
+  for write entries, so neither word is ever read. The write data is still
+  chosen by the S3 command, and its pins drive one macro each. Two new
+  assertions in ``sb_mshr`` check that every new write entry is written at
+  its own PID and that any other write lands on a PID that is not busy or
+  is the one being taken.
+
+========================  ===================  ===================  ===================
+Figure                    933d0a7              6b9ace2              119cbfb
+========================  ===================  ===================  ===================
+Payload RAM write enable  -1,178 ps (2,770)    -729 ps (2,366)      +219 ps (1,473)
+Start of that path        retry ``head_q``     ``s3_ctl_q``         router ``held_q``
+Netlist WNS               -1,570 ps            -1,451 ps            -1,449 ps
+Netlist TNS               -3.63 million ps     -1.44 million ps     -3.76 million ps
+Estimate                  +29 ps               +59 ps               +75 ps
+Cells                     560,185              560,243              561,669
+Registers                 70,149               70,149               70,149
+1,000th end point         -725 ps              -694 ps              -490 ps
+Run time, CPU time        966 s, 532 s         977 s, 520 s         657 s, 502 s
+========================  ===================  ===================  ===================
+
+The figure in parentheses is again the arrival in ps at the input of the
+last cell. The first change only moved the worst path back to the S3
+command, whose resolution reaches the enable after 2.4 ns, as at b350b69.
+The second takes the resolution off the enable and off the write address,
+which is now the pool's registered PID.
+
+At 119cbfb the enable is no longer among the 1,000 worst end points. A
+second run of that commit with ``SYNTH_THROUGH`` naming the enable and
+write address pins of one macro gave the same WNS, TNS and cell count
+(1,241 s, 536 s of CPU), and the enable's figures in the last column come
+from it. The enable's worst path
+starts at the response router's ``held_q``, which by the RTL reaches the
+passing bind through the clients' room, and arrives at 1,473 ps before
+1,258 ps of its net. We did not trace it further. The write address meets
+with 1,508 ps to spare, as the pool's ``candidate_q`` behind one inverter of
+40 loads.
+
+The worst end points are now the write queue's second RAM address from
+its ``valid_q`` (-1,449 ps), the S5 response into the response RAMs'
+enable (-1,179 ps) and S3 into the data bank address (-786 ps). TNS fell
+at 6b9ace2 and rose again at 119cbfb to about the level of 933d0a7. We have
+not looked at which end points carry it. The runs took 657 s to 977 s of
+wall time on two threads while the machine ran a load of about 25 from
+other jobs, and each peaked at about 3.7 GB.
+
+At 119cbfb the top-level parts A and D (``make -C dv/tests suite-a`` and
+``suite-d``) pass 78 of 78 and 30 of 30 tests, and every figure they write
+passes its target (every hit at t+5, no chain response past f+n+3, no
+refused cycle). We did not compare the figures one by one with a run at
+933d0a7. ``test_isolation``, whose test binds a claimed write miss past a stuck
+head, passes alone in part B. The unit suites of the outstanding manager (QPC
+and MTT, 12 tests each) and of the retry queue (4 tests) pass, and so do
+the seven tasks of ``make formal`` and the proof of the one mutant row on
+the retry queue (M064). Both harnesses write the payload for the new write
+entries alone, so neither checks the early write. Part A at 6b9ace2 alone
+was stopped after 32 of its tests had passed, to free the machine. Parts
+B, C and E apart from ``test_isolation``, the X-start run and the other
+mutant rows were not run.
+
 Macros
 ------
 
