@@ -868,8 +868,9 @@ Two commits change this, and neither moves a cycle.
   assertions in ``sb_mshr`` check that every new write entry is written at
   its own PID and that any other write lands on a PID that is not busy or
   is the one being taken. The RAM now also writes its 36 macros for every
-  write hit, and for every write that goes to the retry queue while a PID
-  is free, which costs power that we have not estimated.
+  write at S3 that takes no PID while one is free (a hit, a push to the
+  retry queue, a woken head, an early answer), which costs power that we
+  have not estimated.
 
 ========================  ===================  ===================  ===================
 Figure                    933d0a7              6b9ace2              119cbfb
