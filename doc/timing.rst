@@ -921,9 +921,10 @@ and MTT, 12 tests each) and of the retry queue (4 tests) pass, and so do
 the seven tasks of ``make formal`` and the proof of the one mutant row on
 the retry queue (M064). Both harnesses write the payload for the new write
 entries alone, so neither checks the early write. Part A at 6b9ace2 alone
-was stopped after 32 of its tests had passed, to free the machine. Parts
-B, C and E apart from ``test_isolation``, the X-start run and the other
-mutant rows were not run.
+was stopped after 32 of its tests had passed, to free the machine. The
+X-start run (``suite-x``) and ``make lint`` pass at a9ee6cd, whose RTL is
+that of 119cbfb. Parts B, C and E apart from ``test_isolation`` and the
+other mutant rows were not run.
 
 Macros
 ------
