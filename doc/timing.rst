@@ -923,7 +923,8 @@ the retry queue (M064). Both harnesses write the payload for the new write
 entries alone, so neither checks the early write. Part A at 6b9ace2 alone
 was stopped after 32 of its tests had passed, to free the machine. The
 X-start run (``suite-x``) and ``make lint`` pass at a9ee6cd, whose RTL is
-that of 119cbfb. Parts B, C and E apart from ``test_isolation`` and the
+that of 119cbfb, and the known issue ``test_qpc_one_bank_writes`` fails as
+listed, with 692 refused cycles. Parts B, C and E apart from ``test_isolation`` and the
 other mutant rows were not run.
 
 Macros
