@@ -513,6 +513,12 @@ module sb_retry_queue
 
   // Queue checks
 `ifndef SYNTHESIS
+  // Slot pointers stay inside the queue, which is not a power of two deep
+  a_slots_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(head_q) < Depth && 32'(tail_q) < Depth && 32'(write_slot_q) < Depth
+      && 32'(push_slot_q) < Depth && 32'(late_slot_q) < Depth && 32'(bind_slot_q) < Depth
+      && 32'(side_slot_q) < Depth && 32'(flight_slot_q) < Depth);
   a_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> stage_write);
   a_write_slot_behind_push :
