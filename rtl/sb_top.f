@@ -24,6 +24,7 @@ rtl/cache/sb_scrubber.sv
 rtl/cache/sb_dwq.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
+rtl/cache/sb_mshr_offer.sv
 rtl/cache/sb_mshr_table.sv
 rtl/cache/sb_mshr_fill.sv
 rtl/cache/sb_mshr_wait.sv

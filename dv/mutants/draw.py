@@ -30,6 +30,7 @@ UNIT_OF_MODULE = {
     "sb_pipe_tail": "tag_pipe",
     "sb_way_state": "tag_pipe",
     "sb_release": "mshr",
+    "sb_mshr_offer": "mshr",
     "sb_mshr_table": "mshr",
     "sb_mshr_fill": "mshr",
     "sb_mshr_wait": "mshr",

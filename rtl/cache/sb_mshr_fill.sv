@@ -100,41 +100,24 @@ module sb_mshr_fill
   end
 
   // Fetch issue, registered so the request holds still until taken
-  logic                    fetch_valid_q;
-  logic [    PidWidth-1:0] fetch_pid_q;
-  logic [PidIndexBits-1:0] fetch_pointer_q;
-  logic                    fetch_pick_valid;
-  logic [PidIndexBits-1:0] fetch_pick_index;
-  logic [      PidWidth:0] fetch_pick;
-  logic                    fetch_load;
+  logic                fetch_valid_q;
+  logic [PidWidth-1:0] fetch_pid_q;
+  logic                fetch_load;
+  logic [PidWidth-1:0] fetch_pick_pid;
 
-  sb_rr_pick #(
-      .WIDTH(NumPids)
-  ) u_fetch_pick (
-      .bits_i (fetch_pend_q & ~wb_blocked & ~wb_poison),
-      .start_i(fetch_pointer_q),
-      .valid_o(fetch_pick_valid),
-      .index_o(fetch_pick_index)
+  sb_mshr_offer #(
+      .NumPids(NumPids)
+  ) u_fetch_offer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (fetch_pend_q & ~wb_blocked & ~wb_poison),
+      .ready_i   (fetch_ready_i),
+      .replace_i (1'b0),
+      .load_o    (fetch_load),
+      .pick_pid_o(fetch_pick_pid),
+      .valid_o   (fetch_valid_q),
+      .pid_o     (fetch_pid_q)
   );
-
-  assign fetch_pick = {fetch_pick_valid, PidWidth'(fetch_pick_index)};
-  assign fetch_load = fetch_pick[PidWidth] && (!fetch_valid_q || fetch_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_valid_q   <= 1'b0;
-      fetch_pid_q     <= '0;
-      fetch_pointer_q <= '0;
-    end else begin
-      if (fetch_load) begin
-        fetch_valid_q   <= 1'b1;
-        fetch_pid_q     <= fetch_pick[PidWidth-1:0];
-        fetch_pointer_q <= PidIndexBits'(pid_index(fetch_pick[PidWidth-1:0], NumPids)) + 1'b1;
-      end else if (fetch_ready_i) begin
-        fetch_valid_q <= 1'b0;
-      end
-    end
-  end
 
   assign fetch_valid_o = fetch_valid_q;
   assign fetch_pid_o   = fetch_pid_q;
@@ -324,8 +307,8 @@ module sb_mshr_fill
 
       // Fetch taken into the issue register
       if (fetch_load) begin
-        fetch_pend_q[pid_index(fetch_pick[PidWidth-1:0], NumPids)] <= 1'b0;
-        fetched_q[pid_index(fetch_pick[PidWidth-1:0], NumPids)]    <= 1'b1;
+        fetch_pend_q[pid_index(fetch_pick_pid, NumPids)] <= 1'b0;
+        fetched_q[pid_index(fetch_pick_pid, NumPids)]    <= 1'b1;
       end
       if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0], NumPids)] <= 1'b0;
 

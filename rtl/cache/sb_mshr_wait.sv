@@ -61,16 +61,13 @@ module sb_mshr_wait
 
   // Offer register. An install while a head waits in it needs no mark,
   // because the head's S3 comes later.
-  logic                    wake_valid_q;
-  logic [    PidWidth-1:0] wake_pid_q;
-  logic [PidIndexBits-1:0] wake_pointer_q;
-  logic                    wake_blocked;
-  logic                    wake_pick_valid;
-  logic [PidIndexBits-1:0] wake_pick_index;
-  logic [      PidWidth:0] wake_pick;
-  logic                    wake_load;
+  logic                wake_valid_q;
+  logic [PidWidth-1:0] wake_pid_q;
+  logic                wake_blocked;
+  logic                wake_load;
+  logic [PidWidth-1:0] wake_pick_pid;
 
-  logic [     NumPids-1:0] wake_offered;
+  logic [ NumPids-1:0] wake_offered;
 
   always_comb begin
     wake_offered = '0;
@@ -82,33 +79,19 @@ module sb_mshr_wait
   // as pending, so it never holds up heads that need no slot.
   assign wake_blocked = wake_valid_q && wake_wb_q[pid_index(wake_pid_q, NumPids)] && !wb_free_i;
 
-  sb_rr_pick #(
-      .WIDTH(NumPids)
-  ) u_wake_pick (
-      .bits_i (parked_q & wake_pend_q & ~wake_flight_q & ~(wake_wb_q &{NumPids{!wb_free_i}})),
-      .start_i(wake_pointer_q),
-      .valid_o(wake_pick_valid),
-      .index_o(wake_pick_index)
+  sb_mshr_offer #(
+      .NumPids(NumPids)
+  ) u_wake_offer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (parked_q & wake_pend_q & ~wake_flight_q & ~(wake_wb_q &{NumPids{!wb_free_i}})),
+      .ready_i   (wake_ready_i),
+      .replace_i (wake_blocked),
+      .load_o    (wake_load),
+      .pick_pid_o(wake_pick_pid),
+      .valid_o   (wake_valid_q),
+      .pid_o     (wake_pid_q)
   );
-
-  assign wake_pick = {wake_pick_valid, PidWidth'(wake_pick_index)};
-  assign wake_load = wake_pick[PidWidth] && (!wake_valid_q || wake_ready_i || wake_blocked);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_valid_q   <= 1'b0;
-      wake_pid_q     <= '0;
-      wake_pointer_q <= '0;
-    end else begin
-      if (wake_load) begin
-        wake_valid_q   <= 1'b1;
-        wake_pid_q     <= wake_pick[PidWidth-1:0];
-        wake_pointer_q <= PidIndexBits'(pid_index(wake_pick[PidWidth-1:0], NumPids)) + 1'b1;
-      end else if (wake_ready_i) begin
-        wake_valid_q <= 1'b0;
-      end
-    end
-  end
 
   always_comb begin
     wake_ctl_o      = ctl_i[pid_index(wake_pid_q, NumPids)];
@@ -148,7 +131,7 @@ module sb_mshr_wait
 
       // Wake offer taken
       if (wake_load && wake_blocked) wake_pend_q[pid_index(wake_pid_q, NumPids)] <= 1'b1;
-      if (wake_load) wake_pend_q[pid_index(wake_pick[PidWidth-1:0], NumPids)] <= 1'b0;
+      if (wake_load) wake_pend_q[pid_index(wake_pick_pid, NumPids)] <= 1'b0;
       if (wake_valid_o && wake_ready_i) wake_flight_q[pid_index(wake_pid_q, NumPids)] <= 1'b1;
 
       // Commands from S3

@@ -6,6 +6,7 @@ sb_ram_1r1w.sv
 sb_pid_pool.sv
 sb_line_ram.sv
 sb_release.sv
+sb_mshr_offer.sv
 sb_mshr_table.sv
 sb_mshr_fill.sv
 sb_mshr_wait.sv

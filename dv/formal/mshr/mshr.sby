@@ -48,6 +48,7 @@ files.f
 ../../../rtl/cache/sb_pid_pool.sv
 ../../../rtl/cache/sb_line_ram.sv
 ../../../rtl/cache/sb_release.sv
+../../../rtl/cache/sb_mshr_offer.sv
 ../../../rtl/cache/sb_mshr_table.sv
 ../../../rtl/cache/sb_mshr_fill.sv
 ../../../rtl/cache/sb_mshr_wait.sv

@@ -6,6 +6,7 @@ rtl/common/sb_rr_pick.sv
 rtl/cache/sb_pid_pool.sv
 rtl/cache/sb_line_ram.sv
 rtl/cache/sb_release.sv
+rtl/cache/sb_mshr_offer.sv
 rtl/cache/sb_mshr_table.sv
 rtl/cache/sb_mshr_fill.sv
 rtl/cache/sb_mshr_wait.sv
