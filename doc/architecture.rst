@@ -55,11 +55,14 @@ Replacement                    sb_replace                      PLRU and victim c
 Array wrapper                  sb_array                        tag RAM, data banks, SECDED
 SECDED codec                   rtl/common/sb_secded_*          code tables, encoder, decoder
 Scrubber                       sb_scrubber                     interval, set walk, scrub checks
-Outstanding manager            sb_mshr                         wiring, payload RAM, line RAM port
+Outstanding manager            sb_mshr                         wiring, command decode, payload RAM,
+                                                               line RAM port
                                sb_mshr_table                   entry table, target CAM, chains, PID return
                                sb_mshr_fill                    fetch issue, fill beats, unlock stage,
                                                                ready queue
                                sb_mshr_wait                    wait queue and wake offer
+                               sb_mshr_offer                   round-robin offer register of the fetch
+                                                               issue and of the wake offer
                                sb_release                      release engine
                                sb_line_ram                     line RAM banks
 Retry queue                    sb_retry_queue                  whole requests, in-order replay,
