@@ -513,6 +513,12 @@ The split of the outstanding manager into ``sb_mshr``, ``sb_mshr_table``,
 ``sb_mshr_fill`` and ``sb_mshr_wait`` (1268242) moves no logic and was not
 synthesized on its own.
 
+The offer register that the fetch issue and the wake offer now share
+(``sb_mshr_offer``) changes no logic either. ``make pnr-synth UNIT=qpc_mshr``
+at 933d0a7 and at de1d765 wrote the same netlist line for line, apart from
+the names of the six registers that moved into the two offer instances
+(117,346 cells, 16,423 registers and -262.2 ps of netlist slack in both).
+
 ``make synth`` at 36326b6, which has the same RTL as b350b69 apart from
 assertions and comments, meets the estimate with 43 ps to spare (+21 ps at
 a1ec9ea), and TNS went from -14.9 to -12.4 million ps. Its netlist slack is
