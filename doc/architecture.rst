@@ -69,11 +69,14 @@ SECDED codec                   rtl/common/sb_secded_pkg,       code tables, enco
                                sb_secded_enc, sb_secded_dec,   encoder of the data write queue
                                sb_secded_line_enc
 Scrubber                       sb_scrubber                     interval, set walk, scrub checks
-Outstanding manager            sb_mshr                         wiring, payload RAM, line RAM port
+Outstanding manager            sb_mshr                         wiring, command decode, payload RAM,
+                                                               line RAM port
                                sb_mshr_table                   entry table, target CAM, chains, PID return
                                sb_mshr_fill                    fetch issue, fill beats, unlock stage,
                                                                ready queue
                                sb_mshr_wait                    wait queue and wake offer
+                               sb_mshr_offer                   round-robin offer register of the fetch
+                                                               issue and of the wake offer
                                sb_release                      release engine
                                sb_line_ram                     line RAM banks
 Retry queue                    sb_retry_queue                  whole requests, in-order replay,
