@@ -320,51 +320,36 @@ apart.
 
 Features and behaviour
 
-- Double-bit tag errors beside locks are handled as the Interface (ECC and
-  scrubber) says: a locked way is matched through its lock record and its
-  tag restored from it, and a fill-pending way whose tag is lost matches no
-  request until its install (Design review, rows 27 to 30). The fill-pending
-  way whose walk hands the lock on while write back all's B is due, and the
-  released way whose B then succeeds, are tested only by test_ecc_tags
-  (test_tag_double_released_way_handoff and
-  test_tag_double_released_way_b_ok), each over eight cycle offsets of
-  one set at a time.
-- The S3 match of a locked way now goes through the six lock records (a
-  compare of each record's set and way, then of its tag), and the record of
-  lost tags beside a write-back mark (`lost_q`) adds 2,048 flops to the QPC
-  engine. The QPC engine alone (`make synth-engine ENGINE=qpc`) at d317184
-  meets the layout estimate by 5 ps, with -1,775 ps on its netlist and
-  66,493 registers. The same run at cc8d88b, before the change, missed the
-  estimate by 9 ps, with -1,841 ps and 64,433 registers. Its worst tag
-  pipeline path, `s3_ctl_q` to a data bank's address, went from -1,585 ps
-  to -1,463 ps. The whole design was not synthesized again.
-- The tag pipeline was split into `sb_tag_pipe`, `sb_pipe_tail` (S4 and S5)
-  and `sb_way_state` (way states, marks and installs), and the outstanding
-  manager into `sb_mshr`, `sb_mshr_table`, `sb_mshr_fill` and
-  `sb_mshr_wait`. `sb_tag_pipe` holds about 530 lines of logic beside the
-  port lists of its two new instances (about 150 lines). `sb_cache` holds
-  about 565 beside about 590 lines of instance port lists.
-- Requests granted after an invalidate that met a fill-pending chain wait at
-  the head of the retry queue until the invalidate has dropped the line, so
-  other retried requests wait behind them. Correct, but slow under load.
 - Flush all waits on every fill-pending or locked way it meets, so a lock
   that is never released stalls it and the commands behind it. The driver
   must force-unlock and stop lock traffic first, as the Interface says.
 - A flush leaves the poisoned write-back slot of a line already evicted;
   only an invalidate of that index frees it (the Interface says so).
+- Requests granted after an invalidate that met a fill-pending chain wait at
+  the head of the retry queue until the invalidate has dropped the line, so
+  other retried requests wait behind them. Correct, but slow under load.
 - An MTT prefetch is offered only after a cycle in which no other requester
   asked for MTT, so a scan at one read per cycle gets its prefetches only
   when it pauses. This keeps the MTT throughput target, and the specification
   leaves free whether and when a prefetch is issued.
 - Every data write queue drains at most two lines a cycle from its two
-  RAMs. Before the queues grew to 24 entries the queues of CQC, SRQC, MPT
-  and MTT were in flops and drained up to four. Requests that all read one
-  data bank leave that bank idle only in the cycles the queue asks for, one
-  in five, so 30% writes to that bank fill the queue and are refused
-  (test_qpc_one_bank_writes, 692 refused cycles over 1,200 requests, a
-  known issue). The Architecture (RAMs) states this case and leaves it
-  outside the throughput target. The test expects no refused cycle, which
-  we take to be more than the specification gives for such a stream.
+  RAMs. Requests that all read one data bank leave that bank idle only in
+  the cycles the queue asks for, one in five, so 30% writes to that bank
+  fill the queue and are refused (test_capacity.test_qpc_one_bank_writes,
+  692 refused cycles over 1,200 requests, the one test in
+  `dv/tests/known_issues.txt`). The Architecture (RAMs) states this case
+  and leaves it outside the throughput target. The test expects no refused
+  cycle, which we take to be more than the specification gives for such a
+  stream.
+
+Verification limits
+
+- A double-bit tag error in the fill-pending way whose walk hands the lock
+  on while write back all's B is due, and in the released way whose B then
+  succeeds, are tested only by test_ecc_tags
+  (test_tag_double_released_way_handoff and
+  test_tag_double_released_way_b_ok), each over eight cycle offsets of one
+  set at a time.
 - The scrubber and the write queue reaching for the same free cycle, and
   scrub intervals of 6 and 7 beside one-bank traffic (Design review, rows
   40 and 41), are tested by test_scrub_busy. Row 41's exact case, one free
@@ -374,26 +359,27 @@ Features and behaviour
   cycles of an asked read. Two aged lines of one bank in the two RAMs at an
   asked cycle (row 34) are checked only by the write queue's assertions and
   by test_write_queue_idle_candidate.
-
+- Synthesis warns that six reads of the retry queue's 40- and 48-entry
+  arrays by a 6-bit slot pointer can pass their end. The pointers wrap from
+  the last slot to 0, and an assertion checks in every simulation that they
+  stay inside the queue, but this is not proved. The equivalence check of
+  the routed retry queue lets the RTL's x at such a read take any value, so
+  it rests on the same argument.
+- The testbench samples its ports each cycle through the bit string of the
+  simulator handle (`handle._handle`), which is not a public cocotb call,
+  to skip building a value object per read. That change, with the clock
+  moved into the simulator interface, cut test_basic's CPU time by a fifth.
+  A cocotb upgrade can break it.
+- `set_of`, the set of a line index, is defined in both `sb_tag_pipe` and
+  `sb_way_state`. It is one line whose width comes from each module's
+  configuration, so a function in `sb_pkg` would need a cast at every call,
+  and handing `sb_way_state` sets in place of lines would add ports.
 - CI misses the specification's half hour on eight cores. The clean-clone
   run at 3b81d05 took 33.9 minutes, and coverage, the longest step, took
   33.4 minutes and 102 of the run's 202 minutes of CPU time. That CPU time
   is about 101 minutes on two cores, inside the 115 minutes after which
   `.ci/run` stops `make ci` but with a margin of only 14 minutes, and a
   two-core run has not been made (see CI times).
-- The testbench samples its ports each cycle through the bit string of the
-  simulator handle (`handle._handle`), which is not a public cocotb call,
-  to skip building a value object per read. That change, with the clock
-  moved into the simulator interface, cut test_basic's CPU time by a fifth.
-  A cocotb upgrade can break it.
-- Synthesis warns that six reads of the retry queue's 40- and 48-entry
-  arrays by a slot pointer can pass their end. The pointers wrap from the
-  last slot to 0, which we read from the RTL but have not proved.
-- The wait queue's offer register and the fill tracking's fetch offer are
-  the same pick, register and pointer logic in two modules, and `set_of` is
-  defined in both `sb_tag_pipe` and `sb_way_state`. Both were left, because
-  the formal harness names the offer registers and two mutant rows sit on
-  those lines.
 
 Targets and sign-off
 
