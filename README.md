@@ -7,6 +7,16 @@ its grant, and fetches a missing line from the host once however many
 requests wait on it. It is written in SystemVerilog for one clock of
 333 MHz in ASAP7.
 
+This is release 1.0. It holds the RTL of the five engines and of the units
+around them (translation unit, prefetcher, maintenance engine, AXI master
+and register block), the C register header, the specification and design
+documents in `doc/`, the reference model with the top-level and unit
+testbenches, the formal harnesses, the protocol models, the planted-fault
+table, and the synthesis and layout settings. Every target of the
+specification was measured for it (Measured results). The figures that
+miss are listed there, each with its best figure, and again under Known
+issues.
+
 ```
         6 clients x 5 caches (valid/ready)             APB       irq
              |     |     |     |     |                  |         ^
