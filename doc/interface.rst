@@ -12,38 +12,30 @@ Registers sit on APB.
 
 This page is what the testbench and its reference model are written from.
 It says what is seen at the ports of ``sb_top``, and where the design is
-free to choose it says so. The internal structure is in
-``doc/architecture.rst`` and the register map in ``doc/registers.rst``.
+free to choose it says so. The internal structure is in the Architecture
+document and the register map in the Registers document.
 
 Build status
 ------------
 
-Every feature below belongs to the first release. The features marked "not
-yet built in this release" are specified in full here so the model can be
-written now, but the testbench must skip their tests until they land.
+Release 1.0 of the block contains every feature on this page.
 
 =============================================  ====================================
-Feature                                        Status
+Feature                                        Specified in
 =============================================  ====================================
-Client read and write, hits, misses, chains    in this release
-Write-back, host errors, poisoned write-backs  in this release
-AXI host port, APB registers, reset            in this release
-Locks (QPC read-lock and write-unlock)         in this release, forced unlock included
-Translation unit                               in this release
-Prefetcher and doorbell port                   in this release
-Maintenance engine                             in this release
-ECC and scrubber                               in this release
-Event counters                                 in this release
+Client read and write, hits, misses, chains    Latency, Per-line order, Replacement
+Write-back, host errors, poisoned write-backs  Errors, Host port
+AXI host port, APB registers, reset            Ports, Host port, Reset, Registers
+Locks, forced unlock included                  Locks, Maintenance
+Translation unit                               Translation
+Prefetcher and doorbell port                   Prefetcher
+Maintenance engine                             Maintenance
+ECC and scrubber                               ECC and scrubber
+Event counters                                 Counters, error records and interrupts
 =============================================  ====================================
 
-The status of each feature is kept current in the known-issues list.
-
-A poisoned write-back slot is freed only by a driver invalidate of its index.
-Until then, once all write-back slots of a cache are poisoned, a miss whose
-victim is dirty waits in the retry queue or in its set's wait queue, and the
-requests behind it in the retry queue wait with it. Misses that need no
-write-back slot still complete. The invalidate is resolved ahead of those
-requests (see Maintenance), so the driver can always free the slots.
+Tests that fail against the released RTL for a known reason are listed, with
+the reason, in ``dv/tests/known_issues.txt``.
 
 Ports
 -----
@@ -683,7 +675,7 @@ Freedom from deadlock
 We show that with these obligations and a host that answers every
 transaction, every lock is released and every granted request is answered.
 The argument rests on four facts of the design, each named here with the RTL
-that makes it true (``doc/architecture.rst``, Locks, has the detail).
+that makes it true (Architecture, Locks, has the detail).
 
 F1. A client waiting for a lock holds none in that cache. ``sb_lock_table``
 keeps one record per client. It is set at the S3 of the client's read-lock
@@ -793,6 +785,13 @@ chain that was waiting for the B response or granted later, is answered
 ST_POISONED at ``t+5`` or at release. Only a driver invalidate of that index
 clears it. After that the line is fetched from the host again as it is,
 without the lost write.
+
+A poisoned write-back slot is freed only by a driver invalidate of its index.
+Until then, once all write-back slots of a cache are poisoned, a miss whose
+victim is dirty waits in the retry queue or in its set's wait queue, and the
+requests behind it in the retry queue wait with it. Misses that need no
+write-back slot still complete. The invalidate is resolved ahead of those
+requests (see Maintenance), so the driver can always free the slots.
 
 Host port
 ---------
@@ -1001,7 +1000,7 @@ requester 8, at its own weight. A command completes when every line it
 touched is resolved and every write-back it caused has its B response. It
 then sets the completion status in its register and raises the maintenance
 interrupt if enabled. The command queue, its depth and what a full queue or
-an unconfigured cache does are in ``doc/registers.rst`` (Maintenance).
+an unconfigured cache does are in the Registers document (Maintenance).
 
 =====================  ==============================================================
 Command                Effect
@@ -1354,7 +1353,7 @@ Registers
 ---------
 
 The register map, with addresses, fields, reset values and access types, is
-in ``doc/registers.rst`` and the C header ``sw/include/sb_regs.h``. APB
+in the Registers document and the C header ``sw/include/sb_regs.h``. APB
 transfers complete with no wait states out of reset, and an access to an
 unmapped address answers PSLVERR. Tests need these registers:
 
@@ -1372,8 +1371,8 @@ IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and    
                                    enable per class
 =================================  =============================================  ==============
 
-The scrubber interval and the event counters are listed there too. The
-maintenance command queue comes with its feature. Tables must be configured before traffic. Changing a table
-base or size while requests to that cache are in flight gives no defined
-result. Because table sizes reset to zero, every request before the driver
-configures a table is answered ST_RANGE_ERR.
+The scrubber interval, the event counters and the maintenance command queue
+are listed there too. Tables must be configured before traffic. Changing a
+table base or size while requests to that cache are in flight gives no
+defined result. Because table sizes reset to zero, every request before the
+driver configures a table is answered ST_RANGE_ERR.
