@@ -549,6 +549,25 @@ Two chains complete in the same cycle               released one after the other
 Fills from several caches                           R beats interleave freely, no cache refuses R
 Write-backs from several caches                     AW order free between caches
 Requests of one client to two caches                independent, no order
+Writes to one line from several requesters          applied in grant order (Per-line order)
+Request of another client to a locked line          waits behind the lock, applied after the unlock in
+                                                    grant order (Locks)
+Write-unlocks on several lanes in one cycle         the lowest-numbered client is granted first
+Forced unlock and the owner's write-unlock          the first granted releases the lock, and a later
+                                                    write-unlock gets ST_LOCK_ERR (Maintenance)
+Prefetch and a client request to one line           the client merges onto the prefetch's chain, a
+                                                    prefetch of a line being fetched is dropped
+Request and an invalidate, write back all or flush  the command's place among requests granted while
+of its line                                         it runs is free (Maintenance)
+Invalidate of a dirty line whose write-back awaits  waits for that B, then writes the line back again
+B                                                   (Maintenance)
+Translation walk and a client write to its MPT or   each walk read sees the entry as of its own grant
+MTT entry                                           (Translation)
+Scrub and a request to the same set                 the scrub changes no entry, and ECC and scrubber
+                                                    says how an error both find is counted
+Register write and an event in the same cycle       the event wins for IRQ_STATUS, ERR_RECORD and
+                                                    MAINT_ERROR, the write wins for a counter
+                                                    (Registers document)
 ==================================================  ===================================================
 
 Resource exhaustion never refuses a request once it has been granted, and
@@ -1036,6 +1055,10 @@ Invalidate meeting other requests
 * Write back all skips fill-pending lines, whose chains install them later.
   It waits on a line whose earlier write-back still awaits B. Flush all
   waits on fill-pending and locked lines like an invalidate.
+* An invalidate of a dirty line whose earlier write-back still awaits B
+  (after write back all, for example) waits for that B. It then writes the
+  line back again and completes after the second B, so two write-backs of
+  one line are never in flight.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
 * The driver must not invalidate a QPC line, or flush QPC, while a read-lock
