@@ -1360,17 +1360,39 @@ Rules from the protocol models
 ------------------------------
 
 The rules listed in the Protocol models document (Rules the models needed)
-belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2, 8 and 9 (a read-lock hit that finds a
-double-bit data error gives its lock back at S4, as ECC and scrubber says)
-and the rules on invalidates 3 to 7 and 12. Rules 10 and 11 follow this page.
-Write back all writes locked lines back and leaves them locked (Maintenance,
-the command table), and a line whose write-back by write back all failed is
-poisoned like any other (Errors), so only its owner's requests reach its
-cached copy. Of the rest, the RTL reads write-back buffer data at S3 (rule 15)
-and counts queued and in-flight writes and a pending install at the grant
-(rule 16). Rule 13 differs in the RTL as the Protocol models document
-explains.
+belong to this specification. The table shows where this page states each of
+them for the ports. The rules marked internal concern the engine's own
+tables and add nothing at the ports beyond what this page gives.
+
+=====  ==========================================================  ==================================
+Rule   Subject                                                     Stated in
+=====  ==========================================================  ==================================
+1      read-lock answered when the walk that took the lock closes  Latency (Chain release), Locks
+2      write-unlock without the lock answered ST_LOCK_ERR          Locks (Lock rules)
+3      write-back buffer serves a read only with no chain open     Maintenance
+4      failed B poisons the chains waiting on that write-back      Errors
+5      marked chain that dirtied the line keeps its way            internal
+6      completion of an invalidate                                 Maintenance
+7      no invalidate of a QPC line that may still be locked        Maintenance
+8      read-lock answered with an error takes no lock              Locks
+9      forced unlock that finds no lock does nothing               Maintenance (Forced unlock)
+10     write back all and locked or fill-pending lines             Maintenance
+11     failed B of a line that is still cached                     Errors, Locks
+12     wake-ups of a parked miss                                   Replacement
+13     retry head replays when a PID and a write-back slot are     Isolation, which differs (below)
+       free
+14     requests behind a double-bit error found at S4              ECC and scrubber (Refetch of a
+                                                                   clean line)
+15     write-back buffer data read at S3                           internal
+16     data write queue counted at the grant                       Arbitration
+17     prefetches dropped rather than queued                       Prefetcher
+18     release engine takes no lock while a held answer waits      internal, Locks for the answer
+19     owner entries leave the retry queue with no PID             Locks
+=====  ==========================================================  ==================================
+
+Rule 13 describes the models. In the RTL the retry head waits for a
+write-back slot only when it was sent back for want of one, as Isolation
+says, so that poisoned write-back slots cannot stop misses that need none.
 
 Registers
 ---------
