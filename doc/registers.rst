@@ -6,8 +6,8 @@ The register block sits on an APB3 slave port with a 12-bit byte address and
 with no wait states once the block is out of reset, and ``s_apb_pready`` is
 low while it is in reset, so a transfer started then waits. An access to an
 address that holds no register answers PSLVERR, reads as zero and writes
-nothing. That includes unaligned addresses and the ranges kept for later
-features.
+nothing. That includes unaligned addresses and the reserved ranges of the
+map.
 
 Writes to read-only registers and to read-only fields are ignored without an
 error. Reserved bits read as zero.
@@ -35,10 +35,10 @@ Offset                   Name                 Access  Reset            Contents
 0x208                    MAINT_LAST           RW      0x0              last index of a range
 0x20C                    MAINT_STATUS         RO      0x0              queue state and last completion
 0x210                    MAINT_ERROR          W1C     0x0              sticky completion errors
-0x214 to 0x2FC           (maintenance)        \       \                kept for later maintenance settings
+0x214 to 0x2FC           (reserved)           \       \                reserved, answers PSLVERR
 0x300                    SCRUB_INTERVAL       RW      0x0              cycles between two scrubbed sets
-0x304 to 0x3FC           (ECC)                \       \                kept for further ECC settings
-0x400 + 0x20c + 4k       COUNTER              RW      0x0              event counter ``k`` of cache ``c``
+0x304 to 0x3FC           (reserved)           \       \                reserved, answers PSLVERR
+0x400 + 0x20 * c + 4k    COUNTER              RW      0x0              event counter ``k`` of cache ``c``
 =======================  ===================  ======  ===============  ==========================================
 
 The cache number ``c`` is the cache ID of the AXI port: QPC 0, CQC 1, SRQC 2,
@@ -348,9 +348,3 @@ A completion in the same cycle as the clear leaves its bit set.
 Example. To flush MTT and then invalidate QPC entries 16 to 31, write 4 |
 (4 << 8) to MAINT_CMD, then 16 to MAINT_FIRST, 31 to MAINT_LAST and 2 to
 MAINT_CMD. MAINT_STATUS.DONE goes up by two once both have completed.
-
-Later registers
----------------
-
-The rest of the maintenance range is kept for later settings and answers
-PSLVERR.
