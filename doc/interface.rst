@@ -908,6 +908,22 @@ Field            Bits           Meaning
                                 XL_OK
 ===============  =============  =================================================
 
+Translation status codes (``xl_status_e``)
+
+====================  =====  ====================================================
+Status                Value  Returned when
+====================  =====  ====================================================
+XL_OK                 0      the walk found the physical address
+XL_INVALID_KEY        1      the MPT entry does not match the key, or its level
+                             count or index is out of range
+XL_PD_MISMATCH        2      the protection domains differ
+XL_ACCESS_DENIED      3      a requested right is missing from the MPT entry
+XL_OUT_OF_BOUNDS      4      the access leaves the region or crosses a page
+XL_NOT_PRESENT        5      an MTT entry is not present or out of range
+XL_HOST_ERR           6      a cache read of the walk got ST_HOST_ERR
+XL_POISONED           7      a cache read of the walk got ST_POISONED
+====================  =====  ====================================================
+
 A port accepts a request when a walk slot is free and its client has fewer
 than four translations accepted whose responses it has not yet taken. The
 six ports are served round-robin, one request a cycle. Responses leave in any
