@@ -2,7 +2,7 @@ Protocol models
 ===============
 
 The ordering and ownership rules of the cache engine are checked on two small
-Murphi models before their RTL is written. The message model follows requests,
+Murphi models. The message model follows requests,
 chains, locks, write-backs and AXI messages one step at a time. The pipeline
 model follows grant and S1 to S5 cycle by cycle, with the tables that S3
 consults. Both are checked exhaustively by Rumur at the smallest sizes at which
@@ -102,14 +102,16 @@ S3 as it stands. Tags are read from RAM at S1 and the tag writes of S4 and S5
 are forwarded at S3. Data is read at S3, and S4 takes S5's write or the newest
 queued write for its way. Writes drain into a bank that S3 does not read that
 cycle. The MSHR CAM, write-back slot and retry queue are compared at S3 against
-their current contents. Grant order is wake-up, replay, then a client, and a
-grant needs a free retry slot for each request in S1 to S4 plus one. The
+their current contents. Grant order is wake-up, replay, then a client. The
+RTL takes the replay ahead of the wake-up, which makes no difference here
+because this model never parks a miss (below). A grant needs a free retry
+slot for each request in S1 to S4 plus one. The
 release engine serves one entry per cycle and installs at the tail, and an
 append that lands on the tail in that cycle keeps the walk going. A double-bit
 error on a clean line may be found at S4 once. It is checked in two
 configurations: ``pipe`` as above, and ``pipe_r1`` with one PID and one retry
-slot, the size at which the retry-slot count of review row 11 matters within
-four requests.
+slot, the size at which the retry-slot count of Design review row 11
+matters within four requests.
 
 What the models leave out
 -------------------------
@@ -166,14 +168,11 @@ recovery commands and the write-unlocks come on top of the client requests.
        retry slots, three tags per client
      - foreign eviction, abandoned lock, host and double-bit errors
 
-Before this cut ``msg_cap`` had the foreign eviction and the abandoned lock
-together and took 541 s on the shared machine, and ``msg_err`` had an R and a
-B error together. Each client now takes every response in the step that sends
-it, and the checks of the reference order are made there. The model has no
-credits or response FIFOs, so a client that takes a response later only
-issues its next request later, which the model also explores. This cut the
-state counts by about three (``msg_rerr`` went from 2,232,320 to 667,968
-states). Splitting the runs loses the runs that combine those events. No
+Each client takes every response in the step that sends it, and the checks
+of the reference order are made there. The model has no credits or response
+FIFOs, so a client that takes a response later only issues its next request
+later, which the model also explores. Splitting the runs loses the runs that
+combine those events. No
 run has a forced unlock together with a capacity eviction, or an R error
 together with a B error, and no run combines a host error with a forced
 unlock, with capacity eviction, with a double-bit error or with owner
@@ -185,7 +184,7 @@ and an invalidate waiting for a B never has another client's request queued
 behind it. No run has a lock with two waiters behind it followed by the
 unlock.
 
-Some of the new lock rules are not reached at these sizes. The unlock stage
+Some of the lock rules are not reached at these sizes. The unlock stage
 never holds two unlocks, because that needs two locks with waiters, which is
 five requests, so the stage-room check is modelled but never refuses a
 grant. The walk's refusal to take a second lock while a held answer waits
@@ -203,13 +202,14 @@ set wait queue is present but never used here, and wake-ups are checked in the
 message model. Response-port conflicts and credits are left out, so a released
 response is taken by its client at once.
 
-Two earlier changes to the RTL are still not in the models. A new miss that finds no free PID but has its way now claims the
-way and waits in the retry queue for a PID, which it binds without a second
-pipeline pass (design review row f). The retry head and a woken head now wait
-for a free write-back slot only when S3 sent them back for want of one, so
-that poisoned slots cannot stop misses that need none (design review row
-14). Rule 13 below describes the models, not the RTL, on that point. Both
-changes are covered by the top-level tests but not model-checked.
+Two behaviours of the RTL are not in the models. A miss that finds no free
+PID but has its way claims the way and waits in the retry queue for a PID,
+which it binds without a second pipeline pass (Design review, row f). The
+retry head and a woken head wait for a free write-back slot only when S3
+sent them back for want of one, so that poisoned slots cannot stop misses
+that need none (Design review, row 14). Rule 13 below describes the models,
+not the RTL, on that point. Both are tested at the top level by the tests
+that the Design review names for those rows, and neither is model-checked.
 
 The maintenance steps differ from the RTL in how a request waits, not in what
 it sees. The maintenance engine never puts a request in the retry queue. A
@@ -268,7 +268,8 @@ cycle the pipeline can enter, a retry head that replays and is held again and
 again, is caught by a bound: every held replay needs another request to take
 the PID it saw free, so more than five holds in a row is an error.
 
-Every reviewed case has a ``cover`` in the model that reached it, and Rumur
+The review rows are those of the Design review document. Every reviewed case
+has a ``cover`` in the model that reached it, and Rumur
 fails a run whose cover is never hit. Each fix is a constant in the model.
 ``make faults`` switches the fixes off one at a time and expects each run to
 fail.
@@ -303,20 +304,20 @@ fail.
    * - Review row 11, retry slots for S4
      - pipe_r1, ``FIX_RETRY_S4``
      - retry queue overflow
-   * - Second review 1, head PID returned early
+   * - Review row a, head PID returned early
      - msg_cap, ``FIX_HEAD_PID``
      - a new miss overwrites the head and the chain's tail is lost
-   * - Second review 2, two write-backs of one line
+   * - Review row b, two write-backs of one line
      - msg_cap, ``FIX_WB_NOT_EVICTABLE``
      - two write-backs of one line in flight
-   * - Second review 3, owner's write behind its read-lock
+   * - Review row c, owner's write behind its read-lock
      - msg_cap, ``FIX_OWNER_WALK``
      - a read does not return the latest write
-   * - Second review 5, forced unlock
+   * - Review row e, forced unlock
      - msg_die, ``FIX_MAINT_EXEMPT``
      - the forced unlock is appended behind the lock's waiter, so the cache
        keeps a lock that the reference order has released
-   * - Second review 4, unlock lane
+   * - Review row d, unlock lane
      - all runs, always on
      - argued, not switched (see below)
    * - Owner entries leave ahead of the head
@@ -383,8 +384,8 @@ never fill their retry slot, and ``msg_own`` has no forced unlock or
 poisoned slot. ``msg_ecc`` and ``msg_maint`` fill it (with the refetch of a
 double-bit error and with an invalidate that waits for a B) but have no
 forced unlock or poisoned slot. Review row 10's replay case is therefore
-checked in the pipeline model only, and the retry-slot exemptions of second
-review case 5 (forced unlock and poisoned-slot invalidate) are not
+checked in the pipeline model only, and the retry-slot exemptions of review
+row e (forced unlock and poisoned-slot invalidate) are not
 exercised. Only the forced unlock's place ahead of the CAM match is.
 
 The fixes for the model's own findings (rules 3, 4 and 14 below) are
@@ -407,7 +408,7 @@ no owner-entry check), while the client's requests queued behind it are
 still waiting, so the unlock lane's wait is the only guard there. With both
 off the run fails the same way.
 
-Second review case 4 is part of the deadlock argument rather than a switch.
+Review row d is part of the deadlock argument rather than a switch.
 The model gives each client a separate unlock lane with no retry-slot check,
 and a client never holds its unlock back for another response. With that, a
 lock owner's unlock is always granted within a bounded time, needs no PID, no
@@ -500,9 +501,12 @@ Counterexamples and their tests
 -------------------------------
 
 Each counterexample below was found while the models were written, with the
-rule that fixes it. Each is a directed top-level test for the test plan. The
-last two come from the maintenance rules' fault runs and are planned tests,
-not yet in the test plan.
+rule that fixes it, and is a case for a directed top-level test.
+test_protocol_cases runs those it has as ``test_`` and the case's name, and
+model_dbe_s3 is test_ecc.test_double_bit_clean_request_behind. The cases
+model_dbe_replay, model_dbe_victim, model_own_no_pid, model_own_join,
+model_own_unlock, model_unlock_port, model_poison_locked and
+model_poison_merge have no directed test of their own.
 
 .. list-table::
    :header-rows: 1
@@ -607,8 +611,7 @@ not yet in the test plan.
        writes L back and the B response has SLVERR. A then write-unlocks L.
      - B's read is not answered before the unlock. It is answered
        ST_POISONED when the unlock releases it (Interface, Locks), and the
-       model checks both. test_model_poison_lock_waiter passes, and
-       test_model_poison_lock_write_waiter and
+       model checks both. test_model_poison_lock_write_waiter and
        test_model_poison_lock_two_waiters repeat the case with a write
        behind the lock and with a read, a read-lock and a write of two
        clients.
@@ -618,8 +621,8 @@ not yet in the test plan.
        and the driver invalidates L.
      - No second AW for L before the first B. The invalidate writes A's
        second value back after that B and completes after the second B. A
-       later read and host memory hold the second value.
-       test_model_inv_wb_open passes on QPC and CQC.
+       later read and host memory hold the second value. The test runs
+       on QPC and CQC.
 
 Run results
 -----------
