@@ -218,9 +218,11 @@ more (Architecture, Maintenance engine), where the model's invalidate waits
 in the retry queue. Requests granted after an invalidate that met a
 fill-pending chain wait in the retry queue in the RTL until the hidden chain
 has closed and its line has been written back, where the model opens their
-new chain at once and holds only its fetch. The RTL keeps a dirty line with a
-double-bit error in a poisoned write-back slot, where the model marks the way
-poisoned. Both answer every request to the line ST_POISONED at ``t+5``.
+new chain at once and holds only its fetch. A dirty line in which a request
+finds a double-bit error is marked poisoned in its way in both. The RTL also
+keeps a dirty victim with a double-bit error in a poisoned write-back slot,
+which the model leaves out. Both answer every request to such a line
+ST_POISONED at ``t+5``.
 
 Properties
 ----------
