@@ -552,6 +552,8 @@ Requests of one client to two caches                independent, no order
 Writes to one line from several requesters          applied in grant order (Per-line order)
 Request of another client to a locked line          waits behind the lock, applied after the unlock in
                                                     grant order (Locks)
+Read-lock of a line whose fill is pending           merges, takes the lock when the release reaches
+                                                    it and is answered when the walk closes (Locks)
 Write-unlocks on several lanes in one cycle         the lowest-numbered client is granted first
 Forced unlock and the owner's write-unlock          the first granted releases the lock, and a later
                                                     write-unlock gets ST_LOCK_ERR (Maintenance)
