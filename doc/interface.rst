@@ -337,19 +337,18 @@ Chain release
 
 All requests that wait on one line form a chain, the miss that opened it
 (the head) first and the rest in grant order. When the fill completes, the
-chain is released one entry per cycle. Take ``f`` as the cycle of the last
-R beat of the fill. If the release engine is idle in ``f`` and no other
+chain is released one entry per cycle. Take ``f`` as the cycle of the last R
+beat of the fill. If the release engine is idle in ``f`` and no other
 response uses the ports of the chain's clients, the ``n``\ th entry of the
-chain (the head is the first) has its response valid at its client's port
-no later than cycle ``f+n+3``. Every cycle in which one of those ports
-carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A response that has to wait in its
-client's FIFO behind two or more others can also lose one cycle to another
-port reading the same response RAM, so the bound is counted only for
-responses that reach a port holding at most one queued response. A prefetch
-in a chain takes its cycle of
-the walk but has no response. Responses of one chain to one client leave in
-chain order.
+chain (the head is the first) has its response valid at its client's port no
+later than cycle ``f+n+3``. Every cycle in which one of those ports carries
+a hit or another chain's response delays that client's later responses of
+the chain by one cycle. A response that has to wait in its client's FIFO
+behind two or more others can also lose one cycle to another port reading
+the same response RAM, so the bound is counted only for responses that reach
+a port holding at most one queued response. A prefetch in a chain takes its
+cycle of the walk but has no response. Responses of one chain to one client
+leave in chain order.
 
 A request behind a lock is released in the same way when the lock is
 dropped. For a write-unlock granted in cycle ``t`` the role of ``f`` is
@@ -475,10 +474,10 @@ only at the end of a period of ``SCRUB_INTERVAL`` cycles in which no such
 cycle came (see Registers).
 
 The resource counts behind these checks are internal, so the model follows
-the grants it observes rather than predicting them. A requester that keeps
-a grantable request valid is granted within the sum of the other
-requesters' weights in round-robin grants. Replays take grant slots from the WRR
-(see Throughput).
+the grants it observes rather than predicting them. A requester that keeps a
+grantable request valid is granted within the sum of the other requesters'
+weights in round-robin grants. Replays take grant slots from the WRR (see
+Throughput).
 
 Per-line order
 --------------
@@ -819,9 +818,9 @@ Host port
 
 Each cache has an ID in the top three bits of every AXI ID: QPC 0, CQC 1,
 SRQC 2, MPT 3, MTT 4. A read carries ``{cache, PID}`` with the 7-bit PID of
-the chain head. A write carries ``{cache, slot}`` with the write-back slot in the low seven
-bits. QPC and MPT have 32 slots, CQC and SRQC 16 and MTT 64, so the slot
-field runs from 0 to one less than that count.
+the chain head. A write carries ``{cache, slot}`` with the write-back slot
+in the low seven bits. QPC and MPT have 32 slots, CQC and SRQC 16 and MTT
+64, so the slot field runs from 0 to one less than that count.
 
 The host address of a line is the table base plus the line index times the
 line size (256 B for QPC, 64 B otherwise), modulo 2\ :sup:`64`. A QPC line
@@ -1304,14 +1303,12 @@ prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
 A request sent to the retry queue, at S3 or at S4, is counted when its
-replay resolves. A
-miss that claims its way counts as a miss at once, and a woken parked miss
-does not count again. Early statuses and maintenance requests count in none
-of them. A request answered ST_POISONED at ``t+5`` counts in none of the
-first four, also when a hit finds a double-bit error in a dirty line at S4.
-A request that
-opened or joined a chain counts as a miss or a merge whatever status the
-chain ends with.
+replay resolves. A miss that claims its way counts as a miss at once, and a
+woken parked miss does not count again. Early statuses and maintenance
+requests count in none of them. A request answered ST_POISONED at ``t+5``
+counts in none of the first four, also when a hit finds a double-bit error
+in a dirty line at S4. A request that opened or joined a chain counts as a
+miss or a merge whatever status the chain ends with.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
@@ -1369,10 +1366,11 @@ MTT        128   48           171
 
 For example, 99 QPC misses to distinct lines whose victims are clean,
 offered back to back with no other miss outstanding, are all granted at one
-request per cycle, however long the host takes to answer them. The capacity is six standard deviations
-or more above the mean number of misses in flight at the loads above. At
-those loads, with 30% writes and lines spread over the banks, the data write
-queue also never refuses a write for room and never asks for an idle cycle.
+request per cycle, however long the host takes to answer them. The capacity
+is six standard deviations or more above the mean number of misses in flight
+at the loads above. At those loads, with 30% writes and lines spread over
+the banks, the data write queue also never refuses a write for room and
+never asks for an idle cycle.
 
 Rules from the protocol models
 ------------------------------
