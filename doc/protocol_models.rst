@@ -632,10 +632,8 @@ Run results
 Both models were run with ``make model`` and then ``make faults``, each under
 ``nice -n 5``, on an 8-thread machine shared with other jobs (load average
 near 20). Times grow on a smaller or busier machine, and ``TIME_LIMIT``
-(seconds, default 300) can be raised. The same runs took about half these
-times twenty minutes earlier at a similar load, so the margin below the limit
-depends on the other jobs. ``msg_cap`` has the least margin, and its
-prefetches would be the next part to move into a run of their own.
+(seconds, default 300) can be raised. The margin below the limit depends on
+the other jobs, and ``msg_cap`` has the least.
 
 .. list-table::
    :header-rows: 1
@@ -682,26 +680,22 @@ prefetches would be the next part to move into a run of their own.
      - 116
      - no error, every cover hit
 
-``cache_pipe.m`` did not change, but the pipeline run no longer fits the
-limit on the shared machine. Under ``make model`` it explored at least 13.35
-million states before the five-minute time-out, about half of the
-27,497,657 it explored in 79 s on an idle machine, so ``make model`` failed
-there and stopped. ``pipe_r1`` was then run on its own with
-``make build/pipe_r1.pass``, and ``pipe`` with ``TIME_LIMIT=900`` after the
-fault runs, where it passed with 27,497,657 states in 479 s. The pipeline run
-therefore needs an idle machine, or a cut of its own, to meet the limit.
+The ``pipe`` run does not fit the default limit on a loaded machine. Under
+``make model`` it explored at least 13.35 million of its 27,497,657 states
+before the 300 s time-out, so ``make model`` fails there. It passed with
+``TIME_LIMIT=900`` in 479 s (``make build/pipe.pass``), and on an idle
+machine it explores the same states in 79 s. ``pipe_r1`` was run on its own
+with ``make build/pipe_r1.pass``.
 
-The build of the ``pipe`` run was also mended. With no configuration and no
-switch the Makefile called sed with no expression, so sed took the source's
-file name for its script and, run without a terminal, wrote an empty model
-that any verifier passes. A switch missing from the source now stops the
-build as well.
+The Makefile always hands sed an expression, so a run with no configuration
+and no switch (``pipe``) checks the model as written rather than an empty
+one, and a switch missing from the source stops the build of its fault run.
 
-``make faults`` ran all 26 fault runs in 366 s, and every one failed with the
-failure listed in the tables above.
-
-The msg_berr row is from a later run (``make build/msg_berr.pass``), made
-after the requests behind a lock were given ST_POISONED when the line's
-write-back has failed. The five msg_berr fault runs, ``FIX_LOCK_WAITERS_POISONED``
-included, were run again then and failed as listed. The other runs were not
-repeated for that change, which touches only what a B error does.
+``make faults`` has 27 fault runs. 26 of them ran together in 366 s. The
+msg_berr row of the table and the five msg_berr fault runs, the 27th
+(``FIX_LOCK_WAITERS_POISONED``) included, come from a later run made after
+the requests behind a lock were given ST_POISONED when the line's write-back
+has failed (``make build/msg_berr.pass`` and the msg_berr fault runs). Every
+fault run failed with the failure listed in the tables above. The other
+model runs were not repeated for that change, which touches only what a B
+error does.
