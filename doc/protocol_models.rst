@@ -271,10 +271,12 @@ again, is caught by a bound: every held replay needs another request to take
 the PID it saw free, so more than five holds in a row is an error.
 
 The review rows are those of the Design review document. Every reviewed case
-has a ``cover`` in the model that reached it, and Rumur
-fails a run whose cover is never hit. Each fix is a constant in the model.
-``make faults`` switches the fixes off one at a time and expects each run to
-fail.
+has a ``cover`` in the model that reached it, and Rumur fails a run whose
+cover is never hit. A cover whose events a run leaves out (a host error in
+``msg_cap``, for example) is written to hold in every state of that run, so
+a run's "every cover hit" speaks only for the events it includes. Each fix
+is a constant in the model. ``make faults`` switches the fixes off one at a
+time and expects each run to fail.
 
 .. list-table::
    :header-rows: 1
