@@ -272,9 +272,9 @@ the PID it saw free, so more than five holds in a row is an error.
 
 The review rows are those of the Design review document. Every reviewed case
 has a ``cover`` in the model that reached it, and Rumur fails a run whose
-cover is never hit. A cover whose events a run leaves out (a host error in
-``msg_cap``, for example) is written to hold in every state of that run, so
-a run's "every cover hit" speaks only for the events it includes. Each fix
+cover is never hit. A cover for events or sizes that a run leaves out (a
+host error in ``msg_cap``, for example) is written to hold in every state of
+that run, so a run's "every cover hit" speaks only for what it includes. Each fix
 is a constant in the model. ``make faults`` switches the fixes off one at a
 time and expects each run to fail.
 
@@ -631,63 +631,76 @@ model_poison_merge have no directed test of their own.
 Run results
 -----------
 
-Both models were run with ``make model`` and then ``make faults``, each under
-``nice -n 5``, on an 8-thread machine shared with other jobs (load average
-near 20). Times grow on a smaller or busier machine, and ``TIME_LIMIT``
-(seconds, default 300) can be raised. The margin below the limit depends on
-the other jobs, and ``msg_cap`` has the least.
+The models were run with ``make model`` on an 8-thread machine shared with
+other jobs (load average near 20), twice. The later run, on the models as
+released, gave each verifier two threads (``RUMURFLAGS`` with
+``--threads 2``) under ``nice -n 10`` with ``TIME_LIMIT=2400``. It took 52
+minutes of wall time and 2,358 s of CPU time for the nine runs. The earlier
+run gave each verifier all eight threads under ``nice -n 5`` with the
+default ``TIME_LIMIT`` of 300 s. Both runs found the same state counts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 16 16 16 36
 
    * - Run
      - States
-     - Time (s)
+     - Time (s), two threads
+     - Time (s), eight threads
      - Result
    * - msg_cap
      - 1,512,025
+     - 1,002
      - 187
      - no error, every cover hit
    * - msg_die
      - 503,890
+     - 96
      - 77
      - no error, every cover hit
    * - msg_rerr
      - 667,968
+     - 114
      - 102
      - no error, every cover hit
    * - msg_berr
      - 489,709
+     - 46
      - 40
      - no error, every cover hit
    * - msg_ecc
      - 71,135
+     - 10
      - 14
      - no error, every cover hit
    * - msg_maint
      - 54,298
+     - 8
      - 13
      - no error, every cover hit
    * - msg_own
      - 404,002
+     - 26
      - 32
      - no error, every cover hit
    * - pipe
-     - at least 13,350,000 of 27,497,657
-     - 300
-     - time-out under ``make model``, see below
+     - 27,497,657
+     - 581
+     - 479
+     - no error, every cover hit (eight threads: time-out at 300 s, then
+       passed with ``TIME_LIMIT=900``)
    * - pipe_r1
      - 5,711,089
+     - 136
      - 116
      - no error, every cover hit
 
-The ``pipe`` run does not fit the default limit on a loaded machine. Under
-``make model`` it explored at least 13.35 million of its 27,497,657 states
-before the 300 s time-out, so ``make model`` fails there. It passed with
-``TIME_LIMIT=900`` in 479 s (``make build/pipe.pass``), and on an idle
-machine it explores the same states in 79 s. ``pipe_r1`` was run on its own
-with ``make build/pipe_r1.pass``.
+Times depend on the threads and on the other jobs. With two threads on a
+busy machine ``msg_cap`` and ``pipe`` need more than the default limit of
+300 s, so ``TIME_LIMIT`` must be raised there. In the earlier run ``pipe``
+explored at least 13.35 million states before its time-out, so ``make
+model`` failed there, and it explores all its states in 79 s on an idle
+machine.
 
 The Makefile always hands sed an expression, so a run with no configuration
 and no switch (``pipe``) checks the model as written rather than an empty
