@@ -2,12 +2,11 @@ Protocol models
 ===============
 
 The ordering and ownership rules of the cache engine are checked on two small
-Murphi models. The message model follows requests,
-chains, locks, write-backs and AXI messages one step at a time. The pipeline
-model follows grant and S1 to S5 cycle by cycle, with the tables that S3
-consults. Both are checked exhaustively by Rumur at the smallest sizes at which
-requests collide. ``make model`` builds and runs them (``dv/murphi``). It is
-not part of CI.
+Murphi models. The message model follows requests, chains, locks, write-backs
+and AXI messages one step at a time. The pipeline model follows grant and S1
+to S5 cycle by cycle, with the tables that S3 consults. Both are checked
+exhaustively by Rumur at the smallest sizes at which requests collide.
+``make model`` builds and runs them (``dv/murphi``). It is not part of CI.
 
 Each model carries a reference order next to the design tables. A request
 takes its place in the reference order at its grant, except that a request
@@ -97,21 +96,20 @@ Pipeline model
 
 ``cache_pipe.m`` has two clients with two tags each, two lines in one set of
 two ways, two PIDs, two retry slots, one write-back slot and a two-entry data
-write queue. One rule is one clock. Per-way state lives in flops and is read at
-S3 as it stands. Tags are read from RAM at S1 and the tag writes of S4 and S5
-are forwarded at S3. Data is read at S3, and S4 takes S5's write or the newest
-queued write for its way. Writes drain into a bank that S3 does not read that
-cycle. The MSHR CAM, write-back slot and retry queue are compared at S3 against
-their current contents. Grant order is wake-up, replay, then a client. The
-RTL takes the replay ahead of the wake-up, which makes no difference here
-because this model never parks a miss (below). A grant needs a free retry
-slot for each request in S1 to S4 plus one. The
-release engine serves one entry per cycle and installs at the tail, and an
-append that lands on the tail in that cycle keeps the walk going. A double-bit
-error on a clean line may be found at S4 once. It is checked in two
-configurations: ``pipe`` as above, and ``pipe_r1`` with one PID and one retry
-slot, the size at which the retry-slot count of Design review row 11
-matters within four requests.
+write queue. One rule is one clock. Per-way state lives in flops and is read
+at S3 as it stands. Tags are read from RAM at S1 and the tag writes of S4 and
+S5 are forwarded at S3. Data is read at S3, and S4 takes S5's write or the
+newest queued write for its way. Writes drain into a bank that S3 does not
+read that cycle. The MSHR CAM, write-back slot and retry queue are compared at
+S3 against their current contents. Grant order is wake-up, replay, then a
+client. The RTL takes the replay ahead of the wake-up, which makes no
+difference here because this model never parks a miss (below). A grant needs a
+free retry slot for each request in S1 to S4 plus one. The release engine
+serves one entry per cycle and installs at the tail, and an append that lands
+on the tail in that cycle keeps the walk going. A double-bit error on a clean
+line may be found at S4 once. It is checked in two configurations: ``pipe`` as
+above, and ``pipe_r1`` with one PID and one retry slot, the size at which the
+retry-slot count of Design review row 11 matters within four requests.
 
 What the models leave out
 -------------------------
@@ -168,21 +166,20 @@ recovery commands and the write-unlocks come on top of the client requests.
        retry slots, three tags per client
      - foreign eviction, abandoned lock, host and double-bit errors
 
-Each client takes every response in the step that sends it, and the checks
-of the reference order are made there. The model has no credits or response
+Each client takes every response in the step that sends it, and the checks of
+the reference order are made there. The model has no credits or response
 FIFOs, so a client that takes a response later only issues its next request
 later, which the model also explores. Splitting the runs loses the runs that
-combine those events. No
-run has a forced unlock together with a capacity eviction, or an R error
-together with a B error, and no run combines a host error with a forced
-unlock, with capacity eviction, with a double-bit error or with owner
-entries. Prefetches are left in ``msg_cap`` and ``msg_own`` only, so rule 17 is
-checked without host errors and without maintenance runs of two commands. The
-double-bit error and the second driver command come with two client requests
-only, so a double-bit error never meets a third request behind its replay,
-and an invalidate waiting for a B never has another client's request queued
-behind it. No run has a lock with two waiters behind it followed by the
-unlock.
+combine those events. No run has a forced unlock together with a capacity
+eviction, or an R error together with a B error, and no run combines a host
+error with a forced unlock, with capacity eviction, with a double-bit error or
+with owner entries. Prefetches are left in ``msg_cap`` and ``msg_own`` only,
+so rule 17 is checked without host errors and without maintenance runs of two
+commands. The double-bit error and the second driver command come with two
+client requests only, so a double-bit error never meets a third request behind
+its replay, and an invalidate waiting for a B never has another client's
+request queued behind it. No run has a lock with two waiters behind it
+followed by the unlock.
 
 Some of the lock rules are not reached at these sizes. The unlock stage
 never holds two unlocks, because that needs two locks with waiters, which is
@@ -272,9 +269,9 @@ the PID it saw free, so more than five holds in a row is an error.
 
 The review rows are those of the Design review document. Every reviewed case
 has a ``cover`` in the model that reached it, and Rumur fails a run whose
-cover is never hit. A cover for events or sizes that a run leaves out (a
-host error in ``msg_cap``, for example) is written to hold in every state of
-that run, so a run's "every cover hit" speaks only for what it includes. Each fix
+cover is never hit. A cover for events or sizes that a run leaves out (a host
+error in ``msg_cap``, for example) is written to hold in every state of that
+run, so a run's "every cover hit" speaks only for what it includes. Each fix
 is a constant in the model. ``make faults`` switches the fixes off one at a
 time and expects each run to fail.
 
