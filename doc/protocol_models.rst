@@ -695,9 +695,9 @@ default ``TIME_LIMIT`` of 300 s. Both runs found the same state counts.
 Times depend on the threads and on the other jobs. With two threads on a
 busy machine ``msg_cap`` and ``pipe`` need more than the default limit of
 300 s, so ``TIME_LIMIT`` must be raised there. In the earlier run ``pipe``
-explored at least 13.35 million states before its time-out, so ``make
-model`` failed there, and it explores all its states in 79 s on an idle
-machine.
+explored at least 13.35 million states before its time-out, so
+``make model`` failed there, and it explores all its states in 79 s on an
+idle machine.
 
 The Makefile always hands sed an expression, so a run with no configuration
 and no switch (``pipe``) checks the model as written rather than an empty
