@@ -703,11 +703,13 @@ The Makefile always hands sed an expression, so a run with no configuration
 and no switch (``pipe``) checks the model as written rather than an empty
 one, and a switch missing from the source stops the build of its fault run.
 
-``make faults`` has 27 fault runs. 26 of them ran together in 366 s. The
-msg_berr row of the table and the five msg_berr fault runs, the 27th
-(``FIX_LOCK_WAITERS_POISONED``) included, come from a later run made after
-the requests behind a lock were given ST_POISONED when the line's write-back
-has failed (``make build/msg_berr.pass`` and the msg_berr fault runs). Every
-fault run failed with the failure listed in the tables above. The other
-model runs were not repeated for that change, which touches only what a B
-error does.
+``make faults`` has 27 fault runs, and each failed with the failure listed
+in the tables above in both runs. In the earlier run 26 of them ran together
+in 366 s, and the five msg_berr fault runs, the 27th
+(``FIX_LOCK_WAITERS_POISONED``) included, were run again after the requests
+behind a lock were given ST_POISONED when the line's write-back has failed.
+In the later run, with one thread per verifier, two at a time
+(``make -j2 faults``) and ``TIME_LIMIT=2400``, 24 of them took 49 minutes of
+wall time and 4,824 s of CPU time. The other three (``FIX_LOCK_FIRST``,
+``FIX_NEW_CHAIN_WAITS`` and ``FIX_PEND_UNTIL_CLOSE``) had run before, one at
+a time with two threads each.
