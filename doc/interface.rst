@@ -12,38 +12,30 @@ Registers sit on APB.
 
 This page is what the testbench and its reference model are written from.
 It says what is seen at the ports of ``sb_top``, and where the design is
-free to choose it says so. The internal structure is in
-``doc/architecture.rst`` and the register map in ``doc/registers.rst``.
+free to choose it says so. The internal structure is in the Architecture
+document and the register map in the Registers document.
 
 Build status
 ------------
 
-Every feature below belongs to the first release. The features marked "not
-yet built in this release" are specified in full here so the model can be
-written now, but the testbench must skip their tests until they land.
+Release 1.0 of the block contains every feature on this page.
 
 =============================================  ====================================
-Feature                                        Status
+Feature                                        Specified in
 =============================================  ====================================
-Client read and write, hits, misses, chains    in this release
-Write-back, host errors, poisoned write-backs  in this release
-AXI host port, APB registers, reset            in this release
-Locks (QPC read-lock and write-unlock)         in this release, forced unlock included
-Translation unit                               in this release
-Prefetcher and doorbell port                   in this release
-Maintenance engine                             in this release
-ECC and scrubber                               in this release
-Event counters                                 in this release
+Client read and write, hits, misses, chains    Latency, Per-line order, Replacement
+Write-back, host errors, poisoned write-backs  Errors, Host port
+AXI host port, APB registers, reset            Ports, Host port, Reset, Registers
+Locks, forced unlock included                  Locks, Maintenance
+Translation unit                               Translation
+Prefetcher and doorbell port                   Prefetcher
+Maintenance engine                             Maintenance
+ECC and scrubber                               ECC and scrubber
+Event counters                                 Counters, error records and interrupts
 =============================================  ====================================
 
-The status of each feature is kept current in the known-issues list.
-
-A poisoned write-back slot is freed only by a driver invalidate of its index.
-Until then, once all write-back slots of a cache are poisoned, a miss whose
-victim is dirty waits in the retry queue or in its set's wait queue, and the
-requests behind it in the retry queue wait with it. Misses that need no
-write-back slot still complete. The invalidate is resolved ahead of those
-requests (see Maintenance), so the driver can always free the slots.
+Tests that fail against the released RTL for a known reason are listed, with
+the reason, in ``dv/tests/known_issues.txt``.
 
 Ports
 -----
@@ -345,19 +337,18 @@ Chain release
 
 All requests that wait on one line form a chain, the miss that opened it
 (the head) first and the rest in grant order. When the fill completes, the
-chain is released one entry per cycle. Take ``f`` as the cycle of the last
-R beat of the fill. If the release engine is idle in ``f`` and no other
+chain is released one entry per cycle. Take ``f`` as the cycle of the last R
+beat of the fill. If the release engine is idle in ``f`` and no other
 response uses the ports of the chain's clients, the ``n``\ th entry of the
-chain (the head is the first) has its response valid at its client's port
-no later than cycle ``f+n+3``. Every cycle in which one of those ports
-carries a hit or another chain's response delays that client's later
-responses of the chain by one cycle. A response that has to wait in its
-client's FIFO behind two or more others can also lose one cycle to another
-port reading the same response RAM, so the bound is counted only for
-responses that reach a port holding at most one queued response. A prefetch
-in a chain takes its cycle of
-the walk but has no response. Responses of one chain to one client leave in
-chain order.
+chain (the head is the first) has its response valid at its client's port no
+later than cycle ``f+n+3``. Every cycle in which one of those ports carries
+a hit or another chain's response delays that client's later responses of
+the chain by one cycle. A response that has to wait in its client's FIFO
+behind two or more others can also lose one cycle to another port reading
+the same response RAM, so the bound is counted only for responses that reach
+a port holding at most one queued response. A prefetch in a chain takes its
+cycle of the walk but has no response. Responses of one chain to one client
+leave in chain order.
 
 A request behind a lock is released in the same way when the lock is
 dropped. For a write-unlock granted in cycle ``t`` the role of ``f`` is
@@ -483,10 +474,10 @@ only at the end of a period of ``SCRUB_INTERVAL`` cycles in which no such
 cycle came (see Registers).
 
 The resource counts behind these checks are internal, so the model follows
-the grants it observes rather than predicting them. A requester that keeps
-a grantable request valid is granted within the sum of the other
-requesters' weights in round-robin grants. Replays take grant slots from the WRR
-(see Throughput).
+the grants it observes rather than predicting them. A requester that keeps a
+grantable request valid is granted within the sum of the other requesters'
+weights in round-robin grants. Replays take grant slots from the WRR (see
+Throughput).
 
 Per-line order
 --------------
@@ -557,6 +548,27 @@ Two chains complete in the same cycle               released one after the other
 Fills from several caches                           R beats interleave freely, no cache refuses R
 Write-backs from several caches                     AW order free between caches
 Requests of one client to two caches                independent, no order
+Writes to one line from several requesters          applied in grant order (Per-line order)
+Request of another client to a locked line          waits behind the lock, applied after the unlock in
+                                                    grant order (Locks)
+Read-lock of a line whose fill is pending           merges, takes the lock when the release reaches
+                                                    it and is answered when the walk closes (Locks)
+Write-unlocks on several lanes in one cycle         the lowest-numbered client is granted first
+Forced unlock and the owner's write-unlock          the first granted releases the lock, and a later
+                                                    write-unlock gets ST_LOCK_ERR (Maintenance)
+Prefetch and a client request to one line           the client merges onto the prefetch's chain, a
+                                                    prefetch of a line being fetched is dropped
+Request and an invalidate, write back all or flush  the command's place among requests granted while
+of its line                                         it runs is free (Maintenance)
+Invalidate of a dirty line whose write-back awaits  waits for that B, then writes the line back again
+B                                                   (Maintenance)
+Translation walk and a client write to its MPT or   each walk read sees the entry as of its own grant
+MTT entry                                           (Translation)
+Scrub and a request to the same set                 the scrub changes no entry, and ECC and scrubber
+                                                    says how an error both find is counted
+Register write and an event in the same cycle       the event wins for IRQ_STATUS, ERR_RECORD and
+                                                    MAINT_ERROR, the write wins for a counter
+                                                    (Registers document)
 ==================================================  ===================================================
 
 Resource exhaustion never refuses a request once it has been granted, and
@@ -683,7 +695,7 @@ Freedom from deadlock
 We show that with these obligations and a host that answers every
 transaction, every lock is released and every granted request is answered.
 The argument rests on four facts of the design, each named here with the RTL
-that makes it true (``doc/architecture.rst``, Locks, has the detail).
+that makes it true (Architecture, Locks, has the detail).
 
 F1. A client waiting for a lock holds none in that cache. ``sb_lock_table``
 keeps one record per client. It is set at the S3 of the client's read-lock
@@ -794,14 +806,21 @@ ST_POISONED at ``t+5`` or at release. Only a driver invalidate of that index
 clears it. After that the line is fetched from the host again as it is,
 without the lost write.
 
+A poisoned write-back slot is freed only by a driver invalidate of its index.
+Until then, once all write-back slots of a cache are poisoned, a miss whose
+victim is dirty waits in the retry queue or in its set's wait queue, and the
+requests behind it in the retry queue wait with it. Misses that need no
+write-back slot still complete. The invalidate is resolved ahead of those
+requests (see Maintenance), so the driver can always free the slots.
+
 Host port
 ---------
 
 Each cache has an ID in the top three bits of every AXI ID: QPC 0, CQC 1,
 SRQC 2, MPT 3, MTT 4. A read carries ``{cache, PID}`` with the 7-bit PID of
-the chain head. A write carries ``{cache, slot}`` with the write-back slot in the low seven
-bits. QPC and MPT have 32 slots, CQC and SRQC 16 and MTT 64, so the slot
-field runs from 0 to one less than that count.
+the chain head. A write carries ``{cache, slot}`` with the write-back slot
+in the low seven bits. QPC and MPT have 32 slots, CQC and SRQC 16 and MTT
+64, so the slot field runs from 0 to one less than that count.
 
 The host address of a line is the table base plus the line index times the
 line size (256 B for QPC, 64 B otherwise), modulo 2\ :sup:`64`. A QPC line
@@ -889,6 +908,22 @@ Field            Bits           Meaning
 ``phys_addr``    ``[63:0]``     physical address of ``virt_addr``, zero unless
                                 XL_OK
 ===============  =============  =================================================
+
+Translation status codes (``xl_status_e``)
+
+====================  =====  ====================================================
+Status                Value  Returned when
+====================  =====  ====================================================
+XL_OK                 0      the walk found the physical address
+XL_INVALID_KEY        1      the MPT entry does not match the key, or its level
+                             count or index is out of range
+XL_PD_MISMATCH        2      the protection domains differ
+XL_ACCESS_DENIED      3      a requested right is missing from the MPT entry
+XL_OUT_OF_BOUNDS      4      the access leaves the region or crosses a page
+XL_NOT_PRESENT        5      an MTT entry is not present or out of range
+XL_HOST_ERR           6      a cache read of the walk got ST_HOST_ERR
+XL_POISONED           7      a cache read of the walk got ST_POISONED
+====================  =====  ====================================================
 
 A port accepts a request when a walk slot is free and its client has fewer
 than four translations accepted whose responses it has not yet taken. The
@@ -1001,7 +1036,7 @@ requester 8, at its own weight. A command completes when every line it
 touched is resolved and every write-back it caused has its B response. It
 then sets the completion status in its register and raises the maintenance
 interrupt if enabled. The command queue, its depth and what a full queue or
-an unconfigured cache does are in ``doc/registers.rst`` (Maintenance).
+an unconfigured cache does are in the Registers document (Maintenance).
 
 =====================  ==============================================================
 Command                Effect
@@ -1037,6 +1072,10 @@ Invalidate meeting other requests
 * Write back all skips fill-pending lines, whose chains install them later.
   It waits on a line whose earlier write-back still awaits B. Flush all
   waits on fill-pending and locked lines like an invalidate.
+* An invalidate of a dirty line whose earlier write-back still awaits B
+  (after write back all, for example) waits for that B. It then writes the
+  line back again and completes after the second B, so two write-backs of
+  one line are never in flight.
 * An invalidate of a locked line waits behind the lock like another
   client's request, so the driver should force-unlock first.
 * The driver must not invalidate a QPC line, or flush QPC, while a read-lock
@@ -1264,14 +1303,12 @@ prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
 ===============  ==========================================================
 
 A request sent to the retry queue, at S3 or at S4, is counted when its
-replay resolves. A
-miss that claims its way counts as a miss at once, and a woken parked miss
-does not count again. Early statuses and maintenance requests count in none
-of them. A request answered ST_POISONED at ``t+5`` counts in none of the
-first four, also when a hit finds a double-bit error in a dirty line at S4.
-A request that
-opened or joined a chain counts as a miss or a merge whatever status the
-chain ends with.
+replay resolves. A miss that claims its way counts as a miss at once, and a
+woken parked miss does not count again. Early statuses and maintenance
+requests count in none of them. A request answered ST_POISONED at ``t+5``
+counts in none of the first four, also when a hit finds a double-bit error
+in a dirty line at S4. A request that opened or joined a chain counts as a
+miss or a merge whatever status the chain ends with.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
@@ -1329,32 +1366,55 @@ MTT        128   48           171
 
 For example, 99 QPC misses to distinct lines whose victims are clean,
 offered back to back with no other miss outstanding, are all granted at one
-request per cycle, however long the host takes to answer them. The capacity is six standard deviations
-or more above the mean number of misses in flight at the loads above. At
-those loads, with 30% writes and lines spread over the banks, the data write
-queue also never refuses a write for room and never asks for an idle cycle.
+request per cycle, however long the host takes to answer them. The capacity
+is six standard deviations or more above the mean number of misses in flight
+at the loads above. At those loads, with 30% writes and lines spread over
+the banks, the data write queue also never refuses a write for room and
+never asks for an idle cycle.
 
 Rules from the protocol models
 ------------------------------
 
 The rules listed in the Protocol models document (Rules the models needed)
-belong to this specification. Most concern locks, invalidates, write-back-all
-and ECC. The RTL follows the lock rules 1, 2, 8 and 9 (a read-lock hit that finds a
-double-bit data error gives its lock back at S4, as ECC and scrubber says)
-and the rules on invalidates 3 to 7 and 12. Rules 10 and 11 follow this page.
-Write back all writes locked lines back and leaves them locked (Maintenance,
-the command table), and a line whose write-back by write back all failed is
-poisoned like any other (Errors), so only its owner's requests reach its
-cached copy. Of the rest, the RTL reads write-back buffer data at S3 (rule 15)
-and counts queued and in-flight writes and a pending install at the grant
-(rule 16). Rule 13 differs in the RTL as the Protocol models document
-explains.
+belong to this specification. The table shows where this page states each of
+them for the ports. The rules marked internal concern the engine's own
+tables and add nothing at the ports beyond what this page gives.
+
+=====  ==========================================================  ==================================
+Rule   Subject                                                     Stated in
+=====  ==========================================================  ==================================
+1      read-lock answered when the walk that took the lock closes  Latency (Chain release), Locks
+2      write-unlock without the lock answered ST_LOCK_ERR          Locks (Lock rules)
+3      write-back buffer serves a read only with no chain open     Maintenance
+4      failed B poisons the chains waiting on that write-back      Errors
+5      marked chain that dirtied the line keeps its way            internal
+6      completion of an invalidate                                 Maintenance
+7      no invalidate of a QPC line that may still be locked        Maintenance
+8      read-lock answered with an error takes no lock              Locks
+9      forced unlock that finds no lock does nothing               Maintenance (Forced unlock)
+10     write back all and locked or fill-pending lines             Maintenance
+11     failed B of a line that is still cached                     Errors, Locks
+12     wake-ups of a parked miss                                   Replacement
+13     retry head replays when a PID and a write-back slot are     Isolation, which differs (below)
+       free
+14     requests behind a double-bit error found at S4              ECC and scrubber (Refetch of a
+                                                                   clean line)
+15     write-back buffer data read at S3                           internal
+16     data write queue counted at the grant                       Arbitration
+17     prefetches dropped rather than queued                       Prefetcher
+18     release engine takes no lock while a held answer waits      internal, Locks for the answer
+19     owner entries leave the retry queue with no PID             Locks
+=====  ==========================================================  ==================================
+
+Rule 13 describes the models. In the RTL the retry head waits for a
+write-back slot only when it was sent back for want of one, as Isolation
+says, so that poisoned write-back slots cannot stop misses that need none.
 
 Registers
 ---------
 
 The register map, with addresses, fields, reset values and access types, is
-in ``doc/registers.rst`` and the C header ``sw/include/sb_regs.h``. APB
+in the Registers document and the C header ``sw/include/sb_regs.h``. APB
 transfers complete with no wait states out of reset, and an access to an
 unmapped address answers PSLVERR. Tests need these registers:
 
@@ -1372,8 +1432,8 @@ IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and    
                                    enable per class
 =================================  =============================================  ==============
 
-The scrubber interval and the event counters are listed there too. The
-maintenance command queue comes with its feature. Tables must be configured before traffic. Changing a table
-base or size while requests to that cache are in flight gives no defined
-result. Because table sizes reset to zero, every request before the driver
-configures a table is answered ST_RANGE_ERR.
+The scrubber interval, the event counters and the maintenance command queue
+are listed there too. Tables must be configured before traffic. Changing a
+table base or size while requests to that cache are in flight gives no
+defined result. Because table sizes reset to zero, every request before the
+driver configures a table is answered ST_RANGE_ERR.
