@@ -32,11 +32,14 @@ PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_UTILIZATION_axi = 15
 PNR_UTILIZATION_qpc = 25
 
-# CQC and SRQC with the maintenance outputs connected left global routing at
-# 40% with 35,690 overflows, most of them across the strip of array macros at
-# the left edge of the die. A larger core gives that strip more tracks.
+# The engines with 63 macros, once their maintenance outputs were connected,
+# were short of routing room at 40%. CQC left global routing with 35,690
+# overflows, most of them across the strip of array macros at the left edge
+# of the die, and MPT's detailed routing still had 51 violations after 25
+# minutes. A larger core gives the wires more tracks.
 PNR_UTILIZATION_cqc  = 30
 PNR_UTILIZATION_srqc = 30
+PNR_UTILIZATION_mpt  = 30
 
 # The QPC units at release size. The front end is almost all port muxes, with
 # 40,052 pins on 2,564 um2 of cells, so its core is sized for the edge alone.
