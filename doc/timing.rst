@@ -1128,29 +1128,37 @@ later runs. Between the two commits the RTL of the engines changed (the
 write queue's drain choice, the outstanding manager's command decode, a
 PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
-not of the same RTL:
+not of the same RTL. The engine rows at e450eaa and 1449b0d were laid out
+from tops that left the maintenance outputs unconnected, and the rows at
+933d0a7 and 911f81f below each of them from the present tops, which
+connect them (see below):
 
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
-MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
-CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
-MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass    794
-CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
-Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
-AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
-Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass    216
-QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
-QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
-QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
-QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
-QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
+Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result   Time (s)
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
+Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass     114
+SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass     1,020
+SRQC        whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,324
+MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass     1,214
+MPT         whole, reduced size       911f81f  n/a      63      n/a         not finished        51   n/a       n/a      n/a       n/a      not run      stopped  3,165
+CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass     1,284
+CQC         whole, reduced size       933d0a7  n/a      63      n/a         none, congested     n/a  n/a       n/a      n/a       n/a      not run      miss     1,635
+CQC         whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,589
+MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass     794
+MTT         whole, reduced size       933d0a7  128,566  33      39,228.5    133,646 of 133,646  0    +319.0    +20.0    +746.3    +26.8    equal        pass     1,316
+CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass     214
+Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass     98
+AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass     122
+Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass     216
+QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass     152
+QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass     455
+QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss     690
+QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss     576
+QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass     1,479
+QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass     2,772
+QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass     1,277
+QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss     601
+==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1324,6 +1332,81 @@ AXI         ``b_resp_q[0]$_DFFE_PP_/CLK``                     0             6
 Xlate       ``client_q[0]$_DFFE_PP_/CLK``                     1 + 0         31
 ==========  ================================================  ============  ================
 
+The four engines were then laid out from the present tops in
+``syn/pnr/tops/``, which take the body that the engine modules of
+``sb_top`` share (``rtl/top/sb_cache_engine.svh``) and so connect every
+port of the engine. The earlier tops left the maintenance outputs
+unconnected, so synthesis removed the logic that drives only those
+outputs. Every engine row above at e450eaa or 1449b0d, and the CQC and MTT
+rows of the first table, come from those tops, and they stay as the
+record of those runs. The RTL of the engines changed as well between
+e450eaa and 933d0a7 (the write queue's one-hot candidates and drain rule,
+the lock record set registered at S2), so the two sets of rows differ by
+more than the tops.
+
+CQC was started first, at 933d0a7, on the 40% core that the other engines
+use. It was placed and got its clock tree, but global routing ended with
+35,690 overflows, up to 207% of the routing room near (125 um, 286 um), and
+the flow stopped there after 1,635 s. Most of the shortage lay across a
+strip 115 um wide at the left edge of the die, where the macro placer had
+put seven macros, banks of the array among them, and 6,640 nets had to
+cross that strip over 5,715 tracks. We take the cause to be the floorplan,
+not the RTL or the constraints, so CQC and SRQC, whose netlists are the
+same, now get a 30% core (``PNR_UTILIZATION_cqc`` and
+``PNR_UTILIZATION_srqc`` in ``syn/pnr/config.mk``, from 911f81f). The SRQC
+run at 933d0a7 on the 40% core was stopped in its clock tree step once CQC
+had failed, because with the same netlist and settings we expected the same
+congestion (the earlier CQC and SRQC runs came out identical). That was not
+checked. MPT, whose netlist has 1,169 more cells, kept the 40% core at
+first, at 911f81f. Its global routing finished, but left overflow near the
+same place (2,344 in its report, against 93 for CQC on the 30% core), and
+its detailed routing went from 25,456 violations down to about 50 and then
+no lower through several restarts. We stopped it after 26 minutes of
+detailed routing and 3,165 s of flow, with 51 violations, and MPT now gets
+the 30% core as well (bba3e4e).
+
+On the 30% core, CQC and SRQC at 911f81f came out the same, figure for
+figure, since their netlists are the same. MTT at 933d0a7 on the 40% core,
+and CQC and SRQC on the 30% core, routed all their nets with no violation,
+meet setup at WC and hold at BC, and have their routed netlists proved
+equal to their RTL, so the three pass. The MPT run on the 30% core
+(bba3e4e) had not finished. Against the runs from the earlier tops, the
+worst setup slack at WC fell from +221 ps to +180 ps in CQC and SRQC and
+from +345 ps to +319 ps in MTT, and the worst hold slack at BC stayed
+between +17 ps and +21 ps. The worst setup path at WC now runs from the
+scrub interval input ``scrub_interval_i[0]`` to a request ready output
+(``req_ready_o[0]`` in CQC and SRQC through 29 cells, ``req_ready_o[7]`` in
+MTT through 24), a path from input to output that has the 1,200 ps which
+the two port budgets leave. The worst path between registers at WC runs
+from the tag pipeline's ``s3_ctl_q`` to a data bank macro (+330 ps in CQC
+and SRQC, +468 ps in MTT). The worst hold paths at BC are tag pipeline
+stages (``s3_data_q[414]`` to ``u_tail.s4_data_q[414]`` in CQC and SRQC,
+``s2_data_q[68]`` to ``s3_data_q[68]`` in MTT). Every run took
+``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK`` as its reference pin, and
+the hold buffers, equivalence times, run times and peaks are below.
+
+==========  =======  ====  ============  ================  ========  =======  =======  =========
+Unit        Commit   Core  Hold buffers  Equivalence (s)   Flow (s)  Run (s)  CPU (s)  Peak (GB)
+==========  =======  ====  ============  ================  ========  =======  =======  =========
+CQC         933d0a7  40%   n/a           not run           1,635     1,734    1,520    2.2
+CQC         911f81f  30%   155 + 1,167   378               1,589     2,097    2,329    3.9
+SRQC        911f81f  30%   155 + 1,167   300               1,324     1,722    2,394    3.9
+MPT         911f81f  40%   244 + 3,915   not run           3,165     n/a      n/a      4.2
+MTT         933d0a7  40%   58 + 51       507               1,316     1,920    1,676    3.1
+==========  =======  ====  ============  ================  ========  =======  =======  =========
+
+Flow is the layout alone, as in the table above, and Run the whole ``make
+pnr-unit`` (synthesis, constraints check, layout, equivalence and summary)
+timed by ``/usr/bin/time -v``, with its user and system time as CPU and its
+largest resident set as the peak. The stopped MPT run was not timed that
+way, and its peak is that of its detailed routing. The peak of the CQC and
+SRQC runs on the 30% core is their detailed routing, and that of the CQC
+run on the 40% core its global routing. In MTT detailed routing peaked at
+2.7 GB, and the 3.1 GB came from another step of the run, which was not
+singled out. Each run had two cores (``PNR_CORES=2``), beside other layouts
+and syntheses that kept the machine's eight cores at a load of 12 to 26, so
+the times are longer than on an idle machine.
+
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
 UNIT=NAME``, against the layout constraints.
@@ -1339,9 +1422,13 @@ Xlate       4b1a1ef    28,202   6,551      4,198.2     none
 CQC         bb323c3    132,322  24,727     42,461.6    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64
 SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 SRQC        e450eaa    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+SRQC        911f81f    128,984  24,747     42,493.2    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 MPT         e450eaa    129,560  25,249     42,775.8    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+MPT         911f81f    130,153  25,251     42,784.0    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 CQC         1449b0d    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
+CQC         911f81f    128,984  24,747     42,493.2    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 MTT         e450eaa    109,017  22,014     36,759.7    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64   3,927
+MTT         933d0a7    110,510  22,016     36,915.2    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64   3,955
 CSR         e450eaa    8,729    2,016      1,461.4     none
 Prefetch    e450eaa    4,702    515        497.9       none
 AXI         e450eaa    6,483    1,265      926.8       none                                                            5,145
@@ -1371,7 +1458,17 @@ netlists of SRQC and CQC are -850 ps and their estimates +12 ps, MPT is
 -304 ps and +22 ps, and MTT -735 ps and +19 ps. In all four the worst path
 runs from the tag pipeline's ``s3_ctl_q`` into the outstanding manager's
 table and wake-up flags (``tail_q``, ``wake_pend_q``, 37 to 41 cells), and
-layout repair closes it (second table). The AXI master's netlist is
+layout repair closes it (second table). The engine rows at 933d0a7 and
+911f81f are the synthesis runs of the layouts from the present tops. The
+CQC synthesis at 933d0a7, whose layout stopped in global routing, gave the
+same figures as at 911f81f, since the two commits differ only in the
+layout settings. There the netlists of CQC and SRQC are again the same
+cell for cell, at -424 ps before buffering with an estimate of +63 ps, MPT
+is -455 ps and +21 ps, and MTT -414 ps and +33 ps, with the worst path
+from ``s3_ctl_q`` into the same registers (33 to 37 cells). The present
+tops have 28 more pins than the earlier ones, which are the maintenance
+outputs (``maint_rsp_valid_o``, ``maint_rsp_again_o``, the 24 bits of
+``maint_rsp_index_o``, ``maint_wb_busy_o`` and ``maint_wb_err_o``). The AXI master's netlist is
 -217 ps, and those of the register block, prefetcher and translation unit
 meet the clock. Of the QPC units, the netlists before buffering are
 -1,915 ps (router), -1,512 ps (write queue), -315 ps (outstanding manager),
