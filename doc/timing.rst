@@ -1130,8 +1130,8 @@ PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
 not of the same RTL. The engine rows at e450eaa and 1449b0d were laid out
 from tops that left the maintenance outputs unconnected, and the rows at
-933d0a7 and 911f81f below each of them from the present tops, which
-connect them (see below):
+933d0a7, 911f81f and bba3e4e below each of them from the present tops,
+which connect them (see below):
 
 ==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
 Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result   Time (s)
@@ -1141,6 +1141,7 @@ SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,
 SRQC        whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,324
 MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass     1,214
 MPT         whole, reduced size       911f81f  n/a      63      n/a         not finished        51   n/a       n/a      n/a       n/a      not run      stopped  3,165
+MPT         whole, reduced size       bba3e4e  166,524  63      46,913.7    177,470 of 177,470  0    +224.9    +20.3    +721.8    +28.4    equal        pass     1,149
 CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass     1,284
 CQC         whole, reduced size       933d0a7  n/a      63      n/a         none, congested     n/a  n/a       n/a      n/a       n/a      not run      miss     1,635
 CQC         whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,589
@@ -1359,27 +1360,30 @@ had failed, because with the same netlist and settings we expected the same
 congestion (the earlier CQC and SRQC runs came out identical). That was not
 checked. MPT, whose netlist has 1,169 more cells, kept the 40% core at
 first, at 911f81f. Its global routing finished, but left overflow near the
-same place (2,344 in its report, against 93 for CQC on the 30% core), and
-its detailed routing went from 25,456 violations down to about 50 and then
-no lower through several restarts. We stopped it after 26 minutes of
-detailed routing and 3,165 s of flow, with 51 violations, and MPT now gets
-the 30% core as well (bba3e4e).
+same place (2,344 in its report, against 93 for CQC on the 30% core). Its
+detailed routing went from 25,456 violations to 923 in its first passes and
+then started over several times, ending those starts at 109, 148, 56 and
+51. We stopped it there, after 26 minutes of detailed routing and 3,165 s
+of flow, where CQC on the 30% core took under four minutes for all of its
+detailed routing, and MPT now gets the 30% core as well (bba3e4e).
 
 On the 30% core, CQC and SRQC at 911f81f came out the same, figure for
-figure, since their netlists are the same. MTT at 933d0a7 on the 40% core,
-and CQC and SRQC on the 30% core, routed all their nets with no violation,
-meet setup at WC and hold at BC, and have their routed netlists proved
-equal to their RTL, so the three pass. The MPT run on the 30% core
-(bba3e4e) had not finished. Against the runs from the earlier tops, the
-worst setup slack at WC fell from +221 ps to +180 ps in CQC and SRQC and
-from +345 ps to +319 ps in MTT, and the worst hold slack at BC stayed
-between +17 ps and +21 ps. The worst setup path at WC now runs from the
-scrub interval input ``scrub_interval_i[0]`` to a request ready output
+figure, since their netlists are the same. With MTT at 933d0a7 on the 40%
+core and MPT at bba3e4e on the 30% core, every run from the present tops
+routed all its nets with no violation, meets setup at WC and hold at BC,
+and has its routed netlist proved equal to its RTL, so all four engines
+pass. Against the runs from the earlier tops, the worst setup slack at WC
+fell from +221 ps to +180 ps in CQC and SRQC and from +345 ps to +319 ps
+in MTT, and rose from +220 ps to +225 ps in MPT. The worst hold slack at BC
+stayed between +17 ps and +21 ps. The worst setup path at WC now runs from
+the scrub interval input ``scrub_interval_i[0]`` to a request ready output
 (``req_ready_o[0]`` in CQC and SRQC through 29 cells, ``req_ready_o[7]`` in
 MTT through 24), a path from input to output that has the 1,200 ps which
-the two port budgets leave. The worst path between registers at WC runs
-from the tag pipeline's ``s3_ctl_q`` to a data bank macro (+330 ps in CQC
-and SRQC, +468 ps in MTT). The worst hold paths at BC are tag pipeline
+the two port budgets leave. In MPT the worst setup path is still the one
+from ``table_base_i[6]`` through the adder of the context address to
+``ar_addr_o`` (bit 62, 19 cells). The worst path between registers at WC
+runs from the tag pipeline's ``s3_ctl_q`` to a data bank macro (+330 ps in
+CQC and SRQC, +468 ps in MTT). The worst hold paths at BC are tag pipeline
 stages (``s3_data_q[414]`` to ``u_tail.s4_data_q[414]`` in CQC and SRQC,
 ``s2_data_q[68]`` to ``s3_data_q[68]`` in MTT). Every run took
 ``u_cache.count_data_double_q[0]$_DFF_PN0_/CLK`` as its reference pin, and
@@ -1392,6 +1396,7 @@ CQC         933d0a7  40%   n/a           not run           1,635     1,734    1,
 CQC         911f81f  30%   155 + 1,167   378               1,589     2,097    2,329    3.9
 SRQC        911f81f  30%   155 + 1,167   300               1,324     1,722    2,394    3.9
 MPT         911f81f  40%   244 + 3,915   not run           3,165     n/a      n/a      4.2
+MPT         bba3e4e  30%   159 + 159     221               1,149     1,467    2,382    3.9
 MTT         933d0a7  40%   58 + 51       507               1,316     1,920    1,676    3.1
 ==========  =======  ====  ============  ================  ========  =======  =======  =========
 
@@ -1399,13 +1404,13 @@ Flow is the layout alone, as in the table above, and Run the whole ``make
 pnr-unit`` (synthesis, constraints check, layout, equivalence and summary)
 timed by ``/usr/bin/time -v``, with its user and system time as CPU and its
 largest resident set as the peak. The stopped MPT run was not timed that
-way, and its peak is that of its detailed routing. The peak of the CQC and
-SRQC runs on the 30% core is their detailed routing, and that of the CQC
-run on the 40% core its global routing. In MTT detailed routing peaked at
-2.7 GB, and the 3.1 GB came from another step of the run, which was not
-singled out. Each run had two cores (``PNR_CORES=2``), beside other layouts
-and syntheses that kept the machine's eight cores at a load of 12 to 26, so
-the times are longer than on an idle machine.
+way, and its peak is that of its detailed routing. The peak of the CQC,
+SRQC and MPT runs on the 30% core is their detailed routing, and that of
+the CQC run on the 40% core its global routing. In MTT detailed routing
+peaked at 2.7 GB, and the 3.1 GB came from another step of the run, which
+was not singled out. Each run had two cores (``PNR_CORES=2``), beside other
+layouts and syntheses that kept the machine's eight cores at a load of 12
+to 26, so the times are longer than on an idle machine.
 
 Cells, area and macros are counted from the routed layout, without fill,
 tap and decap cells. The synthesis figures below are from ``make pnr-synth
@@ -1424,7 +1429,7 @@ SRQC        0104491    127,811  24,744     42,221.3    12 fakeram7_64x256, 49 fa
 SRQC        e450eaa    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 SRQC        911f81f    128,984  24,747     42,493.2    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 MPT         e450eaa    129,560  25,249     42,775.8    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
-MPT         911f81f    130,153  25,251     42,784.0    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
+MPT         bba3e4e    130,153  25,251     42,784.0    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 CQC         1449b0d    127,579  24,745     42,431.3    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,519
 CQC         911f81f    128,984  24,747     42,493.2    12 fakeram7_64x256, 49 fakeregfile_32x46, 2 fakeregfile_64x64   15,547
 MTT         e450eaa    109,017  22,014     36,759.7    12 fakeram7_64x256, 19 fakeregfile_32x46, 2 fakeregfile_64x64   3,927
@@ -1458,11 +1463,12 @@ netlists of SRQC and CQC are -850 ps and their estimates +12 ps, MPT is
 -304 ps and +22 ps, and MTT -735 ps and +19 ps. In all four the worst path
 runs from the tag pipeline's ``s3_ctl_q`` into the outstanding manager's
 table and wake-up flags (``tail_q``, ``wake_pend_q``, 37 to 41 cells), and
-layout repair closes it (second table). The engine rows at 933d0a7 and
-911f81f are the synthesis runs of the layouts from the present tops. The
-CQC synthesis at 933d0a7, whose layout stopped in global routing, gave the
-same figures as at 911f81f, since the two commits differ only in the
-layout settings. There the netlists of CQC and SRQC are again the same
+layout repair closes it (second table). The engine rows at 933d0a7,
+911f81f and bba3e4e are the synthesis runs of the layouts from the present
+tops. The CQC synthesis at 933d0a7 and the MPT synthesis at 911f81f, whose
+layouts did not finish, gave the same figures as the rows at 911f81f and
+bba3e4e, since those commits differ only in the layout settings. There the
+netlists of CQC and SRQC are again the same
 cell for cell, at -424 ps before buffering with an estimate of +63 ps, MPT
 is -455 ps and +21 ps, and MTT -414 ps and +33 ps, with the worst path
 from ``s3_ctl_q`` into the same registers (33 to 37 cells). The present

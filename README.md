@@ -311,8 +311,8 @@ elab, formal and mutants, with coverage beside them) took 34 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size from tops that left the maintenance outputs unconnected, and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; the retry queue's equivalence check ended without an answer (exit status 2) in both its runs, also from reset; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run. From the present tops, which connect the maintenance outputs, CQC and SRQC at 911f81f and MPT at bba3e4e on a 30% core and MTT at 933d0a7 on the 40% core: CQC, SRQC and MTT routed all nets with 0 violations, worst setup slack at WC +180 ps (CQC and SRQC, from the scrub interval input to a request ready output), worst hold slack at BC +17 ps (CQC and SRQC); MPT on the 30% core had not finished; on the 40% core CQC at 933d0a7 stopped in global routing with congestion, and MPT at 911f81f was stopped in detailed routing with 51 violations left (see `doc/timing.rst`, Place and route) | pass (14 runs from the earlier tops, 3 from the present ones), miss (QPC front end, setup; QPC retry queue, not proved; CQC and MPT on the 40% core, routing) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01, 933d0a7, 911f81f, bba3e4e) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 15 of the 17 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s), and for the three engine runs (CQC 378 s, SRQC 300 s, MTT 507 s) from the present engine tops; the QPC retry queue ended without an answer (exit status 2) in both its runs, and the two engine runs that did not finish routing had nothing to check | pass (26), miss (2) | `make pnr-equiv UNIT=NAME` |
+| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size from tops that left the maintenance outputs unconnected, and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; the retry queue's equivalence check ended without an answer (exit status 2) in both its runs, also from reset; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run. From the present tops, which connect the maintenance outputs, CQC and SRQC at 911f81f and MPT at bba3e4e on a 30% core and MTT at 933d0a7 on the 40% core: all nets routed, 0 violations, worst setup slack at WC +180 ps (CQC and SRQC, from the scrub interval input to a request ready output), worst hold slack at BC +17 ps (CQC and SRQC); on the 40% core CQC at 933d0a7 stopped in global routing with congestion, and MPT at 911f81f was stopped in detailed routing with 51 violations left (see `doc/timing.rst`, Place and route) | pass (14 runs from the earlier tops, 4 from the present ones), miss (QPC front end, setup; QPC retry queue, not proved; CQC and MPT on the 40% core, routing) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01, 933d0a7, 911f81f, bba3e4e) |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 15 of the 17 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s), and for the four engine runs (CQC 378 s, SRQC 300 s, MPT 221 s, MTT 507 s) from the present engine tops; the QPC retry queue ended without an answer (exit status 2) in both its runs, and the two engine runs that did not finish routing had nothing to check | pass (27), miss (2) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -475,12 +475,11 @@ Targets and sign-off
   drives only those outputs. Their layouts at 933d0a7 (MTT), 911f81f (CQC,
   SRQC) and bba3e4e (MPT) are from the present tops in `syn/pnr/tops/`,
   which share the engine modules' body and connect them (layout synthesis of
-  CQC at the reduced size: 128,984 cells). CQC, SRQC and MPT needed a 30%
-  core there, because on the 40% core CQC stopped in global routing with
-  congestion and MPT's detailed routing did not converge. The MPT run on the
-  30% core had not finished. A simulation ended by the kernel's
-  out-of-memory killer is reported by the make include as a wall-clock
-  time-out, because both end with status 137.
+  CQC at the reduced size: 128,984 cells). CQC, SRQC and MPT got a 30% core
+  there, because on the 40% core CQC stopped in global routing with
+  congestion and MPT's detailed routing had not converged after 26 minutes.
+  A simulation ended by the kernel's out-of-memory killer is reported by the
+  make include as a wall-clock time-out, because both end with status 137.
 - Since b350b69 the outstanding manager's line RAM and payload RAM read in
   every cycle, and the router writes the release RAM at every accept, taken
   or not, so that the release engine's select and close reach only the
