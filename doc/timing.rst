@@ -1345,8 +1345,8 @@ e450eaa and 933d0a7 (the write queue's one-hot candidates and drain rule,
 the lock record set registered at S2), so the two sets of rows differ by
 more than the tops.
 
-CQC was started first, at 933d0a7, on the 40% core that the other engines
-use. It was placed and got its clock tree, but global routing ended with
+CQC was started first, at 933d0a7, with the core utilization of 40% that
+most units get (the 40% core below). It was placed and got its clock tree, but global routing ended with
 35,690 overflows, up to 207% of the routing room near (125 um, 286 um), and
 the flow stopped there after 1,635 s. Most of the shortage lay across a
 strip 115 um wide at the left edge of the die, where the macro placer had
