@@ -32,15 +32,19 @@ PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_UTILIZATION_axi = 15
 PNR_UTILIZATION_qpc = 25
 
-# The QPC units at release size. The front end is almost all port muxes, with
-# 40,052 pins on 2,564 um2 of cells, so its core is sized for the edge alone.
-# The others are sized for their register files and the 10 um halos.
+# The QPC units and MTT's outstanding manager at release size. The QPC front
+# end is almost all port muxes, with 40,052 pins on 2,564 um2 of cells, so its
+# core is sized for the edge alone. The others are sized for their register
+# files and the 10 um halos. MTT's outstanding manager takes the setting of
+# the QPC one, with 17 register files against 68 and a quarter of the line
+# width on its ports.
 PNR_UTILIZATION_qpc_front  = 0.8
 PNR_UTILIZATION_qpc_router = 12
 PNR_UTILIZATION_qpc_dwq    = 10
 PNR_UTILIZATION_qpc_wb     = 10
 PNR_UTILIZATION_qpc_retry  = 15
 PNR_UTILIZATION_qpc_mshr   = 20
+PNR_UTILIZATION_mtt_mshr   = 20
 export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
