@@ -37,13 +37,16 @@ PNR_UTILIZATION_qpc = 25
 # core is sized for the edge alone. The others are sized for their register
 # files and the 10 um halos. MTT's outstanding manager takes the setting of
 # the QPC one, with 17 register files against 68 and a quarter of the line
-# width on its ports.
+# width on its ports. The tag pipeline's 72 fakerams and 8 register files take
+# 203,000 um2 of its 231,000, and about 411,000 um2 with their halos, so its
+# core is sized to hold them with room for the cells between.
 PNR_UTILIZATION_qpc_front  = 0.8
 PNR_UTILIZATION_qpc_router = 12
 PNR_UTILIZATION_qpc_dwq    = 10
 PNR_UTILIZATION_qpc_wb     = 10
 PNR_UTILIZATION_qpc_retry  = 15
 PNR_UTILIZATION_qpc_mshr   = 20
+PNR_UTILIZATION_qpc_tag    = 30
 PNR_UTILIZATION_mtt_mshr   = 20
 export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
