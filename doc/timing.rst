@@ -1157,7 +1157,9 @@ The QPC units are laid out through tops that instance the unit with
 request or response type, and the response router's data mask). The tops
 are written from the units' port lists by
 ``syn/pnr/tops/make_qpc_tops.py``, so they have to be written again after a
-change of ports. QPC lock is ``sb_lock_table``, and QPC WB the write-back
+change of ports. The same script writes the top of MTT's outstanding
+manager with ``sb_pkg::CfgMtt``, to which ``sb_cache`` passes nothing
+else. The tag pipeline's top is written by hand (QPC tag, below). QPC lock is ``sb_lock_table``, and QPC WB the write-back
 buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
 ``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
 ``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
@@ -1193,9 +1195,7 @@ a miss. The peak of a check was 2.3 GB.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. The tag pipeline
-with the array and way state has no top yet, and neither has the
-outstanding manager of MTT at its 128 PIDs.
+because it could not have finished in the time left.
 
 QPC front is the front end ``sb_frontend``, run again at 1a57c01 (RTL of
 e450eaa) on a machine that was then lightly loaded. It routed with no
@@ -1239,6 +1239,79 @@ routing, and inserted 8,602 and 6,188 buffers. The setup skew at the end
 is 334 ps. The routed netlist was proved equal to its RTL in 150 s, so
 the unit passes. The flow took 1,277 s, and its largest step peaked at
 3.9 GB.
+
+MTT MSHR is MTT's outstanding manager ``sb_mshr`` at its 128 PIDs, laid
+out at 81f25a7 with the core setting of the QPC one (20%). Synthesis gave
+190,563 cells, 17,161 registers, 17 ``fakeregfile_128x64`` macros and
+5,246 pins, and its netlist meets the clock before buffering. The layout was in detailed routing at the
+time of writing, and its figures are not recorded here.
+
+QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
+``sb_pipe_tail`` and the way state ``sb_way_state``) together with the
+array wrapper ``sb_array``, the replacement ``sb_replace`` and the
+scrubber ``sb_scrubber``. Its top, ``syn/pnr/tops/sb_pnr_qpc_tag.sv``, is
+written by hand. It wires the four modules to each other as ``sb_cache``
+does and makes every other port of theirs a port of the top. The scrubber
+is in because it shares the tag RAM's read port with the pipeline
+(``sb_cache`` muxes the read enable and set between the two) and trades
+about twenty signals with the pipeline and the array. Left out, those nets
+would have become ports and the mux would have sat in the top. The
+replacement is small and talks only to the pipeline. The scrubber's inputs
+from the write queue and the front end are ports (``dwq_count_i``,
+``scrub_slot_block_i``, ``scrub_idle_i``, ``scrub_take_block_i``).
+
+Synthesis at 7fec6e8 gave 233,997 cells, 28,061 registers, 72
+``fakeram7_256x256`` and 8 ``fakeregfile_128x64`` macros and 33,687 pins.
+The macros take 203,000 um2 of the 231,227 um2, so the core is sized at
+30% for them and their halos (885 um square), and the edge has room for
+the pins. The netlist is -597 ps before buffering, from ``lock_lines_i``
+through the S3 resolution to the address of the data bank macros (27
+cells, and -513 ps to their chip enable), and the layout estimate meets
+the clock by 29 ps. This is the group "S3 to data bank address" of the
+engine netlist (-878 ps there at 4ccd266, from the lock table's
+``held_q``, see S3 record set and the write queue's read address), here
+starting at the port that carries the lock records.
+
+The clock tree reaches the registers and macros between 724 ps and
+1,082 ps, with the macros at the early end. The reference pin of the port
+delays is the first clock pin that the timer lists, and here that is a
+macro's (``u_array.g_bank[0].u_bank.g_macros.g_row[0].g_column[0].g_256.u_macro/clk``),
+not a register's, so the ports are timed against a clock up to about
+400 ps earlier than most of the registers see. After the clock tree,
+setup repair left the worst slack at WC at -1,693 ps with 17,238
+endpoints below its 20 ps margin. Hold repair found 21,445 endpoints and
+stopped at its buffer limit after 80,001 buffers, with -331 ps of hold at
+WC left on the inputs from ``grant_data_i`` into
+``u_tag_pipe.s1_data_q``. At BC the worst hold slack was then +77 ps.
+
+The worst setup paths after the clock tree are paths of the RTL, and each
+crosses a bank whose line is spread over 18 macros of the 885 um die:
+
+==========================================  ===========================  ========  ===============================
+Start                                       End                          Slack WC  Cells (logic, buffers)
+==========================================  ===========================  ========  ===============================
+``u_array.g_bank[2]`` row select            ``retry_resolve_keep_o``     -1,693    77 (about 18, 59)
+``u_array.g_bank[0]`` row select            ``u_scrubber.push_data_o``   -1,552    110 (about 29, 81)
+``lock_lines_i[123]``                       bank 0 macro ``addr_in[0]``  -1,094    65 (about 30, 35)
+``lock_lines_i``                            bank 0 macro ``ce_in``       -1,203    not counted
+==========================================  ===========================  ========  ===============================
+
+The row select is ``rd_row_q`` of the RAM wrapper (``syn/ram/sb_ram_1rw.sv``),
+which picks one of the bank's two macro rows for all 2,048 bits of the line
+and reaches them through about 1.5 ns of buffers. The first path then runs
+through the SECDED decode of the line and the S4 flags to the retry
+queue's resolve output, and the second through the decode flags that pick
+the way the scrubber corrects and the 2,048-bit way select into its push
+data. The first two rows are from the flow's report after the clock tree.
+The last two are from our own timing of the same database in the router
+(WC libraries only, parasitics estimated from placement), because the
+flow reports only the worst path. So the S3 control word to the data bank
+address, the known netlist miss, does not close in this layout. It takes
+about 1.4 ns of logic from the port and 1.7 ns of buffers on the address
+net to the macros.
+
+The layout was in global routing at the time of writing, after its clock
+tree step, so its figures after routing are not recorded here.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
