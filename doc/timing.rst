@@ -1310,8 +1310,13 @@ address, the known netlist miss, does not close in this layout. It takes
 about 1.4 ns of logic from the port and 1.7 ns of buffers on the address
 net to the macros.
 
-The layout was in global routing at the time of writing, after its clock
-tree step, so its figures after routing are not recorded here.
+After global routing, repair brought the worst setup slack at WC to
+-1,093 ps, still at ``retry_resolve_keep_o`` with 15,933 endpoints short,
+and cleared hold with 62,421 more buffers (+6 ps at the end of that step).
+That step took 1,594 s and peaked at 7.1 GB, the clock tree step 1,886 s
+and 4.8 GB. The run was in detailed routing at the time of writing, so the
+figures of the routed unit and its equivalence check are not recorded
+here, and the unit counts as a miss on setup from these figures alone.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1433,6 +1438,8 @@ QPC DWQ     e450eaa    55,867   5,223      15,003.3    90 fakeregfile_32x46     
 QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64                                            4,905
 QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
+QPC tag     7fec6e8    233,997  28,061     231,227.2   72 fakeram7_256x256, 8 fakeregfile_128x64                       33,687
+MTT MSHR    81f25a7    190,563  17,161     31,691.1    17 fakeregfile_128x64                                           5,246
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
 Rows marked * were synthesized from the working tree at b934f91 with the
@@ -1456,6 +1463,9 @@ At e450eaa (2fd0ef4 for the outstanding manager, with the same RTL) the
 netlists before buffering are -1,914 ps (router), -1,153 ps (write queue),
 -348 ps (retry queue) and -262 ps (outstanding manager), and the layout
 estimates +36 ps, +54 ps, +26 ps and +3 ps.
+At 7fec6e8 the tag pipeline's netlist is -597 ps and its estimate
++29 ps, and at 81f25a7 MTT's outstanding manager meets the clock in its
+netlist, with an estimate of +28 ps.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
@@ -1557,7 +1567,9 @@ What was not run
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
   manager were run to the end of the layout, and the front end, which
-  misses setup. The tag pipeline with the array was not.
+  misses setup. The tag pipeline with its arrays was laid out at 7fec6e8
+  but not to the end of routing, and MTT's outstanding manager at its 128
+  PIDs at 81f25a7 (QPC tag and MTT MSHR above).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

@@ -255,10 +255,12 @@ anyway. The QPC engine, which missed whole at the reduced size, is now
 laid out by its units at release size, each through a small top in
 `syn/pnr/tops/` that instances the unit with the package's QPC
 configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
-`qpc_wb`, `qpc_dwq`, `qpc_retry` or `qpc_lock`; the tag pipeline with the
-array has no top yet). The port delays are taken against the clock at one
-of the unit's registers, so that a unit's ports see the same clock tree as
-its neighbours would inside `sb_top`. Every unit is signed off at two
+`qpc_wb`, `qpc_dwq`, `qpc_retry`, `qpc_lock` or `qpc_tag`, the last the tag
+pipeline with its arrays, replacement and scrubber). MTT's outstanding
+manager is laid out the same way at its 128 PIDs (`mtt_mshr`). The port
+delays are taken against the clock at the first clock pin of a register or
+macro that the timer lists, so that a unit's ports see the same clock tree
+as its neighbours would inside `sb_top`. Every unit is signed off at two
 corners, setup at WC and hold at BC, and its routed netlist is checked
 against its RTL by the equivalence checker. The gate-level test runs `sb_top`
 once with each engine as its full-size synthesized netlist, the rest in
@@ -447,7 +449,15 @@ Targets and sign-off
   an answer on its routed netlist, also when both sides start from reset,
   so it is not proved equal to its RTL. The front end routes with no violation and is proved equal, but misses
   setup at WC by 525 ps on a path from `retry_free_i` straight through to
-  `grant_mask_o`. The tag pipeline with the array has no top. SRQC and MPT have not been laid out,
+  `grant_mask_o`. The tag pipeline with its arrays (72 macros on an
+  885 um die) was laid out but not routed to the end in the time we had.
+  After its clock tree it missed setup at WC by 1,693 ps on paths from a
+  data bank's row select through the SECDED decode, and the S3 path from
+  the lock records to the data bank address, the known netlist miss, was
+  at -1,094 ps. Its hold repair stopped at the buffer limit with -331 ps
+  left at WC on input paths, because the reference pin there is a macro's
+  clock pin, some 400 ps earlier on the tree than most registers.
+  SRQC and MPT have not been laid out,
   and the units that passed under the earlier constraints, apart from the
   maintenance engine, have not been run again under the present ones. The
   reference register is the first that the timer lists, not one chosen for
