@@ -1130,27 +1130,29 @@ PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
 not of the same RTL:
 
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
-MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
-CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
-MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass    794
-CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
-Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
-AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
-Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass    216
-QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
-QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
-QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
-QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
-QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+==========  ========================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC    Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ========================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  ======  ========
+Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0      +735.5    +37.2    +982.1    +69.4    equal        pass    114
+SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0      +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
+MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0      +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
+CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0      +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
+MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0      +345.0    +17.3    +781.0    +28.7    equal        pass    794
+CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0      +533.8    +33.6    +876.9    +27.0    equal        pass    214
+Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0      +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
+AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0      +461.2    +31.7    +937.5    +51.9    equal        pass    122
+Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0      +634.4    +22.2    +917.0    +47.7    equal        pass    216
+QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass    152
+QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0      +253.2    +34.7    +748.1    -14.2    equal        pass    455
+QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss    690
+QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss    576
+QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0      +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
+QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0      +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
+QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0      +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
+QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss    601
+QPC tag     QPC unit, release size    7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss    5,831
+MTT MSHR    MTT unit, release size    81f25a7  -        17      -           not closed          2,426  -         -        -         -        unfinished   miss    6,515
+==========  ========================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1243,8 +1245,28 @@ the unit passes. The flow took 1,277 s, and its largest step peaked at
 MTT MSHR is MTT's outstanding manager ``sb_mshr`` at its 128 PIDs, laid
 out at 81f25a7 with the core setting of the QPC one (20%). Synthesis gave
 190,563 cells, 17,161 registers, 17 ``fakeregfile_128x64`` macros and
-5,246 pins, and its netlist meets the clock before buffering. The layout was in detailed routing at the
-time of writing, and its figures are not recorded here.
+5,246 pins, and its netlist meets the clock before buffering. It
+misses. The detailed router stopped after one round with 2,426 violations
+(1,152 metal spacing, 501 end-of-line, 369 end-of-line keep-out, 233
+corner spacing and 146 shorts, nearly all on M4), and the flow's final
+report then refused to extract parasitics from a layout with 180 faults,
+so there are no sign-off slacks and the summary was not written. The
+violations sit in the columns between x = 250 um and 375 um of the 400 um
+die, where the macro placer put the 17 register files along the right
+edge and in the corners beside it, some of them side by side with less than their 10 um halos
+between them (0.3 um between two of them), and the router names pins
+hemmed in by obstructions or supply wires. The cause is in the macro
+placement, so a second run with the macros kept apart would be worth it,
+but there was no time left for one. Before routing the unit closed
+timing: after the clock tree (270 ps to 552 ps, reference pin
+``u_unit.spill_pid_q[0]``) and after global routing, repair ended at
++155 ps and +119 ps of setup at WC, and hold repair inserted 1,715 and
+3,652 buffers for 1,045 and 1,284 endpoints. The flow took 6,515 s on a
+machine at a load of about 20 (26 minutes of it in macro placement), and
+detailed routing peaked at 5.5 GB.
+The equivalence check of its routed netlist (``make pnr-equiv``, run by
+hand because ``make pnr-unit`` stops when the flow fails) had not finished
+at the time of writing.
 
 QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
 ``sb_pipe_tail`` and the way state ``sb_way_state``) together with the
@@ -1314,9 +1336,14 @@ After global routing, repair brought the worst setup slack at WC to
 -1,093 ps, still at ``retry_resolve_keep_o`` with 15,933 endpoints short,
 and cleared hold with 62,421 more buffers (+6 ps at the end of that step).
 That step took 1,594 s and peaked at 7.1 GB, the clock tree step 1,886 s
-and 4.8 GB. The run was in detailed routing at the time of writing, so the
-figures of the routed unit and its equivalence check are not recorded
-here, and the unit counts as a miss on setup from these figures alone.
+and 4.8 GB. The detailed router then stopped after four rounds with 336
+violations (161 metal spacing and 81 shorts on M4 among them) and left
+nets unrouted, so the flow ended there, after 5,831 s, with no final
+report and no routed netlist. The equivalence check was therefore not
+run. The router again names pins hemmed in by obstructions or supply wires
+(most of them at x = 298 um). The unit misses on routing and on
+setup. A second run with another core setting would not mend the setup
+paths above, which belong to the RTL, and there was no time for one.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
