@@ -1594,9 +1594,10 @@ What was not run
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
   manager were run to the end of the layout, and the front end, which
-  misses setup. The tag pipeline with its arrays was laid out at 7fec6e8
-  but not to the end of routing, and MTT's outstanding manager at its 128
-  PIDs at 81f25a7 (QPC tag and MTT MSHR above).
+  misses setup. The tag pipeline with its arrays (7fec6e8) and MTT's
+  outstanding manager at its 128 PIDs (81f25a7) were laid out, but the
+  router left violations in both, so neither has sign-off figures (QPC tag
+  and MTT MSHR above).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
