@@ -1161,8 +1161,9 @@ are written from the units' port lists by
 ``syn/pnr/tops/make_qpc_tops.py``, so they have to be written again after a
 change of ports. The same script writes the top of MTT's outstanding
 manager with ``sb_pkg::CfgMtt``, to which ``sb_cache`` passes nothing
-else. The tag pipeline's top is written by hand (QPC tag, below). QPC lock is ``sb_lock_table``, and QPC WB the write-back
-buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
+else. The tag pipeline's top is written by hand (QPC tag, below). QPC
+lock is ``sb_lock_table``, and QPC WB the write-back buffer
+``sb_wb_buffer`` with its 32 slots. The reference pins were
 ``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
 ``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
 its registers and macros between 271 ps and 537 ps, and its hold repair
@@ -1253,9 +1254,9 @@ report then refused to extract parasitics from a layout with 180 faults,
 so there are no sign-off slacks and the summary was not written. The
 violations sit in the columns between x = 250 um and 375 um of the 400 um
 die, where the macro placer put the 17 register files along the right
-edge and in the corners beside it, some of them side by side with less than their 10 um halos
-between them (0.3 um between two of them), and the router names pins
-hemmed in by obstructions or supply wires. The cause is in the macro
+edge and in the corners beside it, some of them side by side with less
+than their 10 um halos between them (0.3 um between two of them), and the
+router names pins hemmed in by obstructions or supply wires. The cause is in the macro
 placement, so a second run with the macros kept apart would be worth it,
 but there was no time left for one. Before routing the unit closed
 timing: after the clock tree (270 ps to 552 ps, reference pin
@@ -1263,8 +1264,7 @@ timing: after the clock tree (270 ps to 552 ps, reference pin
 +155 ps and +119 ps of setup at WC, and hold repair inserted 1,715 and
 3,652 buffers for 1,045 and 1,284 endpoints. The flow took 6,515 s on a
 machine at a load of about 20 (26 minutes of it in macro placement), and
-detailed routing peaked at 5.5 GB.
-The equivalence check of its routed netlist (``make pnr-equiv``, run by
+detailed routing peaked at 5.5 GB. The equivalence check of its routed netlist (``make pnr-equiv``, run by
 hand because ``make pnr-unit`` stops when the flow fails) had not finished
 at the time of writing.
 
