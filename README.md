@@ -450,8 +450,8 @@ Targets and sign-off
   so it is not proved equal to its RTL. The front end routes with no violation and is proved equal, but misses
   setup at WC by 525 ps on a path from `retry_free_i` straight through to
   `grant_mask_o`. The tag pipeline with its arrays (72 macros on an
-  885 um die) misses.
-  After global routing it still missed setup at WC by 1,093 ps on a path
+  885 um die) misses. After global routing it still missed setup at WC
+  by 1,093 ps on a path
   from a data bank's row select through the SECDED decode to
   `retry_resolve_keep_o`, and after its clock tree the S3 path from the
   lock records to the data bank address, the known netlist miss, was at
@@ -462,8 +462,7 @@ Targets and sign-off
   global routing, but the router left 2,426 violations where the macro
   placer had put register files closer together than their halos, and the
   flow's extraction refused the layout. A second run with the macros kept
-  apart was not made.
-  SRQC and MPT have not been laid out,
+  apart was not made. SRQC and MPT have not been laid out,
   and the units that passed under the earlier constraints, apart from the
   maintenance engine, have not been run again under the present ones. The
   reference register is the first that the timer lists, not one chosen for
