@@ -1151,7 +1151,7 @@ QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,
 QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0      +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
 QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss    601
 QPC tag     QPC unit, release size    7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss    5,831
-MTT MSHR    MTT unit, release size    81f25a7  -        17      -           not closed          2,426  -         -        -         -        unfinished   miss    6,515
+MTT MSHR    MTT unit, release size    81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss    6,515
 ==========  ========================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  ======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1264,9 +1264,11 @@ timing: after the clock tree (270 ps to 552 ps, reference pin
 +155 ps and +119 ps of setup at WC, and hold repair inserted 1,715 and
 3,652 buffers for 1,045 and 1,284 endpoints. The flow took 6,515 s on a
 machine at a load of about 20 (26 minutes of it in macro placement), and
-detailed routing peaked at 5.5 GB. The equivalence check of its routed netlist (``make pnr-equiv``, run by
-hand because ``make pnr-unit`` stops when the flow fails) had not finished
-at the time of writing.
+detailed routing peaked at 5.5 GB. Its routed netlist, which the flow
+wrote before the final report, was proved equal to its RTL in 498 s
+(``make pnr-equiv``, run by hand because ``make pnr-unit`` stops when the
+flow fails), with the 17 macros compared at their pins and a peak of
+5.7 GB.
 
 QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
 ``sb_pipe_tail`` and the way state ``sb_way_state``) together with the

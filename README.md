@@ -307,7 +307,7 @@ elab, formal and mutants, with coverage beside them) took 34 minutes and
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
 | The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer, retry queue, data write queue, response router and outstanding manager (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +116 ps (retry queue), worst hold slack at BC +17 ps (MTT); the QPC front end routed with 0 violations but misses setup at WC by 525 ps on a port-to-port path; the retry queue's equivalence check ended without an answer (exit status 2) in both its runs, also from reset; the QPC tag pipeline with its arrays, replacement and scrubber stopped in detailed routing with 336 violations and nets unrouted, after its global routing step had left setup at WC at -1,093 ps on a path from a data bank's row select through the SECDED decode; MTT's outstanding manager at 128 PIDs closed timing before routing (+119 ps after global routing) but the router left 2,426 violations beside macros placed too close together, and the flow stopped at extraction (see `doc/timing.rst`, Place and route) | pass (14 runs), miss (QPC front end, setup; QPC retry queue, not proved; QPC tag pipeline, routing and setup; MTT outstanding manager, routing) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01, 7fec6e8, 81f25a7) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 15 of the 17 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s); the QPC retry queue ended without an answer (exit status 2) in both its runs | pass (23), miss (2) | `make pnr-equiv UNIT=NAME` |
+| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 16 of the 19 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s, MTT's outstanding manager in 498 s although its layout did not close); the QPC retry queue ended without an answer (exit status 2) in both its runs, and the QPC tag pipeline was not checked because its routing did not finish | pass (24), miss (2), not run (1) | `make pnr-equiv UNIT=NAME` |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
