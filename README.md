@@ -461,8 +461,9 @@ Targets and sign-off
   unrouted. MTT's outstanding manager at its 128 PIDs closed timing up to
   global routing, but the router left 2,426 violations where the macro
   placer had put register files closer together than their halos, and the
-  flow's extraction refused the layout. A second run with the macros kept
-  apart was not made. SRQC and MPT have not been laid out,
+  flow's extraction refused the layout, though its routed netlist was
+  proved equal to its RTL. A second run with the macros kept apart was not
+  made. SRQC and MPT have not been laid out,
   and the units that passed under the earlier constraints, apart from the
   maintenance engine, have not been run again under the present ones. The
   reference register is the first that the timer lists, not one chosen for
