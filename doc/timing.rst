@@ -1223,29 +1223,6 @@ later runs. Between the two commits the RTL of the engines changed (the
 write queue's drain choice, the outstanding manager's command decode, a
 PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
-Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    114
-SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,020
-MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass    1,214
-CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass    1,284
-MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass    794
-CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass    214
-Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass    98
-AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    122
-Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass    216
-QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    152
-QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass    455
-QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    690
-QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss    576
-QPC retry   QPC unit, release size    933d0a7  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    equal        pass    524
-QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass    1,479
-QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass    2,772
-QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass    1,277
-QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss    601
-QPC front   QPC unit, release size    9b85681  60,821   0       5,761.1     98,530 of 98,530    0    +27.9     +37.3    +594.9    +38.3    equal        pass    1,331
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
-=======
 not of the same RTL. The rows of the QPC retry queue at 933d0a7 and the
 front end at 9b85681 are second attempts, and the RTL of those two units is
 that of e450eaa. The engine rows at e450eaa and 1449b0d were laid out
@@ -1253,43 +1230,48 @@ from tops that left the maintenance outputs unconnected, and the rows at
 933d0a7, 911f81f and bba3e4e below each of them from the present tops,
 which connect them (see below):
 
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
-Unit        Size                      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result   Time (s)
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
-Maint       whole, full size          0104491  3,610    0       501.0       3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass     114
-SRQC        whole, reduced size       e450eaa  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass     1,020
-SRQC        whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,324
-MPT         whole, reduced size       e450eaa  164,850  63      46,782.1    175,781 of 175,781  0    +220.1    +19.1    +700.5    +27.5    equal        pass     1,214
-MPT         whole, reduced size       911f81f  n/a      63      n/a         not finished        51   n/a       n/a      n/a       n/a      not run      stopped  3,165
-MPT         whole, reduced size       bba3e4e  166,524  63      46,913.7    177,470 of 177,470  0    +224.9    +20.3    +721.8    +28.4    equal        pass     1,149
-CQC         whole, reduced size       1449b0d  163,201  63      46,611.1    174,139 of 174,139  0    +221.1    +21.2    +708.5    +23.0    equal        pass     1,284
-CQC         whole, reduced size       933d0a7  n/a      63      n/a         none, congested     n/a  n/a       n/a      n/a       n/a      not run      miss     1,635
-CQC         whole, reduced size       911f81f  166,102  63      46,861.2    177,039 of 177,039  0    +180.1    +17.4    +673.7    +27.4    equal        pass     1,589
-MTT         whole, reduced size       e450eaa  130,142  33      39,263.3    135,220 of 135,220  0    +345.0    +17.3    +781.0    +28.7    equal        pass     794
-MTT         whole, reduced size       933d0a7  128,566  33      39,228.5    133,646 of 133,646  0    +319.0    +20.0    +746.3    +26.8    equal        pass     1,316
-CSR         whole, full size          e450eaa  11,085   0       1,653.1     12,509 of 12,509    0    +533.8    +33.6    +876.9    +27.0    equal        pass     214
-Prefetch    whole, full size          e450eaa  4,856    0       442.2       4,913 of 4,913      0    +1,108.2  +36.5    +1,154.2  +39.9    equal        pass     98
-AXI         whole, full size          e450eaa  11,825   0       1,326.8     15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass     122
-Xlate       whole, full size          e450eaa  32,243   0       4,528.4     33,919 of 33,919    0    +634.4    +22.2    +917.0    +47.7    equal        pass     216
-QPC lock    QPC unit, release size    0104491  1,466    0       191.1       1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass     152
-QPC WB      QPC unit, release size    0104491  25,493   45      7,339.7     29,633 of 29,633    0    +253.2    +34.7    +748.1    -14.2    equal        pass     455
-QPC retry   QPC unit, release size    0104491  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss     690
-QPC retry   QPC unit, release size    e450eaa  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    not proved   miss     576
-QPC retry   QPC unit, release size    933d0a7  34,732   36      12,693.6    39,479 of 39,479    0    +115.8    +41.5    +654.2    +31.3    equal        pass     524
-QPC DWQ     QPC unit, release size    e450eaa  87,946   90      19,187.4    96,354 of 96,354    0    +161.9    +19.1    +699.0    +31.6    equal        pass     1,479
-QPC router  QPC unit, release size    e450eaa  158,365  135     32,441.3    170,763 of 170,763  0    +311.3    +35.1    +708.9    +2.9     equal        pass     2,772
-QPC MSHR    QPC unit, release size    2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0    +287.8    +27.5    +713.3    +16.1    equal        pass     1,277
-QPC front   QPC unit, release size    1a57c01  61,886   0       5,877.8     99,595 of 99,595    0    -524.7    +37.1    +255.8    +41.4    equal        miss     601
-QPC front   QPC unit, release size    9b85681  60,821   0       5,761.1     98,530 of 98,530    0    +27.9     +37.3    +594.9    +38.3    equal        pass     1,331
-==========  ========================  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  =======  ========
+==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
+Unit        Size                    Commit   Cells    Macros  Area (um2)  Routed nets         DRC    Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result   Time (s)
+==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
+Maint       whole, full size        0104491  3,610    0       501.0       3,982 of 3,982      0      +735.5    +37.2    +982.1    +69.4    equal        pass     114
+SRQC        whole, reduced size     e450eaa  163,201  63      46,611.1    174,139 of 174,139  0      +221.1    +21.2    +708.5    +23.0    equal        pass     1,020
+SRQC        whole, reduced size     911f81f  166,102  63      46,861.2    177,039 of 177,039  0      +180.1    +17.4    +673.7    +27.4    equal        pass     1,324
+MPT         whole, reduced size     e450eaa  164,850  63      46,782.1    175,781 of 175,781  0      +220.1    +19.1    +700.5    +27.5    equal        pass     1,214
+MPT         whole, reduced size     911f81f  n/a      63      n/a         not finished        51     n/a       n/a      n/a       n/a      not run      stopped  3,165
+MPT         whole, reduced size     bba3e4e  166,524  63      46,913.7    177,470 of 177,470  0      +224.9    +20.3    +721.8    +28.4    equal        pass     1,149
+CQC         whole, reduced size     1449b0d  163,201  63      46,611.1    174,139 of 174,139  0      +221.1    +21.2    +708.5    +23.0    equal        pass     1,284
+CQC         whole, reduced size     933d0a7  n/a      63      n/a         none, congested     n/a    n/a       n/a      n/a       n/a      not run      miss     1,635
+CQC         whole, reduced size     911f81f  166,102  63      46,861.2    177,039 of 177,039  0      +180.1    +17.4    +673.7    +27.4    equal        pass     1,589
+MTT         whole, reduced size     e450eaa  130,142  33      39,263.3    135,220 of 135,220  0      +345.0    +17.3    +781.0    +28.7    equal        pass     794
+MTT         whole, reduced size     933d0a7  128,566  33      39,228.5    133,646 of 133,646  0      +319.0    +20.0    +746.3    +26.8    equal        pass     1,316
+CSR         whole, full size        e450eaa  11,085   0       1,653.1     12,509 of 12,509    0      +533.8    +33.6    +876.9    +27.0    equal        pass     214
+Prefetch    whole, full size        e450eaa  4,856    0       442.2       4,913 of 4,913      0      +1,108.2  +36.5    +1,154.2  +39.9    equal        pass     98
+AXI         whole, full size        e450eaa  11,825   0       1,326.8     15,666 of 15,666    0      +461.2    +31.7    +937.5    +51.9    equal        pass     122
+Xlate       whole, full size        e450eaa  32,243   0       4,528.4     33,919 of 33,919    0      +634.4    +22.2    +917.0    +47.7    equal        pass     216
+QPC lock    QPC unit, release size  0104491  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     152
+QPC WB      QPC unit, release size  0104491  25,493   45      7,339.7     29,633 of 29,633    0      +253.2    +34.7    +748.1    -14.2    equal        pass     455
+QPC retry   QPC unit, release size  0104491  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss     690
+QPC retry   QPC unit, release size  e450eaa  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss     576
+QPC retry   QPC unit, release size  933d0a7  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    equal        pass     524
+QPC DWQ     QPC unit, release size  e450eaa  87,946   90      19,187.4    96,354 of 96,354    0      +161.9    +19.1    +699.0    +31.6    equal        pass     1,479
+QPC router  QPC unit, release size  e450eaa  158,365  135     32,441.3    170,763 of 170,763  0      +311.3    +35.1    +708.9    +2.9     equal        pass     2,772
+QPC MSHR    QPC unit, release size  2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0      +287.8    +27.5    +713.3    +16.1    equal        pass     1,277
+QPC front   QPC unit, release size  1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss     601
+QPC front   QPC unit, release size  9b85681  60,821   0       5,761.1     98,530 of 98,530    0      +27.9     +37.3    +594.9    +38.3    equal        pass     1,331
+QPC tag     QPC unit, release size  7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss     5,831
+MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss     6,515
+==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
 request or response type, and the response router's data mask). The tops
 are written from the units' port lists by
 ``syn/pnr/tops/make_qpc_tops.py``, so they have to be written again after a
-change of ports. QPC lock is ``sb_lock_table``, and QPC WB the write-back
-buffer ``sb_wb_buffer`` with its 32 slots. The reference pins were
+change of ports. The same script writes the top of MTT's outstanding
+manager with ``sb_pkg::CfgMtt``, to which ``sb_cache`` passes nothing
+else. The tag pipeline's top is written by hand (QPC tag, below). QPC
+lock is ``sb_lock_table``, and QPC WB the write-back buffer
+``sb_wb_buffer`` with its 32 slots. The reference pins were
 ``cmd_q[0]`` (Maint), ``u_unit.held_q[0]`` (QPC lock) and
 ``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
 its registers and macros between 271 ps and 537 ps, and its hold repair
@@ -1344,9 +1326,7 @@ reach those values, though that was read from the RTL and not proved.
 
 The front end was started at 0104491 and stopped in
 global placement after 16 minutes, with the machine loaded by other jobs,
-because it could not have finished in the time left. The tag pipeline
-with the array and way state has no top yet, and neither has the
-outstanding manager of MTT at its 128 PIDs.
+because it could not have finished in the time left.
 
 QPC front is the front end ``sb_frontend``, run again at 1a57c01 (RTL of
 e450eaa) on a machine that was then lightly loaded. It routed with no
@@ -1416,6 +1396,110 @@ routing, and inserted 8,602 and 6,188 buffers. The setup skew at the end
 is 334 ps. The routed netlist was proved equal to its RTL in 150 s, so
 the unit passes. The flow took 1,277 s, and its largest step peaked at
 3.9 GB.
+
+MTT MSHR is MTT's outstanding manager ``sb_mshr`` at its 128 PIDs, laid
+out at 81f25a7 with the core setting of the QPC one (20%). Synthesis gave
+190,563 cells, 17,161 registers, 17 ``fakeregfile_128x64`` macros and
+5,246 pins, and its netlist meets the clock before buffering. It
+misses. The detailed router stopped after one round with 2,426 violations
+(1,152 metal spacing, 501 end-of-line, 369 end-of-line keep-out, 233
+corner spacing and 146 shorts, nearly all on M4), and the flow's final
+report then refused to extract parasitics from a layout with 180 faults,
+so there are no sign-off slacks and the summary was not written. The
+violations sit in the columns between x = 250 um and 375 um of the 400 um
+die, where the macro placer put the 17 register files along the right
+edge and in the corners beside it, some of them side by side with less
+than their 10 um halos between them (0.3 um between two of them), and the
+router names pins hemmed in by obstructions or supply wires. The cause is in the macro
+placement, so a second run with the macros kept apart would be worth it,
+but there was no time left for one. Before routing the unit closed
+timing: after the clock tree (270 ps to 552 ps, reference pin
+``u_unit.spill_pid_q[0]``) and after global routing, repair ended at
++155 ps and +119 ps of setup at WC, and hold repair inserted 1,715 and
+3,652 buffers for 1,045 and 1,284 endpoints. The flow took 6,515 s on a
+machine at a load of about 20 (26 minutes of it in macro placement), and
+detailed routing peaked at 5.5 GB. Its routed netlist, which the flow
+wrote before the final report, was proved equal to its RTL in 498 s
+(``make pnr-equiv``, run by hand because ``make pnr-unit`` stops when the
+flow fails), with the 17 macros compared at their pins and a peak of
+5.7 GB.
+
+QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
+``sb_pipe_tail`` and the way state ``sb_way_state``) together with the
+array wrapper ``sb_array``, the replacement ``sb_replace`` and the
+scrubber ``sb_scrubber``. Its top, ``syn/pnr/tops/sb_pnr_qpc_tag.sv``, is
+written by hand. It wires the four modules to each other as ``sb_cache``
+does and makes every other port of theirs a port of the top. The scrubber
+is in because it shares the tag RAM's read port with the pipeline
+(``sb_cache`` muxes the read enable and set between the two) and trades
+about twenty signals with the pipeline and the array. Left out, those nets
+would have become ports and the mux would have sat in the top. The
+replacement is small and talks only to the pipeline. The scrubber's inputs
+from the write queue and the front end are ports (``dwq_count_i``,
+``scrub_slot_block_i``, ``scrub_idle_i``, ``scrub_take_block_i``).
+
+Synthesis at 7fec6e8 gave 233,997 cells, 28,061 registers, 72
+``fakeram7_256x256`` and 8 ``fakeregfile_128x64`` macros and 33,687 pins.
+The macros take 203,000 um2 of the 231,227 um2, so the core is sized at
+30% for them and their halos (885 um square), and the edge has room for
+the pins. The netlist is -597 ps before buffering, from ``lock_lines_i``
+through the S3 resolution to the address of the data bank macros (27
+cells, and -513 ps to their chip enable), and the layout estimate meets
+the clock by 29 ps. This is the group "S3 to data bank address" of the
+engine netlist (-878 ps there at 4ccd266, from the lock table's
+``held_q``, see S3 record set and the write queue's read address), here
+starting at the port that carries the lock records.
+
+The clock tree reaches the registers and macros between 724 ps and
+1,082 ps, with the macros at the early end. The reference pin of the port
+delays is the first clock pin that the timer lists, and here that is a
+macro's (``u_array.g_bank[0].u_bank.g_macros.g_row[0].g_column[0].g_256.u_macro/clk``),
+not a register's, so the ports are timed against a clock up to about
+400 ps earlier than most of the registers see. After the clock tree,
+setup repair left the worst slack at WC at -1,693 ps with 17,238
+endpoints below its 20 ps margin. Hold repair found 21,445 endpoints and
+stopped at its buffer limit after 80,001 buffers, with -331 ps of hold at
+WC left on the inputs from ``grant_data_i`` into
+``u_tag_pipe.s1_data_q``. At BC the worst hold slack was then +77 ps.
+
+The worst setup paths after the clock tree are paths of the RTL, and each
+crosses a bank whose line is spread over 18 macros of the 885 um die:
+
+==========================================  ===========================  ========  ===============================
+Start                                       End                          Slack WC  Cells (logic, buffers)
+==========================================  ===========================  ========  ===============================
+``u_array.g_bank[2]`` row select            ``retry_resolve_keep_o``     -1,693    77 (about 18, 59)
+``u_array.g_bank[0]`` row select            ``u_scrubber.push_data_o``   -1,552    110 (about 29, 81)
+``lock_lines_i[123]``                       bank 0 macro ``addr_in[0]``  -1,094    65 (about 30, 35)
+``lock_lines_i``                            bank 0 macro ``ce_in``       -1,203    not counted
+==========================================  ===========================  ========  ===============================
+
+The row select is ``rd_row_q`` of the RAM wrapper (``syn/ram/sb_ram_1rw.sv``),
+which picks one of the bank's two macro rows for all 2,048 bits of the line
+and reaches them through about 1.5 ns of buffers. The first path then runs
+through the SECDED decode of the line and the S4 flags to the retry
+queue's resolve output, and the second through the decode flags that pick
+the way the scrubber corrects and the 2,048-bit way select into its push
+data. The first two rows are from the flow's report after the clock tree.
+The last two are from our own timing of the same database in the router
+(WC libraries only, parasitics estimated from placement), because the
+flow reports only the worst path. So the S3 control word to the data bank
+address, the known netlist miss, does not close in this layout. It takes
+about 1.4 ns of logic from the port and 1.7 ns of buffers on the address
+net to the macros.
+
+After global routing, repair brought the worst setup slack at WC to
+-1,093 ps, still at ``retry_resolve_keep_o`` with 15,933 endpoints short,
+and cleared hold with 62,421 more buffers (+6 ps at the end of that step).
+That step took 1,594 s and peaked at 7.1 GB, the clock tree step 1,886 s
+and 4.8 GB. The detailed router then stopped after four rounds with 336
+violations (161 metal spacing and 81 shorts on M4 among them) and left
+nets unrouted, so the flow ended there, after 5,831 s, with no final
+report and no routed netlist. The equivalence check was therefore not
+run. The router again names pins hemmed in by obstructions or supply wires
+(most of them at x = 298 um). The unit misses on routing and on
+setup. A second run with another core setting would not mend the setup
+paths above, which belong to the RTL, and there was no time for one.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -1622,6 +1706,8 @@ QPC retry   4a32a4f *  19,699   4,070      11,308.0    36 fakeregfile_64x64     
 QPC retry   e450eaa    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC retry   933d0a7    19,824   4,070      11,312.5    36 fakeregfile_64x64                                            4,905
 QPC lock    0104491    1,024    168        158.2       none                                                            400
+QPC tag     7fec6e8    233,997  28,061     231,227.2   72 fakeram7_256x256, 8 fakeregfile_128x64                       33,687
+MTT MSHR    81f25a7    190,563  17,161     31,691.1    17 fakeregfile_128x64                                           5,246
 ==========  =========  =======  =========  ==========  ==============================================================  ======
 
 Rows marked * were synthesized from the working tree at b934f91 with the
@@ -1656,6 +1742,9 @@ At e450eaa (2fd0ef4 for the outstanding manager, with the same RTL) the
 netlists before buffering are -1,914 ps (router), -1,153 ps (write queue),
 -348 ps (retry queue) and -262 ps (outstanding manager), and the layout
 estimates +36 ps, +54 ps, +26 ps and +3 ps.
+At 7fec6e8 the tag pipeline's netlist is -597 ps and its estimate
++29 ps, and at 81f25a7 MTT's outstanding manager meets the clock in its
+netlist, with an estimate of +28 ps.
 The QPC retry queue's synthesis warns (SV-276) that six reads indexed by a
 slot pointer can pass the end of its 40 entries, where the netlist may give
 any value. The pointers advance through a function that wraps from 39 to
@@ -1674,7 +1763,7 @@ Notes on these runs:
 
 * The RAM macros have one timing view, which the flow uses at both corners.
 * At BC the flow reports that the FF library's XOR2x2 and XNOR2x2 cells
-  have an arc from A to Y that the linked cell lacks (STA-1122), and it
+  have an arc from A to Y that the linked cell lacks, and it
   skips that arc. A hold path through the A pin of one of those two cells
   may therefore go untimed at BC. We did not count how many such paths the
   units have.
@@ -1757,7 +1846,10 @@ What was not run
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
   manager were run to the end of the layout, and the front end, which
-  misses setup. The tag pipeline with the array was not.
+  misses setup. The tag pipeline with its arrays (7fec6e8) and MTT's
+  outstanding manager at its 128 PIDs (81f25a7) were laid out, but the
+  router left violations in both, so neither has sign-off figures (QPC tag
+  and MTT MSHR above).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

@@ -54,15 +54,22 @@ PNR_UTILIZATION_cqc  = 30
 PNR_UTILIZATION_srqc = 30
 PNR_UTILIZATION_mpt  = 30
 
-# The QPC units at release size. The front end is almost all port muxes, with
-# 40,052 pins on 2,564 um2 of cells, so its core is sized for the edge alone.
-# The others are sized for their register files and the 10 um halos.
+# The QPC units and MTT's outstanding manager at release size. The QPC front
+# end is almost all port muxes, with 40,052 pins on 2,564 um2 of cells, so its
+# core is sized for the edge alone. The others are sized for their register
+# files and the 10 um halos. MTT's outstanding manager takes the setting of
+# the QPC one, with 17 register files against 68 and a quarter of the line
+# width on its ports. The tag pipeline's 72 fakerams and 8 register files take
+# 203,000 um2 of its 231,000, and about 411,000 um2 with their halos, so its
+# core is sized to hold them with room for the cells between.
 PNR_UTILIZATION_qpc_front  = 2.4
 PNR_UTILIZATION_qpc_router = 12
 PNR_UTILIZATION_qpc_dwq    = 10
 PNR_UTILIZATION_qpc_wb     = 10
 PNR_UTILIZATION_qpc_retry  = 15
 PNR_UTILIZATION_qpc_mshr   = 20
+PNR_UTILIZATION_qpc_tag    = 30
+PNR_UTILIZATION_mtt_mshr   = 20
 export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10

@@ -272,10 +272,12 @@ MPT ran short of routing room. The QPC engine, which missed whole at the
 reduced size, is now laid out by its units at release size, each through a
 small top in `syn/pnr/tops/` that instances the unit with the package's QPC
 configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
-`qpc_wb`, `qpc_dwq`, `qpc_retry` or `qpc_lock`; the tag pipeline with the
-array has no top yet). The port delays are taken against the clock at one
-of the unit's registers, so that a unit's ports see the same clock tree as
-its neighbours would inside `sb_top`. Every unit is signed off at two
+`qpc_wb`, `qpc_dwq`, `qpc_retry`, `qpc_lock` or `qpc_tag`, the last the tag
+pipeline with its arrays, replacement and scrubber). MTT's outstanding
+manager is laid out the same way at its 128 PIDs (`mtt_mshr`). The port
+delays are taken against the clock at the first clock pin of a register or
+macro that the timer lists, so that a unit's ports see the same clock tree
+as its neighbours would inside `sb_top`. Every unit is signed off at two
 corners, setup at WC and hold at BC, and its routed netlist is checked
 against its RTL by the equivalence checker. The gate-level test runs
 `sb_top` once with each engine as its full-size synthesized netlist, the
@@ -321,9 +323,7 @@ elab, formal and mutants, with coverage beside them) took 34 minutes and
 | Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same, port delays against the clock at a register's clock pin (present constraints) | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit whole at full size, CQC, SRQC, MPT and MTT whole at the reduced size, and the QPC lock table, write-back buffer, retry queue, data write queue, response router, outstanding manager and front end (QPC units at release size): all nets routed, 0 violations, worst setup slack at WC +27.9 ps (front end, 9b85681), worst hold slack at BC +17 ps (MTT); the front end's first run (1a57c01) missed setup at WC by 525 ps on a port-to-port path, and its second, with pins on M4 to M7 and a die 328 um wide instead of 566 um, passes; the retry queue's first two runs meet timing but were not proved equal, and its third (933d0a7) passes; the tag pipeline with the array and way state and MTT's outstanding manager at 128 PIDs have no layout top and were not run (see `doc/timing.rst`, Place and route) | pass (16 runs), miss (QPC front end at 1a57c01, setup; QPC retry queue at 0104491 and e450eaa, not proved) | `make pnr-unit UNIT=NAME` (0104491, e450eaa, 1449b0d, 2fd0ef4, 1a57c01, 933d0a7, 9b85681) |
-| Routed netlist of each laid-out unit against its RTL | proved equal | equal for all eight units laid out under the earlier constraints, QPC included (its 410 macros compared at their pins, in 327 s), and for 17 of the 19 runs under the present ones (the reduced engines in 300 s to 591 s, the QPC data write queue, response router and outstanding manager in 150 s to 199 s, the QPC front end at 9b85681 in 57 s, and the QPC retry queue at 933d0a7 in 56 s, with the RTL's x past the end of its 40 slots allowed any value); the retry queue's runs at 0104491 and e450eaa ended without an answer (exit status 2) under the default setting | pass (25), miss (2) | `make pnr-equiv UNIT=NAME` |
-| The same, reduced engines from the present tops, which connect the maintenance outputs | all routed, 0 violations, no negative slack | CQC and SRQC at 911f81f and MPT at bba3e4e on a 30% core, MTT at 933d0a7 on the 40% core: all nets routed, 0 violations, worst setup slack at WC +180 ps (CQC and SRQC, from the scrub interval input to a request ready output), worst hold slack at BC +17 ps (CQC and SRQC), each routed netlist proved equal (221 s to 507 s); on the 40% core CQC at 933d0a7 stopped in global routing with congestion, and MPT at 911f81f was stopped in detailed routing with 51 violations left | pass (4 runs), miss (CQC and MPT on the 40% core, routing) | `make pnr-unit UNIT=NAME` (933d0a7, 911f81f, bba3e4e) |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units: CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size; CQC and SRQC (911f81f), MPT (bba3e4e) and MTT (933d0a7) whole at the reduced size from the present tops, which connect the maintenance outputs; the QPC lock table and write-back buffer (0104491), data write queue and response router (e450eaa), outstanding manager (2fd0ef4), retry queue (933d0a7) and front end (9b85681) at release size. Worst setup slack at WC +27.9 ps (QPC front end), worst hold slack at BC +17.4 ps (CQC and SRQC). Miss for 2 units, one run each: the QPC tag pipeline with its arrays, replacement and scrubber (7fec6e8) stopped in detailed routing with 336 violations, after -1,093 ps of setup at WC in global routing, and was not checked for equivalence; MTT's outstanding manager at 128 PIDs (81f25a7) was left with 2,426 router violations beside macros placed too close, and its routed netlist was proved equal. Earlier runs that missed and were run again (QPC front end at 1a57c01, QPC retry queue at 0104491 and e450eaa, CQC at 933d0a7 and MPT at 911f81f on the 40% core) are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` (commits as named) |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
 
@@ -438,35 +438,40 @@ Targets and sign-off
   design at 36326b6 meets the estimate by 43 ps, and its netlist misses by
   3,658 ps on the release RAM's write address, whose second macro net
   synthesis drives with an AOI21x1 (4.5 ns).
-- Place and route: the QPC engine does not close whole at the reduced size.
-  It routes with no violation, but its worst setup slack at WC is -558 ps
-  and its worst hold slack at BC -398 ps, with the earlier constraints,
-  which timed the ports against the clock at `clk_i` while the registers
-  saw the edge up to about 1 ns later through the unit's deep tree. The
-  constraints now take the port delays against the clock at one of the
-  unit's registers, and QPC is laid out by its units at release size. Of
-  these the lock table, the write-back buffer, the data write queue, the
-  response router, the outstanding manager, the retry queue and the front
-  end pass. The retry queue passes only with the equivalence checker
-  letting the RTL's x, where a 6-bit slot pointer reads past the end of its
-  40 slots, take any value. That the pointers stay below 40 was read from
-  the RTL, not proved. The front end passes with its pins on M4 to M7 and
-  a die 328 um wide, but only by 28 ps. Its worst path, from `retry_free_i`
-  through the arbiter and the grant select to `grant_mask_o`, spends
-  1,171 ps of the 1,200 ps that the port budgets leave in its 29 cells
-  before any wire, so it has almost no room for wire inside `sb_top`
-  either. That is an RTL path, and more margin would need an RTL change.
-  The tag pipeline with the array has no top. The
-  reference register is the first that the timer lists, not one chosen for
-  its place on the tree, so a port is off from the unit's registers by up
-  to the tree's skew (266 ps in the write-back buffer). No unit was run
-  inside `sb_top`, so the wires between units are not timed. The
-  gate-level test takes one engine netlist at a time, so no run has two
-  engines as gates, and the netlist of the whole `sb_top` did not fit the
-  machine's memory beside other jobs. At
-  BC the flow skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF
-  library (STA-1122), so a hold path through them may go untimed. Details
-  are in `doc/timing.rst` (Place and route).
+- Place and route: every unit is laid out alone, the QPC engine by its
+  units at release size and CQC, SRQC, MPT and MTT whole at the reduced
+  size. Two units miss, each after one run. The QPC tag pipeline with its
+  arrays, replacement and scrubber (72 macros on an 885 um die) stopped in
+  detailed routing with 336 violations and nets unrouted. After global
+  routing its setup at WC was -1,093 ps, on a path from a data bank's row
+  select through the SECDED decode to `retry_resolve_keep_o`, and after the
+  clock tree the S3 path from the lock records to a data bank's address,
+  the engine's known netlist miss, was at -1,094 ps. Its reference pin is
+  a macro's clock pin, about 400 ps earlier on the tree than most
+  registers, so its inputs took 142,496 hold buffers. MTT's outstanding
+  manager at its 128 PIDs closed timing up to global routing, but the
+  router left 2,426 violations where the macro placer had put register
+  files closer together than their halos, and the flow's extraction
+  refused the layout. Its routed netlist was still proved equal to its
+  RTL. A second run of each, with the reference taken from a register and
+  with the macros kept apart, was not made.
+- The QPC front end passes by 28 ps, with its pins on M4 to M7 and a die
+  328 um wide. Its worst path, from `retry_free_i` through the arbiter and
+  the grant select to `grant_mask_o`, spends 1,171 ps of the 1,200 ps that
+  the port budgets leave in its 29 cells before any wire, so it has almost
+  no room for wire inside `sb_top` either, and more margin would need an
+  RTL change. The reduced QPC engine, laid out whole under the earlier
+  constraints, missed setup at WC by 558 ps and hold at BC by 398 ps, and
+  was not run again. The reference register is the first that the timer
+  lists, not one chosen for its place on the tree, so a port is off from
+  the unit's registers by up to the tree's skew (266 ps in the write-back
+  buffer). No unit was run inside `sb_top`, so the wires between units are
+  not timed. The gate-level test takes one engine netlist at a time, so no
+  run has two engines as gates, and the netlist of the whole `sb_top` did
+  not fit the machine's memory beside other jobs. At BC the flow's timer
+  skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF library,
+  so a hold path through them may go untimed. Details are in
+  `doc/timing.rst` (Place and route).
 - The engine gate-level runs take the synthesis netlists, not routed ones,
   with no delays (`-nospecify`) and with our models of the RAM macros, so
   they check the logic that synthesis built, not timing. The reduced CQC,
