@@ -33,6 +33,48 @@ Two slacks are given for every run.
 A path that fails the netlist slack but passes the estimate is still worth a
 look, because its margin rests on buffering that has not been done yet.
 
+Figures at release
+------------------
+
+The RTL of release 1.0 is that of fea90f7. The commits after it change
+documents, comments and layout settings only.
+
+===================================  =======  ================================================================
+Run                                  Commit   Result
+===================================  =======  ================================================================
+Whole design (``make synth``)        fea90f7  1,822,504 cells, 225,404 registers, 809,216 um2, 946 macros;
+                                              estimate +5 ps; netlist -1,358 ps; 1,243 s, 10.5 GB
+QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
+                                              -1,449 ps
+CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
+SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
+Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
+Gate-level test                      various  3 of 3 tests with each engine as a netlist (Gate-level test)
+===================================  =======  ================================================================
+
+The QPC engine's RTL at 119cbfb differs from the release in the shared
+offer register of the outstanding manager, whose layout synthesis gave the
+same netlist as before it, in the context adapter's feature switches, which
+were constants, and in comments and assertions. The other engines were not
+synthesized alone after their last row, and the whole design covers them.
+
+The layout estimate of the whole design meets the clock with 5 ps to
+spare, and its netlist misses on large macro nets that synthesis leaves
+unbuffered. Its five worst pairs of start and end are all in QPC:
+
+==========================================  =====================================  ==========  =====
+Start                                       End                                    Slack       Depth
+==========================================  =====================================  ==========  =====
+tag pipeline ``s3_ctl_q``                   write queue, first RAM read address    -1,358 ps   33
+pipe tail ``s5_ctl_q``                      response router bank, write enable     -1,166 ps   11
+retry queue ``valid_q``                     response router bank, write address    -993 ps     22
+tag pipeline ``s3_ctl_q``                   data bank address                      -866 ps     37
+write queue ``valid_q``                     write queue, second RAM read address   -820 ps     27
+==========================================  =====================================  ==========  =====
+
+The payload RAM's write enable, at -884 ps in the engine at 4ccd266, is
+no longer among the worst 1,000 end points (Payload RAM write enable).
+
 Synthesis runs
 --------------
 
@@ -103,12 +145,20 @@ SRQC    fb1517b  169,231    23,469     67,208      -312      -116,057     +86 ps
 MPT     fb1517b  319,333    37,820     123,018     -478      -457,719     +10 ps     320
 QPC     fb1517b  559,947    70,080     323,475     -1,393    -4,762,518   +29 ps     587
 sb_top  303053b  1,830,374  225,403    810,097     -1,694    -14,259,385  +56 ps     1,373
+QPC     933d0a7  560,185    70,149     323,554     -1,570    -3,634,480   +29 ps     966
+QPC     6b9ace2  560,243    70,149     323,594     -1,451    -1,438,619   +59 ps     977
+QPC     119cbfb  561,669    70,149     323,748     -1,449    -3,764,738   +75 ps     657
+sb_top  fea90f7  1,822,504  225,404    809,216     -1,358    -3,081,383   +5 ps      1,243
 ======  =======  =========  =========  ==========  ========  ===========  =========  ========
 
-The last five rows are the netlists of the engine gate-level test below,
-from ``make synth-engine`` through the engine modules. Their RTL is the same
-at 724f4d1 and fb1517b. Four other jobs shared the machine during those
-runs, so their times do not compare with the rows above.
+The five rows from 724f4d1 and fb1517b are the netlists of the engine
+gate-level test below, from ``make synth-engine`` through the engine
+modules. Their RTL is the same at 724f4d1 and fb1517b. Four other jobs
+shared the machine during those runs, so their times do not compare with
+the rows above. The QPC rows at 933d0a7, 6b9ace2 and 119cbfb bracket the
+two changes for the payload RAM's write enable (Payload RAM write enable,
+below). The last row is ``make synth`` at fea90f7, whose RTL is that of
+this release (Figures at release).
 
 The sb_top rows were measured by ``make synth`` and the others by
 ``make synth-engines`` or ``make synth-engine ENGINE=qpc``, on two threads.
