@@ -134,10 +134,12 @@ module tb_mshr
   );
 
   // Payload written for the write entries alone
+  ctl_t pay_ctl;
   logic pay_wr_valid;
 
+  assign pay_ctl      = ctl_t'(cmd_ctl_i);
   assign pay_wr_valid = cmd_valid_i && mshr_cmd_e'(cmd_i) inside {CMD_MISS, CMD_PARK, CMD_LOCK, CMD_APPEND}
-      && is_write(ctl_t'(cmd_ctl_i).op);
+      && is_write(pay_ctl.op);
 
   sb_mshr #(
       .CFG(CFG)
