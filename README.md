@@ -119,7 +119,7 @@ gave, with as many parallel jobs as `nproc` gives. At the end the run prints
 the wall and CPU time of every step and lists every failed test, row or
 task again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
 `make ci` after 6,900 s, which is below the CI slot's 120 minutes. The
-last run's 202 minutes of CPU time would take a two-core machine about 101
+last run's 207 minutes of CPU time would take a two-core machine about 104
 minutes, inside that limit (see CI times). With a venv in place, the
 targets can be run one at a time:
 
@@ -180,27 +180,31 @@ The real times were taken on a machine shared with other jobs, so they are
 a guide to the balance, not figures to compare. That `make test`, unit
 suites included, took 9.7 minutes and 18.5 minutes of CPU time.
 
-The figures below are from the clean-clone `.ci/run` at 3b81d05, with an
-empty HOME, on an eight-core machine that also ran the full-length targets
-on the simulator (one process) in the run's first twenty minutes, with the
-step times printed by the run itself. The earlier columns are the
-clean-clone runs at e641a35 and edfa6d8.
+The figures below are the step times that `.ci/run` prints itself. The
+last clean-clone run, at 83ca3cf with an empty HOME, shared its eight-core
+machine with two layouts (six threads) and, for its first ten minutes, the
+whole-design synthesis. Its coverage step failed on a line of the outstanding
+manager's unit testbench that Verilator's parser refuses and the simulator
+takes, so `make coverage` was run again alone after the fix (03855b3). The
+run at 3b81d05 shared the machine with the full-length targets (one
+process) only.
 
-| Step | Wall at e641a35 (min) | CPU at e641a35 (min) | Wall at edfa6d8 (min) | CPU at edfa6d8 (min) | Wall at 3b81d05 (min) | CPU at 3b81d05 (min) |
-|---|---|---|---|---|---|---|
-| lint | | | 3.4 | 3.2 | 4.5 | 3.6 |
-| test | | | 16.1 | 42.1 | 20.0 | 52.9 |
-| elab | | | 0.2 | 0.2 | 0.2 | 0.2 |
-| formal | | | 2.5 | 6.3 | 2.3 | 6.3 |
-| mutants | | 94 | 5.2 | 36.1 | 5.4 | 37.1 |
-| coverage, beside the steps above | | 159 | 47.6 | 146.4 | 33.4 | 102.0 |
-| `make ci` | 58 | 290 | 47.6 | 234.3 | 33.5 | 202.0 |
+| Step | Wall at 3b81d05 (min) | CPU at 3b81d05 (min) | Wall at 83ca3cf (min) | CPU at 83ca3cf (min) |
+|---|---|---|---|---|
+| lint | 4.5 | 3.6 | 3.9 | 3.4 |
+| test | 20.0 | 52.9 | 21.8 | 51.5 |
+| elab | 0.2 | 0.2 | 0.2 | 0.2 |
+| formal | 2.3 | 6.3 | 3.7 | 6.7 |
+| mutants | 5.4 | 37.1 | 7.3 | 44.5 |
+| coverage, beside the steps above | 33.4 | 102.0 | 36.8 (failed, see above) | 100.5 |
+| `make ci` | 33.5 | 202.0 | 36.9 | 206.8 |
 
-Only the totals and the two largest steps were kept from the run at
-e641a35. The whole `.ci/run` at 3b81d05 took 33.9 minutes of wall time and
-202.4 minutes of CPU time, which is about 101 minutes on two cores. The
-run misses the specification's half hour on eight cores by four minutes,
-and coverage is still the step that sets its length.
+At e641a35, before the changes below, the run took 58 minutes and 290
+minutes of CPU time. The whole `.ci/run` at 83ca3cf took 37.3 minutes of
+wall time and 207 minutes of CPU time, which is about 104 minutes on two
+cores, inside the 115 minutes after which `.ci/run` stops `make ci`. No
+two-core run has been made. The run misses the specification's half hour
+on eight cores, and coverage is the step that sets its length.
 
 Four changes made the cut since e641a35. Every simulation on the simulator
 runs on one thread (`SIM_THREADS`), where its default worker threads added
@@ -229,12 +233,11 @@ on the old one (built at edfa6d8). The five coverage parts now ran 20, 23,
 21, 17 and 4 minutes, against 35, 39, 32, 30 and 5 at edfa6d8, and the
 model's build took under six minutes on eight jobs.
 
-The test step's CPU time grew with the same 271 tests, because it runs
-beside the coverage build and parts, and each simulation runs slower on the
-full machine. Alone, the `make test` above took 18.5 CPU-minutes. A
-two-core machine runs no more jobs than it has cores, so it would likely
-spend less than the 202 minutes measured here, but a two-core run has not
-been made.
+The test step takes about 52 CPU-minutes in CI, against 18.5 for the
+`make test` above run alone, because it runs beside the coverage build and
+parts, and each simulation runs slower on the full machine. A two-core
+machine runs no more jobs than it has cores, so it would likely spend less
+CPU time than measured here, but a two-core run has not been made.
 
 ## Place and route
 
@@ -287,45 +290,45 @@ route).
 
 ## Measured results
 
-Figures from the commit of this release, unless a row names another commit.
+Each row names the commit it was measured at. The RTL of release 1.0 is
+that of fea90f7, and 83ca3cf and 03855b3 have the same RTL, so their rows
+are of the released design; a row at an older commit is named as such. "CI
+run" is the clean-clone `bash .ci/run` with an empty HOME (see CI times).
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
-the share of writes. The clean-clone `.ci/run` at 3b81d05 (lint, test,
-elab, formal and mutants, with coverage beside them) took 34 minutes and
-202 minutes of CPU time on an eight-core machine (see CI times).
+the share of writes.
 
-| Figure | Target | Measured | Result | Make target |
-|---|---|---|---|---|
-| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` |
-| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only | 0 | 0 on every cache, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); at dead448, before the retry queue and write queue were resized, QPC refused 19,407 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| The same with 30% writes | 0 | 0 on every cache, and no grant slot lost to any cause; at dead448 QPC refused 20,003 and MTT 9,118 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` (at 303053b, the same figures as at 530eb42) |
-| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 692 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` (at 2ffed1b) |
-| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 714 | pass | `make test` |
-| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` |
-| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` |
-| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` |
-| Top-level and unit tests | all pass | 271 passed, none failed, in the clean-clone `.ci/run` at 3b81d05 (empty HOME); test_qpc_one_bank_writes is the one test listed as a known issue | pass | `make test` |
-| Cover points of the test plan | reported | 68 cover points, 100% of bins | pass | `make test` |
-| Planted faults | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open, in the clean-clone run at 3b81d05. M002, M006, M014 and M100 left the table when the shared command decode removed their lines, and M105 to M108 were drawn from the changed lines | pass | `make mutants` |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 2.3 minutes of wall time and 6.3 minutes of CPU time, in the clean-clone run at 3b81d05 | pass | `make formal` |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.6% (2,900 of 2,913), branches 93.9% (14,991 of 15,960), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code), in the clean-clone run at 3b81d05 (the whole top-level suite in five parts on one Verilator model, data merged) | pass | `make coverage` |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) in the clean-clone run at 3b81d05 | pass | `make coverage` |
-| Clock, QPC engine, slow corner, layout estimate | 3.0 ns, no negative slack | +37 ps at b350b69 (line RAM read of a starting head, release RAM written at the accept); -9 ps at cc8d88b before it; +11 ps at a1ec9ea | pass | `make synth-engine ENGINE=qpc` |
-| The same, netlist before buffering | no negative slack | -1,416 ps at b350b69 (release requester to the release RAM's write address, 3.1 ns of it two unbuffered macro nets); -1,841 ps at cc8d88b (release select to the line RAM read address); -2,073 ps at a1ec9ea | miss | `make synth-engine ENGINE=qpc` |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +56 ps / -1,694 ps at 303053b (the netlist's worst path is the QPC write queue's entry valids to its second line RAM's read address, over an unbuffered net of 45 macros); 225,403 registers, 1,830,374 cells, 10.3 GB peak; +43 ps / -3,658 ps at 36326b6 (line RAM read and release RAM enable change; the netlist's worst path is the QPC release RAM's write address, 5.4 ns of it two unbuffered macro nets); +21 ps / -1,660 ps at a1ec9ea; 217,295 registers | pass / miss | `make synth` |
-| Clock, MTT engine, layout estimate / netlist | 3.0 ns, no negative slack | +72 ps / -442 ps at c79bab1 | pass / miss | `make synth-engine ENGINE=mtt` |
-| Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` |
-| Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` (4b1a1ef to 30556c4) |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units: CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size; CQC and SRQC (911f81f), MPT (bba3e4e) and MTT (933d0a7) whole at the reduced size from the present tops, which connect the maintenance outputs; the QPC lock table and write-back buffer (0104491), data write queue and response router (e450eaa), outstanding manager (2fd0ef4), retry queue (933d0a7) and front end (9b85681) at release size. Worst setup slack at WC +27.9 ps (QPC front end), worst hold slack at BC +17.4 ps (CQC and SRQC). Miss for 2 units, one run each: the QPC tag pipeline with its arrays, replacement and scrubber (7fec6e8) stopped in detailed routing with 336 violations, after -1,093 ps of setup at WC in global routing, and was not checked for equivalence; MTT's outstanding manager at 128 PIDs (81f25a7) was left with 2,426 router violations beside macros placed too close, and its routed netlist was proved equal. Earlier runs that missed and were run again (QPC front end at 1a57c01, QPC retry queue at 0104491 and e450eaa, CQC at 933d0a7 and MPT at 911f81f on the 40% core) are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` (commits as named) |
-| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` |
-| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean: seven message-model configurations (54 thousand to 1.5 million states, 3 to 81 s) and the pipeline model pipe and pipe_r1 (27.5 and 5.7 million states, 147 and 26 s); `make faults` fails all 26 fault runs as it must (366 s, run on the model's own branch); msg_berr was run again after the poisoned lock waiters (489,709 states, 40 s) with its five fault runs, the new one included, and the rest not | pass | `make model`, `make faults` |
+| Figure | Target | Measured | Result | Make target | Commit |
+|---|---|---|---|---|---|
+| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at 83ca3cf |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | fea90f7 |
+| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at 83ca3cf |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | fea90f7 |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | fea90f7 |
+| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at 83ca3cf |
+| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at 83ca3cf |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other) | pass | `make targets` | fea90f7 |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 99, CQC 44 / 40 and SRQC 41 / 42 of 67, MPT 70 / 75 of 99, MTT 134 / 124 of 171 | pass | `make targets` | fea90f7 |
+| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 692 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at 83ca3cf |
+| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 715 | pass | `make test` | CI run at 83ca3cf |
+| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at 83ca3cf |
+| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at 83ca3cf |
+| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.88 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at 83ca3cf |
+| Top-level and unit tests | all pass | 271 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at 83ca3cf |
+| Cover points of the test plan | reported | 69 cover points, 100% of bins | pass | `make test` | CI run at 83ca3cf |
+| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at 83ca3cf |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 3.7 minutes of wall time and 6.7 of CPU time | pass | `make formal` | CI run at 83ca3cf |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | COVLINES | COVRES | `make coverage` | CI run at 83ca3cf |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | COVBINS | COVBINSRES | `make coverage` | CI run at 83ca3cf |
+| CI run on eight cores | under 30 minutes | 37.3 minutes of wall time and 207 of CPU time, on a machine that also ran two layouts and, for its first ten minutes, the whole-design synthesis; the coverage step failed on a unit testbench line that Verilator's parser refused, fixed in 03855b3, after which `make coverage` was run again alone (see CI times) | miss | `bash .ci/run` | 83ca3cf |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +5 ps / -1,358 ps (the netlist's worst path is the QPC S3 control word to the write queue's first RAM read address, over its 45-macro net); 1,822,504 cells, 225,404 registers, 10.5 GB peak | pass / miss | `make synth` | fea90f7 |
+| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +75 ps / -1,449 ps (the write queue's second RAM read address); the payload RAM's write enable meets the netlist clock by 219 ps (-884 ps at 4ccd266) | pass / miss | `make synth-engine ENGINE=qpc` | 119cbfb |
+| Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
+| Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
+| Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units: CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size; CQC and SRQC (911f81f), MPT (bba3e4e) and MTT (933d0a7) whole at the reduced size from the present tops, which connect the maintenance outputs; the QPC lock table and write-back buffer (0104491), data write queue and response router (e450eaa), outstanding manager (2fd0ef4), retry queue (933d0a7) and front end (9b85681) at release size. Worst setup slack at WC +27.9 ps (QPC front end), worst hold slack at BC +17.4 ps (CQC and SRQC). Miss for 2 units, one run each: the QPC tag pipeline with its arrays, replacement and scrubber (7fec6e8) stopped in detailed routing with 336 violations, after -1,093 ps of setup at WC in global routing, and was not checked for equivalence; MTT's outstanding manager at 128 PIDs (81f25a7) was left with 2,426 router violations beside macros placed too close, and its routed netlist was proved equal. Earlier runs that missed and were run again (QPC front end at 1a57c01, QPC retry queue at 0104491 and e450eaa, CQC at 933d0a7 and MPT at 911f81f on the 40% core) are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 724f4d1, fb1517b |
+| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean on the models as released (`dv/murphi` unchanged since 0ce274a), with the same state counts in every run (54,298 to 1,512,025 message-model states, 27.5 and 5.7 million pipeline states); on an idle machine every run took under five minutes (pipe in 79 s to 147 s), while on the busy machine at release msg_cap took 1,002 s and pipe 581 s with two threads each; `make faults` fails all 27 fault runs as it must | pass (idle machine) | `make model`, `make faults` | 0ce274a (models), run again at 933d0a7 |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
 the figures of every layout run (Place and route).
@@ -394,10 +397,11 @@ Verification limits
   and handing `sb_way_state` sets in place of lines would add ports.
 - CI misses the specification's half hour on eight cores. The clean-clone
   run at 3b81d05 took 33.9 minutes, and coverage, the longest step, took
-  33.4 minutes and 102 of the run's 202 minutes of CPU time. That CPU time
-  is about 101 minutes on two cores, inside the 115 minutes after which
-  `.ci/run` stops `make ci` but with a margin of only 14 minutes, and a
-  two-core run has not been made (see CI times).
+  33.4 minutes and 102 of the run's 202 minutes of CPU time. The run at
+  83ca3cf, beside two layouts, took 37.3 minutes and 207 minutes of CPU
+  time. That is about 104 minutes on two cores, inside the 115 minutes
+  after which `.ci/run` stops `make ci` but with a margin of about ten
+  minutes, and a two-core run has not been made (see CI times).
 
 Targets and sign-off
 
