@@ -414,34 +414,22 @@ Targets and sign-off
   reaches the miss capacity at about 1e-3 per cache and mix. The long runs
   report the largest number of misses in flight and every lost grant slot
   by cause, so such a run would show it.
-- The short QPC stream with 30% writes and 15% misses whose lines all
-  sit in one data bank (test_capacity.test_qpc_one_bank_writes) is
-  refused in 692 of its cycles and stays in the known-issues list. With
-  every request reading that bank, the bank is idle only in the cycles
-  the write queue takes or asks for, so the Architecture (RAMs) states
-  this case as outside the throughput target. The test expects zero.
-- Timing: the QPC engine alone, with the queue sizing, the outstanding
-  manager split and the lock-record match together, meets 3.0 ns on the
-  layout estimate (+18 ps at 530eb42) but its netlist before buffering
-  misses by 1,799 ps. Its worst paths are now logic depth in the write
-  queue's drain choice, from the queue's stage valid and from the
-  scrubber's stage into the registered candidate index (depth 46 and 40),
-  which is still to be pipelined (`doc/timing.rst`, Retry and write queue
-  sizing). Before the queue sizing, at b350b69, the engine met the estimate
-  by 37 ps with -1,416 ps on its netlist.
-  The release engine's select no longer reaches the line RAM's address or
-  the release RAM's enable, and the S3 command no longer reaches the
-  outstanding manager's registers through the payload RAM's address net.
-  What is left in those units is the release requester into the release
-  RAM's write address, whose last 3.1 ns are two unbuffered macro nets, the
-  select into its own PID register behind the payload RAM's address net,
-  and the S3 command into the payload RAM's write enable (-738 ps), whose
-  logic is mostly the S3 resolution. The groups from S3 into the data banks
-  and the write queue, and from S4 into the retry queue, remain
-  (`doc/timing.rst`, Line RAM read and release RAM enable). The whole
-  design at 36326b6 meets the estimate by 43 ps, and its netlist misses by
-  3,658 ps on the release RAM's write address, whose second macro net
-  synthesis drives with an AOI21x1 (4.5 ns).
+- Timing: every engine meets 3.0 ns on the layout estimate, and the whole
+  design at fea90f7 by only 5 ps, but the netlists before buffering miss:
+  the whole design by 1,358 ps, the QPC engine alone by 1,449 ps
+  (119cbfb), and CQC, SRQC, MPT and MTT by 227 ps to 478 ps. The worst
+  paths end on the address and enable nets of large RAMs, which synthesis
+  leaves unbuffered: the QPC S3 control word into the write queue's first
+  RAM read address and into a data bank's address, the write queue's
+  valids into its second RAM's read address, and the pipe tail and the
+  retry queue into the response router's RAM write enable and address
+  (`doc/timing.rst`, Figures at release). The S3 path into a data bank's
+  address had two attempts and is a miss. The S3 command no longer reaches
+  the payload RAM's write enable, which meets the netlist clock with 219 ps
+  to spare (-884 ps at 4ccd266): the RAM is written at the pool's next PID
+  whenever a PID is free and the request at S3 or the offered bind is a
+  write, and the retry queue's bind slot comes from its side select
+  register (`doc/timing.rst`, Payload RAM write enable).
 - Place and route: every unit is laid out alone, the QPC engine by its
   units at release size and CQC, SRQC, MPT and MTT whole at the reduced
   size. Two units miss, each after one run. The QPC tag pipeline with its
@@ -489,25 +477,29 @@ Targets and sign-off
   congestion and MPT's detailed routing had not converged after 26 minutes.
   A simulation ended by the kernel's out-of-memory killer is reported by the
   make include as a wall-clock time-out, because both end with status 137.
-- Since b350b69 the outstanding manager's line RAM and payload RAM read in
-  every cycle, and the router writes the release RAM at every accept, taken
-  or not, so that the release engine's select and close reach only the
-  addresses of those macros. This costs dynamic power (in QPC up to 2,048
-  bits of line RAM, 2,304 bits of payload RAM and a 2,060-bit release RAM
-  word a cycle), which has not been estimated.
-- The proof of M070 (`make -C dv/formal/mutants M070`) had grown to between
-  620 and 1,000 s since the router's S5 bank keeps its own ring (0a9ea8c).
-  The router's pairs are now built with a response of the tag, the status
-  and one data byte, and M070 passed in 126 s on a loaded machine (M087 in
-  80 s, M088 in 116 s). The argument that one byte stands for any width is
-  given in `dv/mutants/README.rst` (Equivalence proofs). A proof's limit is
-  still 1,800 s.
+- Several RAMs are read or written in cycles that need no access, to keep
+  selects off their enable nets. The outstanding manager's line RAM and
+  payload RAM read in every cycle, the router writes the release RAM at
+  every accept, taken or not, both RAMs of each data write queue read in
+  every cycle, and the payload RAM is written at the pool's next PID for
+  every write at S3 or offered bind while a PID is free, whether or not
+  the request takes the PID. This costs dynamic power (in QPC up to 2,048
+  bits of line RAM, 2,304 bits of payload RAM read and as many written,
+  and a 2,060-bit release RAM word a cycle), which has not been
+  estimated.
+- The mutant proofs of the response router (M070, M087, M088) are built
+  with a response of the tag, the status and one data byte, because with
+  the full width M070 took up to 1,000 s. The argument that one byte stands
+  for any width is given in `dv/mutants/README.rst` (Equivalence proofs),
+  and is not itself proved.
 - The message model (`make model`) is cut into seven configurations that
   leave out combinations of events (Protocol models, What the models leave
   out). It does not model flush all, range invalidates, tag errors, or
   double-bit errors in locked lines or dirty victims.
-  On a loaded machine the pipeline model has run past its five-minute limit
-  (479 s); it took 147 s on the release commit.
+  On a busy machine `msg_cap` and the pipeline model run past the
+  five-minute limit of `make model` (1,002 s and 581 s with two threads
+  each at release), so `TIME_LIMIT` has to be raised there. On an idle
+  machine every run ends within it.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
   the lock table against a model of the tag array's lock rules, not against
@@ -520,8 +512,16 @@ Targets and sign-off
   decides within 15 minutes. Liveness is not checked.
 - Mutants M004 and M024 (reset values of two tag pipeline registers) are
   waived as equivalent by an argument from the RTL, not by a proof.
-- Since the tag pipeline split, the settled-pair proof of M040 builds the
-  whole tag pipeline with its two new modules and took about 9 minutes on
-  a loaded machine, against about 1 minute before.
+- The settled-pair proof of M040 builds the whole tag pipeline with its
+  modules, and its time depends on the machine's load (90 s in the CI run
+  at 83ca3cf, up to about 9 minutes on a loaded machine).
+- The error record, when one cache reports several errors in one cycle,
+  keeps the lowest source and sets OVERFLOW. The register description
+  covers several caches at once but not this case, and no test checks it.
+- Two internal grant rules of the RTL are wider than the Interface states,
+  and neither can be seen at the ports: every maintenance request is
+  exempt from the retry-slot check (the maintenance engine never enters the
+  retry queue), and a forced unlock is also held for room in the unlock
+  stage.
 - The SECDED codec has six lines that can take a planted fault; two were
   drawn.
