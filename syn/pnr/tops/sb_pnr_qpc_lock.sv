@@ -3,7 +3,7 @@ module sb_pnr_qpc_lock
   import sb_pkg::*;
 #(
     localparam  cfg_t        CFG         = sb_pkg::CfgQpc,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits     = $clog2(CFG.ways)
 ) (
     input logic clk_i,

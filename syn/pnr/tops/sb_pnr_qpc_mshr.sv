@@ -6,7 +6,7 @@ module sb_pnr_qpc_mshr
     localparam int unsigned NumPids = CFG.pids,
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes),
+    localparam int unsigned LineIdxBits = line_index_bits(CFG),
     localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned SlotBits = $clog2(CFG.wb_slots)
 ) (
@@ -32,6 +32,8 @@ module sb_pnr_qpc_mshr
     input logic                        cmd_keep_wake_i,
     input logic      [   LineBits-1:0] cmd_data_i,
     input logic      [  LineBytes-1:0] cmd_mask_i,
+    input logic                        pay_wr_valid_i,
+    input logic      [   PidWidth-1:0] pay_wr_pid_i,
     output logic                      inst_valid_o,
     input  logic                      inst_ready_i,
     output logic [   LineIdxBits-1:0] inst_line_o,

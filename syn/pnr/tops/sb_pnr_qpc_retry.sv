@@ -6,7 +6,7 @@ module sb_pnr_qpc_retry
     localparam int unsigned WayBits = $clog2(CFG.ways),
     localparam int unsigned LineBits = CFG.line_bytes * 8,
     localparam int unsigned LineBytes = CFG.line_bytes,
-    localparam int unsigned LineIdxBits = IndexWidth - $clog2(CFG.line_bytes / CFG.entry_bytes)
+    localparam int unsigned LineIdxBits = line_index_bits(CFG)
 ) (
     input logic clk_i,
     input logic rst_ni,

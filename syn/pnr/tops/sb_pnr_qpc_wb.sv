@@ -5,8 +5,7 @@ module sb_pnr_qpc_wb #(
     localparam int unsigned  SlotBits    = (CFG.wb_slots > 1) ? $clog2(CFG.wb_slots) : 1,
     localparam int unsigned  LineBits    = CFG.line_bytes * 8,
     localparam int unsigned  LineBeats   = CFG.line_bytes / sb_pkg::AxiBeatBytes,
-    localparam int unsigned  OffsetBits  = $clog2(CFG.line_bytes / CFG.entry_bytes),
-    localparam int unsigned  LineIdxBits = sb_pkg::IndexWidth - OffsetBits,
+    localparam int unsigned  LineIdxBits = sb_pkg::line_index_bits(CFG),
     localparam int unsigned  WayBits     = $clog2(CFG.ways)
 ) (
     input  logic                                             clk_i,
