@@ -96,7 +96,7 @@ issues.
 | `dv/murphi/` | protocol models (`make model`) |
 | `dv/gate/` | the gate-level test and simulation models of the platform's macros |
 | `doc/` | interface, architecture, registers, design review, protocol models, test plan, timing |
-| `syn/` | constraints and synthesis RAM mapping, and in `syn/pnr/` the layout settings, constraints and reduced engine tops |
+| `syn/` | constraints and synthesis RAM mapping, and in `syn/pnr/` the layout settings, constraints and the layout tops of the reduced engines and of the QPC and MTT units |
 | `sw/include/` | register header |
 | `tools/` | everything that names the team's simulator, synthesis, router and equivalence tools |
 
@@ -447,6 +447,12 @@ Targets and sign-off
   refused the layout. Its routed netlist was still proved equal to its
   RTL. A second run of each, with the reference taken from a register and
   with the macros kept apart, was not made.
+- Every layout predates the last RTL changes of the release (the retry
+  queue's bind slot, the payload RAM's early write and the shared offer
+  register, from 6b9ace2 to fea90f7). They touch the outstanding manager
+  and the retry queue of every engine, and no unit was laid out again after
+  them, so the layout rows of the QPC outstanding manager and retry queue
+  and of the four reduced engines are of the RTL before them.
 - The QPC front end passes by 28 ps, with its pins on M4 to M7 and a die
   328 um wide. Its worst path, from `retry_free_i` through the arbiter and
   the grant select to `grant_mask_o`, spends 1,171 ps of the 1,200 ps that
