@@ -1894,12 +1894,15 @@ What was not run
 * The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
   were not laid out at their released sizes, and QPC at its released size
   only by units, of which the lock table, the write-back buffer, the retry
-  queue, the data write queue, the response router and the outstanding
-  manager were run to the end of the layout, and the front end, which
-  misses setup. The tag pipeline with its arrays (7fec6e8) and MTT's
+  queue, the data write queue, the response router, the outstanding
+  manager and the front end pass. The tag pipeline with its arrays
+  (7fec6e8) and MTT's
   outstanding manager at its 128 PIDs (81f25a7) were laid out, but the
   router left violations in both, so neither has sign-off figures (QPC tag
   and MTT MSHR above).
+* No unit was laid out again after the last RTL changes of the release
+  (6b9ace2 to fea90f7), which touch the outstanding manager and the retry
+  queue of every engine.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
