@@ -185,7 +185,8 @@ last clean-clone run, at 83ca3cf with an empty HOME, shared its eight-core
 machine with two layouts (six threads) and, for its first ten minutes, the
 whole-design synthesis. Its coverage step failed on a line of the outstanding
 manager's unit testbench that Verilator's parser refuses and the simulator
-takes, so `make coverage` was run again alone after the fix (03855b3). The
+takes, so `make coverage` was run again alone after the fix (03855b3), where it
+passed in 25.0 minutes and 85 minutes of CPU time. The
 run at 3b81d05 shared the machine with the full-length targets (one
 process) only.
 
@@ -318,8 +319,8 @@ the share of writes.
 | Cover points of the test plan | reported | 69 cover points, 100% of bins | pass | `make test` | CI run at 83ca3cf |
 | Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M064, M065, M066, M070, M087, M088), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at 83ca3cf |
 | Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S4 by 1-induction and abc pdr, three cover tasks), 3.7 minutes of wall time and 6.7 of CPU time | pass | `make formal` | CI run at 83ca3cf |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | COVLINES | COVRES | `make coverage` | CI run at 83ca3cf |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | COVBINS | COVBINSRES | `make coverage` | CI run at 83ca3cf |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.6% (2,887 of 2,900), branches 93.9% (14,868 of 15,837), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | 03855b3 (run alone after the CI run's coverage step failed, see CI times) |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | 03855b3 |
 | CI run on eight cores | under 30 minutes | 37.3 minutes of wall time and 207 of CPU time, on a machine that also ran two layouts and, for its first ten minutes, the whole-design synthesis; the coverage step failed on a unit testbench line that Verilator's parser refused, fixed in 03855b3, after which `make coverage` was run again alone (see CI times) | miss | `bash .ci/run` | 83ca3cf |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +5 ps / -1,358 ps (the netlist's worst path is the QPC S3 control word to the write queue's first RAM read address, over its 45-macro net); 1,822,504 cells, 225,404 registers, 10.5 GB peak | pass / miss | `make synth` | fea90f7 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +75 ps / -1,449 ps (the write queue's second RAM read address); the payload RAM's write enable meets the netlist clock by 219 ps (-884 ps at 4ccd266) | pass / miss | `make synth-engine ENGINE=qpc` | 119cbfb |
