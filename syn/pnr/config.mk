@@ -74,6 +74,16 @@ export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
 
+# Full macro halos for MTT's outstanding manager
+# Without -use_full_halo the macro placer may narrow a macro's halo, and it
+# set some of the unit's 17 register files side by side (0.3 um apart in one
+# pair), where the detailed router left 2,426 violations on M4. The placer's
+# arguments are therefore given in full, so that every side keeps its 10 um.
+PNR_RTLMP_ARGS_mtt_mshr = -halo_width 10 -halo_height 10 -target_util $(PLACE_DENSITY) -use_full_halo
+ifneq ($(PNR_RTLMP_ARGS_$(PNR_UNIT)),)
+export RTLMP_ARGS = $(PNR_RTLMP_ARGS_$(PNR_UNIT))
+endif
+
 # The platform has no GDS of the register files, so they stay empty in the
 # merged GDS like the fakerams
 export GDS_ALLOW_EMPTY = fake(ram|regfile).*
