@@ -32,6 +32,8 @@ module sb_pnr_mtt_mshr
     input logic                        cmd_keep_wake_i,
     input logic      [   LineBits-1:0] cmd_data_i,
     input logic      [  LineBytes-1:0] cmd_mask_i,
+    input logic                        pay_wr_valid_i,
+    input logic      [   PidWidth-1:0] pay_wr_pid_i,
     output logic                      inst_valid_o,
     input  logic                      inst_ready_i,
     output logic [   LineIdxBits-1:0] inst_line_o,
