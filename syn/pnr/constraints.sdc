@@ -13,7 +13,23 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # ps in the reduced QPC engine). The port delays are therefore taken against
 # the clock at one register's clock pin. Once the tree is built, that gives
 # each corner its own insertion delay, and none while the clock is ideal.
-set reference_pin [lindex [all_registers -clock_pins] 0]
+#
+# The timer counts macros among the registers too, and in the QPC tag unit the
+# first clock pin it listed was a RAM macro's, about 400 ps earlier on the tree
+# than most registers. We therefore take the first clock pin that does not
+# belong to a memory. In every unit whose first pin was already a register's,
+# that is the same pin as before.
+set reference_pin ""
+foreach clock_pin [all_registers -clock_pins] {
+  if {![get_property [get_cells -of_objects $clock_pin] is_memory]} {
+    set reference_pin $clock_pin
+    break
+  }
+}
+if {$reference_pin eq ""} {
+  error "constraints.sdc: no register outside the macros to take the port delays from"
+}
+puts "reference_pin: [get_full_name $reference_pin]"
 
 # Inputs
 # The neighbouring registers launch from the reference. The maximum leaves
