@@ -1213,7 +1213,13 @@ tree. With the reference pin each corner gets its own insertion delay once
 the tree is built, and before the tree the clock is ideal, as in synthesis.
 The reference is the first register that the timer lists, so a port is off
 from a register of its own unit by the skew between the two, as any path
-between two registers is.
+between two registers is. The timer counts RAM and register file macros
+among the registers, and their clock pins can see the edge several hundred
+ps before the flops do (QPC tag, below), so the constraints skip the clock
+pins of memories and take the first one left. In a unit whose first listed
+pin was already a flop's this is the same pin as before. For QPC retry,
+synthesis at 05a9c7a showed the router's reader taking
+``u_unit.bind_hole_q``, as the recorded run did.
 
 We first gave the ports a virtual clock whose source latency the router set
 from the tree, the earliest arrival at any corner as early latency and the
