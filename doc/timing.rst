@@ -1315,6 +1315,7 @@ QPC MSHR    QPC unit, release size  2fd0ef4  166,875  68      36,139.6    177,06
 QPC front   QPC unit, release size  1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss     601
 QPC front   QPC unit, release size  9b85681  60,821   0       5,761.1     98,530 of 98,530    0      +27.9     +37.3    +594.9    +38.3    equal        pass     1,331
 QPC tag     QPC unit, release size  7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss     5,831
+QPC tag     QPC unit, release size  05a9c7a  -        80      -           not extracted       329    -         -        -         -        see below    miss     2,396
 MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss     6,515
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
@@ -1556,6 +1557,25 @@ run. The router again names pins hemmed in by obstructions or supply wires
 (most of them at x = 298 um). The unit misses on routing and on
 setup. A second run with another core setting would not mend the setup
 paths above, which belong to the RTL, and there was no time for one.
+
+The second run, at 05a9c7a, took the reference pin from the first register
+that is not a memory (see above). Synthesis gave the same netlist as at
+7fec6e8, and the reference became the row select of bank 0
+(``u_array.g_bank[0].u_bank.g_macros.rd_row_q``). The tree reached the
+registers and macros between 731 ps and 1,105 ps. After the clock tree,
+setup repair left -1,404 ps at WC with 15,994 endpoints short, the worst
+now at ``u_scrubber.push_data_o``, and hold repair found 7,636 endpoints
+and finished with 21,560 buffers, well inside its limit. After global
+routing setup stood at -707 ps (``ecc_data_valid_o``, 8,690 endpoints) and
+hold repair added 20,920 buffers for 3,355 endpoints, so the hold buffers
+fell from 142,496 to 42,480 and the setup miss shrank by about 390 ps. The
+detailed router completed this time but left 329 violations (151 metal
+spacing and 81 shorts on M4 among them), again at pins hemmed in by
+obstructions or supply wires near x = 298 um, and the final report refused
+to extract parasitics from a layout with 80 shorts. There are therefore no
+sign-off slacks. The flow took 2,396 s and peaked at 6.2 GB in global
+routing. The unit still misses on routing and on setup, and the routing
+faults at x = 298 um do not depend on the port constraints.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
