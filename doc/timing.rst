@@ -1317,6 +1317,7 @@ QPC front   QPC unit, release size  9b85681  60,821   0       5,761.1     98,530
 QPC tag     QPC unit, release size  7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss     5,831
 QPC tag     QPC unit, release size  05a9c7a  -        80      -           not extracted       329    -         -        -         -        see below    miss     2,396
 MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss     6,515
+MTT MSHR    MTT unit, release size  1398cd7  -        17      -           not all routed      1,760  -         -        -         -        not run      miss     2,941
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1480,6 +1481,27 @@ wrote before the final report, was proved equal to its RTL in 498 s
 (``make pnr-equiv``, run by hand because ``make pnr-unit`` stops when the
 flow fails), with the 17 macros compared at their pins and a peak of
 5.7 GB.
+
+The second run, at 1398cd7, gave the macro placer ``-use_full_halo``
+(``syn/pnr/config.mk``), so that every side of a register file keeps its
+10 um halo. The outstanding manager had meanwhile gained the payload write
+ports (``pay_wr_valid_i``, ``pay_wr_pid_i``), so its top was written again
+and synthesis gave 190,591 cells, 28 more than before. The macro placer
+took 556 s instead of 26 minutes and set the 17 register files along the
+bottom edge and the two side edges, at least 20 um apart. Timing again
+closed before routing (tree 254 ps to 578 ps, +145 ps and +114 ps of setup
+at WC after the clock tree and after global routing, 1,502 and 4,151 hold
+buffers), but global routing ended with 14,228 gcell edges over their
+capacity. The detailed router left 1,760 violations (591 metal spacing on
+M4 and 329 dead ends among them) and unrouted nets, and the flow stopped
+there after 2,941 s, with a peak of 6.0 GB in detailed routing. Most of the
+violations now sit at the pin edges of three register files, two on the
+bottom edge (x = 222 um to 263 um) and one on the right edge (x = 381 um,
+y = 72 um to 106 um), where the router again names pins hemmed in by
+obstructions or supply wires. So the spacing between the macros was not
+the cause. Access to the register files' pins beside the die edge and the
+supply wires is the next thing to look at, and the equivalence check was
+not run on this run.
 
 QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
 ``sb_pipe_tail`` and the way state ``sb_way_state``) together with the
