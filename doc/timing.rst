@@ -1315,7 +1315,7 @@ QPC MSHR    QPC unit, release size  2fd0ef4  166,875  68      36,139.6    177,06
 QPC front   QPC unit, release size  1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss     601
 QPC front   QPC unit, release size  9b85681  60,821   0       5,761.1     98,530 of 98,530    0      +27.9     +37.3    +594.9    +38.3    equal        pass     1,331
 QPC tag     QPC unit, release size  7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss     5,831
-QPC tag     QPC unit, release size  05a9c7a  -        80      -           not extracted       329    -         -        -         -        see below    miss     2,396
+QPC tag     QPC unit, release size  05a9c7a  -        80      -           not extracted       329    -         -        -         -        equal        miss     2,396
 MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss     6,515
 MTT MSHR    MTT unit, release size  1398cd7  -        17      -           not all routed      1,760  -         -        -         -        not run      miss     2,941
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
@@ -1596,8 +1596,12 @@ spacing and 81 shorts on M4 among them), again at pins hemmed in by
 obstructions or supply wires near x = 298 um, and the final report refused
 to extract parasitics from a layout with 80 shorts. There are therefore no
 sign-off slacks. The flow took 2,396 s and peaked at 6.2 GB in global
-routing. The unit still misses on routing and on setup, and the routing
-faults at x = 298 um do not depend on the port constraints.
+routing. The flow wrote its routed netlist before the final report, and
+``make pnr-equiv``, run by hand, proved it equal to its RTL in 740 s with
+the 80 macros compared at their pins (peak 5.4 GB). The check reads the
+netlist, so the shorts of the layout are outside it. The unit still misses
+on routing and on setup, and the routing faults at x = 298 um do not depend
+on the port constraints.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
