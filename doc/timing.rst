@@ -1213,7 +1213,13 @@ tree. With the reference pin each corner gets its own insertion delay once
 the tree is built, and before the tree the clock is ideal, as in synthesis.
 The reference is the first register that the timer lists, so a port is off
 from a register of its own unit by the skew between the two, as any path
-between two registers is.
+between two registers is. The timer counts RAM and register file macros
+among the registers, and their clock pins can see the edge several hundred
+ps before the flops do (QPC tag, below), so the constraints skip the clock
+pins of memories and take the first one left. In a unit whose first listed
+pin was already a flop's this is the same pin as before. For QPC retry,
+synthesis at 05a9c7a showed the router's reader taking
+``u_unit.bind_hole_q``, as the recorded run did.
 
 We first gave the ports a virtual clock whose source latency the router set
 from the tree, the earliest arrival at any corner as early latency and the
@@ -1309,7 +1315,9 @@ QPC MSHR    QPC unit, release size  2fd0ef4  166,875  68      36,139.6    177,06
 QPC front   QPC unit, release size  1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss     601
 QPC front   QPC unit, release size  9b85681  60,821   0       5,761.1     98,530 of 98,530    0      +27.9     +37.3    +594.9    +38.3    equal        pass     1,331
 QPC tag     QPC unit, release size  7fec6e8  -        80      -           not all routed      336    -         -        -         -        not run      miss     5,831
+QPC tag     QPC unit, release size  05a9c7a  -        80      -           not extracted       329    -         -        -         -        equal        miss     2,396
 MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not closed          2,426  -         -        -         -        equal        miss     6,515
+MTT MSHR    MTT unit, release size  1398cd7  -        17      -           not all routed      1,760  -         -        -         -        not run      miss     2,941
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The QPC units are laid out through tops that instance the unit with
@@ -1474,6 +1482,27 @@ wrote before the final report, was proved equal to its RTL in 498 s
 flow fails), with the 17 macros compared at their pins and a peak of
 5.7 GB.
 
+The second run, at 1398cd7, gave the macro placer ``-use_full_halo``
+(``syn/pnr/config.mk``), so that every side of a register file keeps its
+10 um halo. The outstanding manager had meanwhile gained the payload write
+ports (``pay_wr_valid_i``, ``pay_wr_pid_i``), so its top was written again
+and synthesis gave 190,591 cells, 28 more than before. The macro placer
+took 556 s instead of 26 minutes and set the 17 register files along the
+bottom edge and the two side edges, at least 20 um apart. Timing again
+closed before routing (tree 254 ps to 578 ps, +145 ps and +114 ps of setup
+at WC after the clock tree and after global routing, 1,502 and 4,151 hold
+buffers), but global routing ended with 14,228 gcell edges over their
+capacity. The detailed router left 1,760 violations (591 metal spacing on
+M4 and 329 dead ends among them) and unrouted nets, and the flow stopped
+there after 2,941 s, with a peak of 6.0 GB in detailed routing. Most of the
+violations now sit at the pin edges of three register files, two on the
+bottom edge (x = 222 um to 263 um) and one on the right edge (x = 381 um,
+y = 72 um to 106 um), where the router again names pins hemmed in by
+obstructions or supply wires. So the spacing between the macros was not
+the cause. Access to the register files' pins beside the die edge and the
+supply wires is the next thing to look at, and the equivalence check was
+not run on this run.
+
 QPC tag is the tag pipeline ``sb_tag_pipe`` (with ``sb_s3_resolve``,
 ``sb_pipe_tail`` and the way state ``sb_way_state``) together with the
 array wrapper ``sb_array``, the replacement ``sb_replace`` and the
@@ -1550,6 +1579,29 @@ run. The router again names pins hemmed in by obstructions or supply wires
 (most of them at x = 298 um). The unit misses on routing and on
 setup. A second run with another core setting would not mend the setup
 paths above, which belong to the RTL, and there was no time for one.
+
+The second run, at 05a9c7a, took the reference pin from the first register
+that is not a memory (see above). Synthesis gave the same netlist as at
+7fec6e8, and the reference became the row select of bank 0
+(``u_array.g_bank[0].u_bank.g_macros.rd_row_q``). The tree reached the
+registers and macros between 731 ps and 1,105 ps. After the clock tree,
+setup repair left -1,404 ps at WC with 15,994 endpoints short, the worst
+now at ``u_scrubber.push_data_o``, and hold repair found 7,636 endpoints
+and finished with 21,560 buffers, well inside its limit. After global
+routing setup stood at -707 ps (``ecc_data_valid_o``, 8,690 endpoints) and
+hold repair added 20,920 buffers for 3,355 endpoints, so the hold buffers
+fell from 142,496 to 42,480 and the setup miss shrank by about 390 ps. The
+detailed router completed this time but left 329 violations (151 metal
+spacing and 81 shorts on M4 among them), again at pins hemmed in by
+obstructions or supply wires near x = 298 um, and the final report refused
+to extract parasitics from a layout with 80 shorts. There are therefore no
+sign-off slacks. The flow took 2,396 s and peaked at 6.2 GB in global
+routing. The flow wrote its routed netlist before the final report, and
+``make pnr-equiv``, run by hand, proved it equal to its RTL in 740 s with
+the 80 macros compared at their pins (peak 5.4 GB). The check reads the
+netlist, so the shorts of the layout are outside it. The unit still misses
+on routing and on setup, and the routing faults at x = 298 um do not depend
+on the port constraints.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
