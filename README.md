@@ -279,8 +279,9 @@ configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
 `qpc_wb`, `qpc_dwq`, `qpc_retry`, `qpc_lock` or `qpc_tag`, the last the tag
 pipeline with its arrays, replacement and scrubber). MTT's outstanding
 manager is laid out the same way at its 128 PIDs (`mtt_mshr`). The port
-delays are taken against the clock at the first clock pin of a register or
-macro that the timer lists, so that a unit's ports see the same clock tree
+delays are taken against the clock at the first register's clock pin
+that the timer lists and that is not a memory's, so that a unit's ports see
+the same clock tree
 as its neighbours would inside `sb_top`. Every unit is signed off at two
 corners, setup at WC and hold at BC, and its routed netlist is checked
 against its RTL by the equivalence checker. The gate-level test runs
@@ -327,7 +328,7 @@ the share of writes.
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units: CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size; CQC and SRQC (911f81f), MPT (bba3e4e) and MTT (933d0a7) whole at the reduced size from the present tops, which connect the maintenance outputs; the QPC lock table and write-back buffer (0104491), data write queue and response router (e450eaa), outstanding manager (2fd0ef4), retry queue (933d0a7) and front end (9b85681) at release size. Worst setup slack at WC +27.9 ps (QPC front end), worst hold slack at BC +17.4 ps (CQC and SRQC). Miss for 2 units, one run each: the QPC tag pipeline with its arrays, replacement and scrubber (7fec6e8) stopped in detailed routing with 336 violations, after -1,093 ps of setup at WC in global routing, and was not checked for equivalence; MTT's outstanding manager at 128 PIDs (81f25a7) was left with 2,426 router violations beside macros placed too close, and its routed netlist was proved equal. Earlier runs that missed and were run again (QPC front end at 1a57c01, QPC retry queue at 0104491 and e450eaa, CQC at 933d0a7 and MPT at 911f81f on the 40% core) are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units: CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size; CQC and SRQC (911f81f), MPT (bba3e4e) and MTT (933d0a7) whole at the reduced size from the present tops, which connect the maintenance outputs; the QPC lock table and write-back buffer (0104491), data write queue and response router (e450eaa), outstanding manager (2fd0ef4), retry queue (933d0a7) and front end (9b85681) at release size. Worst setup slack at WC +27.9 ps (QPC front end), worst hold slack at BC +17.4 ps (CQC and SRQC). Miss for 2 units after two runs each: the QPC tag pipeline with its arrays, replacement and scrubber, best at 05a9c7a (reference pin moved off the memories), 329 router violations and the final extraction refused, setup at WC -707 ps after global routing, routed netlist proved equal (first run at 7fec6e8: 336 violations, -1,093 ps); MTT's outstanding manager at 128 PIDs, best at 1398cd7 (full macro halos), 1,760 router violations and nets unrouted, setup at WC +114 ps after global routing (first run at 81f25a7: 2,426 violations, routed netlist proved equal). Earlier runs that missed and were run again (QPC front end at 1a57c01, QPC retry queue at 0104491 and e450eaa, CQC at 933d0a7 and MPT at 911f81f on the 40% core) are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (CQC at 724f4d1, SRQC, MPT and QPC at fb1517b, MTT at 724f4d1), in 3.6 to 6.9 GiB of memory; 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | nine runs clean on the models as released (`dv/murphi` unchanged since 0ce274a), with the same state counts in every run (54,298 to 1,512,025 message-model states, 27.5 and 5.7 million pipeline states); on an idle machine every run took under five minutes (pipe in 79 s to 147 s), while on the busy machine at release msg_cap took 1,002 s and pipe 581 s with two threads each; `make faults` fails all 27 fault runs as it must | pass (idle machine) | `make model`, `make faults` | 0ce274a (models), run again at 933d0a7 |
 
@@ -433,21 +434,24 @@ Targets and sign-off
   register (`doc/timing.rst`, Payload RAM write enable).
 - Place and route: every unit is laid out alone, the QPC engine by its
   units at release size and CQC, SRQC, MPT and MTT whole at the reduced
-  size. Two units miss, each after one run. The QPC tag pipeline with its
-  arrays, replacement and scrubber (72 macros on an 885 um die) stopped in
-  detailed routing with 336 violations and nets unrouted. After global
-  routing its setup at WC was -1,093 ps, on a path from a data bank's row
-  select through the SECDED decode to `retry_resolve_keep_o`, and after the
-  clock tree the S3 path from the lock records to a data bank's address,
-  the engine's known netlist miss, was at -1,094 ps. Its reference pin is
-  a macro's clock pin, about 400 ps earlier on the tree than most
-  registers, so its inputs took 142,496 hold buffers. MTT's outstanding
-  manager at its 128 PIDs closed timing up to global routing, but the
-  router left 2,426 violations where the macro placer had put register
-  files closer together than their halos, and the flow's extraction
-  refused the layout. Its routed netlist was still proved equal to its
-  RTL. A second run of each, with the reference taken from a register and
-  with the macros kept apart, was not made.
+  size. Two units miss after two runs each. The QPC tag pipeline with its
+  arrays, replacement and scrubber (72 fakerams and 8 register files on an
+  885 um die) first stopped in detailed routing with 336 violations, with
+  setup at WC at -1,093 ps after global routing and 142,496 hold buffers,
+  because its port delays were referred to a macro's clock pin about 400 ps
+  early on the tree. The constraints now take the first register's clock
+  pin that is not a memory's (05a9c7a). In the second run hold took 42,480
+  buffers and setup after global routing was -707 ps, on RTL paths such as
+  a data bank's row select through the SECDED decode to the scrubber's push
+  data, but the router left 329 violations and the final extraction
+  refused the layout. Its routed netlist was proved equal to its RTL.
+  MTT's outstanding manager at its 128 PIDs closes timing up to global
+  routing (+114 ps) in both runs, but the router left 2,426 violations in
+  the first and, with the macro halos kept on every side, 1,760 violations
+  and unrouted nets in the second. They sit at the pin edges of three
+  register files near the die edge, where the router names pins hemmed in
+  by obstructions or supply wires, so the cause is pin access, not the
+  macros' spacing.
 - Every layout predates the last RTL changes of the release (the retry
   queue's bind slot, the payload RAM's early write and the shared offer
   register, from 6b9ace2 to fea90f7). They touch the outstanding manager
@@ -462,7 +466,8 @@ Targets and sign-off
   RTL change. The reduced QPC engine, laid out whole under the earlier
   constraints, missed setup at WC by 558 ps and hold at BC by 398 ps, and
   was not run again. The reference register is the first that the timer
-  lists, not one chosen for its place on the tree, so a port is off from
+  lists (memories skipped since 05a9c7a), not one chosen for its place on
+  the tree, so a port is off from
   the unit's registers by up to the tree's skew (266 ps in the write-back
   buffer). No unit was run inside `sb_top`, so the wires between units are
   not timed. The gate-level test takes one engine netlist at a time, so no
