@@ -1952,9 +1952,9 @@ What was not run
   outstanding manager at its 128 PIDs (81f25a7) were laid out, but the
   router left violations in both, so neither has sign-off figures (QPC tag
   and MTT MSHR above).
-* No unit was laid out again after the last RTL changes of the release
-  (6b9ace2 to fea90f7), which touch the outstanding manager and the retry
-  queue of every engine.
+* No unit that passes was laid out again after the last RTL changes of
+  the release (6b9ace2 to fea90f7), which touch the outstanding manager and
+  the retry queue of every engine.
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.

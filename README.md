@@ -452,12 +452,13 @@ Targets and sign-off
   register files near the die edge, where the router names pins hemmed in
   by obstructions or supply wires, so the cause is pin access, not the
   macros' spacing.
-- Every layout predates the last RTL changes of the release (the retry
-  queue's bind slot, the payload RAM's early write and the shared offer
-  register, from 6b9ace2 to fea90f7). They touch the outstanding manager
-  and the retry queue of every engine, and no unit was laid out again after
-  them, so the layout rows of the QPC outstanding manager and retry queue
-  and of the four reduced engines are of the RTL before them.
+- Every layout that passes predates the last RTL changes of the release
+  (the retry queue's bind slot, the payload RAM's early write and the
+  shared offer register, from 6b9ace2 to fea90f7). They touch the
+  outstanding manager and the retry queue of every engine, so the layout
+  rows of the QPC outstanding manager and retry queue and of the four
+  reduced engines are of the RTL before them. Only the second runs of the
+  QPC tag pipeline and MTT's outstanding manager have the release RTL.
 - The QPC front end passes by 28 ps, with its pins on M4 to M7 and a die
   328 um wide. Its worst path, from `retry_free_i` through the arbiter and
   the grant select to `grant_mask_o`, spends 1,171 ps of the 1,200 ps that
