@@ -1947,11 +1947,10 @@ What was not run
   were not laid out at their released sizes, and QPC at its released size
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router, the outstanding
-  manager and the front end pass. The tag pipeline with its arrays
-  (7fec6e8) and MTT's
-  outstanding manager at its 128 PIDs (81f25a7) were laid out, but the
-  router left violations in both, so neither has sign-off figures (QPC tag
-  and MTT MSHR above).
+  manager and the front end pass. The tag pipeline with its arrays and
+  MTT's outstanding manager at its 128 PIDs were laid out twice each, and
+  the router left violations in all four runs, so neither has sign-off
+  figures (QPC tag and MTT MSHR above).
 * No unit that passes was laid out again after the last RTL changes of
   the release (6b9ace2 to fea90f7), which touch the outstanding manager and
   the retry queue of every engine.
