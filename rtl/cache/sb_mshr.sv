@@ -476,10 +476,12 @@ module sb_mshr
   assign spill_rd_status_o = rsp_status[pid_index(spill_pid_q, NumPids)];
 
   // Payload RAM
-  payload_t payload_wr_data;
+  payload_t                payload_wr_data;
+  logic [PidIndexBits-1:0] pay_wr_index;
 
   assign payload_wr_data.mask = cmd_mask_i;
   assign payload_wr_data.data = cmd_data_i;
+  assign pay_wr_index         = PidIndexBits'(pid_index(pay_wr_pid_i, NumPids));
 
   sb_ram_1r1w #(
       .DEPTH(NumPids),
@@ -487,7 +489,7 @@ module sb_mshr
   ) u_payload_ram (
       .clk_i    (clk_i),
       .wr_en_i  (pay_wr_valid_i),
-      .wr_addr_i(PidIndexBits'(pid_index(pay_wr_pid_i, NumPids))),
+      .wr_addr_i(pay_wr_index),
       .wr_data_i(payload_wr_data),
       .rd_en_i  (1'b1),
       .rd_addr_i(PidIndexBits'(pid_index(payload_rd_pid, NumPids))),
@@ -978,10 +980,6 @@ module sb_mshr
 
   // Payload writes: every new write entry is written, and any other write
   // lands on a PID that is free or is being taken by this command
-  logic [PidIndexBits-1:0] pay_wr_index;
-
-  assign pay_wr_index = PidIndexBits'(pid_index(pay_wr_pid_i, NumPids));
-
   a_payload_write_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_new_entry && is_write(cmd_ctl_i.op) |-> pay_wr_valid_i && pay_wr_pid_i == cmd_pid_i);
