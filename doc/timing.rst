@@ -37,7 +37,9 @@ Figures at release
 ------------------
 
 The RTL of release 1.0 is that of fea90f7. The commits after it change
-documents, comments and layout settings only.
+documents, layout settings and tops, a unit testbench line, and in
+560ad4c the payload RAM's write index, now computed once for the RAM and
+its assertion with the same expression.
 
 ===================================  =======  ================================================================
 Run                                  Commit   Result

@@ -293,8 +293,9 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The RTL of release 1.0 is
-that of fea90f7, and 83ca3cf and 03855b3 have the same RTL, so their rows
-are of the released design; a row at an older commit is named as such. "CI
+that of fea90f7 but for 560ad4c, which computes the payload RAM's write
+index once for the RAM and its assertion (the same expression). 83ca3cf and
+03855b3 have the RTL of fea90f7, so their rows are of the released design; a row at an older commit is named as such. "CI
 run" is the clean-clone `bash .ci/run` with an empty HOME (see CI times).
 The specification's targets are in `doc/interface.rst`. The throughput mix
 with 30% writes is our own addition, because the specification does not fix
