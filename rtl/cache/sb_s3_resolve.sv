@@ -34,6 +34,8 @@ module sb_s3_resolve
     input  logic                       pid_above_reserve_i,
     input  logic                       victim_valid_i,
     input  logic                       victim_dirty_i,
+    // The victim way holds a hit at S4 or S5 that may still refetch
+    input  logic                       victim_young_i,
     input  logic                       wb_free_i,
     // Lock records of the requester
     input  logic                       lock_record_i,
@@ -146,6 +148,13 @@ module sb_s3_resolve
 
   assign pid_ok = is_prefetch ? pid_above_reserve_i : pid_avail_i;
 
+  // A victim is not taken yet when its write-back has no slot, or when a
+  // hit still at S4 or S5 may refetch its way. Such a hit's replay would
+  // otherwise be installed behind a later miss to the same line.
+  logic victim_wait;
+
+  assign victim_wait = victim_young_i || (victim_dirty_i && !wb_free_i);
+
   always_comb begin
     early_o     = 1'b0;
     hit_o       = 1'b0;
@@ -191,7 +200,7 @@ module sb_s3_resolve
       retry_o = !is_prefetch && !pid_ok;
       drop_o  = is_prefetch;
     end else if (ctl_i.wake) begin
-      miss_o = victim_valid_i && !(victim_dirty_i && !wb_free_i);
+      miss_o = victim_valid_i && !victim_wait;
       park_o = !miss_o;
     end else if (|usable_match) begin
       hit_o  = !is_prefetch;
@@ -218,13 +227,13 @@ module sb_s3_resolve
       // is in flight may yet be poisoned, and its later requests must then
       // find the slot at S3, so it keeps the retry path.
       claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid_i
-          && !(victim_dirty_i && !wb_free_i);
+          && !victim_wait;
       retry_o = !is_prefetch && !claim_o;
       drop_o = is_prefetch;
     end else if (!victim_valid_i) begin
       park_o = !is_prefetch;
       drop_o = is_prefetch;
-    end else if (victim_dirty_i && !wb_free_i) begin
+    end else if (victim_wait) begin
       retry_o    = !is_prefetch;
       retry_wb_o = !is_prefetch;
       drop_o     = is_prefetch;

@@ -593,10 +593,11 @@ module sb_tag_pipe
   logic            s3_line_ready;
 
   // A hit at S4 or S5 that may still refetch drops its way at S5, so the way
-  // is not written back from S3 yet. If the hit's own or earlier writes left
-  // it dirty, the host copy is still current after a refetch. A miss then
-  // waits in the retry queue and maintenance is answered "again", as when no
-  // slot is free.
+  // is neither written back nor taken as a victim from S3 yet. A dirty line
+  // would leave the host copy current after the refetch, and a clean one
+  // would let a later miss install the line ahead of the refetch. A miss
+  // then waits in the retry queue, a woken head parks again, and
+  // maintenance is answered "again", as when no slot is free.
   logic            s3_way_young;
 
   sb_s3_resolve #(
@@ -618,6 +619,7 @@ module sb_tag_pipe
       .pid_above_reserve_i(pid_above_reserve_i),
       .victim_valid_i     (repl_victim_valid_i),
       .victim_dirty_i     (s3_victim_dirty),
+      .victim_young_i     (s3_way_young),
       .wb_free_i          (wb_free_i && !s3_way_young && s3_line_ready),
       .lock_record_i      (lock_record_i),
       .lock_owner_i       (lock_owner_i),
