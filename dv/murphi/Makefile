@@ -40,7 +40,7 @@ FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UN
           msg_cap-FIX_WB_READ_SEES_OLD_CHAIN \
           msg_berr-FIX_POISON_WAITERS_AT_B pipe-FIX_S3_COMPARE pipe_r1-FIX_RETRY_S5 \
           pipe-FIX_REPLAY_OLDER pipe-FIX_REPLAY_RESOLVES_AT_S5 pipe-FIX_REFETCH_BEHIND \
-          pipe_warm-FIX_LATE_PUSH_SLOT pipe-FIX_DROP_USABLE pipe-FIX_YOUNG_WAY \
+          pipe_warm-FIX_LATE_PUSH_SLOT pipe-FIX_DROP_USABLE pipe-FIX_YOUNG_WAY pipe_warm-FIX_YOUNG_VICTIM \
           pipe-FIX_PICK_SEES_INSTALL pipe-FIX_PROBE_AFTER_EDGE pipe-FIX_DRAIN_HOLD \
           msg_own-FIX_OWN_LEAVES_FIRST msg_own-FIX_OWNER_JOINS \
           msg_own-FIX_UNLOCK_WAITS_OWN \

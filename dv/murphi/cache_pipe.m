@@ -25,6 +25,7 @@ const
   FIX_LATE_PUSH_SLOT: true;
   FIX_DROP_USABLE: true;
   FIX_YOUNG_WAY: true;
+  FIX_YOUNG_VICTIM: true;
   FIX_PICK_SEES_INSTALL: true;
   FIX_PROBE_AFTER_EDGE: true;
   FIX_DRAIN_HOLD: true;
@@ -362,7 +363,11 @@ begin
   rq := S3Retry();
   -- the victim is the lowest invalid way, else any way that is not pending
   evict := wayState[vw] != W_PEND;
-  young := FIX_YOUNG_WAY & wayState[vw] = W_DIRTY & Young(vw);
+  -- a candidate's way is no victim while the candidate may still refetch:
+  -- dirty, its write-back would carry the error; clean, a later miss would
+  -- install the line ahead of the candidate's replay
+  young := (FIX_YOUNG_WAY & wayState[vw] = W_DIRTY & Young(vw))
+           | (FIX_YOUNG_VICTIM & wayState[vw] = W_CLEAN & Young(vw));
   s3.tagWr := false;
   s3.dataWr := false;
   s3.victim := false;
@@ -442,8 +447,8 @@ begin
       waitq[nwait] := p;
       nwait := nwait + 1;
       wakeInFlight := false;
-    elsif wayState[vw] = W_DIRTY & (wb.busy | young) then
-      -- a dirty way that a candidate at S4 or S5 may drop is never written back
+    elsif (wayState[vw] = W_DIRTY & wb.busy) | young then
+      -- a way that a candidate at S4 or S5 may drop is not taken yet
       if s3.woken then
         -- no slot for the victim: back to the wait queue
         s3.kind := K_PARK;
