@@ -960,6 +960,43 @@ QPC counter and its MTT drops on the MTT counter. The error record takes
 four ECC sources per cache (request tag and data, scrub tag and data) next
 to the fill and write-back sources.
 
+Way partitioning
+~~~~~~~~~~~~~~~~
+
+Every request carries its function in ``ctl_t.func``, so the retry queue
+and the outstanding manager's table keep it with the rest of the request.
+The CSR block holds the 64 WAY_MASK registers in flops and sends each
+engine the 64 four-bit masks of its cache (``way_mask_i`` of ``sb_cache``).
+The front end's grant carries no mask. S1 reads the mask of the granted
+request's function, a 64-to-1 select of four bits, and registers it into S2
+and then S3 beside the control word, so S3 and the bank pick at S2 see it
+from a register. A replay or a woken miss goes through the same S1, which
+is what makes the mask current at every grant.
+
+``sb_replace`` takes the mask and the held ways of the set and gives two
+victims: one among the evictable ways in the mask, and the fallback one
+among every evictable way that is not held. Both use the same PLRU bits.
+``sb_s3_resolve`` uses the first, or the fallback when no way of the mask
+is evictable, fill-pending or held, and parks when neither exists. A
+prefetch uses the first only. The S2 bank pick counts a free way as certain
+only when it is an invalid way in the mask.
+
+The held ways are one bit per way in ``sb_way_state``, beside the line
+state, so S3 reads them with its set's row. The wait queue (``sb_mshr_wait``)
+keeps for every PID the ways its parked miss waits for (four bits, written
+at the S3 that parks it) and the way it holds. An install (``close_valid_i``
+with its set and way) picks the first parked PID after the last one picked
+that waits for that way in that set, marks the way held and wakes only that
+PID. Its S3 clears the hold. If it did not take the way, the clear wakes the
+set's misses that wait for the way, as the install would have.
+
+Each engine sends the CSR block at most one counted hit per cycle, with its
+function, from S5 (``func_hit_valid_o``, ``func_hit_func_o``). The CSR block
+registers it and adds one to the counter of that function in the next
+cycle, one incrementer per cache, so the counters lag the hit by three
+cycles. The 320 counters are flops. The read select over them and the masks
+is registered in the APB setup phase, so the access phase reads a flop.
+
 Budgets
 -------
 

@@ -18,7 +18,8 @@ document and the register map in the Registers document.
 Build status
 ------------
 
-Release 1.0 of the block contains every feature on this page.
+Release 1.0 of the block contains every feature on this page but way
+partitioning, which release 1.1 adds.
 
 =============================================  ====================================
 Feature                                        Specified in
@@ -32,6 +33,7 @@ Prefetcher and doorbell port                   Prefetcher
 Maintenance engine                             Maintenance
 ECC and scrubber                               ECC and scrubber
 Event counters                                 Counters, error records and interrupts
+Way partitioning, per-function hit counters    Way partitioning, Counters
 =============================================  ====================================
 
 Tests that fail against the released RTL for a known reason are listed, with
@@ -103,6 +105,7 @@ Port            Dir    Width     Meaning
 ``db_valid_i``  in     1         doorbell hint valid
 ``db_ready_o``  out    1         hint accepted (it may still be dropped)
 ``db_qpn_i``    in     24        QP number, used as the QPC index
+``db_func_i``   in     6         PCIe function of the hint
 ==============  =====  ========  ============================================
 
 AXI4 host master (ID 10 bits, address 64 bits, data 512 bits)
@@ -169,6 +172,7 @@ Client request ``X_req_t``
 ==========  ==========================  =============================================
 Field       Bits                        Meaning
 ==========  ==========================  =============================================
+``func``    ``[E+E/8+41:E+E/8+36]``     PCIe function of the requester, 0 to 63
 ``op``      ``[E+E/8+35:E+E/8+32]``     opcode, ``op_e``
 ``index``   ``[E+E/8+31:E+E/8+8]``      entry index in the table
 ``tag``     ``[E+E/8+7:E+E/8]``         returned unchanged in the response
@@ -526,6 +530,103 @@ installed, unlocked or invalidated.
 A clean victim is dropped. A dirty victim is written back, and its line is
 read from the write-back buffer until the B response returns.
 
+A way whose line a hit at S4 or S5 may still refetch (see ECC and
+scrubber) is not taken as a victim until that hit has left S5. A miss whose
+victim it would be goes to the retry queue, or parks again if it was woken,
+so a later miss never installs the line ahead of the refetch.
+
+Way partitioning
+----------------
+
+The driver can split the four ways of every cache among the NIC's 64 PCIe
+functions, so that one function streaming misses cannot evict the lines of
+another. Every client request, write-unlock, translation request and
+doorbell hint carries the function of its requester in ``func``. Each
+function has a 4-bit way mask per cache in its WAY_MASK register, and every
+mask resets to all four ways, which is the replacement above.
+
+Only allocation looks at the mask. Hits, merges, chains behind locks and
+write-back buffer reads find a line in any way, whatever the mask. A miss,
+a miss that claims its way and a prefetch choose their victim among the
+ways that are evictable (as in Replacement) and in the mask: the
+lowest-numbered invalid way in the mask if there is one, otherwise the tree
+PLRU walk, which follows each bit unless the side it points to holds no
+such way. An invalid way outside the mask is not taken. A line left in a way
+outside its function's mask, after the driver narrowed the mask, stays and
+hits until a function allowed in that way evicts it, or maintenance drops
+it.
+
+When no way of the mask is evictable:
+
+* if a way of the mask is fill-pending, or held for a parked miss (below),
+  the miss parks in its set's wait queue as before,
+* otherwise every way of the mask is locked, poisoned, awaiting a
+  write-back's B or lost, and none of them may free without a driver
+  action or the end of a lock. The miss then takes an evictable way outside
+  its mask, chosen as in Replacement, and parks only if the set has none.
+  This fallback is the one case in which a function allocates outside its
+  mask.
+* a prefetch with no evictable way in its mask is dropped and counted as a
+  prefetch drop. Prefetches never use the fallback.
+
+Maintenance requests have no function. They never allocate, and their
+``func`` is ignored.
+
+The function of a request inside the block:
+
+* a translation gives its function to every MPT and MTT read of its walk,
+  directory lines included,
+* a QPC prefetch takes the function of its doorbell hint,
+* an MTT next-line prefetch takes the function of the read that triggered
+  it.
+
+The mask is looked up from the function at every grant, whether the
+request is new, replayed from the retry queue or a woken parked miss. A
+request granted two or more cycles after the APB write that changed a mask
+uses the new mask, and one granted earlier may use either. Widening a mask
+therefore helps misses already parked or in the retry queue at their next
+grant, and narrowing it never moves a line.
+
+A WAY_MASK write that would leave any cache's field zero is refused with
+PSLVERR and changes nothing, so every function can always allocate.
+
+Wake-ups and the held way
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A parked miss remembers the ways it waits for: its mask at its last S3, or
+all four ways if it parked under the fallback. An install in its set wakes
+it only if the installed way is one of those. When an install completes in
+a set with parked misses that wait for that way, the way is held for one of
+them, chosen round-robin over the PIDs, and only that one is woken. Until
+the woken miss reaches S3, no other miss, claim or prefetch takes the way,
+while hits to the installed line still hit. At its S3 the hold ends, and
+the woken miss takes the way unless a hit locked it meanwhile or its
+current mask has another evictable way that the PLRU prefers. A hold that
+ends without the way being taken wakes the misses parked on the set that
+wait for that way, as the install would have. A held way counts like a
+fill-pending way for the choice between parking and the fallback, since
+either its install or the end of its hold will wake the misses parked on
+it. An unlock,
+the end of a write-back's mark or an invalidate in the set wakes every miss
+parked on it, as before.
+
+For example, functions A and C both have QPC mask 0x1, so they share way 0
+of every set. A's miss to set 9 parks because way 0 is fill-pending for C.
+When C's fill installs way 0, the way is held for A's miss, so C's next miss
+to set 9, even if granted a cycle earlier, parks behind it instead of taking
+way 0 again.
+
+Holds go round-robin over the cache's PIDs, each to the first PID after
+the one last chosen, in any set, that waits for the installed way. While
+the misses parked on one set are the only parked misses of the cache, a
+parked miss is therefore woken within as many installs of the ways it
+waits for as there are misses parked on its set, itself included. Holds in
+other sets move the round-robin order, so with several sets parked the
+wait has no fixed bound in installs. It ends all the same unless installs
+in other sets are timed against it, and ``make targets`` reports the
+longest wait seen. An install whose way a hit locks before the woken miss
+reaches S3 does not count toward the bound.
+
 Where requests meet
 -------------------
 
@@ -775,6 +876,24 @@ Note that the same holds with every PID of QPC chained behind one lock,
 which is the case F2 exists for. Without the separate lane the unlock would
 sit in the retry queue behind requests that wait for it.
 
+Way masks add three things to the argument, and none of them closes a
+cycle. First, a miss whose mask has no evictable way parks only while a way
+of its mask is fill-pending, and that fill completes because the host
+answers. If no way of its mask is fill-pending, the fallback lets it take
+any evictable way of the set, exactly as without masks, so a locked,
+poisoned or lost way never makes a function wait longer than it would wait
+with the reset masks. Second, a held way is held only until the S3 of the
+one miss it was held for, and that miss is a woken parked miss, which the
+front end grants ahead of new requests (F4). So a hold ends in
+finite time and at most delays other misses of the set. Third, a parked
+miss waits for the installs of its own ways, or of any way under the
+fallback, and an unlock or an invalidate in its set still wakes it, so it
+is woken by every event that can give it a way. The step above "a way of a
+full set becomes evictable when a fill there completes or a lock there is
+released" therefore holds for the ways of each miss's mask, with the
+fallback covering the case where only a lock release or a driver action
+could free them.
+
 Errors
 ------
 
@@ -893,6 +1012,7 @@ Request ``xl_req_t`` and response ``xl_rsp_t``
 ===============  =============  =================================================
 Field            Bits           Meaning
 ===============  =============  =================================================
+``func``         ``[169:164]``  PCIe function of the requester, 0 to 63
 ``tag``          ``[163:156]``  returned unchanged
 ``key``          ``[155:124]``  memory key, ``key[31:8]`` is the MPT index
 ``pd``           ``[123:100]``  protection domain of the requester
@@ -1005,21 +1125,23 @@ The prefetcher fetches lines the pipelines are about to use. It never
 produces a response and never changes an entry, so the only things a test
 can see are extra host reads, the hits they cause and the drop counter.
 
-* A doorbell hint is a QP number. ``db_ready_o`` is high in every cycle out
-  of reset. The hint enters an eight-entry queue and is dropped if the queue
-  is full. Each queued hint becomes an OP_PREFETCH of that QPC index from
-  requester 7.
+* A doorbell hint is a QP number and a function. ``db_ready_o`` is high in
+  every cycle out of reset. The hint enters an eight-entry queue and is
+  dropped if the queue is full. Each queued hint becomes an OP_PREFETCH of
+  that QPC index from requester 7, with the hint's function.
 * For MTT the prefetcher watches the line of every read granted at the MTT
   cache, from clients and from the translation unit, and keeps the last four
   distinct lines seen. An access to line ``k`` while line ``k-1`` is among
   them can queue a prefetch of line ``k+1``. The prefetcher skips lines it has
   queued lately and offers an MTT prefetch only after a cycle in which no other
   requester asked for MTT, so that it takes no grant slot from the clients.
+  The prefetch carries the function of the read of line ``k``.
 
 A prefetch is resolved at S3 like a request. It does nothing if its index is
 out of range, or the line is present, locked, being fetched or in the
 write-back buffer. Otherwise it is a miss that needs a PID outside the
-reserve (more free PIDs than the PID reserve register), an evictable way and,
+reserve (more free PIDs than the PID reserve register), an evictable way in
+its function's mask (see Way partitioning) and,
 for a dirty victim, a free write-back slot. If any of these is missing it is
 dropped and counted, and it never enters the retry queue or a wait queue. A
 fetched line is installed clean, and client requests to it that arrive
@@ -1323,6 +1445,13 @@ counts in none of the first four, also when a hit finds a double-bit error
 in a dirty line. A request that opened or joined a chain counts as a
 miss or a merge whatever status the chain ends with.
 
+Each cache also counts hits per function, in 64 counters of 32 bits that
+wrap. They count the events of the hit counter that come from a client,
+a write-unlock or the translation unit, each under the function of its
+request. Prefetches and maintenance have no function and are not counted
+there. The counters run at most eight cycles behind the events, like the
+event counters.
+
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
 line's first entry, or the set number for a tag error. Later errors only set
@@ -1341,9 +1470,9 @@ completed command.
 Throughput
 ----------
 
-With a fixed host latency of 333 cycles and client traffic only, each cache
-must accept every offered request at these loads, measured one cache at a
-time: one request per cycle for QPC, MPT and MTT and one per two cycles for
+With a fixed host latency of 333 cycles, client traffic only and the way
+masks at reset, each cache must accept every offered request at these
+loads, measured one cache at a time: one request per cycle for QPC, MPT and MTT and one per two cycles for
 CQC and SRQC, with miss rates up to 15% (30% for MTT). The figure reported
 is the number of cycles in which an offered request was refused.
 
@@ -1381,7 +1510,13 @@ For example, 98 QPC misses to distinct lines whose victims are clean,
 offered back to back with no other miss outstanding, are all granted at one
 request per cycle, however long the host takes to answer them. The capacity
 is six standard deviations or more above the mean number of misses in flight
-at the loads above. At those loads, with 30% writes and lines spread over
+at the loads above.
+
+With the ways split between functions a miss finds fewer ways, so misses
+park more often and each wake-up takes a grant slot. No target is set for
+split masks. The long throughput runs report, as measured figures, the
+refused cycles of QPC with two functions sharing the load and a two-two and
+a one-three split of the ways. At those loads, with 30% writes and lines spread over
 the banks, the data write queue also never refuses a write for room and
 never asks for an idle cycle.
 
@@ -1443,6 +1578,8 @@ ERR_RECORD, ERR_INDEX              error record: valid, overflow, kind, cache,  
 ERR_ENABLE                         error classes recorded                         all enabled
 IRQ_STATUS, IRQ_ENABLE             interrupt status (write one to clear) and      0
                                    enable per class
+WAY_MASK, x64                      way mask of each cache for each function       all ways
+FUNC_HIT, x5 x64                   hits of each function at each cache            0
 =================================  =============================================  ==============
 
 The scrubber interval, the event counters and the maintenance command queue

@@ -18,7 +18,7 @@ Map
 =======================  ===================  ======  ===============  ==========================================
 Offset                   Name                 Access  Reset            Contents
 =======================  ===================  ======  ===============  ==========================================
-0x000                    ID                   RO      0x5342_0100      block identifier and version
+0x000                    ID                   RO      0x5342_0101      block identifier and version
 0x010                    IRQ_STATUS           W1C     0x0              pending interrupt per error class
 0x014                    IRQ_ENABLE           RW      0x0              interrupt enable per error class
 0x020                    ERR_ENABLE           RW      0xF              error classes that are recorded
@@ -39,6 +39,11 @@ Offset                   Name                 Access  Reset            Contents
 0x300                    SCRUB_INTERVAL       RW      0x0              cycles between two scrubbed lines
 0x304 to 0x3FC           (reserved)           \       \                reserved, answers PSLVERR
 0x400 + 0x20 * c + 4k    COUNTER              RW      0x0              event counter ``k`` of cache ``c``
+0x4A0 to 0x7FC           (reserved)           \       \                reserved, answers PSLVERR
+0x800 + 4 * f            WAY_MASK             RW      0x000F_FFFF      way masks of function ``f``
+0x900 to 0x9FC           (reserved)           \       \                reserved, answers PSLVERR
+0xA00 + 0x100 * c + 4f   FUNC_HIT             RW      0x0              hits of function ``f`` at cache ``c``
+0xF00 to 0xFFC           (reserved)           \       \                reserved, answers PSLVERR
 =======================  ===================  ======  ===============  ==========================================
 
 The cache number ``c`` is the cache ID of the AXI port: QPC 0, CQC 1, SRQC 2,
@@ -57,7 +62,7 @@ Bits     Field      Access  Reset    Meaning
 =======  =========  ======  =======  ==========================================
 31:16    MAGIC      RO      0x5342   the letters "SB"
 15:8     MAJOR      RO      1        major version
-7:0      MINOR      RO      0        minor version
+7:0      MINOR      RO      1        minor version
 =======  =========  ======  =======  ==========================================
 
 Tables
@@ -164,9 +169,12 @@ is empty, fills the record. ``irq_o`` is a level, high while any IRQ_STATUS
 bit is set together with its IRQ_ENABLE bit.
 
 The record keeps the first error after it was last cleared. A later error
-only sets OVERFLOW. When errors from several caches arrive in one cycle and
-the record is empty, the lowest-numbered cache is recorded and OVERFLOW is
-set as well. Writing 1 to VALID empties the record and clears OVERFLOW, and
+only sets OVERFLOW. When several errors arrive in one cycle and the record
+is empty, the lowest-numbered cache is recorded and OVERFLOW is set as
+well. Several errors of one cache in one cycle are ordered by their source
+in the cache: fill, write-back, tag ECC of a request, data ECC of a
+request, tag ECC of the scrubber, data ECC of the scrubber. The first of
+them is recorded and OVERFLOW is set. Writing 1 to VALID empties the record and clears OVERFLOW, and
 an error in the same cycle as that write is recorded. KIND, CACHE and
 ERR_INDEX keep their last values after the clear, so software should read
 them only while VALID is set.
@@ -273,6 +281,44 @@ written value, and an event of the same cycle is then not counted. Counters
 run a few cycles behind the events (eight at most), so software that needs
 exact figures reads them while the cache is idle. For example, the MTT
 merge counter is at 0x400 + 0x20 * 4 + 0x08 = 0x488.
+
+Way masks
+---------
+
+Each of the 64 PCIe functions has a register of way masks, one 4-bit field
+per cache. Bit ``w`` of a field allows the function's misses at that cache
+to allocate way ``w``. The interface specification (Way partitioning) gives
+the rules, including the fallback outside the mask when every way of the
+mask is locked, poisoned or lost.
+
+WAY_MASK (0x800 + 4 * f)
+
+=======  =========  ======  =======  ==========================================
+Bits     Field      Access  Reset    Meaning
+=======  =========  ======  =======  ==========================================
+19:16    MTT        RW      0xF      ways of MTT
+15:12    MPT        RW      0xF      ways of MPT
+11:8     SRQC       RW      0xF      ways of SRQC
+7:4      CQC        RW      0xF      ways of CQC
+3:0      QPC        RW      0xF      ways of QPC
+=======  =========  ======  =======  ==========================================
+
+A write that leaves any of the five fields zero is refused with PSLVERR and
+changes nothing, so every function keeps at least one way in every cache.
+Bits 31:20 are reserved. A request granted two or more cycles after the
+write uses the new masks. For example, to give function 5 ways 2 and 3 of
+QPC and leave it every way elsewhere, write 0x000F_FFFC to 0x814.
+
+Per-function hit counters
+-------------------------
+
+FUNC_HIT (0xA00 + 0x100 * c + 4 * f) counts the hits of function ``f`` at
+cache ``c``, as the interface specification defines them (Counters, error
+records and interrupts). Each is a 32-bit counter that wraps, and a write
+sets it to the written value, so an event of the same cycle is then not
+counted. Like the event counters, they run at most eight cycles behind the
+events. For example, the MTT hits of function 63 are at 0xA00 + 0x400 +
+0xFC = 0xEFC.
 
 Maintenance
 -----------

@@ -16,6 +16,10 @@ package sb_pkg;
   localparam int unsigned CacheIdWidth = 3;
   localparam int unsigned WeightWidth = 4;
 
+  // PCIe functions of the NIC: 0 is the physical function
+  localparam int unsigned NumFunctions = 64;
+  localparam int unsigned FuncWidth = 6;
+
   // Host port
   localparam int unsigned AxiAddrWidth = 64;
   localparam int unsigned AxiDataWidth = 512;
@@ -234,6 +238,7 @@ package sb_pkg;
 
   // Client requests and responses
   typedef struct packed {
+    logic [FuncWidth-1:0]               func;
     op_e                                op;
     logic [IndexWidth-1:0]              index;
     logic [TagWidth-1:0]                tag;
@@ -248,6 +253,7 @@ package sb_pkg;
   } qpc_rsp_t;
 
   typedef struct packed {
+    logic [FuncWidth-1:0]               func;
     op_e                                op;
     logic [IndexWidth-1:0]              index;
     logic [TagWidth-1:0]                tag;
@@ -262,6 +268,7 @@ package sb_pkg;
   } cqc_rsp_t;
 
   typedef struct packed {
+    logic [FuncWidth-1:0]               func;
     op_e                                op;
     logic [IndexWidth-1:0]              index;
     logic [TagWidth-1:0]                tag;
@@ -276,6 +283,7 @@ package sb_pkg;
   } srqc_rsp_t;
 
   typedef struct packed {
+    logic [FuncWidth-1:0]               func;
     op_e                                op;
     logic [IndexWidth-1:0]              index;
     logic [TagWidth-1:0]                tag;
@@ -290,6 +298,7 @@ package sb_pkg;
   } mpt_rsp_t;
 
   typedef struct packed {
+    logic [FuncWidth-1:0]               func;
     op_e                                op;
     logic [IndexWidth-1:0]              index;
     logic [TagWidth-1:0]                tag;
@@ -316,6 +325,7 @@ package sb_pkg;
   } xl_status_e;
 
   typedef struct packed {
+    logic [FuncWidth-1:0]   func;
     logic [TagWidth-1:0]    tag;
     logic [31:0]            key;
     logic [23:0]            pd;
@@ -334,6 +344,7 @@ package sb_pkg;
   typedef struct packed {
     op_e                         op;
     logic [RequesterWidth-1:0]   requester;
+    logic [FuncWidth-1:0]        func;
     logic [TagWidth-1:0]         tag;
     logic [IndexWidth-1:0]       index;
     logic                        replay;
