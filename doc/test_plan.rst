@@ -471,7 +471,7 @@ test_random          test_random_mix_locks_long_hold         locks held 20 to 30
 test_targets         (three tests)                           the targets, below
 test_targets_long    (three tests)                           the targets at full length, ``make targets`` only, below
 test_capacity        (six tests)                             short QPC capacity cases, under Targets below
-test_protocol_cases  (eleven tests)                          the protocol models' counterexamples, below
+test_protocol_cases  (twelve tests)                          the protocol models' counterexamples, below
 test_checkers        (four tests)                            faults planted in the testbench's own host memory and
                                                              monitor (flipped fill data, lost write data, a B that never
                                                              comes, a forgotten request), each test marked as expected to
@@ -646,6 +646,15 @@ In model_lock_resp the other client's write waits behind the lock
 (Interface, Locks), so it is answered after the write-unlock, and a later
 read returns the unlock's data with the write's bytes over it.
 
+In model_refetch_victim client 0 reads a clean QPC line whose data holds a
+double-bit error (X), then writes another line of the set (W), and client 1
+writes the first line (Y), in back-to-back grants. The fills of the other
+three ways of the set are held, so W reaches S3 in X's S4 cycle with X's way
+as its only possible victim. The test reads the tag pipeline's S3 and S4
+signals to show that it reached this cycle. On the RTL from before a
+candidate's clean way was kept from being a victim, W took the way and X was
+answered with Y's entry.
+
 =========================  ==============================================================  ======================
 Counterexample             Test                                                            Status
 =========================  ==============================================================  ======================
@@ -679,6 +688,10 @@ model_inv_wb_open          test_model_inv_wb_open: the invalidate checked incomp
                            write-backs' data and the host checked (QPC, CQC)
 model_dbe_replay           none                                                            no test
 model_dbe_s3               test_ecc.test_double_bit_clean_request_behind                   pass
+model_refetch_victim       test_model_refetch_victim: X, W and Y granted back to back on   pass
+                           a QPC set whose other three ways wait for held fills, W's S3
+                           seen by probe in X's S4 with X's way the only evictable one,
+                           X answered the host's entry and Y and a later read Y's
 =========================  ==============================================================  ======================
 
 Unit testbenches

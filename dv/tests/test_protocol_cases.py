@@ -3,13 +3,19 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from counters import read_counters
-from ecc_inject import Injector
+from ecc_inject import DATA_LAYOUT, Injector, granules
+from ecc_scenarios import ERR_ECC_DOUBLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, settle_and_check
 from maint_driver import MaintDriver, invalidate_with_probe
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, unlock_on_response
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_READ, OP_READ_LOCK, OP_WRITE, ST_HOST_ERR, ST_LOCK_ERR, \
-    ST_OK, ST_POISONED
+    ST_OK, ST_POISONED, merge_entry
+from test_bank_decisions import holds
+from test_ecc import expect_refetch, make_resident, pick
+from test_ecc_design import hold_other_ways
+from test_review_cases import host_entry
 
 # Cycles after a chain's close before its line is read from the bank
 SETTLE = 40
@@ -477,3 +483,105 @@ async def test_model_inv_wb_open(dut):
         assert later.status == ST_OK and later.rsp_data == second_value
         assert len([r for r in env.fill_log if r.cache == cache and r.line == line]) == 2
     await env.final_check()
+
+
+class RefetchBeside:
+    """Cycles in which a hit that may refetch is at S4 and a request of its set is at S3, and what S3 saw."""
+
+    def __init__(self, env, cache, set_index):
+        self.env = env
+        self.pipe = getattr(env.dut, f"u_{cache}").u_cache.u_tag_pipe
+        self.set_index = set_index
+        self.candidate = []
+        self.beside = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        pipe = self.pipe
+        while True:
+            await FallingEdge(self.env.dut.clk_i)
+
+            # Sampled mid-cycle, after the edge that logged the cycle before
+            cycle = self.env.cycle + 1
+            if not (int(pipe.s4_valid.value) and int(pipe.s4_refetch.value)
+                    and int(pipe.s4_set.value) == self.set_index):
+                continue
+            way = int(pipe.s4_way.value)
+            self.candidate.append((cycle, way))
+            if int(pipe.s3_valid_q.value) and int(pipe.s3_set.value) == self.set_index:
+                self.beside.append((cycle, way, int(pipe.repl_evictable_o.value),
+                                    int(pipe.repl_victim_valid_i.value), int(pipe.repl_victim_way_i.value),
+                                    int(pipe.retry_push_valid_o.value)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+@cocotb.test()
+async def test_model_refetch_victim(dut):
+    """A miss in the S4 cycle of a clean hit that refetches cannot take its way and let a later write pass it."""
+    env, inject = await ecc_bring_up(dut, "test_model_refetch_victim", seed=92, read_latency=(30, 80),
+                                     write_latency=(30, 80))
+    rng = random.Random(92)
+    cache = "qpc"
+    cfg = CONFIGS[cache]
+    set_index = 96
+    target = await make_resident(env, cache, set_index, 1, dirty=False, rng=rng)
+    index = target << cfg.offset_bits
+    assert holds(inject, cache, target, 0), f"line {target:#x} is not in way 0 of set {set_index}"
+
+    # Ways 1 to 3 wait for fills, so way 0 is the only victim
+    held = await hold_other_ways(env, cache, set_index)
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+    env.model[cache].ecc_refetch(target)
+
+    # Expected entries from the host copy, before any of the three is granted
+    before = host_entry(env, cache, index)
+    written = random_entry(rng, cache)
+    while written == before:
+        written = random_entry(rng, cache)
+    after = merge_entry(cfg, before, written, full_mask(cache))
+    log_start = len(env.fill_log)
+
+    def describe(entry):
+        named = {before: "the host's entry", after: "Y's entry"}
+        return named.get(entry, f"entry {entry:#x}")
+
+    # X, W and Y in back-to-back grants
+    watch = RefetchBeside(env, cache, set_index)
+    start = env.cycle + 4
+    first = env.read(cache, 0, index, not_before=start)
+    miss = env.write(cache, 0, env.index_of(cache, set_index, 5), random_entry(rng, cache), full_mask(cache),
+                     not_before=start + 1)
+    second = env.write(cache, 1, index, written, full_mask(cache), not_before=start + 2)
+    await env.wait_done(held + [first, miss, second], 3000, "X, W and Y")
+    watch.stop()
+    grants = [p.grant for p in (first, miss, second)]
+    assert grants == [grants[0], grants[0] + 1, grants[0] + 2], f"X, W and Y granted in cycles {grants}"
+
+    # W at S3 in X's S4 cycle, with X's way the only one it could take
+    assert (first.grant + 4, 0) in watch.candidate, \
+        f"X granted in cycle {first.grant} was not a refetch candidate of way 0 at S4: {watch.candidate}"
+    seen = [entry for entry in watch.beside if entry[0] == miss.grant + 3]
+    assert seen, f"W granted in cycle {miss.grant} did not reach S3 beside X at S4: {watch.beside}"
+    _, way, evictable, victim_valid, victim_way, pushed = seen[0]
+    assert evictable == 1 << way and victim_valid and victim_way == way, \
+        f"at W's S3 the evictable ways were {evictable:04b} and the victim {victim_way} (valid {victim_valid}), " \
+        f"not X's way {way} alone"
+    dut._log.info(f"W at S3 beside X: {'pushed into the retry queue' if pushed else 'no retry push'}")
+
+    # Order of line 0 is X, then Y
+    expect_refetch(env, cache, target, log_start, [first], "X")
+    assert first.rsp_data == before, f"X granted in cycle {first.grant} was answered in cycle " \
+        f"{first.rsp_cycle} with {describe(first.rsp_data)}, not the host's entry"
+    assert second.status == ST_OK and second.rsp_data == after, \
+        f"Y was answered {second.status} with {describe(second.rsp_data)}, not ST_OK with its own entry"
+    assert miss.status == ST_OK and all(p.status == ST_OK for p in held)
+    later = env.read(cache, 2, index)
+    await env.wait_done([later], 2000, "the read after Y")
+    assert later.status == ST_OK and later.rsp_data == after, \
+        f"the read after Y was answered {later.status} with {describe(later.rsp_data)}, not Y's entry"
+    await expect_record(env, cache, ERR_ECC_DOUBLE, index, overflow=0, what="X")
+    await clear_errors(env)
+    await settle_and_check(env)
