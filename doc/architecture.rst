@@ -887,9 +887,13 @@ it on a dirty one.
 
 While a candidate is at S4 or S5, its way may be dirty or locked only
 through writes and read-locks that have not taken effect, so S3 does not
-write it back (``s3_way_young``). The resolve sees no free write-back slot
-for it, so a miss or claim whose victim it is goes to the retry queue and a
-maintenance request is answered "again". In the same way, while a
+write it back (``s3_way_young``). S3 does not take it as a victim either,
+clean or dirty (``victim_young_i`` of ``sb_s3_resolve``), because a later
+miss of the candidate's line would then fetch and install the line ahead of
+the candidate's replay, which would merge behind it and return newer data
+(model_refetch_victim). A miss or claim whose victim it is goes to the retry
+queue, a woken miss parks again, and a maintenance request is answered
+"again". In the same way, while a
 read-lock hit is at S4 or S5 another client's request to its way goes to
 the retry queue instead of opening a lock chain behind a lock that may be
 given back (``lock_young_i`` of ``sb_s3_resolve``), and a forced unlock

@@ -430,6 +430,12 @@ time and expects each run to fail.
      - pipe, ``FIX_YOUNG_WAY``
      - a miss right behind a write hit that refetches takes the hit's way as
        a dirty victim and writes back the write's line with its error
+   * - Clean way of a candidate as a victim (model_refetch_victim)
+     - pipe_warm, ``FIX_YOUNG_VICTIM``
+     - a miss takes the clean way of a read that refetches, a later write of
+       the read's line misses and fetches, and the read's replay merges
+       behind it and returns the write's data, although the read was granted
+       first
    * - Replayed candidate resolves at S5
      - pipe, ``FIX_REPLAY_RESOLVES_AT_S5``
      - a replayed write leaves the queue at S3, refetches at S5 and is pushed
@@ -605,8 +611,10 @@ specification must carry, and the RTL must follow it.
    right behind a candidate are candidates too and refetch behind it. The
    drop invalidates the way only while it is still clean or dirty and S3 has
    not written it in that cycle, because a miss that has taken the way since
-   owns it. A dirty way with a candidate on it at S4 or S5 is not written
-   back.
+   owns it. A way with a candidate on it at S4 or S5 is neither written
+   back nor taken as a victim, whether it is clean or dirty. A miss that
+   would take it goes to the retry queue, and a woken head parks again
+   (model_refetch_victim).
 #. Write-back buffer data for a read hit is read at S3, so a B response in the
    next cycle may free the slot. A victim's data written into the slot at S4
    in the same cycle is bypassed to that read.
@@ -638,7 +646,7 @@ model_dbe_s3 is test_ecc.test_double_bit_clean_request_behind. The cases
 model_dbe_replay, model_dbe_victim, model_own_no_pid, model_own_join,
 model_own_unlock, model_unlock_port, model_poison_locked,
 model_poison_merge and model_dwq_installs have no directed test of their
-own, and neither has the open case below.
+own.
 
 .. list-table::
    :header-rows: 1
@@ -765,11 +773,12 @@ own, and neither has the open case below.
        them. The second install waits for room beyond the granted write
        (rule 16).
 
-Open counterexample
-~~~~~~~~~~~~~~~~~~~
+Refetch candidate's way as a victim
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``pipe_warm`` fails on a case that the specification as it stands allows: a
-request passes an older request of its line that has just refetched. With X
+After the bank and data-error change, ``pipe_warm`` failed on a case that
+the specification then allowed: a request passed an older request of its
+line that had just refetched. With X
 granted in cycle ``t``:
 
 * ``t``: client 0 reads line 0 (X), which is clean in way 0. ``t+1``: client
@@ -794,15 +803,13 @@ replay merges behind it all the same. The three retry slots of
 ``pipe_warm`` are needed only so that X, W and Y can be granted back to
 back.
 
-The case is a candidate for a directed test (model_refetch_victim). In the
-model it is closed by keeping a candidate's way, clean as well as dirty,
-from being taken as a victim while the candidate is at S4 or S5, as the
-Architecture (ECC) already does for a dirty way. W then goes to the retry
-queue, and Y hits way 0 as a candidate and refetches behind X. With that
-rule in a copy of the model, ``pipe_warm`` explores 2,118,912 states with no
-error and every cover hit, and ``pipe`` and ``pipe_r1`` pass with 21,152,297
-and 3,712,133 states. The rule is not in the specification, so the model
-follows the specification and the run fails.
+The case is closed by keeping a candidate's way, clean as well as dirty,
+from being taken as a victim while the candidate is at S4 or S5, which the
+Interface now states (Replacement) and rule 14 above includes. W then goes
+to the retry queue, and Y hits way 0 as a candidate and refetches behind X.
+``FIX_YOUNG_VICTIM`` switches the new half of the rule off, and
+``pipe_warm`` with it off fails on the trace above. The directed test is
+test_protocol_cases.test_model_refetch_victim.
 
 Run results
 -----------
@@ -895,8 +902,9 @@ turned up three faults of the earlier pipeline model, which are corrected:
   S1 to S5.
 
 The runs below used ``make model``'s targets for the three configurations,
-two threads each and the default ``TIME_LIMIT`` of 300 s, on the same
-8-thread machine while it was otherwise idle (load average below 1).
+two threads each and the default ``TIME_LIMIT`` of 300 s, run together on
+the same 8-thread machine, with the rule of the refetch candidate's way
+(above) in the model.
 
 .. list-table::
    :header-rows: 1
@@ -907,40 +915,43 @@ two threads each and the default ``TIME_LIMIT`` of 300 s, on the same
      - Time (s)
      - Result
    * - pipe
-     - 21,139,541
-     - 218
+     - 21,152,297
+     - 236
      - no error, every cover hit
    * - pipe_r1
      - 3,712,133
-     - 42
+     - 45
      - no error, every cover hit
    * - pipe_warm
-     - 28,175 before the error
-     - under 1
-     - counterexample (Open counterexample above)
+     - 2,118,912
+     - 22
+     - no error, every cover hit
 
-While the model was written, ``pipe`` took 254 s for the same states at a
-load average near 12, so on a busy machine it may run past the limit.
-``pipe_warm`` stops at its counterexample, so the rest of its states were
-explored only in the copy with the rule of the open case. An earlier
+Before that rule, ``pipe`` explored 21,139,541 states in 218 s on the idle
+machine and ``pipe_warm`` stopped on its counterexample after 28,175
+states. While the model was written, ``pipe`` took 254 s at a load average
+near 12, so on a busy machine it may run past the limit. An earlier
 ``pipe_warm`` with one PID, two retry slots and four requests took 387 s for
 25,734,736 states with no error and was cut down to the configuration above.
-It found neither the open case nor the failure of ``FIX_LATE_PUSH_SLOT``,
+It found neither the refetch candidate's case nor the failure of ``FIX_LATE_PUSH_SLOT``,
 because two retry slots keep the third request out of the pipeline.
 
-``make faults`` now has 34 fault runs, 11 of them on the pipeline model.
-The 11 were run on the final model with ``make`` one after another, two
+Before that rule ``make faults`` had 34 fault runs, 11 of them on the
+pipeline model. The 11 were run on the final model with ``make`` one after another, two
 threads each and the default ``TIME_LIMIT``, in 225 s of wall time on the
 idle machine. Each failed with the failure in the table above. The traces
 were read for all of them but ``FIX_REPLAY_OLDER``, whose message is the one
 it gave before the change. Six of them were read in an earlier run of the
 same switches, on a draft that differed only in the S1 write-back compare
 of the ``FIX_S3_COMPARE`` variant, and gave the same messages there.
-``pipe_warm`` fails even with every fix on, so its fault run says nothing
-until the open case is closed. In that run it stopped on the open case, and
-in an earlier run, with a different search order, on its own case after
-35,506 states. In the copy of ``pipe_warm`` with the rule of the open case,
-``FIX_LATE_PUSH_SLOT`` off fails on its own case after 833,361 states.
+Before the rule of the refetch candidate's way, ``pipe_warm`` failed even
+with every fix on, so its fault run said nothing. With the rule in the
+model, ``pipe_warm`` with ``FIX_LATE_PUSH_SLOT`` off fails on a read that
+does not return the latest write after 1,194,409 states (two threads), and
+``FIX_YOUNG_VICTIM`` off fails after 2,118,912 states on the trace of the
+section above. The traces of these two were not read step by step, only
+their messages and state counts. ``make faults`` now has 35 fault runs, 12
+of them on the pipeline model.
 
 Before the pipeline change ``make faults`` had 27 fault runs, four of them
 on the pipeline model, and each failed with the failure listed for it in

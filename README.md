@@ -426,7 +426,7 @@ the share of writes.
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
 | The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units: at the present RTL (fd0ac84 to ee40111) the QPC retry queue, data write queue, lock table, write-back buffer and response router at release size and CQC, SRQC, MPT and MTT whole at the reduced size; the QPC outstanding manager at release size (3e48146, same RTL since); CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size, whose RTL has not changed since. Worst setup slack at WC +131.2 ps (MPT), worst hold slack at BC +12.6 ps (QPC write queue). Miss for 3 units after two runs each of the present approach: the QPC tag pipeline with its arrays, replacement and scrubber at the new RTL, first stopped in detailed placement (end caps under the placement script's blockages), then 2,587 router violations at the pins of its eight register files and the final extraction refused, setup at WC -633.5 ps after global routing on a port-to-port path (`inst_line_i` to `bank_rd_o`), -188.8 ps between registers, routed netlist proved equal (ee40111); MTT's outstanding manager at 128 PIDs with its register files placed by script, 1,795 violations and nets unrouted in the first run (d606c6f), global routing over capacity in the second (a4489e4), setup at WC +111 ps after global routing in the first; the QPC front end, routed clean but setup at WC -561.3 ps (71f633a), then one short with -131 ps after global routing (24d57d8), both proved equal. The earlier runs are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at bb46980, the present RTL, in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | bb46980, 724f4d1, fb1517b |
-| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | pipeline model brought to the bank reads at S2 and the decisions at S5: `pipe` 21,139,541 states in 218 s and `pipe_r1` 3,712,133 states in 42 s without error; `pipe_warm` stops on an ordering counterexample (Known issues); the message model, unchanged, was not run again; every pipeline fault run fails as it must | miss | `make model` | merge of the model after 0119603 |
+| Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | pipeline model with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 states in 45 s and `pipe_warm` 2,118,912 states in 22 s, no error, every cover hit; the message model, unchanged, was not run again; the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before the rule | pass (pipeline model) | `make model` targets `pipe`, `pipe_r1`, `pipe_warm` | 365248c |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
 the figures of every layout run (Place and route).
@@ -621,21 +621,15 @@ Targets and sign-off
   five-minute limit of `make model` (1,002 s and 581 s with two threads
   each at release), so `TIME_LIMIT` has to be raised there. On an idle
   machine every run ends within it.
-- Open ordering fault found by the pipeline protocol model. `make model`
-  fails: its `pipe_warm` configuration finds that a read X on a clean line
-  with a double-bit error, refetched at S5, can be passed by a later write
-  Y to the same line. A miss W between them takes X's way as its victim
-  while X is still deciding at S4, so Y at S3 finds the line in no way and
-  misses, and X's replay then merges behind Y and returns Y's data,
-  although X was granted first. In the RTL's four-way sets this needs X's
-  way to be the only evictable one in the set. The rule that closes it in
-  the model (a miss may not take a way whose hit is still undecided at S4
-  or S5, clean ways included) is not in the RTL, and no directed test of
-  the case has been written yet (model_refetch_victim in the Protocol
-  models document). `pipe` and `pipe_r1` pass with the new pipeline
-  (21,139,541 and 3,712,133 states). The model also showed that the
-  release model's grant counted requests twice and never granted two client
-  requests in consecutive cycles, so the earlier `pipe` results did not
+- The pipeline protocol model found, after the bank and data-error change,
+  that a read on a clean line with a double-bit error could be passed by a
+  later write of its line when a miss between them took the read's way as
+  its victim while the read was still at S4. The RTL now keeps such a way,
+  clean or dirty, from being taken until the read has left S5, and
+  test_protocol_cases.test_model_refetch_victim reaches the case (it fails
+  on the RTL before the change). The model also showed that the release
+  model's grant counted requests twice and never granted two client
+  requests in consecutive cycles, so the release `pipe` results did not
   cover back-to-back requests.
 - The formal proofs (`make formal`) are at 4 PIDs, 2 sets, 2 ways and
   two-beat fills, not at the engines' sizes, and lock exclusion is proved for
