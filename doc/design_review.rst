@@ -11,7 +11,7 @@ tests, rows 21 to 24 from the lock tests, row 25 from a review of client
 isolation and row 26 from moving the response FIFOs into RAMs. Rows 27 to 32
 come from directed tests of double-bit tag errors beside locks and of QPC
 capacity, and rows 33 to 41 from a review of the retry queue and write queue
-sizing against the specification. Rows 42 to 51 come from a review of the
+sizing against the specification. Row 52 comes from the pipeline model. Rows 42 to 51 come from a review of the
 change that takes every data bank access from registers chosen at S2 and
 moves the decisions on a line's data errors from S4 to S5 (Architecture,
 Pipeline and RAMs). The reviewer read the requirements and the released
@@ -631,3 +631,14 @@ The message model and the pipeline model are the two protocol models of
        entries that S2's probe holds, and a held entry stays in the queue
        until S3 has read it back.
      - test_read_beside_write_queue_drain
+   * - 52
+     - A read on a clean line with a double-bit error is at S4 when a miss of
+       another line takes its way, the set's only evictable one, as a clean
+       victim. A write of the read's line then misses and fetches, and the
+       read's replay merges behind it and returns the write's data although
+       it was granted first. Found by the pipeline model (model_refetch_victim).
+     - data corruption
+     - A way with a refetch candidate at S4 or S5 is not taken as a victim,
+       clean or dirty. The miss goes to the retry queue and a woken miss
+       parks again.
+     - test_model_refetch_victim, pipeline model ``pipe_warm``
