@@ -983,7 +983,9 @@ among every evictable way that is not held. Both use the same PLRU bits.
 ``sb_s3_resolve`` uses the first, or the fallback when no way of the mask
 is evictable, fill-pending or held, and parks when neither exists. A
 prefetch uses the first only. The S2 bank pick counts a free way as certain
-only when it is an invalid way in the mask.
+only when it is an invalid way in the mask that is not held, and otherwise
+reads every dirty way of the set, in the mask or not, since the fallback
+may take one outside it.
 
 The held ways are one bit per way in ``sb_way_state``, beside the line
 state, so S3 reads them with its set's row. The wait queue (``sb_mshr_wait``)

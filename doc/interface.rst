@@ -543,7 +543,7 @@ functions, so that one function streaming misses cannot evict the lines of
 another. Every client request, write-unlock, translation request and
 doorbell hint carries the function of its requester in ``func``. Each
 function has a 4-bit way mask per cache in its WAY_MASK register, and every
-mask resets to all four ways, which is the replacement above.
+mask resets to all four ways, which gives the replacement above.
 
 Only allocation looks at the mask. Hits, merges, chains behind locks and
 write-back buffer reads find a line in any way, whatever the mask. A miss,
@@ -560,15 +560,22 @@ When no way of the mask is evictable:
 
 * if a way of the mask is fill-pending, or held for a parked miss (below),
   the miss parks in its set's wait queue as before,
-* otherwise every way of the mask is locked, poisoned, awaiting a
-  write-back's B or lost, and none of them may free without a driver
-  action or the end of a lock. The miss then takes an evictable way outside
-  its mask, chosen as in Replacement, and parks only if the set has none.
-  This fallback is the one case in which a function allocates outside its
-  mask.
+* if a way of the mask is held back only for a moment, because a hit at S4
+  or S5 may refetch it or because it is dirty and no write-back slot is
+  free, the miss goes to the retry queue, or parks again if it was woken,
+  as without masks,
+* otherwise every way of the mask is locked, poisoned, marked for a
+  write-back whose B is awaited, or lost (a fill-pending way whose tag a
+  double-bit error destroyed), and each of them frees only at the end of a
+  lock, at a B response or by a driver action. The miss then takes an
+  evictable way outside its mask that is not held, chosen as in
+  Replacement, and parks only if the set has none. This fallback is the one
+  case in which a function allocates outside its mask.
 * a prefetch with no evictable way in its mask is dropped and counted as a
   prefetch drop. Prefetches never use the fallback.
 
+A miss that claims its way follows the same rules and keeps the claimed way
+until it binds its PID, whatever happens to its mask meanwhile.
 Maintenance requests have no function. They never allocate, and their
 ``func`` is ignored.
 
@@ -582,33 +589,45 @@ The function of a request inside the block:
 
 The mask is looked up from the function at every grant, whether the
 request is new, replayed from the retry queue or a woken parked miss. A
-request granted two or more cycles after the APB write that changed a mask
-uses the new mask, and one granted earlier may use either. Widening a mask
-therefore helps misses already parked or in the retry queue at their next
-grant, and narrowing it never moves a line.
+request granted two or more cycles after the access phase of the APB write
+that changed a mask uses the new mask, and one granted earlier may use
+either. Widening a mask therefore helps misses already in the retry queue
+at their next grant, and parked misses at their next wake-up. Narrowing a
+mask never moves a line.
 
 A WAY_MASK write that would leave any cache's field zero is refused with
-PSLVERR and changes nothing, so every function can always allocate.
+PSLVERR and changes nothing, so every function can always allocate. The
+reserved bits of the write are ignored.
 
 Wake-ups and the held way
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A parked miss remembers the ways it waits for: its mask at its last S3, or
-all four ways if it parked under the fallback. An install in its set wakes
-it only if the installed way is one of those. When an install completes in
-a set with parked misses that wait for that way, the way is held for one of
-them, chosen round-robin over the PIDs, and only that one is woken. Until
-the woken miss reaches S3, no other miss, claim or prefetch takes the way,
-while hits to the installed line still hit. At its S3 the hold ends, and
-the woken miss takes the way unless a hit locked it meanwhile or its
-current mask has another evictable way that the PLRU prefers. A hold that
-ends without the way being taken wakes the misses parked on the set that
-wait for that way, as the install would have. A held way counts like a
-fill-pending way for the choice between parking and the fallback, since
-either its install or the end of its hold will wake the misses parked on
-it. An unlock,
-the end of a write-back's mark or an invalidate in the set wakes every miss
-parked on it, as before.
+A parked miss remembers the ways it waits for: its mask at the S3 that
+parked it, or all four ways if it parked under the fallback. A close of a
+chain on a way of its set (an install, a failed fill that leaves the way
+invalid, or an install of a locked line) wakes it only if that way is one
+of those it waits for. When such a close comes, the way is held for one
+parked miss of the set that waits for it, and only that miss is woken.
+Such a miss is chosen only if it is parked, not already woken, and holds
+no other way, so a miss holds at most one way. Until the woken miss reaches
+S3, no other miss, claim or prefetch takes the way, while hits to the line
+in it still hit. The woken miss is offered to the front end whatever the
+write-back slots.
+
+At the woken miss's S3 its held way counts as an ordinary way of its mask
+if its mask still has it, and the miss chooses its victim as above. The
+hold ends at that S3, except that a miss that parks again only because its
+held way has a hit at S4 or S5 that may refetch it keeps the hold and is
+offered again. A
+hold that ends without the way being taken wakes the misses parked on the
+set that wait for that way, as the close would have. A held way counts like
+a fill-pending way for the choice between parking and the fallback, since
+either its install or the end of its hold wakes the misses parked on it.
+
+A miss that parks at the clock edge of a close of a way it waits for, in
+its set, is woken by that close as in release 1.0, although it does not
+get the hold. An unlock, the end of a write-back's mark or an invalidate in
+the set wakes every miss parked on it, as before.
 
 For example, functions A and C both have QPC mask 0x1, so they share way 0
 of every set. A's miss to set 9 parks because way 0 is fill-pending for C.
@@ -616,16 +635,17 @@ When C's fill installs way 0, the way is held for A's miss, so C's next miss
 to set 9, even if granted a cycle earlier, parks behind it instead of taking
 way 0 again.
 
-Holds go round-robin over the cache's PIDs, each to the first PID after
-the one last chosen, in any set, that waits for the installed way. While
-the misses parked on one set are the only parked misses of the cache, a
-parked miss is therefore woken within as many installs of the ways it
-waits for as there are misses parked on its set, itself included. Holds in
-other sets move the round-robin order, so with several sets parked the
-wait has no fixed bound in installs. It ends all the same unless installs
-in other sets are timed against it, and ``make targets`` reports the
-longest wait seen. An install whose way a hit locks before the woken miss
-reaches S3 does not count toward the bound.
+Holds go round-robin over the cache's PIDs: each goes to the first eligible
+PID after the one last chosen, in any set. While no other set of the cache
+has parked misses, a parked miss therefore gets a hold within as many
+closes of the ways it waits for as the cache has PIDs, because each close
+moves the choice past at least one PID ahead of it. Holds in other sets
+move the round-robin order, so with several sets parked no bound in closes
+is given, and a parked miss is not shown to be answered if closes in other
+sets keep taking the order past it. ``make targets`` reports the longest
+wait of a parked miss, in cycles, in its split-mask runs. A close whose way
+a hit locks before the woken miss reaches S3 does not count toward the
+bound.
 
 Where requests meet
 -------------------
@@ -876,23 +896,32 @@ Note that the same holds with every PID of QPC chained behind one lock,
 which is the case F2 exists for. Without the separate lane the unlock would
 sit in the retry queue behind requests that wait for it.
 
-Way masks add three things to the argument, and none of them closes a
-cycle. First, a miss whose mask has no evictable way parks only while a way
-of its mask is fill-pending, and that fill completes because the host
-answers. If no way of its mask is fill-pending, the fallback lets it take
-any evictable way of the set, exactly as without masks, so a locked,
-poisoned or lost way never makes a function wait longer than it would wait
-with the reset masks. Second, a held way is held only until the S3 of the
-one miss it was held for, and that miss is a woken parked miss, which the
-front end grants ahead of new requests (F4). So a hold ends in
-finite time and at most delays other misses of the set. Third, a parked
-miss waits for the installs of its own ways, or of any way under the
-fallback, and an unlock or an invalidate in its set still wakes it, so it
-is woken by every event that can give it a way. The step above "a way of a
-full set becomes evictable when a fill there completes or a lock there is
-released" therefore holds for the ways of each miss's mask, with the
-fallback covering the case where only a lock release or a driver action
-could free them.
+Way masks add four things to the argument. First, a miss whose mask has no
+evictable way parks only while a way of its mask is fill-pending or held,
+and those ways close or end their hold in finite time (the second point
+below), which wakes it. If no way of its mask is fill-pending or held, the
+fallback lets it take any evictable way of the set that is not held,
+exactly as without masks, so a locked, poisoned, marked or lost way never
+makes a function wait longer than it would wait with the reset masks.
+Second, a held way is held only until the S3 of the one miss it was held
+for. That miss is a woken parked miss, which is offered whatever the
+write-back slots and which the front end grants ahead of new requests (F4),
+and it keeps the hold past that S3 only while the way has a hit at S4 or
+S5, which lasts two cycles. So a hold ends in finite time and at most
+delays other misses of the set. Third, a parked miss waits for the closes
+of its own ways, or of any way under the fallback, and the end of an
+untaken hold, an unlock or an invalidate in its set still wakes it, so it
+is woken by every event that can give it a way. Fourth, the bound on a
+parked miss's wait holds only while no other set has parked misses (Way
+partitioning), so the argument shows that the cache as a whole makes
+progress, not that every parked miss is answered when closes in other sets
+keep passing it over.
+
+A fill-pending way can also be a way claimed by a miss that waits in the
+retry queue for a PID. Parked misses hold PIDs, so with a one-way mask every
+PID of the cache can end up parked on a claimed way whose fill then never
+starts. This case is open: release 1.1 does not keep misses from parking on
+a claimed way, and the README lists it among the known issues.
 
 Errors
 ------
@@ -1446,11 +1475,14 @@ in a dirty line. A request that opened or joined a chain counts as a
 miss or a merge whatever status the chain ends with.
 
 Each cache also counts hits per function, in 64 counters of 32 bits that
-wrap. They count the events of the hit counter that come from a client,
-a write-unlock or the translation unit, each under the function of its
-request. Prefetches and maintenance have no function and are not counted
-there. The counters run at most eight cycles behind the events, like the
-event counters.
+wrap. They count the events of the hit counter, each under the function of
+its request: client and translation requests answered as hits, owner
+requests and write-unlocks that release their lock (a write-unlock answered
+ST_LOCK_ERR is not a hit). Prefetches never count as hits, and maintenance
+has no function. The 64 counters of a cache therefore add up to its hit
+counter once the cache is idle. They run at most eight cycles behind the
+events, like the event counters, so a test that writes a counter must do
+it while no request of that cache is in flight.
 
 The error record keeps the cache, index and kind (``err_kind_e``) of the
 first error after it was last cleared. The index is the entry index of the
@@ -1516,7 +1548,9 @@ With the ways split between functions a miss finds fewer ways, so misses
 park more often and each wake-up takes a grant slot. No target is set for
 split masks. The long throughput runs report, as measured figures, the
 refused cycles of QPC with two functions sharing the load and a two-two and
-a one-three split of the ways. At those loads, with 30% writes and lines spread over
+a one-three split of the ways, with the longest wait of a parked miss. The
+statement above on the data write queue is made for the reset masks
+only. At those loads, with 30% writes and lines spread over
 the banks, the data write queue also never refuses a write for room and
 never asks for an idle cycle.
 

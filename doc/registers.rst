@@ -305,8 +305,9 @@ Bits     Field      Access  Reset    Meaning
 
 A write that leaves any of the five fields zero is refused with PSLVERR and
 changes nothing, so every function keeps at least one way in every cache.
-Bits 31:20 are reserved. A request granted two or more cycles after the
-write uses the new masks. For example, to give function 5 ways 2 and 3 of
+Bits 31:20 are reserved and ignored on a write, so they never cause
+PSLVERR. A request granted two or more cycles after the write's access phase
+uses the new masks. For example, to give function 5 ways 2 and 3 of
 QPC and leave it every way elsewhere, write 0x000F_FFFC to 0x814.
 
 Per-function hit counters
