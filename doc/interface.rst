@@ -1477,8 +1477,9 @@ miss or a merge whatever status the chain ends with.
 Each cache also counts hits per function, in 64 counters of 32 bits that
 wrap. They count the events of the hit counter, each under the function of
 its request: client and translation requests answered as hits, owner
-requests and write-unlocks that release their lock (a write-unlock answered
-ST_LOCK_ERR is not a hit). Prefetches never count as hits, and maintenance
+requests and write-unlocks that release their lock. No request answered
+ST_LOCK_ERR is a hit, whether it was a write-unlock or a refused
+read-lock, since early statuses count in no counter. Prefetches never count as hits, and maintenance
 has no function. The 64 counters of a cache therefore add up to its hit
 counter once the cache is idle. They run at most eight cycles behind the
 events, like the event counters, so a test that writes a counter must do
