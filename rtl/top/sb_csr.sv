@@ -1,10 +1,14 @@
 // APB register block of the subsystem. It holds the engines' settings, the
-// error record, the interrupt status, the maintenance command registers and
-// the event counters. Transfers complete with no wait states, and an access
-// to an address outside the map answers PSLVERR.
+// way masks of every function, the error record, the interrupt status, the
+// maintenance command registers, the event counters and the per-function hit
+// counters. Transfers complete with no wait states, and an access to an
+// address outside the map answers PSLVERR. The way masks and the hit
+// counters are read through a select registered in the setup phase.
 module sb_csr
   import sb_pkg::*;
-(
+#(
+    parameter int unsigned Ways = CfgQpc.ways
+) (
     input logic clk_i,
     // Assertions are disabled by the raw reset, and PREADY follows it
     // verilator lint_off SYNCASYNCNET
@@ -37,6 +41,11 @@ module sb_csr
     input  logic                                                    hint_drop_i,
     input  logic                                                    mtt_drop_i,
     output logic [         15:0]                                    scrub_interval_o,
+
+    // Way masks of every function, and the hits of each cache by function
+    output logic [NumCaches-1:0][NumFunctions-1:0][Ways-1:0] way_mask_o,
+    input  logic [NumCaches-1:0]                             func_hit_valid_i,
+    input  logic [NumCaches-1:0][   FuncWidth-1:0]           func_hit_func_i,
 
     // Maintenance command queue
     output logic                          maint_push_o,
@@ -76,9 +85,17 @@ module sb_csr
   localparam logic [ApbAddrWidth-1:0] AddrMaintLast = 12'h208;
   localparam logic [ApbAddrWidth-1:0] AddrMaintStatus = 12'h20C;
   localparam logic [ApbAddrWidth-1:0] AddrMaintError = 12'h210;
+  localparam logic [3:0] PageWayMask = 4'h8;
+  localparam logic [3:0] PageFuncHit = 4'hA;
 
-  // ID register: "SB", version 1.0
-  localparam logic [ApbDataWidth-1:0] IdValue = 32'h5342_0100;
+  // ID register: "SB", version 1.1
+  localparam logic [ApbDataWidth-1:0] IdValue = 32'h5342_0101;
+
+  // Every cache has as many ways as a mask field has bits
+  if (CfgCqc.ways != Ways || CfgSrqc.ways != Ways || CfgMpt.ways != Ways || CfgMtt.ways != Ways
+      || Ways != 4) begin : g_ways
+    $error("sb_csr: every cache must have four ways, one per bit of a WAY_MASK field");
+  end
 
   // Error classes, the bit positions of IRQ_STATUS, IRQ_ENABLE and ERR_ENABLE
   localparam int unsigned NumClasses = 4;
@@ -140,13 +157,62 @@ module sb_csr
       && paddr_i < AddrCounterFirst + ApbAddrWidth'(NumCaches * CounterStride)
       && counter_rel[1:0] == 2'b00 && 32'(counter_word) < NumCounters;
 
+  // Way mask and hit counter decode, registered in the setup phase. The
+  // access phase that follows has the same address, so it uses these flops
+  // and keeps the 64-to-1 and 320-to-1 selects off the APB input paths.
+  logic                           setup;
+  logic                           mask_area;
+  logic                           hit_area;
+  logic      [CacheIndexBits-1:0] hit_cache;
+  logic      [   FuncWidth-1:0]   area_func;
+  logic                           mask_zero_field;
+  logic      [ApbDataWidth-1:0]   area_data;
+  logic                           mask_area_q;
+  logic                           hit_area_q;
+  logic      [CacheIndexBits-1:0] hit_cache_q;
+  logic      [   FuncWidth-1:0]   area_func_q;
+  logic                           mask_zero_field_q;
+  logic      [ApbDataWidth-1:0]   area_data_q;
+
+  assign setup     = psel_i && !penable_i;
+  assign area_func = paddr_i[2+:FuncWidth];
+  assign hit_cache = CacheIndexBits'(paddr_i[11:8] - PageFuncHit);
+  assign mask_area = paddr_i[11:8] == PageWayMask && paddr_i[1:0] == 2'b00;
+  assign hit_area  = paddr_i[11:8] >= PageFuncHit
+      && paddr_i[11:8] < PageFuncHit + 4'(NumCaches) && paddr_i[1:0] == 2'b00;
+
+  always_comb begin
+    mask_zero_field = 1'b0;
+    for (int c = 0; c < NumCaches; c++) begin
+      if (pwdata_i[c*Ways+:Ways] == '0) mask_zero_field = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_area_q       <= 1'b0;
+      hit_area_q        <= 1'b0;
+      hit_cache_q       <= '0;
+      area_func_q       <= '0;
+      mask_zero_field_q <= 1'b0;
+      area_data_q       <= '0;
+    end else if (setup) begin
+      mask_area_q       <= mask_area;
+      hit_area_q        <= hit_area;
+      hit_cache_q       <= hit_cache;
+      area_func_q       <= area_func;
+      mask_zero_field_q <= mask_zero_field;
+      area_data_q       <= area_data;
+    end
+  end
+
   always_comb begin
     case (paddr_i)
       AddrId, AddrIrqStatus, AddrIrqEnable, AddrErrEnable, AddrErrRecord, AddrErrIndex,
       AddrWeight0, AddrWeight1, AddrPidReserve, AddrScrubInterval, AddrMaintCmd, AddrMaintFirst,
       AddrMaintLast, AddrMaintStatus, AddrMaintError:
       mapped = 1'b1;
-      default: mapped = table_hit || counter_hit;
+      default: mapped = table_hit || counter_hit || mask_area_q || hit_area_q;
     endcase
   end
 
@@ -325,6 +391,73 @@ module sb_csr
     end
   end
 
+  // Way masks. A write that would leave a cache's field zero is refused.
+  logic                                             mask_write;
+  logic                                             mask_refused;
+  logic [NumFunctions-1:0][NumCaches-1:0][Ways-1:0] way_mask_q;
+
+  assign mask_write   = access && pwrite_i && mask_area_q && !mask_zero_field_q;
+  assign mask_refused = access && pwrite_i && mask_area_q && mask_zero_field_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_mask_q <= '1;
+    end else if (mask_write) begin
+      way_mask_q[area_func_q] <= pwdata_i[NumCaches*Ways-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCaches; c++) begin
+      for (int f = 0; f < NumFunctions; f++) way_mask_o[c][f] = way_mask_q[f][c];
+    end
+  end
+
+  // Per-function hit counters. Each cache's hit is registered here, and one
+  // incrementer per cache adds it to its function's counter in the next
+  // cycle. A write of a counter wins over its increment in that cycle.
+  logic                                            hit_write;
+  logic [NumCaches-1:0]                            hit_valid_q;
+  logic [NumCaches-1:0][   FuncWidth-1:0]          hit_func_q;
+  logic [NumCaches-1:0][              31:0]        hit_sum;
+  logic [NumCaches-1:0][NumFunctions-1:0][31:0]    func_hit_q;
+
+  assign hit_write = access && pwrite_i && hit_area_q;
+
+  always_comb begin
+    for (int c = 0; c < NumCaches; c++) hit_sum[c] = func_hit_q[c][hit_func_q[c]] + 32'd1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_valid_q <= '0;
+      hit_func_q  <= '0;
+      for (int c = 0; c < NumCaches; c++) func_hit_q[c] <= '0;
+    end else begin
+      hit_valid_q <= func_hit_valid_i;
+      hit_func_q  <= func_hit_func_i;
+      for (int c = 0; c < NumCaches; c++) begin
+        for (int f = 0; f < NumFunctions; f++) begin
+          if (hit_write && hit_cache_q == CacheIndexBits'(c) && area_func_q == FuncWidth'(f)) begin
+            func_hit_q[c][f] <= pwdata_i;
+          end else if (hit_valid_q[c] && hit_func_q[c] == FuncWidth'(f)) begin
+            func_hit_q[c][f] <= hit_sum[c];
+          end
+        end
+      end
+    end
+  end
+
+  // Setup-phase read of the two areas, by compare for the cache so that no
+  // index passes the last one
+  always_comb begin
+    area_data = '0;
+    if (mask_area) area_data = ApbDataWidth'(way_mask_q[area_func]);
+    for (int c = 0; c < NumCaches; c++) begin
+      if (hit_area && hit_cache == CacheIndexBits'(c)) area_data = func_hit_q[c][area_func];
+    end
+  end
+
   // Maintenance command queue. A command the engine cannot take is refused
   // with PSLVERR and queues nothing.
   localparam int unsigned IndexBits = IndexWidth;
@@ -440,6 +573,7 @@ module sb_csr
         default: begin
           if (paddr_i == AddrScrubInterval) prdata_o = ApbDataWidth'(scrub_interval_q);
           if (counter_hit) prdata_o = selected_counter;
+          if (mask_area_q || hit_area_q) prdata_o = area_data_q;
           if (table_hit) begin
             case (table_offset)
               4'(TableBaseLo): prdata_o = selected_base[31:0];
@@ -454,7 +588,7 @@ module sb_csr
   end
 
   assign pready_o      = rst_ni;
-  assign pslverr_o     = access && (!mapped || maint_refused);
+  assign pslverr_o     = access && (!mapped || maint_refused || mask_refused);
 
   assign table_base_o  = table_base_q;
   assign table_size_o  = table_size_q;
@@ -493,6 +627,16 @@ module sb_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) |event_valid |=> irq_status_q != '0);
   a_maint_push_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_push_o |-> !maint_full_i && !pslverr_o);
+  a_mask_fields_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_write |-> !mask_zero_field_q);
+  a_setup_areas_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mask_area_q && hit_area_q));
+  for (genvar f = 0; f < NumFunctions; f++) begin : g_mask_kept
+    for (genvar c = 0; c < NumCaches; c++) begin : g_cache
+      a_mask_never_empty :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) way_mask_q[f][c] != '0);
+    end
+  end
   a_maint_done_raises_irq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_done_i |=> irq_status_q[IrqMaint]);
 `endif
