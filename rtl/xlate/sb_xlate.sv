@@ -3,7 +3,8 @@
 // up to two MTT reads, then a wait for its client's response port. Slots
 // share one request register per cache and one per client port, each loaded
 // round-robin from the slots that ask, and a slot is freed when its response
-// is taken.
+// is taken. Every cache read of a walk carries the function of its
+// translation, which the slot keeps with the request.
 module sb_xlate
   import sb_pkg::*;
   import sb_xlate_pkg::*;
@@ -121,42 +122,43 @@ module sb_xlate
   end
 
   // MPT reads
-  logic [ WalkSlots-1:0]                 mpt_want;
-  logic [ WalkSlots-1:0][IndexWidth-1:0] mpt_index;
-  logic [ WalkSlots-1:0]                 mpt_take;
-  logic                                  mpt_direct;
-  logic [IndexWidth-1:0]                 mpt_req_index;
-  logic [  SlotBits-1:0]                 mpt_req_slot;
+  logic       [WalkSlots-1:0] mpt_want;
+  walk_read_t [WalkSlots-1:0] mpt_read;
+  logic       [WalkSlots-1:0] mpt_take;
+  logic                       mpt_direct;
+  walk_read_t                 mpt_req_read;
+  logic       [ SlotBits-1:0] mpt_req_slot;
 
   always_comb begin
     for (int s = 0; s < WalkSlots; s++) begin
-      mpt_want[s]  = phase_q[s] == WALK_MPT_REQ;
-      mpt_index[s] = walk_req_q[s].key[31:8];
+      mpt_want[s] = phase_q[s] == WALK_MPT_REQ;
+      mpt_read[s] = '{func: walk_req_q[s].func, index: walk_req_q[s].key[31:8]};
     end
   end
 
   sb_xlate_hold #(
-      .payload_t(logic [IndexWidth-1:0])
+      .payload_t(walk_read_t)
   ) u_mpt_issue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .want_i          (mpt_want),
-      .payload_i       (mpt_index),
+      .payload_i       (mpt_read),
       .take_o          (mpt_take),
       .direct_valid_i  (intake_valid),
-      .direct_payload_i(intake_req.key[31:8]),
+      .direct_payload_i('{func: intake_req.func, index: intake_req.key[31:8]}),
       .direct_slot_i   (free_slot),
       .direct_take_o   (mpt_direct),
       .valid_o         (mpt_req_valid_o),
       .ready_i         (mpt_req_ready_i),
-      .payload_o       (mpt_req_index),
+      .payload_o       (mpt_req_read),
       .slot_o          (mpt_req_slot)
   );
 
   always_comb begin
     mpt_req_o       = '0;
+    mpt_req_o.func  = mpt_req_read.func;
     mpt_req_o.op    = OP_READ;
-    mpt_req_o.index = mpt_req_index;
+    mpt_req_o.index = mpt_req_read.index;
     mpt_req_o.tag   = TagWidth'(mpt_req_slot);
   end
 
@@ -190,14 +192,17 @@ module sb_xlate
       .update_o      (leaf_update)
   );
 
-  // MTT reads
-  logic [ WalkSlots-1:0] mtt_want;
-  logic [ WalkSlots-1:0] mtt_take;
-  logic                  mtt_direct;
-  logic [IndexWidth-1:0] mtt_req_index;
-  logic [  SlotBits-1:0] mtt_req_slot;
-  logic                  leaf_more;
-  logic                  check_more;
+  // MTT reads, directory lines included
+  logic       [WalkSlots-1:0] mtt_want;
+  walk_read_t [WalkSlots-1:0] mtt_read;
+  logic       [WalkSlots-1:0] mtt_take;
+  logic                       mtt_direct;
+  walk_read_t                 mtt_direct_read;
+  logic       [ SlotBits-1:0] mtt_direct_slot;
+  walk_read_t                 mtt_req_read;
+  logic       [ SlotBits-1:0] mtt_req_slot;
+  logic                       leaf_more;
+  logic                       check_more;
 
   // A walk that needs another MTT read can go straight to the register,
   // the MTT stage's walk first
@@ -205,31 +210,41 @@ module sb_xlate
   assign check_more = check_valid && !check_update.done;
 
   always_comb begin
-    for (int s = 0; s < WalkSlots; s++) mtt_want[s] = phase_q[s] == WALK_MTT_REQ;
+    for (int s = 0; s < WalkSlots; s++) begin
+      mtt_want[s] = phase_q[s] == WALK_MTT_REQ;
+      mtt_read[s] = '{func: walk_req_q[s].func, index: mtt_index_q[s]};
+    end
   end
 
+  assign mtt_direct_slot = leaf_more ? leaf_slot : check_slot;
+  assign mtt_direct_read = '{
+      func: walk_req_q[mtt_direct_slot].func,
+      index: leaf_more ? leaf_update.mtt_index : check_update.mtt_index
+  };
+
   sb_xlate_hold #(
-      .payload_t(logic [IndexWidth-1:0])
+      .payload_t(walk_read_t)
   ) u_mtt_issue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .want_i          (mtt_want),
-      .payload_i       (mtt_index_q),
+      .payload_i       (mtt_read),
       .take_o          (mtt_take),
       .direct_valid_i  (leaf_more || check_more),
-      .direct_payload_i(leaf_more ? leaf_update.mtt_index : check_update.mtt_index),
-      .direct_slot_i   (leaf_more ? leaf_slot : check_slot),
+      .direct_payload_i(mtt_direct_read),
+      .direct_slot_i   (mtt_direct_slot),
       .direct_take_o   (mtt_direct),
       .valid_o         (mtt_req_valid_o),
       .ready_i         (mtt_req_ready_i),
-      .payload_o       (mtt_req_index),
+      .payload_o       (mtt_req_read),
       .slot_o          (mtt_req_slot)
   );
 
   always_comb begin
     mtt_req_o       = '0;
+    mtt_req_o.func  = mtt_req_read.func;
     mtt_req_o.op    = OP_READ;
-    mtt_req_o.index = mtt_req_index;
+    mtt_req_o.index = mtt_req_read.index;
     mtt_req_o.tag   = TagWidth'(mtt_req_slot);
   end
 
@@ -416,6 +431,12 @@ module sb_xlate
       mtt_req_valid_o && !mtt_req_ready_i |=> mtt_req_valid_o && $stable(
       mtt_req_o
   ));
+  a_mpt_req_func :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mpt_req_valid_o |-> mpt_req_o.func == walk_req_q[mpt_req_slot].func);
+  a_mtt_req_func :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mtt_req_valid_o |-> mtt_req_o.func == walk_req_q[mtt_req_slot].func);
   a_mpt_req_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mpt_req_valid_o |-> phase_q[mpt_req_slot] == WALK_MPT_WAIT);

@@ -50,11 +50,12 @@ module sb_xlate_check
     end
   end
 
-  // The reserved bits and the tag go unread, and synthesis drops their flops
+  // The reserved bits, the function and the tag go unread, and synthesis
+  // drops their flops
   // verilator lint_off UNUSEDSIGNAL
   logic s1_unread;
   // verilator lint_on UNUSEDSIGNAL
-  assign s1_unread = ^{s1_entry_q.reserved, s1_req_q.tag};
+  assign s1_unread = ^{s1_entry_q.reserved, s1_req_q.func, s1_req_q.tag};
 
   // S1: field checks and cache status
   xl_status_e s1_status;

@@ -40,6 +40,12 @@ package sb_xlate_pkg;
     logic [PageOffsetWidth-1:0] page_offset;
   } walk_update_t;
 
+  // Cache read of a walk, which carries the function of its translation
+  typedef struct packed {
+    logic [FuncWidth-1:0]  func;
+    logic [IndexWidth-1:0] index;
+  } walk_read_t;
+
   // What the MTT stage needs of a waiting walk
   typedef struct packed {
     logic                       directory;

@@ -3,7 +3,9 @@
 The testbench plays six translation clients and the MPT and MTT caches (as
 requester 6, with random grants and latencies, hits at exactly five cycles
 after the grant). Every response is checked against the walk of xlate_model,
-and every request port and response port against the handshake rules."""
+and every request port and response port against the handshake rules. Each
+cache read must be one the model's walks make, under the function of the
+translation that makes it."""
 
 import os
 import random
@@ -136,7 +138,9 @@ class Tables:
 
     def random_request(self):
         rng = self.rng
-        request = dict(tag=0, key=rng.getrandbits(32), pd=rng.getrandbits(24), access=rng.getrandbits(4))
+        request = dict(
+            func=rng.randrange(64), tag=0, key=rng.getrandbits(32), pd=rng.getrandbits(24), access=rng.getrandbits(4)
+        )
         request["virt_addr"] = rng.getrandbits(64)
         request["length"] = rng.getrandbits(32)
         if self.mpt and rng.random() < 0.9:
@@ -180,6 +184,7 @@ class Cache:
         self.shown = None
         self.last = None
         self.reads = Counter()
+        self.expected = Counter()
         self.grants = 0
 
     def reset(self):
@@ -210,7 +215,13 @@ class Cache:
             if ready:
                 self.grants += 1
                 index = request["index"]
-                self.reads[index] += 1
+                read = (request["func"], index)
+                self.reads[read] += 1
+                check(
+                    self.reads[read] <= self.expected[read],
+                    f"{self.name} read of index {index:#x} under function {request['func']}"
+                    f" that no accepted translation of that function makes",
+                )
                 status, entry = self.read(index)
                 latency = HIT_LATENCY
                 if self.rng.random() >= self.hit_rate:
@@ -275,8 +286,8 @@ class Bench:
         self.cycle = 0
         self.start = 0
         self.in_reset = True
-        self.expected_mpt = Counter()
-        self.expected_mtt = Counter()
+        self.expected_mpt = self.mpt.expected
+        self.expected_mtt = self.mtt.expected
         self.statuses = Counter()
         self.ok_levels = Counter()
         self.accepted = 0
@@ -308,8 +319,9 @@ class Bench:
             return self.tables.mtt_read(index)
 
         result = walk(request, mpt_read, mtt_read)
-        self.expected_mpt.update(mpt_reads)
-        self.expected_mtt.update(mtt_reads)
+        func = request.get("func", 0)
+        self.expected_mpt.update((func, index) for index in mpt_reads)
+        self.expected_mtt.update((func, index) for index in mtt_reads)
         levels = None
         if request["key"] >> 8 in self.tables.mpt:
             levels = self.tables.mpt[request["key"] >> 8].levels
@@ -469,7 +481,7 @@ async def test_example(dut):
     )
     tables.mtt[66] = MttEntry(1, 800)
     tables.mtt[802] = MttEntry(1, 0x12345)
-    request = dict(tag=0, key=0x0501, pd=7, access=1, virt_addr=0x7001_2340, length=256)
+    request = dict(func=42, tag=0, key=0x0501, pd=7, access=1, virt_addr=0x7001_2340, length=256)
     result, _ = bench.expect(dict(request))
     check(result.status == XL_OK and result.phys_addr == 0x1234_5340, "model disagrees with the worked example")
     bench.expected_mpt.clear()
@@ -479,6 +491,11 @@ async def test_example(dut):
     await bench.run(until_idle=True, limit=2000)
     check(bench.statuses["XL_OK"] == 1, "the example did not complete")
     bench.check_reads()
+    check(bench.mpt.reads == Counter({(42, 5): 1}), f"MPT reads {dict(bench.mpt.reads)}, expected index 5 of function 42")
+    check(
+        bench.mtt.reads == Counter({(42, 66): 1, (42, 802): 1}),
+        f"MTT reads {dict(bench.mtt.reads)}, expected the directory entry 66 and the leaf 802 of function 42",
+    )
 
 
 @cocotb.test()
@@ -561,7 +578,15 @@ async def test_hits(dut):
             client.ready_rate = 1.0
             for n in range(100):
                 client.queue.append(
-                    dict(tag=0, key=(n % 8) << 8, pd=1, access=1, virt_addr=(n * 4096 + 8) % (1 << 24), length=8)
+                    dict(
+                        func=(client.index * 11 + n) % 64,
+                        tag=0,
+                        key=(n % 8) << 8,
+                        pd=1,
+                        access=1,
+                        virt_addr=(n * 4096 + 8) % (1 << 24),
+                        length=8,
+                    )
                 )
         for cache in (bench.mpt, bench.mtt):
             cache.grant_rate = 1.0

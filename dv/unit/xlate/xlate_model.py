@@ -52,11 +52,11 @@ MPT_BITS = 512
 MTT_BITS = 64
 
 # Port structs, most significant field first: name, width
-XL_REQ_FIELDS = [("tag", 8), ("key", 32), ("pd", 24), ("access", 4), ("virt_addr", 64), ("length", 32)]
+XL_REQ_FIELDS = [("func", 6), ("tag", 8), ("key", 32), ("pd", 24), ("access", 4), ("virt_addr", 64), ("length", 32)]
 XL_RSP_FIELDS = [("tag", 8), ("status", 4), ("phys_addr", 64)]
-MPT_REQ_FIELDS = [("op", 4), ("index", 24), ("tag", 8), ("mask", 64), ("data", MPT_BITS)]
+MPT_REQ_FIELDS = [("func", 6), ("op", 4), ("index", 24), ("tag", 8), ("mask", 64), ("data", MPT_BITS)]
 MPT_RSP_FIELDS = [("tag", 8), ("status", 4), ("data", MPT_BITS)]
-MTT_REQ_FIELDS = [("op", 4), ("index", 24), ("tag", 8), ("mask", 8), ("data", MTT_BITS)]
+MTT_REQ_FIELDS = [("func", 6), ("op", 4), ("index", 24), ("tag", 8), ("mask", 8), ("data", MTT_BITS)]
 MTT_RSP_FIELDS = [("tag", 8), ("status", 4), ("data", MTT_BITS)]
 
 
