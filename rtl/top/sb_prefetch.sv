@@ -1,7 +1,8 @@
 // Prefetcher, requester 7 of the QPC and MTT caches. Each doorbell hint is
-// queued and becomes an OP_PREFETCH of its QPC index. For MTT we keep the last
-// few distinct lines read, and a read that brings in line k while line k-1 is
-// there queues a prefetch of line k+1, unless k+1 was read or queued lately.
+// queued and becomes an OP_PREFETCH of its QPC index, under the hint's
+// function. For MTT we keep the last few distinct lines read, and a read that
+// brings in line k while line k-1 is there queues a prefetch of line k+1,
+// under the function of that read, unless k+1 was read or queued lately.
 // Both queues drop when full.
 module sb_prefetch
   import sb_pkg::*;
@@ -19,6 +20,7 @@ module sb_prefetch
     input  logic                  db_valid_i,
     output logic                  db_ready_o,
     input  logic [IndexWidth-1:0] db_qpn_i,
+    input  logic [ FuncWidth-1:0] db_func_i,
 
     // MTT reads granted to the clients and the translation unit
     input logic                  mtt_read_valid_i,
@@ -26,6 +28,7 @@ module sb_prefetch
     // verilator lint_off UNUSEDSIGNAL
     input logic [IndexWidth-1:0] mtt_read_index_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [ FuncWidth-1:0] mtt_read_func_i,
 
     // Some client or the translation unit asks the MTT cache in this cycle
     input logic mtt_busy_i,
@@ -52,13 +55,23 @@ module sb_prefetch
   localparam int unsigned HintCountBits = $clog2(HintDepth + 1);
   localparam int unsigned MttCountBits = $clog2(MttDepth + 1);
 
+  typedef struct packed {
+    logic [FuncWidth-1:0]  func;
+    logic [IndexWidth-1:0] qpn;
+  } hint_t;
+
+  typedef struct packed {
+    logic [FuncWidth-1:0]   func;
+    logic [LineIdxBits-1:0] line;
+  } line_t;
+
   // Doorbell hints
   logic                     hint_push;
   logic                     hint_pop;
   logic                     hint_drop;
   logic                     hint_empty;
   logic                     hint_full;
-  logic [   IndexWidth-1:0] hint_qpn;
+  hint_t                    hint_head;
   logic [HintCountBits-1:0] hint_count;
 
   // A flop reset by the synchronized reset would first rise in cycle r+1, so
@@ -70,14 +83,14 @@ module sb_prefetch
 
   sb_fifo #(
       .DEPTH (HintDepth),
-      .data_t(logic [IndexWidth-1:0])
+      .data_t(hint_t)
   ) u_hint_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (hint_push),
-      .push_data_i(db_qpn_i),
+      .push_data_i('{func: db_func_i, qpn: db_qpn_i}),
       .pop_i      (hint_pop),
-      .pop_data_o (hint_qpn),
+      .pop_data_o (hint_head),
       .empty_o    (hint_empty),
       .full_o     (hint_full),
       .count_o    (hint_count)
@@ -90,14 +103,16 @@ module sb_prefetch
 
   always_comb begin
     qpc_req_o       = '0;
+    qpc_req_o.func  = hint_head.func;
     qpc_req_o.op    = OP_PREFETCH;
-    qpc_req_o.index = hint_qpn;
+    qpc_req_o.index = hint_head.qpn;
   end
 
   // MTT read register. The read comes from the grant late in the cycle, so it
   // is registered before anything looks at it.
   logic                   seen_valid_q;
   logic [LineIdxBits-1:0] seen_line_q;
+  logic [  FuncWidth-1:0] seen_func_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,7 +123,10 @@ module sb_prefetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (mtt_read_valid_i) seen_line_q <= mtt_read_index_i[IndexWidth-1:OffsetBits];
+    if (mtt_read_valid_i) begin
+      seen_line_q <= mtt_read_index_i[IndexWidth-1:OffsetBits];
+      seen_func_q <= mtt_read_func_i;
+    end
   end
 
   // Stream table, most recent line first
@@ -173,9 +191,10 @@ module sb_prefetch
   assign trigger = seen_valid_q && has_prev && has_next && (match_same == '0) && (match_prev != '0)
       && (match_next == '0);
 
-  // Candidate line
+  // Candidate line, with the function of the read that made it
   logic                   cand_valid_q;
   logic [LineIdxBits-1:0] cand_line_q;
+  logic [  FuncWidth-1:0] cand_func_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +205,10 @@ module sb_prefetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (trigger) cand_line_q <= next_line;
+    if (trigger) begin
+      cand_line_q <= next_line;
+      cand_func_q <= seen_func_q;
+    end
   end
 
   // Lines queued lately, newest first. The queue never holds more lines than
@@ -208,7 +230,7 @@ module sb_prefetch
   logic                    mtt_drop;
   logic                    mtt_empty;
   logic                    mtt_full;
-  logic [ LineIdxBits-1:0] mtt_line;
+  line_t                   mtt_head;
   logic [MttCountBits-1:0] mtt_count;
 
   assign mtt_push = cand_valid_q && !recent_hit && !mtt_full;
@@ -229,14 +251,14 @@ module sb_prefetch
 
   sb_fifo #(
       .DEPTH (MttDepth),
-      .data_t(logic [LineIdxBits-1:0])
+      .data_t(line_t)
   ) u_mtt_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (mtt_push),
-      .push_data_i(cand_line_q),
+      .push_data_i('{func: cand_func_q, line: cand_line_q}),
       .pop_i      (mtt_pop),
-      .pop_data_o (mtt_line),
+      .pop_data_o (mtt_head),
       .empty_o    (mtt_empty),
       .full_o     (mtt_full),
       .count_o    (mtt_count)
@@ -263,8 +285,9 @@ module sb_prefetch
 
   always_comb begin
     mtt_req_o       = '0;
+    mtt_req_o.func  = mtt_head.func;
     mtt_req_o.op    = OP_PREFETCH;
-    mtt_req_o.index = {mtt_line, OffsetBits'(0)};
+    mtt_req_o.index = {mtt_head.line, OffsetBits'(0)};
   end
 
   // Drops for the event counters

@@ -1,4 +1,7 @@
-"""Unit tests of the prefetcher against prefetch_model, checked every cycle."""
+"""Unit tests of the prefetcher against prefetch_model, checked every cycle.
+
+Hints and MTT reads carry random functions unless a test names them, and
+the function of every request is checked against the model as well."""
 
 import random
 
@@ -20,14 +23,17 @@ class Bench:
         self.cycle = 0
         self.issued_qpc = []
         self.issued_mtt = []
+        self.issued_qpc_funcs = []
+        self.issued_mtt_funcs = []
+        self.func_rng = random.Random(5)
         self.hint_drops = 0
         self.mtt_drops = 0
         self.in_reset = True
 
     async def start(self):
         dut = self.dut
-        for name in ("db_valid_i", "db_qpn_i", "mtt_read_valid_i", "mtt_read_index_i", "mtt_busy_i",
-                     "qpc_req_ready_i", "mtt_req_ready_i"):
+        for name in ("db_valid_i", "db_qpn_i", "db_func_i", "mtt_read_valid_i", "mtt_read_index_i",
+                     "mtt_read_func_i", "mtt_busy_i", "qpc_req_ready_i", "mtt_req_ready_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
@@ -48,7 +54,8 @@ class Bench:
         self.in_reset = False
         self.model.reset()
 
-    async def cycle_with(self, db=None, read=None, qpc_ready=1, mtt_ready=1, busy=None):
+    async def cycle_with(self, db=None, read=None, qpc_ready=1, mtt_ready=1, busy=None, db_func=None,
+                         read_func=None):
         """Drive one cycle's inputs at the falling edge and check the outputs.
 
         A granted read comes from a valid request, so MTT is busy in its cycle
@@ -57,16 +64,23 @@ class Bench:
         dut = self.dut
         if busy is None:
             busy = int(read is not None)
+        if db_func is None:
+            db_func = self.func_rng.randrange(64)
+        if read_func is None:
+            read_func = self.func_rng.randrange(64)
         dut.db_valid_i.value = int(db is not None)
         dut.db_qpn_i.value = db if db is not None else 0
+        dut.db_func_i.value = db_func
         dut.mtt_read_valid_i.value = int(read is not None)
         dut.mtt_read_index_i.value = read if read is not None else 0
+        dut.mtt_read_func_i.value = read_func
         dut.qpc_req_ready_i.value = qpc_ready
         dut.mtt_req_ready_i.value = mtt_ready
         dut.mtt_busy_i.value = busy
         await ReadOnly()
         self.check(db is not None)
-        self.model.step(db is not None, db or 0, read is not None, read or 0, qpc_ready, mtt_ready, busy)
+        self.model.step(db is not None, db or 0, read is not None, read or 0, qpc_ready, mtt_ready, busy,
+                        db_func=db_func, read_func=read_func)
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
@@ -85,8 +99,12 @@ class Bench:
             index = int(dut.qpc_index_o.value)
             if index != want or int(dut.qpc_op_o.value) != OP_PREFETCH or not int(dut.qpc_rest_zero_o.value):
                 raise Mismatch(f"{where}: QPC request index {index:#x}, model expects {want:#x}")
+            func = int(dut.qpc_func_o.value)
+            if func != model.qpc_func():
+                raise Mismatch(f"{where}: QPC request function {func}, model expects {model.qpc_func()}")
             if int(dut.qpc_req_ready_i.value):
                 self.issued_qpc.append(index)
+                self.issued_qpc_funcs.append(func)
 
         want = model.mtt_request()
         valid = int(dut.mtt_req_valid_o.value)
@@ -96,8 +114,12 @@ class Bench:
             index = int(dut.mtt_index_o.value)
             if index != want or int(dut.mtt_op_o.value) != OP_PREFETCH or not int(dut.mtt_rest_zero_o.value):
                 raise Mismatch(f"{where}: MTT request index {index:#x}, model expects {want:#x}")
+            func = int(dut.mtt_func_o.value)
+            if func != model.mtt_func():
+                raise Mismatch(f"{where}: MTT request function {func}, model expects {model.mtt_func()}")
             if int(dut.mtt_req_ready_i.value):
                 self.issued_mtt.append(index)
+                self.issued_mtt_funcs.append(func)
 
         drop = int(dut.hint_drop_o.value)
         if drop != model.hint_drop(db_valid):
@@ -286,3 +308,29 @@ async def test_mtt_yields_to_clients(dut):
     await bench.idle(3, busy=0)
     lines = [index >> OFFSET_BITS for index in bench.issued_mtt]
     assert lines == [42, 43], f"prefetched lines {lines}"
+
+
+@cocotb.test()
+async def test_functions_carried(dut):
+    """A QPC prefetch carries its hint's function, an MTT prefetch that of the read that brought in line k."""
+    bench = Bench(dut)
+    await bench.start()
+    hints = [(0x40, 5), (0x41, 63), (0x42, 0), (0x40, 17)]
+    for qpn, func in hints:
+        await bench.cycle_with(db=qpn, db_func=func, qpc_ready=0)
+    await bench.idle(6)
+    assert list(zip(bench.issued_qpc, bench.issued_qpc_funcs)) == hints, (
+        f"QPC prefetches {list(zip(bench.issued_qpc, bench.issued_qpc_funcs))}")
+
+    # Line 10 under function 3, then line 11 under 9 queues line 12 under 9.
+    # The second read of line 21 (function 60) finds it in the table, so line
+    # 22 keeps the function of the first (44).
+    await bench.cycle_with(read=10 << OFFSET_BITS, read_func=3)
+    await bench.cycle_with(read=(11 << OFFSET_BITS) + 4, read_func=9)
+    await bench.idle(8)
+    await bench.cycle_with(read=20 << OFFSET_BITS, read_func=1)
+    await bench.cycle_with(read=21 << OFFSET_BITS, read_func=44)
+    await bench.cycle_with(read=(21 << OFFSET_BITS) + 1, read_func=60)
+    await bench.idle(8)
+    issued = [(index >> OFFSET_BITS, func) for index, func in zip(bench.issued_mtt, bench.issued_mtt_funcs)]
+    assert issued == [(12, 9), (22, 44)], f"MTT prefetches (line, function) {issued}"
