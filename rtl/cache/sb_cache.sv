@@ -78,7 +78,12 @@ module sb_cache
 
     // Scrubber interval and event counter increments
     input  logic [           15:0]                   scrub_interval_i,
-    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o,
+
+    // Way masks of every function, and the hits counted by function
+    input  logic [NumFunctions-1:0][CFG.ways-1:0] way_mask_i,
+    output logic                                  func_hit_valid_o,
+    output logic [   FuncWidth-1:0]               func_hit_func_o
 );
 
   localparam int unsigned Ways = CFG.ways;
@@ -474,6 +479,8 @@ module sb_cache
   logic                                        count_merge;
   logic                                        count_eviction;
   logic                                        count_drop;
+  logic                                        func_hit_valid;
+  logic        [   FuncWidth-1:0]              func_hit_func;
 
   sb_tag_pipe #(
       .CFG(CFG)
@@ -484,6 +491,7 @@ module sb_cache
       .grant_ctl_i            (grant_ctl),
       .grant_data_i           (grant_data),
       .grant_mask_i           (grant_mask),
+      .way_mask_i             (way_mask_i),
       .tag_rd_en_o            (tag_rd_en),
       .tag_rd_set_o           (tag_rd_set),
       .tag_rd_word_i          (tag_rd_word),
@@ -658,6 +666,8 @@ module sb_cache
       .count_merge_o          (count_merge),
       .count_eviction_o       (count_eviction),
       .count_drop_o           (count_drop),
+      .func_hit_valid_o       (func_hit_valid),
+      .func_hit_func_o        (func_hit_func),
       .s5_again_o             (s5_again),
       .wb_alloc_maint_o       (wb_alloc_maint),
       .wb_alloc_keep_o        (wb_alloc_keep),
@@ -1342,6 +1352,8 @@ module sb_cache
       ecc_data_double_q   <= 1'b0;
       ecc_data_line_q     <= '0;
       count_o             <= '0;
+      func_hit_valid_o    <= 1'b0;
+      func_hit_func_o     <= '0;
     end else begin
       count_tag_single_q         <= ecc_tag_single;
       count_tag_double_q         <= ecc_tag_double;
@@ -1368,6 +1380,8 @@ module sb_cache
       count_o[CntEccCorrected]   <= ecc_corrected;
       count_o[CntEccUncorrected] <= ecc_uncorrected;
       count_o[CntPrefetchDrop]   <= CountIncBits'(count_drop);
+      func_hit_valid_o           <= func_hit_valid;
+      func_hit_func_o            <= func_hit_func;
     end
   end
 

@@ -99,6 +99,7 @@ module sb_ctx_adapter
     ctl_o              = '0;
     ctl_o.op           = req_i.op;
     ctl_o.requester    = requester_i;
+    ctl_o.func         = req_i.func;
     ctl_o.tag          = req_i.tag;
     ctl_o.index        = req_i.index;
     ctl_o.early_valid  = 1'b0;

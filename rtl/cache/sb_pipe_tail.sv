@@ -146,7 +146,9 @@ module sb_pipe_tail
     output logic [   Granules-1:0] ecc_data_single_o,
     output logic [   Granules-1:0] ecc_data_double_o,
     output logic [LineIdxBits-1:0] ecc_data_line_o,
-    output logic                   count_hit_o
+    output logic                   count_hit_o,
+    output logic                   func_hit_valid_o,
+    output logic [  FuncWidth-1:0] func_hit_func_o
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
@@ -491,6 +493,10 @@ module sb_pipe_tail
 
   assign s5_count_ecc = s5_check_q && !s5_repeat_q;
   assign count_hit_o = s5_count_hit_q && !s5_double;
+
+  // Hits by function, from the clients and the translation unit only
+  assign func_hit_valid_o = count_hit_o && s5_ctl_q.requester <= RequesterWidth'(ReqXlate);
+  assign func_hit_func_o = s5_ctl_q.func;
   assign ecc_data_valid_o = s5_count_ecc && |{s5_scrub_fixed_q ? '0 : s5_single_q, s5_double_q};
   assign ecc_data_single_o = s5_count_ecc && !s5_scrub_fixed_q ? s5_single_q : '0;
   assign ecc_data_double_o = s5_count_ecc ? s5_double_q : '0;

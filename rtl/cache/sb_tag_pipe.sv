@@ -31,6 +31,9 @@ module sb_tag_pipe
     input logic [ LineBits-1:0] grant_data_i,
     input logic [LineBytes-1:0] grant_mask_i,
 
+    // Way mask of every function
+    input logic [NumFunctions-1:0][Ways-1:0] way_mask_i,
+
     // Tag RAM
     output logic                            tag_rd_en_o,
     output logic [SetBits-1:0]              tag_rd_set_o,
@@ -260,7 +263,9 @@ module sb_tag_pipe
     output logic                   count_miss_o,
     output logic                   count_merge_o,
     output logic                   count_eviction_o,
-    output logic                   count_drop_o
+    output logic                   count_drop_o,
+    output logic                   func_hit_valid_o,
+    output logic [  FuncWidth-1:0] func_hit_func_o
 );
 
   typedef logic [Ways-1:0][TagBits-1:0] tag_word_t;
@@ -287,12 +292,17 @@ module sb_tag_pipe
   logic      [  LineBytes-1:0] s1_mask_q;
   logic                        s2_valid_q;
   ctl_t                        s2_ctl_q;
+  logic      [       Ways-1:0] s2_way_mask_q;
   logic      [   LineBits-1:0] s2_data_q;
   logic      [  LineBytes-1:0] s2_mask_q;
 
   // S3 registers
   logic                        s3_valid_q;
   ctl_t                        s3_ctl_q;
+  // The replacement does not read the mask yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [       Ways-1:0] s3_way_mask_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [   LineBits-1:0] s3_data_q;
   logic      [  LineBytes-1:0] s3_mask_q;
   tag_word_t                   s3_ram_word_q;
@@ -349,6 +359,17 @@ module sb_tag_pipe
       s1_ctl_q   <= grant_ctl_i;
       s2_valid_q <= s1_valid_q;
       s2_ctl_q   <= s1_ctl_q;
+    end
+  end
+
+  // S1: way mask of the request's function, looked up at every grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_way_mask_q <= '1;
+      s3_way_mask_q <= '1;
+    end else begin
+      s2_way_mask_q <= way_mask_i[s1_ctl_q.func];
+      s3_way_mask_q <= s2_way_mask_q;
     end
   end
 
@@ -1088,7 +1109,9 @@ module sb_tag_pipe
       .ecc_data_single_o      (ecc_data_single_o),
       .ecc_data_double_o      (ecc_data_double_o),
       .ecc_data_line_o        (ecc_data_line_o),
-      .count_hit_o            (count_hit_o)
+      .count_hit_o            (count_hit_o),
+      .func_hit_valid_o       (func_hit_valid_o),
+      .func_hit_func_o        (func_hit_func_o)
   );
 
   // Writes in flight for the queue's room
