@@ -56,7 +56,11 @@ module `SB_ENGINE_MODULE
     output logic                  maint_wb_err_o,
 
     input  logic [           15:0]                   scrub_interval_i,
-    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o,
+
+    input  logic [NumFunctions-1:0][`SB_ENGINE_CFG.ways-1:0] way_mask_i,
+    output logic                                          func_hit_valid_o,
+    output logic [   FuncWidth-1:0]                       func_hit_func_o
 );
 
   sb_cache #(
@@ -107,7 +111,10 @@ module `SB_ENGINE_MODULE
       .maint_wb_busy_o  (maint_wb_busy_o),
       .maint_wb_err_o   (maint_wb_err_o),
       .scrub_interval_i (scrub_interval_i),
-      .count_o          (count_o)
+      .count_o          (count_o),
+      .way_mask_i       (way_mask_i),
+      .func_hit_valid_o (func_hit_valid_o),
+      .func_hit_func_o  (func_hit_func_o)
   );
 
 endmodule

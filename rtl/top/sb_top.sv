@@ -65,6 +65,7 @@ module sb_top
     output logic db_ready_o,
     // verilator lint_on SYNCASYNCNET
     input logic [IndexWidth-1:0] db_qpn_i,
+    input logic [FuncWidth-1:0] db_func_i,
 
     // AXI4 master
     output logic [AxiIdWidth-1:0] m_axi_awid,
@@ -167,6 +168,11 @@ module sb_top
   logic                                                      pf_hint_drop;
   logic                                                      pf_mtt_drop;
 
+  // Way masks to the engines and their hits by function
+  logic [NumCaches-1:0][NumFunctions-1:0][CfgQpc.ways-1:0] way_mask;
+  logic [NumCaches-1:0]                                    func_hit_valid;
+  logic [NumCaches-1:0][   FuncWidth-1:0]                  func_hit_func;
+
   // Translation unit and prefetcher to the engines
   logic     xl_mpt_req_valid;
   mpt_req_t xl_mpt_req;
@@ -230,6 +236,7 @@ module sb_top
       .wb_err_i     (maint_wb_err)
   );
 
+  // Maintenance has no function, and its func field stays 0
   always_comb begin
     maint_qpc_req        = '0;
     maint_qpc_req.op     = maint_req_op;
@@ -312,7 +319,10 @@ module sb_top
       .maint_rsp_again_o(maint_rsp_again[CTX_QPC]),
       .maint_rsp_index_o(maint_rsp_index[CTX_QPC]),
       .maint_wb_busy_o(maint_wb_busy[CTX_QPC]),
-      .maint_wb_err_o(maint_wb_err[CTX_QPC])
+      .maint_wb_err_o(maint_wb_err[CTX_QPC]),
+      .way_mask_i    (way_mask[CTX_QPC]),
+      .func_hit_valid_o(func_hit_valid[CTX_QPC]),
+      .func_hit_func_o(func_hit_func[CTX_QPC])
   );
 
   // CQC engine
@@ -380,7 +390,10 @@ module sb_top
       .maint_rsp_again_o(maint_rsp_again[CTX_CQC]),
       .maint_rsp_index_o(maint_rsp_index[CTX_CQC]),
       .maint_wb_busy_o(maint_wb_busy[CTX_CQC]),
-      .maint_wb_err_o(maint_wb_err[CTX_CQC])
+      .maint_wb_err_o(maint_wb_err[CTX_CQC]),
+      .way_mask_i    (way_mask[CTX_CQC]),
+      .func_hit_valid_o(func_hit_valid[CTX_CQC]),
+      .func_hit_func_o(func_hit_func[CTX_CQC])
   );
 
   // SRQC engine
@@ -448,7 +461,10 @@ module sb_top
       .maint_rsp_again_o(maint_rsp_again[CTX_SRQC]),
       .maint_rsp_index_o(maint_rsp_index[CTX_SRQC]),
       .maint_wb_busy_o(maint_wb_busy[CTX_SRQC]),
-      .maint_wb_err_o(maint_wb_err[CTX_SRQC])
+      .maint_wb_err_o(maint_wb_err[CTX_SRQC]),
+      .way_mask_i    (way_mask[CTX_SRQC]),
+      .func_hit_valid_o(func_hit_valid[CTX_SRQC]),
+      .func_hit_func_o(func_hit_func[CTX_SRQC])
   );
 
   // MPT engine
@@ -516,7 +532,10 @@ module sb_top
       .maint_rsp_again_o(maint_rsp_again[CTX_MPT]),
       .maint_rsp_index_o(maint_rsp_index[CTX_MPT]),
       .maint_wb_busy_o(maint_wb_busy[CTX_MPT]),
-      .maint_wb_err_o(maint_wb_err[CTX_MPT])
+      .maint_wb_err_o(maint_wb_err[CTX_MPT]),
+      .way_mask_i    (way_mask[CTX_MPT]),
+      .func_hit_valid_o(func_hit_valid[CTX_MPT]),
+      .func_hit_func_o(func_hit_func[CTX_MPT])
   );
 
   // MTT engine
@@ -584,7 +603,10 @@ module sb_top
       .maint_rsp_again_o(maint_rsp_again[CTX_MTT]),
       .maint_rsp_index_o(maint_rsp_index[CTX_MTT]),
       .maint_wb_busy_o(maint_wb_busy[CTX_MTT]),
-      .maint_wb_err_o(maint_wb_err[CTX_MTT])
+      .maint_wb_err_o(maint_wb_err[CTX_MTT]),
+      .way_mask_i    (way_mask[CTX_MTT]),
+      .func_hit_valid_o(func_hit_valid[CTX_MTT]),
+      .func_hit_func_o(func_hit_func[CTX_MTT])
   );
 
   // Host port
@@ -673,6 +695,9 @@ module sb_top
       .hint_drop_i  (pf_hint_drop),
       .mtt_drop_i   (pf_mtt_drop),
       .scrub_interval_o(scrub_interval),
+      .way_mask_o    (way_mask),
+      .func_hit_valid_i(func_hit_valid),
+      .func_hit_func_i(func_hit_func),
       .maint_push_o  (maint_push),
       .maint_op_o    (maint_op),
       .maint_cache_o (maint_cache),
@@ -713,14 +738,17 @@ module sb_top
   // MTT reads granted to the clients and the translation unit, at most one a cycle
   logic                  mtt_read_valid;
   logic [IndexWidth-1:0] mtt_read_index;
+  logic [ FuncWidth-1:0] mtt_read_func;
 
   always_comb begin
     mtt_read_valid = 1'b0;
     mtt_read_index = '0;
+    mtt_read_func  = '0;
     for (int r = 0; r <= ReqXlate; r++) begin
       if (mtt_req_valid[r] && mtt_req_ready[r] && mtt_req[r].op == OP_READ) begin
         mtt_read_valid = 1'b1;
         mtt_read_index = mtt_req[r].index;
+        mtt_read_func  = mtt_req[r].func;
       end
     end
   end
@@ -737,8 +765,10 @@ module sb_top
       .db_valid_i      (db_valid_i),
       .db_ready_o      (db_ready_o),
       .db_qpn_i        (db_qpn_i),
+      .db_func_i       (db_func_i),
       .mtt_read_valid_i(mtt_read_valid),
       .mtt_read_index_i(mtt_read_index),
+      .mtt_read_func_i (mtt_read_func),
       .mtt_busy_i      (mtt_busy),
       .qpc_req_valid_o (pf_qpc_req_valid),
       .qpc_req_ready_i (qpc_req_ready[ReqPrefetch]),
