@@ -374,7 +374,7 @@ class Env:
     # set-up
     def _idle_inputs(self):
         dut = self.dut
-        for name in ("xl_req_valid_i", "xl_rsp_ready_i", "db_valid_i", "db_qpn_i", "xl_req_i"):
+        for name in ("xl_req_valid_i", "xl_rsp_ready_i", "db_valid_i", "db_qpn_i", "db_func_i", "xl_req_i"):
             handle = getattr(dut, name, None)
             if handle is not None:
                 handle.value = (1 << NUM_CLIENTS) - 1 if name == "xl_rsp_ready_i" else 0
