@@ -26,6 +26,8 @@
 #define SB_ID_MINOR_SHIFT       0u
 #define SB_ID_MINOR_MASK        0x000000ffu
 #define SB_ID_MAGIC_VALUE       0x5342u
+#define SB_ID_MAJOR_VALUE       1u
+#define SB_ID_MINOR_VALUE       1u
 
 /* Error classes, one bit each in ERR_ENABLE, IRQ_STATUS and IRQ_ENABLE */
 #define SB_CLASS_FILL           (1u << 0)
@@ -128,5 +130,27 @@
 #define SB_CNT_PREFETCH_DROP    6u
 #define SB_NUM_COUNTERS         7u
 #define SB_COUNTER(c, k)        (SB_COUNTERS_FIRST + (c) * SB_COUNTERS_STRIDE + (k) * 4u)
+
+/* PCIe functions of the NIC */
+#define SB_NUM_FUNCTIONS        64u
+
+/* Way masks, one register per function and a 4-bit field per cache. A write
+   that leaves any field zero answers PSLVERR and changes nothing. */
+#define SB_WAY_MASK_FIRST       0x800u
+#define SB_WAY_MASK(f)          (SB_WAY_MASK_FIRST + (f) * 4u)
+#define SB_WAY_MASK_BITS        4u
+#define SB_WAY_MASK_FIELD       0xfu
+#define SB_WAY_MASK_SHIFT(c)    ((c) * SB_WAY_MASK_BITS)
+#define SB_WAY_MASK_QPC_MASK    0x0000000fu
+#define SB_WAY_MASK_CQC_MASK    0x000000f0u
+#define SB_WAY_MASK_SRQC_MASK   0x00000f00u
+#define SB_WAY_MASK_MPT_MASK    0x0000f000u
+#define SB_WAY_MASK_MTT_MASK    0x000f0000u
+#define SB_WAY_MASK_RESET       0x000fffffu
+
+/* Per-function hit counters, 32 bits, wrapping, writable, one block of 0x100 per cache */
+#define SB_FUNC_HIT_FIRST       0xA00u
+#define SB_FUNC_HIT_STRIDE      0x100u
+#define SB_FUNC_HIT(c, f)       (SB_FUNC_HIT_FIRST + (c) * SB_FUNC_HIT_STRIDE + (f) * 4u)
 
 #endif
