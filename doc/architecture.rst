@@ -89,7 +89,8 @@ Write-back buffer              sb_wb_buffer                    victims until B, 
 Context adapter                sb_ctx_adapter, sb_ctx_rsp,     request parse, response build,
                                sb_ctx_addr                     host address
 AXI master                     rtl/top/sb_axi_master.sv        AR/AW/W arbitration, split, routing
-CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt
+CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt,
+                                                               way masks, per-function hit counters
 Prefetcher                     rtl/top/sb_prefetch.sv          hint queue, stream table, MTT prefetch
                                                                queue, requester 7 of QPC and MTT
 Translation unit               rtl/xlate/sb_xlate.sv           walk slots, intake, credits, wiring
@@ -997,6 +998,24 @@ cycle, one incrementer per cache, so the counters lag the hit by three
 cycles. The 320 counters are flops. The read select over them and the masks
 is registered in the APB setup phase, so the access phase reads a flop.
 
+The setup phase registers more than the read data. It also keeps which of
+the two areas the address falls in, the function and cache numbers, and
+whether the write data leaves a mask field zero. The access phase then
+takes PSLVERR and the write enables of the 384 words from those flops, and
+only the write data comes straight from the APB port. We rely on APB
+keeping the address and write data stable from setup to access, which the
+CSR block's assertions check. The other registers keep their decode in the
+access phase. A write to a FUNC_HIT counter wins over the increment of that
+counter in the same cycle. Because a read of the two areas returns the
+value captured in the setup phase, a hit counter is read at most one cycle
+older than the other registers, well within the eight cycles the counters
+may lag.
+
+``sb_top`` connects the masks and the hits of every engine through
+``sb_cache_engine.svh`` and adds ``db_func_i`` beside ``db_qpn_i``. The
+maintenance engine's requests keep ``func`` at zero, which the engines
+ignore since maintenance never allocates.
+
 Budgets
 -------
 
@@ -1638,8 +1657,8 @@ another.
 Slots
 ~~~~~
 
-A slot holds the client number, the request as accepted, and the walk's
-progress. Its phase says what it waits for.
+A slot holds the client number, the request as accepted (its function
+included), and the walk's progress. Its phase says what it waits for.
 
 =============  ===============================================  =================================
 Phase          Slot waits for                                   Left when
@@ -1678,7 +1697,11 @@ request phase, the register loads a walk that is only entering it in that
 cycle (a translation being accepted for MPT, a slot being written by the
 check pipeline or the MTT stage for MTT, the MTT stage first), and the walk
 goes straight to its wait phase. This saves a cycle on every cache read of
-a walk that finds the register free. The tag is the slot
+a walk that finds the register free. The register holds the index and the
+function of the slot's request, so every MPT and MTT read of a walk,
+directory lines included, carries the function of its translation. A walk
+loaded on the direct path takes its function from the request being
+accepted (MPT) or from its slot (MTT). The tag is the slot
 number with its upper four bits zero. The response ready is high in every
 cycle out of reset, because every read has a slot waiting for its answer.
 The register's valid output is gated with the reset as well as cleared by
@@ -1779,7 +1802,8 @@ Doorbell hints
 ``db_ready_o`` is the synchronized reset itself, as ``m_axi_rready`` is. A
 flop reset by that signal would first rise in cycle ``r+1``, one cycle late.
 A hint taken in cycle ``t`` enters the eight-entry hint queue and is offered
-to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``. A hint that
+to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``, with
+``db_func_i`` in its ``func`` field. A hint that
 arrives while the queue holds eight entries is dropped, even if the head
 leaves in that cycle, which keeps the QPC grant off the queue's write path.
 Hints are offered whenever the queue holds one, so at full client load each
@@ -1790,7 +1814,7 @@ MTT next-line prefetch
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``sb_top`` passes the prefetcher every OP_READ granted at the MTT cache to
-requesters 0 to 6, at most one a cycle. Replays from the retry queue are not
+requesters 0 to 6, at most one a cycle, with its index and function. Replays from the retry queue are not
 passed on, because their first grant already was. It also passes a busy
 flag, high in every cycle in which a client or the translation unit has an
 MTT request valid. The MTT path has three stages ahead of its queue:
@@ -1812,7 +1836,10 @@ A read of a line already in the table moves it to the front, and a new line
 goes to the front and pushes the oldest out. A read that brings line ``k``
 into the table makes ``k+1`` a candidate when ``k-1`` is in the table and
 ``k+1`` is not. Later reads of ``k`` make no candidate, so the eight reads of
-one line give one candidate, and a dropped prefetch is dropped once. Line 0
+one line give one candidate, and a dropped prefetch is dropped once. The
+candidate and its queue entry keep the function of that read, and the
+prefetch carries it. For example, a read of line 10 by function 3 followed
+by a read of line 11 by function 9 queues line 12 under function 9. Line 0
 has no ``k-1``, and the last line (``0x1F_FFFF``) has no ``k+1`` that fits
 in the 24-bit index. The table is compared as it was before the read's own
 update.
@@ -1855,10 +1882,12 @@ Storage and checks
 ===============  =============  ==========================================
 Structure        Size           Kind
 ===============  =============  ==========================================
-Hint queue       8 x 24 bits    ``sb_fifo``, head drives the QPC request
+Hint queue       8 x 30 bits    ``sb_fifo``, QP number and function,
+                                head drives the QPC request
 Stream table     4 x 21 bits    flops with a valid bit each
 Recent list      4 x 21 bits    flops with a valid bit each
-MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
+MTT queue        4 x 27 bits    ``sb_fifo``, line and function, head
+                                drives the MTT request
 ===============  =============  ==========================================
 
 All control state resets, and both request valids are also gated by the
