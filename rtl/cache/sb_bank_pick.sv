@@ -35,6 +35,8 @@ module sb_bank_pick
     input logic        [       Ways-1:0]              s2_ram_double_i,
     input line_state_e [       Ways-1:0]              s2_state_i,
     input wb_mark_e    [       Ways-1:0]              s2_mark_i,
+    input logic        [       Ways-1:0]              s2_mask_i,
+    input logic        [       Ways-1:0]              s2_held_i,
 
     // The request or scrub slot at S3 in this cycle, and a hit there
     input logic               s3_valid_i,
@@ -153,8 +155,8 @@ module sb_bank_pick
   // A hit is certain on a matched live way that nothing but the request at
   // S3 can drop by then: not the hit at S4 on that way, which may refetch,
   // nor the scrub at S5, which may drop its line. A free way is certain when
-  // it is invalid and no write-back holds it. Both need the set free of the
-  // request at S3.
+  // it is invalid, in the request's way mask, and neither a write-back nor a
+  // woken miss holds it. Both need the set free of the request at S3.
   logic [Ways-1:0] sure_hit;
   logic [Ways-1:0] sure_free;
   logic            victims;
@@ -165,7 +167,8 @@ module sb_bank_pick
           && s2_mark_i[w] != MARK_HIDDEN) || (record_match[w] && s2_state_i[w] == LINE_LOCKED))
           && !(s4_valid_i && s4_hit_i && s4_set_i == set && s4_way_i == WayBits'(w))
           && !(scrub_s5_i && scrub_set_i == set && scrub_way_i == WayBits'(w));
-      sure_free[w] = s2_state_i[w] == LINE_INVALID && s2_mark_i[w] != MARK_FLIGHT;
+      sure_free[w] = s2_state_i[w] == LINE_INVALID && s2_mark_i[w] != MARK_FLIGHT
+          && s2_mask_i[w] && !s2_held_i[w];
     end
   end
 

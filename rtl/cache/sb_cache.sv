@@ -305,8 +305,12 @@ module sb_cache
   logic      [       SetBits-1:0]                  repl_set;
   logic      [          Ways-1:0]                  repl_invalid;
   logic      [          Ways-1:0]                  repl_evictable;
+  logic      [          Ways-1:0]                  repl_mask;
+  logic      [          Ways-1:0]                  repl_held;
   logic                                            repl_victim_valid;
   logic      [       WayBits-1:0]                  repl_victim_way;
+  logic                                            repl_fallback_valid;
+  logic      [       WayBits-1:0]                  repl_fallback_way;
   logic                                            repl_touch_valid;
   logic      [       SetBits-1:0]                  repl_touch_set;
   logic      [       WayBits-1:0]                  repl_touch_way;
@@ -325,6 +329,7 @@ module sb_cache
   logic                                            s3_cmd_wb_wait;
   logic      [      SlotBits-1:0]                  s3_cmd_wb_slot;
   logic                                            s3_cmd_keep_wake;
+  logic      [          Ways-1:0]                  s3_cmd_wait_ways;
   logic      [      LineBits-1:0]                  s3_cmd_data;
   logic      [     LineBytes-1:0]                  s3_cmd_mask;
   logic                                            s3_pid_alloc;
@@ -338,6 +343,7 @@ module sb_cache
   logic                                            cmd_wb_wait;
   logic      [      SlotBits-1:0]                  cmd_wb_slot;
   logic                                            cmd_keep_wake;
+  logic      [          Ways-1:0]                  cmd_wait_ways;
   logic      [      LineBits-1:0]                  cmd_data;
   logic      [     LineBytes-1:0]                  cmd_mask;
   logic                                            inst_valid;
@@ -413,6 +419,11 @@ module sb_cache
   logic                                            wb_maint;
   logic                                            hide_valid;
   logic                                            inst_hidden;
+  logic                                            inst_hold;
+  logic                                            hold_query_valid;
+  logic      [      PidWidth-1:0]                  hold_query_pid;
+  logic                                            hold_s3_valid;
+  logic      [       WayBits-1:0]                  hold_s3_way;
   logic                                            b_error;
   logic                                            wb_alloc_maint;
   logic                                            wb_alloc_keep;
@@ -536,8 +547,12 @@ module sb_cache
       .repl_set_o             (repl_set),
       .repl_invalid_o         (repl_invalid),
       .repl_evictable_o       (repl_evictable),
+      .repl_mask_o            (repl_mask),
+      .repl_held_o            (repl_held),
       .repl_victim_valid_i    (repl_victim_valid),
       .repl_victim_way_i      (repl_victim_way),
+      .repl_fallback_valid_i  (repl_fallback_valid),
+      .repl_fallback_way_i    (repl_fallback_way),
       .repl_touch_valid_o     (repl_touch_valid),
       .repl_touch_set_o       (repl_touch_set),
       .repl_touch_way_o       (repl_touch_way),
@@ -555,6 +570,7 @@ module sb_cache
       .cmd_wb_wait_o          (s3_cmd_wb_wait),
       .cmd_wb_slot_o          (s3_cmd_wb_slot),
       .cmd_keep_wake_o        (s3_cmd_keep_wake),
+      .cmd_wait_ways_o        (s3_cmd_wait_ways),
       .cmd_data_o             (s3_cmd_data),
       .cmd_mask_o             (s3_cmd_mask),
       .inst_valid_i           (inst_valid),
@@ -565,6 +581,11 @@ module sb_cache
       .inst_fail_i            (inst_fail),
       .inst_lock_i            (inst_lock),
       .inst_hidden_i          (inst_hidden),
+      .inst_hold_i            (inst_hold),
+      .hold_query_valid_o     (hold_query_valid),
+      .hold_query_pid_o       (hold_query_pid),
+      .hold_s3_valid_i        (hold_s3_valid),
+      .hold_s3_way_i          (hold_s3_way),
       .inst_data_i            (inst_data),
       .lock_record_i          (lock_record),
       .lock_line_record_i     (lock_line_record),
@@ -737,16 +758,20 @@ module sb_cache
   sb_replace #(
       .CFG(CFG)
   ) u_replace (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .query_set_i   (repl_set),
-      .invalid_i     (repl_invalid),
-      .evictable_i   (repl_evictable),
-      .victim_valid_o(repl_victim_valid),
-      .victim_way_o  (repl_victim_way),
-      .touch_valid_i (repl_touch_valid),
-      .touch_set_i   (repl_touch_set),
-      .touch_way_i   (repl_touch_way)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .query_set_i     (repl_set),
+      .invalid_i       (repl_invalid),
+      .evictable_i     (repl_evictable),
+      .mask_i          (repl_mask),
+      .held_i          (repl_held),
+      .victim_valid_o  (repl_victim_valid),
+      .victim_way_o    (repl_victim_way),
+      .fallback_valid_o(repl_fallback_valid),
+      .fallback_way_o  (repl_fallback_way),
+      .touch_valid_i   (repl_touch_valid),
+      .touch_set_i     (repl_touch_set),
+      .touch_way_i     (repl_touch_way)
   );
 
   // Arrays
@@ -928,6 +953,7 @@ module sb_cache
       cmd_wb_wait   = s3_cmd_wb_wait;
       cmd_wb_slot   = s3_cmd_wb_slot;
       cmd_keep_wake = s3_cmd_keep_wake;
+      cmd_wait_ways = s3_cmd_wait_ways;
       cmd_data      = s3_cmd_data;
       cmd_mask      = s3_cmd_mask;
     end else begin
@@ -943,6 +969,7 @@ module sb_cache
       cmd_wb_wait    = 1'b0;
       cmd_wb_slot    = '0;
       cmd_keep_wake  = 1'b0;
+      cmd_wait_ways  = '1;
       cmd_data       = replay_data;
       cmd_mask       = replay_mask;
     end
@@ -983,6 +1010,7 @@ module sb_cache
       .cmd_wb_wait_i      (cmd_wb_wait),
       .cmd_wb_slot_i      (cmd_wb_slot),
       .cmd_keep_wake_i    (cmd_keep_wake),
+      .cmd_wait_ways_i    (cmd_wait_ways),
       .cmd_data_i         (cmd_data),
       .cmd_mask_i         (cmd_mask),
       .pay_wr_valid_i     (pay_wr_valid),
@@ -996,6 +1024,11 @@ module sb_cache
       .inst_lock_o        (inst_lock),
       .inst_owner_o       (inst_owner),
       .inst_data_o        (inst_data),
+      .inst_hold_o        (inst_hold),
+      .hold_query_valid_i (hold_query_valid),
+      .hold_query_pid_i   (hold_query_pid),
+      .hold_s3_valid_o    (hold_s3_valid),
+      .hold_s3_way_o      (hold_s3_way),
       .unlock_rel_valid_i (unlock_rel_valid),
       .unlock_rel_pid_i   (unlock_rel_pid),
       .unlock_rel_line_i  (unlock_rel_line),

@@ -44,6 +44,7 @@ module sb_mshr
     input logic                        cmd_wb_wait_i,
     input logic      [   SlotBits-1:0] cmd_wb_slot_i,
     input logic                        cmd_keep_wake_i,
+    input logic      [   CFG.ways-1:0] cmd_wait_ways_i,
     input logic      [   LineBits-1:0] cmd_data_i,
     input logic      [  LineBytes-1:0] cmd_mask_i,
 
@@ -62,6 +63,13 @@ module sb_mshr
     output logic                      inst_lock_o,
     output logic [RequesterWidth-1:0] inst_owner_o,
     output logic [      LineBits-1:0] inst_data_o,
+    output logic                      inst_hold_o,
+
+    // Hold of the woken head at S2, for its S3
+    input  logic                hold_query_valid_i,
+    input  logic [PidWidth-1:0] hold_query_pid_i,
+    output logic                hold_s3_valid_o,
+    output logic [ WayBits-1:0] hold_s3_way_o,
 
     // Write-unlock with a chain behind its lock, and one without
     input  logic                        unlock_rel_valid_i,
@@ -274,9 +282,13 @@ module sb_mshr
       .cmd_park_i         (cmd_park),
       .cmd_pid_i          (cmd_pid_i),
       .cmd_set_i          (cmd_line_i[SetBits-1:0]),
+      .cmd_way_i          (cmd_way_i),
+      .cmd_wait_ways_i    (cmd_wait_ways_i),
       .cmd_keep_wake_i    (cmd_keep_wake_i),
       .close_valid_i      (close_valid),
       .close_set_i        (inst_line_o[SetBits-1:0]),
+      .close_way_i        (inst_way_o),
+      .close_hold_o       (inst_hold_o),
       .unlock_wake_valid_i(unlock_wake_valid_i),
       .unlock_wake_set_i  (unlock_wake_set_i),
       .mark_wake_valid_i  (mark_wake_valid_i),
@@ -288,6 +300,10 @@ module sb_mshr
       .wake_ready_i       (wake_ready_i),
       .wake_ctl_o         (wake_ctl_o),
       .wake_line_o        (wake_line_o),
+      .hold_query_valid_i (hold_query_valid_i),
+      .hold_query_pid_i   (hold_query_pid_i),
+      .hold_s3_valid_o    (hold_s3_valid_o),
+      .hold_s3_way_o      (hold_s3_way_o),
       .parked_o           (parked)
   );
 

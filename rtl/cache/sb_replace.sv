@@ -1,10 +1,12 @@
 // Tree pseudo-LRU per set and victim choice
 //
 // Each set keeps Ways-1 tree bits in flops, read and updated at S3. A bit
-// points to the half holding the older ways. The victim is the lowest
-// invalid way if there is one, otherwise we walk the tree and turn away from
-// any half with no evictable way, so fill-pending and locked ways are never
-// picked. With no evictable way at all victim_valid_o stays low.
+// points to the half holding the older ways. We give two victims from the
+// same bits: one among the evictable ways in the request's way mask, and a
+// fallback among every evictable way. Each is the lowest invalid way of its
+// group if there is one, otherwise the tree walk that turns away from any
+// half with none of the group's ways. Ways held for another request's wake
+// are in neither group.
 module sb_replace #(
     parameter  sb_pkg::cfg_t CFG     = sb_pkg::CfgQpc,
     localparam int unsigned  Ways    = CFG.ways,
@@ -20,8 +22,12 @@ module sb_replace #(
     input  logic [SetBits-1:0] query_set_i,
     input  logic [   Ways-1:0] invalid_i,
     input  logic [   Ways-1:0] evictable_i,
+    input  logic [   Ways-1:0] mask_i,
+    input  logic [   Ways-1:0] held_i,
     output logic               victim_valid_o,
     output logic [WayBits-1:0] victim_way_o,
+    output logic               fallback_valid_o,
+    output logic [WayBits-1:0] fallback_way_o,
     // Use of a way at S3
     input  logic               touch_valid_i,
     input  logic [SetBits-1:0] touch_set_i,
@@ -32,23 +38,24 @@ module sb_replace #(
 
   logic [TreeBits-1:0] tree_q      [CFG.sets];
 
-  // Victim walk
+  // Victim walks
   logic [TreeBits-1:0] query_tree;
-  logic [    Ways-1:0] free_ways;
-  logic [ WayBits-1:0] first_free;
-  logic [ WayBits-1:0] tree_victim;
+  logic [    Ways-1:0] open_ways;
+  logic [    Ways-1:0] mask_ways;
 
   assign query_tree = tree_q[query_set_i];
-  assign free_ways  = invalid_i & evictable_i;
+  assign open_ways  = evictable_i & ~held_i;
+  assign mask_ways  = open_ways & mask_i;
 
-  always_comb begin
-    first_free = '0;
+  function automatic logic [WayBits-1:0] first_way(logic [Ways-1:0] ways);
+    first_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (free_ways[w]) first_free = WayBits'(w);
+      if (ways[w]) first_way = WayBits'(w);
     end
-  end
+  endfunction
 
-  always_comb begin
+  function automatic logic [WayBits-1:0] tree_walk(logic [TreeBits-1:0] tree,
+                                                   logic [Ways-1:0] ways);
     int unsigned node;
     int unsigned base;
     int unsigned half;
@@ -63,18 +70,26 @@ module sb_replace #(
       left_any  = 1'b0;
       right_any = 1'b0;
       for (int w = 0; w < Ways; w++) begin
-        if (w >= base && w < base + half) left_any = left_any | evictable_i[w];
-        if (w >= base + half && w < base + 2 * half) right_any = right_any | evictable_i[w];
+        if (w >= base && w < base + half) left_any = left_any | ways[w];
+        if (w >= base + half && w < base + 2 * half) right_any = right_any | ways[w];
       end
-      go_right = (query_tree[node] && right_any) || !left_any;
+      go_right = (tree[node] && right_any) || !left_any;
       node     = 2 * node + 1 + (go_right ? 1 : 0);
       base     = base + (go_right ? half : 0);
     end
-    tree_victim = WayBits'(base);
-  end
+    return WayBits'(base);
+  endfunction
 
-  assign victim_valid_o = |evictable_i;
-  assign victim_way_o   = (|free_ways) ? first_free : tree_victim;
+  logic [Ways-1:0] mask_free;
+  logic [Ways-1:0] open_free;
+
+  assign mask_free = invalid_i & mask_ways;
+  assign open_free = invalid_i & open_ways;
+
+  assign victim_valid_o   = |mask_ways;
+  assign victim_way_o     = (|mask_free) ? first_way(mask_free) : tree_walk(query_tree, mask_ways);
+  assign fallback_valid_o = |open_ways;
+  assign fallback_way_o   = (|open_free) ? first_way(open_free) : tree_walk(query_tree, open_ways);
 
   // Tree update, pointing every node on the path away from the used way
   logic [TreeBits-1:0] touch_tree;
@@ -106,7 +121,10 @@ module sb_replace #(
 `ifndef SYNTHESIS
   a_victim_evictable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    victim_valid_o |-> evictable_i[victim_way_o]);
+    victim_valid_o |-> mask_ways[victim_way_o]);
+  a_fallback_evictable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fallback_valid_o |-> open_ways[fallback_way_o]);
   a_ways_power_of_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (Ways & (Ways - 1)) == 0);
 `endif

@@ -32,7 +32,14 @@ module sb_s3_resolve
     // Resources
     input  logic                       pid_avail_i,
     input  logic                       pid_above_reserve_i,
-    input  logic                       victim_valid_i,
+    // Victims in the way mask and outside it, and whether a way of the mask
+    // is fill-pending or held, so that its install or hold will wake a
+    // parked miss
+    input  logic                       mask_victim_valid_i,
+    input  logic                       fallback_valid_i,
+    input  logic                       mask_wait_i,
+    output logic                       victim_valid_o,
+    output logic                       victim_fallback_o,
     input  logic                       victim_dirty_i,
     // The victim way holds a hit at S4 or S5 that may still refetch
     input  logic                       victim_young_i,
@@ -143,6 +150,15 @@ module sb_s3_resolve
     end
   end
 
+  // Victim choice. The fallback is taken only when no way of the mask may
+  // free without a driver action or the end of a lock, and never by a
+  // prefetch.
+  logic victim_valid;
+
+  assign victim_fallback_o = !mask_victim_valid_i && !mask_wait_i && !is_prefetch;
+  assign victim_valid      = mask_victim_valid_i || (victim_fallback_o && fallback_valid_i);
+  assign victim_valid_o    = victim_valid;
+
   // Priority chain
   logic pid_ok;
 
@@ -200,7 +216,7 @@ module sb_s3_resolve
       retry_o = !is_prefetch && !pid_ok;
       drop_o  = is_prefetch;
     end else if (ctl_i.wake) begin
-      miss_o = victim_valid_i && !victim_wait;
+      miss_o = victim_valid && !victim_wait;
       park_o = !miss_o;
     end else if (|usable_match) begin
       hit_o  = !is_prefetch;
@@ -226,11 +242,11 @@ module sb_s3_resolve
       // retry queue for a PID without a second pass. A line whose write-back
       // is in flight may yet be poisoned, and its later requests must then
       // find the slot at S3, so it keeps the retry path.
-      claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid_i
+      claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid
           && !victim_wait;
       retry_o = !is_prefetch && !claim_o;
       drop_o = is_prefetch;
-    end else if (!victim_valid_i) begin
+    end else if (!victim_valid) begin
       park_o = !is_prefetch;
       drop_o = is_prefetch;
     end else if (victim_wait) begin
@@ -401,7 +417,16 @@ module sb_s3_resolve
       |-> cam_hit_i || hidden_hit_i || (retry_hit_i && !ctl_i.replay));
   a_claim_is_new_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid_i);
+      claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid);
+  a_prefetch_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_o && is_prefetch |-> mask_victim_valid_i);
+  a_fallback_only_when_mask_stuck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (miss_o || claim_o) && !mask_victim_valid_i |-> !mask_wait_i && fallback_valid_i);
+  c_prefetch_no_allowed_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_o && is_prefetch && !mask_victim_valid_i && fallback_valid_i);
   a_wake_owns_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && ctl_i.wake |-> own_entry);
   a_wake_not_cached :

@@ -86,8 +86,12 @@ module sb_tag_pipe
     output logic [SetBits-1:0] repl_set_o,
     output logic [   Ways-1:0] repl_invalid_o,
     output logic [   Ways-1:0] repl_evictable_o,
+    output logic [   Ways-1:0] repl_mask_o,
+    output logic [   Ways-1:0] repl_held_o,
     input  logic               repl_victim_valid_i,
     input  logic [WayBits-1:0] repl_victim_way_i,
+    input  logic               repl_fallback_valid_i,
+    input  logic [WayBits-1:0] repl_fallback_way_i,
     output logic               repl_touch_valid_o,
     output logic [SetBits-1:0] repl_touch_set_o,
     output logic [WayBits-1:0] repl_touch_way_o,
@@ -110,6 +114,7 @@ module sb_tag_pipe
     output logic                        cmd_wb_wait_o,
     output logic      [   SlotBits-1:0] cmd_wb_slot_o,
     output logic                        cmd_keep_wake_o,
+    output logic      [       Ways-1:0] cmd_wait_ways_o,
     output logic      [   LineBits-1:0] cmd_data_o,
     output logic      [  LineBytes-1:0] cmd_mask_o,
 
@@ -122,7 +127,14 @@ module sb_tag_pipe
     input  logic                   inst_fail_i,
     input  logic                   inst_lock_i,
     input  logic                   inst_hidden_i,
+    input  logic                   inst_hold_i,
     input  logic [   LineBits-1:0] inst_data_i,
+
+    // Hold of a woken miss, looked up at S2 and known at S3
+    output logic                   hold_query_valid_o,
+    output logic [   PidWidth-1:0] hold_query_pid_o,
+    input  logic                   hold_s3_valid_i,
+    input  logic [    WayBits-1:0] hold_s3_way_i,
 
     // Lock records of the S3 requester, and their updates
     input  logic                      lock_record_i,
@@ -299,10 +311,7 @@ module sb_tag_pipe
   // S3 registers
   logic                        s3_valid_q;
   ctl_t                        s3_ctl_q;
-  // The replacement does not read the mask yet
-  // verilator lint_off UNUSEDSIGNAL
   logic      [       Ways-1:0] s3_way_mask_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic      [   LineBits-1:0] s3_data_q;
   logic      [  LineBytes-1:0] s3_mask_q;
   tag_word_t                   s3_ram_word_q;
@@ -571,8 +580,49 @@ module sb_tag_pipe
   assign repl_set_o = s3_set;
   assign repl_invalid_o = s3_invalid;
   assign repl_evictable_o = s3_evictable;
-  assign s3_victim_dirty  = (s3_state[repl_victim_way_i] == LINE_DIRTY)
-      && !s3_tag_drop[repl_victim_way_i];
+
+  // S3: way mask and holds. A way held for a woken miss is a victim only
+  // for that miss, which looked its hold up at S2. The victim in the mask
+  // comes first, and the fallback outside it is taken only when no way of
+  // the mask is evictable, fill-pending or held.
+  logic [   Ways-1:0] s3_held;
+  logic [   Ways-1:0] s3_own_hold;
+  logic [   Ways-1:0] s3_held_other;
+  logic [   Ways-1:0] s3_mask_pending;
+  logic               s3_mask_wait;
+  logic               s3_victim_valid;
+  logic               s3_fallback;
+  logic [WayBits-1:0] s3_victim_way;
+
+  assign hold_query_valid_o = s2_valid_q && s2_ctl_q.wake;
+  assign hold_query_pid_o   = s2_ctl_q.pid;
+
+  always_comb begin
+    s3_own_hold = '0;
+    if (s3_ctl_q.wake && hold_s3_valid_i) s3_own_hold[hold_s3_way_i] = 1'b1;
+    for (int w = 0; w < Ways; w++) begin
+      s3_mask_pending[w] = s3_state[w] == LINE_PENDING && s3_way_mask_q[w];
+    end
+  end
+
+  assign s3_held_other  = s3_held & ~s3_own_hold;
+  assign s3_mask_wait   = |{s3_mask_pending, s3_held_other & s3_way_mask_q};
+  assign repl_mask_o    = s3_way_mask_q;
+  assign repl_held_o    = s3_held_other;
+  assign s3_victim_way  = repl_victim_valid_i ? repl_victim_way_i : repl_fallback_way_i;
+
+  // Dirty flags by way, picked by either victim, to keep the mask's select
+  // off the state compare
+  logic [Ways-1:0] s3_dirty;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s3_dirty[w] = s3_state[w] == LINE_DIRTY && !s3_tag_drop[w];
+    end
+  end
+
+  assign s3_victim_dirty = repl_victim_valid_i ? s3_dirty[repl_victim_way_i]
+                                               : s3_dirty[repl_fallback_way_i];
 
   // S3: outcome
   logic                  out_early;
@@ -638,7 +688,11 @@ module sb_tag_pipe
       .wb_maint_i         (wb_maint_i),
       .pid_avail_i        (pid_avail_i),
       .pid_above_reserve_i(pid_above_reserve_i),
-      .victim_valid_i     (repl_victim_valid_i),
+      .mask_victim_valid_i(repl_victim_valid_i),
+      .fallback_valid_i   (repl_fallback_valid_i),
+      .mask_wait_i        (s3_mask_wait),
+      .victim_valid_o     (s3_victim_valid),
+      .victim_fallback_o  (s3_fallback),
       .victim_dirty_i     (s3_victim_dirty),
       .victim_young_i     (s3_way_young),
       .wb_free_i          (wb_free_i && !s3_way_young && s3_line_ready),
@@ -707,7 +761,7 @@ module sb_tag_pipe
     end
   end
 
-  assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : repl_victim_way_i;
+  assign s3_way        = (|s3_usable || s3_maint_q) ? hit_way : s3_victim_way;
   assign s3_way_young  = (s4_valid && s4_refetch && s4_set == s3_set && s4_way == s3_way)
       || (s5_refetch && s5_set == s3_set && s5_way == s3_way);
 
@@ -767,6 +821,7 @@ module sb_tag_pipe
   // S2: bank reads of the next cycle, against the way states of the S2 set
   line_state_e [Ways-1:0] s2_state;
   wb_mark_e    [Ways-1:0] s2_mark;
+  logic        [Ways-1:0] s2_held;
 
   logic s2_no_victim;
 
@@ -786,6 +841,8 @@ module sb_tag_pipe
       .s2_ram_double_i(tag_rd_double_i),
       .s2_state_i     (s2_state),
       .s2_mark_i      (s2_mark),
+      .s2_mask_i      (s2_way_mask_q),
+      .s2_held_i      (s2_held),
       .s3_valid_i     (s3_valid_q),
       .s3_set_i       (s3_set),
       .s3_hit_i       (out_hit),
@@ -839,7 +896,7 @@ module sb_tag_pipe
     if (scrub_tag_wr_i) begin
       s3_new_word = scrub_word;
     end else if (s3_takes_way) begin
-      s3_new_word[repl_victim_way_i] = s3_tag;
+      s3_new_word[s3_victim_way] = s3_tag;
     end
   end
 
@@ -859,11 +916,11 @@ module sb_tag_pipe
 
   always_comb begin
     tag_wr_take_o = '0;
-    if (s3_takes_way && !scrub_tag_wr_i) tag_wr_take_o[repl_victim_way_i] = 1'b1;
+    if (s3_takes_way && !scrub_tag_wr_i) tag_wr_take_o[s3_victim_way] = 1'b1;
   end
   assign dwq_evict_valid_o = s3_takes_way;
   assign dwq_evict_set_o = s3_set;
-  assign dwq_evict_way_o = repl_victim_way_i;
+  assign dwq_evict_way_o = s3_victim_way;
   assign repl_touch_valid_o = out_hit || s3_takes_way;
   assign repl_touch_set_o = s3_set;
   assign repl_touch_way_o = s3_way;
@@ -933,10 +990,12 @@ module sb_tag_pipe
   assign cmd_pid_o = s3_pid;
   assign cmd_head_o = mshr_pid_i;
   assign cmd_line_o = s3_line;
-  assign cmd_way_o = out_lock_wait ? hit_way : repl_victim_way_i;
+  assign cmd_way_o = out_lock_wait ? hit_way : s3_victim_way;
   assign cmd_wb_wait_o = wb_hit_i && (out_miss || out_park);
   assign cmd_wb_slot_o = wb_slot_i;
-  assign cmd_keep_wake_o = out_park && s3_ctl_q.wake && repl_victim_valid_i;
+  assign cmd_keep_wake_o = out_park && s3_ctl_q.wake && s3_victim_valid;
+  // A miss parked under the fallback waits for any way of its set
+  assign cmd_wait_ways_o = (!repl_victim_valid_i && !s3_mask_wait) ? '1 : s3_way_mask_q;
   assign cmd_data_o = s3_data_q;
   assign cmd_mask_o = s3_mask_q;
   assign pid_alloc_o = !s3_ctl_q.wake && (out_merge || out_miss || out_park || out_lock_wait);
@@ -949,7 +1008,7 @@ module sb_tag_pipe
   // A request of a QPC client to the line its read-lock names is an owner
   // entry, replayed once the lock is held
   assign retry_push_own_o = lock_line_record_i && s3_ctl_q.op inside {OP_READ, OP_WRITE};
-  assign retry_push_way_o = repl_victim_way_i;
+  assign retry_push_way_o = s3_victim_way;
   assign retry_push_ctl_o = s3_ctl_q;
   // A replay that may refetch resolves from S5, where its keep is known. It
   // is out of the queue's lookup from S4 on, as a hit resolved at S3 would be.
@@ -967,7 +1026,7 @@ module sb_tag_pipe
   assign wb_alloc_valid_o = s3_victim;
   // A maintenance request always writes back the way it names, so the way
   // select waits for no outcome
-  assign wb_alloc_line_o = {s3_word[s3_maint_q?hit_way : repl_victim_way_i], s3_set};
+  assign wb_alloc_line_o = {s3_word[s3_maint_q?hit_way : s3_victim_way], s3_set};
   assign wb_alloc_maint_o = out_maint_wb;
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
@@ -1156,17 +1215,21 @@ module sb_tag_pipe
       .s2_set_i          (set_of(s2_line)),
       .s2_state_o        (s2_state),
       .s2_mark_o         (s2_mark),
+      .s2_held_o         (s2_held),
       .s3_set_i          (s3_set),
       .s3_state_o        (s3_state),
       .s3_mark_o         (s3_mark),
       .s3_lost_o         (s3_lost),
+      .s3_held_o         (s3_held),
+      .s3_hold_clear_i   (s3_valid_q && s3_ctl_q.wake && hold_s3_valid_i),
+      .s3_hold_way_i     (hold_s3_way_i),
       .s3_tag_double_i   (s3_tag_double),
       .s3_tag_drop_i     (s3_tag_drop),
       .s3_state_we_i     (s3_state_we),
       .s3_way_i          (s3_way),
       .s3_new_state_i    (s3_new_state),
       .s3_takes_way_i    (s3_takes_way),
-      .s3_victim_way_i   (repl_victim_way_i),
+      .s3_victim_way_i   (s3_victim_way),
       .s3_mark_set_i     (out_maint_mark_set),
       .s3_mark_clear_i   (out_maint_mark_clear),
       .s5_valid_i        (s5_request),
@@ -1193,6 +1256,7 @@ module sb_tag_pipe
       .inst_fail_i       (inst_fail_i),
       .inst_lock_i       (inst_lock_i),
       .inst_hidden_i     (inst_hidden_i),
+      .inst_hold_i       (inst_hold_i),
       .inst_data_i       (inst_data_i),
       .dwq_inst_room_i   (dwq_inst_room_i),
       .dwq_inst_valid_o  (dwq_inst_valid_o),
@@ -1218,8 +1282,8 @@ module sb_tag_pipe
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
   assign count_merge_o = s3_counted && (out_merge || out_lock_wait);
   assign count_eviction_o  = s3_counted && s3_takes_way
-      && s3_state[repl_victim_way_i] inside {LINE_CLEAN, LINE_DIRTY}
-      && !s3_tag_drop[repl_victim_way_i];
+      && s3_state[s3_victim_way] inside {LINE_CLEAN, LINE_DIRTY}
+      && !s3_tag_drop[s3_victim_way];
   assign count_drop_o = s3_counted && out_drop;
 
   assign ecc_tag_valid_o = s3_tag_fix;
@@ -1260,7 +1324,31 @@ module sb_tag_pipe
       out_hit |-> s3_state[hit_way] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
   a_miss_takes_evictable_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_takes_way |-> repl_victim_valid_i && s3_evictable[repl_victim_way_i]);
+      s3_takes_way |-> s3_victim_valid && s3_evictable[s3_victim_way]);
+  a_victim_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way |-> s3_way_mask_q[s3_victim_way] || s3_fallback);
+  a_held_way_for_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && s3_held[s3_victim_way] |-> s3_own_hold[s3_victim_way]);
+  a_hold_only_when_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && hold_s3_valid_i |-> s3_ctl_q.wake && s3_held[hold_s3_way_i]);
+  c_fallback_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && !s3_way_mask_q[s3_victim_way]);
+  c_held_taken_by_holder :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && s3_own_hold[s3_victim_way]);
+  c_mask_one_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && $countones(s3_way_mask_q) == 1);
+  c_mask_two_ways :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && $countones(s3_way_mask_q) == 2);
+  c_mask_three_ways :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_takes_way && $countones(s3_way_mask_q) == 3);
   a_claim_no_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_claim |-> !cmd_valid_o && !pid_alloc_o);
   a_pid_available :
@@ -1287,7 +1375,7 @@ module sb_tag_pipe
   a_victim_line_at_hand :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && !s3_ctl_q.early_valid && !s3_maint_q && s3_ctl_q.op != OP_FORCE_UNLOCK
-      && !(|s3_usable) && repl_victim_valid_i && s3_victim_dirty |-> s3_line_ready);
+      && !(|s3_usable) && s3_victim_valid && s3_victim_dirty |-> s3_line_ready);
   a_buffer_read_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_src_base == SRC_WB |-> wb_rd_valid_o);
@@ -1328,7 +1416,7 @@ module sb_tag_pipe
       (scrub_s3_i |-> !s3_valid_q) and (scrub_s5_i |-> !s5_valid_o));
   a_poisoned_not_evicted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_takes_way |-> s3_state[repl_victim_way_i] != LINE_POISONED);
+      s3_takes_way |-> s3_state[s3_victim_way] != LINE_POISONED);
   a_grant_index_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
       grant_ctl_i.index

@@ -4,7 +4,9 @@
 // release engine's install and the ECC checks of S3, S5 and the scrubber may
 // all change them in one cycle. S3 reads the row of its set. A fill-pending way whose tag
 // is lost to a double-bit error is remembered here until its install, which
-// then drops the line unless the walk locks it.
+// then drops the line unless the walk locks it. A way installed for a set
+// with parked misses is held for the one the wait queue woke, from the
+// install until that miss's S3.
 module sb_way_state
   import sb_pkg::*;
 #(
@@ -25,12 +27,16 @@ module sb_way_state
     input  logic        [SetBits-1:0] s2_set_i,
     output line_state_e [   Ways-1:0] s2_state_o,
     output wb_mark_e    [   Ways-1:0] s2_mark_o,
+    output logic        [   Ways-1:0] s2_held_o,
 
     // The set at S3, its row and its updates
     input  logic        [SetBits-1:0] s3_set_i,
     output line_state_e [   Ways-1:0] s3_state_o,
     output wb_mark_e    [   Ways-1:0] s3_mark_o,
     output logic        [   Ways-1:0] s3_lost_o,
+    output logic        [   Ways-1:0] s3_held_o,
+    input  logic                      s3_hold_clear_i,
+    input  logic        [WayBits-1:0] s3_hold_way_i,
     input  logic        [   Ways-1:0] s3_tag_double_i,
     input  logic        [   Ways-1:0] s3_tag_drop_i,
     input  logic                      s3_state_we_i,
@@ -70,6 +76,7 @@ module sb_way_state
     input  logic                   inst_fail_i,
     input  logic                   inst_lock_i,
     input  logic                   inst_hidden_i,
+    input  logic                   inst_hold_i,
     input  logic [   LineBits-1:0] inst_data_i,
     input  logic                   dwq_inst_room_i,
     output logic                   dwq_inst_valid_o,
@@ -100,12 +107,17 @@ module sb_way_state
   // write-back in flight or failed (QPC only, after an unlock)
   logic        [Ways-1:0] lost_q [CFG.sets];
 
+  // Ways held for a woken miss
+  logic        [Ways-1:0] held_q [CFG.sets];
+
   // Rows of the S2, S3 and scrub sets
   assign s2_state_o    = state_q[s2_set_i];
   assign s2_mark_o     = mark_q[s2_set_i];
   assign s3_state_o    = state_q[s3_set_i];
   assign s3_mark_o     = mark_q[s3_set_i];
   assign s3_lost_o     = lost_q[s3_set_i];
+  assign s2_held_o     = held_q[s2_set_i];
+  assign s3_held_o     = held_q[s3_set_i];
   assign scrub_state_o = state_q[scrub_set_i];
 
   // A fill-pending way whose tag is lost keeps its state, and its install
@@ -287,6 +299,23 @@ module sb_way_state
     end
   end
 
+  // Holds. The install sets one and the holder's S3 clears it. A held way
+  // only becomes fill-pending again when its holder takes it, so the two
+  // never meet on one way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < CFG.sets; s++) begin
+        held_q[s] <= '0;
+      end
+    end else begin
+      if (s3_hold_clear_i) begin
+        held_q[s3_set_i][s3_hold_way_i] <= 1'b0;
+      end
+      if (inst_take && inst_hold_i) begin
+        held_q[inst_set][inst_way_i] <= 1'b1;
+      end
+    end
+  end
 
   // Install and mark checks
 `ifndef SYNTHESIS
@@ -302,6 +331,13 @@ module sb_way_state
   a_lost_tag_not_installed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && inst_lost |=> state_q[$past(inst_set)][$past(inst_way_i)] == LINE_INVALID);
+  a_hold_on_free_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take && inst_hold_i |-> !held_q[inst_set][inst_way_i]);
+  a_hold_cleared_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_take && inst_hold_i && s3_hold_clear_i
+      |-> !(inst_set == s3_set_i && inst_way_i == s3_hold_way_i));
   a_mark_b_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark_b_valid_i |-> mark_q[mark_b_set][mark_b_way_i] == MARK_FLIGHT);
