@@ -38,6 +38,7 @@ CONFIGS = {
 CTL_FIELDS = [
     ("op", 4),
     ("requester", 4),
+    ("func", 6),
     ("tag", 8),
     ("index", 24),
     ("replay", 1),
@@ -106,11 +107,19 @@ class Env:
         self.installs = []
         self.frees = 0
         self.parked = {}
+        # Holds: the round-robin pointer, and the end of a hold whose way
+        # was not taken, which wakes the set a cycle later
+        self.hold_pointer = 0
+        self.hold_end = None
+        self.pending_end = None
+        self.edge_cmd_pid = None
         self.slots = [dict(busy=False, poisoned=False, line=0) for _ in range(self.cfg["wb_slots"])]
         self.host_error_lines = set()
         self.race_hits = 0
         self.spills = 0
         self.wakes = []
+        self.holds = 0
+        self.hold_ends = 0
         # Knobs
         self.fetch_ready_p = 1.0
         self.inst_ready_p = 1.0
@@ -288,6 +297,7 @@ class Env:
         self._check_known()
 
         # Lookup against the reference CAM before this edge's command
+        self.edge_cmd_pid = None
         if cmd is not None:
             head = model.head_of(cmd["line"])
             hit = value(dut.lookup_hit_o)
@@ -352,16 +362,40 @@ class Env:
                 self.first_valid.pop(pid, None)
                 self.responses += 1
 
-        # Install
+        # End of a hold at the last edge: every head of the set but the
+        # holder is woken, as every head waits for every way here
+        if self.hold_end is not None:
+            end_set, end_pid = self.hold_end
+            for pid, state in self.parked.items():
+                if self.line_set(state["line"]) == end_set and pid != end_pid:
+                    state["pending"] = True
+        self.hold_end = self.pending_end
+        self.pending_end = None
+
+        # Install. The way is held for the first parked head of the set after
+        # the last one picked that is neither in flight nor holding, and only
+        # that head is woken. Without one, every head of the set is woken.
         if value(dut.inst_valid_o) and value(dut.inst_ready_i):
             line = value(dut.inst_line_o)
+            way = value(dut.inst_way_o)
             chain = model.install(
-                line, value(dut.inst_way_o), bool(value(dut.inst_dirty_o)),
+                line, way, bool(value(dut.inst_dirty_o)),
                 bool(value(dut.inst_fail_o)), to_bytes(value(dut.inst_data_o), self.line_bytes))
             self.installs.append((self.cycle, chain))
-            for pid, state in self.parked.items():
-                if self.line_set(state["line"]) == self.line_set(line):
-                    state["pending"] = True
+            same_set = [pid for pid, state in self.parked.items()
+                        if self.line_set(state["line"]) == self.line_set(line)]
+            candidates = [pid for pid in same_set if not self.parked[pid]["flight"]
+                          and self.parked[pid].get("hold") is None and pid != self.edge_cmd_pid]
+            if candidates:
+                later = sorted(pid for pid in candidates if pid >= self.hold_pointer)
+                pick = later[0] if later else min(candidates)
+                self.parked[pick]["pending"] = True
+                self.parked[pick]["hold"] = way
+                self.hold_pointer = (pick + 1) % self.pids
+                self.holds += 1
+            else:
+                for pid in same_set:
+                    self.parked[pid]["pending"] = True
 
         # Fetch
         if value(dut.fetch_valid_o) and value(dut.fetch_ready_i):
@@ -428,14 +462,24 @@ class Env:
         installed_set = None
         if value(self.dut.inst_valid_o) and value(self.dut.inst_ready_i):
             installed_set = self.line_set(value(self.dut.inst_line_o))
+        end_set = self.hold_end[0] if self.hold_end is not None else None
+        self.edge_cmd_pid = cmd["pid"] if kind in (CMD_PARK, CMD_REPARK, CMD_UNPARK) else None
+        if kind in (CMD_UNPARK, CMD_REPARK):
+            way = self.parked[cmd["pid"]].get("hold")
+            if way is not None and not (kind == CMD_UNPARK and cmd["way"] == way):
+                self.hold_ends += 1
+                next_end = (self.line_set(cmd["line"]), cmd["pid"])
+            else:
+                next_end = None
         if kind == CMD_APPEND:
             model.append(cmd["head"], cmd["pid"], cmd["op"], cmd["requester"], cmd["data"], cmd["mask"])
         elif kind in (CMD_MISS, CMD_PARK):
             model.new_head(cmd["pid"], cmd["line"], cmd.get("way"), cmd["op"], cmd["requester"],
                            cmd["data"], cmd["mask"], parked=kind == CMD_PARK, wb_slot=cmd["wb_slot"])
             if kind == CMD_PARK:
-                self.parked[cmd["pid"]] = dict(line=cmd["line"], flight=False,
-                                               pending=installed_set == self.line_set(cmd["line"]))
+                self.parked[cmd["pid"]] = dict(
+                    line=cmd["line"], flight=False,
+                    pending=self.line_set(cmd["line"]) in (installed_set, end_set))
         elif kind == CMD_UNPARK:
             model.unpark(cmd["pid"], cmd["way"])
             del self.parked[cmd["pid"]]
@@ -443,8 +487,11 @@ class Env:
             state = self.parked[cmd["pid"]]
             state["flight"] = False
             state["pending"] = state["pending"] or cmd["keep"]
-            if installed_set == self.line_set(cmd["line"]):
+            state["hold"] = None
+            if self.line_set(cmd["line"]) in (installed_set, end_set):
                 state["pending"] = True
+        if kind in (CMD_UNPARK, CMD_REPARK) and next_end is not None:
+            self.pending_end = next_end
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -744,10 +791,13 @@ async def test_wait_queue_round_robin(dut):
     env.request(base, OP_READ, 0)
     for tag in range(1, 4):
         env.request(base + tag * sets, OP_READ, tag, park=True)
+    env.request(base + 4 * sets, OP_READ, 4)
+    env.request(base + 5 * sets, OP_READ, 5)
 
-    # Three parked heads of one set, all pending after the first miss installs
+    # Three parked heads of one set, all pending after the three misses
+    # install, since each install holds its way for one more of them
     await step_until(env, lambda: len(env.parked) == 3 and all(
-        state["pending"] for state in env.parked.values()), 200, "install waking the parked heads")
+        state["pending"] for state in env.parked.values()), 200, "installs waking the parked heads")
     low, middle, high = sorted(env.parked)
     await env.run(3)
 
@@ -815,6 +865,9 @@ async def test_random(dut):
     lines = [base + tag * sets for base in (3, 9, 27) for tag in range(4)]
     await random_traffic(env, 3000, lines, park_p=0.1)
     await env.drain()
-    dut._log.info("responses %d, installs %d, spills %d, appends meeting a close %d",
-                  env.responses, len(env.installs), env.spills, env.race_hits)
+    dut._log.info("responses %d, installs %d, spills %d, appends meeting a close %d, "
+                  "holds %d, holds ended untaken %d",
+                  env.responses, len(env.installs), env.spills, env.race_hits, env.holds,
+                  env.hold_ends)
     assert env.responses > 500
+    assert env.holds > 0 and env.hold_ends > 0

@@ -25,6 +25,9 @@ module sb_pnr_qpc_tag
     input logic [ LineBits-1:0] grant_data_i,
     input logic [LineBytes-1:0] grant_mask_i,
 
+    // Way masks
+    input logic [NumFunctions-1:0][Ways-1:0] way_mask_i,
+
     // Data write queue
     output logic                                     dwq_push_valid_o,
     output logic [     SetBits-1:0]                  dwq_push_set_o,
@@ -80,6 +83,7 @@ module sb_pnr_qpc_tag
     output logic                        cmd_wb_wait_o,
     output logic      [   SlotBits-1:0] cmd_wb_slot_o,
     output logic                        cmd_keep_wake_o,
+    output logic      [       Ways-1:0] cmd_wait_ways_o,
     output logic      [   LineBits-1:0] cmd_data_o,
     output logic      [  LineBytes-1:0] cmd_mask_o,
 
@@ -92,7 +96,14 @@ module sb_pnr_qpc_tag
     input  logic                   inst_fail_i,
     input  logic                   inst_lock_i,
     input  logic                   inst_hidden_i,
+    input  logic                   inst_hold_i,
     input  logic [   LineBits-1:0] inst_data_i,
+
+    // Hold of a woken miss
+    output logic                   hold_query_valid_o,
+    output logic [   PidWidth-1:0] hold_query_pid_o,
+    input  logic                   hold_s3_valid_i,
+    input  logic [    WayBits-1:0] hold_s3_way_i,
 
     // Lock records
     input  logic                                       lock_record_i,
@@ -214,7 +225,9 @@ module sb_pnr_qpc_tag
     output logic                   count_miss_o,
     output logic                   count_merge_o,
     output logic                   count_eviction_o,
-    output logic                   count_drop_o
+    output logic                   count_drop_o,
+    output logic                   func_hit_valid_o,
+    output logic [  FuncWidth-1:0] func_hit_func_o
 );
 
   // Tag and data arrays
@@ -239,8 +252,12 @@ module sb_pnr_qpc_tag
   logic        [     SetBits-1:0]               repl_set;
   logic        [        Ways-1:0]               repl_invalid;
   logic        [        Ways-1:0]               repl_evictable;
+  logic        [        Ways-1:0]               repl_mask;
+  logic        [        Ways-1:0]               repl_held;
   logic                                         repl_victim_valid;
   logic        [     WayBits-1:0]               repl_victim_way;
+  logic                                         repl_fallback_valid;
+  logic        [     WayBits-1:0]               repl_fallback_way;
   logic                                         repl_touch_valid;
   logic        [     SetBits-1:0]               repl_touch_set;
   logic        [     WayBits-1:0]               repl_touch_way;
@@ -283,8 +300,12 @@ module sb_pnr_qpc_tag
       .repl_set_o         (repl_set),
       .repl_invalid_o     (repl_invalid),
       .repl_evictable_o   (repl_evictable),
+      .repl_mask_o        (repl_mask),
+      .repl_held_o        (repl_held),
       .repl_victim_valid_i(repl_victim_valid),
       .repl_victim_way_i  (repl_victim_way),
+      .repl_fallback_valid_i(repl_fallback_valid),
+      .repl_fallback_way_i(repl_fallback_way),
       .repl_touch_valid_o (repl_touch_valid),
       .repl_touch_set_o   (repl_touch_set),
       .repl_touch_way_o   (repl_touch_way),
@@ -315,16 +336,20 @@ module sb_pnr_qpc_tag
   sb_replace #(
       .CFG(CFG)
   ) u_replace (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .query_set_i   (repl_set),
-      .invalid_i     (repl_invalid),
-      .evictable_i   (repl_evictable),
-      .victim_valid_o(repl_victim_valid),
-      .victim_way_o  (repl_victim_way),
-      .touch_valid_i (repl_touch_valid),
-      .touch_set_i   (repl_touch_set),
-      .touch_way_i   (repl_touch_way)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .query_set_i     (repl_set),
+      .invalid_i       (repl_invalid),
+      .evictable_i     (repl_evictable),
+      .mask_i          (repl_mask),
+      .held_i          (repl_held),
+      .victim_valid_o  (repl_victim_valid),
+      .victim_way_o    (repl_victim_way),
+      .fallback_valid_o(repl_fallback_valid),
+      .fallback_way_o  (repl_fallback_way),
+      .touch_valid_i   (repl_touch_valid),
+      .touch_set_i     (repl_touch_set),
+      .touch_way_i     (repl_touch_way)
   );
 
   // The scrub slot reads the tag RAM at S1 in a cycle that has no grant
