@@ -107,7 +107,14 @@ module `SB_ENGINE_MODULE
       .maint_wb_busy_o  (maint_wb_busy_o),
       .maint_wb_err_o   (maint_wb_err_o),
       .scrub_interval_i (scrub_interval_i),
-      .count_o          (count_o)
+      .count_o          (count_o),
+      // Way masks stay at their reset value and hits by function go
+      // nowhere until the CSR block has its WAY_MASK and FUNC_HIT registers
+      .way_mask_i       ('1),
+      // verilator lint_off PINCONNECTEMPTY
+      .func_hit_valid_o (),
+      .func_hit_func_o  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
 endmodule
