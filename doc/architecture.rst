@@ -195,9 +195,11 @@ S3 outcome order
    A read with no chain open: served from the buffer at S4. Anything else is a
    miss whose fetch waits for that slot's B response.
 7. Miss: takes a PID and a victim (PLRU, skipping fill-pending and locked
-   ways). The way becomes fill-pending with the new tag. A dirty victim is
-   read from its bank at S3 and moves to a write-back slot at S4. With no
-   evictable way the miss parks in its set's wait queue with its PID. With
+   ways, within the function's way mask or under the fallback, see Way
+   partitioning). The way becomes fill-pending with the new tag. A dirty
+   victim is read from its bank at S3 and moves to a write-back slot at S4.
+   With no allowed victim the miss parks in its set's wait queue with its
+   PID and the ways it waits for. With
    a dirty victim and no free write-back slot it goes to the retry queue.
    A new request (not a replay) with a victim, a write-back slot if the
    victim is dirty and no write-back buffer match, but no PID, claims: it
@@ -649,8 +651,9 @@ every bank that the outcome may need:
 
 * the bank of each way whose tag matches, or whose lock record names the
   line, when the way is clean, dirty or locked,
-* when neither a hit nor a free (invalid) way is certain, the bank of each
-  dirty way, since any of them may be the victim.
+* when neither a hit nor a free way is certain, the bank of each dirty way,
+  since any of them may be the victim. A free way is an invalid way in the
+  request's way mask that no write-back and no woken miss holds.
 
 S2 compares against the tag word that S3 will see, from the S4 tag register
 (which S3 finds in S5) or else from the RAM, and against the registered way
@@ -973,26 +976,67 @@ and then S3 beside the control word, so S3 and the bank pick at S2 see it
 from a register. A replay or a woken miss goes through the same S1, which
 is what makes the mask current at every grant.
 
-``sb_replace`` takes the mask and the held ways of the set and gives two
-victims: one among the evictable ways in the mask, and the fallback one
-among every evictable way that is not held. Both use the same PLRU bits.
-``sb_s3_resolve`` uses the first, or the fallback when no way of the mask
-is evictable, fill-pending or held, and parks when neither exists. A
-prefetch uses the first only. The S2 bank pick counts a free way as certain
-only when it is an invalid way in the mask.
+``sb_replace`` takes the mask and the ways held for other misses and gives
+two victims from the same PLRU bits: one among the evictable ways in the
+mask, and the fallback among every evictable way that is not held. Each is
+the lowest invalid way of its group, or else the tree walk restricted to
+the group. ``sb_s3_resolve`` takes the first, or the fallback when no way
+of the mask is evictable, fill-pending or held, and parks when neither
+exists. A prefetch takes the first only and is dropped and counted
+otherwise. A claim makes the same choice as a miss. ``sb_tag_pipe`` picks
+the dirty flag of both victims before the select, so the mask adds one 2:1
+select to the S3 victim path and nothing ahead of the PLRU walk.
 
 The held ways are one bit per way in ``sb_way_state``, beside the line
-state, so S3 reads them with its set's row. The wait queue (``sb_mshr_wait``)
-keeps for every PID the ways its parked miss waits for (four bits, written
-at the S3 that parks it) and the way it holds. An install (``close_valid_i``
-with its set and way) picks the first parked PID after the last one picked
-that waits for that way in that set, marks the way held and wakes only that
-PID. Its S3 clears the hold. If it did not take the way, the clear wakes the
-set's misses that wait for the way, as the install would have.
+state, so S3 reads them with its set's row. An install sets the bit in the
+same cycle as the line state, so a miss one cycle behind already sees the
+way held. The wait queue (``sb_mshr_wait``) keeps for every PID the ways
+its parked miss waits for, written at the S3 that parks it (the mask, or
+all four ways under the fallback), and the way it holds. An install
+(``close_valid_i`` with its set and way) picks the first parked PID after
+the last one picked that waits for that way in that set, is not in flight
+and holds no other way, holds the way for it and wakes only that PID. A
+PID in flight is left out because its S3 may have read the set before the
+hold, and a PID that parks at the edge of the install is woken without a
+hold for the same reason. If no PID qualifies, the install wakes every
+parked PID of the set that waits for the way, as before.
+
+S2 reads the hold of a woken miss by its PID and registers it, so S3 knows
+from a flop which held way is its own (``hold_s3_valid_o``). That S3 clears
+the held bit whatever its outcome. If the miss did not take the way, the
+wait queue registers the end of the hold and wakes, in the next cycle, the
+PIDs of the set that wait for that way, the holder excepted. A miss that
+parked at the holder's S3 because the way was still held is parked by then,
+so it is woken too.
+
+For example, functions A and C both have mask 0x1. A's miss to set 9 parks
+with wait ways 0x1 while way 0 is fill-pending for C. C's install of way 0
+holds it for A and wakes A. C's next miss to set 9 reaches S3 a cycle later,
+sees way 0 held, and parks with wait ways 0x1. A's S3 takes way 0, so no
+wake follows, and C's miss is woken by A's install.
+
+Maintenance never allocates and ignores the mask. A way that is poisoned,
+locked, lost or awaiting a B is not a reason to park, so a miss whose mask
+holds only such ways takes the fallback at once.
+
+The RTL differs from Interface, Way partitioning, in three details, each to
+keep the wake-up argument simple:
+
+* an install whose set has no qualifying PID (all of them in flight or
+  holding another way) wakes every parked miss that waits for its way and
+  holds nothing, where the specification would hold the way for one of
+  them,
+* a held way counts like a fill-pending way for the choice between parking
+  and the fallback only for other misses. The holder's own held way is
+  simply a victim for it, because its hold ends at that same S3,
+* the end of a hold does not wake the holder itself, which has just
+  resolved against the set.
 
 Each engine sends the CSR block at most one counted hit per cycle, with its
-function, from S5 (``func_hit_valid_o``, ``func_hit_func_o``). The CSR block
-registers it and adds one to the counter of that function in the next
+function. ``sb_pipe_tail`` flags a counted hit at S5 of a client, a
+write-unlock or the translation unit, and ``sb_cache`` registers it with
+the other counter flags (``func_hit_valid_o``, ``func_hit_func_o``). The
+CSR block registers it and adds one to the counter of that function in the next
 cycle, one incrementer per cache, so the counters lag the hit by three
 cycles. The 320 counters are flops. The read select over them and the masks
 is registered in the APB setup phase, so the access phase reads a flop.
@@ -1307,15 +1351,26 @@ MSHR to router (released responses)
 
 MSHR wait queue
    ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
-   Every install or failed install of set S marks every parked head of S
-   wake-pending, including a head in flight after its wake or parking in
-   that same cycle. A pending head not in flight is offered. Pending heads
+   Every parked head keeps the ways it waits for (``cmd_wait_ways_i``). An
+   install or failed install of way W in set S holds W for one parked head
+   of S that waits for W and is neither in flight nor holding another way,
+   and marks only that head wake-pending (``inst_hold_o`` to the way
+   states). With no such head it marks every parked head of S that waits
+   for W, which are then in flight or holding. A head parking in that same
+   cycle is marked if it waits for W. The holder is picked round-robin from
+   the PID after the last one picked. An unlock, an unmarked way or an
+   invalidate in S marks every parked head of S. A pending head not in
+   flight is offered. Pending heads
    are offered round-robin, starting from the PID after the last one
    offered, so that no pending head waits behind another head offered
    twice. A head that
    parked again for want of a write-back slot (``cmd_keep_wake_i``) is
-   offered only while ``wb_free_i`` is high, and an install in its set clears
-   that condition.
+   offered only while ``wb_free_i`` is high, and a wake of it clears that
+   condition. The hold of the head at S2 is read by its PID
+   (``hold_query_pid_i``) and registered for its S3 (``hold_s3_valid_o``,
+   ``hold_s3_way_o``). The head's unpark or repark ends the hold, and when
+   the unpark did not take the held way, the heads of S that wait for it,
+   other than the holder, are marked in the next cycle.
 
 PID pool
    ``alloc_i`` (S3 or a bind takes ``pid_o`` this cycle, never both),
