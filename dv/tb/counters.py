@@ -1,6 +1,7 @@
 """Event counters over APB, checked against the model's ranges."""
 
 import sb_coverage as coverage
+from registers import func_hit_address
 from sb_model import COUNTERS
 from sb_types import CONFIGS
 
@@ -20,6 +21,23 @@ async def write_counter(env, cache, counter, value):
     await env.registers.write_at(counter_address(env, cache, counter), value)
 
 
+async def read_func_hits(env, cache):
+    return await env.registers.func_hits(cache)
+
+
+async def write_func_hit(env, cache, func, value):
+    await env.registers.write_at(func_hit_address(cache, func), value)
+
+
+def walks_by_function(env):
+    """Translations answered, by function, which bound the walk reads each function made."""
+    walks = {}
+    if env.xlate is not None:
+        for pending in env.xlate.port.completed:
+            walks[pending.request.func] = walks.get(pending.request.func, 0) + 1
+    return walks
+
+
 def internal_traffic(env):
     """Doorbell hints taken and translations answered, which bound the prefetches and walk reads."""
     if env.xlate is None:
@@ -28,7 +46,10 @@ def internal_traffic(env):
 
 
 async def check_counters(env, caches=None):
-    """Read every counter of every cache and compare it with the model, on an idle block."""
+    """Read every counter of every cache, the per-function hit counters included, and compare them with the model.
+
+    The block must be idle.
+    """
     caches = caches or list(CONFIGS)
     hints, translations = internal_traffic(env)
     for cache in caches:
@@ -42,6 +63,7 @@ async def check_counters(env, caches=None):
         events = env.model[cache].events
         maintained = bool(getattr(env.model[cache], "commands", None))
         problems += events.compare(read, hints, translations, maintained)
+        problems += events.compare_func_hits(await read_func_hits(env, cache), read["hit"], walks_by_function(env))
         for counter, (low, high) in events.ranges(hints, translations, maintained).items():
             if counter in COUNTERS:
                 coverage.counter_event(counter, low == high)

@@ -47,7 +47,8 @@ def bit_reader(handle):
 class Pending:
     """A request handed to a client driver, and what became of it."""
 
-    def __init__(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, port="req"):
+    def __init__(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, port="req",
+                 func=0):
         self.cache = cache
         self.client = client
         self.op = op
@@ -57,6 +58,7 @@ class Pending:
         self.not_before = not_before
         self.expect_fixed = expect_fixed
         self.port = port
+        self.func = func
         self.tag = None
         self.txn = None
         self.grant = None
@@ -374,7 +376,7 @@ class Env:
     # set-up
     def _idle_inputs(self):
         dut = self.dut
-        for name in ("xl_req_valid_i", "xl_rsp_ready_i", "db_valid_i", "db_qpn_i", "xl_req_i"):
+        for name in ("xl_req_valid_i", "xl_rsp_ready_i", "db_valid_i", "db_qpn_i", "db_func_i", "xl_req_i"):
             handle = getattr(dut, name, None)
             if handle is not None:
                 handle.value = (1 << NUM_CLIENTS) - 1 if name == "xl_rsp_ready_i" else 0
@@ -583,7 +585,7 @@ class Env:
         model = self.model[cache]
         try:
             pending.txn = model.grant(pending.client, pending.op, pending.index, pending.tag,
-                                      pending.mask, pending.data, cycle, port=pending.port)
+                                      pending.mask, pending.data, cycle, port=pending.port, func=pending.func)
         except ModelError as error:
             self.fail(str(error))
         coverage.grant_event(self, cache, pending)
@@ -629,8 +631,8 @@ class Env:
             raise AssertionError(text)
 
     # client requests
-    def submit(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, lane="req"):
-        pending = Pending(cache, client, op, index, mask, data, not_before, expect_fixed, port=lane)
+    def submit(self, cache, client, op, index, mask=0, data=0, not_before=0, expect_fixed=False, lane="req", func=0):
+        pending = Pending(cache, client, op, index, mask, data, not_before, expect_fixed, port=lane, func=func)
         port = self.unlocks if lane == "unlock" else self.requests[cache]
         return port.submit(pending)
 

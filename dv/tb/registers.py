@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from sb_types import CACHE_NAMES, CONFIGS, NUM_FUNCTIONS
+
 HEADER = Path(__file__).resolve().parents[2] / "sw" / "include" / "sb_regs.h"
 
 
@@ -68,11 +70,23 @@ class Registers:
     async def table_size(self, cache):
         return await self.read_at(self.table(cache, 2))
 
+    # way masks and per-function hit counters
+    async def set_way_masks(self, func, masks=None, error_expected=False):
+        """Write the WAY_MASK register of a function from a dict of 4-bit masks by cache, every way elsewhere."""
+        await self.write_at(way_mask_address(func), way_mask_word(masks or {}), error_expected=error_expected)
+
+    async def way_masks(self, func):
+        word = await self.read_at(way_mask_address(func))
+        return {cache: (word >> (WAY_MASK_FIELD_BITS * number)) & 0xF for number, cache in enumerate(CACHE_ORDER)}
+
+    async def func_hits(self, cache):
+        return [await self.read_at(func_hit_address(cache, func)) for func in range(NUM_FUNCTIONS)]
+
 
 # Reset values and stored bits of the register map
 REGISTER_MAP = [
     # name, reset, bits that read back what was written
-    ("SB_ID", 0x5342_0100, 0),
+    ("SB_ID", 0x5342_0101, 0),
     ("SB_IRQ_STATUS", 0x0, 0),
     ("SB_IRQ_ENABLE", 0x0, 0x1F),
     ("SB_ERR_ENABLE", 0xF, 0xF),
@@ -98,3 +112,31 @@ def register_list(registers, caches):
         for name, word, stored in TABLE_WORDS:
             entries.append((f"{name}({cache})", registers.table(cache, word), 0, stored))
     return entries
+
+
+# Way masks and per-function hit counters, at the offsets of the register map
+WAY_MASK_FIRST = 0x800
+WAY_MASK_FIELD_BITS = 4
+WAY_MASK_RESET = 0x000F_FFFF
+FUNC_HIT_FIRST = 0xA00
+FUNC_HIT_STRIDE = 0x100
+CACHE_ORDER = sorted(CACHE_NAMES, key=lambda cache: CONFIGS[cache].ctx)
+
+# Unmapped ranges of the map, each first and last word
+RESERVED_RANGES = [(0x214, 0x2FC), (0x304, 0x3FC), (0x4A0, 0x7FC), (0x900, 0x9FC), (0xF00, 0xFFC)]
+
+
+def way_mask_address(func):
+    return WAY_MASK_FIRST + 4 * func
+
+
+def func_hit_address(cache, func):
+    return FUNC_HIT_FIRST + FUNC_HIT_STRIDE * CONFIGS[cache].ctx + 4 * func
+
+
+def way_mask_word(masks):
+    """WAY_MASK value from 4-bit masks by cache name, 0xF for a cache not named."""
+    word = 0
+    for number, cache in enumerate(CACHE_ORDER):
+        word |= (masks.get(cache, 0xF) & 0xF) << (WAY_MASK_FIELD_BITS * number)
+    return word

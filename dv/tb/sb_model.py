@@ -58,6 +58,7 @@ class Txn:
     release_start: int = None
     release_position: int = None
     poisoned_behind_lock: int = None
+    func: int = 0
 
     def describe(self):
         return (f"{self.cache} client {self.client} tag {self.tag:#04x} op {self.op} "
@@ -240,10 +241,10 @@ class CacheModel:
             doubtful = True
         return None if doubtful else False
 
-    def grant(self, client, op, index, tag, mask, data, cycle, port="req"):
+    def grant(self, client, op, index, tag, mask, data, cycle, port="req", func=0):
         if tag in self.outstanding[client]:
             raise ModelError(f"{self.name} client {client} reused tag {tag:#04x} while outstanding")
-        txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle)
+        txn = Txn(self.name, client, port, op, index, tag, mask, data, cycle, func=func)
         self.outstanding[client][tag] = txn
         txn.early = self.early_status(port, client, op, index, cycle)
         self.events.granted(txn)
@@ -845,6 +846,7 @@ class CacheEvents:
         self.ecc = {"ecc_corrected": [0, 0], "ecc_uncorrected": [0, 0]}
         self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
+        self.func_base = {}
 
     # port events
     def granted(self, txn):
@@ -890,7 +892,59 @@ class CacheEvents:
             raise ModelError(f"{self.cfg.name} {counter} counter preset while its count is not exact")
         return low
 
+    def preset_func_hit(self, func, value, walks=None):
+        """A function's hit counter was written to value while the cache was idle."""
+        low, high = self.func_hit_ranges(walks).get(func, (0, 0))
+        if low != high:
+            raise ModelError(f"{self.cfg.name} hit counter of function {func} preset while its count is not exact")
+        self.func_base[func] = value - low
+
     # expected counts
+    def func_hit_ranges(self, walks=None):
+        """(low, high) of the hit counter of each function seen, before wrapping, for an idle cache.
+
+        A response with ST_OK at exactly t+5 is a hit, as for the hit counter.
+        Any other ST_OK may be a hit that waited for its port or a replay that
+        hit, and an ST_LOCK_ERR answer may count too. walks gives the number of
+        translations of each function, whose walk reads may hit.
+        """
+        ranges = {}
+        for txn in self.requests:
+            if txn.status is None or txn.early in (ST_UNSUPPORTED, ST_RANGE_ERR):
+                continue
+            low, high = ranges.get(txn.func, (0, 0))
+            if txn.status == ST_OK and txn.rsp_cycle == txn.grant + HIT_LATENCY:
+                low += 1
+                high += 1
+            elif txn.status in (ST_OK, ST_LOCK_ERR):
+                high += 1
+            ranges[txn.func] = (low, high)
+        per_walk = WALK_READS.get(self.cfg.name, 0)
+        for func, count in (walks or {}).items():
+            low, high = ranges.get(func, (0, 0))
+            ranges[func] = (low, high + count * per_walk)
+        return ranges
+
+    def compare_func_hits(self, read, hit_read, walks=None):
+        """Problems with the per-function hit counters read, a list by function, and the hit counter read."""
+        problems = []
+        ranges = self.func_hit_ranges(walks)
+        total = 0
+        for func, value in enumerate(read):
+            low, high = ranges.get(func, (0, 0))
+            seen = (value - self.func_base.get(func, 0)) % COUNTER_WRAP
+            total += seen
+            if not low <= seen <= high:
+                base = self.func_base.get(func, 0)
+                where = f"exactly {(low + base) % COUNTER_WRAP}" if low == high else \
+                    f"between {(low + base) % COUNTER_WRAP} and {(high + base) % COUNTER_WRAP}"
+                problems.append(f"{self.cfg.name} hit counter of function {func} reads {value}, expected {where}")
+        hits = (hit_read - self.base["hit"]) % COUNTER_WRAP
+        if total % COUNTER_WRAP != hits:
+            problems.append(f"{self.cfg.name} per-function hit counters add up to {total % COUNTER_WRAP} counted "
+                            f"hits, the hit counter to {hits}")
+        return problems
+
     def _classes(self):
         sure = ambiguous = fixed_ok = 0
         self.late_poisoned = 0

@@ -6,6 +6,8 @@ NUM_CLIENTS = 6
 TAG_WIDTH = 8
 INDEX_WIDTH = 24
 OP_WIDTH = 4
+FUNC_WIDTH = 6
+NUM_FUNCTIONS = 64
 STATUS_WIDTH = 4
 PID_WIDTH = 7
 CACHE_ID_WIDTH = 3
@@ -76,7 +78,7 @@ class CacheConfig:
 
     @property
     def req_bits(self):
-        return OP_WIDTH + INDEX_WIDTH + TAG_WIDTH + self.entry_bytes + self.entry_bits
+        return FUNC_WIDTH + OP_WIDTH + INDEX_WIDTH + TAG_WIDTH + self.entry_bytes + self.entry_bits
 
     @property
     def rsp_bits(self):
@@ -118,6 +120,7 @@ class Request:
     tag: int
     mask: int = 0
     data: int = 0
+    func: int = 0
 
 
 @dataclass
@@ -128,7 +131,8 @@ class Response:
 
 
 def pack_request(cfg, req):
-    word = req.op & 0xF
+    word = req.func & ((1 << FUNC_WIDTH) - 1)
+    word = (word << OP_WIDTH) | (req.op & 0xF)
     word = (word << INDEX_WIDTH) | (req.index & ((1 << INDEX_WIDTH) - 1))
     word = (word << TAG_WIDTH) | (req.tag & 0xFF)
     word = (word << cfg.entry_bytes) | (req.mask & ((1 << cfg.entry_bytes) - 1))
@@ -145,7 +149,9 @@ def unpack_request(cfg, word):
     word >>= TAG_WIDTH
     index = word & ((1 << INDEX_WIDTH) - 1)
     word >>= INDEX_WIDTH
-    return Request(word & 0xF, index, tag, mask, data)
+    op = word & 0xF
+    word >>= OP_WIDTH
+    return Request(op, index, tag, mask, data, word & ((1 << FUNC_WIDTH) - 1))
 
 
 def pack_response(cfg, rsp):

@@ -22,7 +22,7 @@ FROM_MPT = {ST_RANGE_ERR: XL_INVALID_KEY, ST_HOST_ERR: XL_HOST_ERR, ST_POISONED:
 FROM_MTT = {ST_RANGE_ERR: XL_NOT_PRESENT, ST_HOST_ERR: XL_HOST_ERR, ST_POISONED: XL_POISONED}
 
 # xl_req_t and xl_rsp_t, least significant field last
-XL_REQ_FIELDS = (("tag", 8), ("key", 32), ("pd", 24), ("access", 4), ("virt_addr", 64), ("length", 32))
+XL_REQ_FIELDS = (("func", 6), ("tag", 8), ("key", 32), ("pd", 24), ("access", 4), ("virt_addr", 64), ("length", 32))
 XL_RSP_FIELDS = (("tag", 8), ("status", 4), ("phys_addr", 64))
 XL_REQ_BITS = sum(width for _, width in XL_REQ_FIELDS)
 XL_RSP_BITS = sum(width for _, width in XL_RSP_FIELDS)
@@ -76,6 +76,7 @@ class XlRequest:
     virt_addr: int
     length: int
     tag: int = 0
+    func: int = 0
 
     def pack(self):
         return pack_fields(XL_REQ_FIELDS, self.__dict__)

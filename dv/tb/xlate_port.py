@@ -275,18 +275,25 @@ class DoorbellPort:
         self.h_valid = dut.db_valid_i
         self.h_ready = dut.db_ready_o
         self.h_qpn = dut.db_qpn_i
+        self.h_func = getattr(dut, "db_func_i", None)
         self.read_ready = bit_reader(self.h_ready)
         self.queue = deque()
         self.current = None
+        self.current_func = 0
         self.accepted = []
+        self.accepted_funcs = []
         self.watching = False
         self.h_valid.value = 0
         self.driven_valid = 0
         self.h_qpn.value = 0
+        if self.h_func is not None:
+            self.h_func.value = 0
 
-    def hint(self, qpn, not_before=0):
+    def hint(self, qpn, not_before=0, func=0):
+        if func and self.h_func is None:
+            raise AssertionError(f"doorbell hint of function {func}, but sb_top has no db_func_i port")
         self.watching = True
-        self.queue.append((qpn, not_before))
+        self.queue.append((qpn, not_before, func))
 
     def busy(self):
         return self.current is not None or bool(self.queue)
@@ -299,6 +306,7 @@ class DoorbellPort:
         if self.current is None or not ready:
             return False
         self.accepted.append((self.current, cycle))
+        self.accepted_funcs.append(self.current_func)
         self.env.model["qpc"].hinted.add(self.current)
         coverage.doorbell_event(len(self.accepted))
         self.current = None
@@ -306,8 +314,10 @@ class DoorbellPort:
 
     def drive(self, cycle):
         if self.current is None and self.queue and self.queue[0][1] <= cycle + 1:
-            self.current = self.queue.popleft()[0]
+            self.current, _, self.current_func = self.queue.popleft()
             self.h_qpn.value = self.current
+            if self.h_func is not None:
+                self.h_func.value = self.current_func
         valid = int(self.current is not None)
         if valid != self.driven_valid:
             self.h_valid.value = valid
@@ -368,11 +378,12 @@ class Translation:
         return None
 
     # requests
-    def translate(self, client, key, pd, access, virt_addr, length, not_before=0):
-        return self.port.submit(XlPending(client, XlRequest(key, pd, access, virt_addr, length), not_before))
+    def translate(self, client, key, pd, access, virt_addr, length, not_before=0, func=0):
+        request = XlRequest(key, pd, access, virt_addr, length, func=func)
+        return self.port.submit(XlPending(client, request, not_before))
 
-    def hint(self, qpn, not_before=0):
-        self.doorbell.hint(qpn, not_before)
+    def hint(self, qpn, not_before=0, func=0):
+        self.doorbell.hint(qpn, not_before, func)
 
     def set_response_ready(self, client, probability):
         self.port.ready_probability[client] = probability

@@ -38,7 +38,7 @@ class PackingTest(unittest.TestCase):
         for name, cfg in CONFIGS.items():
             rng = random.Random(cfg.ctx)
             request = Request(rng.randrange(16), rng.randrange(1 << 24), rng.randrange(256),
-                              rng.getrandbits(cfg.entry_bytes), rng.getrandbits(cfg.entry_bits))
+                              rng.getrandbits(cfg.entry_bytes), rng.getrandbits(cfg.entry_bits), rng.randrange(64))
             word = pack_request(cfg, request)
             self.assertLess(word.bit_length(), cfg.req_bits + 1)
             self.assertEqual(unpack_request(cfg, word), request)
@@ -50,6 +50,9 @@ class PackingTest(unittest.TestCase):
         self.assertEqual(word >> (width + width // 8 + 32), 0xF)
         word = pack_request(cfg, Request(0, 0, 0xA5, 0, 0))
         self.assertEqual((word >> (width + width // 8)) & 0xFF, 0xA5)
+        word = pack_request(cfg, Request(0, 0, 0, 0, 0, func=0x2B))
+        self.assertEqual(word >> (width + width // 8 + 36), 0x2B)
+        self.assertEqual(cfg.req_bits, width + width // 8 + 42)
         rsp = pack_response(cfg, Response(0x5A, 4, 0))
         self.assertEqual(rsp >> (width + 4), 0x5A)
         self.assertEqual((rsp >> width) & 0xF, 4)
@@ -827,7 +830,9 @@ class XlateModelTest(unittest.TestCase):
         word = XlRequest(key=0xDEAD_BEEF, pd=0, access=0, virt_addr=0, length=0, tag=0xA5).pack()
         self.assertEqual(word >> 156, 0xA5)
         self.assertEqual((word >> 124) & 0xFFFF_FFFF, 0xDEAD_BEEF)
-        self.assertEqual(XL_REQ_BITS, 164)
+        self.assertEqual(XL_REQ_BITS, 170)
+        word = XlRequest(key=0, pd=0, access=0, virt_addr=0, length=0, func=63).pack()
+        self.assertEqual(word >> 164, 63)
         self.assertEqual(XlRequest(key=0, pd=0, access=0b1010, virt_addr=0, length=0).pack() >> 96, 0b1010)
 
     def test_each_check_in_order(self):
@@ -1240,6 +1245,44 @@ class EventCountTest(unittest.TestCase):
         host = model.entry(bytes(core.memory.read(model.line_address(other), 64)), 0)
         model.grant(2, OP_READ, other, 5, 0, 0, 70)
         model.response(2, 5, ST_OK, host, 80)
+
+    def test_hits_per_function(self):
+        core, model = make_model("mpt")
+        line = model.cfg.line_from(7, 1)
+        model.grant(0, OP_READ, line, 1, 0, 0, 10, func=5)
+        model.fill_done(line, 11, 14, False)
+        model.response(0, 1, ST_OK, model.entry(model.line_state(line).value, 0), 20)
+        value = model.entry(model.line_state(line).value, 0)
+        for number, func in enumerate((5, 9, 9)):
+            model.grant(1, OP_READ, line, 2 + number, 0, 0, 30 + number, func=func)
+            model.response(1, 2 + number, ST_OK, value, 35 + number)
+
+        # A miss or a hit that waited for its port may count, and a walk read counts under its translation
+        model.grant(2, OP_READ, line, 9, 0, 0, 40, func=63)
+        model.response(2, 9, ST_OK, value, 49)
+        events = model.events
+        self.assertEqual(events.func_hit_ranges({9: 1}), {5: (1, 2), 9: (2, 3), 63: (0, 1)})
+        read = [0] * 64
+        read[5], read[9], read[63] = 1, 2, 1
+        self.assertEqual(events.compare_func_hits(read, 4, {9: 1}), [])
+        self.assertTrue(events.compare_func_hits(read, 3, {9: 1}))
+        read[63], read[9] = 0, 3
+        self.assertEqual(events.compare_func_hits(read, 4, {9: 1}), [])
+        read[9], read[1] = 2, 1
+        self.assertTrue(events.compare_func_hits(read, 4, {9: 1}))
+
+        # A preset moves the function's count only
+        core, model = make_model("mpt")
+        model.events.preset_func_hit(5, 0xFFFF_FFFF)
+        model.grant(0, OP_READ, line, 1, 0, 0, 10, func=5)
+        model.fill_done(line, 11, 14, False)
+        model.response(0, 1, ST_OK, value, 20)
+        model.grant(1, OP_READ, line, 2, 0, 0, 30, func=5)
+        model.response(1, 2, ST_OK, value, 35)
+        read = [0] * 64
+        self.assertEqual(model.events.compare_func_hits(read, 1), [])
+        read[5] = 1
+        self.assertTrue(model.events.compare_func_hits(read, 1))
 
 
 if __name__ == "__main__":
