@@ -329,6 +329,7 @@ module sb_cache
   logic                                            s3_cmd_wb_wait;
   logic      [      SlotBits-1:0]                  s3_cmd_wb_slot;
   logic                                            s3_cmd_keep_wake;
+  logic                                            s3_cmd_keep_hold;
   logic      [          Ways-1:0]                  s3_cmd_wait_ways;
   logic      [      LineBits-1:0]                  s3_cmd_data;
   logic      [     LineBytes-1:0]                  s3_cmd_mask;
@@ -343,6 +344,7 @@ module sb_cache
   logic                                            cmd_wb_wait;
   logic      [      SlotBits-1:0]                  cmd_wb_slot;
   logic                                            cmd_keep_wake;
+  logic                                            cmd_keep_hold;
   logic      [          Ways-1:0]                  cmd_wait_ways;
   logic      [      LineBits-1:0]                  cmd_data;
   logic      [     LineBytes-1:0]                  cmd_mask;
@@ -570,6 +572,7 @@ module sb_cache
       .cmd_wb_wait_o          (s3_cmd_wb_wait),
       .cmd_wb_slot_o          (s3_cmd_wb_slot),
       .cmd_keep_wake_o        (s3_cmd_keep_wake),
+      .cmd_keep_hold_o        (s3_cmd_keep_hold),
       .cmd_wait_ways_o        (s3_cmd_wait_ways),
       .cmd_data_o             (s3_cmd_data),
       .cmd_mask_o             (s3_cmd_mask),
@@ -953,6 +956,7 @@ module sb_cache
       cmd_wb_wait   = s3_cmd_wb_wait;
       cmd_wb_slot   = s3_cmd_wb_slot;
       cmd_keep_wake = s3_cmd_keep_wake;
+      cmd_keep_hold = s3_cmd_keep_hold;
       cmd_wait_ways = s3_cmd_wait_ways;
       cmd_data      = s3_cmd_data;
       cmd_mask      = s3_cmd_mask;
@@ -969,6 +973,7 @@ module sb_cache
       cmd_wb_wait    = 1'b0;
       cmd_wb_slot    = '0;
       cmd_keep_wake  = 1'b0;
+      cmd_keep_hold  = 1'b0;
       cmd_wait_ways  = '1;
       cmd_data       = replay_data;
       cmd_mask       = replay_mask;
@@ -1010,6 +1015,7 @@ module sb_cache
       .cmd_wb_wait_i      (cmd_wb_wait),
       .cmd_wb_slot_i      (cmd_wb_slot),
       .cmd_keep_wake_i    (cmd_keep_wake),
+      .cmd_keep_hold_i    (cmd_keep_hold),
       .cmd_wait_ways_i    (cmd_wait_ways),
       .cmd_data_i         (cmd_data),
       .cmd_mask_i         (cmd_mask),

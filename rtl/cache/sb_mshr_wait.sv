@@ -31,6 +31,7 @@ module sb_mshr_wait
     input logic [ WayBits-1:0] cmd_way_i,
     input logic [    Ways-1:0] cmd_wait_ways_i,
     input logic                cmd_keep_wake_i,
+    input logic                cmd_keep_hold_i,
 
     // Events that free a way in a set. An install holds its way when a head
     // parked on the set waits for it.
@@ -211,7 +212,7 @@ module sb_mshr_wait
   logic hold_end;
   logic hold_taken;
 
-  assign hold_end   = (cmd_unpark_i || cmd_repark_i) && hold_valid_q[cmd_index];
+  assign hold_end   = (cmd_unpark_i || (cmd_repark_i && !cmd_keep_hold_i)) && hold_valid_q[cmd_index];
   assign hold_taken = cmd_unpark_i && cmd_way_i == hold_way_q[cmd_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,7 +278,7 @@ module sb_mshr_wait
       if (cmd_repark_i) begin
         wake_flight_q[cmd_index] <= 1'b0;
         wake_pend_q[cmd_index] <= wake_pend_q[cmd_index] || cmd_keep_wake_i || repark_wake;
-        wake_wb_q[cmd_index] <= cmd_keep_wake_i && !repark_wake;
+        wake_wb_q[cmd_index] <= cmd_keep_wake_i && !repark_wake && !cmd_keep_hold_i;
       end
     end
   end

@@ -114,6 +114,7 @@ module sb_tag_pipe
     output logic                        cmd_wb_wait_o,
     output logic      [   SlotBits-1:0] cmd_wb_slot_o,
     output logic                        cmd_keep_wake_o,
+    output logic                        cmd_keep_hold_o,
     output logic      [       Ways-1:0] cmd_wait_ways_o,
     output logic      [   LineBits-1:0] cmd_data_o,
     output logic      [  LineBytes-1:0] cmd_mask_o,
@@ -994,6 +995,15 @@ module sb_tag_pipe
   assign cmd_wb_wait_o = wb_hit_i && (out_miss || out_park);
   assign cmd_wb_slot_o = wb_slot_i;
   assign cmd_keep_wake_o = out_park && s3_ctl_q.wake && s3_victim_valid;
+
+  // A holder that parks again only because a hit at S4 or S5 may still
+  // refetch its held way keeps the hold and is offered again. Otherwise
+  // another miss could take the way once the hit has passed.
+  logic s3_keep_hold;
+
+  assign s3_keep_hold    = out_park && s3_ctl_q.wake && s3_victim_valid && s3_way_young
+      && s3_own_hold[s3_victim_way];
+  assign cmd_keep_hold_o = s3_keep_hold;
   // A miss parked under the fallback waits for any way of its set
   assign cmd_wait_ways_o = (!repl_victim_valid_i && !s3_mask_wait) ? '1 : s3_way_mask_q;
   assign cmd_data_o = s3_data_q;
@@ -1221,7 +1231,7 @@ module sb_tag_pipe
       .s3_mark_o         (s3_mark),
       .s3_lost_o         (s3_lost),
       .s3_held_o         (s3_held),
-      .s3_hold_clear_i   (s3_valid_q && s3_ctl_q.wake && hold_s3_valid_i),
+      .s3_hold_clear_i   (s3_valid_q && s3_ctl_q.wake && hold_s3_valid_i && !s3_keep_hold),
       .s3_hold_way_i     (hold_s3_way_i),
       .s3_tag_double_i   (s3_tag_double),
       .s3_tag_drop_i     (s3_tag_drop),
@@ -1328,6 +1338,8 @@ module sb_tag_pipe
   a_victim_in_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_takes_way |-> s3_way_mask_q[s3_victim_way] || s3_fallback);
+  c_hold_kept_young :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_keep_hold);
   a_held_way_for_holder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_takes_way && s3_held[s3_victim_way] |-> s3_own_hold[s3_victim_way]);

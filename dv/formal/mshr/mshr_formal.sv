@@ -50,6 +50,7 @@ module mshr_formal
     input logic                    cmd_wb_wait_i,
     input logic [    SlotBits-1:0] cmd_wb_slot_i,
     input logic                    cmd_keep_wake_i,
+    input logic                    cmd_keep_hold_i,
     input logic [    LineBits-1:0] cmd_data_i,
     input logic [   LineBytes-1:0] cmd_mask_i,
 
@@ -163,6 +164,7 @@ module mshr_formal
       .cmd_wb_wait_i    (cmd_wb_wait_i),
       .cmd_wb_slot_i    (cmd_wb_slot_i),
       .cmd_keep_wake_i  (cmd_keep_wake_i),
+      .cmd_keep_hold_i  (cmd_keep_hold_i),
       .cmd_wait_ways_i  ('1),
       .cmd_data_i       (cmd_data_i),
       .cmd_mask_i       (cmd_mask_i),

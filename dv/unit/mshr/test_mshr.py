@@ -142,7 +142,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in (
             "alloc_i", "cmd_valid_i", "cmd_i", "cmd_pid_i", "cmd_head_i", "cmd_line_i",
-            "cmd_way_i", "cmd_ctl_i", "cmd_wb_wait_i", "cmd_wb_slot_i", "cmd_keep_wake_i",
+            "cmd_way_i", "cmd_ctl_i", "cmd_wb_wait_i", "cmd_wb_slot_i", "cmd_keep_wake_i", "cmd_keep_hold_i",
             "cmd_data_i", "cmd_mask_i", "lookup_line_i", "inst_ready_i", "wb_busy_i",
             "wb_poisoned_i", "wb_line_i", "fetch_ready_i", "rbeat_valid_i", "rbeat_pid_i",
             "rbeat_data_i", "rbeat_err_i", "wake_ready_i", "grant_valid_i",
@@ -217,6 +217,7 @@ class Env:
             dut.cmd_way_i.value = cmd.get("way", 0)
             dut.cmd_wb_wait_i.value = 0
             dut.cmd_keep_wake_i.value = int(cmd.get("keep", False))
+            dut.cmd_keep_hold_i.value = int(cmd.get("keep_hold", False))
         dut.cmd_valid_i.value = 1
         dut.cmd_i.value = cmd["cmd"]
         dut.cmd_pid_i.value = cmd["pid"]

@@ -30,6 +30,7 @@ module sb_pnr_qpc_mshr
     input logic                        cmd_wb_wait_i,
     input logic      [   SlotBits-1:0] cmd_wb_slot_i,
     input logic                        cmd_keep_wake_i,
+    input logic                        cmd_keep_hold_i,
     input logic      [   CFG.ways-1:0] cmd_wait_ways_i,
     input logic      [   LineBits-1:0] cmd_data_i,
     input logic      [  LineBytes-1:0] cmd_mask_i,

@@ -83,6 +83,7 @@ module sb_pnr_qpc_tag
     output logic                        cmd_wb_wait_o,
     output logic      [   SlotBits-1:0] cmd_wb_slot_o,
     output logic                        cmd_keep_wake_o,
+    output logic                        cmd_keep_hold_o,
     output logic      [       Ways-1:0] cmd_wait_ways_o,
     output logic      [   LineBits-1:0] cmd_data_o,
     output logic      [  LineBytes-1:0] cmd_mask_o,
