@@ -482,3 +482,30 @@ def maint_done_event(cache, op, status, first=0, last=0):
 
 def maint_case_event(case):
     _sample_maint_case(case)
+
+
+# Way partitioning
+PARTITION_CASES = ["fallback past a lock", "fallback past a poisoned line", "fallback past a write-back awaiting B",
+                   "held way used", "mask widened with misses parked", "mask widened with a miss in the retry queue",
+                   "mask narrowed with claimed misses", "mask narrowed with lines outside it",
+                   "new mask two cycles after the write", "mask changed under random traffic"]
+
+
+@CoverPoint("top.partition.mask_ways", xf=lambda cache, ways: ways, bins=[1, 2, 3, 4])
+@CoverPoint("top.partition.mask_cache", xf=lambda cache, ways: cache, bins=CACHE_NAMES)
+def _sample_way_mask(cache, ways):
+    pass
+
+
+@CoverPoint("top.partition.case", xf=lambda case: case, bins=PARTITION_CASES)
+def _sample_partition_case(case):
+    pass
+
+
+def way_mask_event(masks):
+    for cache, mask in masks.items():
+        _sample_way_mask(cache, bin(mask & 0xF).count("1"))
+
+
+def partition_case_event(case):
+    _sample_partition_case(case)

@@ -892,12 +892,19 @@ class CacheEvents:
             raise ModelError(f"{self.cfg.name} {counter} counter preset while its count is not exact")
         return low
 
-    def preset_func_hit(self, func, value, walks=None):
-        """A function's hit counter was written to value while the cache was idle."""
-        low, high = self.func_hit_ranges(walks).get(func, (0, 0))
-        if low != high:
-            raise ModelError(f"{self.cfg.name} hit counter of function {func} preset while its count is not exact")
-        self.func_base[func] = value - low
+    def preset_func_hit(self, func, value, counted=None, walks=None):
+        """A function's hit counter was written to value while the cache was idle.
+
+        counted is the test's own count of the function's hits so far. Without
+        it the model's range must be exact.
+        """
+        if counted is None:
+            low, high = self.func_hit_ranges(walks).get(func, (0, 0))
+            if low != high:
+                raise ModelError(f"{self.cfg.name} hit counter of function {func} preset while its count is not "
+                                 f"exact")
+            counted = low
+        self.func_base[func] = value - counted
 
     # expected counts
     def func_hit_ranges(self, walks=None):

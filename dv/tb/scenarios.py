@@ -2,6 +2,7 @@
 
 import random
 
+import sb_coverage as coverage
 from env import Env
 from sb_types import CONFIGS, NUM_CLIENTS, OP_READ, OP_WRITE, ST_OK
 
@@ -38,8 +39,8 @@ def conflict_lines(cache, sets, tags_per_set, first_set=0, first_tag=0):
 
 
 def random_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), start=None,
-                   clients=range(NUM_CLIENTS), zero_mask=0.05):
-    """Queue count random reads and writes over the given lines, spread over the clients."""
+                   clients=range(NUM_CLIENTS), zero_mask=0.05, funcs=(0,)):
+    """Queue count random reads and writes over the given lines, spread over the clients and functions."""
     cfg = CONFIGS[cache]
     start = env.cycle + 2 if start is None else start
     next_time = {client: start + rng.randrange(4) for client in clients}
@@ -50,11 +51,12 @@ def random_traffic(env, cache, rng, count, lines, write_ratio=0.4, gap=(0, 3), s
         index = (line << cfg.offset_bits) | rng.randrange(cfg.entries_per_line)
         not_before = next_time[client]
         next_time[client] += rng.randint(*gap) + 1
+        func = rng.choice(funcs) if len(funcs) > 1 else funcs[0]
         if rng.random() < write_ratio:
             pendings.append(env.write(cache, client, index, random_entry(rng, cache),
-                                      random_mask(rng, cache, zero_mask), not_before=not_before))
+                                      random_mask(rng, cache, zero_mask), not_before=not_before, func=func))
         else:
-            pendings.append(env.read(cache, client, index, not_before=not_before))
+            pendings.append(env.read(cache, client, index, not_before=not_before, func=func))
     return pendings
 
 
@@ -206,3 +208,9 @@ async def lock_with_every_pid_waiting(env, rng, target):
     assert port.refused_cycles > stalled, "request ready never dropped behind the lock"
     assert not any(p.done for p in waiting), "a request was answered while the lock was held"
     return lock, waiting
+
+
+async def set_way_masks(env, func, masks):
+    """Give a function the 4-bit masks by cache of masks, and every way in the other caches."""
+    await env.registers.set_way_masks(func, masks)
+    coverage.way_mask_event({cache: masks.get(cache, 0xF) for cache in CONFIGS})

@@ -10,7 +10,7 @@ from counters import COUNTER_STRIDE, check_counters, counter_address, read_count
 from ecc_inject import DATA_LAYOUT, granules, tag_layout
 from ecc_scenarios import (
     ERR_ECC_DOUBLE, ERR_ECC_SINGLE, ERR_FILL_SLVERR, ERR_WB_SLVERR, at_falling_edge, clear_errors, ecc_bring_up,
-    expect_record, line_index, read_record,
+    expect_record, line_index, read_record, set_scrub_interval, wait_record,
 )
 from sb_model import COUNTERS
 from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK
@@ -395,5 +395,51 @@ async def test_counters_refetch(dut):
         await clear_errors(env)
         coverage.ecc_case_event("refetch read")
     await check_counters(env)
+    await env.final_check()
+    await check_counters(env)
+
+
+@cocotb.test()
+async def test_error_record_sources_of_one_cache(dut):
+    """A tag error and a data error of one cache found by one read: the tag error is recorded, with OVERFLOW.
+
+    A request, and then the scrubber, finds a single-bit error in the tag of way 1 and one in the data
+    of its own line in way 0. The tag source comes first in the source order, and a tag error names the
+    set, while the data error would name the line's first entry.
+    """
+    env, inject = await ecc_bring_up(dut, "test_error_record_sources_of_one_cache", seed=310)
+    rng = random.Random(310)
+    for cache, set_index in (("qpc", 50), ("mtt", 51), ("cqc", 52)):
+        cfg = CONFIGS[cache]
+        own = await resident(env, cache, set_index, 1, rng=rng)
+        await resident(env, cache, set_index, 2, rng=rng)
+        assert cfg.line_from(set_index, 1) << cfg.offset_bits != set_index
+        await at_falling_edge(env)
+        inject.flip_tag(cache, set_index, 1, rng.sample(range(tag_layout(cache).width), 1))
+        inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), rng.sample(range(DATA_LAYOUT.width), 1))
+        env.model[cache].events.ecc_found("ecc_corrected", 2)
+        pending = env.read(cache, 3, own.index, expect_fixed=True)
+        await env.wait_done([pending], 100)
+        assert pending.status == ST_OK
+        await env.cycles(10)
+        await expect_record(env, cache, ERR_ECC_SINGLE, set_index, overflow=1, what=f"{cache} request")
+        await clear_errors(env)
+
+    # The scrubber takes way 0 of every set in turn from set 0
+    cache, set_index = "srqc", 20
+    own = await resident(env, cache, set_index, 1, rng=rng)
+    await resident(env, cache, set_index, 2, rng=rng)
+    await at_falling_edge(env)
+    inject.flip_tag(cache, set_index, 1, rng.sample(range(tag_layout(cache).width), 1))
+    inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), rng.sample(range(DATA_LAYOUT.width), 1))
+    events = env.model[cache].events
+    events.ecc_found("ecc_corrected", 2)
+    events.ecc_possible("ecc_corrected", 1)
+    await set_scrub_interval(env, 8)
+    seen = await wait_record(env, 8 * 4 * CONFIGS[cache].sets)
+    await set_scrub_interval(env, 0)
+    assert seen is not None, "the scrubber found neither error"
+    await expect_record(env, cache, ERR_ECC_SINGLE, set_index, overflow=1, what="scrubber")
+    await clear_errors(env)
     await env.final_check()
     await check_counters(env)

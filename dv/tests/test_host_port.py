@@ -199,7 +199,7 @@ async def test_error_record_and_irq(dut):
     env = await bring_up(dut, "test_error_record_and_irq", seed=47, watchdog=3000)
     regs = env.registers
     rng = random.Random(47)
-    assert await regs.read("SB_ID") == (regs.address("SB_ID_MAGIC_VALUE") << 16) | 0x0100
+    assert await regs.read("SB_ID") == (regs.address("SB_ID_MAGIC_VALUE") << 16) | 0x0101
     await regs.read_at(regs.table("qpc", 0) + 0xC, error_expected=True)
     await regs.read_at(regs.address("SB_MAINT_ERROR") + 4, error_expected=True)
     await regs.write("SB_IRQ_ENABLE", regs.address("SB_CLASS_FILL") | regs.address("SB_CLASS_WRITE_BACK"))

@@ -5,9 +5,9 @@ import random
 import cocotb
 
 from env import Env
-from registers import register_list
+from registers import WAY_MASK_RESET, register_list, way_mask_address
 from scenarios import conflict_lines, random_traffic
-from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS
+from sb_types import AXI_DECERR, AXI_SLVERR, CONFIGS, NUM_FUNCTIONS
 
 CACHES = list(CONFIGS)
 
@@ -24,6 +24,12 @@ async def test_outputs_known_after_reset(dut):
     for name, address, reset, _ in register_list(env.registers, CACHES):
         seen = await env.registers.read_at(address)
         assert seen == reset, f"{name} reads {seen:#x} out of reset, reset value {reset:#x}"
+    for func in range(NUM_FUNCTIONS):
+        seen = await env.registers.read_at(way_mask_address(func))
+        assert seen == WAY_MASK_RESET, f"WAY_MASK of function {func} reads {seen:#x} out of reset"
+    for cache in CACHES:
+        seen = await env.registers.func_hits(cache)
+        assert not any(seen), f"{cache} per-function hit counters out of reset: {seen}"
 
     for round_number in range(2):
         await env.configure()
