@@ -89,7 +89,8 @@ Write-back buffer              sb_wb_buffer                    victims until B, 
 Context adapter                sb_ctx_adapter, sb_ctx_rsp,     request parse, response build,
                                sb_ctx_addr                     host address
 AXI master                     rtl/top/sb_axi_master.sv        AR/AW/W arbitration, split, routing
-CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt
+CSR block                      rtl/top/sb_csr.sv               APB registers, error record, interrupt,
+                                                               way masks, per-function hit counters
 Prefetcher                     rtl/top/sb_prefetch.sv          hint queue, stream table, MTT prefetch
                                                                queue, requester 7 of QPC and MTT
 Translation unit               rtl/xlate/sb_xlate.sv           walk slots, intake, credits, wiring
@@ -195,9 +196,11 @@ S3 outcome order
    A read with no chain open: served from the buffer at S4. Anything else is a
    miss whose fetch waits for that slot's B response.
 7. Miss: takes a PID and a victim (PLRU, skipping fill-pending and locked
-   ways). The way becomes fill-pending with the new tag. A dirty victim is
-   read from its bank at S3 and moves to a write-back slot at S4. With no
-   evictable way the miss parks in its set's wait queue with its PID. With
+   ways, within the function's way mask or under the fallback, see Way
+   partitioning). The way becomes fill-pending with the new tag. A dirty
+   victim is read from its bank at S3 and moves to a write-back slot at S4.
+   With no allowed victim the miss parks in its set's wait queue with its
+   PID and the ways it waits for. With
    a dirty victim and no free write-back slot it goes to the retry queue.
    A new request (not a replay) with a victim, a write-back slot if the
    victim is dirty and no write-back buffer match, but no PID, claims: it
@@ -649,8 +652,9 @@ every bank that the outcome may need:
 
 * the bank of each way whose tag matches, or whose lock record names the
   line, when the way is clean, dirty or locked,
-* when neither a hit nor a free (invalid) way is certain, the bank of each
-  dirty way, since any of them may be the victim.
+* when neither a hit nor a free way is certain, the bank of each dirty way,
+  since any of them may be the victim. A free way is an invalid way in the
+  request's way mask that no write-back and no woken miss holds.
 
 S2 compares against the tag word that S3 will see, from the S4 tag register
 (which S3 finds in S5) or else from the RAM, and against the registered way
@@ -887,9 +891,13 @@ it on a dirty one.
 
 While a candidate is at S4 or S5, its way may be dirty or locked only
 through writes and read-locks that have not taken effect, so S3 does not
-write it back (``s3_way_young``). The resolve sees no free write-back slot
-for it, so a miss or claim whose victim it is goes to the retry queue and a
-maintenance request is answered "again". In the same way, while a
+write it back (``s3_way_young``). S3 does not take it as a victim either,
+clean or dirty (``victim_young_i`` of ``sb_s3_resolve``), because a later
+miss of the candidate's line would then fetch and install the line ahead of
+the candidate's replay, which would merge behind it and return newer data
+(model_refetch_victim). A miss or claim whose victim it is goes to the retry
+queue, a woken miss parks again, and a maintenance request is answered
+"again". In the same way, while a
 read-lock hit is at S4 or S5 another client's request to its way goes to
 the retry queue instead of opening a lock chain behind a lock that may be
 given back (``lock_young_i`` of ``sb_s3_resolve``), and a forced unlock
@@ -973,29 +981,91 @@ and then S3 beside the control word, so S3 and the bank pick at S2 see it
 from a register. A replay or a woken miss goes through the same S1, which
 is what makes the mask current at every grant.
 
-``sb_replace`` takes the mask and the held ways of the set and gives two
-victims: one among the evictable ways in the mask, and the fallback one
-among every evictable way that is not held. Both use the same PLRU bits.
-``sb_s3_resolve`` uses the first, or the fallback when no way of the mask
-is evictable, fill-pending or held, and parks when neither exists. A
-prefetch uses the first only. The S2 bank pick counts a free way as certain
-only when it is an invalid way in the mask.
+``sb_replace`` takes the mask and the ways held for other misses and gives
+two victims from the same PLRU bits: one among the evictable ways in the
+mask, and the fallback among every evictable way that is not held. Each is
+the lowest invalid way of its group, or else the tree walk restricted to
+the group. ``sb_s3_resolve`` takes the first, or the fallback when no way
+of the mask is evictable, fill-pending or held, and parks when neither
+exists. A prefetch takes the first only and is dropped and counted
+otherwise. A claim makes the same choice as a miss. ``sb_tag_pipe`` picks
+the dirty flag of both victims before the select, so the mask adds one 2:1
+select to the S3 victim path and nothing ahead of the PLRU walk. The S2 bank pick counts a free way as
+certain only when it is an invalid way in the mask that is not held, and
+otherwise reads every dirty way of the set, in the mask or not, since the
+fallback may take one outside it.
 
 The held ways are one bit per way in ``sb_way_state``, beside the line
-state, so S3 reads them with its set's row. The wait queue (``sb_mshr_wait``)
-keeps for every PID the ways its parked miss waits for (four bits, written
-at the S3 that parks it) and the way it holds. An install (``close_valid_i``
-with its set and way) picks the first parked PID after the last one picked
-that waits for that way in that set, marks the way held and wakes only that
-PID. Its S3 clears the hold. If it did not take the way, the clear wakes the
-set's misses that wait for the way, as the install would have.
+state, so S3 reads them with its set's row. An install sets the bit in the
+same cycle as the line state, so a miss one cycle behind already sees the
+way held. The wait queue (``sb_mshr_wait``) keeps for every PID the ways
+its parked miss waits for, written at the S3 that parks it (the mask, or
+all four ways under the fallback), and the way it holds. An install
+(``close_valid_i`` with its set and way) picks the first parked PID after
+the last one picked that waits for that way in that set, is not in flight
+and holds no other way, holds the way for it and wakes only that PID. A
+PID in flight is left out because its S3 may have read the set before the
+hold, and a PID that parks at the edge of the install is woken without a
+hold for the same reason. If no PID qualifies, the install wakes every
+parked PID of the set that waits for the way, as before.
+
+S2 reads the hold of a woken miss by its PID and registers it, so S3 knows
+from a flop which held way is its own (``hold_s3_valid_o``). That S3 clears
+the held bit whatever its outcome. If the miss did not take the way, the
+wait queue registers the end of the hold and wakes, in the next cycle, the
+PIDs of the set that wait for that way, the holder excepted. A miss that
+parked at the holder's S3 because the way was still held is parked by then,
+so it is woken too.
+
+For example, functions A and C both have mask 0x1. A's miss to set 9 parks
+with wait ways 0x1 while way 0 is fill-pending for C. C's install of way 0
+holds it for A and wakes A. C's next miss to set 9 reaches S3 a cycle later,
+sees way 0 held, and parks with wait ways 0x1. A's S3 takes way 0, so no
+wake follows, and C's miss is woken by A's install.
+
+Maintenance never allocates and ignores the mask. A way that is poisoned,
+locked, lost or awaiting a B is not a reason to park, so a miss whose mask
+holds only such ways takes the fallback at once.
+
+The RTL differs from Interface, Way partitioning, in three details, each to
+keep the wake-up argument simple:
+
+* an install whose set has no qualifying PID (all of them in flight or
+  holding another way) wakes every parked miss that waits for its way and
+  holds nothing, where the specification would hold the way for one of
+  them,
+* a held way counts like a fill-pending way for the choice between parking
+  and the fallback only for other misses. The holder's own held way is
+  simply a victim for it, because its hold ends at that same S3,
+* the end of a hold does not wake the holder itself, which has just
+  resolved against the set.
 
 Each engine sends the CSR block at most one counted hit per cycle, with its
-function, from S5 (``func_hit_valid_o``, ``func_hit_func_o``). The CSR block
-registers it and adds one to the counter of that function in the next
+function. ``sb_pipe_tail`` flags a counted hit at S5 of a client, a
+write-unlock or the translation unit, and ``sb_cache`` registers it with
+the other counter flags (``func_hit_valid_o``, ``func_hit_func_o``). The
+CSR block registers it and adds one to the counter of that function in the next
 cycle, one incrementer per cache, so the counters lag the hit by three
 cycles. The 320 counters are flops. The read select over them and the masks
 is registered in the APB setup phase, so the access phase reads a flop.
+
+The setup phase registers more than the read data. It also keeps which of
+the two areas the address falls in, the function and cache numbers, and
+whether the write data leaves a mask field zero. The access phase then
+takes PSLVERR and the write enables of the 384 words from those flops, and
+only the write data comes straight from the APB port. We rely on APB
+keeping the address and write data stable from setup to access, which the
+CSR block's assertions check. The other registers keep their decode in the
+access phase. A write to a FUNC_HIT counter wins over the increment of that
+counter in the same cycle. Because a read of the two areas returns the
+value captured in the setup phase, a hit counter is read at most one cycle
+older than the other registers, well within the eight cycles the counters
+may lag.
+
+``sb_top`` connects the masks and the hits of every engine through
+``sb_cache_engine.svh`` and adds ``db_func_i`` beside ``db_qpn_i``. The
+maintenance engine's requests keep ``func`` at zero, which the engines
+ignore since maintenance never allocates.
 
 Budgets
 -------
@@ -1307,15 +1377,26 @@ MSHR to router (released responses)
 
 MSHR wait queue
    ``wake_valid_o`` / ``wake_ready_i`` / ``wake_ctl_o`` / ``wake_line_o``.
-   Every install or failed install of set S marks every parked head of S
-   wake-pending, including a head in flight after its wake or parking in
-   that same cycle. A pending head not in flight is offered. Pending heads
+   Every parked head keeps the ways it waits for (``cmd_wait_ways_i``). An
+   install or failed install of way W in set S holds W for one parked head
+   of S that waits for W and is neither in flight nor holding another way,
+   and marks only that head wake-pending (``inst_hold_o`` to the way
+   states). With no such head it marks every parked head of S that waits
+   for W, which are then in flight or holding. A head parking in that same
+   cycle is marked if it waits for W. The holder is picked round-robin from
+   the PID after the last one picked. An unlock, an unmarked way or an
+   invalidate in S marks every parked head of S. A pending head not in
+   flight is offered. Pending heads
    are offered round-robin, starting from the PID after the last one
    offered, so that no pending head waits behind another head offered
    twice. A head that
    parked again for want of a write-back slot (``cmd_keep_wake_i``) is
-   offered only while ``wb_free_i`` is high, and an install in its set clears
-   that condition.
+   offered only while ``wb_free_i`` is high, and a wake of it clears that
+   condition. The hold of the head at S2 is read by its PID
+   (``hold_query_pid_i``) and registered for its S3 (``hold_s3_valid_o``,
+   ``hold_s3_way_o``). The head's unpark or repark ends the hold, and when
+   the unpark did not take the held way, the heads of S that wait for it,
+   other than the holder, are marked in the next cycle.
 
 PID pool
    ``alloc_i`` (S3 or a bind takes ``pid_o`` this cycle, never both),
@@ -1638,8 +1719,8 @@ another.
 Slots
 ~~~~~
 
-A slot holds the client number, the request as accepted, and the walk's
-progress. Its phase says what it waits for.
+A slot holds the client number, the request as accepted (its function
+included), and the walk's progress. Its phase says what it waits for.
 
 =============  ===============================================  =================================
 Phase          Slot waits for                                   Left when
@@ -1678,7 +1759,11 @@ request phase, the register loads a walk that is only entering it in that
 cycle (a translation being accepted for MPT, a slot being written by the
 check pipeline or the MTT stage for MTT, the MTT stage first), and the walk
 goes straight to its wait phase. This saves a cycle on every cache read of
-a walk that finds the register free. The tag is the slot
+a walk that finds the register free. The register holds the index and the
+function of the slot's request, so every MPT and MTT read of a walk,
+directory lines included, carries the function of its translation. A walk
+loaded on the direct path takes its function from the request being
+accepted (MPT) or from its slot (MTT). The tag is the slot
 number with its upper four bits zero. The response ready is high in every
 cycle out of reset, because every read has a slot waiting for its answer.
 The register's valid output is gated with the reset as well as cleared by
@@ -1779,7 +1864,8 @@ Doorbell hints
 ``db_ready_o`` is the synchronized reset itself, as ``m_axi_rready`` is. A
 flop reset by that signal would first rise in cycle ``r+1``, one cycle late.
 A hint taken in cycle ``t`` enters the eight-entry hint queue and is offered
-to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``. A hint that
+to QPC from ``t+1`` as an OP_PREFETCH of index ``db_qpn_i``, with
+``db_func_i`` in its ``func`` field. A hint that
 arrives while the queue holds eight entries is dropped, even if the head
 leaves in that cycle, which keeps the QPC grant off the queue's write path.
 Hints are offered whenever the queue holds one, so at full client load each
@@ -1790,7 +1876,7 @@ MTT next-line prefetch
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``sb_top`` passes the prefetcher every OP_READ granted at the MTT cache to
-requesters 0 to 6, at most one a cycle. Replays from the retry queue are not
+requesters 0 to 6, at most one a cycle, with its index and function. Replays from the retry queue are not
 passed on, because their first grant already was. It also passes a busy
 flag, high in every cycle in which a client or the translation unit has an
 MTT request valid. The MTT path has three stages ahead of its queue:
@@ -1812,7 +1898,10 @@ A read of a line already in the table moves it to the front, and a new line
 goes to the front and pushes the oldest out. A read that brings line ``k``
 into the table makes ``k+1`` a candidate when ``k-1`` is in the table and
 ``k+1`` is not. Later reads of ``k`` make no candidate, so the eight reads of
-one line give one candidate, and a dropped prefetch is dropped once. Line 0
+one line give one candidate, and a dropped prefetch is dropped once. The
+candidate and its queue entry keep the function of that read, and the
+prefetch carries it. For example, a read of line 10 by function 3 followed
+by a read of line 11 by function 9 queues line 12 under function 9. Line 0
 has no ``k-1``, and the last line (``0x1F_FFFF``) has no ``k+1`` that fits
 in the 24-bit index. The table is compared as it was before the read's own
 update.
@@ -1855,10 +1944,12 @@ Storage and checks
 ===============  =============  ==========================================
 Structure        Size           Kind
 ===============  =============  ==========================================
-Hint queue       8 x 24 bits    ``sb_fifo``, head drives the QPC request
+Hint queue       8 x 30 bits    ``sb_fifo``, QP number and function,
+                                head drives the QPC request
 Stream table     4 x 21 bits    flops with a valid bit each
 Recent list      4 x 21 bits    flops with a valid bit each
-MTT queue        4 x 21 bits    ``sb_fifo``, head drives the MTT request
+MTT queue        4 x 27 bits    ``sb_fifo``, line and function, head
+                                drives the MTT request
 ===============  =============  ==========================================
 
 All control state resets, and both request valids are also gated by the
