@@ -548,8 +548,8 @@ async def test_partition_poisoned_way_fallback(dut):
 async def test_partition_shared_way_wait(dut):
     """Case p4: functions A and C share way 0 of a set, C streams misses, and A's parked miss is woken in time.
 
-    While only this set has parked misses, A's miss must be woken within as many installs of way 0 as
-    there are misses parked on the set, itself included.
+    While only this set has parked misses, A's miss must get a hold within as many closes of way 0 as
+    the cache has PIDs. The test reports the closes it waited and the most misses parked beside it.
     """
     env, rng = await start(dut, "test_partition_shared_way_wait", 908)
     env.core.set_fixed_latency(150)
@@ -583,8 +583,9 @@ async def test_partition_shared_way_wait(dut):
         installs = [r for r in reads.values() if victim.grant + 3 < r.last_cycle < own.first_cycle]
         env.dut._log.info(f"round {round_number}: A's miss granted in {victim.grant}, read in {own.first_cycle}, "
                           f"after {len(installs)} installs of C's lines, with up to {waiting_peak} misses parked")
-        assert len(installs) <= waiting_peak, \
-            f"A's parked miss waited {len(installs)} installs of way 0 with at most {waiting_peak} misses parked"
+        assert installs, f"A's miss was not parked behind C's fills (read in {own.first_cycle})"
+        assert len(installs) <= cfg.pids, \
+            f"A's parked miss waited {len(installs)} closes of way 0, more than the {cfg.pids} PIDs of QPC"
         if installs:
             coverage.partition_case_event("held way used")
     for func in (func_a, func_c):
@@ -718,7 +719,9 @@ async def test_partition_random_mix(dut):
     for func in funcs:
         await set_way_masks(env, func, {cache: rng.choice(shapes) for cache in CACHES})
     for cache in CACHES:
-        lines = conflict_lines(cache, 5, 7, first_set=rng.randrange(8))
+        # Fewer lines than PIDs, so that no miss has to claim a way and wait for a PID: misses parked on a
+        # claimed way with every PID taken is the open case of the Interface (Freedom from deadlock)
+        lines = conflict_lines(cache, 4, 6, first_set=rng.randrange(8))
         random_traffic(env, cache, rng, 220, lines, write_ratio=0.45, gap=(0, 4), funcs=funcs)
     for _ in range(4):
         await env.cycles(rng.randrange(200, 600))
