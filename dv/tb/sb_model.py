@@ -847,6 +847,7 @@ class CacheEvents:
         self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
         self.func_base = {}
+        self.split_masks = False
 
     # port events
     def granted(self, txn):
@@ -978,7 +979,8 @@ class CacheEvents:
         """(low, high) of each counter, before wrapping, for an idle cache.
 
         Maintenance commands free ways and write lines back without a miss, so
-        with any of them the evictions keep only their upper bound.
+        with any of them the evictions keep only their upper bound. Once a way
+        mask of the cache has left out a way, every miss may evict.
         """
         sure, ambiguous, fixed_ok = self._classes()
         internal = translations * WALK_READS.get(self.cfg.name, 0)
@@ -993,7 +995,9 @@ class CacheEvents:
         eviction_low = eviction_high = 0
         for set_index, misses in self.reads_by_set.items():
             freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
-            eviction_high += max(0, misses - self.cfg.ways)
+
+            # A mask of fewer ways evicts while other ways of the set are still invalid
+            eviction_high += misses if self.split_masks else max(0, misses - self.cfg.ways)
             if not maintained:
                 eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
         ranges = {

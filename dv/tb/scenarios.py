@@ -214,3 +214,6 @@ async def set_way_masks(env, func, masks):
     """Give a function the 4-bit masks by cache of masks, and every way in the other caches."""
     await env.registers.set_way_masks(func, masks)
     coverage.way_mask_event({cache: masks.get(cache, 0xF) for cache in CONFIGS})
+    for cache, mask in masks.items():
+        if mask & 0xF != 0xF:
+            env.model[cache].events.split_masks = True

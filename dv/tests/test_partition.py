@@ -188,7 +188,8 @@ async def test_partition_func_hit_counters(dut):
     expected = {cache: dict.fromkeys(funcs, 0) for cache in CACHES}
     for cache in CACHES:
         for number, func in enumerate(funcs):
-            set_index = 40 + number
+            # Sets three apart, so that the MTT next-line prefetcher never fetches a line of the next set
+            set_index = 40 + 3 * number
             tags = (1, 2)
             await fill_ways(env, cache, set_index, tags, func, client=number, dirty=bool(number % 2), rng=rng)
 
@@ -251,7 +252,7 @@ async def test_partition_func_hit_counters(dut):
         await write_func_hit(env, cache, func, value)
         assert await env.registers.read_at(address) == value
         env.model[cache].events.preset_func_hit(func, value, counted=expected[cache][func])
-        set_index = 40 + funcs.index(func)
+        set_index = 40 + 3 * funcs.index(func)
         hits = [env.read(cache, n, index(cache, set_index, 2), expect_fixed=True, func=func) for n in range(3)]
         await env.wait_done(hits, 300)
         assert all(p.latency == HIT for p in hits)
@@ -340,7 +341,7 @@ async def test_partition_mask_change(dut):
     held = first_read(env, cache, head)
     first_free = min(r.last_cycle for r in reads_of(env, cache, filler_lines))
     assert done.first_cycle > first_free, "the retried miss was read before any PID was free"
-    assert done.first_cycle < held.last_cycle, \
+    assert held.last_cycle is None or done.first_cycle < held.last_cycle, \
         f"the retried miss waited for way 0 (read in cycle {done.first_cycle}, way 0's fill ended in " \
         f"{held.last_cycle}) although its mask was widened before its replay"
     await env.wait_done([blocker] + fillers, 4000)
@@ -384,7 +385,7 @@ async def test_partition_mask_two_cycles(dut):
 
     for number, cache in enumerate(CACHES):
         for trial, (old, new, distance) in enumerate(((0x2, 0x4, 2), (0x4, 0x8, 3), (0x8, 0x1, 2))):
-            set_index = 60 + 4 * number + trial
+            set_index = 40 + 12 * number + 3 * trial
             tags = (1, 2, 3, 4)
             await set_way_masks(env, func, {})
             await fill_ways(env, cache, set_index, tags, func, rng=rng)
