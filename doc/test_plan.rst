@@ -21,12 +21,11 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-234 tests in 27 modules. One of them is on the known-issue list, so 233 run
+248 tests in 28 modules. One of them is on the known-issue list, so 247 run
 in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
-once as the machine has cores (up to six). The unit testbenches hold 33
-tests, and the outstanding manager's run at two sizes and the SECDED codec's
-at four widths make 54 test runs, so a passing ``make test`` reports 287.
+once as the machine has cores (up to six). The unit testbenches have their
+own counts in Unit testbenches below.
 ``make targets`` runs the three tests of test_targets_long, which no other
 target runs.
 
@@ -2265,6 +2264,179 @@ Limits of the maintenance checks:
   test_random_mix_forced_unlocks_errors found this gap in the model: an MTT
   request granted after the B error was expected at t+5 with ST_POISONED,
   while the running invalidate range had already dropped the line.
+
+Way partitioning
+----------------
+
+Every client request, write-unlock and translation request carries a
+function, and the doorbell port drives ``db_func_i``. Tests that do not name
+one send function 0, whose masks stay at all ways, so they see the cache of
+release 1.0. A test changes masks through ``set_way_masks`` of
+dv/tb/scenarios.py, which writes WAY_MASK, samples the mask shapes and tells
+the model that the cache has a split mask. The register offsets of WAY_MASK
+and FUNC_HIT are taken from the Registers document into dv/tb/registers.py,
+not from the C header.
+
+Which way a miss takes is internal, so the tests see the masks only through
+what stays resident (hits at ``t+5``), what is written back (each test
+dirties the lines whose eviction it wants to see) and when host reads are
+issued. After reset every way is invalid and a miss takes the lowest invalid
+way of its mask, so a test that fills an empty set one line at a time knows
+which way holds which line.
+
+The model changes in two places:
+
+* The per-function hit counters are checked in ``check_counters``, so at
+  the end of every test that checks counters. For each function the count
+  lies between the requests of that function answered ST_OK at exactly
+  ``t+5`` and that number plus its other ST_OK and ST_LOCK_ERR answers and
+  the walk reads of its translations (one MPT and two MTT reads each). The
+  64 counters of a cache must add up to its hit counter. A written counter
+  is followed from the value written and the test's own count at that time.
+* Once a mask of a cache has left out a way, the eviction counter's upper
+  bound is the number of misses, since a miss of a one-way mask evicts while
+  the other ways are still invalid.
+
+MTT lines of neighbouring sets and one tag are neighbouring lines, and the
+next-line prefetcher may fetch the third after two of them were read, so the
+MTT sets of a directed test are kept at least three apart.
+
+Way partitioning tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ======================================  ============================================================
+Module          Test                                    What it checks
+==============  ======================================  ============================================================
+test_partition  test_partition_isolation                function B's dirty lines in ways 2 and 3 of three sets
+                                                        (mask 0xC) while function A streams eight lines into each
+                                                        set with mask 0x3, then into two sets with mask 0x1: A's
+                                                        own dirty lines are written back, and B's lines hit at
+                                                        ``t+5`` with no host read or write-back, on every cache
+test_partition  test_partition_func_hit_counters        hits of functions 0, 5, 17 and 63 on every cache, a
+                                                        read-lock, owner write and write-unlock of three
+                                                        functions, and translations whose walks hit: each
+                                                        counter equals the hand count, a written counter counts
+                                                        on from the value written and wraps
+test_partition  test_partition_mask_change              narrowing to way 0 leaves the other lines hitting and later
+                                                        misses write back only way 0's line; with mask 0x1 the
+                                                        reads of one set go to the host one after the other;
+                                                        widening with three misses parked lets them read at once
+                                                        after way 0's fill; widening with a miss in the retry queue
+                                                        (every CQC PID in use) lets it read before way 0's fill
+                                                        ends; narrowing after four misses claimed the four ways
+                                                        leaves all four lines resident
+test_partition  test_partition_mask_two_cycles          a miss granted two or three cycles after the access phase
+                                                        of a WAY_MASK write evicts the way of the new mask, three
+                                                        mask changes on every cache
+test_partition  test_partition_refused_cycles_short     case p1, short: refused cycles of QPC at one request per
+                                                        cycle with two functions, two-two and one-three splits
+test_partition  test_partition_lock_fallback            case p2
+test_partition  test_partition_poisoned_way_fallback    case p3, on MPT and QPC
+test_partition  test_partition_shared_way_wait          case p4, three rounds
+test_partition  test_partition_writeback_all_one_way    case p5
+test_partition  test_partition_registers                reset values of the 64 masks and 320 counters, distinct
+                                                        values written and read back (reserved bits of WAY_MASK
+                                                        ignored), every write with one zero field and one with all
+                                                        fields zero answered PSLVERR and changing nothing, every
+                                                        word of the reserved ranges answered PSLVERR and read as
+                                                        zero, ID 0x5342_0101, and the reset values again after a
+                                                        reset
+test_partition  test_partition_random_mix               the random mix over 24 lines per cache with six functions
+                                                        on masks of one to four ways, four mask changes while it
+                                                        runs, every check of the random mixes
+test_counters   test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
+                                                        SRQC, finds a single-bit error in the tag of way 1 and one
+                                                        in its own line in way 0: the record holds the tag error
+                                                        (the set number) with OVERFLOW set
+test_x_start    test_outputs_known_after_reset          also the 64 masks and 320 counters out of a start from X
+==============  ======================================  ============================================================
+
+Review cases p1 to p5
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==================================================================  ======================================
+Case   Stimulus and expected outcome                                       Test
+=====  ==================================================================  ======================================
+p1     QPC at one request per cycle, 15% misses, host latency 333 cycles,  test_partition_refused_cycles_short
+       two functions sharing the load on two-two and one-three splits.     (600 requests per split, figures
+       The refused cycles are reported, since the Interface sets no        only)
+       target for split masks
+p2     Function F has way 0 only. Its line there is read-locked by         test_partition_lock_fallback
+       client 0 while client 1's read-lock waits, then handed over. Six
+       misses of F to the set are answered while client 0 holds the
+       lock, four more around the hand-over and two while client 1 holds
+       it (the fallback)
+p3     Function F has way 0 only. Write back all of its dirty line there   test_partition_poisoned_way_fallback
+       gets SLVERR, so the line stays poisoned in way 0 (ST_POISONED at
+       ``t+5``). Five misses of F to the set are answered ST_OK, then an
+       invalidate drops the line
+p4     Functions A and C share way 0 of a QPC set. C streams 14 misses     test_partition_shared_way_wait
+       with up to four outstanding, and A's miss parks among them. A's
+       miss must get its read within as many closes of way 0 as QPC has
+       PIDs, and every miss is answered
+p5     Function F has way 0 only, another function ways 1 to 3. Write      test_partition_writeback_all_one_way
+       back all sends F's dirty line with its B held, a client write
+       makes the line dirty again, and four writes of F miss into the
+       set. They are answered while the B is held, at most one
+       write-back of the line is ever in flight, and after the B the
+       line is written back again with its latest data
+=====  ==================================================================  ======================================
+
+Each test checks that it reached its case before it judges the outcome: p2
+that the lock is still held when F's misses are answered and that six host
+reads were made for them, p3 that the line answers ST_POISONED at ``t+5``
+before and after F's misses, p4 that at least one of C's fills closed while
+A's miss waited, and p5 that exactly one write-back of the line is in flight
+after F's misses. test_partition_mask_change checks that only one read of
+the set is in flight before it widens the mask, and that all 32 CQC PIDs
+hold reads before the retried and the claimed misses are granted.
+test_partition_mask_two_cycles dates the access phase from the APB signals
+in the testbench's own cycle count and requires the miss's grant at exactly
+two or three cycles after it.
+
+Limits of these tests:
+
+* The bound of p4 is the Interface's: as many closes as the cache has PIDs
+  (64 for QPC). The test logs how many closes A's miss waited and the most
+  misses waiting on the set beside it (granted, not yet read, A included).
+  At seed 1 on the integration RTL it waited 4, 2 and 4 closes with at most
+  five waiting, but only the Interface's bound is checked.
+* The p1 figures are from 600 requests per split, and both were 0 refused
+  cycles at seed 1. The misses go to fresh lines spread one per set over
+  sets 64 to 511, so they seldom meet in a set and the split masks cost
+  them little. The runs at length belong in test_targets_long and are not
+  written yet.
+* Whether a read's tag error and its data error reach the error record in
+  the same cycle cannot be seen at the ports. The Architecture (Counters)
+  delays a request's tag error by two cycles so that it arrives with the
+  data errors of its S5, and test_error_record_sources_of_one_cache relies
+  on that: were the data error recorded first in time, the Interface would
+  allow the record to name it.
+* The random mix uses fewer lines per cache than the cache has PIDs, so no
+  miss ever claims a way. Misses parked on a claimed way with every PID
+  taken is the open case of the Interface (Freedom from deadlock), and no
+  test here drives it.
+* The cover bin for the held way is sampled when A's miss in p4 waited for a
+  close of C's line. The ports do not show that the hold, rather than the
+  wake-up order, gave A the way.
+* The per-function hit count of a response that is not at ``t+5`` is only
+  bounded, and the sum over functions ties the bounds together. Exact
+  per-function counts are checked by hand in
+  test_partition_func_hit_counters only.
+
+Way partitioning cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.partition.mask_ways        ways in a mask written, 1 to 4, and the cache
+top.partition.case             fallback past a lock, a poisoned line and a write-back awaiting
+                               B, held way used, mask widened with misses parked and with a
+                               miss in the retry queue, mask narrowed with claimed misses and
+                               with lines outside it, new mask two cycles after the write,
+                               mask changed under random traffic
+=============================  ==============================================================
 
 Known issues
 ------------
