@@ -847,6 +847,7 @@ class CacheEvents:
         self.ecc_evictions = 0
         self.base = dict.fromkeys(COUNTERS, 0)
         self.func_base = {}
+        self.split_masks = False
 
     # port events
     def granted(self, txn):
@@ -892,12 +893,19 @@ class CacheEvents:
             raise ModelError(f"{self.cfg.name} {counter} counter preset while its count is not exact")
         return low
 
-    def preset_func_hit(self, func, value, walks=None):
-        """A function's hit counter was written to value while the cache was idle."""
-        low, high = self.func_hit_ranges(walks).get(func, (0, 0))
-        if low != high:
-            raise ModelError(f"{self.cfg.name} hit counter of function {func} preset while its count is not exact")
-        self.func_base[func] = value - low
+    def preset_func_hit(self, func, value, counted=None, walks=None):
+        """A function's hit counter was written to value while the cache was idle.
+
+        counted is the test's own count of the function's hits so far. Without
+        it the model's range must be exact.
+        """
+        if counted is None:
+            low, high = self.func_hit_ranges(walks).get(func, (0, 0))
+            if low != high:
+                raise ModelError(f"{self.cfg.name} hit counter of function {func} preset while its count is not "
+                                 f"exact")
+            counted = low
+        self.func_base[func] = value - counted
 
     # expected counts
     def func_hit_ranges(self, walks=None):
@@ -971,7 +979,8 @@ class CacheEvents:
         """(low, high) of each counter, before wrapping, for an idle cache.
 
         Maintenance commands free ways and write lines back without a miss, so
-        with any of them the evictions keep only their upper bound.
+        with any of them the evictions keep only their upper bound. Once a way
+        mask of the cache has left out a way, every miss may evict.
         """
         sure, ambiguous, fixed_ok = self._classes()
         internal = translations * WALK_READS.get(self.cfg.name, 0)
@@ -986,7 +995,9 @@ class CacheEvents:
         eviction_low = eviction_high = 0
         for set_index, misses in self.reads_by_set.items():
             freed = self.failed_by_set.get(set_index, 0) + self.dropped_by_set.get(set_index, 0)
-            eviction_high += max(0, misses - self.cfg.ways)
+
+            # A mask of fewer ways evicts while other ways of the set are still invalid
+            eviction_high += misses if self.split_masks else max(0, misses - self.cfg.ways)
             if not maintained:
                 eviction_low += max(self.writebacks_by_set.get(set_index, 0), misses - self.cfg.ways - freed)
         ranges = {
