@@ -11,14 +11,20 @@ tests, rows 21 to 24 from the lock tests, row 25 from a review of client
 isolation and row 26 from moving the response FIFOs into RAMs. Rows 27 to 32
 come from directed tests of double-bit tag errors beside locks and of QPC
 capacity, and rows 33 to 41 from a review of the retry queue and write queue
-sizing against the specification. Row 52 comes from the pipeline model. Rows 42 to 51 come from a review of the
+sizing against the specification. Row 52 comes from the pipeline model.
+Rows p1 to p5 come from a review of the plan of way partitioning, and rows
+q1 to q13 from a review of its specification before the RTL (Interface,
+Way partitioning). That reviewer read the specification and the engine's
+RTL as released, and worked each case step by step; none was simulated
+before the RTL. Rows 42 to 51 come from a review of the
 change that takes every data bank access from registers chosen at S2 and
 moves the decisions on a line's data errors from S4 to S5 (Architecture,
 Pipeline and RAMs). The reviewer read the requirements and the released
 specification, not the RTL, and each row's test was written from its case
 before the RTL of the change was run against it.
 
-Every case is closed in the RTL or the documents. Rows 26 and 33 need no
+Every case is closed in the RTL or the documents but q4, which is open and
+listed in the README. Rows 26 and 33 need no
 RTL change, for the reasons given in the row. Row 32 is a stream that the
 Architecture (RAMs) places outside the throughput target, and its test,
 test_qpc_one_bank_writes, is the one test on the known-issue list.
@@ -642,3 +648,136 @@ The message model and the pipeline model are the two protocol models of
        clean or dirty. The miss goes to the retry queue and a woken miss
        parks again.
      - test_model_refetch_victim, pipeline model ``pipe_warm``
+   * - p1
+     - QPC at one request per cycle and 15% misses, with two functions on
+       masks 0x3 and 0xC sharing the load. A function's ways of a set are
+       sometimes all fill-pending, its misses park, and every wake-up takes
+       a grant slot, so refused cycles appear.
+     - target at risk
+     - The throughput target is stated for the reset masks. Split masks are
+       measured and reported, and a close wakes only misses that may use
+       its way.
+     - test_partition_refused_cycles_short, ``make targets`` split-mask runs
+   * - p2
+     - A function's only QPC way in a set holds a line whose lock two
+       clients hand on to each other, so the way never becomes evictable and
+       the function's misses to the set park for good.
+     - hang
+     - When no way of the mask is evictable, fill-pending or held, a miss
+       takes an evictable way outside its mask (the fallback).
+     - test_partition_lock_fallback
+   * - p3
+     - A function's only way in a set holds a poisoned line, and its misses
+       to the set park until a driver invalidate.
+     - hang
+     - Poisoned, marked and lost ways count like locked ways for the
+       fallback.
+     - test_partition_poisoned_way_fallback
+   * - p4
+     - Two functions share one way. The one streaming misses retakes the way
+       at every install before the other's woken miss reaches S3.
+     - starvation
+     - A close holds its way for one parked miss that waits for it, until
+       that miss's S3. The bound on the wait is stated in closes.
+     - test_partition_shared_way_wait
+   * - p5
+     - Any way in the mask that is not fill-pending or locked could be a
+       victim, so a line marked by write back all could be evicted and two
+       write-backs of it be in flight, and a poisoned line could be dropped.
+     - data corruption
+     - The allowed victims are the evictable ways of release 1.0 within the
+       mask.
+     - test_partition_writeback_all_one_way, test_partition_poisoned_way_fallback
+   * - q1
+     - A hold goes to a miss that never reaches S3 again (two closes of its
+       set one cycle apart, or a pick in the cycle the miss leaves the wait
+       queue), so the held bit is never cleared.
+     - hang
+     - A hold goes only to a miss that is parked, not woken or in flight, and
+       holds no other way. Assertions check each of these in every test.
+     - test_review_q1_two_closes
+   * - q2
+     - A miss parks at the clock edge of the close it waits for, misses the
+       pick, and nothing wakes it.
+     - hang
+     - Such a miss is woken by that close as in release 1.0, without a hold.
+     - test_review_q2_park_at_close
+   * - q3
+     - The holder had parked for want of a write-back slot and is offered
+       only while one is free. With every slot poisoned the hold never ends.
+     - hang
+     - The wake-up of a hold clears that condition, so the holder is offered
+       whatever the write-back slots.
+     - test_review_q3_poisoned_slots
+   * - q4
+     - With one-way masks, misses park on a way claimed by a miss that
+       waits for a PID, until every PID is parked there and the claim never
+       binds.
+     - hang
+     - None. The case is open, stated in the Interface (Freedom from
+       deadlock) and listed in the README. The hold kept through a young way
+       (q5) closes the path of the review's trace, not every path.
+     - none
+   * - q5
+     - A hit on the line just installed makes the held way young at the
+       holder's S3, the hold ends, and another function's next miss takes
+       the way.
+     - starvation
+     - A holder that parks again only because its held way is young keeps
+       the hold and is offered again.
+     - test_review_q5_young_held_way
+   * - q6
+     - The stated bound on a parked miss's wait is false even in one set,
+       and there is none across sets.
+     - starvation, untrue bound
+     - The bound is restated as the cache's PID count of closes while no
+       other set has parked misses, and the Interface says that no bound is
+       given otherwise. The longest wait is measured by ``make targets``.
+     - test_partition_shared_way_wait, ``make targets``
+   * - q7
+     - It was not said whether the holder's own hold makes it park, or
+       whether its held way competes with the other ways of its mask.
+     - ambiguity, hang
+     - The holder's held way counts as an ordinary way of its mask.
+     - test_review_q7_held_way_locked
+   * - q8
+     - S2 counts a held invalid way as a certain free way, skips the bank of
+       a dirty way that S3 then takes as the victim, and the miss is sent to
+       the retry queue with an assertion failing.
+     - ambiguity, assertion
+     - A free way is certain only when it is invalid, in the mask and not
+       held, and S2 otherwise reads every dirty way of the set.
+     - test_review_q8_failed_fill_hold
+   * - q9
+     - "Install" did not cover a close that installs nothing, such as a
+       failed fill, so its waiters would not be woken.
+     - ambiguity, hang
+     - Every close of a chain on a way wakes and holds as an install does.
+     - test_review_q9_failed_fill_waiter
+   * - q10
+     - The fallback's cases were loosely worded (lost ways, ways awaiting B,
+       young ways, dirty ways without a slot, claims).
+     - ambiguity
+     - The Interface lists the three cases and that claims follow the miss
+       rule.
+     - test_partition_lock_fallback, test_partition_poisoned_way_fallback
+   * - q11
+     - The per-function counters' events were loosely defined (prefetch
+       hits, refused unlocks, their sum).
+     - wrong count
+     - The Interface defines them as the hit counter's events, states that
+       they add up to it and that no ST_LOCK_ERR answer counts.
+     - test_partition_func_hit_counters
+   * - q12
+     - Reserved bits of a WAY_MASK write, and the cycle from which a new mask
+       applies, were not stated.
+     - ambiguity
+     - Reserved bits are ignored, and the two cycles count from the access
+       phase.
+     - test_partition_registers, test_partition_mask_two_cycles
+   * - q13
+     - The split-mask throughput, the wait of a parked miss and the reset-mask
+       target on the new RTL had no measurement behind them.
+     - target at risk
+     - The long runs of ``make targets`` report them.
+     - ``make targets``
