@@ -7,10 +7,11 @@ its grant, and fetches a missing line from the host once however many
 requests wait on it. It is written in SystemVerilog for one clock of
 333 MHz in ASAP7.
 
-This is release 1.0 with the data path of the tag unit redesigned for
-layout: every data bank macro is driven from registers, with the banks to
-read picked at S2, and the decisions on a line's data errors are taken at
-S5. It holds the RTL of the five engines and of the units around them
+This is release 1.1. It adds way partitioning per PCIe function, with
+per-function hit counters, to release 1.0, whose tag unit data path was
+redesigned for layout: every data bank macro is driven from registers, with
+the banks to read picked at S2, and the decisions on a line's data errors
+are taken at S5. It holds the RTL of the five engines and of the units around them
 (translation unit, prefetcher, maintenance engine, AXI master and register
 block), the C register header, the specification and design
 documents in `doc/`, the reference model with the top-level and unit
@@ -85,8 +86,16 @@ issues.
   32-bit event counters per cache.
 - AXI4 master shared by the five caches: PID in the AXI ID, 4 KB burst
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
+- Way partitioning per function: every request carries one of 64 PCIe
+  functions, and each function has a way mask per cache (WAY_MASK). Misses,
+  claims and prefetches allocate only ways of their function's mask, with a
+  fallback outside it when every way of the mask is locked, poisoned, marked
+  or lost. A close of a chain holds its way for one parked miss that may use
+  it, and wakes only that miss. Hits count per function and cache in 320
+  counters (FUNC_HIT).
 - APB registers with table bases and sizes, arbitration weights, error record
-  and interrupts, and a C register header in `sw/include/sb_regs.h`.
+  and interrupts, way masks and per-function hit counters, and a C register
+  header in `sw/include/sb_regs.h`.
 - Response FIFOs and the data write queues are held in RAMs behind the
   wrappers, so no storage array above 4,096 bits is built from flops.
 
@@ -439,6 +448,22 @@ apart.
 
 Features and behaviour
 
+- Way partitioning: with one-way masks, misses can park on a way that a
+  miss without a PID has claimed, and if every PID of the cache ends up
+  parked there the claim never binds and the cache hangs (design review
+  row q4). The held way kept through a young way closes the path of the
+  review's trace, but misses are not kept from parking on a claimed way, so
+  the case is open, and no test drives it (the random mix with split masks
+  keeps fewer lines per cache than PIDs to stay clear of it).
+- Way partitioning: holds go round-robin over a cache's PIDs in any set, so
+  a parked miss's wait is bounded (by the cache's PID count of closes of
+  its ways) only while no other set has parked misses. Across sets no bound
+  is given, and a miss is not shown to be answered if closes in other sets
+  keep taking the order past it (Interface, Way partitioning and Freedom
+  from deadlock).
+- Way partitioning: a close wakes only its holder, and an ECC, refetch or
+  scrub drop of a way wakes nobody, as in release 1.0, so other misses
+  parked on the set can wait longer for an install, unlock or invalidate.
 - Flush all waits on every fill-pending or locked way it meets, so a lock
   that is never released stalls it and the commands behind it. The driver
   must force-unlock and stop lock traffic first, as the Interface says.
