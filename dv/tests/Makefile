@@ -21,7 +21,7 @@ SIM_RANDOM_START := sb_top
 # of lookaheads on module.test. The two forced-unlock mixes of test_random
 # each take about as long as a part, so they run in parts of their own.
 SUITE_A := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks
-SUITE_B := test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_bank_decisions,test_review_cases,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_partition
+SUITE_B := test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_bank_decisions,test_review_cases,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_partition,test_partition_review
 SUITE_B_TESTS := (?!test_random\.test_random_mix_forced_unlocks)
 SUITE_C := test_ecc,test_scrub_busy,test_random
 SUITE_C_TESTS := (?!test_random\.(?!test_random_mix_forced_unlocks\Z))
@@ -29,7 +29,7 @@ SUITE_D := test_targets,test_maint,test_capacity
 SUITE_E := test_random
 SUITE_E_TESTS := (?!test_random\.(?!test_random_mix_forced_unlocks_errors\Z))
 SUITE_PARTS := a b c d e
-SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_bank_decisions,test_review_cases,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_partition,test_ecc,test_scrub_busy,test_targets,test_maint,test_capacity
+SUITE_ALL := test_basic,test_hazards,test_reset,test_host_port,test_protocol_cases,test_locks,test_random,test_counters,test_xlate,test_coverage_gaps,test_prefetch,test_lock_design,test_ecc_tags,test_tag_lock_errors,test_s4_races,test_bank_decisions,test_review_cases,test_ecc_design,test_formal_cases,test_checkers,test_isolation,test_partition,test_partition_review,test_ecc,test_scrub_busy,test_targets,test_maint,test_capacity
 SUITE_JOBS ?= $(shell n=$$(nproc 2> /dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 
 # Coverage runs the same parts on one Verilator model. verilator_read.vlt
