@@ -2304,52 +2304,63 @@ MTT sets of a directed test are kept at least three apart.
 Way partitioning tests
 ~~~~~~~~~~~~~~~~~~~~~~
 
-==============  ======================================  ============================================================
-Module          Test                                    What it checks
-==============  ======================================  ============================================================
-test_partition  test_partition_isolation                function B's dirty lines in ways 2 and 3 of three sets
-                                                        (mask 0xC) while function A streams eight lines into each
-                                                        set with mask 0x3, then into two sets with mask 0x1: A's
-                                                        own dirty lines are written back, and B's lines hit at
-                                                        ``t+5`` with no host read or write-back, on every cache
-test_partition  test_partition_func_hit_counters        hits of functions 0, 5, 17 and 63 on every cache, a
-                                                        read-lock, owner write and write-unlock of three
-                                                        functions, and translations whose walks hit: each
-                                                        counter equals the hand count, a written counter counts
-                                                        on from the value written and wraps
-test_partition  test_partition_mask_change              narrowing to way 0 leaves the other lines hitting and later
-                                                        misses write back only way 0's line; with mask 0x1 the
-                                                        reads of one set go to the host one after the other;
-                                                        widening with three misses parked lets them read at once
-                                                        after way 0's fill; widening with a miss in the retry queue
-                                                        (every CQC PID in use) lets it read before way 0's fill
-                                                        ends; narrowing after four misses claimed the four ways
-                                                        leaves all four lines resident
-test_partition  test_partition_mask_two_cycles          a miss granted two or three cycles after the access phase
-                                                        of a WAY_MASK write evicts the way of the new mask, three
-                                                        mask changes on every cache
-test_partition  test_partition_refused_cycles_short     case p1, short: refused cycles of QPC at one request per
-                                                        cycle with two functions, two-two and one-three splits
-test_partition  test_partition_lock_fallback            case p2
-test_partition  test_partition_poisoned_way_fallback    case p3, on MPT and QPC
-test_partition  test_partition_shared_way_wait          case p4, three rounds
-test_partition  test_partition_writeback_all_one_way    case p5
-test_partition  test_partition_registers                reset values of the 64 masks and 320 counters, distinct
-                                                        values written and read back (reserved bits of WAY_MASK
-                                                        ignored), every write with one zero field and one with all
-                                                        fields zero answered PSLVERR and changing nothing, every
-                                                        word of the reserved ranges answered PSLVERR and read as
-                                                        zero, ID 0x5342_0101, and the reset values again after a
-                                                        reset
-test_partition  test_partition_random_mix               the random mix over 24 lines per cache with six functions
-                                                        on masks of one to four ways, four mask changes while it
-                                                        runs, every check of the random mixes
-test_counters   test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
-                                                        SRQC, finds a single-bit error in the tag of way 1 and one
-                                                        in its own line in way 0: the record holds the tag error
-                                                        (the set number) with OVERFLOW set
-test_x_start    test_outputs_known_after_reset          also the 64 masks and 320 counters out of a start from X
-==============  ======================================  ============================================================
+=====================  ======================================  ============================================================
+Module                 Test                                    What it checks
+=====================  ======================================  ============================================================
+test_partition         test_partition_isolation                function B's dirty lines in ways 2 and 3 of three sets
+                                                               (mask 0xC) while function A streams eight lines into each
+                                                               set with mask 0x3, then into two sets with mask 0x1: A's
+                                                               own dirty lines are written back, and B's lines hit at
+                                                               ``t+5`` with no host read or write-back, on every cache
+test_partition         test_partition_func_hit_counters        hits of functions 0, 5, 17 and 63 on every cache, a
+                                                               read-lock, owner write and write-unlock of three
+                                                               functions, and translations whose walks hit: each
+                                                               counter equals the hand count, a written counter counts
+                                                               on from the value written and wraps
+test_partition         test_partition_mask_change              narrowing to way 0 leaves the other lines hitting and later
+                                                               misses write back only way 0's line; with mask 0x1 the
+                                                               reads of one set go to the host one after the other;
+                                                               widening with three misses parked lets them read at once
+                                                               after way 0's fill; widening with a miss in the retry queue
+                                                               (every CQC PID in use) lets it read before way 0's fill
+                                                               ends; narrowing after four misses claimed the four ways
+                                                               leaves all four lines resident
+test_partition         test_partition_mask_two_cycles          a miss granted two or three cycles after the access phase
+                                                               of a WAY_MASK write evicts the way of the new mask, three
+                                                               mask changes on every cache
+test_partition         test_partition_refused_cycles_short     case p1, short: refused cycles of QPC at one request per
+                                                               cycle with two functions, two-two and one-three splits
+test_partition         test_partition_lock_fallback            case p2
+test_partition         test_partition_poisoned_way_fallback    case p3, on MPT and QPC
+test_partition         test_partition_shared_way_wait          case p4, three rounds
+test_partition         test_partition_writeback_all_one_way    case p5
+test_partition         test_partition_registers                reset values of the 64 masks and 320 counters, distinct
+                                                               values written and read back (reserved bits of WAY_MASK
+                                                               ignored), every write with one zero field and one with all
+                                                               fields zero answered PSLVERR and changing nothing, every
+                                                               word of the reserved ranges answered PSLVERR and read as
+                                                               zero, ID 0x5342_0101, and the reset values again after a
+                                                               reset
+test_partition         test_partition_random_mix               the random mix over 24 lines per cache with six functions
+                                                               on masks of one to four ways, four mask changes while it
+                                                               runs, every check of the random mixes
+test_partition_review  test_review_q1_two_closes               case q1
+test_partition_review  test_review_q2_park_at_close            case q2, the miss's S3 from two cycles before the close to
+                                                               two after, one set each
+test_partition_review  test_review_q3_holder_without_slot      case q3
+test_partition_review  test_review_q5_young_held_way           case q5, C's hit one and two grants ahead of A's woken
+                                                               grant
+test_partition_review  test_review_q7_held_way_locked          case q7, the read-lock one and two grants ahead of A's
+                                                               woken grant
+test_partition_review  test_review_q8_failed_close_dirty_way   case q8, the miss of mask 0x3 granted from two cycles
+                                                               before the close to one after, one set each
+test_partition_review  test_review_q9_failed_close_wakes       case q9
+test_counters          test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
+                                                               SRQC, finds a single-bit error in the tag of way 1 and one
+                                                               in its own line in way 0: the record holds the tag error
+                                                               (the set number) with OVERFLOW set
+test_x_start           test_outputs_known_after_reset          also the 64 masks and 320 counters out of a start from X
+=====================  ======================================  ============================================================
 
 Review cases p1 to p5
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2423,6 +2434,83 @@ Limits of these tests:
   bounded, and the sum over functions ties the bounds together. Exact
   per-function counts are checked by hand in
   test_partition_func_hit_counters only.
+
+Review cases q1 to q9
+~~~~~~~~~~~~~~~~~~~~~
+
+These cases come from a review of the way partitioning specification, after
+which the Interface (Way partitioning, Wake-ups and the held way, Freedom
+from deadlock) was changed. Each test is directed and short. It holds the
+host read of a line back and then lets its R beats start in a chosen cycle,
+so a close comes at a known cycle and the other requests are placed around
+it. The offsets from the close are measured in the same test on a set of its
+own, because the delay from the last R beat to the close is internal.
+Every case uses function masks on CQC, except q7, which needs a QPC
+read-lock. The watchdog, the tests' own cycle limits and the model are the
+checks for "answered", and every test ends with the final check.
+
+Which case a test reached is internal, so each test reads the wait queue
+(``sb_mshr_wait``) and the way state (``sb_way_state``) of the engine every
+cycle through a read-only side port and requires the event below. The
+expected outcomes come from the Interface and the model, never from those
+signals.
+
+=====  ===========================================================  ==========================================
+Case   Stimulus and expected outcome                                Reached when
+=====  ===========================================================  ==========================================
+q1     Ways 0 and 1 of a set are fill-pending for a function with   the last R beats are one cycle apart, the
+       mask 0x3, and a third miss of it is parked on both. The two  two closes are one cycle apart, the first
+       fills end one cycle apart. Misses of a function with mask    gives a hold, and at the second the parked
+       0x1 follow, one right after the closes and one after the     miss already holds a way (so the second
+       parked miss is answered. All are answered ST_OK              close gives none, as the Interface says)
+q2     Way 0 of a set is fill-pending, and one miss of mask 0x1 to  the miss parks in the cycle of the close,
+       another line of it is placed with its S3 at the close, with  in at least one of the five sets
+       no other waiter and no later traffic. It is answered
+q3     Every CQC write-back slot is poisoned by a failed B. Way 0   16 failed B responses, both misses parked
+       of a set is fill-pending for C, and misses of A and then C,  before the release, and the clean close
+       both mask 0x1, park on it. The fill closes clean. Both       gives a hold
+       misses are answered with no driver invalidate
+q5     A and C on mask 0x1. A's miss is parked on C's fill of way   A parks again keeping its hold at its S3
+       0. C hits its new line one or two grants before A's woken    (in at least one of the two sets)
+       grant, and C's next miss is granted right after it. A's
+       line is read and filled before C's next line is read, A is
+       answered first, and C's first line is read from the host
+       again, so A took way 0
+q7     As q5 on QPC, with a read-lock of C's new line (a hit at     the holder's S3 sees its held way LOCKED
+       ``t+5``) one or two grants before A's woken grant, and ways  (in at least one of the two sets)
+       1 to 3 invalid. A is answered while the lock is held, and
+       afterwards A's line and the locked line both hit, so A took
+       the fallback. The unlock ends each set
+q8     Way 0 of a set is fill-pending for C with P parked on it,    a miss that is not the holder reaches S3
+       and way 1 is dirty from a write of X (mask 0x3). The fill    with way 0 invalid and held and way 1
+       fails with SLVERR, and a read miss of X is granted from two  dirty (in at least one of the four sets)
+       cycles before the close to one after, one set each. C gets
+       ST_HOST_ERR, P and X ST_OK, the final check finds the
+       model's data at the host, and no assertion fires. The
+       condition of the cover point ``c_dirty_victim_not_read``
+       must never hold
+q9     Way 0 of a set is fill-pending for C and A's miss (mask      the failed close gives a hold
+       0x1) is parked on it. The fill fails with SLVERR and
+       nothing else touches the set. C gets ST_HOST_ERR, and A is
+       answered ST_OK from a host read that starts after the
+       failed fill
+=====  ===========================================================  ==========================================
+
+Limits of these tests:
+
+* q3 does not reach the path of the review, in which the miss that gets the
+  hold had already parked again for want of a write-back slot. That needs
+  way 0 to go from dirty to fill-pending again with every slot poisoned and
+  no invalidate, and we found no stimulus that does it. Every wake-up of
+  the miss, the close's hold included, also ends its wait for a slot in the
+  RTL. The test logs how many parked misses waited for a slot at the close
+  (none at seed 1).
+* In q5 the hit two grants ahead (at S5 during A's S3) did not make the way
+  young at seed 1, only the hit one grant ahead did. The test requires one
+  of the two.
+* q4 (every PID parked on a claimed way) is the open case of the Interface
+  (Freedom from deadlock) and has no test here. q6 (the bound over several
+  sets) and q10 to q13 are not covered by these tests.
 
 Way partitioning cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
