@@ -708,7 +708,7 @@ The message model and the pipeline model are the two protocol models of
      - hang
      - The wake-up of a hold clears that condition, so the holder is offered
        whatever the write-back slots.
-     - test_review_q3_poisoned_slots
+     - test_review_q3_holder_without_slot (does not reach the review's exact path, see the Test plan)
    * - q4
      - With one-way masks, misses park on a way claimed by a miss that
        waits for a PID, until every PID is parked there and the claim never
@@ -747,13 +747,13 @@ The message model and the pipeline model are the two protocol models of
      - ambiguity, assertion
      - A free way is certain only when it is invalid, in the mask and not
        held, and S2 otherwise reads every dirty way of the set.
-     - test_review_q8_failed_fill_hold
+     - test_review_q8_failed_close_dirty_way
    * - q9
      - "Install" did not cover a close that installs nothing, such as a
        failed fill, so its waiters would not be woken.
      - ambiguity, hang
      - Every close of a chain on a way wakes and holds as an install does.
-     - test_review_q9_failed_fill_waiter
+     - test_review_q9_failed_close_wakes
    * - q10
      - The fallback's cases were loosely worded (lost ways, ways awaiting B,
        young ways, dirty ways without a slot, claims).
