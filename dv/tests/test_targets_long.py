@@ -9,9 +9,11 @@ from statistics import mean
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from counters import read_counters, read_func_hits, walks_by_function
+from env import default_sizes
 from scenarios import bring_up, fresh_lines, offered_stream
 from sb_types import CONFIGS, NUM_CLIENTS
-from test_targets import HOST_LATENCY, LOADS, hot_lines
+from test_targets import HOST_LATENCY, LOADS, SPLIT_FUNCTIONS, SPLITS, ParkWatch, hot_lines, split_label, split_ways
 
 CACHES = list(CONFIGS)
 
@@ -27,6 +29,11 @@ THROUGHPUT_CACHES = [c for c in os.environ.get("SB_TARGETS_CACHES", ",".join(CAC
 THROUGHPUT_WRITES = [int(w) / 100 for w in os.environ.get("SB_TARGETS_WRITES", "0,30").split(",") if w]
 THROUGHPUT_REQUESTS = int(os.environ.get("SB_TARGETS_REQUESTS", MEASURED_REQUESTS))
 TRACE_LIMIT = int(os.environ.get("SB_TARGETS_TRACE", "0"))
+
+# Split-mask runs of QPC, measured with no target. SB_TARGETS_SPLIT_WRITES
+# takes the write mixes as SB_TARGETS_WRITES does.
+SPLIT_WRITES = [int(w) / 100 for w in os.environ.get("SB_TARGETS_SPLIT_WRITES", "30").split(",") if w]
+SPLIT_BAND = 64
 
 # Each lost grant slot is put under one of these causes, the front end's
 # reason for granting no client request in that cycle
@@ -457,3 +464,122 @@ async def test_chain_release_long(dut):
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
+
+
+@cocotb.test()
+async def test_throughput_split_masks(dut):
+    """QPC at its target load with two functions sharing it and the ways split, measured with no target.
+
+    Each request goes to function A or B at random. Each split runs twice,
+    once with the misses walking the sets above the band in turn, as the
+    throughput target spreads them, and once with them in the 64 sets of the
+    band, each picked at random, where a function's misses meet in a set
+    often enough to park. In the walk two misses to one set are about 3,000
+    cycles apart, so none is expected to park there. Parks are read from the
+    wait queue (ParkWatch).
+    """
+    # A larger QPC table leaves tags for the band's lines over every run
+    sizes = dict(default_sizes(), qpc=1 << 18)
+    env = await bring_up(dut, "test_throughput_split_masks", seed=164, watchdog=5000, sizes=sizes)
+    rng = random.Random(164)
+    env.core.set_fixed_latency(HOST_LATENCY)
+    env.core.interleave = False
+    cache = "qpc"
+    period, miss_rate = LOADS[cache]
+    hot = hot_lines(cache, sets=4)
+    await env.warm(cache, [line << CONFIGS[cache].offset_bits for line in hot])
+    spreads = {"misses over every set": fresh_lines(cache, 4 + SPLIT_BAND),
+               f"misses in {SPLIT_BAND} sets": random_band_lines(cache, rng, 4, SPLIT_BAND)}
+    port = env.requests[cache]
+
+    for masks in SPLITS:
+        await split_ways(env, masks, [cache])
+        for where, fresh in spreads.items():
+            for write_ratio in SPLIT_WRITES:
+                start = env.cycle + 4
+                count = WARMUP_REQUESTS + THROUGHPUT_REQUESTS
+                trace = GrantTrace(env, cache, TRACE_LIMIT)
+                watch = ParkWatch(env, cache)
+                stream = offered_stream(env, cache, rng, count, period, miss_rate, hot, fresh, start,
+                                        write_ratio=write_ratio)
+                for pending in stream:
+                    pending.func = rng.choice(SPLIT_FUNCTIONS)
+                trace.start()
+                watch.start()
+
+                measured_from = start + WARMUP_REQUESTS * period
+                await env.wait_for(lambda: env.cycle >= measured_from, count * period + 100,
+                                   "the end of the warm-up")
+                refused_before, idle_before = port.refused_cycles, port.idle_cycles
+                await wait_all(env, stream, 3 * count * period + 5000, f"{cache} split-mask stream")
+                trace.stop()
+                watch.stop()
+                if TRACE_LIMIT:
+                    dut._log.info(trace.report())
+
+                refused = port.refused_cycles - refused_before
+                lost = port.idle_cycles - idle_before
+                measured = stream[WARMUP_REQUESTS:]
+                misses = sum(1 for p in measured if not p.hot)
+                label = f"{split_label(masks)}, {where}, {int(write_ratio * 100)}% writes"
+                note = (f"{len(measured)} requests after {WARMUP_REQUESTS} of warm-up, 1 per {period} cycles, "
+                        f"{misses} misses ({100 * misses / len(measured):.1f}%), functions "
+                        f"{SPLIT_FUNCTIONS[0]} and {SPLIT_FUNCTIONS[1]} at random")
+                env.record_figure(f"{cache} refused request cycles, {label}, long run", refused, "measured",
+                                  "cycles", True, note=note)
+                env.record_figure(f"{cache} cycles offered but no grant, {label}, long run", lost, "measured",
+                                  "cycles", True)
+                causes = ", ".join(f"{cause} {trace.lost[cause]}" for cause in LOST_CAUSES if trace.lost[cause])
+                env.record_figure(f"{cache} grant slots lost by cause, {label}, long run", causes or "none",
+                                  "measured", "", True, note="from the first offer, warm-up included")
+                waits = watch.waits
+                env.record_figure(f"{cache} longest wait of a parked miss, {label}, long run",
+                                  max(waits) if waits else "no miss parked", "measured",
+                                  "cycles" if waits else "", True,
+                                  note=(f"{len(waits)} parks, wait {spread(waits)}, " if waits else "")
+                                  + "park to unpark read from parked_q of the wait queue, from the first offer")
+                lifetime, in_flight = miss_occupancy(measured)
+                env.record_figure(f"{cache} miss lifetime, grant to response, {label}, long run", lifetime,
+                                  "measured", "cycles", True)
+                env.record_figure(f"{cache} misses in flight, {label}, long run", in_flight, "measured", "", True)
+                assert not watch.since, f"{label}: PIDs {sorted(watch.since)} still parked with every request answered"
+                await env.cycles(20)
+
+    # The read-back of every touched entry runs faster with a short host latency
+    env.core.set_fixed_latency(20)
+    await env.final_check()
+    await check_split_counters(env, cache)
+
+
+def random_band_lines(cache, rng, first_set, sets, first_tag=1):
+    """New lines in a band of sets, each in a set picked at random."""
+    cfg = CONFIGS[cache]
+    tags = [first_tag] * sets
+    while True:
+        position = rng.randrange(sets)
+        yield cfg.line_from(first_set + position, tags[position])
+        tags[position] += 1
+
+
+async def check_split_counters(env, cache):
+    """The event and per-function hit counters against the model, the eviction count against a bound of our own.
+
+    The model's upper bound on evictions takes a miss to a set with an
+    invalid way to take that way, which a split mask forbids when the way is
+    outside it. So the evictions are held to the model's lower bound and to
+    one eviction per host read instead.
+    """
+    events = env.model[cache].events
+    read = await read_counters(env, cache)
+    problems = [p for p in events.compare(read) if not p.startswith(f"{cache} eviction counter")]
+    problems += events.compare_func_hits(await read_func_hits(env, cache), read["hit"], walks_by_function(env))
+    low, _ = events.ranges()["eviction"]
+    high = events.reads + events.late_poisoned + events.ecc_evictions
+    evictions = (read["eviction"] - events.base["eviction"]) % (1 << 32)
+    env.dut._log.info(f"{cache} evictions {evictions}, expected {low} to {high}")
+    if not low <= evictions <= high:
+        problems.append(f"{cache} eviction counter reads {read['eviction']}, expected {low} to {high} "
+                        f"over base {events.base['eviction']}")
+    for problem in problems:
+        env.fail(problem)
+    assert not problems
