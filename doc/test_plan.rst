@@ -27,7 +27,7 @@ in the suite, split over five two-state simulations (``SUITE_A`` to
 once as the machine has cores (up to six). The unit testbenches hold 33
 tests, and the outstanding manager's run at two sizes and the SECDED codec's
 at four widths make 54 test runs, so a passing ``make test`` reports 287.
-``make targets`` runs the three tests of test_targets_long, which no other
+``make targets`` runs the four tests of test_targets_long, which no other
 target runs.
 
 ==========================  ====================================================================
@@ -468,8 +468,8 @@ test_random          test_random_mix_locks_long_hold         locks held 20 to 30
                                                              requests, while plain QPC traffic at one request a cycle,
                                                              80% misses, keeps every PID busy, with fill and write-back
                                                              errors
-test_targets         (three tests)                           the targets, below
-test_targets_long    (three tests)                           the targets at full length, ``make targets`` only, below
+test_targets         (five tests)                            the targets, below
+test_targets_long    (four tests)                            the targets at full length, ``make targets`` only, below
 test_capacity        (six tests)                             short QPC capacity cases, under Targets below
 test_protocol_cases  (twelve tests)                          the protocol models' counterexamples, below
 test_checkers        (four tests)                            faults planted in the testbench's own host memory and
@@ -948,9 +948,24 @@ test_lock_unlock_with_waiters)
 The release figures behind a write-unlock were measured with ``make
 suite-a`` in dv/tests, the others with ``make test``.
 
+test_hit_latency_split_masks checks the hit latency with the ways split.
+Functions 5 and 9 get the masks 0x3 and 0xC in every cache, and then 0x1
+and 0xE. Each split has 16 sets of its own, warmed at the reset masks so
+that way ``w`` holds tag ``w``. Function 5 misses in the first eight and
+function 9 in the other eight, 200 requests per cache with 25% misses, so
+about three misses meet in each set within one host round trip and some
+park. Hits go to the untouched sets 0 to 7 and to the lines in the ways
+outside the missing function's mask, which no miss may evict because no
+way is locked, poisoned or marked. Whether a request hits is therefore
+known from the stream itself. The run at 6d84660 (``make suite-d`` in
+dv/tests with the test picked by ``COCOTB_TEST_FILTER``) answered all 740
+hits of the first split and all 741 of the second at ``t+5``, about half
+of them in the sets of the misses, with 5 to 28 misses parked per cache.
+
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at de07507.
+release rather than in CI. These are from its run at 6d84660, which gave the
+same figures as the run at de07507.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -968,6 +983,43 @@ Refused request cycles at the target load,       0 on every cache          0    
 only (test_throughput_long)
 The same with 30% writes                         0 on every cache          0             pass
 ===============================================  ========================  ============  ======
+
+The specification sets no target for split masks, so test_throughput_split_masks
+only measures them. QPC runs at its target load (one request per cycle, 15%
+misses, host latency 333, 30% writes) with functions 5 and 9 taking the
+requests at random, first with the masks 0x3 and 0xC and then with 0x1 and
+0xE. Each split runs twice. In the first run the misses walk sets 68 to 511
+in turn, as the throughput target walks its sets, so two misses to a set
+come about 3,000 cycles apart and none parks. In the second they go to sets
+4 to 67, each set picked at random, where a function's misses meet often
+enough to park. The test fails only on a correctness check: every request
+answered, the reference model, the end-of-test read-back and the counters
+(with the eviction count held to a bound of our own, see the README's known
+issues). The wait of a parked miss cannot
+be seen at the ports, so it is read from ``parked_q`` of sb_mshr_wait, from
+the PID's park to its unpark, and the port shows it only as a longer miss
+lifetime. These are from ``make targets`` at 6d84660, 20,000 requests after
+2,000 of warm-up.
+
+===========  =============  =======  ==================  =====  ============  ============
+Masks        Misses         Refused  Lost grant slots    Parks  Longest wait  Longest miss
+                            cycles                                            lifetime
+===========  =============  =======  ==================  =====  ============  ============
+0x3 / 0xC    walk the sets  0        none                0      no park       446
+0x3 / 0xC    64 sets        20,221   204 wake-ups,       205    586           941
+                                     19 replays
+0x1 / 0xE    walk the sets  0        none                0      no park       408
+0x1 / 0xE    64 sets        20,884   649 wake-ups,       654    2,306         2,657
+                                     240 replays,
+                                     2 credit
+===========  =============  =======  ==================  =====  ============  ============
+
+All figures are in cycles. Lost slots and parks are counted from the first
+offer, and refused cycles from the end of the warm-up. At one request per
+cycle every lost grant slot leaves a request behind for the rest of the run,
+so a few hundred lost slots show as a refused request in nearly every
+measured cycle. At the reset masks the same load lost no slot, and the
+longest miss lifetime was 414 cycles with 30% writes.
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
