@@ -372,15 +372,12 @@ module sb_tag_pipe
     end
   end
 
-  // S1: way mask of the request's function, looked up at every grant
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_way_mask_q <= '1;
-      s3_way_mask_q <= '1;
-    end else begin
-      s2_way_mask_q <= way_mask_i[s1_ctl_q.func];
-      s3_way_mask_q <= s2_way_mask_q;
-    end
+  // S1: way mask of the request's function, looked up at every grant. The
+  // masks are read only under the valids of S2 and S3, so like the data
+  // stages they have no reset.
+  always_ff @(posedge clk_i) begin
+    s2_way_mask_q <= way_mask_i[s1_ctl_q.func];
+    s3_way_mask_q <= s2_way_mask_q;
   end
 
   always_ff @(posedge clk_i) begin

@@ -32,6 +32,7 @@ PAIRED = {
     ],
     "sb_retry_queue": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
     "sb_rsp_router": ["rtl/common/sb_ram_1r1w.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
+    "sb_mshr_wait": ["rtl/cache/sb_mshr_offer.sv", "rtl/common/sb_first_one.sv", "rtl/common/sb_rr_pick.sv"],
 }
 
 # Modules split out of the tag pipeline are paired inside it, because their
@@ -184,6 +185,7 @@ SETTLED = {
     "M066": {"scrub_fix_q": 1, "s5_scrub_fixed_q": 2},
     "M004": {"s5_tag_valid_q": 1},
     "M070": {"bank_re_q": 1},
+    "M125": {"hold_way_q": 1},
 }
 
 
@@ -256,6 +258,26 @@ def router_cells(ports, gold, gate):
     return [], lines, {"slot_cell_q", "bank_raddr_q"}
 
 
+def wait_holds(ports, gold, gate):
+    """Held ways of the wait queue, compared where the design reads them.
+
+    A PID's held way is read only while it holds one, and the registered
+    copies of a held way (the S3 lookup and the end of a hold) only under
+    their own valids, so we compare each of them only then.
+    """
+    holds, ways = gold("gold.hold_valid_q"), "gold.hold_way_q"
+    pids = len(ports["gold.hold_valid_q"]["bits"])
+    width = len(ports[ways]["bits"]) // pids
+    lines = ["    if (!first_q) begin"]
+    for pid in range(pids):
+        field = f"[{width * (pid + 1) - 1}:{width * pid}]"
+        lines.append(f"      assert (!{holds}[{pid}] || {gold(ways)}{field} == {gate(ways.replace('gold.', 'gate.', 1))}{field});")
+    for valid, value in (("gold.end_valid_q", "gold.end_way_q"), ("gold.hold_s3_valid_o", "gold.hold_s3_way_o")):
+        lines.append(f"      assert (!{gold(valid)} || {gold(value)} == {gate(value.replace('gold.', 'gate.', 1))});")
+    lines.append("    end")
+    return [], lines, {"hold_way_q", "end_way_q", "hold_s3_way_o"}
+
+
 def joined(*readers):
     """Late reads of several kinds in one pair."""
     def read(ports, gold, gate):
@@ -272,6 +294,7 @@ def joined(*readers):
 # a row needs more, per row
 LATE_READS = {
     "sb_rsp_router": router_reads,
+    "sb_mshr_wait": wait_holds,
 }
 LATE_READS_ROW = {
     "M088": joined(router_reads, router_cells),
@@ -283,6 +306,7 @@ LATE_READS_ROW = {
 # CMD_MISS, which the table takes only under cmd_valid_i.
 OUTPUT_VALIDS = {
     "sb_retry_queue": {"bind_way_o": "bind_valid_o"},
+    "sb_mshr_wait": {"hold_s3_way_o": "hold_s3_valid_o"},
 }
 
 # Paired modules whose read address flops stay out of their memories' read
