@@ -1011,7 +1011,11 @@ parked PID of the set that waits for the way, as before.
 
 S2 reads the hold of a woken miss by its PID and registers it, so S3 knows
 from a flop which held way is its own (``hold_s3_valid_o``). That S3 clears
-the held bit whatever its outcome. If the miss did not take the way, the
+the held bit whatever its outcome, with one exception: a holder that parks
+again only because a hit at S4 or S5 may still refetch its held way
+(``cmd_keep_hold_o``) keeps the bit and its hold, and is offered again
+whatever the write-back slots. Without this, another function's miss
+could take the way once the hit has passed. If the miss did not take the way, the
 wait queue registers the end of the hold and wakes, in the next cycle, the
 PIDs of the set that wait for that way, the holder excepted. A miss that
 parked at the holder's S3 because the way was still held is parked by then,
