@@ -77,6 +77,26 @@ class Pending:
         return None if self.rsp_cycle is None else self.rsp_cycle - self.grant
 
 
+class Watch:
+    """A side port that only samples: it drives nothing and never keeps the environment busy."""
+
+    def __init__(self, env):
+        self.env = env
+        env.side_ports.append(self)
+
+    def drive(self, cycle):
+        pass
+
+    def busy(self):
+        return False
+
+    def reset(self, keep_presented=False):
+        pass
+
+    def check_idle(self):
+        return []
+
+
 class CachePort:
     """Six client drivers and response monitors of one cache."""
 

@@ -6,6 +6,7 @@ import cocotb
 
 import sb_coverage as coverage
 from counters import check_counters, read_func_hits, write_func_hit
+from env import Watch
 from maint_driver import MaintDriver
 from registers import (
     RESERVED_RANGES, WAY_MASK_RESET, func_hit_address, way_mask_address, way_mask_word,
@@ -88,32 +89,19 @@ async def expect_hits(env, cache, set_index, tags, func=0, client=5, what=""):
     return pendings
 
 
-class ApbWatch:
+class ApbWatch(Watch):
     """Side port that dates the access phase of every APB write, in the environment's own cycle count."""
 
     def __init__(self, env):
-        self.env = env
+        super().__init__(env)
         self.writes = []
         dut = env.dut
         self.handles = (dut.s_apb_psel, dut.s_apb_penable, dut.s_apb_pready, dut.s_apb_pwrite)
-        env.side_ports.append(self)
 
     def sample(self, cycle):
         if all(int(handle.value) for handle in self.handles):
             self.writes.append((cycle, int(self.env.dut.s_apb_paddr.value), int(self.env.dut.s_apb_pwdata.value)))
         return False
-
-    def drive(self, cycle):
-        pass
-
-    def busy(self):
-        return False
-
-    def reset(self, keep_presented=False):
-        pass
-
-    def check_idle(self):
-        return []
 
     async def write(self, address, value):
         """Write a register and return the cycle of its access phase."""

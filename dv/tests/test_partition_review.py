@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from env import Watch
 from maint_driver import MaintDriver
 from scenarios import bring_up, full_mask, random_entry, set_way_masks
 from sb_types import AXI_SLVERR, CONFIGS, ST_HOST_ERR, ST_OK
@@ -20,13 +21,14 @@ def way_state(row, way):
     return (row >> (3 * way)) & 0x7
 
 
-class WaitProbe:
+class WaitProbe(Watch):
     """Side port that reads an engine's wait queue and way state every cycle, to show that a test reached its case.
 
     Nothing here is driven, and no expected value is taken from it.
     """
 
     def __init__(self, env, cache, conditions=None):
+        super().__init__(env)
         engine = getattr(env.dut, f"u_{cache}").u_cache
         self.wait = engine.u_mshr.u_wait
         self.ways = engine.u_tag_pipe.u_way_state
@@ -36,7 +38,6 @@ class WaitProbe:
         self.commands = []
         self.conditions = conditions or {}
         self.seen = {name: [] for name in self.conditions}
-        env.side_ports.append(self)
 
     def sample(self, cycle):
         wait = self.wait
@@ -58,18 +59,6 @@ class WaitProbe:
             if condition(self):
                 self.seen[name].append(cycle)
         return False
-
-    def drive(self, cycle):
-        pass
-
-    def busy(self):
-        return False
-
-    def reset(self, keep_presented=False):
-        pass
-
-    def check_idle(self):
-        return []
 
     def parked(self):
         return bin(bit(self.wait.parked_o)).count("1")
