@@ -21,7 +21,7 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-248 tests in 28 modules. One of them is on the known-issue list, so 247 run
+256 tests in 29 modules. One of them is on the known-issue list, so 255 run
 in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
 once as the machine has cores (up to six). The unit testbenches have their
