@@ -21,13 +21,12 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-234 tests in 27 modules. One of them is on the known-issue list, so 233 run
+256 tests in 29 modules. One of them is on the known-issue list, so 255 run
 in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
-once as the machine has cores (up to six). The unit testbenches hold 33
-tests, and the outstanding manager's run at two sizes and the SECDED codec's
-at four widths make 54 test runs, so a passing ``make test`` reports 287.
-``make targets`` runs the three tests of test_targets_long, which no other
+once as the machine has cores (up to six). The unit testbenches have their
+own counts in Unit testbenches below.
+``make targets`` runs the four tests of test_targets_long, which no other
 target runs.
 
 ==========================  ====================================================================
@@ -468,8 +467,8 @@ test_random          test_random_mix_locks_long_hold         locks held 20 to 30
                                                              requests, while plain QPC traffic at one request a cycle,
                                                              80% misses, keeps every PID busy, with fill and write-back
                                                              errors
-test_targets         (three tests)                           the targets, below
-test_targets_long    (three tests)                           the targets at full length, ``make targets`` only, below
+test_targets         (five tests)                            the targets, below
+test_targets_long    (four tests)                            the targets at full length, ``make targets`` only, below
 test_capacity        (six tests)                             short QPC capacity cases, under Targets below
 test_protocol_cases  (twelve tests)                          the protocol models' counterexamples, below
 test_checkers        (four tests)                            faults planted in the testbench's own host memory and
@@ -948,9 +947,24 @@ test_lock_unlock_with_waiters)
 The release figures behind a write-unlock were measured with ``make
 suite-a`` in dv/tests, the others with ``make test``.
 
+test_hit_latency_split_masks checks the hit latency with the ways split.
+Functions 5 and 9 get the masks 0x3 and 0xC in every cache, and then 0x1
+and 0xE. Each split has 16 sets of its own, warmed at the reset masks so
+that way ``w`` holds tag ``w``. Function 5 misses in the first eight and
+function 9 in the other eight, 200 requests per cache with 25% misses, so
+about three misses meet in each set within one host round trip and some
+park. Hits go to the untouched sets 0 to 7 and to the lines in the ways
+outside the missing function's mask, which no miss may evict because no
+way is locked, poisoned or marked. Whether a request hits is therefore
+known from the stream itself. The run at 6d84660 (``make suite-d`` in
+dv/tests with the test picked by ``COCOTB_TEST_FILTER``) answered all 740
+hits of the first split and all 741 of the second at ``t+5``, about half
+of them in the sets of the misses, with 5 to 28 misses parked per cache.
+
 ``make targets`` measures the same targets at full length and writes them
 to build/dv/targets_long.rst. It takes about 25 minutes and is run before a
-release rather than in CI. These are from its run at de07507.
+release rather than in CI. These are from its run at 6d84660, which gave the
+same figures as the run at de07507.
 
 ===============================================  ========================  ============  ======
 Target (the Interface document)                  Measured                  Target        Result
@@ -968,6 +982,43 @@ Refused request cycles at the target load,       0 on every cache          0    
 only (test_throughput_long)
 The same with 30% writes                         0 on every cache          0             pass
 ===============================================  ========================  ============  ======
+
+The specification sets no target for split masks, so test_throughput_split_masks
+only measures them. QPC runs at its target load (one request per cycle, 15%
+misses, host latency 333, 30% writes) with functions 5 and 9 taking the
+requests at random, first with the masks 0x3 and 0xC and then with 0x1 and
+0xE. Each split runs twice. In the first run the misses walk sets 68 to 511
+in turn, as the throughput target walks its sets, so two misses to a set
+come about 3,000 cycles apart and none parks. In the second they go to sets
+4 to 67, each set picked at random, where a function's misses meet often
+enough to park. The test fails only on a correctness check: every request
+answered, the reference model, the end-of-test read-back and the counters
+(with the eviction count held to a bound of our own, see the README's known
+issues). The wait of a parked miss cannot
+be seen at the ports, so it is read from ``parked_q`` of sb_mshr_wait, from
+the PID's park to its unpark, and the port shows it only as a longer miss
+lifetime. These are from ``make targets`` at 6d84660, 20,000 requests after
+2,000 of warm-up.
+
+===========  =============  =======  ==================  =====  ============  ============
+Masks        Misses         Refused  Lost grant slots    Parks  Longest wait  Longest miss
+                            cycles                                            lifetime
+===========  =============  =======  ==================  =====  ============  ============
+0x3 / 0xC    walk the sets  0        none                0      no park       446
+0x3 / 0xC    64 sets        20,221   204 wake-ups,       205    586           941
+                                     19 replays
+0x1 / 0xE    walk the sets  0        none                0      no park       408
+0x1 / 0xE    64 sets        20,884   649 wake-ups,       654    2,306         2,657
+                                     240 replays,
+                                     2 credit
+===========  =============  =======  ==================  =====  ============  ============
+
+All figures are in cycles. Lost slots and parks are counted from the first
+offer, and refused cycles from the end of the warm-up. At one request per
+cycle every lost grant slot leaves a request behind for the rest of the run,
+so a few hundred lost slots show as a refused request in nearly every
+measured cycle. At the reset masks the same load lost no slot, and the
+longest miss lifetime was 414 cycles with 30% writes.
 
 The background of the long chain test starts once the chain holds every
 PID, so its misses wait in the retry queue and no other fill completes near
@@ -2265,6 +2316,267 @@ Limits of the maintenance checks:
   test_random_mix_forced_unlocks_errors found this gap in the model: an MTT
   request granted after the B error was expected at t+5 with ST_POISONED,
   while the running invalidate range had already dropped the line.
+
+Way partitioning
+----------------
+
+Every client request, write-unlock and translation request carries a
+function, and the doorbell port drives ``db_func_i``. Tests that do not name
+one send function 0, whose masks stay at all ways, so they see the cache of
+release 1.0. A test changes masks through ``set_way_masks`` of
+dv/tb/scenarios.py, which writes WAY_MASK, samples the mask shapes and tells
+the model that the cache has a split mask. The register offsets of WAY_MASK
+and FUNC_HIT are taken from the Registers document into dv/tb/registers.py,
+not from the C header.
+
+Which way a miss takes is internal, so the tests see the masks only through
+what stays resident (hits at ``t+5``), what is written back (each test
+dirties the lines whose eviction it wants to see) and when host reads are
+issued. After reset every way is invalid and a miss takes the lowest invalid
+way of its mask, so a test that fills an empty set one line at a time knows
+which way holds which line.
+
+The model changes in two places:
+
+* The per-function hit counters are checked in ``check_counters``, so at
+  the end of every test that checks counters. For each function the count
+  lies between the requests of that function answered ST_OK at exactly
+  ``t+5`` and that number plus its other ST_OK and ST_LOCK_ERR answers and
+  the walk reads of its translations (one MPT and two MTT reads each). The
+  64 counters of a cache must add up to its hit counter. A written counter
+  is followed from the value written and the test's own count at that time.
+* Once a mask of a cache has left out a way, the eviction counter's upper
+  bound is the number of misses, since a miss of a one-way mask evicts while
+  the other ways are still invalid.
+
+MTT lines of neighbouring sets and one tag are neighbouring lines, and the
+next-line prefetcher may fetch the third after two of them were read, so the
+MTT sets of a directed test are kept at least three apart.
+
+Way partitioning tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ======================================  ============================================================
+Module                 Test                                    What it checks
+=====================  ======================================  ============================================================
+test_partition         test_partition_isolation                function B's dirty lines in ways 2 and 3 of three sets
+                                                               (mask 0xC) while function A streams eight lines into each
+                                                               set with mask 0x3, then into two sets with mask 0x1: A's
+                                                               own dirty lines are written back, and B's lines hit at
+                                                               ``t+5`` with no host read or write-back, on every cache
+test_partition         test_partition_func_hit_counters        hits of functions 0, 5, 17 and 63 on every cache, a
+                                                               read-lock, owner write and write-unlock of three
+                                                               functions, and translations whose walks hit: each
+                                                               counter equals the hand count, a written counter counts
+                                                               on from the value written and wraps
+test_partition         test_partition_mask_change              narrowing to way 0 leaves the other lines hitting and later
+                                                               misses write back only way 0's line; with mask 0x1 the
+                                                               reads of one set go to the host one after the other;
+                                                               widening with three misses parked lets them read at once
+                                                               after way 0's fill; widening with a miss in the retry queue
+                                                               (every CQC PID in use) lets it read before way 0's fill
+                                                               ends; narrowing after four misses claimed the four ways
+                                                               leaves all four lines resident
+test_partition         test_partition_mask_two_cycles          a miss granted two or three cycles after the access phase
+                                                               of a WAY_MASK write evicts the way of the new mask, three
+                                                               mask changes on every cache
+test_partition         test_partition_refused_cycles_short     case p1, short: refused cycles of QPC at one request per
+                                                               cycle with two functions, two-two and one-three splits
+test_partition         test_partition_lock_fallback            case p2
+test_partition         test_partition_poisoned_way_fallback    case p3, on MPT and QPC
+test_partition         test_partition_shared_way_wait          case p4, three rounds
+test_partition         test_partition_writeback_all_one_way    case p5
+test_partition         test_partition_registers                reset values of the 64 masks and 320 counters, distinct
+                                                               values written and read back (reserved bits of WAY_MASK
+                                                               ignored), every write with one zero field and one with all
+                                                               fields zero answered PSLVERR and changing nothing, every
+                                                               word of the reserved ranges answered PSLVERR and read as
+                                                               zero, ID 0x5342_0101, and the reset values again after a
+                                                               reset
+test_partition         test_partition_random_mix               the random mix over 24 lines per cache with six functions
+                                                               on masks of one to four ways, four mask changes while it
+                                                               runs, every check of the random mixes
+test_partition_review  test_review_q1_two_closes               case q1
+test_partition_review  test_review_q2_park_at_close            case q2, the miss's S3 from two cycles before the close to
+                                                               two after, one set each
+test_partition_review  test_review_q3_holder_without_slot      case q3
+test_partition_review  test_review_q5_young_held_way           case q5, C's hit one and two grants ahead of A's woken
+                                                               grant
+test_partition_review  test_review_q7_held_way_locked          case q7, the read-lock one and two grants ahead of A's
+                                                               woken grant
+test_partition_review  test_review_q8_failed_close_dirty_way   case q8, the miss of mask 0x3 granted from two cycles
+                                                               before the close to one after, one set each
+test_partition_review  test_review_q9_failed_close_wakes       case q9
+test_counters          test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
+                                                               SRQC, finds a single-bit error in the tag of way 1 and one
+                                                               in its own line in way 0: the record holds the tag error
+                                                               (the set number) with OVERFLOW set
+test_x_start           test_outputs_known_after_reset          also the 64 masks and 320 counters out of a start from X
+=====================  ======================================  ============================================================
+
+Review cases p1 to p5
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==================================================================  ======================================
+Case   Stimulus and expected outcome                                       Test
+=====  ==================================================================  ======================================
+p1     QPC at one request per cycle, 15% misses, host latency 333 cycles,  test_partition_refused_cycles_short
+       two functions sharing the load on two-two and one-three splits.     (600 requests per split, figures
+       The refused cycles are reported, since the Interface sets no        only)
+       target for split masks
+p2     Function F has way 0 only. Its line there is read-locked by         test_partition_lock_fallback
+       client 0 while client 1's read-lock waits, then handed over. Six
+       misses of F to the set are answered while client 0 holds the
+       lock, four more around the hand-over and two while client 1 holds
+       it (the fallback)
+p3     Function F has way 0 only. Write back all of its dirty line there   test_partition_poisoned_way_fallback
+       gets SLVERR, so the line stays poisoned in way 0 (ST_POISONED at
+       ``t+5``). Five misses of F to the set are answered ST_OK, then an
+       invalidate drops the line
+p4     Functions A and C share way 0 of a QPC set. C streams 14 misses     test_partition_shared_way_wait
+       with up to four outstanding, and A's miss parks among them. A's
+       miss must get its read within as many closes of way 0 as QPC has
+       PIDs, and every miss is answered
+p5     Function F has way 0 only, another function ways 1 to 3. Write      test_partition_writeback_all_one_way
+       back all sends F's dirty line with its B held, a client write
+       makes the line dirty again, and four writes of F miss into the
+       set. They are answered while the B is held, at most one
+       write-back of the line is ever in flight, and after the B the
+       line is written back again with its latest data
+=====  ==================================================================  ======================================
+
+Each test checks that it reached its case before it judges the outcome: p2
+that the lock is still held when F's misses are answered and that six host
+reads were made for them, p3 that the line answers ST_POISONED at ``t+5``
+before and after F's misses, p4 that at least one of C's fills closed while
+A's miss waited, and p5 that exactly one write-back of the line is in flight
+after F's misses. test_partition_mask_change checks that only one read of
+the set is in flight before it widens the mask, and that all 32 CQC PIDs
+hold reads before the retried and the claimed misses are granted.
+test_partition_mask_two_cycles dates the access phase from the APB signals
+in the testbench's own cycle count and requires the miss's grant at exactly
+two or three cycles after it.
+
+Limits of these tests:
+
+* The bound of p4 is the Interface's: as many closes as the cache has PIDs
+  (64 for QPC). The test logs how many closes A's miss waited and the most
+  misses waiting on the set beside it (granted, not yet read, A included).
+  At seed 1 on the integration RTL it waited 4, 2 and 4 closes with at most
+  five waiting, but only the Interface's bound is checked.
+* The p1 figures are from 600 requests per split, and both were 0 refused
+  cycles at seed 1. The misses go to fresh lines spread one per set over
+  sets 64 to 511, so they seldom meet in a set and the split masks cost
+  them little. The runs at length belong in test_targets_long and are not
+  written yet.
+* Whether a read's tag error and its data error reach the error record in
+  the same cycle cannot be seen at the ports. The Architecture (Counters)
+  delays a request's tag error by two cycles so that it arrives with the
+  data errors of its S5, and test_error_record_sources_of_one_cache relies
+  on that: were the data error recorded first in time, the Interface would
+  allow the record to name it.
+* The random mix uses fewer lines per cache than the cache has PIDs, so no
+  miss ever claims a way. Misses parked on a claimed way with every PID
+  taken is the open case of the Interface (Freedom from deadlock), and no
+  test here drives it.
+* The cover bin for the held way is sampled when A's miss in p4 waited for a
+  close of C's line. The ports do not show that the hold, rather than the
+  wake-up order, gave A the way.
+* The per-function hit count of a response that is not at ``t+5`` is only
+  bounded, and the sum over functions ties the bounds together. Exact
+  per-function counts are checked by hand in
+  test_partition_func_hit_counters only.
+
+Review cases q1 to q9
+~~~~~~~~~~~~~~~~~~~~~
+
+These cases come from a review of the way partitioning specification, after
+which the Interface (Way partitioning, Wake-ups and the held way, Freedom
+from deadlock) was changed. Each test is directed and short. It holds the
+host read of a line back and then lets its R beats start in a chosen cycle,
+so a close comes at a known cycle and the other requests are placed around
+it. The offsets from the close are measured in the same test on a set of its
+own, because the delay from the last R beat to the close is internal.
+Every case uses function masks on CQC, except q7, which needs a QPC
+read-lock. The watchdog, the tests' own cycle limits and the model are the
+checks for "answered", and every test ends with the final check.
+
+Which case a test reached is internal, so each test reads the wait queue
+(``sb_mshr_wait``) and the way state (``sb_way_state``) of the engine every
+cycle through a read-only side port and requires the event below. The
+expected outcomes come from the Interface and the model, never from those
+signals.
+
+=====  ===========================================================  ==========================================
+Case   Stimulus and expected outcome                                Reached when
+=====  ===========================================================  ==========================================
+q1     Ways 0 and 1 of a set are fill-pending for a function with   the last R beats are one cycle apart, the
+       mask 0x3, and a third miss of it is parked on both. The two  two closes are one cycle apart, the first
+       fills end one cycle apart. Misses of a function with mask    gives a hold, and at the second the parked
+       0x1 follow, one right after the closes and one after the     miss already holds a way (so the second
+       parked miss is answered. All are answered ST_OK              close gives none, as the Interface says)
+q2     Way 0 of a set is fill-pending, and one miss of mask 0x1 to  the miss parks in the cycle of the close,
+       another line of it is placed with its S3 at the close, with  in at least one of the five sets
+       no other waiter and no later traffic. It is answered
+q3     Every CQC write-back slot is poisoned by a failed B. Way 0   16 failed B responses, both misses parked
+       of a set is fill-pending for C, and misses of A and then C,  before the release, and the clean close
+       both mask 0x1, park on it. The fill closes clean. Both       gives a hold
+       misses are answered with no driver invalidate
+q5     A and C on mask 0x1. A's miss is parked on C's fill of way   A parks again keeping its hold at its S3
+       0. C hits its new line one or two grants before A's woken    (in at least one of the two sets)
+       grant, and C's next miss is granted right after it. A's
+       line is read and filled before C's next line is read, A is
+       answered first, and C's first line is read from the host
+       again, so A took way 0
+q7     As q5 on QPC, with a read-lock of C's new line (a hit at     the holder's S3 sees its held way LOCKED
+       ``t+5``) one or two grants before A's woken grant, and ways  (in at least one of the two sets)
+       1 to 3 invalid. A is answered while the lock is held, and
+       afterwards A's line and the locked line both hit, so A took
+       the fallback. The unlock ends each set
+q8     Way 0 of a set is fill-pending for C with P parked on it,    a miss that is not the holder reaches S3
+       and way 1 is dirty from a write of X (mask 0x3). The fill    with way 0 invalid and held and way 1
+       fails with SLVERR, and a read miss of X is granted from two  dirty (in at least one of the four sets)
+       cycles before the close to one after, one set each. C gets
+       ST_HOST_ERR, P and X ST_OK, the final check finds the
+       model's data at the host, and no assertion fires. The
+       condition of the cover point ``c_dirty_victim_not_read``
+       must never hold
+q9     Way 0 of a set is fill-pending for C and A's miss (mask      the failed close gives a hold
+       0x1) is parked on it. The fill fails with SLVERR and
+       nothing else touches the set. C gets ST_HOST_ERR, and A is
+       answered ST_OK from a host read that starts after the
+       failed fill
+=====  ===========================================================  ==========================================
+
+Limits of these tests:
+
+* q3 does not reach the path of the review, in which the miss that gets the
+  hold had already parked again for want of a write-back slot. That needs
+  way 0 to go from dirty to fill-pending again with every slot poisoned and
+  no invalidate, and we found no stimulus that does it. Every wake-up of
+  the miss, the close's hold included, also ends its wait for a slot in the
+  RTL. The test logs how many parked misses waited for a slot at the close
+  (none at seed 1).
+* In q5 the hit two grants ahead (at S5 during A's S3) did not make the way
+  young at seed 1, only the hit one grant ahead did. The test requires one
+  of the two.
+* q4 (every PID parked on a claimed way) is the open case of the Interface
+  (Freedom from deadlock) and has no test here. q6 (the bound over several
+  sets) and q10 to q13 are not covered by these tests.
+
+Way partitioning cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================  ==============================================================
+Cover point                    Bins
+=============================  ==============================================================
+top.partition.mask_ways        ways in a mask written, 1 to 4, and the cache
+top.partition.case             fallback past a lock, a poisoned line and a write-back awaiting
+                               B, held way used, mask widened with misses parked and with a
+                               miss in the retry queue, mask narrowed with claimed misses and
+                               with lines outside it, new mask two cycles after the write,
+                               mask changed under random traffic
+=============================  ==============================================================
 
 Known issues
 ------------

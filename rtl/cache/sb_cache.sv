@@ -78,7 +78,12 @@ module sb_cache
 
     // Scrubber interval and event counter increments
     input  logic [           15:0]                   scrub_interval_i,
-    output logic [NumCounters-1:0][CountIncBits-1:0] count_o
+    output logic [NumCounters-1:0][CountIncBits-1:0] count_o,
+
+    // Way masks of every function, and the hits counted by function
+    input  logic [NumFunctions-1:0][CFG.ways-1:0] way_mask_i,
+    output logic                                  func_hit_valid_o,
+    output logic [   FuncWidth-1:0]               func_hit_func_o
 );
 
   localparam int unsigned Ways = CFG.ways;
@@ -300,8 +305,12 @@ module sb_cache
   logic      [       SetBits-1:0]                  repl_set;
   logic      [          Ways-1:0]                  repl_invalid;
   logic      [          Ways-1:0]                  repl_evictable;
+  logic      [          Ways-1:0]                  repl_mask;
+  logic      [          Ways-1:0]                  repl_held;
   logic                                            repl_victim_valid;
   logic      [       WayBits-1:0]                  repl_victim_way;
+  logic                                            repl_fallback_valid;
+  logic      [       WayBits-1:0]                  repl_fallback_way;
   logic                                            repl_touch_valid;
   logic      [       SetBits-1:0]                  repl_touch_set;
   logic      [       WayBits-1:0]                  repl_touch_way;
@@ -320,6 +329,8 @@ module sb_cache
   logic                                            s3_cmd_wb_wait;
   logic      [      SlotBits-1:0]                  s3_cmd_wb_slot;
   logic                                            s3_cmd_keep_wake;
+  logic                                            s3_cmd_keep_hold;
+  logic      [          Ways-1:0]                  s3_cmd_wait_ways;
   logic      [      LineBits-1:0]                  s3_cmd_data;
   logic      [     LineBytes-1:0]                  s3_cmd_mask;
   logic                                            s3_pid_alloc;
@@ -333,6 +344,8 @@ module sb_cache
   logic                                            cmd_wb_wait;
   logic      [      SlotBits-1:0]                  cmd_wb_slot;
   logic                                            cmd_keep_wake;
+  logic                                            cmd_keep_hold;
+  logic      [          Ways-1:0]                  cmd_wait_ways;
   logic      [      LineBits-1:0]                  cmd_data;
   logic      [     LineBytes-1:0]                  cmd_mask;
   logic                                            inst_valid;
@@ -408,6 +421,11 @@ module sb_cache
   logic                                            wb_maint;
   logic                                            hide_valid;
   logic                                            inst_hidden;
+  logic                                            inst_hold;
+  logic                                            hold_query_valid;
+  logic      [      PidWidth-1:0]                  hold_query_pid;
+  logic                                            hold_s3_valid;
+  logic      [       WayBits-1:0]                  hold_s3_way;
   logic                                            b_error;
   logic                                            wb_alloc_maint;
   logic                                            wb_alloc_keep;
@@ -474,6 +492,8 @@ module sb_cache
   logic                                        count_merge;
   logic                                        count_eviction;
   logic                                        count_drop;
+  logic                                        func_hit_valid;
+  logic        [   FuncWidth-1:0]              func_hit_func;
 
   sb_tag_pipe #(
       .CFG(CFG)
@@ -484,6 +504,7 @@ module sb_cache
       .grant_ctl_i            (grant_ctl),
       .grant_data_i           (grant_data),
       .grant_mask_i           (grant_mask),
+      .way_mask_i             (way_mask_i),
       .tag_rd_en_o            (tag_rd_en),
       .tag_rd_set_o           (tag_rd_set),
       .tag_rd_word_i          (tag_rd_word),
@@ -528,8 +549,12 @@ module sb_cache
       .repl_set_o             (repl_set),
       .repl_invalid_o         (repl_invalid),
       .repl_evictable_o       (repl_evictable),
+      .repl_mask_o            (repl_mask),
+      .repl_held_o            (repl_held),
       .repl_victim_valid_i    (repl_victim_valid),
       .repl_victim_way_i      (repl_victim_way),
+      .repl_fallback_valid_i  (repl_fallback_valid),
+      .repl_fallback_way_i    (repl_fallback_way),
       .repl_touch_valid_o     (repl_touch_valid),
       .repl_touch_set_o       (repl_touch_set),
       .repl_touch_way_o       (repl_touch_way),
@@ -547,6 +572,8 @@ module sb_cache
       .cmd_wb_wait_o          (s3_cmd_wb_wait),
       .cmd_wb_slot_o          (s3_cmd_wb_slot),
       .cmd_keep_wake_o        (s3_cmd_keep_wake),
+      .cmd_keep_hold_o        (s3_cmd_keep_hold),
+      .cmd_wait_ways_o        (s3_cmd_wait_ways),
       .cmd_data_o             (s3_cmd_data),
       .cmd_mask_o             (s3_cmd_mask),
       .inst_valid_i           (inst_valid),
@@ -557,6 +584,11 @@ module sb_cache
       .inst_fail_i            (inst_fail),
       .inst_lock_i            (inst_lock),
       .inst_hidden_i          (inst_hidden),
+      .inst_hold_i            (inst_hold),
+      .hold_query_valid_o     (hold_query_valid),
+      .hold_query_pid_o       (hold_query_pid),
+      .hold_s3_valid_i        (hold_s3_valid),
+      .hold_s3_way_i          (hold_s3_way),
       .inst_data_i            (inst_data),
       .lock_record_i          (lock_record),
       .lock_line_record_i     (lock_line_record),
@@ -658,6 +690,8 @@ module sb_cache
       .count_merge_o          (count_merge),
       .count_eviction_o       (count_eviction),
       .count_drop_o           (count_drop),
+      .func_hit_valid_o       (func_hit_valid),
+      .func_hit_func_o        (func_hit_func),
       .s5_again_o             (s5_again),
       .wb_alloc_maint_o       (wb_alloc_maint),
       .wb_alloc_keep_o        (wb_alloc_keep),
@@ -727,16 +761,20 @@ module sb_cache
   sb_replace #(
       .CFG(CFG)
   ) u_replace (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .query_set_i   (repl_set),
-      .invalid_i     (repl_invalid),
-      .evictable_i   (repl_evictable),
-      .victim_valid_o(repl_victim_valid),
-      .victim_way_o  (repl_victim_way),
-      .touch_valid_i (repl_touch_valid),
-      .touch_set_i   (repl_touch_set),
-      .touch_way_i   (repl_touch_way)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .query_set_i     (repl_set),
+      .invalid_i       (repl_invalid),
+      .evictable_i     (repl_evictable),
+      .mask_i          (repl_mask),
+      .held_i          (repl_held),
+      .victim_valid_o  (repl_victim_valid),
+      .victim_way_o    (repl_victim_way),
+      .fallback_valid_o(repl_fallback_valid),
+      .fallback_way_o  (repl_fallback_way),
+      .touch_valid_i   (repl_touch_valid),
+      .touch_set_i     (repl_touch_set),
+      .touch_way_i     (repl_touch_way)
   );
 
   // Arrays
@@ -918,6 +956,8 @@ module sb_cache
       cmd_wb_wait   = s3_cmd_wb_wait;
       cmd_wb_slot   = s3_cmd_wb_slot;
       cmd_keep_wake = s3_cmd_keep_wake;
+      cmd_keep_hold = s3_cmd_keep_hold;
+      cmd_wait_ways = s3_cmd_wait_ways;
       cmd_data      = s3_cmd_data;
       cmd_mask      = s3_cmd_mask;
     end else begin
@@ -933,6 +973,8 @@ module sb_cache
       cmd_wb_wait    = 1'b0;
       cmd_wb_slot    = '0;
       cmd_keep_wake  = 1'b0;
+      cmd_keep_hold  = 1'b0;
+      cmd_wait_ways  = '1;
       cmd_data       = replay_data;
       cmd_mask       = replay_mask;
     end
@@ -973,6 +1015,8 @@ module sb_cache
       .cmd_wb_wait_i      (cmd_wb_wait),
       .cmd_wb_slot_i      (cmd_wb_slot),
       .cmd_keep_wake_i    (cmd_keep_wake),
+      .cmd_keep_hold_i    (cmd_keep_hold),
+      .cmd_wait_ways_i    (cmd_wait_ways),
       .cmd_data_i         (cmd_data),
       .cmd_mask_i         (cmd_mask),
       .pay_wr_valid_i     (pay_wr_valid),
@@ -986,6 +1030,11 @@ module sb_cache
       .inst_lock_o        (inst_lock),
       .inst_owner_o       (inst_owner),
       .inst_data_o        (inst_data),
+      .inst_hold_o        (inst_hold),
+      .hold_query_valid_i (hold_query_valid),
+      .hold_query_pid_i   (hold_query_pid),
+      .hold_s3_valid_o    (hold_s3_valid),
+      .hold_s3_way_o      (hold_s3_way),
       .unlock_rel_valid_i (unlock_rel_valid),
       .unlock_rel_pid_i   (unlock_rel_pid),
       .unlock_rel_line_i  (unlock_rel_line),
@@ -1342,6 +1391,8 @@ module sb_cache
       ecc_data_double_q   <= 1'b0;
       ecc_data_line_q     <= '0;
       count_o             <= '0;
+      func_hit_valid_o    <= 1'b0;
+      func_hit_func_o     <= '0;
     end else begin
       count_tag_single_q         <= ecc_tag_single;
       count_tag_double_q         <= ecc_tag_double;
@@ -1368,6 +1419,8 @@ module sb_cache
       count_o[CntEccCorrected]   <= ecc_corrected;
       count_o[CntEccUncorrected] <= ecc_uncorrected;
       count_o[CntPrefetchDrop]   <= CountIncBits'(count_drop);
+      func_hit_valid_o           <= func_hit_valid;
+      func_hit_func_o            <= func_hit_func;
     end
   end
 
