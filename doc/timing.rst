@@ -139,6 +139,46 @@ and ``w1_valid_q`` through the install and the drain choice into the bank
 chip-enable and row registers of QPC and MTT (-494 ps to -563 ps, 56 to
 61 cells).
 
+Way partitioning
+----------------
+
+Way partitioning adds a 64-to-1 select of the four-bit mask at S1, a
+registered mask at S2 and S3, the held bits beside the way states, the
+wait queue's per-PID ways and holds with their pick at a close, and two
+victims from the same PLRU bits at S3. The mask reaches the S3 victim
+path through one 2:1 select, because the dirty flag of both victims is
+read before the select (Architecture, Way partitioning).
+
+``make synth-engine ENGINE=qpc`` gave these figures on the way-partitioning
+RTL. The three runs differ in the RTL only as their commits say, and the
+spread of the netlist figures between them comes mostly from synthesis
+itself, whose worst pairs move between the release engine, the write
+queue's read address and the response router from run to run.
+
+=======  ===============================================  ========  ========  ==============  =========
+Commit   RTL                                              Cells     Estimate  Netlist slack   Run time
+=======  ===============================================  ========  ========  ==============  =========
+d962a3e  first integration, before the review fixes       565,846   +74 ps    -732.0 ps       196 s
+ddedcf9  with the held way kept through a young way       566,014   +83 ps    -1,413.2 ps     144 s
+d7acea1  the S2 and S3 mask registers without reset       563,990   +33 ps    -832.1 ps       152 s
+=======  ===============================================  ========  ========  ==============  =========
+
+At d7acea1 the estimate's worst path runs, as at bb46980, from the
+release engine's ``w1_valid_q`` through the install and the drain choice
+into a bank's word register (+33 ps). The netlist's worst pairs start at
+the release engine's ``w1_pid_q`` (-832 ps into a bank's chip-enable
+register, 61 cells) and at ``s3_ctl_q``, into the write queue's RAM read
+addresses (-789 ps) and through the S3 outcome into the outstanding
+manager's registers. Among those are now the wait queue's ``wake_pend_q``
+(-692.8 ps, 51 cells) and ``hold_valid_q`` (-570.1 ps), beside the table's
+``line_q`` and ``tail_q`` (-676.1 ps and -650.8 ps), so the S3 command that
+parks or unparks a miss reaches the new hold registers through as many
+cells as it reaches the table. The mask itself is not on any of the 20
+worst pairs. The CSR block grew from 2,016 to 13,615 registers,
+since the 320 counters and 64 masks are flops, and its layout estimate in
+``make pnr-synth UNIT=csr`` came to +4 ps (+212 ps before), on the
+port-to-port APB read path. Its layout passes with +488.4 ps at WC (below).
+
 Synthesis runs
 --------------
 
