@@ -393,12 +393,15 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The present RTL is that of
-bb46980, in which the data bank controls come from registers and the
-decisions on a line's data errors are taken at S5. Every later commit
-(fd0ac84, ee40111, 26ca568 and on) changes tests, documents, layout
-settings or scripts only, so rows at those commits are of the same RTL. A
-row at an older commit is of the RTL before that change, and is named as
-such. Rows at 6d84660 were measured on the later RTL with way partitioning.
+d7acea1, release 1.1 with way partitioning. The layouts at 377ac36 and the
+targets at 6d84660 are of the way-partitioning RTL before its last change,
+which took the reset off the two mask registers of S2 and S3 (see
+`dv/mutants/README.rst`), and the CSR layout at d962a3e differs from it
+only outside the CSR block. Rows at bb46980 to 26ca568 are of release 1.0
+with the tag unit redesign, in which the data bank controls come from
+registers and the decisions on a line's data errors are taken at S5. A row
+at an older commit is of the RTL before that change, and is named as
+such.
 "CI run" is the clean-clone `bash .ci/run` with an empty HOME (see CI
 times).
 The specification's targets are in `doc/interface.rst`. The throughput mix
@@ -432,12 +435,12 @@ the share of writes.
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
 | CI run on eight cores | under 30 minutes | 30.3 minutes of wall time for the whole `.ci/run` (`make ci` 30.1 minutes and 100.5 of CPU time), every step passed, on a machine that also ran two layouts, the whole-design synthesis for its last ten minutes and other jobs | miss | `bash .ci/run` | 26ca568 |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +94 ps / -1,520 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net; no S3 path reaches a data bank); 1,831,230 cells, 231,850 registers | pass / miss | `make synth` | 26ca568 |
-| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +82 ps / -1,580 ps (the retry queue's `late_slot_q` through 52 cells into the response router's RAM address, 1.6 ns of it one unbuffered net); no bank register or macro pin among the 1,000 worst endpoints | pass / miss | `make synth-engine ENGINE=qpc` | bb46980 |
+| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
 | The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units: at the present RTL (fd0ac84 to ee40111) the QPC retry queue, data write queue, lock table, write-back buffer and response router at release size and CQC, SRQC, MPT and MTT whole at the reduced size; the QPC outstanding manager at release size (3e48146, same RTL since); CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size, whose RTL has not changed since. Worst setup slack at WC +131.2 ps (MPT), worst hold slack at BC +12.6 ps (QPC write queue). Miss for 3 units after two runs each of the present approach: the QPC tag pipeline with its arrays, replacement and scrubber at the new RTL, first stopped in detailed placement (end caps under the placement script's blockages), then 2,587 router violations at the pins of its eight register files and the final extraction refused, setup at WC -633.5 ps after global routing on a port-to-port path (`inst_line_i` to `bank_rd_o`), -188.8 ps between registers, routed netlist proved equal (ee40111); MTT's outstanding manager at 128 PIDs with its register files placed by script, 1,795 violations and nets unrouted in the first run (d606c6f), global routing over capacity in the second (a4489e4), setup at WC +111 ps after global routing in the first; the QPC front end, routed clean but setup at WC -561.3 ps (71f633a), then one short with -131 ps after global routing (24d57d8), both proved equal. The earlier runs are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
-| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at bb46980, the present RTL, in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | bb46980, 724f4d1, fb1517b |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at d7acea1, the present RTL, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | pipeline model with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 states in 45 s and `pipe_warm` 2,118,912 states in 22 s, no error, every cover hit; the message model, unchanged, was not run again; the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before the rule | pass (pipeline model) | `make model` targets `pipe`, `pipe_r1`, `pipe_warm` | 365248c |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
