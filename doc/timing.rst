@@ -2475,6 +2475,7 @@ MPT netlist in sb_top          fb1517b  319,333    3 of 3 pass  pass        5.6 
 MTT netlist in sb_top          724f4d1  548,130    3 of 3 pass  pass        6.9 GiB      16:45     1,106 s
 QPC netlist in sb_top          fb1517b  559,947    3 of 3 pass  pass        5.2 GiB      19:34     1,063 s
 QPC netlist in sb_top          bb46980  543,635    3 of 3 pass  pass        8.3 GiB      17:51     436 s
+QPC netlist in sb_top          d7acea1  563,990    3 of 3 pass  pass        8.5 GiB      5:35      381 s
 Five units as netlists         fb1517b  -          3 of 3 pass  pass        -            -         -
 RTL, as the control            74db9e8  -          3 of 3 pass  pass        -            -         -
 =============================  =======  =========  ===========  ==========  ===========  ========  =========
@@ -2484,7 +2485,11 @@ The commit of an engine row is that of its netlist. The test is the one of
 fb1517b. The QPC row at bb46980 is the netlist of the bank controls from
 registers and the data-error decisions at S5 (Bank controls and the
 data-error decisions, above), run inside the RTL of the same commit on a
-machine loaded to about 20 by other jobs. "From X" is the first test. The make targets are
+machine loaded to about 20 by other jobs. The row at d7acea1 is the
+way-partitioning netlist (Way partitioning, above) inside the RTL of the
+same commit, which holds the masks at their reset value of every way, so
+it checks the netlist's reset and its release-1.0 behaviour, not a split
+mask. "From X" is the first test. The make targets are
 ``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
 ``pnr-gate-rtl``. The five-unit run had passed the first two tests at
 30556c4 as well. Peak memory is the largest resident set of the run, in
