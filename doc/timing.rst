@@ -179,6 +179,14 @@ since the 320 counters and 64 masks are flops, and its layout estimate in
 ``make pnr-synth UNIT=csr`` came to +4 ps (+212 ps before), on the
 port-to-port APB read path. Its layout passes with +488.4 ps at WC (below).
 
+``make synth`` at d7acea1 gave 1,972,630 cells, 259,145 registers and
+831,288.5 um2, an estimate of +62 ps and a netlist slack of -1,510.5 ps, in
+919 s beside the CI run and three layouts. The worst netlist path is still
+the QPC pipe tail's ``s5_ctl_q`` into a response router bank's write enable
+(13 cells), and the next pairs are the write queue's ages, valids and
+``s3_ctl_q`` into its RAM addresses (-567 ps to -621 ps) and the release
+engines of CQC and MTT into their bank registers (-456 ps to -465 ps).
+
 Synthesis runs
 --------------
 

@@ -434,7 +434,7 @@ the share of writes.
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at 26ca568 |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
 | CI run on eight cores | under 30 minutes | 30.3 minutes of wall time for the whole `.ci/run` (`make ci` 30.1 minutes and 100.5 of CPU time), every step passed, on a machine that also ran two layouts, the whole-design synthesis for its last ten minutes and other jobs | miss | `bash .ci/run` | 26ca568 |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +94 ps / -1,520 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net; no S3 path reaches a data bank); 1,831,230 cells, 231,850 registers | pass / miss | `make synth` | 26ca568 |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
