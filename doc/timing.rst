@@ -181,7 +181,7 @@ port-to-port APB read path. Its layout passes with +488.4 ps at WC (below).
 
 ``make synth`` at d7acea1 gave 1,972,630 cells, 259,145 registers and
 831,288.5 um2, an estimate of +62 ps and a netlist slack of -1,510.5 ps, in
-919 s beside the CI run and three layouts. The worst netlist path is still
+919 s beside the CI run, a layout and the gate-level test. The worst netlist path is still
 the QPC pipe tail's ``s5_ctl_q`` into a response router bank's write enable
 (13 cells), and the next pairs are the write queue's ages, valids and
 ``s3_ctl_q`` into its RAM addresses (-567 ps to -621 ps) and the release
