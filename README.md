@@ -522,12 +522,27 @@ Verification limits
   to skip building a value object per read. That change, with the clock
   moved into the simulator interface, cut test_basic's CPU time by a fifth.
   A cocotb upgrade can break it.
-- The reference model bounds the eviction counter from above by taking a
-  miss to a set with an invalid way to take that way, which a split way
-  mask forbids when the invalid way is outside it. test_throughput_split_masks
-  therefore holds the count to the model's lower bound and to one eviction
-  per host read. test_hit_latency_split_masks keeps the model's check,
-  which holds there because every set its misses touch is full.
+- Once any way mask of a cache leaves out a way, the reference model lets
+  every miss of that cache evict, because a miss may then pass over an
+  invalid way outside its mask. The eviction counter is then checked only
+  loosely from above. test_throughput_split_masks holds it to one eviction
+  per host read as well.
+- Way partitioning tests: test_partition_refused_cycles_short measured 0
+  refused cycles for both splits, because its misses rarely meet in a set,
+  so the split-mask figures come from the long runs of `make targets`.
+  test_partition_shared_way_wait checks only the specification's bound of
+  the cache's PID count of closes (the miss waited 2 to 4). The error
+  record's test of two sources of one cache in one cycle relies on the
+  Architecture's two-cycle delay of tag errors, since the ports cannot
+  show that the two errors arrive together. test_review_q3_holder_without_slot
+  does not reach the review's exact path (a holder that had parked for
+  want of a write-back slot), for which no stimulus was found, and in
+  test_review_q5_young_held_way only a hit one grant ahead of the woken
+  miss made the held way young. The SVA cover points of the engine's
+  partitioning logic (fallback taken, held way taken, hold ended untaken,
+  hold kept through a young way, mask shapes) are not counted by any run,
+  since the simulator's logs do not report SVA covers; the cover points of
+  the test plan count what the ports show.
 - `set_of`, the set of a line index, is defined in `sb_tag_pipe`,
   `sb_way_state` and `sb_bank_pick`, and `tag_of` in `sb_tag_pipe` and
   `sb_bank_pick`. Each is one line whose width comes from the module's
