@@ -1453,7 +1453,39 @@ MTT MSHR    MTT unit, release size  81f25a7  -        17      -           not cl
 MTT MSHR    MTT unit, release size  1398cd7  -        17      -           not all routed      1,760  -         -        -         -        not run      miss     2,941
 MTT MSHR    MTT unit, release size  d606c6f  -        17      -           not all routed      1,795  -         -        -         -        not run      miss     753
 MTT MSHR    MTT unit, release size  a4489e4  -        17      -           none, congested     n/a    -         -        -         -        not run      miss     363
+CSR         whole, full size        d962a3e  67,627   0       10,798.6    69,086 of 69,086    0      +488.4    +32.0    +844.0    +28.9    equal        pass     166
+Prefetch    whole, full size        377ac36  5,176    0       488.2       5,245 of 5,245      0      +1,109.2  +36.9    +1,155.1  +37.8    equal        pass     41
+Xlate       whole, full size        377ac36  32,692   0       4,590.9     34,403 of 34,403    0      +629.9    +21.5    +916.9    +47.4    equal        pass     103
+Maint       whole, full size        377ac36  3,610    0       501.0       3,982 of 3,982      0      +735.5    +37.2    +982.1    +69.4    equal        pass     135
+QPC lock    QPC unit, release size  377ac36  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     42
+QPC WB      QPC unit, release size  377ac36  25,332   45      7,319.7     29,472 of 29,472    0      +226.1    +35.0    +733.7    +3.6     equal        pass     80
+QPC router  QPC unit, release size  377ac36  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        pass     524
+QPC DWQ     QPC unit, release size  377ac36  92,258   90      19,473.7    100,681 of 100,681  0      +138.7    +12.6    +671.4    +9.1     equal        pass     211
+QPC retry   QPC unit, release size  377ac36  35,980   36      12,865.1    40,739 of 40,739    0      +234.4    +33.0    +715.3    +22.0    equal        pass     117
+QPC MSHR    QPC unit, release size  377ac36  168,790  68      36,587.0    179,009 of 179,009  0      +300.3    +28.0    +743.9    +18.5    equal        pass     356
+CQC         whole, reduced size     377ac36  162,490  63      46,164.7    173,724 of 173,724  0      +204.8    +17.9    +686.5    +27.1    equal        pass     413
+SRQC        whole, reduced size     377ac36  162,490  63      46,164.7    173,724 of 173,724  0      +204.8    +17.9    +686.5    +27.1    equal        pass     448
+MPT         whole, reduced size     377ac36  162,385  63      46,506.5    173,618 of 173,618  0      +180.3    +12.4    +683.8    +27.1    equal        pass     401
+MTT         whole, reduced size     377ac36  128,270  33      38,817.8    133,654 of 133,654  0      +134.2    +15.1    +678.0    +23.6    equal        pass     251
+QPC front   QPC unit, release size  377ac36  -        0       -           not extracted       2      -         -        -         -        not run      miss     476
+MTT MSHR    MTT unit, release size  377ac36  -        17      -           not all routed      445    -         -        -         -        not run      miss     1,783
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
+
+The rows at d962a3e and 377ac36 are of way partitioning (Way
+partitioning, above). The CSR row is of the register block as it stands
+(its RTL did not change after d962a3e), and the rows at 377ac36 are of the
+way-partitioning RTL before its last change, which took the reset off the
+two mask registers of S2 and S3 in the tag pipeline, so the engine rows and
+QPC tag do not carry that change. Every unit whose RTL changed passed but
+three, each a unit that missed in both of its earlier runs, laid out again
+with the same floorplan: the QPC front end routed with 2 router violations
+(shorts on input nets at the die edge) and its extraction refused, with
+setup at WC +78.9 ps after global routing, and MTT's outstanding manager
+left 445 violations and unrouted nets, +113.6 ps after global routing. The
+QPC tag row follows below. The QPC lock table, write-back buffer,
+response router and write queue match their earlier rows cell for cell,
+because the function field does not reach them past synthesis, which
+removes the unused bits.
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
