@@ -1469,6 +1469,7 @@ MPT         whole, reduced size     377ac36  162,385  63      46,506.5    173,61
 MTT         whole, reduced size     377ac36  128,270  33      38,817.8    133,654 of 133,654  0      +134.2    +15.1    +678.0    +23.6    equal        pass     251
 QPC front   QPC unit, release size  377ac36  -        0       -           not extracted       2      -         -        -         -        not run      miss     476
 MTT MSHR    MTT unit, release size  377ac36  -        17      -           not all routed      445    -         -        -         -        not run      miss     1,783
+QPC tag     QPC unit, release size  377ac36  -        80      -           not extracted       238    -         -        -         -        not run      miss     1,774
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1482,7 +1483,12 @@ with the same floorplan: the QPC front end routed with 2 router violations
 (shorts on input nets at the die edge) and its extraction refused, with
 setup at WC +78.9 ps after global routing, and MTT's outstanding manager
 left 445 violations and unrouted nets, +113.6 ps after global routing. The
-QPC tag row follows below. The QPC lock table, write-back buffer,
+QPC tag, laid out with the pin placement of 50ccb97 (QPC tag, below) for
+the first time in a whole run, left 238 router violations, where the run
+at ee40111 left 2,587, and the extraction refused 137 shorts, with setup at
+WC -342.6 ps after the clock tree and -656.8 ps after global routing. The
+routed netlist of these three was not checked for equivalence, because the
+flow stopped before its final netlist. The QPC lock table, write-back buffer,
 response router and write queue match their earlier rows cell for cell,
 because the function field does not reach them past synthesis, which
 removes the unused bits.

@@ -410,36 +410,36 @@ the share of writes.
 
 | Figure | Target | Measured | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at 26ca568 |
+| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at 5485c5c |
 | The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | 6d84660 |
 | Hit latency with the ways split between functions 5 and 9 (0x3 / 0xC, then 0x1 / 0xE), misses parking in the hits' sets | exactly 5 cycles | 740 / 741 of 740 / 741 hits at t+5 over the five caches | pass | `make suite-d` (test_hit_latency_split_masks) | 6d84660 |
-| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at 26ca568 |
+| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at 5485c5c |
 | The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | 6d84660 |
 | The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | 6d84660 |
-| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at 26ca568 |
-| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at 26ca568 |
+| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at 5485c5c |
+| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at 5485c5c |
 | The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other) | pass | `make targets` | 6d84660 |
 | Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 98, CQC 44 / 40 and SRQC 41 / 42 of 66, MPT 70 / 75 of 98, MTT 134 / 124 of 170 | pass | `make targets` | 6d84660 |
 | QPC at the target load with functions 5 and 9 sharing it, ways split 0x3 / 0xC and 0x1 / 0xE, 30% writes, misses walking the sets / in 64 sets (doc/test_plan.rst, Targets) | none set, measured | refused cycles 0 / 20,221 and 0 / 20,884, longest wait of a parked miss none / 586 and none / 2,306 cycles | measured | `make targets` | 6d84660 |
-| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 756 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at 26ca568 |
-| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 716 | pass | `make test` | CI run at 26ca568 |
-| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at 26ca568 |
-| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at 26ca568 |
-| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.91 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at 26ca568 |
-| Top-level and unit tests | all pass | 289 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at 26ca568 |
-| Cover points of the test plan | reported | 100% of bins | pass | `make test` | CI run at 26ca568 |
-| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 84 rows over every unit: 71 killed, each by the one test its row names, run alone, 11 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at 26ca568 |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), 0.7 minutes of wall time and 2.4 of CPU time | pass | `make formal` | CI run at 26ca568 |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.5% (3,010 of 3,025), branches 93.9% (15,585 of 16,595), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI run at 26ca568 |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 374 of 374 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at 26ca568 |
+| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 756 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at 5485c5c |
+| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 716 | pass | `make test` | CI run at 5485c5c |
+| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at 5485c5c |
+| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at 5485c5c |
+| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.91 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at 5485c5c |
+| Top-level and unit tests | all pass | 314 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at 5485c5c |
+| Cover points of the test plan | reported | 100% of bins | pass | `make test` | CI run at 5485c5c |
+| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 94 rows over every unit: 80 killed, each by the one test its row names, run alone, 12 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113, M125), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at 5485c5c |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), 0.8 minutes of wall time and 2.3 of CPU time | pass | `make formal` | CI run at 5485c5c |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.5% (3,164 of 3,179), branches 94.0% (16,219 of 17,252), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI run at 5485c5c |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 393 of 393 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at 5485c5c |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
-| CI run on eight cores | under 30 minutes | 30.3 minutes of wall time for the whole `.ci/run` (`make ci` 30.1 minutes and 100.5 of CPU time), every step passed, on a machine that also ran two layouts, the whole-design synthesis for its last ten minutes and other jobs | miss | `bash .ci/run` | 26ca568 |
+| CI run on eight cores | under 30 minutes | 19.3 minutes of wall time for the whole `.ci/run` (`make ci` 19.0 minutes and 108.5 of CPU time), every step passed, on a machine that also ran `make targets` and the QPC tag layout on two cores; 30.3 minutes at 26ca568 beside two layouts and the whole-design synthesis | pass | `bash .ci/run` | 5485c5c |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units: at the present RTL (fd0ac84 to ee40111) the QPC retry queue, data write queue, lock table, write-back buffer and response router at release size and CQC, SRQC, MPT and MTT whole at the reduced size; the QPC outstanding manager at release size (3e48146, same RTL since); CSR, prefetcher, AXI master and translation unit (e450eaa) and maintenance engine (0104491) whole at full size, whose RTL has not changed since. Worst setup slack at WC +131.2 ps (MPT), worst hold slack at BC +12.6 ps (QPC write queue). Miss for 3 units after two runs each of the present approach: the QPC tag pipeline with its arrays, replacement and scrubber at the new RTL, first stopped in detailed placement (end caps under the placement script's blockages), then 2,587 router violations at the pins of its eight register files and the final extraction refused, setup at WC -633.5 ps after global routing on a port-to-port path (`inst_line_i` to `bank_rd_o`), -188.8 ps between registers, routed netlist proved equal (ee40111); MTT's outstanding manager at 128 PIDs with its register files placed by script, 1,795 violations and nets unrouted in the first run (d606c6f), global routing over capacity in the second (a4489e4), setup at WC +111 ps after global routing in the first; the QPC front end, routed clean but setup at WC -561.3 ps (71f633a), then one short with -131 ps after global routing (24d57d8), both proved equal. The earlier runs are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units on the way-partitioning RTL: at 377ac36 the prefetcher, translation unit and maintenance engine at full size, the QPC lock table, write-back buffer, response router, write queue, retry queue and outstanding manager at release size, and CQC, SRQC, MPT and MTT whole at the reduced size; the CSR block at d962a3e (its RTL unchanged since); the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +134.2 ps (MTT), worst hold slack at BC +12.4 ps (MPT). Miss for 3 units, each after the two runs of its present approach at release 1.0's RTL and a third run of the same floorplan on the new RTL: the QPC front end, 2 router violations (shorts on input nets at the die edge) and extraction refused, setup at WC +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8); MTT's outstanding manager at 128 PIDs with its register files placed by script, 445 violations and nets unrouted, +113.6 ps after global routing (377ac36), after 1,795 violations (d606c6f) and global routing over capacity (a4489e4); the QPC tag pipeline with its arrays, replacement and scrubber, with its macros placed by script and the register files' pins between the M5 tracks, 238 router violations and extraction refused (137 shorts), setup at WC -656.8 ps after global routing (377ac36), after 2,587 violations and -633.5 ps (ee40111) and a stop in detailed placement before that; none of the three proved equal, because the flow stopped before its final netlist. The figures of every run are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at d7acea1, the present RTL, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | pipeline model with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 states in 45 s and `pipe_warm` 2,118,912 states in 22 s, no error, every cover hit; the message model, unchanged, was not run again; the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before the rule | pass (pipeline model) | `make model` targets `pipe`, `pipe_r1`, `pipe_warm` | 365248c |
 
