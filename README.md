@@ -393,8 +393,8 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The present RTL is that of
-d7acea1, release 1.1 with way partitioning. The layouts at 377ac36 and the
-targets at 6d84660 are of the way-partitioning RTL before its last change,
+d7acea1, release 1.1 with way partitioning, and 5485c5c has the same RTL.
+The layouts at 377ac36 are of the way-partitioning RTL before its last change,
 which took the reset off the two mask registers of S2 and S3 (see
 `dv/mutants/README.rst`), and the CSR layout at d962a3e differs from it
 only outside the CSR block. Rows at bb46980 to 26ca568 are of release 1.0
@@ -411,16 +411,16 @@ the share of writes.
 | Figure | Target | Measured | Result | Make target | Commit |
 |---|---|---|---|---|---|
 | Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at 5485c5c |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | 6d84660 |
-| Hit latency with the ways split between functions 5 and 9 (0x3 / 0xC, then 0x1 / 0xE), misses parking in the hits' sets | exactly 5 cycles | 740 / 741 of 740 / 741 hits at t+5 over the five caches | pass | `make suite-d` (test_hit_latency_split_masks) | 6d84660 |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | 5485c5c |
+| Hit latency with the ways split between functions 5 and 9 (0x3 / 0xC, then 0x1 / 0xE), misses parking in the hits' sets | exactly 5 cycles | 740 / 741 of 740 / 741 hits at t+5 over the five caches | pass | `make test` (test_hit_latency_split_masks) | CI run at 5485c5c |
 | nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at 5485c5c |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | 6d84660 |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | 6d84660 |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | 5485c5c |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | 5485c5c |
 | nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at 5485c5c |
 | Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at 5485c5c |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other) | pass | `make targets` | 6d84660 |
-| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 98, CQC 44 / 40 and SRQC 41 / 42 of 66, MPT 70 / 75 of 98, MTT 134 / 124 of 170 | pass | `make targets` | 6d84660 |
-| QPC at the target load with functions 5 and 9 sharing it, ways split 0x3 / 0xC and 0x1 / 0xE, 30% writes, misses walking the sets / in 64 sets (doc/test_plan.rst, Targets) | none set, measured | refused cycles 0 / 20,221 and 0 / 20,884, longest wait of a parked miss none / 586 and none / 2,306 cycles | measured | `make targets` | 6d84660 |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other) | pass | `make targets` | 5485c5c |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 98, CQC 44 / 40 and SRQC 41 / 42 of 66, MPT 70 / 75 of 98, MTT 134 / 124 of 170 | pass | `make targets` | 5485c5c |
+| QPC at the target load with functions 5 and 9 sharing it, ways split 0x3 / 0xC and 0x1 / 0xE, 30% writes, misses walking the sets / in 64 sets (doc/test_plan.rst, Targets) | none set, measured | refused cycles 0 / 20,221 and 0 / 20,884, longest wait of a parked miss none / 586 and none / 2,306 cycles | measured | `make targets` | 5485c5c |
 | Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 756 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at 5485c5c |
 | Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 716 | pass | `make test` | CI run at 5485c5c |
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at 5485c5c |
