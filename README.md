@@ -135,10 +135,10 @@ third lane. Each step runs to its end whatever the others gave, with as
 many parallel jobs as `nproc` gives. At the end the run prints the wall
 and CPU time of every step and lists every failed test, row or task
 again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
-`make ci` after 6,900 s, which is below the CI slot's 120 minutes. The
-clean-clone run at 26ca568 spent 100.5 minutes of CPU time, which would
-take a two-core machine about 50 minutes, well inside that limit (see CI
-times).
+`make ci` after 6,900 s, which is below the CI slot's 120 minutes. A
+clean-clone run at fe9b7d8 pinned to two cores (`taskset -c 0,1 bash
+.ci/run`, empty HOME) passed in 45.3 minutes of wall time, well inside that
+limit (see CI times).
 With a venv in place, the targets can be run one at a time:
 
 | Target | What it does |
@@ -237,8 +237,8 @@ than coverage.
 At e641a35, before the changes below, the run took 58 minutes and 290
 minutes of CPU time. The whole `.ci/run` at 83ca3cf took 37.3 minutes of
 wall time and 207 minutes of CPU time, which is about 104 minutes on two
-cores, inside the 115 minutes after which `.ci/run` stops `make ci`. No
-whole two-core run has been made. The run misses the specification's half
+cores, inside the 115 minutes after which `.ci/run` stops `make ci`. At
+that time no whole two-core run had been made (one at fe9b7d8 follows). The run misses the specification's half
 hour on eight cores, and coverage is the step that sets its length.
 
 Four changes made the cut since e641a35. Every simulation on the simulator
@@ -273,7 +273,24 @@ The test step takes about 52 CPU-minutes in CI, against 18.5 for the
 parts, and each simulation runs slower on the full machine. A two-core
 machine runs no more jobs than it has cores, so it would likely spend less
 CPU time than measured here. The test step alone took 18.3 CPU-minutes on
-two cores (below), but a whole two-core run has not been made.
+two cores (below). The whole two-core run at fe9b7d8 is given below.
+
+The whole `.ci/run` pinned to two cores (`taskset -c 0,1 bash .ci/run` on a
+clean clone at fe9b7d8 with an empty HOME, nothing else running on those
+cores) passed in 2,716 s, 45.3 minutes of wall time, well inside the
+specification's two hours. Every step passed with the figures of the
+eight-core run at 5485c5c (same RTL and tests), and the known issue failed
+as listed.
+
+| Step | Wall on two cores at fe9b7d8 (min) | CPU (min) |
+|---|---|---|
+| lint, beside | 4.4 | 1.4 |
+| elab, beside | 0.3 | 0.1 |
+| test | 34.1 | 31.4 |
+| formal | 1.2 | 1.7 |
+| mutants | 9.7 | 18.4 |
+| coverage, beside the steps above | 36.4 | 36.9 |
+| `make ci` | 45.0 | 89.9 |
 
 #### Where the time goes
 
@@ -335,8 +352,8 @@ time. The step passed with the same figures as on eight cores (lines
 42.0 of CPU time. With the test step's 18.3 CPU-minutes on two cores and
 the other steps at their figures of the run at 93e0880, a two-core run
 would need about 87 CPU-minutes, or about 44 minutes with both cores
-busy. That is an estimate from step runs, and a whole two-core run has
-not been made.
+busy. That was an estimate from step runs; the whole two-core run at
+fe9b7d8 (above) took 45.0 minutes for `make ci` and 89.9 of CPU time.
 
 ## Place and route
 
@@ -434,6 +451,7 @@ the share of writes.
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 393 of 393 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at 5485c5c |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
 | CI run on eight cores | under 30 minutes | 19.3 minutes of wall time for the whole `.ci/run` (`make ci` 19.0 minutes and 108.5 of CPU time), every step passed, on a machine that also ran `make targets` and the QPC tag layout on two cores; 30.3 minutes at 26ca568 beside two layouts and the whole-design synthesis | pass | `bash .ci/run` | 5485c5c |
+| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 45.3 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 45.0 minutes and 89.9 of CPU time), every step passed with the figures of the run at 5485c5c | pass | `taskset -c 0,1 bash .ci/run` | fe9b7d8 |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
@@ -552,9 +570,10 @@ Verification limits
   `.ci/run` at 26ca568 took 30.3 minutes (`make ci` 30.1 minutes and 100.5
   minutes of CPU time) on a machine that also ran two layouts and the
   whole-design synthesis, so on its own it would take less. Coverage, whose
-  part B ends last, sets its length. At about 100 CPU-minutes a two-core
-  run should take near 50 minutes, but no whole two-core run has been
-  made (see CI times).
+  part B ends last, sets its length. The later clean-clone run at 5485c5c
+  took 19.3 minutes beside `make targets` and a layout, inside the half
+  hour, but the margin depends on the machine's load. Pinned to two cores
+  the whole `.ci/run` at fe9b7d8 took 45.3 minutes (see CI times).
 
 Targets and sign-off
 
