@@ -80,6 +80,8 @@ def main():
         "routed": routed,
         "drc": drc == 0,
         "setup WC": figures["setup_slack_WC"] >= 0,
+        "setup BC": figures["setup_slack_BC"] >= 0,
+        "hold WC": figures["hold_slack_WC"] >= 0,
         "hold BC": figures["hold_slack_BC"] >= 0,
         "eqcheck": eqcheck == "equal",
     }
