@@ -9,8 +9,8 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_ROOT)/syn/pnr/constraints.sdc
 
 # Corners
-# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V,
-# 25 C). Repair sees both corners.
+# Setup and hold are both signed off at WC (SS, 0.63 V, 100 C) and at BC
+# (FF, 0.77 V, 25 C). Repair sees both corners.
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -144,7 +144,11 @@ export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 # The final parasitics come from extraction after routing and differ a little
 # from the estimates that repair works on, so repair aims 20 ps past zero.
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN  ?= 20
+export HOLD_SLACK_MARGIN  ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
+
+# The QPC response router ended 1.8 ps short of hold at WC with the 20 ps
+# aim, on the wires from its bank macros, so its repair aims further.
+PNR_HOLD_MARGIN_qpc_router = 40
 
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
