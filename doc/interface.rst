@@ -1077,7 +1077,10 @@ XL_POISONED           7      a cache read of the walk got ST_POISONED
 ====================  =====  ====================================================
 
 A port accepts a request when a walk slot is free and its client has fewer
-than four translations accepted whose responses it has not yet taken. The
+than four translations accepted whose responses it has not yet taken. A
+response taken in cycle ``c`` gives its port room from cycle ``c+1``. A
+walk holds its slot until its response is taken, so at most 16
+translations are accepted and not yet taken. The
 six ports are served round-robin, one request a cycle. Responses leave in any
 order and their latency is not fixed. The port behaves otherwise like a
 client response port, except that no response owns it at a fixed cycle, so
@@ -1157,7 +1160,8 @@ can see are extra host reads, the hits they cause and the drop counter.
 * A doorbell hint is a QP number and a function. ``db_ready_o`` is high in
   every cycle out of reset. The hint enters an eight-entry queue and is
   dropped if the queue is full. Each queued hint becomes an OP_PREFETCH of
-  that QPC index from requester 7, with the hint's function.
+  that QPC index from requester 7, with the hint's function, and is offered
+  to QPC until it is granted.
 * For MTT the prefetcher watches the line of every read granted at the MTT
   cache, from clients and from the translation unit, and keeps the last four
   distinct lines seen. An access to line ``k`` while line ``k-1`` is among
@@ -1166,19 +1170,22 @@ can see are extra host reads, the hits they cause and the drop counter.
   requester asked for MTT, so that it takes no grant slot from the clients.
   The prefetch carries the function of the read of line ``k``.
 
-A prefetch is resolved at S3 like a request. It does nothing if its index is
-out of range, or the line is present, locked, being fetched or in the
-write-back buffer. Otherwise it is a miss that needs a PID outside the
-reserve (more free PIDs than the PID reserve register), an evictable way in
-its function's mask (see Way partitioning) and,
-for a dirty victim, a free write-back slot. If any of these is missing it is
-dropped and counted, and it never enters the retry queue or a wait queue. A
-fetched line is installed clean, and client requests to it that arrive
-meanwhile merge onto its chain as usual. A host error on a prefetch fill is
-recorded like any other.
+A prefetch is resolved at S3 like a request. It fetches its line only as a
+miss that finds a PID outside the reserve (more free PIDs than the PID
+reserve register), an evictable way in its function's mask (see Way
+partitioning) and, for a dirty victim, a free write-back slot. A prefetch
+whose index is out of range does nothing and is not counted. Any other
+prefetch that does not fetch its line (present, locked, being fetched, in
+the write-back buffer or poisoned, or lacking a PID outside the reserve, a
+way of its mask or a write-back slot) is dropped and counted in
+PREFETCH_DROP, as is a hint or MTT prefetch that finds its queue full. A
+prefetch never enters the retry queue or a wait queue. A fetched line is
+installed clean, and client requests to it that arrive meanwhile merge onto
+its chain as usual. A host error on a prefetch fill is recorded like any
+other.
 
-Whether and when a prefetch is issued is free. The model must accept extra
-reads of lines, within the host port rules above.
+Whether and when an MTT next-line prefetch is queued is free. The model
+must accept extra reads of lines, within the host port rules above.
 
 Maintenance
 -----------
@@ -1202,9 +1209,10 @@ Invalidate range       Invalidate of every line from a first to a last index, in
 Write back all         Writes back every dirty line of one cache, which stays valid
                        and clean. Locked lines are written back as they stand and
                        stay locked.
-Flush all              Write back all, then invalidate every line of one cache. A
-                       poisoned write-back slot whose line was evicted is not in
-                       the cache and survives, so only an invalidate frees it.
+Flush all              Write back all, then invalidate every line of one cache.
+                       Flush all frees no poisoned write-back slot, whether or not
+                       its line is still cached. Only an invalidate of the index
+                       frees it.
 Force unlock           Releases the QPC lock on the line of a QP number (below).
 =====================  ==============================================================
 
@@ -1463,7 +1471,8 @@ merge            requests appended to a chain, behind a fill or a lock
 eviction         valid lines replaced by a miss
 ECC corrected    single-bit errors corrected
 ECC uncorrected  double-bit errors
-prefetch drop    prefetches and doorbell hints dropped (QPC and MTT only)
+prefetch drop    prefetches dropped at S3, and hints and MTT prefetches that
+                 find their queue full (QPC and MTT only, see Prefetcher)
 ===============  ==========================================================
 
 A request sent to the retry queue, at S3 or at S5, is counted when its

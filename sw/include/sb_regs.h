@@ -113,7 +113,7 @@
 #define SB_MAINT_ERROR_NOT_CONFIGURED (1u << 1)
 #define SB_MAINT_QUEUE_DEPTH          4u
 
-/* Scrubber: one set every INTERVAL cycles in each cache, 0 stops it */
+/* Scrubber: one line every INTERVAL cycles in each cache, 0 stops it */
 #define SB_ECC_FIRST            0x300u
 #define SB_SCRUB_INTERVAL       0x300u
 #define SB_SCRUB_INTERVAL_MASK  0x0000ffffu
