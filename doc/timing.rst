@@ -1354,10 +1354,10 @@ what the option means. The repair steps aim
 routing differs a little from their estimates.
 
 A unit passes when every net is routed, the router reports no violation,
-the worst setup slack at WC (SS, 0.63 V, 100 C) and the worst hold slack at
-BC (FF, 0.77 V, 25 C) are not negative, and the equivalence checker proves
-the routed netlist equal to the unit's RTL with the macros compared at
-their pins. The slack figures are in ps.
+the worst setup slack and the worst hold slack are not negative at both WC
+(SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), and the equivalence checker
+proves the routed netlist equal to the unit's RTL with the macros compared
+at their pins. The slack figures are in ps.
 
 From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
@@ -1430,7 +1430,7 @@ AXI         whole, full size        e450eaa  11,825   0       1,326.8     15,666
 Xlate       whole, full size        e450eaa  32,243   0       4,528.4     33,919 of 33,919    0      +634.4    +22.2    +917.0    +47.7    equal        pass     216
 QPC lock    QPC unit, release size  0104491  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     152
 QPC lock    QPC unit, release size  fd0ac84  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     173
-QPC WB      QPC unit, release size  0104491  25,493   45      7,339.7     29,633 of 29,633    0      +253.2    +34.7    +748.1    -14.2    equal        pass     455
+QPC WB      QPC unit, release size  0104491  25,493   45      7,339.7     29,633 of 29,633    0      +253.2    +34.7    +748.1    -14.2    equal        miss     455
 QPC WB      QPC unit, release size  71f633a  25,332   45      7,319.7     29,472 of 29,472    0      +226.1    +35.0    +733.7    +3.6     equal        pass     137
 QPC retry   QPC unit, release size  0104491  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss     690
 QPC retry   QPC unit, release size  e450eaa  34,732   36      12,693.6    39,479 of 39,479    0      +115.8    +41.5    +654.2    +31.3    not proved   miss     576
@@ -1439,7 +1439,7 @@ QPC retry   QPC unit, release size  fd0ac84  34,253   36      12,636.2    39,000
 QPC DWQ     QPC unit, release size  e450eaa  87,946   90      19,187.4    96,354 of 96,354    0      +161.9    +19.1    +699.0    +31.6    equal        pass     1,479
 QPC DWQ     QPC unit, release size  fd0ac84  92,258   90      19,473.7    100,681 of 100,681  0      +138.7    +12.6    +671.4    +9.1     equal        pass     573
 QPC router  QPC unit, release size  e450eaa  158,365  135     32,441.3    170,763 of 170,763  0      +311.3    +35.1    +708.9    +2.9     equal        pass     2,772
-QPC router  QPC unit, release size  2953c99  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        pass     886
+QPC router  QPC unit, release size  2953c99  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        miss     886
 QPC MSHR    QPC unit, release size  2fd0ef4  166,875  68      36,139.6    177,065 of 177,065  0      +287.8    +27.5    +713.3    +16.1    equal        pass     1,277
 QPC MSHR    QPC unit, release size  3e48146  162,231  68      35,563.4    172,432 of 172,432  0      +268.7    +25.1    +739.2    +15.6    equal        pass     357
 QPC front   QPC unit, release size  1a57c01  61,886   0       5,877.8     99,595 of 99,595    0      -524.7    +37.1    +255.8    +41.4    equal        miss     601
@@ -1459,7 +1459,7 @@ Xlate       whole, full size        377ac36  32,692   0       4,590.9     34,403
 Maint       whole, full size        377ac36  3,610    0       501.0       3,982 of 3,982      0      +735.5    +37.2    +982.1    +69.4    equal        pass     135
 QPC lock    QPC unit, release size  377ac36  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     42
 QPC WB      QPC unit, release size  377ac36  25,332   45      7,319.7     29,472 of 29,472    0      +226.1    +35.0    +733.7    +3.6     equal        pass     80
-QPC router  QPC unit, release size  377ac36  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        pass     524
+QPC router  QPC unit, release size  377ac36  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        miss     524
 QPC DWQ     QPC unit, release size  377ac36  92,258   90      19,473.7    100,681 of 100,681  0      +138.7    +12.6    +671.4    +9.1     equal        pass     211
 QPC retry   QPC unit, release size  377ac36  35,980   36      12,865.1    40,739 of 40,739    0      +234.4    +33.0    +715.3    +22.0    equal        pass     117
 QPC MSHR    QPC unit, release size  377ac36  168,790  68      36,587.0    179,009 of 179,009  0      +300.3    +28.0    +743.9    +18.5    equal        pass     356
@@ -1507,8 +1507,7 @@ lock is ``sb_lock_table``, and QPC WB the write-back buffer
 ``u_unit.fetch_beat_q[0]`` (QPC WB). The write-back buffer's tree reaches
 its registers and macros between 271 ps and 537 ps, and its hold repair
 added 4,987 buffers for 2,292 endpoints. Its worst hold endpoint before
-repair was a port of the macro read data (``rd_data_o[447]``, -39 ps). Its -14 ps of hold at WC is outside the sign-off,
-which takes hold at BC only. Each routed netlist was proved equal to its
+repair was a port of the macro read data (``rd_data_o[447]``, -39 ps). Its -14 ps of hold at WC misses the sign-off. Each routed netlist was proved equal to its
 RTL (4 s and 29 s).
 
 The lock table was laid out again at fd0ac84, where its drop ports take
@@ -1713,7 +1712,7 @@ setup at WC and +31.3 ps of hold at BC. The worst setup path at WC runs
 straight through, from ``s5_requester_i[3]`` through 50 cells to
 ``rsp_o[8197]``, and hold repair inserted 9,202 and 3,326 buffers for
 8,236 and 2,741 endpoints (reference pin ``u_unit.bank_raddr_q[0]``). Its
-hold at WC is -1.8 ps, outside the sign-off. The routed netlist was proved
+hold at WC is -1.8 ps, which misses the sign-off. The routed netlist was proved
 equal in 76 s, the flow took 886 s and the whole ``make pnr-unit`` 1,024 s,
 and detailed routing peaked at 3.6 GB.
 
