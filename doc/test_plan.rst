@@ -1207,7 +1207,8 @@ top-level run. Every cover point named in the table above must have been
 sampled, and every bin of every cover point in the file must be hit at least
 once. A bin that cannot be hit is listed in dv/coverage/cover_exclusions.txt
 as ``cover point | bin | reason``, one line each, and a line without a
-reason, or one that names a bin the file does not have, fails the target.
+reason, one that names a bin the file does not have, or one whose bin was
+hit, fails the target.
 The list holds only the bins that tests on the known-issue list alone hit,
 since ``make coverage`` leaves those tests out, and each comes off with its
 test. Today that is the one-bank QPC stream of top.throughput.case. A bin
@@ -1230,25 +1231,43 @@ statement seen from a unit testbench (tools/README.rst gives the details).
 The target fails below 90% of lines or 90% of branches in total, on an RTL
 file with no data that is not excluded, and on an unreadable line of the
 data. Exclusions are listed in dv/coverage/rtl_exclusions.txt as ``file |
-lines | reason``, one line each, and a line without a reason, or one that
-excludes no point, fails the target. The report, per file and in total with
-the lines and branches missed, is written to build/coverage/rtl.txt. These
-are the exclusions:
+lines | first line | reason``, one line each. A row names its lines by their
+text rather than by number, so an edit elsewhere in the file cannot move the
+row onto other code. The gate looks for the one line of the file that reads
+as the first line, with runs of blanks taken as one space, and excludes it
+and the lines below it up to the count. A row of ``* | *`` excludes the whole
+file. For example, ``rtl/cache/sb_mshr.sv | 2 | on_cycle[pid] = 1'b1; |
+...`` excludes that assignment and the ``break`` after it. The target fails
+on a row without a reason, on a row whose first line is missing from the
+file or found on more than one line, on a row whose lines hold no point, and
+on any point of an excluded line or file that was hit. A hit means that a
+test reaches the code the row excludes, and the row must then be fixed.
+When an edit changes the first line itself, the row has to be written again
+and its reason checked against the new code. The report, per file and in
+total with the lines and branches missed, is written to
+build/coverage/rtl.txt. These are the exclusions:
 
-==========================  ===========  ===================================================
-File                        Lines        Why no test can count them
-==========================  ===========  ===================================================
-sb_ctx_addr.sv              all          one continuous assignment, which gets no point
-sb_secded_line_enc.sv       all          encoder instances in a generate loop, no point
-sb_secded_pkg.sv            all          functions run only at elaboration, for localparams
-sb_mshr.sv                  705-706      a chain that loops back, which the module's
-                                         assertion forbids and formal property 2 rules out
-sb_maint.sv                 68-72        arms of a case that each return from a function
-sb_csr.sv                   102-105      the same, in the error class lookup
-sb_cache_qpc.sv, and the    all          the configuration and an include of the shared
-same for CQC, SRQC, MPT                  body, which holds port connections and no
-and MTT                                  procedural code, so no point
-==========================  ===========  ===================================================
+==========================  ======================  ========================================
+File                        Lines                   Why no test can count them
+==========================  ======================  ========================================
+sb_ctx_addr.sv              all                     one continuous assignment, which gets
+                                                    no point
+sb_secded_line_enc.sv       all                     encoder instances in a generate loop,
+                                                    no point
+sb_secded_pkg.sv            all                     functions run only at elaboration, for
+                                                    localparams
+sb_mshr.sv                  the ``on_cycle`` flag   a chain that loops back, which the
+                            and its ``break``       module's assertion forbids and formal
+                                                    property 2 rules out
+sb_maint.sv                 the five arms of        arms of a case that each return from a
+                            ``last_way_slot``       function
+sb_csr.sv                   the four arms of        the same, in the error class lookup
+                            ``error_class``
+sb_cache_qpc.sv, and the    all                     the configuration and an include of the
+same for CQC, SRQC, MPT                             shared body, which holds port
+and MTT                                             connections and no procedural code, so
+                                                    no point
+==========================  ======================  ========================================
 
 The sb_maint.sv and sb_csr.sv lines are reached, but Verilator 5.052 never
 counts a point placed on a ``return`` inside a case arm of a function,

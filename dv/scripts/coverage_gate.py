@@ -30,17 +30,64 @@ def read_reasoned(path, fields):
     return entries
 
 
-def parse_line_range(text, where):
-    if text == "*":
-        return None
-    match = re.fullmatch(r"(\d+)(?:-(\d+))?", text)
-    if not match:
-        raise GateError(f"{where}: '{text}' is neither '*' nor a line or range of lines")
-    first = int(match.group(1))
-    last = int(match.group(2) or first)
-    if last < first:
-        raise GateError(f"{where}: range {text} runs backwards")
-    return first, last
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def source_lines(path):
+    return [squeeze(line) for line in Path(path).read_text().splitlines()]
+
+
+def resolve_rows(path, sources, root):
+    """Rows of 'file | count | first line | reason', their lines found by text.
+
+    The first line must match exactly one line of the file, runs of blanks
+    counting as one space. It may hold ' | ', the reason may not.
+    """
+    whole = {}
+    ranges = {}
+    problems = []
+    texts = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        where = f"{path}:{number}"
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = [part.strip() for part in text.split(" | ")]
+        if len(parts) < 4 or not all(parts):
+            problems.append(f"{where}: needs 'file | lines | first line | reason', each field filled")
+            continue
+        name, count, reason = parts[0], parts[1], parts[-1]
+        anchor = squeeze(" | ".join(parts[2:-1]))
+        if name not in sources:
+            problems.append(f"{where}: {name} is not an RTL file")
+            continue
+        if count == "*" or anchor == "*":
+            if count != anchor:
+                problems.append(f"{where}: a whole file needs '*' for both the lines and the first line")
+            else:
+                whole[name] = (reason, where)
+            continue
+        if not count.isdigit() or int(count) == 0:
+            problems.append(f"{where}: '{count}' is neither '*' nor a count of lines")
+            continue
+        if name not in texts:
+            texts[name] = source_lines(root / name)
+        found = [n for n, source in enumerate(texts[name], 1) if source == anchor]
+        if not found:
+            problems.append(f"{where}: no line of {name} reads '{anchor}', so the row has lost its lines")
+            continue
+        if len(found) > 1:
+            problems.append(f"{where}: '{anchor}' is on lines {', '.join(map(str, found))} of {name}, "
+                            f"so the row is ambiguous")
+            continue
+        first = found[0]
+        last = first + int(count) - 1
+        if last > len(texts[name]):
+            problems.append(f"{where}: {count} lines from line {first} run past the end of {name}")
+            continue
+        ranges.setdefault(name, []).append(((first, last), reason, where))
+    return whole, ranges, problems
 
 
 # lcov reader
@@ -115,6 +162,20 @@ def missed_ranges(numbers):
     return ", ".join(lines_text(a, b) for a, b in ranges)
 
 
+def hits_in(record, first=1, last=None):
+    """Points from FIRST to LAST, or to the end of the file, that were hit, as text."""
+    def inside(n):
+        return first <= n and (last is None or n <= last)
+
+    hits = [f"line {n} {count} times" for n, count in sorted(record["lines"].items())
+            if inside(n) and count]
+    hits += [f"a branch on line {n} {count} times" for n, count in record["branches"]
+             if inside(n) and count]
+    if len(hits) > 4:
+        hits = hits[:4] + [f"{len(hits) - 4} more"]
+    return ", ".join(hits)
+
+
 def rtl_gate(args):
     root = Path(args.root).resolve()
     sources = sorted(path.relative_to(root).as_posix() for path in (root / args.rtl).rglob("*.sv"))
@@ -123,19 +184,7 @@ def rtl_gate(args):
     data = read_info(args.info, root)
 
     # Exclusions
-    whole = {}
-    ranges = {}
-    problems = []
-    for number, (name, lines, reason) in read_reasoned(args.exclusions, 3):
-        where = f"{args.exclusions}:{number}"
-        if name not in sources:
-            problems.append(f"{where}: {name} is not an RTL file")
-            continue
-        span = parse_line_range(lines, where)
-        if span is None:
-            whole[name] = reason
-        else:
-            ranges.setdefault(name, []).append((span, reason, where))
+    whole, ranges, problems = resolve_rows(args.exclusions, sources, root)
 
     def excluded(name, lineno):
         return any(first <= lineno <= last for (first, last), _, _ in ranges.get(name, []))
@@ -144,7 +193,11 @@ def rtl_gate(args):
     total = [0, 0, 0, 0]
     for name in sources:
         if name in whole:
-            rows.append((name, None, f"excluded: {whole[name]}"))
+            reason, where = whole[name]
+            hit = hits_in(data[name]) if name in data else ""
+            if hit:
+                problems.append(f"{where}: hits in excluded {name}: {hit}")
+            rows.append((name, None, f"excluded: {reason}"))
             continue
         record = data.get(name)
         if record is None:
@@ -161,6 +214,9 @@ def rtl_gate(args):
         for (first, last), reason, where in ranges.get(name, []):
             if not any(first <= n <= last for n in record["lines"]):
                 problems.append(f"{where}: {span_text(first, last)} of {name} holds no coverage point")
+            hit = hits_in(record, first, last)
+            if hit:
+                problems.append(f"{where}: hits on excluded {span_text(first, last)} of {name}: {hit}")
             notes.append(f"{span_text(first, last)} excluded: {reason}")
         if missed:
             notes.append(f"lines missed: {missed_ranges(missed)}")
@@ -261,6 +317,8 @@ def cover_gate(args):
         notes += [f"excluded {b}: {waived[(name, b)]}" for b in bins if (name, b) in waived]
         report.append(f"{name}: {hit}/{len(counted)}" + (f"; {'; '.join(notes)}" if notes else ""))
         problems += [f"{name}: bin {b} never hit" for b in missed]
+        problems += [f"{name}: excluded bin {b} was hit {hits} times" for b, hits in bins.items()
+                     if (name, b) in waived and hits > 0]
     report.append(f"total: {hit_total}/{bins_total} bins hit, {len(waived)} excluded")
     report += [f"failed: {problem}" for problem in problems]
     report.append("result: " + ("fail" if problems else "pass"))
@@ -279,7 +337,7 @@ def main():
     rtl.add_argument("--info", required=True)
     rtl.add_argument("--root", required=True, help="repository root")
     rtl.add_argument("--rtl", default="rtl", help="RTL folder, relative to the root")
-    rtl.add_argument("--exclusions", required=True, help="lines of 'file | lines or * | reason'")
+    rtl.add_argument("--exclusions", required=True, help="lines of 'file | count or * | first line or * | reason'")
     rtl.add_argument("--lines", type=float, required=True, help="line target in percent")
     rtl.add_argument("--branches", type=float, required=True, help="branch target in percent")
     rtl.add_argument("--report", required=True)
