@@ -1460,6 +1460,7 @@ Maint       whole, full size        377ac36  3,610    0       501.0       3,982 
 QPC lock    QPC unit, release size  377ac36  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     42
 QPC WB      QPC unit, release size  377ac36  25,332   45      7,319.7     29,472 of 29,472    0      +226.1    +35.0    +733.7    +3.6     equal        pass     80
 QPC router  QPC unit, release size  377ac36  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        miss     524
+QPC router  QPC unit, release size  5aa992c  155,759  135     32,524.4    168,162 of 168,162  0      +308.8    +37.9    +697.3    +9.7     equal        pass     440
 QPC DWQ     QPC unit, release size  377ac36  92,258   90      19,473.7    100,681 of 100,681  0      +138.7    +12.6    +671.4    +9.1     equal        pass     211
 QPC retry   QPC unit, release size  377ac36  35,980   36      12,865.1    40,739 of 40,739    0      +234.4    +33.0    +715.3    +22.0    equal        pass     117
 QPC MSHR    QPC unit, release size  377ac36  168,790  68      36,587.0    179,009 of 179,009  0      +300.3    +28.0    +743.9    +18.5    equal        pass     356
@@ -1712,7 +1713,10 @@ setup at WC and +31.3 ps of hold at BC. The worst setup path at WC runs
 straight through, from ``s5_requester_i[3]`` through 50 cells to
 ``rsp_o[8197]``, and hold repair inserted 9,202 and 3,326 buffers for
 8,236 and 2,741 endpoints (reference pin ``u_unit.bank_raddr_q[0]``). Its
-hold at WC is -1.8 ps, which misses the sign-off. The routed netlist was proved
+hold at WC is -1.8 ps, which misses the sign-off. At 5aa992c, on the same
+RTL, its hold repair aims 40 ps past zero in place of 20 (``syn/pnr/config.mk``),
+and it passes at both corners with +9.7 ps of hold at WC and +37.9 ps at BC,
+at the cost of 4,679 more cells. The routed netlist was proved
 equal in 76 s, the flow took 886 s and the whole ``make pnr-unit`` 1,024 s,
 and detailed routing peaked at 3.6 GB.
 
