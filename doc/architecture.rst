@@ -921,11 +921,13 @@ pipeline as a scrub of one line:
 Stage  Scrub work
 =====  ============================================================
 S1     tag RAM read of the set (the port is idle in the empty slot)
-S2     tag check, pick of the line's bank for S3
+S2     tag check, pick of the line's bank for S3, probe of the data
+       write queue
 S3     way states, tag rewrite or way drop, read of the line's bank
        (the write queue drains to other banks in that cycle)
-S4     data check of the line if its way is clean, dirty or locked,
-       granule flags and corrected line registered
+S4     data check of the line if its way is clean, dirty or locked and
+       its bank holds the latest copy, granule flags and corrected line
+       registered
 S5     poison or drop, corrected line into the data write queue,
        counts and error record
 =====  ============================================================
@@ -941,6 +943,26 @@ error is poisoned (dirty) or dropped (clean) at S5 only if its way is
 still in the state it had at the scrub's S3, since a request behind the
 scrub that changed the way reads the same line and handles the error
 itself.
+
+A scrub judges its line only by a bank word that the data write queue is
+not about to replace. The bank holds stale data, or after reset whatever
+the RAM powered up with, while an install or a write for the way waits in
+the queue. The scrub slot probes the queue at S2 for its set as a request
+does (``probe_valid_o`` of ``sb_bank_pick``), and the hit of its own way is
+registered for S3 (``scrub_queued_o`` of ``sb_bank_pick``). The probe holds
+no entry, because the scrub takes no line from the queue. A request granted
+one or two cycles before the slot is still at S4 or S5 then, and may queue
+a merged or corrected line for the way in the scrub's S3 or S4 cycle. The
+tag pipeline finds that push as it finds ``s3_from_s5`` for a request, from
+``s5_pushes`` and the S5 set and way, and ``queued_i`` of ``sb_scrubber``
+carries both cases. A queued way at S3 clears ``check``, and a push at S4
+clears the granule flags as they are registered, so the scrub counts,
+records, poisons, drops and queues nothing for that line's data. An install
+after the probe needs nothing, because it fills a way that was fill-pending
+at the scrub's S3, which the scrub does not check. The tag word has no such
+hazard, because tag writes go straight to the tag RAM at S3 and the S4 and
+S5 tag registers cover every write that a scrub's S1 read can miss
+(``tag_fwd_i``).
 
 The tag pipeline takes the scrubber's tag write into its S4 and S5
 forwarding registers like its own. A corrected line is queued only when,

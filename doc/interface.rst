@@ -1308,7 +1308,14 @@ Which words are checked
   behind such a hit, which reads the same word from the bank (it finds the
   error, and is answered or refetched as the hit was).
 * The scrubber checks tag fields as a request does, and the data of its
-  line when the line's way is clean, dirty or locked.
+  line when the line's way is clean, dirty or locked and the line's bank
+  holds its latest copy. A scrub reads the bank at its S3, three cycles
+  after its slot. When the data write queue holds a line for that way then
+  (an install, a write or a corrected line not yet in the bank), or takes
+  one for it from a request granted before the slot, the scrub skips the
+  data check. It then counts, records, corrects, poisons and drops nothing
+  for the line's data, and a scrub of a later sweep that finds the bank up
+  to date checks it. The tag check of that scrub is made as usual.
 
 The ECC counters count words: one per tag field or data granule found in
 error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag

@@ -224,11 +224,12 @@ Scrubber
 
 Each cache has a scrubber that scrubs one line at a time, in a cycle in
 which its front end grants nothing. A scrub checks the tag word of the
-line's set, all four ways, and the data of the line. After reset the
-scrubber starts at way 0 of set 0 and takes way 0 of every set in
-increasing order, then way 1 of every set, and so on, wrapping after the
-last way of the last set. One register paces the scrubbers of all five
-caches.
+line's set, all four ways, and the data of the line unless the line's
+latest copy is not yet in its bank (Interface, ECC and scrubber). After
+reset the scrubber starts at way 0 of set 0 and takes way 0 of every set
+in increasing order, then way 1 of every set, and so on, wrapping after
+the last way of the last set. One register paces the scrubbers of all
+five caches.
 
 SCRUB_INTERVAL (0x300)
 
