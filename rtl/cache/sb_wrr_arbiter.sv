@@ -108,8 +108,17 @@ module sb_wrr_arbiter #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i && any_req |-> grant_valid_o);
   a_turn_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) turn_q < IndexBits'(NUM_INPUTS));
+  // A weight lowered during a turn can leave the count above it, and the
+  // next grant then starts a new turn
   a_budget_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= turn_weight || !req_padded[turn_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && used_q >= turn_weight |=> used_q == WEIGHT_BITS'(1));
+  a_turn_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid_o && req_padded[turn_q] && used_q < turn_weight |->
+      grant_index_o == turn_q ##1 used_q == $past(used_q) + 1'b1);
+  c_weight_lowered :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o && used_q > turn_weight);
 `endif
 
 endmodule
