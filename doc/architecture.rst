@@ -933,16 +933,16 @@ S5     poison or drop, corrected line into the data write queue,
 =====  ============================================================
 
 Every scrub checks the tag fields of all four ways of its set, while the
-data of a way is checked once per sweep. The walk takes way 0 of every set
-in increasing order from set 0, then way 1 of every set, and so on, so a
-sweep of QPC's 2,048 lines takes 2,048 periods and a set's tag word is
-checked four times in it. The scrub reads its line through the array's
-ordinary read port, as a request does, and its decisions at S5 use only
-registered flags and the registered line. A line found with a double-bit
-error is poisoned (dirty) or dropped (clean) at S5 only if its way is
-still in the state it had at the scrub's S3, since a request behind the
-scrub that changed the way reads the same line and handles the error
-itself.
+data of a way is checked at most once per sweep (not while its line waits
+in the write queue, below). The walk takes way 0 of every set in increasing
+order from set 0, then way 1 of every set, and so on, so a sweep of QPC's
+2,048 lines takes 2,048 periods and a set's tag word is checked four times
+in it. The scrub reads its line through the array's ordinary read port, as
+a request does, and its decisions at S5 use only registered flags and the
+registered line. A line found with a double-bit error is poisoned (dirty)
+or dropped (clean) at S5 only if its way is still in the state it had at
+the scrub's S3, since a request behind the scrub that changed the way reads
+the same line and handles the error itself.
 
 A scrub judges its line only by a bank word that the data write queue is
 not about to replace. The bank holds stale data, or after reset whatever

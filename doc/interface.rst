@@ -1286,13 +1286,17 @@ is no longer known, and the error record tells the driver.
 
 The scrubber scrubs one line, one way of one set, in a cycle with no grant,
 at the rate set in its register (zero stops it). A scrub checks the tag
-fields of every way of the set and the data of its own line, so a full sweep
-of a cache takes one period per line, four per set (see Registers). It
+fields of every way of the set and, unless the line waits in the data write
+queue (below), the data of its own line, so a full sweep of a cache takes
+one period per line, four per set (see Registers). It
 handles errors as above with no request involved. It changes no entry and so is invisible
 to the model except through counters, records and dropped clean lines.
 
 Tests inject errors through the simulation models of the RAM wrappers, which
-can flip stored bits.
+can flip stored bits. A flip in a bank word whose line waits in the data
+write queue is overwritten when the queue drains and is never reported, so
+a test flips bits only once the line has reached its bank, for example
+after a few idle cycles of the cache.
 
 Which words are checked
 
@@ -1310,12 +1314,16 @@ Which words are checked
 * The scrubber checks tag fields as a request does, and the data of its
   line when the line's way is clean, dirty or locked and the line's bank
   holds its latest copy. A scrub reads the bank at its S3, three cycles
-  after its slot. When the data write queue holds a line for that way then
-  (an install, a write or a corrected line not yet in the bank), or takes
-  one for it from a request granted before the slot, the scrub skips the
-  data check. It then counts, records, corrects, poisons and drops nothing
-  for the line's data, and a scrub of a later sweep that finds the bank up
-  to date checks it. The tag check of that scrub is made as usual.
+  after its slot. It skips the data check when the data write queue holds
+  a line for that way in that cycle (an install, a write or a corrected
+  line not yet in the bank), or when a request granted one or two cycles
+  before the slot queues one for the way at its own S5, in the scrub's S3
+  or S4. It then counts, records, corrects, poisons and drops nothing for
+  the line's data, and makes its tag check as usual. The line's data is
+  checked by the scrub of a later sweep that finds the bank up to date, so
+  a line written more often than the queue drains it may go unchecked by
+  the scrubber for many sweeps. Requests that take such a line from the
+  queue do not check the bank word either.
 
 The ECC counters count words: one per tag field or data granule found in
 error. A read that finds both kinds records ERR_ECC_DOUBLE. A corrected tag
