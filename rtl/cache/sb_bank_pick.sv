@@ -7,7 +7,8 @@
 // resolution never reaches a bank pin. When it is in the same set, we read
 // every way it could leave dirty as well. A way whose line S3 will certainly
 // take from the data write queue is not read, and the queue holds that line
-// until S3 has read it back.
+// until S3 has read it back. A scrub slot probes the queue too, so that the
+// scrubber knows when its bank word is not the line's latest.
 module sb_bank_pick
   import sb_pkg::*;
 #(
@@ -75,6 +76,9 @@ module sb_bank_pick
     output logic [SetBits-1:0] probe_set_o,
     input  logic [   Ways-1:0] probe_hit_i,
     output logic [   Ways-1:0] probe_hold_o,
+
+    // At the scrub's S3: the queue holds the scrubbed way's line
+    output logic scrub_queued_o,
 
     // Bank reads of the next cycle
     output logic [   Ways-1:0] bank_rd_o,
@@ -188,8 +192,9 @@ module sb_bank_pick
     end
   end
 
-  assign probe_valid_o = s2_valid_i;
-  assign probe_set_o   = set;
+  // A scrub takes nothing from the queue, so it holds no entry
+  assign probe_valid_o = s2_valid_i || scrub_s2_i;
+  assign probe_set_o   = scrub_s2_i ? scrub_set_i : set;
   assign probe_hold_o  = hold;
 
   // Way w of set s sits in bank (w + s) mod Ways. A scrub slot has no
@@ -207,13 +212,15 @@ module sb_bank_pick
   // S2 to S3. Only the ready flags hear of the hit at S3, after the bank pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_ready_o  <= '0;
-      s3_queued_o <= '0;
-      s3_read_o   <= '0;
+      s3_ready_o     <= '0;
+      s3_queued_o    <= '0;
+      s3_read_o      <= '0;
+      scrub_queued_o <= 1'b0;
     end else begin
-      s3_ready_o  <= in_s4 | hold | read;
-      s3_queued_o <= hold;
-      s3_read_o   <= read;
+      s3_ready_o     <= in_s4 | hold | read;
+      s3_queued_o    <= hold;
+      s3_read_o      <= read;
+      scrub_queued_o <= scrub_s2_i && probe_hit_i[scrub_way_i];
     end
   end
 
@@ -223,12 +230,19 @@ module sb_bank_pick
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i |-> !s2_valid_i);
   a_no_read_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s2_valid_i && !scrub_s2_i |-> bank_rd_o == '0);
+  a_scrub_holds_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i |-> probe_hold_o == '0);
+  a_scrub_probes_own_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_s2_i |-> probe_valid_o && probe_set_o == bank_rd_set_o);
   c_victims_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni) victims && read != '0 && !s2_walk_i);
   c_line_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold != '0);
   c_same_set_behind :
   cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && s3_here && read != '0);
+  c_scrub_line_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i && probe_hit_i[scrub_way_i]);
 `endif
 
 endmodule

@@ -462,6 +462,7 @@ module sb_cache
   line_state_e [        Ways-1:0]              scrub_state;
   logic                                        scrub_tag_fwd;
   logic                                        scrub_pipe_busy;
+  logic                                        scrub_queued;
   logic                                        scrub_tag_wr;
   logic        [        Ways-1:0]              scrub_tag_drop;
   logic        [        Ways-1:0]              scrub_tag_double;
@@ -668,6 +669,7 @@ module sb_cache
       .scrub_state_o          (scrub_state),
       .scrub_tag_fwd_o        (scrub_tag_fwd),
       .scrub_dwq_busy_o       (scrub_pipe_busy),
+      .scrub_queued_o         (scrub_queued),
       .scrub_tag_wr_i         (scrub_tag_wr),
       .scrub_tag_drop_i       (scrub_tag_drop),
       .scrub_tag_double_i     (scrub_tag_double),
@@ -829,6 +831,7 @@ module sb_cache
       .state_i          (scrub_state),
       .tag_fwd_i        (scrub_tag_fwd),
       .dwq_busy_i       (scrub_pipe_busy || dwq_count != '0),
+      .queued_i         (scrub_queued),
       .tag_wr_o         (scrub_tag_wr),
       .tag_drop_o       (scrub_tag_drop),
       .tag_double_o     (scrub_tag_double),

@@ -4,7 +4,8 @@
 // a read of the one bank that holds its way. The line's data flags are
 // registered at S4 and acted on at S5, where a corrected line is queued from
 // its register. Errors are handled as a request would handle them, except
-// that no one is answered.
+// that no one is answered. A line whose bank word the data write queue is
+// about to replace is not checked at all.
 module sb_scrubber #(
     parameter  sb_pkg::cfg_t CFG         = sb_pkg::CfgQpc,
     localparam int unsigned  Ways        = CFG.ways,
@@ -44,11 +45,13 @@ module sb_scrubber #(
     input logic [Ways-1:0]              tag_single_i,
     input logic [Ways-1:0]              tag_double_i,
 
-    // Way states of the set, a fresher tag word in the pipeline at S3, and
-    // writes still heading for the queue
+    // Way states of the set, a fresher tag word in the pipeline at S3,
+    // writes still heading for the queue, and the line in the queue at S3 or
+    // entering it at S3 or S4
     input  sb_pkg::line_state_e [Ways-1:0]              state_i,
     input  logic                                        tag_fwd_i,
     input  logic                                        dwq_busy_i,
+    input  logic                                        queued_i,
     output logic                                        tag_wr_o,
     output logic                [Ways-1:0]              tag_drop_o,
     output logic                [Ways-1:0]              tag_double_o,
@@ -163,7 +166,8 @@ module sb_scrubber #(
     end
   end
 
-  assign check = state_i[way_q] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED} && !tag_drop_o[way_q];
+  assign check = state_i[way_q] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED} && !tag_drop_o[way_q]
+      && !queued_i;
   assign tag_wr_o = |{tag_single, tag_double};
   assign tag_double_o = tag_double;
   assign tag_word_o = word_q;
@@ -189,18 +193,22 @@ module sb_scrubber #(
     end
   end
 
-  // S4: per-granule flags and the corrected line, registered
+  // S4: per-granule flags and the corrected line, registered. A line that
+  // a request queues in this cycle leaves no flags.
   logic [Granules-1:0] line_single_q;
   logic [Granules-1:0] line_double_q;
   logic [LineBits-1:0] line_q;
+  logic                judge;
+
+  assign judge = check_q && !queued_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_single_q <= '0;
       line_double_q <= '0;
     end else if (stage_q[3]) begin
-      line_single_q <= check_q ? single_i : '0;
-      line_double_q <= check_q ? double_i : '0;
+      line_single_q <= judge ? single_i : '0;
+      line_double_q <= judge ? double_i : '0;
     end
   end
 
@@ -303,6 +311,18 @@ module sb_scrubber #(
   a_flags_of_checked_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[4] && !check_q |-> line_single_q == '0 && line_double_q == '0);
+  a_queued_line_not_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_q[2] && queued_i |=> !check_q) and
+      (stage_q[3] && queued_i |=> line_single_q == '0 && line_double_q == '0));
+  a_queued_line_no_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[3] && !judge |=> double_o == '0 && !fix ##1 !data_err_valid_o);
+  c_queued_at_s3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[2] && queued_i && state_i[way_q] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED});
+  c_queued_at_s4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stage_q[3] && queued_i && check_q);
   c_walk_wraps_to_next_way :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[Stages-1] && 32'(set_q) == LastSet);

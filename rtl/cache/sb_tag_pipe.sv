@@ -253,6 +253,7 @@ module sb_tag_pipe
     output line_state_e [       Ways-1:0]              scrub_state_o,
     output logic                                       scrub_tag_fwd_o,
     output logic                                       scrub_dwq_busy_o,
+    output logic                                       scrub_queued_o,
     input  logic                                       scrub_tag_wr_i,
     input  logic        [       Ways-1:0]              scrub_tag_drop_i,
     input  logic        [       Ways-1:0]              scrub_tag_double_i,
@@ -822,6 +823,7 @@ module sb_tag_pipe
   logic        [Ways-1:0] s2_held;
 
   logic s2_no_victim;
+  logic scrub_in_queue;
 
   assign s2_no_victim = s2_maint || s2_ctl_q.op == OP_FORCE_UNLOCK;
 
@@ -867,6 +869,7 @@ module sb_tag_pipe
       .probe_set_o    (dwq_probe_set_o),
       .probe_hit_i    (dwq_probe_hit_i),
       .probe_hold_o   (dwq_probe_hold_o),
+      .scrub_queued_o (scrub_in_queue),
       .bank_rd_o      (bank_rd_o),
       .bank_rd_set_o  (bank_rd_set_o),
       .s3_ready_o     (s3_ready),
@@ -1284,6 +1287,10 @@ module sb_tag_pipe
   // where it may correct the same word a cycle earlier
   assign scrub_dwq_busy_o = (s4_valid && (s4_write || (s4_hit && s4_set == scrub_set_i)))
       || s5_write || s5_fix;
+  // The scrubbed line is in the queue at the scrub's S3, or a request ahead
+  // of the scrub queues it from S5 in the scrub's S3 or S4
+  assign scrub_queued_o = scrub_in_queue
+      || (s5_pushes && s5_set == scrub_set_i && s5_way == scrub_way_i);
 
   // Events
   assign count_miss_o = s3_counted && (((out_miss || out_park) && !s3_ctl_q.wake) || out_claim);
@@ -1423,6 +1430,18 @@ module sb_tag_pipe
   a_scrub_slot_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (scrub_s3_i |-> !s3_valid_q) and (scrub_s5_i |-> !s5_valid_o));
+  // An install after the scrub's probe fills a way that the scrub finds
+  // fill-pending at S3 and does not check
+  a_scrub_install_unchecked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_s3_i && scrub_state_o[scrub_way_i] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED}
+      |-> !(dwq_inst_valid_o && dwq_inst_set_o == scrub_set_i && dwq_inst_way_o == scrub_way_i)
+      ##1 !(dwq_inst_valid_o && dwq_inst_set_o == scrub_set_i && dwq_inst_way_o == scrub_way_i));
+  a_scrub_queued_from_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_in_queue |-> scrub_s3_i);
+  c_scrub_line_pushed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_s3_i && s5_pushes && s5_set == scrub_set_i && s5_way == scrub_way_i);
   a_poisoned_not_evicted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_takes_way |-> s3_state[s3_victim_way] != LINE_POISONED);

@@ -273,6 +273,7 @@ module sb_pnr_qpc_tag
   line_state_e [        Ways-1:0]               scrub_state;
   logic                                         scrub_tag_fwd;
   logic                                         scrub_pipe_busy;
+  logic                                         scrub_queued;
   logic                                         scrub_tag_wr;
   logic        [        Ways-1:0]               scrub_tag_drop;
   logic        [        Ways-1:0]               scrub_tag_double;
@@ -322,6 +323,7 @@ module sb_pnr_qpc_tag
       .scrub_state_o      (scrub_state),
       .scrub_tag_fwd_o    (scrub_tag_fwd),
       .scrub_dwq_busy_o   (scrub_pipe_busy),
+      .scrub_queued_o     (scrub_queued),
       .scrub_tag_wr_i     (scrub_tag_wr),
       .scrub_tag_drop_i   (scrub_tag_drop),
       .scrub_tag_double_i (scrub_tag_double),
@@ -404,6 +406,7 @@ module sb_pnr_qpc_tag
       .state_i          (scrub_state),
       .tag_fwd_i        (scrub_tag_fwd),
       .dwq_busy_i       (scrub_pipe_busy || dwq_count_i != '0),
+      .queued_i         (scrub_queued),
       .tag_wr_o         (scrub_tag_wr),
       .tag_drop_o       (scrub_tag_drop),
       .tag_double_o     (scrub_tag_double),
