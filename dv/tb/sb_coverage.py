@@ -355,7 +355,8 @@ def _sample_ecc(cache, where, kind, finder, state):
                   "scrub and request race", "refetch full retry queue",
                   "poisoned read-lock", "tag error in a locked way", "tag error in a lock handoff chain",
                   "tag error beside a held B", "tag error found by the named index",
-                  "scrub beside one-bank traffic", "free cycle wanted by the scrubber and the write queue"])
+                  "scrub beside one-bank traffic", "free cycle wanted by the scrubber and the write queue",
+                  "scrub beside a queued correction"])
 def _sample_ecc_case(case):
     pass
 

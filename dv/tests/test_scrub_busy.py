@@ -6,10 +6,11 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import sb_coverage as coverage
-from ecc_inject import bank_of, tag_layout
+from ecc_inject import DATA_LAYOUT, bank_of, granules, tag_layout
 from counters import read_counters
 from ecc_scenarios import (
-    at_falling_edge, clear_errors, ecc_bring_up, read_record, set_scrub_interval, settle_and_check,
+    ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, read_record, set_scrub_interval,
+    settle_and_check,
 )
 from scenarios import random_entry, random_mask
 from sb_types import CONFIGS, NUM_CLIENTS, OP_WRITE, ST_OK
@@ -385,4 +386,109 @@ async def test_scrub_install_in_write_queue(dut):
             for cache, pendings in misses.items() for number, p in enumerate(pendings)]
     await env.wait_done(hits, 3000, "the reads of the installed lines")
     assert all(p.status == ST_OK and p.latency == 5 for p in hits)
+    await settle_and_check(env)
+
+
+async def tag_rewrite_cycle(env, inject, cache, set_index, limit):
+    """The cycle in which the tag word of a set changes, which for a scrub's tag correction is its S3."""
+    tag_ram = inject.tag_ram(cache)
+    before = inject._read(tag_ram, set_index)
+    start = env.cycle
+    while True:
+        await RisingEdge(env.dut.clk_i)
+        await ReadOnly()
+        if inject._read(tag_ram, set_index) != before:
+            return env.cycle
+        assert env.cycle - start < limit, f"the tag word of {cache} set {set_index} was not rewritten in {limit} cycles"
+
+
+@cocotb.test()
+async def test_scrub_beside_queued_correction(dut):
+    """A hit corrects a single-bit error one to four cycles before the scrubber reads the same line.
+
+    An idle SRQC at SCRUB_INTERVAL 8 scrubs way 0 of set s exactly 8 cycles after set s - 1 once the first few
+    periods after the write of the interval are past, and a flipped tag bit in set 12 places those slots. Each
+    target line, in way 0 of sets 20 to 60, holds one flipped data bit, and a read or a write hit on it is
+    granted d cycles before its scrub slot. Its corrected line is in the data write queue at the scrub's S3
+    (d = 3 or 4) or enters it from S5 in the scrub's S3 (d = 2) or S4 (d = 1), so the scrub skips the line's
+    data: the error record holds only the request's error, with no overflow, and ECC corrected counts the
+    request alone. A flipped tag bit in set 68 checks that the slots kept their phase.
+    """
+    env, inject = await ecc_bring_up(dut, "test_scrub_beside_queued_correction", seed=233)
+    rng = random.Random(233)
+    cache = "srqc"
+    cfg = CONFIGS[cache]
+    interval = 8
+    first, last = 12, 68
+    cases = [(20, 4, "read"), (28, 3, "read"), (36, 2, "read"), (44, 1, "read"), (52, 2, "write"), (60, 1, "write")]
+
+    # Lines in way 0 of every set used, installed and drained to their banks
+    def index_in(set_index):
+        return cfg.line_from(set_index, 1) << cfg.offset_bits
+
+    for set_index in [first, last] + [case[0] for case in cases]:
+        bring = env.read(cache, 0, index_in(set_index))
+        await env.wait_done([bring], 3000, f"bringing in set {set_index}")
+        assert bring.status == ST_OK
+    await env.cycles(40)
+
+    await at_falling_edge(env)
+    clean = {}
+    for set_index, _, _ in cases:
+        granule = rng.randrange(granules(cache))
+        clean[set_index] = (granule, inject.granule_codeword(cache, set_index, 0, granule))
+        inject.flip_data(cache, set_index, 0, granule, [rng.randrange(DATA_LAYOUT.width)])
+    for set_index in (first, last):
+        inject.flip_tag(cache, set_index, 0, [rng.randrange(tag_layout(cache).width)])
+
+    # The walk starts at set 0. A scrub is at least six cycles after the one before, so the first slots after
+    # the write may come early in their periods, and from set 12 on each slot is its period's first cycle.
+    await set_scrub_interval(env, interval)
+    slot_first = await tag_rewrite_cycle(env, inject, cache, first, 20 * interval) - S3
+    requests = []
+    for number, (set_index, ahead, op) in enumerate(cases):
+        slot = slot_first + (set_index - first) * interval
+        if op == "read":
+            pending = env.read(cache, number, index_in(set_index), not_before=slot - ahead, expect_fixed=True)
+        else:
+            pending = env.write(cache, number, index_in(set_index), random_entry(rng, cache),
+                                random_mask(rng, cache, 0), not_before=slot - ahead, expect_fixed=True)
+        requests.append((slot, ahead, pending))
+    await env.cycles(S3 + 4)
+    await expect_record(env, cache, ERR_ECC_SINGLE, first, overflow=0, what=f"scrub of set {first}")
+    await clear_errors(env)
+
+    # The scrub's record would come three cycles after the request's, so each is read well after both
+    outcomes = []
+    for (slot, ahead, pending), (set_index, _, op) in zip(requests, cases):
+        await env.cycles(max(0, slot + 12 - env.cycle))
+        record = await read_record(env)
+        outcomes.append((set_index, op, ahead, pending.grant - slot, record.overflow))
+        assert pending.grant == slot - ahead, \
+            f"{op} of set {set_index} granted in {pending.grant}, {slot - pending.grant} cycles before the slot"
+        assert (pending.status, pending.latency) == (ST_OK, 5), \
+            f"{op} of set {set_index}: {pending.status} at t+{pending.latency}"
+        await expect_record(env, cache, ERR_ECC_SINGLE, index_in(set_index), overflow=0,
+                            what=f"{op} {ahead} cycles before the scrub of set {set_index}")
+        await clear_errors(env)
+        assert env.cycle < slot + interval * 8 - 8, "the record checks ran into the next case"
+    env.dut._log.info(f"set, op, cycles ahead, grant less slot, overflow: {outcomes}")
+
+    slot_last = await tag_rewrite_cycle(env, inject, cache, last, 60 * interval) - S3
+    assert slot_last == slot_first + (last - first) * interval, \
+        f"scrub of set {last} in {slot_last}, expected {slot_first + (last - first) * interval}"
+    await env.cycles(S3 + 4)
+    await expect_record(env, cache, ERR_ECC_SINGLE, last, overflow=0, what=f"scrub of set {last}")
+    await clear_errors(env)
+    await set_scrub_interval(env, 0)
+    await env.cycles(40)
+
+    # The read hits' corrected lines reached their banks through the queue
+    for set_index, _, op in cases:
+        granule, word = clean[set_index]
+        if op == "read":
+            assert inject.granule_codeword(cache, set_index, 0, granule) == word, \
+                f"granule {granule} of set {set_index} still differs from its word before the flip"
+    env.model[cache].events.ecc_found("ecc_corrected", len(cases) + 2)
+    coverage.ecc_case_event("scrub beside a queued correction")
     await settle_and_check(env)
