@@ -267,6 +267,10 @@ test_basic           test_lock_opcodes_unsupported           both lock opcodes o
 test_basic           test_write_queue_idle_candidate         reads hold QPC bank 0 while writes to it queue, and in the
                                                              cycle before each idle S3 the queue asks for, each RAM
                                                              reads back an entry aged 47 cycles or more, which drains
+test_basic           test_weight_lowered_under_traffic       six clients send 1,200 MTT misses at full rate while WEIGHT0
+                                                             goes between 0x11FF_FFFF and 0x1111_1111 every 150 cycles:
+                                                             no assertion fails (a_budget_kept of the arbiter) and every
+                                                             request is answered as the model says
 test_hazards         test_write_to_pending_fill              writes granted from 12 cycles before to 12 after the fill
                                                              ends
 test_hazards         test_miss_to_writeback_line             writes and reads to a line awaiting B wait for B, then one
@@ -1751,6 +1755,20 @@ test_ecc         test_scrubber_fix_in_way_one           the scrubber corrects a 
 test_scrub_busy  test_scrub_interval_six_busy           see Scrubber beside one-bank traffic, below, at
                                                         SCRUB_INTERVAL 6
 test_scrub_busy  test_scrub_interval_seven_busy         the same at SCRUB_INTERVAL 7
+test_scrub_busy  test_scrub_install_in_write_queue      SCRUB_INTERVAL 6 from reset and 240 misses per
+                                                        cache (40% writes) into ways not written since
+                                                        power-up, each timed so that its install lands
+                                                        about when the scrubber reaches its way: no ECC
+                                                        count, no error record, one host read per line,
+                                                        and every line hits at ``t+5`` afterwards
+test_scrub_busy  test_scrub_beside_queued_correction    an SRQC read or write hit corrects one flipped
+                                                        data bit one to four cycles before the scrub of
+                                                        its line (slots placed by tag flips in an idle
+                                                        cache at SCRUB_INTERVAL 8), so its corrected
+                                                        line is queued at the scrub's S3 or enters the
+                                                        queue at its S3 or S4: the record holds the
+                                                        request's error with no overflow, and ECC
+                                                        corrected counts the request alone
 test_ecc_tags    test_tag_double_in_flight_way          two flips in the tag of a way whose write-back from
                                                         write back all awaits a B that fails (SRQC): the
                                                         line is poisoned, and after the driver's invalidate
@@ -1990,8 +2008,9 @@ top.ecc.case                   chain on a neighbouring way, masked merge, severa
                                readers, a read-lock, a walk read, during a release, with a full
                                retry queue and in the random mix, and a double-bit tag error in
                                a locked way, in a lock handoff chain, beside a held B and found
-                               by the named index, the scrubber beside one-bank traffic and a
-                               free cycle wanted by the scrubber and the write queue
+                               by the named index, the scrubber beside one-bank traffic, a
+                               free cycle wanted by the scrubber and the write queue, and a
+                               scrub beside a queued correction
 top.error                      record kind 0 to 5, overflow 0 and 1
 top.irq                        class 0 to 3 x interrupt enabled, class x recorded
 top.irq.clear_race             error one cycle before, in, and one cycle after the clear
