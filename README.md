@@ -491,8 +491,9 @@ Features and behaviour
 - Flush all waits on every fill-pending or locked way it meets, so a lock
   that is never released stalls it and the commands behind it. The driver
   must force-unlock and stop lock traffic first, as the Interface says.
-- A flush leaves the poisoned write-back slot of a line already evicted;
-  only an invalidate of that index frees it (the Interface says so).
+- Flush all frees no poisoned write-back slot, whether or not its line is
+  still cached. Only an invalidate of the index frees it (the Interface says
+  so).
 - Requests granted after an invalidate that met a fill-pending chain wait at
   the head of the retry queue until the invalidate has dropped the line, so
   other retried requests wait behind them. Correct, but slow under load.
