@@ -178,9 +178,10 @@ S3 outcome order
    older requests of that client to the line still wait in the retry queue,
    in which case it joins them there (see Locks).
    A request to a line whose write-back slot is poisoned (not a woken
-   head) is answered ST_POISONED here, ahead of the retry-queue and CAM
-   matches, so a request granted after a failed B never waits behind the
-   chain that the B answers.
+   head), and a replay that the retry queue marked lost (hazard rule g), is
+   answered ST_POISONED here, ahead of the retry-queue and CAM matches, so a
+   request granted after a failed B never waits behind the chain that the B
+   answers.
 3. Retry-queue match (new requests only; a replay is either the queue's
    head or an owner entry resolved at step 2, so it never matches): pushed
    to the retry queue.
@@ -259,6 +260,74 @@ f. A miss that lacks only a PID never takes a second grant slot. It claims
    still finds the poisoned slot at S3. Merges with no PID, misses with no
    evictable way and misses with no write-back slot still replay, and each
    such replay takes a grant slot; a replay lets one new request go first.
+g. A request that waits outside the chain when its line's write-back fails
+   ends ST_POISONED even if the driver's invalidate frees the slot before
+   the request comes back, because it was granted before the invalidate.
+   Without this it would miss on its replay or wake and fetch the stale host
+   copy. There are two such places, and each keeps a mark (next section).
+
+Requests that wait through a failed write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A failed B (or a double-bit error in a dirty victim) poisons the slot, and
+while it stays poisoned every request to its line finds it at S3. The chain
+that waits on the slot fails when the MSHR sees the poisoned slot, and a
+replay or a new request is answered at S3. The hazard is the driver's
+invalidate, which frees the slot at its own S3 ahead of everything that
+waits for the line. We keep two marks for the requests that may still be
+waiting then.
+
+Parked misses. A miss that parks records the slot of its line's
+write-back (``cmd_wb_wait_i``, ``cmd_wb_slot_i``) as a miss does, although
+it fetches nothing yet. ``sb_mshr_fill`` keeps a sticky bit per PID
+(``lost_q``), set in every cycle in which the PID's recorded slot is
+poisoned and still names its line, and cleared when the PID is taken
+again. A marked head is treated as poisoned from then on, whatever the slot
+does. A woken parked head takes a way at its S3 as usual, its fill fails at
+once without a fetch, the chain is released with ST_POISONED and the close
+leaves the way invalid. The bit also covers a fetch-pending head that the
+poisoned pick has not reached when the invalidate frees the slot. It costs
+one flop per PID and reuses the per-PID slot check that the fetch already
+has.
+
+Retry queue. The invalidate marks the entries itself. At its S3
+(``maint_unpoison``, ``lost_mark_i`` of ``sb_retry_queue``) every entry of
+the S3 line, the pushes still in the queue's registers included, gets a
+bit (``lost_q``) from the compare that already gives ``lookup_hit_o``. A
+push from S5 in that cycle or the next is marked when its line is the
+invalidate's, and the replay in flight, or one granted in that cycle, takes
+the mark into ``flight_lost_q``, since its control word has already left.
+That register goes to S3 as ``replay_lost_o`` and makes the replay's
+outcome ST_POISONED at step 2. The check comes after the owner check, so an
+owner entry of a line whose lock is still held is applied to the locked
+copy, which is current.
+
+With the invalidate's S3 in cycle ``i``:
+
+================  ============================================================
+Request           Mark
+================  ============================================================
+queued            ``lost_q`` at the edge after ``i``, also on the slot that a
+                  pending push shifts into
+pushed from S5    with its control word, when pushed in ``i`` or ``i+1``
+replay            in ``flight_lost_q`` when in flight in ``i`` or granted in
+                  ``i``; a later replay takes ``lost_q`` of its slot there
+granted later     none, since it is placed after the invalidate
+================  ============================================================
+
+We mark at the invalidate and not at the B. Until the invalidate the slot
+is poisoned and every replay finds it at S3, so only the entries still
+waiting at the invalidate need the mark. The queue compares every slot with
+the S3 line in that cycle anyway, so the mark adds a flop and a gate per
+slot and one line compare for the S5 push of the next cycle. At most one
+invalidate reaches S3 per cycle, while a failed B and a double-bit victim
+can poison two slots in one cycle, and a mark at the B would have needed
+compares of its own over every slot and the same tracking of pushes and of
+the replay in flight. Holding the invalidate "again" while the queue holds
+an entry of its line would deadlock: the queue head can wait for a
+write-back slot that only such an invalidate frees. The parked misses use
+the level check instead of a CAM lookup at the invalidate, because a
+hidden head is not in the CAM.
 
 Locks
 -----
@@ -1353,7 +1422,8 @@ MSHR and the write-back buffer
    wb_line_i[s] == line)``, and fails its chain with the poisoned status when
    ``wb_poisoned_i[s] && wb_line_i[s] == line``. The check is a level each
    cycle, so a B that arrives between S1 and S3 of the request is never
-   missed.
+   missed. A parked head records its slot too, and a head that has seen its
+   slot poisoned stays marked after the slot is freed (hazard rule g).
 
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
@@ -1428,7 +1498,9 @@ Retry queue
    ``replay_data_o`` / ``replay_mask_o``), ``resolve_valid_i`` /
    ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
    entry stays at the head), ``resolve_wb_i`` (sent back for want of a
-   write-back slot), ``free_o``. The resolve, the bind and a push from S5
+   write-back slot), ``lost_mark_i`` (an invalidate at S3 frees a poisoned
+   slot of the S3 line) and ``replay_lost_o`` (the replay in flight is to be
+   answered ST_POISONED, hazard rule g), ``free_o``. The resolve, the bind and a push from S5
    are registered and take effect one cycle later, and an S3 push two
    cycles later. ``free_o`` is a register that already counts every slot
    taken but sees an entry leave a cycle late. One replay is in flight at a time, and the next is offered
@@ -1646,8 +1718,17 @@ clean                                     dropped                               
 not cached                                nothing                                nothing
 ========================================  =====================================  ======================
 
-Every write-back needs a free slot, and without one the answer is again. An
-invalidate or flush that empties a way wakes its set, like an unlock.
+Every write-back needs a free slot. Without one the answer is again while
+some slot is busy, because that slot will free or be poisoned. When every
+slot is poisoned (``wb_stuck_i``, the AND of the buffer's ``wb_poisoned_o``)
+no slot frees before a driver invalidate, which would queue behind the
+command, so the line fails instead (``maint_fail_o`` of ``sb_s3_resolve``).
+It keeps its state and data, and a hidden mark left by the invalidate's
+first pass is cleared, with a wake of the set, so that the requests waiting
+for it find an ordinary line. The failure reaches the engine on
+``maint_wb_err_o`` of the cache at S3, where it counts like a failed B of
+the command. An invalidate or flush that empties a way wakes its set, like
+an unlock.
 
 Way marks
 ~~~~~~~~~
@@ -1702,9 +1783,10 @@ Completion
 
 The write-back buffer marks the slots that maintenance filled and reports
 whether any of them still awaits its B (``maint_wb_busy_o``) and a failed B on
-one (``maint_wb_err_o``). A command completes once its last line has been
-answered without again and no such slot is busy. The completion status is
-HOST_ERR if any of its B responses failed, and a command to a cache with a
+one (``maint_wb_err_o``, which also carries a line that failed for want of
+a slot). A command completes once its last line has been answered without
+again and no such slot is busy. The completion status is HOST_ERR if any of
+its B responses failed or any of its lines failed, and a command to a cache with a
 zero table size completes at once as NOT_CONFIGURED. Reset empties the
 queue and abandons the running command with everything else.
 

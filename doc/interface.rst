@@ -685,6 +685,10 @@ Request and an invalidate, write back all or flush  the command's place among re
 of its line                                         it runs is free (Maintenance)
 Invalidate of a dirty line whose write-back awaits  waits for that B, then writes the line back again
 B                                                   (Maintenance)
+Maintenance write-back with every write-back slot   line left cached and dirty, command completes
+poisoned                                            with host error (Maintenance)
+Request waiting in the retry queue or a wait queue  ST_POISONED at its replay or wake, also after the
+when its line's write-back fails                    driver's invalidate has freed the slot (Errors)
 Translation walk and a client write to its MPT or   each walk read sees the entry as of its own grant
 MTT entry                                           (Translation)
 Scrub and a request to the same set                 the scrub changes no entry, and ECC and scrubber
@@ -896,6 +900,12 @@ Note that the same holds with every PID of QPC chained behind one lock,
 which is the case F2 exists for. Without the separate lane the unlock would
 sit in the retry queue behind requests that wait for it.
 
+Maintenance commands run one at a time, so a line of a command must not
+wait for something that only a later command can give. A write-back slot
+is such a thing once every slot of the cache is poisoned, so a line that
+needs one then is left as it is instead of waiting (Maintenance), and the
+invalidates that free poisoned slots can always run.
+
 Way masks add four things to the argument. First, a miss whose mask has no
 evictable way parks only while a way of its mask is fill-pending or held,
 and those ways close or end their hold in finite time (the second point
@@ -956,12 +966,23 @@ ST_POISONED at ``t+5`` or at release. Only a driver invalidate of that index
 clears it. After that the line is fetched from the host again as it is,
 without the lost write.
 
+A request to the line that still waits when the B fails is answered
+ST_POISONED as well, whether it waits in the chain on that write-back, in
+the retry queue, or as a miss parked in its set's wait queue (with the
+requests chained behind it). This holds even
+when the driver's invalidate frees the slot before the request is replayed
+or woken, because the request is placed before the invalidate. Requests
+granted after the invalidate see the host copy. The same holds for a slot
+kept poisoned after a double-bit error in a dirty victim.
+
 A poisoned write-back slot is freed only by a driver invalidate of its index.
 Until then, once all write-back slots of a cache are poisoned, a miss whose
 victim is dirty waits in the retry queue or in its set's wait queue, and the
 requests behind it in the retry queue wait with it. Misses that need no
 write-back slot still complete. The invalidate is resolved ahead of those
-requests (see Maintenance), so the driver can always free the slots.
+requests (see Maintenance), so the driver can always free the slots. A
+maintenance command never waits for such a slot, since a line it cannot
+write back is left as it is (see Maintenance).
 
 Host port
 ---------
@@ -1211,6 +1232,26 @@ Force unlock           Releases the QPC lock on the line of a QP number (below).
 Completion status is OK, or host error when a write-back caused by the
 command failed. In that case the line is left poisoned as for any failed
 write-back, and a second invalidate drops it.
+
+A write-back needs a free write-back slot. While a slot of the cache is
+busy (its B is awaited) the command waits for one, since that slot will
+either free or be poisoned. Once every slot of the cache is poisoned, no
+slot frees before a driver invalidate, which would queue behind the command.
+So a line that the command would write back then is left as it is: still
+cached, dirty and with its data, and requests see it as if the command had
+not reached it. The line counts as a failed write-back, the command goes on
+with its other lines and completes with host error. This holds for
+invalidate, invalidate range, write back all and flush all. The line is not
+poisoned and nothing is recorded in the error record. To finish the job the
+driver invalidates the poisoned indexes and runs the command again.
+
+For example, SRQC (16 slots) holds 20 dirty lines and the host answers
+every write with SLVERR. A flush all of SRQC writes back 16 of them and
+drops them, and their failed B responses poison all 16 slots. It drops
+every clean line, leaves the other 4 dirty lines cached and completes with
+HOST_ERR. Requests to the 16 lines are answered ST_POISONED until the
+driver invalidates them, and requests to the 4 lines hit with their latest
+data.
 
 Invalidate meeting other requests
 

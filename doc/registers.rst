@@ -390,7 +390,10 @@ Bits     Field        Access  Reset    Meaning
 
 A command completes with HOST_ERR when a write-back it caused got SLVERR or
 DECERR on its B response. That write-back is also recorded as a write-back
-error in the error record like any other.
+error in the error record like any other. A command also completes with
+HOST_ERR when a line it had to write back found every write-back slot of
+the cache poisoned. That line is left as it was and nothing is recorded
+(Interface, Maintenance).
 
 MAINT_ERROR (0x210)
 
