@@ -971,3 +971,56 @@ async def test_flush_all_slots_poisoned(dut):
     await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0]),
                                                  last_index(cache, lines[-1])), limit=2000)
     await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_range_every_slot_poisoned(dut):
+    """An invalidate range whose first write-back takes and poisons the last free slot of CQC.
+
+    The two dirty lines after it find every slot poisoned, so they stay cached with their data, nothing of them
+    reaches the host and the range completes with HOST_ERR. Once the driver has freed the slots, the same range
+    writes them back.
+    """
+    env, maint, rng = await start(dut, "test_invalidate_range_every_slot_poisoned", 733, watchdog=6000)
+    env.core.set_fixed_latency(120)
+    cache, cfg = "cqc", CONFIGS["cqc"]
+
+    # Every slot but one poisoned by evictions whose write-backs fail
+    poisoned = [cfg.line_from(s, 0) for s in range(cfg.wb_slots - 1)]
+    for line in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+        write = env.write(cache, 0, line, random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000)
+        reads = [env.read(cache, 1, cfg.line_from(cfg.set_of_line(line), k)) for k in range(1, 5)]
+        await env.wait_done(reads, 3000)
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+
+    # Three dirty lines in consecutive sets, the first of which fails its write-back too
+    lines = [cfg.line_from(s, 1) for s in (60, 61, 62)]
+    writes = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache))
+              for n, line in enumerate(lines)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, lines[0]))
+    command = await maint.invalidate(cache, first_index(cache, lines[0]), last_index(cache, lines[-1]))
+    await run(env, maint, command, limit=3000, expected=ST_HOST_ERR)
+    assert [bool(w.error) for w in writebacks_of(env, cache, lines[0])] == [True]
+    assert not writebacks_of(env, cache, lines[1]) and not writebacks_of(env, cache, lines[2]), \
+        "a line was written back with every slot poisoned"
+
+    # The kept lines still hit with their latest data, the failed one is poisoned
+    kept = [env.read(cache, 2 + n, first_index(cache, line), expect_fixed=True) for n, line in enumerate(lines[1:])]
+    lost = env.read(cache, 4, first_index(cache, lines[0]), expect_fixed=True)
+    await env.wait_done(kept + [lost], 100)
+    assert [p.status for p in kept] == [ST_OK, ST_OK] and lost.status == ST_POISONED
+    assert all(len(fills_of(env, cache, line)) == 1 for line in lines[1:]), "a kept line was fetched again"
+
+    # The driver frees the slots and runs the range again
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[0]),
+                                                 last_index(cache, poisoned[-1])))
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0])))
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[1]),
+                                                 last_index(cache, lines[2])))
+    for line in lines[1:]:
+        assert [bool(w.error) for w in writebacks_of(env, cache, line)] == [False]
+        assert host_line(env, cache, line) == env.model[cache].lines[line].value
+    await env.final_check()
