@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from maint_driver import MaintDriver
 from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, set_way_masks
@@ -541,4 +542,70 @@ async def test_parked_write_after_failed_writeback_invalidate(dut):
     await env.wait_done([after], 1000, "a read after the invalidate")
     assert after.status == ST_OK
     await set_way_masks(env, func, {})
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_retried_read_meets_invalidate_at_every_offset(dut):
+    """The read of the case above is taken up again at a sweep of cycles around the driver's invalidate.
+
+    The one PID that the read waits for is freed earlier or later from one run to the next, so its replay
+    reaches S3 before the invalidate frees the slot, while it is in flight in the invalidate's S3 cycle, or
+    after. The read was granted before the B failed, so in every run it must be answered ST_POISONED.
+    """
+    env = await bring_up(dut, "test_retried_read_meets_invalidate_at_every_offset", seed=33, watchdog=3000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(33)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    engine = getattr(dut, f"u_{cache}").u_cache
+    pipe, retry = engine.u_tag_pipe, engine.u_retry_queue
+
+    # Replay in flight, from its grant to its S3, in the cycle the invalidate frees the slot
+    meets = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(pipe.wb_release_valid_o.value):
+                meets.append(int(retry.in_flight_q.value))
+
+    watcher = cocotb.start_soon(watch())
+    outcomes = []
+    for run_number, offset in enumerate(list(range(10)) + [20, 40]):
+        victim = cfg.line_from(run_number, 1)
+        index = victim << cfg.offset_bits
+        hold = await evict_with_held_b(env, rng, cache, victim)
+        chained = env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache))
+        await env.cycles(20)
+
+        # Every PID on a held fill, the last holder claimed behind them
+        others = [cfg.line_from(64 + n, 2 + run_number) for n in range(cfg.pids)]
+        hold_fills(env, cache, others)
+        holders = [env.read(cache, 2 + n % 3, line << cfg.offset_bits, not_before=env.cycle + n)
+                   for n, line in enumerate(others)]
+        await env.cycles(cfg.pids + 40)
+        retried = env.read(cache, 5, index)
+        await env.cycles(30)
+        assert retried.grant is not None and not retried.done
+
+        # The B fails, then one PID comes back near the invalidate's S3, counted from the cycle the driver starts
+    # to queue the invalidate
+        env.core.release(hold)
+        await env.wait_done([chained], 300, "the write waiting for the failed B")
+        before = len(meets)
+        release_fills(env, cache, others[:1], env.cycle + offset)
+        command = await maint.invalidate(cache, index)
+        assert await maint.wait(command, 500) == ST_OK
+        await env.wait_done([retried], 600, "the retried read")
+        outcomes.append((offset, retried.status, meets[before] if len(meets) > before else None))
+        release_fills(env, cache, others[1:], env.cycle + 2)
+        await env.wait_done(holders, 1000, "the held misses")
+
+    watcher.cancel()
+    wrong = [(offset, status) for offset, status, _ in outcomes if status != ST_POISONED]
+    assert not wrong, f"retried reads not answered ST_POISONED, as (PID offset, status): {wrong}; " \
+        f"(offset, status, replay in flight at the invalidate's S3) of every run: {outcomes}"
+    assert any(flight for _, _, flight in outcomes), \
+        f"no run had the replay in flight at the invalidate's S3: {outcomes}"
     await env.final_check()
