@@ -187,7 +187,9 @@ S3 outcome order
    to the retry queue.
 4. CAM match. A woken wait-queue head that matches its own entry proceeds as
    a miss (6). Anything else is a merge: it takes a PID and is appended to
-   the chain, or goes to the retry queue when no PID is free.
+   the chain, or goes to the retry queue when no PID is free. A match on a
+   head marked lost (hazard rule g) goes to the retry queue too, since that
+   chain ends ST_POISONED and the request came after the invalidate.
 5. Tag hit on a clean or dirty way: a hit. Reads are answered with the line,
    writes are merged at S4 and the way becomes dirty at S3. A read-lock hit
    locks the way. A match on a way locked by another client opens the chain
@@ -290,10 +292,33 @@ poisoned pick has not reached when the invalidate frees the slot. It costs
 one flop per PID and reuses the per-PID slot check that the fetch already
 has.
 
+The marked head stays in the CAM until it closes, and a parked one can wait
+long for its wake. A request that matches it after the invalidate
+(``lookup_lost_o`` of ``sb_mshr``, the CAM match against ``lost_q``) goes to
+the retry queue instead of joining, and replays once the chain has closed.
+Before the invalidate no request gets that far, since the poisoned slot
+answers it at step 2.
+
+A lost woken head takes a way and, for a dirty victim, a write-back slot,
+like any woken miss, so with every slot poisoned it waits for the driver to
+free one. We accept that rather than add a close without a way to the
+release engine and the install, because a line with a failed write-back is
+already a case for the driver, and the wait holds only the head's PID.
+
+The level check needs the slot to show SLOT_POISONED for at least one
+cycle. A dirty victim with a double-bit error is poisoned by the S5 check
+(``poison_now``), and an invalidate at S3 in that very cycle would free it
+before the state shows it, while a miss of the line that found the slot
+busy a cycle earlier waits on it. So an invalidate that finds its slot
+poisoned only by that check (``lookup_due_o`` of ``sb_wb_buffer``) is
+answered again.
+
 Retry queue. The invalidate marks the entries itself. At its S3
 (``maint_unpoison``, ``lost_mark_i`` of ``sb_retry_queue``) every entry of
 the S3 line, the pushes still in the queue's registers included, gets a
-bit (``lost_q``) from the compare that already gives ``lookup_hit_o``. A
+bit (``lost_q``) from the line compare that already gives
+``lookup_hit_o``, here without leaving out a replay at S4 or S5 that may
+still be sent back for a refetch (``flight_leave_i``). A
 push from S5 in that cycle or the next is marked when its line is the
 invalidate's, and the replay in flight, or one granted in that cycle, takes
 the mark into ``flight_lost_q``, since its control word has already left.
@@ -312,6 +337,8 @@ queued            ``lost_q`` at the edge after ``i``, also on the slot that a
 pushed from S5    with its control word, when pushed in ``i`` or ``i+1``
 replay            in ``flight_lost_q`` when in flight in ``i`` or granted in
                   ``i``; a later replay takes ``lost_q`` of its slot there
+refetch           ``lost_q`` of its slot when the replay is at S4 or S5 in
+                  ``i``, which its next replay reads if it is sent back
 granted later     none, since it is placed after the invalidate
 ================  ============================================================
 
@@ -1545,6 +1572,7 @@ Write-back buffer
    lookup at S3 ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
    ``lookup_poisoned_o``, read issued at S3 ``rd_valid_i`` / ``rd_slot_i``
    with the line at S4 on ``rd_data_o``, host side
+   ``lookup_due_o`` (the slot is poisoned by this cycle's S5 check only),
    ``aw_valid_o`` / ``aw_ready_i`` / ``aw_slot_o`` / ``aw_line_o``,
    ``w_valid_o`` / ``w_ready_i`` / ``w_data_o`` / ``w_last_o``,
    ``b_valid_i`` / ``b_slot_i`` / ``b_err_i``, and ``wb_busy_o``,
@@ -1729,6 +1757,20 @@ for it find an ordinary line. The failure reaches the engine on
 ``maint_wb_err_o`` of the cache at S3, where it counts like a failed B of
 the command. An invalidate or flush that empties a way wakes its set, like
 an unlock.
+
+With every slot poisoned the line also fails, with nothing changed, where
+the table says again for a wait that a slot may hold up:
+
+* an invalidate that finds a parked CAM head (``lookup_parked_o`` of the
+  MSHR), whose wake may need a slot for a dirty victim,
+* an invalidate or flush that finds a fill-pending way it has not hidden.
+  Without a CAM head that way is claimed, and the claim waits for a PID
+  behind a retry head that may wait for a slot. A flush cannot tell a
+  claimed way from a chain's, and an invalidate does not hide the chain
+  either, so that it leaves nothing to come back for.
+
+Locks, hidden chains and lock chains are still waited for, since their end
+needs no slot.
 
 Way marks
 ~~~~~~~~~

@@ -790,8 +790,11 @@ is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
 lock, so it can leave ahead of requests granted before it that wait there.
 Requests of other clients that were already waiting behind the lock when
 the write-back failed are answered ST_POISONED when the unlock releases
-them, because only the owner's requests may reach the cached copy of a
-poisoned line. The owner's own requests to the line are applied as usual.
+them while the slot is still poisoned, because only the owner's requests
+may reach the cached copy of a poisoned line. Once the driver's invalidate
+has freed the slot they are served with the unlock's line, which is
+current, since the invalidate leaves a locked line cached. The owner's own
+requests to the line are applied as usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
@@ -902,9 +905,14 @@ sit in the retry queue behind requests that wait for it.
 
 Maintenance commands run one at a time, so a line of a command must not
 wait for something that only a later command can give. A write-back slot
-is such a thing once every slot of the cache is poisoned, so a line that
-needs one then is left as it is instead of waiting (Maintenance), and the
-invalidates that free poisoned slots can always run.
+is such a thing once every slot of the cache is poisoned, and so is a miss
+that waits for a way or a PID, because a way may need a slot for its dirty
+victim and parked misses hold PIDs. Once every slot is poisoned, a line that
+would wait for a slot, for such a miss or for its fetch is left as it is
+instead (Maintenance). A line of a command then waits only for a B
+response, for a chain that the command met before every slot was poisoned,
+or for the end of a lock, which obligation 2 bounds. So the invalidates
+that free poisoned slots can always run.
 
 Way masks add four things to the argument. First, a miss whose mask has no
 evictable way parks only while a way of its mask is fill-pending or held,
@@ -972,8 +980,9 @@ the retry queue, or as a miss parked in its set's wait queue (with the
 requests chained behind it). This holds even
 when the driver's invalidate frees the slot before the request is replayed
 or woken, because the request is placed before the invalidate. Requests
-granted after the invalidate see the host copy. The same holds for a slot
-kept poisoned after a double-bit error in a dirty victim.
+granted after the invalidate completed see the host copy, and those granted
+while it runs may be answered either way. The same holds for a slot kept
+poisoned after a double-bit error in a dirty victim.
 
 A poisoned write-back slot is freed only by a driver invalidate of its index.
 Until then, once all write-back slots of a cache are poisoned, a miss whose
@@ -1235,15 +1244,27 @@ write-back, and a second invalidate drops it.
 
 A write-back needs a free write-back slot. While a slot of the cache is
 busy (its B is awaited) the command waits for one, since that slot will
-either free or be poisoned. Once every slot of the cache is poisoned, no
+either free or be poisoned. Misses of the clients take freed slots too, so
+no bound is given on that wait. Once every slot of the cache is poisoned, no
 slot frees before a driver invalidate, which would queue behind the command.
 So a line that the command would write back then is left as it is: still
 cached, dirty and with its data, and requests see it as if the command had
-not reached it. The line counts as a failed write-back, the command goes on
-with its other lines and completes with host error. This holds for
-invalidate, invalidate range, write back all and flush all. The line is not
-poisoned and nothing is recorded in the error record. To finish the job the
-driver invalidates the poisoned indexes and runs the command again.
+not reached it. Nor does the command wait for a line that is still being
+fetched when it reaches it, or whose miss waits for a way or a PID, since
+that wait may need a slot in turn. Such a line is left as it is as well.
+The command still waits for a lock to end. Each line left counts as a failed
+write-back, and the command goes on with its other lines and completes with
+host error. This holds for invalidate, invalidate range, write back all and
+flush all. A line left is neither poisoned nor recorded in the error record,
+and the command issues no write-back of it, so a dirty line that a failed
+command reached was left exactly when no write-back of it was issued while
+the command ran.
+
+To finish the job the driver frees the poisoned slots and runs the command
+again. The error record names only the first failed write-back, so the
+driver can free them all with an invalidate range over the whole table. That
+range also writes back the dirty lines it reaches once a slot is free, so
+the host must accept writes again first.
 
 For example, SRQC (16 slots) holds 20 dirty lines and the host answers
 every write with SLVERR. A flush all of SRQC writes back 16 of them and
