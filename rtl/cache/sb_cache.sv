@@ -319,6 +319,7 @@ module sb_cache
   logic                                            mshr_hit;
   logic      [      PidWidth-1:0]                  mshr_pid;
   logic                                            mshr_parked;
+  logic                                            mshr_lost;
   logic                                            s3_cmd_valid;
   mshr_cmd_e                                       s3_cmd;
   logic      [      PidWidth-1:0]                  s3_cmd_pid;
@@ -390,6 +391,7 @@ module sb_cache
   logic                                            retry_late_own;
   ctl_t                                            retry_late_ctl;
   logic                                            retry_flight_leave;
+  logic                                            retry_replay_lost;
   logic                                            retry_resolve_valid;
   logic                                            retry_resolve_keep;
   logic                                            retry_resolve_wb;
@@ -409,6 +411,7 @@ module sb_cache
   logic      [      SlotBits-1:0]                  wb_slot;
   logic                                            wb_poisoned;
   logic                                            wb_fresh;
+  logic                                            wb_poison_due;
   logic                                            wb_rd_valid;
   logic      [      SlotBits-1:0]                  wb_rd_slot;
   logic      [      LineBits-1:0]                  wb_rd_data;
@@ -431,6 +434,9 @@ module sb_cache
   logic                                            wb_alloc_keep;
   logic      [       WayBits-1:0]                  wb_alloc_way;
   logic                                            wb_release_valid;
+  logic                                            wb_stuck;
+  logic                                            wb_maint_err;
+  logic                                            maint_fail;
   logic      [      SlotBits-1:0]                  wb_release_slot;
   logic                                            mark_b_valid;
   logic      [   LineIdxBits-1:0]                  mark_b_line;
@@ -562,6 +568,8 @@ module sb_cache
       .s3_requester_o         (s3_requester),
       .mshr_hit_i             (mshr_hit),
       .mshr_pid_i             (mshr_pid),
+      .mshr_parked_i          (mshr_parked),
+      .mshr_lost_i            (mshr_lost),
       .cmd_valid_o            (s3_cmd_valid),
       .cmd_o                  (s3_cmd),
       .cmd_pid_o              (s3_cmd_pid),
@@ -629,6 +637,7 @@ module sb_cache
       .retry_late_own_o       (retry_late_own),
       .retry_late_ctl_o       (retry_late_ctl),
       .retry_flight_leave_o   (retry_flight_leave),
+      .retry_replay_lost_i    (retry_replay_lost),
       .pid_alloc_o            (s3_pid_alloc),
       .pid_i                  (pid_next),
       .pid_avail_i            (pid_avail),
@@ -642,6 +651,7 @@ module sb_cache
       .wb_hit_i               (wb_hit),
       .wb_slot_i              (wb_slot),
       .wb_poisoned_i          (wb_poisoned),
+      .wb_poison_due_i        (wb_poison_due),
       .wb_maint_i             (wb_maint),
       .wb_fresh_i             (wb_fresh),
       .wb_rd_valid_o          (wb_rd_valid),
@@ -703,7 +713,9 @@ module sb_cache
       .mark_b_way_i           (mark_b_way),
       .mark_b_err_i           (b_error),
       .hidden_hit_i           (mshr_hidden),
-      .hide_valid_o           (hide_valid)
+      .hide_valid_o           (hide_valid),
+      .wb_stuck_i             (wb_stuck),
+      .maint_fail_o           (maint_fail)
   );
 
   // The front end compares this with its own count of writes in flight, so
@@ -873,6 +885,7 @@ module sb_cache
       .lookup_slot_o    (wb_slot),
       .lookup_poisoned_o(wb_poisoned),
       .lookup_fresh_o   (wb_fresh),
+      .lookup_due_o     (wb_poison_due),
       .lookup_maint_o   (wb_maint),
       .rd_valid_i       (wb_rd_valid),
       .rd_slot_i        (wb_rd_slot),
@@ -901,8 +914,13 @@ module sb_cache
       .mark_b_line_o    (mark_b_line),
       .mark_b_way_o     (mark_b_way),
       .maint_busy_o     (maint_wb_busy_o),
-      .maint_err_o      (maint_wb_err_o)
+      .maint_err_o      (wb_maint_err)
   );
+
+  // A maintenance line that found every slot poisoned counts as a failed
+  // write-back of its command
+  assign wb_stuck       = &wb_poisoned_slots;
+  assign maint_wb_err_o = wb_maint_err || maint_fail;
 
   assign aw_slot_o = PidWidth'(wb_aw_slot);
 
@@ -1002,6 +1020,7 @@ module sb_cache
       .lookup_pid_o       (mshr_pid),
       .lookup_parked_o    (mshr_parked),
       .lookup_hidden_o    (mshr_hidden),
+      .lookup_lost_o      (mshr_lost),
       .hide_valid_i       (hide_valid),
       .hide_pid_i         (mshr_pid),
       .inst_hidden_o      (inst_hidden),
@@ -1124,6 +1143,8 @@ module sb_cache
       .resolve_valid_i(retry_resolve_valid),
       .resolve_keep_i (retry_resolve_keep),
       .resolve_wb_i   (retry_resolve_wb),
+      .lost_mark_i    (wb_release_valid),
+      .replay_lost_o  (retry_replay_lost),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),
       .room_i         (replay_room),

@@ -26,6 +26,8 @@ module sb_mshr
     output logic [   PidWidth-1:0] lookup_pid_o,
     output logic                   lookup_parked_o,
     output logic                   lookup_hidden_o,
+    // The head found has seen its write-back slot poisoned
+    output logic                   lookup_lost_o,
 
     // An invalidate hides a pending chain from the CAM, so later requests
     // to its line wait for it to close and are never appended to it
@@ -163,6 +165,7 @@ module sb_mshr
   status_e [NumPids-1:0]                  head_status;
   status_e [NumPids-1:0]                  rsp_status;
   logic    [NumPids-1:0]                  parked;
+  logic    [NumPids-1:0]                  lost;
 
   // Command decode
   logic                                   cmd_miss;
@@ -268,7 +271,8 @@ module sb_mshr
       .unlock_wr_poison_o (unlock_wr_poison),
       .ready_valid_o      (ready_valid),
       .ready_pid_o        (ready_pid),
-      .ready_pop_i        (ready_pop)
+      .ready_pop_i        (ready_pop),
+      .lost_o             (lost)
   );
 
   // Wait queue
@@ -326,7 +330,9 @@ module sb_mshr
       .lookup_pid_o      (lookup_pid_o),
       .lookup_parked_o   (lookup_parked_o),
       .lookup_hidden_o   (lookup_hidden_o),
+      .lookup_lost_o     (lookup_lost_o),
       .parked_i          (parked),
+      .lost_i            (lost),
       .hide_valid_i      (hide_valid_i),
       .hide_pid_i        (hide_pid_i),
       .cmd_new_head_i    (cmd_new_head),

@@ -71,7 +71,10 @@ module sb_mshr_fill
     output logic                unlock_wr_poison_o,
     output logic                ready_valid_o,
     output logic [PidWidth-1:0] ready_pid_o,
-    input  logic                ready_pop_i
+    input  logic                ready_pop_i,
+
+    // Heads that have seen their write-back slot poisoned
+    output logic [ NumPids-1:0] lost_o
 );
 
   localparam int unsigned PidIndexBits = $clog2(NumPids);
@@ -86,16 +89,22 @@ module sb_mshr_fill
 
   assign cmd_index = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
 
-  // Write-back level check
+  // Write-back level check. A head that has seen its slot poisoned stays
+  // poisoned (lost_q) after the driver's invalidate frees the slot, because
+  // it was granted before that invalidate. Parked heads keep their slot for
+  // this, though they fetch nothing until they are woken.
   logic [NumPids-1:0] wb_blocked;
+  logic [NumPids-1:0] wb_seen;
   logic [NumPids-1:0] wb_poison;
+  logic [NumPids-1:0] lost_q;
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
       wb_blocked[pid] = wb_wait_q[pid] && wb_busy_i[wb_slot_q[pid]]
           && wb_line_i[wb_slot_q[pid]] == line_i[pid];
-      wb_poison[pid] = wb_wait_q[pid] && wb_poisoned_i[wb_slot_q[pid]]
+      wb_seen[pid] = wb_wait_q[pid] && wb_poisoned_i[wb_slot_q[pid]]
           && wb_line_i[wb_slot_q[pid]] == line_i[pid];
+      wb_poison[pid] = wb_seen[pid] || lost_q[pid];
     end
   end
 
@@ -290,6 +299,7 @@ module sb_mshr_fill
       fetch_pend_q <= '0;
       fetched_q    <= '0;
       wb_wait_q    <= '0;
+      lost_q       <= '0;
       fill_resp_q  <= '0;
       beat_q       <= '0;
     end else begin
@@ -312,10 +322,13 @@ module sb_mshr_fill
       end
       if (poison_take) fetch_pend_q[pid_index(poison_pick[PidWidth-1:0], NumPids)] <= 1'b0;
 
+      lost_q <= lost_q | wb_seen;
+
       // Commands from S3
       if (cmd_new_entry_i) begin
         fetch_pend_q[cmd_index] <= cmd_miss_i;
-        wb_wait_q[cmd_index]    <= cmd_miss_i && cmd_wb_wait_i;
+        wb_wait_q[cmd_index]    <= cmd_new_head_i && cmd_wb_wait_i;
+        lost_q[cmd_index]       <= 1'b0;
         fill_resp_q[cmd_index]  <= AxiRespOkay;
         beat_q[cmd_index]       <= '0;
       end
@@ -334,6 +347,7 @@ module sb_mshr_fill
   assign fill_done_o        = fill_done;
   assign fill_failed_o      = fill_failed;
   assign poison_take_o      = poison_take;
+  assign lost_o             = lost_q;
   assign poison_pid_o       = poison_pick[PidWidth-1:0];
   assign unlock_wr_o        = unlock_wr;
   assign unlock_wr_pid_o    = unlock_wr_pid;
@@ -371,6 +385,9 @@ module sb_mshr_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_q |-> fetched_q[pid_index(
       fetch_pid_q, NumPids
   )]);
+  a_lost_not_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_valid_q |-> !lost_q[pid_index(fetch_pid_q, NumPids)]);
   a_beat_after_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rbeat_valid_i && fetch_valid_q |-> PidIndexBits'(pid_index(

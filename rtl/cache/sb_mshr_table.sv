@@ -23,7 +23,9 @@ module sb_mshr_table
     output logic [   PidWidth-1:0] lookup_pid_o,
     output logic                   lookup_parked_o,
     output logic                   lookup_hidden_o,
+    output logic                   lookup_lost_o,
     input  logic [    NumPids-1:0] parked_i,
+    input  logic [    NumPids-1:0] lost_i,
 
     // Invalidate that hides a pending chain
     input logic                hide_valid_i,
@@ -139,6 +141,7 @@ module sb_mshr_table
 
   assign lookup_hit_o    = |lookup_match;
   assign lookup_parked_o = |(lookup_match & parked_i);
+  assign lookup_lost_o   = |(lookup_match & lost_i);
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin

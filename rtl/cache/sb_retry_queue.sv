@@ -60,6 +60,11 @@ module sb_retry_queue
     input logic resolve_keep_i,
     input logic resolve_wb_i,
 
+    // An invalidate at S3 frees the poisoned write-back slot of the lookup
+    // line, and the replay in flight is to be answered ST_POISONED
+    input  logic lost_mark_i,
+    output logic replay_lost_o,
+
     // Resources the replay may need
     input logic                     pid_avail_i,
     input logic                     wb_free_i,
@@ -500,14 +505,59 @@ module sb_retry_queue
     if (flight_leave_i) leaving[flight_slot_q] = 1'b1;
   end
 
+  logic [Depth-1:0] line_live;
+
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      line_match[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] && !leaving[slot] &&
+      line_live[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
           ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i;
+      line_match[slot] = line_live[slot] && !leaving[slot];
     end
   end
 
   assign lookup_hit_o = |line_match;
+
+  // Entries that waited through a failed write-back. They were granted
+  // before the driver's invalidate, so the host copy is stale for them and
+  // they must answer ST_POISONED after it has freed the slot. The
+  // invalidate marks every entry of its line, a push from S5 in its cycle
+  // or the next, and the replay in flight, whose control word has already
+  // left the queue.
+  logic [      Depth-1:0] lost_q;
+  logic [      Depth-1:0] lost_set;
+  logic                   lost_late;
+  logic                   mark_q;
+  logic [LineIdxBits-1:0] mark_line_q;
+  logic                   flight_lost_q;
+  logic [  QueueBits-1:0] replay_slot;
+
+  assign lost_set    = lost_mark_i ? line_live : '0;
+  assign lost_late   = (lost_mark_i && late_line_s3)
+      || (mark_q && late_ctl_i.index[IndexWidth-1:OffsetBits] == mark_line_q);
+  assign replay_slot = side_sel_q ? side_slot_q : head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q        <= '0;
+      mark_q        <= 1'b0;
+      mark_line_q   <= '0;
+      flight_lost_q <= 1'b0;
+    end else begin
+      lost_q <= lost_q | lost_set;
+      if (stage_write) lost_q[stage_slot] <= 1'b0;
+      if (shift) lost_q[shift_slot] <= lost_q[push_slot_q] || lost_set[push_slot_q];
+      if (late_valid_i) lost_q[late_slot] <= lost_late;
+      mark_q      <= lost_mark_i;
+      mark_line_q <= lookup_line_i;
+      if (replay_valid_o && replay_ready_i) begin
+        flight_lost_q <= lost_q[replay_slot] || lost_set[replay_slot];
+      end else if (in_flight_q && lost_set[flight_slot_q]) begin
+        flight_lost_q <= 1'b1;
+      end
+    end
+  end
+
+  assign replay_lost_o = flight_lost_q;
 
   // Replay of a side entry, else of the head. An owner entry of a lock
   // already held never replays from the head, since it needs no PID.
@@ -663,6 +713,17 @@ module sb_retry_queue
   a_free_counts_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(free_o) + 32'(count_q) + 32'(late_q) + 32'(push2_q) + 32'(push_q) == Depth);
+  // A claim never waits on a write-back, so no invalidate marks it
+  a_lost_not_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lost_q & claimed_q & valid_q) == '0);
+  a_lost_mark_not_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_mark_i |-> !push_valid_i);
+  a_lost_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> ($past(lost_q & valid_q & ~gone) & ~lost_q) == '0);
+  a_lost_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o && replay_ready_i && lost_q[replay_slot] |=> replay_lost_o);
   a_wb_only_when_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
 `endif

@@ -25,10 +25,19 @@ module sb_s3_resolve
     // Structures compared at S3
     input  logic                       cam_hit_i,
     input  logic        [PidWidth-1:0] cam_pid_i,
+    // The CAM head is parked, or lost its write-back and waits to close
+    // after the invalidate that freed the slot
+    input  logic                       cam_parked_i,
+    input  logic                       cam_lost_i,
     input  logic                       retry_hit_i,
     input  logic                       wb_hit_i,
     input  logic                       wb_poisoned_i,
+    // The slot is poisoned by this cycle's S5 check only
+    input  logic                       wb_poison_due_i,
     input  logic                       wb_maint_i,
+    // A replay that waited in the retry queue while its line's write-back
+    // failed, and whose slot the driver's invalidate has freed since
+    input  logic                       lost_i,
     // Resources
     input  logic                       pid_avail_i,
     input  logic                       pid_above_reserve_i,
@@ -73,6 +82,9 @@ module sb_s3_resolve
     input  logic                       walk_i,
     input  logic                       hidden_hit_i,
     output logic                       maint_hide_o,
+    // Every write-back slot is poisoned, so none frees without the driver
+    input  logic                       wb_stuck_i,
+    output logic                       maint_fail_o,
     input  wb_mark_e    [    Ways-1:0] way_mark_i,
     output logic                       maint_o,
     output logic                       maint_again_o,
@@ -202,7 +214,7 @@ module sb_s3_resolve
       // first, so a new one joins them there
       hit_o   = ctl_i.replay || !lock_own_wait_i || is_unlock;
       retry_o = !hit_o;
-    end else if (((wb_hit_i && wb_poisoned_i) || |poisoned_match) && !ctl_i.wake) begin
+    end else if (((wb_hit_i && wb_poisoned_i) || |poisoned_match || lost_i) && !ctl_i.wake) begin
       // A line whose write-back failed answers every later request at once,
       // even while its chain is walked or older requests wait in the retry
       // queue, since all of them end ST_POISONED
@@ -212,8 +224,10 @@ module sb_s3_resolve
       retry_o = !is_prefetch;
       drop_o  = is_prefetch;
     end else if (cam_hit_i && !own_entry) begin
-      merge_o = !is_prefetch && pid_ok;
-      retry_o = !is_prefetch && !pid_ok;
+      // A lost head ends ST_POISONED, and a request that gets this far came
+      // after the invalidate that freed its slot, so it waits for a new chain
+      merge_o = !is_prefetch && pid_ok && !cam_lost_i;
+      retry_o = !is_prefetch && (!pid_ok || cam_lost_i);
       drop_o  = is_prefetch;
     end else if (ctl_i.wake) begin
       miss_o = victim_valid && !victim_wait;
@@ -266,6 +280,8 @@ module sb_s3_resolve
   wb_mark_e    maint_mark;
   logic        maint_live;
   logic        maint_wb_need;
+  logic        maint_fail;
+  logic        maint_slot_wait;
 
   assign maint_state = way_state_i[hit_way_o];
   assign maint_mark  = way_mark_i[hit_way_o];
@@ -274,6 +290,8 @@ module sb_s3_resolve
   always_comb begin
     maint_again_o      = 1'b0;
     maint_wb_need      = 1'b0;
+    maint_fail         = 1'b0;
+    maint_slot_wait    = 1'b0;
     maint_inv_o        = 1'b0;
     maint_clean_o      = 1'b0;
     maint_unpoison_o   = 1'b0;
@@ -282,7 +300,11 @@ module sb_s3_resolve
     maint_hide_o       = 1'b0;
     case (ctl_i.op)
       OP_INVALIDATE: begin
-        if (wb_hit_i && wb_poisoned_i) begin
+        if (wb_hit_i && wb_poisoned_i && wb_poison_due_i) begin
+          // A head that waits on the slot learns of the failure only once the
+          // slot shows poisoned, so it is not freed in this cycle
+          maint_again_o = 1'b1;
+        end else if (wb_hit_i && wb_poisoned_i) begin
           // The failed write-back's slot goes first, with any copy still
           // cached, so the requests it blocks can resume
           maint_unpoison_o   = 1'b1;
@@ -300,14 +322,17 @@ module sb_s3_resolve
           // A fill-pending chain is hidden from later requests and closes
           // into a hidden way. Parked misses are waited for, and so is a lock
           // chain until its unlock has left S3 and names the chain's PID.
-          maint_hide_o  = maint_live && maint_state == LINE_PENDING;
-          maint_again_o = 1'b1;
+          maint_hide_o    = maint_live && maint_state == LINE_PENDING;
+          maint_again_o   = 1'b1;
+          maint_slot_wait = maint_hide_o || cam_parked_i;
         end else if (hidden_hit_i) begin
           maint_again_o = 1'b1;
         end else if (!maint_live) begin
           maint_again_o = 1'b0;
         end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark != MARK_NONE) begin
-          maint_again_o = 1'b1;
+          // A pending way with no CAM head is a claim's
+          maint_again_o   = 1'b1;
+          maint_slot_wait = maint_state == LINE_PENDING;
         end else begin
           maint_wb_need = (maint_state == LINE_DIRTY);
           maint_inv_o   = 1'b1;
@@ -333,7 +358,8 @@ module sb_s3_resolve
         if (!maint_live) begin
           maint_mark_clear_o = (maint_mark == MARK_LOST);
         end else if (maint_state inside {LINE_LOCKED, LINE_PENDING} || maint_mark == MARK_FLIGHT) begin
-          maint_again_o = 1'b1;
+          maint_again_o   = 1'b1;
+          maint_slot_wait = maint_state == LINE_PENDING;
         end else begin
           maint_wb_need      = (maint_state == LINE_DIRTY) && maint_mark != MARK_LOST;
           maint_inv_o        = 1'b1;
@@ -341,16 +367,30 @@ module sb_s3_resolve
         end
       end
     endcase
-    // A write-back needs a free slot, or the line comes back later
+    // A write-back needs a free slot, or the line comes back later. With
+    // every slot poisoned none frees before a driver invalidate, which would
+    // queue behind this command, so the line fails and stays as it is. Only
+    // a hidden mark from the invalidate's first pass is cleared, so that the
+    // requests that wait for the line can reach it.
     if (maint_wb_need && !wb_free_i) begin
-      maint_again_o      = 1'b1;
+      maint_again_o      = !wb_stuck_i;
+      maint_fail         = wb_stuck_i;
       maint_inv_o        = 1'b0;
       maint_clean_o      = 1'b0;
       maint_mark_set_o   = 1'b0;
-      maint_mark_clear_o = 1'b0;
+      maint_mark_clear_o = wb_stuck_i && maint_mark == MARK_HIDDEN;
+    end
+    // A parked miss may need a slot for its victim, and a claim a PID that
+    // such misses hold, and a flush cannot tell a claimed way from a fill.
+    // With every slot poisoned none of them ends while this command runs.
+    if (maint_slot_wait && wb_stuck_i) begin
+      maint_again_o = 1'b0;
+      maint_hide_o  = 1'b0;
+      maint_fail    = 1'b1;
     end
     if (!maint_o) begin
       maint_again_o      = 1'b0;
+      maint_fail         = 1'b0;
       maint_inv_o        = 1'b0;
       maint_clean_o      = 1'b0;
       maint_unpoison_o   = 1'b0;
@@ -360,7 +400,8 @@ module sb_s3_resolve
     end
   end
 
-  assign maint_wb_o = maint_o && maint_wb_need && wb_free_i;
+  assign maint_wb_o   = maint_o && maint_wb_need && wb_free_i;
+  assign maint_fail_o = maint_fail;
 
   // Outcome checks
 `ifndef SYNTHESIS
@@ -450,6 +491,18 @@ module sb_s3_resolve
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_again_o |-> !maint_wb_o && !maint_inv_o && !maint_clean_o && !maint_unpoison_o
       && !maint_mark_set_o);
+  a_maint_fail_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_fail_o |-> !maint_again_o && !maint_wb_o && !maint_inv_o && !maint_clean_o
+      && !maint_unpoison_o && !maint_mark_set_o && !maint_hide_o);
+  a_maint_fail_when_stuck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_fail_o |-> wb_stuck_i && maint_o && ctl_i.op inside {OP_INVALIDATE, OP_WRITEBACK, OP_FLUSH});
+  a_lost_is_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && lost_i |-> ctl_i.replay && !ctl_i.wake);
+  a_lost_answered_poisoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && lost_i && !ctl_i.early_valid && !is_maint && !lock_err && !lock_owner |-> poisoned_o);
   a_maint_wb_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_wb_o |-> maint_live && maint_mark inside {MARK_NONE, MARK_HIDDEN}

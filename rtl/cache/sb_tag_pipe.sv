@@ -104,6 +104,8 @@ module sb_tag_pipe
     // Outstanding manager
     input  logic                        mshr_hit_i,
     input  logic      [   PidWidth-1:0] mshr_pid_i,
+    input  logic                        mshr_parked_i,
+    input  logic                        mshr_lost_i,
     output logic                        cmd_valid_o,
     output mshr_cmd_e                   cmd_o,
     output logic      [   PidWidth-1:0] cmd_pid_o,
@@ -186,6 +188,8 @@ module sb_tag_pipe
     output logic                 retry_late_own_o,
     output ctl_t                 retry_late_ctl_o,
     output logic                 retry_flight_leave_o,
+    // The replay in flight waited through a failed write-back of its line
+    input  logic                 retry_replay_lost_i,
 
     // PID pool
     output logic                pid_alloc_o,
@@ -204,6 +208,7 @@ module sb_tag_pipe
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
+    input  logic                   wb_poison_due_i,
     input  logic                   wb_maint_i,
     output logic                   wb_rd_valid_o,
     output logic [   SlotBits-1:0] wb_rd_slot_o,
@@ -235,6 +240,10 @@ module sb_tag_pipe
     input  logic                   mark_b_err_i,
     input  logic                   hidden_hit_i,
     output logic                   hide_valid_o,
+    // Every write-back slot is poisoned, and a maintenance line that needed
+    // one failed at S3
+    input  logic                   wb_stuck_i,
+    output logic                   maint_fail_o,
 
     // ECC flags of the tag word at S2 and of the bank line at S4, the latter
     // used only from S5 registers
@@ -680,10 +689,14 @@ module sb_tag_pipe
       .way_state_i        (s3_state),
       .cam_hit_i          (mshr_hit_i),
       .cam_pid_i          (mshr_pid_i),
+      .cam_parked_i       (mshr_parked_i),
+      .cam_lost_i         (mshr_lost_i),
       .retry_hit_i        (retry_hit_i),
       .wb_hit_i           (wb_hit_i),
       .wb_poisoned_i      (wb_poisoned_i),
+      .wb_poison_due_i    (wb_poison_due_i),
       .wb_maint_i         (wb_maint_i),
+      .lost_i             (s3_ctl_q.replay && !s3_ctl_q.wake && retry_replay_lost_i),
       .pid_avail_i        (pid_avail_i),
       .pid_above_reserve_i(pid_above_reserve_i),
       .mask_victim_valid_i(repl_victim_valid_i),
@@ -714,6 +727,8 @@ module sb_tag_pipe
       .walk_i             (s3_walk_q),
       .hidden_hit_i       (hidden_hit_i),
       .maint_hide_o       (hide_valid_o),
+      .wb_stuck_i         (wb_stuck_i),
+      .maint_fail_o       (maint_fail_o),
       .way_mark_i         (s3_mark),
       .maint_o            (out_maint),
       .maint_again_o      (out_maint_again),
@@ -958,8 +973,10 @@ module sb_tag_pipe
   assign lock_clear_o = (out_hit && s3_ctl_q.op == OP_WRITE_UNLOCK)
       || (out_poisoned && s3_ctl_q.op == OP_READ_LOCK && lock_record_i);
   // An invalidate that empties a way wakes its set like an unlock, since
-  // the way may have been out of the victims' reach
-  assign unlock_wake_valid_o = (s3_unlock_hit && !mshr_hit_i) || out_maint_inv;
+  // the way may have been out of the victims' reach. So does a failed one
+  // that gives a hidden way back.
+  assign unlock_wake_valid_o = (s3_unlock_hit && !mshr_hit_i) || out_maint_inv
+      || (maint_fail_o && out_maint_mark_clear);
 
   // S3: outstanding manager
   logic [PidWidth-1:0] s3_pid;

@@ -34,6 +34,9 @@ module sb_wb_buffer #(
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
     output logic                                             lookup_fresh_o,
+    // The slot found is poisoned by this cycle's S5 check and not yet in
+    // its state
+    output logic                                             lookup_due_o,
     output logic                                             lookup_maint_o,
     // Read at S3, line at S4
     input  logic                                             rd_valid_i,
@@ -120,6 +123,7 @@ module sb_wb_buffer #(
   assign lookup_hit_o = |lookup_match;
   assign lookup_poisoned_o = lookup_hit_o && (state_q[lookup_slot_o] == SLOT_POISONED
       || (poison_now && lookup_slot_o == poison_slot_q));
+  assign lookup_due_o = lookup_hit_o && poison_now && lookup_slot_o == poison_slot_q;
 
   // Slot states
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -17,6 +17,7 @@ module sb_pnr_mtt_mshr
     output logic [   PidWidth-1:0] lookup_pid_o,
     output logic                   lookup_parked_o,
     output logic                   lookup_hidden_o,
+    output logic                   lookup_lost_o,
     input  logic                hide_valid_i,
     input  logic [PidWidth-1:0] hide_pid_i,
     output logic                inst_hidden_o,

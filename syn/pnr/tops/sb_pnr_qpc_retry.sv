@@ -37,6 +37,8 @@ module sb_pnr_qpc_retry
     input logic resolve_valid_i,
     input logic resolve_keep_i,
     input logic resolve_wb_i,
+    input  logic lost_mark_i,
+    output logic replay_lost_o,
     input logic                     pid_avail_i,
     input logic                     wb_free_i,
     input logic [NumRequesters-1:0] room_i,

@@ -73,6 +73,8 @@ module sb_pnr_qpc_tag
     // Outstanding manager
     input  logic                        mshr_hit_i,
     input  logic      [   PidWidth-1:0] mshr_pid_i,
+    input  logic                        mshr_parked_i,
+    input  logic                        mshr_lost_i,
     output logic                        cmd_valid_o,
     output mshr_cmd_e                   cmd_o,
     output logic      [   PidWidth-1:0] cmd_pid_o,
@@ -150,6 +152,8 @@ module sb_pnr_qpc_tag
     output logic                 retry_late_own_o,
     output ctl_t                 retry_late_ctl_o,
     output logic                 retry_flight_leave_o,
+    // The replay in flight waited through a failed write-back of its line
+    input  logic                 retry_replay_lost_i,
 
     // PID pool
     output logic                pid_alloc_o,
@@ -168,6 +172,7 @@ module sb_pnr_qpc_tag
     input  logic                   wb_hit_i,
     input  logic [   SlotBits-1:0] wb_slot_i,
     input  logic                   wb_poisoned_i,
+    input  logic                   wb_poison_due_i,
     input  logic                   wb_maint_i,
     output logic                   wb_rd_valid_o,
     output logic [   SlotBits-1:0] wb_rd_slot_o,
@@ -197,6 +202,10 @@ module sb_pnr_qpc_tag
     input  logic                   mark_b_err_i,
     input  logic                   hidden_hit_i,
     output logic                   hide_valid_o,
+    // Every write-back slot is poisoned, and a maintenance line that needed
+    // one failed at S3
+    input  logic                   wb_stuck_i,
+    output logic                   maint_fail_o,
 
     // Scrub slot
     input  logic [            15:0] scrub_interval_i,

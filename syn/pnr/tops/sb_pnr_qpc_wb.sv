@@ -21,6 +21,7 @@ module sb_pnr_qpc_wb #(
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
     output logic                                             lookup_fresh_o,
+    output logic                                             lookup_due_o,
     output logic                                             lookup_maint_o,
     input  logic                                             rd_valid_i,
     input  logic [            SlotBits-1:0]                  rd_slot_i,
