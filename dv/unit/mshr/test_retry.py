@@ -38,7 +38,7 @@ class RetryEnv:
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
                      "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
                      "push_own_i", "lock_held_i", "own_clear_i", "s5_data_i", "s5_mask_i", "late_stage_i",
-                     "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i"):
+                     "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i", "lost_mark_i"):
             getattr(dut, name).value = 0
         # Every client has room, so the head never waits for its own and no entry passes it
         dut.room_i.value = (1 << 9) - 1
@@ -309,3 +309,99 @@ async def test_retry_owner_entries(dut):
     assert len(order) == 2, f"{len(order)} replays after the owner entry left, expected the head and one more"
     assert replayed(order[0], head) and replayed(order[1], plain), "the head and the plain entry out of order"
     assert seen["free_o"] == DEPTH, f"{seen['free_o']} slots free after the queue emptied"
+
+
+@cocotb.test()
+async def test_retry_lost_marks(dut):
+    """An invalidate that frees a poisoned slot marks the entries of its line, a push from S5 beside it and the
+    replay in flight, and each marked entry carries the mark to the S3 of every later replay."""
+    env = RetryEnv(dut, seed=15)
+    await env.start()
+    rng = env.rng
+    offset = env.cfg["offset_bits"]
+    marked, other, late_line = 0x51, 0x52, 0x53
+
+    def entry(requester, line):
+        return dict(ctl=pack_ctl(op=0, requester=requester, tag=rng.getrandbits(8), index=line << offset),
+                    data=rng.getrandbits(env.line_bytes * 8), mask=rng.getrandbits(env.line_bytes), line=line)
+
+    async def step(**inputs):
+        await FallingEdge(dut.clk_i)
+        for name in PULSES + ("lost_mark_i",):
+            getattr(dut, name).value = inputs.pop(name, 0)
+        for name, level in inputs.items():
+            getattr(dut, name).value = level
+        await ReadOnly()
+        seen = {name: value(getattr(dut, name)) for name in ("replay_valid_o", "replay_lost_o")}
+        if seen["replay_valid_o"]:
+            seen["line"] = unpack_ctl(value(dut.replay_ctl_o))["index"] >> offset
+        await RisingEdge(dut.clk_i)
+        return seen
+
+    async def push(pushed):
+        await step(stage_valid_i=1, push_valid_i=1, push_ctl_i=pushed["ctl"], lookup_line_i=pushed["line"])
+        await step()
+        await step(s5_data_i=pushed["data"], s5_mask_i=pushed["mask"])
+
+    async def replays(count, keep=()):
+        """Replay count entries, each resolved at its S3, and return (line, mark at S3) of each in order."""
+        seen_replays = []
+        resolve_at = None
+        for number in range(12 * count):
+            resolving = number == resolve_at
+            keeping = resolving and len(seen_replays) - 1 in keep
+            seen = await step(replay_ready_i=1, resolve_valid_i=int(resolving), resolve_keep_i=int(keeping))
+            if resolving:
+                seen_replays[-1] = (seen_replays[-1], seen["replay_lost_o"])
+                if len(seen_replays) == count:
+                    return seen_replays
+            if seen["replay_valid_o"] and resolve_at is not None and number < resolve_at:
+                raise AssertionError("a second replay offered while one is in flight")
+            if seen["replay_valid_o"] and (resolve_at is None or number > resolve_at):
+                seen_replays.append(seen["line"])
+                resolve_at = number + 3
+        raise AssertionError(f"only {len(seen_replays)} of {count} replays came: {seen_replays}")
+
+    dut.pid_avail_i.value = 0
+    dut.wb_free_i.value = 1
+    dut.lock_held_i.value = 0
+
+    # Two entries of the marked line around one of another line, then the mark with a push from S5 of a third
+    # line in the next cycle: the mark reaches it through the registered line only if the lines agree
+    for line in (marked, other, marked):
+        await push(entry(1, line))
+    await step(lost_mark_i=1, lookup_line_i=marked)
+    late = entry(2, late_line)
+    await step(late_valid_i=1, late_stage_i=1, late_ctl_i=late["ctl"], s5_data_i=late["data"],
+               s5_mask_i=late["mask"], lookup_line_i=late_line)
+    await step(lost_mark_i=1, lookup_line_i=late_line)
+    late2 = entry(3, late_line)
+    await step(late_valid_i=1, late_stage_i=1, late_ctl_i=late2["ctl"], s5_data_i=late2["data"],
+               s5_mask_i=late2["mask"], lookup_line_i=other)
+    for _ in range(3):
+        await step()
+
+    # The first replay of the marked line is sent back and keeps its mark
+    dut.pid_avail_i.value = 1
+    order = await replays(6, keep={0})
+    assert [line for line, _ in order] == [marked, marked, other, marked, late_line, late_line], \
+        f"replay order {order}"
+    assert [lost for _, lost in order] == [1, 1, 0, 1, 1, 1], f"marks at S3 {order}"
+
+    # A mark while a replay of the line is in flight reaches that replay at its S3
+    dut.pid_avail_i.value = 0
+    await push(entry(4, other))
+    dut.pid_avail_i.value = 1
+    granted = seen_lost = None
+    for number in range(20):
+        marking = granted is not None and number == granted + 1
+        resolving = granted is not None and number == granted + 3
+        seen = await step(replay_ready_i=int(granted is None), lost_mark_i=int(marking), lookup_line_i=other,
+                          resolve_valid_i=int(resolving))
+        if resolving:
+            seen_lost = seen["replay_lost_o"]
+            break
+        if granted is None and seen["replay_valid_o"]:
+            granted = number
+    assert granted is not None, "the entry was not offered"
+    assert seen_lost == 1, "the replay in flight did not carry the mark to its S3"
