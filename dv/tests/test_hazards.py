@@ -609,3 +609,47 @@ async def test_retried_read_meets_invalidate_at_every_offset(dut):
     assert any(flight for _, _, flight in outcomes), \
         f"no run had the replay in flight at the invalidate's S3: {outcomes}"
     await env.final_check()
+
+
+@cocotb.test()
+async def test_read_after_invalidate_beside_lost_parked_write(dut):
+    """The parked write of the case above, with a read of the line granted after the invalidate completed and
+    before the write is woken.
+
+    The write must still be answered ST_POISONED. The read comes after the invalidate, so it must not join the
+    write's chain and must get the host copy.
+    """
+    env = await bring_up(dut, "test_read_after_invalidate_beside_lost_parked_write", seed=34, watchdog=2000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(34)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    func, set_index = 7, 14
+    victim = cfg.line_from(set_index, 1)
+    index = victim << cfg.offset_bits
+    await set_way_masks(env, func, {cache: 0x1})
+
+    hold = await evict_with_held_b(env, rng, cache, victim)
+    pending_line = cfg.line_from(set_index, 6)
+    hold_fills(env, cache, [pending_line])
+    fill = env.read(cache, 0, pending_line << cfg.offset_bits, func=func)
+    await env.cycles(20)
+    parked = env.write(cache, 5, index, random_entry(rng, cache), full_mask(cache), func=func)
+    await env.cycles(30)
+    assert parked.grant is not None and not parked.done
+
+    env.core.release(hold)
+    await env.wait_for(lambda: any(w.error for w in env.writeback_log if w.cache == cache and w.line == victim),
+                       300, "the failed B")
+    command = await maint.invalidate(cache, index)
+    assert await maint.wait(command, 500) == ST_OK
+    after = env.read(cache, 4, index)
+    await env.cycles(40)
+    assert not after.done, f"the read after the invalidate was answered {after.status} while the write was parked"
+    release_fills(env, cache, [pending_line], env.cycle + 5)
+
+    await env.wait_done([parked, after, fill], 1000, "the parked write and the read after the invalidate")
+    assert parked.status == ST_POISONED, f"the parked write answered {parked.status}"
+    assert after.status == ST_OK, f"the read after the invalidate answered {after.status}"
+    await set_way_masks(env, func, {})
+    await env.final_check()

@@ -1024,3 +1024,96 @@ async def test_invalidate_range_every_slot_poisoned(dut):
         assert [bool(w.error) for w in writebacks_of(env, cache, line)] == [False]
         assert host_line(env, cache, line) == env.model[cache].lines[line].value
     await env.final_check()
+
+
+def hold_fills(env, cache, lines):
+    for line in lines:
+        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
+
+
+def release_fills(env, cache, lines, ready):
+    matches = [env.line_matcher(cache, line) for line in lines]
+    for queue in env.core.read_queues.values():
+        for read in queue:
+            if any(match(read) for match in matches):
+                read.ready_at = min(read.ready_at, ready)
+
+
+@cocotb.test()
+async def test_invalidate_range_parked_miss_every_slot_poisoned(dut):
+    """An invalidate range meets a parked miss that waits for a write-back slot, and the last free slot is
+    poisoned while the range runs.
+
+    SRQC: 15 slots poisoned by a flush, the 16th busy with an eviction whose B is held. A read of line L parks
+    on a set of four fill-pending writes, and once they install dirty it waits for a slot for its victim. The
+    range from the evicted line to L meets dirty lines and L's parked miss. When the held B fails every slot is
+    poisoned, so the range must leave those lines and complete with HOST_ERR, and once the driver has freed the
+    slots the parked read is answered.
+    """
+    env, maint, rng = await start(dut, "test_invalidate_range_parked_miss_every_slot_poisoned", 734,
+                                  watchdog=4000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Fifteen slots poisoned by a flush whose write-backs all fail
+    flushed = [cfg.line_from(s, 1) for s in range(cfg.wb_slots - 1)]
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(flushed)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    failing = env.core.inject("write", AXI_SLVERR, lambda burst: burst.axi_id >> 7 == cfg.ctx, count=1 << 20)
+    await run(env, maint, await maint.flush_all(cache), limit=2000, expected=ST_HOST_ERR)
+    failing.count = 0
+
+    # A read of L parks on four fill-pending writes of its set
+    parked_set, dirty_set, evicted_set = 40, 42, 41
+    pending = [cfg.line_from(parked_set, tag) for tag in range(1, 5)]
+    hold_fills(env, cache, pending)
+    fills = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache),
+                       not_before=env.cycle + n) for n, line in enumerate(pending)]
+    await env.cycles(20)
+    target = cfg.line_from(parked_set, 5)
+    parked = env.read(cache, 5, first_index(cache, target))
+    await env.cycles(20)
+    wait_queue = getattr(dut, f"u_{cache}").u_cache.u_mshr.u_wait
+    assert parked.grant is not None and not parked.done and int(wait_queue.parked_o.value) != 0, \
+        "the read of L did not park"
+
+    # The last free slot takes an eviction whose B is held and will fail
+    evicted = cfg.line_from(evicted_set, 1)
+    match = env.line_matcher(cache, evicted)
+    env.core.inject("write", AXI_SLVERR, match)
+    hold = env.core.hold_writes(match)
+    write = env.write(cache, 0, first_index(cache, evicted), random_entry(rng, cache), full_mask(cache))
+    await env.wait_done([write], 1000)
+    for tag in range(2, 6):
+        read = env.read(cache, 1, first_index(cache, cfg.line_from(evicted_set, tag)))
+        await env.wait_done([read], 1000, "a miss that fills the set")
+    await env.wait_for(lambda: any(match(w) for w in env.core.writes), 200, "the eviction's write-back")
+
+    # The pending writes install dirty, and L's woken miss finds only dirty victims and no free slot
+    dirty = cfg.line_from(dirty_set, 1)
+    write = env.write(cache, 2, first_index(cache, dirty), random_entry(rng, cache), full_mask(cache))
+    release_fills(env, cache, pending, env.cycle + 2)
+    await env.wait_done(fills + [write], 1000, "the pending writes")
+    await env.cycles(100)
+    assert not parked.done, "the parked read was answered with no free slot for its victim"
+
+    # The range waits while the eviction's slot is busy, and fails its lines once it is poisoned
+    command = await maint.invalidate(cache, first_index(cache, evicted), last_index(cache, target))
+    await env.cycles(200)
+    done, _ = await maint.completed(command)
+    assert not done, "the range completed while a slot was still busy"
+    env.core.release(hold)
+    await run(env, maint, command, limit=3000, expected=ST_HOST_ERR)
+    assert not writebacks_of(env, cache, dirty), "a line was written back with every slot poisoned"
+    kept = [env.read(cache, 3, first_index(cache, line), expect_fixed=True) for line in [dirty] + pending]
+    await env.wait_done(kept, 100)
+    assert all(p.status == ST_OK for p in kept), f"lines the range left answered {[p.status for p in kept]}"
+    assert not parked.done
+
+    # The driver frees the slots, and the parked read is answered
+    for line in flushed + [evicted]:
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, line)), limit=1000)
+    await env.wait_done([parked], 2000, "the parked read once slots are free")
+    assert parked.status == ST_OK
+    await env.final_check()
