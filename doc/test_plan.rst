@@ -298,6 +298,14 @@ test_hazards         test_all_writeback_slots_poisoned       every MPT write-bac
                                                              invalid ways and a parked miss all complete
 test_hazards         test_writes_drain_under_way0_hits       hits every cycle to way 0 of every MPT set, while writes and
                                                              two misses finish within 1,000 cycles
+test_hazards         test_retried_read_invalidate_sweep      an SRQC read waiting in the retry queue for a PID through
+                                                             its line's failed B, the PID freed 0 to 9, 20 and 40 cycles
+                                                             after the driver starts the invalidate: ST_POISONED every
+                                                             time, one replay in flight at the invalidate's S3
+test_hazards         test_read_beside_lost_parked_write      a write parked through its line's failed B and a read
+                                                             granted after the invalidate completed: the write
+                                                             ST_POISONED, the read waits for the write's chain to close
+                                                             and gets the host copy
 test_bank_decisions  test_hit_evicted_by_miss_ahead          a read, a write or a miss granted one or two cycles behind a
                                                              miss that evicts way 0 of a full QPC or MPT set, clean and
                                                              dirty: a request to way 0's old line misses and is answered
@@ -708,8 +716,9 @@ dv/unit/mshr        outstanding manager with its    12     chains, release bound
                     at the QPC and MTT sizes               spills and their drain during a walk, write-back
                                                            waits, the wait queue and its round-robin, and a
                                                            random mix (test_mshr)
-dv/unit/mshr        retry queue alone               4      in-order replay, pushes from S5, a full queue
-                                                           (test_retry), entries passing a stuck head
+dv/unit/mshr        retry queue alone               6      in-order replay, pushes from S5, a full queue,
+                                                           the marks of an invalidate that frees a poisoned
+                                                           slot (test_retry), entries passing a stuck head
                                                            (test_retry_pass)
 dv/unit/rsp_router  response router                 3      FIFOs, credits, spills and RAM reads under
                                                            back-pressure, mixed clients and ready clients
@@ -2168,6 +2177,16 @@ test_maint             test_invalidate_poisoned_slot            every CQC write-
 test_maint             test_command_writeback_failure           invalidate, write back all and flush whose write-back
                                                                 fails: HOST_ERR, ST_POISONED at ``t+5``, a second
                                                                 invalidate drops the line, the host copy returns
+test_maint             test_range_every_slot_poisoned           an invalidate range whose first write-back takes
+                                                                and poisons CQC's last free slot: the two dirty
+                                                                lines after it stay cached (hits at ``t+5`` with
+                                                                their data, no AW), HOST_ERR, and the range writes
+                                                                them back once the slots are freed
+test_maint             test_range_parked_miss_slots_poisoned    SRQC with 15 slots poisoned and the last busy with
+                                                                a held B: a range over dirty lines and a miss
+                                                                parked for a slot waits, and once the B fails
+                                                                leaves them, HOST_ERR; the parked read is answered
+                                                                after the driver frees the slots
 test_reset             test_reset_during_command                a reset during a flush with a command behind it:
                                                                 MAINT_STATUS, MAINT_ERROR and IRQ_STATUS zero, the
                                                                 next command counted as the first

@@ -546,14 +546,14 @@ async def test_parked_write_after_failed_writeback_invalidate(dut):
 
 
 @cocotb.test()
-async def test_retried_read_meets_invalidate_at_every_offset(dut):
+async def test_retried_read_invalidate_sweep(dut):
     """The read of the case above is taken up again at a sweep of cycles around the driver's invalidate.
 
     The one PID that the read waits for is freed earlier or later from one run to the next, so its replay
     reaches S3 before the invalidate frees the slot, while it is in flight in the invalidate's S3 cycle, or
     after. The read was granted before the B failed, so in every run it must be answered ST_POISONED.
     """
-    env = await bring_up(dut, "test_retried_read_meets_invalidate_at_every_offset", seed=33, watchdog=3000,
+    env = await bring_up(dut, "test_retried_read_invalidate_sweep", seed=33, watchdog=3000,
                          read_latency=(60, 60), write_latency=(60, 60))
     rng = random.Random(33)
     maint = MaintDriver(env)
@@ -612,14 +612,14 @@ async def test_retried_read_meets_invalidate_at_every_offset(dut):
 
 
 @cocotb.test()
-async def test_read_after_invalidate_beside_lost_parked_write(dut):
+async def test_read_beside_lost_parked_write(dut):
     """The parked write of the case above, with a read of the line granted after the invalidate completed and
     before the write is woken.
 
     The write must still be answered ST_POISONED. The read comes after the invalidate, so it must not join the
     write's chain and must get the host copy.
     """
-    env = await bring_up(dut, "test_read_after_invalidate_beside_lost_parked_write", seed=34, watchdog=2000,
+    env = await bring_up(dut, "test_read_beside_lost_parked_write", seed=34, watchdog=2000,
                          read_latency=(60, 60), write_latency=(60, 60))
     rng = random.Random(34)
     maint = MaintDriver(env)

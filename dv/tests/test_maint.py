@@ -974,14 +974,14 @@ async def test_flush_all_slots_poisoned(dut):
 
 
 @cocotb.test()
-async def test_invalidate_range_every_slot_poisoned(dut):
+async def test_range_every_slot_poisoned(dut):
     """An invalidate range whose first write-back takes and poisons the last free slot of CQC.
 
     The two dirty lines after it find every slot poisoned, so they stay cached with their data, nothing of them
     reaches the host and the range completes with HOST_ERR. Once the driver has freed the slots, the same range
     writes them back.
     """
-    env, maint, rng = await start(dut, "test_invalidate_range_every_slot_poisoned", 733, watchdog=6000)
+    env, maint, rng = await start(dut, "test_range_every_slot_poisoned", 733, watchdog=6000)
     env.core.set_fixed_latency(120)
     cache, cfg = "cqc", CONFIGS["cqc"]
 
@@ -1040,7 +1040,7 @@ def release_fills(env, cache, lines, ready):
 
 
 @cocotb.test()
-async def test_invalidate_range_parked_miss_every_slot_poisoned(dut):
+async def test_range_parked_miss_slots_poisoned(dut):
     """An invalidate range meets a parked miss that waits for a write-back slot, and the last free slot is
     poisoned while the range runs.
 
@@ -1050,7 +1050,7 @@ async def test_invalidate_range_parked_miss_every_slot_poisoned(dut):
     poisoned, so the range must leave those lines and complete with HOST_ERR, and once the driver has freed the
     slots the parked read is answered.
     """
-    env, maint, rng = await start(dut, "test_invalidate_range_parked_miss_every_slot_poisoned", 734,
+    env, maint, rng = await start(dut, "test_range_parked_miss_slots_poisoned", 734,
                                   watchdog=4000)
     env.core.set_fixed_latency(60)
     cache, cfg = "srqc", CONFIGS["srqc"]
