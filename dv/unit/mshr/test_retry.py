@@ -405,3 +405,28 @@ async def test_retry_lost_marks(dut):
             granted = number
     assert granted is not None, "the entry was not offered"
     assert seen_lost == 1, "the replay in flight did not carry the mark to its S3"
+
+    # A mark while the replay is a refetch candidate at S4, sent back from S5, reaches its next replay
+    third = 0x54
+    dut.pid_avail_i.value = 0
+    await push(entry(5, third))
+    dut.pid_avail_i.value = 1
+    granted = None
+    marks = []
+    for number in range(40):
+        leaving = granted is not None and number in (granted + 4, granted + 5)
+        resolving = granted is not None and number == granted + 5
+        seen = await step(replay_ready_i=int(granted is None or number > granted + 5),
+                          flight_leave_i=int(leaving), lost_mark_i=int(granted is not None and number == granted + 4),
+                          lookup_line_i=third, resolve_valid_i=int(resolving), resolve_keep_i=int(resolving))
+        if seen["replay_valid_o"] and (granted is None or number > granted + 5):
+            if granted is not None:
+                again = number
+                break
+            granted = number
+    else:
+        raise AssertionError("the entry sent back from S5 was not offered again")
+    for number in range(3):
+        seen = await step(resolve_valid_i=int(number == 2))
+        marks.append(seen["replay_lost_o"])
+    assert marks[-1] == 1, f"the replay after a refetch sent back lost its mark: {marks}, offered in step {again}"
