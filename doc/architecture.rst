@@ -1754,8 +1754,8 @@ command, so the line fails instead (``maint_fail_o`` of ``sb_s3_resolve``).
 It keeps its state and data, and a hidden mark left by the invalidate's
 first pass is cleared, with a wake of the set, so that the requests waiting
 for it find an ordinary line. The failure reaches the engine on
-``maint_wb_err_o`` of the cache at S3, where it counts like a failed B of
-the command. An invalidate or flush that empties a way wakes its set, like
+``maint_wb_err_o`` of the cache at S4, registered, where it counts like a
+failed B of the command. An invalidate or flush that empties a way wakes its set, like
 an unlock.
 
 With every slot poisoned the line also fails, with nothing changed, where

@@ -918,9 +918,20 @@ module sb_cache
   );
 
   // A maintenance line that found every slot poisoned counts as a failed
-  // write-back of its command
+  // write-back of its command. The S3 outcome is registered on its way to
+  // the engine, and still arrives a cycle ahead of the line's answer.
+  logic maint_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_fail_q <= 1'b0;
+    end else begin
+      maint_fail_q <= maint_fail;
+    end
+  end
+
   assign wb_stuck       = &wb_poisoned_slots;
-  assign maint_wb_err_o = wb_maint_err || maint_fail;
+  assign maint_wb_err_o = wb_maint_err || maint_fail_q;
 
   assign aw_slot_o = PidWidth'(wb_aw_slot);
 
