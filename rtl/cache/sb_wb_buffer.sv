@@ -373,6 +373,14 @@ module sb_wb_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_valid_i |-> (state_q[release_slot_i] == SLOT_POISONED
     || (poison_now && release_slot_i == poison_slot_q)) && !(alloc_valid_i && alloc_slot_o == release_slot_i));
+  // An invalidate frees a slot only once its state shows the poison, so that
+  // a head waiting on it has seen the failure
+  a_release_after_poison_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_i |-> state_q[release_slot_i] == SLOT_POISONED);
+  a_due_is_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_due_o |-> state_q[lookup_slot_o] == SLOT_BUSY);
   a_keep_is_maint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_keep_i |-> alloc_maint_i);
   a_no_alloc_on_b_slot :
