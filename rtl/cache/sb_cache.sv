@@ -392,6 +392,8 @@ module sb_cache
   ctl_t                                            retry_late_ctl;
   logic                                            retry_flight_leave;
   logic                                            retry_replay_lost;
+  logic                                            retry_lost_valid;
+  logic      [   LineIdxBits-1:0]                  retry_lost_line;
   logic                                            retry_resolve_valid;
   logic                                            retry_resolve_keep;
   logic                                            retry_resolve_wb;
@@ -637,6 +639,8 @@ module sb_cache
       .retry_late_own_o       (retry_late_own),
       .retry_late_ctl_o       (retry_late_ctl),
       .retry_flight_leave_o   (retry_flight_leave),
+      .retry_lost_valid_o     (retry_lost_valid),
+      .retry_lost_line_o      (retry_lost_line),
       .retry_replay_lost_i    (retry_replay_lost),
       .pid_alloc_o            (s3_pid_alloc),
       .pid_i                  (pid_next),
@@ -1154,7 +1158,8 @@ module sb_cache
       .resolve_valid_i(retry_resolve_valid),
       .resolve_keep_i (retry_resolve_keep),
       .resolve_wb_i   (retry_resolve_wb),
-      .lost_mark_i    (wb_release_valid),
+      .lost_mark_i    (retry_lost_valid),
+      .lost_line_i    (retry_lost_line),
       .replay_lost_o  (retry_replay_lost),
       .pid_avail_i    (pid_avail),
       .wb_free_i      (wb_free),

@@ -60,10 +60,12 @@ module sb_retry_queue
     input logic resolve_keep_i,
     input logic resolve_wb_i,
 
-    // An invalidate at S3 frees the poisoned write-back slot of the lookup
-    // line, and the replay in flight is to be answered ST_POISONED
-    input  logic lost_mark_i,
-    output logic replay_lost_o,
+    // A maintenance request at S3 frees the poisoned write-back slot of a
+    // line, or drops its poisoned way, and the replay in flight is to be
+    // answered ST_POISONED
+    input  logic                   lost_mark_i,
+    input  logic [LineIdxBits-1:0] lost_line_i,
+    output logic                   replay_lost_o,
 
     // Resources the replay may need
     input logic                     pid_avail_i,
@@ -505,24 +507,24 @@ module sb_retry_queue
     if (flight_leave_i) leaving[flight_slot_q] = 1'b1;
   end
 
-  logic [Depth-1:0] line_live;
-
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      line_live[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
+      line_match[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] && !leaving[slot] &&
           ctl_q[slot].index[IndexWidth-1:OffsetBits] == lookup_line_i;
-      line_match[slot] = line_live[slot] && !leaving[slot];
     end
   end
 
   assign lookup_hit_o = |line_match;
 
-  // Entries that waited through a failed write-back. They were granted
-  // before the driver's invalidate, so the host copy is stale for them and
-  // they must answer ST_POISONED after it has freed the slot. The
-  // invalidate marks every entry of its line, a push from S5 in its cycle
-  // or the next, and the replay in flight, whose control word has already
-  // left the queue.
+  // Entries that waited through a failed write-back or a double-bit error
+  // in their dirty line. They were granted before the driver's invalidate,
+  // so the host copy is stale for them and they must answer ST_POISONED
+  // after it has dropped the poison. The invalidate marks every entry of
+  // its line, a replay that may still refetch included, a push from S5 in
+  // its cycle or the next, and the replay in flight, whose control word has
+  // already left the queue. A flush names a way, so its line comes from the
+  // tag, and the mark has its own compare, which ends in these flops.
+  logic [      Depth-1:0] lost_live;
   logic [      Depth-1:0] lost_q;
   logic [      Depth-1:0] lost_set;
   logic                   lost_late;
@@ -531,8 +533,15 @@ module sb_retry_queue
   logic                   flight_lost_q;
   logic [  QueueBits-1:0] replay_slot;
 
-  assign lost_set    = lost_mark_i ? line_live : '0;
-  assign lost_late   = (lost_mark_i && late_line_s3)
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      lost_live[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
+          ctl_q[slot].index[IndexWidth-1:OffsetBits] == lost_line_i;
+    end
+  end
+
+  assign lost_set    = lost_mark_i ? lost_live : '0;
+  assign lost_late   = (lost_mark_i && late_ctl_i.index[IndexWidth-1:OffsetBits] == lost_line_i)
       || (mark_q && late_ctl_i.index[IndexWidth-1:OffsetBits] == mark_line_q);
   assign replay_slot = side_sel_q ? side_slot_q : head_q;
 
@@ -548,7 +557,7 @@ module sb_retry_queue
       if (shift) lost_q[shift_slot] <= lost_q[push_slot_q] || lost_set[push_slot_q];
       if (late_valid_i) lost_q[late_slot] <= lost_late;
       mark_q      <= lost_mark_i;
-      mark_line_q <= lookup_line_i;
+      mark_line_q <= lost_line_i;
       if (replay_valid_o && replay_ready_i) begin
         flight_lost_q <= lost_q[replay_slot] || lost_set[replay_slot];
       end else if (in_flight_q && lost_set[flight_slot_q]) begin

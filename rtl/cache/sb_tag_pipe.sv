@@ -188,7 +188,10 @@ module sb_tag_pipe
     output logic                 retry_late_own_o,
     output ctl_t                 retry_late_ctl_o,
     output logic                 retry_flight_leave_o,
-    // The replay in flight waited through a failed write-back of its line
+    // A poisoned slot freed or a poisoned way dropped at S3, and the replay
+    // in flight waited through that poison
+    output logic                 retry_lost_valid_o,
+    output logic [LineIdxBits-1:0] retry_lost_line_o,
     input  logic                 retry_replay_lost_i,
 
     // PID pool
@@ -1055,6 +1058,9 @@ module sb_tag_pipe
   assign wb_alloc_keep_o = out_maint_wb && !out_maint_inv;
   assign wb_alloc_way_o = hit_way;
   assign wb_release_valid_o = out_maint_unpoison;
+  // A flush names a way, so its line is the one the tag names
+  assign retry_lost_valid_o = out_maint_unpoison || (out_maint_inv && s3_state[hit_way] == LINE_POISONED);
+  assign retry_lost_line_o = s3_walk_q ? wb_alloc_line_o : s3_line;
   assign wb_release_slot_o = wb_slot_i;
   // A claimed miss never passes S5 again, so it gives its credit back like any miss
   assign credit_ret_valid_o = out_merge || out_miss || out_park || out_drop || out_lock_wait || out_claim;

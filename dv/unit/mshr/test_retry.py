@@ -38,7 +38,7 @@ class RetryEnv:
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
                      "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
                      "push_own_i", "lock_held_i", "own_clear_i", "s5_data_i", "s5_mask_i", "late_stage_i",
-                     "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i", "lost_mark_i"):
+                     "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i", "lost_mark_i", "lost_line_i"):
             getattr(dut, name).value = 0
         # Every client has room, so the head never waits for its own and no entry passes it
         dut.room_i.value = (1 << 9) - 1
@@ -326,6 +326,9 @@ async def test_retry_lost_marks(dut):
                     data=rng.getrandbits(env.line_bytes * 8), mask=rng.getrandbits(env.line_bytes), line=line)
 
     async def step(**inputs):
+        # An invalidate's mark names the line of its own lookup
+        if "lookup_line_i" in inputs:
+            inputs.setdefault("lost_line_i", inputs["lookup_line_i"])
         await FallingEdge(dut.clk_i)
         for name in PULSES + ("lost_mark_i",):
             getattr(dut, name).value = inputs.pop(name, 0)

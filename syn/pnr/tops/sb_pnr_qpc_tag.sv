@@ -152,7 +152,10 @@ module sb_pnr_qpc_tag
     output logic                 retry_late_own_o,
     output ctl_t                 retry_late_ctl_o,
     output logic                 retry_flight_leave_o,
-    // The replay in flight waited through a failed write-back of its line
+    // A poisoned slot freed or a poisoned way dropped at S3, and the replay
+    // in flight waited through that poison
+    output logic                 retry_lost_valid_o,
+    output logic [LineIdxBits-1:0] retry_lost_line_o,
     input  logic                 retry_replay_lost_i,
 
     // PID pool
