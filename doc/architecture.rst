@@ -262,9 +262,10 @@ f. A miss that lacks only a PID never takes a second grant slot. It claims
    still finds the poisoned slot at S3. Merges with no PID, misses with no
    evictable way and misses with no write-back slot still replay, and each
    such replay takes a grant slot; a replay lets one new request go first.
-g. A request that waits outside the chain when its line's write-back fails
-   ends ST_POISONED even if the driver's invalidate frees the slot before
-   the request comes back, because it was granted before the invalidate.
+g. A request that waits outside the chain when its line's write-back fails,
+   or its dirty line is poisoned by a double-bit error, ends ST_POISONED even
+   if the driver's invalidate drops the poison before the request comes
+   back, because it was granted before the invalidate.
    Without this it would miss on its replay or wake and fetch the stale host
    copy. There are two such places, and each keeps a mark (next section).
 
@@ -313,11 +314,15 @@ busy a cycle earlier waits on it. So an invalidate that finds its slot
 poisoned only by that check (``lookup_due_o`` of ``sb_wb_buffer``) is
 answered again.
 
-Retry queue. The invalidate marks the entries itself. At its S3
-(``maint_unpoison``, ``lost_mark_i`` of ``sb_retry_queue``) every entry of
-the S3 line, the pushes still in the queue's registers included, gets a
-bit (``lost_q``) from the line compare that already gives
-``lookup_hit_o``, here without leaving out a replay at S4 or S5 that may
+Retry queue. The invalidate marks the entries itself. At its S3, when it
+frees a poisoned slot (``maint_unpoison``) or drops a way poisoned by a
+double-bit error (``retry_lost_valid_o`` of ``sb_tag_pipe``, ``lost_mark_i``
+of ``sb_retry_queue``), every entry of its line, the pushes still in the
+queue's registers included, gets a bit (``lost_q``). A flush drops
+poisoned ways too, and names a way rather than a line, so the line
+(``lost_line_i``) is the S3 line for an invalidate and the tag's line for a
+flush, and the mark has a line compare of its own beside the one that gives
+``lookup_hit_o``. Unlike that one it keeps a replay at S4 or S5 that may
 still be sent back for a refetch (``flight_leave_i``). A
 push from S5 in that cycle or the next is marked when its line is the
 invalidate's, and the replay in flight, or one granted in that cycle, takes
@@ -343,14 +348,14 @@ granted later     none, since it is placed after the invalidate
 ================  ============================================================
 
 We mark at the invalidate and not at the B. Until the invalidate the slot
-is poisoned and every replay finds it at S3, so only the entries still
-waiting at the invalidate need the mark. The queue compares every slot with
-the S3 line in that cycle anyway, so the mark adds a flop and a gate per
-slot and one line compare for the S5 push of the next cycle. At most one
-invalidate reaches S3 per cycle, while a failed B and a double-bit victim
-can poison two slots in one cycle, and a mark at the B would have needed
-compares of its own over every slot and the same tracking of pushes and of
-the replay in flight. Holding the invalidate "again" while the queue holds
+(or the way) is poisoned and every replay finds it at S3, so only the
+entries still waiting at the invalidate need the mark. At most one
+maintenance request reaches S3 per cycle, while a failed B, a double-bit
+victim and a double-bit error found in a way can poison three lines in one
+cycle, and a mark at the poisoning would have needed as many compares over
+every slot and the same tracking of pushes and of the replay in flight. The
+mark's compare ends in the mark flops and feeds no outcome, so it stays off
+the S3 outcome paths. Holding the invalidate "again" while the queue holds
 an entry of its line would deadlock: the queue head can wait for a
 write-back slot that only such an invalidate frees. The parked misses use
 the level check instead of a CAM lookup at the invalidate, because a
@@ -1525,9 +1530,10 @@ Retry queue
    ``replay_data_o`` / ``replay_mask_o``), ``resolve_valid_i`` /
    ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
    entry stays at the head), ``resolve_wb_i`` (sent back for want of a
-   write-back slot), ``lost_mark_i`` (an invalidate at S3 frees a poisoned
-   slot of the S3 line) and ``replay_lost_o`` (the replay in flight is to be
-   answered ST_POISONED, hazard rule g), ``free_o``. The resolve, the bind and a push from S5
+   write-back slot), ``lost_mark_i`` / ``lost_line_i`` (a maintenance
+   request at S3 frees a poisoned slot of that line or drops its poisoned
+   way) and ``replay_lost_o`` (the replay in flight is to be answered
+   ST_POISONED, hazard rule g), ``free_o``. The resolve, the bind and a push from S5
    are registered and take effect one cycle later, and an S3 push two
    cycles later. ``free_o`` is a register that already counts every slot
    taken but sees an entry leave a cycle late. One replay is in flight at a time, and the next is offered

@@ -793,8 +793,11 @@ the write-back failed are answered ST_POISONED when the unlock releases
 them while the slot is still poisoned, because only the owner's requests
 may reach the cached copy of a poisoned line. Once the driver's invalidate
 has freed the slot they are served with the unlock's line, which is
-current, since the invalidate leaves a locked line cached. The owner's own
-requests to the line are applied as usual.
+current, since the invalidate leaves a locked line cached. A request of
+another client that waits in the retry queue instead, for want of a PID,
+is answered ST_POISONED at its replay like any request that waited through
+the failure (Errors). The owner's own requests to the line are applied as
+usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
@@ -982,7 +985,9 @@ when the driver's invalidate frees the slot before the request is replayed
 or woken, because the request is placed before the invalidate. Requests
 granted after the invalidate completed see the host copy, and those granted
 while it runs may be answered either way. The same holds for a slot kept
-poisoned after a double-bit error in a dirty victim.
+poisoned after a double-bit error in a dirty victim, and for a dirty line
+poisoned in its way by a double-bit error, which the driver's invalidate or
+a flush drops.
 
 A poisoned write-back slot is freed only by a driver invalidate of its index.
 Until then, once all write-back slots of a cache are poisoned, a miss whose
@@ -1298,7 +1303,10 @@ Invalidate meeting other requests
   the unlock and stops the QP's lock traffic first. Plain reads and writes
   of the line may go on. An invalidate that met a pending chain holding a
   waiting read-lock would leave the line locked in one way while requests
-  granted after the invalidate fetch it into another.
+  granted after the invalidate fetch it into another. An invalidate of an
+  index whose write-back slot is poisoned is allowed all the same, since
+  only it frees the slot. It meets no chain, and a read-lock of the line
+  that still waits is answered ST_POISONED and takes no lock.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
   unlock, are resolved at S3 ahead of the retry-queue and CAM matches and are
   exempt from the retry-slot check, so they cannot wait behind the requests
