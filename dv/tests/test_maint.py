@@ -1120,8 +1120,10 @@ async def test_range_parked_miss_slots_poisoned(dut):
         await run(env, maint, await maint.invalidate(cache, first_index(cache, line)), limit=1000)
     await env.wait_done([parked], 2000, "the parked read once slots are free")
     assert parked.status == ST_OK
+    await env.final_check()
 
 
+@cocotb.test()
 async def test_invalidate_dirty_slots_poisoned(dut):
     """Invalidate and invalidate range of dirty SRQC lines while every write-back slot is poisoned by evictions.
 
