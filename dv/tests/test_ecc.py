@@ -12,6 +12,7 @@ from ecc_scenarios import (
 )
 from scenarios import conflict_lines, full_mask, random_entry, random_traffic
 from counters import counter_address, read_counters
+from maint_driver import MaintDriver
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
 from xlate_model import XL_OK
 from xlate_scenarios import Region
@@ -1252,4 +1253,75 @@ async def test_scrubber_fix_in_way_one(dut):
         f"way 0 of set {set_index} changed by the correction of way 1"
     env.model[cache].events.ecc_found("ecc_corrected", 1)
     await clear_errors(env)
+    await settle_and_check(env)
+
+
+@cocotb.test()
+async def test_poisoned_way_dropped_with_retry_waiter(dut):
+    """A read of an SRQC line waits in the retry queue for a PID while a write installs the line dirty, a
+    double-bit error poisons the line in its way, and the driver's invalidate drops the way before the read
+    replays.
+
+    The read was granted before the invalidate and the line's only up-to-date copy was lost, so it must be
+    answered ST_POISONED. A read granted after the invalidate completed gets the host copy.
+    """
+    env, inject = await ecc_bring_up(dut, "test_poisoned_way_dropped_with_retry_waiter", seed=231,
+                                     read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(231)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    set_index = 50
+    line = cfg.line_from(set_index, 1)
+    index = line << cfg.offset_bits
+
+    def hold_fills(lines):
+        for held in lines:
+            env.core.delay_reads(env.line_matcher(cache, held), 1 << 30)
+
+    def release_fills(lines, ready):
+        matches = [env.line_matcher(cache, held) for held in lines]
+        for queue in env.core.read_queues.values():
+            for read in queue:
+                if any(match(read) for match in matches):
+                    read.ready_at = min(read.ready_at, ready)
+
+    # The write misses with its fill held, every other PID goes to a held fill, and a read of the line waits
+    hold_fills([line])
+    write = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
+    await env.cycles(20)
+    others = [cfg.line_from(64 + n, 1) for n in range(cfg.pids)]
+    hold_fills(others)
+    holders = [env.read(cache, 2 + n % 3, held << cfg.offset_bits, not_before=env.cycle + n)
+               for n, held in enumerate(others)]
+    await env.cycles(cfg.pids + 40)
+    waiting = env.read(cache, 5, index)
+    await env.cycles(30)
+    assert waiting.grant is not None and not waiting.done, "the read of the line did not wait"
+
+    # The write installs the line dirty in way 0, and the read still has no PID
+    release_fills([line], env.cycle + 2)
+    await env.wait_done([write], 500, "the write")
+    await env.cycles(SETTLE)
+    assert not waiting.done, f"the waiting read was answered {waiting.status} before the PIDs came back"
+
+    # Two flipped bits poison the dirty line, found by a hit
+    await at_falling_edge(env)
+    inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
+    env.model[cache].ecc_poison(line, env.cycle + 1)
+    probe = env.read(cache, 3, index, expect_fixed=True)
+    await env.wait_done([probe], 100, "the hit that finds the error")
+    assert probe.status == ST_POISONED
+    env.model[cache].events.ecc_found("ecc_uncorrected")
+    await clear_errors(env)
+
+    # The invalidate drops the poisoned way, then the PIDs come back
+    command = await maint.invalidate(cache, index)
+    assert await maint.wait(command, 500) == ST_OK
+    release_fills(others, env.cycle + 5)
+    await env.wait_done([waiting], 1000, "the waiting read")
+    assert waiting.status == ST_POISONED, \
+        f"read granted in cycle {waiting.grant}, before the invalidate, answered {waiting.status}"
+    after = env.read(cache, 4, index)
+    await env.wait_done(holders + [after], 1000, "the held misses and a read after the invalidate")
+    assert after.status == ST_OK
     await settle_and_check(env)
