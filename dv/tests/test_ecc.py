@@ -1258,9 +1258,9 @@ async def test_scrubber_fix_in_way_one(dut):
 
 @cocotb.test()
 async def test_poisoned_way_dropped_with_retry_waiter(dut):
-    """A read of an SRQC line waits in the retry queue for a PID while a write installs the line dirty, a
-    double-bit error poisons the line in its way, and the driver's invalidate drops the way before the read
-    replays.
+    """A read of an SRQC line waits in the retry queue for a PID while a write installs the line dirty, the
+    scrubber finds a double-bit error that poisons the line in its way, and the driver's invalidate drops the
+    way before the read replays.
 
     The read was granted before the invalidate and the line's only up-to-date copy was lost, so it must be
     answered ST_POISONED. A read granted after the invalidate completed gets the host copy.
@@ -1304,15 +1304,19 @@ async def test_poisoned_way_dropped_with_retry_waiter(dut):
     await env.cycles(SETTLE)
     assert not waiting.done, f"the waiting read was answered {waiting.status} before the PIDs came back"
 
-    # Two flipped bits poison the dirty line, found by a hit
+    # Two flipped bits poison the dirty line, found by the scrubber, since new requests of the line wait in
+    # the retry queue behind the read
     await at_falling_edge(env)
     inject.flip_data(cache, set_index, 0, rng.randrange(granules(cache)), pick(rng, DATA_LAYOUT.width, 2))
-    env.model[cache].ecc_poison(line, env.cycle + 1)
-    probe = env.read(cache, 3, index, expect_fixed=True)
-    await env.wait_done([probe], 100, "the hit that finds the error")
-    assert probe.status == ST_POISONED
+    interval = 4
+    await set_scrub_interval(env, interval)
+    seen = await wait_record(env, cfg.sets * interval * 2 + 200, poll=8)
+    assert seen is not None, f"the scrubber at interval {interval} found nothing"
+    await set_scrub_interval(env, 0)
+    env.model[cache].ecc_poison(line, env.cycle)
     env.model[cache].events.ecc_found("ecc_uncorrected")
     await clear_errors(env)
+    assert not waiting.done
 
     # The invalidate drops the poisoned way, then the PIDs come back
     command = await maint.invalidate(cache, index)
