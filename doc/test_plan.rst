@@ -1723,6 +1723,12 @@ test_ecc         test_hit_latency_with_errors           six clients hit six line
 test_ecc         test_scrubber_double_bit_dirty         the scrubber finds double flips in a dirty and a
                                                         clean line with no request: the dirty line answers
                                                         ST_POISONED at ``t+5``, the clean one is read again
+test_ecc         test_poisoned_way_retry_waiter         an SRQC read waits in the retry queue for a PID
+                                                        while a write installs its line dirty, the
+                                                        scrubber poisons the line in its way and the
+                                                        driver's invalidate drops it: the read answers
+                                                        ST_POISONED at its replay, a read after the
+                                                        invalidate gets the host copy
 test_ecc         test_scrubber_locked_line              the scrubber corrects a tag and a data flip in a
                                                         locked QPC line, in the tag RAM and the bank, and
                                                         the owner's write and unlock follow as usual

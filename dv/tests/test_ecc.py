@@ -1257,7 +1257,7 @@ async def test_scrubber_fix_in_way_one(dut):
 
 
 @cocotb.test()
-async def test_poisoned_way_dropped_with_retry_waiter(dut):
+async def test_poisoned_way_retry_waiter(dut):
     """A read of an SRQC line waits in the retry queue for a PID while a write installs the line dirty, the
     scrubber finds a double-bit error that poisons the line in its way, and the driver's invalidate drops the
     way before the read replays.
@@ -1265,7 +1265,7 @@ async def test_poisoned_way_dropped_with_retry_waiter(dut):
     The read was granted before the invalidate and the line's only up-to-date copy was lost, so it must be
     answered ST_POISONED. A read granted after the invalidate completed gets the host copy.
     """
-    env, inject = await ecc_bring_up(dut, "test_poisoned_way_dropped_with_retry_waiter", seed=231,
+    env, inject = await ecc_bring_up(dut, "test_poisoned_way_retry_waiter", seed=231,
                                      read_latency=(60, 60), write_latency=(60, 60))
     rng = random.Random(231)
     maint = MaintDriver(env)
