@@ -277,8 +277,9 @@ while it stays poisoned every request to its line finds it at S3. The chain
 that waits on the slot fails when the MSHR sees the poisoned slot, and a
 replay or a new request is answered at S3. The hazard is the driver's
 invalidate, which frees the slot at its own S3 ahead of everything that
-waits for the line. We keep two marks for the requests that may still be
-waiting then.
+waits for the line. A dirty line poisoned in its way by a double-bit error
+has the same hazard when an invalidate or a flush drops the way. We keep
+two marks for the requests that may still be waiting then.
 
 Parked misses. A miss that parks records the slot of its line's
 write-back (``cmd_wb_wait_i``, ``cmd_wb_slot_i``) as a miss does, although
@@ -323,10 +324,10 @@ poisoned ways too, and names a way rather than a line, so the line
 (``lost_line_i``) is the S3 line for an invalidate and the tag's line for a
 flush, and the mark has a line compare of its own beside the one that gives
 ``lookup_hit_o``. Unlike that one it keeps a replay at S4 or S5 that may
-still be sent back for a refetch (``flight_leave_i``). A
-push from S5 in that cycle or the next is marked when its line is the
-invalidate's, and the replay in flight, or one granted in that cycle, takes
-the mark into ``flight_lost_q``, since its control word has already left.
+still be sent back for a refetch (``flight_leave_i``). A push from S5 in
+that cycle or the next is marked when its line is the invalidate's, and the
+replay in flight, or one granted in that cycle, takes the mark into
+``flight_lost_q``, since its control word has already left.
 That register goes to S3 as ``replay_lost_o`` and makes the replay's
 outcome ST_POISONED at step 2. The check comes after the owner check, so an
 owner entry of a line whose lock is still held is applied to the locked
