@@ -178,15 +178,18 @@ S3 outcome order
    older requests of that client to the line still wait in the retry queue,
    in which case it joins them there (see Locks).
    A request to a line whose write-back slot is poisoned (not a woken
-   head) is answered ST_POISONED here, ahead of the retry-queue and CAM
-   matches, so a request granted after a failed B never waits behind the
-   chain that the B answers.
+   head), and a replay that the retry queue marked lost (hazard rule g), is
+   answered ST_POISONED here, ahead of the retry-queue and CAM matches, so a
+   request granted after a failed B never waits behind the chain that the B
+   answers.
 3. Retry-queue match (new requests only; a replay is either the queue's
    head or an owner entry resolved at step 2, so it never matches): pushed
    to the retry queue.
 4. CAM match. A woken wait-queue head that matches its own entry proceeds as
    a miss (6). Anything else is a merge: it takes a PID and is appended to
-   the chain, or goes to the retry queue when no PID is free.
+   the chain, or goes to the retry queue when no PID is free. A match on a
+   head marked lost (hazard rule g) goes to the retry queue too, since that
+   chain ends ST_POISONED and the request came after the invalidate.
 5. Tag hit on a clean or dirty way: a hit. Reads are answered with the line,
    writes are merged at S4 and the way becomes dirty at S3. A read-lock hit
    locks the way. A match on a way locked by another client opens the chain
@@ -259,6 +262,105 @@ f. A miss that lacks only a PID never takes a second grant slot. It claims
    still finds the poisoned slot at S3. Merges with no PID, misses with no
    evictable way and misses with no write-back slot still replay, and each
    such replay takes a grant slot; a replay lets one new request go first.
+g. A request that waits outside the chain when its line's write-back fails,
+   or its dirty line is poisoned by a double-bit error, ends ST_POISONED even
+   if the driver's invalidate drops the poison before the request comes
+   back, because it was granted before the invalidate.
+   Without this it would miss on its replay or wake and fetch the stale host
+   copy. There are two such places, and each keeps a mark (next section).
+
+Requests that wait through a failed write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A failed B (or a double-bit error in a dirty victim) poisons the slot, and
+while it stays poisoned every request to its line finds it at S3. The chain
+that waits on the slot fails when the MSHR sees the poisoned slot, and a
+replay or a new request is answered at S3. The hazard is the driver's
+invalidate, which frees the slot at its own S3 ahead of everything that
+waits for the line. A dirty line poisoned in its way by a double-bit error
+has the same hazard when an invalidate or a flush drops the way. We keep
+two marks for the requests that may still be waiting then.
+
+Parked misses. A miss that parks records the slot of its line's
+write-back (``cmd_wb_wait_i``, ``cmd_wb_slot_i``) as a miss does, although
+it fetches nothing yet. ``sb_mshr_fill`` keeps a sticky bit per PID
+(``lost_q``), set in every cycle in which the PID's recorded slot is
+poisoned and still names its line, and cleared when the PID is taken
+again. A marked head is treated as poisoned from then on, whatever the slot
+does. A woken parked head takes a way at its S3 as usual, its fill fails at
+once without a fetch, the chain is released with ST_POISONED and the close
+leaves the way invalid. The bit also covers a fetch-pending head that the
+poisoned pick has not reached when the invalidate frees the slot. It costs
+one flop per PID and reuses the per-PID slot check that the fetch already
+has.
+
+The marked head stays in the CAM until it closes, and a parked one can wait
+long for its wake. A request that matches it after the invalidate
+(``lookup_lost_o`` of ``sb_mshr``, the CAM match against ``lost_q``) goes to
+the retry queue instead of joining, and replays once the chain has closed.
+Before the invalidate no request gets that far, since the poisoned slot
+answers it at step 2.
+
+A lost woken head takes a way and, for a dirty victim, a write-back slot,
+like any woken miss, so with every slot poisoned it waits for the driver to
+free one. We accept that rather than add a close without a way to the
+release engine and the install, because a line with a failed write-back is
+already a case for the driver, and the wait holds only the head's PID.
+
+The level check needs the slot to show SLOT_POISONED for at least one
+cycle. A dirty victim with a double-bit error is poisoned by the S5 check
+(``poison_now``), and an invalidate at S3 in that very cycle would free it
+before the state shows it, while a miss of the line that found the slot
+busy a cycle earlier waits on it. So an invalidate that finds its slot
+poisoned only by that check (``lookup_due_o`` of ``sb_wb_buffer``) is
+answered again.
+
+Retry queue. The invalidate marks the entries itself. At its S3, when it
+frees a poisoned slot (``maint_unpoison``) or drops a way poisoned by a
+double-bit error (``retry_lost_valid_o`` of ``sb_tag_pipe``, ``lost_mark_i``
+of ``sb_retry_queue``), every entry of its line, the pushes still in the
+queue's registers included, gets a bit (``lost_q``). A flush drops
+poisoned ways too, and names a way rather than a line, so the line
+(``lost_line_i``) is the S3 line for an invalidate and the tag's line for a
+flush, and the mark has a line compare of its own beside the one that gives
+``lookup_hit_o``. Unlike that one it keeps a replay at S4 or S5 that may
+still be sent back for a refetch (``flight_leave_i``). A push from S5 in
+that cycle or the next is marked when its line is the invalidate's, and the
+replay in flight, or one granted in that cycle, takes the mark into
+``flight_lost_q``, since its control word has already left.
+That register goes to S3 as ``replay_lost_o`` and makes the replay's
+outcome ST_POISONED at step 2. The check comes after the owner check, so an
+owner entry of a line whose lock is still held is applied to the locked
+copy, which is current.
+
+With the invalidate's S3 in cycle ``i``:
+
+================  ============================================================
+Request           Mark
+================  ============================================================
+queued            ``lost_q`` at the edge after ``i``, also on the slot that a
+                  pending push shifts into
+pushed from S5    with its control word, when pushed in ``i`` or ``i+1``
+replay            in ``flight_lost_q`` when in flight in ``i`` or granted in
+                  ``i``; a later replay takes ``lost_q`` of its slot there
+refetch           ``lost_q`` of its slot when the replay is at S4 or S5 in
+                  ``i``, which its next replay reads if it is sent back
+granted later     none, since it is placed after the invalidate
+================  ============================================================
+
+We mark at the invalidate and not at the B. Until the invalidate the slot
+(or the way) is poisoned and every replay finds it at S3, so only the
+entries still waiting at the invalidate need the mark. At most one
+maintenance request reaches S3 per cycle, while a failed B, a double-bit
+victim and a double-bit error found in a way can poison three lines in one
+cycle, and a mark at the poisoning would have needed as many compares over
+every slot and the same tracking of pushes and of the replay in flight. The
+mark's compare ends in the mark flops and feeds no outcome, so it stays off
+the S3 outcome paths. Holding the invalidate "again" while the queue holds
+an entry of its line would deadlock: the queue head can wait for a
+write-back slot that only such an invalidate frees. The parked misses use
+the level check instead of a CAM lookup at the invalidate, because a
+hidden head is not in the CAM.
 
 Locks
 -----
@@ -1375,7 +1477,8 @@ MSHR and the write-back buffer
    wb_line_i[s] == line)``, and fails its chain with the poisoned status when
    ``wb_poisoned_i[s] && wb_line_i[s] == line``. The check is a level each
    cycle, so a B that arrives between S1 and S3 of the request is never
-   missed.
+   missed. A parked head records its slot too, and a head that has seen its
+   slot poisoned stays marked after the slot is freed (hazard rule g).
 
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
@@ -1450,7 +1553,10 @@ Retry queue
    ``replay_data_o`` / ``replay_mask_o``), ``resolve_valid_i`` /
    ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
    entry stays at the head), ``resolve_wb_i`` (sent back for want of a
-   write-back slot), ``free_o``. The resolve, the bind and a push from S5
+   write-back slot), ``lost_mark_i`` / ``lost_line_i`` (a maintenance
+   request at S3 frees a poisoned slot of that line or drops its poisoned
+   way) and ``replay_lost_o`` (the replay in flight is to be answered
+   ST_POISONED, hazard rule g), ``free_o``. The resolve, the bind and a push from S5
    are registered and take effect one cycle later, and an S3 push two
    cycles later. ``free_o`` is a register that already counts every slot
    taken but sees an entry leave a cycle late. One replay is in flight at a time, and the next is offered
@@ -1495,6 +1601,7 @@ Write-back buffer
    lookup at S3 ``lookup_line_i`` / ``lookup_hit_o`` / ``lookup_slot_o`` /
    ``lookup_poisoned_o``, read issued at S3 ``rd_valid_i`` / ``rd_slot_i``
    with the line at S4 on ``rd_data_o``, host side
+   ``lookup_due_o`` (the slot is poisoned by this cycle's S5 check only),
    ``aw_valid_o`` / ``aw_ready_i`` / ``aw_slot_o`` / ``aw_line_o``,
    ``w_valid_o`` / ``w_ready_i`` / ``w_data_o`` / ``w_last_o``,
    ``b_valid_i`` / ``b_slot_i`` / ``b_err_i``, and ``wb_busy_o``,
@@ -1668,8 +1775,31 @@ clean                                     dropped                               
 not cached                                nothing                                nothing
 ========================================  =====================================  ======================
 
-Every write-back needs a free slot, and without one the answer is again. An
-invalidate or flush that empties a way wakes its set, like an unlock.
+Every write-back needs a free slot. Without one the answer is again while
+some slot is busy, because that slot will free or be poisoned. When every
+slot is poisoned (``wb_stuck_i``, the AND of the buffer's ``wb_poisoned_o``)
+no slot frees before a driver invalidate, which would queue behind the
+command, so the line fails instead (``maint_fail_o`` of ``sb_s3_resolve``).
+It keeps its state and data, and a hidden mark left by the invalidate's
+first pass is cleared, with a wake of the set, so that the requests waiting
+for it find an ordinary line. The failure reaches the engine on
+``maint_wb_err_o`` of the cache at S4, registered, where it counts like a
+failed B of the command. An invalidate or flush that empties a way wakes its set, like
+an unlock.
+
+With every slot poisoned the line also fails, with nothing changed, where
+the table says again for a wait that a slot may hold up:
+
+* an invalidate that finds a parked CAM head (``lookup_parked_o`` of the
+  MSHR), whose wake may need a slot for a dirty victim,
+* an invalidate or flush that finds a fill-pending way it has not hidden.
+  Without a CAM head that way is claimed, and the claim waits for a PID
+  behind a retry head that may wait for a slot. A flush cannot tell a
+  claimed way from a chain's, and an invalidate does not hide the chain
+  either, so that it leaves nothing to come back for.
+
+Locks, hidden chains and lock chains are still waited for, since their end
+needs no slot.
 
 Way marks
 ~~~~~~~~~
@@ -1724,9 +1854,10 @@ Completion
 
 The write-back buffer marks the slots that maintenance filled and reports
 whether any of them still awaits its B (``maint_wb_busy_o``) and a failed B on
-one (``maint_wb_err_o``). A command completes once its last line has been
-answered without again and no such slot is busy. The completion status is
-HOST_ERR if any of its B responses failed, and a command to a cache with a
+one (``maint_wb_err_o``, which also carries a line that failed for want of
+a slot). A command completes once its last line has been answered without
+again and no such slot is busy. The completion status is HOST_ERR if any of
+its B responses failed or any of its lines failed, and a command to a cache with a
 zero table size completes at once as NOT_CONFIGURED. Reset empties the
 queue and abandons the running command with everything else.
 

@@ -685,6 +685,10 @@ Request and an invalidate, write back all or flush  the command's place among re
 of its line                                         it runs is free (Maintenance)
 Invalidate of a dirty line whose write-back awaits  waits for that B, then writes the line back again
 B                                                   (Maintenance)
+Maintenance write-back with every write-back slot   line left cached and dirty, command completes
+poisoned                                            with host error (Maintenance)
+Request waiting in the retry queue or a wait queue  ST_POISONED at its replay or wake, also after the
+when its line's write-back fails                    driver's invalidate has freed the slot (Errors)
 Translation walk and a client write to its MPT or   each walk read sees the entry as of its own grant
 MTT entry                                           (Translation)
 Scrub and a request to the same set                 the scrub changes no entry, and ECC and scrubber
@@ -786,8 +790,14 @@ is answered ST_POISONED at ``t+5`` (see Errors) instead of waiting behind the
 lock, so it can leave ahead of requests granted before it that wait there.
 Requests of other clients that were already waiting behind the lock when
 the write-back failed are answered ST_POISONED when the unlock releases
-them, because only the owner's requests may reach the cached copy of a
-poisoned line. The owner's own requests to the line are applied as usual.
+them while the slot is still poisoned, because only the owner's requests
+may reach the cached copy of a poisoned line. Once the driver's invalidate
+has freed the slot they are served with the unlock's line, which is
+current, since the invalidate leaves a locked line cached. A request of
+another client that waits in the retry queue instead, for want of a PID,
+is answered ST_POISONED at its replay like any request that waited through
+the failure (Errors). The owner's own requests to the line are applied as
+usual.
 
 The model can follow a locked line with an owner and a queue of deferred
 requests. A request is applied at once when the line has no owner or comes
@@ -896,6 +906,17 @@ Note that the same holds with every PID of QPC chained behind one lock,
 which is the case F2 exists for. Without the separate lane the unlock would
 sit in the retry queue behind requests that wait for it.
 
+Maintenance commands run one at a time, so a line of a command must not
+wait for something that only a later command can give. A write-back slot
+is such a thing once every slot of the cache is poisoned, and so is a miss
+that waits for a way or a PID, because a way may need a slot for its dirty
+victim and parked misses hold PIDs. Once every slot is poisoned, a line that
+would wait for a slot, for such a miss or for its fetch is left as it is
+instead (Maintenance). A line of a command then waits only for a B
+response, for a chain that the command met before every slot was poisoned,
+or for the end of a lock, which obligation 2 bounds. So the invalidates
+that free poisoned slots can always run.
+
 Way masks add four things to the argument. First, a miss whose mask has no
 evictable way parks only while a way of its mask is fill-pending or held,
 and those ways close or end their hold in finite time (the second point
@@ -956,12 +977,26 @@ ST_POISONED at ``t+5`` or at release. Only a driver invalidate of that index
 clears it. After that the line is fetched from the host again as it is,
 without the lost write.
 
+A request to the line that still waits when the B fails is answered
+ST_POISONED as well, whether it waits in the chain on that write-back, in
+the retry queue, or as a miss parked in its set's wait queue (with the
+requests chained behind it). This holds even
+when the driver's invalidate frees the slot before the request is replayed
+or woken, because the request is placed before the invalidate. Requests
+granted after the invalidate completed see the host copy, and those granted
+while it runs may be answered either way. The same holds for a slot kept
+poisoned after a double-bit error in a dirty victim, and for a dirty line
+poisoned in its way by a double-bit error, which the driver's invalidate or
+a flush drops.
+
 A poisoned write-back slot is freed only by a driver invalidate of its index.
 Until then, once all write-back slots of a cache are poisoned, a miss whose
 victim is dirty waits in the retry queue or in its set's wait queue, and the
 requests behind it in the retry queue wait with it. Misses that need no
 write-back slot still complete. The invalidate is resolved ahead of those
-requests (see Maintenance), so the driver can always free the slots.
+requests (see Maintenance), so the driver can always free the slots. A
+maintenance command never waits for such a slot, since a line it cannot
+write back is left as it is (see Maintenance).
 
 Host port
 ---------
@@ -1220,6 +1255,38 @@ Completion status is OK, or host error when a write-back caused by the
 command failed. In that case the line is left poisoned as for any failed
 write-back, and a second invalidate drops it.
 
+A write-back needs a free write-back slot. While a slot of the cache is
+busy (its B is awaited) the command waits for one, since that slot will
+either free or be poisoned. Misses of the clients take freed slots too, so
+no bound is given on that wait. Once every slot of the cache is poisoned, no
+slot frees before a driver invalidate, which would queue behind the command.
+So a line that the command would write back then is left as it is: still
+cached, dirty and with its data, and requests see it as if the command had
+not reached it. Nor does the command wait for a line that is still being
+fetched when it reaches it, or whose miss waits for a way or a PID, since
+that wait may need a slot in turn. Such a line is left as it is as well.
+The command still waits for a lock to end. Each line left counts as a failed
+write-back, and the command goes on with its other lines and completes with
+host error. This holds for invalidate, invalidate range, write back all and
+flush all. A line left is neither poisoned nor recorded in the error record,
+and the command issues no write-back of it, so a dirty line that a failed
+command reached was left exactly when no write-back of it was issued while
+the command ran.
+
+To finish the job the driver frees the poisoned slots and runs the command
+again. The error record names only the first failed write-back, so the
+driver can free them all with an invalidate range over the whole table. That
+range also writes back the dirty lines it reaches once a slot is free, so
+the host must accept writes again first.
+
+For example, SRQC (16 slots) holds 20 dirty lines and the host answers
+every write with SLVERR. A flush all of SRQC writes back 16 of them and
+drops them, and their failed B responses poison all 16 slots. It drops
+every clean line, leaves the other 4 dirty lines cached and completes with
+HOST_ERR. Requests to the 16 lines are answered ST_POISONED until the
+driver invalidates them, and requests to the 4 lines hit with their latest
+data.
+
 Invalidate meeting other requests
 
 * An invalidate that meets a pending fill marks the chain, so its waiters
@@ -1244,7 +1311,10 @@ Invalidate meeting other requests
   the unlock and stops the QP's lock traffic first. Plain reads and writes
   of the line may go on. An invalidate that met a pending chain holding a
   waiting read-lock would leave the line locked in one way while requests
-  granted after the invalidate fetch it into another.
+  granted after the invalidate fetch it into another. An invalidate of an
+  index whose write-back slot is poisoned is allowed all the same, since
+  only it frees the slot. It meets no chain, and a read-lock of the line
+  that still waits is answered ST_POISONED and takes no lock.
 * An invalidate of an index whose write-back slot is poisoned, and a forced
   unlock, are resolved at S3 ahead of the retry-queue and CAM matches and are
   exempt from the retry-slot check, so they cannot wait behind the requests

@@ -58,6 +58,7 @@ class Txn:
     release_start: int = None
     release_position: int = None
     poisoned_behind_lock: int = None
+    behind_lock_at_drop: bool = False
     func: int = 0
 
     def describe(self):
@@ -91,6 +92,7 @@ class Command:
     lines: list = field(default_factory=list)
     settled: set = field(default_factory=set)
     configured: bool = True
+    slots_poisoned: bool = False
 
     def describe(self):
         what = COMMAND_NAMES.get(self.op, str(self.op))
@@ -122,6 +124,7 @@ class LineState:
     poison_drop: list = None
     flush_drop: int = None
     failed_writebacks: list = field(default_factory=list)
+    writeback_cycles: list = field(default_factory=list)
     fill_started: int = None
     ecc_poison_cycle: int = None
 
@@ -387,9 +390,10 @@ class CacheModel:
         if status == ST_POISONED and self._before_poison_drop(state, txn):
             return
         if status == ST_OK and state.flush_drop is not None and txn.grant >= state.flush_drop:
-            self._drop_poisoned(state, txn.line, state.flush_drop)
+            self._drop_poisoned(state, txn.line, state.flush_drop, queued=False)
             state.poison_drop[1] = txn.grant
         if status == ST_OK:
+            self._check_waited_through_failure(state, txn)
             owner_kept = self._owner_on_failed_line(state, txn)
             if state.poisoned and not owner_kept:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
@@ -434,6 +438,23 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _check_waited_through_failure(self, state, txn):
+        """A request granted before the invalidate that dropped a line after its failed write-back is placed
+        before the drop, so one still waiting when the B failed must not be answered ST_OK.
+
+        Hits answered at t+5 are exempt, since they read the line as it stood at their grant, and so are the
+        lock owner's requests and those that waited behind its lock, which take the locked copy.
+        """
+        drop = state.poison_drop
+        if drop is None or not drop[3] or txn.grant >= drop[0]:
+            return
+        if txn.op == OP_WRITE_UNLOCK or txn.owner_request or txn.behind_lock_at_drop:
+            return
+        if txn.rsp_cycle > drop[2] and txn.rsp_cycle > txn.grant + HIT_LATENCY:
+            raise ModelError(f"{txn.describe()}: ST_OK in cycle {txn.rsp_cycle}, but it was still waiting when "
+                             f"the line's write-back failed in cycle {drop[2]}, and it was granted before the "
+                             f"invalidate queued in cycle {drop[0]}, so it must be answered ST_POISONED")
 
     def _owner_on_failed_line(self, state, txn):
         # The lock owner keeps using its locked line after the line's write-back failed
@@ -487,6 +508,7 @@ class CacheModel:
             raise ModelError(f"{self.name}: write-back of line {line:#x} in cycle {cycle}, which a double-bit "
                              f"error poisoned in cycle {state.ecc_poison_cycle}")
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
+        state.writeback_cycles.append(cycle)
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
 
@@ -619,11 +641,11 @@ class CacheModel:
         state.holder = None
         self._replay_deferred(state)
 
-    def _drop_poisoned(self, state, line, cycle):
+    def _drop_poisoned(self, state, line, cycle, queued=True):
         # The dropped write is lost for good, so the host copy becomes the line's latest version
         held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
         error = state.wb_error_cycle if state.wb_error_cycle is not None else state.ecc_poison_cycle
-        state.poison_drop = [cycle, None, error]
+        state.poison_drop = [cycle, None, error, queued and state.wb_error_cycle is not None]
         state.ecc_poison_cycle = None
         state.versions.append(held)
         state.last_wb_version = len(state.versions) - 1
@@ -634,6 +656,7 @@ class CacheModel:
         state.writebacks.clear()
         for txn in state.deferred:
             txn.poisoned_behind_lock = None
+            txn.behind_lock_at_drop = True
 
     def _before_poison_drop(self, state, txn):
         """A request granted before the dropping command completed may still find the poisoned line."""
@@ -662,12 +685,23 @@ class CacheModel:
             failed = [record for line in command.lines if line in self.lines
                       for record in self.lines[line].failed_writebacks
                       if command.queued <= record <= cycle]
-            if not failed:
+            poisoned = self.poisoned_slots()
+            command.slots_poisoned = poisoned >= self.cfg.wb_slots
+            if not failed and not command.slots_poisoned:
                 problems.append(f"{command.describe()}: host error, but no write-back of its lines failed "
-                                f"between cycles {command.queued} and {cycle}")
+                                f"between cycles {command.queued} and {cycle}, and only {poisoned} of the "
+                                f"{self.cfg.wb_slots} write-back slots may be poisoned")
         if status == ST_HOST_ERR and command.op == OP_FORCE_UNLOCK:
             problems.append(f"{command.describe()}: host error from a forced unlock, which writes nothing back")
         return problems
+
+    def poisoned_slots(self):
+        """Lines whose write-back failed, or whose dirty data a double-bit error poisoned, and not yet dropped.
+
+        Each may hold a poisoned write-back slot, so this bounds the poisoned slots from above.
+        """
+        return sum(1 for state in self.lines.values()
+                   if state.wb_error_cycle is not None or state.ecc_poison_cycle is not None)
 
     def floor_version(self, state, cycle):
         """The newest version of a line written by a request granted before cycle."""
@@ -681,10 +715,17 @@ class CacheModel:
         """After a write back all or flush, the host must hold each line as of the command or newer."""
         read_host = read_host or self.read_host
         problems = []
+
         lines = command.lines if command.op == OP_FLUSH else sorted(command.settled)
         for line in lines:
             state = self.lines.get(line)
             if state is None or state.poisoned or state.wb_error_cycle is not None:
+                continue
+
+            # With every write-back slot poisoned a command leaves a dirty line it cannot write back cached and
+            # completes with host error, which shows as no write-back of the line while the command ran
+            if command.status == ST_HOST_ERR and command.slots_poisoned and command.completed is not None \
+                    and not any(command.queued <= b <= command.completed for b in state.writeback_cycles):
                 continue
             if state.poison_drop is not None and state.poison_drop[0] >= command.queued:
                 continue

@@ -643,7 +643,6 @@ async def test_command_writeback_failure(dut):
     await env.final_check()
 
 
-
 @cocotb.test()
 async def test_flush_with_requests_in_flight(dut):
     """Flush all queued while clean and dirty chains wait on their fills and clients keep reading resident lines."""
@@ -919,4 +918,255 @@ async def test_commands_in_queue_order(dut):
     misses = [env.read("cqc", 2, line) for line in dropped]
     await env.wait_done(hits + misses, 2000)
     assert all(len(fills_of(env, "cqc", line)) == 2 for line in dropped)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_flush_all_slots_poisoned(dut):
+    """SRQC flush all with more dirty lines than write-back slots, and every B answered SLVERR.
+
+    The flush writes back and drops sixteen lines, whose failed B responses poison every slot. It must leave
+    the other four dirty lines cached with their data and complete with HOST_ERR. Reads of the sixteen are
+    answered ST_POISONED, and an invalidate of one of them then completes and frees its slot.
+    """
+    env, maint, rng = await start(dut, "test_flush_all_slots_poisoned", 731, watchdog=3000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Twenty dirty lines, more than the sixteen slots
+    lines = [cfg.line_from(s, 1) for s in range(cfg.wb_slots + 4)]
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(lines)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    assert all(p.status == ST_OK for p in writes)
+
+    # Every SRQC write-back fails
+    failing = env.core.inject("write", AXI_SLVERR, lambda burst: burst.axi_id >> 7 == cfg.ctx, count=1 << 20)
+    flush = await maint.flush_all(cache)
+    await run(env, maint, flush, limit=3000, expected=ST_HOST_ERR)
+    failed = [w.line for w in env.writeback_log if w.cache == cache and w.error]
+    assert len(failed) == cfg.wb_slots, f"{len(failed)} write-backs failed, expected one per slot"
+    failing.count = 0
+
+    # The lines written back are poisoned, the others still cached with their data
+    kept = [line for line in lines if line not in failed]
+    poisoned = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line), not_before=env.cycle + 2 + n)
+                for n, line in enumerate(failed)]
+    hits = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line), expect_fixed=True,
+                     not_before=env.cycle + 40 + n) for n, line in enumerate(kept)]
+    await env.wait_done(poisoned + hits, 1000, "the reads of the flushed lines")
+    wrong = [(hex(line), p.status) for line, p in zip(failed, poisoned) if p.status != ST_POISONED]
+    assert not wrong, f"lines whose write-back failed answered {wrong}, expected ST_POISONED"
+    assert all(p.status == ST_OK and p.latency == 5 for p in hits), \
+        f"lines the flush could not write back: {[(p.status, p.latency) for p in hits]}, expected hits"
+
+    # The driver frees one slot, and a dirty victim is then written back through it
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, failed[0])), limit=1000)
+    victim_set = 100
+    victim = cfg.line_from(victim_set, 1)
+    dirty = env.write(cache, 0, first_index(cache, victim), random_entry(rng, cache), full_mask(cache))
+    await env.wait_done([dirty], 1000, "a dirty line in a fresh set")
+    evicting = [env.read(cache, 1, first_index(cache, cfg.line_from(victim_set, tag))) for tag in range(2, 6)]
+    await env.wait_done(evicting, 2000, "the misses that evict the dirty line through the freed slot")
+    assert any(not w.error for w in writebacks_of(env, cache, victim)), \
+        "the dirty victim was not written back through the freed slot"
+
+    # Free the other slots and write the kept lines back, so that the final check can evict
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0]),
+                                                 last_index(cache, lines[-1])), limit=2000)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_range_every_slot_poisoned(dut):
+    """An invalidate range whose first write-back takes and poisons the last free slot of CQC.
+
+    The two dirty lines after it find every slot poisoned, so they stay cached with their data, nothing of them
+    reaches the host and the range completes with HOST_ERR. Once the driver has freed the slots, the same range
+    writes them back.
+    """
+    env, maint, rng = await start(dut, "test_range_every_slot_poisoned", 733, watchdog=6000)
+    env.core.set_fixed_latency(120)
+    cache, cfg = "cqc", CONFIGS["cqc"]
+
+    # Every slot but one poisoned by evictions whose write-backs fail
+    poisoned = [cfg.line_from(s, 0) for s in range(cfg.wb_slots - 1)]
+    for line in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+        write = env.write(cache, 0, line, random_entry(rng, cache), full_mask(cache))
+        await env.wait_done([write], 2000)
+        reads = [env.read(cache, 1, cfg.line_from(cfg.set_of_line(line), k)) for k in range(1, 5)]
+        await env.wait_done(reads, 3000)
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+
+    # Three dirty lines in consecutive sets, the first of which fails its write-back too
+    lines = [cfg.line_from(s, 1) for s in (60, 61, 62)]
+    writes = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache))
+              for n, line in enumerate(lines)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, lines[0]))
+    command = await maint.invalidate(cache, first_index(cache, lines[0]), last_index(cache, lines[-1]))
+    await run(env, maint, command, limit=3000, expected=ST_HOST_ERR)
+    assert [bool(w.error) for w in writebacks_of(env, cache, lines[0])] == [True]
+    assert not writebacks_of(env, cache, lines[1]) and not writebacks_of(env, cache, lines[2]), \
+        "a line was written back with every slot poisoned"
+
+    # The kept lines still hit with their latest data, the failed one is poisoned
+    kept = [env.read(cache, 2 + n, first_index(cache, line), expect_fixed=True) for n, line in enumerate(lines[1:])]
+    lost = env.read(cache, 4, first_index(cache, lines[0]), expect_fixed=True)
+    await env.wait_done(kept + [lost], 100)
+    assert [p.status for p in kept] == [ST_OK, ST_OK] and lost.status == ST_POISONED
+    assert all(len(fills_of(env, cache, line)) == 1 for line in lines[1:]), "a kept line was fetched again"
+
+    # The driver frees the slots and runs the range again
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[0]),
+                                                 last_index(cache, poisoned[-1])))
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0])))
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[1]),
+                                                 last_index(cache, lines[2])))
+    for line in lines[1:]:
+        assert [bool(w.error) for w in writebacks_of(env, cache, line)] == [False]
+        assert host_line(env, cache, line) == env.model[cache].lines[line].value
+    await env.final_check()
+
+
+def hold_fills(env, cache, lines):
+    for line in lines:
+        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
+
+
+def release_fills(env, cache, lines, ready):
+    matches = [env.line_matcher(cache, line) for line in lines]
+    for queue in env.core.read_queues.values():
+        for read in queue:
+            if any(match(read) for match in matches):
+                read.ready_at = min(read.ready_at, ready)
+
+
+@cocotb.test()
+async def test_range_parked_miss_slots_poisoned(dut):
+    """An invalidate range meets a parked miss that waits for a write-back slot, and the last free slot is
+    poisoned while the range runs.
+
+    SRQC: 15 slots poisoned by a flush, the 16th busy with an eviction whose B is held. A read of line L parks
+    on a set of four fill-pending writes, and once they install dirty it waits for a slot for its victim. The
+    range from the evicted line to L meets dirty lines and L's parked miss. When the held B fails every slot is
+    poisoned, so the range must leave those lines and complete with HOST_ERR, and once the driver has freed the
+    slots the parked read is answered.
+    """
+    env, maint, rng = await start(dut, "test_range_parked_miss_slots_poisoned", 734,
+                                  watchdog=4000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Fifteen slots poisoned by a flush whose write-backs all fail
+    flushed = [cfg.line_from(s, 1) for s in range(cfg.wb_slots - 1)]
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(flushed)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    failing = env.core.inject("write", AXI_SLVERR, lambda burst: burst.axi_id >> 7 == cfg.ctx, count=1 << 20)
+    await run(env, maint, await maint.flush_all(cache), limit=2000, expected=ST_HOST_ERR)
+    failing.count = 0
+
+    # A read of L parks on four fill-pending writes of its set
+    parked_set, dirty_set, evicted_set = 40, 42, 41
+    pending = [cfg.line_from(parked_set, tag) for tag in range(1, 5)]
+    hold_fills(env, cache, pending)
+    fills = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache),
+                       not_before=env.cycle + n) for n, line in enumerate(pending)]
+    await env.cycles(20)
+    target = cfg.line_from(parked_set, 5)
+    parked = env.read(cache, 5, first_index(cache, target))
+    await env.cycles(20)
+    wait_queue = getattr(dut, f"u_{cache}").u_cache.u_mshr.u_wait
+    assert parked.grant is not None and not parked.done and int(wait_queue.parked_o.value) != 0, \
+        "the read of L did not park"
+
+    # The last free slot takes an eviction whose B is held and will fail
+    evicted = cfg.line_from(evicted_set, 1)
+    match = env.line_matcher(cache, evicted)
+    env.core.inject("write", AXI_SLVERR, match)
+    hold = env.core.hold_writes(match)
+    write = env.write(cache, 0, first_index(cache, evicted), random_entry(rng, cache), full_mask(cache))
+    await env.wait_done([write], 1000)
+    for tag in range(2, 6):
+        read = env.read(cache, 1, first_index(cache, cfg.line_from(evicted_set, tag)))
+        await env.wait_done([read], 1000, "a miss that fills the set")
+    await env.wait_for(lambda: any(match(w) for w in env.core.writes), 200, "the eviction's write-back")
+
+    # The pending writes install dirty, and L's woken miss finds only dirty victims and no free slot
+    dirty = cfg.line_from(dirty_set, 1)
+    write = env.write(cache, 2, first_index(cache, dirty), random_entry(rng, cache), full_mask(cache))
+    release_fills(env, cache, pending, env.cycle + 2)
+    await env.wait_done(fills + [write], 1000, "the pending writes")
+    await env.cycles(100)
+    assert not parked.done, "the parked read was answered with no free slot for its victim"
+
+    # The range waits while the eviction's slot is busy, and fails its lines once it is poisoned
+    command = await maint.invalidate(cache, first_index(cache, evicted), last_index(cache, target))
+    await env.cycles(200)
+    done, _ = await maint.completed(command)
+    assert not done, "the range completed while a slot was still busy"
+    env.core.release(hold)
+    await run(env, maint, command, limit=3000, expected=ST_HOST_ERR)
+    assert not writebacks_of(env, cache, dirty), "a line was written back with every slot poisoned"
+    kept = [env.read(cache, 3, first_index(cache, line), expect_fixed=True) for line in [dirty] + pending]
+    await env.wait_done(kept, 100)
+    assert all(p.status == ST_OK for p in kept), f"lines the range left answered {[p.status for p in kept]}"
+    assert not parked.done
+
+    # The driver frees the slots, and the parked read is answered
+    for line in flushed + [evicted]:
+        await run(env, maint, await maint.invalidate(cache, first_index(cache, line)), limit=1000)
+    await env.wait_done([parked], 2000, "the parked read once slots are free")
+    assert parked.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_dirty_slots_poisoned(dut):
+    """Invalidate and invalidate range of dirty SRQC lines while every write-back slot is poisoned by evictions.
+
+    Each command must complete with HOST_ERR and leave its lines cached and dirty with their data. Once an
+    invalidate of a poisoned index has freed a slot, an invalidate of such a line writes it back.
+    """
+    env, maint, rng = await start(dut, "test_invalidate_dirty_slots_poisoned", 732, watchdog=3000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Sixteen dirty lines evicted with failing write-backs, one per set
+    poisoned = [cfg.line_from(s, 1) for s in range(cfg.wb_slots)]
+    for line in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(poisoned)]
+    await env.wait_done(writes, 1000, "the lines to be poisoned")
+    evicting = [env.read(cache, 1 + k % 4, first_index(cache, cfg.line_from(s, 1 + k)),
+                         not_before=env.cycle + 4 * s + k) for s in range(cfg.wb_slots) for k in range(1, 5)]
+    await env.wait_done(evicting, 2000, "the evicting reads")
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 1000, "the failed B responses")
+    failed = sum(1 for w in env.writeback_log if w.cache == cache and w.error)
+    assert failed == cfg.wb_slots, f"{failed} write-backs failed, expected {cfg.wb_slots}"
+
+    # Four dirty lines that no slot can take
+    dirty = [cfg.line_from(s, 1) for s in range(40, 44)]
+    writes = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache))
+              for n, line in enumerate(dirty)]
+    await env.wait_done(writes, 1000, "the dirty lines")
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[0])), limit=1000,
+              expected=ST_HOST_ERR)
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[1]), last_index(cache, dirty[-1])),
+              limit=1000, expected=ST_HOST_ERR)
+    assert not any(writebacks_of(env, cache, line) for line in dirty), "a line was written back with no free slot"
+    hits = [env.read(cache, n, first_index(cache, line), expect_fixed=True) for n, line in enumerate(dirty)]
+    await env.wait_done(hits, 200, "the reads of the lines left dirty")
+    assert all(p.status == ST_OK and p.latency == 5 for p in hits), \
+        f"lines the invalidates could not write back: {[(p.status, p.latency) for p in hits]}, expected hits"
+
+    # A freed slot lets the next invalidate write a line back
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[0])), limit=1000)
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[0])), limit=1000)
+    assert [w.error for w in writebacks_of(env, cache, dirty[0])] == [0], "the line was not written back once"
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[1]),
+                                                 last_index(cache, poisoned[-1])), limit=2000)
     await env.final_check()

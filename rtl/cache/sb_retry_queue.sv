@@ -60,6 +60,13 @@ module sb_retry_queue
     input logic resolve_keep_i,
     input logic resolve_wb_i,
 
+    // A maintenance request at S3 frees the poisoned write-back slot of a
+    // line, or drops its poisoned way, and the replay in flight is to be
+    // answered ST_POISONED
+    input  logic                   lost_mark_i,
+    input  logic [LineIdxBits-1:0] lost_line_i,
+    output logic                   replay_lost_o,
+
     // Resources the replay may need
     input logic                     pid_avail_i,
     input logic                     wb_free_i,
@@ -509,6 +516,58 @@ module sb_retry_queue
 
   assign lookup_hit_o = |line_match;
 
+  // Entries that waited through a failed write-back or a double-bit error
+  // in their dirty line. They were granted before the driver's invalidate,
+  // so the host copy is stale for them and they must answer ST_POISONED
+  // after it has dropped the poison. The invalidate marks every entry of
+  // its line, a replay that may still refetch included, a push from S5 in
+  // its cycle or the next, and the replay in flight, whose control word has
+  // already left the queue. A flush names a way, so its line comes from the
+  // tag, and the mark has its own compare, which ends in these flops.
+  logic [      Depth-1:0] lost_live;
+  logic [      Depth-1:0] lost_q;
+  logic [      Depth-1:0] lost_set;
+  logic                   lost_late;
+  logic                   mark_q;
+  logic [LineIdxBits-1:0] mark_line_q;
+  logic                   flight_lost_q;
+  logic [  QueueBits-1:0] replay_slot;
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      lost_live[slot] = (valid_q[slot] || pending[slot]) && !gone[slot] &&
+          ctl_q[slot].index[IndexWidth-1:OffsetBits] == lost_line_i;
+    end
+  end
+
+  assign lost_set    = lost_mark_i ? lost_live : '0;
+  assign lost_late   = (lost_mark_i && late_ctl_i.index[IndexWidth-1:OffsetBits] == lost_line_i)
+      || (mark_q && late_ctl_i.index[IndexWidth-1:OffsetBits] == mark_line_q);
+  assign replay_slot = side_sel_q ? side_slot_q : head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q        <= '0;
+      mark_q        <= 1'b0;
+      mark_line_q   <= '0;
+      flight_lost_q <= 1'b0;
+    end else begin
+      lost_q <= lost_q | lost_set;
+      if (stage_write) lost_q[stage_slot] <= 1'b0;
+      if (shift) lost_q[shift_slot] <= lost_q[push_slot_q] || lost_set[push_slot_q];
+      if (late_valid_i) lost_q[late_slot] <= lost_late;
+      mark_q      <= lost_mark_i;
+      mark_line_q <= lost_line_i;
+      if (replay_valid_o && replay_ready_i) begin
+        flight_lost_q <= lost_q[replay_slot] || lost_set[replay_slot];
+      end else if (in_flight_q && lost_set[flight_slot_q]) begin
+        flight_lost_q <= 1'b1;
+      end
+    end
+  end
+
+  assign replay_lost_o = flight_lost_q;
+
   // Replay of a side entry, else of the head. An owner entry of a lock
   // already held never replays from the head, since it needs no PID.
   logic head_replay;
@@ -663,6 +722,17 @@ module sb_retry_queue
   a_free_counts_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(free_o) + 32'(count_q) + 32'(late_q) + 32'(push2_q) + 32'(push_q) == Depth);
+  // A claim never waits on a write-back, so no invalidate marks it
+  a_lost_not_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lost_q & claimed_q & valid_q) == '0);
+  a_lost_mark_not_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_mark_i |-> !push_valid_i);
+  a_lost_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> ($past(lost_q & valid_q & ~gone) & ~lost_q) == '0);
+  a_lost_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o && replay_ready_i && lost_q[replay_slot] |=> replay_lost_o);
   a_wb_only_when_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
 `endif

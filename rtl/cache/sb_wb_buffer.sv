@@ -34,6 +34,9 @@ module sb_wb_buffer #(
     output logic [            SlotBits-1:0]                  lookup_slot_o,
     output logic                                             lookup_poisoned_o,
     output logic                                             lookup_fresh_o,
+    // The slot found is poisoned by this cycle's S5 check and not yet in
+    // its state
+    output logic                                             lookup_due_o,
     output logic                                             lookup_maint_o,
     // Read at S3, line at S4
     input  logic                                             rd_valid_i,
@@ -120,6 +123,7 @@ module sb_wb_buffer #(
   assign lookup_hit_o = |lookup_match;
   assign lookup_poisoned_o = lookup_hit_o && (state_q[lookup_slot_o] == SLOT_POISONED
       || (poison_now && lookup_slot_o == poison_slot_q));
+  assign lookup_due_o = lookup_hit_o && poison_now && lookup_slot_o == poison_slot_q;
 
   // Slot states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -369,6 +373,14 @@ module sb_wb_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_valid_i |-> (state_q[release_slot_i] == SLOT_POISONED
     || (poison_now && release_slot_i == poison_slot_q)) && !(alloc_valid_i && alloc_slot_o == release_slot_i));
+  // An invalidate frees a slot only once its state shows the poison, so that
+  // a head waiting on it has seen the failure
+  a_release_after_poison_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_i |-> state_q[release_slot_i] == SLOT_POISONED);
+  a_due_is_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_due_o |-> state_q[lookup_slot_o] == SLOT_BUSY);
   a_keep_is_maint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_keep_i |-> alloc_maint_i);
   a_no_alloc_on_b_slot :
