@@ -920,3 +920,54 @@ async def test_commands_in_queue_order(dut):
     await env.wait_done(hits + misses, 2000)
     assert all(len(fills_of(env, "cqc", line)) == 2 for line in dropped)
     await env.final_check()
+
+
+@cocotb.test()
+async def test_flush_all_slots_poisoned(dut):
+    """SRQC flush all with more dirty lines than write-back slots, and every B answered SLVERR.
+
+    The flush must complete with HOST_ERR. An invalidate of a poisoned index must then complete and free its
+    slot, and the dirty lines the flush could not write back keep their data.
+    """
+    env, maint, rng = await start(dut, "test_flush_all_slots_poisoned", 731, watchdog=3000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Twenty dirty lines, more than the sixteen slots
+    lines = [cfg.line_from(s, 1) for s in range(cfg.wb_slots + 4)]
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(lines)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    assert all(p.status == ST_OK for p in writes)
+
+    # Every SRQC write-back fails
+    failing = env.core.inject("write", AXI_SLVERR, lambda burst: burst.axi_id >> 7 == cfg.ctx, count=1 << 20)
+    flush = await maint.flush_all(cache)
+    await run(env, maint, flush, limit=3000, expected=ST_HOST_ERR)
+    failed = [w.line for w in env.writeback_log if w.cache == cache and w.error]
+    assert len(failed) == cfg.wb_slots, f"{len(failed)} write-backs failed, expected one per slot"
+    failing.count = 0
+
+    # The driver frees one slot, and a dirty victim can then be written back through it
+    freed = failed[0]
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, freed)), limit=1000)
+    victim_set = 100
+    dirty = env.write(cache, 0, first_index(cache, cfg.line_from(victim_set, 1)), random_entry(rng, cache),
+                      full_mask(cache))
+    await env.wait_done([dirty], 1000, "a dirty line in a fresh set")
+    evicting = [env.read(cache, 1, first_index(cache, cfg.line_from(victim_set, tag))) for tag in range(2, 6)]
+    await env.wait_done(evicting, 2000, "the misses that evict the dirty line through the freed slot")
+    assert any(not w.error for w in writebacks_of(env, cache, cfg.line_from(victim_set, 1))), \
+        "the dirty victim was not written back through the freed slot"
+
+    # Lines never written back read as last written, poisoned ones read poisoned
+    again = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line)) for n, line in enumerate(lines)]
+    await env.wait_done(again, 2000, "the reads of the flushed lines")
+    kept = [p for p, line in zip(again, lines) if line not in failed]
+    assert all(p.status == ST_OK for p in kept), \
+        f"lines the flush did not write back answered {[p.status for p in kept]}"
+
+    # Free the other slots so that the final check can evict
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0]),
+                                                 last_index(cache, lines[-1])), limit=2000)
+    await env.final_check()
