@@ -7,7 +7,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import sb_coverage as coverage
 from ecc_inject import bank_of, tag_layout
-from ecc_scenarios import at_falling_edge, clear_errors, ecc_bring_up, set_scrub_interval, settle_and_check
+from counters import read_counters
+from ecc_scenarios import (
+    at_falling_edge, clear_errors, ecc_bring_up, read_record, set_scrub_interval, settle_and_check,
+)
 from scenarios import random_entry, random_mask
 from sb_types import CONFIGS, NUM_CLIENTS, OP_WRITE, ST_OK
 
@@ -319,3 +322,67 @@ async def test_scrub_interval_six_busy(dut):
 async def test_scrub_interval_seven_busy(dut):
     """SCRUB_INTERVAL 7 beside the same traffic."""
     await scrub_beside_bank_zero(dut, "test_scrub_interval_seven_busy", 232, 7)
+
+
+@cocotb.test()
+async def test_scrub_install_in_write_queue(dut):
+    """SCRUB_INTERVAL 6 from reset, and misses in all five caches whose installs land in ways not written since
+    power-up as the scrubber reaches them.
+
+    The RAMs start from random contents. A scrub must find no error, and every line must stay cached with its
+    data: no ECC count, no error record, one host read per line and a hit at t+5 when read again.
+    """
+    env, inject = await ecc_bring_up(dut, "test_scrub_install_in_write_queue", seed=941, watchdog=2000)
+    rng = random.Random(941)
+    await set_scrub_interval(env, 6)
+    begin = env.cycle + 4
+
+    # Way 0 of set s is scrubbed about 6 s cycles after the start, and way 1 one sweep of way 0 later. The miss
+    # of each line goes out so that its fill, 100 to 600 cycles later, lands around that time.
+    misses = {}
+    for cache, cfg in CONFIGS.items():
+        misses[cache] = []
+        for number in range(240):
+            set_index, tag = number % cfg.sets, 1 + number // cfg.sets
+            due = begin + 6 * number - 350
+            offered = max(begin + number // NUM_CLIENTS, due)
+            target = cfg.line_from(set_index, tag) << cfg.offset_bits
+            client = number % NUM_CLIENTS
+            if rng.random() < 0.4:
+                pending = env.write(cache, client, target, random_entry(rng, cache), random_mask(rng, cache, 0),
+                                    not_before=offered)
+            else:
+                pending = env.read(cache, client, target, not_before=offered)
+            misses[cache].append(pending)
+    everything = [p for pendings in misses.values() for p in pendings]
+    await env.wait_done(everything, 6 * 240 + 2000, "the misses into unwritten ways")
+    await env.drain()
+    await set_scrub_interval(env, 0)
+
+    problems = []
+    for cache, pendings in misses.items():
+        counts = await read_counters(env, cache)
+        errors = {name: counts[name] for name in ("ecc_corrected", "ecc_uncorrected") if counts[name]}
+        if errors:
+            problems.append(f"{cache}: ECC counts {errors} with no error in the array")
+        cfg = CONFIGS[cache]
+        again = [p.index for p in pendings if sum(1 for r in env.fill_log if r.cache == cache
+                                                  and r.line == cfg.line_of(p.index)) != 1]
+        if again:
+            problems.append(f"{cache}: {len(again)} lines read from the host more than once, first index "
+                            f"{again[0]:#x}")
+        bad = [p for p in pendings if p.status != ST_OK]
+        if bad:
+            problems.append(f"{cache}: {len(bad)} misses answered with status {bad[0].status}, first index "
+                            f"{bad[0].index:#x}")
+    record = await read_record(env)
+    if record.valid:
+        problems.append(f"error record {record.describe()}")
+    assert not problems, "; ".join(problems)
+
+    # Still cached: every line hits again with its data
+    hits = [env.read(cache, number % NUM_CLIENTS, p.index, expect_fixed=True, not_before=env.cycle + 2 + number)
+            for cache, pendings in misses.items() for number, p in enumerate(pendings)]
+    await env.wait_done(hits, 3000, "the reads of the installed lines")
+    assert all(p.status == ST_OK and p.latency == 5 for p in hits)
+    await settle_and_check(env)
