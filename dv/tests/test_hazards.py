@@ -4,7 +4,8 @@ import random
 
 import cocotb
 
-from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask
+from maint_driver import MaintDriver
+from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, set_way_masks
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
 
 CACHES = list(CONFIGS)
@@ -390,3 +391,154 @@ async def test_writes_drain_under_way0_hits(dut):
     assert all(pending.status == ST_OK for pending in writes + misses)
     if env.errors:
         raise AssertionError(env.errors[0])
+
+
+def hold_fills(env, cache, lines):
+    for line in lines:
+        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
+
+
+def release_fills(env, cache, lines, ready):
+    """Let every held host read of these lines start its R beats from the given cycle."""
+    matches = [env.line_matcher(cache, line) for line in lines]
+    for queue in env.core.read_queues.values():
+        for read in queue:
+            if any(match(read) for match in matches):
+                read.ready_at = min(read.ready_at, ready)
+
+
+async def evict_with_held_b(env, rng, cache, line, client=0):
+    """Dirty the line, evict it from its set and keep its write-back's B back, to be answered SLVERR.
+
+    Way 0 takes the line, three misses fill ways 1 to 3, and the fourth evicts way 0, which the tree PLRU
+    then points at. Returns the hold, for release().
+    """
+    cfg = CONFIGS[cache]
+    set_index, tag = cfg.set_of_line(line), cfg.tag_of_line(line)
+    match = env.line_matcher(cache, line)
+    env.core.inject("write", AXI_SLVERR, match)
+    hold = env.core.hold_writes(match)
+    write = env.write(cache, client, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache))
+    await env.wait_done([write], 1000, "the write that dirties the line")
+    for other in range(1, 5):
+        read = env.read(cache, client, cfg.line_from(set_index, tag + other) << cfg.offset_bits)
+        await env.wait_done([read], 1000, "a miss that fills the set")
+    await env.wait_for(lambda: any(match(write) for write in env.core.writes), 200, "the line's write-back")
+    return hold
+
+
+@cocotb.test()
+async def test_retried_read_after_failed_writeback_invalidate(dut):
+    """A read of a line whose write-back awaits its B waits in the retry queue for a PID; the B fails and the
+    driver invalidates the line before the read replays.
+
+    The read was granted before the invalidate was queued and after the line's last write, whose data is lost,
+    so it must be answered ST_POISONED. A read granted after the invalidate completed gets the host copy.
+    """
+    env = await bring_up(dut, "test_retried_read_after_failed_writeback_invalidate", seed=31, watchdog=2000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(31)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    victim = cfg.line_from(10, 1)
+    index = victim << cfg.offset_bits
+
+    # V evicted dirty, its B held, and a write that waits for the B
+    hold = await evict_with_held_b(env, rng, cache, victim)
+    chained = env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache))
+    await env.cycles(20)
+    assert chained.grant is not None and not chained.done, "the write to the evicted line did not wait"
+
+    # Every PID on a held fill of another line
+    others = [cfg.line_from(20 + n, 1) for n in range(cfg.pids)]
+    hold_fills(env, cache, others)
+    holders = [env.read(cache, 2 + n % 3, line << cfg.offset_bits, not_before=env.cycle + n)
+               for n, line in enumerate(others)]
+    await env.cycles(cfg.pids + 40)
+
+    # The read of V waits for a PID
+    retried = env.read(cache, 5, index)
+    await env.cycles(30)
+    assert retried.grant is not None and not retried.done, "the read of the evicted line was answered early"
+
+    # The B fails, the driver frees the slot, then the PIDs come back
+    env.core.release(hold)
+    await env.wait_done([chained], 300, "the write waiting for the failed B")
+    assert chained.status == ST_POISONED, f"the chained write answered {chained.status}, expected ST_POISONED"
+    failed = max(w.last_cycle for w in env.writeback_log if w.cache == cache and w.line == victim)
+    command = await maint.invalidate(cache, index)
+    assert await maint.wait(command, 500) == ST_OK
+    release_fills(env, cache, others, env.cycle + 5)
+
+    limit = env.cycle + 1000
+    await env.wait_for(lambda: retried.done or env.cycle > limit, 1100, "the retried read")
+    assert retried.done, f"the read of line {victim:#x} granted in cycle {retried.grant} was not answered by cycle {limit}"
+    assert retried.status == ST_POISONED, \
+        (f"read of line {victim:#x} granted in cycle {retried.grant}, before the B failed in cycle {failed} and "
+         f"the invalidate was queued in cycle {command.started}, answered {retried.status} in cycle "
+         f"{retried.rsp_cycle}, expected ST_POISONED ({ST_POISONED})")
+    await env.wait_done(holders, 1000, "the held misses")
+
+    # After the invalidate the host copy is current
+    after = env.read(cache, 5, index)
+    await env.wait_done([after], 1000, "a read after the invalidate")
+    assert after.status == ST_OK
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_parked_write_after_failed_writeback_invalidate(dut):
+    """As above, but the request to the line is a write that waits in its set's wait queue: its function may use
+    only way 0, which is fill-pending for another line when the B fails and the driver invalidates the line.
+
+    The write must be answered ST_POISONED, and a read granted after the invalidate gets the host copy.
+    """
+    env = await bring_up(dut, "test_parked_write_after_failed_writeback_invalidate", seed=32, watchdog=2000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(32)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    func, set_index = 7, 12
+    victim = cfg.line_from(set_index, 1)
+    index = victim << cfg.offset_bits
+    await set_way_masks(env, func, {cache: 0x1})
+    wait_queue = getattr(dut, f"u_{cache}").u_cache.u_mshr.u_wait
+
+    # V evicted dirty with its B held, then way 0 fill-pending for another line of the function
+    hold = await evict_with_held_b(env, rng, cache, victim)
+    pending_line = cfg.line_from(set_index, 6)
+    hold_fills(env, cache, [pending_line])
+    fill = env.read(cache, 0, pending_line << cfg.offset_bits, func=func)
+    await env.cycles(20)
+    assert fill.grant is not None and not fill.done
+
+    # A write of V parks on way 0
+    parked = env.write(cache, 5, index, random_entry(rng, cache), full_mask(cache), func=func)
+    await env.cycles(30)
+    assert parked.grant is not None and not parked.done, \
+        f"the write of the evicted line granted in {parked.grant} was answered {parked.status} in {parked.rsp_cycle}"
+    assert int(wait_queue.parked_o.value) != 0, "the write of the evicted line did not park"
+
+    # The B fails, the driver frees the slot, then way 0 closes
+    env.core.release(hold)
+    await env.wait_for(lambda: any(w.error for w in env.writeback_log if w.cache == cache and w.line == victim),
+                       300, "the failed B")
+    failed = max(w.last_cycle for w in env.writeback_log if w.cache == cache and w.line == victim)
+    command = await maint.invalidate(cache, index)
+    assert await maint.wait(command, 500) == ST_OK
+    release_fills(env, cache, [pending_line], env.cycle + 5)
+
+    limit = env.cycle + 1000
+    await env.wait_for(lambda: parked.done or env.cycle > limit, 1100, "the parked write")
+    assert parked.done, f"the write of line {victim:#x} granted in cycle {parked.grant} was not answered by cycle {limit}"
+    assert parked.status == ST_POISONED, \
+        (f"write of line {victim:#x} granted in cycle {parked.grant}, before the B failed in cycle {failed} and "
+         f"the invalidate was queued in cycle {command.started}, answered {parked.status} in cycle "
+         f"{parked.rsp_cycle}, expected ST_POISONED ({ST_POISONED})")
+    assert fill.status == ST_OK
+
+    after = env.read(cache, 5, index, func=func)
+    await env.wait_done([after], 1000, "a read after the invalidate")
+    assert after.status == ST_OK
+    await set_way_masks(env, func, {})
+    await env.final_check()
