@@ -443,3 +443,39 @@ async def test_write_queue_idle_candidate(dut):
     assert monitor.checked >= 20 and monitor.contested >= 5, \
         f"only {monitor.checked} candidates checked, {monitor.contested} with a young entry beside the aged one"
     await env.final_check()
+
+
+@cocotb.test()
+async def test_weight_lowered_under_traffic(dut):
+    """MTT misses from all six clients at full rate while WEIGHT0 goes between 0x11FF_FFFF and 0x1111_1111 every
+    150 cycles.
+
+    The weights may be written at any time, so a turn that has already had more grants than its new weight
+    passes at its next grant. No assertion may fire, and every request must be answered as the model says.
+    """
+    env = await bring_up(dut, "test_weight_lowered_under_traffic", seed=19, watchdog=2000,
+                         read_latency=(60, 120), write_latency=(60, 120))
+    rng = random.Random(19)
+    cache, cfg = "mtt", CONFIGS["mtt"]
+    start = env.cycle + 4
+    pendings = []
+    for number in range(1200):
+        client = number % NUM_CLIENTS
+        target = (cfg.line_from(number % cfg.sets, 1 + number // cfg.sets) << cfg.offset_bits) \
+            | rng.randrange(cfg.entries_per_line)
+        if rng.random() < 0.3:
+            pendings.append(env.write(cache, client, target, random_entry(rng, cache), full_mask(cache),
+                                      not_before=start))
+        else:
+            pendings.append(env.read(cache, client, target, not_before=start))
+
+    # Weight changes until the last request is granted
+    for turn in range(40):
+        await env.registers.write("SB_WEIGHT0", 0x11FF_FFFF if turn % 2 == 0 else 0x1111_1111)
+        await env.cycles(150)
+        if all(p.grant is not None for p in pendings):
+            break
+    await env.registers.write("SB_WEIGHT0", 0x1111_1111)
+    await env.wait_done(pendings, 3000, "the MTT misses")
+    assert all(p.status == ST_OK for p in pendings)
+    await env.final_check(evict=False)
