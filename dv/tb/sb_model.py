@@ -91,6 +91,7 @@ class Command:
     lines: list = field(default_factory=list)
     settled: set = field(default_factory=set)
     configured: bool = True
+    slots_poisoned: bool = False
 
     def describe(self):
         what = COMMAND_NAMES.get(self.op, str(self.op))
@@ -662,12 +663,23 @@ class CacheModel:
             failed = [record for line in command.lines if line in self.lines
                       for record in self.lines[line].failed_writebacks
                       if command.queued <= record <= cycle]
-            if not failed:
+            poisoned = self.poisoned_slots()
+            command.slots_poisoned = poisoned >= self.cfg.wb_slots
+            if not failed and not command.slots_poisoned:
                 problems.append(f"{command.describe()}: host error, but no write-back of its lines failed "
-                                f"between cycles {command.queued} and {cycle}")
+                                f"between cycles {command.queued} and {cycle}, and only {poisoned} of the "
+                                f"{self.cfg.wb_slots} write-back slots may be poisoned")
         if status == ST_HOST_ERR and command.op == OP_FORCE_UNLOCK:
             problems.append(f"{command.describe()}: host error from a forced unlock, which writes nothing back")
         return problems
+
+    def poisoned_slots(self):
+        """Lines whose write-back failed, or whose dirty data a double-bit error poisoned, and not yet dropped.
+
+        Each may hold a poisoned write-back slot, so this bounds the poisoned slots from above.
+        """
+        return sum(1 for state in self.lines.values()
+                   if state.wb_error_cycle is not None or state.ecc_poison_cycle is not None)
 
     def floor_version(self, state, cycle):
         """The newest version of a line written by a request granted before cycle."""
@@ -681,6 +693,11 @@ class CacheModel:
         """After a write back all or flush, the host must hold each line as of the command or newer."""
         read_host = read_host or self.read_host
         problems = []
+
+        # With every write-back slot poisoned a command leaves the dirty lines it cannot write back cached
+        # and completes with host error, so the host may still hold an older copy of any of its lines
+        if command.status == ST_HOST_ERR and command.slots_poisoned:
+            return problems
         lines = command.lines if command.op == OP_FLUSH else sorted(command.settled)
         for line in lines:
             state = self.lines.get(line)

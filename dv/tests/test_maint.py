@@ -926,8 +926,9 @@ async def test_commands_in_queue_order(dut):
 async def test_flush_all_slots_poisoned(dut):
     """SRQC flush all with more dirty lines than write-back slots, and every B answered SLVERR.
 
-    The flush must complete with HOST_ERR. An invalidate of a poisoned index must then complete and free its
-    slot, and the dirty lines the flush could not write back keep their data.
+    The flush writes back and drops sixteen lines, whose failed B responses poison every slot. It must leave
+    the other four dirty lines cached with their data and complete with HOST_ERR. Reads of the sixteen are
+    answered ST_POISONED, and an invalidate of one of them then completes and frees its slot.
     """
     env, maint, rng = await start(dut, "test_flush_all_slots_poisoned", 731, watchdog=3000)
     env.core.set_fixed_latency(60)
@@ -948,26 +949,30 @@ async def test_flush_all_slots_poisoned(dut):
     assert len(failed) == cfg.wb_slots, f"{len(failed)} write-backs failed, expected one per slot"
     failing.count = 0
 
-    # The driver frees one slot, and a dirty victim can then be written back through it
-    freed = failed[0]
-    await run(env, maint, await maint.invalidate(cache, first_index(cache, freed)), limit=1000)
+    # The lines written back are poisoned, the others still cached with their data
+    kept = [line for line in lines if line not in failed]
+    poisoned = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line), not_before=env.cycle + 2 + n)
+                for n, line in enumerate(failed)]
+    hits = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line), expect_fixed=True,
+                     not_before=env.cycle + 40 + n) for n, line in enumerate(kept)]
+    await env.wait_done(poisoned + hits, 1000, "the reads of the flushed lines")
+    wrong = [(hex(line), p.status) for line, p in zip(failed, poisoned) if p.status != ST_POISONED]
+    assert not wrong, f"lines whose write-back failed answered {wrong}, expected ST_POISONED"
+    assert all(p.status == ST_OK and p.latency == 5 for p in hits), \
+        f"lines the flush could not write back: {[(p.status, p.latency) for p in hits]}, expected hits"
+
+    # The driver frees one slot, and a dirty victim is then written back through it
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, failed[0])), limit=1000)
     victim_set = 100
-    dirty = env.write(cache, 0, first_index(cache, cfg.line_from(victim_set, 1)), random_entry(rng, cache),
-                      full_mask(cache))
+    victim = cfg.line_from(victim_set, 1)
+    dirty = env.write(cache, 0, first_index(cache, victim), random_entry(rng, cache), full_mask(cache))
     await env.wait_done([dirty], 1000, "a dirty line in a fresh set")
     evicting = [env.read(cache, 1, first_index(cache, cfg.line_from(victim_set, tag))) for tag in range(2, 6)]
     await env.wait_done(evicting, 2000, "the misses that evict the dirty line through the freed slot")
-    assert any(not w.error for w in writebacks_of(env, cache, cfg.line_from(victim_set, 1))), \
+    assert any(not w.error for w in writebacks_of(env, cache, victim)), \
         "the dirty victim was not written back through the freed slot"
 
-    # Lines never written back read as last written, poisoned ones read poisoned
-    again = [env.read(cache, n % NUM_CLIENTS, first_index(cache, line)) for n, line in enumerate(lines)]
-    await env.wait_done(again, 2000, "the reads of the flushed lines")
-    kept = [p for p, line in zip(again, lines) if line not in failed]
-    assert all(p.status == ST_OK for p in kept), \
-        f"lines the flush did not write back answered {[p.status for p in kept]}"
-
-    # Free the other slots so that the final check can evict
+    # Free the other slots and write the kept lines back, so that the final check can evict
     await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0]),
                                                  last_index(cache, lines[-1])), limit=2000)
     await env.final_check()

@@ -1055,6 +1055,25 @@ class MaintenanceModelTest(unittest.TestCase):
                 model.response(1, 2, ST_POISONED, 0, 1005)
                 self.assertIsNone(model.expected_host(4))
 
+    def test_host_error_with_every_slot_poisoned(self):
+        for poisoned in (15, 16):
+            core, model = make_model()
+            for line in range(100, 100 + poisoned):
+                self.dirty_line(model, line=line, value=line)
+                model.writeback_done(line, line.to_bytes(64, "little"), 500, error=True)
+            self.dirty_line(model)
+            command = model.command_queued(OP_FLUSH, 0, 0, 600)
+            problems = model.command_done(command, ST_HOST_ERR, 700)
+            if poisoned < model.cfg.wb_slots:
+                self.assertEqual(len(problems), 1)
+                continue
+
+            # The line left cached keeps its data, and the host its older copy
+            self.assertEqual(problems, [])
+            self.assertEqual(model.host_problems(command), [])
+            model.grant(1, OP_READ, 4, 2, 0, 0, 800)
+            model.response(1, 2, ST_OK, 5, 805)
+
     def test_flush_leaves_the_host_current(self):
         core, model = make_model()
         line = self.dirty_line(model)
