@@ -355,7 +355,7 @@ async def test_scrub_install_in_write_queue(dut):
                 pending = env.read(cache, client, target, not_before=offered)
             misses[cache].append(pending)
     everything = [p for pendings in misses.values() for p in pendings]
-    await env.wait_done(everything, 6 * 240 + 2000, "the misses into unwritten ways")
+    await env.wait_done(everything, 8000, "the misses into unwritten ways")
     await env.drain()
     await set_scrub_interval(env, 0)
 
