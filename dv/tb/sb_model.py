@@ -58,6 +58,7 @@ class Txn:
     release_start: int = None
     release_position: int = None
     poisoned_behind_lock: int = None
+    behind_lock_at_drop: bool = False
     func: int = 0
 
     def describe(self):
@@ -388,9 +389,10 @@ class CacheModel:
         if status == ST_POISONED and self._before_poison_drop(state, txn):
             return
         if status == ST_OK and state.flush_drop is not None and txn.grant >= state.flush_drop:
-            self._drop_poisoned(state, txn.line, state.flush_drop)
+            self._drop_poisoned(state, txn.line, state.flush_drop, queued=False)
             state.poison_drop[1] = txn.grant
         if status == ST_OK:
+            self._check_waited_through_failure(state, txn)
             owner_kept = self._owner_on_failed_line(state, txn)
             if state.poisoned and not owner_kept:
                 raise ModelError(f"{txn.describe()}: ST_OK on a line already poisoned")
@@ -435,6 +437,23 @@ class CacheModel:
             self._drop_lock(state, txn)
             return
         raise ModelError(f"{txn.describe()}: unexpected status {name}")
+
+    def _check_waited_through_failure(self, state, txn):
+        """A request granted before the invalidate that dropped a line after its failed write-back is placed
+        before the drop, so one still waiting when the B failed must not be answered ST_OK.
+
+        Hits answered at t+5 are exempt, since they read the line as it stood at their grant, and so are the
+        lock owner's requests and those that waited behind its lock, which take the locked copy.
+        """
+        drop = state.poison_drop
+        if drop is None or not drop[3] or txn.grant >= drop[0]:
+            return
+        if txn.op == OP_WRITE_UNLOCK or txn.owner_request or txn.behind_lock_at_drop:
+            return
+        if txn.rsp_cycle > drop[2] and txn.rsp_cycle > txn.grant + HIT_LATENCY:
+            raise ModelError(f"{txn.describe()}: ST_OK in cycle {txn.rsp_cycle}, but it was still waiting when "
+                             f"the line's write-back failed in cycle {drop[2]}, and it was granted before the "
+                             f"invalidate queued in cycle {drop[0]}, so it must be answered ST_POISONED")
 
     def _owner_on_failed_line(self, state, txn):
         # The lock owner keeps using its locked line after the line's write-back failed
@@ -620,11 +639,11 @@ class CacheModel:
         state.holder = None
         self._replay_deferred(state)
 
-    def _drop_poisoned(self, state, line, cycle):
+    def _drop_poisoned(self, state, line, cycle, queued=True):
         # The dropped write is lost for good, so the host copy becomes the line's latest version
         held = bytes(self.read_host(self.line_address(line), self.cfg.line_bytes))
         error = state.wb_error_cycle if state.wb_error_cycle is not None else state.ecc_poison_cycle
-        state.poison_drop = [cycle, None, error]
+        state.poison_drop = [cycle, None, error, queued and state.wb_error_cycle is not None]
         state.ecc_poison_cycle = None
         state.versions.append(held)
         state.last_wb_version = len(state.versions) - 1
@@ -635,6 +654,7 @@ class CacheModel:
         state.writebacks.clear()
         for txn in state.deferred:
             txn.poisoned_behind_lock = None
+            txn.behind_lock_at_drop = True
 
     def _before_poison_drop(self, state, txn):
         """A request granted before the dropping command completed may still find the poisoned line."""

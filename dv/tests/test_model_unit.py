@@ -1055,6 +1055,25 @@ class MaintenanceModelTest(unittest.TestCase):
                 model.response(1, 2, ST_POISONED, 0, 1005)
                 self.assertIsNone(model.expected_host(4))
 
+    def test_request_waiting_through_failed_writeback_and_invalidate(self):
+        for status in (ST_OK, ST_POISONED):
+            core, model = make_model()
+            host = core.memory.read(model.line_address(4), 64)
+            self.dirty_line(model)
+            model.grant(1, OP_READ, 4, 2, 0, 0, 550)
+            model.writeback_done(4, (5).to_bytes(64, "little"), 600, error=True)
+            command = model.command_queued(OP_INVALIDATE, 4, 4, 650)
+            self.assertEqual(model.command_done(command, ST_OK, 700), [])
+            if status == ST_OK:
+                with self.assertRaises(ModelError):
+                    model.response(1, 2, ST_OK, int.from_bytes(host, "little"), 720)
+                continue
+            model.response(1, 2, ST_POISONED, 0, 720)
+
+            # Granted after the invalidate, the read gets the host copy
+            model.grant(1, OP_READ, 4, 3, 0, 0, 800)
+            model.response(1, 3, ST_OK, int.from_bytes(host, "little"), 900)
+
     def test_host_error_with_every_slot_poisoned(self):
         for poisoned in (15, 16):
             core, model = make_model()
