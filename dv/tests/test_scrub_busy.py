@@ -334,6 +334,15 @@ async def test_scrub_install_in_write_queue(dut):
     """
     env, inject = await ecc_bring_up(dut, "test_scrub_install_in_write_queue", seed=941, watchdog=2000)
     rng = random.Random(941)
+
+    # Earlier tests of the same simulation leave valid codewords in the banks, so the ways the installs go to
+    # are given random contents, as after power-up
+    await at_falling_edge(env)
+    for cache, cfg in CONFIGS.items():
+        for number in range(240):
+            set_index, way = number % cfg.sets, number // cfg.sets
+            bank = inject.data_bank(cache, bank_of(set_index, way))
+            inject._write(bank, set_index, rng.getrandbits(len(bank[set_index].value)))
     await set_scrub_interval(env, 6)
     begin = env.cycle + 4
 
