@@ -105,7 +105,7 @@ ifeq ($(KNOWN_REGEX),)
 else
 	@rm -f $(DV_BUILD)/known/figures.jsonl $(DV_BUILD)/known/coverage.yml
 	-$(call sim_cocotb,$(DV_BUILD)/known,$(FILELIST),$(TOPLEVEL),$(SUITE_ALL),$(PY_DIRS),)
-	@$(SB_PYTHON) report.py known $(KNOWN_LIST) $(DV_BUILD)/known/results.xml
+	@$(SB_PYTHON) report.py known $(KNOWN_LIST) $(DV_BUILD)/known/results.xml $(DV_BUILD)/known/sim.status
 endif
 
 # Target figures and cover points of the last run

@@ -477,8 +477,9 @@ Features and behaviour
   parked there the claim never binds and the cache hangs (design review
   row q4). The held way kept through a young way closes the path of the
   review's trace, but misses are not kept from parking on a claimed way, so
-  the case is open, and no test drives it (the random mix with split masks
-  keeps fewer lines per cache than PIDs to stay clear of it).
+  the case is open. test_partition_review.test_claimed_way_pid_drain drives
+  it on CQC and ends in the watchdog (the random mix with split masks keeps
+  fewer lines per cache than PIDs to stay clear of it).
 - Way partitioning: holds go round-robin over a cache's PIDs in any set, so
   a parked miss's wait is bounded (by the cache's PID count of closes of
   its ways) only while no other set has parked misses. Across sets no bound
@@ -491,6 +492,24 @@ Features and behaviour
 - Flush all waits on every fill-pending or locked way it meets, so a lock
   that is never released stalls it and the commands behind it. The driver
   must force-unlock and stop lock traffic first, as the Interface says.
+- Once every write-back slot of a cache is poisoned, a maintenance command
+  that meets a line needing a write-back offers it again for ever, so the
+  command never completes and the invalidate that would free a slot waits
+  behind it (test_maint.test_flush_all_slots_poisoned).
+- A request of a line that waits in the retry queue or parked in a set wait
+  queue when the line's write-back fails is answered ST_OK with the stale
+  host copy if the driver's invalidate frees the slot before the request is
+  replayed or woken (test_hazards.test_retried_read_after_failed_writeback_invalidate
+  and test_parked_write_after_failed_writeback_invalidate).
+- The scrubber checks a way's data from its bank while the way's install
+  still waits in the data write queue, so it can count and record a
+  double-bit error that the array does not hold, and drop a clean line or
+  poison a dirty one (test_scrub_busy.test_scrub_install_in_write_queue).
+- The arbiter's assertion a_budget_kept fails when a weight is lowered below
+  the grants the holder has had in its turn, although the weights may be
+  written at any time (test_basic.test_weight_lowered_under_traffic). The
+  simulator reports the assertion and the run fails, while the cocotb test
+  itself passes.
 - A flush leaves the poisoned write-back slot of a line already evicted;
   only an invalidate of that index frees it (the Interface says so).
 - Requests granted after an invalidate that met a fill-pending chain wait at
@@ -504,7 +523,7 @@ Features and behaviour
   RAMs. Requests that all read one data bank leave that bank idle only in
   the cycles the queue asks for, one in five, so 30% writes to that bank
   fill the queue and are refused (test_capacity.test_qpc_one_bank_writes,
-  756 refused cycles over 1,200 requests, the one test in
+  756 refused cycles over 1,200 requests, listed in
   `dv/tests/known_issues.txt`). The Architecture (RAMs) states this case
   and leaves it outside the throughput target. The test expects no refused
   cycle, which we take to be more than the specification gives for such a
