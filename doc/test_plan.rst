@@ -21,8 +21,8 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-256 tests in 29 modules. One of them is on the known-issue list, so 255 run
-in the suite, split over five two-state simulations (``SUITE_A`` to
+262 tests in 29 modules. Seven of them are on the known-issue list, so 255
+run in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
 once as the machine has cores (up to six). The unit testbenches have their
 own counts in Unit testbenches below.
@@ -124,7 +124,16 @@ to the line has been answered. The rules are these:
   ST_OK (a hit, or a read from the write-back buffer) or ST_POISONED (a chain
   that waited for the B, answered at release). The owner of a locked line is
   the exception. Its own requests and its write-unlock are still answered
-  ST_OK with the line's data after the failed B (Interface, Locks).
+  ST_OK with the line's data after the failed B (Interface, Locks). A
+  request still waiting when the B failed keeps its place before the
+  driver's invalidate that drops the line, so it must not get ST_OK even
+  when it is answered after that invalidate (a hit at ``t+5`` and a request
+  that waited behind the owner's lock excepted).
+* A maintenance command may complete with HOST_ERR without a failed
+  write-back of its own lines once as many of the cache's lines as it has
+  write-back slots hold an unfreed failed write-back or double-bit poison,
+  because the lines it could not write back then stay cached and dirty. A
+  write back all or flush that ends so is not checked against host memory.
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR are worked out at the grant,
   in the Interface document's order, and must come at ``t+5``.
 * Every status other than ST_OK carries zero data, and no response comes
@@ -267,6 +276,10 @@ test_basic           test_lock_opcodes_unsupported           both lock opcodes o
 test_basic           test_write_queue_idle_candidate         reads hold QPC bank 0 while writes to it queue, and in the
                                                              cycle before each idle S3 the queue asks for, each RAM
                                                              reads back an entry aged 47 cycles or more, which drains
+test_basic           test_weight_lowered_under_traffic       MTT misses to distinct lines from all six clients at full
+                                                             rate while WEIGHT0 goes between 0x11FF_FFFF and 0x1111_1111
+                                                             every 150 cycles: no assertion fails, every request is
+                                                             answered with the model's data
 test_hazards         test_write_to_pending_fill              writes granted from 12 cycles before to 12 after the fill
                                                              ends
 test_hazards         test_miss_to_writeback_line             writes and reads to a line awaiting B wait for B, then one
@@ -571,6 +584,28 @@ every miss chained to one target (test_pid_exhaustion_one_target), and SLVERR
 on a fill with waiters (test_fill_error_with_waiters), and an invalidate of a
 line with a five-deep chain pending (test_invalidate_five_deep_chain, under
 Maintenance).
+
+Failed write-backs and the driver's invalidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request of a line that still waits when the line's write-back fails is
+placed before the driver's invalidate of the line, even when it is taken up
+only after the invalidate has freed the slot. The model rejects ST_OK for
+it, and the two tests also check the status themselves. Both use SRQC with
+the victim's B held and then answered SLVERR.
+
+============  ===================================================  ==================================================
+Module        Test                                                 What it checks
+============  ===================================================  ==================================================
+test_hazards  test_retried_read_after_failed_writeback_invalidate  a read granted behind a write chained on the B
+                                                                   waits in the retry queue because every PID is on a
+                                                                   held fill, and is answered ST_POISONED after the B
+                                                                   fails and the invalidate completes; a read after
+                                                                   the invalidate gets the host copy
+test_hazards  test_parked_write_after_failed_writeback_invalidate  the same with a write of a function whose mask
+                                                                   allows only way 0, parked in the set's wait queue
+                                                                   while way 0 is fill-pending
+============  ===================================================  ==================================================
 
 Design review
 ~~~~~~~~~~~~~
@@ -1751,6 +1786,12 @@ test_ecc         test_scrubber_fix_in_way_one           the scrubber corrects a 
 test_scrub_busy  test_scrub_interval_six_busy           see Scrubber beside one-bank traffic, below, at
                                                         SCRUB_INTERVAL 6
 test_scrub_busy  test_scrub_interval_seven_busy         the same at SCRUB_INTERVAL 7
+test_scrub_busy  test_scrub_install_in_write_queue      SCRUB_INTERVAL 6 from reset with random RAM
+                                                        contents, 240 misses per cache timed so that their
+                                                        installs land in ways not written since power-up
+                                                        about when the scrubber reaches them: no ECC
+                                                        count, no error record, one host read per line,
+                                                        and every line hits at ``t+5`` afterwards
 test_ecc_tags    test_tag_double_in_flight_way          two flips in the tag of a way whose write-back from
                                                         write back all awaits a B that fails (SRQC): the
                                                         line is poisoned, and after the driver's invalidate
@@ -2236,6 +2277,13 @@ test_maint             test_writeback_all_skips_pending_fill    write back all o
 test_maint             test_commands_in_queue_order             a range queued behind a flush keeps the FIRST and
                                                                 LAST it was written with after both are rewritten,
                                                                 and its write-backs start after the flush's last B
+test_maint             test_flush_all_slots_poisoned            20 dirty SRQC lines, every B answered SLVERR,
+                                                                flush all: it completes with HOST_ERR after 16
+                                                                failed write-backs, the 16 lines read ST_POISONED
+                                                                and the other 4 hit at ``t+5`` with their data,
+                                                                and an invalidate of a poisoned index completes
+                                                                and frees a slot that a dirty victim is then
+                                                                written back through
 test_targets           test_maintenance_cycles_per_line         the figures below
 test_formal_cases      test_invalidate_meets_unlock_release     an invalidate waiting on a locked line with five
                                                                 waiters meets the chain the write-unlock releases
@@ -2407,6 +2455,10 @@ test_partition_review  test_review_q7_held_way_locked          case q7, the read
 test_partition_review  test_review_q8_failed_close_dirty_way   case q8, the miss of mask 0x3 granted from two cycles
                                                                before the close to one after, one set each
 test_partition_review  test_review_q9_failed_close_wakes       case q9
+test_partition_review  test_claimed_way_pid_drain              CQC function 1 on mask 0x1: all 32 PIDs on held fills, a
+                                                               miss claims way 0 of set 200, then the fills are released
+                                                               one a cycle while 72 misses to set 200 arrive one a cycle
+                                                               from six clients; every request is answered
 test_counters          test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
                                                                SRQC, finds a single-bit error in the tag of way 1 and one
                                                                in its own line in way 0: the record holds the tag error
