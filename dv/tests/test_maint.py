@@ -976,3 +976,52 @@ async def test_flush_all_slots_poisoned(dut):
     await run(env, maint, await maint.invalidate(cache, first_index(cache, lines[0]),
                                                  last_index(cache, lines[-1])), limit=2000)
     await env.final_check()
+
+
+@cocotb.test()
+async def test_invalidate_dirty_slots_poisoned(dut):
+    """Invalidate and invalidate range of dirty SRQC lines while every write-back slot is poisoned by evictions.
+
+    Each command must complete with HOST_ERR and leave its lines cached and dirty with their data. Once an
+    invalidate of a poisoned index has freed a slot, an invalidate of such a line writes it back.
+    """
+    env, maint, rng = await start(dut, "test_invalidate_dirty_slots_poisoned", 732, watchdog=3000)
+    env.core.set_fixed_latency(60)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+
+    # Sixteen dirty lines evicted with failing write-backs, one per set
+    poisoned = [cfg.line_from(s, 1) for s in range(cfg.wb_slots)]
+    for line in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, line))
+    writes = [env.write(cache, n % NUM_CLIENTS, first_index(cache, line), random_entry(rng, cache),
+                        full_mask(cache), not_before=env.cycle + n) for n, line in enumerate(poisoned)]
+    await env.wait_done(writes, 1000, "the lines to be poisoned")
+    evicting = [env.read(cache, 1 + k % 4, first_index(cache, cfg.line_from(s, 1 + k)),
+                         not_before=env.cycle + 4 * s + k) for s in range(cfg.wb_slots) for k in range(1, 5)]
+    await env.wait_done(evicting, 2000, "the evicting reads")
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 1000, "the failed B responses")
+    failed = sum(1 for w in env.writeback_log if w.cache == cache and w.error)
+    assert failed == cfg.wb_slots, f"{failed} write-backs failed, expected {cfg.wb_slots}"
+
+    # Four dirty lines that no slot can take
+    dirty = [cfg.line_from(s, 1) for s in range(40, 44)]
+    writes = [env.write(cache, n, first_index(cache, line), random_entry(rng, cache), full_mask(cache))
+              for n, line in enumerate(dirty)]
+    await env.wait_done(writes, 1000, "the dirty lines")
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[0])), limit=1000,
+              expected=ST_HOST_ERR)
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[1]), last_index(cache, dirty[-1])),
+              limit=1000, expected=ST_HOST_ERR)
+    assert not any(writebacks_of(env, cache, line) for line in dirty), "a line was written back with no free slot"
+    hits = [env.read(cache, n, first_index(cache, line), expect_fixed=True) for n, line in enumerate(dirty)]
+    await env.wait_done(hits, 200, "the reads of the lines left dirty")
+    assert all(p.status == ST_OK and p.latency == 5 for p in hits), \
+        f"lines the invalidates could not write back: {[(p.status, p.latency) for p in hits]}, expected hits"
+
+    # A freed slot lets the next invalidate write a line back
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[0])), limit=1000)
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, dirty[0])), limit=1000)
+    assert [w.error for w in writebacks_of(env, cache, dirty[0])] == [0], "the line was not written back once"
+    await run(env, maint, await maint.invalidate(cache, first_index(cache, poisoned[1]),
+                                                 last_index(cache, poisoned[-1])), limit=2000)
+    await env.final_check()
