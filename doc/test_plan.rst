@@ -21,7 +21,7 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-262 tests in 29 modules. Seven of them are on the known-issue list, so 255
+263 tests in 29 modules. Eight of them are on the known-issue list, so 255
 run in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
 once as the machine has cores (up to six). The unit testbenches have their
@@ -2284,6 +2284,12 @@ test_maint             test_flush_all_slots_poisoned            20 dirty SRQC li
                                                                 and an invalidate of a poisoned index completes
                                                                 and frees a slot that a dirty victim is then
                                                                 written back through
+test_maint             test_invalidate_dirty_slots_poisoned     sixteen SRQC slots poisoned by evictions, then an
+                                                                invalidate of a dirty line and a range of three
+                                                                more: both complete with HOST_ERR, write nothing
+                                                                back and leave the lines hitting at ``t+5`` with
+                                                                their data, and once a slot is freed an invalidate
+                                                                writes one of them back
 test_targets           test_maintenance_cycles_per_line         the figures below
 test_formal_cases      test_invalidate_meets_unlock_release     an invalidate waiting on a locked line with five
                                                                 waiters meets the chain the write-unlock releases

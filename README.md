@@ -495,7 +495,8 @@ Features and behaviour
 - Once every write-back slot of a cache is poisoned, a maintenance command
   that meets a line needing a write-back offers it again for ever, so the
   command never completes and the invalidate that would free a slot waits
-  behind it (test_maint.test_flush_all_slots_poisoned).
+  behind it (test_maint.test_flush_all_slots_poisoned and
+  test_invalidate_dirty_slots_poisoned).
 - A request of a line that waits in the retry queue or parked in a set wait
   queue when the line's write-back fails is answered ST_OK with the stale
   host copy if the driver's invalidate frees the slot before the request is
