@@ -124,6 +124,7 @@ class LineState:
     poison_drop: list = None
     flush_drop: int = None
     failed_writebacks: list = field(default_factory=list)
+    writeback_cycles: list = field(default_factory=list)
     fill_started: int = None
     ecc_poison_cycle: int = None
 
@@ -507,6 +508,7 @@ class CacheModel:
             raise ModelError(f"{self.name}: write-back of line {line:#x} in cycle {cycle}, which a double-bit "
                              f"error poisoned in cycle {state.ecc_poison_cycle}")
         state.writebacks.append(WriteBack(bytes(data), cycle, error))
+        state.writeback_cycles.append(cycle)
         if error and state.wb_error_cycle is None:
             state.wb_error_cycle = cycle
 
@@ -714,14 +716,16 @@ class CacheModel:
         read_host = read_host or self.read_host
         problems = []
 
-        # With every write-back slot poisoned a command leaves the dirty lines it cannot write back cached
-        # and completes with host error, so the host may still hold an older copy of any of its lines
-        if command.status == ST_HOST_ERR and command.slots_poisoned:
-            return problems
         lines = command.lines if command.op == OP_FLUSH else sorted(command.settled)
         for line in lines:
             state = self.lines.get(line)
             if state is None or state.poisoned or state.wb_error_cycle is not None:
+                continue
+
+            # With every write-back slot poisoned a command leaves a dirty line it cannot write back cached and
+            # completes with host error, which shows as no write-back of the line while the command ran
+            if command.status == ST_HOST_ERR and command.slots_poisoned and command.completed is not None \
+                    and not any(command.queued <= b <= command.completed for b in state.writeback_cycles):
                 continue
             if state.poison_drop is not None and state.poison_drop[0] >= command.queued:
                 continue

@@ -1093,6 +1093,13 @@ class MaintenanceModelTest(unittest.TestCase):
             model.grant(1, OP_READ, 4, 2, 0, 0, 800)
             model.response(1, 2, ST_OK, 5, 805)
 
+            # A line the command did write back must be on the host
+            self.dirty_line(model, line=5, value=6, cycle=810)
+            command = model.command_queued(OP_FLUSH, 0, 0, 1200)
+            model.writeback_done(5, (6).to_bytes(64, "little"), 1260, error=False)
+            self.assertEqual(model.command_done(command, ST_HOST_ERR, 1300), [])
+            self.assertEqual(len(model.host_problems(command)), 1)
+
     def test_flush_leaves_the_host_current(self):
         core, model = make_model()
         line = self.dirty_line(model)
