@@ -132,8 +132,9 @@ to the line has been answered. The rules are these:
 * A maintenance command may complete with HOST_ERR without a failed
   write-back of its own lines once as many of the cache's lines as it has
   write-back slots hold an unfreed failed write-back or double-bit poison,
-  because the lines it could not write back then stay cached and dirty. A
-  write back all or flush that ends so is not checked against host memory.
+  because the lines it could not write back then stay cached and dirty. After
+  a write back all or flush that ends so, host memory is checked only for the
+  lines written back while the command ran.
 * ST_UNSUPPORTED, ST_RANGE_ERR and ST_LOCK_ERR are worked out at the grant,
   in the Interface document's order, and must come at ``t+5``.
 * Every status other than ST_OK carries zero data, and no response comes
