@@ -23,6 +23,8 @@ const
   DIE_BUDGET: 1;
   DBE_BUDGET: 1;
   PREFETCH: true;
+  -- the maintenance engine runs one command at a time, as the RTL does
+  SERIAL_MAINT: false;
 
   -- fixes under test, each one switched off by the fault runs
   FIX_LOCK_FIRST: true;
@@ -50,6 +52,8 @@ const
   FIX_DBE_DIRTY_POISONS: true;
   FIX_DBE_LOCK_REFUSED: true;
   FIX_POISON_LINE_KEPT: true;
+  FIX_MAINT_SKIPS_POISONED: true;
+  FIX_POISON_MARKS_WAITERS: true;
 
 type
   Client: scalarset(NCLIENT);
@@ -180,6 +184,9 @@ var
   eng: Engine;
   retry: array[0..NRETRY-1] of Req;
   retryOwn: array[0..NRETRY-1] of boolean;
+  retryPoison: array[0..NRETRY-1] of boolean;
+  retrySlot: array[0..NRETRY-1] of boolean;
+  slotWait: boolean;
   nretry: 0..NRETRY;
   lateValid: boolean;
   latePid: Pid;
@@ -195,6 +202,8 @@ var
 
   drvLane: Req;
   drvLaneFull: boolean;
+  drvAgain: Req;
+  drvAgainFull: boolean;
   drv: array[DrvTag] of DrvCmd;
   wbaActive: boolean;
   wbaCmd: DrvTag;
@@ -241,6 +250,14 @@ begin
     if wb[s].st = WB_FREE then return true; endif;
   endfor;
   return false;
+end;
+
+function AllSlotsPoisoned(): boolean;
+begin
+  for s: Slot do
+    if wb[s].st != WB_POISON then return false; endif;
+  endfor;
+  return true;
 end;
 
 function WbInFlight(l: Line): boolean;
@@ -358,6 +375,8 @@ function ExemptFromRetryCheck(r: Req; unlockLane: boolean): boolean;
 begin
   if unlockLane then return true; endif;
   if OwnerLocked(r) & !OwnWait(r.c) then return true; endif;
+  -- maintenance never enters the retry queue
+  if r.drv & !MaintUrgent(r) then return true; endif;
   if FIX_MAINT_EXEMPT & MaintUrgent(r) then return true; endif;
   return false;
 end;
@@ -411,10 +430,9 @@ var l: Line;
 begin
   l := r.line;
   if r.drv then
+    -- an invalidate that drops a poisoned line acts when it frees the slot
     if r.op = FUL then
       undefine gLock[l];
-    elsif r.op = INV & LinePoisoned(l) then
-      undefine gVal[l];
     endif;
   else
     switch r.op
@@ -503,6 +521,40 @@ begin
   endif;
 end;
 
+-- requests of the line in the retry queue are answered ST_POISONED at their
+-- replay, ahead of any lock, so the reference takes them as done now
+procedure GRetryPoisoned(l: Line);
+var keep: array[0..NDEFER-1] of Req; nk: 0..NDEFER; queued: boolean;
+begin
+  for i: 0..NRETRY-1 do
+    if i < nretry & !retry[i].drv & retry[i].op != PF & retry[i].line = l
+       & !OwnerLocked(retry[i]) then
+      cl[retry[i].c].out[retry[i].tag].expPoison := true;
+    endif;
+  endfor;
+  nk := 0;
+  for i: 0..NDEFER-1 do undefine keep[i]; endfor;
+  for i: 0..NDEFER-1 do
+    if i < gNDefer[l] then
+      queued := false;
+      for j: 0..NRETRY-1 do
+        if j < nretry & !retry[j].drv & retry[j].c = gDefer[l][i].c
+           & retry[j].tag = gDefer[l][i].tag then queued := true; endif;
+      endfor;
+      if queued then
+        cl[gDefer[l][i].c].out[gDefer[l][i].tag].done := true;
+      else
+        keep[nk] := gDefer[l][i];
+        nk := nk + 1;
+      endif;
+    endif;
+  endfor;
+  for i: 0..NDEFER-1 do
+    if i < nk then gDefer[l][i] := keep[i]; else undefine gDefer[l][i]; endif;
+  endfor;
+  gNDefer[l] := nk;
+end;
+
 -------------------------------------------------------------------------------
 -- responses
 
@@ -516,7 +568,7 @@ begin
   assert o.busy "response with no request";
   assert o.done "response ahead of its turn behind a lock";
   if o.expPoison then
-    assert rs.st = POISON "request that waited behind a lock while the line's write-back failed not poisoned";
+    assert rs.st = POISON "request that waited through its line's failed write-back not poisoned";
   endif;
   if rs.st = OK then
     if (o.op = RD | o.op = RL) & !isundefined(o.expVal) then
@@ -747,6 +799,12 @@ begin
         wb[t].st := WB_FREE;
         freed := true;
         wakeEv := true;
+        -- requests of the line still queued were granted before this invalidate
+        if FIX_POISON_MARKS_WAITERS then
+          for i: 0..NRETRY-1 do
+            if i < nretry & !retry[i].drv & retry[i].line = l then retryPoison[i] := true; endif;
+          endfor;
+        endif;
       endif;
     endfor;
     for w: Way do
@@ -757,6 +815,8 @@ begin
         wakeEv := true;
       endif;
     endfor;
+    -- the host copy is current again
+    if freed then undefine gVal[l]; endif;
     if !freed & CamOpen(l) then
       -- mark the open chain: its waiters are served, the line is not installed
       for h: Pid do
@@ -768,10 +828,14 @@ begin
         endif;
       endfor;
     else
+      -- with every slot poisoned a dirty line is left cached and dirty, and
+      -- the command completes with HOST_ERR
       for w: Way do
-        if (way[w].st = W_CLEAN | way[w].st = W_DIRTY) & way[w].line = l then
+        if (way[w].st = W_CLEAN | way[w].st = W_DIRTY) & way[w].line = l
+           & !(way[w].st = W_DIRTY & !freed & FIX_MAINT_SKIPS_POISONED & AllSlotsPoisoned()) then
           if way[w].st = W_DIRTY & !freed then
             if wb[s].st != WB_FREE | (FIX_INV_WAITS_B & WbInFlight(l)) then
+              slotWait := wb[s].st != WB_FREE;
               toRetry := true;
               return;
             endif;
@@ -830,7 +894,7 @@ begin
   endif;
 
   -- 2. older request to the line in the retry queue
-  if !selfValid & RetryMatch(l, replay) then
+  if !selfValid & !r.drv & RetryMatch(l, replay) then
     if r.op = PF then return; endif;
     toRetry := true;
     return;
@@ -986,6 +1050,7 @@ begin
       return;
     endif;
     if r.op = PF then return; endif;
+    slotWait := true;
     toRetry := true;
     return;
   endif;
@@ -1014,7 +1079,10 @@ begin
   for p: Pid do FreePid(p); arFlight[p] := false; endfor;
   undefine eng;
   eng.busy := false;
-  for i: 0..NRETRY-1 do undefine retry[i]; retryOwn[i] := false; endfor;
+  for i: 0..NRETRY-1 do undefine retry[i]; retryOwn[i] := false; retryPoison[i] := false;
+    retrySlot[i] := false;
+  endfor;
+  slotWait := false;
   nretry := 0;
   lateValid := false;
   undefine latePid;
@@ -1048,6 +1116,8 @@ begin
   endfor;
   undefine drvLane;
   drvLaneFull := false;
+  undefine drvAgain;
+  drvAgainFull := false;
   for k: DrvTag do undefine drv[k]; drv[k].busy := false; endfor;
   wbaActive := false;
   undefine wbaCmd;
@@ -1061,6 +1131,15 @@ begin
   dbeBudget := DBE_BUDGET;
   dbeArmed := false;
   dbeRetried := false;
+end;
+
+-- a command other than the one waiting in the lane has not completed
+function CmdRunning(): boolean;
+begin
+  for k: DrvTag do
+    if drv[k].busy & !(drvLaneFull & drvLane.dtag = k) then return true; endif;
+  endfor;
+  return false;
 end;
 
 function DrvFree(): boolean;
@@ -1089,6 +1168,18 @@ begin
   endfor;
   for w: Way do
     if way[w].st = W_LOCKED & way[w].line = l then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- a lock held, or a read-lock in a chain or walk
+function LockTaken(l: Line): boolean;
+begin
+  if WayOf(l, W_LOCKED) then return true; endif;
+  for p: Pid do
+    if mshr[p].used & mshr[p].pend & !mshr[p].r.drv & mshr[p].r.op = RL & mshr[p].r.line = l then
+      return true;
+    endif;
   endfor;
   return false;
 end;
@@ -1208,8 +1299,10 @@ ruleset l: Line do
     drvBudget > 0 & !drvLaneFull & DrvFree() & !LockActivity(l)
   ==> begin drvBudget := drvBudget - 1; DrvIssue(INV, l); end;
 
+  -- it may do so while a read-lock of the line waits in the retry queue,
+  -- since the invalidate then only frees the slot
   rule "driver frees poisoned slot"
-    LinePoisoned(l) & !drvLaneFull & DrvFree() & !DrvPending(INV, l) & !LockActivity(l)
+    LinePoisoned(l) & !drvLaneFull & DrvFree() & !DrvPending(INV, l) & !LockTaken(l)
   ==> begin DrvIssue(INV, l); end;
 
   rule "driver forces unlock of an abandoned lock"
@@ -1234,8 +1327,12 @@ end;
 procedure PushRetry(r: Req);
 begin
   assert nretry < NRETRY "retry queue overflow";
+  assert !r.drv "maintenance request in the retry queue";
   retry[nretry] := r;
   retryOwn[nretry] := !r.drv & (r.op = RD | r.op = WR) & RecordNames(r.c, r.line);
+  retryPoison[nretry] := false;
+  retrySlot[nretry] := slotWait;
+  slotWait := false;
   nretry := nretry + 1;
 end;
 
@@ -1245,11 +1342,15 @@ begin
     if j >= i & j + 1 < nretry then
       retry[j] := retry[j + 1];
       retryOwn[j] := retryOwn[j + 1];
+      retryPoison[j] := retryPoison[j + 1];
+      retrySlot[j] := retrySlot[j + 1];
     endif;
   endfor;
   nretry := nretry - 1;
   undefine retry[nretry];
   retryOwn[nretry] := false;
+  retryPoison[nretry] := false;
+  retrySlot[nretry] := false;
 end;
 
 -- the interface answers a request to a poisoned line at t+5
@@ -1307,7 +1408,7 @@ endruleset;
 
 ruleset p: Pid; s: Slot; w: Way do
   rule "grant driver request"
-    drvLaneFull & drvLane.op != WBALL
+    drvLaneFull & drvLane.op != WBALL & !(SERIAL_MAINT & CmdRunning())
     & (nretry < NRETRY | ExemptFromRetryCheck(drvLane, false))
     & (PidFree(p) | FreePids() = 0)
     & (wb[s].st = WB_FREE | !SlotsFree())
@@ -1319,20 +1420,54 @@ ruleset p: Pid; s: Slot; w: Way do
     drvLaneFull := false;
     GGrant(r);
     Resolve(r, false, p, false, p, s, w, back);
-    if back then PushRetry(r); endif;
+    slotWait := false;
+    if back then
+      drvAgain := r;
+      drvAgainFull := true;
+    endif;
   end;
 
+  -- a line that cannot be finished yet is answered "again" and offered once more
+  rule "maintenance line offered again"
+    drvAgainFull
+    & (PidFree(p) | FreePids() = 0)
+    & (wb[s].st = WB_FREE | !SlotsFree())
+    & (Evictable(w) | !AnyEvictable())
+  ==> var r: Req; back: boolean;
+  begin
+    r := drvAgain;
+    Resolve(r, false, p, false, p, s, w, back);
+    slotWait := false;
+    if !back then
+      undefine drvAgain;
+      drvAgainFull := false;
+    endif;
+  end;
+
+  -- the head waits for a free slot only if S3 sent it back for want of one,
+  -- so poisoned slots do not stop the requests that need none
   rule "replay retry head"
-    nretry > 0 & FreePids() > 0 & PidFree(p) & SlotsFree() & wb[s].st = WB_FREE
+    nretry > 0 & FreePids() > 0 & PidFree(p)
+    & (wb[s].st = WB_FREE | (!retrySlot[0] & !SlotsFree()))
     & (Evictable(w) | !AnyEvictable())
     & !(FIX_OWN_LEAVES_FIRST & OwnReady(0))
   ==> var r: Req; back: boolean; due: boolean;
   begin
     r := retry[0];
-    due := AnsweredAtS3(r);
-    Resolve(r, true, p, false, p, s, w, back);
-    if !back then PopRetry(0); endif;
-    CheckAnswered(r, due);
+    if retryPoison[0] & !OwnerLocked(r) then
+      Respond(r, POISON, 0);
+      PopRetry(0);
+    else
+      due := AnsweredAtS3(r);
+      Resolve(r, true, p, false, p, s, w, back);
+      if back then
+        retrySlot[0] := slotWait;
+        slotWait := false;
+      else
+        PopRetry(0);
+      endif;
+      CheckAnswered(r, due);
+    endif;
   end;
 
   rule "wake parked head"
@@ -1395,7 +1530,7 @@ rule "wake event with nobody parked"
 
 -- write-back-all: one way per step, the line stays cached clean
 rule "grant write-back-all"
-  drvLaneFull & drvLane.op = WBALL & !wbaActive
+  drvLaneFull & drvLane.op = WBALL & !wbaActive & !(SERIAL_MAINT & CmdRunning())
 ==> begin
   wbaActive := true;
   wbaCmd := drvLane.dtag;
@@ -1404,20 +1539,22 @@ rule "grant write-back-all"
   drvLaneFull := false;
 end;
 
--- a locked line is written back as it stands and stays locked
+-- a locked line is written back as it stands and stays locked, and a line
+-- whose write-back failed while it stayed cached is lost and skipped
 function WbaNeeds(w: Way): boolean;
 begin
-  return way[w].st = W_DIRTY | (way[w].st = W_LOCKED & way[w].ldirty);
+  return (way[w].st = W_DIRTY | (way[w].st = W_LOCKED & way[w].ldirty))
+         & !PoisonSlotFor(way[w].line);
 end;
 
 ruleset w: Way; s: Slot do
   rule "write-back-all visits a way"
     wbaActive & !wbaVisited[w]
-    & (!WbaNeeds(w) | (wb[s].st = WB_FREE
+    & (!WbaNeeds(w) | (FIX_MAINT_SKIPS_POISONED & AllSlotsPoisoned()) | (wb[s].st = WB_FREE
        & !(FIX_WB_NOT_EVICTABLE & WbInFlight(way[w].line))))
   ==> begin
     wbaVisited[w] := true;
-    if WbaNeeds(w) then
+    if WbaNeeds(w) & !AllSlotsPoisoned() then
       WriteBack(s, way[w].line, way[w].val);
       wb[s].byWball := true;
       if way[w].st = W_DIRTY then
@@ -1715,6 +1852,50 @@ ruleset w: Way; s: Slot do
   end;
 endruleset;
 
+-- With every slot poisoned the invalidate leaves the line cached and dirty and
+-- completes. The requests granted after it wait in the retry queue in the RTL
+-- and then hit the line, so here the chain they opened takes it as its fill.
+ruleset w: Way do
+  rule "invalidated line kept with every slot poisoned"
+    FIX_MAINT_SKIPS_POISONED & way[w].st = W_WBQ & AllSlotsPoisoned()
+  ==> var taken: boolean;
+  begin
+    DrvDone(way[w].invCmd);
+    undefine way[w].invCmd;
+    taken := false;
+    for h: Pid do
+      if mshr[h].cam & mshr[h].line = way[w].line & !mshr[h].inv
+         & (mshr[h].hs = H_WAITWB | mshr[h].hs = H_PARKED) then
+        if mshr[h].hs = H_WAITWB then
+          undefine way[mshr[h].way];
+          way[mshr[h].way].st := W_INV;
+        else
+          for i: 0..NPID-1 do
+            if i < nwait & waitq[i] = h then
+              for j: 0..NPID-1 do
+                if j >= i & j + 1 < nwait then waitq[j] := waitq[j + 1]; endif;
+              endfor;
+              nwait := nwait - 1;
+              undefine waitq[nwait];
+            endif;
+          endfor;
+        endif;
+        mshr[h].way := w;
+        mshr[h].data := way[w].val;
+        mshr[h].udirty := true;
+        mshr[h].hs := H_READY;
+        taken := true;
+      endif;
+    endfor;
+    if taken then
+      way[w].st := W_PEND;
+    else
+      way[w].st := W_DIRTY;
+    endif;
+    wakeEv := true;
+  end;
+endruleset;
+
 -- answers every request waiting behind a lock at once (a fault, never on)
 procedure PoisonLockChain(h: Pid);
 var e: Pid; nxt: Pid; last: boolean;
@@ -1764,6 +1945,7 @@ ruleset s: Slot do
         cl[gDefer[wb[s].line][i].c].out[gDefer[wb[s].line][i].tag].expPoison := true;
       endif;
     endfor;
+    GRetryPoisoned(wb[s].line);
     -- chains waiting on the slot are answered now, before an invalidate can free it
     if FIX_POISON_WAITERS_AT_B then
       for h: Pid do
@@ -1793,7 +1975,9 @@ endruleset;
 
 function Quiescent(): boolean;
 begin
-  if eng.busy | nretry > 0 | nwait > 0 | drvLaneFull | wbaActive | lateValid then return false; endif;
+  if eng.busy | nretry > 0 | nwait > 0 | drvLaneFull | drvAgainFull | wbaActive | lateValid then
+    return false;
+  endif;
   for p: Pid do
     if mshr[p].used | mshr[p].cam then return false; endif;
   endfor;
@@ -1939,9 +2123,19 @@ cover "request to a poisoned line while another client holds its lock"
 cover "write-back-all writes back a locked line"
   exists s: Slot do wb[s].st = WB_BUSY & wb[s].byWball & WayOf(wb[s].line, W_LOCKED) endexists;
 cover "invalidate waits for the line's write-back"
-  DRV_BUDGET < 2 | (exists i: 0..NRETRY-1 do i < nretry & retry[i].drv & retry[i].op = INV
-    & WbInFlight(retry[i].line) endexists);
+  DRV_BUDGET < 2 | (drvAgainFull & drvAgain.op = INV & WbInFlight(drvAgain.line));
 cover "double-bit error on a clean line sends its request for a refetch"
   DBE_BUDGET = 0 | (dbeRetried & nretry > 0);
 cover "line poisoned by a double-bit error"
   DBE_BUDGET = 0 | (exists w: Way do way[w].st = W_POISON endexists);
+cover "maintenance meets a dirty line with every slot poisoned"
+  !SERIAL_MAINT | NWB > 1 | (AllSlotsPoisoned() & exists w: Way do
+    way[w].st = W_DIRTY & !PoisonSlotFor(way[w].line)
+    & ((wbaActive & !wbaVisited[w])
+       | (drvLaneFull & drvLane.op = INV & drvLane.line = way[w].line & !CmdRunning()))
+  endexists);
+cover "invalidated dirty line meets every slot poisoned"
+  !SERIAL_MAINT | NWB > 1 | (AllSlotsPoisoned() & exists w: Way do way[w].st = W_WBQ endexists);
+cover "request marked in the retry queue outlives its poisoned slot"
+  !SERIAL_MAINT | BERR_BUDGET = 0 | (exists i: 0..NRETRY-1 do
+    i < nretry & retryPoison[i] & !LinePoisoned(retry[i].line) endexists);
