@@ -21,6 +21,9 @@ CONFIG_msg_own := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NTAG: 2;/  NTAG: 3;/' 
 CONFIG_msg_poison := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NWB: 2;/  NWB: 1;/' \
                      -e 's/^  SERIAL_MAINT: false;/  SERIAL_MAINT: true;/' \
                      $(call off,RERR DIE DBE) $(noprefetch)
+CONFIG_msg_poison_ecc := -e 's/^  NPID: 3;/  NPID: 1;/' -e 's/^  NWB: 2;/  NWB: 1;/' \
+                         -e 's/^  SERIAL_MAINT: false;/  SERIAL_MAINT: true;/' \
+                         $(call off,RERR BERR DIE) $(noprefetch)
 SOURCE_msg_cap := cache_msg.m
 SOURCE_msg_die := cache_msg.m
 SOURCE_msg_rerr := cache_msg.m
@@ -29,12 +32,13 @@ SOURCE_msg_ecc := cache_msg.m
 SOURCE_msg_maint := cache_msg.m
 SOURCE_msg_own := cache_msg.m
 SOURCE_msg_poison := cache_msg.m
+SOURCE_msg_poison_ecc := cache_msg.m
 CONFIG_pipe_r1 := -e 's/^  NPID: 2;/  NPID: 1;/' -e 's/^  NRETRY: 2;/  NRETRY: 1;/'
 CONFIG_pipe_warm := -e 's/^  WARM: false;/  WARM: true;/' -e 's/^  NRETRY: 2;/  NRETRY: 3;/' -e 's/^  REQ_BUDGET: 4;/  REQ_BUDGET: 3;/'
 SOURCE_pipe := cache_pipe.m
 SOURCE_pipe_r1 := cache_pipe.m
 SOURCE_pipe_warm := cache_pipe.m
-RUNS := msg_cap msg_die msg_rerr msg_berr msg_ecc msg_maint msg_own msg_poison pipe pipe_r1 pipe_warm
+RUNS := msg_cap msg_die msg_rerr msg_berr msg_ecc msg_maint msg_own msg_poison msg_poison_ecc pipe pipe_r1 pipe_warm
 
 # each fix off must make its run fail: run-FIX, or run-FIX-FIX for a pair
 # that guards one case twice
@@ -54,7 +58,8 @@ FAULTS := msg_cap-FIX_LOCK_FIRST msg_cap-FIX_NEW_CHAIN_WAITS msg_cap-FIX_PEND_UN
           msg_maint-FIX_INV_WAITS_B \
           msg_ecc-FIX_DBE_CLEAN_REFETCH msg_ecc-FIX_DBE_DIRTY_POISONS \
           msg_ecc-FIX_DBE_LOCK_REFUSED msg_ecc-FIX_POISON_LINE_KEPT \
-          msg_poison-FIX_MAINT_SKIPS_POISONED msg_poison-FIX_POISON_MARKS_WAITERS
+          msg_poison-FIX_MAINT_SKIPS_POISONED msg_poison-FIX_POISON_MARKS_WAITERS \
+          msg_poison_ecc-FIX_ECC_DROP_MARKS_WAITERS
 
 .PHONY: model faults clean
 .SECONDARY:

@@ -54,6 +54,7 @@ const
   FIX_POISON_LINE_KEPT: true;
   FIX_MAINT_SKIPS_POISONED: true;
   FIX_POISON_MARKS_WAITERS: true;
+  FIX_ECC_DROP_MARKS_WAITERS: true;
 
 type
   Client: scalarset(NCLIENT);
@@ -781,6 +782,13 @@ begin
   return false;
 end;
 
+procedure MarkRetry(l: Line);
+begin
+  for i: 0..NRETRY-1 do
+    if i < nretry & !retry[i].drv & retry[i].line = l then retryPoison[i] := true; endif;
+  endfor;
+end;
+
 -- driver invalidate and forced unlock at S3
 procedure ResolveMaint(r: Req; s: Slot; var toRetry: boolean);
 var l: Line; done: boolean; freed: boolean;
@@ -800,11 +808,7 @@ begin
         freed := true;
         wakeEv := true;
         -- requests of the line still queued were granted before this invalidate
-        if FIX_POISON_MARKS_WAITERS then
-          for i: 0..NRETRY-1 do
-            if i < nretry & !retry[i].drv & retry[i].line = l then retryPoison[i] := true; endif;
-          endfor;
-        endif;
+        if FIX_POISON_MARKS_WAITERS then MarkRetry(l); endif;
       endif;
     endfor;
     for w: Way do
@@ -813,6 +817,7 @@ begin
         way[w].st := W_INV;
         freed := true;
         wakeEv := true;
+        if FIX_ECC_DROP_MARKS_WAITERS then MarkRetry(l); endif;
       endif;
     endfor;
     -- the host copy is current again
@@ -969,6 +974,7 @@ begin
           way[lw].owner := r.c;
         else
           way[lw].st := W_POISON;
+          GRetryPoisoned(l);
         endif;
         Respond(r, POISON, 0);
         return;
@@ -1598,6 +1604,7 @@ ruleset w: Way do
     if way[w].st = W_DIRTY & FIX_DBE_DIRTY_POISONS then
       gErr[way[w].line] := true;
       way[w].st := W_POISON;
+      GRetryPoisoned(way[w].line);
     else
       undefine way[w];
       way[w].st := W_INV;
@@ -2129,13 +2136,16 @@ cover "double-bit error on a clean line sends its request for a refetch"
 cover "line poisoned by a double-bit error"
   DBE_BUDGET = 0 | (exists w: Way do way[w].st = W_POISON endexists);
 cover "maintenance meets a dirty line with every slot poisoned"
-  !SERIAL_MAINT | NWB > 1 | (AllSlotsPoisoned() & exists w: Way do
+  !SERIAL_MAINT | NWB > 1 | BERR_BUDGET = 0 | (AllSlotsPoisoned() & exists w: Way do
     way[w].st = W_DIRTY & !PoisonSlotFor(way[w].line)
     & ((wbaActive & !wbaVisited[w])
        | (drvLaneFull & drvLane.op = INV & drvLane.line = way[w].line & !CmdRunning()))
   endexists);
 cover "invalidated dirty line meets every slot poisoned"
-  !SERIAL_MAINT | NWB > 1 | (AllSlotsPoisoned() & exists w: Way do way[w].st = W_WBQ endexists);
+  !SERIAL_MAINT | NWB > 1 | BERR_BUDGET = 0 | (AllSlotsPoisoned() & exists w: Way do way[w].st = W_WBQ endexists);
 cover "request marked in the retry queue outlives its poisoned slot"
   !SERIAL_MAINT | BERR_BUDGET = 0 | (exists i: 0..NRETRY-1 do
+    i < nretry & retryPoison[i] & !LinePoisoned(retry[i].line) endexists);
+cover "request marked in the retry queue outlives its poisoned way"
+  !SERIAL_MAINT | DBE_BUDGET = 0 | (exists i: 0..NRETRY-1 do
     i < nretry & retryPoison[i] & !LinePoisoned(retry[i].line) endexists);
