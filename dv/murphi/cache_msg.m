@@ -569,7 +569,7 @@ begin
   assert o.busy "response with no request";
   assert o.done "response ahead of its turn behind a lock";
   if o.expPoison then
-    assert rs.st = POISON "request that waited through its line's failed write-back not poisoned";
+    assert rs.st = POISON "request that waited while its line was lost not poisoned";
   endif;
   if rs.st = OK then
     if (o.op = RD | o.op = RL) & !isundefined(o.expVal) then
