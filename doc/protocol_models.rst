@@ -15,8 +15,12 @@ the unlock, as the interface specification defines. A request of another
 client to a locked line whose write-back has failed is the exception to the
 exception. It is answered ST_POISONED at ``t+5`` and changes nothing, so the
 reference order takes it as done at its grant and it may leave ahead of the
-deferred requests. Reads record their expected value when they take effect
-there, and the client checks each response against it. A response with an
+deferred requests. A request that waits in the retry queue when its line is
+lost (a failed B, or a double-bit error in the dirty line) is answered
+ST_POISONED at its replay, so the reference order likewise takes it as done
+then, even if it was deferred behind another client's lock. Reads record
+their expected value when they take effect there, and the client checks
+each response against it. A response with an
 error status is accepted only for a line on which the host returned an error
 or a double-bit error was injected.
 
@@ -29,7 +33,9 @@ and two tags per client. Clients issue read, write, read-lock, write-unlock
 (on its own lane) and prefetch. The driver issues one invalidate or one
 write-back-all (two in ``msg_maint``), and also drops a poisoned line and
 forces the unlock of an abandoned lock whenever those arise. It never
-invalidates a line that a client has locked or is about to lock. A miss to a
+invalidates a line that a client has locked or is about to lock, except
+that it frees a poisoned slot while a read-lock of the line waits in the
+retry queue (rule 22). A miss to a
 line outside the model may take an evictable way once, so that dirty lines
 are evicted.
 
@@ -40,7 +46,9 @@ owner flags, the set wait queue, the write-back slots, the unlock stage and
 the lock table. A fetch is a message in flight for its PID. Its R response
 samples host memory when it arrives, and a write-back is applied to host memory
 at any time before its B response, so a read can overtake a write to the same
-line. R and B may each carry SLVERR once. A message that its receiver does not
+line. R and B may each carry SLVERR once. The retry head replays when a PID
+is free, and waits for a free write-back slot only when S3 sent it back for
+want of one, as the RTL does (Design review, row 14). A message that its receiver does not
 expect (an R for a PID that is not fetching, a second response for a tag, an
 install into a way held by another line) is an assertion failure.
 
@@ -69,19 +77,23 @@ reference order marks them at the B so that the client checks the status.
 The walk then installs the unlock's line as it stood, with none of their
 writes.
 
-The maintenance steps follow the interface's Maintenance section.
-Write-back-all writes back every dirty line, locked lines included, and a
-locked line stays locked. It skips fill-pending lines and waits on a line
-whose earlier write-back still awaits B. An invalidate that meets a
-fill-pending chain hides it from the CAM, and the chain's waiters are served
-from the fill without installing the line, or the line is written back if
-the chain dirtied it. A new chain for the line waits to fetch until the old
-chain has closed and its write-back has had its B. An invalidate of a dirty
-line whose write-back still awaits B waits in the retry queue until the B,
-so two write-backs of one line are never in flight. A write-back that an
-invalidate caused never serves a read from the buffer. An invalidate of a
-poisoned line frees the slot, drops the cached copy without a write-back,
-and makes the host copy current again.
+The maintenance steps follow the interface's Maintenance section. A
+maintenance request needs no retry slot, never enters the retry queue and
+does not compare it. A line it cannot finish yet is answered "again" and
+offered once more from a register of its own. Write-back-all writes back
+every dirty line, locked lines included, and a locked line stays locked. It
+skips fill-pending lines and lines whose write-back failed while they stayed
+cached, and waits on a line whose earlier write-back still awaits B. An
+invalidate that meets a fill-pending chain hides it from the CAM, and the
+chain's waiters are served from the fill without installing the line, or
+the line is written back if the chain dirtied it. A new chain for the line
+waits to fetch until the old chain has closed and its write-back has had its
+B. An invalidate of a dirty line whose write-back still awaits B is offered
+again until the B, so two write-backs of one line are never in flight. A
+write-back that an invalidate caused never serves a read from the buffer. An
+invalidate of a poisoned line frees the slot, drops the cached copy without
+a write-back, and makes the host copy current again. The reference order
+takes that effect when the slot is freed, which can be after the grant.
 
 A double-bit data error can be injected once, and is found either by the
 next client hit on a clean or dirty way or by the scrubber. On a clean line
@@ -90,6 +102,34 @@ and its replay refetches the line and answers ST_OK. On a dirty line the way
 becomes poisoned. It is never evicted or written back, every request to the
 line is answered ST_POISONED at its S3 (a read-lock that finds the error
 takes no lock), and the driver's invalidate drops it.
+
+With ``SERIAL_MAINT`` the driver's commands run one at a time, as in the
+maintenance engine, so a command is granted only once the one before it has
+completed. Only ``msg_poison`` and ``msg_poison_ecc`` set it. The other runs
+let a command start while the one before it is still running, which covers
+every order of the serial engine for the data and order checks but can hide
+a hang of the serial engine. ``msg_maint`` needs the overlap: with commands
+in series, an invalidate never meets the B of a write-back-all, so
+``FIX_INV_WAITS_B`` would guard nothing there.
+
+With every write-back slot poisoned, a maintenance line that needs a
+write-back is left cached and dirty, and the command completes. For
+example, line 0 is evicted dirty and its B fails, so the model's only slot
+is poisoned, and write-back-all then meets dirty line 1. Without the rule it
+waits for a slot, and the invalidate of line 0 that would free one waits
+behind it. The same holds for an invalidate of a dirty line, and for the
+dirty line that an invalidated chain closed into. That line becomes an
+ordinary dirty line, and the chain opened by the requests after the
+invalidate takes it as its fill, since in the RTL those requests wait in the
+retry queue and then hit it. The completion status (HOST_ERR) is not
+modelled.
+
+An invalidate that frees a poisoned slot, or drops a line poisoned in its
+way, marks every request of the line in the retry queue. A marked replay is
+answered ST_POISONED after the owner check, whatever the slot state then,
+because the request was granted before the invalidate. Without the mark the
+replay misses and fetches the host copy, which is older than the lost data.
+A miss parked in the set wait queue is marked at the B already (rule 4).
 
 Pipeline model
 --------------
@@ -283,23 +323,25 @@ reader is not modelled. ``pipe`` never has three client requests in S1 to S5
 fourth request, and ``pipe_r1`` has one client request in the pipeline at a
 time.
 
-Two behaviours of the RTL are not in the models. A miss that finds no free
-PID but has its way claims the way and waits in the retry queue for a PID,
-which it binds without a second pipeline pass (Design review, row f). The
-retry head and a woken head wait for a free write-back slot only when S3
-sent them back for want of one, so that poisoned slots cannot stop misses
-that need none (Design review, row 14). Rule 13 below describes the models,
-not the RTL, on that point. Both are tested at the top level by the tests
-that the Design review names for those rows, and neither is model-checked.
+A miss that finds no free PID but has its way claims the way and waits in
+the retry queue for a PID, which it binds without a second pipeline pass
+(Design review, row f). This is not in the models. It is tested at the top
+level by the tests that the Design review names for that row. The pipeline
+model replays the retry head only with its one write-back slot free, where
+the RTL and the message model wait for a slot only when S3 sent the head
+back for want of one (Design review, row 14). The pipeline model has no
+poisoned slots, so the difference matters only for when a replay can start.
 
 The maintenance steps differ from the RTL in how a request waits, not in what
-it sees. The maintenance engine never puts a request in the retry queue. A
-line it cannot finish yet is answered with an "again" flag and offered once
-more (Architecture, Maintenance engine), where the model's invalidate waits
-in the retry queue. Requests granted after an invalidate that met a
+it sees. Requests granted after an invalidate that met a
 fill-pending chain wait in the retry queue in the RTL until the hidden chain
 has closed and its line has been written back, where the model opens their
-new chain at once and holds only its fetch. A dirty line in which a request
+new chain at once and holds only its fetch. An invalidate that meets an
+open chain marks it and completes at the chain's close, where the RTL offers
+the line again. The Interface also lets a command with every slot poisoned
+leave a line whose fetch, parked miss or claim it would wait for. The model
+has no such rule, and ``msg_poison`` finds no hang without it at its sizes.
+A dirty line in which a request
 finds a double-bit error is marked poisoned in its way in both. The RTL also
 keeps a dirty victim with a double-bit error in a poisoned write-back slot,
 which the model leaves out. Both answer every request to such a line
@@ -327,6 +369,8 @@ Properties
      - Every read answered OK returns the reference value. When all work is
        done, each line's value (cache, else host) equals the reference, and a
        clean line always equals host memory unless a write-back of it is open.
+       In the message model a request that waits behind a lock or in the
+       retry queue when its line is lost is answered ST_POISONED.
        In the pipeline model S4 always has the line that a hit or dirty
        victim names, no bank is read and drained in one cycle, a double-bit
        error reaches S5 only with a refetch candidate, and when all work is
@@ -469,9 +513,10 @@ time and expects each run to fail.
    * - Unlock waits for owner entries
      - msg_own, ``FIX_UNLOCK_WAITS_OWN``
      - the owner's read-lock waits in the retry queue with the owner's read
-       behind it, replays and hits after the fill, and is answered at once.
-       The unlock then passes the queued read, which returns the unlock's
-       data
+       or write behind it, replays and hits after the fill, and is answered
+       at once. The unlock then passes the queued request, so a read returns
+       the unlock's data, or a write is applied over it and the line ends
+       with the older write's data
    * - Request port held behind the unlock lane
      - msg_own, ``FIX_UNLOCK_HOLDS_PORT``
      - a read sent after the write-unlock is granted before it
@@ -514,16 +559,40 @@ time and expects each run to fail.
      - msg_ecc, ``FIX_POISON_LINE_KEPT``
      - the foreign miss evicts the poisoned line, and a later read returns
        host data older than the latest write
+   * - Maintenance with every slot poisoned (model_maint_all_poisoned)
+     - msg_poison, ``FIX_MAINT_SKIPS_POISONED``
+     - deadlock: after the B of the only slot failed, write-back-all meets
+       a dirty way, or an invalidated chain closes into a dirty line, and
+       the invalidate that would free the slot waits behind the command
+   * - Retry-queue request marked by the poisoned-slot invalidate
+       (model_retry_poison_inv)
+     - msg_poison, ``FIX_POISON_MARKS_WAITERS``
+     - a read or write that merged with no PID free waits in the retry
+       queue while its line's B fails, replays after the driver's
+       invalidate, misses, and is answered OK (a read with the host's stale
+       copy)
+   * - Retry-queue request marked by the drop of a line poisoned in its way
+       (model_retry_ecc_inv)
+     - msg_poison_ecc, ``FIX_ECC_DROP_MARKS_WAITERS``
+     - the same with the line poisoned by a double-bit error that the
+       scrubber finds in the dirty way
 
 Some parts are not reached at these sizes. With three client requests and
 three PIDs the ``msg_cap``, ``msg_die``, ``msg_rerr`` and ``msg_berr`` runs
-never fill their retry slot, and ``msg_own`` has no forced unlock or
-poisoned slot. ``msg_ecc`` and ``msg_maint`` fill it (with the refetch of a
-double-bit error and with an invalidate that waits for a B) but have no
-forced unlock or poisoned slot. Review row 10's replay case is therefore
-checked in the pipeline model only, and the retry-slot exemptions of review
-row e (forced unlock and poisoned-slot invalidate) are not
-exercised. Only the forced unlock's place ahead of the CAM match is.
+never fill their retry slot for want of a PID, and ``msg_own`` has no
+forced unlock or poisoned slot. ``msg_ecc`` and ``msg_maint`` fill it (with
+the refetch of a double-bit error and with an invalidate that waits for a
+B) but have no forced unlock or poisoned slot. ``msg_poison`` and
+``msg_poison_ecc`` have one PID, so they fill it, and one write-back slot,
+so a single failed B loses a line with every slot poisoned. In
+``msg_poison_ecc`` the scrubber's double-bit error poisons the dirty line in
+its way instead, and no slot is ever poisoned. Neither run has a forced
+unlock, a fill error or prefetches, and no cover shows whether a
+poisoned-slot invalidate is granted there while the retry slot is full.
+Review row 10's replay case is therefore checked in the pipeline model
+only, and the forced unlock's exemption from the retry-slot check (review
+row e) is not exercised. Only the forced unlock's place ahead of the CAM
+match is.
 
 The fixes for the model's own findings (rules 3 and 4 below) are switched
 the same way. Without ``FIX_WB_READ_SEES_OLD_CHAIN`` (msg_cap) or
@@ -595,13 +664,19 @@ specification must carry, and the RTL must follow it.
    frees the slot. That includes another client's request while the owner
    holds its lock. The requests of other clients that were already waiting
    behind the lock when the B failed are not answered at the B. They wait
-   for the unlock and are answered ST_POISONED when it releases them.
+   for the unlock and are answered ST_POISONED when it releases them. A
+   request of another client that waits in the retry queue instead (a merge
+   that found no PID, say) is answered ST_POISONED at its replay, which can
+   come before the unlock. The RTL does this, and Interface, Locks does not
+   yet say which waiters wait for the unlock.
 #. A set is woken by each of: a chain close, an unlock, an invalidate or
    double-bit error that empties a way, and a B response. A woken head that
    still finds no victim, or a dirty victim and no free write-back slot, parks
    again at the tail of the wait queue. It never goes to the retry queue,
    because it holds a PID.
-#. The retry head replays only when a PID and a write-back slot are free.
+#. The retry head replays only when a PID is free. It waits for a free
+   write-back slot only when S3 sent it back for want of one, so that
+   poisoned slots cannot stop the requests that need none.
 #. A replayed hit that may refetch resolves at S5, and keeps its place at
    the head of the retry queue when it refetches. The queue's lookup leaves
    it out while it is at S4 or S5. A refetch from S5 is pushed ahead of the
@@ -635,6 +710,22 @@ specification must carry, and the RTL must follow it.
    names them keeps its PID until its answer, and its answer waits for them,
    so with every PID held by the read-lock and the requests behind the new
    lock, a replay from the head that needs a PID never comes.
+#. Once every write-back slot of the cache is poisoned, a maintenance line
+   that needs a write-back is left cached and dirty and the command
+   completes (with HOST_ERR). Commands run one at a time, so a line that
+   waited for a slot would keep out the invalidate that frees one. A dirty
+   line that an invalidated chain closed into becomes an ordinary line, and
+   the requests after the invalidate are served from it.
+#. An invalidate that frees a poisoned slot, or drops a line poisoned in its
+   way by a double-bit error, marks every request of the line in the retry
+   queue. A marked replay is answered ST_POISONED after the owner check,
+   whatever the slot state then. The mark at the drop of a line poisoned in
+   its way is a rule of the model that the specification does not carry
+   yet.
+#. The driver may free a poisoned slot while a read-lock of the line waits
+   in the retry queue. A read-lock that misses with a dirty victim and no
+   free slot waits there for a slot, and if the only slot is then poisoned
+   by its own line's failed B, only that invalidate frees it.
 
 Counterexamples and their tests
 -------------------------------
@@ -646,7 +737,8 @@ model_dbe_s3 is test_ecc.test_double_bit_clean_request_behind. The cases
 model_dbe_replay, model_dbe_victim, model_own_no_pid, model_own_join,
 model_own_unlock, model_unlock_port, model_poison_locked,
 model_poison_merge and model_dwq_installs have no directed test of their
-own.
+own. The last six cases came with rules 11 and 20 to 22. Whether the
+maintenance and hazard tests cover them is not checked here.
 
 .. list-table::
    :header-rows: 1
@@ -772,6 +864,52 @@ own.
      - Both installs and the write reach the banks, and later reads return
        them. The second install waits for room beyond the granted write
        (rule 16).
+   * - model_maint_all_poisoned
+     - Every write-back slot but one poisoned. Client A reads L0 and writes
+       it (dirty). Write back all starts. Client B read-locks L1, a miss
+       that evicts L0 into the last slot, and write-unlocks L1 (dirty). L0's
+       B returns SLVERR before write back all reaches L1's way.
+     - Write back all leaves L1 cached and dirty and completes with
+       HOST_ERR, and the driver's invalidate of L0 then runs (rule 20). Seen
+       without the rule: write back all waits for ever.
+   * - model_inv_hidden_all_poisoned
+     - Every write-back slot but one poisoned. Client A writes L1 (dirty)
+       and client B writes L0, a miss that evicts L1 into the last slot.
+       The driver invalidates L0 before its fill returns, so the chain is
+       hidden and closes into a dirty line. L1's B returns SLVERR.
+     - The invalidate leaves L0 cached and dirty, an ordinary line, and
+       completes with HOST_ERR. A later read of L0 returns B's data, and the
+       driver's invalidate of L1 then runs (rule 20). Seen without the rule:
+       the invalidate of L0 waits for a slot for ever.
+   * - model_retry_poison_inv
+     - Client A reads L0 and writes L1 (miss, last PID). Client B reads L1
+       before the fill, which waits in the retry queue. L1 is installed
+       dirty and evicted, and its B returns SLVERR. The driver invalidates
+       L1, then PIDs free.
+     - B's read is answered ST_POISONED at its replay (rule 21). Seen
+       without the rule: ST_OK with the host's old data.
+   * - model_retry_ecc_inv
+     - Client A writes L0 (miss, last PID). Client B reads L0 before the
+       fill, which waits in the retry queue. L0 is installed dirty and the
+       scrubber finds a double-bit data error in its way. The driver
+       invalidates L0, then PIDs free.
+     - B's read is answered ST_POISONED at its replay (rule 21). Seen
+       without the rule: ST_OK with the host's old data.
+   * - model_rl_slot_wait
+     - One write-back slot free. L0 dirty is evicted by a miss to L1, whose
+       fill installs L1 dirty. Client A read-locks L0, a miss whose only
+       victim is L1, so it waits in the retry queue for a slot. L0's B
+       returns SLVERR. The driver invalidates L0.
+     - The invalidate frees the slot and A's read-lock is answered
+       ST_POISONED and takes no lock (rule 22). Seen with the driver holding
+       the invalidate back while the read-lock is outstanding: a hang.
+   * - model_retry_lock_waiter
+     - Client A read-locks L1 (miss, last PID). Client B reads L1 before the
+       fill, which waits in the retry queue. A holds the lock and writes L1.
+       Write back all writes L1 back and the B returns SLVERR. B's read
+       replays while A holds the lock.
+     - B's read is answered ST_POISONED at its replay, before A's unlock
+       (rule 11). A's later read returns A's data.
 
 Refetch candidate's way as a victim
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,65 +952,68 @@ test_protocol_cases.test_model_refetch_victim.
 Run results
 -----------
 
-The models as released before the pipeline change were run with
-``make model`` on an 8-thread machine shared with other jobs (load average
-near 20), twice. The later run gave each verifier two threads
-(``RUMURFLAGS`` with ``--threads 2``) under ``nice -n 10`` with
-``TIME_LIMIT=2400``. It took 52 minutes of wall time and 2,358 s of CPU time
-for the nine runs. The earlier run gave each verifier all eight threads
-under ``nice -n 5`` with the default ``TIME_LIMIT`` of 300 s. Both runs found
-the same state counts. The table gives the message model's runs.
-``cache_msg.m`` has not changed since, so it was not run again for the
-pipeline change.
+The message model's runs were made at commit 63c5e8c with ``make``'s
+targets for each run, two verifiers at a time with four threads each
+(``RUMURFLAGS`` with ``--threads 4``) and the default ``TIME_LIMIT`` of
+300 s, on an 8-thread machine shared with other jobs. Times are the
+verifier's own and leave out the compile. The nine runs took 6 min 43 s of
+wall time, most of it in the C compiler.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 16 16 36
+   :widths: 18 22 14 46
 
    * - Run
      - States
-     - Time (s), two threads
-     - Time (s), eight threads
+     - Time (s)
      - Result
    * - msg_cap
      - 1,512,025
-     - 1,002
-     - 187
+     - 59
      - no error, every cover hit
    * - msg_die
      - 503,890
-     - 96
-     - 77
+     - 21
      - no error, every cover hit
    * - msg_rerr
      - 667,968
-     - 114
-     - 102
+     - 24
      - no error, every cover hit
    * - msg_berr
-     - 489,709
-     - 46
-     - 40
+     - 494,699
+     - 17
      - no error, every cover hit
    * - msg_ecc
-     - 71,135
-     - 10
-     - 14
+     - 71,455
+     - 4
      - no error, every cover hit
    * - msg_maint
      - 54,298
-     - 8
-     - 13
+     - 2
      - no error, every cover hit
    * - msg_own
-     - 404,002
-     - 26
-     - 32
+     - 383,282
+     - 7
+     - no error, every cover hit
+   * - msg_poison
+     - 1,054,056
+     - 12
+     - no error, every cover hit
+   * - msg_poison_ecc
+     - 1,849,735
+     - 20
      - no error, every cover hit
 
-Times depend on the threads and on the other jobs. With two threads on a
-busy machine ``msg_cap`` needs more than the default limit of 300 s, so
-``TIME_LIMIT`` must be raised there.
+``make faults`` has 38 fault runs, 26 on the message model and 12 on the
+pipeline model. The 26 message-model fault runs were made at the same
+commit in the same way, in 15 min 37 s of wall time, and each failed with
+the failure listed for it above. With several threads the first
+counterexample found can differ from run to run, so a fault run may stop on
+another trace of the same fault (``FIX_HEAD_PID`` stopped once on the lost
+tail and once on a walk that fell off its chain). The traces of the three
+new fault runs and of ``FIX_UNLOCK_WAITS_OWN`` were read step by step. For
+the others only the failing check was compared with the table. The
+pipeline model's runs and fault runs were not run again.
 
 The Makefile always hands sed an expression, so a run with no configuration
 and no switch (``pipe``) checks the model as written rather than an empty
@@ -880,6 +1021,9 @@ one, and a switch missing from the source stops the build of its fault run.
 
 Pipeline model after the bank and data-error change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cache_pipe.m`` has not changed since the runs of this section, so they
+were not run again with the message model.
 
 ``cache_pipe.m`` now follows the bank reads picked at S2 and the data-error
 decisions at S5 (Architecture, Pipeline, RAMs and ECC). Writing it also
@@ -950,18 +1094,4 @@ model, ``pipe_warm`` with ``FIX_LATE_PUSH_SLOT`` off fails on a read that
 does not return the latest write after 1,194,409 states (two threads), and
 ``FIX_YOUNG_VICTIM`` off fails after 2,118,912 states on the trace of the
 section above. The traces of these two were not read step by step, only
-their messages and state counts. ``make faults`` now has 35 fault runs, 12
-of them on the pipeline model.
-
-Before the pipeline change ``make faults`` had 27 fault runs, four of them
-on the pipeline model, and each failed with the failure listed for it in
-both runs above. In the earlier run 26 of them ran together in 366 s, and
-the five msg_berr fault runs, the 27th (``FIX_LOCK_WAITERS_POISONED``)
-included, were run again after the requests behind a lock were given
-ST_POISONED when the line's write-back has failed. In the later run, with
-one thread per verifier, two at a time (``make -j2 faults``) and
-``TIME_LIMIT=2400``, 24 of them took 49 minutes of wall time and 4,824 s of
-CPU time. The other three (``FIX_LOCK_FIRST``, ``FIX_NEW_CHAIN_WAITS`` and
-``FIX_PEND_UNTIL_CLOSE``) had run before, one at a time with two threads
-each. The 23 message-model fault runs were not run again for the pipeline
-change.
+their messages and state counts.
