@@ -203,10 +203,11 @@ S3 outcome order
    PID and the ways it waits for. With
    a dirty victim and no free write-back slot it goes to the retry queue.
    A new request (not a replay) with a victim, a write-back slot if the
-   victim is dirty and no write-back buffer match, but no PID, claims: it
-   does all of the above except the MSHR command and goes to the retry
-   queue marked claimed with its way (rule f). Any other miss with no PID
-   goes to the retry queue.
+   victim is dirty and no write-back buffer match, but no PID that S3 may
+   take, claims: it does all of the above except the MSHR command and goes
+   to the retry queue marked claimed with its way (rule f). It does not
+   claim while the retry queue blocks claims (``claim_block_i``). Any other
+   miss with no PID goes to the retry queue.
 
 A write response carries the entry as it is after the write.
 
@@ -246,19 +247,20 @@ e. Forced unlock, and an invalidate of an index whose write-back slot is
    queue.
 f. A miss that lacks only a PID never takes a second grant slot. It claims
    its way at S3 (outcome 7) and waits in the retry queue. A claimed entry
-   is never replayed through the pipeline. When it is the head and a PID
-   is free, it binds: the queue pops it, the pool gives it a PID and the
-   MSHR takes a ``CMD_MISS`` for it with its line, way, control word and
-   write payload. S3's command and PID allocation go first and the bind
-   waits a cycle. The bind's CAM insert and the entry's removal from the
-   queue take effect at the same edge, and until then every new request to
-   the line matches the queue (outcome 3, ahead of the CAM and the tag), so
-   no request sees the fill-pending way without an entry to follow. Later
-   entries for the line replay and merge as before. A line whose
-   write-back is in flight does not claim, so a request after a failed B
-   still finds the poisoned slot at S3. Merges with no PID, misses with no
-   evictable way and misses with no write-back slot still replay, and each
-   such replay takes a grant slot; a replay lets one new request go first.
+   is never replayed through the pipeline. When a PID is free and the entry
+   is the head, or passes an unclaimed head (Claims and the kept PID), it
+   binds: the queue pops it, the pool gives it a PID and the MSHR takes a
+   ``CMD_MISS`` for it with its line, way, control word and write payload.
+   S3's command and PID allocation go first and the bind waits a cycle. The
+   bind's CAM insert and the entry's removal from the queue take effect at
+   the same edge, and until then every new request to the line matches the
+   queue (outcome 3, ahead of the CAM and the tag), so no request sees the
+   fill-pending way without an entry to follow. Later entries for the line
+   replay and merge as before. A line whose write-back is in flight does
+   not claim, so a request after a failed B still finds the poisoned slot
+   at S3. Merges with no PID, misses with no evictable way, misses with no
+   write-back slot and misses that may not claim still replay, and each
+   such replay takes a grant slot. A replay lets one new request go first.
 
 Locks
 -----
@@ -471,8 +473,61 @@ owner entries use.
 
 Heads that wait for a PID, a write-back slot or the write queue are not
 stuck in this sense, since those are shared, and the queue stays in order
-behind them. The number of replays is unchanged, because an entry still
-replays once for each time it is sent back.
+behind them, but for claimed entries (below). The number of replays is
+unchanged, because an entry still replays once for each time it is sent
+back.
+
+Claims and the kept PID
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A claimed way is fill-pending, so misses whose mask holds only that way
+park on it with their PIDs. If S3 could take every PID that frees, a stream
+of such misses would park the whole pool on the way, and the claim would
+never bind. Three rules keep every claim binding.
+
+* The pool's last free PID goes only to a bind. ``sb_pid_pool`` raises
+  ``spare_o`` while ``count_q`` is two or more, decoded from the register
+  with no lag. ``sb_cache`` gives S3 and the retry queue's replays
+  ``pid_free`` (``spare_o`` and not ``bind_refused_q``), and gives the bind
+  ``pid_avail`` (``avail_o``). A prefetch needs ``pid_free`` as well as
+  ``above_reserve_o``, so it leaves the last PID also when PID_RESERVE is
+  zero. S3 takes at most one PID a cycle, so after any S3 allocation one PID
+  is left, and the PIDs held by S3's requests never number more than the
+  pool less one.
+* A claimed entry passes an unclaimed head, whatever the head waits for. It
+  uses the side select of the owner entries and stuck-head passes
+  (``pass_claim``), needs only ``pid_avail_i`` and no older entry of its
+  line, and is picked round-robin from the head, so claims bind in queue
+  order. Only a replay in flight or an entry already selected from the side
+  hold it back. The replay resolves at its S3, and the selected entry is
+  taken, as a replay that the front end serves first or as a bind, or is
+  dropped when it loses its room or its PID.
+* A bind that S3 turns away has the pool to itself in the next cycle.
+  ``bind_refused_q`` is set when ``bind_valid`` meets ``s3_cmd_valid`` and
+  clears ``pid_free`` for one cycle, so S3 issues no command that takes a
+  PID and the retry queue offers no replay. Only a woken miss can then
+  still take the command port.
+
+The passes could starve an unclaimed head if misses kept claiming behind
+it. The retry queue therefore blocks claims (``claim_block_o``) while its
+head is valid and unclaimed and is not waiting for a write-back slot with
+none free. The flag is registered from the head's registers, so it rises
+the cycle after a new head and falls the cycle after it leaves. A miss that
+S3 would have let claim goes to the queue unclaimed instead, and keeps its
+credit. With the claims ahead of the head bound and no new ones, the head
+replays once two PIDs are free.
+
+Cycle timing, for a claim at the head with the pool empty: a PID freed by
+the MSHR in cycle ``c`` is in ``count_q`` at ``c+2``, so ``avail_o`` rises
+and ``spare_o`` stays low. The bind is offered at ``c+2`` and taken in the
+first cycle from ``c+2`` in which S3 issues no command, ``c+3`` at the
+latest unless a woken miss is at S3. S3 in ``c+2`` sees no PID it may take.
+A claim that passes an unclaimed head is read from the queue RAM at ``c+2``
+and offered as a bind from ``c+3``.
+
+The bound above is for the claim, not for other requests. A replay may
+still lose the PID it was offered for to a request granted before it, as
+it could before, and it is then sent back and offered again.
 
 Front end
 ~~~~~~~~~
@@ -1143,10 +1198,11 @@ Misses in flight
    binomial figure, so for QPC we size with 7.5.
 
    So the pool is empty a few percent of the time at these loads, and the
-   misses that arrive then wait in the retry queue.
+   misses that arrive then, or while only the last PID is left, wait in the
+   retry queue.
 
 Retry queue
-   A miss that finds the pool empty takes a retry slot, so a cache holds up
+   A miss that finds no PID it may take takes a retry slot, so a cache holds up
    to ``PIDs + R`` misses with ``R`` retry slots. The grant keeps a slot free
    for each of the five requests in S1 to S5 that may push (a hit that
    finds a double-bit error is pushed from S5), and the free count it
@@ -1185,8 +1241,8 @@ Retry queue
    registered (``free_o``), so the grant compares a register with the count
    of five stage flags.
 
-   A miss that finds the pool empty claims its way and binds a PID later
-   without a replay (rule f), so it takes no second grant slot. Only merges
+   A miss that finds no PID it may take claims its way and binds a PID
+   later without a replay (rule f), so it takes no second grant slot. Only merges
    that find no PID, requests behind a waiting entry of their line and
    misses with no write-back slot are replayed, and at one request per
    cycle each such replay is a refused request. The target mix has no
@@ -1334,8 +1390,10 @@ S3 to MSHR (``sb_tag_pipe`` to ``sb_mshr``)
    own PID). A second source, the bind
    of a claimed retry head, issues a ``CMD_MISS`` (new PID from the pool,
    line, way, control word and payload from the queue, no write-back
-   wait) in a cycle where S3 issues no command. The claim gave its credit
-   back at its own S3, as any miss does, so the bind returns none.
+   wait) in a cycle where S3 issues no command, and S3 may take no PID in
+   the cycle after a bind it turned away (Claims and the kept PID). The
+   claim gave its credit back at its own S3, as any miss does, so the bind
+   returns none.
 
 MSHR to pipeline
    Install ``inst_valid_o`` / ``inst_ready_i`` with ``inst_line_o``,
@@ -1404,7 +1462,8 @@ MSHR wait queue
 
 PID pool
    ``alloc_i`` (S3 or a bind takes ``pid_o`` this cycle, never both),
-   ``pid_o`` (registered), ``avail_o``, ``free_count_o``, ``free_mask_i``
+   ``pid_o`` (registered), ``avail_o``, ``spare_o`` (two or more free, the
+   PIDs that S3 may take), ``free_count_o``, ``free_mask_i``
    [pids] (any number freed in one cycle, all from the MSHR), and
    ``above_reserve_o``, high while more PIDs are free than ``pid_reserve_i``
    asks to keep. The bitmap resets to all free. A head's PID is freed only when its chain has closed and its own response has left
@@ -1423,9 +1482,12 @@ Retry queue
    ``push_claim_i`` /
    ``push_way_i`` (a claimed miss and its way), ``lookup_line_i`` /
    ``lookup_hit_o`` at S3, ``replay_*`` to the front end, ``bind_valid_o``
-   / ``bind_ready_i`` / ``bind_ctl_o`` / ``bind_way_o`` (a claimed head
-   with a PID free, taken when S3 issues no command; its payload is on
-   ``replay_data_o`` / ``replay_mask_o``), ``resolve_valid_i`` /
+   / ``bind_ready_i`` / ``bind_ctl_o`` / ``bind_way_o`` (a claimed head,
+   or a claimed entry passing an unclaimed head, with a PID free, taken
+   when S3 issues no command; its payload is on ``replay_data_o`` /
+   ``replay_mask_o``), ``pid_avail_i`` (a PID is free, for binds),
+   ``pid_free_i`` (a PID that S3 may take, for replays), ``claim_block_o``
+   (S3 must not let a miss claim), ``resolve_valid_i`` /
    ``resolve_keep_i`` at the replay's S3 (keep: back to the queue, the
    entry stays at the head), ``resolve_wb_i`` (sent back for want of a
    write-back slot), ``free_o``. The resolve, the bind and a push from S5
@@ -1433,8 +1495,9 @@ Retry queue
    cycles later. ``free_o`` is a register that already counts every slot
    taken but sees an entry leave a cycle late. One replay is in flight at a time, and the next is offered
    at the earliest two cycles after the S3 of the last. The head is offered
-   when a PID is free, as a bind if it is claimed and as a replay
-   otherwise, so a claimed entry never passes through the pipeline again.
+   as a bind if it is claimed and ``pid_avail_i`` is high, and as a replay
+   if it is not and ``pid_free_i`` is high, so a claimed entry never passes
+   through the pipeline again.
    A head that was sent back for want of a write-back slot also waits for
    ``wb_free_i``, so slots that stay poisoned hold up only the requests
    that need one. ``room_i`` (the router's ``replay_room_o``) tells the

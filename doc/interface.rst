@@ -415,20 +415,39 @@ only through the resources that the clients share: PIDs, retry slots and
 write-back slots. Its own requests hold these for as long as their responses
 wait, but the order in which the retry queue replays never adds to that.
 
+A miss that finds no PID but has a victim claims its way and waits in the
+retry queue until it binds a PID, with no second pass through the pipeline
+(see Throughput). The last free PID of a cache is kept for these binds. A
+request at S3 (new, replayed or a prefetch) takes a PID only while at least
+two are free, so with one PID free a new miss with a victim claims, and a
+merge, a miss that would park or wait behind a lock, and a replay go to the
+retry queue or stay there.
+
 The retry queue replays in the order the requests entered it. The oldest
-entry goes when a PID is free, and also waits for a write-back slot if it was
-sent back for want of one. When the oldest entry waits only because its
+entry goes when two PIDs are free, or one if it has claimed, and also waits for a write-back slot if it
+was sent back for want of one. When the oldest entry waits only because its
 client's FIFO is full, any later entry may go ahead of it, as a replay or as
-the bind of a claimed miss, provided that a PID is free, its own client has
-room and no older entry of the same line is still in the queue. Two entries
-of one line therefore still replay in grant order, and the waiting client's
-own entries keep their order, because none of them has room either.
+the bind of a claimed miss, provided that a PID is free for it, its own
+client has room and no older entry of the same line is still in the queue.
+Two entries of one line therefore still replay in grant order, and the
+waiting client's own entries keep their order, because none of them has room
+either.
+
+A claimed miss also binds ahead of an older entry that has not claimed,
+whatever that entry waits for, under the same rule on older entries of its
+line. So that these binds cannot starve the oldest entry, a new miss does
+not claim while the oldest entry has not claimed, unless that entry waits
+for a write-back slot and none is free. It enters the queue unclaimed behind
+that entry and keeps its response credit, like any request sent there. At
+the ports a claimed miss's host read leaves a few cycles after its S3, once
+it has bound its PID, and it can leave before the read of a miss to another
+line that entered the retry queue earlier.
 
 For example, client 0 holds ``cqc_rsp_ready_i`` low with four responses in
 its FIFO, and its read of line A heads the retry queue. Client 1's miss to
-line B, behind it, binds a PID as soon as one is free and is answered a host
-round trip later. Client 1's read of line A, had it been there, would wait
-for client 0's read.
+line B enters the queue behind it unclaimed, replays as soon as two PIDs are
+free and is answered a host round trip later. Client 1's read of line A, had
+it been there, would wait for client 0's read.
 
 Arbitration
 ~~~~~~~~~~~
@@ -575,7 +594,19 @@ When no way of the mask is evictable:
   prefetch drop. Prefetches never use the fallback.
 
 A miss that claims its way follows the same rules and keeps the claimed way
-until it binds its PID, whatever happens to its mask meanwhile.
+until it binds its PID, whatever happens to its mask meanwhile. A claimed
+way is fill-pending, so the misses that would take it park on it like on any
+other fill-pending way and are woken when the claim's fill installs it. The
+claim still binds, because it binds ahead of the unclaimed entries of the
+retry queue and the last free PID is kept for it (Isolation).
+
+For example, function 1 has CQC mask 0x1 and every other function 0xF. Held
+host reads of function 0 take all 32 CQC PIDs, and a read of function 1 to
+set 7 claims way 0. While the held fills return, misses of function 1 to set
+7 go to the retry queue as long as at most one PID is free, and park on way
+0 once two are free, while the first PID freed goes to the claim. The
+claim's read goes out, its install wakes one parked miss, which takes way 0
+in turn, and so on until every miss is answered.
 Maintenance requests have no function. They never allocate, and their
 ``func`` is ignored.
 
@@ -660,8 +691,9 @@ Write to a line whose fill is pending               merged, applied in grant ord
 Read of a line in the write-back buffer, no chain   answered from the buffer at ``t+5``
 Write or second miss to a line in the write-back    opens a chain whose read is issued only after
 buffer                                              the write-back's B response
-Miss when every PID is taken                        waits in the retry queue, replayed in order when
-                                                    a PID frees (see Isolation for the one exception)
+Miss when at most one PID is free                   claims its way and binds the next free PID, or
+                                                    waits in the retry queue and replays once two
+                                                    are free (Isolation)
 Two requests to one line both in the retry queue    stay in grant order
 Miss to a set with no evictable way                 parks with its PID until a way frees, later misses
                                                     to the same line merge behind it
@@ -918,10 +950,34 @@ progress, not that every parked miss is answered when closes in other sets
 keep passing it over.
 
 A fill-pending way can also be a way claimed by a miss that waits in the
-retry queue for a PID. Parked misses hold PIDs, so with a one-way mask every
-PID of the cache can end up parked on a claimed way whose fill then never
-starts. This case is open: release 1.1 does not keep misses from parking on
-a claimed way, and the README lists it among the known issues.
+retry queue for a PID, and misses park on it with their PIDs. Claims add
+three facts, which together show that every claim binds in finite time, so
+that its fill starts and the misses parked on its way are woken.
+
+C1. Requests resolved at S3 never hold the last PID. ``sb_pid_pool`` raises
+``spare_o`` while two or more PIDs are free, and S3 takes a PID only under it
+(``pid_free`` of ``sb_cache``). Only a bind takes the last one. So whenever
+no PID is free, at least one is held by a claimed miss that has bound. Its
+fill and release need only the host and its client, so that PID comes back
+in finite time.
+
+C2. A claimed entry is never held up by an unclaimed one. It binds from
+behind an unclaimed head (``pass_claim`` of ``sb_retry_queue``), picked in
+queue order, so it binds once the finitely many claims ahead of it have
+bound and a PID is free.
+
+C3. A bind is turned away only in a cycle in which S3 issues a command, and
+then S3 may take no PID in the next cycle (``bind_refused_q`` of
+``sb_cache``). S3 then issues a command only for a woken parked miss, which
+takes no PID. While the bind keeps being turned away no request takes a PID,
+so no new chain starts, the closes and other events that wake parked misses
+run out, and a cycle without a command comes in finite time.
+
+The oldest entry, when it has not claimed, is not starved by the claims
+that pass it. While it heads the queue, and a write-back slot is free if it
+waits for one, no new miss claims (``claim_block_o`` of ``sb_retry_queue``),
+so the claims bind and leave, and with none left it replays once two PIDs
+are free, as any head does.
 
 Errors
 ------
@@ -1169,7 +1225,7 @@ can see are extra host reads, the hits they cause and the drop counter.
 A prefetch is resolved at S3 like a request. It does nothing if its index is
 out of range, or the line is present, locked, being fetched or in the
 write-back buffer. Otherwise it is a miss that needs a PID outside the
-reserve (more free PIDs than the PID reserve register), an evictable way in
+reserve (more free PIDs than the PID reserve register, and at least two), an evictable way in
 its function's mask (see Way partitioning) and,
 for a dirty victim, a free write-back slot. If any of these is missing it is
 dropped and counted, and it never enters the retry queue or a wait queue. A
@@ -1515,12 +1571,13 @@ cycle without a client grant leaves one request behind for the rest of the
 run, and that request is refused in every later cycle. The figure counts
 every such cycle.
 
-A miss that finds no free PID but has its way keeps the way and waits in
-the retry queue for a PID, which it takes without a second pass through the
-pipeline, so it costs no grant slot. Replays of other retried requests
-(merges and parked misses with no PID, misses with no free write-back slot)
-still take grant slots, and each one can refuse an offered request at one
-request per cycle.
+A miss that finds no PID it may take but has its way keeps the way and
+waits in the retry queue for a PID, which it takes without a second pass
+through the pipeline, so it costs no grant slot. Replays of other retried
+requests (merges and parked misses with no PID, misses that may not claim
+because the oldest entry waits for a PID, misses with no free write-back
+slot) still take grant slots, and each one can refuse an offered request at
+one request per cycle.
 
 Misses wait for a PID in the retry queue, and a cache refuses a request for
 want of a retry slot only once the misses it holds, with a PID or waiting
