@@ -519,11 +519,11 @@ replays once two PIDs are free.
 
 Cycle timing, for a claim at the head with the pool empty: a PID freed by
 the MSHR in cycle ``c`` is in ``count_q`` at ``c+2``, so ``avail_o`` rises
-and ``spare_o`` stays low. The bind is offered at ``c+2`` and taken in the
-first cycle from ``c+2`` in which S3 issues no command, ``c+3`` at the
-latest unless a woken miss is at S3. S3 in ``c+2`` sees no PID it may take.
-A claim that passes an unclaimed head is read from the queue RAM at ``c+2``
-and offered as a bind from ``c+3``.
+and ``spare_o`` stays low. S3 in ``c+2`` sees no PID it may take, so the
+bind is offered and taken at ``c+2`` unless a woken miss is at S3 then, and
+each woken miss at S3 delays it by one cycle. A claim that passes an
+unclaimed head is read from the queue RAM at ``c+2`` and offered as a bind
+from ``c+3``.
 
 The bound above is for the claim, not for other requests. A replay may
 still lose the PID it was offered for to a request granted before it, as
