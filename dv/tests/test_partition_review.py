@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from env import Watch
+from env import Watch, default_sizes
 from maint_driver import MaintDriver
 from scenarios import bring_up, full_mask, random_entry, set_way_masks
 from sb_types import AXI_SLVERR, CONFIGS, ST_HOST_ERR, ST_OK
@@ -470,3 +470,56 @@ async def test_review_q9_failed_close_wakes(dut):
     env.dut._log.info(f"failed fill ended in {failed.last_cycle}, close in {close['cycle']} with hold "
                       f"{close['held']}, A answered in {parked.rsp_cycle}")
     await finish(env, (func_a, func_c))
+
+
+@cocotb.test()
+async def test_claimed_way_pid_drain(dut):
+    """CQC function 1 on mask 0x1: a miss claims way 0 with no PID free, then a stream of misses to the set meets
+    every PID that returns.
+
+    Every request must be answered, the claiming miss included.
+    """
+    sizes = dict(default_sizes(), cqc=1 << 15)
+    env = await bring_up(dut, "test_claimed_way_pid_drain", seed=931, sizes=sizes, watchdog=1500,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    env.core.interleave = False
+    cache, cfg = "cqc", CONFIGS["cqc"]
+    func, set_index = 1, 200
+    await set_way_masks(env, func, {cache: 0x1})
+
+    # Way 0 of set S clean and resident
+    first = env.read(cache, 0, index(cache, set_index, 1), func=func)
+    await env.wait_done([first], 500, "the install in way 0")
+    assert first.status == ST_OK
+
+    # Every PID on a held fill of another set
+    held = [line(cache, s, 1) for s in range(cfg.pids)]
+    for target in held:
+        hold_fill(env, cache, target)
+    holders = [env.read(cache, n % 6, target, not_before=env.cycle + n) for n, target in enumerate(held)]
+    await env.wait_for(lambda: env.core.reads_in_flight() == cfg.pids, 300, f"{cfg.pids} held host reads")
+
+    # The claim: a miss to set S with way 0 evictable and no PID
+    claim = env.read(cache, 0, index(cache, set_index, 2), func=func)
+    await env.cycles(30)
+    assert claim.grant is not None and not claim.done, "the claiming miss was not granted or was answered early"
+    assert env.core.reads_in_flight() == cfg.pids
+
+    # Fills released one a cycle, misses to set S one a cycle from the first release
+    base = env.cycle + 10
+    for number, target in enumerate(held):
+        release_fill(env, cache, target, base + number)
+    stream = [env.read(cache, n % 6, index(cache, set_index, 3 + n), func=func, not_before=base + n)
+              for n in range(72)]
+
+    everything = holders + [claim] + stream
+    bound = base + 2500
+    while env.cycle < bound and not all(p.done for p in everything):
+        await env.cycles(10)
+    waiting = [p for p in everything if not p.done]
+    assert not waiting, (f"{len(waiting)} of {len(everything)} requests not answered by cycle {env.cycle} "
+                         f"(claiming miss {'waiting' if not claim.done else 'answered'}, "
+                         f"{sum(1 for p in stream if not p.done)} of the 72 misses to set {set_index} waiting, "
+                         f"{env.core.reads_in_flight()} host reads in flight)")
+    assert all(p.status == ST_OK for p in everything)
+    await finish(env, (func,))
