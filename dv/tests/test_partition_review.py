@@ -523,3 +523,206 @@ async def test_claimed_way_pid_drain(dut):
                          f"{env.core.reads_in_flight()} host reads in flight)")
     assert all(p.status == ST_OK for p in everything)
     await finish(env, (func,))
+
+
+# Index field of ctl_t, from the least significant bit
+CTL_INDEX = (14, 24)
+
+
+class ClaimProbe(Watch):
+    """Side port that logs an engine's binds, replay grants and free PIDs, to show where a test's requests went.
+
+    Nothing here is driven, and no expected value is taken from it.
+    """
+
+    def __init__(self, env, cache):
+        super().__init__(env)
+        self.engine = getattr(env.dut, f"u_{cache}").u_cache
+        self.queue = self.engine.u_retry_queue
+        self.binds = []
+        self.replays = []
+        self.free = {}
+
+    @staticmethod
+    def index_of(word):
+        low, width = CTL_INDEX
+        return (word >> low) & ((1 << width) - 1)
+
+    def sample(self, cycle):
+        if bit(self.engine.bind_take):
+            self.binds.append((cycle, self.index_of(bit(self.engine.bind_ctl))))
+        if bit(self.queue.replay_valid_o) and bit(self.queue.replay_ready_i):
+            self.replays.append((cycle, self.index_of(bit(self.queue.replay_ctl_o))))
+        self.free[cycle] = bit(self.engine.pid_free_count)
+        return False
+
+    def bind_of(self, index):
+        found = [cycle for cycle, bound in self.binds if bound == index]
+        return found[0] if found else None
+
+    def replays_of(self, index):
+        return [cycle for cycle, replayed in self.replays if replayed == index]
+
+
+async def take_every_pid(env, cache, sets, tag=1):
+    """Hold one host read in each of the given sets until every PID of the cache is taken."""
+    cfg = CONFIGS[cache]
+    held = [line(cache, s, tag) for s in sets]
+    for target in held:
+        hold_fill(env, cache, target)
+    readers = [env.read(cache, n % 6, target << cfg.offset_bits, not_before=env.cycle + n)
+               for n, target in enumerate(held)]
+    await env.wait_for(lambda: env.core.reads_in_flight() == len(held), 300, f"{len(held)} held host reads")
+    return held, readers
+
+
+@cocotb.test()
+async def test_claims_pass_merge_head(dut):
+    """A merge with no PID heads the CQC retry queue, with two claimed misses behind it, and PIDs come back one at a
+    time.
+
+    With one PID free only a bind may take it, so each returned PID goes to the next claim while the merge waits.
+    The merge replays only once two PIDs are free, and every request is answered.
+    """
+    env, rng = await start(dut, "test_claims_pass_merge_head", 941)
+    cache, cfg = "cqc", CONFIGS["cqc"]
+    probe = ClaimProbe(env, cache)
+    held, readers = await take_every_pid(env, cache, range(cfg.pids))
+
+    # The first claim heads the queue, the merge onto the held read of set 0 waits behind it, then two claims.
+    # The claims' own fills are held too, so that each PID they bind stays taken.
+    claimed = [index(cache, 40 + n, 1) for n in range(3)]
+    for target in claimed:
+        hold_fill(env, cache, cfg.line_of(target))
+    head_claim = env.read(cache, 0, claimed[0])
+    await env.cycles(10)
+    merge = env.read(cache, 1, held[0] << cfg.offset_bits)
+    await env.cycles(10)
+    claims = [env.read(cache, 2 + n, claimed[1 + n], not_before=env.cycle + 4 * n) for n in range(2)]
+    await env.cycles(20)
+    assert all(probe.bind_of(target) is None for target in claimed), "a claim bound with every PID taken"
+    assert not probe.replays_of(held[0] << cfg.offset_bits), "the merge replayed with every PID taken"
+
+    # Held reads of sets 5 to 9 let go one at a time, far apart
+    steps = []
+    for step, s in enumerate(range(5, 10)):
+        ready = env.cycle + 10
+        release_fill(env, cache, held[s], ready)
+        await env.cycles(100)
+        steps.append(ready)
+    first, second, third = (probe.bind_of(target) for target in claimed)
+    merge_replays = probe.replays_of(held[0] << cfg.offset_bits)
+    env.dut._log.info(f"releases from {steps}, binds {probe.binds}, merge replays {merge_replays}")
+    assert None not in (first, second, third), f"claims bound: {probe.binds}"
+    assert steps[0] < first < steps[1] < second < steps[2] < third < steps[3], \
+        f"each returned PID should bind the next claim: binds in {first}, {second}, {third}, releases {steps}"
+    assert merge_replays and merge_replays[0] > steps[4], \
+        f"the merge replayed in {merge_replays}, before two PIDs were free (fifth release {steps[4]})"
+
+    for target in held[1:5] + held[10:] + held[:1] + [cfg.line_of(t) for t in claimed]:
+        release_fill(env, cache, target, env.cycle + 2)
+        await env.cycles(2)
+    everything = readers + [head_claim, merge] + claims
+    await env.wait_done(everything, 2000, "every request")
+    assert all(p.status == ST_OK for p in everything)
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_claim_past_slot_wait_head(dut):
+    """Every CQC write-back slot poisoned, a miss with a dirty victim heads the retry queue waiting for one, and
+    function 1 on mask 0x1 claims way 0 of set 200 while every PID is taken, then misses to that set stream in.
+
+    The claim passes the waiting head and binds, the stream is answered, and the head completes after the
+    driver's invalidate.
+    """
+    env, rng = await start(dut, "test_claim_past_slot_wait_head", 942)
+    maint = MaintDriver(env)
+    cache, cfg = "cqc", CONFIGS["cqc"]
+    probe = ClaimProbe(env, cache)
+    func, set_index, dirty_set = 1, 200, 100
+    await set_way_masks(env, func, {cache: 0x1})
+
+    # Poison every slot: a dirty line per set, evicted with a failing write-back
+    poisoned = [line(cache, s, 0) for s in range(cfg.wb_slots)]
+    for target in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, target))
+    writes = [env.write(cache, 0, target, random_entry(rng, cache), full_mask(cache), not_before=env.cycle + n)
+              for n, target in enumerate(poisoned)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    evicting = [env.read(cache, 1 + k % 4, line(cache, s, k), not_before=env.cycle + 4 * s + k)
+                for s in range(cfg.wb_slots) for k in range(1, 5)]
+    await env.wait_done(evicting, 4000, "the evicting reads")
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+
+    # Way 0 of set 200 clean, every way of set 100 dirty, and a miss to set 100 that needs a slot
+    first = env.read(cache, 0, index(cache, set_index, 1), func=func)
+    dirty = [env.write(cache, 1, index(cache, dirty_set, 1 + w), random_entry(rng, cache), full_mask(cache))
+             for w in range(4)]
+    await env.wait_done([first] + dirty, 1000, "the clean line and the dirty set")
+    slot_wait = env.read(cache, 2, index(cache, dirty_set, 5))
+    await env.cycles(40)
+    assert not slot_wait.done, "the miss with a dirty victim was answered with every slot poisoned"
+    assert probe.replays_of(index(cache, dirty_set, 5)), "the miss waiting for a slot never replayed"
+
+    # Every PID held, then the claim of way 0
+    held, readers = await take_every_pid(env, cache, range(32, 32 + cfg.pids))
+    claim = env.read(cache, 3, index(cache, set_index, 2), func=func)
+    await env.cycles(30)
+    assert not claim.done and probe.bind_of(index(cache, set_index, 2)) is None, "the claim bound with no PID"
+
+    # Fills let go one a cycle while misses to set 200 arrive one a cycle. Those that find no PID wait in the
+    # retry queue behind the miss that needs a slot, as the Interface (Errors) says, while those that park
+    # on way 0 are answered in turn after the claim.
+    base = env.cycle + 10
+    for number, target in enumerate(held):
+        release_fill(env, cache, target, base + number)
+    stream = [env.read(cache, n % 6, index(cache, set_index, 3 + n), func=func, not_before=base + n)
+              for n in range(12)]
+    await env.wait_done(readers + [claim], 1500, "the held reads and the claim")
+    await env.cycles(1200)
+    assert all(p.status == ST_OK for p in readers + [claim])
+    assert not slot_wait.done, "the miss with a dirty victim was answered with every slot still poisoned"
+    early = [p for p in stream if p.done]
+    env.dut._log.info(f"claim bound in {probe.bind_of(index(cache, set_index, 2))} and answered in "
+                      f"{claim.rsp_cycle}, {len(early)} of {len(stream)} misses of set {set_index} answered "
+                      f"before the invalidate")
+
+    # The driver frees the slots, and everything left completes
+    await maint.wait(await maint.invalidate(cache, poisoned[0], poisoned[-1]))
+    await env.wait_done([slot_wait] + stream, 3000, "the requests that waited behind the slot")
+    assert all(p.status == ST_OK for p in [slot_wait] + stream)
+    await finish(env, (func,))
+
+
+@cocotb.test()
+async def test_prefetch_leaves_last_pid(dut):
+    """PID_RESERVE 0 and one QPC PID left: a doorbell prefetch is dropped, and a claimed miss binds that PID."""
+    env = await bring_up(dut, "test_prefetch_leaves_last_pid", seed=943, watchdog=3000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    env.core.interleave = False
+    xl = env.translation()
+    cache, cfg = "qpc", CONFIGS["qpc"]
+    probe = ClaimProbe(env, cache)
+    await env.registers.write("SB_PID_RESERVE", 0)
+
+    # All but one PID on held reads
+    held, readers = await take_every_pid(env, cache, range(cfg.pids - 1))
+    await env.cycles(10)
+    assert probe.free[env.cycle - 1] == 1, f"{probe.free[env.cycle - 1]} PIDs free, expected one"
+
+    hinted = line(cache, 300, 1)
+    xl.hint(hinted << cfg.offset_bits)
+    await env.cycles(40)
+    assert not [r for r in env.axi.internal_reads if r[0] == cache and r[3] == "prefetch"], \
+        "a prefetch took the last PID"
+    assert probe.free[env.cycle - 1] == 1, "the last PID was taken with only a prefetch offered"
+
+    miss = env.read(cache, 0, index(cache, 301, 1))
+    await env.cycles(40)
+    assert probe.bind_of(index(cache, 301, 1)) is not None, "the miss did not claim and bind the last PID"
+    for number, target in enumerate(held):
+        release_fill(env, cache, target, env.cycle + 2 + number)
+    await env.wait_done(readers + [miss], 2000, "every request")
+    assert all(p.status == ST_OK for p in readers + [miss])
+    await env.final_check()
