@@ -2407,6 +2407,19 @@ test_partition_review  test_review_q7_held_way_locked          case q7, the read
 test_partition_review  test_review_q8_failed_close_dirty_way   case q8, the miss of mask 0x3 granted from two cycles
                                                                before the close to one after, one set each
 test_partition_review  test_review_q9_failed_close_wakes       case q9
+test_partition_review  test_claimed_way_pid_drain              case q4: CQC function 1 on mask 0x1, every PID on a held
+                                                               read, a miss claims way 0 of set 200, then the reads are
+                                                               let go one a cycle while 72 misses to the set come one a
+                                                               cycle
+test_partition_review  test_claims_pass_merge_head             a merge with no PID heads the CQC retry queue with two
+                                                               claims behind it, held reads return PIDs one at a time:
+                                                               each binds the next claim, the merge replays only once
+                                                               two PIDs are free
+test_partition_review  test_claim_past_slot_wait_head          every CQC slot poisoned and a miss waiting for one at the
+                                                               head, then q4's claim and a stream of misses to its set:
+                                                               the claim binds and is answered before the invalidate
+test_partition_review  test_prefetch_leaves_last_pid           PID_RESERVE 0 and one QPC PID free: a doorbell prefetch
+                                                               is dropped, and a client miss claims and binds the PID
 test_counters          test_error_record_sources_of_one_cache  one read, on QPC, MTT and CQC, and then the scrubber on
                                                                SRQC, finds a single-bit error in the tag of way 1 and one
                                                                in its own line in way 0: the record holds the tag error
@@ -2477,8 +2490,7 @@ Limits of these tests:
   allow the record to name it.
 * The random mix uses fewer lines per cache than the cache has PIDs, so no
   miss ever claims a way. Misses parked on a claimed way with every PID
-  taken is the open case of the Interface (Freedom from deadlock), and no
-  test here drives it.
+  taken are driven only by the directed tests of case q4 above.
 * The cover bin for the held way is sampled when A's miss in p4 waited for a
   close of C's line. The ports do not show that the hold, rather than the
   wake-up order, gave A the way.
@@ -2560,9 +2572,12 @@ Limits of these tests:
 * In q5 the hit two grants ahead (at S5 during A's S3) did not make the way
   young at seed 1, only the hit one grant ahead did. The test requires one
   of the two.
-* q4 (every PID parked on a claimed way) is the open case of the Interface
-  (Freedom from deadlock) and has no test here. q6 (the bound over several
-  sets) and q10 to q13 are not covered by these tests.
+* q4 is driven in one stimulus per test, at one seed. The binds, the
+  merge's replay and the free PID count are read from the engine by a side
+  port (ClaimProbe) and judged against the cycles in which the held reads
+  were let go. The answers, and the host reads of the prefetch, are judged
+  at the ports. q6 (the bound over several sets) and q10 to q13 are not
+  covered by these tests.
 
 Way partitioning cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
