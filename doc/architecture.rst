@@ -451,11 +451,14 @@ and in a queue that replays only its head every entry behind it, other
 clients' included, would wait too. So the head counts as stuck when it is
 valid, not claimed, not a held owner entry, and its client has no room.
 While it is stuck, the queue serves a later entry through the path that
-owner entries use.
+owner entries use. Claimed entries use the same path past any unclaimed
+head that cannot replay (Claims and the kept PID).
 
-* An entry may pass when it is valid, not an owner entry, a PID is free, and
-  it is claimed or its client has room and a write-back slot is free. It
-  must also have no older entry of its line left in the queue.
+* An unclaimed entry may pass a stuck head when it is valid, not an owner
+  entry, a PID that S3 may take is free (``pid_free_i``), its client has
+  room and a write-back slot is free. A claimed entry needs only a free PID
+  (``pid_avail_i``). Either must have no older entry of its line left in
+  the queue.
 * Each slot keeps a row of older entries of its line (``older_q``), written
   at the push from the S3 line compare that already feeds ``lookup_hit_o``,
   registered once and masked with the slots that leave in between. A slot
@@ -494,28 +497,43 @@ never bind. Three rules keep every claim binding.
   zero. S3 takes at most one PID a cycle, so after any S3 allocation one PID
   is left, and the PIDs held by S3's requests never number more than the
   pool less one.
-* A claimed entry passes an unclaimed head, whatever the head waits for. It
-  uses the side select of the owner entries and stuck-head passes
+* A claimed entry passes an unclaimed head that cannot replay
+  (``head_waits``): ``pid_free_i`` is low, or the head waits for a
+  write-back slot (``head_wb_q``) and ``wb_free_i`` is low, or the head is
+  stuck. It uses the side select of the owner entries and stuck-head passes
   (``pass_claim``), needs only ``pid_avail_i`` and no older entry of its
   line, and is picked round-robin from the head, so claims bind in queue
-  order. Only a replay in flight or an entry already selected from the side
-  hold it back. The replay resolves at its S3, and the selected entry is
-  taken, as a replay that the front end serves first or as a bind, or is
-  dropped when it loses its room or its PID.
+  order. With two PIDs free the head replays first, so the claims take only
+  the PID that the head could not. Only a replay in flight or an entry
+  already selected from the side hold a pass back. The replay resolves at
+  its S3, and the selected entry is taken, as a replay that the front end
+  serves first or as a bind, or is dropped when it loses its room or its
+  PID.
 * A bind that S3 turns away has the pool to itself in the next cycle.
   ``bind_refused_q`` is set when ``bind_valid`` meets ``s3_cmd_valid`` and
   clears ``pid_free`` for one cycle, so S3 issues no command that takes a
   PID and the retry queue offers no replay. Only a woken miss can then
   still take the command port.
 
-The passes could starve an unclaimed head if misses kept claiming behind
-it. The retry queue therefore blocks claims (``claim_block_o``) while its
-head is valid and unclaimed and is not waiting for a write-back slot with
-none free. The flag is registered from the head's registers, so it rises
-the cycle after a new head and falls the cycle after it leaves. A miss that
-S3 would have let claim goes to the queue unclaimed instead, and keeps its
-credit. With the claims ahead of the head bound and no new ones, the head
-replays once two PIDs are free.
+The passes could starve an unclaimed head if misses kept claiming behind it
+and took every PID as it came back one at a time. The retry queue therefore
+blocks claims (``claim_block_o``) while its head is valid and unclaimed and
+a write-back slot is free. The flag is registered from the head's registers
+and ``wb_free_i``, so it rises the cycle after a new head and falls the
+cycle after the head leaves. A miss that S3 would have let claim goes to the
+queue unclaimed instead, and keeps its credit. With the claims ahead of the
+head bound and no new ones, the head replays once two PIDs are free. While
+no slot is free the block is lifted, because the PIDs that the head waits
+for may be held by misses parked for want of a slot, and then only a claim
+can use the last PID. Such a head can be passed for as long as no slot
+frees.
+
+Claims can form only while no unclaimed entry heads the queue, in the cycle
+or two before ``claim_block_o`` rises, or while no slot is free. For
+example, with every PID taken, a claim heads the queue, a merge with no PID
+is pushed behind it and two more misses claim behind the merge. When the
+first claim binds, the merge heads the queue, and each PID that comes back
+alone goes to the next claim, while the merge replays once two are free.
 
 Cycle timing, for a claim at the head with the pool empty: a PID freed by
 the MSHR in cycle ``c`` is in ``count_q`` at ``c+2``, so ``avail_o`` rises
@@ -526,8 +544,16 @@ unclaimed head is read from the queue RAM at ``c+2`` and offered as a bind
 from ``c+3``.
 
 The bound above is for the claim, not for other requests. A replay may
-still lose the PID it was offered for to a request granted before it, as
-it could before, and it is then sent back and offered again.
+still lose the PID it was offered for to a request granted before it, or
+find ``pid_free`` low at its S3 in the cycle after a refused bind, and it is
+then sent back and offered again.
+
+The miss capacity of the Budgets is unchanged: a miss that finds only the
+last PID claims and holds a retry slot until it binds that PID. What the
+kept PID and the block cost is replays, of merges, parks and lock waits
+that find one PID free and of misses kept from claiming. ``make targets``
+reports the misses kept from claiming and the largest retry queue
+occupancy in each run.
 
 Front end
 ~~~~~~~~~

@@ -405,7 +405,10 @@ fewer than ``CFG.rsp_fifo_depth`` responses. A miss that has claimed its way
 and waits only for a PID is the exception. It never passes S5 again, and its
 response is released like a chain's, so it gives its credit back at S3 like
 any other miss. Otherwise a client whose misses wait for PIDs would find its
-credits taken and its hits refused.
+credits taken and its hits refused. A miss that may not claim (see
+Isolation) keeps its credit in the retry queue like any other request sent
+there, so four such misses of one client, while the oldest entry of the
+queue waits unclaimed, hold back that client's hits until they replay.
 
 Isolation
 ~~~~~~~~~
@@ -433,21 +436,27 @@ Two entries of one line therefore still replay in grant order, and the
 waiting client's own entries keep their order, because none of them has room
 either.
 
-A claimed miss also binds ahead of an older entry that has not claimed,
-whatever that entry waits for, under the same rule on older entries of its
-line. So that these binds cannot starve the oldest entry, a new miss does
-not claim while the oldest entry has not claimed, unless that entry waits
-for a write-back slot and none is free. It enters the queue unclaimed behind
-that entry and keeps its response credit, like any request sent there. At
-the ports a claimed miss's host read leaves a few cycles after its S3, once
-it has bound its PID, and it can leave before the read of a miss to another
+A claimed miss also binds ahead of an older entry that has not claimed
+whenever that entry cannot replay, because fewer than two PIDs are free, or
+it waits for a write-back slot and none is free, or its client has no room.
+The rule on older entries of the same line applies here too. When two PIDs
+are free the oldest entry replays first. So that the binds cannot starve the
+oldest entry, a new miss does not claim while the oldest entry has not
+claimed and a write-back slot is free. It enters the queue unclaimed behind
+that entry and keeps its response credit, like any request sent there. With
+no write-back slot free, misses claim as usual, because the PIDs that the
+oldest entry waits for may be held by misses that wait for a slot. At the
+ports a claimed miss's host read leaves a few cycles after its S3, once it
+has bound its PID, and it can leave before the read of a miss to another
 line that entered the retry queue earlier.
 
 For example, client 0 holds ``cqc_rsp_ready_i`` low with four responses in
 its FIFO, and its read of line A heads the retry queue. Client 1's miss to
-line B enters the queue behind it unclaimed, replays as soon as two PIDs are
-free and is answered a host round trip later. Client 1's read of line A, had
-it been there, would wait for client 0's read.
+line B finds at most one PID free at its S3, so it enters the queue behind
+client 0's read unclaimed, replays as soon as two PIDs are free and is
+answered a host round trip later. Had two PIDs been free it would simply
+have missed. Client 1's read of line A, had it been there, would wait for
+client 0's read.
 
 Arbitration
 ~~~~~~~~~~~
@@ -961,23 +970,33 @@ no PID is free, at least one is held by a claimed miss that has bound. Its
 fill and release need only the host and its client, so that PID comes back
 in finite time.
 
-C2. A claimed entry is never held up by an unclaimed one. It binds from
-behind an unclaimed head (``pass_claim`` of ``sb_retry_queue``), picked in
-queue order, so it binds once the finitely many claims ahead of it have
-bound and a PID is free.
+C2. A claimed entry is never held up for long by an unclaimed one. It binds
+from behind an unclaimed head whenever that head cannot replay
+(``pass_claim`` and ``head_waits`` of ``sb_retry_queue``), which is always
+the case with one PID free, and claims are picked in queue order. With two
+or more PIDs free the head replays first, and it then leaves, or is sent
+back for a reason that ends in finite time, or S3 takes PIDs until one is
+left. So a claim binds once the finitely many claims ahead of it have bound
+and a PID is free.
 
 C3. A bind is turned away only in a cycle in which S3 issues a command, and
 then S3 may take no PID in the next cycle (``bind_refused_q`` of
 ``sb_cache``). S3 then issues a command only for a woken parked miss, which
-takes no PID. While the bind keeps being turned away no request takes a PID,
-so no new chain starts, the closes and other events that wake parked misses
-run out, and a cycle without a command comes in finite time.
+takes no PID. While the bind is offered in consecutive cycles and turned
+away, no request takes a PID, so no new chain starts, the closes and other
+events that wake parked misses run out, and a cycle without a command comes
+in finite time. The offer itself is interrupted only by a replay in flight,
+which resolves at its S3, or by an entry already selected from the side,
+which is taken or dropped, so it resumes in finite time.
 
 The oldest entry, when it has not claimed, is not starved by the claims
-that pass it. While it heads the queue, and a write-back slot is free if it
-waits for one, no new miss claims (``claim_block_o`` of ``sb_retry_queue``),
-so the claims bind and leave, and with none left it replays once two PIDs
-are free, as any head does.
+that pass it while a write-back slot is free. Then no new miss claims
+(``claim_block_o`` of ``sb_retry_queue``), so the claims queued bind and
+leave, and with none left it replays once two PIDs are free, as any head
+does. While no slot is free, new misses may claim and take the last PID as
+it comes back, so a head whose PIDs come back one at a time waits until a
+slot frees. With every slot poisoned that is the driver's invalidate, as for
+the requests that wait for a slot (Errors).
 
 Errors
 ------
@@ -1015,8 +1034,9 @@ without the lost write.
 A poisoned write-back slot is freed only by a driver invalidate of its index.
 Until then, once all write-back slots of a cache are poisoned, a miss whose
 victim is dirty waits in the retry queue or in its set's wait queue, and the
-requests behind it in the retry queue wait with it. Misses that need no
-write-back slot still complete. The invalidate is resolved ahead of those
+unclaimed requests behind it in the retry queue wait with it. Misses that
+need no write-back slot still complete, with a PID at S3 or by claiming
+their way and binding a PID past the waiting entries (Isolation). The invalidate is resolved ahead of those
 requests (see Maintenance), so the driver can always free the slots.
 
 Host port

@@ -2411,10 +2411,11 @@ test_partition_review  test_claimed_way_pid_drain              case q4: CQC func
                                                                read, a miss claims way 0 of set 200, then the reads are
                                                                let go one a cycle while 72 misses to the set come one a
                                                                cycle
-test_partition_review  test_claims_pass_merge_head             a merge with no PID heads the CQC retry queue with two
-                                                               claims behind it, held reads return PIDs one at a time:
-                                                               each binds the next claim, the merge replays only once
-                                                               two PIDs are free
+test_partition_review  test_claims_pass_merge_head             every CQC PID held, a claim heads the retry queue, a merge
+                                                               with no PID and two claims behind it, held reads return
+                                                               PIDs one at a time: each binds the next claim, past the
+                                                               merge once it heads the queue, and the merge replays only
+                                                               once two PIDs are free
 test_partition_review  test_claim_past_slot_wait_head          every CQC slot poisoned and a miss waiting for one at the
                                                                head, then q4's claim and a stream of misses to its set:
                                                                the claim binds and is answered before the invalidate
