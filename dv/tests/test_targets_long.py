@@ -40,6 +40,9 @@ SPLIT_BAND = 64
 LOST_CAUSES = ("retry check", "queue room", "idle cycle", "replay", "wake-up", "credit", "port rule",
                "unlock lane", "other")
 
+# A miss that would have claimed its way but for an unclaimed retry head
+BLOCKED_CLAIM = "miss with no PID, claim blocked behind an unclaimed head"
+
 # Fields of ctl_t, from the least significant bit
 CTL_REQUESTER = (46, 4)
 CTL_TAG = (38, 8)
@@ -75,6 +78,7 @@ class GrantTrace:
         self.why = {}
         self.events = []
         self.in_use = Counter()
+        self.queue_peak = 0
         self.task = None
 
     def start(self):
@@ -96,6 +100,8 @@ class GrantTrace:
             return "line already in the retry queue"
         if self.bits(r.cam_hit_i):
             return "merge with no PID"
+        if not self.bits(r.pid_ok) and self.bits(r.claim_block_i) and self.bits(r.victim_valid_o):
+            return BLOCKED_CLAIM
         if not self.bits(r.pid_ok):
             return "miss with no PID, way not claimed"
         return "other retry"
@@ -171,6 +177,7 @@ class GrantTrace:
                 if self.bits(self.resolve.valid_i) and self.bits(getattr(self.resolve, name)):
                     self.pushes[name[:-2]] += 1
             self.in_use[CONFIGS[self.cache].pids - self.bits(self.engine.pid_free_count)] += 1
+            self.queue_peak = max(self.queue_peak, self.bits(self.engine.u_retry_queue.count_q))
             valid = self.bits(self.front.req_valid_i)
             ready = self.bits(self.front.req_ready_o)
             if not valid & ~ready:
@@ -321,12 +328,21 @@ async def test_throughput_long(dut):
             env.record_figure(f"{cache} misses in flight, {mix}, long run", in_flight, "reported", "", True,
                               note="sampled every cycle once the warm-up's misses have left, "
                                    "up to the last measured grant")
+            record_claim_figures(env, trace, f"{cache} ", f", {mix}, long run", "reported")
             await env.cycles(20)
     # The read-back of every touched entry runs faster with a short host latency
     env.core.set_fixed_latency(20)
     await env.final_check()
     misses = [f["figure"] for f in env.figures if f["result"] != "pass"]
     assert not misses, f"targets missed: {misses}"
+
+
+def record_claim_figures(env, trace, prefix, suffix, target):
+    """Misses kept from claiming behind an unclaimed retry head, and the retry queue's largest occupancy."""
+    env.record_figure(f"{prefix}misses kept from claiming{suffix}", trace.pushes[BLOCKED_CLAIM], target,
+                      "requests", True, note="each replays later and takes a grant slot, from the first offer")
+    env.record_figure(f"{prefix}retry queue entries, largest{suffix}", trace.queue_peak, target, "", True,
+                      note="count_q of the retry queue sampled every cycle, from the first offer")
 
 
 def spread(values):
@@ -542,6 +558,7 @@ async def test_throughput_split_masks(dut):
                 env.record_figure(f"{cache} miss lifetime, grant to response, {label}, long run", lifetime,
                                   "measured", "cycles", True)
                 env.record_figure(f"{cache} misses in flight, {label}, long run", in_flight, "measured", "", True)
+                record_claim_figures(env, trace, f"{cache} ", f", {label}, long run", "measured")
                 assert not watch.since, f"{label}: PIDs {sorted(watch.since)} still parked with every request answered"
                 await env.cycles(20)
 

@@ -396,7 +396,11 @@ module sb_cache
   logic                                            pid_alloc;
   logic      [      PidWidth-1:0]                  pid_next;
   logic                                            pid_avail;
+  logic                                            pid_spare;
+  logic                                            pid_free;
   logic                                            pid_above_reserve;
+  logic                                            bind_refused_q;
+  logic                                            claim_block;
   logic      [  PidCountBits-1:0]                  pid_free_count;
   logic      [       NumPids-1:0]                  pid_free_mask;
   logic                                            wb_alloc_valid;
@@ -613,6 +617,7 @@ module sb_cache
       .unlock_poison_o        (unlock_rel_poison),
       .unlock_wake_valid_o    (unlock_wake_valid),
       .retry_hit_i            (retry_hit),
+      .claim_block_i          (claim_block),
       .retry_stage_valid_o    (retry_stage_valid),
       .retry_push_valid_o     (retry_push_valid),
       .retry_push_claim_o     (retry_push_claim),
@@ -631,7 +636,7 @@ module sb_cache
       .retry_flight_leave_o   (retry_flight_leave),
       .pid_alloc_o            (s3_pid_alloc),
       .pid_i                  (pid_next),
-      .pid_avail_i            (pid_avail),
+      .pid_avail_i            (pid_free),
       .pid_above_reserve_i    (pid_above_reserve),
       .wb_alloc_valid_o       (wb_alloc_valid),
       .wb_alloc_line_o        (wb_alloc_line),
@@ -939,11 +944,25 @@ module sb_cache
   logic    [   LineIdxBits-1:0] fill_err_line;
 
   // Command to the outstanding manager: S3 first, else the bind of a claimed
-  // retry head, which then waits a cycle. Only S3 or the bind takes a PID.
+  // retry entry, which then waits a cycle. Only S3 or the bind takes a PID.
   assign bind_ready = !s3_cmd_valid;
   assign bind_take  = bind_valid && bind_ready;
   assign cmd_valid  = s3_cmd_valid || bind_valid;
   assign pid_alloc  = s3_pid_alloc || bind_take;
+
+  // PIDs that S3 and replays may take. The pool's last one is kept for a
+  // bind, because misses parked on a claimed way hold theirs until the claim
+  // binds. After a bind that S3 turned away, S3 takes none for a cycle, so
+  // the bind cannot be put off by a stream of misses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_refused_q <= 1'b0;
+    end else begin
+      bind_refused_q <= bind_valid && !bind_ready;
+    end
+  end
+
+  assign pid_free = pid_spare && !bind_refused_q;
 
   always_comb begin
     if (s3_cmd_valid) begin
@@ -1125,11 +1144,13 @@ module sb_cache
       .resolve_keep_i (retry_resolve_keep),
       .resolve_wb_i   (retry_resolve_wb),
       .pid_avail_i    (pid_avail),
+      .pid_free_i     (pid_free),
       .wb_free_i      (wb_free),
       .room_i         (replay_room),
       .lock_held_i    (lock_held),
       .own_wait_o     (own_wait),
       .own_clear_i    (own_clear),
+      .claim_block_o  (claim_block),
       .free_o         (retry_free)
   );
 
@@ -1216,6 +1237,7 @@ module sb_cache
       .alloc_i        (pid_alloc),
       .pid_o          (pid_next),
       .avail_o        (pid_avail),
+      .spare_o        (pid_spare),
       .free_count_o   (pid_free_count),
       .pid_reserve_i  (pid_reserve_i),
       .above_reserve_o(pid_above_reserve),
@@ -1453,6 +1475,11 @@ module sb_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni) bind_take |-> !s3_cmd_valid && !s3_pid_alloc);
   a_bind_has_pid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bind_take |-> pid_avail);
+  // S3 never takes the last free PID, and never one after a bind it turned away
+  a_s3_leaves_last_pid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_pid_alloc |-> 32'(pid_free_count) >= 2);
+  a_refused_bind_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_refused_q |-> !s3_pid_alloc);
 
   // A claimed way stays fill-pending until its bind
   for (genvar slot = 0; slot < CFG.retry_depth; slot++) begin : g_claim_checks

@@ -12,6 +12,7 @@ module sb_pid_pool
     input  logic                          alloc_i,
     output logic [          PidWidth-1:0] pid_o,
     output logic                          avail_o,
+    output logic                          spare_o,
     output logic [$clog2(CFG.pids+1)-1:0] free_count_o,
     input  logic [                   7:0] pid_reserve_i,
     output logic                          above_reserve_o,
@@ -96,6 +97,7 @@ module sb_pid_pool
 
   assign pid_o           = candidate_q;
   assign avail_o         = avail_q;
+  assign spare_o         = count_q > CountBits'(1);
   assign free_count_o    = count_q;
   assign above_reserve_o = CompareBits'(count_q) > CompareBits'(pid_reserve_i);
 
@@ -113,6 +115,8 @@ module sb_pid_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o == (free_q != '0));
   a_candidate_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o |-> free_q[IndexBits'(candidate_q)]);
+  a_spare_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_o == ($countones(free_q) > 1));
 `endif
 
 endmodule

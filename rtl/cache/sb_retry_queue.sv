@@ -3,7 +3,9 @@
 // data and mask sit in a RAM that always reads the head slot and is written
 // from S5. The head leaves only when its replay resolves without being sent
 // back, so two requests to one line never swap. A hit sent back from S5 takes
-// its place ahead of the requests that S3 pushed behind it.
+// its place ahead of the requests that S3 pushed behind it. Claimed misses
+// bind past an unclaimed head, and while such a head waits no new miss may
+// claim, so neither starves the other.
 module sb_retry_queue
   import sb_pkg::*;
 #(
@@ -49,7 +51,8 @@ module sb_retry_queue
     output logic [ LineBits-1:0] replay_data_o,
     output logic [LineBytes-1:0] replay_mask_o,
 
-    // Bind of a claimed head, taken when S3 issues no command
+    // Bind of a claimed head, or of a claimed entry passing an unclaimed one,
+    // taken when S3 issues no command
     output logic               bind_valid_o,
     input  logic               bind_ready_i,
     output ctl_t               bind_ctl_o,
@@ -60,10 +63,15 @@ module sb_retry_queue
     input logic resolve_keep_i,
     input logic resolve_wb_i,
 
-    // Resources the replay may need
+    // Resources the replay may need. A bind may take the pool's last PID,
+    // a replay only a PID that S3 may take.
     input logic                     pid_avail_i,
+    input logic                     pid_free_i,
     input logic                     wb_free_i,
     input logic [NumRequesters-1:0] room_i,
+
+    // No new miss may claim, since the head waits unclaimed
+    output logic                    claim_block_o,
 
     // Lock records: locks held, owner entries waiting, and a record cleared
     // without its lock, whose entries become ordinary ones
@@ -100,6 +108,7 @@ module sb_retry_queue
   logic                     in_flight_q;
   logic                     head_ready_q;
   logic                     head_wb_q;
+  logic                     claim_block_q;
   logic                     push_q;
   logic     [QueueBits-1:0] push_slot_q;
   logic                     push2_q;
@@ -184,9 +193,13 @@ module sb_retry_queue
   logic                   side_pick_valid;
   logic [  QueueBits-1:0] side_pick;
   logic [      Depth-1:0] own_ready;
+  logic [      Depth-1:0] pass_claim;
+  logic [      Depth-1:0] pass_plain;
   logic [      Depth-1:0] pass_ready;
   logic [      Depth-1:0] side_keep;
   logic [      Depth-1:0] side_ready;
+  logic                   head_open;
+  logic                   head_waits;
   logic                   head_stuck;
   logic                   side_sel_q;
   logic [  QueueBits-1:0] side_slot_q;
@@ -217,21 +230,28 @@ module sb_retry_queue
 
   // A head that needs only its own client's room to replay. Heads that wait
   // for a PID, a write-back slot or the write queue wait for shared resources
-  // and keep the queue in order.
-  assign head_stuck = count_q != '0 && valid_q[head_q] && !claimed_q[head_q] && !own_ready[head_q]
-      && !room_padded[ctl_q[head_q].requester];
+  // and keep unclaimed entries in order. Claimed entries pass an unclaimed
+  // head that cannot replay, since misses parked on a claimed way hold PIDs
+  // until it binds, and take only the PID that such a head may not.
+  assign head_open  = count_q != '0 && valid_q[head_q] && !claimed_q[head_q];
+  assign head_waits = head_open && (!pid_free_i || (head_wb_q && !wb_free_i));
+  assign head_stuck = head_open && !own_ready[head_q] && !room_padded[ctl_q[head_q].requester];
 
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      own_ready[slot] = valid_q[slot] && own_q[slot] && held_padded[ctl_q[slot].requester];
-      pass_ready[slot] = valid_q[slot] && !own_q[slot] && QueueBits'(slot) != head_q
-          && (older_q[slot] & valid_q) == '0 && pid_avail_i
-          && (claimed_q[slot] || (wb_free_i && room_padded[ctl_q[slot].requester]));
+      own_ready[slot]  = valid_q[slot] && own_q[slot] && held_padded[ctl_q[slot].requester];
+      pass_claim[slot] = valid_q[slot] && !own_q[slot] && QueueBits'(slot) != head_q
+          && (older_q[slot] & valid_q) == '0 && claimed_q[slot] && pid_avail_i;
+      pass_plain[slot] = valid_q[slot] && !own_q[slot] && QueueBits'(slot) != head_q
+          && (older_q[slot] & valid_q) == '0 && !claimed_q[slot] && pid_free_i && wb_free_i
+          && room_padded[ctl_q[slot].requester];
     end
   end
 
+  assign pass_ready = pass_claim | pass_plain;
   assign side_keep  = own_ready | pass_ready;
-  assign side_ready = own_ready | (pass_ready & {Depth{head_stuck}});
+  assign side_ready = own_ready | (pass_claim & {Depth{head_waits || head_stuck}})
+      | (pass_plain & {Depth{head_stuck}});
 
   sb_rr_pick #(
       .WIDTH(Depth)
@@ -304,6 +324,7 @@ module sb_retry_queue
       in_flight_q  <= 1'b0;
       head_ready_q <= 1'b0;
       head_wb_q    <= 1'b0;
+      claim_block_q <= 1'b0;
     end else begin
       tail_q  <= advance(tail_q, late_q, push2_q);
       head_q  <= head_d;
@@ -324,6 +345,11 @@ module sb_retry_queue
       // A head sent back for want of a write-back slot waits for one. Other
       // heads need only a PID, so slots that never free stop only them.
       if (resolve_q && !flight_side_q) head_wb_q <= resolve_keep_q && resolve_wb_q;
+
+      // Claims stop behind an unclaimed head while a write-back slot is free,
+      // so the claims already queued bind and the head then finds two PIDs
+      // free. With no slot free the PIDs it waits for may be parked on one.
+      claim_block_q <= head_open && wb_free_i;
 
       // The RAM returns undefined data when its read meets a write to the same
       // slot, so the head is offered only after a read that saw no write, and
@@ -518,15 +544,15 @@ module sb_retry_queue
     replay_ctl_o.replay = 1'b1;
   end
 
-  assign head_replay = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_avail_i
+  assign head_replay = count_q != '0 && valid_q[head_q] && head_ready_q && !in_flight_q && pid_free_i
       && (!head_wb_q || wb_free_i) && !claimed_q[head_q] && !own_ready[head_q] && !side_reading;
   assign replay_valid_o = (side_sel_q && !in_flight_q && side_keep[side_slot_q] && !claimed_q[side_slot_q])
       || head_replay;
   assign replay_data_o = head_payload.data;
   assign replay_mask_o = head_payload.mask;
 
-  // Bind of a claimed head, or of a claimed entry passing a stuck head. A bind
-  // leaving at this edge holds off the next.
+  // Bind of a claimed head, or of a claimed entry passing an unclaimed head. A
+  // bind leaving at this edge holds off the next.
   //
   // A claimed head is never stuck, so beside it only an owner entry can start
   // a side read. The head's bind therefore tests the owner entries directly
@@ -551,6 +577,8 @@ module sb_retry_queue
   // The free count is a register for the grant's sake. It counts every push
   // already made and sees an entry leave a cycle late.
   assign free_o = free_q;
+
+  assign claim_block_o = claim_block_q;
 
   // Queue checks
 `ifndef SYNTHESIS
@@ -601,7 +629,7 @@ module sb_retry_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= 32'(count_q));
   a_replay_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_avail_i || !wb_free_i || side_reading);
+      replay_valid_o && !replay_ready_i |=> replay_valid_o || !pid_free_i || !wb_free_i || side_reading);
   a_own_replay_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       side_sel_q && own_q[side_slot_q] |-> own_ready[side_slot_q]);
@@ -642,9 +670,8 @@ module sb_retry_queue
 
   a_pass_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_start && !own_q[side_pick] |-> head_stuck && !older_of_line(
-      side_pick
-  ));
+      side_start && !own_q[side_pick]
+      |-> (head_stuck || (claimed_q[side_pick] && head_waits)) && !older_of_line(side_pick));
   a_pass_bind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_bind |-> !own_q[side_slot_q] && !older_of_line(
@@ -665,6 +692,21 @@ module sb_retry_queue
       32'(free_o) + 32'(count_q) + 32'(late_q) + 32'(push2_q) + 32'(push_q) == Depth);
   a_wb_only_when_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_wb_i |-> resolve_keep_i);
+
+  // The two PIDs: a bind needs any, a replay one that S3 may take
+  a_free_is_avail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pid_free_i |-> pid_avail_i);
+  a_replay_free_pid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_valid_o && !own_ready[side_sel_q ? side_slot_q : head_q] |-> pid_free_i);
+  a_bind_any_pid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_valid_o |-> pid_avail_i);
+  // A claimed entry may pass only an unclaimed head
+  a_claim_pass_open_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_bind && side_slot_q != head_q |-> !claimed_q[head_q] || !valid_q[head_q]);
+  a_claim_block_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_block_o == $past(head_open && wb_free_i));
 `endif
 
 endmodule

@@ -29,9 +29,11 @@ module sb_s3_resolve
     input  logic                       wb_hit_i,
     input  logic                       wb_poisoned_i,
     input  logic                       wb_maint_i,
-    // Resources
+    // Resources. The PID is one that S3 may take, which leaves the pool's
+    // last for a claim's bind.
     input  logic                       pid_avail_i,
     input  logic                       pid_above_reserve_i,
+    input  logic                       claim_block_i,
     // Victims in the way mask and outside it, and whether a way of the mask
     // is fill-pending or held, so that its install or hold will wake a
     // parked miss
@@ -162,7 +164,7 @@ module sb_s3_resolve
   // Priority chain
   logic pid_ok;
 
-  assign pid_ok = is_prefetch ? pid_above_reserve_i : pid_avail_i;
+  assign pid_ok = pid_avail_i && (!is_prefetch || pid_above_reserve_i);
 
   // A victim is not taken yet when its write-back has no slot, or when a
   // hit still at S4 or S5 may refetch its way. Such a hit's replay would
@@ -241,9 +243,11 @@ module sb_s3_resolve
       // A new miss that lacks only a PID claims its way and waits in the
       // retry queue for a PID without a second pass. A line whose write-back
       // is in flight may yet be poisoned, and its later requests must then
-      // find the slot at S3, so it keeps the retry path.
+      // find the slot at S3, so it keeps the retry path. Behind an unclaimed
+      // head that waits, the miss queues unclaimed so that the head is not
+      // passed for ever.
       claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid
-          && !victim_wait;
+          && !victim_wait && !claim_block_i;
       retry_o = !is_prefetch && !claim_o;
       drop_o = is_prefetch;
     end else if (!victim_valid) begin
@@ -418,6 +422,11 @@ module sb_s3_resolve
   a_claim_is_new_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_o |-> !ctl_i.replay && !ctl_i.wake && !wb_hit_i && !pid_avail_i && victim_valid);
+  a_claim_unblocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> !claim_block_i);
+  a_prefetch_pid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_o && is_prefetch |-> pid_avail_i && pid_above_reserve_i);
   a_prefetch_in_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_o && is_prefetch |-> mask_victim_valid_i);

@@ -168,6 +168,7 @@ module sb_tag_pipe
 
     // Retry queue
     input  logic                 retry_hit_i,
+    input  logic                 claim_block_i,
     output logic                 retry_stage_valid_o,
     output logic                 retry_push_valid_o,
     output logic                 retry_push_claim_o,
@@ -686,6 +687,7 @@ module sb_tag_pipe
       .wb_maint_i         (wb_maint_i),
       .pid_avail_i        (pid_avail_i),
       .pid_above_reserve_i(pid_above_reserve_i),
+      .claim_block_i      (claim_block_i),
       .mask_victim_valid_i(repl_victim_valid_i),
       .fallback_valid_i   (repl_fallback_valid_i),
       .mask_wait_i        (s3_mask_wait),

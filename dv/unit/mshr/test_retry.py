@@ -36,7 +36,7 @@ class RetryEnv:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for name in ("stage_valid_i", "push_valid_i", "push_ctl_i", "lookup_line_i",
                      "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i",
-                     "pid_avail_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
+                     "pid_avail_i", "pid_free_i", "wb_free_i", "push_claim_i", "push_way_i", "bind_ready_i",
                      "push_own_i", "lock_held_i", "own_clear_i", "s5_data_i", "s5_mask_i", "late_stage_i",
                      "late_valid_i", "late_own_i", "late_ctl_i", "flight_leave_i"):
             getattr(dut, name).value = 0
@@ -113,7 +113,10 @@ class RetryEnv:
         # The line compare at S3 is always for the request that may be pushed
         lookup = push["line"] if push is not None else self.rng.choice(lines)
         dut.lookup_line_i.value = lookup
-        dut.pid_avail_i.value = int(self.rng.random() < 0.8)
+        # A replay needs a PID that S3 may take, which the pool's last one is not
+        avail = self.rng.random() < 0.85
+        dut.pid_avail_i.value = int(avail)
+        dut.pid_free_i.value = int(avail and self.rng.random() < 0.9)
         dut.wb_free_i.value = int(self.rng.random() < 0.9)
         dut.replay_ready_i.value = int(self.rng.random() < ready_p)
         resolve = self.resolve_at == self.cycle
@@ -131,7 +134,7 @@ class RetryEnv:
         offered = value(dut.replay_valid_o)
         if offered:
             assert self.queue and self.in_flight is None, "replay offered with nothing to replay"
-            assert value(dut.pid_avail_i), "replay offered without a PID"
+            assert value(dut.pid_free_i), "replay offered without a PID that S3 may take"
             assert value(dut.wb_free_i) or not self.head_wb, "replay sent back for a slot offered without one"
             head = self.queue[0]
             ctl = unpack_ctl(value(dut.replay_ctl_o))
@@ -254,6 +257,7 @@ async def test_retry_owner_entries(dut):
 
     # No PID, so nothing replays from the head
     dut.pid_avail_i.value = 0
+    dut.pid_free_i.value = 0
     dut.wb_free_i.value = 1
     dut.lock_held_i.value = 0
 
@@ -299,6 +303,7 @@ async def test_retry_owner_entries(dut):
 
     # With PIDs back the head and the plain entry replay in order
     dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 1
     order = []
     resolve_at = None
     for number in range(40):

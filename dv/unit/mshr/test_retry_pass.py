@@ -50,6 +50,7 @@ class PassEnv(RetryEnv):
         dut.lookup_line_i.value = lookup
         pid = int(self.rng.random() < pid_p)
         dut.pid_avail_i.value = pid
+        dut.pid_free_i.value = pid
         dut.wb_free_i.value = 1
         dut.room_i.value = room
         resolve = self.resolve_at == self.cycle
@@ -126,3 +127,136 @@ async def test_retry_pass_stuck_head(dut):
     assert not env.queue, "queue did not drain"
     assert value(dut.free_o) == DEPTH, "holes left behind after the queue drained"
     dut._log.info("pushes %d, replays %d, passes %d", env.pushes, env.replays, env.passes)
+
+
+# Inputs that are low unless a cycle names them, for the claim cases
+CLAIM_PULSES = ("stage_valid_i", "push_valid_i", "push_claim_i", "push_own_i", "late_stage_i", "late_valid_i",
+                "replay_ready_i", "resolve_valid_i", "resolve_keep_i", "resolve_wb_i")
+CLAIM_OUTPUTS = ("replay_valid_o", "replay_ctl_o", "replay_data_o", "bind_valid_o", "bind_ctl_o", "bind_way_o",
+                 "claim_block_o", "free_o")
+
+
+async def tick(dut, **inputs):
+    """Drive one cycle and return the outputs that the claim rules speak of, as they settle in it."""
+    await FallingEdge(dut.clk_i)
+    for name in CLAIM_PULSES:
+        getattr(dut, name).value = inputs.pop(name, 0)
+    for name, level in inputs.items():
+        getattr(dut, name).value = level
+    await ReadOnly()
+    seen = {name: value(getattr(dut, name)) for name in CLAIM_OUTPUTS}
+    await RisingEdge(dut.clk_i)
+    return seen
+
+
+@cocotb.test()
+async def test_retry_claims_pass_head(dut):
+    """An unclaimed head that waits for a PID S3 may take is passed by the claimed entries behind it.
+
+    The pool has one PID left, so the head may not replay while binds may take it. The claims bind in
+    queue order, except one whose line has an older entry, and claims stay blocked while the head waits.
+    """
+    env = RetryEnv(dut, seed=23)
+    await env.start()
+    rng = env.rng
+    offset = env.cfg["offset_bits"]
+    dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 0
+    dut.wb_free_i.value = 1
+    dut.bind_ready_i.value = 0
+
+    def entry(requester, line, claim, way=0):
+        return dict(ctl=pack_ctl(op=1, requester=requester, tag=rng.getrandbits(8), index=line << offset),
+                    data=rng.getrandbits(env.line_bytes * 8), mask=rng.getrandbits(env.line_bytes),
+                    line=line, claim=claim, way=way)
+
+    head = entry(3, 0x31, 0)
+    first = entry(1, 0x32, 1, 2)
+    same_line = entry(2, 0x31, 1, 1)
+    last = entry(4, 0x35, 1, 3)
+    pushes = [head, first, same_line, last]
+
+    # Back-to-back pushes from S3, each payload from S5 two cycles later
+    for number in range(len(pushes) + 2):
+        inputs = {}
+        if number < len(pushes):
+            pushed = pushes[number]
+            inputs.update(stage_valid_i=1, push_valid_i=1, push_claim_i=pushed["claim"], push_way_i=pushed["way"],
+                          push_ctl_i=pushed["ctl"], lookup_line_i=pushed["line"])
+        if number >= 2:
+            inputs.update(s5_data_i=pushes[number - 2]["data"], s5_mask_i=pushes[number - 2]["mask"])
+        await tick(dut, **inputs)
+
+    # The first claim is offered and held while the bind is refused, with the head blocking claims
+    binds = []
+    for number in range(40):
+        ready = int(number % 4 == 3)
+        seen = await tick(dut, bind_ready_i=ready)
+        assert not seen["replay_valid_o"], "the head replayed with only the pool's last PID"
+        if number > 4:
+            assert seen["claim_block_o"], "claims not blocked behind the unclaimed head"
+        if seen["bind_valid_o"]:
+            ctl = seen["bind_ctl_o"]
+            match = [e for e in pushes if e["ctl"] == ctl]
+            assert len(match) == 1, f"bound control word {unpack_ctl(ctl)} is no queued entry"
+            bound = match[0]
+            assert bound["claim"], "an unclaimed entry was offered as a bind"
+            assert seen["bind_way_o"] == bound["way"], "bind with the wrong way"
+            assert seen["replay_data_o"] == bound["data"], "bind with the wrong payload"
+            if ready:
+                binds.append(bound)
+    assert binds == [first, last], \
+        f"binds {[hex(b['line']) for b in binds]}, expected lines 0x32 and 0x35 and none of line 0x31"
+
+    # With two PIDs free the head replays and leaves, and the claim of its line binds from the head
+    dut.pid_free_i.value = 1
+    resolve_at = None
+    replays = []
+    for number in range(30):
+        seen = await tick(dut, replay_ready_i=1, bind_ready_i=1, resolve_valid_i=int(number == resolve_at))
+        if seen["replay_valid_o"]:
+            replays.append(seen["replay_ctl_o"])
+            resolve_at = number + 3
+        if seen["bind_valid_o"]:
+            assert seen["bind_ctl_o"] == same_line["ctl"], "a bind other than the claim of the head's line"
+            assert replays, "the claim of the head's line bound ahead of the head"
+            binds.append(same_line)
+    assert len(replays) == 1 and unpack_ctl(replays[0])["tag"] == unpack_ctl(head["ctl"])["tag"], \
+        "the head did not replay exactly once"
+    assert binds[-1] is same_line, "the claim of the head's line never bound"
+    assert seen["free_o"] == DEPTH and not seen["claim_block_o"], "the queue did not empty"
+
+
+@cocotb.test()
+async def test_retry_claim_block_slot_wait(dut):
+    """An unclaimed head blocks claims only while a write-back slot is free, also when it waits for one."""
+    env = RetryEnv(dut, seed=24)
+    await env.start()
+    offset = env.cfg["offset_bits"]
+    dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 1
+    dut.wb_free_i.value = 1
+    head = pack_ctl(op=0, requester=2, tag=0x5a, index=0x44 << offset)
+    await tick(dut, stage_valid_i=1, push_valid_i=1, push_ctl_i=head, lookup_line_i=0x44)
+    offered = None
+    for number in range(8):
+        seen = await tick(dut, replay_ready_i=1)
+        if seen["replay_valid_o"]:
+            offered = number
+            break
+    assert offered is not None, "the head was not offered"
+    await tick(dut)
+    await tick(dut)
+    # Sent back for want of a slot, with none free
+    await tick(dut, resolve_valid_i=1, resolve_keep_i=1, resolve_wb_i=1, wb_free_i=0)
+    blocks = []
+    for number in range(6):
+        seen = await tick(dut, wb_free_i=0)
+        blocks.append(seen["claim_block_o"])
+        assert not seen["replay_valid_o"], "a head waiting for a slot replayed with none free"
+    assert blocks[2:] == [0] * 4, f"claims blocked by a head that waits for a slot with none free: {blocks}"
+    blocks = []
+    for number in range(4):
+        seen = await tick(dut, wb_free_i=1)
+        blocks.append(seen["claim_block_o"])
+    assert blocks[1:] == [1] * 3, f"claims not blocked once a slot is free: {blocks}"

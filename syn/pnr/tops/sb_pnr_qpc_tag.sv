@@ -134,6 +134,7 @@ module sb_pnr_qpc_tag
 
     // Retry queue
     input  logic                 retry_hit_i,
+    input  logic                 claim_block_i,
     output logic                 retry_stage_valid_o,
     output logic                 retry_push_valid_o,
     output logic                 retry_push_claim_o,
