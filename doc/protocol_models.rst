@@ -283,9 +283,11 @@ reader is not modelled. ``pipe`` never has three client requests in S1 to S5
 fourth request, and ``pipe_r1`` has one client request in the pipeline at a
 time.
 
-Two behaviours of the RTL are not in the models. A miss that finds no free
-PID but has its way claims the way and waits in the retry queue for a PID,
-which it binds without a second pipeline pass (Design review, row f). The
+Two behaviours of the RTL are not in the models. A miss that finds no PID
+that S3 may take but has its way claims the way and waits in the retry
+queue for a PID, which it binds without a second pipeline pass (Design
+review, row f), and the pool's last free PID is kept for these binds
+(Architecture, Claims and the kept PID). The
 retry head and a woken head wait for a free write-back slot only when S3
 sent them back for want of one, so that poisoned slots cannot stop misses
 that need none (Design review, row 14). Rule 13 below describes the models,
