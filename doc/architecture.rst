@@ -528,8 +528,8 @@ for may be held by misses parked for want of a slot, and then only a claim
 can use the last PID. Such a head can be passed for as long as no slot
 frees.
 
-Claims can form only while no unclaimed entry heads the queue, in the cycle
-or two before ``claim_block_o`` rises, or while no slot is free. For
+Behind an unclaimed head, claims form only in the cycle or two before
+``claim_block_o`` rises, or while no slot is free. For
 example, with every PID taken, a claim heads the queue, a merge with no PID
 is pushed behind it and two more misses claim behind the merge. When the
 first claim binds, the merge heads the queue, and each PID that comes back
