@@ -542,6 +542,7 @@ class ClaimProbe(Watch):
         self.binds = []
         self.replays = []
         self.free = {}
+        self.refused = 0
 
     @staticmethod
     def index_of(word):
@@ -554,6 +555,7 @@ class ClaimProbe(Watch):
         if bit(self.queue.replay_valid_o) and bit(self.queue.replay_ready_i):
             self.replays.append((cycle, self.index_of(bit(self.queue.replay_ctl_o))))
         self.free[cycle] = bit(self.engine.pid_free_count)
+        self.refused += bit(self.engine.bind_refused_q)
         return False
 
     def bind_of(self, index):
@@ -612,7 +614,8 @@ async def test_claims_pass_merge_head(dut):
         steps.append(ready)
     first, second, third = (probe.bind_of(target) for target in claimed)
     merge_replays = probe.replays_of(held[0] << cfg.offset_bits)
-    env.dut._log.info(f"releases from {steps}, binds {probe.binds}, merge replays {merge_replays}")
+    env.dut._log.info(f"releases from {steps}, binds {probe.binds}, merge replays {merge_replays}, "
+                      f"{probe.refused} cycles after a bind turned away by S3")
     assert None not in (first, second, third), f"claims bound: {probe.binds}"
     assert steps[0] < first < steps[1] < second < steps[2] < third < steps[3], \
         f"each returned PID should bind the next claim: binds in {first}, {second}, {third}, releases {steps}"
@@ -686,7 +689,7 @@ async def test_claim_past_slot_wait_head(dut):
     early = [p for p in stream if p.done]
     env.dut._log.info(f"claim bound in {probe.bind_of(index(cache, set_index, 2))} and answered in "
                       f"{claim.rsp_cycle}, {len(early)} of {len(stream)} misses of set {set_index} answered "
-                      f"before the invalidate")
+                      f"before the invalidate, {probe.refused} cycles after a bind turned away by S3")
 
     # The driver frees the slots, and everything left completes
     await maint.wait(await maint.invalidate(cache, poisoned[0], poisoned[-1]))
