@@ -243,9 +243,9 @@ module sb_s3_resolve
       // A new miss that lacks only a PID claims its way and waits in the
       // retry queue for a PID without a second pass. A line whose write-back
       // is in flight may yet be poisoned, and its later requests must then
-      // find the slot at S3, so it keeps the retry path. Behind an unclaimed
-      // head that waits, the miss queues unclaimed so that the head is not
-      // passed for ever.
+      // find the slot at S3, so it keeps the retry path. While an unclaimed
+      // entry heads the retry queue and a write-back slot is free, the miss
+      // queues unclaimed, so that claims do not pass that head for ever.
       claim_o = !is_prefetch && !ctl_i.replay && !wb_hit_i && victim_valid
           && !victim_wait && !claim_block_i;
       retry_o = !is_prefetch && !claim_o;
