@@ -512,8 +512,10 @@ async def test_claimed_way_pid_drain(dut):
     stream = [env.read(cache, n % 6, index(cache, set_index, 3 + n), func=func, not_before=base + n)
               for n in range(72)]
 
+    # With a one-way mask the misses to set S install one after another in way 0, each after its own host
+    # read, close and wake-up, so the bound allows 100 cycles for each. A hang ends in the watchdog.
     everything = holders + [claim] + stream
-    bound = base + 2500
+    bound = base + 100 * (len(stream) + 1) + 1000
     while env.cycle < bound and not all(p.done for p in everything):
         await env.cycles(10)
     waiting = [p for p in everything if not p.done]
