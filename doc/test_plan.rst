@@ -2414,7 +2414,8 @@ test_partition_review  test_claimed_way_pid_drain              case q4: CQC func
 test_partition_review  test_claims_pass_merge_head             every CQC PID held, a claim heads the retry queue, a merge
                                                                with no PID and two claims behind it, held reads return
                                                                PIDs one at a time: each binds the next claim, past the
-                                                               merge once it heads the queue, and the merge replays only
+                                                               merge once it heads the queue, a later miss may not claim
+                                                               and replays after the merge, and the merge replays only
                                                                once two PIDs are free
 test_partition_review  test_claim_past_slot_wait_head          every CQC slot poisoned and a miss waiting for one at the
                                                                head, then q4's claim and a stream of misses to its set:

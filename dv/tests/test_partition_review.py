@@ -607,9 +607,14 @@ async def test_claims_pass_merge_head(dut):
     assert all(probe.bind_of(target) is None for target in claimed), "a claim bound with every PID taken"
     assert not probe.replays_of(held[0] << cfg.offset_bits), "the merge replayed with every PID taken"
 
-    # Held reads of sets 5 to 9 let go one at a time, far apart
+    # Held reads of sets 5 to 9 let go one at a time, far apart. Once the claims have bound, a miss to set 43
+    # comes while the merge heads the queue and may not claim.
     steps = []
+    late = None
     for step, s in enumerate(range(5, 10)):
+        if step == 3:
+            late = env.read(cache, 5, index(cache, 43, 1))
+            await env.cycles(10)
         ready = env.cycle + 10
         release_fill(env, cache, held[s], ready)
         await env.cycles(100)
@@ -623,13 +628,17 @@ async def test_claims_pass_merge_head(dut):
         f"each returned PID should bind the next claim: binds in {first}, {second}, {third}, releases {steps}"
     assert merge_replays and merge_replays[0] > steps[4], \
         f"the merge replayed in {merge_replays}, before two PIDs were free (fifth release {steps[4]})"
+    assert probe.bind_of(index(cache, 43, 1)) is None, "the miss that came behind the merge claimed and bound"
 
     for target in held[1:5] + held[10:] + held[:1] + [cfg.line_of(t) for t in claimed]:
         release_fill(env, cache, target, env.cycle + 2)
         await env.cycles(2)
-    everything = readers + [head_claim, merge] + claims
+    everything = readers + [head_claim, merge, late] + claims
     await env.wait_done(everything, 2000, "every request")
     assert all(p.status == ST_OK for p in everything)
+    late_replays = probe.replays_of(index(cache, 43, 1))
+    assert late_replays and late_replays[0] > merge_replays[0], \
+        f"the later miss replayed in {late_replays}, not after the merge's first replay {merge_replays[0]}"
     await env.final_check()
 
 
