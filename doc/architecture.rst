@@ -186,12 +186,12 @@ S3 outcome order
    to the retry queue.
 4. CAM match. A woken wait-queue head that matches its own entry proceeds as
    a miss (6). Anything else is a merge: it takes a PID and is appended to
-   the chain, or goes to the retry queue when no PID is free.
+   the chain, or goes to the retry queue when no PID that S3 may take is free.
 5. Tag hit on a clean or dirty way: a hit. Reads are answered with the line,
    writes are merged at S4 and the way becomes dirty at S3. A read-lock hit
    locks the way. A match on a way locked by another client opens the chain
    behind the lock (``CMD_LOCK``), which takes a PID and fetches nothing, or
-   goes to the retry queue when no PID is free. A prefetch is dropped.
+   goes to the retry queue when no PID that S3 may take is free. A prefetch is dropped.
 6. Write-back buffer match. Poisoned slot: answered with the poisoned status.
    A read with no chain open: served from the buffer at S4. Anything else is a
    miss whose fetch waits for that slot's B response.

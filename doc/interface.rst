@@ -418,9 +418,9 @@ only through the resources that the clients share: PIDs, retry slots and
 write-back slots. Its own requests hold these for as long as their responses
 wait, but the order in which the retry queue replays never adds to that.
 
-A miss that finds no PID but has a victim claims its way and waits in the
-retry queue until it binds a PID, with no second pass through the pipeline
-(see Throughput). The last free PID of a cache is kept for these binds. A
+A miss that finds no PID it may take but has a victim claims its way and
+waits in the retry queue until it binds a PID, with no second pass through
+the pipeline (see Throughput). The last free PID of a cache is kept for these binds. A
 request at S3 (new, replayed or a prefetch) takes a PID only while at least
 two are free, so with one PID free a new miss with a victim claims, and a
 merge, a miss that would park or wait behind a lock, and a replay go to the
