@@ -323,14 +323,16 @@ reader is not modelled. ``pipe`` never has three client requests in S1 to S5
 fourth request, and ``pipe_r1`` has one client request in the pipeline at a
 time.
 
-A miss that finds no free PID but has its way claims the way and waits in
-the retry queue for a PID, which it binds without a second pipeline pass
-(Design review, row f). This is not in the models. It is tested at the top
-level by the tests that the Design review names for that row. The pipeline
-model replays the retry head only with its one write-back slot free, where
-the RTL and the message model wait for a slot only when S3 sent the head
-back for want of one (Design review, row 14). The pipeline model has no
-poisoned slots, so the difference matters only for when a replay can start.
+A miss that finds no PID that S3 may take but has its way claims the way
+and waits in the retry queue for a PID, which it binds without a second
+pipeline pass (Design review, row f), and the pool's last free PID is kept
+for these binds (Architecture, Claims and the kept PID). This is not in the
+models. It is tested at the top level by the tests that the Design review
+names for that row. The pipeline model replays the retry head only with its
+one write-back slot free, where the RTL and the message model wait for a
+slot only when S3 sent the head back for want of one (Design review, row
+14). The pipeline model has no poisoned slots, so the difference matters
+only for when a replay can start.
 
 The maintenance steps differ from the RTL in how a request waits, not in what
 it sees. Requests granted after an invalidate that met a
