@@ -146,9 +146,11 @@ export GDS_ALLOW_EMPTY = fake(ram|regfile).*
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN  ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
 
-# The QPC response router ended 1.8 ps short of hold at WC with the 20 ps
-# aim, on the wires from its bank macros, so its repair aims further.
+# The QPC response router and write-back buffer ended 1.8 ps and 14.6 ps
+# short of hold at WC with the 20 ps aim, on the wires from their macros, so
+# their repair aims further.
 PNR_HOLD_MARGIN_qpc_router = 40
+PNR_HOLD_MARGIN_qpc_wb     = 50
 
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
