@@ -23,11 +23,24 @@ Pipeline and RAMs). The reviewer read the requirements and the released
 specification, not the RTL, and each row's test was written from its case
 before the RTL of the change was run against it.
 
-Every case is closed in the RTL or the documents but q4, which is open and
-listed in the README. Rows 26 and 33 need no
-RTL change, for the reasons given in the row. Row 32 is a stream that the
-Architecture (RAMs) places outside the throughput target, and its test,
-test_qpc_one_bank_writes, is the one test on the known-issue list.
+Rows 53 to 56 and q4 are faults of release 1.1 found at
+the ports of ``sb_top``: a maintenance hang with every write-back slot
+poisoned, a stale read after the invalidate of a poisoned slot, false scrub
+errors beside the data write queue, the arbiter's budget assertion, and the
+claimed-way hang. The specification of each mend was reviewed before its
+RTL. Rows s1 to s10 come from the review of the poisoned-slot mends, rows
+d1 to d4 from that of the scrubber's, and rows c1 to c6 from that of the
+kept PID. That reviewer read the requirements, the specification drafts
+and the released RTL, and simulated nothing. Rows m1 to m3 come from the
+message model with the poisoned-slot rules (Protocol models). Each of the
+faults of rows 53 to 56 and q4 has a top-level test that fails on the
+release 1.1 RTL.
+
+Every case is closed in the RTL or the documents. Rows 26 and 33 need no
+RTL change, for the reasons given in the row, and neither do s5 and s6.
+Row 32 is a stream that the Architecture (RAMs) places outside the
+throughput target, and its test, test_qpc_one_bank_writes, is the one test
+on the known-issue list.
 
 The last column names tests of dv/tests unless it names a unit testbench.
 The message model and the pipeline model are the two protocol models of
@@ -714,10 +727,15 @@ The message model and the pipeline model are the two protocol models of
        waits for a PID, until every PID is parked there and the claim never
        binds.
      - hang
-     - None. The case is open, stated in the Interface (Freedom from
-       deadlock) and listed in the README. The hold kept through a young way
-       (q5) closes the path of the review's trace, not every path.
-     - none
+     - The pool's last free PID is kept for binds: S3 and replays take a PID
+       only while two are free (``spare_o``, ``pid_free``), so a bound claim
+       always holds one PID when the pool is empty. Claimed entries bind past
+       an unclaimed head that cannot replay, and a bind that S3 turned away
+       has the pool to itself in the next cycle (Interface, Freedom from
+       deadlock, C1 to C3).
+     - test_claimed_way_pid_drain, test_claims_pass_merge_head,
+       test_claim_past_slot_wait_head, test_prefetch_leaves_last_pid,
+       unit test_retry_claims_pass_head
    * - q5
      - A hit on the line just installed makes the held way young at the
        holder's S3, the hold ends, and another function's next miss takes
@@ -781,3 +799,250 @@ The message model and the pipeline model are the two protocol models of
      - target at risk
      - The long runs of ``make targets`` report them.
      - ``make targets``
+   * - 53
+     - With every write-back slot of a cache poisoned (a host that fails every
+       write), a flush all, write back all, invalidate or invalidate range of
+       a dirty line is answered "again" for ever, and the invalidates that
+       would free a slot queue behind it, so maintenance hangs until reset.
+     - hang
+     - A line that needs a slot while every slot is poisoned fails: it is
+       left cached and dirty with its data, and the command completes with
+       HOST_ERR (Interface, Maintenance). While a slot is busy the line still
+       waits.
+     - test_flush_all_slots_poisoned, test_range_every_slot_poisoned
+   * - 54
+     - A read of line V waits in the retry queue for a PID while V's
+       write-back fails, and the driver's invalidate of V frees the poisoned
+       slot before the read replays. The read misses and gets the host copy,
+       older than the data it should see. A write parked in V's set wait
+       queue does the same when woken.
+     - data corruption
+     - The invalidate marks the retry entries of its line, the S5 pushes
+       beside it and the replay in flight, and a marked replay answers
+       ST_POISONED. MSHR heads that have seen their slot poisoned stay
+       poisoned, parked heads included (Architecture, Requests that wait
+       through a failed write-back).
+     - test_retried_read_after_failed_writeback_invalidate,
+       test_parked_write_after_failed_writeback_invalidate,
+       test_retried_read_invalidate_sweep, test_retry_lost_marks
+   * - s1
+     - Every slot poisoned, a miss parked in a full set woken and parked again
+       for want of a slot for its dirty victim, and an invalidate (or range)
+       of its line: the invalidate waits for the parked miss, which waits for
+       a slot that only a later invalidate frees.
+     - hang
+     - With every slot poisoned a maintenance line fails instead of waiting
+       for a parked miss, a claim or a fetch it has not hidden. Freedom from
+       deadlock says what a line of a command may still wait for.
+     - test_range_parked_miss_slots_poisoned
+   * - s2
+     - A replay of V at S4 or S5, a refetch candidate, in the cycle the
+       invalidate frees V's slot is left out of the lookup compare, so it
+       gets no mark, and if it is sent back its next replay fetches the host
+       copy.
+     - data corruption
+     - The mark uses the line compare without leaving out that replay, so
+       its slot keeps the mark for the next replay.
+     - none directed; argued from the RTL (the case needs a double-bit error
+       in a clean line under write back all's B in the same cycle)
+   * - s3
+     - A dirty victim with a double-bit error is poisoned by the S5 check,
+       and an invalidate at S3 in that very cycle frees the slot before it
+       shows poisoned, while a miss of the line waits on the slot. The miss
+       then fetches the stale host copy.
+     - data corruption
+     - An invalidate that finds its slot poisoned only by this cycle's S5
+       check is answered again, so the slot shows poisoned for a cycle and
+       the MSHR's level check sees it.
+     - none directed (exact cycle placement); the assertion
+       a_release_after_poison_shown of sb_wb_buffer checks the rule in every
+       simulation
+   * - s4
+     - After the invalidate, a request of the line matches a parked head
+       whose write-back failed and joins its chain, which ends ST_POISONED,
+       although the request came after the invalidate.
+     - wrong response
+     - A request that matches such a head in the CAM goes to the retry queue
+       and replays once the chain has closed.
+     - test_read_beside_lost_parked_write
+   * - s5
+     - A parked miss whose line's write-back failed is woken, takes a way
+       and, for a dirty victim, a write-back slot before its chain fails, so
+       with every slot poisoned it holds its PID until the driver frees one.
+     - starvation
+     - None. Such a line is already a case for the driver, and the wait holds
+       only the head's PID (Architecture, Requests that wait through a failed
+       write-back).
+     - none
+   * - s6
+     - With 15 of 16 slots poisoned, a maintenance line that needs a slot can
+       lose every freed slot to client misses, with no bound.
+     - ambiguity
+     - The Interface states that no bound is given on that wait.
+     - none
+   * - s7
+     - "Requests granted after the invalidate see the host copy" did not say
+       which requests, since the invalidate's S3 is internal.
+     - ambiguity
+     - Requests granted after the invalidate completed see the host copy,
+       those granted while it runs may be answered either way.
+     - none
+   * - s8
+     - The driver learns only the first poisoned index from the error record.
+     - ambiguity
+     - The Interface says to free the slots with an invalidate range over the
+       whole table, once the host accepts writes again.
+     - none
+   * - s9
+     - Waiters behind a lock of a line whose write-back failed are served with
+       the unlock's line once the driver's invalidate has freed the slot,
+       while the Interface said ST_POISONED.
+     - ambiguity
+     - Interface, Locks states both cases.
+     - none
+   * - s10
+     - After a command that completed with HOST_ERR the model could not tell
+       the dirty lines left from those written back.
+     - ambiguity
+     - A dirty line of a failed command was left exactly when no write-back
+       of it was issued while the command ran.
+     - none
+   * - m1
+     - A read of a line waits in the retry queue (merged with no PID) while
+       the line is installed dirty and then poisoned in its way by a
+       double-bit error. The driver's invalidate drops the way with no slot
+       to free, so no mark was set, and the read's replay fetched the stale
+       host copy. A flush dropping the way did the same.
+     - data corruption
+     - An invalidate or flush that drops a poisoned way marks the retry
+       entries of the line like one that frees a poisoned slot, with its own
+       line compare (the tag's line for a flush).
+     - test_poisoned_way_retry_waiter
+   * - m2
+     - Interface, Locks said requests waiting when a locked line's write-back
+       failed are answered at the unlock, while one waiting in the retry queue
+       is answered ST_POISONED at its replay.
+     - ambiguity
+     - Interface, Locks says which waiters wait for the unlock.
+     - none
+   * - m3
+     - A read-lock waits in the retry queue for a slot while the only slot
+       holds its line's failed write-back. Driver rule 7 forbade the
+       invalidate that alone frees the slot.
+     - hang
+     - Interface, Maintenance allows the invalidate of an index whose slot is
+       poisoned while a read-lock of the line waits. It meets no chain, and
+       the read-lock is answered ST_POISONED.
+     - none directed
+   * - 55
+     - A scrub read its way's bank at S3 without looking at the data write
+       queue. With the line still queued (an install into a way not written
+       since power-up, or a write), it judged stale or power-up content, so a
+       clean line was dropped and fetched again and a dirty line was
+       poisoned.
+     - false error, data loss
+     - The scrub slot probes the queue at S2 like a request, and the push
+       from S5 of a request granted one or two cycles ahead is found as
+       ``s3_from_s5`` is. Either clears the scrub's data check, so nothing
+       is counted, recorded, corrected, poisoned or dropped for that line.
+     - test_scrub_install_in_write_queue, test_scrub_beside_queued_correction
+   * - 56
+     - ``a_budget_kept`` of the arbiter fired when WEIGHT was lowered during
+       a turn that had already had more grants than the new weight, although
+       the arbiter passed the turn at the next grant as specified.
+     - false assertion
+     - The assertion checks that a grant with the turn's budget spent starts
+       a new turn, and ``a_turn_kept`` checks that a holder with budget
+       left keeps it.
+     - test_weight_lowered_under_traffic
+   * - d1
+     - The skip condition named "a request granted before the slot", which
+       also covers writes that reached the bank before the scrub's read and
+       are checked.
+     - ambiguity
+     - The Interface names the cycles: a line queued at the scrub's S3, or
+       queued from S5 by a request granted one or two cycles before the
+       slot.
+     - test_scrub_beside_queued_correction
+   * - d2
+     - The Interface and the Architecture still said that every sweep checks
+       the data of every line, while a line written more often than the
+       queue drains it is skipped at every scrub.
+     - ambiguity
+     - Both say the data of a way is checked at most once per sweep, and the
+       Interface says such a line may go unchecked by the scrubber.
+     - none (wording)
+   * - d3
+     - A test that flips bits of a bank word whose line is still queued
+       expects an error that is never reported, because the drain rewrites
+       the word.
+     - ambiguity
+     - The Interface says a test flips bits only once the line has reached
+       its bank.
+     - none (wording)
+   * - d4
+     - The change had no test plan rows and no directed test that places a
+       hit one and two cycles before a scrub of the same way.
+     - coverage gap
+     - Test plan rows for the three new tests, and
+       test_scrub_beside_queued_correction with the hit one to four cycles
+       ahead.
+     - test_scrub_beside_queued_correction
+   * - c1
+     - Every write-back slot poisoned, misses parked for a slot hold all but
+       the kept PID, and a merge with no PID heads the retry queue. A claim
+       block held whatever the slots would send every later miss with a
+       clean victim to the queue unclaimed, behind the merge, until the
+       driver's invalidate.
+     - hang until a driver action
+     - Claims are blocked only while a write-back slot is free, so misses
+       that need no slot still claim and complete (Interface, Isolation and
+       Errors). An unclaimed head can be passed for as long as no slot
+       frees.
+     - test_claim_past_slot_wait_head, unit test_retry_claim_block_slot_wait
+   * - c2
+     - Misses kept from claiming replay later and take grant slots, and S3
+       sees one PID fewer, which the throughput target and the sizing of
+       the Budgets did not account for.
+     - target at risk
+     - The miss capacity is unchanged, since a miss that finds only the last
+       PID claims and binds it (Architecture, Claims and the kept PID).
+       ``make targets`` reports the misses kept from claiming and the largest
+       retry queue occupancy. No estimate of their rate was made before the
+       RTL. At 6814af3 every reset-mask run had 0 refused cycles, with 0
+       misses kept from claiming but 3 in SRQC at 30% writes, and the
+       split-mask runs in 64 sets had 20,312 and 21,153 refused cycles (78
+       and 282 misses kept from claiming), against 20,221 and 20,884 at
+       5485c5c.
+     - ``make targets``
+   * - c3
+     - Claimed entries passed any unclaimed head, so with two PIDs free a
+       claim could take a PID that the head would have replayed with.
+     - starvation
+     - A claimed entry passes only a head that cannot replay: fewer than two
+       PIDs free, a slot it waits for with none free, or no room.
+     - unit test_retry_claims_pass_head, test_claims_pass_merge_head
+   * - c4
+     - Passing a stuck head, Response credits and the Isolation example
+       still described the queue before claims passed and were blocked.
+     - ambiguity
+     - Each is restated: the two PID inputs of a pass, the credits that
+       misses kept from claiming hold, and the premise of the example (at
+       most one PID free at the miss's S3).
+     - none, documents only
+   * - c5
+     - C3 said that no request takes a PID while the bind is turned away,
+       which holds only for consecutive refusals.
+     - ambiguity
+     - C3 also bounds the cycles in which the bind is not offered (a replay
+       in flight, an entry already selected from the side).
+     - none, documents only
+   * - c6
+     - The directed test of claims behind a merge needs claims that form
+       behind an unclaimed head, which the block allows only in the cycles
+       before it rises.
+     - ambiguity
+     - The Architecture states when claims form behind an unclaimed head,
+       and the test builds its case with a claim at the head while the
+       merge and the later claims are pushed.
+     - test_claims_pass_merge_head
