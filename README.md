@@ -62,8 +62,12 @@ issues.
   release engine that answers one chained request per cycle.
 - Retry queue, per-set wait queue, data write queue, write-back buffer with
   poisoning on write errors, and a PID reserve for prefetches. A miss that
-  finds no free PID keeps its way and takes a PID later without a second pass
-  through the pipeline. A client that stops taking responses can hold up
+  finds no PID it may take keeps its way and binds one later without a
+  second pass through the pipeline. The pool's last free PID is kept for
+  these binds, which pass an unclaimed retry head that cannot replay. A
+  request that waited through a failed write-back is answered ST_POISONED,
+  even when the driver's invalidate frees the slot before it comes back. A
+  client that stops taking responses can hold up
   others only through PIDs, retry slots and write-back slots, because later
   retried requests pass a head that waits for its own client's room.
 - QPC read-lock and write-unlock, each client with its own unlock lane: a
@@ -79,10 +83,15 @@ issues.
 - Maintenance engine: a four-deep command queue in the registers for
   invalidate, invalidate range, write back all, flush all and forced unlock,
   issued into each cache as requester 8 at one line per granted cycle.
+  With every write-back slot of a cache poisoned, a command leaves the
+  dirty lines it cannot write back cached with their data and completes
+  with a host error, so the invalidates that free the slots can run.
 - SECDED on every tag field and 64-bit data granule, corrected on the fly
   within the five-cycle hit. A double-bit error drops a clean line and the
   request is refetched through the retry queue, and it poisons a dirty one.
-  A background scrubber per cache that checks one line per period, and seven
+  A background scrubber per cache that checks one line per period, and
+  skips the data of a line whose latest copy is still in the data write
+  queue, and seven
   32-bit event counters per cache.
 - AXI4 master shared by the five caches: PID in the AXI ID, 4 KB burst
   splitting, out-of-order and interleaved returns, SLVERR and DECERR.
@@ -472,13 +481,19 @@ apart.
 
 Features and behaviour
 
-- Way partitioning: with one-way masks, misses can park on a way that a
-  miss without a PID has claimed, and if every PID of the cache ends up
-  parked there the claim never binds and the cache hangs (design review
-  row q4). The held way kept through a young way closes the path of the
-  review's trace, but misses are not kept from parking on a claimed way, so
-  the case is open, and no test drives it (the random mix with split masks
-  keeps fewer lines per cache than PIDs to stay clear of it).
+- Retry queue: while no write-back slot is free, claimed misses may take
+  the last PID each time it comes back, so an unclaimed retry head can
+  wait until a slot frees, and with every slot poisoned until the driver's
+  invalidate (Interface, Freedom from deadlock).
+- With every write-back slot poisoned, a woken parked miss whose own line's
+  write-back failed takes a way, and a slot for a dirty victim, before it
+  is answered ST_POISONED, so it holds its PID until the driver frees a
+  slot (Design review, row s5). A maintenance line that waits for a freed
+  slot has no bound on that wait, since client misses can take each freed
+  slot first (row s6).
+- The scrubber skips the data of a line whose latest copy is in the data
+  write queue, so a line rewritten more often than the queue drains can go
+  unchecked by the scrubber for many sweeps (Interface, ECC and scrubber).
 - Way partitioning: holds go round-robin over a cache's PIDs in any set, so
   a parked miss's wait is bounded (by the cache's PID count of closes of
   its ways) only while no other set has parked misses. Across sets no bound
@@ -733,3 +748,27 @@ Targets and sign-off
   stage.
 - The SECDED codec has six lines that can take a planted fault; two were
   drawn.
+- Two cases of the review of the poisoned-slot mends have no directed
+  top-level test: a replay at S4 or S5 that may still refetch when the
+  invalidate frees its slot (the retry queue's unit test
+  test_retry_lost_marks checks its mark) and an invalidate in the cycle in
+  which the S5 check poisons a dirty victim's slot (the assertion
+  a_release_after_poison_shown of `sb_wb_buffer` checks the rule). The
+  message model's traces of a write back all that meets a lock with every
+  slot poisoned, an invalidated chain that closes dirty, a read-lock that
+  waits for a slot and a lock waiter in the retry queue have no top-level
+  test of their own.
+- The reference model accepts a host error from a command once as many
+  lines as the cache has write-back slots hold unfreed poison, an upper
+  bound on the poisoned slots, and it accepts either answer for a request
+  of a locked line, or of a line poisoned in its way, that waited through
+  the failure. Those cases rest on the explicit status checks of their
+  tests (test_maint, test_hazards, test_ecc.test_poisoned_way_retry_waiter).
+- test_scrub_install_in_write_queue found the scrubber fault of release 1.1
+  in MPT and MTT only, depending on the seed, so it is not shown to reach
+  the case in QPC, CQC and SRQC. The turn passing of the arbiter after a
+  lowered weight is checked by its assertions, not at the ports.
+- Claims and the kept PID are not in the protocol models, and the arguments
+  that nothing starves behind them (Interface, Freedom from deadlock) are
+  written out, not model-checked. A bind turned away by S3
+  (`bind_refused_q`) was seen in one directed test only.
