@@ -549,7 +549,7 @@ async def test_parked_write_after_failed_writeback_invalidate(dut):
 async def test_retried_read_invalidate_sweep(dut):
     """The read of the case above is taken up again at a sweep of cycles around the driver's invalidate.
 
-    The one PID that the read waits for is freed earlier or later from one run to the next, so its replay
+    The two PIDs that the read waits for are freed earlier or later from one run to the next, so its replay
     reaches S3 before the invalidate frees the slot, while it is in flight in the invalidate's S3 cycle, or
     after. The read was granted before the B failed, so in every run it must be answered ST_POISONED.
     """
@@ -589,17 +589,18 @@ async def test_retried_read_invalidate_sweep(dut):
         await env.cycles(30)
         assert retried.grant is not None and not retried.done
 
-        # The B fails, then one PID comes back near the invalidate's S3, counted from the cycle the driver starts
-    # to queue the invalidate
+        # The B fails, then two PIDs come back near the invalidate's S3, counted from the cycle the driver
+        # starts to queue the invalidate. A replay takes a PID only while two are free, since the last one is
+        # kept for claimed misses.
         env.core.release(hold)
         await env.wait_done([chained], 300, "the write waiting for the failed B")
         before = len(meets)
-        release_fills(env, cache, others[:1], env.cycle + offset)
+        release_fills(env, cache, others[:2], env.cycle + offset)
         command = await maint.invalidate(cache, index)
         assert await maint.wait(command, 500) == ST_OK
         await env.wait_done([retried], 600, "the retried read")
         outcomes.append((offset, retried.status, meets[before] if len(meets) > before else None))
-        release_fills(env, cache, others[1:], env.cycle + 2)
+        release_fills(env, cache, others[2:], env.cycle + 2)
         await env.wait_done(holders, 1000, "the held misses")
 
     watcher.cancel()
