@@ -371,6 +371,7 @@ async def test_retry_lost_marks(dut):
         raise AssertionError(f"only {len(seen_replays)} of {count} replays came: {seen_replays}")
 
     dut.pid_avail_i.value = 0
+    dut.pid_free_i.value = 0
     dut.wb_free_i.value = 1
     dut.lock_held_i.value = 0
 
@@ -391,6 +392,7 @@ async def test_retry_lost_marks(dut):
 
     # The first replay of the marked line is sent back and keeps its mark
     dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 1
     order = await replays(6, keep={0})
     assert [line for line, _ in order] == [marked, marked, other, marked, late_line, late_line], \
         f"replay order {order}"
@@ -398,8 +400,10 @@ async def test_retry_lost_marks(dut):
 
     # A mark while a replay of the line is in flight reaches that replay at its S3
     dut.pid_avail_i.value = 0
+    dut.pid_free_i.value = 0
     await push(entry(4, other))
     dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 1
     granted = seen_lost = None
     for number in range(20):
         marking = granted is not None and number == granted + 1
@@ -417,8 +421,10 @@ async def test_retry_lost_marks(dut):
     # A mark while the replay is a refetch candidate at S4, sent back from S5, reaches its next replay
     third = 0x54
     dut.pid_avail_i.value = 0
+    dut.pid_free_i.value = 0
     await push(entry(5, third))
     dut.pid_avail_i.value = 1
+    dut.pid_free_i.value = 1
     granted = None
     marks = []
     for number in range(40):
