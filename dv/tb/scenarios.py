@@ -217,3 +217,18 @@ async def set_way_masks(env, func, masks):
     for cache, mask in masks.items():
         if mask & 0xF != 0xF:
             env.model[cache].events.split_masks = True
+
+
+def hold_fills(env, cache, lines):
+    """Keep the host reads of these lines from answering until release_fills names them."""
+    for line in lines:
+        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
+
+
+def release_fills(env, cache, lines, ready):
+    """Let every held host read of these lines start its R beats from the given cycle."""
+    matches = [env.line_matcher(cache, line) for line in lines]
+    for queue in env.core.read_queues.values():
+        for read in queue:
+            if any(match(read) for match in matches):
+                read.ready_at = min(read.ready_at, ready)

@@ -10,7 +10,7 @@ from ecc_scenarios import (
     ERR_ECC_DOUBLE, ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, line_index,
     idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
-from scenarios import conflict_lines, full_mask, random_entry, random_traffic
+from scenarios import conflict_lines, full_mask, hold_fills, random_entry, random_traffic, release_fills
 from counters import counter_address, read_counters
 from maint_driver import MaintDriver
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
@@ -1274,23 +1274,12 @@ async def test_poisoned_way_retry_waiter(dut):
     line = cfg.line_from(set_index, 1)
     index = line << cfg.offset_bits
 
-    def hold_fills(lines):
-        for held in lines:
-            env.core.delay_reads(env.line_matcher(cache, held), 1 << 30)
-
-    def release_fills(lines, ready):
-        matches = [env.line_matcher(cache, held) for held in lines]
-        for queue in env.core.read_queues.values():
-            for read in queue:
-                if any(match(read) for match in matches):
-                    read.ready_at = min(read.ready_at, ready)
-
     # The write misses with its fill held, every other PID goes to a held fill, and a read of the line waits
-    hold_fills([line])
+    hold_fills(env, cache, [line])
     write = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
     await env.cycles(20)
     others = [cfg.line_from(64 + n, 1) for n in range(cfg.pids)]
-    hold_fills(others)
+    hold_fills(env, cache, others)
     holders = [env.read(cache, 2 + n % 3, held << cfg.offset_bits, not_before=env.cycle + n)
                for n, held in enumerate(others)]
     await env.cycles(cfg.pids + 40)
@@ -1299,7 +1288,7 @@ async def test_poisoned_way_retry_waiter(dut):
     assert waiting.grant is not None and not waiting.done, "the read of the line did not wait"
 
     # The write installs the line dirty in way 0, and the read still has no PID
-    release_fills([line], env.cycle + 2)
+    release_fills(env, cache, [line], env.cycle + 2)
     await env.wait_done([write], 500, "the write")
     await env.cycles(SETTLE)
     assert not waiting.done, f"the waiting read was answered {waiting.status} before the PIDs came back"
@@ -1321,7 +1310,7 @@ async def test_poisoned_way_retry_waiter(dut):
     # The invalidate drops the poisoned way, then the PIDs come back
     command = await maint.invalidate(cache, index)
     assert await maint.wait(command, 500) == ST_OK
-    release_fills(others, env.cycle + 5)
+    release_fills(env, cache, others, env.cycle + 5)
     await env.wait_done([waiting], 1000, "the waiting read")
     assert waiting.status == ST_POISONED, \
         f"read granted in cycle {waiting.grant}, before the invalidate, answered {waiting.status}"

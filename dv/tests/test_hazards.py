@@ -6,7 +6,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from maint_driver import MaintDriver
-from scenarios import bring_up, fill_set_dirty, full_mask, random_entry, random_mask, set_way_masks
+from scenarios import (
+    bring_up, fill_set_dirty, full_mask, hold_fills, random_entry, random_mask, release_fills, set_way_masks,
+)
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
 
 CACHES = list(CONFIGS)

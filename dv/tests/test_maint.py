@@ -7,7 +7,10 @@ import cocotb
 import sb_coverage as coverage
 from env import default_sizes
 from maint_driver import MaintDriver, invalidate_with_probe
-from scenarios import bring_up, fill_set_dirty, full_mask, lock_with_every_pid_waiting, random_entry, random_mask
+from scenarios import (
+    bring_up, fill_set_dirty, full_mask, hold_fills, lock_with_every_pid_waiting, random_entry, random_mask,
+    release_fills,
+)
 from sb_model import NOT_CONFIGURED
 from sb_types import (
     AXI_SLVERR, CONFIGS, NUM_CLIENTS, OP_FLUSH, OP_INVALIDATE, OP_WRITEBACK, ST_HOST_ERR, ST_LOCK_ERR, ST_OK,
@@ -1029,18 +1032,6 @@ async def test_range_every_slot_poisoned(dut):
         assert host_line(env, cache, line) == env.model[cache].lines[line].value
     await env.final_check()
 
-
-def hold_fills(env, cache, lines):
-    for line in lines:
-        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
-
-
-def release_fills(env, cache, lines, ready):
-    matches = [env.line_matcher(cache, line) for line in lines]
-    for queue in env.core.read_queues.values():
-        for read in queue:
-            if any(match(read) for match in matches):
-                read.ready_at = min(read.ready_at, ready)
 
 
 @cocotb.test()

@@ -97,6 +97,22 @@ def release_fill(env, cache, line_number, ready):
     held[0].ready_at = ready
 
 
+async def poison_every_slot(env, rng, cache):
+    """Poison every write-back slot of the cache: a dirty line per set, evicted with a failing write-back."""
+    cfg = CONFIGS[cache]
+    poisoned = [line(cache, s, 0) for s in range(cfg.wb_slots)]
+    for target in poisoned:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, target))
+    writes = [env.write(cache, 0, target, random_entry(rng, cache), full_mask(cache), not_before=env.cycle + n)
+              for n, target in enumerate(poisoned)]
+    await env.wait_done(writes, 2000, "the dirty lines")
+    evicting = [env.read(cache, 1 + k % 4, line(cache, s, k), not_before=env.cycle + 4 * s + k)
+                for s in range(cfg.wb_slots) for k in range(1, 5)]
+    await env.wait_done(evicting, 4000, "the evicting reads")
+    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+    return poisoned
+
+
 def reads_of(env, cache, line_number):
     done = [r for r in env.fill_log if r.cache == cache and r.line == line_number]
     flying = [r for r in env.axi.reads_by_id.values() if r.cache == cache and r.line == line_number]
@@ -231,17 +247,7 @@ async def test_review_q3_holder_without_slot(dut):
     cache, cfg = "cqc", CONFIGS["cqc"]
     probe = WaitProbe(env, cache)
 
-    # Poison every slot: a dirty line per set, evicted with a failing write-back
-    poisoned = [line(cache, s, 0) for s in range(cfg.wb_slots)]
-    for target in poisoned:
-        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, target))
-    writes = [env.write(cache, 0, target, random_entry(rng, cache), full_mask(cache), not_before=env.cycle + n)
-              for n, target in enumerate(poisoned)]
-    await env.wait_done(writes, 2000, "the dirty lines")
-    evicting = [env.read(cache, 1 + k % 4, line(cache, s, k), not_before=env.cycle + 4 * s + k)
-                for s in range(cfg.wb_slots) for k in range(1, 5)]
-    await env.wait_done(evicting, 4000, "the evicting reads")
-    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+    poisoned = await poison_every_slot(env, rng, cache)
     failed = sum(1 for w in env.writeback_log if w.cache == cache and w.error)
     assert failed == cfg.wb_slots, f"{failed} write-backs failed, expected {cfg.wb_slots}"
 
@@ -657,17 +663,7 @@ async def test_claim_past_slot_wait_head(dut):
     func, set_index, dirty_set = 1, 200, 100
     await set_way_masks(env, func, {cache: 0x1})
 
-    # Poison every slot: a dirty line per set, evicted with a failing write-back
-    poisoned = [line(cache, s, 0) for s in range(cfg.wb_slots)]
-    for target in poisoned:
-        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, target))
-    writes = [env.write(cache, 0, target, random_entry(rng, cache), full_mask(cache), not_before=env.cycle + n)
-              for n, target in enumerate(poisoned)]
-    await env.wait_done(writes, 2000, "the dirty lines")
-    evicting = [env.read(cache, 1 + k % 4, line(cache, s, k), not_before=env.cycle + 4 * s + k)
-                for s in range(cfg.wb_slots) for k in range(1, 5)]
-    await env.wait_done(evicting, 4000, "the evicting reads")
-    await env.wait_for(lambda: not env.core.writes_in_flight(), 2000, "the failed B responses")
+    poisoned = await poison_every_slot(env, rng, cache)
 
     # Way 0 of set 200 clean, every way of set 100 dirty, and a miss to set 100 that needs a slot
     first = env.read(cache, 0, index(cache, set_index, 1), func=func)
