@@ -21,7 +21,7 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-263 tests in 29 modules. Eight of them are on the known-issue list, so 255
+272 tests in 29 modules. One of them is on the known-issue list, so 271
 run in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
 once as the machine has cores (up to six). The unit testbenches have their
@@ -752,10 +752,11 @@ dv/unit/mshr        outstanding manager with its    12     chains, release bound
                     at the QPC and MTT sizes               spills and their drain during a walk, write-back
                                                            waits, the wait queue and its round-robin, and a
                                                            random mix (test_mshr)
-dv/unit/mshr        retry queue alone               6      in-order replay, pushes from S5, a full queue,
+dv/unit/mshr        retry queue alone               8      in-order replay, pushes from S5, a full queue,
                                                            the marks of an invalidate that frees a poisoned
-                                                           slot (test_retry), entries passing a stuck head
-                                                           (test_retry_pass)
+                                                           slot (test_retry), entries passing a stuck head,
+                                                           claims passing an unclaimed head and the claim
+                                                           block (test_retry_pass)
 dv/unit/rsp_router  response router                 3      FIFOs, credits, spills and RAM reads under
                                                            back-pressure, mixed clients and ready clients
 dv/unit/secded      SECDED codec at 64, 15, 11 and  3      check bits, every single flip corrected, sampled
