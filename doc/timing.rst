@@ -1460,7 +1460,6 @@ Maint       whole, full size        377ac36  3,610    0       501.0       3,982 
 QPC lock    QPC unit, release size  377ac36  1,466    0       191.1       1,688 of 1,688      0      +754.2    +37.7    +981.6    +37.8    equal        pass     42
 QPC WB      QPC unit, release size  377ac36  25,332   45      7,319.7     29,472 of 29,472    0      +226.1    +35.0    +733.7    +3.6     equal        pass     80
 QPC router  QPC unit, release size  377ac36  151,080  135     32,088.5    163,483 of 163,483  0      +319.8    +31.3    +705.0    -1.8     equal        miss     524
-QPC router  QPC unit, release size  5aa992c  155,759  135     32,524.4    168,162 of 168,162  0      +308.8    +37.9    +697.3    +9.7     equal        pass     440
 QPC DWQ     QPC unit, release size  377ac36  92,258   90      19,473.7    100,681 of 100,681  0      +138.7    +12.6    +671.4    +9.1     equal        pass     211
 QPC retry   QPC unit, release size  377ac36  35,980   36      12,865.1    40,739 of 40,739    0      +234.4    +33.0    +715.3    +22.0    equal        pass     117
 QPC MSHR    QPC unit, release size  377ac36  168,790  68      36,587.0    179,009 of 179,009  0      +300.3    +28.0    +743.9    +18.5    equal        pass     356
@@ -1471,6 +1470,16 @@ MTT         whole, reduced size     377ac36  128,270  33      38,817.8    133,65
 QPC front   QPC unit, release size  377ac36  -        0       -           not extracted       2      -         -        -         -        not run      miss     476
 MTT MSHR    MTT unit, release size  377ac36  -        17      -           not all routed      445    -         -        -         -        not run      miss     1,783
 QPC tag     QPC unit, release size  377ac36  -        80      -           not extracted       238    -         -        -         -        not run      miss     1,774
+QPC router  QPC unit, release size  5aa992c  155,759  135     32,524.4    168,162 of 168,162  0      +308.8    +37.9    +697.3    +9.7     equal        pass     440
+QPC WB      QPC unit, release size  d6e435d  26,310   45      7,411.6     30,450 of 30,450    0      +240.8    +30.8    +733.6    -14.6    equal        miss     71
+QPC WB      QPC unit, release size  83d1f4b  30,028   45      7,710.3     34,168 of 34,168    0      +240.0    +47.2    +733.5    +34.8    equal        pass     103
+QPC retry   QPC unit, release size  83d1f4b  39,911   36      13,250.8    44,696 of 44,696    0      +265.0    +36.0    +744.4    +21.1    equal        pass     126
+QPC MSHR    QPC unit, release size  83d1f4b  169,361  68      36,521.0    179,575 of 179,575  0      +230.8    +16.6    +720.1    +10.0    equal        pass     801
+CQC         whole, reduced size     83d1f4b  164,215  63      46,283.1    175,446 of 175,446  0      +176.2    +10.8    +681.5    +28.7    equal        pass     453
+SRQC        whole, reduced size     83d1f4b  164,215  63      46,283.1    175,446 of 175,446  0      +176.2    +10.8    +681.5    +28.7    equal        pass     445
+MPT         whole, reduced size     83d1f4b  165,081  63      46,748.3    176,314 of 176,314  0      +216.6    +18.6    +688.2    +28.6    equal        pass     663
+MTT         whole, reduced size     83d1f4b  135,326  33      39,350.9    140,711 of 140,711  0      +157.3    +18.4    +683.8    +31.8    equal        pass     378
+QPC tag     QPC unit, release size  83d1f4b  353,274  80      244,805.1   390,322 of 390,322  0      -426.4    +17.5    +270.1    +32.2    equal        miss     1,549
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1493,6 +1502,26 @@ flow stopped before its final netlist. The QPC lock table, write-back buffer,
 response router and write queue match their earlier rows cell for cell,
 because the function field does not reach them past synthesis, which
 removes the unused bits.
+
+The rows at 5aa992c, d6e435d and 83d1f4b are of the present RTL, which
+mends five faults of release 1.1 (Design review, rows 53 to 56 and q4).
+They are judged on setup and hold at both corners. The response router's
+RTL did not change (5aa992c). With its hold aim at 40 ps it passes, where
+at 377ac36 it ended 1.8 ps short of hold at WC. The write-back buffer ended
+14.6 ps short of hold at WC at d6e435d, with the 20 ps aim, and passes with
+an aim of 50 ps at 83d1f4b. The retry queue, the outstanding manager, the
+four reduced engines and the write-back buffer pass. The QPC tag pipeline,
+on the floorplan of its run at 377ac36, now routes with no violation, its
+extraction runs and its routed netlist is proved equal, but it misses setup
+at WC by 426.4 ps (total negative slack -24,127 ps). Its worst path is
+the port-to-port path of its earlier runs, from ``inst_line_i[2]`` to
+``bank_rd_o[0]`` under the two 900 ps port budgets, and the register to
+register paths were not listed separately. The QPC front end, lock table
+and write queue were not laid out again: the lock table's and write
+queue's RTL did not change, and the front end's changed only in an
+assertion of the arbiter, which synthesis does not see. The register
+block, prefetcher, maintenance engine, AXI master and translation unit did
+not change either.
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the

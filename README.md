@@ -243,6 +243,20 @@ minutes. It shared the machine with two layouts and, for its last ten
 minutes, the whole-design synthesis, which is why its test step ran longer
 than coverage.
 
+The clean-clone run at d4b97c6 with an empty HOME, on the present RTL,
+shared the eight-core machine with `make targets` and four layouts on two
+cores each (load average 12 to 16). The whole `.ci/run` took 24.4 minutes.
+
+| Step | Wall at d4b97c6 (min) | CPU at d4b97c6 (min) |
+|---|---|---|
+| lint, beside | 4.5 | 1.7 |
+| elab, beside | 0.2 | 0.1 |
+| test | 20.6 | 35.1 |
+| formal | 0.6 | 2.2 |
+| mutants | 2.9 | 20.0 |
+| coverage, beside the steps above | 19.9 | 40.4 |
+| `make ci` | 24.1 | 99.4 |
+
 At e641a35, before the changes below, the run took 58 minutes and 290
 minutes of CPU time. The whole `.ci/run` at 83ca3cf took 37.3 minutes of
 wall time and 207 minutes of CPU time, which is about 104 minutes on two
@@ -408,8 +422,8 @@ with its register files placed by `syn/pnr/mtt_mshr_macros.tcl`. The port
 delays are taken against the clock at the first register's clock pin
 that the timer lists and that is not a memory's, so that a unit's ports see
 the same clock tree
-as its neighbours would inside `sb_top`. Every unit is signed off at two
-corners, setup at WC and hold at BC, and its routed netlist is checked
+as its neighbours would inside `sb_top`. Every unit is signed off on setup
+and hold at both corners, WC and BC, and its routed netlist is checked
 against its RTL by the equivalence checker. The gate-level test runs
 `sb_top` once with each engine as its full-size synthesized netlist, the
 rest in RTL, and once with the five units around the engines as netlists.
@@ -419,11 +433,13 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The present RTL is that of
-d7acea1, release 1.1 with way partitioning, and 5485c5c has the same RTL.
-The layouts at 377ac36 are of the way-partitioning RTL before its last change,
-which took the reset off the two mask registers of S2 and S3 (see
-`dv/mutants/README.rst`), and the CSR layout at d962a3e differs from it
-only outside the CSR block. Rows at bb46980 to 26ca568 are of release 1.0
+83d1f4b, release 1.1 with way partitioning and the mends of five faults
+found at its ports (Design review, rows 53 to 56 and q4), and d4b97c6 has
+the same RTL. Rows at d7acea1 and 5485c5c are of release 1.1 before those
+mends. The layouts at 377ac36 are of the way-partitioning RTL before its
+last change, which took the reset off the two mask registers of S2 and S3
+(see `dv/mutants/README.rst`), and the CSR layout at d962a3e differs from
+it only outside the CSR block. Rows at bb46980 to 26ca568 are of release 1.0
 with the tag unit redesign, in which the data bank controls come from
 registers and the decisions on a line's data errors are taken at S5. A row
 at an older commit is of the RTL before that change, and is named as
@@ -436,31 +452,31 @@ the share of writes.
 
 | Figure | Target | Measured | Result | Make target | Commit |
 |---|---|---|---|---|---|
-| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at 5485c5c |
-| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | 5485c5c |
-| Hit latency with the ways split between functions 5 and 9 (0x3 / 0xC, then 0x1 / 0xE), misses parking in the hits' sets | exactly 5 cycles | 740 / 741 of 740 / 741 hits at t+5 over the five caches | pass | `make test` (test_hit_latency_split_masks) | CI run at 5485c5c |
-| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at 5485c5c |
-| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | 5485c5c |
-| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | 5485c5c |
-| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at 5485c5c |
-| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at 5485c5c |
-| The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other) | pass | `make targets` | 5485c5c |
-| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 98, CQC 44 / 40 and SRQC 41 / 42 of 66, MPT 70 / 75 of 98, MTT 134 / 124 of 170 | pass | `make targets` | 5485c5c |
-| QPC at the target load with functions 5 and 9 sharing it, ways split 0x3 / 0xC and 0x1 / 0xE, 30% writes, misses walking the sets / in 64 sets (doc/test_plan.rst, Targets) | none set, measured | refused cycles 0 / 20,221 and 0 / 20,884, longest wait of a parked miss none / 586 and none / 2,306 cycles | measured | `make targets` | 5485c5c |
-| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 756 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at 5485c5c |
-| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 716 | pass | `make test` | CI run at 5485c5c |
-| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at 5485c5c |
-| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at 5485c5c |
-| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.91 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at 5485c5c |
-| Top-level and unit tests | all pass | 314 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at 5485c5c |
-| Cover points of the test plan | reported | 100% of bins | pass | `make test` | CI run at 5485c5c |
-| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 94 rows over every unit: 80 killed, each by the one test its row names, run alone, 12 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113, M125), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at 5485c5c |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), 0.8 minutes of wall time and 2.3 of CPU time | pass | `make formal` | CI run at 5485c5c |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.5% (3,164 of 3,179), branches 94.0% (16,219 of 17,252), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt` (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI run at 5485c5c |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 393 of 393 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at 5485c5c |
+| Hit latency over a 50% miss mix with every PID in use | exactly 5 cycles | 1,261 of 1,261 hits at t+5 over the five caches, every cache at all its PIDs | pass | `make test` | CI run at d4b97c6 |
+| The same, at least 5,000 hits per cache | exactly 5 cycles | 27,326 of 27,326 hits at t+5 (5,411 to 5,517 per cache) | pass | `make targets` | 946a664 |
+| Hit latency with the ways split between functions 5 and 9 (0x3 / 0xC, then 0x1 / 0xE), misses parking in the hits' sets | exactly 5 cycles | 740 / 741 of 740 / 741 hits at t+5 over the five caches | pass | `make test` (test_hit_latency_split_masks) | CI run at d4b97c6 |
+| nth chained response after the last fill beat, n = 1 to 9 | within n+3 cycles | n+3 for every n on every cache | pass | `make test` | CI run at d4b97c6 |
+| The same, n = 1 to the PID count (64, 32, 32, 64, 128), clients ready | within n+3 cycles | n+3 for every n on every cache | pass | `make targets` | 946a664 |
+| The same over a 50%-miss background on other lines | within n+3 cycles plus one per cycle the client's port carried another response | within the bound for every n on every cache | pass | `make targets` | 946a664 |
+| nth request released behind a write-unlock granted in t, n = 1 to 5 and 10, reads and writes | within t+4+n+3 | t+4+n+2 for every n | pass | `make test` | CI run at d4b97c6 |
+| Refused request cycles at the target load, 15% misses (30% for MTT), 1,500 requests, reads only and 30% writes | 0 | 0 on every cache in both mixes | pass | `make test` | CI run at d4b97c6 |
+| The same over 20,000 offered requests after 2,000 of warm-up, reads only / 30% writes | 0 | 0 on every cache in both mixes, and no grant slot lost to any cause (retry check, queue room, idle cycle, replay, wake-up, credit, port rule, unlock lane, other); no miss kept from claiming by the claim block but 3 in SRQC at 30% writes, largest retry queue occupancy 11 to 15 | pass | `make targets` | 946a664 |
+| Misses in flight (grant to response) in those runs, largest seen, against the miss capacity (Interface, Throughput) | under the capacity | reads only / 30% writes: QPC 77 / 75 of 98, CQC 44 / 40 and SRQC 41 / 42 of 66, MPT 70 / 75 of 98, MTT 134 / 124 of 170 | pass | `make targets` | 946a664 |
+| QPC at the target load with functions 5 and 9 sharing it, ways split 0x3 / 0xC and 0x1 / 0xE, 30% writes, misses walking the sets / in 64 sets (doc/test_plan.rst, Targets) | none set, measured | refused cycles 0 / 20,312 and 0 / 21,153, longest wait of a parked miss none / 587 and none / 1,923 cycles, misses kept from claiming 0 / 78 and 0 / 282 | measured | `make targets` | 946a664 |
+| Short QPC capacity cases (test_capacity): 80 misses then 240 hits at one request per cycle / 30% writes with every line in one data bank | 0 refused cycles | 0 / 756 (the one-bank stream is outside the throughput target, see Known issues) | pass / miss | `make test`, `make known-issues` | CI run at d4b97c6 |
+| Other clients' retried requests while one client holds response ready low (CQC) | answered within three host round trips and 200 cycles (by cycle 1,199) | answered in cycle 716 | pass | `make test` | CI run at d4b97c6 |
+| Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at d4b97c6 |
+| The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at d4b97c6 |
+| Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.91 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at d4b97c6 |
+| Top-level and unit tests | all pass | 333 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at d4b97c6 |
+| Cover points of the test plan | reported | 100% of bins | pass | `make test` | CI run at d4b97c6 |
+| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 94 rows over every unit: 80 killed, each by the one test its row names, run alone, 12 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113, M125), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at d4b97c6 |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), 0.6 minutes of wall time and 2.2 of CPU time | pass | `make formal` | CI run at d4b97c6 |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.7% (3,226 of 3,237), branches 94.4% (16,634 of 17,622), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt`, each found by the text of its lines and none of them hit (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI run at d4b97c6 |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 394 of 394 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at d4b97c6 |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
-| CI run on eight cores | under 30 minutes | 19.3 minutes of wall time for the whole `.ci/run` (`make ci` 19.0 minutes and 108.5 of CPU time), every step passed, on a machine that also ran `make targets` and the QPC tag layout on two cores; 30.3 minutes at 26ca568 beside two layouts and the whole-design synthesis | pass | `bash .ci/run` | 5485c5c |
-| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 45.3 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 45.0 minutes and 89.9 of CPU time), every step passed with the figures of the run at 5485c5c | pass | `taskset -c 0,1 bash .ci/run` | fe9b7d8 |
+| CI run on eight cores | under 30 minutes | 24.4 minutes of wall time for the whole `.ci/run` (`make ci` 24.1 minutes and 99.4 of CPU time), every step passed, on a machine that also ran `make targets` and four layouts on two cores each (load average 12 to 16); 19.3 minutes at 5485c5c beside `make targets` and one layout | pass | `bash .ci/run` | d4b97c6 |
+| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 45.3 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 45.0 minutes and 89.9 of CPU time), every step passed with the figures of the run at 5485c5c; not run again on the present RTL, whose suites have 19 more tests | pass | `taskset -c 0,1 bash .ci/run` | fe9b7d8 |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
@@ -545,7 +561,7 @@ Verification limits
   cycles of an asked read. Two aged lines of one bank in the two RAMs at an
   asked cycle (row 34) are checked only by the write queue's assertions and
   by test_write_queue_idle_candidate.
-- Synthesis warns that six reads of the retry queue's 40- and 48-entry
+- Synthesis warns that nine reads of the retry queue's 40- and 48-entry
   arrays by a 6-bit slot pointer can pass their end. The pointers wrap from
   the last slot to 0, and an assertion checks in every simulation that they
   stay inside the queue, but this is not proved. The equivalence check of
@@ -582,14 +598,14 @@ Verification limits
   `sb_bank_pick`. Each is one line whose width comes from the module's
   configuration, so a function in `sb_pkg` would need a cast at every call,
   and handing the modules sets in place of lines would add ports.
-- CI is just over the specification's half hour on eight cores. The clean-clone
-  `.ci/run` at 26ca568 took 30.3 minutes (`make ci` 30.1 minutes and 100.5
-  minutes of CPU time) on a machine that also ran two layouts and the
-  whole-design synthesis, so on its own it would take less. Coverage, whose
-  part B ends last, sets its length. The later clean-clone run at 5485c5c
-  took 19.3 minutes beside `make targets` and a layout, inside the half
-  hour, but the margin depends on the machine's load. Pinned to two cores
-  the whole `.ci/run` at fe9b7d8 took 45.3 minutes (see CI times).
+- CI is near the specification's half hour on eight cores, and the margin
+  depends on the machine's load. The clean-clone `.ci/run` at 26ca568 took
+  30.3 minutes beside two layouts and the whole-design synthesis, the one
+  at 5485c5c 19.3 minutes beside `make targets` and a layout, and the one
+  at d4b97c6 24.4 minutes beside `make targets` and four layouts.
+  Coverage and the test step set its length. Pinned to two cores the whole
+  `.ci/run` at fe9b7d8 took 45.3 minutes (see CI times), and it was not run
+  on two cores again after the 19 tests of the present RTL were added.
 
 Targets and sign-off
 
