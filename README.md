@@ -478,7 +478,7 @@ the share of writes.
 | CI run on eight cores | under 30 minutes | 24.4 minutes of wall time for the whole `.ci/run` (`make ci` 24.1 minutes and 99.4 of CPU time), every step passed, on a machine that also ran `make targets` and four layouts on two cores each (load average 12 to 16); 19.3 minutes at 5485c5c beside `make targets` and one layout | pass | `bash .ci/run` | d4b97c6 |
 | CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 45.3 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 45.0 minutes and 89.9 of CPU time), every step passed with the figures of the run at 5485c5c; not run again on the present RTL, whose suites have 19 more tests | pass | `taskset -c 0,1 bash .ci/run` | fe9b7d8 |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
-| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +33 ps / -832.1 ps (the release engine's `w1_pid_q` through 61 cells into a bank's chip-enable register; the S3 control word into the write queue's read address -789 ps and into the wait queue's new hold registers -570 to -693 ps; see `doc/timing.rst`, Way partitioning); +74 and +83 ps estimates at d962a3e and ddedcf9 | pass / miss | `make synth-engine ENGINE=qpc` | d7acea1 |
+| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +66 ps / -1,653.7 ps (569,566 cells, 76,265 registers; the retry queue's `late_slot_q` through 36 cells into the release engine's `w1_pid_q`, and through 36 into the payload RAM's read address, -1,424.1 ps; the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable -1,479.3 ps); +33 ps / -832.1 ps at d7acea1, before the mends | pass / miss | `make synth-engine ENGINE=qpc` | 83d1f4b |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
@@ -619,21 +619,20 @@ Targets and sign-off
   report the largest number of misses in flight and every lost grant slot
   by cause, so such a run would show it.
 - Timing: every engine meets 3.0 ns on the layout estimate, but the
-  netlists before buffering miss. Since the data bank controls come from
-  registers and the data-error decisions are taken at S5 (bb46980), no bank
-  register or macro pin is among the QPC engine's 1,000 worst netlist
-  endpoints, and the engine's estimate is +82 ps. Its netlist misses by
-  1,580 ps, now on paths from the retry queue's `late_slot_q`, the slot of
-  a push from S5, through 52 cells into the response router's RAM address
-  and FIFO registers, 1.6 ns of which is one unbuffered net. That path came
-  with the decisions at S5 and has had no attempt of its own. The whole
-  design at 26ca568 meets the estimate by 94 ps and misses in its netlist
-  by 1,520 ps, on the response router's bank write enable as at release,
-  and the release engine's install now reaches the bank chip-enable
-  registers through 56 to 61 cells (-494 ps to -563 ps). CQC, SRQC,
-  MPT and MTT were last synthesized alone before the change (-227 ps to
-  -478 ps, estimates met), and their reduced layouts at the new RTL pass
-  (`doc/timing.rst`, Bank controls and the data-error decisions).
+  netlists before buffering miss. On the present RTL the QPC engine meets
+  the estimate by 66 ps and its netlist misses by 1,653.7 ps, on paths from
+  the retry queue's `late_slot_q`, the slot of a push from S5, through 36
+  cells into the release engine's `w1_pid_q` and the payload RAM's read
+  address, where at d7acea1, before the mends of release 1.1, it missed by
+  832.1 ps on the release engine's install. Paths from `late_slot_q` were
+  the worst at release 1.0 too (-1,580 ps), and they have had no attempt of
+  their own. Which of the mends lengthened them was not traced.
+  No data bank register or macro pin is among the worst paths. The whole
+  design was last synthesized at d7acea1 (estimate +62 ps, netlist
+  -1,510.5 ps) and not again on the present RTL. CQC, SRQC, MPT and MTT
+  were last synthesized alone at 724f4d1 and fb1517b (-227 ps to -478 ps,
+  estimates met), and their reduced layouts on the present RTL pass
+  (`doc/timing.rst`, Place and route).
 - Place and route: every unit is laid out alone, the QPC engine by its
   units at release size and CQC, SRQC, MPT and MTT whole at the reduced
   size. Three units miss after two runs each of their present approach. The
