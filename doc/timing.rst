@@ -48,6 +48,8 @@ Whole design (``make synth``)        fea90f7  1,822,504 cells, 225,404 registers
                                               estimate +5 ps; netlist -1,358 ps; 1,243 s, 10.5 GB
 QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
                                               -1,449 ps
+QPC engine (``make synth-engine``)   83d1f4b  569,566 cells, 76,265 registers; estimate +66 ps; netlist
+                                              -1,654 ps (present RTL)
 CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
 SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
 Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
@@ -2554,6 +2556,7 @@ MTT netlist in sb_top          724f4d1  548,130    3 of 3 pass  pass        6.9 
 QPC netlist in sb_top          fb1517b  559,947    3 of 3 pass  pass        5.2 GiB      19:34     1,063 s
 QPC netlist in sb_top          bb46980  543,635    3 of 3 pass  pass        8.3 GiB      17:51     436 s
 QPC netlist in sb_top          d7acea1  563,990    3 of 3 pass  pass        8.5 GiB      5:35      381 s
+QPC netlist in sb_top          83d1f4b  569,566    3 of 3 pass  pass        8.5 GiB      5:49      405 s
 Five units as netlists         fb1517b  -          3 of 3 pass  pass        -            -         -
 RTL, as the control            74db9e8  -          3 of 3 pass  pass        -            -         -
 =============================  =======  =========  ===========  ==========  ===========  ========  =========
@@ -2567,7 +2570,8 @@ machine loaded to about 20 by other jobs. The row at d7acea1 is the
 way-partitioning netlist (Way partitioning, above) inside the RTL of the
 same commit, which holds the masks at their reset value of every way, so
 it checks the netlist's reset and its release-1.0 behaviour, not a split
-mask. "From X" is the first test. The make targets are
+mask. The row at 83d1f4b is the netlist of the present RTL, with the mends of
+release 1.1, inside the RTL of the same commit. "From X" is the first test. The make targets are
 ``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
 ``pnr-gate-rtl``. The five-unit run had passed the first two tests at
 30556c4 as well. Peak memory is the largest resident set of the run, in

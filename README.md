@@ -483,7 +483,7 @@ the share of writes.
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
 | The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units on the way-partitioning RTL: at 377ac36 the prefetcher, translation unit and maintenance engine at full size, the QPC lock table, write-back buffer, response router, write queue, retry queue and outstanding manager at release size, and CQC, SRQC, MPT and MTT whole at the reduced size; the CSR block at d962a3e (its RTL unchanged since); the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +134.2 ps (MTT), worst hold slack at BC +12.4 ps (MPT). Miss for 3 units, each after the two runs of its present approach at release 1.0's RTL and a third run of the same floorplan on the new RTL: the QPC front end, 2 router violations (shorts on input nets at the die edge) and extraction refused, setup at WC +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8); MTT's outstanding manager at 128 PIDs with its register files placed by script, 445 violations and nets unrouted, +113.6 ps after global routing (377ac36), after 1,795 violations (d606c6f) and global routing over capacity (a4489e4); the QPC tag pipeline with its arrays, replacement and scrubber, with its macros placed by script and the register files' pins between the M5 tracks, 238 router violations and extraction refused (137 shorts), setup at WC -656.8 ps after global routing (377ac36), after 2,587 violations and -633.5 ps (ee40111, proved equal) and a stop in detailed placement before that. The three runs at 377ac36 were not checked for equivalence, because the flow stopped before its final netlist. The figures of every run are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
-| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at d7acea1, the present RTL, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | d7acea1, bb46980, 724f4d1, fb1517b |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 83d1f4b, the present RTL, in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
