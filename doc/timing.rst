@@ -52,7 +52,7 @@ QPC engine (``make synth-engine``)   83d1f4b  569,566 cells, 76,265 registers; e
                                               -1,654 ps (present RTL)
 CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
 SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
-Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
+Layout per unit (``make pnr-unit``)  various  15 units pass, 3 miss (Place and route)
 Gate-level test                      various  3 of 3 tests with each engine as a netlist (Gate-level test)
 ===================================  =======  ================================================================
 
@@ -1482,6 +1482,7 @@ SRQC        whole, reduced size     83d1f4b  164,215  63      46,283.1    175,44
 MPT         whole, reduced size     83d1f4b  165,081  63      46,748.3    176,314 of 176,314  0      +216.6    +18.6    +688.2    +28.6    equal        pass     663
 MTT         whole, reduced size     83d1f4b  135,326  33      39,350.9    140,711 of 140,711  0      +157.3    +18.4    +683.8    +31.8    equal        pass     378
 QPC tag     QPC unit, release size  83d1f4b  353,274  80      244,805.1   390,322 of 390,322  0      -426.4    +17.5    +270.1    +32.2    equal        miss     1,549
+MTT MSHR    MTT unit, release size  83d1f4b  -        17      -           not all routed      2,098  -         -        -         -        not run      miss     -
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1518,7 +1519,13 @@ extraction runs and its routed netlist is proved equal, but it misses setup
 at WC by 426.4 ps (total negative slack -24,127 ps). Its worst path is
 the port-to-port path of its earlier runs, from ``inst_line_i[2]`` to
 ``bank_rd_o[0]`` under the two 900 ps port budgets, and the register to
-register paths were not listed separately. The QPC front end, lock table
+register paths were not listed separately. MTT's outstanding manager, on
+the floorplan of its earlier runs, left 2,098 router violations and
+unrouted nets, so the flow stopped in detailed routing before its final
+netlist, which was not checked for equivalence. Its setup at WC after
+global routing was -251.8 ps (total -216,378 ps), on a path from the
+input ``wb_line_i[67]`` to a head status register of the CAM table, where
+the run at 377ac36 had +113.6 ps. The QPC front end, lock table
 and write queue were not laid out again: the lock table's and write
 queue's RTL did not change, and the front end's changed only in an
 assertion of the arbiter, which synthesis does not see. The register

@@ -482,7 +482,7 @@ the share of writes.
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units on the way-partitioning RTL: at 377ac36 the prefetcher, translation unit and maintenance engine at full size, the QPC lock table, write-back buffer, response router, write queue, retry queue and outstanding manager at release size, and CQC, SRQC, MPT and MTT whole at the reduced size; the CSR block at d962a3e (its RTL unchanged since); the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +134.2 ps (MTT), worst hold slack at BC +12.4 ps (MPT). Miss for 3 units, each after the two runs of its present approach at release 1.0's RTL and a third run of the same floorplan on the new RTL: the QPC front end, 2 router violations (shorts on input nets at the die edge) and extraction refused, setup at WC +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8); MTT's outstanding manager at 128 PIDs with its register files placed by script, 445 violations and nets unrouted, +113.6 ps after global routing (377ac36), after 1,795 violations (d606c6f) and global routing over capacity (a4489e4); the QPC tag pipeline with its arrays, replacement and scrubber, with its macros placed by script and the register files' pins between the M5 tracks, 238 router violations and extraction refused (137 shorts), setup at WC -656.8 ps after global routing (377ac36), after 2,587 violations and -633.5 ps (ee40111, proved equal) and a stop in detailed placement before that. The three runs at 377ac36 were not checked for equivalence, because the flow stopped before its final netlist. The figures of every run are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units, with setup and hold checked at both corners: on the present RTL at 83d1f4b the QPC retry queue, outstanding manager and write-back buffer at release size and CQC, SRQC, MPT and MTT whole at the reduced size, and at 5aa992c the QPC response router, whose RTL did not change; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps and worst hold slack at WC +9.1 ps (QPC write queue), worst hold slack at BC +10.8 ps (CQC, SRQC). Miss for 3 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); MTT's outstanding manager at 128 PIDs with its register files placed by script, 2,098 violations and nets unrouted, -251.8 ps after global routing (83d1f4b), after 445 violations and +113.6 ps (377ac36), 1,795 violations (d606c6f) and global routing over capacity (a4489e4); the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. The figures of every run are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 83d1f4b, the present RTL, in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
@@ -635,34 +635,34 @@ Targets and sign-off
   (`doc/timing.rst`, Place and route).
 - Place and route: every unit is laid out alone, the QPC engine by its
   units at release size and CQC, SRQC, MPT and MTT whole at the reduced
-  size. Three units miss after two runs each of their present approach. The
-  QPC tag pipeline with its arrays, replacement and scrubber, at the RTL
-  with bank controls from registers, has its macros placed by script (one
+  size, and each is signed off on setup and hold at both corners. Of the
+  units whose RTL the mends of release 1.1 changed, the QPC retry queue,
+  outstanding manager and write-back buffer and the reduced CQC, SRQC, MPT
+  and MTT engines pass at 83d1f4b, and so does the response router at
+  5aa992c, whose RTL did not change. The router and the write-back buffer
+  missed hold at WC by 1.8 ps and 14.6 ps with the 20 ps hold aim of
+  repair, and pass with 40 ps and 50 ps. The QPC tag pipeline with its
+  arrays, replacement and scrubber, its macros placed by script (one
   channel per line column for the four banks, the tag RAM in a middle band,
-  a die of 918 by 461 um sized from the macros). Its first run stopped in
-  detailed placement on end caps under the script's blockages, and its
-  second left 2,587 router violations, nearly all at the pins of the eight
-  tag RAM register files, so the final extraction refused it. Setup at WC
-  after global routing was -633.5 ps on a port-to-port path (`inst_line_i`
-  to `bank_rd_o`, two 900 ps budgets on a path across the die) and -188.8
-  ps between registers (`s3_ctl_q` to a bank 3 column register). Its
-  routed netlist was proved equal. A placement that keeps the register
-  files' pins between M5 tracks (50ccb97) cleared the violations when only
-  the detailed router was run again on that run's global routes, but no
-  layout run has taken it. MTT's outstanding manager at its 128 PIDs, with
-  its 17 register files placed by script in two rows inside the core, left
-  1,795 violations at the pins of five files whose pin columns an M5 track
-  crossed, and with the pins moved off the tracks global routing ran over
-  capacity. The QPC front end, which passed at the RTL of e450eaa, misses
-  at the present RTL (below).
-- The layouts of the QPC retry queue, write queue, lock table, write-back
-  buffer and response router and of the reduced CQC, SRQC, MPT and MTT
-  engines are of the present RTL (fd0ac84, `doc/timing.rst`, Place and
-  route), and the QPC outstanding manager's of 3e48146, whose RTL it keeps.
-  The register block, prefetcher, maintenance engine, AXI master and
-  translation unit were not laid out again, since their RTL did not change.
-  The write queue's hold slack at BC (+12.6 ps) and the engines' (+18 to
-  +20 ps) are under the 20 ps that repair aims for, though not negative.
+  a die of 918 by 461 um sized from the macros, the register files' pins
+  between the M5 tracks), routes at 83d1f4b with no violation and its
+  routed netlist is proved equal, but it misses setup at WC by 426.4 ps on
+  the port-to-port path of its earlier runs (`inst_line_i` to `bank_rd_o`,
+  two 900 ps budgets on a path across the die). Its register to register
+  paths were not listed apart. MTT's outstanding manager at its 128 PIDs, with
+  its 17 register files placed by script in two rows inside the core,
+  misses at 83d1f4b with 2,098 router violations and unrouted nets, and
+  -251.8 ps of setup at WC after global routing on an input path into its
+  CAM's head status, after 445 violations (377ac36), 1,795 violations at the
+  pins of five files whose pin columns an M5 track crossed (d606c6f), and
+  global routing over capacity with the pins moved off the tracks. The QPC front end misses as below.
+  Its RTL changed only in an assertion of the arbiter, which synthesis does
+  not see, so it was not laid out again, and neither were the QPC lock
+  table and write queue, the register block, prefetcher, maintenance
+  engine, AXI master and translation unit, whose RTL did not change. The
+  write queue's hold slack at WC (+9.1 ps) and BC (+12.6 ps) and the hold
+  slack of some engines at BC (+10.8 ps in CQC and SRQC) are under the
+  20 ps that repair aims for, though not negative.
 - The QPC front end passed by 28 ps at the RTL of e450eaa and misses at
   the present RTL after two runs, whose grant check counts a retry slot for
   every request in S1 to S5. Its worst path runs from the room inputs
