@@ -145,8 +145,8 @@ many parallel jobs as `nproc` gives. At the end the run prints the wall
 and CPU time of every step and lists every failed test, row or task
 again, and the table is kept in `build/ci/times.txt`. `.ci/run` stops
 `make ci` after 6,900 s, which is below the CI slot's 120 minutes. A
-clean-clone run at fe9b7d8 pinned to two cores (`taskset -c 0,1 bash
-.ci/run`, empty HOME) passed in 45.3 minutes of wall time, well inside that
+clean-clone run at 65723ba pinned to two cores (`taskset -c 0,1 bash
+.ci/run`, empty HOME) passed in 55.2 minutes of wall time, well inside that
 limit (see CI times).
 With a venv in place, the targets can be run one at a time:
 
@@ -297,6 +297,22 @@ parts, and each simulation runs slower on the full machine. A two-core
 machine runs no more jobs than it has cores, so it would likely spend less
 CPU time than measured here. The test step alone took 18.3 CPU-minutes on
 two cores (below). The whole two-core run at fe9b7d8 is given below.
+
+The whole `.ci/run` pinned to two cores at 65723ba, on the present RTL
+with its 19 new tests (clean clone, empty HOME), passed in 3,314 s, 55.2
+minutes of wall time, with the figures of the eight-core run at d4b97c6.
+The other six cores ran the last layout and the gate-level test of the QPC
+netlist for part of it, pinned away from the two.
+
+| Step | Wall on two cores at 65723ba (min) | CPU (min) |
+|---|---|---|
+| lint, beside | 5.4 | 1.7 |
+| elab, beside | 0.3 | 0.1 |
+| test | 38.8 | 36.5 |
+| formal | 3.6 | 3.5 |
+| mutants | 12.6 | 23.9 |
+| coverage, beside the steps above | 44.0 | 44.1 |
+| `make ci` | 55.0 | 109.8 |
 
 The whole `.ci/run` pinned to two cores (`taskset -c 0,1 bash .ci/run` on a
 clean clone at fe9b7d8 with an empty HOME, nothing else running on those
@@ -476,7 +492,7 @@ the share of writes.
 | Cover points in the same coverage run | every bin hit, or excluded with a reason | 394 of 394 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at d4b97c6 |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
 | CI run on eight cores | under 30 minutes | 24.4 minutes of wall time for the whole `.ci/run` (`make ci` 24.1 minutes and 99.4 of CPU time), every step passed, on a machine that also ran `make targets` and four layouts on two cores each (load average 12 to 16); 19.3 minutes at 5485c5c beside `make targets` and one layout | pass | `bash .ci/run` | d4b97c6 |
-| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 45.3 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 45.0 minutes and 89.9 of CPU time), every step passed with the figures of the run at 5485c5c; not run again on the present RTL, whose suites have 19 more tests | pass | `taskset -c 0,1 bash .ci/run` | fe9b7d8 |
+| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 55.2 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 55.0 minutes and 109.8 of CPU time), every step passed with the figures of the eight-core run at d4b97c6; 45.3 minutes at fe9b7d8, before the 19 tests of the mends | pass | `taskset -c 0,1 bash .ci/run` | 65723ba |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +66 ps / -1,653.7 ps (569,566 cells, 76,265 registers; the retry queue's `late_slot_q` through 36 cells into the release engine's `w1_pid_q`, and through 36 into the payload RAM's read address, -1,424.1 ps; the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable -1,479.3 ps); +33 ps / -832.1 ps at d7acea1, before the mends | pass / miss | `make synth-engine ENGINE=qpc` | 83d1f4b |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
@@ -604,8 +620,8 @@ Verification limits
   at 5485c5c 19.3 minutes beside `make targets` and a layout, and the one
   at d4b97c6 24.4 minutes beside `make targets` and four layouts.
   Coverage and the test step set its length. Pinned to two cores the whole
-  `.ci/run` at fe9b7d8 took 45.3 minutes (see CI times), and it was not run
-  on two cores again after the 19 tests of the present RTL were added.
+  `.ci/run` at 65723ba took 55.2 minutes, against 45.3 at fe9b7d8 before
+  the 19 tests of the mends (see CI times).
 
 Targets and sign-off
 
