@@ -232,3 +232,13 @@ def release_fills(env, cache, lines, ready):
         for read in queue:
             if any(match(read) for match in matches):
                 read.ready_at = min(read.ready_at, ready)
+
+
+async def hold_reads_of_lines(env, cache, lines):
+    """Reads of these lines from clients 2 to 4 whose host reads are held, each taking a PID."""
+    cfg = CONFIGS[cache]
+    hold_fills(env, cache, lines)
+    holders = [env.read(cache, 2 + n % 3, line << cfg.offset_bits, not_before=env.cycle + n)
+               for n, line in enumerate(lines)]
+    await env.cycles(cfg.pids + 40)
+    return holders

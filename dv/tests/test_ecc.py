@@ -10,7 +10,9 @@ from ecc_scenarios import (
     ERR_ECC_DOUBLE, ERR_ECC_SINGLE, at_falling_edge, clear_errors, ecc_bring_up, expect_record, line_index,
     idle, read_record, scrub_interval, set_scrub_interval, settle_and_check, wait_record,
 )
-from scenarios import conflict_lines, full_mask, hold_fills, random_entry, random_traffic, release_fills
+from scenarios import (
+    conflict_lines, full_mask, hold_fills, hold_reads_of_lines, random_entry, random_traffic, release_fills,
+)
 from counters import counter_address, read_counters
 from maint_driver import MaintDriver
 from sb_types import CONFIGS, NUM_CLIENTS, ST_OK, ST_POISONED
@@ -1279,10 +1281,7 @@ async def test_poisoned_way_retry_waiter(dut):
     write = env.write(cache, 0, index, random_entry(rng, cache), full_mask(cache))
     await env.cycles(20)
     others = [cfg.line_from(64 + n, 1) for n in range(cfg.pids)]
-    hold_fills(env, cache, others)
-    holders = [env.read(cache, 2 + n % 3, held << cfg.offset_bits, not_before=env.cycle + n)
-               for n, held in enumerate(others)]
-    await env.cycles(cfg.pids + 40)
+    holders = await hold_reads_of_lines(env, cache, others)
     waiting = env.read(cache, 5, index)
     await env.cycles(30)
     assert waiting.grant is not None and not waiting.done, "the read of the line did not wait"

@@ -7,7 +7,8 @@ from cocotb.triggers import RisingEdge
 
 from maint_driver import MaintDriver
 from scenarios import (
-    bring_up, fill_set_dirty, full_mask, hold_fills, random_entry, random_mask, release_fills, set_way_masks,
+    bring_up, fill_set_dirty, full_mask, hold_fills, hold_reads_of_lines, random_entry, random_mask, release_fills,
+    set_way_masks,
 )
 from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
 
@@ -396,20 +397,6 @@ async def test_writes_drain_under_way0_hits(dut):
         raise AssertionError(env.errors[0])
 
 
-def hold_fills(env, cache, lines):
-    for line in lines:
-        env.core.delay_reads(env.line_matcher(cache, line), 1 << 30)
-
-
-def release_fills(env, cache, lines, ready):
-    """Let every held host read of these lines start its R beats from the given cycle."""
-    matches = [env.line_matcher(cache, line) for line in lines]
-    for queue in env.core.read_queues.values():
-        for read in queue:
-            if any(match(read) for match in matches):
-                read.ready_at = min(read.ready_at, ready)
-
-
 async def evict_with_held_b(env, rng, cache, line, client=0):
     """Dirty the line, evict it from its set and keep its write-back's B back, to be answered SLVERR.
 
@@ -454,10 +441,7 @@ async def test_retried_read_after_failed_writeback_invalidate(dut):
 
     # Every PID on a held fill of another line
     others = [cfg.line_from(20 + n, 1) for n in range(cfg.pids)]
-    hold_fills(env, cache, others)
-    holders = [env.read(cache, 2 + n % 3, line << cfg.offset_bits, not_before=env.cycle + n)
-               for n, line in enumerate(others)]
-    await env.cycles(cfg.pids + 40)
+    holders = await hold_reads_of_lines(env, cache, others)
 
     # The read of V waits for a PID
     retried = env.read(cache, 5, index)
@@ -583,10 +567,7 @@ async def test_retried_read_invalidate_sweep(dut):
 
         # Every PID on a held fill, the last holder claimed behind them
         others = [cfg.line_from(64 + n, 2 + run_number) for n in range(cfg.pids)]
-        hold_fills(env, cache, others)
-        holders = [env.read(cache, 2 + n % 3, line << cfg.offset_bits, not_before=env.cycle + n)
-                   for n, line in enumerate(others)]
-        await env.cycles(cfg.pids + 40)
+        holders = await hold_reads_of_lines(env, cache, others)
         retried = env.read(cache, 5, index)
         await env.cycles(30)
         assert retried.grant is not None and not retried.done
