@@ -288,7 +288,7 @@ Parked misses. A miss that parks records the slot of its line's
 write-back (``cmd_wb_wait_i``, ``cmd_wb_slot_i``) as a miss does, although
 it fetches nothing yet. ``sb_mshr_fill`` keeps a sticky bit per PID
 (``lost_q``), set in every cycle in which the PID's recorded slot is
-poisoned and still names its line, and cleared when the PID is taken
+poisoned and still holds its line, and cleared when the PID is taken
 again. A marked head is treated as poisoned from then on, whatever the slot
 does. A woken parked head takes a way at its S3 as usual, its fill fails at
 once without a fetch, the chain is released with ST_POISONED and the close
@@ -1557,13 +1557,28 @@ MSHR to pipeline
 
 MSHR and the write-back buffer
    ``wb_busy_i`` [slots] (slot holds a line whose B has not returned),
-   ``wb_poisoned_i`` [slots], ``wb_line_i`` [slots][LineIdxBits]. A head
-   waiting on slot ``s`` issues its fetch once ``!(wb_busy_i[s] &&
-   wb_line_i[s] == line)``, and fails its chain with the poisoned status when
-   ``wb_poisoned_i[s] && wb_line_i[s] == line``. The check is a level each
-   cycle, so a B that arrives between S1 and S3 of the request is never
-   missed. A parked head records its slot too, and a head that has seen its
-   slot poisoned stays marked after the slot is freed (hazard rule g).
+   ``wb_poisoned_i`` [slots], and the buffer's allocation
+   ``wb_alloc_valid_i``, ``wb_alloc_slot_i``, ``wb_alloc_line_i``
+   [LineIdxBits]. A head waiting on slot ``s`` issues its fetch once
+   ``!(wb_busy_i[s] && same)``, and fails its chain with the poisoned status
+   when ``wb_poisoned_i[s] && same``, where ``same`` says that the slot
+   still holds the head's line. The check is a level each cycle, so a B
+   that arrives between S1 and S3 of the request is never missed. A parked
+   head records its slot too, and a head that has seen its slot poisoned
+   stays marked after the slot is freed (hazard rule g).
+
+   ``same`` is a flop per PID (``wb_match_q``), not a compare of the slot's
+   line. A slot's line register changes only when the slot is allocated,
+   and only a free slot is allocated, so the flop follows the compare it
+   replaces cycle for cycle. It is set when the head is made, because S3
+   found the head's line in that slot in the same cycle (the lookup matches
+   only a slot that is not free, and such a slot is not allocated in that
+   cycle). At each allocation of the head's slot it takes the compare of
+   the allocated line with the head's line. The compare of the slot's line
+   needed a select of one slot's line out of every slot for each PID, in
+   series with the fetch offer and the poisoned pick, which at MTT's 128
+   PIDs and 64 slots was the longest path and most of the wiring of the
+   outstanding manager. The allocation compare ends in the flops.
 
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
