@@ -1557,28 +1557,42 @@ MSHR to pipeline
 
 MSHR and the write-back buffer
    ``wb_busy_i`` [slots] (slot holds a line whose B has not returned),
-   ``wb_poisoned_i`` [slots], and the buffer's allocation
-   ``wb_alloc_valid_i``, ``wb_alloc_slot_i``, ``wb_alloc_line_i``
-   [LineIdxBits]. A head waiting on slot ``s`` issues its fetch once
-   ``!(wb_busy_i[s] && same)``, and fails its chain with the poisoned status
-   when ``wb_poisoned_i[s] && same``, where ``same`` says that the slot
-   still holds the head's line. The check is a level each cycle, so a B
-   that arrives between S1 and S3 of the request is never missed. A parked
-   head records its slot too, and a head that has seen its slot poisoned
-   stays marked after the slot is freed (hazard rule g).
+   ``wb_poisoned_i`` [slots], ``wb_free_i`` (a slot is free), and the
+   allocation that the buffer takes at S3 in the same cycle,
+   ``wb_alloc_valid_i``, ``wb_alloc_slot_i`` [SlotBits] and
+   ``wb_alloc_line_i`` [LineIdxBits] (the buffer's ``alloc_valid_i``,
+   ``alloc_slot_o`` and ``alloc_line_i``). A head waiting on slot ``s``
+   issues its fetch once ``!(wb_busy_i[s] && same)``, and fails its chain
+   with the poisoned status when ``wb_poisoned_i[s] && same``, where
+   ``same`` says that the slot still holds the head's line. The check is a
+   level each cycle, so a B that arrives between S1 and S3 of the request is
+   never missed. A parked head records its slot too, and a head that has
+   seen its slot poisoned stays marked after the slot is freed (hazard rule
+   g). The wait queue offers a wake that parked for want of a slot only
+   while ``wb_free_i`` is high.
 
    ``same`` is a flop per PID (``wb_match_q``), not a compare of the slot's
-   line. A slot's line register changes only when the slot is allocated,
-   and only a free slot is allocated, so the flop follows the compare it
-   replaces cycle for cycle. It is set when the head is made, because S3
-   found the head's line in that slot in the same cycle (the lookup matches
-   only a slot that is not free, and such a slot is not allocated in that
-   cycle). At each allocation of the head's slot it takes the compare of
-   the allocated line with the head's line. The compare of the slot's line
-   needed a select of one slot's line out of every slot for each PID, in
-   series with the fetch offer and the poisoned pick, which at MTT's 128
-   PIDs and 64 slots was the longest path and most of the wiring of the
-   outstanding manager. The allocation compare ends in the flops.
+   line, and the MSHR does not take the slots' lines. A slot's line
+   register changes only at reset and when the slot is allocated, and only
+   a free slot is allocated. The flop is set whenever the PID records a
+   slot (a new head, or a woken head that takes a way), because S3 found
+   the PID's line in that slot in the same cycle: the lookup matches only
+   a slot that is not free, and such a slot is not allocated in that
+   cycle. At each allocation of the PID's recorded slot the flop takes the
+   compare of the allocated line with the PID's line. When a PID records a
+   new slot at the same edge as its old slot is allocated, the new record
+   wins. So for every PID whose wait is set the flop equals, in every
+   cycle, the compare of the slot's line with the PID's line, and the
+   fetch and the poisoned pick see the same values as with that compare.
+   The flop is reset with the wait bits.
+
+   The compare of the slot's line needed a select of one slot's line out
+   of every slot for each PID, in series with the fetch offer and the
+   poisoned pick. At MTT's 128 PIDs and 64 slots that was the longest path
+   of the outstanding manager and the most of its wiring. The flop instead
+   takes a compare of the S3 allocation's line with every PID's line and a
+   compare of the allocated slot with every recorded slot, both of which
+   end in the flops.
 
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
