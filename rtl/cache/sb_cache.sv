@@ -1104,8 +1104,10 @@ module sb_cache
       .mark_wake_set_i    (mark_b_line[SetBits-1:0]),
       .wb_busy_i          (wb_busy),
       .wb_poisoned_i      (wb_poisoned_slots),
-      .wb_line_i          (wb_lines),
       .wb_free_i          (wb_free),
+      .wb_alloc_valid_i   (wb_alloc_valid),
+      .wb_alloc_slot_i    (wb_alloc_slot),
+      .wb_alloc_line_i    (wb_alloc_line),
       .fetch_valid_o      (ar_valid_o),
       .fetch_ready_i      (ar_ready_i),
       .fetch_pid_o        (ar_pid_o),
@@ -1511,6 +1513,12 @@ module sb_cache
   a_wb_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wb_alloc_valid |-> !wb_busy[wb_alloc_slot] && !wb_poisoned_slots[wb_alloc_slot]);
+  // The MSHR sets its slot match flop on the slot a command records, so that
+  // slot must hold the command's line and must not be allocated at this edge
+  a_wb_wait_slot_holds_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid && cmd_wb_wait |-> (wb_busy[cmd_wb_slot] || wb_poisoned_slots[cmd_wb_slot])
+      && wb_lines[cmd_wb_slot] == cmd_line && !(wb_alloc_valid && wb_alloc_slot == cmd_wb_slot));
   a_bind_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bind_take |-> !s3_cmd_valid && !s3_pid_alloc);
   a_bind_has_pid :
@@ -1563,6 +1571,14 @@ module sb_cache
   end else begin : g_no_locks
     a_no_lock_records :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lock_records == '0);
+  end
+
+  // Slot match flop against the compare of the slot's line it stands for
+  for (genvar pid = 0; pid < NumPids; pid++) begin : g_wb_match_checks
+    a_wb_match_is_compare :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_mshr.u_fill.wb_wait_q[pid] |-> u_mshr.u_fill.wb_match_q[pid]
+        == (wb_lines[u_mshr.u_fill.wb_slot_q[pid]] == u_mshr.entry_line[pid]));
   end
 `endif
 

@@ -88,11 +88,13 @@ module sb_mshr
     input  logic                        mark_wake_valid_i,
     input  logic [$clog2(CFG.sets)-1:0] mark_wake_set_i,
 
-    // Write-back buffer state
-    input logic [CFG.wb_slots-1:0]                  wb_busy_i,
-    input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
-    input logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line_i,
-    input logic                                     wb_free_i,
+    // Write-back buffer state and its S3 allocation
+    input logic [CFG.wb_slots-1:0] wb_busy_i,
+    input logic [CFG.wb_slots-1:0] wb_poisoned_i,
+    input logic                    wb_free_i,
+    input logic                    wb_alloc_valid_i,
+    input logic [    SlotBits-1:0] wb_alloc_slot_i,
+    input logic [ LineIdxBits-1:0] wb_alloc_line_i,
 
     // Fetch and fill
     output logic                    fetch_valid_o,
@@ -244,7 +246,9 @@ module sb_mshr
       .line_i             (entry_line),
       .wb_busy_i          (wb_busy_i),
       .wb_poisoned_i      (wb_poisoned_i),
-      .wb_line_i          (wb_line_i),
+      .wb_alloc_valid_i   (wb_alloc_valid_i),
+      .wb_alloc_slot_i    (wb_alloc_slot_i),
+      .wb_alloc_line_i    (wb_alloc_line_i),
       .fetch_valid_o      (fetch_valid_o),
       .fetch_ready_i      (fetch_ready_i),
       .fetch_pid_o        (fetch_pid_o),

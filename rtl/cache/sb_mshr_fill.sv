@@ -33,10 +33,12 @@ module sb_mshr_fill
     // Table
     input logic [NumPids-1:0][LineIdxBits-1:0] line_i,
 
-    // Write-back buffer state
-    input logic [CFG.wb_slots-1:0]                  wb_busy_i,
-    input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
-    input logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line_i,
+    // Write-back buffer state and its S3 allocation
+    input logic [CFG.wb_slots-1:0] wb_busy_i,
+    input logic [CFG.wb_slots-1:0] wb_poisoned_i,
+    input logic                    wb_alloc_valid_i,
+    input logic [    SlotBits-1:0] wb_alloc_slot_i,
+    input logic [ LineIdxBits-1:0] wb_alloc_line_i,
 
     // Fetch and fill beats
     output logic                    fetch_valid_o,
@@ -83,16 +85,19 @@ module sb_mshr_fill
   logic [     NumPids-1:0]                   fetched_q;
   logic [     NumPids-1:0]                   wb_wait_q;
   logic [     NumPids-1:0][    SlotBits-1:0] wb_slot_q;
+  logic [     NumPids-1:0]                   wb_match_q;
   logic [     NumPids-1:0][AxiRespWidth-1:0] fill_resp_q;
   logic [     NumPids-1:0][    BeatBits-1:0] beat_q;
   logic [PidIndexBits-1:0]                   cmd_index;
 
   assign cmd_index = PidIndexBits'(pid_index(cmd_pid_i, NumPids));
 
-  // Write-back level check. A head that has seen its slot poisoned stays
-  // poisoned (lost_q) after the driver's invalidate frees the slot, because
-  // it was granted before that invalidate. Parked heads keep their slot for
-  // this, though they fetch nothing until they are woken.
+  // Write-back level check. wb_match_q says that the recorded slot still
+  // holds the PID's line, so no slot's line is selected here. A head that has
+  // seen its slot poisoned stays poisoned (lost_q) after the driver's
+  // invalidate frees the slot, because it was granted before that
+  // invalidate. Parked heads keep their slot for this, though they fetch
+  // nothing until they are woken.
   logic [NumPids-1:0] wb_blocked;
   logic [NumPids-1:0] wb_seen;
   logic [NumPids-1:0] wb_poison;
@@ -100,11 +105,9 @@ module sb_mshr_fill
 
   always_comb begin
     for (int pid = 0; pid < NumPids; pid++) begin
-      wb_blocked[pid] = wb_wait_q[pid] && wb_busy_i[wb_slot_q[pid]]
-          && wb_line_i[wb_slot_q[pid]] == line_i[pid];
-      wb_seen[pid] = wb_wait_q[pid] && wb_poisoned_i[wb_slot_q[pid]]
-          && wb_line_i[wb_slot_q[pid]] == line_i[pid];
-      wb_poison[pid] = wb_seen[pid] || lost_q[pid];
+      wb_blocked[pid] = wb_wait_q[pid] && wb_match_q[pid] && wb_busy_i[wb_slot_q[pid]];
+      wb_seen[pid]    = wb_wait_q[pid] && wb_match_q[pid] && wb_poisoned_i[wb_slot_q[pid]];
+      wb_poison[pid]  = wb_seen[pid] || lost_q[pid];
     end
   end
 
@@ -299,6 +302,7 @@ module sb_mshr_fill
       fetch_pend_q <= '0;
       fetched_q    <= '0;
       wb_wait_q    <= '0;
+      wb_match_q   <= '0;
       lost_q       <= '0;
       fill_resp_q  <= '0;
       beat_q       <= '0;
@@ -324,6 +328,13 @@ module sb_mshr_fill
 
       lost_q <= lost_q | wb_seen;
 
+      // Slot line match at each allocation of a recorded slot
+      for (int pid = 0; pid < NumPids; pid++) begin
+        if (wb_alloc_valid_i && wb_alloc_slot_i == wb_slot_q[pid]) begin
+          wb_match_q[pid] <= wb_alloc_line_i == line_i[pid];
+        end
+      end
+
       // Commands from S3
       if (cmd_new_entry_i) begin
         fetch_pend_q[cmd_index] <= cmd_miss_i;
@@ -336,6 +347,11 @@ module sb_mshr_fill
         fetch_pend_q[cmd_index] <= 1'b1;
         wb_wait_q[cmd_index]    <= cmd_wb_wait_i;
       end
+
+      // S3 found the line in the slot it records, and that slot is not free,
+      // so it is not allocated at this edge. An allocation at this edge can
+      // only be of the slot recorded before, so the new record wins.
+      if (cmd_new_head_i || cmd_unpark_i) wb_match_q[cmd_index] <= 1'b1;
     end
   end
 

@@ -383,6 +383,12 @@ module sb_wb_buffer #(
     lookup_due_o |-> state_q[lookup_slot_o] == SLOT_BUSY);
   a_keep_is_maint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_keep_i |-> alloc_maint_i);
+  // The MSHR follows the slots' lines through the allocation port alone
+  for (genvar s = 0; s < Slots; s++) begin : g_line_checks
+    a_line_only_at_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(alloc_valid_i && alloc_slot_o == SlotBits'(s)) |=> $stable(line_q[s]));
+  end
   a_no_alloc_on_b_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i && b_valid_i |-> alloc_slot_o != b_slot_i);
