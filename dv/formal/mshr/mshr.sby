@@ -1,4 +1,5 @@
-# Chain invariants of the outstanding manager at 4 PIDs, and lock exclusion
+# Chain invariants and the write-back slot match of the outstanding manager at
+# 4 PIDs, and lock exclusion
 # chain_*: without locks (every engine but QPC)
 # qpc_*: with the QPC lock walk, lock chains and unlocks
 # lock_*: the lock table against the way states of a 2-set, 2-way cache

@@ -55,16 +55,18 @@ module mshr_formal
     input logic [   LineBytes-1:0] cmd_mask_i,
 
     // Pipeline, write-back buffer, host
-    input logic                                     inst_ready_i,
-    input logic [CFG.wb_slots-1:0]                  wb_busy_i,
-    input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
-    input logic [CFG.wb_slots-1:0][    LineSel-1:0] wb_line_i,
-    input logic                                     wb_free_i,
-    input logic                                     fetch_ready_i,
-    input logic                                     rbeat_valid_i,
-    input logic [                     PidWidth-1:0] rbeat_pid_i,
-    input logic [                 AxiDataWidth-1:0] rbeat_data_i,
-    input logic [                 AxiRespWidth-1:0] rbeat_resp_i,
+    input logic                    inst_ready_i,
+    input logic [CFG.wb_slots-1:0] wb_busy_i,
+    input logic [CFG.wb_slots-1:0] wb_poisoned_i,
+    input logic                    wb_free_i,
+    input logic                    wb_alloc_valid_i,
+    input logic [    SlotBits-1:0] wb_alloc_slot_i,
+    input logic [     LineSel-1:0] wb_alloc_line_i,
+    input logic                    fetch_ready_i,
+    input logic                    rbeat_valid_i,
+    input logic [    PidWidth-1:0] rbeat_pid_i,
+    input logic [AxiDataWidth-1:0] rbeat_data_i,
+    input logic [AxiRespWidth-1:0] rbeat_resp_i,
 
     // Router, front end
     input logic                rel_accept_i,
@@ -107,13 +109,11 @@ module mshr_formal
 
   logic [LineIdxBits-1:0] s3_line;
   logic [LineIdxBits-1:0] cmd_line;
-  logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line;
+  logic [LineIdxBits-1:0] wb_alloc_line;
 
-  assign s3_line  = LineIdxBits'(s3_line_i);
-  assign cmd_line = LineIdxBits'(cmd_line_i);
-  for (genvar s = 0; s < CFG.wb_slots; s++) begin : g_wb_line
-    assign wb_line[s] = LineIdxBits'(wb_line_i[s]);
-  end
+  assign s3_line       = LineIdxBits'(s3_line_i);
+  assign cmd_line      = LineIdxBits'(cmd_line_i);
+  assign wb_alloc_line = LineIdxBits'(wb_alloc_line_i);
 
   assign cmd     = mshr_cmd_e'(cmd_i);
   assign cmd_ctl = ctl_t'(cmd_ctl_i);
@@ -197,8 +197,10 @@ module mshr_formal
       .mark_wake_set_i  (mark_wake_set_i),
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
-      .wb_line_i        (wb_line),
       .wb_free_i        (wb_free_i),
+      .wb_alloc_valid_i (wb_alloc_valid_i),
+      .wb_alloc_slot_i  (wb_alloc_slot_i),
+      .wb_alloc_line_i  (wb_alloc_line),
       .fetch_valid_o    (fetch_valid),
       .fetch_ready_i    (fetch_ready_i),
       .fetch_pid_o      (fetch_pid),
@@ -366,6 +368,18 @@ module mshr_formal
     end
   end
 
+  // Lines of the write-back slots, written only by an allocation. The slot
+  // states stay free inputs.
+  logic [CFG.wb_slots-1:0][LineIdxBits-1:0] slot_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_line_q <= '0;
+    end else if (wb_alloc_valid_i) begin
+      slot_line_q[wb_alloc_slot_i] <= wb_alloc_line;
+    end
+  end
+
   // Ready queue contents
   logic [NumPids-1:0] in_ready;
   logic               ready_ranged;
@@ -488,6 +502,7 @@ module mshr_formal
   logic [NumPids-1:0] p5_kept;       // owed entry stays in the table
   logic [NumPids-1:0] p5_linked;     // owed merge reachable by the walk
   logic [NumPids-1:0] p5_head_live;  // owed head on its way to release
+  logic [NumPids-1:0] p6_wb_match;   // a waiting PID's match flop is the slot line compare
 
   function automatic logic link(int unsigned p, logic [NumPids-1:0] ap, logic [NumPids-1:0] hn);
     return ap[p] && hn[p];
@@ -539,6 +554,9 @@ module mshr_formal
       p5_head_live[p] = !owed_t[p] || !cam[p] || parked[p] || fetch_pend[p]
           || fetched[p] || st_locked[p] || st_stage[p] || in_ready[p] || st_squash[p]
           || st_first[p];
+
+      p6_wb_match[p] = !u_mshr.u_fill.wb_wait_q[p] || u_mshr.u_fill.wb_match_q[p]
+          == (slot_line_q[u_mshr.u_fill.wb_slot_q[p]] == line[p]);
     end
     p5_once = !applied_valid || owed_t[idx(applied_pid)];
   end
@@ -668,7 +686,10 @@ module mshr_formal
   logic a_spill_done;   // done only after its drain read
   logic a_unlock;       // unlock line only for a chain behind a lock, once
   logic a_stage_room;   // unlock granted only with room in the stage
+  logic a_wb_alloc;     // only a free slot is allocated
+  logic a_wb_wait;      // a wait names a slot in use that holds the line
   logic line_open;      // a head, hidden or not, holds the command's line
+  logic [LineIdxBits-1:0] wait_line;
 
   always_comb begin
     line_open = 1'b0;
@@ -694,6 +715,12 @@ module mshr_formal
   assign a_unlock = !unlock_rel_valid_i
       || (Locks && in_range(unlock_rel_pid_i) && locked_t[idx(unlock_rel_pid_i)]);
   assign a_stage_room = !u_mshr.u_fill.stage_push || !stage_valid[1] || u_mshr.u_fill.stage_pop;
+  assign a_wb_alloc = !wb_alloc_valid_i
+      || (!wb_busy_i[wb_alloc_slot_i] && !wb_poisoned_i[wb_alloc_slot_i]);
+  assign wait_line = wake_resolve ? line[idx(cmd_pid_i)] : cmd_line;
+  assign a_wb_wait = !(cmd_valid_i && cmd_wb_wait_i)
+      || ((wb_busy_i[cmd_wb_slot_i] || wb_poisoned_i[cmd_wb_slot_i])
+          && slot_line_q[cmd_wb_slot_i] == wait_line);
 
   // Environment models against the table
   logic [NumPids-1:0] issue_pid;
@@ -735,6 +762,8 @@ module mshr_formal
   logic c_unlock_stage;  // an unlock line meets a fill beat
   logic c_unlock_walk;   // the chain behind a lock is walked
   logic c_hide_unlock;   // an invalidate hides a chain its unlock released
+  logic c_wb_other;      // a waiting head's slot is allocated to another line
+  logic c_wb_same;       // a waiting head's slot is allocated to its line again
 
   always_comb begin
     c_chain3 = 1'b0;
@@ -768,6 +797,18 @@ module mshr_formal
     for (int p = 0; p < NumPids; p++) begin
       if (new_head && busy[p] && !cam[p] && u_mshr.u_table.hidden_q[p] && line[p] == cmd_line) begin
         c_reopen = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    c_wb_other = 1'b0;
+    c_wb_same  = 1'b0;
+    for (int p = 0; p < NumPids; p++) begin
+      if (wb_alloc_valid_i && cam[p] && u_mshr.u_fill.wb_wait_q[p]
+          && u_mshr.u_fill.wb_slot_q[p] == wb_alloc_slot_i) begin
+        if (wb_alloc_line == line[p]) c_wb_same = 1'b1;
+        else c_wb_other = 1'b1;
       end
     end
   end
@@ -828,6 +869,11 @@ module mshr_formal
       assume (a_unlock);
       // The front end grants an unlock only with stage room for it
       assume (a_stage_room);
+      // The buffer allocates only a free slot (sb_wb_buffer, alloc_slot_o)
+      assume (a_wb_alloc);
+      // S3 waits only on a slot that its lookup found in use and holding
+      // its line. A woken head looks up its own line, which the table holds.
+      assume (a_wb_wait);
     end
   end
 
@@ -844,6 +890,7 @@ module mshr_formal
       p5_in_table : assert (&p5_kept);
       p5_merge_reachable : assert (&p5_linked);
       p5_head_reachable : assert (&p5_head_live);
+      p6_wb_match_ok : assert (&p6_wb_match);
 
       i_ranges_ok : assert (i_ranges);
       i_pool_ok : assert (i_pool);
@@ -884,6 +931,8 @@ module mshr_formal
       cv_hide : cover (c_hide);
       cv_hidden_close : cover (c_hidden_close);
       cv_reopen : cover (c_reopen);
+      cv_wb_other : cover (c_wb_other);
+      cv_wb_same : cover (c_wb_same);
       if (Locks) begin
         cv_take : cover (c_take);
         cv_link : cover (c_link);

@@ -51,9 +51,11 @@ module tb_mshr
     output logic [   LineBits-1:0] inst_data_o,
 
     // Write-back buffer
-    input logic [CFG.wb_slots-1:0]                  wb_busy_i,
-    input logic [CFG.wb_slots-1:0]                  wb_poisoned_i,
-    input logic [CFG.wb_slots-1:0][LineIdxBits-1:0] wb_line_i,
+    input logic [CFG.wb_slots-1:0] wb_busy_i,
+    input logic [CFG.wb_slots-1:0] wb_poisoned_i,
+    input logic                    wb_alloc_valid_i,
+    input logic [    SlotBits-1:0] wb_alloc_slot_i,
+    input logic [ LineIdxBits-1:0] wb_alloc_line_i,
 
     // Host
     output logic                    fetch_valid_o,
@@ -198,8 +200,10 @@ module tb_mshr
       .mark_wake_set_i('0),
       .wb_busy_i        (wb_busy_i),
       .wb_poisoned_i    (wb_poisoned_i),
-      .wb_line_i        (wb_line_i),
       .wb_free_i        (1'b1),
+      .wb_alloc_valid_i (wb_alloc_valid_i),
+      .wb_alloc_slot_i  (wb_alloc_slot_i),
+      .wb_alloc_line_i  (wb_alloc_line_i),
       .fetch_valid_o    (fetch_valid_o),
       .fetch_ready_i    (fetch_ready_i),
       .fetch_pid_o      (fetch_pid_o),

@@ -114,6 +114,10 @@ class Env:
         self.pending_end = None
         self.edge_cmd_pid = None
         self.slots = [dict(busy=False, poisoned=False, line=0) for _ in range(self.cfg["wb_slots"])]
+        self.alloc = None
+        # Slot, line and wait each PID last recorded, for the slot match check
+        self.wait_record = {}
+        self.match_checks = 0
         self.host_error_lines = set()
         self.race_hits = 0
         self.spills = 0
@@ -144,7 +148,8 @@ class Env:
             "alloc_i", "cmd_valid_i", "cmd_i", "cmd_pid_i", "cmd_head_i", "cmd_line_i",
             "cmd_way_i", "cmd_ctl_i", "cmd_wb_wait_i", "cmd_wb_slot_i", "cmd_keep_wake_i", "cmd_keep_hold_i",
             "cmd_data_i", "cmd_mask_i", "lookup_line_i", "inst_ready_i", "wb_busy_i",
-            "wb_poisoned_i", "wb_line_i", "fetch_ready_i", "rbeat_valid_i", "rbeat_pid_i",
+            "wb_poisoned_i", "wb_alloc_valid_i", "wb_alloc_slot_i", "wb_alloc_line_i",
+            "fetch_ready_i", "rbeat_valid_i", "rbeat_pid_i",
             "rbeat_data_i", "rbeat_err_i", "wake_ready_i", "grant_valid_i",
             "grant_requester_i", "credit_ret_valid_i", "credit_ret_requester_i",
             "s5_valid_i", "s5_requester_i", "s5_pid_i", "rsp_ready_i",
@@ -166,6 +171,14 @@ class Env:
             dict(kind="req", line=line, op=op, requester=requester, data=data, mask=mask,
                  park=park, wb_slot=wb_slot)
         )
+
+    async def allocate(self, slot, line):
+        """Give a free slot a new line, as the buffer does at S3, in one cycle."""
+        state = self.slots[slot]
+        if state["busy"] or state["poisoned"]:
+            raise ModelError(f"testbench: slot {slot} allocated while in use")
+        self.alloc = (slot, line)
+        await self.step()
 
     def random_write(self, line, requester):
         data = bytes(self.rng.getrandbits(8) for _ in range(self.line_bytes))
@@ -207,6 +220,11 @@ class Env:
             dut.cmd_ctl_i.value = pack_ctl(
                 op=cmd["op"], requester=cmd["requester"], tag=pid & 0xFF,
                 index=line << self.cfg["offset_bits"], pid=pid)
+            if cmd["wb_slot"] is not None:
+                state = self.slots[cmd["wb_slot"]]
+                if not (state["busy"] or state["poisoned"]) or state["line"] != line:
+                    raise ModelError(f"testbench: wait on slot {cmd['wb_slot']}, which does not hold "
+                                     f"line {line:#x}")
             dut.cmd_wb_wait_i.value = int(cmd["wb_slot"] is not None)
             dut.cmd_wb_slot_i.value = cmd["wb_slot"] or 0
             dut.cmd_data_i.value = to_int(cmd["data"])
@@ -242,15 +260,16 @@ class Env:
         return pid, data, error
 
     def _drive_wb(self):
-        busy = poisoned = lines = 0
-        width = 24 - self.cfg["offset_bits"]
+        busy = poisoned = 0
         for slot, state in enumerate(self.slots):
             busy |= int(state["busy"]) << slot
             poisoned |= int(state["poisoned"]) << slot
-            lines |= state["line"] << (slot * width)
         self.dut.wb_busy_i.value = busy
         self.dut.wb_poisoned_i.value = poisoned
-        self.dut.wb_line_i.value = lines
+        self.dut.wb_alloc_valid_i.value = int(self.alloc is not None)
+        if self.alloc is not None:
+            self.dut.wb_alloc_slot_i.value = self.alloc[0]
+            self.dut.wb_alloc_line_i.value = self.alloc[1]
 
     async def step(self):
         dut = self.dut
@@ -270,6 +289,10 @@ class Env:
         self._sample(cmd, beat)
         await RisingEdge(dut.clk_i)
         self.cycle += 1
+        if self.alloc is not None:
+            slot, line = self.alloc
+            self.slots[slot].update(busy=True, poisoned=False, line=line)
+            self.alloc = None
 
     def _check_known(self):
         # Flags and pool state are known in every cycle out of reset, payloads while valid
@@ -292,10 +315,39 @@ class Env:
         if unknown:
             raise ModelError(f"cycle {self.cycle} after reset: unknown value on {', '.join(unknown)}")
 
+    def _check_slot_match(self):
+        # A waiting PID's match flop must say whether its slot holds its line,
+        # by the testbench's own slot lines
+        fill = self.dut.u_mshr.u_fill
+        match = value(fill.wb_match_q)
+        for pid, (slot, line, wait) in self.wait_record.items():
+            if not wait:
+                continue
+            expected = int(self.slots[slot]["line"] == line)
+            if (match >> pid) & 1 != expected:
+                raise ModelError(f"cycle {self.cycle}: slot match of PID {pid} (slot {slot}, line "
+                                 f"{line:#x}) is {(match >> pid) & 1}, expected {expected}")
+            self.match_checks += 1
+
+    def _record_wait(self, cmd):
+        kind = cmd["cmd"]
+        pid = cmd["pid"]
+        if kind in (CMD_MISS, CMD_PARK):
+            slot = cmd["wb_slot"]
+            self.wait_record[pid] = (slot or 0, cmd["line"], slot is not None)
+        elif kind == CMD_APPEND:
+            self.wait_record[pid] = (0, cmd["line"], False)
+        elif kind == CMD_UNPARK:
+            slot, line, _ = self.wait_record[pid]
+            self.wait_record[pid] = (slot, line, False)
+
     def _sample(self, cmd, beat):
         dut = self.dut
         model = self.model
         self._check_known()
+        self._check_slot_match()
+        if cmd is not None:
+            self._record_wait(cmd)
 
         # Lookup against the reference CAM before this edge's command
         self.edge_cmd_pid = None
@@ -740,7 +792,7 @@ async def test_spill_drain_during_walk(dut):
 async def test_write_back_wait(dut):
     """A head waiting on a write-back slot fetches after B, or fails poisoned."""
     env = await setup(dut, seed=8)
-    env.slots[2].update(busy=True, line=0x90)
+    await env.allocate(2, 0x90)
     env.request(0x90, OP_WRITE, 1, mask=0xF, wb_slot=2)
     env.request(0x90, OP_READ, 2)
     await env.run(80)
@@ -749,7 +801,7 @@ async def test_write_back_wait(dut):
     await env.drain()
     assert env.installs[-1][1].status == ST_OK
 
-    env.slots[3].update(busy=True, line=0x91)
+    await env.allocate(3, 0x91)
     env.request(0x91, OP_WRITE, 1, mask=0xF0, wb_slot=3)
     env.request(0x91, OP_READ, 2)
     await env.run(40)
@@ -760,6 +812,62 @@ async def test_write_back_wait(dut):
     env.slots[3]["poisoned"] = False
     await env.drain()
     assert env.installs[-1][1].status == ST_POISONED
+
+
+async def hold_issue(env, line, requester):
+    """Park a fetch of a line of its own in the issue register, with the host not ready."""
+    env.fetch_ready_p = 0.0
+    env.request(line, OP_READ, requester)
+    await step_until(env, lambda: value(env.dut.fetch_valid_o) and value(env.dut.fetch_line_o) == line,
+                     40, f"fetch of line {line:#x} in the issue register")
+
+
+@cocotb.test()
+async def test_write_back_slot_reused(dut):
+    """A head waits on a slot that is freed and allocated again.
+
+    While the slot is free the issue register holds another fetch, so the head
+    cannot leave then. Given its own line again the slot blocks the head as
+    before. Given another line it no longer holds the head's line, so the head
+    is fetched while the slot is still busy.
+    """
+    env = await setup(dut, seed=13)
+    env.latency = (10, 10)
+    slot = 5
+    line, other = 0x1A0, 0x1A1
+    await env.allocate(slot, line)
+
+    # Head on the line, behind the slot's write-back
+    await hold_issue(env, 0x2B0, 0)
+    env.request(line, OP_READ, 1, wb_slot=slot)
+    await env.run(10)
+    head = env.model.head_of(line)
+    assert head is not None and not env.model.heads[head].fetched
+
+    # B returns, then the slot is taken by the same line again
+    env.slots[slot]["busy"] = False
+    await env.run(4)
+    await env.allocate(slot, line)
+    env.fetch_ready_p = 1.0
+    await env.run(60)
+    assert not env.model.heads[head].fetched, "head fetched past a write-back of its own line"
+
+    # B returns, then the slot is taken by another line
+    await hold_issue(env, 0x2B1, 2)
+    env.slots[slot]["busy"] = False
+    await env.run(4)
+    assert not env.model.heads[head].fetched
+    await env.allocate(slot, other)
+    env.fetch_ready_p = 1.0
+    await step_until(env, lambda: env.model.heads[head].fetched, 20,
+                     "fetch of the head once its slot holds another line")
+    assert env.slots[slot]["busy"] and env.slots[slot]["line"] == other
+
+    env.slots[slot]["busy"] = False
+    await env.drain()
+    assert all(chain.status == ST_OK for _, chain in env.installs)
+    dut._log.info("slot match checked %d times", env.match_checks)
+    assert env.match_checks > 0
 
 
 @cocotb.test()
