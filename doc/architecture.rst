@@ -288,7 +288,7 @@ Parked misses. A miss that parks records the slot of its line's
 write-back (``cmd_wb_wait_i``, ``cmd_wb_slot_i``) as a miss does, although
 it fetches nothing yet. ``sb_mshr_fill`` keeps a sticky bit per PID
 (``lost_q``), set in every cycle in which the PID's recorded slot is
-poisoned and still names its line, and cleared when the PID is taken
+poisoned and still holds its line, and cleared when the PID is taken
 again. A marked head is treated as poisoned from then on, whatever the slot
 does. A woken parked head takes a way at its S3 as usual, its fill fails at
 once without a fetch, the chain is released with ST_POISONED and the close
@@ -1557,13 +1557,42 @@ MSHR to pipeline
 
 MSHR and the write-back buffer
    ``wb_busy_i`` [slots] (slot holds a line whose B has not returned),
-   ``wb_poisoned_i`` [slots], ``wb_line_i`` [slots][LineIdxBits]. A head
-   waiting on slot ``s`` issues its fetch once ``!(wb_busy_i[s] &&
-   wb_line_i[s] == line)``, and fails its chain with the poisoned status when
-   ``wb_poisoned_i[s] && wb_line_i[s] == line``. The check is a level each
-   cycle, so a B that arrives between S1 and S3 of the request is never
-   missed. A parked head records its slot too, and a head that has seen its
-   slot poisoned stays marked after the slot is freed (hazard rule g).
+   ``wb_poisoned_i`` [slots], ``wb_free_i`` (a slot is free), and the
+   allocation that the buffer takes at S3 in the same cycle,
+   ``wb_alloc_valid_i``, ``wb_alloc_slot_i`` [SlotBits] and
+   ``wb_alloc_line_i`` [LineIdxBits] (the buffer's ``alloc_valid_i``,
+   ``alloc_slot_o`` and ``alloc_line_i``). A head waiting on slot ``s``
+   issues its fetch once ``!(wb_busy_i[s] && same)``, and fails its chain
+   with the poisoned status when ``wb_poisoned_i[s] && same``, where
+   ``same`` says that the slot still holds the head's line. The check is a
+   level each cycle, so a B that arrives between S1 and S3 of the request is
+   never missed. A parked head records its slot too, and a head that has
+   seen its slot poisoned stays marked after the slot is freed (hazard rule
+   g). The wait queue offers a wake that parked for want of a slot only
+   while ``wb_free_i`` is high.
+
+   ``same`` is a flop per PID (``wb_match_q``), not a compare of the slot's
+   line, and the MSHR does not take the slots' lines. A slot's line
+   register changes only at reset and when the slot is allocated, and only
+   a free slot is allocated. The flop is set whenever the PID records a
+   slot (a new head, or a woken head that takes a way), because S3 found
+   the PID's line in that slot in the same cycle: the lookup matches only
+   a slot that is not free, and such a slot is not allocated in that
+   cycle. At each allocation of the PID's recorded slot the flop takes the
+   compare of the allocated line with the PID's line. When a PID records a
+   new slot at the same edge as its old slot is allocated, the new record
+   wins. So for every PID whose wait is set the flop equals, in every
+   cycle, the compare of the slot's line with the PID's line, and the
+   fetch and the poisoned pick see the same values as with that compare.
+   The flop is reset with the wait bits.
+
+   The compare of the slot's line needed a select of one slot's line out
+   of every slot for each PID, in series with the fetch offer and the
+   poisoned pick. At MTT's 128 PIDs and 64 slots that was the longest path
+   of the outstanding manager and the most of its wiring. The flop instead
+   takes a compare of the S3 allocation's line with every PID's line and a
+   compare of the allocated slot with every recorded slot, both of which
+   end in the flops.
 
 MSHR fetch and fill
    ``fetch_valid_o`` / ``fetch_ready_i`` / ``fetch_pid_o`` /
