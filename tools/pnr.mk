@@ -62,6 +62,7 @@ pnr_check_unit = @test -n "$(call pnr_top,$(UNIT))" || { echo "pnr: UNIT must be
 # Synthesis against the layout constraints, in build/pnr/synth/UNIT
 pnr-synth: SYNTH_DIR := $(PNR_DIR)/synth
 pnr-synth: SYNTH_SDC := $(PNR_SDC)
+pnr-synth: SYNTH_PIN_TREES :=
 pnr-synth:
 	$(pnr_check_unit)
 	$(call synth_run,$(UNIT),$(call pnr_top,$(UNIT)),$(call pnr_list,$(UNIT)),$(call pnr_extra,$(UNIT)))

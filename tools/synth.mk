@@ -20,6 +20,11 @@ SYNTH_THREADS ?= 2
 # to look at timing while the RTL is being fixed.
 SYNTH_MEMORY_LIMIT ?= 4096
 
+# Signals that reach at least this many data pins of registers and macros
+# get buffer trees in the netlist of make synth and make synth-engine, as the
+# layout would build them. The unit runs for layout (pnr-synth) build none.
+SYNTH_PIN_TREES ?= 8
+
 # Tracing: modules kept as blocks, and pins (instance path/port) whose worst
 # path is reported in through_N.rpt. A run with SYNTH_KEEP is not comparable
 # with the flat runs, and its summary says so.
@@ -52,9 +57,10 @@ for ram in sb_ram_1rw sb_ram_1r1w; do \
 done; \
 echo "synth: $(2) from $$(cat $$run/commit), memory limit $(SYNTH_MEMORY_LIMIT) bits"; \
 echo "$(SYNTH_MEMORY_LIMIT)" > $$run/memory_limit; \
+echo "$(SYNTH_PIN_TREES)" > $$run/pin_trees; \
 if [ -n "$(strip $(SYNTH_KEEP))" ]; then echo "synth: tracing run, kept as blocks: $(SYNTH_KEEP)"; fi; \
 start=$$(date +%s); \
-( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+( cd $$run/src && SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) SYNTH_PIN_TREES=$(SYNTH_PIN_TREES) \
     SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_THROUGH='$(SYNTH_THROUGH)' $(GATESYN) $(SB_ROOT)/tools/synth.tcl \
     $(2) ../files.f $(SYNTH_SDC) .. ) > $$run/synth.log 2>&1; status=$$?; \
 echo "$$(( $$(date +%s) - start ))" > $$run/seconds; \

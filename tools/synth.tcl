@@ -80,6 +80,14 @@ if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
 link_design $top
 read_sdc $sdc
 
+# Buffer trees for signals that reach many data pins of registers and
+# macros. Without them a net to the pins of some 40 macros is timed from one
+# small gate, and the netlist slack then turns on which gate synthesis picked
+# for it. The unit runs for layout leave the trees to the layout.
+if {[info exists ::env(SYNTH_PIN_TREES)] && $::env(SYNTH_PIN_TREES) ne ""} {
+  set_layout_estimate -figures [list pin_trees $::env(SYNTH_PIN_TREES)]
+}
+
 synthesize -stages $out_dir/stages
 
 # Reports, all against the constraints as written

@@ -85,6 +85,8 @@ def main():
     print(f"Sources          {commit}")
     print(f"Run time         {seconds} s")
     print(f"Memory limit     {read(run, 'memory_limit').strip()} bits")
+    trees = read(run, 'pin_trees').strip()
+    print(f"Pin trees        " + (f"signals to {trees} or more data pins buffered" if trees else "none, left to layout"))
     print(f"WNS              {wns:.1f} ps (netlist, ideal clocks, before repair)")
     print(f"TNS              {tns:.1f} ps")
     print(f"Cells            {cells} ({registers} registers)")
