@@ -36,6 +36,12 @@ message model with the poisoned-slot rules (Protocol models). Each of the
 faults of rows 53 to 56 and q4 has a top-level test that fails on the
 release 1.1 RTL.
 
+Rows 57 and 58 are timing figures that the mends of release 1.1 made
+worse. Rows w1 to w6 come from the review of the write-back match flop that
+mends row 57. That reviewer read the requirements, the specification draft
+and the released RTL, and worked the cases by hand and on an abstract model
+of the slots and waits written for the review, outside the repository.
+
 Every case is closed in the RTL or the documents. Rows 26 and 33 need no
 RTL change, for the reasons given in the row, and neither do s5 and s6.
 Row 32 is a stream that the Architecture (RAMs) places outside the
@@ -1046,3 +1052,86 @@ The message model and the pipeline model are the two protocol models of
        and the test builds its case with a claim at the head while the
        merge and the later claims are pushed.
      - test_claims_pass_merge_head
+   * - 57
+     - MTT's outstanding manager, laid out after the mends of release 1.1,
+       left 2,098 router violations and -251.8 ps of setup after global
+       routing, where it had 445 violations and +113.6 ps before them, on
+       paths from ``wb_line_i`` into the head status. The sticky ``lost_q``
+       mark made each PID's compare of its slot's line a net of its own, so
+       synthesis no longer folded it into the fetch offer and the poisoned
+       pick, and those paths lost 33 to 147 ps in the unit's netlist.
+     - timing miss
+     - The MSHR no longer compares the slot's line. A flop per PID
+       (``wb_match_q``) follows whether the recorded slot still holds the
+       PID's line, set when the slot is recorded and updated at each S3
+       allocation (Architecture, MSHR and the write-back buffer). That
+       removes the 64-to-1 select of the slot's line per PID and 1,316
+       input pins of MTT's outstanding manager.
+     - ``make pnr-unit UNIT=mtt_mshr``
+   * - 58
+     - The QPC engine's netlist slack fell from -832.1 ps to -1,653.7 ps with
+       the mends, on paths from the retry queue's ``late_slot_q`` into the
+       release engine's ``w1_pid_q``. Their logic did not change. Each of
+       them crosses a net that drives some 40 macro pins from one small gate
+       (the response router's release bank write enable and the payload
+       RAM's read address). At the commits of the mends in between, the
+       worst path changed among such nets, and the figure ranged from
+       -1,327.4 ps (the scrubber's mend alone) to -3,833.3 ps.
+     - timing figure
+     - Synthesis builds buffer trees for signals that reach 8 or more data
+       pins of registers and macros in ``make synth`` and ``make
+       synth-engine`` (tools/, Buffer trees in the netlist), as the layout
+       does. With them the RTL before the mends gives -776.9 ps and the
+       mended RTL -653.1 ps.
+     - ``make synth-engine ENGINE=qpc``
+   * - w1
+     - PID 5 is reused for line B, which waits on slot 7, at the same edge
+       at which its old slot 2 (line A) is allocated to victim V. If the
+       allocation's update won, the flop took V == A, which is 0, and B's
+       fetch went out while B's write-back was still in slot 7.
+     - data corruption, if built that way
+     - The new record wins over an allocation of the old slot at the same
+       edge.
+     - ``make formal`` property 6, ``a_wb_match_is_compare``, unit
+       test_write_back_slot_reused
+   * - w2
+     - A woken head that takes a way records its slot again (``CMD_UNPARK``).
+       A flop set only when the head is made would keep an older value,
+       which is right only because no write-back of a line starts while its
+       head is parked.
+     - ambiguity
+     - The flop is written whenever the PID records a slot.
+     - ``make formal`` property 6
+   * - w3
+     - The draft said that the flop equals the compare in every cycle, which
+       fails for PIDs with no wait (after reset, or an append) and missed
+       the reset of the slots' lines.
+     - ambiguity
+     - The equality is stated for PIDs whose wait is set, and the flop is
+       reset with the wait bits.
+     - ``a_wb_match_is_compare``
+   * - w4
+     - The buffer has later copies of an allocation (its S4 data write). A
+       flop updated from one of them would keep a head blocked for a cycle
+       after its slot was taken by another line.
+     - cycle changed at the ports
+     - The ports are the buffer's S3 allocation, in the same cycle as the
+       buffer takes it.
+     - test_fetching_head_slot_reused, ``a_wb_match_is_compare``
+   * - w5
+     - The MSHR no longer sees the slots' lines, and the equivalence check of
+       a routed netlist against its own RTL cannot show a change of state
+       encoding, so nothing checked the claim that the ports are unchanged.
+     - check missing
+     - ``a_line_only_at_alloc`` in the buffer, ``a_wb_wait_slot_holds_line``
+       and ``a_wb_match_is_compare`` in ``sb_cache``, property 6 in ``make
+       formal`` and the unit and top-level tests of a slot taken again.
+     - test_parked_head_slot_reused, test_fetching_head_slot_reused,
+       test_slot_reuse_b_sweep
+   * - w6
+     - The allocation's valid and line are late S3 signals, and they now
+       feed a compare with every PID's line and slot.
+     - timing risk
+     - They end in the flops. The layouts of both outstanding managers pass
+       (Timing, Place and route).
+     - ``make pnr-unit UNIT=mtt_mshr``, ``make pnr-unit UNIT=qpc_mshr``

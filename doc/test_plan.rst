@@ -1384,6 +1384,11 @@ to the outstanding manager:
   may be hidden, a chain behind a lock that is still waiting for its unlock
   included, so the proof covers more than the engine does.
 * An unpark or repark comes only for a head whose wake was taken.
+* The write-back buffer allocates only a slot that is neither busy nor
+  poisoned, and the harness keeps each slot's line, which changes only at an
+  allocation. A command that waits on a slot names one that is busy or
+  poisoned and holds its line, which for a woken head is its line in the
+  table.
 * Fill beats come only for a PID whose AR was taken, and spill reads only for
   refused responses, with the done after the read.
 * With locks, a write-unlock hands its line once to the head of a chain behind
@@ -1455,6 +1460,8 @@ Property                                                    Result
 5c. An owed merge stays reachable by the walk (or is the    proved, unbounded
     first entry a lock walk keeps), an owed head is on its
     way to release
+6. A PID whose write-back wait is set has a slot match flop  proved, unbounded
+   equal to the compare of its slot's line with its line
 L1. A held lock record is a valid record                    proved, unbounded
 L2. No two clients hold one line, or one set and way        proved, unbounded
 L3. A held record names a way that is locked, holds the     proved, unbounded
@@ -1464,14 +1471,13 @@ L4. A locked way has the record of its client, and there    proved, unbounded
     holds at most one lock)
 ==========================================================  ===========================
 
-Properties 1 to 5c are proved in both builds of the first harness, L1 to L4 in
+Properties 1 to 6 are proved in both builds of the first harness, L1 to L4 in
 the second. The proofs are by k-induction with k = 1 (smtbmc with yices): the
 properties together with the invariants below hold after reset and are kept
 by every legal step. abc pdr proves the same set as a second engine for the
 lock table in ``make formal``. For the build without locks it runs in
-``make -C dv/formal/mshr cross``, outside ``make formal``, and does not
-decide within the 15-minute limit (11 of the outputs were proved when it
-timed out). Besides the properties, the first harness
+``make -C dv/formal/mshr cross``, outside ``make formal``, and proved every
+property in 319 s at 1f308ab. Besides the properties, the first harness
 asserts 21 strengthening invariants (the table below, several of them one
 term per PID) and the second asserts two.
 
@@ -1538,7 +1544,8 @@ cycle its tail would close, a fill completing, a chain of two closing, every
 PID in use, a freed PID taken again, a spill drained, an unpark, an append on
 a held tail, a head squashed during a held close, a fetched chain hidden by an
 invalidate, a hidden chain closing, a new head opened for the line of a hidden
-chain whose entries are still in use, and with locks a lock taken by the
+chain whose entries are still in use, a waiting head's write-back slot
+allocated to another line and to the head's own line again, and with locks a lock taken by the
 walk, a kept entry linked and one cut, a relink, a late lock answer, an
 unlock line meeting a fill beat, a walk of the chain behind a lock and the
 hide of a chain that its unlock released. In the lock harness: two locks held
@@ -1551,7 +1558,7 @@ invalidate of a way that a drop poisoned.
 The tasks and their wall-clock times in one run of ``make formal``, with the
 machine's eight cores loaded by other jobs (load average 15 to 20). The seven
 tasks ran one after the other in 505 s. ``make -C dv/formal/mshr cross``
-runs the eighth on its own.
+runs the eighth on its own, and its time is that of a run at 1f308ab.
 
 =============  ===============================  ==============================  ========
 Task           Harness                          Engine                          Time
@@ -1563,7 +1570,7 @@ qpc_cover      outstanding manager, QPC locks   smtbmc yices, depth 24          
 lock_ind       lock table                       smtbmc yices, k-induction k=1   243 s
 lock_pdr       lock table                       abc pdr                         89 s
 lock_cover     lock table                       smtbmc yices, depth 24          5 s
-chain_pdr      outstanding manager, no locks    abc pdr                         undecided, 900 s
+chain_pdr      outstanding manager, no locks    abc pdr                         319 s
 =============  ===============================  ==============================  ========
 
 abc pdr did not converge on the build with locks within the 15-minute limit,
@@ -1576,7 +1583,10 @@ behind the head instead of the tail and a squashed head started anyway (run
 before the lock walk was built), and no cut and no relink in the lock walk; in
 ``sb_lock_table`` a waiting record set as held, an unlock that leaves the
 record held, a close that records the wrong way and a drop at S4 that leaves
-the record held (the drop has since moved to S5). Each gave a counterexample by BMC within 7 cycles. These
+the record held (the drop has since moved to S5). Each gave a counterexample by BMC within 7 cycles. For property 6 the faults were a
+slot match flop that an allocation sets over a new record in the same
+cycle, no write of the flop at an unpark and no update at an allocation, and
+each gave a counterexample from reset in a BMC of 12 cycles. These
 runs are not part of ``make formal``.
 
 Not proved: the proofs are at 4 PIDs, 2 sets and 2 ways, not at the engines'
