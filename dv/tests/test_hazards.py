@@ -10,7 +10,7 @@ from scenarios import (
     bring_up, fill_set_dirty, full_mask, hold_fills, hold_reads_of_lines, random_entry, random_mask, release_fills,
     set_way_masks,
 )
-from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, ST_HOST_ERR, ST_OK, ST_POISONED
+from sb_types import AXI_SLVERR, CONFIGS, NUM_CLIENTS, PID_WIDTH, ST_HOST_ERR, ST_OK, ST_POISONED
 
 CACHES = list(CONFIGS)
 
@@ -635,5 +635,363 @@ async def test_read_beside_lost_parked_write(dut):
     await env.wait_done([parked, after, fill], 1000, "the parked write and the read after the invalidate")
     assert parked.status == ST_POISONED, f"the parked write answered {parked.status}"
     assert after.status == ST_OK, f"the read after the invalidate answered {after.status}"
+    await set_way_masks(env, func, {})
+    await env.final_check()
+
+
+# Write-back slot reused while a head waits
+
+def slot_of(transfer):
+    return transfer.axi_id & ((1 << PID_WIDTH) - 1)
+
+
+def writebacks_of(env, cache, line):
+    return [write for write in env.writeback_log if write.cache == cache and write.line == line]
+
+
+def busy_slots(env, cache):
+    return {slot_of(write) for write in env.axi.writes_by_id.values() if write.cache == cache}
+
+
+def fetch_cycles(env, cache, line):
+    """AR cycles of the line's host reads, finished or in flight."""
+    cycles = [read.first_cycle for read in fills_of(env, cache, line)]
+    if (cache, line) in env.axi.reads_by_line:
+        cycles.append(env.axi.reads_by_line[(cache, line)].first_cycle)
+    return cycles
+
+
+async def dirty_lines(env, rng, cache, lines, func, limit=2000):
+    cfg = CONFIGS[cache]
+    writes = [env.write(cache, n % NUM_CLIENTS, line << cfg.offset_bits, random_entry(rng, cache), full_mask(cache),
+                        func=func) for n, line in enumerate(lines)]
+    await env.wait_done(writes, limit, f"the writes that dirty {len(lines)} {cache} lines")
+    assert all(write.status == ST_OK for write in writes)
+
+
+async def hold_every_slot_but_one(env, rng, cache, func, sets):
+    """Evict a dirty line from way 0 of each set and hold every B, leaving exactly one write-back slot free.
+
+    The function's mask allows only way 0, so the write and the read of each set both take it.
+    """
+    cfg = CONFIGS[cache]
+    assert len(sets) == cfg.wb_slots - 1
+    lines = [cfg.line_from(set_index, 1) for set_index in sets]
+    await dirty_lines(env, rng, cache, lines, func)
+    matches = [env.line_matcher(cache, line) for line in lines]
+    hold = env.core.hold_writes(lambda write: any(match(write) for match in matches))
+    evictors = [env.read(cache, n % NUM_CLIENTS, cfg.line_from(set_index, 2) << cfg.offset_bits, func=func)
+                for n, set_index in enumerate(sets)]
+    await env.wait_done(evictors, 2000, "the reads that evict the held lines")
+    await env.wait_for(lambda: all((cache, line) in env.axi.writes_by_line for line in lines), 500,
+                       "the held write-backs")
+    slots = busy_slots(env, cache)
+    assert len(slots) == cfg.wb_slots - 1, f"{len(slots)} {cache} write-back slots busy, expected {cfg.wb_slots - 1}"
+    return hold
+
+
+async def evict_into_free_slot(env, cache, line, evictor, func, client=0, hold_fill=False):
+    """Evict the dirty line from way 0 with a read of evictor and hold its B. Returns the hold, the read and the
+    slot that the AW names."""
+    cfg = CONFIGS[cache]
+    hold = env.core.hold_writes(env.line_matcher(cache, line))
+    if hold_fill:
+        hold_fills(env, cache, [evictor])
+    read = env.read(cache, client, evictor << cfg.offset_bits, func=func)
+    await env.wait_for(lambda: (cache, line) in env.axi.writes_by_line, 300, f"the write-back of line {line:#x}")
+    return hold, read, slot_of(env.axi.writes_by_line[(cache, line)])
+
+
+async def wait_writeback_done(env, cache, line, count, limit=500):
+    await env.wait_for(lambda: len(writebacks_of(env, cache, line)) >= count, limit,
+                       f"the B of {cache} line {line:#x}")
+    return writebacks_of(env, cache, line)[count - 1]
+
+
+async def check_poisoned_then_invalidate(env, maint, cache, line, client=4):
+    """A read of a line whose write-back failed is answered ST_POISONED, and after the driver's invalidate the host
+    copy."""
+    cfg = CONFIGS[cache]
+    index = line << cfg.offset_bits
+    before = env.read(cache, client, index)
+    await env.wait_done([before], 200, f"a read of line {line:#x} after its failed B")
+    assert before.status == ST_POISONED, f"read of line {line:#x} after its failed B answered {before.status}"
+    command = await maint.invalidate(cache, index)
+    assert await maint.wait(command, 500) == ST_OK
+    after = env.read(cache, client, index)
+    await env.wait_done([after], 500, f"a read of line {line:#x} after the invalidate")
+    assert after.status == ST_OK, f"read of line {line:#x} after the invalidate answered {after.status}"
+
+
+@cocotb.test()
+async def test_parked_head_slot_reused(dut):
+    """A write of line L parks on a fill-pending way 0 while L's write-back waits for its B in slot s. The B
+    returns OKAY, and before the head wakes, slot s takes the write-back of another line M.
+
+    In the first run M's B fails, so s is poisoned with M: L's chain must be answered ST_OK with L's data,
+    reads of M ST_POISONED until the driver's invalidate and the host copy after it. In the second run M's B is
+    held: L's head must fetch and answer its chain while M's write-back still waits.
+    """
+    env = await bring_up(dut, "test_parked_head_slot_reused", seed=41, watchdog=3000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(41)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    func = 7
+    await set_way_masks(env, func, {cache: 0x1})
+    fillers = await hold_every_slot_but_one(env, rng, cache, func, range(100, 100 + cfg.wb_slots - 1))
+    free_slot = None
+
+    for run_number, fail in enumerate((True, False)):
+        line, pending_line = cfg.line_from(10 + 2 * run_number, 1), cfg.line_from(10 + 2 * run_number, 2)
+        other, evictor = cfg.line_from(11 + 2 * run_number, 1), cfg.line_from(11 + 2 * run_number, 2)
+        index = line << cfg.offset_bits
+        await dirty_lines(env, rng, cache, [line, other], func)
+
+        # L written back from the last free slot, way 0 left fill-pending
+        hold_line, pending, slot = await evict_into_free_slot(env, cache, line, pending_line, func, hold_fill=True)
+        free_slot = slot if free_slot is None else free_slot
+        assert slot == free_slot, f"line {line:#x} written back from slot {slot}, the free slot was {free_slot}"
+
+        # The head and its chain park behind way 0
+        chain = [env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache), func=func),
+                 env.read(cache, 2, index, func=func, not_before=env.cycle + 3),
+                 env.write(cache, 3, index, random_entry(rng, cache), random_mask(rng, cache), func=func,
+                           not_before=env.cycle + 5)]
+        await env.cycles(30)
+        assert all(p.grant is not None and not p.done for p in chain), "a request of the parked chain was answered"
+
+        # L's B returns, then M takes slot s
+        if fail:
+            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
+        else:
+            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+        env.core.release(hold_line)
+        line_b = await wait_writeback_done(env, cache, line, 1)
+        assert not line_b.error
+        evicting = env.read(cache, 0, evictor << cfg.offset_bits, func=func)
+        await env.wait_for(lambda: (cache, other) in env.axi.writes_by_line, 300, f"the write-back of {other:#x}")
+        other_aw = env.axi.writes_by_line[(cache, other)]
+        assert slot_of(other_aw) == free_slot, \
+            f"line {other:#x} written back from slot {slot_of(other_aw)}, expected slot {free_slot}"
+        dut._log.info(f"run {run_number}: line {line:#x} AW in slot {slot}, B in cycle {line_b.last_cycle}; "
+                      f"line {other:#x} AW in slot {slot_of(other_aw)} in cycle {other_aw.first_cycle}")
+
+        if fail:
+            other_b = await wait_writeback_done(env, cache, other, 1)
+            assert other_b.error, f"the B of line {other:#x} did not fail"
+            chain.append(env.read(cache, 5, index, func=func))
+            await env.cycles(20)
+        assert not fetch_cycles(env, cache, line)[1:], "the parked head fetched before its way was installed"
+        assert not any(p.done for p in chain), "a request of the parked chain was answered before its wake"
+
+        # Way 0 installed, the head wakes and fetches L
+        release_fills(env, cache, [pending_line], env.cycle + 2)
+        await env.wait_done(chain + [pending], 1000, f"the chain of line {line:#x}")
+        statuses = [p.status for p in chain]
+        assert statuses == [ST_OK] * len(chain), f"line {line:#x} chain answered {statuses}, expected ST_OK"
+        fill_end = fills_of(env, cache, pending_line)[-1].last_cycle
+        fetch = fetch_cycles(env, cache, line)[-1]
+        assert fetch > fill_end, f"line {line:#x} fetched in cycle {fetch}, before way 0 was filled in {fill_end}"
+        if fail:
+            await check_poisoned_then_invalidate(env, maint, cache, other)
+        else:
+            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
+            env.core.release(hold_other)
+            await wait_writeback_done(env, cache, other, 1)
+        await env.wait_done([evicting], 1000, "the read that evicted M")
+
+    env.core.release(fillers)
+    await set_way_masks(env, func, {})
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_fetching_head_slot_reused(dut):
+    """A write of line L takes an invalid way and waits for L's write-back in slot s. The B returns OKAY, the
+    head's fetch is kept from the host, and slot s takes the write-back of another line M.
+
+    Three runs: L's host read is issued and its data held while M's B fails; the host keeps AR ready low, with
+    eight fetches of other lines ahead of L's, while M's B fails; the same while M's B is held. L's chain must
+    be answered ST_OK with L's data every time, and in the last run while M's write-back still waits.
+    """
+    env = await bring_up(dut, "test_fetching_head_slot_reused", seed=42, watchdog=3000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(42)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    func = 7
+    await set_way_masks(env, func, {cache: 0x1})
+    fillers = await hold_every_slot_but_one(env, rng, cache, func, range(100, 100 + cfg.wb_slots - 1))
+    free_slot = None
+
+    for run_number, (stall, fail) in enumerate(((False, True), (True, True), (True, False))):
+        line, evictor_l = cfg.line_from(20 + 2 * run_number, 1), cfg.line_from(20 + 2 * run_number, 2)
+        other, evictor = cfg.line_from(21 + 2 * run_number, 1), cfg.line_from(21 + 2 * run_number, 2)
+        index = line << cfg.offset_bits
+        await dirty_lines(env, rng, cache, [line, other], func)
+
+        # L written back from the last free slot, and a write of L from a function with every way waits for it
+        hold_line, evicting_l, slot = await evict_into_free_slot(env, cache, line, evictor_l, func)
+        free_slot = slot if free_slot is None else free_slot
+        assert slot == free_slot, f"line {line:#x} written back from slot {slot}, the free slot was {free_slot}"
+        await env.wait_done([evicting_l], 500, "the read that evicted L")
+        chain = [env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache)),
+                 env.read(cache, 2, index, not_before=env.cycle + 3),
+                 env.write(cache, 3, index, random_entry(rng, cache), random_mask(rng, cache),
+                           not_before=env.cycle + 5)]
+        await env.cycles(30)
+        assert all(p.grant is not None and not p.done for p in chain), "a request of the chain did not wait for B"
+
+        # Keep L's fetch back, either at the host or behind other fetches
+        ahead = []
+        if stall:
+            env.host.ar.pause = True
+            ahead = [env.read(cache, n % NUM_CLIENTS, cfg.line_from(40 + 8 * run_number + n, 3) << cfg.offset_bits)
+                     for n in range(8)]
+            await env.cycles(12)
+        else:
+            hold_fills(env, cache, [line])
+        if fail:
+            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
+        else:
+            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+        env.core.release(hold_line)
+        line_b = await wait_writeback_done(env, cache, line, 1)
+        assert not line_b.error
+        if not stall:
+            await env.wait_for(lambda: len(fetch_cycles(env, cache, line)) == 2, 100, f"the fetch of {line:#x}")
+
+        # M takes slot s
+        evicting = env.read(cache, 0, evictor << cfg.offset_bits, func=func)
+        await env.wait_for(lambda: (cache, other) in env.axi.writes_by_line, 300, f"the write-back of {other:#x}")
+        other_aw = env.axi.writes_by_line[(cache, other)]
+        assert slot_of(other_aw) == free_slot, \
+            f"line {other:#x} written back from slot {slot_of(other_aw)}, expected slot {free_slot}"
+        if fail:
+            other_b = await wait_writeback_done(env, cache, other, 1)
+            assert other_b.error, f"the B of line {other:#x} did not fail"
+            chain.append(env.read(cache, 5, index))
+            await env.cycles(20)
+        fetches = fetch_cycles(env, cache, line)
+        dut._log.info(f"run {run_number}: line {line:#x} AW in slot {slot}, B in cycle {line_b.last_cycle}, "
+                      f"fetches {fetches}; line {other:#x} AW in slot {slot_of(other_aw)} in cycle "
+                      f"{other_aw.first_cycle}")
+        if stall:
+            assert len(fetches) == 1, f"line {line:#x} fetched in cycle {fetches[-1]} while AR ready was low"
+        else:
+            assert fetches[-1] < other_aw.first_cycle
+        assert not any(p.done for p in chain), "a request of the chain was answered before its fetch"
+
+        # The fetch goes out and the chain completes
+        if stall:
+            env.host.ar.pause = False
+        else:
+            release_fills(env, cache, [line], env.cycle + 2)
+        await env.wait_done(chain + ahead, 1000, f"the chain of line {line:#x}")
+        statuses = [p.status for p in chain]
+        assert statuses == [ST_OK] * len(chain), f"line {line:#x} chain answered {statuses}, expected ST_OK"
+        if fail:
+            await check_poisoned_then_invalidate(env, maint, cache, other)
+        else:
+            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
+            env.core.release(hold_other)
+            await wait_writeback_done(env, cache, other, 1)
+        await env.wait_done([evicting], 1000, "the read that evicted M")
+
+    env.core.release(fillers)
+    await set_way_masks(env, func, {})
+    await env.final_check()
+
+
+@cocotb.test()
+async def test_slot_reuse_b_sweep(dut):
+    """The parked head of test_parked_head_slot_reused, with L's B released at a sweep of cycles around the
+    head's grant and the read that evicts M granted in the next cycle, so that M takes slot s as early as it can:
+    at its own S3 if the slot is free by then, or at its replay once the B has freed it.
+
+    Each distance runs twice, once with M's B failing and once with it held. L's chain must be answered ST_OK
+    every time, without waiting for M's B.
+    """
+    env = await bring_up(dut, "test_slot_reuse_b_sweep", seed=43, watchdog=3000,
+                         read_latency=(60, 60), write_latency=(60, 60))
+    rng = random.Random(43)
+    maint = MaintDriver(env)
+    cache, cfg = "srqc", CONFIGS["srqc"]
+    func = 7
+    await set_way_masks(env, func, {cache: 0x1})
+    fillers = await hold_every_slot_but_one(env, rng, cache, func, range(100, 100 + cfg.wb_slots - 1))
+    runs = [(offset, fail) for offset in range(-4, 9) for fail in (True, False)]
+    await dirty_lines(env, rng, cache, [cfg.line_from(set_index, 1) for set_index in range(2 * len(runs))], func)
+    free_slot = None
+    outcomes = []
+
+    for run_number, (offset, fail) in enumerate(runs):
+        line, pending_line = cfg.line_from(2 * run_number, 1), cfg.line_from(2 * run_number, 2)
+        other, evictor = cfg.line_from(2 * run_number + 1, 1), cfg.line_from(2 * run_number + 1, 2)
+        index = line << cfg.offset_bits
+        hold_line, pending, slot = await evict_into_free_slot(env, cache, line, pending_line, func, hold_fill=True)
+        free_slot = slot if free_slot is None else free_slot
+        assert slot == free_slot, f"line {line:#x} written back from slot {slot}, the free slot was {free_slot}"
+        if fail:
+            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
+        else:
+            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+
+        # Head of L, the read that evicts M right behind it, and L's B at the offset. The host's write latency
+        # has passed by then, so the B follows its release.
+        await env.cycles(80)
+        start = env.cycle + 12
+        chain = [env.write(cache, 1, index, random_entry(rng, cache), full_mask(cache), func=func, not_before=start),
+                 env.read(cache, 3, index, func=func, not_before=start + 6)]
+        evicting = env.read(cache, 2, evictor << cfg.offset_bits, func=func, not_before=start + 1)
+        await env.wait_for(lambda: env.cycle >= start + offset, 100, "the release cycle")
+        env.core.release(hold_line)
+        line_b = await wait_writeback_done(env, cache, line, 1)
+        await env.wait_for(lambda: (cache, other) in env.axi.writes_by_line or writebacks_of(env, cache, other),
+                           300, f"the write-back of {other:#x}")
+        other_aw = env.axi.writes_by_line.get((cache, other)) or writebacks_of(env, cache, other)[0]
+        assert slot_of(other_aw) == free_slot, \
+            f"line {other:#x} written back from slot {slot_of(other_aw)}, expected slot {free_slot}"
+        head = chain[0]
+        if fail:
+            other_b = await wait_writeback_done(env, cache, other, 1)
+            assert other_b.error
+            chain.append(env.read(cache, 5, index, func=func))
+            await env.cycles(20)
+        assert not fetch_cycles(env, cache, line)[1:], "the parked head fetched before its way was installed"
+
+        # Way 0 installed, the head wakes
+        release_fills(env, cache, [pending_line], env.cycle + 2)
+        await env.wait_done(chain + [pending], 1000, f"the chain of line {line:#x}")
+        statuses = [p.status for p in chain]
+        outcomes.append({"offset": offset, "fail": fail, "b": line_b.last_cycle - head.grant,
+                         "evict": evicting.grant - head.grant, "aw": other_aw.first_cycle - evicting.grant,
+                         "statuses": statuses})
+        assert statuses == [ST_OK] * len(chain), f"line {line:#x} chain answered {statuses}: {outcomes[-1]}"
+        if fail:
+            await check_poisoned_then_invalidate(env, maint, cache, other)
+        else:
+            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
+            env.core.release(hold_other)
+            await wait_writeback_done(env, cache, other, 1)
+        await env.wait_done([evicting], 1000, "the read that evicted M")
+
+    for outcome in outcomes:
+        dut._log.info(f"L's B {outcome['b']} cycles after the head's grant, M's AW {outcome['aw']} cycles after the "
+                      f"evicting read's grant, M's B {'failed' if outcome['fail'] else 'held'}")
+    assert all(outcome["evict"] == 1 for outcome in outcomes), \
+        f"the read that evicts M was not granted right behind the head: {outcomes}"
+
+    # The earliest AW is that of a read that took the slot at its own S3. The head's S3 is a cycle ahead of the
+    # evicting read's, so where a B two cycles after the head's grant still let the read take the slot and a B
+    # one cycle later did not, the head was made on a busy slot that was allocated again in the next cycle.
+    direct = min(outcome["aw"] for outcome in outcomes)
+    taken = {outcome["b"] for outcome in outcomes if outcome["aw"] == direct}
+    turned = {outcome["b"] for outcome in outcomes if outcome["aw"] > direct}
+    assert 2 in taken and 3 in turned, \
+        (f"no run had slot s allocated at the S3 right after the head's: the evicting read took the slot at once "
+         f"with L's B at {sorted(taken)} and was sent back with it at {sorted(turned)} cycles after the head's grant")
+    env.core.release(fillers)
     await set_way_masks(env, func, {})
     await env.final_check()
