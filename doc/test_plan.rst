@@ -21,7 +21,7 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-272 tests in 29 modules. One of them is on the known-issue list, so 271
+275 tests in 29 modules. One of them is on the known-issue list, so 274
 run in the suite, split over five two-state simulations (``SUITE_A`` to
 ``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
 once as the machine has cores (up to six). The unit testbenches have their
@@ -615,6 +615,56 @@ test_hazards  test_parked_write_after_failed_writeback_invalidate  the same with
                                                                    allows only way 0, parked in the set's wait queue
                                                                    while way 0 is fill-pending
 ============  ===================================================  ==================================================
+
+Write-back slot taken again while a head waits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A miss head of line L that waits for L's write-back in slot ``s`` can still
+be waiting when the B returns OKAY and the write-back of another line M
+takes the freed slot. The head must then neither wait for M's B nor fail
+when M's B fails. These tests use SRQC, whose 16 slots are few enough to
+fill. A function whose mask allows only way 0 writes a dirty line into way 0
+of fifteen sets and evicts it, and the host holds those fifteen B responses
+until the end of the test. The Interface does not say which free slot a
+write-back takes, so this leaves exactly one free, and the tests check from
+the AW IDs that every write-back of L and M comes from that slot. Every
+request of L's chain must be answered ST_OK with the model's data. A read
+of M after its failed B must be answered ST_POISONED, and a read after the
+driver's invalidate gets the host copy.
+
+============  ==============================  =============================================================
+Module        Test                            What it checks
+============  ==============================  =============================================================
+test_hazards  test_parked_head_slot_reused    a write of L parks on a fill-pending way 0 while L's B is held,
+                                              the B returns OKAY and M takes the slot before way 0 is
+                                              installed, M's B failing in one run and held in the other:
+                                              L's chain ST_OK, L fetched only after way 0's fill, and in the
+                                              second run while M's B is still held
+test_hazards  test_fetching_head_slot_reused  a write of L takes an invalid way and waits for L's B, then M
+                                              takes the slot while L's host read is issued and its data held
+                                              (M's B fails), while AR ready is low with eight fetches offered
+                                              ahead of L's (M's B fails), and the same with M's B held: L's
+                                              chain ST_OK, and no AR of L before AR ready rises
+test_hazards  test_slot_reuse_b_sweep         the parked head of test_parked_head_slot_reused with L's B one
+                                              cycle before to eleven after the head's grant and the read
+                                              that evicts M granted one cycle behind the head, M's B failed
+                                              and held at each distance: L's chain ST_OK, and one run in
+                                              which that read takes the slot at the S3 right after the head's
+============  ==============================  =============================================================
+
+Whether a head's fetch has left the outstanding manager cannot be seen at
+the ports. In the AR runs of test_fetching_head_slot_reused no AR of L
+appears until AR ready rises, but the head may already have handed its fetch
+to the AXI master. The parked runs do not depend on this, because a parked
+head fetches nothing before its wake. The sweep tells from M's AW which S3
+took the slot. With L's B three cycles after the head's grant, the read
+behind the head reached S3 one cycle after the B and was sent back, so an S3
+one cycle after a B still finds the slot busy. With the B two cycles after
+the grant, the read took the slot at its own S3, and the head's S3, one
+cycle before it and one after the B, found L in the slot. The three tests
+pass on the release RTL (``make -C dv/tests suite-a SIM_ONLY=test_hazards``
+at seeds 1, 2 and 3). Each was also run once with one of its expected values
+changed, in a copy outside the repository, and failed.
 
 Design review
 ~~~~~~~~~~~~~
