@@ -23,9 +23,13 @@ How to read the figures
 Two slacks are given for every run.
 
 * The netlist slack (WNS and TNS) times the netlist as synthesis writes it,
-  with ideal clocks and wire loads by fan-out. Large nets are not yet buffered
-  at that point, so a net that drives the address pins of 32 macros adds over
-  a nanosecond. Layout will buffer those nets.
+  with ideal clocks and wire loads by fan-out. In ``make synth`` and ``make
+  synth-engine`` synthesis builds a buffer tree for every signal that reaches
+  eight or more data pins of registers and macros, as layout will (tools/,
+  Buffer trees in the netlist). The runs before cce24ad built none, so a net
+  that drives the address pins of 32 macros was timed from one small gate and
+  added over a nanosecond, and their netlist slack cannot be set against the
+  later runs. The unit netlists for layout carry no trees.
 * The estimate slack also counts the wires, clock tree, port buffers and the
   buffering of large nets, as synthesis expects layout to build them. This is
   the figure closest to what place and route will see.
@@ -48,11 +52,11 @@ Whole design (``make synth``)        fea90f7  1,822,504 cells, 225,404 registers
                                               estimate +5 ps; netlist -1,358 ps; 1,243 s, 10.5 GB
 QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
                                               -1,449 ps
-QPC engine (``make synth-engine``)   83d1f4b  569,566 cells, 76,265 registers; estimate +66 ps; netlist
-                                              -1,654 ps (present RTL)
+QPC engine (``make synth-engine``)   1f308ab  540,006 cells, 76,327 registers; estimate +70 ps; netlist
+                                              -374 ps with buffer trees (present RTL)
 CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
 SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
-Layout per unit (``make pnr-unit``)  various  15 units pass, 3 miss (Place and route)
+Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
 Gate-level test                      various  3 of 3 tests with each engine as a netlist (Gate-level test)
 ===================================  =======  ================================================================
 
@@ -188,6 +192,41 @@ the QPC pipe tail's ``s5_ctl_q`` into a response router bank's write enable
 (13 cells), and the next pairs are the write queue's ages, valids and
 ``s3_ctl_q`` into its RAM addresses (-567 ps to -621 ps) and the release
 engines of CQC and MTT into their bank registers (-456 ps to -465 ps).
+
+Mends of release 1.1
+--------------------
+
+``make synth-engine ENGINE=qpc`` gave these figures on the RTL before and
+after the mends of release 1.1 (Design review, rows 53 to 56 and q4) and
+with the write-back match flop (row 57), each without buffer trees
+(``SYNTH_PIN_TREES=``) and with the trees of eight or more pins.
+
+=======  ===========================================  ======  ========  ========  =============
+Commit   RTL                                          Trees   Cells     Estimate  Netlist slack
+=======  ===========================================  ======  ========  ========  =============
+b2ef4f4  before the mends                             none    563,990   +33 ps    -832.1 ps
+b2ef4f4  before the mends                             8 pins  566,101   +5 ps     -776.9 ps
+c082c1d  the mends                                    none    569,566   +66 ps    -1,653.7 ps
+c082c1d  the mends                                    8 pins  568,015   +36 ps    -653.1 ps
+1f308ab  the mends and the write-back match flop      none    539,511   +71 ps    -3,881.9 ps
+1f308ab  the mends and the write-back match flop      8 pins  540,006   +70 ps    -373.8 ps
+=======  ===========================================  ======  ========  ========  =============
+
+Without trees, the worst path at c082c1d runs from the retry queue's
+``late_slot_q`` through the owner wait, the release engine's late answer,
+the response router's accept and the release select into ``w1_pid_q``. Its
+logic is that of b2ef4f4. Two nets on it drive 45 and 36 macro pins from
+one small gate each (the router's release bank write enable, which is the
+same function as the accept, and the payload RAM's read address), and they
+take 819 ps and 1,298 ps. At the commits between (ea88ffd, d5fa921,
+5b5f153, 1cb391e and 6814af3) the worst path moved among such nets, and the
+netlist slack was -1,327.4, -1,586.0, -3,833.3, -1,391.9 and -1,434.7 ps.
+The first of them changes only the scrubber. At 1f308ab the worst path
+without trees ends at the release bank's write address. With trees the
+worst paths at 1f308ab run from the release engine's ``w1_valid_q`` into a
+data bank's chip-enable register (66 cells), and none of the 1,000 worst end
+points is a macro pin of the response router or the payload RAM. The
+write-back match flop took 28,000 cells out of the QPC engine.
 
 Synthesis runs
 --------------
@@ -1483,6 +1522,13 @@ MPT         whole, reduced size     83d1f4b  165,081  63      46,748.3    176,31
 MTT         whole, reduced size     83d1f4b  135,326  33      39,350.9    140,711 of 140,711  0      +157.3    +18.4    +683.8    +31.8    equal        pass     378
 QPC tag     QPC unit, release size  83d1f4b  353,274  80      244,805.1   390,322 of 390,322  0      -426.4    +17.5    +270.1    +32.2    equal        miss     1,549
 MTT MSHR    MTT unit, release size  83d1f4b  -        17      -           not all routed      2,098  -         -        -         -        not run      miss     -
+MTT MSHR    MTT unit, release size  b2ef4f4  -        17      -           not all routed      445    -         -        -         -        not run      miss     -
+QPC MSHR    QPC unit, release size  1f308ab  135,567  68      32,374.8    145,047 of 145,047  0      +295.6    +21.5    +759.2    +26.6    equal        pass     253
+CQC         whole, reduced size     1f308ab  161,014  63      46,110.0    172,235 of 172,235  0      +234.5    +16.3    +695.7    +24.6    equal        pass     352
+SRQC        whole, reduced size     1f308ab  161,014  63      46,110.0    172,235 of 172,235  0      +234.5    +16.3    +695.7    +24.6    equal        pass     419
+MPT         whole, reduced size     1f308ab  163,729  63      46,434.8    174,947 of 174,947  0      +197.3    +19.4    +718.5    +24.9    equal        pass     431
+MTT         whole, reduced size     1f308ab  121,881  33      38,478.6    127,248 of 127,248  0      +275.3    +18.4    +750.0    +30.6    equal        pass     231
+MTT MSHR    MTT unit, release size  1f308ab  140,390  17      22,789.1    143,447 of 143,447  0      +317.8    +26.1    +768.1    +0.6     equal        pass     293
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1506,7 +1552,7 @@ response router and write queue match their earlier rows cell for cell,
 because the function field does not reach them past synthesis, which
 removes the unused bits.
 
-The rows at 5aa992c, d6e435d and 83d1f4b are of the present RTL, which
+The rows at 5aa992c, d6e435d and 83d1f4b are of the RTL that
 mends five faults of release 1.1 (Design review, rows 53 to 56 and q4).
 They are judged on setup and hold at both corners. The response router's
 RTL did not change (5aa992c). With its hold aim at 40 ps it passes, where
@@ -1531,6 +1577,23 @@ queue's RTL did not change, and the front end's changed only in an
 assertion of the arbiter, which synthesis does not see. The register
 block, prefetcher, maintenance engine, AXI master and translation unit did
 not change either.
+
+The rows at b2ef4f4 and 1f308ab come from the present flow and settings.
+The row at b2ef4f4 is of the RTL before the mends (that of 377ac36 for this
+unit) and gives its figures of 377ac36 again, 445 router violations and
++113.6 ps of setup at WC after global routing, so the miss at 83d1f4b came
+from the RTL (Design review, row 57). The rows at 1f308ab are of the present
+RTL, with the write-back match flop, which changes the outstanding manager
+and so every unit that holds it. MTT's outstanding manager now has 121,482
+cells after synthesis instead of 201,955 and 1,316 fewer pins. It routes
+with no violation, has +292.1 ps of setup at WC after global routing, passes
+setup and hold at both corners and is proved equal. Its hold slack at WC is
++0.6 ps, under the 20 ps that repair aims for, though not negative. The QPC
+outstanding manager and the four reduced engines pass as well. The QPC
+retry queue, write-back buffer and response router keep their RTL and rows
+of 83d1f4b and 5aa992c, because the write-back buffer's new assertion is
+not built. No ECO or metal-change script or patch exists in the tree, and
+no layout used one.
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -2564,6 +2627,7 @@ QPC netlist in sb_top          fb1517b  559,947    3 of 3 pass  pass        5.2 
 QPC netlist in sb_top          bb46980  543,635    3 of 3 pass  pass        8.3 GiB      17:51     436 s
 QPC netlist in sb_top          d7acea1  563,990    3 of 3 pass  pass        8.5 GiB      5:35      381 s
 QPC netlist in sb_top          83d1f4b  569,566    3 of 3 pass  pass        8.5 GiB      5:49      405 s
+QPC netlist in sb_top          1f308ab  540,006    3 of 3 pass  pass        7.8 GiB      6:26      428 s
 Five units as netlists         fb1517b  -          3 of 3 pass  pass        -            -         -
 RTL, as the control            74db9e8  -          3 of 3 pass  pass        -            -         -
 =============================  =======  =========  ===========  ==========  ===========  ========  =========
@@ -2577,8 +2641,10 @@ machine loaded to about 20 by other jobs. The row at d7acea1 is the
 way-partitioning netlist (Way partitioning, above) inside the RTL of the
 same commit, which holds the masks at their reset value of every way, so
 it checks the netlist's reset and its release-1.0 behaviour, not a split
-mask. The row at 83d1f4b is the netlist of the present RTL, with the mends of
-release 1.1, inside the RTL of the same commit. "From X" is the first test. The make targets are
+mask. The row at 83d1f4b is the netlist of the mends of release 1.1 inside the
+RTL of the same commit, and the row at 1f308ab that of the present RTL, with
+the write-back match flop and the buffer trees of ``make synth-engine``,
+inside the RTL of 1f308ab. "From X" is the first test. The make targets are
 ``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
 ``pnr-gate-rtl``. The five-unit run had passed the first two tests at
 30556c4 as well. Peak memory is the largest resident set of the run, in
@@ -2607,13 +2673,9 @@ What was not run
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
   manager pass at the present RTL. The front end passed at the RTL of
-  e450eaa and misses at the present one. The tag pipeline with its arrays
-  was laid out twice on the old RTL and twice on the new, and MTT's
-  outstanding manager at its 128 PIDs four times. The router left
-  violations in every run of the tag pipeline that reached it (the first
-  on the new RTL stopped in detailed placement) and in the first three of
-  the outstanding manager, and the fourth stopped in global routing, so
-  neither unit has sign-off figures (QPC tag and MTT MSHR above).
+  e450eaa and misses at the present one, and the tag pipeline routes clean
+  but misses setup (QPC tag above). MTT's outstanding manager at its 128
+  PIDs passes at 1f308ab (Place and route).
 * The tag pipeline's register file pins between M5 tracks (50ccb97) were
   checked only by running the detailed router again on the global routes
   of the run at ee40111, with the files moved. No layout run has taken

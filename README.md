@@ -449,10 +449,12 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The present RTL is that of
-83d1f4b, release 1.1 with way partitioning and the mends of five faults
-found at its ports (Design review, rows 53 to 56 and q4), and d4b97c6 has
-the same RTL. Rows at d7acea1 and 5485c5c are of release 1.1 before those
-mends. The layouts at 377ac36 are of the way-partitioning RTL before its
+1f308ab: release 1.1 with way partitioning, the mends of five faults found
+at its ports (Design review, rows 53 to 56 and q4), and the write-back
+match flop of the outstanding manager (row 57). Rows at 83d1f4b and
+d4b97c6 are of the mends before that flop, whose RTL differs only in the
+outstanding manager's write-back check, and rows at d7acea1 and 5485c5c are
+of release 1.1 before the mends. The layouts at 377ac36 are of the way-partitioning RTL before its
 last change, which took the reset off the two mask registers of S2 and S3
 (see `dv/mutants/README.rst`), and the CSR layout at d962a3e differs from
 it only outside the CSR block. Rows at bb46980 to 26ca568 are of release 1.0
@@ -494,12 +496,12 @@ the share of writes.
 | CI run on eight cores | under 30 minutes | 24.4 minutes of wall time for the whole `.ci/run` (`make ci` 24.1 minutes and 99.4 of CPU time), every step passed, on a machine that also ran `make targets` and four layouts on two cores each (load average 12 to 16); 19.3 minutes at 5485c5c beside `make targets` and one layout | pass | `bash .ci/run` | d4b97c6 |
 | CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 55.2 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 55.0 minutes and 109.8 of CPU time), every step passed with the figures of the eight-core run at d4b97c6; 45.3 minutes at fe9b7d8, before the 19 tests of the mends | pass | `taskset -c 0,1 bash .ci/run` | 65723ba |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
-| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +66 ps / -1,653.7 ps (569,566 cells, 76,265 registers; the retry queue's `late_slot_q` through 36 cells into the release engine's `w1_pid_q`, and through 36 into the payload RAM's read address, -1,424.1 ps; the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable -1,479.3 ps); +33 ps / -832.1 ps at d7acea1, before the mends | pass / miss | `make synth-engine ENGINE=qpc` | 83d1f4b |
+| Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +70 ps / -373.8 ps with buffer trees on signals to 8 or more data pins (540,006 cells, 76,327 registers; worst path the release engine's `w1_valid_q` through 66 cells into a data bank's chip-enable register); the same RTL without the trees -3,881.9 ps (the release bank's write address behind one small gate). Before the mends (b2ef4f4) -776.9 ps with the trees and -832.1 ps without, with the mends before the write-back match flop (c082c1d) -653.1 ps and -1,653.7 ps (`doc/timing.rst`, Mends of release 1.1) | pass / miss | `make synth-engine ENGINE=qpc` | 1f308ab |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 15 units, with setup and hold checked at both corners: on the present RTL at 83d1f4b the QPC retry queue, outstanding manager and write-back buffer at release size and CQC, SRQC, MPT and MTT whole at the reduced size, and at 5aa992c the QPC response router, whose RTL did not change; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps and worst hold slack at WC +9.1 ps (QPC write queue), worst hold slack at BC +10.8 ps (CQC, SRQC). Miss for 3 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); MTT's outstanding manager at 128 PIDs with its register files placed by script, 2,098 violations and nets unrouted, -251.8 ps after global routing (83d1f4b), after 445 violations and +113.6 ps (377ac36), 1,795 violations (d606c6f) and global routing over capacity (a4489e4); the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. The figures of every run are in `doc/timing.rst` (Place and route) | pass (15 units), miss (3 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
-| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 83d1f4b, the present RTL, in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units, with setup and hold checked at both corners: on the present RTL at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. Miss for 2 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 1f308ab, the present RTL, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
@@ -523,6 +525,16 @@ Features and behaviour
   slot (Design review, row s5). A maintenance line that waits for a freed
   slot has no bound on that wait, since client misses can take each freed
   slot first (row s6).
+- The outstanding manager's write-back match flop equals the compare of
+  the slot's line that it replaced only under premises of the cache around
+  it: a slot's line changes only at its allocation, and a command that
+  waits on a slot names one that holds its line. Both are assertions of the
+  simulation, and property 6 of `make formal` proves the equality at 4
+  PIDs and 2 slots. For a woken head the premise assertion takes the
+  command's line, which is the head's own line only because S3 wakes it
+  with that line, and nothing asserts that apart (the equality assertion
+  would still fire). The top-level tests of a slot taken again run on SRQC
+  alone.
 - The scrubber skips the data of a line whose latest copy is in the data
   write queue, so a line rewritten more often than the queue drains can go
   unchecked by the scrubber for many sweeps (Interface, ECC and scrubber).
@@ -635,27 +647,27 @@ Targets and sign-off
   report the largest number of misses in flight and every lost grant slot
   by cause, so such a run would show it.
 - Timing: every engine meets 3.0 ns on the layout estimate, but the
-  netlists before buffering miss. On the present RTL the QPC engine meets
-  the estimate by 66 ps and its netlist misses by 1,653.7 ps, on paths from
-  the retry queue's `late_slot_q`, the slot of a push from S5, through 36
-  cells into the release engine's `w1_pid_q` and the payload RAM's read
-  address, where at d7acea1, before the mends of release 1.1, it missed by
-  832.1 ps on the release engine's install. Paths from `late_slot_q` were
-  the worst at release 1.0 too (-1,580 ps), and they have had no attempt of
-  their own. Which of the mends lengthened them was not traced.
-  No data bank register or macro pin is among the worst paths. The whole
-  design was last synthesized at d7acea1 (estimate +62 ps, netlist
-  -1,510.5 ps) and not again on the present RTL. CQC, SRQC, MPT and MTT
-  were last synthesized alone at 724f4d1 and fb1517b (-227 ps to -478 ps,
-  estimates met), and their reduced layouts on the present RTL pass
-  (`doc/timing.rst`, Place and route).
+  netlists before repair miss. Since cce24ad, synthesis of an engine or of
+  the whole design builds buffer trees for signals that reach 8 or more data
+  pins (tools/, Buffer trees in the netlist). Without them a net to some 40
+  macro pins is timed from one small gate, and between the commits of the
+  mends of release 1.1 that alone moved the QPC netlist slack from -832.1 ps
+  to figures between -1,327.4 ps and -3,833.3 ps, on paths whose logic did
+  not change (Design review, row 58). On the present RTL the QPC engine
+  meets the estimate by 70 ps and its netlist misses by 373.8 ps, from the
+  release engine's `w1_valid_q` into a data bank's chip-enable register (66
+  cells), where the RTL before the mends misses by 776.9 ps under the same
+  setting. CQC, SRQC, MPT and MTT were last synthesized alone at 724f4d1 and
+  fb1517b, without trees (-227 ps to -478 ps, estimates met), and their
+  reduced layouts on the present RTL pass (`doc/timing.rst`, Place and
+  route).
 - Place and route: every unit is laid out alone, the QPC engine by its
   units at release size and CQC, SRQC, MPT and MTT whole at the reduced
-  size, and each is signed off on setup and hold at both corners. Of the
-  units whose RTL the mends of release 1.1 changed, the QPC retry queue,
-  outstanding manager and write-back buffer and the reduced CQC, SRQC, MPT
-  and MTT engines pass at 83d1f4b, and so does the response router at
-  5aa992c, whose RTL did not change. The router and the write-back buffer
+  size, and each is signed off on setup and hold at both corners. The QPC
+  outstanding manager, MTT's outstanding manager and the reduced CQC, SRQC,
+  MPT and MTT engines pass at 1f308ab, the QPC retry queue and write-back
+  buffer at 83d1f4b and the response router at 5aa992c, whose synthesized
+  RTL has not changed since. The router and the write-back buffer
   missed hold at WC by 1.8 ps and 14.6 ps with the 20 ps hold aim of
   repair, and pass with 40 ps and 50 ps. The QPC tag pipeline with its
   arrays, replacement and scrubber, its macros placed by script (one
@@ -665,20 +677,19 @@ Targets and sign-off
   routed netlist is proved equal, but it misses setup at WC by 426.4 ps on
   the port-to-port path of its earlier runs (`inst_line_i` to `bank_rd_o`,
   two 900 ps budgets on a path across the die). Its register to register
-  paths were not listed apart. MTT's outstanding manager at its 128 PIDs, with
-  its 17 register files placed by script in two rows inside the core,
-  misses at 83d1f4b with 2,098 router violations and unrouted nets, and
-  -251.8 ps of setup at WC after global routing on an input path into its
-  CAM's head status, after 445 violations (377ac36), 1,795 violations at the
-  pins of five files whose pin columns an M5 track crossed (d606c6f), and
-  global routing over capacity with the pins moved off the tracks. The QPC front end misses as below.
+  paths were not listed apart. MTT's outstanding manager at its 128 PIDs,
+  with its 17 register files placed by script in two rows inside the core,
+  passes at 1f308ab with +317.8 ps of setup at WC and +0.6 ps of hold at WC,
+  since the write-back match flop took the select of each slot's line out
+  of it (Design review, row 57). The QPC front end misses as below.
   Its RTL changed only in an assertion of the arbiter, which synthesis does
   not see, so it was not laid out again, and neither were the QPC lock
   table and write queue, the register block, prefetcher, maintenance
   engine, AXI master and translation unit, whose RTL did not change. The
-  write queue's hold slack at WC (+9.1 ps) and BC (+12.6 ps) and the hold
-  slack of some engines at BC (+10.8 ps in CQC and SRQC) are under the
-  20 ps that repair aims for, though not negative.
+  write queue's hold slack at WC (+9.1 ps) and BC (+12.6 ps), the hold
+  slack of MTT's outstanding manager at WC (+0.6 ps) and that of some
+  engines at BC (+16.3 ps in CQC and SRQC) are under the 20 ps that repair
+  aims for, though not negative.
 - The QPC front end passed by 28 ps at the RTL of e450eaa and misses at
   the present RTL after two runs, whose grant check counts a retry slot for
   every request in S1 to S5. Its worst path runs from the room inputs
