@@ -50,6 +50,9 @@ Run                                  Commit   Result
 ===================================  =======  ================================================================
 Whole design (``make synth``)        fea90f7  1,822,504 cells, 225,404 registers, 809,216 um2, 946 macros;
                                               estimate +5 ps; netlist -1,358 ps; 1,243 s, 10.5 GB
+Whole design (``make synth``)        091b3b1  1,822,000 cells, 260,091 registers, 809,831 um2, 946 macros;
+                                              estimate +84 ps; netlist -668 ps with buffer trees (RTL of
+                                              1f308ab); 440 s
 QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
                                               -1,449 ps
 QPC engine (``make synth-engine``)   1f308ab  540,006 cells, 76,327 registers; estimate +70 ps; netlist

@@ -495,7 +495,7 @@ the share of writes.
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
 | CI run on eight cores | under 30 minutes | 24.4 minutes of wall time for the whole `.ci/run` (`make ci` 24.1 minutes and 99.4 of CPU time), every step passed, on a machine that also ran `make targets` and four layouts on two cores each (load average 12 to 16); 19.3 minutes at 5485c5c beside `make targets` and one layout | pass | `bash .ci/run` | d4b97c6 |
 | CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 55.2 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 55.0 minutes and 109.8 of CPU time), every step passed with the figures of the eight-core run at d4b97c6; 45.3 minutes at fe9b7d8, before the 19 tests of the mends | pass | `taskset -c 0,1 bash .ci/run` | 65723ba |
-| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +62 ps / -1,510.5 ps (the netlist's worst path is the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net, as at release; no S3 path reaches a data bank); 1,972,630 cells, 259,145 registers (1,831,230 and 231,850 at 26ca568, before way partitioning) | pass / miss | `make synth` | d7acea1 |
+| Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +84 ps / -667.7 ps with buffer trees on signals to 8 or more data pins (the netlist's worst path is MPT's scrubber `line_single_q` through 70 cells into a data bank's chip-enable register); 1,822,000 cells, 260,091 registers, 809,831.4 um2, 440 s; at d7acea1, before the mends and without the trees, +62 ps / -1,510.5 ps on the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net | pass / miss | `make synth` | 091b3b1 (RTL of 1f308ab) |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +70 ps / -373.8 ps with buffer trees on signals to 8 or more data pins (540,006 cells, 76,327 registers; worst path the release engine's `w1_valid_q` through 66 cells into a data bank's chip-enable register); the same RTL without the trees -3,881.9 ps (the release bank's write address behind one small gate). Before the mends (b2ef4f4) -776.9 ps with the trees and -832.1 ps without, with the mends before the write-back match flop (c082c1d) -653.1 ps and -1,653.7 ps (`doc/timing.rst`, Mends of release 1.1) | pass / miss | `make synth-engine ENGINE=qpc` | 1f308ab |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
@@ -657,7 +657,10 @@ Targets and sign-off
   meets the estimate by 70 ps and its netlist misses by 373.8 ps, from the
   release engine's `w1_valid_q` into a data bank's chip-enable register (66
   cells), where the RTL before the mends misses by 776.9 ps under the same
-  setting. CQC, SRQC, MPT and MTT were last synthesized alone at 724f4d1 and
+  setting. The whole design (`make synth`, RTL of 1f308ab) meets the
+  estimate by 84 ps and its netlist misses by 667.7 ps, on MPT's scrubber
+  into a data bank's chip-enable register. CQC, SRQC, MPT and MTT were
+  last synthesized alone at 724f4d1 and
   fb1517b, without trees (-227 ps to -478 ps, estimates met), and their
   reduced layouts on the present RTL pass (`doc/timing.rst`, Place and
   route).
