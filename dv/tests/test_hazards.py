@@ -723,6 +723,17 @@ async def check_poisoned_then_invalidate(env, maint, cache, line, client=4):
     assert after.status == ST_OK, f"read of line {line:#x} after the invalidate answered {after.status}"
 
 
+async def finish_other_line(env, maint, cache, other, fail, hold, evicting):
+    """M after L's chain: poisoned until the driver's invalidate if its B failed, else its held B released."""
+    if fail:
+        await check_poisoned_then_invalidate(env, maint, cache, other)
+    else:
+        assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
+        env.core.release(hold)
+        await wait_writeback_done(env, cache, other, 1)
+    await env.wait_done([evicting], 1000, "the read that evicted M")
+
+
 @cocotb.test()
 async def test_parked_head_slot_reused(dut):
     """A write of line L parks on a fill-pending way 0 while L's write-back waits for its B in slot s. The B
@@ -762,6 +773,7 @@ async def test_parked_head_slot_reused(dut):
         assert all(p.grant is not None and not p.done for p in chain), "a request of the parked chain was answered"
 
         # L's B returns, then M takes slot s
+        hold_other = None
         if fail:
             env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
         else:
@@ -793,13 +805,7 @@ async def test_parked_head_slot_reused(dut):
         fill_end = fills_of(env, cache, pending_line)[-1].last_cycle
         fetch = fetch_cycles(env, cache, line)[-1]
         assert fetch > fill_end, f"line {line:#x} fetched in cycle {fetch}, before way 0 was filled in {fill_end}"
-        if fail:
-            await check_poisoned_then_invalidate(env, maint, cache, other)
-        else:
-            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
-            env.core.release(hold_other)
-            await wait_writeback_done(env, cache, other, 1)
-        await env.wait_done([evicting], 1000, "the read that evicted M")
+        await finish_other_line(env, maint, cache, other, fail, hold_other, evicting)
 
     env.core.release(fillers)
     await set_way_masks(env, func, {})
@@ -852,6 +858,7 @@ async def test_fetching_head_slot_reused(dut):
             await env.cycles(12)
         else:
             hold_fills(env, cache, [line])
+        hold_other = None
         if fail:
             env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
         else:
@@ -891,13 +898,7 @@ async def test_fetching_head_slot_reused(dut):
         await env.wait_done(chain + ahead, 1000, f"the chain of line {line:#x}")
         statuses = [p.status for p in chain]
         assert statuses == [ST_OK] * len(chain), f"line {line:#x} chain answered {statuses}, expected ST_OK"
-        if fail:
-            await check_poisoned_then_invalidate(env, maint, cache, other)
-        else:
-            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
-            env.core.release(hold_other)
-            await wait_writeback_done(env, cache, other, 1)
-        await env.wait_done([evicting], 1000, "the read that evicted M")
+        await finish_other_line(env, maint, cache, other, fail, hold_other, evicting)
 
     env.core.release(fillers)
     await set_way_masks(env, func, {})
@@ -933,6 +934,7 @@ async def test_slot_reuse_b_sweep(dut):
         hold_line, pending, slot = await evict_into_free_slot(env, cache, line, pending_line, func, hold_fill=True)
         free_slot = slot if free_slot is None else free_slot
         assert slot == free_slot, f"line {line:#x} written back from slot {slot}, the free slot was {free_slot}"
+        hold_other = None
         if fail:
             env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
         else:
@@ -969,13 +971,7 @@ async def test_slot_reuse_b_sweep(dut):
                          "evict": evicting.grant - head.grant, "aw": other_aw.first_cycle - evicting.grant,
                          "statuses": statuses})
         assert statuses == [ST_OK] * len(chain), f"line {line:#x} chain answered {statuses}: {outcomes[-1]}"
-        if fail:
-            await check_poisoned_then_invalidate(env, maint, cache, other)
-        else:
-            assert (cache, other) in env.axi.writes_by_line, f"the held B of line {other:#x} returned"
-            env.core.release(hold_other)
-            await wait_writeback_done(env, cache, other, 1)
-        await env.wait_done([evicting], 1000, "the read that evicted M")
+        await finish_other_line(env, maint, cache, other, fail, hold_other, evicting)
 
     for outcome in outcomes:
         dut._log.info(f"L's B {outcome['b']} cycles after the head's grant, M's AW {outcome['aw']} cycles after the "
