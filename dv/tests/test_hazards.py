@@ -723,6 +723,14 @@ async def check_poisoned_then_invalidate(env, maint, cache, line, client=4):
     assert after.status == ST_OK, f"read of line {line:#x} after the invalidate answered {after.status}"
 
 
+def fail_or_hold_other_line(env, cache, other, fail):
+    """Fail M's next B, or hold it; returns the hold, or None when it fails."""
+    if fail:
+        env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
+        return None
+    return env.core.hold_writes(env.line_matcher(cache, other))
+
+
 async def finish_other_line(env, maint, cache, other, fail, hold, evicting):
     """M after L's chain: poisoned until the driver's invalidate if its B failed, else its held B released."""
     if fail:
@@ -773,11 +781,7 @@ async def test_parked_head_slot_reused(dut):
         assert all(p.grant is not None and not p.done for p in chain), "a request of the parked chain was answered"
 
         # L's B returns, then M takes slot s
-        hold_other = None
-        if fail:
-            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
-        else:
-            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+        hold_other = fail_or_hold_other_line(env, cache, other, fail)
         env.core.release(hold_line)
         line_b = await wait_writeback_done(env, cache, line, 1)
         assert not line_b.error
@@ -858,11 +862,7 @@ async def test_fetching_head_slot_reused(dut):
             await env.cycles(12)
         else:
             hold_fills(env, cache, [line])
-        hold_other = None
-        if fail:
-            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
-        else:
-            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+        hold_other = fail_or_hold_other_line(env, cache, other, fail)
         env.core.release(hold_line)
         line_b = await wait_writeback_done(env, cache, line, 1)
         assert not line_b.error
@@ -934,11 +934,7 @@ async def test_slot_reuse_b_sweep(dut):
         hold_line, pending, slot = await evict_into_free_slot(env, cache, line, pending_line, func, hold_fill=True)
         free_slot = slot if free_slot is None else free_slot
         assert slot == free_slot, f"line {line:#x} written back from slot {slot}, the free slot was {free_slot}"
-        hold_other = None
-        if fail:
-            env.core.inject("write", AXI_SLVERR, env.line_matcher(cache, other))
-        else:
-            hold_other = env.core.hold_writes(env.line_matcher(cache, other))
+        hold_other = fail_or_hold_other_line(env, cache, other, fail)
 
         # Head of L, the read that evicts M right behind it, and L's B at the offset. The host's write latency
         # has passed by then, so the B follows its release.
