@@ -6,7 +6,7 @@ include $(SB_ROOT)/tools/sim.mk
 
 _upper = $(shell echo $(1) | tr a-z A-Z)
 
-.PHONY: test model-check $(foreach part,a b c d e,suite-$(part) cover-$(part)) suite-x known-issues figures coverage cover-model targets clean
+.PHONY: test model-check $(foreach part,a b c d e,suite-$(part) cover-$(part)) suite-x suite-syn known-issues figures coverage cover-model targets clean
 
 DV_BUILD  := $(SB_BUILD)/dv
 FILELIST  := $(SB_ROOT)/rtl/sb_top.f
@@ -47,6 +47,14 @@ SIM_TIMEOUT := 3600
 # A third run starts from X instead, to see every output known out of reset
 SUITE_X := test_x_start
 
+# One more run takes sb_top with the RAM wrappers of synthesis (syn/ram/),
+# which tile the arrays onto macros, and our simulation models of those
+# macros. Tests that deposit into the arrays of the simulation wrappers (the
+# error injection) cannot run on it.
+SYN_RAM_FILELIST := $(DV_BUILD)/syn_ram/sb_top.f
+SYN_RAM_MODELS   := dv/gate/sb_macro_models.sv
+SUITE_SYN        := test_basic
+
 # The targets at full length take about 25 minutes and run before a release, not in CI
 SUITE_T := test_targets_long
 TARGETS_TIMEOUT := 14400
@@ -66,12 +74,12 @@ _part_filter = $(if $(_known_filter)$(_caller_filter)$(1),^$(_known_filter)$(_ca
 
 $(foreach part,$(SUITE_PARTS),$(eval suite-$(part) cover-$(part): export COCOTB_TEST_FILTER := $(subst $$,$$$$,$(call _part_filter,$(SUITE_$(call _upper,$(part))_TESTS)))))
 ifneq ($(KNOWN_REGEX),)
-suite-x: export COCOTB_TEST_FILTER := $(call _part_filter,)
+suite-x suite-syn: export COCOTB_TEST_FILTER := $(call _part_filter,)
 known-issues: export COCOTB_TEST_FILTER := ^(?=$(if $(_caller_filter),$(value COCOTB_TEST_FILTER),.))($(KNOWN_REGEX))$$
 endif
 
 test: model-check
-	@$(MAKE) --no-print-directory -k -j$(SUITE_JOBS) $(addprefix suite-,$(SUITE_PARTS)) suite-x; status=$$?; \
+	@$(MAKE) --no-print-directory -k -j$(SUITE_JOBS) $(addprefix suite-,$(SUITE_PARTS)) suite-x suite-syn; status=$$?; \
 	$(MAKE) --no-print-directory known-issues SIM_STATUS_LOG=; \
 	$(MAKE) --no-print-directory figures; \
 	exit $$status
@@ -97,6 +105,21 @@ suite-x: SIM_RANDOM_START :=
 suite-x:
 	@rm -f $(DV_BUILD)/suite_x/figures.jsonl $(DV_BUILD)/suite_x/coverage.yml
 	$(call sim_cocotb,$(DV_BUILD)/suite_x,$(FILELIST),$(TOPLEVEL),$(SUITE_X),$(PY_DIRS),)
+
+# The file list of sb_top with each RAM wrapper swapped for its synthesis
+# version, and the macro models at its end. A list in which either swap did
+# not happen fails.
+suite-syn: SIM_RANDOM_START := sb_top
+suite-syn:
+	@mkdir -p $(dir $(SYN_RAM_FILELIST)); \
+	sed -e 's@^rtl/common/sb_ram_1rw\.sv$$@syn/ram/sb_ram_1rw.sv@' \
+	    -e 's@^rtl/common/sb_ram_1r1w\.sv$$@syn/ram/sb_ram_1r1w.sv@' $(FILELIST) > $(SYN_RAM_FILELIST); \
+	echo $(SYN_RAM_MODELS) >> $(SYN_RAM_FILELIST); \
+	for ram in sb_ram_1rw sb_ram_1r1w; do \
+	  grep -qx "syn/ram/$$ram.sv" $(SYN_RAM_FILELIST) || { echo "suite-syn: $(FILELIST) does not list rtl/common/$$ram.sv"; exit 1; }; \
+	done
+	@rm -f $(DV_BUILD)/suite_syn/figures.jsonl $(DV_BUILD)/suite_syn/coverage.yml
+	$(call sim_cocotb,$(DV_BUILD)/suite_syn,$(SYN_RAM_FILELIST),$(TOPLEVEL),$(SUITE_SYN),$(PY_DIRS),)
 
 # Known issues: run, report each outcome, never fail the suite
 known-issues:
@@ -136,4 +159,4 @@ cover-model:
 	$(call sim_verilator_model,$(COVER_MODEL),$(FILELIST),$(TOPLEVEL),$(COVER_VLT_ARGS))
 
 clean:
-	rm -rf $(foreach part,$(SUITE_PARTS),$(DV_BUILD)/suite_$(part) $(DV_BUILD)/cover_$(part)) $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL)
+	rm -rf $(foreach part,$(SUITE_PARTS),$(DV_BUILD)/suite_$(part) $(DV_BUILD)/cover_$(part)) $(DV_BUILD)/long $(DV_BUILD)/suite_x $(DV_BUILD)/suite_syn $(DV_BUILD)/syn_ram $(DV_BUILD)/known $(DV_BUILD)/coverage $(COVER_MODEL)
