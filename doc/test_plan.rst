@@ -815,7 +815,41 @@ dv/unit/xlate       translation unit with a         5      the Walk example, ran
                     behavioural cache                      slot and credit in use, reset, and the hit rate
 dv/unit/prefetch    prefetcher                      6      hint queue, sequential scans and their edges, a
                                                            full MTT queue, yielding to clients, a random mix
+dv/unit/ram         sb_ram_1rw and sb_ram_1r1w at   6      every word written with a pattern of its own and
+                    every shape of sb_top, the             read back, the read word held through writes and
+                    simulation versions and the            idle cycles, a read and a write of other words at
+                    synthesis versions on the              one edge, random mixes (test_ram)
+                    macro models
 ==================  ==============================  =====  ==================================================
+
+RAM wrappers
+~~~~~~~~~~~~
+
+The RAM testbench takes its shapes from the design. Its Makefile elaborates
+``sb_top`` with slang, and ``ram_shapes.py`` reads the DEPTH and WIDTH of
+every instance of the two wrappers from the AST and writes them into an
+include of the harness (``tb_ram.sv``). A shape that the design gains is
+therefore tested from the next run on. A design that does not elaborate, a
+wrapper with no instance or a parameter value that cannot be read fails the
+run. Today there are 5 single-port shapes and 16 one-read one-write shapes,
+the ones in the RAMs table of the architecture document. The harness holds
+one instance of each, and every test drives all of them at once, in one
+simulation of the versions in rtl/common and one of the synthesis versions
+in syn/ram with the macro models of dv/gate.
+
+The read word is compared with ``ram_model.py`` in every cycle after the
+first read. Inputs that an access does not use (the address of an idle
+cycle, write data outside a write) carry random values. The pattern words
+differ from each other in every run of as many bits as the address has, so
+each column of macros sees a different value for every word, and the
+read-back goes in bit-reversed address order, so consecutive reads change
+rows.
+
+The one-read one-write wrapper does not promise to hold its read word until
+the next read, but both versions do, and the tests check it, so the two
+cannot part where a caller relies on it. A read of the word written at the
+same edge is not checked, but the read-back that ends the same-edge and
+random tests shows that no other word changed.
 
 Translation and prefetch
 ------------------------

@@ -114,7 +114,7 @@ issues.
 |---|---|
 | `rtl/` | RTL (`common/`, `cache/`, `xlate/`, `top/`) and the file lists `sb_top.f` and `sb_cache.f` |
 | `dv/tb/`, `dv/tests/` | reference model, cocotb environment and top-level tests |
-| `dv/unit/` | unit testbenches of the outstanding manager and retry queue (`mshr/`), the response router, the SECDED codec, the translation unit and the prefetcher |
+| `dv/unit/` | unit testbenches of the outstanding manager and retry queue (`mshr/`), the response router, the SECDED codec, the translation unit, the prefetcher and the RAM wrappers at every shape of the design (`ram/`) |
 | `dv/mutants/` | planted-fault table and runner |
 | `dv/coverage/` | exclusions of `make coverage`, each with its reason |
 | `dv/formal/` | SymbiYosys harnesses (outstanding manager with the maintenance engine's hidden chains, lock table with the forced unlock and the read-lock's drop at S5, mutant equivalence) |
