@@ -815,11 +815,11 @@ dv/unit/xlate       translation unit with a         5      the Walk example, ran
                     behavioural cache                      slot and credit in use, reset, and the hit rate
 dv/unit/prefetch    prefetcher                      6      hint queue, sequential scans and their edges, a
                                                            full MTT queue, yielding to clients, a random mix
-dv/unit/ram         sb_ram_1rw and sb_ram_1r1w at   6      every word written with a pattern of its own and
-                    every shape of sb_top, the             read back, the read word held through writes and
-                    simulation versions and the            idle cycles, a read and a write of other words at
-                    synthesis versions on the              one edge, random mixes (test_ram)
-                    macro models
+dv/unit/ram         sb_ram_1rw and sb_ram_1r1w at   7      every word written with a pattern of its own and
+                    every shape of sb_top and six          read back, the read word held through writes and
+                    more, the simulation versions          idle cycles, a reset that drops the access named
+                    and the synthesis versions on          before it, a read and a write of other words at
+                    the macro models                       one edge, random mixes (test_ram)
 ==================  ==============================  =====  ==================================================
 
 RAM wrappers
@@ -832,10 +832,14 @@ include of the harness (``tb_ram.sv``). A shape that the design gains is
 therefore tested from the next run on. A design that does not elaborate, a
 wrapper with no instance or a parameter value that cannot be read fails the
 run. Today there are 5 single-port shapes and 16 one-read one-write shapes,
-the ones in the RAMs table of the architecture document. The harness holds
-one instance of each, and every test drives all of them at once, in one
-simulation of the versions in rtl/common and one of the synthesis versions
-in syn/ram with the macro models of dv/gate.
+the ones in the RAMs table of the architecture document. No shape of the
+design puts a synthesis wrapper's array in flops, or a single-port array on
+the 64-word macros, and every depth is a power of two, so ``ram_shapes.py``
+adds three shapes of each wrapper that do (single-port 16 x 100, 48 x 300
+and 300 x 266, one-read one-write 16 x 64, 24 x 200 and 200 x 72). The
+harness holds one instance of each shape, and every test drives all of
+them at once, in one simulation of the versions in rtl/common and one of
+the synthesis versions in syn/ram with the macro models of dv/gate.
 
 The read word is compared with ``ram_model.py`` in every cycle after the
 first read. Inputs that an access does not use (the address of an idle
@@ -843,7 +847,10 @@ cycle, write data outside a write) carry random values. The pattern words
 differ from each other in every run of as many bits as the address has, so
 each column of macros sees a different value for every word, and the
 read-back goes in bit-reversed address order, so consecutive reads change
-rows.
+rows. The reset test names a write of a new word, takes the reset low
+before the write's cycle and names random accesses while it is low. The
+write and those accesses must not happen, which every word read back after
+the reset shows, and the word of the last read must hold.
 
 The one-read one-write wrapper does not promise to hold its read word until
 the next read, but both versions do, and the tests check it, so the two

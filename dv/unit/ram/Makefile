@@ -1,4 +1,4 @@
-# Unit tests of the RAM wrappers, simulation and synthesis versions, at every shape of sb_top
+# Unit tests of the RAM wrappers, simulation and synthesis versions, at every shape of sb_top and a few more
 SB_ROOT := $(abspath ../../..)
 include $(SB_ROOT)/tools/sim.mk
 

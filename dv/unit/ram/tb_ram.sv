@@ -1,4 +1,4 @@
-// Unit harness: one instance of each RAM wrapper at every shape of sb_top
+// Unit harness: one instance of each RAM wrapper at every shape of ram_shapes.py
 module tb_ram (
     input logic clk_i,
     input logic rst_ni

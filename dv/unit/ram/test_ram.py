@@ -1,4 +1,4 @@
-"""RAM wrappers against ram_model at every shape of sb_top, all shapes at once."""
+"""RAM wrappers against ram_model at every shape of sb_top and a few more, all shapes at once."""
 
 import json
 import os
@@ -239,8 +239,8 @@ def hold_single(port):
         address = rng.randrange(depth)
         yield ("read", address)
         yield ("idle",)
-        yield ("write", address ^ top, rng.getrandbits(port.width))
-        yield ("write", address ^ 1, rng.getrandbits(port.width))
+        yield ("write", (address ^ top) % depth, rng.getrandbits(port.width))
+        yield ("write", (address ^ 1) % depth, rng.getrandbits(port.width))
         yield ("idle",)
         yield ("idle",)
         yield ("write", address, rng.getrandbits(port.width))
@@ -292,7 +292,7 @@ def same_edge_double(port):
         if rng.random() < 0.125:
             other = address
         else:
-            other = address ^ (1 << rng.randrange(address_bits(depth)))
+            other = (address ^ (1 << rng.randrange(address_bits(depth)))) % depth
         yield (address, (other, rng.getrandbits(port.width)))
     for address in reversed_order(depth):
         yield (address, None)
@@ -338,6 +338,47 @@ async def test_1rw_random(dut):
     """A random mix of reads, writes and idles, then every word read back."""
     single, _ = await start(dut)
     await run_all(single, [mix_single(port) for port in single])
+
+
+@cocotb.test()
+async def test_1rw_reset_drops_access(dut):
+    """A reset drops the write named before it, and no access takes place while it lasts."""
+    single, _ = await start(dut)
+    scripts = []
+    for port in single:
+        words = [port.rng.getrandbits(port.width) for _ in range(port.depth)]
+        scripts.append(list(fill_single(port, words, range(port.depth))) + [("read", port.rng.randrange(port.depth))])
+    await run_all(single, scripts)
+
+    # A write of a new word is named, and the reset falls before its cycle
+    for port in single:
+        port.block.en.value = 1
+        port.block.we.value = 1
+        port.block.addr.value = port.rng.randrange(port.depth)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    for port in single:
+        port.model.reset()
+
+    # Accesses named during the reset, with random write data
+    for _ in range(4):
+        for port in single:
+            port.block.en.value = 1
+            port.block.we.value = port.rng.getrandbits(1)
+            port.block.addr.value = port.rng.randrange(port.depth)
+            port.block.wdata.value = port.rng.getrandbits(port.width)
+        await FallingEdge(dut.clk_i)
+        for port in single:
+            port.cycle += 1
+            port.check(port.block.rdata, port.model.rdata, False, "word of the last read held in reset")
+    for port in single:
+        port.block.en.value = 0
+        port.block.wdata.value = port.rng.getrandbits(port.width)
+    dut.rst_ni.value = 1
+
+    await run_all(single, [[("read", address) for address in reversed_order(port.depth)] for port in single])
+    for port in single:
+        assert port.reads == port.depth + 1, f"{port.name}: {port.reads} reads checked"
 
 
 @cocotb.test()
