@@ -50,10 +50,11 @@ SUITE_X := test_x_start
 # One more run takes sb_top with the RAM wrappers of synthesis (syn/ram/),
 # which tile the arrays onto macros, and our simulation models of those
 # macros. Tests that deposit into the arrays of the simulation wrappers (the
-# error injection) cannot run on it.
+# error injection) cannot run on it. test_ram_wrappers, aimed at the address
+# mapping of every array, runs only here.
 SYN_RAM_FILELIST := $(DV_BUILD)/syn_ram/sb_top.f
 SYN_RAM_MODELS   := dv/gate/sb_macro_models.sv
-SUITE_SYN        := test_basic
+SUITE_SYN        := test_basic,test_ram_wrappers
 
 # The targets at full length take about 25 minutes and run before a release, not in CI
 SUITE_T := test_targets_long
