@@ -21,13 +21,27 @@ Running
 
 ``make test`` in dv/tests runs the suite, and the top-level ``make test``
 calls it and then the unit testbenches of dv/unit. The top-level suite has
-275 tests in 29 modules. One of them is on the known-issue list, so 274
-run in the suite, split over five two-state simulations (``SUITE_A`` to
-``SUITE_E`` in dv/tests/Makefile) and a short four-state one, as many at
-once as the machine has cores (up to six). The unit testbenches have their
-own counts in Unit testbenches below.
+286 tests in 30 modules. One of them is on the known-issue list. Of the
+rest, 274 run split over five two-state simulations (``SUITE_A`` to
+``SUITE_E`` in dv/tests/Makefile) and a short four-state one, and the 11
+tests of test_ram_wrappers run only in the simulation on the synthesis RAM
+wrappers described below. The simulations run as many at once as the
+machine has cores (up to six). The unit testbenches have their own counts
+in Unit testbenches below.
 ``make targets`` runs the four tests of test_targets_long, which no other
 target runs.
+
+One more two-state simulation (``make suite-syn``, ``SUITE_SYN``) builds
+``sb_top`` with the synthesis versions of the RAM wrappers from syn/ram/ in
+place of those of rtl/common/, and with our models of the PDK's RAM and
+register file macros from dv/gate/. The synthesis wrappers tile every array
+over 4,096 bits onto macros, so a word address is split into a word within a
+macro and a macro row, and a wide word into columns of macros. The other
+simulations never see that mapping. This run takes test_basic and
+test_ram_wrappers, which aims at the address bits, rows and columns of every
+array. Tests that deposit into the arrays of the simulation wrappers, which
+is how the ECC tests inject errors, cannot run on it, because those arrays
+do not exist there.
 
 ==========================  ====================================================================
 Output (under build/dv)     Contents
@@ -35,6 +49,7 @@ Output (under build/dv)     Contents
 model_unit.log              plain-Python checks of the model, the host memory and the port rules
 suite_a to suite_e          the five two-state simulations, each with sim.log and results.xml
 suite_x                     the four-state simulation of test_x_start
+suite_syn                   the simulation on the synthesis RAM wrappers and the macro models
 known                       the known-issue tests, run on their own
 targets.rst                 the target figures of the last run, as a table
 cover_points.txt            the cover points of the last run, with every bin never hit
@@ -281,6 +296,36 @@ test_basic           test_weight_lowered_under_traffic       MTT misses to disti
                                                              rate while WEIGHT0 goes between 0x11FF_FFFF and 0x1111_1111
                                                              every 150 cycles: no assertion fails, every request is
                                                              answered with the model's data
+test_ram_wrappers    test_qpc_sets                           tag RAM and data banks of QPC: four dirty lines in each of
+                                                             31 sets (0 and 511, each with one bit flipped, and every
+                                                             32nd set), every entry read back at ``t+5`` from the arrays
+                                                             once the write queue is empty, then four misses at once per
+                                                             set, and every line written back exactly once
+test_ram_wrappers    test_cqc_sets                           the same on CQC, 22 sets (0 and 255 and their one-bit
+                                                             neighbours, every 32nd set)
+test_ram_wrappers    test_srqc_sets                          the same on SRQC, 17 sets (0 and 127 and their one-bit
+                                                             neighbours, every 32nd set)
+test_ram_wrappers    test_mpt_sets                           the same on MPT, 31 sets
+test_ram_wrappers    test_mtt_sets                           the same on MTT, 48 sets (0 and 1023 and their one-bit
+                                                             neighbours, every 32nd set), all eight entries of every
+                                                             line read back
+test_ram_wrappers    test_qpc_pids_and_slots                 line, payload, retry, write-back and response RAMs of QPC:
+                                                             a write miss on each of the 64 PIDs at once with its fill
+                                                             held, 34 claimed write misses queued, four write hits per
+                                                             client with response ready low, then the fills released so
+                                                             that every released response waits in the line RAM, the
+                                                             rest drained at 30% ready, and 32 dirty victims with AW and
+                                                             W stalled, read from the write-back buffer at ``t+5`` and
+                                                             then written back on all 32 slots
+test_ram_wrappers    test_cqc_pids_and_slots                 the same on CQC, 32 PIDs, 34 claims, 16 slots
+test_ram_wrappers    test_srqc_pids_and_slots                the same on SRQC, 32 PIDs, 34 claims, 16 slots
+test_ram_wrappers    test_mpt_pids_and_slots                 the same on MPT, 64 PIDs, 34 claims, 32 slots
+test_ram_wrappers    test_mtt_pids_and_slots                 the same on MTT, 128 PIDs, 42 claims, 64 slots
+test_ram_wrappers    test_write_queue_entries                on all five caches at once, three clients read bank 0 in
+                                                             every cycle while the other three write 24 lines of bank 0
+                                                             and read them back from the queue: more than 16 entries
+                                                             are held at once, and the lines read back right from the
+                                                             bank afterwards
 test_hazards         test_write_to_pending_fill              writes granted from 12 cycles before to 12 after the fill
                                                              ends
 test_hazards         test_miss_to_writeback_line             writes and reads to a line awaiting B wait for B, then one
@@ -593,6 +638,63 @@ every miss chained to one target (test_pid_exhaustion_one_target), and SLVERR
 on a fill with waiters (test_fill_error_with_waiters), and an invalidate of a
 line with a five-deep chain pending (test_invalidate_five_deep_chain, under
 Maintenance).
+
+Addresses of the arrays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+test_ram_wrappers is written for the run on the synthesis RAM wrappers. There
+a word address is split into a word within a macro and a macro row, and a
+wide word into columns of macros. A fault in that mapping lets two words share
+storage or garbles the bits of a column, and it shows at the ports only when
+both words hold live data before either is read. So each test first writes
+every word it aims at, each with its own random data, and reads them back
+only afterwards. The expected data comes from the model, as everywhere.
+
+* Tag RAM and data banks. Way ``w`` of set ``s`` sits in bank ``(w + s) mod
+  4`` at word ``s``, so four lines in a set write word ``s`` of all four banks
+  and of the tag RAM. The sets are 0 and the last set, each with every single
+  bit flipped, and every multiple of 32. Every set-index bit is thus toggled
+  from both ends, and since no macro is shallower than 32 words, every macro
+  row is reached whatever depth an array is tiled on. The tables are 2\ :sup:`24`
+  entries long, so that the tags can be drawn at random over every tag bit,
+  and no two lines used are consecutive, which keeps the MTT next-line
+  prefetcher out of the probed sets. The read-back waits until the data write
+  queue is empty, so every read takes its line from the banks, and every read
+  must be a hit at ``t+5``. The order is shuffled to hop between macro rows.
+  Each dirty line must then be written back exactly once, which compares all
+  its bits with the model.
+* Line RAM and payload RAM. A write miss is put on every PID with its fill
+  held, and the ARIDs show every PID in flight at once. Four hits per client
+  fill the response FIFOs while response ready is low, so once the fills are
+  released every released response waits in the line RAM. Every PID's line
+  and payload word is therefore written before any of them is read.
+* Retry queue data. While every PID is taken, 34 claimed write misses (42 in
+  MTT) wait in the queue with their data. The other six slots stay free,
+  because a request is granted only while the queue has room for every
+  request in S1 to S5 and for itself, and the hits after the claims must still
+  be granted.
+* Write-back data. AW and W are stalled while a dirty victim goes into every
+  slot, and every victim is read from the write-back buffer at ``t+5`` before
+  the stall ends. The AWIDs show every slot in use.
+* Response FIFOs. The four hits per client hold all 24 words of the S5
+  response RAM at once. Client ``c`` first takes ``c`` hits, so the heads, which
+  are read from the output register and not from the RAM, sit in different
+  slots. The RAMs of the release engine and of the line RAM drain fill only as
+  far as response ready at 30% lets them.
+* Data write queue. Three clients read bank 0 of every cache in every cycle
+  while the other three write 24 lines of bank 0 and read them back from the
+  queue. More than 16 entries must be valid at once, so that entries above 15
+  are in use whatever order the queue takes them in. The test reads the
+  queue's valid bits for this, since the ports do not show it.
+
+Each test ends with the final check and requires IRQ_STATUS and the error
+record to be empty, because with no error injected a corrected ECC error
+means that a stored bit came back wrong. Some words are never all live at
+once. The data write queue held at most 23 of its 24 entries (``make
+suite-syn``), since client writes leave one entry for an install. Retry slots
+above 33 (41 in MTT) are not filled together, and the release and drain
+response RAMs hold only the words that the random response ready leaves in
+them.
 
 Failed write-backs and the driver's invalidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
