@@ -14,7 +14,7 @@ from run import locate
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
-SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv", "rtl/xlate/*.sv", "rtl/common/sb_secded_*.sv"]
+SOURCES = ["rtl/cache/*.sv", "rtl/top/*.sv", "rtl/xlate/*.sv", "rtl/common/sb_secded_*.sv", "syn/ram/*.sv"]
 
 TABLE_NOTE = (
     "# These are deliberate test bugs. Rows are added by dv/mutants/draw.py, and each row is planted "
@@ -43,6 +43,11 @@ UNIT_OF_MODULE = {
     "sb_xlate_leaf": "xlate",
     "sb_secded_enc": "secded",
     "sb_secded_dec": "secded",
+}
+
+# Folders of one unit, for modules whose names other folders share
+UNIT_OF_FOLDER = {
+    "syn/ram": "syn_ram",
 }
 
 DECLARATION = re.compile(
@@ -279,6 +284,9 @@ def shuffle(items, count, source):
 
 
 def unit_of(path):
+    folder = path.parent.relative_to(ROOT).as_posix()
+    if folder in UNIT_OF_FOLDER:
+        return UNIT_OF_FOLDER[folder]
     module = path.stem
     return UNIT_OF_MODULE.get(module, module.removeprefix("sb_"))
 
@@ -325,6 +333,33 @@ def read_table():
     return list(csv.DictReader(lines))
 
 
+def given_fault(fault, taken, lines):
+    """Add a fault found outside the draw to the lines. Returns its key, or [] when it cannot be a row."""
+    relative, number, new = fault[0], int(fault[1]), fault[2].strip()
+    try:
+        text = committed_text(relative).splitlines()
+    except subprocess.CalledProcessError:
+        print(f"draw: {relative} is not in HEAD")
+        return []
+    if not 1 <= number <= len(text):
+        print(f"draw: {relative} has no line {number}")
+        return []
+    raw = text[number - 1]
+    code = strip_comment(raw.strip())
+    if not code:
+        print(f"draw: {relative}:{number} holds no code")
+        return []
+    if (relative, number) in taken:
+        print(f"draw: {relative}:{number} already has a row")
+        return []
+    if new == raw.strip():
+        print(f"draw: the fault leaves {relative}:{number} as it is")
+        return []
+    key = f"{relative}:{number}"
+    lines[key] = (ROOT / relative, relative, number, raw, classify(code), ("reported", new))
+    return [key]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows to add, half in control logic")
@@ -346,6 +381,12 @@ def main():
         metavar="SUITE:MODULE",
         help="the test named in every row drawn, for a feature whose own tests are at the top level",
     )
+    parser.add_argument(
+        "--fault",
+        nargs=3,
+        metavar=("FILE", "LINE", "NEW"),
+        help="add this one fault as a row with the operator 'reported', in place of a draw",
+    )
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
@@ -363,8 +404,9 @@ def main():
 
     pools = {"control": [], "other": []}
     lines = {}
+    folders = sorted({pattern.split("/")[0] for pattern in SOURCES})
     tracked = subprocess.run(
-        ["git", "-C", str(ROOT), "ls-tree", "-r", "--name-only", "HEAD", "rtl"],
+        ["git", "-C", str(ROOT), "ls-tree", "-r", "--name-only", "HEAD", *folders],
         capture_output=True,
         text=True,
         check=True,
@@ -389,12 +431,17 @@ def main():
                 pools[kind].append(key)
                 lines[key] = (path, relative, number, raw, kind, fault)
 
-    source = random_source(args.seed)
-    try:
-        control = {"both": args.count // 2, "control": args.count, "other": 0}[args.kind]
-        drawn = shuffle(pools["control"], control, source) + shuffle(pools["other"], args.count - control, source)
-    finally:
-        Path(source).unlink()
+    if args.fault:
+        drawn = given_fault(args.fault, taken, lines)
+        if not drawn:
+            return 1
+    else:
+        source = random_source(args.seed)
+        try:
+            control = {"both": args.count // 2, "control": args.count, "other": 0}[args.kind]
+            drawn = shuffle(pools["control"], control, source) + shuffle(pools["other"], args.count - control, source)
+        finally:
+            Path(source).unlink()
 
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
     added = []
@@ -423,7 +470,8 @@ def main():
         )
         next_id += 1
 
-    print(f"draw: {len(pools['control'])} control and {len(pools['other'])} other lines eligible")
+    if not args.fault:
+        print(f"draw: {len(pools['control'])} control and {len(pools['other'])} other lines eligible")
     for row in added:
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['old']}  ->  {row['new']}")
     if args.dry_run:
