@@ -93,13 +93,15 @@ def locate(lines, row):
 
 
 def moved(tree, row):
-    """The one RTL file other than the row's that holds its old text, or None.
+    """The one file other than the row's, under the row's own top folder, that holds its old text, or None.
 
     Modules get split, so a row's line can move to a new file before its
-    file column is brought up to date.
+    file column is brought up to date. A row of syn/ is looked for in syn/
+    only, because the simulation wrappers in rtl/ share lines with the
+    synthesis wrappers.
     """
     holders = []
-    for path in sorted((tree / "rtl").rglob("*.sv")):
+    for path in sorted((tree / row["file"].split("/")[0]).rglob("*.sv")):
         if path.relative_to(tree).as_posix() == row["file"]:
             continue
         if any(text.strip() == row["old"] for text in path.read_text().splitlines()):
