@@ -204,6 +204,9 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         f"SIM_ONLY={module}",
         f"SIM_STATUS_LOG={status_log}",
         f"SB_VENV={venv}",
+        # A caller's SB_BUILD, from the environment or from a make command
+        # line through MAKEFLAGS, would put every copy's runs in one folder
+        f"SB_BUILD={copy / 'build'}",
         # The top-level suite runs its known issues after the named test, in
         # a simulation that reports nothing back here, so we leave it out
         "KNOWN_LIST=/dev/null",
