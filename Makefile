@@ -26,7 +26,7 @@ UNIT_SUITES := $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 
 # Units whose mutants run in CI (see dv/mutants/README.rst)
-MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded
+MUTANT_UNITS := frontend wb_buffer rsp_router csr replace axi_master ctx_adapter tag_pipe mshr lock_table retry_queue xlate prefetch maint scrubber secded syn_ram
 MUTANT_JOBS  := $(JOBS)
 
 # Coverage: the top-level suite and these unit suites
