@@ -1530,7 +1530,7 @@ We check the tests themselves with one-line faults planted in copies of
 the RTL, each run against the test named for it (dv/mutants/README.rst gives
 the rules, the table and the results). These are deliberate test bugs, never
 planted in the design. ``make mutants`` runs the rows of the units in
-``MUTANT_UNITS``, which holds all 16 units of the table, and is part of
+``MUTANT_UNITS``, which holds all 17 units of the table, and is part of
 ``make ci``. A fault that no test catches needs a new test or a proof of
 equivalence in dv/formal/mutants, and at most two may be waived with a
 reason. The README (Measured results) gives the last run.
@@ -1538,8 +1538,14 @@ reason. The README (Measured results) gives the last run.
 =========================  ====  =============  ======  ======
 Table (dv/mutants)         Rows  Named a test   Proved  Waived
 =========================  ====  =============  ======  ======
-mutants.csv                84    71             11      2
+mutants.csv                105   91             12      2
 =========================  ====  =============  ======  ======
+
+The ``syn_ram`` unit holds the synthesis RAM wrappers of syn/ram, with ten
+drawn rows and one added fault (M126 to M136). Each names a test of the RAM
+wrapper unit testbench (dv/unit/ram), and ``make mutants
+MUTANT_UNITS=syn_ram`` killed all eleven. The counts above are those of the
+table, and the rows of the other units were not run again for them.
 
 M032 in the outstanding manager, whose extra line RAM reads only delay spill
 reads, is killed by test_spill_drain_during_walk of ``dv/unit/mshr``. A
