@@ -93,13 +93,15 @@ def locate(lines, row):
 
 
 def moved(tree, row):
-    """The one RTL file other than the row's that holds its old text, or None.
+    """The one file other than the row's, under the row's own top folder, that holds its old text, or None.
 
     Modules get split, so a row's line can move to a new file before its
-    file column is brought up to date.
+    file column is brought up to date. A row of syn/ is looked for in syn/
+    only, because the simulation wrappers in rtl/ share lines with the
+    synthesis wrappers.
     """
     holders = []
-    for path in sorted((tree / "rtl").rglob("*.sv")):
+    for path in sorted((tree / row["file"].split("/")[0]).rglob("*.sv")):
         if path.relative_to(tree).as_posix() == row["file"]:
             continue
         if any(text.strip() == row["old"] for text in path.read_text().splitlines()):
@@ -202,6 +204,9 @@ def run_test(copy, suite, module, names, venv, timeout, stop_at_failure):
         f"SIM_ONLY={module}",
         f"SIM_STATUS_LOG={status_log}",
         f"SB_VENV={venv}",
+        # A caller's SB_BUILD, from the environment or from a make command
+        # line through MAKEFLAGS, would put every copy's runs in one folder
+        f"SB_BUILD={copy / 'build'}",
         # The top-level suite runs its known issues after the named test, in
         # a simulation that reports nothing back here, so we leave it out
         "KNOWN_LIST=/dev/null",
