@@ -153,7 +153,7 @@ With a venv in place, the targets can be run one at a time:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on one engine |
-| `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator |
+| `make test SB_VENV=build/venv` | top-level and unit cocotb suites on the simulator, with one top-level run on the synthesis RAM wrappers and the macro models |
 | `make targets SB_VENV=build/venv` | the specification's targets at full length (outside CI, before a release) |
 | `make elab` | the synthesis reader on the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants SB_VENV=build/venv` | planted faults of every unit, each against the one test named for it |
@@ -179,7 +179,8 @@ Its figures are written to `build/dv/targets_long.rst`.
 ### CI times
 
 The top-level suite runs as five parts at once (`SUITE_A` to `SUITE_E` in
-`dv/tests/Makefile`), with the X-start run beside them. The parts were
+`dv/tests/Makefile`), with the X-start run and the run on the synthesis RAM
+wrappers (`SUITE_SYN`) beside them. The parts were
 balanced on the real time of each test module in one `make test` at
 cc8d88b (below). `test_random` alone took half of the suite's time, so its
 two forced-unlock mixes run in parts of their own, picked by a test
@@ -621,6 +622,22 @@ Verification limits
   hold kept through a young way, mask shapes) are not counted by any run,
   since the simulator's logs do not report SVA covers; the cover points of
   the test plan count what the ports show.
+- The run of `sb_top` on the synthesis RAM wrappers takes test_basic and
+  test_ram_wrappers only. The error-injection tests deposit into the arrays
+  of the simulation wrappers and cannot run there. test_ram_wrappers never
+  has all 24 entries of a data write queue valid at once (23 at most), never
+  fills retry queue slots 34 to 39 (42 to 47 in MTT) together with the
+  rest, fills the response RAMs written at a release and at a drain only as
+  far as 30% response ready leaves them, and never uses the translation
+  unit's words of the MPT and MTT response RAMs. The RAM wrapper unit
+  testbench reaches every word of every shape.
+- The RAM wrapper unit testbench checks that the one-read one-write wrapper
+  holds its read word until the next read, which both versions do but the
+  Architecture (RAMs) does not state. It drives no X on the inputs, and
+  reset only at the start of a test, apart from its reset test of the
+  single-port wrapper. Eight of the eleven mutant rows of the synthesis
+  wrappers lie in generate branches that no shape of `sb_top` builds, and
+  are killed on shapes that the testbench adds beyond the design.
 - `set_of`, the set of a line index, is defined in `sb_tag_pipe`,
   `sb_way_state` and `sb_bank_pick`, and `tag_of` in `sb_tag_pipe` and
   `sb_bank_pick`. Each is one line whose width comes from the module's
