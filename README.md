@@ -487,15 +487,16 @@ the share of writes.
 | Translations accepted per cycle and latency, every read hitting, 0 / 1 / 2 MTT levels | one a cycle while a slot is free; latency not fixed | 0.74 / 0.70 / 0.37 per cycle (slot-bound 0.75 / 0.71 / 0.34), mean latency 21.2 / 22.7 / 46.7 cycles | pass | `make test` | CI run at d4b97c6 |
 | The same with every walk missing (two levels, host latency 333 cycles) | the same | 16 accepted in 16 cycles, mean latency 1,053 cycles | pass | `make test` | CI run at d4b97c6 |
 | Write back all and flush all over a full QPC (2,048 lines), cycles per line, clean / all dirty | a line issued every granted cycle (test bound for clean lines: under 5) | 1.01 / 10.91 for both (dirty set by the 32 write-back slots against 333-cycle host latency) | pass | `make test` | CI run at d4b97c6 |
-| Top-level and unit tests | all pass | 338 passed, none failed (empty HOME); test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI run at bc55eda |
+| Top-level and unit tests | all pass | 375 passed, none failed (empty HOME), among them test_basic and test_ram_wrappers on the synthesis RAM wrappers and the RAM wrapper unit testbench; test_qpc_one_bank_writes, the one test listed as a known issue, failed as listed | pass | `make test` | CI runs at f845256 |
 | Cover points of the test plan | reported | 100% of bins | pass | `make test` | CI run at d4b97c6 |
-| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 94 rows over every unit: 80 killed, each by the one test its row names, run alone, 12 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113, M125), 2 waived (M004, M024), none open | pass | `make mutants` | CI run at d4b97c6 |
-| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), with property 6 (the write-back match flop) in both builds, 0.6 minutes of wall time and 1.8 of CPU time | pass | `make formal` | CI run at bc55eda |
-| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.7% (3,229 of 3,240), branches 94.4% (16,670 of 17,658), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt`, each found by the text of its lines and none of them hit (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI run at bc55eda |
-| Cover points in the same coverage run | every bin hit, or excluded with a reason | 394 of 394 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI run at bc55eda |
+| Planted faults, deliberate test bugs (`dv/mutants/`) | every row killed, or proved equivalent, at most two waived | 105 rows over every unit and the synthesis RAM wrappers: 91 killed, each by the one test its row names, run alone, 12 proved equivalent (M026, M028, M034, M040, M050, M065, M066, M070, M087, M088, M113, M125), 2 waived (M004, M024), none open | pass | `make mutants` | CI runs at f845256 |
+| Formal properties of the outstanding manager at 4 PIDs, with and without locks, and lock exclusion in the lock table | proved | all seven tasks pass (1-induction of the chain properties with and without the QPC lock walk and with the maintenance engine's hidden chains, the lock table with the forced unlock and the read-lock's drop at S5 by 1-induction and abc pdr, three cover tasks), with property 6 (the write-back match flop) in both builds, 1.3 and 2.3 minutes of wall time in the two runs | pass | `make formal` | CI runs at f845256 |
+| Line and branch coverage of the RTL, top-level and unit suites | 90% of lines and 90% of branches | lines 99.7% (3,229 of 3,240), branches 94.4% (16,670 of 17,658), with the eleven exclusions of `dv/coverage/rtl_exclusions.txt`, each found by the text of its lines and none of them hit (five of them the engine modules, which hold no procedural code); the whole top-level suite in five parts on one Verilator model, data merged | pass | `make coverage` | CI runs at f845256 |
+| Cover points in the same coverage run | every bin hit, or excluded with a reason | 394 of 394 bins hit and one excluded (the QPC stream on one data bank, hit only by its known-issue test) | pass | `make coverage` | CI runs at f845256 |
 | `make ci` on eight cores, in a working copy beside other users' jobs (load average 13 to 25) | under 30 minutes | 30.1 minutes of wall time and 99.9 of CPU time, every step passed (see CI times) | miss | `make ci` | 93e0880 |
-| CI run on eight cores | under 30 minutes | 14.8 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 14.6 minutes and 85.2 of CPU time), every step passed, on an otherwise idle machine; 24.4 minutes at d4b97c6 beside `make targets` and four layouts | pass | `bash .ci/run` | bc55eda |
-| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 55.2 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 55.0 minutes and 109.8 of CPU time), every step passed with the figures of the eight-core run at d4b97c6; 45.3 minutes at fe9b7d8, before the 19 tests of the mends | pass | `taskset -c 0,1 bash .ci/run` | 65723ba |
+| CI run on eight cores | under 30 minutes | 46.4 and 61.7 minutes of wall time for two clean-clone runs of `.ci/run` with an empty HOME, one after the other on an otherwise idle machine (`make ci` 46.1 and 61.0 minutes, 284.6 and 385.5 of CPU time), every step passed. The coverage step, whose work did not change since bc55eda, took 31.5 and 43.2 minutes, so most of the rise is the machine's speed under load that day (see Known issues) | miss | `bash .ci/run` | f845256 |
+| CI run on eight cores, before the run on the synthesis RAM wrappers | under 30 minutes | 14.8 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 14.6 minutes and 85.2 of CPU time), every step passed, on an otherwise idle machine; 24.4 minutes at d4b97c6 beside `make targets` and four layouts | pass | `bash .ci/run` | bc55eda |
+| CI run on two cores (`taskset -c 0,1`) | well inside 2 hours | 55.2 minutes of wall time for the whole `.ci/run` on a clean clone with an empty HOME (`make ci` 55.0 minutes and 109.8 of CPU time), every step passed with the figures of the eight-core run at d4b97c6; 45.3 minutes at fe9b7d8, before the 19 tests of the mends. Not run again at f845256, which adds about 17 CPU-minutes (the synthesis-wrapper run, the RAM unit testbench and eleven mutant rows) | pass | `taskset -c 0,1 bash .ci/run` | 65723ba |
 | Clock, whole design, layout estimate / netlist | 3.0 ns, no negative slack | +84 ps / -667.7 ps with buffer trees on signals to 8 or more data pins (the netlist's worst path is MPT's scrubber `line_single_q` through 70 cells into a data bank's chip-enable register); 1,822,000 cells, 260,091 registers, 809,831.4 um2, 440 s; at d7acea1, before the mends and without the trees, +62 ps / -1,510.5 ps on the QPC pipe tail's `s5_ctl_q` into a response router bank's write enable, 13 cells on one unbuffered net | pass / miss | `make synth` | 091b3b1 (RTL of 1f308ab) |
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +70 ps / -373.8 ps with buffer trees on signals to 8 or more data pins (540,006 cells, 76,327 registers; worst path the release engine's `w1_valid_q` through 66 cells into a data bank's chip-enable register); the same RTL without the trees -3,881.9 ps (the release bank's write address behind one small gate). Before the mends (b2ef4f4) -776.9 ps with the trees and -832.1 ps without, with the mends before the write-back match flop (c082c1d) -653.1 ps and -1,653.7 ps (`doc/timing.rst`, Mends of release 1.1) | pass / miss | `make synth-engine ENGINE=qpc` | 1f308ab |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
@@ -643,7 +644,14 @@ Verification limits
   `sb_bank_pick`. Each is one line whose width comes from the module's
   configuration, so a function in `sb_pkg` would need a cast at every call,
   and handing the modules sets in place of lines would add ports.
-- CI is near the specification's half hour on eight cores, and the margin
+- CI missed the specification's half hour on eight cores at f845256: two
+  clean-clone runs took 46.4 and 61.7 minutes and 284.6 and 385.5
+  CPU-minutes, against 14.8 minutes and 85.2 CPU-minutes at bc55eda. That
+  change added some 17 CPU-minutes of work, while coverage, whose work did
+  not change, took 31.5 and 43.2 minutes. The RAM unit testbench alone took
+  the same time on the idle machine before and after those runs (34 and 37
+  s), so the machine ran the full parallel load far slower than on the day
+  of bc55eda. The runs were not repeated on another day. The margin
   depends on the machine's load. The clean-clone `.ci/run` at 26ca568 took
   30.3 minutes beside two layouts and the whole-design synthesis, the one
   at 5485c5c 19.3 minutes beside `make targets` and a layout, and the one
