@@ -2,47 +2,81 @@
 #
 #   make pnr-synth UNIT=csr     synthesis of one unit for the layout (gatesyn)
 #   make pnr-layout UNIT=csr    the stock ASAP7 flow on that netlist (laypnr)
-#   make pnr-equiv UNIT=csr   routed netlist against the RTL (eqcheck)
+#   make pnr-equiv UNIT=csr     routed netlist against the RTL (eqcheck)
 #   make pnr-unit UNIT=csr      the three in turn, then the summary
-#   make pnr                    every unit of PNR_UNITS, then the gate-level test
+#   make pnr                    every unit of PNR_UNITS and every gate-level test
 #   make pnr-gate-engine ENGINE=mtt   gate-level test with one engine netlist in sb_top
 #
-# Engines are laid out at the reduced sizes of syn/pnr/tops, the other units
-# at full size. The settings of the flow are in syn/pnr/config.mk and the
-# constraints in syn/pnr/constraints.sdc.
+# The engines are laid out whole at the reduced sizes of syn/pnr/tops, the
+# other units whole at full size, and the QPC engine and MTT's outstanding
+# manager also by their units at release size. The settings of the flow are in
+# syn/pnr/config.mk and the constraints in syn/pnr/constraints.sdc.
 
 LAYPNR       ?= /usr/local/bin/laypnr
 EQCHECK      ?= eqcheck
 PNR_DIR      ?= $(SB_BUILD)/pnr
 PNR_CORES    ?= 3
+PNR_JOBS     ?= 2
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_SDC      := syn/pnr/constraints.sdc
 PNR_ENGINES  := qpc cqc srqc mpt mtt
 PNR_QPC_UNITS := qpc_front qpc_tag qpc_mshr qpc_router qpc_wb qpc_dwq qpc_retry qpc_lock
 PNR_PART_UNITS := $(PNR_QPC_UNITS) mtt_mshr
-PNR_UNITS    ?= csr prefetch maint axi xlate $(PNR_ENGINES)
+PNR_WHOLE_UNITS := csr prefetch maint axi xlate
+PNR_UNITS    ?= $(PNR_WHOLE_UNITS) $(PNR_ENGINES) $(PNR_PART_UNITS)
 PNR_EQ_WALL  ?= 3600
+PNR_GATE_UNITS   := $(PNR_WHOLE_UNITS)
+PNR_GATE_ENGINES := cqc mtt srqc mpt qpc
 UNIT         ?= csr
 
 .PHONY: pnr pnr-unit pnr-synth pnr-sdc-check pnr-layout pnr-equiv pnr-summary
 
-# Every unit, then the gate-level test. A unit that misses does not stop the
-# others, and the target fails at the end.
+# Every unit and every gate-level test, PNR_JOBS at a time, the largest
+# layouts first. Each job's output goes to its log in build/pnr/runs. A job
+# that misses does not stop the others, and the target fails at the end if
+# any job failed or left no status.
+PNR_GATE_JOBS ?= gate-units $(addprefix gate-,$(PNR_GATE_ENGINES))
+PNR_JOB_ORDER := qpc qpc_tag qpc_router qpc_mshr qpc_dwq cqc srqc mpt mtt mtt_mshr qpc_front qpc_retry \
+                 qpc_wb qpc_lock $(PNR_WHOLE_UNITS)
+PNR_JOBS_ALL  := $(filter $(PNR_UNITS),$(PNR_JOB_ORDER)) $(filter-out $(PNR_JOB_ORDER),$(PNR_UNITS)) $(PNR_GATE_JOBS)
+PNR_RUNS_DIR   = $(PNR_DIR)/runs
+
+.PHONY: pnr-jobs $(addprefix pnr-job-,$(PNR_JOBS_ALL))
+
 pnr:
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	@rm -rf $(PNR_RUNS_DIR); mkdir -p $(PNR_RUNS_DIR); start=$$(date +%s); \
+	echo "pnr: $(words $(PNR_JOBS_ALL)) jobs, $(PNR_JOBS) at a time, logs in $(PNR_RUNS_DIR)"; \
+	$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr-jobs; \
+	failed=""; \
+	for unit in $(PNR_UNITS); do test -f $(PNR_DIR)/$$unit.rpt && { cat $(PNR_DIR)/$$unit.rpt; echo; }; done; \
+	for job in $(PNR_JOBS_ALL); do \
+	  status=$$(cat $(PNR_RUNS_DIR)/$$job.status 2> /dev/null); \
+	  if [ -n "$$status" ]; then echo "pnr: $$job status $$status"; else echo "pnr: $$job left no status"; fi; \
+	  [ "$$status" = 0 ] || failed="$$failed $$job"; \
 	done; \
-	$(MAKE) --no-print-directory pnr-gate-units || failed="$$failed gate-level"; \
-	for unit in $(PNR_UNITS); do test -f $(PNR_DIR)/$$unit.rpt && cat $(PNR_DIR)/$$unit.rpt; done; \
+	echo "pnr: $$(( ($$(date +%s) - start) / 60 )) minutes"; \
 	if [ -n "$$failed" ]; then echo "pnr: missed in$$failed"; exit 1; fi; \
-	echo "pnr: every unit passed"
+	echo "pnr: every unit and every gate-level test passed"
+
+pnr-jobs: $(addprefix pnr-job-,$(PNR_JOBS_ALL))
+
+# The five units' netlists come from their own layout jobs
+pnr-job-gate-units: | $(addprefix pnr-job-,$(filter $(PNR_GATE_UNITS),$(PNR_UNITS)))
+
+pnr_job_command = $(if $(filter gate-units,$(1)),pnr-gate-units,$(if $(filter gate-%,$(1)),pnr-gate-engine-run ENGINE=$(1:gate-%=%),pnr-unit UNIT=$(1)))
+
+$(addprefix pnr-job-,$(PNR_JOBS_ALL)): pnr-job-%:
+	@echo "pnr: $* started at $$(date +%H:%M)"; start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(call pnr_job_command,$*) > $(PNR_RUNS_DIR)/$*.log 2>&1; status=$$?; \
+	echo $$status > $(PNR_RUNS_DIR)/$*.status; \
+	echo "pnr: $* ended with status $$status after $$(( ($$(date +%s) - start) / 60 )) minutes"
 
 # One unit: synthesis, layout, equivalence and the summary. The equivalence
 # check runs even when the layout misses timing, and the summary says which
 # checks missed.
 pnr-unit:
 	$(pnr_check_unit)
+	@rm -rf $(PNR_DIR)/eqcheck/$(UNIT) $(PNR_DIR)/$(UNIT).rpt
 	$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT) PNR_FLOW_TARGET=finish
 	-$(MAKE) --no-print-directory pnr-equiv UNIT=$(UNIT)
@@ -171,7 +205,6 @@ pnr-equiv:
 # pnr-gate runs the synthesized netlist of the whole sb_top, with our models
 # of the RAM macros. pnr-gate-rtl runs the same test on the RTL, as the
 # control.
-PNR_GATE_UNITS   := csr prefetch maint axi xlate
 PNR_GATE_NETLIST ?= $(PNR_DIR)/gatesynth/sb_top/sb_top.v
 PNR_GATE_DIR     := $(PNR_DIR)/gate
 PNR_CELL_MODELS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -215,10 +248,9 @@ pnr-gate-rtl:
 # models of the RAM macros. The run is timed by /usr/bin/time -v, whose
 # report is left in time.txt. pnr-gate-engines synthesizes and runs each
 # engine in turn, the smaller ones first, and fails at the end if any failed.
-PNR_GATE_ENGINES    := cqc mtt srqc mpt qpc
 PNR_GATE_ENGINE_DIR  = $(PNR_GATE_DIR)/$(ENGINE)
 
-.PHONY: pnr-gate-engine pnr-gate-engine-sim pnr-gate-engines
+.PHONY: pnr-gate-engine pnr-gate-engine-sim pnr-gate-engine-run pnr-gate-engines
 
 pnr-gate-engine:
 	@case " $(PNR_GATE_ENGINES) " in *" $(ENGINE) "*) ;; *) echo "pnr: ENGINE must be one of $(PNR_GATE_ENGINES)"; exit 1;; esac
@@ -240,11 +272,14 @@ pnr-gate-engine-sim: SIM_TIMEOUT := 14400
 pnr-gate-engine-sim:
 	$(call sim_cocotb,$(PNR_GATE_ENGINE_DIR)/sim,$(PNR_GATE_ENGINE_DIR)/engine.f,sb_top,test_gate,$(SB_ROOT)/dv/gate $(SB_ROOT)/dv/tb,-nospecify)
 
+pnr-gate-engine-run:
+	$(MAKE) --no-print-directory synth-engine ENGINE=$(ENGINE)
+	$(MAKE) --no-print-directory pnr-gate-engine ENGINE=$(ENGINE)
+
 pnr-gate-engines:
 	@failed=""; \
 	for engine in $(PNR_GATE_ENGINES); do \
-	  { $(MAKE) --no-print-directory synth-engine ENGINE=$$engine && \
-	    $(MAKE) --no-print-directory pnr-gate-engine ENGINE=$$engine; } || failed="$$failed $$engine"; \
+	  $(MAKE) --no-print-directory pnr-gate-engine-run ENGINE=$$engine || failed="$$failed $$engine"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: gate-level test failed for$$failed"; exit 1; fi; \
 	echo "pnr: gate-level test passed for every engine"
