@@ -55,9 +55,9 @@ Engine per context             rtl/top/sb_cache_qpc.sv,        ``sb_cache`` at o
                                sb_cache_mtt.sv                 the shared body
                                rtl/top/sb_cache_engine.svh     shared body: the ports and the
                                                                ``sb_cache`` instance
-Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse
-Tag and state pipeline         sb_tag_pipe                     S1 to S3, commands, state, tag and
-                                                               PLRU updates
+Client front end               sb_frontend, sb_wrr_arbiter     grant, checks, parse, S1 registers
+Tag and state pipeline         sb_tag_pipe                     S1 tag read, S2 and S3, commands,
+                                                               state, tag and PLRU updates
                                sb_bank_pick                    S2 pick of the data banks to read
                                sb_s3_resolve                   S3 outcome
                                sb_pipe_tail                    S4 and S5 (merge, data check, refetch,
@@ -120,11 +120,23 @@ Every request takes the same five stages after its grant, and nothing past
 the grant stalls. A request granted in cycle ``t`` is in S1 in ``t+1`` and its
 response register (S5) drives the client port in ``t+5``.
 
+The S1 registers of a grant (valid, control word, data and mask) sit in the
+front end (``sb_frontend``), which drives them to the tag pipeline as
+``s1_valid_o``, ``s1_ctl_o``, ``s1_data_o`` and ``s1_mask_o``. The tag
+pipeline holds S2 onward and reads the tag RAM from the S1 registers. In
+QPC the data register is 2,048 bits and the mask register 256, one for
+every data and mask bit of the line. The grant select in front of them
+reaches all 2,304 bits, so with the registers in the front end that select
+ends at a register instead of at the unit's outputs. Only the outputs that
+a consumer needs in the grant cycle stay combinational: ``grant_valid_o``,
+``grant_requester_o`` and ``grant_replay_o``, with which the response
+router takes or keeps a credit in the cycle of the grant.
+
 =====  ======  ================================================================
 Cycle  Stage   Work
 =====  ======  ================================================================
 t      grant   arbitration, parse, credit, write-queue and retry-slot checks
-t+1    S1      tag RAM read issued for the set
+t+1    S1      S1 registers of the front end, tag RAM read issued for the set
 t+2    S2      tag words out, SECDED check and correction of every way,
                way compare against the corrected tags, data write queue
                probe, pick of the data banks that S3 reads
@@ -709,7 +721,12 @@ Two grant checks follow from using the unlock path. A forced unlock is
 granted only while the MSHR's unlock stage has room, and it is counted with
 the unlock lanes in S1 to S4. While one is in S1 to S3, no owner request is
 exempt from the retry-slot check (``force_flight`` in ``sb_cache``), since it
-may find its lock gone at S3.
+may find its lock gone at S3. The S1 term of ``force_flight`` is decoded
+from the front end's S1 registers (valid, requester 8 and
+OP_FORCE_UNLOCK in ``s1_ctl_o``), and two flops carry it on to S2 and S3.
+The requester field of ``s1_ctl_o`` is the ``grant_requester_o`` of the
+grant cycle, because the front end drives that output from the same
+control word that it registers.
 
 RAMs
 ----
@@ -1485,10 +1502,20 @@ is defined in ``sb_pkg``. Data and masks are whole lines, with the entry
 already placed at its offset by the adapter.
 
 Front end to pipeline (``sb_frontend`` to ``sb_tag_pipe``)
-   ``grant_valid_o``, ``grant_ctl_o`` (ctl_t), ``grant_data_o``
-   [LineBits], ``grant_mask_o`` [LineBytes]. Combinational in the grant
-   cycle, registered into S1 by the pipeline. ``grant_requester_o`` and
-   ``grant_valid_o`` also go to the router, which takes a credit.
+   ``s1_valid_o``, ``s1_ctl_o`` (ctl_t), ``s1_data_o`` [LineBits],
+   ``s1_mask_o`` [LineBytes], the S1 registers of the grant made in the
+   cycle before. ``s1_valid_o`` and ``s1_ctl_o`` are reset, the data and
+   mask are not. The pipeline issues the tag RAM read from them
+   (``tag_rd_en_o`` is ``s1_valid_i``, ``tag_rd_set_o`` the set of
+   ``s1_ctl_i``), looks up the function's way mask and counts a write in
+   flight for the data write queue.
+
+Front end to router and engine (grant cycle)
+   ``grant_valid_o``, ``grant_requester_o`` and ``grant_replay_o`` (the
+   grant is a replay, which keeps the credit of its first grant).
+   Combinational in the grant cycle, because the router takes a credit
+   in that cycle. ``sb_cache`` takes the forced-unlock record of its owner
+   check from ``s1_valid_o`` and ``s1_ctl_o`` (see Locks, Forced unlock).
 
 Front end inputs
    Requesters ``req_valid_i`` / ``req_ready_o`` / ``req_i`` (9, req_t),

@@ -42,6 +42,12 @@ mends row 57. That reviewer read the requirements, the specification draft
 and the released RTL, and worked the cases by hand and on an abstract model
 of the slots and waits written for the review, outside the repository.
 
+Rows r1 to r5 come from the review of the change that moves the S1
+registers of a grant from the tag pipeline into the front end, so that the
+QPC front end's grant select ends at a register and not at its outputs
+(Architecture, Pipeline). The specification of the change was reviewed
+before its RTL.
+
 Every case is closed in the RTL or the documents. Rows 26 and 33 need no
 RTL change, for the reasons given in the row, and neither do s5 and s6.
 Row 32 is a stream that the Architecture (RAMs) places outside the
@@ -1135,3 +1141,69 @@ The message model and the pipeline model are the two protocol models of
      - They end in the flops. The layouts of both outstanding managers pass
        (Timing, Place and route).
      - ``make pnr-unit UNIT=mtt_mshr``, ``make pnr-unit UNIT=qpc_mshr``
+   * - r1
+     - The owner check's record of forced unlocks in S1 to S3
+       (``force_flight`` in ``sb_cache``) was loaded from the grant's
+       control word, which the front end no longer drives out. Decoded from
+       the S1 registers, it is right only if the S1 requester is the one
+       the grant named. Otherwise an owner request could skip the retry-slot
+       check while a forced unlock is in flight, find its lock gone at S3
+       and have no slot to go to.
+     - retry queue overflow, if built that way
+     - The S1 term is decoded from ``s1_valid_o`` and ``s1_ctl_o``
+       (requester 8, OP_FORCE_UNLOCK), and two flops carry it to S2 and
+       S3. The front end drives ``grant_requester_o`` from the control word
+       that it registers, so ``s1_ctl_o.requester`` is the grant cycle's
+       ``grant_requester_o``, which ``a_s1_from_grant`` in ``sb_cache``
+       checks.
+     - test_force_unlock_with_waiters, test_force_unlock_read_lock_on_fill,
+       test_lock_unlock_with_waiters
+   * - r2
+     - Every reader of the moved registers must move with them. The
+       assertions ``a_answer_five_after_grant`` and ``a_grant_index_known``
+       read the grant inputs of ``sb_tag_pipe``, the layout top of the QPC
+       tag unit takes them, and the front end's pin script names its grant
+       data and mask outputs.
+     - check missing
+     - ``a_answer_five_after_grant`` moves to ``sb_cache`` and compares the
+       S5 control word with the front end's grant word five cycles before,
+       across both units. ``a_grant_index_known`` moves to the front end's
+       grant. ``sb_pnr_qpc_tag`` takes the S1 ports, the front end's layout
+       top is written again by ``make_qpc_tops.py``, and
+       ``qpc_front_pins.tcl`` names ``s1_data_o`` and ``s1_mask_o``. No
+       hierarchical reference in dv/tb, dv/tests, dv/gate or dv/formal, no
+       row of dv/coverage/rtl_exclusions.txt and no row of the mutant table
+       names the moved lines.
+     - ``make lint``, ``make elab``, test_basic, test_locks
+   * - r3
+     - Every S1 consumer must keep its cycle: the tag RAM read
+       (``tag_rd_en_o`` and ``tag_rd_set_o``), the way-mask lookup into S2,
+       the S1 entry of the writes in flight that the data write queue
+       counts, and the S2 registers. A register added on either side of the
+       new port would issue the tag read at S2, and S3 would compare a word
+       a cycle old.
+     - data corruption, if built that way
+     - The front end's registers load the same grant word as before, with
+       the same resets. The pipeline reads ``s1_valid_i``, ``s1_ctl_i``,
+       ``s1_data_i`` and ``s1_mask_i`` where it read its own registers and
+       adds none, so every consumer sees the same value in the same cycle.
+     - ``a_answer_five_after_grant``, test_hit_and_miss,
+       test_hit_latency_under_misses
+   * - r4
+     - The scrubber's slot enters at S1, at the tag RAM's read port, in a
+       cycle after one in which the front end granted nothing.
+     - ambiguity
+     - The slot is unaffected. The array still reads for
+       ``tag_rd_en_o || scrub_s1``, and ``tag_rd_en_o`` is the same S1 valid
+       in the same cycle, which is low in the scrub's S1.
+       ``a_scrub_slot_empty`` checks the slot at S3 and S5.
+     - test_scrub_interval, test_scrub_and_request_race,
+       test_scrub_interval_six_busy
+   * - r5
+     - The draft said that the front end's S1 data register drives every
+       data and mask bit of the line, 2,304 bits of data in QPC. The mask
+       has a register of its own, and a QPC line is 256 bytes (``sb_pkg``).
+     - ambiguity
+     - The Architecture (Pipeline) gives 2,048 bits for the data register
+       and 256 for the mask register, 2,304 in all.
+     - none, documents only
