@@ -109,7 +109,8 @@ module sb_cache
   // enter the retry queue, and an unlock waits while its client has requests
   // there.
   logic [ NumRequesters-1:0]                  lock_owner_req;
-  logic [               2:0]                  force_stage_q;
+  logic                                       force_s1;
+  logic [               1:0]                  force_stage_q;
   logic                                       force_flight;
   logic [    NumClients-1:0]                  lock_owner_unlock;
   logic [    NumClients-1:0]                  lock_req_owner;
@@ -152,7 +153,7 @@ module sb_cache
   assign lock_owner_unlock = {NumClients{CFG.lock_en}};
 
   // A forced unlock in S1 to S3 may release any client's lock
-  assign force_flight = |force_stage_q;
+  assign force_flight = force_s1 || (|force_stage_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,10 +176,12 @@ module sb_cache
 
   // Front end
   logic                      grant_valid;
-  ctl_t                      grant_ctl;
-  logic [      LineBits-1:0] grant_data;
-  logic [     LineBytes-1:0] grant_mask;
   logic [RequesterWidth-1:0] grant_requester;
+  logic                      grant_replay;
+  logic                      s1_valid;
+  ctl_t                      s1_ctl;
+  logic [      LineBits-1:0] s1_data;
+  logic [     LineBytes-1:0] s1_mask;
   logic                      replay_valid;
   logic                      replay_ready;
   ctl_t                      replay_ctl;
@@ -235,24 +238,24 @@ module sb_cache
       .rel_lock_answer_i  (rel_lock_answer),
       .rel_lock_client_i  (rel_lock_client),
       .grant_valid_o      (grant_valid),
-      .grant_ctl_o        (grant_ctl),
-      .grant_data_o       (grant_data),
-      .grant_mask_o       (grant_mask),
       .grant_requester_o  (grant_requester),
+      .grant_replay_o     (grant_replay),
+      .s1_valid_o         (s1_valid),
+      .s1_ctl_o           (s1_ctl),
+      .s1_data_o          (s1_data),
+      .s1_mask_o          (s1_mask),
       .idle_o             (grant_idle)
   );
 
-  // Forced unlocks in flight
+  // Forced unlocks in flight, S1 from the front end's registers
+  assign force_s1 = CFG.lock_en && s1_valid && s1_ctl.requester == RequesterWidth'(ReqMaint)
+      && s1_ctl.op == OP_FORCE_UNLOCK;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_stage_q <= '0;
     end else begin
-      force_stage_q <= {
-        force_stage_q[1:0],
-        CFG.lock_en && grant_valid
-          && grant_requester == RequesterWidth'(ReqMaint) && grant_ctl.op == OP_FORCE_UNLOCK
-      };
+      force_stage_q <= {force_stage_q[0], force_s1};
     end
   end
 
@@ -513,10 +516,10 @@ module sb_cache
   ) u_tag_pipe (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .grant_valid_i          (grant_valid),
-      .grant_ctl_i            (grant_ctl),
-      .grant_data_i           (grant_data),
-      .grant_mask_i           (grant_mask),
+      .s1_valid_i             (s1_valid),
+      .s1_ctl_i               (s1_ctl),
+      .s1_data_i              (s1_data),
+      .s1_mask_i              (s1_mask),
       .way_mask_i             (way_mask_i),
       .tag_rd_en_o            (tag_rd_en),
       .tag_rd_set_o           (tag_rd_set),
@@ -1353,7 +1356,7 @@ module sb_cache
       .rst_ni                (rst_ni),
       .grant_valid_i         (router_grant_valid),
       .grant_requester_i     (grant_requester),
-      .grant_held_i          (grant_ctl.replay),
+      .grant_held_i          (grant_replay),
       .credit_ret_valid_i    (credit_ret_valid),
       .credit_ret_requester_i(credit_ret_requester),
       .credit_hold_valid_i   (credit_hold_valid),
@@ -1503,6 +1506,24 @@ module sb_cache
 
   // Engine checks
 `ifndef SYNTHESIS
+  // The grant's answer leaves S5 five cycles later, through the front end's
+  // S1 registers and the tag pipeline
+  a_answer_five_after_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_valid |-> $past(
+      grant_valid, 5
+  ) && s5_ctl == $past(
+      u_frontend.grant_ctl, 5
+  ));
+  // The S1 register holds the grant of the cycle before, with the requester
+  // and replay flag that the router saw then
+  a_s1_from_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid == $past(
+      grant_valid
+  ) && (!s1_valid || (s1_ctl.requester == $past(
+      grant_requester
+  ) && s1_ctl.replay == $past(
+      grant_replay
+  ))));
   a_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(dwq_count) <= CFG.dwq_depth);
   a_wake_parked :

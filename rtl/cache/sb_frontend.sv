@@ -3,7 +3,8 @@
 // with the requesters picked by weighted round-robin. A grant is made only
 // when every resource the request may need later is sure to be free. The
 // client request is parsed into the engine's control word with its entry
-// placed in the line.
+// placed in the line, and the grant is registered into S1 here, ahead of the
+// tag pipeline.
 module sb_frontend
   import sb_pkg::*;
 #(
@@ -62,12 +63,16 @@ module sb_frontend
     input logic                      rel_lock_answer_i,
     input logic [RequesterWidth-1:0] rel_lock_client_i,
 
-    // Grant into S1
-    output logic                        grant_valid_o,
-    output ctl_t                        grant_ctl_o,
-    output logic [CFG.line_bytes*8-1:0] grant_data_o,
-    output logic [  CFG.line_bytes-1:0] grant_mask_o,
-    output logic [  RequesterWidth-1:0] grant_requester_o,
+    // Grant, for the credits of the router in the grant cycle
+    output logic                      grant_valid_o,
+    output logic [RequesterWidth-1:0] grant_requester_o,
+    output logic                      grant_replay_o,
+
+    // S1 registers of the grant
+    output logic                        s1_valid_o,
+    output ctl_t                        s1_ctl_o,
+    output logic [CFG.line_bytes*8-1:0] s1_data_o,
+    output logic [  CFG.line_bytes-1:0] s1_mask_o,
 
     // A cycle open to grants in which nothing was granted
     output logic idle_o
@@ -376,30 +381,62 @@ module sb_frontend
   );
 
   // Grant
+  ctl_t                 grant_ctl;
+  logic [ LineBits-1:0] grant_data;
+  logic [LineBytes-1:0] grant_mask;
+
   always_comb begin
-    grant_ctl_o  = parsed_ctl;
-    grant_data_o = parsed_data;
-    grant_mask_o = parsed_mask;
+    grant_ctl  = parsed_ctl;
+    grant_data = parsed_data;
+    grant_mask = parsed_mask;
     if (take_replay) begin
-      grant_ctl_o        = replay_ctl_i;
-      grant_ctl_o.replay = 1'b1;
-      grant_data_o       = replay_data_i;
-      grant_mask_o       = replay_mask_i;
+      grant_ctl        = replay_ctl_i;
+      grant_ctl.replay = 1'b1;
+      grant_data       = replay_data_i;
+      grant_mask       = replay_mask_i;
     end else if (take_wake) begin
-      grant_ctl_o      = wake_ctl_i;
-      grant_ctl_o.wake = 1'b1;
-      grant_data_o     = '0;
-      grant_mask_o     = '0;
+      grant_ctl      = wake_ctl_i;
+      grant_ctl.wake = 1'b1;
+      grant_data     = '0;
+      grant_mask     = '0;
     end else if (selected_lock_open && !parsed_ctl.early_valid) begin
-      grant_ctl_o.early_valid  = 1'b1;
-      grant_ctl_o.early_status = ST_LOCK_ERR;
-      grant_mask_o             = '0;
+      grant_ctl.early_valid  = 1'b1;
+      grant_ctl.early_status = ST_LOCK_ERR;
+      grant_mask             = '0;
     end
   end
 
   assign grant_valid_o     = take_replay || take_wake || take_unlock || arb_valid;
-  assign grant_requester_o = grant_ctl_o.requester;
+  assign grant_requester_o = grant_ctl.requester;
+  assign grant_replay_o    = grant_ctl.replay;
   assign idle_o            = open && !grant_valid_o;
+
+  // S1 registers. The data and mask are read only under the valid, so like
+  // the later data stages they have no reset.
+  logic                 s1_valid_q;
+  ctl_t                 s1_ctl_q;
+  logic [ LineBits-1:0] s1_data_q;
+  logic [LineBytes-1:0] s1_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_ctl_q   <= '0;
+    end else begin
+      s1_valid_q <= grant_valid_o;
+      s1_ctl_q   <= grant_ctl;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_data_q <= grant_data;
+    s1_mask_q <= grant_mask;
+  end
+
+  assign s1_valid_o = s1_valid_q;
+  assign s1_ctl_o   = s1_ctl_q;
+  assign s1_data_o  = s1_data_q;
+  assign s1_mask_o  = s1_mask_q;
 
   // Stage records
   logic new_grant;
@@ -415,8 +452,8 @@ module sb_frontend
 
   assign grant_may_push = new_grant && !selected_owner && !parsed_ctl.early_valid;
   assign grant_writes = grant_valid_o && !take_wake && is_write(
-      grant_ctl_o.op
-  ) && !grant_ctl_o.early_valid;
+      grant_ctl.op
+  ) && !grant_ctl.early_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,6 +503,10 @@ module sb_frontend
   a_dwq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_writes |-> 32'(dwq_free_i) >= 32'(write_count) + 1);
+  a_grant_index_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_o && $isunknown(
+      grant_ctl.index
+  )));
   if (!CFG.lock_en) begin : g_no_unlock_lanes
     a_never_ready :
     assert property (@(posedge clk_i) unlock_ready_o == '0);

@@ -25,11 +25,11 @@ module sb_tag_pipe
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // Grant
-    input logic                 grant_valid_i,
-    input ctl_t                 grant_ctl_i,
-    input logic [ LineBits-1:0] grant_data_i,
-    input logic [LineBytes-1:0] grant_mask_i,
+    // S1 registers, in the front end
+    input logic                 s1_valid_i,
+    input ctl_t                 s1_ctl_i,
+    input logic [ LineBits-1:0] s1_data_i,
+    input logic [LineBytes-1:0] s1_mask_i,
 
     // Way mask of every function
     input logic [NumFunctions-1:0][Ways-1:0] way_mask_i,
@@ -312,11 +312,7 @@ module sb_tag_pipe
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // S1 and S2 registers
-  logic                        s1_valid_q;
-  ctl_t                        s1_ctl_q;
-  logic      [   LineBits-1:0] s1_data_q;
-  logic      [  LineBytes-1:0] s1_mask_q;
+  // S2 registers
   logic                        s2_valid_q;
   ctl_t                        s2_ctl_q;
   logic      [       Ways-1:0] s2_way_mask_q;
@@ -369,20 +365,16 @@ module sb_tag_pipe
   logic                        s5_double;
 
   // S1: tag read
-  assign tag_rd_en_o  = s1_valid_q;
-  assign tag_rd_set_o = set_of(line_of(s1_ctl_q));
+  assign tag_rd_en_o  = s1_valid_i;
+  assign tag_rd_set_o = set_of(line_of(s1_ctl_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_ctl_q   <= '0;
       s2_valid_q <= 1'b0;
       s2_ctl_q   <= '0;
     end else begin
-      s1_valid_q <= grant_valid_i;
-      s1_ctl_q   <= grant_ctl_i;
-      s2_valid_q <= s1_valid_q;
-      s2_ctl_q   <= s1_ctl_q;
+      s2_valid_q <= s1_valid_i;
+      s2_ctl_q   <= s1_ctl_i;
     end
   end
 
@@ -390,15 +382,13 @@ module sb_tag_pipe
   // masks are read only under the valids of S2 and S3, so like the data
   // stages they have no reset.
   always_ff @(posedge clk_i) begin
-    s2_way_mask_q <= way_mask_i[s1_ctl_q.func];
+    s2_way_mask_q <= way_mask_i[s1_ctl_i.func];
     s3_way_mask_q <= s2_way_mask_q;
   end
 
   always_ff @(posedge clk_i) begin
-    s1_data_q <= grant_data_i;
-    s1_mask_q <= grant_mask_i;
-    s2_data_q <= s1_data_q;
-    s2_mask_q <= s1_mask_q;
+    s2_data_q <= s1_data_i;
+    s2_mask_q <= s1_mask_i;
   end
 
   // S2: tag compare against the RAM word
@@ -1231,14 +1221,14 @@ module sb_tag_pipe
     s4_valid && s4_write,
     may_write(s3_valid_q, s3_ctl_q),
     may_write(s2_valid_q, s2_ctl_q),
-    may_write(s1_valid_q, s1_ctl_q)
+    may_write(s1_valid_i, s1_ctl_i)
   };
   assign dwq_flight_line_o = {
     scrub_push_valid_i ? scrub_push_line_i : s5_line_idx,
     s4_line,
     s3_flight_line_q,
     line_of(s2_ctl_q),
-    line_of(s1_ctl_q)
+    line_of(s1_ctl_i)
   };
 
   // Way states, marks and installs
@@ -1341,12 +1331,6 @@ module sb_tag_pipe
     end
   end
 
-  a_answer_five_after_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s5_valid_o |-> $past(
-      grant_valid_i, 5
-  ) && s5_ctl_o == $past(
-      grant_ctl_i, 5
-  ));
   a_answered_at_s5 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_rsp |=> ##1 s5_late || s5_valid_o);
@@ -1470,10 +1454,6 @@ module sb_tag_pipe
   a_poisoned_not_evicted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_takes_way |-> s3_state[s3_victim_way] != LINE_POISONED);
-  a_grant_index_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_valid_i && $isunknown(
-      grant_ctl_i.index
-  )));
   a_flight_line_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       may_write(s3_valid_q, s3_ctl_q) |-> s3_flight_line_q == s3_line);
