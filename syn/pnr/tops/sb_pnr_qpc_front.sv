@@ -38,11 +38,13 @@ module sb_pnr_qpc_front
     input logic [RequesterWidth-1:0] s5_lock_client_i,
     input logic                      rel_lock_answer_i,
     input logic [RequesterWidth-1:0] rel_lock_client_i,
-    output logic                        grant_valid_o,
-    output ctl_t                        grant_ctl_o,
-    output logic [CFG.line_bytes*8-1:0] grant_data_o,
-    output logic [  CFG.line_bytes-1:0] grant_mask_o,
-    output logic [  RequesterWidth-1:0] grant_requester_o,
+    output logic                      grant_valid_o,
+    output logic [RequesterWidth-1:0] grant_requester_o,
+    output logic                      grant_replay_o,
+    output logic                        s1_valid_o,
+    output ctl_t                        s1_ctl_o,
+    output logic [CFG.line_bytes*8-1:0] s1_data_o,
+    output logic [  CFG.line_bytes-1:0] s1_mask_o,
     output logic idle_o
 );
 

@@ -19,11 +19,11 @@ module sb_pnr_qpc_tag
     input logic clk_i,
     input logic rst_ni,
 
-    // Grant
-    input logic                 grant_valid_i,
-    input ctl_t                 grant_ctl_i,
-    input logic [ LineBits-1:0] grant_data_i,
-    input logic [LineBytes-1:0] grant_mask_i,
+    // S1 registers, in the front end
+    input logic                 s1_valid_i,
+    input ctl_t                 s1_ctl_i,
+    input logic [ LineBits-1:0] s1_data_i,
+    input logic [LineBytes-1:0] s1_mask_i,
 
     // Way masks
     input logic [NumFunctions-1:0][Ways-1:0] way_mask_i,
