@@ -30,9 +30,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Pin layers, M4 and M5 from the platform unless a unit lists its own. The
-# front end's grant select reaches every data bit on the edge, so its worst
-# path grows with the die. Its pins take M6 and M7 as well, which hold 1.75
-# times as many pins on an edge, and its die is 0.58 times as wide.
+# front end's grant select reaches the S1 register of every data bit, which
+# sits by its pins, so its paths grow with the die. Its pins take M6 and M7
+# as well, which hold 1.75 times as many pins on an edge, and its die is
+# 0.58 times as wide.
 PNR_PIN_LAYERS_H_qpc_front = M4 M6
 PNR_PIN_LAYERS_V_qpc_front = M5 M7
 ifneq ($(PNR_PIN_LAYERS_H_$(PNR_UNIT)),)
@@ -45,8 +46,8 @@ endif
 # of the die out to the op and index fields of the granted request, spread
 # around the edge, and from the range check on across the die to the mask
 # outputs (-561 ps at WC). qpc_front_pins.tcl puts the narrow ports and the
-# requests' control fields in the middle of the top edge, with the mask bits
-# of the requests, the replay and the grant on either side of them.
+# requests' control fields in the middle of the top edge. The mask bits were
+# grouped beside them until the S1 registers moved into the front end.
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))

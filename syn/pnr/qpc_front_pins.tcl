@@ -1,4 +1,4 @@
-# Pin regions of the QPC front end, on the top edge
+# Pin region of the QPC front end's control ports, on the top edge
 
 set block [ord::get_db_block]
 
@@ -14,7 +14,7 @@ foreach bterm [$block getBTerms] {
     dict set widths $name 1
   }
 }
-foreach port {req_i req_valid_i unlock_i unlock_valid_i grant_data_o grant_mask_o} {
+foreach port {req_i req_valid_i unlock_i unlock_valid_i s1_data_o s1_mask_o} {
   if {![dict exists $widths $port]} {
     error "qpc_front_pins.tcl: no port $port"
   }
@@ -26,8 +26,8 @@ foreach port {req_i req_valid_i unlock_i unlock_valid_i grant_data_o grant_mask_
 set requesters [dict get $widths req_valid_i]
 set clients [dict get $widths unlock_valid_i]
 set request_bits [expr {[dict get $widths req_i] / $requesters}]
-set data_bits [dict get $widths grant_data_o]
-set mask_bits [dict get $widths grant_mask_o]
+set data_bits [dict get $widths s1_data_o]
+set mask_bits [dict get $widths s1_mask_o]
 if {$request_bits * $requesters != [dict get $widths req_i]
     || $request_bits * $clients != [dict get $widths unlock_i]
     || $request_bits <= $data_bits + $mask_bits} {
@@ -43,14 +43,15 @@ proc bits {port first last} {
 }
 
 # Control group
-# Every narrow port, and the op, index and tag of each request. The range
-# check and the mask enable read the index and op of the granted request, so
-# with these bits spread around the edge the path crossed the die to gather
-# them and again to reach the mask outputs.
-set wide {req_i unlock_i replay_data_i grant_data_o replay_mask_i grant_mask_o}
+# Every narrow input and grant output, and the op, index and tag of each
+# request. The arbiter's inputs reach the ready and grant outputs in the same
+# cycle, and the range check and the mask enable read the index and op of
+# the granted request, so these pins are kept together. The S1 outputs leave
+# from registers and are placed freely.
+set wide {req_i unlock_i replay_data_i replay_mask_i}
 set control {}
 dict for {port width} $widths {
-  if {$port in $wide} {
+  if {$port in $wide || [string match s1_* $port]} {
     continue
   }
   if {$width == 1 && ![regexp {\[} $port]} {
@@ -66,24 +67,13 @@ foreach {port count} [list req_i $requesters unlock_i $clients] {
   }
 }
 
-# Mask groups
-# Each mask bit of the grant takes the same bit of every request and of the
-# replay, so the two halves of the mask flank the control group.
-set halves [list {} {}]
-for {set bit 0} {$bit < $mask_bits} {incr bit} {
-  set half [expr {$bit < $mask_bits / 2 ? 0 : 1}]
-  set names [list "grant_mask_o\[$bit\]" "replay_mask_i\[$bit\]"]
-  foreach {port count} [list req_i $requesters unlock_i $clients] {
-    for {set slot 0} {$slot < $count} {incr slot} {
-      lappend names "$port\[[expr {$slot * $request_bits + $data_bits + $bit}]\]"
-    }
-  }
-  lset halves $half [concat [lindex $halves $half] $names]
-}
-
-# Regions
-# The control group takes 80 um in the middle of the top edge and each mask
-# half 110 um beside it, which leaves the corners free.
+# Region
+# The control group takes 80 um in the middle of the top edge. The mask bits
+# of the requests, the replay and the grant were grouped on either side while
+# the grant select drove the mask outputs. With the S1 registers in the unit
+# that path ends at the mask register. The groups took 300 um of the 328 um
+# top edge and left the other pins to the other three edges, and the last
+# two runs with them left M6 shorts at the side edges.
 set die [$block getDieArea]
 set dbu [$block getDbUnitsPerMicron]
 set middle [expr {([$die xMin] + [$die xMax]) / 2.0 / $dbu}]
@@ -91,6 +81,4 @@ proc span {from to} {
   return [format "top:%.2f-%.2f" $from $to]
 }
 set_io_pin_constraint -pin_names $control -region [span [expr {$middle - 40}] [expr {$middle + 40}]]
-set_io_pin_constraint -pin_names [lindex $halves 0] -region [span [expr {$middle - 150}] [expr {$middle - 40}]]
-set_io_pin_constraint -pin_names [lindex $halves 1] -region [span [expr {$middle + 40}] [expr {$middle + 150}]]
-puts "qpc_front_pins.tcl: [llength $control] control pins and [llength [lindex $halves 0]] + [llength [lindex $halves 1]] mask pins on the top edge"
+puts "qpc_front_pins.tcl: [llength $control] control pins on the top edge"
