@@ -1532,6 +1532,7 @@ SRQC        whole, reduced size     1f308ab  161,014  63      46,110.0    172,23
 MPT         whole, reduced size     1f308ab  163,729  63      46,434.8    174,947 of 174,947  0      +197.3    +19.4    +718.5    +24.9    equal        pass     431
 MTT         whole, reduced size     1f308ab  121,881  33      38,478.6    127,248 of 127,248  0      +275.3    +18.4    +750.0    +30.6    equal        pass     231
 MTT MSHR    MTT unit, release size  1f308ab  140,390  17      22,789.1    143,447 of 143,447  0      +317.8    +26.1    +768.1    +0.6     equal        pass     293
+QPC front   QPC unit, release size  81f0e09  66,170   0       6,640.1     103,988 of 103,988  0      +257.4    +17.7    +709.8    +40.5    equal        pass     467
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1597,6 +1598,32 @@ retry queue, write-back buffer and response router keep their RTL and rows
 of 83d1f4b and 5aa992c, because the write-back buffer's new assertion is
 not built. No ECO or metal-change script or patch exists in the tree, and
 no layout used one.
+
+The row at 81f0e09 is of the RTL in which the S1 registers of a grant sit
+in the front end (Architecture, Pipeline), so the grant select of the
+2,048 data and 256 mask bits ends at a register and no longer at the
+unit's outputs. Only the ready outputs and the grant valid, requester and
+replay flag are still reached from the inputs in the same cycle. In the
+synthesis netlist the worst of those paths runs from ``dwq_free_i`` to
+``req_ready_o`` with +139.1 ps under the two port budgets, where the path
+to ``grant_mask_o`` had +17.8 ps. The pin script keeps only the control
+group (941 pins in the middle 80 um of the top edge), since the mask bits
+no longer need to sit beside it. The pin layers and the 2.4% core are
+unchanged, and the core is now 372 um square, because the unit has 2,365
+more registers (2,448 in the synthesis netlist). The first run passes. It routed with no violation, and
+the worst setup slack at WC was +125.3 ps after the clock tree and
++212.8 ps after global routing. The worst setup path at WC runs from
+``retry_free_i[4]`` through 35 cells to ``req_ready_o[0]`` and takes
+921 ps between the port budgets (+257.4 ps). Hold repair inserted 36 and
+608 buffers. The worst hold path at BC runs from ``u_unit.s1_data_q[61]``
+to the output ``s1_data_o[61]`` (+17.7 ps, under the 20 ps that repair
+aims for, though not negative), with the reference pin at
+``u_unit.g_lock_open.lock_count_q[0]``. The routed netlist was proved
+equal to its RTL in 19 s, the flow took 467 s and the whole ``make
+pnr-unit`` about 500 s. The same change moves the S1 registers out of the
+tag pipeline, so the QPC tag unit now takes them at its ports and reads
+the tag RAM from an input, and the engines at the reduced size hold the
+changed front end and tag pipeline. None of these was laid out again.
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -2480,6 +2507,7 @@ QPC front   1a57c01    17,784   82         2,554.6     none                     
 QPC front   9b85681    17,784   82         2,554.6     none                                                            40,052
 QPC front   71f633a    17,816   83         2,555.9     none                                                            40,058
 QPC front   24d57d8    17,816   83         2,555.9     none                                                            40,058
+QPC front   81f0e09    22,213   2,448      3,321.8     none
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC MSHR    3e48146    117,850  16,423     31,738.0    68 fakeregfile_64x64                                            12,437

@@ -450,9 +450,14 @@ route).
 ## Measured results
 
 Each row names the commit it was measured at. The present RTL is that of
-1f308ab: release 1.1 with way partitioning, the mends of five faults found
-at its ports (Design review, rows 53 to 56 and q4), and the write-back
-match flop of the outstanding manager (row 57). Rows at 83d1f4b and
+1cc2db8, which moves the S1 registers of a grant from the tag pipeline into
+the front end (Design review, rows r1 to r5). Before it, the RTL was that
+of 1f308ab: release 1.1 with way partitioning, the mends of five faults
+found at its ports (Design review, rows 53 to 56 and q4), and the
+write-back match flop of the outstanding manager (row 57). Rows at 1f308ab
+and earlier that name the present RTL were measured before the S1 move,
+and only the QPC front end's layout (81f0e09) and the checks listed under
+Known issues were run after it. Rows at 83d1f4b and
 d4b97c6 are of the mends before that flop, whose RTL differs only in the
 outstanding manager's write-back check, and rows at d7acea1 and 5485c5c are
 of release 1.1 before the mends. The layouts at 377ac36 are of the way-partitioning RTL before its
@@ -502,7 +507,7 @@ the share of writes.
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units, with setup and hold checked at both corners: on the present RTL at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. Miss for 2 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 17 units, with setup and hold checked at both corners: at 81f0e09 the QPC front end, with the S1 registers of a grant in it (setup at WC +257.4 ps, hold at BC +17.7 ps, 0 violations, proved equal); at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size, the engines with the S1 registers still in the tag pipeline and not laid out since they moved; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. The QPC front end had missed at 377ac36 (2 router violations and extraction refused, +78.9 ps after global routing), 24d57d8 (one short, -131 ps) and 71f633a (-561.3 ps). Miss for 1 unit: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); it was not laid out again after the S1 registers moved out of it. The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (17 units), miss (1 unit) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 1f308ab, the present RTL, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
@@ -695,7 +700,7 @@ Targets and sign-off
   outstanding manager, MTT's outstanding manager and the reduced CQC, SRQC,
   MPT and MTT engines pass at 1f308ab, the QPC retry queue and write-back
   buffer at 83d1f4b and the response router at 5aa992c, whose synthesized
-  RTL has not changed since. The router and the write-back buffer
+  RTL has not changed since, and the QPC front end at 81f0e09. The router and the write-back buffer
   missed hold at WC by 1.8 ps and 14.6 ps with the 20 ps hold aim of
   repair, and pass with 40 ps and 50 ps. The QPC tag pipeline with its
   arrays, replacement and scrubber, its macros placed by script (one
@@ -709,27 +714,39 @@ Targets and sign-off
   with its 17 register files placed by script in two rows inside the core,
   passes at 1f308ab with +317.8 ps of setup at WC and +0.6 ps of hold at WC,
   since the write-back match flop took the select of each slot's line out
-  of it (Design review, row 57). The QPC front end misses as below.
-  Its RTL changed only in an assertion of the arbiter, which synthesis does
-  not see, so it was not laid out again, and neither were the QPC lock
-  table and write queue, the register block, prefetcher, maintenance
-  engine, AXI master and translation unit, whose RTL did not change. The
+  of it (Design review, row 57). The QPC lock table and write queue, the
+  register block, prefetcher, maintenance engine, AXI master and
+  translation unit were not laid out again, because their RTL did not
+  change. The
   write queue's hold slack at WC (+9.1 ps) and BC (+12.6 ps), the hold
   slack of MTT's outstanding manager at WC (+0.6 ps) and that of some
   engines at BC (+16.3 ps in CQC and SRQC) are under the 20 ps that repair
   aims for, though not negative.
-- The QPC front end passed by 28 ps at the RTL of e450eaa and misses at
-  the present RTL after two runs, whose grant check counts a retry slot for
-  every request in S1 to S5. Its worst path runs from the room inputs
-  (`dwq_free_i`, `retry_free_i`) through the arbiter and the grant select
-  to `grant_mask_o` and takes almost all of the 1,200 ps that the two port
-  budgets leave before any wire. The first run routed clean but missed setup
-  at WC by 561 ps, with the arbitration inputs and the arbiter in one
-  corner of the 328 um die. The second kept the narrow ports and the
-  requests' control fields in the middle of the top edge (-131 ps after
-  global routing) but left one short, so the final extraction refused it.
-  Both routed netlists were proved equal. The path is a port-to-port path
-  of a unit laid out alone, and more margin needs an RTL change. The reduced QPC engine, laid out whole under the earlier
+- The S1 registers of a grant now sit in the front end (81f0e09), so its
+  grant select ends at a register, and the QPC front end passes in its
+  first run on that RTL, where the last three runs had missed with the
+  select driving `grant_mask_o`. Its worst setup path at WC runs from
+  `retry_free_i` through the arbiter to `req_ready_o` (+257.4 ps). Its hold
+  slack at BC (+17.7 ps, `s1_data_q` to `s1_data_o`) is under the 20 ps
+  that repair aims for, though not negative. The same change gives the
+  QPC tag unit the S1 registers at its ports, so its tag RAM read address
+  now comes from an input, and the reduced engines hold the changed units.
+  Neither was laid out again.
+- After the S1 move (1cc2db8) only these checks were run, and all passed:
+  `make lint`, `make elab`, the top-level tests test_basic, test_locks,
+  test_reset, test_maint, test_scrub_busy, test_ecc, test_targets,
+  test_hazards, test_lock_design, test_x_start and
+  test_random_mix_forced_unlocks_errors, the gate-level test on the RTL
+  (`make pnr-gate-rtl`), the tag pipeline's mutant proofs M040, M065 and
+  M066 with the controls M003, M027 and M040 unmasked (dv/formal/mutants),
+  the resolution of the coverage exclusions, layout synthesis of the
+  reduced MTT engine (`make pnr-synth UNIT=mtt`, -361.5 ps in the netlist,
+  estimate met) and the QPC front end's layout. The rest of the top-level
+  suite, the unit suites, `make formal` (whose harnesses hold none of the
+  changed files), `make mutants`, `make coverage`, the engine gate-level
+  tests and the other layouts were not run on it. No unit testbench of the
+  front end or the tag pipeline exists.
+- The reduced QPC engine, laid out whole under the earlier
   constraints, missed setup at WC by 558 ps and hold at BC by 398 ps, and
   was not run again. The reference register is the first that the timer
   lists (memories skipped since 05a9c7a), not one chosen for its place on
