@@ -56,10 +56,10 @@ Whole design (``make synth``)        091b3b1  1,822,000 cells, 260,091 registers
 QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
                                               -1,449 ps
 QPC engine (``make synth-engine``)   1f308ab  540,006 cells, 76,327 registers; estimate +70 ps; netlist
-                                              -374 ps with buffer trees (present RTL)
+                                              -374 ps with buffer trees (RTL before the S1 move)
 CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
 SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
-Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
+Layout per unit (``make pnr-unit``)  various  17 units pass, 1 misses (Place and route)
 Gate-level test                      various  3 of 3 tests with each engine as a netlist (Gate-level test)
 ===================================  =======  ================================================================
 
@@ -2673,7 +2673,7 @@ way-partitioning netlist (Way partitioning, above) inside the RTL of the
 same commit, which holds the masks at their reset value of every way, so
 it checks the netlist's reset and its release-1.0 behaviour, not a split
 mask. The row at 83d1f4b is the netlist of the mends of release 1.1 inside the
-RTL of the same commit, and the row at 1f308ab that of the present RTL, with
+RTL of the same commit, and the row at 1f308ab that of the RTL before the S1 move, with
 the write-back match flop and the buffer trees of ``make synth-engine``,
 inside the RTL of 1f308ab. "From X" is the first test. The make targets are
 ``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
@@ -2703,9 +2703,9 @@ What was not run
   were not laid out at their released sizes, and QPC at its released size
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
-  manager pass at the present RTL. The front end passed at the RTL of
-  e450eaa and misses at the present one, and the tag pipeline routes clean
-  but misses setup (QPC tag above). MTT's outstanding manager at its 128
+  manager pass at the present RTL. The front end passes at 81f0e09, with
+  the S1 registers in it, and the tag pipeline routes clean but misses
+  setup at 83d1f4b (QPC tag above). MTT's outstanding manager at its 128
   PIDs passes at 1f308ab (Place and route).
 * The tag pipeline's register file pins between M5 tracks (50ccb97) were
   checked only by running the detailed router again on the global routes
@@ -2723,6 +2723,11 @@ What was not run
   misses in both of its runs, on setup and then on one short with setup
   still short after global routing (QPC front above). The QPC outstanding
   manager's RTL did not change, so its row at 3e48146 stands.
+* The S1 move (1cc2db8) changes the QPC tag unit and the four reduced
+  engines, none of which was laid out again after it. Of them only the
+  reduced MTT top was synthesized (``make pnr-synth UNIT=mtt``: netlist
+  -361.5 ps from the scrubber's ``line_double_q`` into the front end's
+  ``s1_mask_q``, estimate met by 4 ps).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
