@@ -739,11 +739,13 @@ Targets and sign-off
   test_random_mix_forced_unlocks_errors, the gate-level test on the RTL
   (`make pnr-gate-rtl`), the tag pipeline's mutant proofs M040, M065 and
   M066 with the controls M003, M027 and M040 unmasked (dv/formal/mutants),
-  the resolution of the coverage exclusions, layout synthesis of the
+  the mutants M003 and M104 beside the moved lines (`dv/mutants/run.py
+  --ids`, both killed), the resolution of the coverage exclusions, layout synthesis of the
   reduced MTT engine (`make pnr-synth UNIT=mtt`, -361.5 ps in the netlist,
   estimate met) and the QPC front end's layout. The rest of the top-level
   suite, the unit suites, `make formal` (whose harnesses hold none of the
-  changed files), `make mutants`, `make coverage`, the engine gate-level
+  changed files), the other rows of `make mutants` (no row named a moved
+  line), `make coverage`, the engine gate-level
   tests and the other layouts were not run on it. No unit testbench of the
   front end or the tag pipeline exists.
 - The reduced QPC engine, laid out whole under the earlier
