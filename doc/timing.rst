@@ -1758,8 +1758,8 @@ routing closed it. The routed netlist was proved equal to its RTL in 57 s.
 The flow took 1,331 s, on a machine loaded to about 24 on eight cores by
 other jobs (741 s of CPU time), and its largest step peaked at 1.5 GB.
 
-At 71f633a, with the present RTL and the same settings, the front end
-misses setup at WC by 561.3 ps (TNS -220,899 ps at the end of global
+At 71f633a, with the RTL of fd0ac84 and the same settings, the front end
+missed setup at WC by 561.3 ps (TNS -220,899 ps at the end of global
 routing), though it routed with no violation, holds at BC with no hold
 buffer, and its routed netlist was proved equal in 47 s. The RTL adds one
 input (``lock_owner_line_i``), which holds back a client's request to the
@@ -1802,8 +1802,10 @@ layout, so this run has no sign-off slacks. Its routed netlist, which the
 flow wrote before that report, was proved equal to its RTL in 10 s by
 ``make pnr-equiv``, run by hand. The flow took 524 s, the whole ``make
 pnr-unit`` 536 s, and detailed routing peaked at 1.6 GB. The front end
-misses at the present RTL, on setup in the first run and on routing and
-setup in the second, and no third run was made.
+missed at that RTL, on setup in the first run and on routing and setup in
+the second. It missed again at 377ac36 (second table), and passes at
+81f0e09, once the S1 registers of a grant sit in it (below the second
+table).
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
