@@ -56,10 +56,10 @@ Whole design (``make synth``)        091b3b1  1,822,000 cells, 260,091 registers
 QPC engine (``make synth-engine``)   119cbfb  561,669 cells, 70,149 registers; estimate +75 ps; netlist
                                               -1,449 ps
 QPC engine (``make synth-engine``)   1f308ab  540,006 cells, 76,327 registers; estimate +70 ps; netlist
-                                              -374 ps with buffer trees (present RTL)
+                                              -374 ps with buffer trees (RTL before the S1 move)
 CQC, MTT (``make synth-engine``)     724f4d1  estimate +31 ps and +77 ps; netlist -227 ps and -410 ps
 SRQC, MPT (``make synth-engine``)    fb1517b  estimate +86 ps and +10 ps; netlist -312 ps and -478 ps
-Layout per unit (``make pnr-unit``)  various  16 units pass, 2 miss (Place and route)
+Layout per unit (``make pnr-unit``)  various  17 units pass, 1 misses (Place and route)
 Gate-level test                      various  3 of 3 tests with each engine as a netlist (Gate-level test)
 ===================================  =======  ================================================================
 
@@ -1532,6 +1532,7 @@ SRQC        whole, reduced size     1f308ab  161,014  63      46,110.0    172,23
 MPT         whole, reduced size     1f308ab  163,729  63      46,434.8    174,947 of 174,947  0      +197.3    +19.4    +718.5    +24.9    equal        pass     431
 MTT         whole, reduced size     1f308ab  121,881  33      38,478.6    127,248 of 127,248  0      +275.3    +18.4    +750.0    +30.6    equal        pass     231
 MTT MSHR    MTT unit, release size  1f308ab  140,390  17      22,789.1    143,447 of 143,447  0      +317.8    +26.1    +768.1    +0.6     equal        pass     293
+QPC front   QPC unit, release size  81f0e09  66,170   0       6,640.1     103,988 of 103,988  0      +257.4    +17.7    +709.8    +40.5    equal        pass     467
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -1597,6 +1598,32 @@ retry queue, write-back buffer and response router keep their RTL and rows
 of 83d1f4b and 5aa992c, because the write-back buffer's new assertion is
 not built. No ECO or metal-change script or patch exists in the tree, and
 no layout used one.
+
+The row at 81f0e09 is of the RTL in which the S1 registers of a grant sit
+in the front end (Architecture, Pipeline), so the grant select of the
+2,048 data and 256 mask bits ends at a register and no longer at the
+unit's outputs. Only the ready outputs and the grant valid, requester and
+replay flag are still reached from the inputs in the same cycle. In the
+synthesis netlist the worst of those paths runs from ``dwq_free_i`` to
+``req_ready_o`` with +139.1 ps under the two port budgets, where the path
+to ``grant_mask_o`` had +17.8 ps. The pin script keeps only the control
+group (941 pins in the middle 80 um of the top edge), since the mask bits
+no longer need to sit beside it. The pin layers and the 2.4% core are
+unchanged, and the core is now 372 um square, because the unit has 2,365
+more registers (2,448 in the synthesis netlist). The first run passes. It routed with no violation, and
+the worst setup slack at WC was +125.3 ps after the clock tree and
++212.8 ps after global routing. The worst setup path at WC runs from
+``retry_free_i[4]`` through 35 cells to ``req_ready_o[0]`` and takes
+921 ps between the port budgets (+257.4 ps). Hold repair inserted 36 and
+608 buffers. The worst hold path at BC runs from ``u_unit.s1_data_q[61]``
+to the output ``s1_data_o[61]`` (+17.7 ps, under the 20 ps that repair
+aims for, though not negative), with the reference pin at
+``u_unit.g_lock_open.lock_count_q[0]``. The routed netlist was proved
+equal to its RTL in 19 s, the flow took 467 s and the whole ``make
+pnr-unit`` about 500 s. The same change moves the S1 registers out of the
+tag pipeline, so the QPC tag unit now takes them at its ports and reads
+the tag RAM from an input, and the engines at the reduced size hold the
+changed front end and tag pipeline. None of these was laid out again.
 
 The QPC units are laid out through tops that instance the unit with
 ``sb_pkg::CfgQpc`` and the parameters that ``sb_cache`` passes it (the
@@ -1731,8 +1758,8 @@ routing closed it. The routed netlist was proved equal to its RTL in 57 s.
 The flow took 1,331 s, on a machine loaded to about 24 on eight cores by
 other jobs (741 s of CPU time), and its largest step peaked at 1.5 GB.
 
-At 71f633a, with the present RTL and the same settings, the front end
-misses setup at WC by 561.3 ps (TNS -220,899 ps at the end of global
+At 71f633a, with the RTL of fd0ac84 and the same settings, the front end
+missed setup at WC by 561.3 ps (TNS -220,899 ps at the end of global
 routing), though it routed with no violation, holds at BC with no hold
 buffer, and its routed netlist was proved equal in 47 s. The RTL adds one
 input (``lock_owner_line_i``), which holds back a client's request to the
@@ -1775,8 +1802,10 @@ layout, so this run has no sign-off slacks. Its routed netlist, which the
 flow wrote before that report, was proved equal to its RTL in 10 s by
 ``make pnr-equiv``, run by hand. The flow took 524 s, the whole ``make
 pnr-unit`` 536 s, and detailed routing peaked at 1.6 GB. The front end
-misses at the present RTL, on setup in the first run and on routing and
-setup in the second, and no third run was made.
+missed at that RTL, on setup in the first run and on routing and setup in
+the second. It missed again at 377ac36 (second table), and passes at
+81f0e09, once the S1 registers of a grant sit in it (below the second
+table).
 
 QPC DWQ is the data write queue ``sb_dwq`` with its 24 entries, laid out at
 e450eaa. It routed with no violation and passes. The worst setup path at
@@ -2480,6 +2509,7 @@ QPC front   1a57c01    17,784   82         2,554.6     none                     
 QPC front   9b85681    17,784   82         2,554.6     none                                                            40,052
 QPC front   71f633a    17,816   83         2,555.9     none                                                            40,058
 QPC front   24d57d8    17,816   83         2,555.9     none                                                            40,058
+QPC front   81f0e09    22,213   2,448      3,321.8     none
 QPC MSHR    4a32a4f *  117,496  16,423     31,724.9    68 fakeregfile_64x64                                            12,429
 QPC MSHR    2fd0ef4    117,346  16,423     31,702.4    68 fakeregfile_64x64                                            12,429
 QPC MSHR    3e48146    117,850  16,423     31,738.0    68 fakeregfile_64x64                                            12,437
@@ -2645,7 +2675,7 @@ way-partitioning netlist (Way partitioning, above) inside the RTL of the
 same commit, which holds the masks at their reset value of every way, so
 it checks the netlist's reset and its release-1.0 behaviour, not a split
 mask. The row at 83d1f4b is the netlist of the mends of release 1.1 inside the
-RTL of the same commit, and the row at 1f308ab that of the present RTL, with
+RTL of the same commit, and the row at 1f308ab that of the RTL before the S1 move, with
 the write-back match flop and the buffer trees of ``make synth-engine``,
 inside the RTL of 1f308ab. "From X" is the first test. The make targets are
 ``pnr-gate-engine ENGINE=NAME`` for the engine rows, ``pnr-gate-units`` and
@@ -2675,9 +2705,9 @@ What was not run
   were not laid out at their released sizes, and QPC at its released size
   only by units, of which the lock table, the write-back buffer, the retry
   queue, the data write queue, the response router and the outstanding
-  manager pass at the present RTL. The front end passed at the RTL of
-  e450eaa and misses at the present one, and the tag pipeline routes clean
-  but misses setup (QPC tag above). MTT's outstanding manager at its 128
+  manager pass at the present RTL. The front end passes at 81f0e09, with
+  the S1 registers in it, and the tag pipeline routes clean but misses
+  setup at 83d1f4b (QPC tag above). MTT's outstanding manager at its 128
   PIDs passes at 1f308ab (Place and route).
 * The tag pipeline's register file pins between M5 tracks (50ccb97) were
   checked only by running the detailed router again on the global routes
@@ -2695,6 +2725,11 @@ What was not run
   misses in both of its runs, on setup and then on one short with setup
   still short after global routing (QPC front above). The QPC outstanding
   manager's RTL did not change, so its row at 3e48146 stands.
+* The S1 move (1cc2db8) changes the QPC tag unit and the four reduced
+  engines, none of which was laid out again after it. Of them only the
+  reduced MTT top was synthesized (``make pnr-synth UNIT=mtt``: netlist
+  -361.5 ps from the scrubber's ``line_double_q`` into the front end's
+  ``s1_mask_q``, estimate met by 4 ps).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
