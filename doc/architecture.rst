@@ -850,7 +850,13 @@ locked one, since a forced unlock leaves its line dirty in its bank. A hit
 of that request on the way S2 wants needs no read, because S4 holds the
 merged line, but we read the bank anyway and let S3 take the line from S4.
 Only an install can make a way usable otherwise, and an installed line is
-in the write queue. A hit is taken as certain only when no ECC check in
+in the write queue. S2 wants the way that an install fills in the same
+cycle, so that the queue holds the installed line for S3, but never reads
+its bank. The way is fill-pending until the edge, and a fill-pending way is
+never read, so the read of each way is picked without the install, which
+keeps the install port off the bank pins. ``a_install_not_read`` of
+``sb_bank_pick`` checks that the install would have added no read. A hit is
+taken as certain only when no ECC check in
 flight can still drop its way, that is when the hit at S4 is on another way
 and the scrub slot at S5 scrubs another line.
 
