@@ -178,17 +178,22 @@ module sb_bank_pick
 
   assign victims = !s2_no_victim_i && (s3_here || (sure_hit == '0 && sure_free == '0));
 
-  // Ways whose line S3 may need, and where it will come from
+  // Ways whose line S3 may need, and where it will come from. The way being
+  // installed is wanted only for the queue's hold. It is fill-pending until
+  // the edge, so it is never live, and its read is picked without the
+  // install to keep the install port off the bank pins.
+  logic [Ways-1:0] found;
   logic [Ways-1:0] wanted;
   logic [Ways-1:0] hold;
   logic [Ways-1:0] read;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      wanted[w] = s2_valid_i && (tag_match[w] || record_match[w] || installed[w]
+      found[w] = s2_valid_i && (tag_match[w] || record_match[w]
           || (victims && (s2_state_i[w] == LINE_DIRTY || (s3_here && s2_state_i[w] == LINE_LOCKED))));
+      wanted[w] = found[w] || (s2_valid_i && installed[w]);
       hold[w] = wanted[w] && probe_hit_i[w];
-      read[w] = wanted[w] && !probe_hit_i[w] && live[w];
+      read[w] = found[w] && !probe_hit_i[w] && live[w];
     end
   end
 
@@ -230,6 +235,9 @@ module sb_bank_pick
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i |-> !s2_valid_i);
   a_no_read_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s2_valid_i && !scrub_s2_i |-> bank_rd_o == '0);
+  a_install_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_i |-> (installed & ~probe_hit_i & live) == '0);
   a_scrub_holds_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i |-> probe_hold_o == '0);
   a_scrub_probes_own_set :
@@ -237,6 +245,8 @@ module sb_bank_pick
       scrub_s2_i |-> probe_valid_o && probe_set_o == bank_rd_set_o);
   c_victims_read :
   cover property (@(posedge clk_i) disable iff (!rst_ni) victims && read != '0 && !s2_walk_i);
+  c_install_in_s2_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_i && installed != '0);
   c_line_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold != '0);
   c_same_set_behind :
