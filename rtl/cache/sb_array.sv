@@ -120,7 +120,7 @@ module sb_array #(
   // Data banks
   logic [        Ways-1:0][DataWordBits-1:0] bank_rdata;
   logic [DataWordBits-1:0]                   rd_word;
-  logic [     WayBits-1:0]                   rd_bank_q;
+  logic [     WayBits-1:0]                   rd_bank;
 
   for (genvar b = 0; b < Ways; b++) begin : g_bank
     logic [DataWordBits-1:0] wdata;
@@ -149,16 +149,37 @@ module sb_array #(
   end
 
   // Way w of set s sits in bank (w + s) mod Ways. The bank is picked at S3
-  // and registered, so S4 decodes one word.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_bank_q <= '0;
-    end else begin
-      rd_bank_q <= data_rd_way_i + data_rd_set_i[WayBits-1:0];
-    end
-  end
+  // and registered, so S4 decodes one word. Every 256-bit column of the word
+  // has its own copy of the bank register, kept apart in synthesis, so that
+  // each column's select sits beside its macros and no one register fans out
+  // across the die.
+  localparam int unsigned ReadColumnBits = 256;
+  localparam int unsigned ReadColumns = (DataWordBits + ReadColumnBits - 1) / ReadColumnBits;
 
-  assign rd_word = bank_rdata[rd_bank_q];
+  assign rd_bank = data_rd_way_i + data_rd_set_i[WayBits-1:0];
+
+  for (genvar c = 0; c < ReadColumns; c++) begin : g_read_column
+    localparam int unsigned First = c * ReadColumnBits;
+    localparam int unsigned Width =
+        (First + ReadColumnBits > DataWordBits) ? DataWordBits - First : ReadColumnBits;
+
+    (* keep *)logic [WayBits-1:0] rd_bank_q;
+    logic [Ways-1:0][Width-1:0] column_rdata;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_bank_q <= '0;
+      end else begin
+        rd_bank_q <= rd_bank;
+      end
+    end
+
+    for (genvar b = 0; b < Ways; b++) begin : g_bank_slice
+      assign column_rdata[b] = bank_rdata[b][First+:Width];
+    end
+
+    assign rd_word[First+:Width] = column_rdata[rd_bank_q];
+  end
 
   for (genvar g = 0; g < Granules; g++) begin : g_granule
     sb_secded_dec #(
