@@ -48,6 +48,15 @@ endif
 # requests' control fields in the middle of the top edge, with the mask bits
 # of the requests, the replay and the grant on either side of them.
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
+
+# Pin region of the tag pipeline
+# At e608dee it routed clean but missed setup at WC. After global routing
+# its worst path (-565 ps) ran from the install line, on the bottom edge,
+# through the bank pick to the bank reads on the top edge, and the S3
+# command outputs missed from s3_ctl_q. qpc_tag_pins.tcl puts the install,
+# probe, bank read and S3 command ports in the middle of the top edge,
+# nearest to the band where their logic sits.
+PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
 endif
