@@ -59,10 +59,9 @@ module sb_bank_pick
     input logic [NumClients-1:0][LineIdxBits-1:0] lock_lines_i,
     input logic [NumClients-1:0][    WayBits-1:0] lock_ways_i,
 
-    // Install into the write queue in this cycle
-    input logic               inst_valid_i,
-    input logic [SetBits-1:0] inst_set_i,
-    input logic [WayBits-1:0] inst_way_i,
+    // Ways of the S2 set that the install puts into the write queue in this
+    // cycle
+    input logic [Ways-1:0] s2_inst_i,
 
     // Scrub slot at S2 and S3, and the way it may drop at S5
     input logic               scrub_s2_i,
@@ -150,7 +149,7 @@ module sb_bank_pick
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      installed[w] = inst_valid_i && inst_set_i == set && inst_way_i == WayBits'(w);
+      installed[w] = s2_inst_i[w];
       live[w]      = s2_state_i[w] inside {LINE_CLEAN, LINE_DIRTY, LINE_LOCKED};
       in_s4[w]     = s3_hit_i && s3_set_i == set && s3_way_i == WayBits'(w);
     end

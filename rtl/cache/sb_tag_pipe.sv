@@ -841,6 +841,7 @@ module sb_tag_pipe
   line_state_e [Ways-1:0] s2_state;
   wb_mark_e    [Ways-1:0] s2_mark;
   logic        [Ways-1:0] s2_held;
+  logic        [Ways-1:0] s2_inst;
 
   logic s2_no_victim;
   logic scrub_in_queue;
@@ -877,9 +878,7 @@ module sb_tag_pipe
       .lock_held_i    (lock_held_i),
       .lock_lines_i   (lock_lines_i),
       .lock_ways_i    (lock_ways_i),
-      .inst_valid_i   (dwq_inst_valid_o),
-      .inst_set_i     (dwq_inst_set_o),
-      .inst_way_i     (dwq_inst_way_o),
+      .s2_inst_i      (s2_inst),
       .scrub_s2_i     (scrub_s2_i),
       .scrub_s3_i     (scrub_s3_i),
       .scrub_s5_i     (scrub_s5_i),
@@ -1251,6 +1250,7 @@ module sb_tag_pipe
       .s2_state_o        (s2_state),
       .s2_mark_o         (s2_mark),
       .s2_held_o         (s2_held),
+      .s2_inst_o         (s2_inst),
       .s3_set_i          (s3_set),
       .s3_state_o        (s3_state),
       .s3_mark_o         (s3_mark),

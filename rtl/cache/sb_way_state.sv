@@ -28,6 +28,7 @@ module sb_way_state
     output line_state_e [   Ways-1:0] s2_state_o,
     output wb_mark_e    [   Ways-1:0] s2_mark_o,
     output logic        [   Ways-1:0] s2_held_o,
+    output logic        [   Ways-1:0] s2_inst_o,
 
     // The set at S3, its row and its updates
     input  logic        [SetBits-1:0] s3_set_i,
@@ -181,6 +182,22 @@ module sb_way_state
   assign dwq_inst_line_o  = inst_line_i;
   assign dwq_inst_data_o  = inst_data_i;
 
+  // Ways of the S2 set that the install puts into the queue. When the
+  // install's set is the S2 set, its loss is that of the S2 row, so the loss
+  // is looked up by the registered S2 set and the install's line is only
+  // compared with it. The lookup by the install's own set, a port, was too
+  // slow for the bank pick's hold outputs.
+  logic [Ways-1:0] s2_inst_drop;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s2_inst_drop[w] = s2_mark_o[w] == MARK_HIDDEN || lost_q[s2_set_i][w]
+          || ((tag_lost[w] || tag_lost_flight[w]) && tag_lost_set == s2_set_i);
+      s2_inst_o[w] = inst_take && !inst_fail_i && inst_set == s2_set_i
+          && inst_way_i == WayBits'(w) && (inst_lock_i || !s2_inst_drop[w]);
+    end
+  end
+
   // ECC state changes. A double-bit tag error drops its way at S3, and a
   // double-bit data error poisons a dirty line or drops a clean one, at S5
   // for a request and for the scrubber. The request at S3 and an
@@ -322,6 +339,9 @@ module sb_way_state
   a_install_pending_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take |-> state_q[inst_set][inst_way_i] == LINE_PENDING);
+  a_s2_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_inst_o == ((dwq_inst_valid_o && inst_set == s2_set_i) ? Ways'(1) << inst_way_i : '0));
   a_install_apart_from_s3 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inst_take && s3_state_we_i |-> !(inst_set == s3_set_i && inst_way_i == s3_way_i));
