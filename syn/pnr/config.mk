@@ -50,12 +50,19 @@ endif
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 
 # Pin region of the tag pipeline
-# At e608dee it routed clean but missed setup at WC. After global routing
-# its worst path (-565 ps) ran from the install line, on the bottom edge,
-# through the bank pick to the bank reads on the top edge, and the S3
-# command outputs missed from s3_ctl_q. qpc_tag_pins.tcl puts the install,
-# probe, bank read and S3 command ports in the middle of the top edge,
-# nearest to the band where their logic sits.
+# At e608dee it routed clean but missed setup at WC, worst from the install
+# line, on the bottom edge, through the bank pick to the bank reads on the
+# top edge (-565 ps after global routing). The run at 06a1b97 put the
+# install, probe, bank read and S3 command ports in the middle of the top
+# edge. It routed clean and missed by 499.6 ps at WC, and after the clock
+# tree its worst paths ran between ports: from the install line to the hold
+# and install outputs, and from the lock records, which the pin placer put
+# on the bottom edge, through the S3 resolution to the command, retry,
+# credit and counter outputs (-404 ps). The install now reaches the hold
+# through the registered S2 set, and qpc_tag_pins.tcl puts every port that
+# meets the S3 resolution, the lock records among them, in the middle of
+# the top edge. The install is left to the pin placer, so that its pins
+# can sit near the way states, where the install looks its loss up.
 PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
