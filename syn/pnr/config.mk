@@ -168,5 +168,10 @@ export HOLD_SLACK_MARGIN  ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
 PNR_HOLD_MARGIN_qpc_router = 40
 PNR_HOLD_MARGIN_qpc_wb     = 50
 
+# The tag pipeline ended 5.4 ps short of hold at BC at 06a1b97 with the
+# 20 ps aim, from the S5 error flags (s5_single_q) to ecc_data_single_o,
+# whose register sees the clock 70 ps before the reference pin does
+PNR_HOLD_MARGIN_qpc_tag = 40
+
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
