@@ -63,6 +63,11 @@ PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 # meets the S3 resolution, the lock records among them, in the middle of
 # the top edge. The install is left to the pin placer, so that its pins
 # can sit near the way states, where the install looks its loss up.
+# The run at 06a1b97 also missed from the bank row select and bank
+# registers of S4 to unlock_rel_line_o and wb_vdata_o (-116 ps). The pin
+# placer had put 3,408 of their 4,096 pins outside the span of the column
+# that their granule is read in, up to 420 um away, so these two outputs
+# now sit below their columns.
 PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))

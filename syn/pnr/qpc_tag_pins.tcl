@@ -48,3 +48,51 @@ set middle [expr {([$die xMin] + [$die xMax]) / 2.0 / $dbu}]
 set_io_pin_constraint -pin_names $middle_pins \
   -region [format "top:%.2f-%.2f" [expr {$middle - 60}] [expr {$middle + 60}]]
 puts "qpc_tag_pins.tcl: [llength $middle_pins] pins in the middle of the top edge"
+
+# Line outputs from the banks
+# The bank word of S4 is selected, decoded and merged in the channel of
+# each macro column, and the line outputs of the read leave from there.
+# Each bit of unlock_rel_line_o and wb_vdata_o goes to the bottom edge
+# below the column that holds its 64-bit granule, 72 bits with the check
+# bits, of which each column holds 256.
+set granule_bits 64
+set coded_bits 72
+set column_bits 256
+set index {\\?\[(\d+)\\?\]}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]
+      || ![regexp "g_bank${index}\\..*g_column${index}\\." [$inst getName] -> bank column]} {
+    continue
+  }
+  set box [$inst getBBox]
+  set left [expr {[$box xMin] / double($dbu)}]
+  set right [expr {[$box xMax] / double($dbu)}]
+  if {![info exists column_left($column)]} {
+    set column_left($column) $left
+    set column_right($column) $right
+  }
+  set column_left($column) [expr {min($column_left($column), $left)}]
+  set column_right($column) [expr {max($column_right($column), $right)}]
+}
+if {[array size column_left] == 0} {
+  error "qpc_tag_pins.tcl: no placed bank macro"
+}
+foreach port {unlock_rel_line_o wb_vdata_o} {
+  if {![dict exists $pins $port]} {
+    error "qpc_tag_pins.tcl: no port $port"
+  }
+  foreach name [dict get $pins $port] {
+    regexp {\[([0-9]+)\]$} $name -> bit
+    set granule [expr {$bit / $granule_bits}]
+    set column [expr {($granule * $coded_bits + $coded_bits / 2) / $column_bits}]
+    if {![info exists column_left($column)]} {
+      error "qpc_tag_pins.tcl: no macro column $column for $name"
+    }
+    lappend column_pins($column) $name
+  }
+}
+foreach column [lsort -integer [array names column_pins]] {
+  set_io_pin_constraint -pin_names $column_pins($column) \
+    -region [format "bottom:%.2f-%.2f" $column_left($column) $column_right($column)]
+}
+puts "qpc_tag_pins.tcl: line outputs below [array size column_pins] bank columns"
