@@ -855,8 +855,12 @@ cycle, so that the queue holds the installed line for S3, but never reads
 its bank. The way is fill-pending until the edge, and a fill-pending way is
 never read, so the read of each way is picked without the install, which
 keeps the install port off the bank pins. ``a_install_not_read`` of
-``sb_bank_pick`` checks that the install would have added no read. A hit is
-taken as certain only when no ECC check in
+``sb_bank_pick`` checks that the install would have added no read. Whether
+the install reaches the queue depends on the loss of its way's tag, which
+the way states keep by set. For the hold we look that loss up in the row of
+the S2 set, which is the install's row whenever the install matters here,
+so the install's own set is only compared with the S2 set
+(``a_s2_install`` of ``sb_way_state``). A hit is taken as certain only when no ECC check in
 flight can still drop its way, that is when the hit at S4 is on another way
 and the scrub slot at S5 scrubs another line.
 
