@@ -50,9 +50,9 @@ endif
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 
 # Pin region of the tag pipeline
-# At e608dee it routed clean but missed setup at WC, worst from the install
-# line, on the bottom edge, through the bank pick to the bank reads on the
-# top edge (-565 ps after global routing). The run at 06a1b97 put the
+# At 83d1f4b it routed clean but missed setup at WC by 426.4 ps, worst on
+# the port path from the install line through the bank pick to the bank
+# reads (doc/timing.rst, Place and route). The run at 06a1b97 put the
 # install, probe, bank read and S3 command ports in the middle of the top
 # edge. It routed clean and missed by 499.6 ps at WC, and after the clock
 # tree its worst paths ran between ports: from the install line to the hold
