@@ -527,14 +527,29 @@ module sb_tag_pipe
     end
   end
 
+  // Records whose tag is that of the S3 line, by way, picked as rec_tag is.
+  // Each record's tag is compared beside its set compare, and only the
+  // outcome is picked, because the lock records come from ports late in the
+  // cycle and the compare after the tag select made S3 too slow.
+  logic [Ways-1:0] rec_match;
+
+  always_comb begin
+    rec_match = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      if (CFG.lock_en && lock_held_i[c] && set_of(lock_lines_i[c]) == rec_set_q) begin
+        rec_match[lock_ways_i[c]] = tag_of(lock_lines_i[c]) == s3_tag;
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       if (s3_walk_q) begin
         s3_match[w] = s3_ram_match_q[w] && !s3_tag_drop[w];
       end else if (CFG.lock_en && s3_state[w] == LINE_LOCKED) begin
-        s3_match[w] = rec_held[w] && rec_tag[w] == s3_tag;
+        s3_match[w] = rec_match[w];
       end else if (s3_tag_from_s4 || s3_tag_from_s5) begin
-        s3_match[w] = s3_word[w] == s3_tag && !s3_tag_gone[w];
+        s3_match[w] = (rec_held[w] ? rec_match[w] : s3_word_read[w] == s3_tag) && !s3_tag_gone[w];
       end else begin
         s3_match[w] = s3_ram_match_q[w] && !s3_tag_gone[w];
       end
@@ -1333,11 +1348,13 @@ module sb_tag_pipe
 `ifndef SYNTHESIS
   logic [Ways-1:0] s3_pending;
   logic [Ways-1:0] s3_locked;
+  logic [Ways-1:0] rec_equal;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       s3_pending[w] = s3_state[w] == LINE_PENDING;
       s3_locked[w]  = s3_state[w] == LINE_LOCKED;
+      rec_equal[w]  = rec_held[w] && rec_tag[w] == s3_tag;
     end
   end
 
@@ -1428,6 +1445,8 @@ module sb_tag_pipe
   a_locked_way_recorded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && CFG.lock_en |-> (s3_locked & ~rec_held) == '0);
+  a_record_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_match == rec_equal);
   a_record_on_locked_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q |-> (rec_held & ~s3_locked) == '0);
