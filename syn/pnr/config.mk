@@ -61,13 +61,13 @@ PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 # credit and counter outputs (-404 ps). The install now reaches the hold
 # through the registered S2 set, and qpc_tag_pins.tcl puts every port that
 # meets the S3 resolution, the lock records among them, in the middle of
-# the top edge. The install is left to the pin placer, so that its pins
-# can sit near the way states, where the install looks its loss up.
-# The run at 06a1b97 also missed from the bank row select and bank
-# registers of S4 to unlock_rel_line_o and wb_vdata_o (-116 ps). The pin
-# placer had put 3,408 of their 4,096 pins outside the span of the column
-# that their granule is read in, up to 420 um away, so these two outputs
-# now sit below their columns.
+# the top edge. The install's narrow ports take the top edge above the way
+# states, where the install looks its loss up. Left to the pin placer at
+# 983073d, its 70 pins were spread over all four edges, and after the
+# clock tree the install outputs still missed by 285 ps. That run also put
+# unlock_rel_line_o and wb_vdata_o below the bank columns of their
+# granules, which did not help them (-44.6 ps after the clock tree against
+# -8.8 ps at 06a1b97), so the pin placer places them again.
 PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
