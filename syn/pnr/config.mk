@@ -175,8 +175,11 @@ PNR_HOLD_MARGIN_qpc_wb     = 50
 
 # The tag pipeline ended 5.4 ps short of hold at BC at 06a1b97 with the
 # 20 ps aim, from the S5 error flags (s5_single_q) to ecc_data_single_o,
-# whose register sees the clock 70 ps before the reference pin does
-PNR_HOLD_MARGIN_qpc_tag = 40
+# whose register sees the clock 70 ps before the reference pin does. With
+# a 40 ps aim at 983073d, hold repair after global routing found 10,515
+# endpoints and inserted 43,139 buffers, against 5,021 and 8,515 with 20 ps
+# at 06a1b97, so it aims 30 ps past zero.
+PNR_HOLD_MARGIN_qpc_tag = 30
 
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
