@@ -52,22 +52,14 @@ PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 # Pin region of the tag pipeline
 # At 83d1f4b it routed clean but missed setup at WC by 426.4 ps, worst on
 # the port path from the install line through the bank pick to the bank
-# reads (doc/timing.rst, Place and route). The run at 06a1b97 put the
+# reads (doc/timing.rst, Place and route). qpc_tag_pins.tcl puts the
 # install, probe, bank read and S3 command ports in the middle of the top
-# edge. It routed clean and missed by 499.6 ps at WC, and after the clock
-# tree its worst paths ran between ports: from the install line to the hold
-# and install outputs, and from the lock records, which the pin placer put
-# on the bottom edge, through the S3 resolution to the command, retry,
-# credit and counter outputs (-404 ps). The install now reaches the hold
-# through the registered S2 set, and qpc_tag_pins.tcl puts every port that
-# meets the S3 resolution, the lock records among them, in the middle of
-# the top edge. The install's narrow ports take the top edge above the way
-# states, where the install looks its loss up. Left to the pin placer at
-# 983073d, its 70 pins were spread over all four edges, and after the
-# clock tree the install outputs still missed by 285 ps. That run also put
-# unlock_rel_line_o and wb_vdata_o below the bank columns of their
-# granules, which did not help them (-44.6 ps after the clock tree against
-# -8.8 ps at 06a1b97), so the pin placer places them again.
+# edge. That run, at 06a1b97, routed clean and missed by 499.6 ps at WC.
+# Two wider groups were tried after it, every port that meets the S3
+# resolution in the middle (983073d) and the install's ports above the way
+# states as well (6d42ae7). Each had more congestion in the band left of
+# the tag RAM, and the second failed global routing, so the pins are back
+# to the group of 06a1b97, the last that routed.
 PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
