@@ -167,11 +167,11 @@ PNR_HOLD_MARGIN_qpc_wb     = 50
 
 # The tag pipeline ended 5.4 ps short of hold at BC at 06a1b97 with the
 # 20 ps aim, from the S5 error flags (s5_single_q) to ecc_data_single_o,
-# whose register sees the clock 70 ps before the reference pin does. With
-# a 40 ps aim at 983073d, hold repair after global routing found 10,515
-# endpoints and inserted 43,139 buffers, against 5,021 and 8,515 with 20 ps
-# at 06a1b97, so it aims 30 ps past zero.
-PNR_HOLD_MARGIN_qpc_tag = 30
+# whose register sees the clock 70 ps before the reference pin does. Aims
+# of 40 ps (983073d) and 30 ps (6d42ae7) inserted 38,205 and 37,076 hold
+# buffers after the clock tree, against 25,464 with 20 ps, and both runs
+# were more congested, so the tag pipeline keeps the 20 ps aim and that
+# hold miss is open.
 
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
