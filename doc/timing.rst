@@ -1532,6 +1532,9 @@ SRQC        whole, reduced size     1f308ab  161,014  63      46,110.0    172,23
 MPT         whole, reduced size     1f308ab  163,729  63      46,434.8    174,947 of 174,947  0      +197.3    +19.4    +718.5    +24.9    equal        pass     431
 MTT         whole, reduced size     1f308ab  121,881  33      38,478.6    127,248 of 127,248  0      +275.3    +18.4    +750.0    +30.6    equal        pass     231
 MTT MSHR    MTT unit, release size  1f308ab  140,390  17      22,789.1    143,447 of 143,447  0      +317.8    +26.1    +768.1    +0.6     equal        pass     293
+QPC tag     QPC unit, release size  06a1b97  338,182  80      243,638.7   375,231 of 375,231  0      -499.6    -5.4     +239.8    +1.5     not run      miss     2,422
+QPC tag     QPC unit, release size  983073d  -        80      -           not finished        -      -         -        -         -        not run      stopped  -
+QPC tag     QPC unit, release size  6d42ae7  -        80      -           congested           -      -         -        -         -        not run      miss     1,781
 ==========  ======================  =======  =======  ======  ==========  ==================  =====  ========  =======  ========  =======  ===========  =======  ========
 
 The rows at d962a3e and 377ac36 are of way partitioning (Way
@@ -2247,6 +2250,90 @@ miss setup on the port path and on the paths into the far column
 registers, which the change of rows and pins does not touch. The port path
 could gain from pins placed nearer the band, which was not tried. No third
 run has been made.
+
+Three more runs of the tag pipeline (second table, rows at 06a1b97,
+983073d and 6d42ae7) went after the port path that missed at 83d1f4b and
+the groups behind it. The RTL changed in four places, each keeping every
+port's behaviour:
+
+* ``sb_bank_pick`` picks each way's bank read without the way that an
+  install fills in the same cycle. That way is fill-pending until the edge
+  and never live, so the read does not change (``a_install_not_read``), and
+  the install no longer reaches ``bank_rd_o`` or the bank column registers.
+* ``sb_array`` keeps a copy of the S4 bank register for each 256-bit column
+  of the bank word (``g_read_column[c].rd_bank_q``, kept apart in
+  synthesis), so each column selects its bank locally.
+* From 7e442d1 the way states hand the bank pick the ways of the S2 set
+  that the install puts into the write queue, with the install's tag loss
+  looked up in the row of the S2 set (``s2_inst_o``, checked against the
+  install outputs by ``a_s2_install``). The hold outputs no longer wait for
+  the 512-set lookup by the install's own line.
+* From 7eafdf6 each lock record's tag is compared with the S3 line beside
+  its set compare at S3, and only the outcome is picked by way
+  (``rec_match``, checked against the earlier form by ``a_record_match``).
+  After it, synthesis (``make pnr-synth UNIT=qpc_tag``) no longer lists the
+  lock records among its 20 worst pairs (-157.0 ps at 983073d). Its worst
+  pair at 6d42ae7 is the scrubber's stage register through the tag loss to
+  ``dwq_inst_valid_o`` (-201.4 ps before buffering).
+
+The layout settings tried three pin groups (``syn/pnr/qpc_tag_pins.tcl``)
+and two higher hold aims. The table gives the worst setup slack at WC of
+each group of paths, taken as the worst path to each end point, from our
+own timing of the runs' databases in the router: after the clock tree with
+parasitics estimated from placement, and for 06a1b97 also on the final
+extraction. A dash means no end point of the group missed.
+
+=================================================  ===============  ========  ========  ========
+Start and end                                      06a1b97 final    06a1b97   983073d   6d42ae7
+=================================================  ===============  ========  ========  ========
+``inst_line_i`` to ``dwq_probe_hold_o``            -499.6           -504.7    -         -
+``inst_line_i`` to ``dwq_inst_valid_o``            -466.7           -431.4    -285.2    -238.6
+``lock_lines_i`` to the S3 outcome outputs         -374.6 (63)      -404.5    -315.8    -262.3
+``lock_lines_i`` to ``bank_rd_o``                  -                -179.0    -65.6     -37.6
+tag RAM row select to ``bank_rd_o``                -246.4           -         -         -
+``s3_ctl_q`` to ``cmd_wait_ways_o``                -146.1           -189.9    -         -
+bank registers of S4 to ``unlock_rel_line_o``      -116.5           -8.8      -44.6     -
+scrubber set to ``dwq_probe_hold_o``               -                -         -54.8     -62.8
+End points that missed                             84               82        113       72
+=================================================  ===============  ========  ========  ========
+
+The groups from ``s3_ctl_q`` into the way states (``state_q``, ``mark_q``)
+did not miss in any of these runs. The run at 06a1b97 put the install,
+probe, bank read and S3 command ports (239 pins) in the middle of the top
+edge, with the hold repair aiming 20 ps past zero. It routed all 375,231
+nets with no violation, but missed setup at WC by 499.6 ps and hold at BC
+by 5.4 ps, from ``s5_single_q[31]`` to ``ecc_data_single_o[31]``, whose
+register sees the clock 70 ps before the reference pin. It was stopped in
+its equivalence check after the layout, so its routed netlist was not
+checked. The flow took 2,422 s.
+
+The run at 983073d put every port that meets the S3 resolution (672
+pins) in the middle of the top edge and the line outputs
+``unlock_rel_line_o`` and ``wb_vdata_o`` below the bank column of their
+granule, with a 40 ps hold aim. Global routing ended with 36,958 tracks
+over capacity, against 17,955 at 06a1b97, and repair after it stood at
+-676.6 ps (``dwq_inst_valid_o``) after its first setup pass, with 43,139
+hold buffers added. We stopped it there. The run at 6d42ae7 had the lock
+compare, the same middle group, the install's narrow ports on the top edge
+above the way states (which placement puts in the left half of the band),
+the line outputs back with the pin placer, and a 30 ps hold aim. It
+reached -262.3 ps after the clock tree, the best figure of the three at
+that step, but global routing failed with 97,007 tracks over capacity,
+9.8% of the die above what detailed routing can fill and 147% near
+(381 um, 252 um). In all three runs the tightest spot was the band just
+left of the tag RAM, and it grew with the pin group and the hold buffers
+(25,464, 38,205 and 37,076 after the clock tree).
+
+So the tag pipeline still misses. What is left after the clock tree is
+logic more than wire. The lock records reach the S3 outcome outputs
+through about 45 cells (1,408 ps where the port budgets leave 1,146 ps
+between the two clock arrivals of the reference pin), and
+``dwq_inst_valid_o`` depends on the install's loss, looked up by the
+install's own line among the 2,048 ways, within the same 1,200 ps. Both
+need RTL that settles the outcome in fewer levels, which was not written.
+The layout settings are back to the pin group and hold aim of 06a1b97, the
+last that routed, and that combination has not been laid out with the
+present RTL.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
