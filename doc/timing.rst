@@ -2326,7 +2326,7 @@ left of the tag RAM, and it grew with the pin group and the hold buffers
 
 So the tag pipeline still misses. What is left after the clock tree is
 logic more than wire. The lock records reach the S3 outcome outputs
-through about 45 cells (1,408 ps where the port budgets leave 1,146 ps
+through about 40 cells (1,408 ps where the port budgets leave 1,146 ps
 between the two clock arrivals of the reference pin), and
 ``dwq_inst_valid_o`` depends on the install's loss, looked up by the
 install's own line among the 2,048 ways, within the same 1,200 ps. Both

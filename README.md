@@ -502,7 +502,7 @@ the share of writes.
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
 | Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units, with setup and hold checked at both corners: on the present RTL at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. Miss for 2 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
+| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 16 units, with setup and hold checked at both corners: on the present RTL at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. Miss for 2 units: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111), and of three later runs on the changed bank pick, install hold and lock compare, 06a1b97 routes with no violation but misses setup at WC by 499.6 ps and hold at BC by 5.4 ps (not checked for equivalence), 983073d was stopped after global routing and 6d42ae7 (-262.3 ps at WC after the clock tree) failed global routing on congestion; the QPC front end, not laid out again since its RTL changed only in an arbiter assertion, 2 router violations and extraction refused, +78.9 ps after global routing (377ac36), after -561.3 ps (71f633a) and one short with -131 ps (24d57d8). The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (16 units), miss (2 units) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 1f308ab, the present RTL, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
