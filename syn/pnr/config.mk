@@ -49,6 +49,19 @@ endif
 # requests' control fields in the middle of the top edge. The mask bits were
 # grouped beside them until the S1 registers moved into the front end.
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
+
+# Pin region of the tag pipeline
+# At 83d1f4b it routed clean but missed setup at WC by 426.4 ps, worst on
+# the port path from the install line through the bank pick to the bank
+# reads (doc/timing.rst, Place and route). qpc_tag_pins.tcl puts the
+# install, probe, bank read and S3 command ports in the middle of the top
+# edge. That run, at 06a1b97, routed clean and missed by 499.6 ps at WC.
+# Two wider groups were tried after it, every port that meets the S3
+# resolution in the middle (983073d) and the install's ports above the way
+# states as well (6d42ae7). Each had more congestion in the band left of
+# the tag RAM, and the second failed global routing, so the pins are back
+# to the group of 06a1b97, the last that routed.
+PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
 endif
@@ -152,6 +165,14 @@ export HOLD_SLACK_MARGIN  ?= $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
 # their repair aims further.
 PNR_HOLD_MARGIN_qpc_router = 40
 PNR_HOLD_MARGIN_qpc_wb     = 50
+
+# The tag pipeline ended 5.4 ps short of hold at BC at 06a1b97 with the
+# 20 ps aim, from the S5 error flags (s5_single_q) to ecc_data_single_o,
+# whose register sees the clock 70 ps before the reference pin does. Aims
+# of 40 ps (983073d) and 30 ps (6d42ae7) inserted 38,205 and 37,076 hold
+# buffers after the clock tree, against 25,464 with 20 ps, and both runs
+# were more congested, so the tag pipeline keeps the 20 ps aim and that
+# hold miss is open.
 
 # Sign-off figures, written to signoff.rpt at the end of the final report
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
