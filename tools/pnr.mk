@@ -43,7 +43,12 @@ PNR_RUNS_DIR   = $(PNR_DIR)/runs
 
 .PHONY: pnr-jobs $(addprefix pnr-job-,$(PNR_JOBS_ALL))
 
+# The gate-level jobs run cocotb, so a missing environment stops the target
+# at once rather than after the layouts.
 pnr:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@if [ -n "$(strip $(PNR_GATE_JOBS))" ] && ! $(SB_PYTHON) -c 'import cocotb' 2> /dev/null; then \
+	  echo "pnr: the gate-level jobs need cocotb in $(SB_VENV), which .ci/run installs (README.md, Building and testing)"; exit 1; fi
 	@rm -rf $(PNR_RUNS_DIR); mkdir -p $(PNR_RUNS_DIR); start=$$(date +%s); \
 	echo "pnr: $(words $(PNR_JOBS_ALL)) jobs, $(PNR_JOBS) at a time, logs in $(PNR_RUNS_DIR)"; \
 	$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr-jobs; \
