@@ -70,9 +70,12 @@ pnr-job-gate-units: | $(addprefix pnr-job-,$(filter $(PNR_GATE_UNITS),$(PNR_UNIT
 
 pnr_job_command = $(if $(filter gate-units,$(1)),pnr-gate-units,$(if $(filter gate-%,$(1)),pnr-gate-engine-run ENGINE=$(1:gate-%=%),pnr-unit UNIT=$(1)))
 
+# Each job runs serially in itself (-j1): the flow's Makefile, given slots of
+# the parallel make above it, stopped at once with no rule for its floorplan
+# constraints.
 $(addprefix pnr-job-,$(PNR_JOBS_ALL)): pnr-job-%:
 	@echo "pnr: $* started at $$(date +%H:%M)"; start=$$(date +%s); \
-	$(MAKE) --no-print-directory $(call pnr_job_command,$*) > $(PNR_RUNS_DIR)/$*.log 2>&1; status=$$?; \
+	$(MAKE) -j1 --no-print-directory $(call pnr_job_command,$*) > $(PNR_RUNS_DIR)/$*.log 2>&1; status=$$?; \
 	echo $$status > $(PNR_RUNS_DIR)/$*.status; \
 	echo "pnr: $* ended with status $$status after $$(( ($$(date +%s) - start) / 60 )) minutes"
 
