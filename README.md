@@ -427,24 +427,38 @@ and 1449b0d) were made from earlier tops that left the maintenance outputs
 unconnected, so they lack the logic that drives only those outputs. Their
 runs at 933d0a7, 911f81f and bba3e4e are from the present tops, with CQC,
 SRQC and MPT on a 30% core instead of 40%, because on the 40% core CQC and
-MPT ran short of routing room. The QPC engine, which missed whole at the
-reduced size, is now laid out by its units at release size, each through a
+MPT ran short of routing room. QPC is laid out both ways. Whole at the reduced
+size (`qpc`), it is the only layout that holds the engine's own logic
+between its units (the PID pool, the context address and answer units and
+the glue in `sb_cache`). By its units at release size, each through a
 small top in `syn/pnr/tops/` that instances the unit with the package's QPC
-configuration (`make pnr-unit UNIT=qpc_front`, `qpc_mshr`, `qpc_router`,
-`qpc_wb`, `qpc_dwq`, `qpc_retry`, `qpc_lock` or `qpc_tag`, the last the tag
-pipeline with its arrays, replacement and scrubber, whose macros are
-placed by `syn/pnr/qpc_tag_macros.tcl` on a die sized from them). MTT's
-outstanding manager is laid out the same way at its 128 PIDs (`mtt_mshr`),
-with its register files placed by `syn/pnr/mtt_mshr_macros.tcl`. The port
-delays are taken against the clock at the first register's clock pin
-that the timer lists and that is not a memory's, so that a unit's ports see
-the same clock tree
-as its neighbours would inside `sb_top`. Every unit is signed off on setup
-and hold at both corners, WC and BC, and its routed netlist is checked
-against its RTL by the equivalence checker. The gate-level test runs
-`sb_top` once with each engine as its full-size synthesized netlist, the
-rest in RTL, and once with the five units around the engines as netlists.
-The figures and the pass criteria are in `doc/timing.rst` (Place and
+configuration, it is laid out as `qpc_front`, `qpc_tag`, `qpc_mshr`,
+`qpc_router`, `qpc_wb`, `qpc_dwq`, `qpc_retry` and `qpc_lock`. The tag unit
+holds the tag pipeline with its arrays, replacement and scrubber, and its
+macros are placed by `syn/pnr/qpc_tag_macros.tcl` on a die sized from them.
+MTT's outstanding manager is laid out the same way at its 128 PIDs
+(`mtt_mshr`), with its register files placed by
+`syn/pnr/mtt_mshr_macros.tcl`. The port delays are taken against the clock
+at the first register's clock pin that the timer lists and that is not a
+memory's, so that a unit's ports see the same clock tree as its neighbours
+would inside `sb_top`. Every unit is signed off on setup and hold at both
+corners, WC and BC, and its routed netlist is checked against its RTL by
+the equivalence checker. The gate-level tests run `sb_top` from X once
+with each engine as its full-size synthesized netlist, the rest in RTL, and
+once with the five units around the engines as their layout netlists.
+
+`make pnr` runs all of this as 25 jobs: the 19 layouts above and six
+gate-level tests (`gate-units`, and `gate-qpc`, `gate-cqc`, `gate-srqc`,
+`gate-mpt` and `gate-mtt`, each of which synthesizes its engine at full
+size first). It runs `PNR_JOBS` jobs at a time (2 by default), the largest
+layouts first, each layout on `PNR_CORES` threads (3). A job's output goes
+to `build/pnr/runs/JOB.log` and its exit status to `JOB.status`, and each
+layout's summary to `build/pnr/UNIT.rpt`. A job that misses does not stop
+the others. At the end the target prints every summary and every status
+and fails if any job failed or left no status. It needs `FLOW_HOME` and the
+Python environment with cocotb in `build/venv` that `.ci/run` installs, and
+stops at once without them. Single jobs: `make pnr-unit UNIT=NAME`, or a
+subset such as `make pnr PNR_UNITS="csr qpc_tag" PNR_GATE_JOBS=`. The figures and the pass criteria are in `doc/timing.rst` (Place and
 route).
 
 ## Measured results
