@@ -35,6 +35,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # times as many pins on an edge, and its die is 0.58 times as wide.
 PNR_PIN_LAYERS_H_qpc_front = M4 M6
 PNR_PIN_LAYERS_V_qpc_front = M5 M7
+
+# The reduced QPC engine had its 55,644 pins on M4 and M5 at e608dee, where
+# they took 87% of the 63,724 slots of a 766 um die, and global routing ran
+# out of tracks along the left edge. With M6 and M7 as well the die can be
+# smaller and still leave a third of the slots free.
+PNR_PIN_LAYERS_H_qpc = M4 M6
+PNR_PIN_LAYERS_V_qpc = M5 M7
 ifneq ($(PNR_PIN_LAYERS_H_$(PNR_UNIT)),)
 export IO_PLACER_H = $(PNR_PIN_LAYERS_H_$(PNR_UNIT))
 export IO_PLACER_V = $(PNR_PIN_LAYERS_V_$(PNR_UNIT))
@@ -48,6 +55,15 @@ endif
 # requests' control fields in the middle of the top edge, with the mask bits
 # of the requests, the replay and the grant on either side of them.
 PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
+
+# Pin regions of the reduced QPC engine
+# The placer had spread bit k of the requests and responses around the edge,
+# so the grant select of each bit gathered it from across the die (req_i to
+# u_tag_pipe.s1_data_q, -1,041.6 ps at WC after the clock tree at e608dee).
+# qpc_pins.tcl gives each line byte of every request, unlock request and
+# response one region, in byte order around the edge, and keeps the control
+# fields and narrow ports in the middle of the top edge.
+PNR_PIN_TCL_qpc = $(PNR_ROOT)/syn/pnr/qpc_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
 endif
@@ -55,7 +71,6 @@ endif
 # Core utilization in percent
 PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_UTILIZATION_axi = 15
-PNR_UTILIZATION_qpc = 25
 
 # The engines with 63 macros, once their maintenance outputs were connected,
 # were short of routing room at 40%. CQC left global routing with 35,690
@@ -94,6 +109,15 @@ PNR_UTILIZATION_mtt_mshr   = 20
 PNR_DIE_AREA_qpc_tag  = 0 0 918.54 461.16
 PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 459.00
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl
+
+# Floorplan of the reduced QPC engine
+# At 25% utilization the die was 766 um across, and every path from the
+# arbiter out to the grant select of a line bit crossed half of it. The die
+# is now sized for the pins on four layers, which hold 36.5 pins per um of
+# edge: 620 um across gives 90,180 slots for the 55,644 pins (62%), and the
+# 137,253 um2 of cells and macros fill 36% of the core.
+PNR_DIE_AREA_qpc  = 0 0 620.00 620.00
+PNR_CORE_AREA_qpc = 2.16 2.16 617.84 617.84
 
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
@@ -134,6 +158,17 @@ PNR_MACRO_TCL_mtt_mshr = $(PNR_ROOT)/syn/pnr/mtt_mshr_macros.tcl
 
 ifneq ($(PNR_MACRO_TCL_$(PNR_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL_$(PNR_UNIT))
+endif
+
+# Macro fence of the reduced QPC engine
+# The macro placer keeps the macros 45 um inside the die, so the cells of the
+# byte slices have a band between the pins and the first macro.
+PNR_MACRO_FENCE_qpc = 45 45 575 575
+ifneq ($(PNR_MACRO_FENCE_$(PNR_UNIT)),)
+export RTLMP_FENCE_LX = $(word 1,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_LY = $(word 2,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_UX = $(word 3,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_UY = $(word 4,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
 endif
 
 # The platform has no GDS of the register files, so they stay empty in the
