@@ -52,10 +52,6 @@ set groups {}
 for {set byte 0} {$byte < $line_bytes} {incr byte} {
   lappend groups {}
 }
-proc add {index names} {
-  global groups
-  lset groups $index [concat [lindex $groups $index] $names]
-}
 for {set bit 0} {$bit < $line_bits} {incr bit} {
   set names {}
   foreach {port count width} [list req_i $requesters $request_bits unlock_i $clients $request_bits \
@@ -64,7 +60,8 @@ for {set bit 0} {$bit < $line_bits} {incr bit} {
       lappend names "$port\[[expr {$slot * $width + $bit}]\]"
     }
   }
-  add [expr {$bit / 8}] $names
+  set byte [expr {$bit / 8}]
+  lset groups $byte [concat [lindex $groups $byte] $names]
 }
 for {set byte 0} {$byte < $line_bytes} {incr byte} {
   set names {}
@@ -73,11 +70,12 @@ for {set byte 0} {$byte < $line_bytes} {incr byte} {
       lappend names "$port\[[expr {$slot * $request_bits + $line_bits + $byte}]\]"
     }
   }
-  add $byte $names
+  lset groups $byte [concat [lindex $groups $byte] $names]
 }
 for {set bit 0} {$bit < $beat_bits} {incr bit} {
   set line_bit [expr {($bit % $beats) * $beat_bits + $bit}]
-  add [expr {$line_bit / 8}] [list "r_data_i\[$bit\]" "w_data_o\[$bit\]"]
+  set byte [expr {$line_bit / 8}]
+  lset groups $byte [concat [lindex $groups $byte] [list "r_data_i\[$bit\]" "w_data_o\[$bit\]"]]
 }
 
 # Control group
