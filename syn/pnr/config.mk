@@ -139,10 +139,6 @@ PNR_MACRO_HALO_qpc_tag = 6 2
 # 756 end caps under it. With 3 um the gaps keep no row. What the rows lose
 # at each macro side lies inside the 6 um halos.
 PNR_MACRO_ROWS_HALO_X_qpc_tag = 3
-
-# The ring of the reduced QPC engine keeps 4.72 um between two register
-# files side by side, which keeps no row for the same reason.
-PNR_MACRO_ROWS_HALO_X_qpc = 3
 ifneq ($(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT)),)
 export MACRO_ROWS_HALO_X = $(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT))
 endif
@@ -160,17 +156,19 @@ export MACRO_PLACE_HALO ?= $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),10 10)
 # finds every macro fixed.
 PNR_MACRO_TCL_mtt_mshr = $(PNR_ROOT)/syn/pnr/mtt_mshr_macros.tcl
 
-# Macros of the reduced QPC engine
-# With the macro placer inside a fence, the line RAMs sat in blocks by unit,
-# so every bit went from its pins into the die and out again. qpc_macros.tcl
-# puts column c of each 46-bit wide RAM (the response router's three banks,
-# both write queue RAMs, the write-back data and both payload RAMs) beside
-# the pins of line bits 46c to 46c + 45, in a ring 40 um inside the core, and
-# the nine array columns in a ring of blocks inside it, in the same order.
-PNR_MACRO_TCL_qpc = $(PNR_ROOT)/syn/pnr/qpc_macros.tcl
-
 ifneq ($(PNR_MACRO_TCL_$(PNR_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL_$(PNR_UNIT))
+endif
+
+# Macro fence of the reduced QPC engine
+# The macro placer keeps the macros 45 um inside the die, so the cells of the
+# byte slices have a band between the pins and the first macro.
+PNR_MACRO_FENCE_qpc = 45 45 575 575
+ifneq ($(PNR_MACRO_FENCE_$(PNR_UNIT)),)
+export RTLMP_FENCE_LX = $(word 1,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_LY = $(word 2,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_UX = $(word 3,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
+export RTLMP_FENCE_UY = $(word 4,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
 endif
 
 # The platform has no GDS of the register files, so they stay empty in the
