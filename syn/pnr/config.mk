@@ -111,13 +111,14 @@ PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 459.00
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl
 
 # Floorplan of the reduced QPC engine
-# At 25% utilization the die was 766 um across, and every path from the
-# arbiter out to the grant select of a line bit crossed half of it. The die
-# is now sized for the pins on four layers, which hold 36.5 pins per um of
-# edge: 620 um across gives 90,180 slots for the 55,644 pins (62%), and the
-# 137,253 um2 of cells and macros fill 36% of the core.
-PNR_DIE_AREA_qpc  = 0 0 620.00 620.00
-PNR_CORE_AREA_qpc = 2.16 2.16 617.84 617.84
+# A 620 um die, sized for the pins on four layers at 62% of their slots,
+# placed with -324.5 ps of setup at WC after the clock tree, but global
+# routing overflowed over 44% of it (1,175,556 tracks, up to 614% near
+# (96.9, 184.7) um). The die is therefore back at the 766 um of e608dee,
+# whose global routing overflowed only at its pin edge. The pins then take
+# half of the 4-layer slots.
+PNR_DIE_AREA_qpc  = 0 0 766.00 766.00
+PNR_CORE_AREA_qpc = 2.16 2.16 763.84 763.84
 
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
@@ -163,7 +164,7 @@ endif
 # Macro fence of the reduced QPC engine
 # The macro placer keeps the macros 45 um inside the die, so the cells of the
 # byte slices have a band between the pins and the first macro.
-PNR_MACRO_FENCE_qpc = 45 45 575 575
+PNR_MACRO_FENCE_qpc = 45 45 721 721
 ifneq ($(PNR_MACRO_FENCE_$(PNR_UNIT)),)
 export RTLMP_FENCE_LX = $(word 1,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
 export RTLMP_FENCE_LY = $(word 2,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
