@@ -111,14 +111,15 @@ PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 459.00
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl
 
 # Floorplan of the reduced QPC engine
-# A 620 um die, sized for the pins on four layers at 62% of their slots,
-# placed with -324.5 ps of setup at WC after the clock tree, but global
-# routing overflowed over 44% of it (1,175,556 tracks, up to 614% near
-# (96.9, 184.7) um). The die is therefore back at the 766 um of e608dee,
-# whose global routing overflowed only at its pin edge. The pins then take
-# half of the 4-layer slots.
-PNR_DIE_AREA_qpc  = 0 0 766.00 766.00
-PNR_CORE_AREA_qpc = 2.16 2.16 763.84 763.84
+# The die is sized for the pins on four layers at 62% of their 90,180
+# slots, with the cells and macros at 36% of the core. With the macros in a
+# fence, global routing on this die overflowed over 44% of it, and on the
+# 766 um die of e608dee over 30%, because every line bit ran from its byte
+# region on the edge to RAMs kept together in the middle. With the ring of
+# qpc_macros.tcl, global routing of the placed cells overflowed by 8,561
+# tracks, over 0.7% of the die.
+PNR_DIE_AREA_qpc  = 0 0 620.00 620.00
+PNR_CORE_AREA_qpc = 2.16 2.16 617.84 617.84
 
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
@@ -140,6 +141,10 @@ PNR_MACRO_HALO_qpc_tag = 6 2
 # 756 end caps under it. With 3 um the gaps keep no row. What the rows lose
 # at each macro side lies inside the 6 um halos.
 PNR_MACRO_ROWS_HALO_X_qpc_tag = 3
+
+# The ring of the reduced QPC engine keeps 4.72 um between two register
+# files side by side, which keeps no row for the same reason.
+PNR_MACRO_ROWS_HALO_X_qpc = 3
 ifneq ($(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT)),)
 export MACRO_ROWS_HALO_X = $(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT))
 endif
@@ -157,19 +162,17 @@ export MACRO_PLACE_HALO ?= $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),10 10)
 # finds every macro fixed.
 PNR_MACRO_TCL_mtt_mshr = $(PNR_ROOT)/syn/pnr/mtt_mshr_macros.tcl
 
+# Macros of the reduced QPC engine
+# With the macro placer inside a fence, the line RAMs sat in blocks by unit,
+# so every bit went from its pins into the die and out again. qpc_macros.tcl
+# puts column c of each 46-bit wide RAM (the response router's three banks,
+# both write queue RAMs, the write-back data and both payload RAMs) beside
+# the pins of line bits 46c to 46c + 45, in a ring 40 um inside the core, and
+# the nine array columns in a ring of blocks inside it, in the same order.
+PNR_MACRO_TCL_qpc = $(PNR_ROOT)/syn/pnr/qpc_macros.tcl
+
 ifneq ($(PNR_MACRO_TCL_$(PNR_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL_$(PNR_UNIT))
-endif
-
-# Macro fence of the reduced QPC engine
-# The macro placer keeps the macros 45 um inside the die, so the cells of the
-# byte slices have a band between the pins and the first macro.
-PNR_MACRO_FENCE_qpc = 45 45 721 721
-ifneq ($(PNR_MACRO_FENCE_$(PNR_UNIT)),)
-export RTLMP_FENCE_LX = $(word 1,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
-export RTLMP_FENCE_LY = $(word 2,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
-export RTLMP_FENCE_UX = $(word 3,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
-export RTLMP_FENCE_UY = $(word 4,$(PNR_MACRO_FENCE_$(PNR_UNIT)))
 endif
 
 # The platform has no GDS of the register files, so they stay empty in the
