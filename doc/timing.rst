@@ -2277,6 +2277,142 @@ run again under them. We count it as a miss after these two runs. Its routed net
 buffers included, was still proved equal to its RTL, with the 410 macros
 compared at their pins (327 s).
 
+A third run, at e608dee under the present constraints (352,000 cells, 410
+macros, 55,644 pins, 25% core on a die of about 766 um, pins on M4 and M5
+in 87% of the 63,724 slots), failed in global routing (GRT-0116, 962 nets
+over 610 tracks at the left edge, overflow 1,964). After its clock tree the
+worst setup slack at WC was -1,041.6 ps with 2,732 endpoints short. Most
+of them (974) ran from ``req_i`` to ``u_tag_pipe.s1_data_q``, because the
+grant select of a line bit takes that bit from every requester, and the
+pin placer had spread those pins around the edge. The others came from
+``weight_i`` and ``scrub_interval_i`` into S1, from ``s3_ctl_q`` to the
+outstanding manager's payload RAM, and from ``rst_ni`` to the reset of a
+bank column's ``ce_q`` (-152 ps).
+
+We then grouped the pins by line byte (``syn/pnr/qpc_pins.tcl``, sourced
+before pin placement). Byte n of every request, unlock request and
+response, with mask bit n of every request, has one region of the edge,
+and the 256 regions run clockwise from the right end of an 80 um control
+region in the middle of the top edge, which holds the request control
+fields and the narrow ports. Bit i of an AXI beat goes with line bit
+512 (i mod 4) + i, which spreads the AXI pins evenly. The pins take M4 to
+M7 (``PNR_PIN_LAYERS_H_qpc`` and ``PNR_PIN_LAYERS_V_qpc``), and the macro
+placer keeps the macros 45 um inside the die (``PNR_MACRO_FENCE_qpc``). All
+runs below are of the same netlist (352,398 cells, 65,948 registers,
+137,253 um2), and were stopped at or probed after the stage named.
+
+==========  ======================================  ===========  ===================  =========================
+Die         Macros                                  Stage        Setup WC (ps)        Failing endpoints at WC
+==========  ======================================  ===========  ===================  =========================
+620 um      placer in fence                         global pl.   -1,189.4             7,322
+620 um      placer in fence                         repair (1)   -856.9               6,332
+620 um      script, ring by line column             global pl.   -997.8               not counted
+620 um      script, ring by line column             repair (1)   -936.9               30,000 or more
+620 um      placer in fence                         clock tree   -324.5               1,526
+766 um      placer in fence                         global pl.   -2,131.4             not counted
+766 um      placer in fence                         clock tree   -984.5               11,179
+==========  ======================================  ===========  ===================  =========================
+
+(1) Our probe of the global placement with the flow's first buffering
+pass (``repair_design``) and no setup repair, which is the stage the flow
+reaches next. The total negative slack there was -947,298 ps in the fence
+and -10,348,646 ps in the ring.
+
+On the 620 um die the pins take 62% of the 90,180 slots and the cells and
+macros 36% of the core. We also tried a macro script there that put
+column c of every 46-bit wide RAM beside the pins of line bits 46c to
+46c + 45, in a ring 40 um inside the core, and the nine array columns in
+a ring of blocks inside that. Its worst slack was a little better at
+global placement but the total was ten times worse, because the response
+FIFOs and the outstanding manager's line RAM followed their macros around
+the whole ring, and their enables from ``u_tag_pipe.s3_ctl_q`` had to
+reach all of it. The script was dropped, and the full run on the 620 um
+die (``make pnr-unit UNIT=qpc`` at c2259cb) used the fence. It placed with
+-324.5 ps of setup at WC after the clock tree (total -241,428 ps), the
+hold slack met at both corners (+29.5 ps at WC, +20.1 ps at BC) with 1,972
+hold buffers, and the tree reached its sinks between 552 ps and 999 ps.
+The failing endpoints after the tree were:
+
+==============================================  ==========================================  =========  ==========
+Start                                           End                                         Endpoints  Worst (ps)
+==============================================  ==========================================  =========  ==========
+``scrub_interval_i``                            ``u_tag_pipe.s1_mask_q``                    212        -324.5
+``u_tag_pipe.s3_ctl_q``                         array bank column ``word_q``                69         -298.8
+``req_i``                                       ``u_tag_pipe.s1_data_q``                    973        -291.8
+``scrub_interval_i``                            ``u_tag_pipe.s1_data_q``                    200        -291.2
+``scrub_interval_i``                            ``unlock_ready_o``                          4          -245.0
+``req_i``                                       ``u_tag_pipe.s1_mask_q``                    24         -233.0
+``req_i``                                       ``req_ready_o``                             6          -197.3
+``u_tag_pipe.s3_ctl_q``                         array, response router bank controls        31         -148.0
+``u_rsp_router`` FIFO ``arrive_bank_q``         ``rsp_o``                                   8          -77.6
+``u_tag_pipe.u_tail.s5_double_q``               ``rsp_o``                                   2          -26.6
+==============================================  ==========================================  =========  ==========
+
+``rst_ni`` no longer failed. Global routing then failed with congestion
+over 44% of the die (GRT-0116, 1,175,556 tracks of overflow, up to 614%
+near (96.9, 184.7) um, M6 at 86% of its tracks), so this run has no
+routed netlist and no sign-off figures. The die was too small for the
+wiring of the netlist, not for its pins. The flow took 3,069 s to the
+failure and peaked at 6.3 GB.
+
+The second full run (``make pnr-unit UNIT=qpc`` at bdfb18a) went back to
+the 766 um die of e608dee, with the same pins and the fence 45 um inside
+the die. The pins then take 50% of the 111,468 slots. It placed with
+-984.5 ps of setup at WC after the clock tree (total -2,736,007 ps), the
+tree reached its sinks between 732 ps and 1,167 ps, and hold met at both
+corners with 3,755 hold buffers. Global routing failed again (GRT-0116):
+30% of the die asked for more than the router can fill, up to 203% near
+(345.4, 304.4) um in the middle of the macros, 1,299 gcell edges were
+short of tracks at the end and the wires came to 33.8 m. The flow took
+2,958 s to the failure and peaked at 6.1 GB, and neither run reached the
+equivalence check or the summary. Its worst endpoints after the tree were:
+
+==============================================  ==========================================  =========  ==========
+Start                                           End                                         Endpoints  Worst (ps)
+==============================================  ==========================================  =========  ==========
+``scrub_interval_i``                            ``u_tag_pipe.s1_mask_q``, ``s1_data_q``     827        -984.5
+``req_i``                                       ``u_tag_pipe.s1_mask_q``, ``s1_data_q``     1,218      -922.1
+``pid_reserve_i``                               array bank controls, payload RAM data       1,050      -677.3
+``u_tag_pipe.u_tail.s5_double_q``               ``rsp_o``                                   3,257      -655.2
+``rst_ni``                                      ``u_tag_pipe.s1_data_q``                    219        -639.6
+``u_rsp_router`` FIFO ``arrive_bank_q``         ``rsp_o``                                   461        -542.2
+==============================================  ==========================================  =========  ==========
+
+Neither run routes, so the reduced QPC engine stays a miss. Against
+e608dee, whose global routing overflowed by 1,964 at its left edge only,
+the byte regions took the worst setup slack after the clock tree from
+-1,041.6 ps to -984.5 ps on the same die, and to -324.5 ps on the smaller
+one, but they made the routing far worse. Every line bit now runs from its
+byte region on the edge to RAMs that the macro placer keeps together by
+unit in the middle of the die, where the pin placer had put many pins near
+their own logic.
+
+We then ran global routing by hand (congestion allowed, 30 extra rounds)
+on the two global placements of the 620 um die. With the fence it still
+overflowed by 1,503,876 tracks with 280,383 gcell edges short after three
+rounds, when we stopped it. With the macro ring it ended at 8,561 tracks,
+no edge short, 0.7% of the die above what detailed routing can fill (116%
+at most, near (566.6, 557.5) um), 41% of the tracks used and 12.6 m of
+wire. That placement had neither the buffers of repair nor the clock tree,
+so it is not a layout run. The settings now hold the ring and the 620 um
+die (19fb564), and the next run of ``make pnr-unit UNIT=qpc`` will be the
+first full run of them. The ring placement had the worse total setup slack
+before repair (above), from the enables of ``s3_ctl_q`` that reach the
+response FIFOs and the line RAM around the whole ring, so its timing after
+the repair steps is not known.
+
+The paths that remain after the clock tree run from quasi-static inputs
+(``scrub_interval_i``, ``pid_reserve_i``) and from the requests' control
+fields through the arbiter and the grant select into S1, and from
+``s3_ctl_q`` into the array bank controls. In the run on the 620 um die
+the worst of them (``scrub_interval_i[2]`` to ``s1_mask_q[155]``) spent
+about 560 ps in the scrub timer and the arbiter and about 900 ps in the
+chain of inverters that carries the grant out to the line bits. An RTL change that
+registered the scrub interval compare and the PID reserve count before
+they reach the arbiter would take those inputs off the grant path. That
+change was not made here, since the layout branch does not change RTL.
+
+
 SRQC and MPT are laid out at the reduced size of CQC. At that size their
 configurations equal that of CQC but for the context type, so they differ
 from it only in the request and response types and the context adapter.

@@ -730,8 +730,13 @@ Targets and sign-off
   global routing) but left one short, so the final extraction refused it.
   Both routed netlists were proved equal. The path is a port-to-port path
   of a unit laid out alone, and more margin needs an RTL change. The reduced QPC engine, laid out whole under the earlier
-  constraints, missed setup at WC by 558 ps and hold at BC by 398 ps, and
-  was not run again. The reference register is the first that the timer
+  constraints, missed setup at WC by 558 ps and hold at BC by 398 ps. Under
+  the present ones it fails in global routing: at e608dee at its pin edge,
+  and in both runs with its pins grouped by line byte on M4 to M7 in the
+  middle of the die, where the macro placer kept each RAM together (-324.5
+  ps of setup at WC after the clock tree on a 620 um die, -984.5 ps on a
+  766 um die). The settings now place the RAM columns in a ring beside the
+  pins of their bits, which has not had a full run. The reference register is the first that the timer
   lists (memories skipped since 05a9c7a), not one chosen for its place on
   the tree, so a port is off from
   the unit's registers by up to the tree's skew (266 ps in the write-back
