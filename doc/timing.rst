@@ -2296,9 +2296,9 @@ and the 256 regions run clockwise from the right end of an 80 um control
 region in the middle of the top edge, which holds the request control
 fields and the narrow ports. Bit i of an AXI beat goes with line bit
 512 (i mod 4) + i, which spreads the AXI pins evenly. The pins take M4 to
-M7 (``PNR_PIN_LAYERS_H_qpc`` and ``PNR_PIN_LAYERS_V_qpc``), and the macro
-placer keeps the macros 45 um inside the die (``PNR_MACRO_FENCE_qpc``). All
-runs below are of the same netlist (352,398 cells, 65,948 registers,
+M7 (``PNR_PIN_LAYERS_H_qpc`` and ``PNR_PIN_LAYERS_V_qpc``). In the runs
+with a fence the macro placer kept the macros 45 um inside the die
+(``PNR_MACRO_FENCE_qpc``, in the settings up to bdfb18a). All runs below are of the same netlist (352,398 cells, 65,948 registers,
 137,253 um2), and were stopped at or probed after the stage named.
 
 ==========  ======================================  ===========  ===================  =========================
