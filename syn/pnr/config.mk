@@ -36,6 +36,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # 0.58 times as wide.
 PNR_PIN_LAYERS_H_qpc_front = M4 M6
 PNR_PIN_LAYERS_V_qpc_front = M5 M7
+
+# The reduced QPC engine had its 55,644 pins on M4 and M5 at e608dee, where
+# they took 87% of the 63,724 slots of a 766 um die, and global routing ran
+# out of tracks along the left edge. With M6 and M7 as well the die can be
+# smaller and still leave a third of the slots free.
+PNR_PIN_LAYERS_H_qpc = M4 M6
+PNR_PIN_LAYERS_V_qpc = M5 M7
 ifneq ($(PNR_PIN_LAYERS_H_$(PNR_UNIT)),)
 export IO_PLACER_H = $(PNR_PIN_LAYERS_H_$(PNR_UNIT))
 export IO_PLACER_V = $(PNR_PIN_LAYERS_V_$(PNR_UNIT))
@@ -62,6 +69,15 @@ PNR_PIN_TCL_qpc_front = $(PNR_ROOT)/syn/pnr/qpc_front_pins.tcl
 # the tag RAM, and the second failed global routing, so the pins are back
 # to the group of 06a1b97, the last that routed.
 PNR_PIN_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_pins.tcl
+
+# Pin regions of the reduced QPC engine
+# The placer had spread bit k of the requests and responses around the edge,
+# so the grant select of each bit gathered it from across the die (req_i to
+# u_tag_pipe.s1_data_q, -1,041.6 ps at WC after the clock tree at e608dee).
+# qpc_pins.tcl gives each line byte of every request, unlock request and
+# response one region, in byte order around the edge, and keeps the control
+# fields and narrow ports in the middle of the top edge.
+PNR_PIN_TCL_qpc = $(PNR_ROOT)/syn/pnr/qpc_pins.tcl
 ifneq ($(PNR_PIN_TCL_$(PNR_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(PNR_UNIT))
 endif
@@ -69,7 +85,6 @@ endif
 # Core utilization in percent
 PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_UTILIZATION_axi = 15
-PNR_UTILIZATION_qpc = 25
 
 # The engines with 63 macros, once their maintenance outputs were connected,
 # were short of routing room at 40%. CQC left global routing with 35,690
@@ -109,6 +124,17 @@ PNR_DIE_AREA_qpc_tag  = 0 0 918.54 461.16
 PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 459.00
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl
 
+# Floorplan of the reduced QPC engine
+# The die is sized for the pins on four layers at 62% of their 90,180
+# slots, with the cells and macros at 36% of the core. With the macros in a
+# fence, global routing on this die overflowed over 44% of it, and on the
+# 766 um die of e608dee over 30%, because every line bit ran from its byte
+# region on the edge to RAMs kept together in the middle. With the ring of
+# qpc_macros.tcl, global routing of the placed cells overflowed by 8,561
+# tracks, over 0.7% of the die.
+PNR_DIE_AREA_qpc  = 0 0 620.00 620.00
+PNR_CORE_AREA_qpc = 2.16 2.16 617.84 617.84
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
@@ -129,6 +155,10 @@ PNR_MACRO_HALO_qpc_tag = 6 2
 # 756 end caps under it. With 3 um the gaps keep no row. What the rows lose
 # at each macro side lies inside the 6 um halos.
 PNR_MACRO_ROWS_HALO_X_qpc_tag = 3
+
+# The ring of the reduced QPC engine keeps 4.72 um between two register
+# files side by side, which keeps no row for the same reason.
+PNR_MACRO_ROWS_HALO_X_qpc = 3
 ifneq ($(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT)),)
 export MACRO_ROWS_HALO_X = $(PNR_MACRO_ROWS_HALO_X_$(PNR_UNIT))
 endif
@@ -145,6 +175,15 @@ export MACRO_PLACE_HALO ?= $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),10 10)
 # to 349 violations each, and the other eleven 0 to 11. The macro placer then
 # finds every macro fixed.
 PNR_MACRO_TCL_mtt_mshr = $(PNR_ROOT)/syn/pnr/mtt_mshr_macros.tcl
+
+# Macros of the reduced QPC engine
+# With the macro placer inside a fence, the line RAMs sat in blocks by unit,
+# so every bit went from its pins into the die and out again. qpc_macros.tcl
+# puts column c of each 46-bit wide RAM (the response router's three banks,
+# both write queue RAMs, the write-back data and both payload RAMs) beside
+# the pins of line bits 46c to 46c + 45, in a ring 40 um inside the core, and
+# the nine array columns in a ring of blocks inside it, in the same order.
+PNR_MACRO_TCL_qpc = $(PNR_ROOT)/syn/pnr/qpc_macros.tcl
 
 ifneq ($(PNR_MACRO_TCL_$(PNR_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL_$(PNR_UNIT))
