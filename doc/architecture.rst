@@ -870,9 +870,11 @@ Only an install can make a way usable otherwise, and an installed line is
 in the write queue. S2 wants the way that an install fills in the same
 cycle, so that the queue holds the installed line for S3, but never reads
 its bank. The way is fill-pending until the edge, and a fill-pending way is
-never read, so the read of each way is picked without the install, which
-keeps the install port off the bank pins. ``a_install_not_read`` of
-``sb_bank_pick`` checks that the install would have added no read. Whether
+never read, so the read of each way is picked without the install.
+``a_install_not_read`` of ``sb_bank_pick`` checks that an installed way is
+never live. Note that inside the engine the install still reaches the bank
+reads through the write queue's probe, which holds the install in the same
+cycle. Only the QPC tag unit laid out alone loses that path. Whether
 the install reaches the queue depends on the loss of its way's tag, which
 the way states keep by set. For the hold we look that loss up in the row of
 the S2 set, which is the install's row whenever the install matters here,

@@ -2287,16 +2287,20 @@ port's behaviour:
 
 * ``sb_bank_pick`` picks each way's bank read without the way that an
   install fills in the same cycle. That way is fill-pending until the edge
-  and never live, so the read does not change (``a_install_not_read``), and
-  the install no longer reaches ``bank_rd_o`` or the bank column registers.
+  and never live, so the read does not change (``a_install_not_read``). In
+  the tag unit laid out alone the install no longer reaches ``bank_rd_o`` or
+  the bank column registers. Inside the engine it still does, through the
+  write queue's probe (Design review, b7).
 * ``sb_array`` keeps a copy of the S4 bank register for each 256-bit column
   of the bank word (``g_read_column[c].rd_bank_q``, kept apart in
   synthesis), so each column selects its bank locally.
 * From 7e442d1 the way states hand the bank pick the ways of the S2 set
   that the install puts into the write queue, with the install's tag loss
   looked up in the row of the S2 set (``s2_inst_o``, checked against the
-  install outputs by ``a_s2_install``). The hold outputs no longer wait for
-  the 512-set lookup by the install's own line.
+  install outputs by ``a_s2_install``). In the tag unit laid out alone the
+  hold outputs no longer wait for the 512-set lookup by the install's own
+  line. Inside the engine the lookup still reaches them through the write
+  queue's probe (Design review, b7).
 * From 7eafdf6 each lock record's tag is compared with the S3 line beside
   its set compare at S3, and only the outcome is picked by way
   (``rec_match``, checked against the earlier form by ``a_record_match``).

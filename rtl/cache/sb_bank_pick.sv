@@ -236,7 +236,7 @@ module sb_bank_pick
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s2_valid_i && !scrub_s2_i |-> bank_rd_o == '0);
   a_install_not_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_i |-> (installed & ~probe_hit_i & live) == '0);
+      s2_valid_i |-> (installed & live) == '0);
   a_scrub_holds_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_s2_i |-> probe_hold_o == '0);
   a_scrub_probes_own_set :
