@@ -120,8 +120,8 @@ PNR_UTILIZATION_mtt_mshr   = 20
 # banks of a half and a 70 um band (413.2 um), and about 22 um top and
 # bottom. The core is 2.16 um inside the die. Its edge of 2,759 um has about
 # 57,000 pin slots on M4 and M5 for the 33,687 pins.
-PNR_DIE_AREA_qpc_tag  = 0 0 918.54 461.16
-PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 459.00
+PNR_DIE_AREA_qpc_tag  = 0 0 918.54 511.38
+PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 509.22
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl
 
 # Floorplan of the reduced QPC engine
