@@ -117,9 +117,16 @@ PNR_UTILIZATION_mtt_mshr   = 20
 # that arrangement. Across, nine columns of two 33.25 um macros and a 27 um
 # channel with 3.7 um between columns (871.1 um), and about 22 um on each
 # side for cells and pins. Up, four banks of 84 um, 3.6 um between the two
-# banks of a half and a 70 um band (413.2 um), and about 22 um top and
-# bottom. The core is 2.16 um inside the die. Its edge of 2,759 um has about
-# 57,000 pin slots on M4 and M5 for the 33,687 pins.
+# banks of a half and a 120 um band (463.2 um), and about 22 um top and
+# bottom. The core is 2.16 um inside the die. Its edge of 2,860 um has 59,460
+# pin slots on M4 and M5 for the 34,052 pins.
+#
+# The band holds the tag pipeline and its way states as well as the tag RAM.
+# At 70 um global routing of 211fbcc failed, with 12.6% of the die above what
+# detailed routing can fill and 154% at the bottom of the band left of the
+# tag RAM. With 120 um (f3799b0, same RTL) it passed, with 1.1% of the die
+# above 100% and 108% at the tightest spot, again in the band, and detailed
+# routing ended with no violation.
 PNR_DIE_AREA_qpc_tag  = 0 0 918.54 511.38
 PNR_CORE_AREA_qpc_tag = 2.16 2.16 916.38 509.22
 PNR_MACRO_TCL_qpc_tag = $(PNR_ROOT)/syn/pnr/qpc_tag_macros.tcl

@@ -7,6 +7,7 @@ namespace eval qpc_tag_macros {
   variable bank_channel 27.0
   variable bank_back 3.7
   variable level_gap 3.6
+  # The band holds the pipeline and its way states beside the tag RAM
   variable band 120.0
   variable tag_channel 21.6
   variable tag_pitch 43.2
