@@ -48,7 +48,20 @@ QPC front end's grant select ends at a register and not at its outputs
 (Architecture, Pipeline). The specification of the change was reviewed
 before its RTL.
 
-Every case is closed in the RTL or the documents. Rows 26 and 33 need no
+Rows b1 to b8 come from an independent review of the tag pipeline's bank
+read changes: the bank pick without the install, the copies of the S4 bank
+register for each column of the bank word, the way states' ``s2_inst_o``
+with the install's loss looked up in the row of the S2 set, and the lock
+record compare beside the set compare (Architecture, Bank reads). The
+review was made after the RTL of these changes had been written. It found
+one fault, the assertion of row b3, which could not fail, and one weakness,
+row b7. The proofs of rows b2 and b4 were run outside the repository and
+are not part of ``make formal``. No flow collects the SVA cover points, so
+whether ``c_install_in_s2_set`` of ``sb_bank_pick`` is ever reached is not
+known.
+
+Every case is closed in the RTL or the documents, except b7, whose fix was
+not made (see the row). Rows 26 and 33 need no
 RTL change, for the reasons given in the row, and neither do s5 and s6.
 Row 32 is a stream that the Architecture (RAMs) places outside the
 throughput target, and its test, test_qpc_one_bank_writes, is the one test
@@ -1207,3 +1220,73 @@ The message model and the pipeline model are the two protocol models of
      - The Architecture (Pipeline) gives 2,048 bits for the data register
        and 256 for the mask register, 2,304 in all.
      - none, documents only
+   * - b1
+     - An install and a request at S2 meet on the same set and way in the
+       same cycle, and the read of that way is now picked without the
+       install.
+     - none found
+     - None needed. The installed way is fill-pending until the edge, so it
+       is never live for the request and its bank is not read.
+     - ``a_install_not_read``, the top-level tests
+   * - b2
+     - The bank pick without the install must pick the same reads as the
+       earlier form with it.
+     - none found
+     - None needed. A miter of the two forms was proved equal by
+       k-induction in SymbiYosys under either of the engine's facts about
+       the install (a fill-pending way is never live). Without those facts
+       the proof fails, so the pick depends on them.
+     - miter proof outside the repository, not part of ``make formal``;
+       ``a_install_not_read`` in simulation
+   * - b3
+     - ``a_install_not_read`` in its first form,
+       ``(installed & ~probe_hit_i & live) == '0``, left out every way that
+       hits in the write queue's probe. An installed way is in the queue,
+       so the assertion could never fail.
+     - check that could not fail
+     - The assertion now checks ``s2_valid_i |-> (installed & live) == '0``
+       (211fbcc).
+     - ``a_install_not_read``
+   * - b4
+     - ``s2_inst_o`` of the way states looks the install's loss up in the
+       row of the S2 set, not in the install's own row, and must equal the
+       earlier install term in every way state.
+     - none found
+     - None needed. The two were proved equal for every way state in a
+       SymbiYosys run outside the repository (231 s), and a copy with a
+       planted fault fails the proof.
+     - that proof, not part of ``make formal``; ``a_s2_install`` in
+       simulation
+   * - b5
+     - Each lock record's tag is compared with the S3 line beside its set
+       compare, and only the outcome is picked by way. The result must
+       equal the earlier compare of the record picked by way.
+     - none found
+     - None needed. Read from the RTL.
+     - ``a_record_match`` in simulation
+   * - b6
+     - Each 256-bit column of the bank word selects its bank from its own
+       copy of the S4 bank register (``g_read_column[c].rd_bank_q``). Copies
+       that disagreed after reset or during a scrub would mix two banks in
+       one line.
+     - none found
+     - None needed. Read from the RTL: every copy has the same reset and
+       loads the same bank in every cycle.
+     - none, read only
+   * - b7
+     - Inside the engine the install still reaches ``bank_rd_o`` and
+       ``dwq_probe_hold_o`` through the write queue's probe, which sees the
+       install in the same cycle. The bank pick without the install removes
+       that path only from the QPC tag unit laid out alone.
+     - timing, claim too wide
+     - Not made. A second probe vector that leaves out the install would
+       take it off those outputs. The Architecture (Bank reads) and the
+       timing notes now say that the path stays inside the engine, and the
+       README lists it under Known issues.
+     - none
+   * - b8
+     - The first cycle after reset, with the registers of these changes at
+       their reset values.
+     - none found
+     - None needed. Read from the RTL.
+     - none, read only
