@@ -1351,8 +1351,8 @@ of OpenROAD-flow-scripts, from the synthesis netlist of the unit, with
 own extraction. The register block, prefetcher, maintenance engine, AXI
 master and translation unit are laid out whole at full size, and CQC,
 SRQC, MPT and MTT whole at the reduced size given in the README (Place and
-route). QPC was laid out whole at that size too, and is now laid out by
-its units at release size
+route). QPC is laid out whole at that size too, and also by its units at
+release size
 (``make pnr-unit UNIT=qpc_NAME``, tops in ``syn/pnr/tops/``), because even
 reduced it is 354,000 cells, nine times the 40,000 that a run should stay
 near.
@@ -1403,12 +1403,58 @@ the worst setup slack and the worst hold slack are not negative at both WC
 proves the routed netlist equal to the unit's RTL with the macros compared
 at their pins. The slack figures are in ps.
 
+The last full run was a plain ``make pnr`` from a clean checkout at
+211fbcc, with ``PNR_JOBS=2`` and ``PNR_CORES=3``. Its 25 jobs took 105
+minutes. Every job passed but QPC tag, whose flow failed in global routing
+(status 2), so the target failed in that one job. The six gate-level jobs
+passed (Gate-level test, below). Its layouts gave these figures, all of the
+RTL of 211fbcc:
+
+==========  ======================  =======  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Size                    Cells    Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  ======================  =======  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+QPC         whole, reduced size     532,521  594,854 of 594,854  0    +31.5     +9.5     +542.0    +15.8    equal        pass    2,192
+CQC         whole, reduced size     162,312  173,545 of 173,545  0    +241.1    +19.4    +714.8    +30.6    equal        pass    420
+SRQC        whole, reduced size     162,312  173,545 of 173,545  0    +241.1    +19.4    +714.8    +30.6    equal        pass    433
+MPT         whole, reduced size     162,009  173,239 of 173,239  0    +208.4    +16.2    +692.5    +26.2    equal        pass    452
+MTT         whole, reduced size     123,418  128,782 of 128,782  0    +261.1    +14.8    +737.5    +25.0    equal        pass    319
+QPC front   QPC unit, release size  66,170   103,988 of 103,988  0    +257.4    +17.7    +709.8    +40.5    equal        pass    194
+QPC tag     QPC unit, release size  -        none, congested     -    -         -        -         -        not run      miss    -
+QPC MSHR    QPC unit, release size  135,567  145,047 of 145,047  0    +295.6    +21.5    +759.2    +26.6    equal        pass    300
+QPC router  QPC unit, release size  155,759  168,162 of 168,162  0    +308.8    +37.9    +697.3    +9.7     equal        pass    534
+QPC WB      QPC unit, release size  30,028   34,168 of 34,168    0    +240.0    +47.2    +733.5    +34.8    equal        pass    111
+QPC DWQ     QPC unit, release size  92,258   100,681 of 100,681  0    +138.7    +12.6    +671.4    +9.1     equal        pass    300
+QPC retry   QPC unit, release size  39,911   44,696 of 44,696    0    +265.0    +36.0    +744.4    +21.1    equal        pass    155
+QPC lock    QPC unit, release size  1,466    1,688 of 1,688      0    +754.2    +37.7    +981.6    +37.8    equal        pass    48
+MTT MSHR    MTT unit, release size  140,390  143,447 of 143,447  0    +317.8    +26.1    +768.1    +0.6     equal        pass    505
+CSR         whole, full size        67,627   69,086 of 69,086    0    +488.4    +32.0    +844.0    +28.9    equal        pass    212
+Prefetch    whole, full size        5,176    5,245 of 5,245      0    +1,109.2  +36.9    +1,155.1  +37.8    equal        pass    58
+Maint       whole, full size        3,610    3,982 of 3,982      0    +735.5    +37.2    +982.1    +69.4    equal        pass    54
+AXI         whole, full size        11,825   15,666 of 15,666    0    +461.2    +31.7    +937.5    +51.9    equal        pass    67
+Xlate       whole, full size        32,692   34,403 of 34,403    0    +629.9    +21.5    +916.9    +47.4    equal        pass    119
+==========  ======================  =======  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+
+Time is the flow's own, as in the tables below. The reduced QPC engine
+passes for the first time (QPC at the reduced size, below). CQC, SRQC, MPT
+and MTT hold the S1 move and the tag pipeline's bank read changes, and
+pass. The other units came out figure for figure as in their last runs
+below (the QPC front end at 81f0e09, the outstanding managers at 1f308ab,
+the response router at 5aa992c, the write-back buffer and retry queue at
+83d1f4b, the write queue at fd0ac84, the register block at d962a3e, the AXI
+master at e450eaa, and the other units at 377ac36), since their
+synthesized RTL did not change. The hold slack of the reduced QPC engine
+at both corners, of the reduced CQC, SRQC, MPT and MTT engines and the QPC
+front end at BC, of the response router and MTT's outstanding manager at
+WC and of the write queue at both corners is under the 20 ps that repair
+aims for, though not negative.
+
 From ``make pnr-unit UNIT=NAME`` (the flow's figures in
 ``build/pnr/NAME.rpt``). Each row names the commit that its synthesis run
 took. The RTL is the same in every one of them. The runs in this first
 table were made with the earlier constraints, which took the port delays
-against the clock at ``clk_i``. Every unit of this table but QPC has been
-run again under the present ones (second table).
+against the clock at ``clk_i``. Every unit of this table has been run
+again under the present ones (second table, and QPC in the run at 211fbcc
+above).
 
 ========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
 Unit      Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
@@ -1439,7 +1485,7 @@ PID's index taken by a mask), and the maintenance engine and the
 prefetcher took two helpers from the package, so the two sets of rows are
 not of the same RTL. The rows of the QPC retry queue at 933d0a7 and the
 front end at 9b85681 are second attempts, and the RTL of those two units is
-that of e450eaa. The rows at fd0ac84 are of the present RTL, in which
+that of e450eaa. The rows at fd0ac84 are of the RTL in which
 the data bank controls come from registers and the decisions on a line's
 error flags are taken at S5 (the changes after 3e48146). So are the rows at
 the later commits 71f633a, 2953c99, 2fc5eb2, 24d57d8, db252dd, c205312,
@@ -1589,8 +1635,8 @@ The rows at b2ef4f4 and 1f308ab come from the present flow and settings.
 The row at b2ef4f4 is of the RTL before the mends (that of 377ac36 for this
 unit) and gives its figures of 377ac36 again, 445 router violations and
 +113.6 ps of setup at WC after global routing, so the miss at 83d1f4b came
-from the RTL (Design review, row 57). The rows at 1f308ab are of the present
-RTL, with the write-back match flop, which changes the outstanding manager
+from the RTL (Design review, row 57). The rows at 1f308ab are of the
+RTL with the write-back match flop, which changes the outstanding manager
 and so every unit that holds it. MTT's outstanding manager now has 121,482
 cells after synthesis instead of 201,955 and 1,316 fewer pins. It routes
 with no violation, has +292.1 ps of setup at WC after global routing, passes
@@ -1866,8 +1912,8 @@ is 334 ps. The routed netlist was proved equal to its RTL in 150 s, so
 the unit passes. The flow took 1,277 s, and its largest step peaked at
 3.9 GB.
 
-We laid the outstanding manager out again at 3e48146, with the present
-RTL. Since 2fd0ef4 the payload RAM is written at the pool's next PID ahead
+We laid the outstanding manager out again at 3e48146, with the RTL of
+that commit. Since 2fd0ef4 the payload RAM is written at the pool's next PID ahead
 of the S3 command's decode (119cbfb, with the write index computed once in
 560ad4c), the fetch issue and the wake offer share one offer register
 (009324e), and the top has the payload write ports (7b87856), which bring
@@ -2365,8 +2411,17 @@ between the two clock arrivals of the reference pin), and
 install's own line among the 2,048 ways, within the same 1,200 ps. Both
 need RTL that settles the outcome in fewer levels, which was not written.
 The layout settings are back to the pin group and hold aim of 06a1b97, the
-last that routed, and that combination has not been laid out with the
-present RTL.
+last that routed.
+
+That combination was laid out at 211fbcc in the full ``make pnr`` run, and
+its flow failed in global routing (GRT-0116), with 12.6% of the die above
+what detailed routing can fill and 154% at the tightest spot, near
+(279.3, 197.2) um. A second run of ``make pnr-unit UNIT=qpc_tag
+PNR_CORES=6`` at 211fbcc failed the same way. Neither run has a routed
+netlist, sign-off figures or an equivalence check. The best full figure of
+the unit is therefore still the run at 06a1b97, which routed all 375,231
+nets with no violation but missed setup at WC by 499.6 ps and hold at BC
+by 5.4 ps, and whose routed netlist was not checked for equivalence.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
@@ -2498,7 +2553,7 @@ Start                                           End                             
 ``u_rsp_router`` FIFO ``arrive_bank_q``         ``rsp_o``                                   461        -542.2
 ==============================================  ==========================================  =========  ==========
 
-Neither run routes, so the reduced QPC engine stays a miss. Against
+Neither run routed, so the reduced QPC engine stayed a miss. Against
 e608dee, whose global routing overflowed by 1,964 at its left edge only,
 the byte regions took the worst setup slack after the clock tree from
 -1,041.6 ps to -984.5 ps on the same die, and to -324.5 ps on the smaller
@@ -2515,11 +2570,10 @@ no edge short, 0.7% of the die above what detailed routing can fill (116%
 at most, near (566.6, 557.5) um), 41% of the tracks used and 12.6 m of
 wire. That placement had neither the buffers of repair nor the clock tree,
 so it is not a layout run. The settings now hold the ring and the 620 um
-die (19fb564), and the next run of ``make pnr-unit UNIT=qpc`` will be the
-first full run of them. The ring placement had the worse total setup slack
-before repair (above), from the enables of ``s3_ctl_q`` that reach the
-response FIFOs and the line RAM around the whole ring, so its timing after
-the repair steps is not known.
+die (19fb564). The ring placement had the worse total setup slack before
+repair (above), from the enables of ``s3_ctl_q`` that reach the response
+FIFOs and the line RAM around the whole ring, so its timing after the
+repair steps was not known until the run at 211fbcc below.
 
 The paths that remain after the clock tree run from quasi-static inputs
 (``scrub_interval_i``, ``pid_reserve_i``) and from the requests' control
@@ -2531,6 +2585,15 @@ chain of inverters that carries the grant out to the line bits. An RTL change th
 registered the scrub interval compare and the PID reserve count before
 they reach the arbiter would take those inputs off the grant path. That
 change was not made here, since the layout branch does not change RTL.
+
+The first full run with the ring and the pins by line byte was the QPC job
+of ``make pnr`` at 211fbcc, and it passes. It routed all 594,854 nets with
+no violation, has +31.5 ps of setup at WC and +542.0 ps at BC, and +15.8 ps
+of hold at WC and +9.5 ps at BC, both under the 20 ps that repair aims
+for, though not negative. Its routed netlist was proved equal to its RTL.
+The routed unit has 532,521 cells, and the flow took 2,192 s. Its worst
+paths are not given here, so we cannot say which of the groups above came
+closest to the clock.
 
 
 SRQC and MPT are laid out at the reduced size of CQC. At that size their
@@ -2911,6 +2974,12 @@ inside the RTL of 1f308ab. "From X" is the first test. The make targets are
 GiB. Every engine fitted the machine, so the reduced ``sb_top`` was not
 needed.
 
+The full ``make pnr`` at 211fbcc ran the same tests as six jobs of its
+own, ``gate-units`` and ``gate-qpc``, ``gate-cqc``, ``gate-srqc``,
+``gate-mpt`` and ``gate-mtt``, each of the last five synthesizing its
+engine at full size first. All six ended with status 0. Their memory and
+times are not given here.
+
 The first MTT run was ended by the kernel's out-of-memory killer after 17
 minutes, at 6.1 GiB, in the third test, while other jobs filled the
 machine's memory. The simulator's make include reports such a kill as a
@@ -2930,16 +2999,11 @@ What was not run
 * Hold is not timed by synthesis. It is timed at BC in the layout runs only.
 * The whole design was not laid out in one piece. CQC, SRQC, MPT and MTT
   were not laid out at their released sizes, and QPC at its released size
-  only by units, of which the lock table, the write-back buffer, the retry
-  queue, the data write queue, the response router and the outstanding
-  manager pass at the present RTL. The front end passes at 81f0e09, with
-  the S1 registers in it, and the tag pipeline routes clean but misses
-  setup at 83d1f4b (QPC tag above). MTT's outstanding manager at its 128
-  PIDs passes at 1f308ab (Place and route).
-* The tag pipeline's register file pins between M5 tracks (50ccb97) were
-  checked only by running the detailed router again on the global routes
-  of the run at ee40111, with the files moved. No layout run has taken
-  them, so their timing, extraction and equivalence are not known.
+  only by units. In the ``make pnr`` run at 211fbcc every QPC unit passes
+  but the tag pipeline, whose flow failed in global routing. Its last run
+  that routed, at 06a1b97, missed setup and hold and was not checked for
+  equivalence (QPC tag above). MTT's outstanding manager at its 128 PIDs
+  passes at 211fbcc as well (Place and route).
 * The RTL changed again after 3e48146. The data bank controls come from
   registers with the bank reads picked at S2, the write queue's drains are
   registered a cycle ahead, the scrubber reads one bank a pass, and the
@@ -2949,14 +3013,17 @@ What was not run
   laid out whole. At this RTL the retry queue, write queue, lock table,
   write-back buffer and response router pass, and so do the four engines
   MTT, CQC, SRQC and MPT (fd0ac84 to e6ac5b0, second table). The front end
-  misses in both of its runs, on setup and then on one short with setup
-  still short after global routing (QPC front above). The QPC outstanding
-  manager's RTL did not change, so its row at 3e48146 stands.
-* The S1 move (1cc2db8) changes the QPC tag unit and the four reduced
-  engines, none of which was laid out again after it. Of them only the
-  reduced MTT top was synthesized (``make pnr-synth UNIT=mtt``: netlist
-  -361.5 ps from the scrubber's ``line_double_q`` into the front end's
-  ``s1_mask_q``, estimate met by 4 ps).
+  missed in both of its runs at that RTL, on setup and then on one short
+  with setup still short after global routing (QPC front above), and
+  passes at 81f0e09 and 211fbcc.
+* The S1 move (1cc2db8) and the tag pipeline's bank read changes after it
+  change the QPC tag unit and the four reduced engines. Of the engines,
+  only MTT was synthesized between 1cc2db8 and 211fbcc (``make pnr-synth
+  UNIT=mtt``: netlist -361.5 ps from the scrubber's ``line_double_q`` into
+  the front end's ``s1_mask_q``, estimate met by 4 ps), and none was laid
+  out. The tag unit was laid out at 983073d and 6d42ae7 (QPC tag above).
+  At 211fbcc the four engines pass and the tag unit fails in global
+  routing (``make pnr``).
 * When an engine is synthesized alone, the constraints file's
   ``current_design sb_top`` line does not match the top, and that line is
   skipped with a warning. The rest of the file applies.
