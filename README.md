@@ -461,17 +461,24 @@ stops at once without them. Single jobs: `make pnr-unit UNIT=NAME`, or a
 subset such as `make pnr PNR_UNITS="csr qpc_tag" PNR_GATE_JOBS=`. The figures and the pass criteria are in `doc/timing.rst` (Place and
 route).
 
+The last full run was a plain `make pnr` from a clean checkout at 211fbcc
+(`PNR_JOBS=2`, `PNR_CORES=3`). Its 25 jobs took 105 minutes, and every job
+passed but `qpc_tag`, whose flow failed in global routing, so the target
+failed in that one job. The figures of its layouts are under Measured
+results.
+
 ## Measured results
 
-Each row names the commit it was measured at. The present RTL is that of
-1cc2db8, which moves the S1 registers of a grant from the tag pipeline into
-the front end (Design review, rows r1 to r5). Before it, the RTL was that
-of 1f308ab: release 1.1 with way partitioning, the mends of five faults
-found at its ports (Design review, rows 53 to 56 and q4), and the
-write-back match flop of the outstanding manager (row 57). Rows at 1f308ab
-and earlier that name the present RTL were measured before the S1 move,
-and only the QPC front end's layout (81f0e09) and the checks listed under
-Known issues were run after it. Rows at 83d1f4b and
+Each row names the commit it was measured at. The layouts and gate-level
+tests of `make pnr` were last run at 211fbcc. Its RTL adds to that of
+1cc2db8 the tag pipeline's bank read changes (Design review, rows b1 to
+b8), and 1cc2db8 moves the S1 registers of a grant from the tag pipeline
+into the front end (rows r1 to r5). Before it, the RTL was that of
+1f308ab: release 1.1 with way partitioning, the mends of five faults found
+at its ports (Design review, rows 53 to 56 and q4), and the write-back
+match flop of the outstanding manager (row 57). Rows at 1f308ab and
+earlier were measured before the S1 move, and the checks run on the S1
+move itself are listed under Known issues. Rows at 83d1f4b and
 d4b97c6 are of the mends before that flop, whose RTL differs only in the
 outstanding manager's write-back check, and rows at d7acea1 and 5485c5c are
 of release 1.1 before the mends. The layouts at 377ac36 are of the way-partitioning RTL before its
@@ -520,10 +527,35 @@ the share of writes.
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +70 ps / -373.8 ps with buffer trees on signals to 8 or more data pins (540,006 cells, 76,327 registers; worst path the release engine's `w1_valid_q` through 66 cells into a data bank's chip-enable register); the same RTL without the trees -3,881.9 ps (the release bank's write address behind one small gate). Before the mends (b2ef4f4) -776.9 ps with the trees and -832.1 ps without, with the mends before the write-back match flop (c082c1d) -653.1 ps and -1,653.7 ps (`doc/timing.rst`, Mends of release 1.1) | pass / miss | `make synth-engine ENGINE=qpc` | 1f308ab |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
-| Place and route per unit at 3.0 ns, port delays against the clock at clk_i (earlier constraints): every net routed, no router violation, setup at WC and hold at BC | all routed, 0 violations, no negative slack | CSR, prefetcher, maintenance engine, AXI master and translation unit at full size, CQC and MTT at the reduced size: all nets routed, 0 violations, worst setup slack at WC +138 ps (MTT), worst hold slack at BC +18 ps (CQC); QPC at the reduced size routed all 888,681 nets with 0 violations but misses setup at WC (-558 ps) and hold at BC (-398 ps), after hold repair ran into its buffer limit on input-port paths behind a deep clock tree (see `doc/timing.rst`, Place and route) | pass (7 units), miss (QPC) | `make pnr-unit UNIT=NAME` | 4b1a1ef to 30556c4 |
-| The same under the present constraints, port delays against the clock at a register's clock pin, and the routed netlist proved equal to its RTL, latest run of each unit | all routed, 0 violations, no negative slack, proved equal | pass for 17 units, with setup and hold checked at both corners: at 81f0e09 the QPC front end, with the S1 registers of a grant in it (setup at WC +257.4 ps, hold at BC +17.7 ps, 0 violations, proved equal); at 1f308ab the QPC outstanding manager at release size, MTT's outstanding manager at its 128 PIDs (setup at WC +317.8 ps, hold at WC +0.6 ps and at BC +26.1 ps, 140,390 cells after layout) and CQC, SRQC, MPT and MTT whole at the reduced size, the engines with the S1 registers still in the tag pipeline and not laid out since they moved; at 83d1f4b the QPC retry queue and write-back buffer and at 5aa992c the QPC response router, whose synthesized RTL has not changed since; at 377ac36 the prefetcher, translation unit, maintenance engine, QPC lock table and write queue, the CSR block at d962a3e and the AXI master at e450eaa, whose RTL has not changed since. Worst setup slack at WC +138.7 ps (QPC write queue), worst hold slack at WC +0.6 ps (MTT's outstanding manager), worst hold slack at BC +12.6 ps (QPC write queue). MTT's outstanding manager missed at 83d1f4b with 2,098 violations and -251.8 ps after global routing; the RTL before the mends gives 445 violations and +113.6 ps again under the present flow (b2ef4f4), and 1f308ab gives 0 violations and +292.1 ps. The QPC front end had missed at 377ac36 (2 router violations and extraction refused, +78.9 ps after global routing), 24d57d8 (one short, -131 ps) and 71f633a (-561.3 ps). Miss for 1 unit: the QPC tag pipeline with its arrays, replacement and scrubber (macros placed by script, register files' pins between the M5 tracks) routes with no violation and is proved equal at 83d1f4b but misses setup at WC by 426.4 ps on a port-to-port path (`inst_line_i` to `bank_rd_o`), after 238 violations (377ac36) and 2,587 violations (ee40111); it was not laid out again after the S1 registers moved out of it. The runs that stopped before their final netlist were not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (17 units), miss (1 unit) | `make pnr-unit UNIT=NAME`, `make pnr-equiv UNIT=NAME` | as named |
-| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | 3 of 3 tests pass with each engine's full-size synthesis netlist inside sb_top, one engine at a time, the rest in RTL (QPC at 1f308ab, the RTL before the S1 move, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB); 3 of 3 with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists at fb1517b; the whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
+| Place and route per unit at 3.0 ns, port delays against the clock at a register's clock pin: every net routed, no router violation, setup and hold at WC and BC, routed netlist proved equal to its RTL | all routed, 0 violations, no negative slack, proved equal | 18 of the 19 layouts pass (table below), the reduced QPC engine among them with its macro ring and its pins by line byte. The QPC tag unit misses: its flow failed in global routing with 12.6% of the die above what detailed routing can fill (154% at the tightest spot), and so did a second run (`make pnr-unit UNIT=qpc_tag PNR_CORES=6`) at the same commit. Its best full run, at 06a1b97 (`make pnr-unit UNIT=qpc_tag`), routed all 375,231 nets with 0 violations but missed setup at WC by 499.6 ps and hold at BC by 5.4 ps, and its routed netlist was not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (18 units), miss (QPC tag) | `make pnr` | 211fbcc (QPC tag's best run 06a1b97) |
+| Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | all six gate-level jobs of `make pnr` at 211fbcc passed (status 0): `gate-units`, with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists, and `gate-qpc`, `gate-cqc`, `gate-srqc`, `gate-mpt` and `gate-mtt`, each with its engine's full-size synthesis netlist inside sb_top and the rest in RTL. Earlier runs, 3 of 3 tests each: QPC at 1f308ab, the RTL before the S1 move, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB; the five units as netlists at fb1517b. The whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr`, `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 211fbcc, and 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
+
+The layouts of `make pnr` at 211fbcc gave these figures. Slacks are in ps,
+and every unit was proved equal to its RTL but the QPC tag unit, whose
+flow failed before its routed netlist.
+
+| Unit | Size | Cells | Routed nets | DRC | Setup WC / BC | Hold WC / BC | Flow (s) | Result |
+|---|---|---|---|---|---|---|---|---|
+| `qpc` | whole, reduced size | 532,521 | 594,854 of 594,854 | 0 | +31.5 / +542.0 | +15.8 / +9.5 | 2,192 | pass |
+| `cqc` | whole, reduced size | 162,312 | 173,545 of 173,545 | 0 | +241.1 / +714.8 | +30.6 / +19.4 | 420 | pass |
+| `srqc` | whole, reduced size | 162,312 | 173,545 of 173,545 | 0 | +241.1 / +714.8 | +30.6 / +19.4 | 433 | pass |
+| `mpt` | whole, reduced size | 162,009 | 173,239 of 173,239 | 0 | +208.4 / +692.5 | +26.2 / +16.2 | 452 | pass |
+| `mtt` | whole, reduced size | 123,418 | 128,782 of 128,782 | 0 | +261.1 / +737.5 | +25.0 / +14.8 | 319 | pass |
+| `qpc_front` | QPC unit, release size | 66,170 | 103,988 of 103,988 | 0 | +257.4 / +709.8 | +40.5 / +17.7 | 194 | pass |
+| `qpc_tag` | QPC unit, release size | - | global routing failed | - | - | - | - | miss |
+| `qpc_mshr` | QPC unit, release size | 135,567 | 145,047 of 145,047 | 0 | +295.6 / +759.2 | +26.6 / +21.5 | 300 | pass |
+| `qpc_router` | QPC unit, release size | 155,759 | 168,162 of 168,162 | 0 | +308.8 / +697.3 | +9.7 / +37.9 | 534 | pass |
+| `qpc_wb` | QPC unit, release size | 30,028 | 34,168 of 34,168 | 0 | +240.0 / +733.5 | +34.8 / +47.2 | 111 | pass |
+| `qpc_dwq` | QPC unit, release size | 92,258 | 100,681 of 100,681 | 0 | +138.7 / +671.4 | +9.1 / +12.6 | 300 | pass |
+| `qpc_retry` | QPC unit, release size | 39,911 | 44,696 of 44,696 | 0 | +265.0 / +744.4 | +21.1 / +36.0 | 155 | pass |
+| `qpc_lock` | QPC unit, release size | 1,466 | 1,688 of 1,688 | 0 | +754.2 / +981.6 | +37.8 / +37.7 | 48 | pass |
+| `mtt_mshr` | MTT unit, release size | 140,390 | 143,447 of 143,447 | 0 | +317.8 / +768.1 | +0.6 / +26.1 | 505 | pass |
+| `csr` | whole, full size | 67,627 | 69,086 of 69,086 | 0 | +488.4 / +844.0 | +28.9 / +32.0 | 212 | pass |
+| `prefetch` | whole, full size | 5,176 | 5,245 of 5,245 | 0 | +1,109.2 / +1,155.1 | +37.8 / +36.9 | 58 | pass |
+| `maint` | whole, full size | 3,610 | 3,982 of 3,982 | 0 | +735.5 / +982.1 | +69.4 / +37.2 | 54 | pass |
+| `axi` | whole, full size | 11,825 | 15,666 of 15,666 | 0 | +461.2 / +937.5 | +51.9 / +31.7 | 67 | pass |
+| `xlate` | whole, full size | 32,692 | 34,403 of 34,403 | 0 | +629.9 / +916.9 | +47.4 / +21.5 | 119 | pass |
 
 `doc/timing.rst` has the synthesis figures per engine, the worst paths and
 the figures of every layout run (Place and route).
