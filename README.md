@@ -464,8 +464,12 @@ route).
 The last full run was a plain `make pnr` from a clean checkout at 211fbcc
 (`PNR_JOBS=2`, `PNR_CORES=3`). Its 25 jobs took 105 minutes, and every job
 passed but `qpc_tag`, whose flow failed in global routing, so the target
-failed in that one job. The figures of its layouts are under Measured
-results.
+failed in that one job. The QPC tag unit's band between its bank halves
+then grew from 70 um to 120 um (f3799b0, RTL unchanged), and that layout
+(`make pnr-unit UNIT=qpc_tag`) routes with no violation, holds and is
+proved equal, but misses setup at WC by 174.7 ps. The other layouts depend
+neither on that setting nor on any change after 211fbcc, and were not run
+again. The figures of the layouts are under Measured results.
 
 ## Measured results
 
@@ -527,13 +531,15 @@ the share of writes.
 | Clock, QPC engine, layout estimate / netlist | 3.0 ns, no negative slack | +70 ps / -373.8 ps with buffer trees on signals to 8 or more data pins (540,006 cells, 76,327 registers; worst path the release engine's `w1_valid_q` through 66 cells into a data bank's chip-enable register); the same RTL without the trees -3,881.9 ps (the release bank's write address behind one small gate). Before the mends (b2ef4f4) -776.9 ps with the trees and -832.1 ps without, with the mends before the write-back match flop (c082c1d) -653.1 ps and -1,653.7 ps (`doc/timing.rst`, Mends of release 1.1) | pass / miss | `make synth-engine ENGINE=qpc` | 1f308ab |
 | Clock, CQC / SRQC / MPT / MTT engines, layout estimate / netlist | 3.0 ns, no negative slack | +31 / +86 / +10 / +77 ps; -227 / -312 / -478 / -410 ps | pass / miss | `make synth-engine ENGINE=NAME` | 724f4d1 (CQC, MTT), fb1517b (SRQC, MPT) |
 | Translation unit alone / prefetcher alone, netlist before buffering | 3.0 ns | +108 ps / +1,314 ps | pass | `make synth-xlate`, `make synth-prefetch` | 8346782, fa9332e |
-| Place and route per unit at 3.0 ns, port delays against the clock at a register's clock pin: every net routed, no router violation, setup and hold at WC and BC, routed netlist proved equal to its RTL | all routed, 0 violations, no negative slack, proved equal | 18 of the 19 layouts pass (table below), the reduced QPC engine among them with its macro ring and its pins by line byte. The QPC tag unit misses: its flow failed in global routing with 12.6% of the die above what detailed routing can fill (154% at the tightest spot), and so did a second run (`make pnr-unit UNIT=qpc_tag PNR_CORES=6`) at the same commit. Its best full run, at 06a1b97 (`make pnr-unit UNIT=qpc_tag`), routed all 375,231 nets with 0 violations but missed setup at WC by 499.6 ps and hold at BC by 5.4 ps, and its routed netlist was not checked for equivalence. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (18 units), miss (QPC tag) | `make pnr` | 211fbcc (QPC tag's best run 06a1b97) |
+| Place and route per unit at 3.0 ns, port delays against the clock at a register's clock pin: every net routed, no router violation, setup and hold at WC and BC, routed netlist proved equal to its RTL | all routed, 0 violations, no negative slack, proved equal | 18 of the 19 layouts pass (table below), the reduced QPC engine among them with its macro ring and its pins by line byte. The QPC tag unit misses. With the 70 um band of 211fbcc its flow failed in global routing with 12.6% of the die above what detailed routing can fill (154% at the tightest spot), and so did a second run (`make pnr-unit UNIT=qpc_tag PNR_CORES=6`) at the same commit. With the present 120 um band (f3799b0, same RTL, `make pnr-unit UNIT=qpc_tag`) it routes all 378,712 nets with 0 violations, holds at both corners and is proved equal, but misses setup at WC by 174.7 ps (total -1,266.8 ps) on the port-to-port path from `inst_line_i` to `dwq_inst_valid_o`. No ECO or metal-change script or patch exists in the tree, and no layout used one. The figures of every run are in `doc/timing.rst` (Place and route) | pass (18 units), miss (QPC tag) | `make pnr`, `make pnr-unit UNIT=qpc_tag` | 211fbcc (QPC tag f3799b0) |
 | Gate-level test from X: every control output known out of reset, then misses, hits, write-backs and a lock | passes | all six gate-level jobs of `make pnr` at 211fbcc passed (status 0): `gate-units`, with the register block, prefetcher, maintenance engine, AXI master and translation unit as netlists, and `gate-qpc`, `gate-cqc`, `gate-srqc`, `gate-mpt` and `gate-mtt`, each with its engine's full-size synthesis netlist inside sb_top and the rest in RTL. Earlier runs, 3 of 3 tests each: QPC at 1f308ab, the RTL before the S1 move, in 7.8 GiB and 6.4 minutes, at 83d1f4b in 8.5 GiB and 5.8 minutes, at d7acea1, before the mends, in 8.5 GiB and 5.6 minutes, and at bb46980 in 8.3 GiB and 17.9 minutes; CQC at 724f4d1, SRQC and MPT at fb1517b, MTT at 724f4d1, the RTL before the bank change, in 3.6 to 6.9 GiB; the five units as netlists at fb1517b. The whole sb_top netlist was not run (see `doc/timing.rst`, Gate-level test) | pass | `make pnr`, `make pnr-gate-engine ENGINE=NAME`, `make pnr-gate-units` | 211fbcc, and 1f308ab, 83d1f4b, d7acea1, bb46980, 724f4d1, fb1517b |
 | Protocol models (Rumur) | no violation, no deadlock, each run under five minutes | message model with the rules of the poisoned slots (every slot poisoned, marks of the waiting requests): all nine runs pass with no error and every cover hit, from 54,298 to 1,849,735 states and 2 to 59 s each (`msg_poison` 1,054,056 states in 12 s, `msg_poison_ecc` 1,849,735 in 20 s), and all 26 message fault runs fail as they must; pipeline model, unchanged since, with the bank reads at S2, the decisions at S5 and the rule of the refetch candidate's way: `pipe` 21,152,297 states in 236 s, `pipe_r1` 3,712,133 in 45 s and `pipe_warm` 2,118,912 in 22 s, no error, every cover hit, the two `pipe_warm` fault runs fail as they must, the other pipeline fault runs were last run before that rule | pass | `make model` | 63c5e8c (message model), 365248c (pipeline model) |
 
 The layouts of `make pnr` at 211fbcc gave these figures. Slacks are in ps,
-and every unit was proved equal to its RTL but the QPC tag unit, whose
-flow failed before its routed netlist.
+and every unit was proved equal to its RTL. The QPC tag row is its layout
+with the 120 um band (`make pnr-unit UNIT=qpc_tag` at f3799b0, the same
+RTL), since in the run at 211fbcc, with the 70 um band, its flow failed
+in global routing.
 
 | Unit | Size | Cells | Routed nets | DRC | Setup WC / BC | Hold WC / BC | Flow (s) | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -543,7 +549,7 @@ flow failed before its routed netlist.
 | `mpt` | whole, reduced size | 162,009 | 173,239 of 173,239 | 0 | +208.4 / +692.5 | +26.2 / +16.2 | 452 | pass |
 | `mtt` | whole, reduced size | 123,418 | 128,782 of 128,782 | 0 | +261.1 / +737.5 | +25.0 / +14.8 | 319 | pass |
 | `qpc_front` | QPC unit, release size | 66,170 | 103,988 of 103,988 | 0 | +257.4 / +709.8 | +40.5 / +17.7 | 194 | pass |
-| `qpc_tag` | QPC unit, release size | - | global routing failed | - | - | - | - | miss |
+| `qpc_tag` | QPC unit, release size | 341,666 | 378,712 of 378,712 | 0 | -174.7 / +457.5 | +17.1 / +9.0 | 1,218 | miss: setup WC |
 | `qpc_mshr` | QPC unit, release size | 135,567 | 145,047 of 145,047 | 0 | +295.6 / +759.2 | +26.6 / +21.5 | 300 | pass |
 | `qpc_router` | QPC unit, release size | 155,759 | 168,162 of 168,162 | 0 | +308.8 / +697.3 | +9.7 / +37.9 | 534 | pass |
 | `qpc_wb` | QPC unit, release size | 30,028 | 34,168 of 34,168 | 0 | +240.0 / +733.5 | +34.8 / +47.2 | 111 | pass |
@@ -740,34 +746,34 @@ Targets and sign-off
   fb1517b, without trees (-227 ps to -478 ps, estimates met), and their
   reduced layouts on the RTL of 1f308ab pass (`doc/timing.rst`, Place and
   route).
-- Place and route: every unit is laid out alone, the QPC engine by its
-  units at release size and CQC, SRQC, MPT and MTT whole at the reduced
-  size, and each is signed off on setup and hold at both corners. The QPC
-  outstanding manager, MTT's outstanding manager and the reduced CQC, SRQC,
-  MPT and MTT engines pass at 1f308ab, the QPC retry queue and write-back
-  buffer at 83d1f4b and the response router at 5aa992c, whose synthesized
-  RTL has not changed since, and the QPC front end at 81f0e09. The router and the write-back buffer
-  missed hold at WC by 1.8 ps and 14.6 ps with the 20 ps hold aim of
-  repair, and pass with 40 ps and 50 ps. The QPC tag pipeline with its
-  arrays, replacement and scrubber, its macros placed by script (one
-  channel per line column for the four banks, the tag RAM in a middle band,
-  a die of 918 by 461 um sized from the macros, the register files' pins
-  between the M5 tracks), routes at 83d1f4b with no violation and its
-  routed netlist is proved equal, but it misses setup at WC by 426.4 ps on
-  the port-to-port path of its earlier runs (`inst_line_i` to `bank_rd_o`,
-  two 900 ps budgets on a path across the die). Its register to register
-  paths were not listed apart. MTT's outstanding manager at its 128 PIDs,
-  with its 17 register files placed by script in two rows inside the core,
-  passes at 1f308ab with +317.8 ps of setup at WC and +0.6 ps of hold at WC,
-  since the write-back match flop took the select of each slot's line out
-  of it (Design review, row 57). The QPC lock table and write queue, the
-  register block, prefetcher, maintenance engine, AXI master and
-  translation unit were not laid out again, because their RTL did not
-  change. The
-  write queue's hold slack at WC (+9.1 ps) and BC (+12.6 ps), the hold
-  slack of MTT's outstanding manager at WC (+0.6 ps) and that of some
-  engines at BC (+16.3 ps in CQC and SRQC) are under the 20 ps that repair
-  aims for, though not negative.
+- Place and route: every unit is laid out alone, the QPC engine whole at
+  the reduced size and by its units at release size, and CQC, SRQC, MPT
+  and MTT whole at the reduced size, and each is signed off on setup and
+  hold at both corners. In the plain `make pnr` at 211fbcc every layout
+  and gate-level job passed but the QPC tag unit, so `make pnr` fails in
+  that one job. The QPC tag pipeline with its arrays, replacement and
+  scrubber (`make pnr-unit UNIT=qpc_tag`, macros placed by script, a die of
+  918.54 by 511.38 um with a 120 um band between the bank halves since
+  f3799b0) routes all 378,712 nets with no violation, holds at both corners
+  (+17.1 ps at WC, +9.0 ps at BC) and is proved equal to its RTL, but
+  misses setup at WC by 174.7 ps (total -1,266.8 ps), its best figure so
+  far. The worst path runs from the install line `inst_line_i` through the
+  way states' loss lookup among the 2,048 ways to `dwq_inst_valid_o`, a
+  port-to-port path with the 1,200 ps that the two 900 ps port budgets
+  leave. Taking it off that path needs RTL that looks the loss up a cycle
+  ahead of the install, which was not written. With the 70 um band of
+  211fbcc its global routing failed (12.6% of the die above what detailed
+  routing can fill), and the best run before, at 06a1b97, missed setup at
+  WC by 499.6 ps and hold at BC by 5.4 ps. The reduced QPC engine passes
+  since its macro ring and its pins by line byte (+31.5 ps of setup at WC,
+  +9.5 ps of hold at BC). The hold slack of several units is under the 20
+  ps that repair aims for, though not negative (the reduced QPC engine at
+  both corners, the write queue at WC +9.1 ps and BC +12.6 ps, MTT's
+  outstanding manager at WC +0.6 ps, the response router at WC +9.7 ps,
+  and others in `doc/timing.rst`, Place and route). The response router
+  and the write-back buffer are repaired with hold aims of 40 ps and 50
+  ps, because with the 20 ps aim they missed hold at WC by 1.8 ps and
+  14.6 ps.
 - The S1 registers of a grant now sit in the front end (81f0e09), so its
   grant select ends at a register, and the QPC front end passes in its
   first run on that RTL, where the last three runs had missed with the
@@ -777,40 +783,35 @@ Targets and sign-off
   that repair aims for, though not negative. The same change gives the
   QPC tag unit the S1 registers at its ports, so its tag RAM read address
   now comes from an input, and the reduced engines hold the changed units.
-  Neither was laid out again.
-- After the S1 move (1cc2db8) only these checks were run, and all passed:
-  `make lint`, `make elab`, the top-level tests test_basic, test_locks,
-  test_reset, test_maint, test_scrub_busy, test_ecc, test_targets,
-  test_hazards, test_lock_design, test_x_start and
-  test_random_mix_forced_unlocks_errors, the gate-level test on the RTL
-  (`make pnr-gate-rtl`), the tag pipeline's mutant proofs M040, M065 and
-  M066 with the controls M003, M027 and M040 unmasked (dv/formal/mutants),
-  the mutants M003 and M104 beside the moved lines (`dv/mutants/run.py
-  --ids`, both killed), the resolution of the coverage exclusions, layout synthesis of the
-  reduced MTT engine (`make pnr-synth UNIT=mtt`, -361.5 ps in the netlist,
-  estimate met) and the QPC front end's layout. The rest of the top-level
-  suite, the unit suites, `make formal` (whose harnesses hold none of the
-  changed files), the other rows of `make mutants` (no row named a moved
-  line), `make coverage`, the engine gate-level
-  tests and the other layouts were not run on it. No unit testbench of the
-  front end or the tag pipeline exists.
-- The reduced QPC engine, laid out whole under the earlier
-  constraints, missed setup at WC by 558 ps and hold at BC by 398 ps. Under
-  the present ones it fails in global routing: at e608dee at its pin edge,
-  and in both runs with its pins grouped by line byte on M4 to M7 in the
-  middle of the die, where the macro placer kept each RAM together (-324.5
-  ps of setup at WC after the clock tree on a 620 um die, -984.5 ps on a
-  766 um die). The reference register is the first that the timer
+  Both were laid out again at 211fbcc (Place and route above).
+- The S1 move (1cc2db8) and the tag pipeline's bank read changes after it
+  have been through the whole of `.ci/run` on a clean clone (at 3142df7)
+  and through `make pnr` (at 211fbcc, the same RTL). No unit testbench of
+  the front end or the tag pipeline exists.
+- The reference register of the port delays is the first that the timer
   lists (memories skipped since 05a9c7a), not one chosen for its place on
-  the tree, so a port is off from
-  the unit's registers by up to the tree's skew (266 ps in the write-back
-  buffer). No unit was run inside `sb_top`, so the wires between units are
-  not timed. The gate-level test takes one engine netlist at a time, so no
-  run has two engines as gates, and the netlist of the whole `sb_top` did
-  not fit the machine's memory beside other jobs. At BC the flow's timer
-  skips the A-to-Y arc of the XOR2x2 and XNOR2x2 cells of the FF library,
-  so a hold path through them may go untimed. Details are in
-  `doc/timing.rst` (Place and route).
+  the tree, so a port is off from the unit's registers by up to the tree's
+  skew (266 ps in the write-back buffer). No unit was run inside `sb_top`,
+  so the wires between units are not timed. The gate-level test takes one
+  engine netlist at a time, so no run has two engines as gates, and the
+  netlist of the whole `sb_top` did not fit the machine's memory beside
+  other jobs. At BC the flow's timer skips the A-to-Y arc of the XOR2x2 and
+  XNOR2x2 cells of the FF library, so a hold path through them may go
+  untimed. Details are in `doc/timing.rst` (Place and route).
+- Inside the engine the install still reaches the bank reads and the write
+  queue's hold outputs through the write queue's probe, which holds the
+  install in the same cycle. The bank pick without the install and the
+  loss lookup by the S2 row remove that path only in the QPC tag unit laid
+  out alone (Design review, b7). A second probe vector without the install
+  would remove it in the engine too, and was not made.
+- An equivalence check of a routed netlist against the RTL of another
+  revision (the front end at 914940a against b85437e, before and after the
+  S1 move) ended not equivalent, with 5,267 registers left unmatched, and
+  the cause was not found. The per-unit check of each routed netlist
+  against its own RTL passes as the tables show. The two revisions were
+  compared instead in lockstep at the engine ports (`dv/lockstep`), which
+  found no difference in the runs its README lists, but cannot inject ECC
+  errors and runs two-state from zero.
 - The engine gate-level runs take the synthesis netlists, not routed ones,
   with no delays (`-nospecify`) and with our models of the RAM macros, so
   they check the logic that synthesis built, not timing. The reduced CQC,
