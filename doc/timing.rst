@@ -2178,6 +2178,9 @@ Margins        about 22 um from the macros to the core edge on every side
 Halos          6 um beside the pin edges, 2 um above and below the macros
 =============  ==================================================================
 
+These are the sizes of the first floorplan. Since f3799b0 the band is
+120 um and the die 511.38 um high (QPC tag, the run at f3799b0 below).
+
 The die is worked out from these sizes, 871.1 um of columns across and
 413.2 um of banks and band up, plus the margins for cells and pins. That is
 424,000 um2, against 783,000 um2 for the 885 um square. The 2,759 um edge
@@ -2418,10 +2421,37 @@ its flow failed in global routing (GRT-0116), with 12.6% of the die above
 what detailed routing can fill and 154% at the tightest spot, near
 (279.3, 197.2) um. A second run of ``make pnr-unit UNIT=qpc_tag
 PNR_CORES=6`` at 211fbcc failed the same way. Neither run has a routed
-netlist, sign-off figures or an equivalence check. The best full figure of
-the unit is therefore still the run at 06a1b97, which routed all 375,231
-nets with no violation but missed setup at WC by 499.6 ps and hold at BC
-by 5.4 ps, and whose routed netlist was not checked for equivalence.
+netlist, sign-off figures or an equivalence check. Before it, the best full figure
+of the unit was the run at 06a1b97, which routed all 375,231 nets with no
+violation but missed setup at WC by 499.6 ps and hold at BC by 5.4 ps, and
+whose routed netlist was not checked for equivalence.
+
+The band holds the tag pipeline and its way states beside the tag RAM, and
+both failures were at the bottom of the band just left of the tag RAM. From
+f3799b0 the band is 120 um high and the die 918.54 um by 511.38 um (core
+2.16 um inside it), with the RTL of 211fbcc and every other setting as
+before. The pin placer then has 59,460 slots for the 34,052 pins. Its
+layout (``make pnr-unit UNIT=qpc_tag PNR_CORES=4``) passed global routing
+with 1.1% of the die above 100% and 108% at the tightest spot, still in the
+band, and is the present figure of the unit:
+
+==========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+Unit        Commit   Cells    Macros  Area (um2)  Routed nets         DRC  Setup WC  Hold BC  Setup BC  Hold WC  Equivalence  Result  Time (s)
+==========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+QPC tag     f3799b0  341,666  80      243,473.6   378,712 of 378,712  0    -174.7    +9.0     +457.5    +17.1    equal        miss    1,218
+==========  =======  =======  ======  ==========  ==================  ===  ========  =======  ========  =======  ===========  ======  ========
+
+After the clock tree the worst setup slack at WC was -275.3 ps on 67
+endpoints, and after global routing -287.6 ps, both from ``inst_line_i``
+to ``dwq_inst_valid_o``. At sign-off the total negative slack at WC is
+-1,266.8 ps and the worst path is the same one (``inst_line_i[6]``), a
+port-to-port path with the 1,200 ps that the two port budgets leave. It
+runs through the lookup of the install's tag loss among the 2,048 ways.
+Taking the lookup off that path needs RTL that looks the loss up a cycle
+ahead of the install, which was not written. Hold passes at both corners.
+The flow peaked at 7.0 GB in detailed routing, and the routed netlist was
+proved equal to its RTL in 401 s (``make pnr-equiv UNIT=qpc_tag``). No other
+layout depends on the band, so none was run again for it.
 
 QPC at the reduced size (353,951 cells, 62,535 registers, 410 macros and
 55,263 pins in synthesis, netlist -1,930 ps from the retry queue's push slot
